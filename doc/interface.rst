@@ -1,0 +1,566 @@
+Chindwin-NPU interface specification
+====================================
+
+Chindwin-NPU is a convolution accelerator with one clock and one reset. You program it through 32-bit registers on an AXI4-Lite slave, place jobs made of 64-byte descriptors in system memory, and the block moves tensors between memory and its 768 KiB scratchpad over a 256-bit AXI4 master, computes convolution layers in the scratchpad, and reports each job in a completion queue.
+
+This document specifies what is seen at the ports, in the registers, in the descriptors and in the scratchpad. It is written so that a reference model and a testbench can be built from it alone.
+
+Clock and reset
+---------------
+
+``i_clk`` is the only clock (600 MHz in the reference flow). ``i_rst_n`` is a synchronous active-low reset for the whole block, sampled on the rising edge of ``i_clk``. There is one reset domain, so a reset always resets every unit, both bus ports and the scratchpad control state. As AXI requires, the interconnect and the memory behind the master port must be reset together with the block.
+
+While ``i_rst_n`` is low:
+
+* ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``, ``o_axil_bvalid`` and ``o_axil_rvalid`` are low;
+* ``o_axi_awvalid``, ``o_axi_wvalid`` and ``o_axi_arvalid`` are low;
+* ``o_irq``, ``o_err_correctable`` and ``o_err_uncorrectable`` are low.
+
+Every register returns to its reset value. Queued jobs, completion records, fault records and counters are lost. The contents of the scratchpad are not kept: after reset the scratchpad runs an init sweep that writes zero, with a valid check code, into every word. The sweep takes 6,144 cycles. ``STATUS.INIT_DONE`` rises when it ends.
+
+The register interface accepts transfers from the first cycle after reset. Jobs can be queued during the sweep and start when it has ended.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_axil_aw*``, ``i_axil_w*``, ``o_axil_b*``, ``i_axil_ar*``, ``o_axil_r*``
+     - slave
+     - 12-bit address, 32-bit data
+     - AXI4-Lite register interface (``awprot`` and ``arprot`` are ignored)
+   * - ``o_axi_aw*``, ``o_axi_w*``, ``i_axi_b*``, ``o_axi_ar*``, ``i_axi_r*``
+     - master
+     - 40-bit address, 256-bit data, 4-bit ID
+     - AXI4 memory interface (no ``lock``, ``qos``, ``region`` or ``user`` signals)
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero
+   * - ``o_err_correctable``
+     - out
+     - 1
+     - One-cycle pulse for each corrected event
+   * - ``o_err_uncorrectable``
+     - out
+     - 1
+     - One-cycle pulse for each uncorrectable event
+   * - ``i_rad_alert``
+     - in
+     - 1
+     - Radiation alert, an asynchronous level, synchronized inside by two flip-flops
+
+AXI4 master
+~~~~~~~~~~~
+
+Every burst is INCR (``axburst`` = 1) with 32-byte beats (``axsize`` = 5), 1 to 16 beats long, and never crosses a 4 KiB boundary. Every address is 32-byte aligned. Reads use ARID 0 and writes AWID 0, so responses return in order. At most 32 read bursts and 8 write bursts are outstanding. A write burst is issued only when all of its data is buffered, and its W beats follow in AW order. ``awcache``, ``arcache``, ``awprot`` and ``arprot`` come from the ``AXI_ATTR`` register.
+
+Bytes outside the transfer in the first and last beats of a write have their strobes low. Read data outside the transfer is ignored.
+
+A response other than OKAY (SLVERR or DECERR) on any R beat or B response ends the transfer with a bus error. The DMA then issues no further bursts, accepts every outstanding R beat and B response, completes any write burst it has started with every strobe low, and reports the address of the first failing burst and its response in the completion record. The job is aborted.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+Write address and write data are accepted independently, in any order. One write and one read are handled at a time. A write gets its B response after both its address and data have arrived. A read gets its R response after its address. Reads and writes are independent: where both are accepted in the same cycle, the read returns the value held before that cycle's write.
+
+An access to an unmapped offset returns SLVERR, and a read of one returns zero. A write to a read-only register is ignored and returns OKAY. On read-write registers the write strobes select the bytes written. A write to an action register (``JOB_PUSH``, ``CPL_POP``, ``FAULT_POP``, and the ``RESUME`` and ``FLUSH`` bits of ``CTRL``) acts if any strobe bit is set.
+
+Registers
+---------
+
+Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43485731
+     - Block identifier
+   * - 0x004
+     - ``CAPS``
+     - RO
+     - build
+     - [7:0] array dimension (32); [8] TRIPLE built; [9] INT4 built; [10] depthwise built; [19:16] hold slots; [23:20] job queue depth (8)
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``; [1] ``STOP``; [2] ``LAYER_REPLAY``; [8] ``RESUME`` (write 1 acts, reads 0); [9] ``FLUSH`` (write 1 acts, reads 0)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``IDLE``; [1] ``HALTED``; [2] ``INIT_DONE``; [3] ``RAD_ALERT``; [5:4] ``EFF_MODE``; [6] ``BUSY``; [11:8] job queue level; [15:12] completion queue level; [19:16] fault queue level
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``JOB_DONE``; [1] ``JOB_ABORT``; [2] ``FAULT``; [3] ``ECC_CORR``; [4] ``ECC_UNCORR``; [5] ``QUEUE_REFUSED``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x020
+     - ``JOB_ADDR_LO``
+     - RW
+     - 0
+     - [31:0] descriptor address bits 31:0 (bits 5:0 must be zero)
+   * - 0x024
+     - ``JOB_ADDR_HI``
+     - RW
+     - 0
+     - [7:0] descriptor address bits 39:32
+   * - 0x028
+     - ``JOB_PUSH``
+     - WO
+     - 0
+     - [15:0] descriptor count; [23:16] job id. A write pushes a job.
+   * - 0x030
+     - ``CPL_STATUS``
+     - RO
+     - 0
+     - [31] ``VALID``; [23:16] job id; [3:0] status of the oldest completion record
+   * - 0x034
+     - ``CPL_INDEX``
+     - RO
+     - 0
+     - [15:0] index in the job of the descriptor that ended it
+   * - 0x038
+     - ``CPL_ADDR_LO``
+     - RO
+     - 0
+     - [31:0] failing address bits 31:0
+   * - 0x03C
+     - ``CPL_ADDR_HI``
+     - RO
+     - 0
+     - [7:0] failing address bits 39:32
+   * - 0x040
+     - ``CPL_POP``
+     - WO
+     - 0
+     - A write removes the oldest completion record
+   * - 0x050
+     - ``MODE_FLOOR``
+     - RW
+     - 0
+     - [1:0] lowest mode for every tile
+   * - 0x054
+     - ``ALERT_MODE``
+     - RW
+     - 2
+     - [1:0] mode applied while the radiation alert is active
+   * - 0x058
+     - ``ALERT_HOLDOFF``
+     - RW
+     - 0x00010000
+     - [31:0] cycles the alert must stay low before its mode is released
+   * - 0x060
+     - ``FAULT_INFO``
+     - RO
+     - 0
+     - [31] ``VALID``; [17:16] mode; [15:10] further mismatches in the row; [9:5] column; [4:0] row, of the oldest fault record
+   * - 0x064
+     - ``FAULT_TILE``
+     - RO
+     - 0
+     - [31:16] layer id; [15:0] tile sequence number
+   * - 0x068
+     - ``FAULT_POP``
+     - WO
+     - 0
+     - A write removes the oldest fault record
+   * - 0x080
+     - ``CNT_ECC_CORR``
+     - RC
+     - 0
+     - Corrected scratchpad reads
+   * - 0x084
+     - ``CNT_ECC_UNCORR``
+     - RC
+     - 0
+     - Uncorrectable scratchpad reads
+   * - 0x088
+     - ``CNT_MISMATCH``
+     - RC
+     - 0
+     - Mismatching outputs
+   * - 0x08C
+     - ``CNT_VOTE_CORR``
+     - RC
+     - 0
+     - Outputs corrected by a vote
+   * - 0x090
+     - ``CNT_REPLAY``
+     - RC
+     - 0
+     - Tile replays
+   * - 0x094
+     - ``CNT_ESCALATE``
+     - RC
+     - 0
+     - Mode escalations
+   * - 0x098
+     - ``CNT_UNCORR_TILE``
+     - RC
+     - 0
+     - Uncorrectable tiles
+   * - 0x09C
+     - ``CNT_SELFTEST_FAIL``
+     - RC
+     - 0
+     - Failed self-test passes
+   * - 0x0A0
+     - ``CNT_QUEUE_REFUSED``
+     - RC
+     - 0
+     - Refused job pushes
+   * - 0x0A4
+     - ``CNT_FAULT_DROPPED``
+     - RC
+     - 0
+     - Fault records lost because the fault queue was full
+   * - 0x0B0
+     - ``ECC_ADDR``
+     - RO
+     - 0
+     - [31] last event was uncorrectable; [16:0] word address of the last corrected or uncorrectable read
+   * - 0x0C0
+     - ``AXI_ATTR``
+     - RW
+     - 0
+     - [3:0] ``ARCACHE``; [7:4] ``AWCACHE``; [10:8] ``ARPROT``; [14:12] ``AWPROT``
+   * - 0x0D0
+     - ``PERF_JOB_CYCLES``
+     - RO
+     - 0
+     - Cycles of the last completed job, from its first descriptor read request to its completion record
+   * - 0x0D4
+     - ``PERF_LAYER_CYCLES``
+     - RO
+     - 0
+     - Cycles of the last compute layer, from its dispatch to its last output write
+
+Access types: RO is read-only, WO is write-only and reads as zero, RW is read-write, W1C clears each bit written as one, and RC is a saturating 32-bit counter that any write clears.
+
+``MODE_FLOOR`` and ``ALERT_MODE`` hold 0 (PERF), 1 (DUAL) or 2 (TRIPLE). A written 3 is stored as 2. In a build without TRIPLE a written 2 or 3 is stored as 1, and ``ALERT_MODE`` resets to 1.
+
+Jobs
+----
+
+A job is a contiguous array of 64-byte descriptors in memory, starting at a 64-byte aligned address. To queue one, write the address to ``JOB_ADDR_LO`` and ``JOB_ADDR_HI``, then write the descriptor count and a job id of your choice to ``JOB_PUSH``.
+
+The job queue holds 8 jobs. A push is refused when the queue is full or the count is zero. A refused push returns SLVERR, sets ``IRQ_STATUS.QUEUE_REFUSED`` and increments ``CNT_QUEUE_REFUSED``, and the queue is unchanged. A push in the same cycle as the command processor takes a job from a full queue is accepted.
+
+While ``CTRL.ENABLE`` is 1, ``STATUS.INIT_DONE`` is 1 and the block is not halted, the command processor takes the oldest job and runs its descriptors in order. It reads descriptors ahead of the one running. A transfer and a compute layer may run at the same time, unless the later descriptor has its wait flag set, in which case it starts only after every earlier descriptor of the job has finished. Two transfers never run at the same time, and neither do two compute layers. Descriptors are started in job order.
+
+When every descriptor has finished, or the job is aborted, the command processor writes a completion record into the 8-entry completion queue and sets ``IRQ_STATUS.JOB_DONE`` (status OK) or ``IRQ_STATUS.JOB_ABORT`` (any other status). A job does not start while the completion queue is full. Read the oldest record from ``CPL_STATUS``, ``CPL_INDEX``, ``CPL_ADDR_LO`` and ``CPL_ADDR_HI``, then write ``CPL_POP``. A pop of an empty queue has no effect.
+
+.. list-table:: Completion status
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - ``OK``
+     - Every descriptor finished
+   * - 1
+     - ``BUS_ERROR``
+     - SLVERR or DECERR on a descriptor read or a transfer. The failing address is the start address of the failing burst.
+   * - 2
+     - ``POISON``
+     - An uncorrectable scratchpad word was read by a compute layer or by a store. The failing address is the scratchpad byte address of the word.
+   * - 3
+     - ``DESC_ERROR``
+     - A descriptor failed validation. The failing address is the descriptor's address.
+   * - 4
+     - ``MISMATCH``
+     - A tile mismatched three times
+   * - 5
+     - ``SELFTEST``
+     - The self-test failed
+   * - 6
+     - ``RANGE_ERROR``
+     - A scratchpad access beyond the 768 KiB. The failing address is the scratchpad byte address.
+
+An aborted job ends cleanly: no further descriptor starts, transfers in progress end as described for bus errors, and tiles already issued finish or are discarded. Scratchpad and memory contents written by an aborted job are undefined. The block then halts (``STATUS.HALTED``) and starts no job until you write ``CTRL.RESUME``, which lets the queue continue with the next job. ``CTRL.FLUSH`` removes every job that has not started, without completion records. Both may be written at any time. Resume on a block that is not halted has no effect.
+
+Stop and idle
+~~~~~~~~~~~~~
+
+Clearing ``CTRL.ENABLE`` lets the running job finish and starts no further job. Setting ``CTRL.STOP`` quiesces the bus: the DMA issues no new burst, every burst already started completes and every outstanding response is collected. No new descriptor starts. A compute layer in progress runs to its end, since it does not use the bus. ``STATUS.IDLE`` is 1 when no AXI transaction is outstanding, no descriptor is being read and no layer is computing. Once ``IDLE`` reads 1 with ``STOP`` set, the block can be reset without leaving a partial transaction on the bus. Clearing ``STOP`` lets the interrupted work continue. ``STATUS.BUSY`` is 1 while a job is running.
+
+Interrupts and error outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. Where an event and a clearing write meet in one cycle, the bit stays set. ``o_irq`` is registered and follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
+
+``o_err_correctable`` pulses once for every corrected scratchpad read and every output corrected by a vote. ``o_err_uncorrectable`` pulses once for every uncorrectable scratchpad read, every uncorrectable tile and every failed self-test. Where two events of one kind meet in one cycle, the counters count both and the output gives one pulse.
+
+Fault records
+~~~~~~~~~~~~~
+
+Every mismatch found by the drain checker produces a fault record with the tile's mode, layer id and tile sequence number, and the tile-local row and column of the first mismatching output in the drained row, with the count of further mismatching outputs in that row (saturating at 63). Records go into an 8-entry fault queue and set ``IRQ_STATUS.FAULT``. When the queue is full a new record is dropped and counted in ``CNT_FAULT_DROPPED``.
+
+Descriptors
+-----------
+
+A descriptor is 16 little-endian 32-bit words. Word 0 is common to every kind.
+
+.. list-table:: Word 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [3:0]
+     - ``OPCODE``
+     - 1 ``LOAD`` (memory to scratchpad), 2 ``STORE`` (scratchpad to memory), 3 ``CONV``, 4 ``DWCONV``
+   * - [4]
+     - ``WAIT``
+     - Start only after every earlier descriptor of the job has finished
+   * - [6:5]
+     - ``MIN_MODE``
+     - Lowest mode for the layer (compute only)
+   * - [7]
+     - ``INT4``
+     - Operands are INT4 (``CONV`` only)
+   * - [31:16]
+     - ``LAYER_ID``
+     - Layer id, reported in fault records
+
+Transfer descriptor
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 1
+     - [31:0]
+     - ``MEM_ADDR`` bits 31:0
+   * - 2
+     - [7:0]
+     - ``MEM_ADDR`` bits 39:32
+   * - 3
+     - [19:0]
+     - ``SPAD_ADDR``, scratchpad byte address
+   * - 4
+     - [19:0]
+     - ``RUN_BYTES``, bytes in one run
+   * - 5
+     - [15:0], [31:16]
+     - ``COUNT1``, ``COUNT2``, runs in the two outer dimensions
+   * - 6
+     - [31:0]
+     - ``MEM_STRIDE1``, bytes
+   * - 7
+     - [31:0]
+     - ``MEM_STRIDE2``, bytes
+   * - 8
+     - [19:0]
+     - ``SPAD_STRIDE1``, bytes
+   * - 9
+     - [19:0]
+     - ``SPAD_STRIDE2``, bytes
+
+Run (i1, i2), for i2 in 0 to ``COUNT2``-1 (outer) and i1 in 0 to ``COUNT1``-1 (inner), moves ``RUN_BYTES`` bytes between memory address ``MEM_ADDR + i1 * MEM_STRIDE1 + i2 * MEM_STRIDE2`` (modulo 2^40) and scratchpad address ``SPAD_ADDR + i1 * SPAD_STRIDE1 + i2 * SPAD_STRIDE2`` (modulo 2^20). Any byte alignment is allowed on either side. Bytes outside the runs are not changed on the destination side. Where the destination ranges of two runs overlap, the result in the overlap is undefined. ``RUN_BYTES``, ``COUNT1`` and ``COUNT2`` of zero are descriptor errors.
+
+Compute descriptor
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 1
+     - [19:0]
+     - ``IN_BASE``
+   * - 2
+     - [9:0], [25:16]
+     - ``IN_H``, ``IN_W``
+   * - 3
+     - [19:0]
+     - ``IN_ROW_PITCH``, bytes between input rows
+   * - 4
+     - [15:0], [27:16]
+     - ``IN_PITCH`` (bytes between input pixels), ``C_IN``
+   * - 5
+     - [2:0], [5:3], [6], [9:8], [11:10], [13:12], [15:14], [23:16]
+     - ``KH``, ``KW``, ``STRIDE2``, ``PAD_TOP``, ``PAD_BOTTOM``, ``PAD_LEFT``, ``PAD_RIGHT``, ``PAD_VALUE``
+   * - 6
+     - [9:0], [25:16]
+     - ``OUT_H``, ``OUT_W``
+   * - 7
+     - [11:0]
+     - ``C_OUT``
+   * - 8
+     - [19:0]
+     - ``WGT_BASE``
+   * - 9
+     - [19:0]
+     - ``WGT_PITCH``, bytes between the weight vectors of two output channels
+   * - 10
+     - [19:0]
+     - ``OUT_BASE``
+   * - 11
+     - [15:0]
+     - ``OUT_PITCH``, bytes between output pixels
+   * - 12
+     - [19:0]
+     - ``OUT_ROW_PITCH``, bytes between output rows
+   * - 13
+     - [19:0]
+     - ``PARAM_BASE``
+   * - 14
+     - [7:0], [15:8], [23:16], [25:24], [27:26], [28], [29], [30]
+     - ``OUT_ZP``, ``CLAMP_LO``, ``CLAMP_HI`` (all signed), ``OUT_FMT`` (0 INT8, 1 INT4, 2 INT32), ``POOL`` (0 none, 1 max, 2 average), ``POOL3`` (3x3, else 2x2), ``POOL_STRIDE2``, ``RES_EN``
+
+The stride is 2 when ``STRIDE2`` is set and 1 otherwise. ``OUT_H`` must equal floor((``IN_H`` + ``PAD_TOP`` + ``PAD_BOTTOM`` - ``KH``) / stride) + 1, and ``OUT_W`` likewise. Word 15 is reserved.
+
+A ``DWCONV`` descriptor uses the same layout with ``KH`` = ``KW`` = 3, ``C_OUT`` = ``C_IN`` and INT8 operands. Weight vector j then holds the 9 weights of channel j.
+
+Validation
+~~~~~~~~~~
+
+The command processor checks each descriptor before it starts, and a failure aborts the job with ``DESC_ERROR``. A descriptor fails when:
+
+* ``OPCODE`` is not 1 to 4, or ``MIN_MODE`` is 3;
+* ``INT4`` is set in a build without INT4, or the opcode is ``DWCONV`` in a build without the depthwise engine;
+* a transfer has ``RUN_BYTES``, ``COUNT1`` or ``COUNT2`` of zero;
+* a compute layer has ``KH`` or ``KW`` outside 1 to 7, ``IN_H``, ``IN_W``, ``C_IN``, ``C_OUT``, ``OUT_H`` or ``OUT_W`` of zero, ``IN_H + PAD_TOP + PAD_BOTTOM < KH`` (or the same for the width), or ``OUT_H`` or ``OUT_W`` different from the formula above;
+* ``IN_BASE``, ``IN_PITCH``, ``IN_ROW_PITCH``, ``WGT_BASE``, ``WGT_PITCH``, ``OUT_BASE``, ``OUT_PITCH``, ``OUT_ROW_PITCH`` or ``PARAM_BASE`` is not a multiple of 8;
+* ``OUT_FMT`` is 3 or ``POOL`` is 3, or ``OUT_FMT`` is INT32 with pooling or with ``RES_EN``;
+* pooling is set and ``OUT_H`` or ``OUT_W`` is smaller than the pool size, or ``OUT_W`` is above 256;
+* a ``DWCONV`` has a kernel other than 3x3, ``INT4`` set or ``C_OUT`` different from ``C_IN``.
+
+In a build without TRIPLE, a ``MIN_MODE`` of 2 is taken as DUAL.
+
+Scratchpad
+----------
+
+The scratchpad holds 786,432 bytes at byte addresses 0x00000 to 0xBFFFF. A compute layer or transfer that touches a byte address at or above 0xC0000 is aborted with ``RANGE_ERROR``. Reads are corrected for single-bit errors. A read that finds an uncorrectable word, by a compute layer or by a store, aborts the job with ``POISON``.
+
+Tensor layout
+~~~~~~~~~~~~~
+
+Tensors are stored channel-last (HWC). Input pixel (y, x) starts at ``IN_BASE + y * IN_ROW_PITCH + x * IN_PITCH``, and channel c is byte c of the pixel for INT8. For INT4, channel c is in byte c/2, in the low nibble for even c and the high nibble for odd c, as ml-dtypes packs it. Values are signed two's complement. ``IN_PITCH`` must cover the pixel's bytes.
+
+Weight vector j (output channel j) starts at ``WGT_BASE + j * WGT_PITCH``. It is a byte string in (kh, kw, c) order. For INT8 each kernel position holds ``C_IN`` bytes. For INT4 each kernel position holds ceil(``C_IN``/2) bytes, packed as above, and with an odd ``C_IN`` the high nibble of each position's last byte is ignored. Weights have no zero point.
+
+Output pixel (oy, ox) starts at ``OUT_BASE + oy * OUT_ROW_PITCH + ox * OUT_PITCH``. Channel c is byte c (INT8), the nibble of byte c/2 as above (INT4), or bytes 4c to 4c+3, little endian (INT32). Only the bytes holding the layer's channels are written, and the rest of the pixel's words are unchanged. With INT4 and an odd ``C_OUT`` the high nibble of the last byte is written as zero. With pooling, pooled pixel (py, px) is written at the same formula with (py, px) in place of (oy, ox).
+
+Parameter table
+~~~~~~~~~~~~~~~
+
+The parameter table starts at ``PARAM_BASE`` with a 32-byte header, followed by one 16-byte entry per output channel, entry j at ``PARAM_BASE + 32 + 16 * j``. Fields are little endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte offset
+     - Field
+   * - header 0 to 3
+     - ``RES_MULT``, signed 32-bit
+   * - header 4
+     - ``RES_SHIFT`` [5:0]
+   * - header 5
+     - ``RES_ZP``, signed 8-bit
+   * - header 8 to 11
+     - ``RES_BASE`` [19:0]
+   * - header 12 to 13
+     - ``RES_PITCH``, bytes between residual pixels
+   * - header 16 to 19
+     - ``RES_ROW_PITCH`` [19:0]
+   * - entry 0 to 3
+     - ``BIAS``, signed 32-bit
+   * - entry 4 to 7
+     - ``MULT``, signed 32-bit
+   * - entry 8
+     - ``SHIFT`` [5:0]
+
+The header is read only when ``RES_EN`` is set. The residual tensor is INT8, channel-last, with pixel (oy, ox) at ``RES_BASE + oy * RES_ROW_PITCH + ox * RES_PITCH``.
+
+Arithmetic
+----------
+
+For output pixel (oy, ox) and channel j, the accumulator is
+
+  acc = sum over kh, kw, c of a(oy * s + kh - ``PAD_TOP``, ox * s + kw - ``PAD_LEFT``, c) * w_j(kh, kw, c)
+
+where s is the stride, a position outside the input reads the pad value, and the sum wraps modulo 2^32 as a signed 32-bit value. The pad value is ``PAD_VALUE`` as a signed byte for INT8, and ``PAD_VALUE[3:0]`` as a signed nibble for every INT4 element. Channels of the INT4 padding beyond an odd ``C_IN`` contribute nothing.
+
+Post-processing then computes, per channel, with every step in signed arithmetic:
+
+#. s = sat32(acc + ``BIAS``). The INT32 format writes s and stops here.
+#. p = s * ``MULT``, exact in 64 bits.
+#. q = sat32(rshift(p, ``SHIFT``)).
+#. v = sat32(q + ``OUT_ZP``).
+#. With ``RES_EN``: v = sat32(v + sat32(rshift((r - ``RES_ZP``) * ``RES_MULT``, ``RES_SHIFT``))), where r is the residual byte of the same pixel and channel.
+#. v = min(max(v, ``CLAMP_LO``), ``CLAMP_HI``). ReLU and ReLU6 are expressed through the bounds.
+#. The INT8 format saturates v to -128 to 127, and the INT4 format to -8 to 7.
+
+rshift(x, n) is x for n = 0, and otherwise x / 2^n rounded to the nearest integer with halves rounded away from zero. sat32 saturates to the signed 32-bit range.
+
+Pooling takes full windows only, over the final values of one channel, with window size 2 or 3 and stride 1 or 2. The pooled height is floor((``OUT_H`` - size) / pool stride) + 1, and likewise the width. Max pooling takes the largest value. Average pooling divides the window sum by 4 or 9 and rounds to the nearest integer with halves away from zero.
+
+Modes
+-----
+
+Every tile runs in one of three modes. PERF computes a tile of 32 output pixels by 32 output channels with one copy of each output. DUAL computes 32 pixels by 16 channels with two copies of each output and compares them. TRIPLE computes 16 pixels by 16 channels with three copies and takes a bitwise majority vote. The mode of each tile is the highest of the descriptor's ``MIN_MODE``, ``MODE_FLOOR``, the alert level and the fault level. The alert level is ``ALERT_MODE`` while the synchronized alert is high, and for ``ALERT_HOLDOFF`` cycles after it falls. Results are the same in every mode. The mode is visible in ``STATUS.EFF_MODE`` and in fault records.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Push to a full job queue
+     - Refused with SLVERR and counted, unless a job leaves in the same cycle
+   * - Completion record and ``CPL_POP`` in one cycle
+     - Both take effect. A pop of an empty queue does nothing, even if a record arrives in the same cycle.
+   * - Fault record and ``FAULT_POP`` in one cycle, fault queue full
+     - The pop takes effect and the record is stored
+   * - ``IRQ_STATUS`` write-1-to-clear and a new event on the same bit
+     - The bit stays set
+   * - Counter clear and a new event in one cycle
+     - The counter reads 1 afterwards
+   * - A read and a write of one register in one cycle
+     - The read returns the value before the write
+   * - Register write while a job runs
+     - ``MODE_FLOOR``, ``ALERT_MODE`` and ``ALERT_HOLDOFF`` take effect at the next tile boundary. ``AXI_ATTR`` applies to bursts issued afterwards. ``CTRL.LAYER_REPLAY`` is read when a mode change is taken.
+   * - ``CTRL.STOP`` during a burst
+     - The burst completes, and no new burst is issued until ``STOP`` is cleared
+   * - ``CTRL.FLUSH`` while a job runs
+     - The running job continues. Queued jobs are removed.
+   * - Two scratchpad accesses to one word
+     - Served one after the other in the order the scratchpad grants them. A read granted after a write returns the written data. Where a transfer and a compute layer that run at the same time touch the same word, the order is free, so jobs that need an order must set ``WAIT``.

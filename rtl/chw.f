@@ -1,0 +1,19 @@
+rtl/pkg/chw_pkg.sv
+rtl/common/chw_secded_pkg.sv
+rtl/common/chw_sync2.sv
+rtl/common/chw_keep_reg.sv
+rtl/common/chw_fifo.sv
+rtl/common/chw_ram_sp.sv
+rtl/common/chw_ram_1r1w.sv
+rtl/common/chw_secded_enc.sv
+rtl/common/chw_secded_dec.sv
+rtl/ctrl/chw_ctrl.sv
+rtl/cmd/chw_cmd.sv
+rtl/dma/chw_dma.sv
+rtl/spad/chw_spad.sv
+rtl/compute/chw_tileseq.sv
+rtl/compute/chw_feed.sv
+rtl/compute/chw_array.sv
+rtl/compute/chw_drain.sv
+rtl/post/chw_post.sv
+rtl/top/chw_top.sv
