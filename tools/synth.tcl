@@ -1,0 +1,56 @@
+# Synthesis of a file list at the ASAP7 slow corner: synth.tcl FILELIST SDC OUTDIR
+lassign $argv filelist sdc outdir
+file mkdir $outdir
+
+set platform $::env(FLOW_HOME)/platforms/asap7
+set libdir $platform/lib/NLDM
+set libs [list \
+  $libdir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $libdir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $libdir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $libdir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $libdir/fakeram7_2048x39.lib]
+
+# Read the file list, following nested lists and parameters
+proc read_list {path sources_var params_var} {
+  upvar $sources_var sources
+  upvar $params_var params
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      read_list [string trim [string range $line 3 end]] sources params
+    } elseif {[string match "-G*" $line]} {
+      lappend params [string range $line 2 end]
+    } else {
+      lappend sources $line
+    }
+  }
+  close $handle
+}
+set sources {}
+set params {}
+read_list $filelist sources params
+
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
+set parameter_args {}
+foreach param $params {
+  lappend parameter_args -parameter $param
+}
+read_rtl -top chw_top -define CHW_ASAP7_MACROS=1 {*}$parameter_args $sources
+read_sdc $sdc
+set_design_rules -same_polarity
+set_thread_count 8
+synthesize -effort medium -goal speed
+
+write_verilog $outdir/chw_top.v
+report_checks -path_count 20 -group_path_count 20 > $outdir/timing.rpt
+report_wns > $outdir/wns.rpt
+report_tns > $outdir/tns.rpt
+report_design_area > $outdir/area.rpt
+report_cell_usage > $outdir/cells.rpt
+puts "synthesis: reports in $outdir"
