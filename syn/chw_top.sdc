@@ -1,0 +1,15 @@
+# Chindwin-NPU timing constraints, ASAP7 (times in ps)
+
+# Core clock at 600 MHz
+create_clock -name clk -period 1667 [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port budgets, maximum and minimum separately
+set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports i_clk]]
+set_input_delay -max 500 -clock clk $data_inputs
+set_input_delay -min 50 -clock clk $data_inputs
+set_output_delay -max 500 -clock clk [all_outputs]
+set_output_delay -min 50 -clock clk [all_outputs]
+
+# The radiation alert is asynchronous and enters through a two-flop synchronizer
+set_false_path -from [get_ports i_rad_alert]
