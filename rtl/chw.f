@@ -8,6 +8,7 @@ rtl/common/chw_ram_1r1w.sv
 rtl/common/chw_secded_enc.sv
 rtl/common/chw_secded_dec.sv
 rtl/ctrl/chw_ctrl.sv
+rtl/cmd/chw_cmd_decode.sv
 rtl/cmd/chw_cmd.sv
 rtl/dma/chw_dma.sv
 rtl/spad/chw_spad.sv

@@ -3,81 +3,767 @@
 module chw_ctrl
   import chw_pkg::*;
 #(
-  parameter bit ENABLE_TRIPLE = 1'b1,
-  parameter bit ENABLE_INT4 = 1'b1,
-  parameter bit ENABLE_DEPTHWISE = 1'b1
+    parameter int N = ARRAY_DIM,
+    parameter bit ENABLE_TRIPLE = 1'b1,
+    parameter bit ENABLE_INT4 = 1'b1,
+    parameter bit ENABLE_DEPTHWISE = 1'b1
 ) (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // AXI4-Lite slave
-  input  logic                   i_s_awvalid,
-  output logic                   o_s_awready,
-  input  logic [AXIL_ADDR_W-1:0] i_s_awaddr,
-  input  logic [2:0]             i_s_awprot,
-  input  logic                   i_s_wvalid,
-  output logic                   o_s_wready,
-  input  logic [AXIL_DATA_W-1:0] i_s_wdata,
-  input  logic [3:0]             i_s_wstrb,
-  output logic                   o_s_bvalid,
-  input  logic                   i_s_bready,
-  output logic [1:0]             o_s_bresp,
-  input  logic                   i_s_arvalid,
-  output logic                   o_s_arready,
-  input  logic [AXIL_ADDR_W-1:0] i_s_araddr,
-  input  logic [2:0]             i_s_arprot,
-  output logic                   o_s_rvalid,
-  input  logic                   i_s_rready,
-  output logic [AXIL_DATA_W-1:0] o_s_rdata,
-  output logic [1:0]             o_s_rresp,
+    // AXI4-Lite slave
+    input  logic                   i_s_awvalid,
+    output logic                   o_s_awready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Protection attributes are ignored and offsets are word aligned
+    input  logic [AXIL_ADDR_W-1:0] i_s_awaddr,
+    input  logic [            2:0] i_s_awprot,
+    input  logic                   i_s_wvalid,
+    output logic                   o_s_wready,
+    input  logic [AXIL_DATA_W-1:0] i_s_wdata,
+    input  logic [            3:0] i_s_wstrb,
+    output logic                   o_s_bvalid,
+    input  logic                   i_s_bready,
+    output logic [            1:0] o_s_bresp,
+    input  logic                   i_s_arvalid,
+    output logic                   o_s_arready,
+    input  logic [AXIL_ADDR_W-1:0] i_s_araddr,
+    input  logic [            2:0] i_s_arprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   o_s_rvalid,
+    input  logic                   i_s_rready,
+    output logic [AXIL_DATA_W-1:0] o_s_rdata,
+    output logic [            1:0] o_s_rresp,
 
-  // Interrupt and error pulses
-  output logic                   o_irq,
-  output logic                   o_err_correctable,
-  output logic                   o_err_uncorrectable,
+    // Interrupt and error pulses
+    output logic o_irq,
+    output logic o_err_correctable,
+    output logic o_err_uncorrectable,
 
-  // Radiation alert
-  input  logic                   i_rad_alert,
-  output logic                   o_rad_alert,
+    // Radiation alert
+    input  logic i_rad_alert,
+    output logic o_rad_alert,
 
-  // Job queue
-  output logic                   o_job_valid,
-  output job_t                   o_job,
-  input  logic                   i_job_ready,
+    // Job queue
+    output logic o_job_valid,
+    output job_t o_job,
+    input  logic i_job_ready,
+
+    // Completion queue
+    input logic        i_cpl_valid,
+    input completion_t i_cpl,
+
+    // Block control
+    output logic o_enable,
+    output logic o_stop,
+    output logic o_resume,
+    output logic o_flush,
+    input  logic i_idle,
+    input  logic i_halted,
+
+    // Mode control
+    output mode_e        o_floor_mode,
+    output mode_e        o_alert_mode,
+    output logic  [31:0] o_alert_holdoff,
+    output logic         o_layer_replay,
+    input  mode_e        i_eff_mode,
+
+    // AXI4 master attributes
+    output logic [3:0] o_arcache,
+    output logic [3:0] o_awcache,
+    output logic [2:0] o_arprot,
+    output logic [2:0] o_awprot,
+
+    // Events and measurements
+    // Out-of-range accesses go to the command processor, not to a register
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ecc_event_t   i_ecc_event,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         i_spad_init_done,
+    input logic         i_fault_valid,
+    input fault_event_t i_fault,
+    input logic         i_job_start,
+    input logic         i_layer_start,
+    input logic         i_layer_end
+);
+
+  // Register word offsets (byte offset / 4)
+  localparam int REG_W = AXIL_ADDR_W - 2;
+  localparam logic [REG_W-1:0] REG_ID = REG_W'('h000 >> 2);
+  localparam logic [REG_W-1:0] REG_CAPS = REG_W'('h004 >> 2);
+  localparam logic [REG_W-1:0] REG_CTRL = REG_W'('h008 >> 2);
+  localparam logic [REG_W-1:0] REG_STATUS = REG_W'('h00C >> 2);
+  localparam logic [REG_W-1:0] REG_IRQ_STATUS = REG_W'('h010 >> 2);
+  localparam logic [REG_W-1:0] REG_IRQ_ENABLE = REG_W'('h014 >> 2);
+  localparam logic [REG_W-1:0] REG_JOB_ADDR_LO = REG_W'('h020 >> 2);
+  localparam logic [REG_W-1:0] REG_JOB_ADDR_HI = REG_W'('h024 >> 2);
+  localparam logic [REG_W-1:0] REG_JOB_PUSH = REG_W'('h028 >> 2);
+  localparam logic [REG_W-1:0] REG_CPL_STATUS = REG_W'('h030 >> 2);
+  localparam logic [REG_W-1:0] REG_CPL_INDEX = REG_W'('h034 >> 2);
+  localparam logic [REG_W-1:0] REG_CPL_ADDR_LO = REG_W'('h038 >> 2);
+  localparam logic [REG_W-1:0] REG_CPL_ADDR_HI = REG_W'('h03C >> 2);
+  localparam logic [REG_W-1:0] REG_CPL_POP = REG_W'('h040 >> 2);
+  localparam logic [REG_W-1:0] REG_MODE_FLOOR = REG_W'('h050 >> 2);
+  localparam logic [REG_W-1:0] REG_ALERT_MODE = REG_W'('h054 >> 2);
+  localparam logic [REG_W-1:0] REG_ALERT_HOLDOFF = REG_W'('h058 >> 2);
+  localparam logic [REG_W-1:0] REG_FAULT_INFO = REG_W'('h060 >> 2);
+  localparam logic [REG_W-1:0] REG_FAULT_TILE = REG_W'('h064 >> 2);
+  localparam logic [REG_W-1:0] REG_FAULT_POP = REG_W'('h068 >> 2);
+  localparam logic [REG_W-1:0] REG_CNT_FIRST = REG_W'('h080 >> 2);
+  localparam logic [REG_W-1:0] REG_ECC_ADDR = REG_W'('h0B0 >> 2);
+  localparam logic [REG_W-1:0] REG_AXI_ATTR = REG_W'('h0C0 >> 2);
+  localparam logic [REG_W-1:0] REG_PERF_JOB = REG_W'('h0D0 >> 2);
+  localparam logic [REG_W-1:0] REG_PERF_LAYER = REG_W'('h0D4 >> 2);
+
+  localparam logic [31:0] BLOCK_ID = 32'h4348_5731;
+  localparam logic [31:0] HOLDOFF_RESET = 32'h0001_0000;
+
+  // Counter indices, in register order from CNT_ECC_CORR. Indices 3 to 7 (vote corrections, replays,
+  // escalations, uncorrectable tiles, self-test failures) have no source yet and stay at zero.
+  localparam int CNT_ECC_CORR = 0;
+  localparam int CNT_ECC_UNCORR = 1;
+  localparam int CNT_MISMATCH = 2;
+  localparam int CNT_QUEUE_REFUSED = 8;
+  localparam int CNT_FAULT_DROPPED = 9;
+  localparam int NUM_CNT = 10;
+  localparam int CNT_INC_W = 7;
+
+  // Interrupt bits
+  localparam int IRQ_JOB_DONE = 0;
+  localparam int IRQ_JOB_ABORT = 1;
+  localparam int IRQ_FAULT = 2;
+  localparam int IRQ_ECC_CORR = 3;
+  localparam int IRQ_ECC_UNCORR = 4;
+  localparam int IRQ_QUEUE_REFUSED = 5;
+  localparam int IRQ_W = 6;
+
+  localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 2);
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam mode_e ALERT_MODE_RESET = ENABLE_TRIPLE ? MODE_TRIPLE : MODE_DUAL;
+
+  // Write channel state
+  logic                           aw_full_r;
+  logic         [      REG_W-1:0] aw_word_r;
+  logic                           w_full_r;
+  logic         [AXIL_DATA_W-1:0] w_data_r;
+  logic         [            3:0] w_strb_r;
+  logic                           bvalid_r;
+  logic         [            1:0] bresp_r;
+
+  // Read channel state
+  logic                           rd_pend_r;
+  logic         [      REG_W-1:0] rd_word_r;
+  logic                           rvalid_r;
+  logic         [AXIL_DATA_W-1:0] rdata_r;
+  logic         [            1:0] rresp_r;
+
+  // Programmed registers
+  logic                           ctrl_enable_r;
+  logic                           ctrl_stop_r;
+  logic                           ctrl_replay_r;
+  logic                           resume_r;
+  logic                           flush_r;
+  logic         [      IRQ_W-1:0] irq_status_r;
+  logic         [      IRQ_W-1:0] irq_enable_r;
+  logic                           irq_r;
+  logic         [           31:0] job_addr_lo_r;
+  logic         [            7:0] job_addr_hi_r;
+  mode_e                          floor_mode_r;
+  mode_e                          alert_mode_r;
+  logic         [           31:0] alert_holdoff_r;
+  logic         [           14:0] axi_attr_r;
+
+  // Status and measurements
+  logic         [           31:0] cnt_r            [NUM_CNT];
+  logic                           ecc_uncorr_r;
+  logic         [           16:0] ecc_addr_r;
+  logic                           err_corr_r;
+  logic                           err_uncorr_r;
+  logic                           busy_r;
+  logic                           job_timing_r;
+  logic         [           31:0] job_cycles_r;
+  logic         [           31:0] perf_job_r;
+  logic                           layer_timing_r;
+  logic         [           31:0] layer_cycles_r;
+  logic         [           31:0] perf_layer_r;
+
+  // Write decode
+  logic                           wr_en;
+  logic                           wr_any_strb;
+  logic                           wr_mapped;
+  logic                           wr_ctrl;
+  logic                           wr_irq_status;
+  logic                           wr_irq_enable;
+  logic                           wr_job_addr_lo;
+  logic                           wr_job_addr_hi;
+  logic                           wr_job_push;
+  logic                           wr_cpl_pop;
+  logic                           wr_mode_floor;
+  logic                           wr_alert_mode;
+  logic                           wr_alert_holdoff;
+  logic                           wr_fault_pop;
+  logic                           wr_cnt_clear;
+  logic                           wr_axi_attr;
+  logic         [           31:0] wr_byte_mask;
+
+  // Queues
+  logic                           job_fifo_valid;
+  job_t                           job_fifo_data;
+  logic         [    LEVEL_W-1:0] job_level;
+  logic                           job_pop;
+  job_t                           job_new;
+  logic                           push_try;
+  logic                           push_ok;
+  logic                           push_refused;
+  logic                           cpl_fifo_valid;
+  completion_t                    cpl_head;
+  logic         [    LEVEL_W-1:0] cpl_level;
+  logic                           cpl_room;
+  logic                           fault_fifo_valid;
+  fault_event_t                   fault_head;
+  logic         [    LEVEL_W-1:0] fault_level;
+  logic                           fault_pop;
+  logic                           fault_push;
+  logic                           fault_dropped;
+
+  // Queue flags read by the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           cpl_pop;
+  logic                           job_push_ready;
+  logic                           cpl_push_ready;
+  logic                           fault_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Events
+  logic         [      IRQ_W-1:0] irq_events;
+  logic         [  CNT_INC_W-1:0] cnt_inc          [NUM_CNT];
+  logic                           rad_alert_sync;
+  logic         [AXIL_DATA_W-1:0] rd_mux;
+  logic                           rd_mapped;
+
+  // Saturate a written mode to the build
+  function automatic mode_e sat_mode(input logic [1:0] value);
+    if (value >= 2'd2) begin
+      return ENABLE_TRIPLE ? MODE_TRIPLE : MODE_DUAL;
+    end
+    return mode_e'(value);
+  endfunction
+
+  // Merge written bytes under the strobes
+  function automatic logic [31:0] merge_bytes(input logic [31:0] old_value, input logic [31:0] data,
+                                              input logic [31:0] mask);
+    return (old_value & ~mask) | (data & mask);
+  endfunction
+
+  // AXI4-Lite handshakes
+  // Gate ready and valid with the reset itself. The ports are then quiet from the first cycle of a
+  // synchronous reset, and ready is open in the first cycle after it.
+  assign o_s_awready = i_rst_n && !aw_full_r && !bvalid_r;
+  assign o_s_wready = i_rst_n && !w_full_r && !bvalid_r;
+  assign o_s_arready = i_rst_n && !rd_pend_r && !rvalid_r;
+  assign o_s_bvalid = i_rst_n && bvalid_r;
+  assign o_s_bresp = bresp_r;
+  assign o_s_rvalid = i_rst_n && rvalid_r;
+  assign o_s_rdata = rdata_r;
+  assign o_s_rresp = rresp_r;
+
+  // Decode the held write
+  assign wr_en = aw_full_r && w_full_r;
+  assign wr_any_strb = |w_strb_r;
+  assign wr_ctrl = wr_en && (aw_word_r == REG_CTRL);
+  assign wr_irq_status = wr_en && (aw_word_r == REG_IRQ_STATUS);
+  assign wr_irq_enable = wr_en && (aw_word_r == REG_IRQ_ENABLE);
+  assign wr_job_addr_lo = wr_en && (aw_word_r == REG_JOB_ADDR_LO);
+  assign wr_job_addr_hi = wr_en && (aw_word_r == REG_JOB_ADDR_HI);
+  assign wr_job_push = wr_en && (aw_word_r == REG_JOB_PUSH) && wr_any_strb;
+  assign wr_cpl_pop = wr_en && (aw_word_r == REG_CPL_POP) && wr_any_strb;
+  assign wr_mode_floor = wr_en && (aw_word_r == REG_MODE_FLOOR) && w_strb_r[0];
+  assign wr_alert_mode = wr_en && (aw_word_r == REG_ALERT_MODE) && w_strb_r[0];
+  assign wr_alert_holdoff = wr_en && (aw_word_r == REG_ALERT_HOLDOFF);
+  assign wr_fault_pop = wr_en && (aw_word_r == REG_FAULT_POP) && wr_any_strb;
+  assign wr_axi_attr = wr_en && (aw_word_r == REG_AXI_ATTR);
+  assign wr_cnt_clear     = wr_en && (aw_word_r >= REG_CNT_FIRST)
+                            && (aw_word_r < REG_CNT_FIRST + REG_W'(NUM_CNT));
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      wr_byte_mask[8*b+:8] = {8{w_strb_r[b]}};
+    end
+  end
+
+  // Check the write offset against the map
+  always_comb begin
+    case (aw_word_r)
+      REG_ID, REG_CAPS, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_JOB_ADDR_LO,
+      REG_JOB_ADDR_HI, REG_JOB_PUSH, REG_CPL_STATUS, REG_CPL_INDEX, REG_CPL_ADDR_LO,
+      REG_CPL_ADDR_HI, REG_CPL_POP, REG_MODE_FLOOR, REG_ALERT_MODE, REG_ALERT_HOLDOFF,
+      REG_FAULT_INFO, REG_FAULT_TILE, REG_FAULT_POP, REG_ECC_ADDR, REG_AXI_ATTR, REG_PERF_JOB,
+      REG_PERF_LAYER:
+      wr_mapped = 1'b1;
+      default:
+      wr_mapped = (aw_word_r >= REG_CNT_FIRST) && (aw_word_r < REG_CNT_FIRST + REG_W'(NUM_CNT));
+    endcase
+  end
+
+  // Accept a push if a job leaves the full queue in the same cycle
+  assign job_pop = o_job_valid && i_job_ready;
+  assign push_try = wr_job_push;
+  assign push_ok      = push_try && (w_data_r[15:0] != '0)
+                        && ((job_level < LEVEL_W'(QUEUE_DEPTH)) || job_pop);
+  assign push_refused = push_try && !push_ok;
+
+  assign job_new.id = w_data_r[23:16];
+  assign job_new.count = w_data_r[15:0];
+  assign job_new.desc_addr = {job_addr_hi_r, job_addr_lo_r};
+
+  // Write channel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_full_r <= 1'b0;
+      w_full_r  <= 1'b0;
+      bvalid_r  <= 1'b0;
+      bresp_r   <= RESP_OKAY;
+    end else begin
+      if (wr_en) begin
+        aw_full_r <= 1'b0;
+        w_full_r  <= 1'b0;
+        bvalid_r  <= 1'b1;
+        bresp_r   <= (!wr_mapped || push_refused) ? RESP_SLVERR : RESP_OKAY;
+      end else begin
+        if (i_s_awvalid && o_s_awready) begin
+          aw_full_r <= 1'b1;
+        end
+        if (i_s_wvalid && o_s_wready) begin
+          w_full_r <= 1'b1;
+        end
+        if (bvalid_r && i_s_bready) begin
+          bvalid_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Held write address and data need no reset
+  always_ff @(posedge i_clk) begin
+    if (i_s_awvalid && o_s_awready) begin
+      aw_word_r <= i_s_awaddr[AXIL_ADDR_W-1:2];
+    end
+    if (i_s_wvalid && o_s_wready) begin
+      w_data_r <= i_s_wdata;
+      w_strb_r <= i_s_wstrb;
+    end
+  end
+
+  // Control, mode and attribute registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_enable_r   <= 1'b0;
+      ctrl_stop_r     <= 1'b0;
+      ctrl_replay_r   <= 1'b0;
+      resume_r        <= 1'b0;
+      flush_r         <= 1'b0;
+      irq_enable_r    <= '0;
+      job_addr_lo_r   <= '0;
+      job_addr_hi_r   <= '0;
+      floor_mode_r    <= MODE_PERF;
+      alert_mode_r    <= ALERT_MODE_RESET;
+      alert_holdoff_r <= HOLDOFF_RESET;
+      axi_attr_r      <= '0;
+    end else begin
+      resume_r <= wr_ctrl && w_data_r[8] && wr_any_strb;
+      flush_r  <= wr_ctrl && w_data_r[9] && wr_any_strb;
+      if (wr_ctrl && w_strb_r[0]) begin
+        ctrl_enable_r <= w_data_r[0];
+        ctrl_stop_r   <= w_data_r[1];
+        ctrl_replay_r <= w_data_r[2];
+      end
+      if (wr_irq_enable && w_strb_r[0]) begin
+        irq_enable_r <= w_data_r[IRQ_W-1:0];
+      end
+      if (wr_job_addr_lo) begin
+        job_addr_lo_r <= merge_bytes(job_addr_lo_r, w_data_r, wr_byte_mask);
+      end
+      if (wr_job_addr_hi && w_strb_r[0]) begin
+        job_addr_hi_r <= w_data_r[7:0];
+      end
+      if (wr_mode_floor) begin
+        floor_mode_r <= sat_mode(w_data_r[1:0]);
+      end
+      if (wr_alert_mode) begin
+        alert_mode_r <= sat_mode(w_data_r[1:0]);
+      end
+      if (wr_alert_holdoff) begin
+        alert_holdoff_r <= merge_bytes(alert_holdoff_r, w_data_r, wr_byte_mask);
+      end
+      if (wr_axi_attr) begin
+        axi_attr_r <=
+            merge_bytes({17'd0, axi_attr_r}, w_data_r, wr_byte_mask & 32'h0000_77FF) [14:0];
+      end
+    end
+  end
+
+  // Job queue, one entry above its depth so that a push can meet a pop when full
+  chw_fifo #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(QUEUE_DEPTH + 1)
+  ) u_job_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (wr_ctrl && w_data_r[9] && wr_any_strb),
+      .i_push_valid(push_ok),
+      .o_push_ready(job_push_ready),
+      .i_push_data (job_new),
+      .o_pop_valid (job_fifo_valid),
+      .i_pop_ready (i_job_ready && cpl_room),
+      .o_pop_data  (job_fifo_data),
+      .o_count     (job_level)
+  );
+
+  // Hold jobs back until the completion queue has room for the running job and the next
+  assign cpl_room    = (cpl_level + LEVEL_W'(busy_r)) < LEVEL_W'(QUEUE_DEPTH);
+  assign o_job_valid = job_fifo_valid && cpl_room;
+  assign o_job       = job_fifo_data;
 
   // Completion queue
-  input  logic                   i_cpl_valid,
-  input  completion_t            i_cpl,
+  assign cpl_pop     = wr_cpl_pop && cpl_fifo_valid;
 
-  // Block control
-  output logic                   o_enable,
-  output logic                   o_stop,
-  output logic                   o_resume,
-  output logic                   o_flush,
-  input  logic                   i_idle,
-  input  logic                   i_halted,
+  chw_fifo #(
+      .WIDTH($bits(completion_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_cpl_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(i_cpl_valid),
+      .o_push_ready(cpl_push_ready),
+      .i_push_data (i_cpl),
+      .o_pop_valid (cpl_fifo_valid),
+      .i_pop_ready (wr_cpl_pop),
+      .o_pop_data  (cpl_head),
+      .o_count     (cpl_level)
+  );
 
-  // Mode control
-  output mode_e                  o_floor_mode,
-  output mode_e                  o_alert_mode,
-  output logic [31:0]            o_alert_holdoff,
-  output logic                   o_layer_replay,
-  input  mode_e                  i_eff_mode,
+  // Fault record queue, one entry above its depth like the job queue
+  assign fault_pop     = wr_fault_pop && fault_fifo_valid;
+  assign fault_push    = i_fault_valid && ((fault_level < LEVEL_W'(QUEUE_DEPTH)) || fault_pop);
+  assign fault_dropped = i_fault_valid && !fault_push;
 
-  // AXI4 master attributes
-  output logic [3:0]             o_arcache,
-  output logic [3:0]             o_awcache,
-  output logic [2:0]             o_arprot,
-  output logic [2:0]             o_awprot,
+  chw_fifo #(
+      .WIDTH($bits(fault_event_t)),
+      .DEPTH(QUEUE_DEPTH + 1)
+  ) u_fault_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(fault_push),
+      .o_push_ready(fault_push_ready),
+      .i_push_data (i_fault),
+      .o_pop_valid (fault_fifo_valid),
+      .i_pop_ready (wr_fault_pop),
+      .o_pop_data  (fault_head),
+      .o_count     (fault_level)
+  );
 
-  // Events and measurements
-  input  ecc_event_t             i_ecc_event,
-  input  logic                   i_spad_init_done,
-  input  logic                   i_fault_valid,
-  input  fault_event_t           i_fault,
-  input  logic                   i_job_start,
-  input  logic                   i_layer_start,
-  input  logic                   i_layer_end
-);
+  // Collect interrupt events
+  always_comb begin
+    irq_events                    = '0;
+    irq_events[IRQ_JOB_DONE]      = i_cpl_valid && (i_cpl.status == STATUS_OK);
+    irq_events[IRQ_JOB_ABORT]     = i_cpl_valid && (i_cpl.status != STATUS_OK);
+    irq_events[IRQ_FAULT]         = i_fault_valid;
+    irq_events[IRQ_ECC_CORR]      = i_ecc_event.corrected;
+    irq_events[IRQ_ECC_UNCORR]    = i_ecc_event.uncorrectable;
+    irq_events[IRQ_QUEUE_REFUSED] = push_refused;
+  end
+
+  // Interrupt status, where an event wins over a clearing write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      irq_r        <= 1'b0;
+    end else begin
+      irq_status_r <= (irq_status_r & ~((wr_irq_status && w_strb_r[0]) ? w_data_r[IRQ_W-1:0] : '0))
+          | irq_events;
+      irq_r <= |(irq_status_r & irq_enable_r);
+    end
+  end
+
+  // Counter increments
+  always_comb begin
+    for (int i = 0; i < NUM_CNT; i++) begin
+      cnt_inc[i] = '0;
+    end
+    cnt_inc[CNT_ECC_CORR]      = CNT_INC_W'(i_ecc_event.corrected);
+    cnt_inc[CNT_ECC_UNCORR]    = CNT_INC_W'(i_ecc_event.uncorrectable);
+    cnt_inc[CNT_MISMATCH]      = i_fault_valid ? CNT_INC_W'(i_fault.extra) + 1'b1 : '0;
+    cnt_inc[CNT_QUEUE_REFUSED] = CNT_INC_W'(push_refused);
+    cnt_inc[CNT_FAULT_DROPPED] = CNT_INC_W'(fault_dropped);
+  end
+
+  // Saturating counters. A clearing write keeps the event of its own cycle.
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_CNT; i++) begin
+      if (!i_rst_n) begin
+        cnt_r[i] <= '0;
+      end else if (wr_cnt_clear && (aw_word_r == REG_CNT_FIRST + REG_W'(i))) begin
+        cnt_r[i] <= 32'(cnt_inc[i]);
+      end else begin
+        cnt_r[i] <= sat_add(cnt_r[i], cnt_inc[i]);
+      end
+    end
+  end
+
+  // Add with saturation at the 32-bit maximum
+  function automatic logic [31:0] sat_add(input logic [31:0] value,
+                                          input logic [CNT_INC_W-1:0] inc);
+    logic [32:0] sum;
+    sum = {1'b0, value} + 33'(inc);
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  // ECC address and error pulses
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_uncorr_r <= 1'b0;
+      ecc_addr_r   <= '0;
+      err_corr_r   <= 1'b0;
+      err_uncorr_r <= 1'b0;
+    end else begin
+      if (i_ecc_event.corrected || i_ecc_event.uncorrectable) begin
+        ecc_uncorr_r <= i_ecc_event.uncorrectable;
+        ecc_addr_r   <= i_ecc_event.addr;
+      end
+      err_corr_r   <= i_ecc_event.corrected;
+      err_uncorr_r <= i_ecc_event.uncorrectable;
+    end
+  end
+
+  // Job busy and cycle measurements
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r         <= 1'b0;
+      job_timing_r   <= 1'b0;
+      job_cycles_r   <= '0;
+      perf_job_r     <= '0;
+      layer_timing_r <= 1'b0;
+      layer_cycles_r <= '0;
+      perf_layer_r   <= '0;
+    end else begin
+      if (job_pop) begin
+        busy_r <= 1'b1;
+      end else if (i_cpl_valid) begin
+        busy_r <= 1'b0;
+      end
+
+      if (i_job_start) begin
+        job_timing_r <= 1'b1;
+        job_cycles_r <= 32'd1;
+      end else if (i_cpl_valid) begin
+        job_timing_r <= 1'b0;
+        perf_job_r   <= job_timing_r ? job_cycles_r : '0;
+      end else if (job_timing_r && (job_cycles_r != '1)) begin
+        job_cycles_r <= job_cycles_r + 1'b1;
+      end
+
+      if (i_layer_start) begin
+        layer_timing_r <= 1'b1;
+        layer_cycles_r <= 32'd1;
+      end else if (i_layer_end && layer_timing_r) begin
+        layer_timing_r <= 1'b0;
+        perf_layer_r   <= layer_cycles_r;
+      end else if (layer_timing_r && (layer_cycles_r != '1)) begin
+        layer_cycles_r <= layer_cycles_r + 1'b1;
+      end
+    end
+  end
+
+  // Radiation alert synchronizer
+  chw_sync2 #(
+      .WIDTH(1)
+  ) u_alert_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_rad_alert),
+      .o_sync (rad_alert_sync)
+  );
+
+  // Read multiplexer
+  always_comb begin
+    rd_mux    = '0;
+    rd_mapped = 1'b1;
+    case (rd_word_r)
+      REG_ID: rd_mux = BLOCK_ID;
+      REG_CAPS: begin
+        rd_mux[7:0]   = 8'(N);
+        rd_mux[8]     = ENABLE_TRIPLE;
+        rd_mux[9]     = ENABLE_INT4;
+        rd_mux[10]    = ENABLE_DEPTHWISE;
+        rd_mux[19:16] = 4'(HOLD_SLOTS);
+        rd_mux[23:20] = 4'(QUEUE_DEPTH);
+      end
+      REG_CTRL: rd_mux[2:0] = {ctrl_replay_r, ctrl_stop_r, ctrl_enable_r};
+      REG_STATUS: begin
+        rd_mux[0]     = i_idle;
+        rd_mux[1]     = i_halted;
+        rd_mux[2]     = i_spad_init_done;
+        rd_mux[3]     = rad_alert_sync;
+        rd_mux[5:4]   = i_eff_mode;
+        rd_mux[6]     = busy_r;
+        rd_mux[11:8]  = 4'(job_level);
+        rd_mux[15:12] = 4'(cpl_level);
+        rd_mux[19:16] = 4'(fault_level);
+      end
+      REG_IRQ_STATUS: rd_mux[IRQ_W-1:0] = irq_status_r;
+      REG_IRQ_ENABLE: rd_mux[IRQ_W-1:0] = irq_enable_r;
+      REG_JOB_ADDR_LO: rd_mux = job_addr_lo_r;
+      REG_JOB_ADDR_HI: rd_mux[7:0] = job_addr_hi_r;
+      REG_CPL_STATUS: begin
+        if (cpl_fifo_valid) begin
+          rd_mux[31]    = 1'b1;
+          rd_mux[23:16] = cpl_head.id;
+          rd_mux[3:0]   = cpl_head.status;
+        end
+      end
+      REG_CPL_INDEX: rd_mux[15:0] = cpl_fifo_valid ? cpl_head.desc_index : '0;
+      REG_CPL_ADDR_LO: rd_mux = cpl_fifo_valid ? cpl_head.fail_addr[31:0] : '0;
+      REG_CPL_ADDR_HI: rd_mux[7:0] = cpl_fifo_valid ? cpl_head.fail_addr[39:32] : '0;
+      REG_MODE_FLOOR: rd_mux[1:0] = floor_mode_r;
+      REG_ALERT_MODE: rd_mux[1:0] = alert_mode_r;
+      REG_ALERT_HOLDOFF: rd_mux = alert_holdoff_r;
+      REG_FAULT_INFO: begin
+        if (fault_fifo_valid) begin
+          rd_mux[31]    = 1'b1;
+          rd_mux[17:16] = fault_head.mode;
+          rd_mux[15:10] = fault_head.extra;
+          rd_mux[9:5]   = fault_head.col;
+          rd_mux[4:0]   = fault_head.row;
+        end
+      end
+      REG_FAULT_TILE: begin
+        if (fault_fifo_valid) begin
+          rd_mux = {fault_head.layer_id, fault_head.seq};
+        end
+      end
+      REG_ECC_ADDR: begin
+        rd_mux[31]   = ecc_uncorr_r;
+        rd_mux[16:0] = ecc_addr_r;
+      end
+      REG_AXI_ATTR: rd_mux[14:0] = axi_attr_r;
+      REG_PERF_JOB: rd_mux = perf_job_r;
+      REG_PERF_LAYER: rd_mux = perf_layer_r;
+      REG_JOB_PUSH, REG_CPL_POP, REG_FAULT_POP: rd_mux = '0;
+      default: begin
+        rd_mapped = 1'b0;
+        for (int i = 0; i < NUM_CNT; i++) begin
+          if (rd_word_r == REG_CNT_FIRST + REG_W'(i)) begin
+            rd_mux    = cnt_r[i];
+            rd_mapped = 1'b1;
+          end
+        end
+      end
+    endcase
+  end
+
+  // Read channel, address registered before the multiplexer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_pend_r <= 1'b0;
+      rvalid_r  <= 1'b0;
+      rresp_r   <= RESP_OKAY;
+    end else begin
+      if (i_s_arvalid && o_s_arready) begin
+        rd_pend_r <= 1'b1;
+      end else if (rd_pend_r) begin
+        rd_pend_r <= 1'b0;
+        rvalid_r  <= 1'b1;
+        rresp_r   <= rd_mapped ? RESP_OKAY : RESP_SLVERR;
+      end else if (rvalid_r && i_s_rready) begin
+        rvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Read address and data need no reset
+  always_ff @(posedge i_clk) begin
+    if (i_s_arvalid && o_s_arready) begin
+      rd_word_r <= i_s_araddr[AXIL_ADDR_W-1:2];
+    end
+    if (rd_pend_r) begin
+      rdata_r <= rd_mux;
+    end
+  end
+
+  // Outputs
+  assign o_irq               = i_rst_n && irq_r;
+  assign o_err_correctable   = i_rst_n && err_corr_r;
+  assign o_err_uncorrectable = i_rst_n && err_uncorr_r;
+  assign o_rad_alert         = rad_alert_sync;
+  assign o_enable            = ctrl_enable_r;
+  assign o_stop              = ctrl_stop_r;
+  assign o_resume            = resume_r;
+  assign o_flush             = flush_r;
+  assign o_floor_mode        = floor_mode_r;
+  assign o_alert_mode        = alert_mode_r;
+  assign o_alert_holdoff     = alert_holdoff_r;
+  assign o_layer_replay      = ctrl_replay_r;
+  assign o_arcache           = axi_attr_r[3:0];
+  assign o_awcache           = axi_attr_r[7:4];
+  assign o_arprot            = axi_attr_r[10:8];
+  assign o_awprot            = axi_attr_r[14:12];
+
+`ifndef SYNTHESIS
+  // AXI4-Lite response stability
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bvalid_r && !i_s_bready |=> bvalid_r && $stable(
+      bresp_r
+  ));
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rvalid_r && !i_s_rready |=> rvalid_r && $stable(
+      rdata_r
+  ) && $stable(
+      rresp_r
+  ));
+
+  // One write and one read at a time
+  a_no_aw_while_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bvalid_r |-> !o_s_awready && !o_s_wready);
+  a_no_ar_while_r :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rvalid_r || rd_pend_r) |-> !o_s_arready);
+
+  // Queue levels
+  a_job_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_level <= LEVEL_W'(QUEUE_DEPTH));
+  a_fault_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fault_level <= LEVEL_W'(QUEUE_DEPTH));
+  a_job_push_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_ok |-> job_push_ready);
+  a_fault_push_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fault_push |-> fault_push_ready);
+  a_cpl_push_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |-> cpl_push_ready);
+  a_cpl_never_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpl_valid |-> (cpl_level < LEVEL_W'(QUEUE_DEPTH)) || cpl_pop);
+  a_cpl_only_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |-> busy_r);
+  a_job_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_pop |-> !busy_r || i_cpl_valid);
+
+  // Interrupt follows status and enable by one cycle
+  a_irq_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_irq == $past(
+      |(irq_status_r & irq_enable_r)
+  ));
+
+  // Modes stay encodable
+  a_modes_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (floor_mode_r != 2'd3) && (alert_mode_r != 2'd3)
+    && (ENABLE_TRIPLE || ((floor_mode_r != MODE_TRIPLE) && (alert_mode_r != MODE_TRIPLE))));
+`endif
 
 endmodule

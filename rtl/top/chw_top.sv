@@ -186,6 +186,7 @@ module chw_top
 
   // Control interface
   chw_ctrl #(
+    .N                (N),
     .ENABLE_TRIPLE    (ENABLE_TRIPLE),
     .ENABLE_INT4      (ENABLE_INT4),
     .ENABLE_DEPTHWISE (ENABLE_DEPTHWISE)

@@ -1,0 +1,5 @@
+rtl/pkg/chw_pkg.sv
+rtl/common/chw_fifo.sv
+rtl/cmd/chw_cmd_decode.sv
+rtl/cmd/chw_cmd.sv
+dv/unit/cmd/tb.sv

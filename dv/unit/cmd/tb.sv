@@ -1,0 +1,1396 @@
+// Command processor unit testbench
+
+module tb;
+  import chw_pkg::*;
+
+  parameter bit ENABLE_TRIPLE = 1'b1;
+  parameter bit ENABLE_INT4 = 1'b1;
+  parameter bit ENABLE_DEPTHWISE = 1'b1;
+
+  // The depthwise engine is not in this build, so every DWCONV is refused
+  localparam bit DW_ACCEPTED = 1'b0;
+  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int JOB_TIMEOUT = 40000;
+
+  // Injected fault kinds
+  typedef enum int {
+    INJ_NONE,
+    INJ_DESC,
+    INJ_FETCH,
+    INJ_XFER_ERROR,
+    INJ_XFER_POISON,
+    INJ_COMPUTE_POISON,
+    INJ_RANGE_LAYER,
+    INJ_RANGE_XFER
+  } inject_e;
+
+  // Descriptor fields as the specification lists them
+  typedef struct {
+    int unsigned opcode;
+    bit          wait_flag;
+    int unsigned min_mode;
+    bit          int4;
+    int unsigned layer_id;
+    logic [39:0] mem_addr;
+    int unsigned spad_addr;
+    int unsigned run_bytes;
+    int unsigned count1;
+    int unsigned count2;
+    int unsigned mem_stride1;
+    int unsigned mem_stride2;
+    int unsigned spad_stride1;
+    int unsigned spad_stride2;
+    int unsigned in_base;
+    int unsigned in_h;
+    int unsigned in_w;
+    int unsigned in_row_pitch;
+    int unsigned in_pitch;
+    int unsigned c_in;
+    int unsigned kh;
+    int unsigned kw;
+    bit          stride2;
+    int unsigned pad_top;
+    int unsigned pad_bottom;
+    int unsigned pad_left;
+    int unsigned pad_right;
+    int unsigned pad_value;
+    int unsigned out_h;
+    int unsigned out_w;
+    int unsigned c_out;
+    int unsigned wgt_base;
+    int unsigned wgt_pitch;
+    int unsigned out_base;
+    int unsigned out_pitch;
+    int unsigned out_row_pitch;
+    int unsigned param_base;
+    int unsigned out_zp;
+    int unsigned clamp_lo;
+    int unsigned clamp_hi;
+    int unsigned out_fmt;
+    int unsigned pool;
+    bit          pool3;
+    bit          pool_stride2;
+    bit          res_en;
+    logic [31:0] spare;
+  } desc_t;
+
+  // One job as the test builds it
+  typedef struct {
+    job_t        job;
+    inject_e     inject;
+    int          inject_idx;
+    logic [39:0] inject_addr;
+  } job_plan_t;
+
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic                          job_valid = 1'b0;
+  job_t                          job_in = '0;
+  logic                          job_ready;
+  logic                          cpl_valid;
+  completion_t                   cpl;
+  logic                          enable = 1'b1;
+  logic                          stop = 1'b0;
+  logic                          resume = 1'b0;
+  logic                          flush = 1'b0;
+  logic                          idle;
+  logic                          halted;
+  logic                          init_done = 1'b1;
+  mode_e                         floor_mode = MODE_PERF;
+  mode_e                         alert_mode = MODE_TRIPLE;
+  logic         [          31:0] alert_holdoff = 32'd20;
+  logic                          layer_replay = 1'b0;
+  logic                          rad_alert = 1'b0;
+  mode_e                         eff_mode;
+  logic                          job_start_evt;
+  logic                          layer_start_evt;
+  logic                          layer_end_evt;
+  logic                          fetch_valid;
+  fetch_req_t                    fetch;
+  logic                          fetch_ready;
+  logic                          fetch_ready_rand = 1'b0;
+  logic                          beat_valid = 1'b0;
+  logic         [AXI_DATA_W-1:0] beat = '0;
+  logic                          beat_last = 1'b0;
+  logic                          beat_error = 1'b0;
+  logic                          xfer_valid;
+  xfer_t                         xfer;
+  logic                          xfer_ready = 1'b0;
+  logic                          xfer_done = 1'b0;
+  xfer_result_t                  xfer_result = '0;
+  logic                          dma_stop;
+  logic                          dma_idle;
+  layer_cfg_t                    layer_cfg;
+  logic                          layer_start;
+  logic                          layer_abort;
+  mode_e                         tile_mode;
+  logic                          layer_done = 1'b0;
+  logic                          compute_idle;
+  logic                          compute_poison = 1'b0;
+  logic                          range_error = 1'b0;
+
+  longint                        cycle = 0;
+  int                            pass_count = 0;
+  int                            fail_count = 0;
+
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  chw_cmd #(
+      .ENABLE_TRIPLE   (ENABLE_TRIPLE),
+      .ENABLE_INT4     (ENABLE_INT4),
+      .ENABLE_DEPTHWISE(ENABLE_DEPTHWISE)
+  ) dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_job_valid       (job_valid),
+      .i_job             (job_in),
+      .o_job_ready       (job_ready),
+      .o_cpl_valid       (cpl_valid),
+      .o_cpl             (cpl),
+      .i_enable          (enable),
+      .i_stop            (stop),
+      .i_resume          (resume),
+      .i_flush           (flush),
+      .o_idle            (idle),
+      .o_halted          (halted),
+      .i_spad_init_done  (init_done),
+      .i_floor_mode      (floor_mode),
+      .i_alert_mode      (alert_mode),
+      .i_alert_holdoff   (alert_holdoff),
+      .i_layer_replay    (layer_replay),
+      .i_rad_alert       (rad_alert),
+      .o_eff_mode        (eff_mode),
+      .o_job_start       (job_start_evt),
+      .o_layer_start_evt (layer_start_evt),
+      .o_layer_end_evt   (layer_end_evt),
+      .o_fetch_valid     (fetch_valid),
+      .o_fetch           (fetch),
+      .i_fetch_ready     (fetch_ready),
+      .i_fetch_beat_valid(beat_valid),
+      .i_fetch_beat      (beat),
+      .i_fetch_beat_last (beat_last),
+      .i_fetch_beat_error(beat_error),
+      .o_xfer_valid      (xfer_valid),
+      .o_xfer            (xfer),
+      .i_xfer_ready      (xfer_ready),
+      .i_xfer_done       (xfer_done),
+      .i_xfer_result     (xfer_result),
+      .o_dma_stop        (dma_stop),
+      .i_dma_idle        (dma_idle),
+      .o_layer_cfg       (layer_cfg),
+      .o_layer_start     (layer_start),
+      .o_layer_abort     (layer_abort),
+      .o_tile_mode       (tile_mode),
+      .i_layer_done      (layer_done),
+      .i_compute_idle    (compute_idle),
+      .i_compute_poison  (compute_poison),
+      .i_spad_range_error(range_error)
+  );
+
+  // Checks
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      pass_count++;
+    end else begin
+      fail_count++;
+      $error("FAIL %s", what);
+    end
+  endtask
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("FAIL watchdog expired");
+    $display("%0d passed, %0d failed", pass_count, fail_count + 1);
+    $finish;
+  end
+
+  // Descriptor memory, one 32-byte beat per entry
+  logic      [255:0] memory            [logic [39:0]];
+  desc_t             desc_at           [logic [39:0]];
+
+  // Job in progress, as the test side sees it
+  job_plan_t         plan_queue        [$];
+  job_plan_t         cur;
+  bit                cur_valid = 1'b0;
+  desc_t             cur_descs         [$];
+  int                next_start;
+  logic      [ 39:0] fetch_error_burst;
+  bit                fetch_error_seen;
+
+  // Reference checks of a descriptor
+  function automatic bit desc_valid(input desc_t d);
+    int unsigned stride;
+    int unsigned size;
+    bit is_xfer = (d.opcode == 1 || d.opcode == 2);
+    bit is_layer = (d.opcode == 3 || d.opcode == 4);
+    if (!(is_xfer || is_layer)) return 1'b0;
+    if (d.min_mode == 3) return 1'b0;
+    if (d.int4 && !ENABLE_INT4) return 1'b0;
+    if (d.opcode == 4 && !(ENABLE_DEPTHWISE && DW_ACCEPTED)) return 1'b0;
+    if (is_xfer) return d.run_bytes != 0 && d.count1 != 0 && d.count2 != 0;
+    stride = d.stride2 ? 2 : 1;
+    if (d.kh < 1 || d.kh > 7 || d.kw < 1 || d.kw > 7) return 1'b0;
+    if (d.in_h == 0 || d.in_w == 0 || d.c_in == 0 || d.c_out == 0 || d.out_h == 0 || d.out_w == 0)
+      return 1'b0;
+    if (d.in_h + d.pad_top + d.pad_bottom < d.kh) return 1'b0;
+    if (d.in_w + d.pad_left + d.pad_right < d.kw) return 1'b0;
+    if (d.out_h != (d.in_h + d.pad_top + d.pad_bottom - d.kh) / stride + 1) return 1'b0;
+    if (d.out_w != (d.in_w + d.pad_left + d.pad_right - d.kw) / stride + 1) return 1'b0;
+    if (d.in_base % 8 != 0 || d.in_pitch % 8 != 0 || d.in_row_pitch % 8 != 0 || d.wgt_base % 8 != 0
+        || d.wgt_pitch % 8 != 0 || d.out_base % 8 != 0 || d.out_pitch % 8 != 0
+        || d.out_row_pitch % 8 != 0 || d.param_base % 8 != 0)
+      return 1'b0;
+    if (d.out_fmt == 3 || d.pool == 3) return 1'b0;
+    if (d.out_fmt == 2 && (d.pool != 0 || d.res_en)) return 1'b0;
+    size = d.pool3 ? 3 : 2;
+    if (d.pool != 0 && (d.out_h < size || d.out_w < size || d.out_w > 256)) return 1'b0;
+    if (d.opcode == 4 && (d.kh != 3 || d.kw != 3 || d.int4 || d.c_out != d.c_in)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Pack a descriptor into its 16 words
+  function automatic logic [511:0] pack(input desc_t d);
+    logic [31:0] w[16];
+    logic [511:0] bits;
+    foreach (w[i]) w[i] = '0;
+    w[0] = {16'(d.layer_id), 8'(d.spare), d.int4, 2'(d.min_mode), d.wait_flag, 4'(d.opcode)};
+    if (d.opcode == 1 || d.opcode == 2) begin
+      w[1]  = d.mem_addr[31:0];
+      w[2]  = {d.spare[23:0], d.mem_addr[39:32]};
+      w[3]  = {d.spare[11:0], 20'(d.spad_addr)};
+      w[4]  = {d.spare[11:0], 20'(d.run_bytes)};
+      w[5]  = {16'(d.count2), 16'(d.count1)};
+      w[6]  = d.mem_stride1;
+      w[7]  = d.mem_stride2;
+      w[8]  = {12'd0, 20'(d.spad_stride1)};
+      w[9]  = {12'd0, 20'(d.spad_stride2)};
+      w[15] = d.spare;
+    end else begin
+      w[1] = 32'(d.in_base);
+      w[2] = {6'd0, 10'(d.in_w), 6'd0, 10'(d.in_h)};
+      w[3] = 32'(d.in_row_pitch);
+      w[4] = {4'd0, 12'(d.c_in), 16'(d.in_pitch)};
+      w[5] = {
+        8'd0,
+        8'(d.pad_value),
+        2'(d.pad_right),
+        2'(d.pad_left),
+        2'(d.pad_bottom),
+        2'(d.pad_top),
+        1'b0,
+        d.stride2,
+        3'(d.kw),
+        3'(d.kh)
+      };
+      w[6] = {6'd0, 10'(d.out_w), 6'd0, 10'(d.out_h)};
+      w[7] = 32'(d.c_out);
+      w[8] = 32'(d.wgt_base);
+      w[9] = 32'(d.wgt_pitch);
+      w[10] = 32'(d.out_base);
+      w[11] = 32'(d.out_pitch);
+      w[12] = 32'(d.out_row_pitch);
+      w[13] = 32'(d.param_base);
+      w[14] = {
+        1'b0,
+        d.res_en,
+        d.pool_stride2,
+        d.pool3,
+        2'(d.pool),
+        2'(d.out_fmt),
+        8'(d.clamp_hi),
+        8'(d.clamp_lo),
+        8'(d.out_zp)
+      };
+      w[15] = d.spare;
+    end
+    foreach (w[i]) bits[32*i+:32] = w[i];
+    return bits;
+  endfunction
+
+  function automatic xfer_t expect_xfer(input desc_t d);
+    xfer_t x;
+    x.store        = (d.opcode == 2);
+    x.mem_addr     = d.mem_addr;
+    x.spad_addr    = 20'(d.spad_addr);
+    x.run_bytes    = 20'(d.run_bytes);
+    x.count1       = 16'(d.count1);
+    x.count2       = 16'(d.count2);
+    x.mem_stride1  = d.mem_stride1;
+    x.mem_stride2  = d.mem_stride2;
+    x.spad_stride1 = 20'(d.spad_stride1);
+    x.spad_stride2 = 20'(d.spad_stride2);
+    return x;
+  endfunction
+
+  function automatic mode_e build_mode(input int unsigned mode);
+    if (mode >= 2) return ENABLE_TRIPLE ? MODE_TRIPLE : MODE_DUAL;
+    return mode_e'(mode);
+  endfunction
+
+  function automatic layer_cfg_t expect_layer(input desc_t d);
+    layer_cfg_t c;
+    c.depthwise     = (d.opcode == 4);
+    c.int4          = d.int4;
+    c.min_mode      = build_mode(d.min_mode);
+    c.layer_id      = 16'(d.layer_id);
+    c.in_base       = 20'(d.in_base);
+    c.in_h          = 10'(d.in_h);
+    c.in_w          = 10'(d.in_w);
+    c.in_row_pitch  = 20'(d.in_row_pitch);
+    c.in_pitch      = 16'(d.in_pitch);
+    c.c_in          = 12'(d.c_in);
+    c.kh            = 3'(d.kh);
+    c.kw            = 3'(d.kw);
+    c.stride2       = d.stride2;
+    c.pad_top       = 2'(d.pad_top);
+    c.pad_bottom    = 2'(d.pad_bottom);
+    c.pad_left      = 2'(d.pad_left);
+    c.pad_right     = 2'(d.pad_right);
+    c.pad_value     = 8'(d.pad_value);
+    c.out_h         = 10'(d.out_h);
+    c.out_w         = 10'(d.out_w);
+    c.c_out         = 12'(d.c_out);
+    c.wgt_base      = 20'(d.wgt_base);
+    c.wgt_pitch     = 20'(d.wgt_pitch);
+    c.out_base      = 20'(d.out_base);
+    c.out_pitch     = 16'(d.out_pitch);
+    c.out_row_pitch = 20'(d.out_row_pitch);
+    c.param_base    = 20'(d.param_base);
+    c.out_zp        = 8'(d.out_zp);
+    c.clamp_lo      = 8'(d.clamp_lo);
+    c.clamp_hi      = 8'(d.clamp_hi);
+    c.out_fmt       = out_fmt_e'(d.out_fmt);
+    c.pool          = pool_e'(d.pool);
+    c.pool3         = d.pool3;
+    c.pool_stride2  = d.pool_stride2;
+    c.res_en        = d.res_en;
+    return c;
+  endfunction
+
+  // Random valid descriptors
+  function automatic desc_t rand_xfer(input bit store);
+    desc_t d;
+    d              = '{default: 0};
+    d.opcode       = store ? 2 : 1;
+    d.wait_flag    = ($urandom_range(0, 3) == 0);
+    d.min_mode     = $urandom_range(0, 2);
+    d.layer_id     = $urandom_range(0, 65535);
+    d.mem_addr     = {8'($urandom), 32'($urandom)};
+    d.spad_addr    = $urandom_range(0, 20'hFFFFF);
+    d.run_bytes    = $urandom_range(1, 20'hFFFFF);
+    d.count1       = $urandom_range(1, 65535);
+    d.count2       = $urandom_range(1, 65535);
+    d.mem_stride1  = $urandom;
+    d.mem_stride2  = $urandom;
+    d.spad_stride1 = $urandom_range(0, 20'hFFFFF);
+    d.spad_stride2 = $urandom_range(0, 20'hFFFFF);
+    d.spare        = $urandom;
+    return d;
+  endfunction
+
+  function automatic desc_t rand_conv();
+    desc_t d;
+    int unsigned stride;
+    d = '{default: 0};
+    d.opcode = 3;
+    d.wait_flag = ($urandom_range(0, 3) == 0);
+    d.min_mode = $urandom_range(0, 2);
+    d.int4 = ENABLE_INT4 && ($urandom_range(0, 3) == 0);
+    d.layer_id = $urandom_range(0, 65535);
+    d.kh = $urandom_range(1, 7);
+    d.kw = $urandom_range(1, 7);
+    d.stride2 = $urandom_range(0, 1);
+    d.pad_top = $urandom_range(0, 3);
+    d.pad_bottom = $urandom_range(0, 3);
+    d.pad_left = $urandom_range(0, 3);
+    d.pad_right = $urandom_range(0, 3);
+    d.in_h = $urandom_range((d.kh > d.pad_top + d.pad_bottom) ? d.kh - d.pad_top - d.pad_bottom : 1,
+                            1017);
+    d.in_w = $urandom_range((d.kw > d.pad_left + d.pad_right) ? d.kw - d.pad_left - d.pad_right : 1,
+                            1017);
+    stride = d.stride2 ? 2 : 1;
+    d.out_h = (d.in_h + d.pad_top + d.pad_bottom - d.kh) / stride + 1;
+    d.out_w = (d.in_w + d.pad_left + d.pad_right - d.kw) / stride + 1;
+    d.c_in = $urandom_range(1, 4095);
+    d.c_out = $urandom_range(1, 4095);
+    d.in_base = 8 * $urandom_range(0, 131071);
+    d.in_row_pitch = 8 * $urandom_range(0, 131071);
+    d.in_pitch = 8 * $urandom_range(0, 8191);
+    d.wgt_base = 8 * $urandom_range(0, 131071);
+    d.wgt_pitch = 8 * $urandom_range(0, 131071);
+    d.out_base = 8 * $urandom_range(0, 131071);
+    d.out_pitch = 8 * $urandom_range(0, 8191);
+    d.out_row_pitch = 8 * $urandom_range(0, 131071);
+    d.param_base = 8 * $urandom_range(0, 131071);
+    d.pad_value = $urandom_range(0, 255);
+    d.out_zp = $urandom_range(0, 255);
+    d.clamp_lo = $urandom_range(0, 255);
+    d.clamp_hi = $urandom_range(0, 255);
+    d.out_fmt = $urandom_range(0, 2);
+    d.pool = (d.out_fmt == 2) ? 0 : $urandom_range(0, 2);
+    d.pool3 = $urandom_range(0, 1);
+    d.pool_stride2 = $urandom_range(0, 1);
+    d.res_en = (d.out_fmt != 2) && $urandom_range(0, 1);
+    if (d.pool != 0 && (d.out_h < (d.pool3 ? 3 : 2) || d.out_w < (d.pool3 ? 3 : 2) || d.out_w > 256)) begin
+      d.pool = 0;
+    end
+    d.spare = $urandom;
+    return d;
+  endfunction
+
+  localparam int NUM_RULES = 40;
+
+  // Break one validation rule of a valid descriptor
+  function automatic desc_t break_rule(input int rule);
+    desc_t d;
+    d = (rule >= 5 && rule <= 7) ? rand_xfer($urandom_range(0, 1)) : rand_conv();
+    case (rule)
+      0:  d.opcode = 0;
+      1:  d.opcode = $urandom_range(5, 15);
+      2:  d.min_mode = 3;
+      3: begin
+        d.int4 = 1'b1;
+        if (ENABLE_INT4) d.opcode = 4;
+      end
+      4:  d.opcode = 4;
+      5:  d.run_bytes = 0;
+      6:  d.count1 = 0;
+      7:  d.count2 = 0;
+      8:  d.kh = 0;
+      9:  d.kw = 0;
+      10: d.in_h = 0;
+      11: d.in_w = 0;
+      12: d.c_in = 0;
+      13: d.c_out = 0;
+      14: d.out_h = 0;
+      15: d.out_w = 0;
+      16: begin
+        d.kh = 7;
+        d.pad_top = 1;
+        d.pad_bottom = 2;
+        d.in_h = $urandom_range(1, 3);
+        d.out_h = 1;
+      end
+      17: begin
+        d.kw = 6;
+        d.pad_left = 0;
+        d.pad_right = 0;
+        d.in_w = $urandom_range(1, 5);
+        d.out_w = 1;
+      end
+      18: d.out_h = (d.out_h == 1023) ? d.out_h - 1 : d.out_h + 1;
+      19: d.out_w = (d.out_w > 1) ? d.out_w - 1 : d.out_w + 1;
+      20: d.in_base += $urandom_range(1, 7);
+      21: d.in_pitch = (d.in_pitch & 16'hFFF8) + $urandom_range(1, 7);
+      22: d.in_row_pitch += $urandom_range(1, 7);
+      23: d.wgt_base += $urandom_range(1, 7);
+      24: d.wgt_pitch += $urandom_range(1, 7);
+      25: d.out_base += $urandom_range(1, 7);
+      26: d.out_pitch = (d.out_pitch & 16'hFFF8) + $urandom_range(1, 7);
+      27: d.out_row_pitch += $urandom_range(1, 7);
+      28: d.param_base += $urandom_range(1, 7);
+      29: d.out_fmt = 3;
+      30: d.pool = 3;
+      31: begin
+        d.out_fmt = 2;
+        d.res_en = 1'b0;
+        d.pool = $urandom_range(1, 2);
+      end
+      32: begin
+        d.out_fmt = 2;
+        d.pool = 0;
+        d.res_en = 1'b1;
+      end
+      33: begin
+        d.out_fmt = 0;
+        d.pool = 1;
+        d.pool3 = 1'b1;
+        d.kh = 3;
+        d.stride2 = 0;
+        d.pad_top = 0;
+        d.pad_bottom = 0;
+        d.in_h = $urandom_range(3, 4);
+        d.out_h = d.in_h - 2;
+      end
+      34: begin
+        d.out_fmt = 1;
+        d.pool = 2;
+        d.pool3 = 1'b0;
+        d.kw = 2;
+        d.stride2 = 0;
+        d.pad_left = 0;
+        d.pad_right = 0;
+        d.in_w = 2;
+        d.out_w = 1;
+      end
+      35: begin
+        d.out_fmt = 0;
+        d.pool = 1;
+        d.kw = 1;
+        d.stride2 = 0;
+        d.pad_left = 0;
+        d.pad_right = 0;
+        d.in_w = $urandom_range(257, 1000);
+        d.out_w = d.in_w;
+      end
+      36: begin
+        d.opcode = 4;
+        d.kh = 5;
+      end
+      37: begin
+        d.opcode = 4;
+        d.c_out  = d.c_in + 1;
+      end
+      38: begin
+        d.opcode = 4;
+        d.int4   = 1'b1;
+      end
+      default: begin
+        d.min_mode = 3;
+        d.opcode   = 2;
+      end
+    endcase
+    return d;
+  endfunction
+
+  // Place a job in memory
+  function automatic logic [39:0] place_job(input desc_t descs[$], input bit near_page_end);
+    logic [39:0] base;
+    base = {8'($urandom), 32'($urandom)} & 40'hFF_FFFF_F000;
+    if (near_page_end) base += 40'h1000 - 64 * $urandom_range(1, 5);
+    else base += 64 * $urandom_range(0, 63);
+    foreach (descs[i]) begin
+      logic [511:0] bits = pack(descs[i]);
+      logic [ 39:0] addr = base + 64 * i;
+      memory[addr] = bits[255:0];
+      memory[addr+32] = bits[511:256];
+      desc_at[addr] = descs[i];
+    end
+    return base;
+  endfunction
+
+  // Expected completion of the current job
+  function automatic completion_t expect_cpl();
+    completion_t c;
+    c.id = cur.job.id;
+    c.fail_addr = '0;
+    c.desc_index = 16'(cur.inject_idx);
+    case (cur.inject)
+      INJ_NONE: begin
+        c.status = STATUS_OK;
+        c.desc_index = 16'(cur.job.count - 1);
+      end
+      INJ_DESC: begin
+        c.status = STATUS_DESC_ERROR;
+        c.fail_addr = cur.job.desc_addr + 64 * cur.inject_idx;
+      end
+      INJ_FETCH: begin
+        c.status = STATUS_BUS_ERROR;
+        c.fail_addr = fetch_error_burst;
+      end
+      INJ_XFER_ERROR: begin
+        c.status = STATUS_BUS_ERROR;
+        c.fail_addr = cur.inject_addr;
+      end
+      INJ_XFER_POISON: begin
+        c.status = STATUS_POISON;
+        c.fail_addr = cur.inject_addr;
+      end
+      INJ_COMPUTE_POISON: c.status = STATUS_POISON;
+      default: c.status = STATUS_RANGE_ERROR;
+    endcase
+    return c;
+  endfunction
+
+  // DMA behaviour: descriptor reads
+  typedef struct {
+    logic [39:0] addr;
+    int          beats;
+  } fetch_rec_t;
+
+  fetch_rec_t fetch_queue                [$];
+  int         reset_gen = 0;
+  bit         first_fetch_pending = 1'b0;
+  int         fetch_outstanding_beats;
+  int         fetch_min_latency = 2;
+  int         fetch_max_latency = 20;
+  int         fetch_ready_pct = 70;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_queue.delete();
+    end else if (fetch_valid && fetch_ready) begin
+      fetch_rec_t r;
+      r.addr  = fetch.addr;
+      r.beats = int'(fetch.beats_m1) + 1;
+      check(r.beats % 2 == 0 && r.beats <= 16 && r.addr[5:0] == 0, "fetch request shape");
+      check((r.addr & 40'hFFF) + 32 * r.beats <= 4096, "fetch request inside one 4 KiB page");
+      fetch_queue.push_back(r);
+      check(job_start_evt == first_fetch_pending,
+            "job start event with the job's first descriptor read");
+      first_fetch_pending = 1'b0;
+    end
+  end
+
+  // Drive ready and beats on the falling edge
+  logic stop_q = 1'b0;
+  always @(posedge clk) stop_q <= stop;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      fetch_ready_rand = ($urandom_range(1, 100) <= fetch_ready_pct);
+      if (fetch_queue.size() == 0 || !rst_n) begin
+        beat_valid = 1'b0;
+        continue;
+      end
+      begin
+        automatic fetch_rec_t r = fetch_queue[0];
+        automatic int gen = reset_gen;
+        repeat ($urandom_range(
+            fetch_min_latency, fetch_max_latency
+        )) begin
+          beat_valid = 1'b0;
+          @(negedge clk);
+          fetch_ready_rand = ($urandom_range(1, 100) <= fetch_ready_pct);
+        end
+        for (int b = 0; b < r.beats; b++) begin
+          automatic logic [39:0] addr = r.addr + 32 * b;
+          automatic logic [39:0] desc_addr = {addr[39:6], 6'd0};
+          if (!rst_n || gen != reset_gen) break;
+          beat_valid = 1'b1;
+          beat = memory.exists(addr) ? memory[addr] : {8{$urandom}};
+          beat_last = (b == r.beats - 1);
+          beat_error = cur_valid && cur.inject == INJ_FETCH
+                       && desc_addr == cur.job.desc_addr + 64 * cur.inject_idx;
+          if (beat_error && !fetch_error_seen) begin
+            fetch_error_seen  = 1'b1;
+            fetch_error_burst = r.addr;
+          end
+          @(negedge clk);
+          fetch_ready_rand = ($urandom_range(1, 100) <= fetch_ready_pct);
+          while ($urandom_range(
+              0, 3
+          ) == 0 && b < r.beats - 1 && rst_n) begin
+            beat_valid = 1'b0;
+            @(negedge clk);
+          end
+        end
+        beat_valid = 1'b0;
+        beat_last  = 1'b0;
+        beat_error = 1'b0;
+        if (rst_n && gen == reset_gen) void'(fetch_queue.pop_front());
+      end
+    end
+  end
+
+  // DMA behaviour: transfers
+  bit xfer_busy_m = 1'b0;
+  int xfer_left;
+  int xfer_idx_m;
+  int xfer_min_len = 3;
+  int xfer_max_len = 60;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      xfer_busy_m = 1'b0;
+      xfer_ready  = 1'b0;
+      xfer_done   = 1'b0;
+    end else begin
+      xfer_done   = 1'b0;
+      xfer_result = '0;
+      if (xfer_busy_m && !stop) begin
+        if (xfer_left == 0) begin
+          xfer_done   = 1'b1;
+          xfer_busy_m = 1'b0;
+          if (cur.inject == INJ_XFER_ERROR && xfer_idx_m == cur.inject_idx) begin
+            xfer_result.error = 1'b1;
+            xfer_result.resp  = 2'b10;
+            xfer_result.addr  = cur.inject_addr;
+          end
+          if (cur.inject == INJ_XFER_POISON && xfer_idx_m == cur.inject_idx) begin
+            xfer_result.poison = 1'b1;
+            xfer_result.addr   = cur.inject_addr;
+          end
+        end else begin
+          xfer_left--;
+        end
+      end
+      xfer_ready = !xfer_busy_m && ($urandom_range(0, 2) != 0);
+    end
+  end
+
+  // The DMA takes no descriptor read while stopped
+  assign fetch_ready = fetch_ready_rand && !stop;
+
+  assign dma_idle = (fetch_queue.size() == 0) && (!xfer_busy_m || stop) && !beat_valid;
+
+  // Compute behaviour
+  bit layer_run_m = 1'b0;
+  int layer_left;
+  int layer_tail = 0;
+  int layer_idx_m;
+  int layer_min_len = 4;
+  int layer_max_len = 80;
+  int inject_at;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      layer_run_m = 1'b0;
+      layer_tail = 0;
+      layer_done = 1'b0;
+      compute_poison = 1'b0;
+      range_error = 1'b0;
+    end else begin
+      layer_done = 1'b0;
+      compute_poison = 1'b0;
+      range_error = 1'b0;
+      if (layer_tail > 0) layer_tail--;
+      if (layer_run_m) begin
+        if (layer_left == 0) begin
+          layer_done  = 1'b1;
+          layer_run_m = 1'b0;
+          layer_tail  = $urandom_range(0, 4);
+        end else begin
+          layer_left--;
+          if (layer_left == inject_at && layer_idx_m == cur.inject_idx) begin
+            compute_poison = (cur.inject == INJ_COMPUTE_POISON);
+            range_error = (cur.inject == INJ_RANGE_LAYER);
+          end
+        end
+      end
+      if (xfer_busy_m && cur.inject == INJ_RANGE_XFER && xfer_idx_m == cur.inject_idx && !layer_run_m
+          && layer_tail == 0 && xfer_left == 1) begin
+        range_error = 1'b1;
+      end
+    end
+  end
+
+  assign compute_idle = !layer_run_m && (layer_tail == 0);
+
+  // Monitor of starts, order, WAIT and overlap
+  int overlap_cycles;
+  int wait_starts;
+  int layer_starts;
+  int xfer_starts;
+  bit xfer_valid_q = 1'b0;
+  bit in_job = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xfer_valid_q <= 1'b0;
+    end else begin
+      xfer_valid_q <= xfer_valid && !(xfer_valid && xfer_ready);
+      if (xfer_valid && !xfer_valid_q) begin
+        if (next_start >= cur_descs.size()) begin
+          check(1'b0, "transfer started beyond the job");
+        end else begin
+          automatic desc_t d = cur_descs[next_start];
+          check(d.opcode == 1 || d.opcode == 2, $sformatf(
+                "descriptor %0d started as a transfer", next_start));
+          check(xfer == expect_xfer(d), $sformatf("transfer %0d fields", next_start));
+          if (d.wait_flag) begin
+            check(!layer_run_m && !xfer_busy_m, "WAIT transfer started after all earlier finished");
+            wait_starts++;
+          end
+          check(!stop_q, "no transfer started while stopped");
+          xfer_idx_m = next_start;
+          next_start++;
+          xfer_starts++;
+        end
+      end
+      if (xfer_valid && xfer_ready) begin
+        check(!xfer_busy_m, "one transfer at a time");
+        xfer_busy_m = 1'b1;
+        xfer_left   = $urandom_range(xfer_min_len, xfer_max_len);
+      end
+      if (layer_start) begin
+        if (next_start >= cur_descs.size()) begin
+          check(1'b0, "layer started beyond the job");
+        end else begin
+          automatic desc_t d = cur_descs[next_start];
+          mode_e expected_mode;
+          check(d.opcode == 3, $sformatf("descriptor %0d started as a layer", next_start));
+          check(layer_cfg == expect_layer(d), $sformatf("layer %0d configuration", next_start));
+          check(!layer_run_m && layer_tail == 0, "one layer at a time");
+          if (d.wait_flag) begin
+            check(!xfer_busy_m && !xfer_valid_q, "WAIT layer started after all earlier finished");
+            wait_starts++;
+          end
+          check(!stop_q, "no layer started while stopped");
+          expected_mode =
+              mode_max(mode_max(build_mode(floor_mode), alert_level_m), build_mode(d.min_mode));
+          if (alert_steady)
+            check(tile_mode == expected_mode, $sformatf(
+                  "tile mode %0d expected %0d", tile_mode, expected_mode));
+          check(layer_start_evt, "layer start event with the start");
+          layer_idx_m = next_start;
+          next_start++;
+          layer_starts++;
+        end
+        layer_run_m = 1'b1;
+        layer_left  = $urandom_range(layer_min_len, layer_max_len);
+        inject_at   = $urandom_range(1, layer_left - 1);
+      end
+      if (layer_abort) begin
+        check(layer_run_m || layer_done, "abort only for a running layer");
+        layer_run_m = 1'b0;
+        layer_tail  = $urandom_range(1, 8);
+      end
+      if (layer_run_m && xfer_busy_m) overlap_cycles++;
+      if (layer_end_evt && !layer_done) check(1'b0, "layer end event only with done");
+      if (cur.inject == INJ_NONE && layer_end_evt != layer_done)
+        check(1'b0, "layer end event with done");
+      if (dma_stop != stop) check(1'b0, "DMA stop follows stop");
+    end
+  end
+
+  // Reference alert level
+  int    alert_left_m = 0;
+  mode_e alert_level_m = MODE_PERF;
+  bit    alert_steady = 1'b1;
+  int    alert_quiet = 0;
+
+  always @(posedge clk) begin
+    if (rad_alert) alert_left_m <= int'(alert_holdoff);
+    else if (alert_left_m > 0) alert_left_m <= alert_left_m - 1;
+    if (rad_alert || alert_left_m > 0) alert_level_m <= build_mode(alert_mode);
+    else alert_level_m <= MODE_PERF;
+  end
+
+  // Job feeding, acting as the control interface
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      job_valid = 1'b0;
+    end else begin
+      job_valid = (plan_queue.size() > 0);
+      if (job_valid) job_in = plan_queue[0].job;
+    end
+  end
+
+  // Completions
+  completion_t cpl_seen         [$];
+  completion_t cpl_expected     [$];
+  int          job_start_events;
+
+  always @(posedge clk) begin
+    if (rst_n && job_start_evt) job_start_events++;
+    if (rst_n && cpl_valid) begin
+      completion_t expected;
+      check(cur_valid, "completion only for a running job");
+      expected = expect_cpl();
+      check(cpl == expected, $sformatf(
+            "job %0d completion status %0d index %0d addr 0x%010h, expected %0d %0d 0x%010h",
+            cpl.id,
+            cpl.status,
+            cpl.desc_index,
+            cpl.fail_addr,
+            expected.status,
+            expected.desc_index,
+            expected.fail_addr
+            ));
+      if (cur.inject == INJ_NONE)
+        check(next_start == cur.job.count, "every descriptor of an OK job started");
+      cpl_seen.push_back(cpl);
+      cur_valid = 1'b0;
+    end
+
+    // Take a job after any completion in the same cycle
+    if (rst_n && job_valid && job_ready) begin
+      check(!cur_valid, "one job at a time");
+      cur = plan_queue.pop_front();
+      cur_valid = 1'b1;
+      cur_descs.delete();
+      for (int i = 0; i < cur.job.count; i++) cur_descs.push_back(desc_at[cur.job.desc_addr+64*i]);
+      next_start = 0;
+      fetch_error_seen = 1'b0;
+      first_fetch_pending = 1'b1;
+    end
+  end
+
+  // Build a job plan from descriptors and an injected fault
+  task automatic add_job(input desc_t descs[$], input inject_e inject, input int inject_idx,
+                         input bit near_page_end);
+    job_plan_t p;
+    p.job.desc_addr = place_job(descs, near_page_end);
+    p.job.count = 16'(descs.size());
+    p.job.id = 8'($urandom);
+    p.inject = inject;
+    p.inject_idx = inject_idx;
+    p.inject_addr = {8'($urandom), 32'($urandom)};
+    plan_queue.push_back(p);
+  endtask
+
+  // Wait for every planned job to complete, resuming after each abort
+  task automatic run_jobs(input int resume_delay_max = 20);
+    int start_count = cpl_seen.size();
+    int planned = plan_queue.size() + (cur_valid ? 1 : 0);
+    int waited = 0;
+    while (cpl_seen.size() < start_count + planned) begin
+      @(posedge clk);
+      waited++;
+      if (waited > JOB_TIMEOUT * planned) begin
+        check(1'b0, "jobs finished in time");
+        return;
+      end
+      if (cpl_valid && cpl.status != STATUS_OK) begin
+        @(posedge clk);
+        check(halted, "halted after an abort");
+        repeat ($urandom_range(
+            0, resume_delay_max
+        )) begin
+          @(posedge clk);
+          check(halted && !job_ready, "no job taken while halted");
+        end
+        @(negedge clk);
+        resume = 1'b1;
+        @(negedge clk);
+        resume = 1'b0;
+        check(!halted, "resume leaves the halt");
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    reset_gen++;
+    repeat (3) @(negedge clk);
+    plan_queue.delete();
+    cur_valid = 1'b0;
+    rst_n = 1'b1;
+  endtask
+
+  // Random chain of transfers and layers
+  task automatic rand_chain(input int length, output desc_t descs[$]);
+    descs.delete();
+    for (int i = 0; i < length; i++) begin
+      case ($urandom_range(
+          0, 2
+      ))
+        0: descs.push_back(rand_xfer(1'b0));
+        1: descs.push_back(rand_xfer(1'b1));
+        default: descs.push_back(rand_conv());
+      endcase
+    end
+  endtask
+
+  // Tests
+  task automatic test_opcodes();
+    desc_t descs[$];
+    $display("test: chains of every opcode");
+    for (int j = 0; j < 12; j++) begin
+      rand_chain($urandom_range(1, 12), descs);
+      add_job(descs, INJ_NONE, 0, j % 3 == 0);
+    end
+    run_jobs();
+    check(layer_starts > 0 && xfer_starts > 0, "both kinds ran");
+    check(job_start_events == cpl_seen.size(), "one job start event per job");
+  endtask
+
+  task automatic test_overlap_and_wait();
+    desc_t descs[$];
+    int overlap_before = overlap_cycles;
+    $display("test: transfer and layer overlap, WAIT flag");
+    layer_min_len = 60;
+    layer_max_len = 120;
+    xfer_min_len  = 20;
+    xfer_max_len  = 40;
+    for (int j = 0; j < 4; j++) begin
+      descs.delete();
+      for (int i = 0; i < 8; i++) begin
+        desc_t d = (i % 2 == 0) ? rand_conv() : rand_xfer(i % 4 == 1);
+        d.wait_flag = 1'b0;
+        descs.push_back(d);
+      end
+      add_job(descs, INJ_NONE, 0, 1'b0);
+    end
+    run_jobs();
+    check(overlap_cycles > overlap_before, $sformatf(
+          "a transfer ran beside a layer (%0d cycles)", overlap_cycles - overlap_before));
+
+    overlap_before = overlap_cycles;
+    for (int j = 0; j < 4; j++) begin
+      descs.delete();
+      for (int i = 0; i < 8; i++) begin
+        desc_t d = (i % 2 == 0) ? rand_conv() : rand_xfer(1'b0);
+        d.wait_flag = 1'b1;
+        descs.push_back(d);
+      end
+      add_job(descs, INJ_NONE, 0, 1'b0);
+    end
+    run_jobs();
+    check(overlap_cycles == overlap_before, "no overlap when every descriptor waits");
+    layer_min_len = 4;
+    layer_max_len = 80;
+    xfer_min_len  = 3;
+    xfer_max_len  = 60;
+  endtask
+
+  task automatic test_validation();
+    desc_t descs[$];
+    $display("test: every validation rule");
+    for (int rule = 0; rule < NUM_RULES; rule++) begin
+      for (int rep = 0; rep < 2; rep++) begin
+        desc_t bad = break_rule(rule);
+        int at;
+        if (rule == 3 && ENABLE_INT4 && !(ENABLE_DEPTHWISE && DW_ACCEPTED)) bad.opcode = 4;
+        if (desc_valid(bad)) begin
+          $display("rule %0d left the descriptor valid in this build", rule);
+          continue;
+        end
+        rand_chain($urandom_range(0, 4), descs);
+        at = descs.size();
+        descs.push_back(bad);
+        descs.push_back(rand_conv());
+        add_job(descs, INJ_DESC, at, 1'b0);
+      end
+    end
+    run_jobs(3);
+
+    // Valid descriptors near the limits are accepted
+    for (int j = 0; j < 6; j++) begin
+      desc_t d = rand_conv();
+      d.kh = 7;
+      d.kw = 7;
+      d.pad_top = 0;
+      d.pad_bottom = 0;
+      d.pad_left = 3;
+      d.pad_right = 3;
+      d.in_h = 7;
+      d.in_w = 1;
+      d.stride2 = j % 2;
+      d.out_h = 1;
+      d.out_w = d.stride2 ? 1 : 1;
+      d.pool = 0;
+      if (j >= 2) begin
+        d.kw = 1;
+        d.pad_left = 0;
+        d.pad_right = 0;
+        d.stride2 = 0;
+        d.in_w = 256;
+        d.out_w = 256;
+        d.out_fmt = 0;
+        d.pool = 1 + j % 2;
+        d.pool3 = j % 2;
+        d.in_h = 7 + 2;
+        d.out_h = 3;
+      end
+      check(desc_valid(d), "limit case is valid");
+      descs.delete();
+      descs.push_back(d);
+      add_job(descs, INJ_NONE, 0, 1'b0);
+    end
+    run_jobs();
+  endtask
+
+  task automatic test_aborts();
+    desc_t descs[$];
+    $display("test: every abort cause");
+    for (int rep = 0; rep < 6; rep++) begin
+      int at;
+
+      // Fetch beat error
+      rand_chain($urandom_range(2, 10), descs);
+      add_job(descs, INJ_FETCH, $urandom_range(0, descs.size() - 1), rep % 2);
+
+      // Transfer bus error and poison
+      begin
+        desc_t tail[$];
+        rand_chain($urandom_range(1, 6), descs);
+        at = descs.size();
+        descs.push_back(rand_xfer(rep % 2));
+        rand_chain($urandom_range(0, 4), tail);
+        descs = {descs, tail};
+      end
+      add_job(descs, (rep % 2) ? INJ_XFER_POISON : INJ_XFER_ERROR, at, 1'b0);
+
+      // Compute poison and range error in a layer
+      for (int k = 0; k < 2; k++) begin
+        desc_t tail[$];
+        rand_chain($urandom_range(0, 5), descs);
+        at = descs.size();
+        descs.push_back(rand_conv());
+        rand_chain($urandom_range(0, 4), tail);
+        descs = {descs, tail};
+        add_job(descs, k ? INJ_RANGE_LAYER : INJ_COMPUTE_POISON, at, 1'b0);
+      end
+
+      // Range error during a transfer with no layer running
+      descs.delete();
+      descs.push_back(rand_xfer(1'b0));
+      descs[0].wait_flag = 1'b1;
+      descs.push_back(rand_conv());
+      descs[1].wait_flag = 1'b1;
+      add_job(descs, INJ_RANGE_XFER, 0, 1'b0);
+    end
+    run_jobs();
+  endtask
+
+  task automatic test_flush_and_halt();
+    desc_t descs[$];
+    $display("test: halt, resume and flush");
+
+    // Flush pulses leave a running job alone
+    rand_chain(6, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    fork
+      run_jobs();
+      begin
+        repeat (30) @(negedge clk);
+        flush = 1'b1;
+        @(negedge clk);
+        flush = 1'b0;
+      end
+    join
+
+    // An aborted job halts; queued jobs are removed by a flush, and resume takes the next one
+    rand_chain(4, descs);
+    descs[0] = rand_xfer(1'b1);
+    add_job(descs, INJ_XFER_ERROR, 0, 1'b0);
+    descs[0] = rand_xfer(1'b0);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    begin
+      int waited = 0;
+      while (!halted && waited < JOB_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    check(halted, "halted after the transfer error");
+    @(negedge clk);
+    flush = 1'b1;
+    plan_queue.delete();
+    @(negedge clk);
+    flush = 1'b0;
+    repeat (10) @(posedge clk);
+    check(halted && !job_ready, "still halted after the flush");
+    @(negedge clk);
+    resume = 1'b1;
+    @(negedge clk);
+    resume = 1'b0;
+    repeat (2) @(posedge clk);
+    check(!halted && job_ready, "taking jobs after resume");
+
+    // Resume while not halted does nothing
+    @(negedge clk);
+    resume = 1'b1;
+    @(negedge clk);
+    resume = 1'b0;
+    check(!halted && job_ready, "resume without halt has no effect");
+    rand_chain(3, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    run_jobs();
+  endtask
+
+  task automatic test_stop();
+    desc_t descs[$];
+    $display("test: stop, idle, clear stop");
+    for (int rep = 0; rep < 6; rep++) begin
+      int waited = 0;
+      int layers_before;
+      rand_chain(10, descs);
+      add_job(descs, INJ_NONE, 0, 1'b0);
+      repeat ($urandom_range(5, 150)) @(negedge clk);
+      stop = 1'b1;
+
+      // A start decided in the cycle before the stop still shows
+      repeat (3) @(posedge clk);
+      while (!idle && waited < JOB_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(idle, "idle under stop");
+      check(dma_idle && compute_idle && fetch_queue.size() == 0, "idle means nothing in flight");
+      layers_before = layer_starts;
+      repeat ($urandom_range(
+          5, 40
+      )) begin
+        @(posedge clk);
+        check(idle && !layer_start && !(xfer_valid && !xfer_valid_q), $sformatf(
+              "nothing starts under stop (idle %0d dma %0d compute %0d fetchq %0d start %0d xfer %0d/%0d beat %0d)",
+              idle,
+              dma_idle,
+              compute_idle,
+              fetch_queue.size(),
+              layer_start,
+              xfer_valid,
+              xfer_valid_q,
+              beat_valid
+              ));
+      end
+      @(negedge clk);
+      stop = 1'b0;
+      run_jobs();
+    end
+
+    // Stop while idle between jobs holds the next job
+    @(negedge clk);
+    stop = 1'b1;
+    rand_chain(2, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    repeat (20) @(posedge clk);
+    check(!cur_valid && idle, "no job taken under stop");
+    @(negedge clk);
+    stop = 1'b0;
+    run_jobs();
+
+    // Disable holds jobs back, and a running job finishes
+    rand_chain(4, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    enable = 1'b0;
+    rand_chain(2, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    repeat (3000) begin
+      @(posedge clk);
+      if (!cur_valid) break;
+    end
+    repeat (20) @(posedge clk);
+    check(!cur_valid && plan_queue.size() == 1, "no job taken while disabled");
+    @(negedge clk);
+    enable = 1'b1;
+    run_jobs();
+  endtask
+
+  task automatic test_modes();
+    desc_t descs[$];
+    int high_cycles;
+    int elevated;
+    $display("test: effective and tile modes");
+
+    // Floor and minimum mode
+    for (int f = 0; f < 3; f++) begin
+      floor_mode = mode_e'(f);
+      repeat (4) @(posedge clk);
+      check(eff_mode == build_mode(f), $sformatf("effective mode with floor %0d", f));
+      descs.delete();
+      for (int i = 0; i < 6; i++) descs.push_back(rand_conv());
+      add_job(descs, INJ_NONE, 0, 1'b0);
+      run_jobs();
+    end
+    floor_mode = MODE_PERF;
+
+    // Alert level lasts the hold-off after the alert falls
+    for (int rep = 0; rep < 4; rep++) begin
+      alert_mode = mode_e'($urandom_range(1, 2));
+      alert_holdoff = $urandom_range(0, 50);
+      high_cycles = $urandom_range(1, 30);
+      elevated = 0;
+      fork
+        begin
+          @(negedge clk);
+          rad_alert = 1'b1;
+          repeat (high_cycles) @(negedge clk);
+          rad_alert = 1'b0;
+        end
+        begin
+          repeat (high_cycles + alert_holdoff + 20) begin
+            @(posedge clk);
+            elevated += int'(eff_mode != MODE_PERF);
+          end
+        end
+      join
+      check(elevated == high_cycles + int'(alert_holdoff), $sformatf(
+            "alert level for %0d cycles, expected %0d", elevated, high_cycles + alert_holdoff));
+    end
+
+    // Layers started under a steady alert use the alert mode
+    alert_mode = MODE_TRIPLE;
+    alert_holdoff = 32'd5;
+    @(negedge clk);
+    rad_alert = 1'b1;
+    repeat (6) @(posedge clk);
+    descs.delete();
+    for (int i = 0; i < 4; i++) descs.push_back(rand_conv());
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    run_jobs();
+    @(negedge clk);
+    rad_alert = 1'b0;
+
+    // Alert toggling while layers run; the tile mode is checked only under a steady alert
+    alert_steady = 1'b0;
+    fork
+      begin
+        for (int j = 0; j < 3; j++) begin
+          descs.delete();
+          for (int i = 0; i < 6; i++) descs.push_back(rand_conv());
+          add_job(descs, INJ_NONE, 0, 1'b0);
+        end
+        run_jobs();
+      end
+      begin
+        repeat (12) begin
+          repeat ($urandom_range(10, 200)) @(negedge clk);
+          rad_alert = !rad_alert;
+        end
+        rad_alert = 1'b0;
+      end
+    join
+    repeat (50) @(posedge clk);
+    alert_steady = 1'b1;
+  endtask
+
+  task automatic test_reset_mid_job();
+    desc_t descs[$];
+    $display("test: reset in mid-job");
+    for (int rep = 0; rep < 6; rep++) begin
+      rand_chain(12, descs);
+      add_job(descs, INJ_NONE, 0, 1'b0);
+      repeat ($urandom_range(3, 400)) @(posedge clk);
+      apply_reset();
+      check(!cpl_valid && !halted && !fetch_valid && !xfer_valid && !layer_start,
+            "quiet after reset");
+      rand_chain(3, descs);
+      add_job(descs, INJ_NONE, 0, 1'b0);
+      run_jobs();
+    end
+  endtask
+
+  task automatic test_random_traffic();
+    desc_t descs[$];
+    $display("test: random jobs with random faults and latencies");
+    for (int j = 0; j < 40; j++) begin
+      inject_e inject = inject_e'($urandom_range(0, 4) == 0 ? $urandom_range(1, 6) : 0);
+      int at;
+      rand_chain($urandom_range(1, 10), descs);
+      at = $urandom_range(0, descs.size() - 1);
+      case (inject)
+        INJ_DESC: descs[at] = break_rule($urandom_range(0, NUM_RULES - 1));
+        INJ_XFER_ERROR, INJ_XFER_POISON: descs[at] = rand_xfer($urandom_range(0, 1));
+        INJ_COMPUTE_POISON, INJ_RANGE_LAYER: descs[at] = rand_conv();
+        default: ;
+      endcase
+      if (inject == INJ_DESC && desc_valid(descs[at])) inject = INJ_NONE;
+      fetch_ready_pct   = $urandom_range(10, 100);
+      fetch_max_latency = $urandom_range(2, 60);
+      add_job(descs, inject, at, $urandom_range(0, 1));
+    end
+    run_jobs();
+    fetch_ready_pct   = 70;
+    fetch_max_latency = 20;
+  endtask
+
+  initial begin
+    $display("chw_cmd unit test, TRIPLE %0d, INT4 %0d, DEPTHWISE %0d", ENABLE_TRIPLE, ENABLE_INT4,
+             ENABLE_DEPTHWISE);
+    repeat (3) @(posedge clk);
+    apply_reset();
+    test_opcodes();
+    test_overlap_and_wait();
+    test_validation();
+    test_aborts();
+    test_flush_and_halt();
+    test_stop();
+    test_modes();
+    test_reset_mid_job();
+    test_random_traffic();
+    $display("%0d passed, %0d failed", pass_count, fail_count);
+    if (fail_count != 0) $error("chw_cmd unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/pkg/chw_pkg.sv
+rtl/common/chw_fifo.sv
+rtl/common/chw_sync2.sv
+rtl/ctrl/chw_ctrl.sv
+dv/unit/ctrl/tb.sv

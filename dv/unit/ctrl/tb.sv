@@ -1,0 +1,1266 @@
+// Control interface unit testbench
+
+module tb;
+  import chw_pkg::*;
+
+  parameter int N = 32;
+  parameter bit ENABLE_TRIPLE = 1'b1;
+  parameter bit ENABLE_INT4 = 1'b1;
+  parameter bit ENABLE_DEPTHWISE = 1'b1;
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  // Register offsets
+  localparam logic [11:0] A_ID = 12'h000;
+  localparam logic [11:0] A_CAPS = 12'h004;
+  localparam logic [11:0] A_CTRL = 12'h008;
+  localparam logic [11:0] A_STATUS = 12'h00C;
+  localparam logic [11:0] A_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] A_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] A_JOB_ADDR_LO = 12'h020;
+  localparam logic [11:0] A_JOB_ADDR_HI = 12'h024;
+  localparam logic [11:0] A_JOB_PUSH = 12'h028;
+  localparam logic [11:0] A_CPL_STATUS = 12'h030;
+  localparam logic [11:0] A_CPL_INDEX = 12'h034;
+  localparam logic [11:0] A_CPL_ADDR_LO = 12'h038;
+  localparam logic [11:0] A_CPL_ADDR_HI = 12'h03C;
+  localparam logic [11:0] A_CPL_POP = 12'h040;
+  localparam logic [11:0] A_MODE_FLOOR = 12'h050;
+  localparam logic [11:0] A_ALERT_MODE = 12'h054;
+  localparam logic [11:0] A_ALERT_HOLDOFF = 12'h058;
+  localparam logic [11:0] A_FAULT_INFO = 12'h060;
+  localparam logic [11:0] A_FAULT_TILE = 12'h064;
+  localparam logic [11:0] A_FAULT_POP = 12'h068;
+  localparam logic [11:0] A_CNT_ECC_CORR = 12'h080;
+  localparam logic [11:0] A_CNT_ECC_UNCORR = 12'h084;
+  localparam logic [11:0] A_CNT_MISMATCH = 12'h088;
+  localparam logic [11:0] A_CNT_REPLAY = 12'h090;
+  localparam logic [11:0] A_CNT_QUEUE_REFUSED = 12'h0A0;
+  localparam logic [11:0] A_CNT_FAULT_DROPPED = 12'h0A4;
+  localparam logic [11:0] A_ECC_ADDR = 12'h0B0;
+  localparam logic [11:0] A_AXI_ATTR = 12'h0C0;
+  localparam logic [11:0] A_PERF_JOB = 12'h0D0;
+  localparam logic [11:0] A_PERF_LAYER = 12'h0D4;
+
+  // Access kinds of the register table
+  typedef enum int {
+    K_RO,
+    K_RW,
+    K_WO,
+    K_W1C,
+    K_RC
+  } kind_e;
+
+  // Register table as the specification gives it
+  typedef struct {
+    logic [11:0] addr;
+    kind_e       kind;
+    logic [31:0] reset_value;
+    logic [31:0] rw_mask;
+  } reg_spec_t;
+
+  reg_spec_t           reg_table               [$];
+
+  logic                clk = 1'b0;
+  logic                rst_n = 1'b0;
+  logic                awvalid = 1'b0;
+  logic                awready;
+  logic         [11:0] awaddr = '0;
+  logic                wvalid = 1'b0;
+  logic                wready;
+  logic         [31:0] wdata = '0;
+  logic         [ 3:0] wstrb = '0;
+  logic                bvalid;
+  logic                bready = 1'b0;
+  logic         [ 1:0] bresp;
+  logic                arvalid = 1'b0;
+  logic                arready;
+  logic         [11:0] araddr = '0;
+  logic                rvalid;
+  logic                rready = 1'b0;
+  logic         [31:0] rdata;
+  logic         [ 1:0] rresp;
+  logic                irq;
+  logic                err_corr;
+  logic                err_uncorr;
+  logic                rad_alert_in = 1'b0;
+  logic                rad_alert;
+  logic                job_valid;
+  job_t                job;
+  logic                job_ready = 1'b0;
+  logic                cpl_valid = 1'b0;
+  completion_t         cpl = '0;
+  logic                enable;
+  logic                stop;
+  logic                resume;
+  logic                flush;
+  logic                idle_in = 1'b0;
+  logic                halted_in = 1'b0;
+  mode_e               floor_mode;
+  mode_e               alert_mode;
+  logic         [31:0] alert_holdoff;
+  logic                layer_replay;
+  mode_e               eff_mode_in = MODE_PERF;
+  logic         [ 3:0] arcache;
+  logic         [ 3:0] awcache;
+  logic         [ 2:0] arprot;
+  logic         [ 2:0] awprot;
+  ecc_event_t          ecc = '0;
+  logic                init_done_in = 1'b0;
+  logic                fault_valid = 1'b0;
+  fault_event_t        fault = '0;
+  logic                job_start = 1'b0;
+  logic                layer_start = 1'b0;
+  logic                layer_end = 1'b0;
+
+  longint              cycle = 0;
+  int                  pass_count = 0;
+  int                  fail_count = 0;
+
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  chw_ctrl #(
+      .N               (N),
+      .ENABLE_TRIPLE   (ENABLE_TRIPLE),
+      .ENABLE_INT4     (ENABLE_INT4),
+      .ENABLE_DEPTHWISE(ENABLE_DEPTHWISE)
+  ) dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_s_awvalid        (awvalid),
+      .o_s_awready        (awready),
+      .i_s_awaddr         (awaddr),
+      .i_s_awprot         (3'd0),
+      .i_s_wvalid         (wvalid),
+      .o_s_wready         (wready),
+      .i_s_wdata          (wdata),
+      .i_s_wstrb          (wstrb),
+      .o_s_bvalid         (bvalid),
+      .i_s_bready         (bready),
+      .o_s_bresp          (bresp),
+      .i_s_arvalid        (arvalid),
+      .o_s_arready        (arready),
+      .i_s_araddr         (araddr),
+      .i_s_arprot         (3'd0),
+      .o_s_rvalid         (rvalid),
+      .i_s_rready         (rready),
+      .o_s_rdata          (rdata),
+      .o_s_rresp          (rresp),
+      .o_irq              (irq),
+      .o_err_correctable  (err_corr),
+      .o_err_uncorrectable(err_uncorr),
+      .i_rad_alert        (rad_alert_in),
+      .o_rad_alert        (rad_alert),
+      .o_job_valid        (job_valid),
+      .o_job              (job),
+      .i_job_ready        (job_ready),
+      .i_cpl_valid        (cpl_valid),
+      .i_cpl              (cpl),
+      .o_enable           (enable),
+      .o_stop             (stop),
+      .o_resume           (resume),
+      .o_flush            (flush),
+      .i_idle             (idle_in),
+      .i_halted           (halted_in),
+      .o_floor_mode       (floor_mode),
+      .o_alert_mode       (alert_mode),
+      .o_alert_holdoff    (alert_holdoff),
+      .o_layer_replay     (layer_replay),
+      .i_eff_mode         (eff_mode_in),
+      .o_arcache          (arcache),
+      .o_awcache          (awcache),
+      .o_arprot           (arprot),
+      .o_awprot           (awprot),
+      .i_ecc_event        (ecc),
+      .i_spad_init_done   (init_done_in),
+      .i_fault_valid      (fault_valid),
+      .i_fault            (fault),
+      .i_job_start        (job_start),
+      .i_layer_start      (layer_start),
+      .i_layer_end        (layer_end)
+  );
+
+  // Reference model of the register state
+  logic         [31:0] m_ctrl;
+  logic         [ 5:0] m_irq_status;
+  logic         [ 5:0] m_irq_enable;
+  logic         [31:0] m_job_lo;
+  logic         [ 7:0] m_job_hi;
+  logic         [ 1:0] m_floor;
+  logic         [ 1:0] m_alert;
+  logic         [31:0] m_holdoff;
+  logic         [14:0] m_attr;
+  logic         [31:0] m_cnt        [10];
+  logic         [31:0] m_ecc_addr;
+  logic         [31:0] m_perf_job;
+  logic         [31:0] m_perf_layer;
+  logic                m_busy;
+  job_t                m_jobs       [ $];
+  completion_t         m_cpls       [ $];
+  fault_event_t        m_faults     [ $];
+
+  function automatic logic [1:0] model_sat_mode(input logic [1:0] value);
+    if (value >= 2) return ENABLE_TRIPLE ? 2'd2 : 2'd1;
+    return value;
+  endfunction
+
+  function automatic logic [31:0] sat_add(input logic [31:0] value, input int inc);
+    longint sum = longint'(value) + inc;
+    return (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : sum[31:0];
+  endfunction
+
+  function automatic void model_reset();
+    m_ctrl       = '0;
+    m_irq_status = '0;
+    m_irq_enable = '0;
+    m_job_lo     = '0;
+    m_job_hi     = '0;
+    m_floor      = 2'd0;
+    m_alert      = ENABLE_TRIPLE ? 2'd2 : 2'd1;
+    m_holdoff    = 32'h0001_0000;
+    m_attr       = '0;
+    foreach (m_cnt[i]) m_cnt[i] = '0;
+    m_ecc_addr   = '0;
+    m_perf_job   = '0;
+    m_perf_layer = '0;
+    m_busy       = 1'b0;
+    m_jobs.delete();
+    m_cpls.delete();
+    m_faults.delete();
+  endfunction
+
+  function automatic logic [31:0] byte_mask(input logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  function automatic bit is_mapped(input logic [11:0] addr);
+    foreach (reg_table[i]) if (reg_table[i].addr == {addr[11:2], 2'b00}) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Apply a write to the model and return the expected response
+  function automatic logic [1:0] model_write(input logic [11:0] addr, input logic [31:0] data,
+                                             input logic [3:0] strb, input bit pop_same_cycle);
+    logic [31:0] mask = byte_mask(strb);
+    logic [11:0] a = {addr[11:2], 2'b00};
+    if (!is_mapped(addr)) return SLVERR;
+    case (a)
+      A_CTRL: begin
+        if (strb[0]) m_ctrl[2:0] = data[2:0];
+      end
+      A_IRQ_STATUS: if (strb[0]) m_irq_status &= ~data[5:0];
+      A_IRQ_ENABLE: if (strb[0]) m_irq_enable = data[5:0];
+      A_JOB_ADDR_LO: m_job_lo = (m_job_lo & ~mask) | (data & mask);
+      A_JOB_ADDR_HI: if (strb[0]) m_job_hi = data[7:0];
+      A_JOB_PUSH: begin
+        if (strb != 0) begin
+          job_t j;
+          if (data[15:0] == 0 || (m_jobs.size() >= QUEUE_DEPTH && !pop_same_cycle)) begin
+            m_irq_status[5] = 1'b1;
+            m_cnt[8] = sat_add(m_cnt[8], 1);
+            return SLVERR;
+          end
+          j.id = data[23:16];
+          j.count = data[15:0];
+          j.desc_addr = {m_job_hi, m_job_lo};
+          m_jobs.push_back(j);
+        end
+      end
+      A_CPL_POP: if (strb != 0 && m_cpls.size() > 0) void'(m_cpls.pop_front());
+      A_FAULT_POP: if (strb != 0 && m_faults.size() > 0) void'(m_faults.pop_front());
+      A_MODE_FLOOR: if (strb[0]) m_floor = model_sat_mode(data[1:0]);
+      A_ALERT_MODE: if (strb[0]) m_alert = model_sat_mode(data[1:0]);
+      A_ALERT_HOLDOFF: m_holdoff = (m_holdoff & ~mask) | (data & mask);
+      A_AXI_ATTR: m_attr = 15'(((32'(m_attr) & ~mask) | (data & mask)) & 32'h77FF);
+      default: begin
+        if (a >= 12'h080 && a <= 12'h0A4) m_cnt[(a-12'h080)>>2] = '0;
+      end
+    endcase
+    return OKAY;
+  endfunction
+
+  // Expected read value from the model
+  function automatic logic [31:0] model_read(input logic [11:0] addr);
+    logic [11:0] a = {addr[11:2], 2'b00};
+    logic [31:0] v = '0;
+    case (a)
+      A_ID: v = 32'h4348_5731;
+      A_CAPS:
+      v = {
+        8'd0,
+        4'(QUEUE_DEPTH),
+        4'(HOLD_SLOTS),
+        5'd0,
+        ENABLE_DEPTHWISE,
+        ENABLE_INT4,
+        ENABLE_TRIPLE,
+        8'(N)
+      };
+      A_CTRL: v = {29'd0, m_ctrl[2:0]};
+      A_STATUS:
+      v = {
+        12'd0,
+        4'(m_faults.size()),
+        4'(m_cpls.size()),
+        4'(m_jobs.size()),
+        1'b0,
+        m_busy,
+        eff_mode_in,
+        rad_alert,
+        init_done_in,
+        halted_in,
+        idle_in
+      };
+      A_IRQ_STATUS: v = {26'd0, m_irq_status};
+      A_IRQ_ENABLE: v = {26'd0, m_irq_enable};
+      A_JOB_ADDR_LO: v = m_job_lo;
+      A_JOB_ADDR_HI: v = {24'd0, m_job_hi};
+      A_CPL_STATUS: if (m_cpls.size() > 0) v = {1'b1, 7'd0, m_cpls[0].id, 12'd0, m_cpls[0].status};
+      A_CPL_INDEX: if (m_cpls.size() > 0) v = {16'd0, m_cpls[0].desc_index};
+      A_CPL_ADDR_LO: if (m_cpls.size() > 0) v = m_cpls[0].fail_addr[31:0];
+      A_CPL_ADDR_HI: if (m_cpls.size() > 0) v = {24'd0, m_cpls[0].fail_addr[39:32]};
+      A_MODE_FLOOR: v = {30'd0, m_floor};
+      A_ALERT_MODE: v = {30'd0, m_alert};
+      A_ALERT_HOLDOFF: v = m_holdoff;
+      A_FAULT_INFO:
+      if (m_faults.size() > 0)
+        v = {1'b1, 13'd0, m_faults[0].mode, m_faults[0].extra, m_faults[0].col, m_faults[0].row};
+      A_FAULT_TILE: if (m_faults.size() > 0) v = {m_faults[0].layer_id, m_faults[0].seq};
+      A_ECC_ADDR: v = m_ecc_addr;
+      A_AXI_ATTR: v = {17'd0, m_attr};
+      A_PERF_JOB: v = m_perf_job;
+      A_PERF_LAYER: v = m_perf_layer;
+      default: if (a >= 12'h080 && a <= 12'h0A4) v = m_cnt[(a-12'h080)>>2];
+    endcase
+    return v;
+  endfunction
+
+  function automatic void build_table();
+    reg_table = '{
+        '{A_ID, K_RO, 32'h4348_5731, 0},
+        '{A_CAPS, K_RO, 32'hx, 0},
+        '{A_CTRL, K_RW, 0, 32'h7},
+        '{A_STATUS, K_RO, 0, 0},
+        '{A_IRQ_STATUS, K_W1C, 0, 0},
+        '{A_IRQ_ENABLE, K_RW, 0, 32'h3F},
+        '{A_JOB_ADDR_LO, K_RW, 0, 32'hFFFF_FFFF},
+        '{A_JOB_ADDR_HI, K_RW, 0, 32'hFF},
+        '{A_JOB_PUSH, K_WO, 0, 0},
+        '{A_CPL_STATUS, K_RO, 0, 0},
+        '{A_CPL_INDEX, K_RO, 0, 0},
+        '{A_CPL_ADDR_LO, K_RO, 0, 0},
+        '{A_CPL_ADDR_HI, K_RO, 0, 0},
+        '{A_CPL_POP, K_WO, 0, 0},
+        '{A_MODE_FLOOR, K_RW, 0, 32'h3},
+        '{A_ALERT_MODE, K_RW, ENABLE_TRIPLE ? 2 : 1, 32'h3},
+        '{A_ALERT_HOLDOFF, K_RW, 32'h0001_0000, 32'hFFFF_FFFF},
+        '{A_FAULT_INFO, K_RO, 0, 0},
+        '{A_FAULT_TILE, K_RO, 0, 0},
+        '{A_FAULT_POP, K_WO, 0, 0},
+        '{12'h080, K_RC, 0, 0},
+        '{12'h084, K_RC, 0, 0},
+        '{12'h088, K_RC, 0, 0},
+        '{12'h08C, K_RC, 0, 0},
+        '{12'h090, K_RC, 0, 0},
+        '{12'h094, K_RC, 0, 0},
+        '{12'h098, K_RC, 0, 0},
+        '{12'h09C, K_RC, 0, 0},
+        '{12'h0A0, K_RC, 0, 0},
+        '{12'h0A4, K_RC, 0, 0},
+        '{A_ECC_ADDR, K_RO, 0, 0},
+        '{A_AXI_ATTR, K_RW, 0, 32'h77FF},
+        '{A_PERF_JOB, K_RO, 0, 0},
+        '{A_PERF_LAYER, K_RO, 0, 0}
+    };
+  endfunction
+
+  // Checks
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      pass_count++;
+    end else begin
+      fail_count++;
+      $error("FAIL %s", what);
+    end
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("FAIL watchdog expired");
+    $display("%0d passed, %0d failed", pass_count, fail_count + 1);
+    $finish;
+  end
+
+  // AXI4-Lite write with a chosen channel order: 0 AW first, 1 W first, 2 together, 3 random
+  task automatic axil_write_ex(input logic [11:0] addr, input logic [31:0] data,
+                               input logic [3:0] strb, input int order, input int b_delay,
+                               output logic [1:0] resp);
+    int aw_delay;
+    int w_delay;
+    case (order)
+      0: begin
+        aw_delay = 0;
+        w_delay  = 1 + $urandom_range(0, 3);
+      end
+      1: begin
+        aw_delay = 1 + $urandom_range(0, 3);
+        w_delay  = 0;
+      end
+      2: begin
+        aw_delay = 0;
+        w_delay  = 0;
+      end
+      default: begin
+        aw_delay = $urandom_range(0, 3);
+        w_delay  = $urandom_range(0, 3);
+      end
+    endcase
+    fork
+      begin
+        repeat (aw_delay) @(negedge clk);
+        awvalid = 1'b1;
+        awaddr  = addr;
+        do @(posedge clk); while (!awready);
+        @(negedge clk);
+        awvalid = 1'b0;
+        awaddr  = $urandom;
+      end
+      begin
+        repeat (w_delay) @(negedge clk);
+        wvalid = 1'b1;
+        wdata  = data;
+        wstrb  = strb;
+        do @(posedge clk); while (!wready);
+        @(negedge clk);
+        wvalid = 1'b0;
+        wdata  = $urandom;
+      end
+    join
+    do @(posedge clk); while (!bvalid);
+    repeat (b_delay) begin
+      @(negedge clk);
+      @(posedge clk);
+      check(bvalid, "bvalid held under backpressure");
+    end
+    @(negedge clk);
+    bready = 1'b1;
+    @(posedge clk);
+    resp = bresp;
+    @(negedge clk);
+    bready = 1'b0;
+  endtask
+
+  task automatic axil_read_ex(input logic [11:0] addr, input int r_delay, output logic [31:0] data,
+                              output logic [1:0] resp);
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = addr;
+    do @(posedge clk); while (!arready);
+    @(negedge clk);
+    arvalid = 1'b0;
+    araddr  = $urandom;
+    do @(posedge clk); while (!rvalid);
+    repeat (r_delay) begin
+      @(negedge clk);
+      @(posedge clk);
+      check(rvalid, "rvalid held under backpressure");
+    end
+    @(negedge clk);
+    rready = 1'b1;
+    @(posedge clk);
+    data = rdata;
+    resp = rresp;
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
+  // Write with the model and check the response
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data,
+                    input logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    logic [1:0] expected;
+    axil_write_ex(addr, data, strb, $urandom_range(0, 3), $urandom_range(0, 2), resp);
+    expected = model_write(addr, data, strb, 1'b0);
+    check(resp == expected, $sformatf("write 0x%03h resp %0d expected %0d", addr, resp, expected));
+  endtask
+
+  // Read and compare with the model
+  task automatic rd_check(input logic [11:0] addr);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil_read_ex(addr, $urandom_range(0, 2), data, resp);
+    check(data == model_read(addr) && resp == (is_mapped(addr) ? OKAY : SLVERR), $sformatf(
+          "read 0x%03h = 0x%08h/%0d expected 0x%08h/%0d",
+          addr,
+          data,
+          resp,
+          model_read(
+              addr
+          ),
+          is_mapped(
+              addr
+          ) ? OKAY : SLVERR
+          ));
+  endtask
+
+  task automatic rd_value(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axil_read_ex(addr, 0, data, resp);
+  endtask
+
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) begin
+      @(posedge clk);
+      check(
+          !awready && !wready && !arready && !bvalid && !rvalid && !irq && !err_corr && !err_uncorr,
+          "ports quiet in reset");
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+  endtask
+
+  // Behaviour of the command processor side
+  task automatic take_job();
+    job_t expected;
+    @(negedge clk);
+    job_ready = 1'b1;
+    do @(posedge clk); while (!job_valid);
+    expected = m_jobs.pop_front();
+    check(job == expected, $sformatf(
+          "job taken id %0d count %0d addr 0x%010h", job.id, job.count, job.desc_addr));
+    m_busy = 1'b1;
+    @(negedge clk);
+    job_ready = 1'b0;
+  endtask
+
+  task automatic push_cpl(input completion_t rec);
+    @(negedge clk);
+    cpl_valid = 1'b1;
+    cpl = rec;
+    @(negedge clk);
+    cpl_valid = 1'b0;
+    cpl = $urandom;
+    m_cpls.push_back(rec);
+    m_busy = 1'b0;
+    if (rec.status == STATUS_OK) m_irq_status[0] = 1'b1;
+    else m_irq_status[1] = 1'b1;
+  endtask
+
+  function automatic void model_fault(input fault_event_t f, input bit pop_same_cycle);
+    m_irq_status[2] = 1'b1;
+    m_cnt[2] = sat_add(m_cnt[2], 1 + int'(f.extra));
+    if (m_faults.size() < QUEUE_DEPTH || pop_same_cycle) m_faults.push_back(f);
+    else m_cnt[9] = sat_add(m_cnt[9], 1);
+  endfunction
+
+  task automatic push_fault(input fault_event_t f);
+    @(negedge clk);
+    fault_valid = 1'b1;
+    fault = f;
+    @(negedge clk);
+    fault_valid = 1'b0;
+    fault = $urandom;
+    model_fault(f, 1'b0);
+  endtask
+
+  function automatic void model_ecc(input ecc_event_t e);
+    if (e.corrected) begin
+      m_cnt[0] = sat_add(m_cnt[0], 1);
+      m_irq_status[3] = 1'b1;
+    end
+    if (e.uncorrectable) begin
+      m_cnt[1] = sat_add(m_cnt[1], 1);
+      m_irq_status[4] = 1'b1;
+    end
+    if (e.corrected || e.uncorrectable) m_ecc_addr = {e.uncorrectable, 14'd0, e.addr};
+  endfunction
+
+  // Issue a write and line an action up with the cycle in which the write takes effect
+  task automatic write_racing(input logic [11:0] addr, input logic [31:0] data, input int action,
+                              output logic [1:0] resp);
+    fork
+      begin
+        @(negedge clk);
+        awvalid = 1'b1;
+        awaddr  = addr;
+        wvalid  = 1'b1;
+        wdata   = data;
+        wstrb   = 4'hF;
+        @(posedge clk);
+        check(awready && wready, "race write accepted at once");
+        @(negedge clk);
+        awvalid = 1'b0;
+        wvalid  = 1'b0;
+        case (action)
+          0: ecc = '{corrected: 1'b1, uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h1234};
+          1: job_ready = 1'b1;
+          2: begin
+            fault_valid = 1'b1;
+            fault = '{
+                mode: MODE_DUAL,
+                layer_id: 16'hAB,
+                seq: 16'h77,
+                row: 5'd3,
+                col: 5'd4,
+                extra: 6'd2
+            };
+          end
+          3: cpl_valid = 1'b1;
+          default: ;
+        endcase
+        @(posedge clk);
+        @(negedge clk);
+        check(bvalid, "write took effect in the raced cycle");
+        ecc = '0;
+        job_ready = 1'b0;
+        fault_valid = 1'b0;
+        cpl_valid = 1'b0;
+        bready = 1'b1;
+        @(posedge clk);
+        resp = bresp;
+        @(negedge clk);
+        bready = 1'b0;
+      end
+    join
+  endtask
+
+  // Tests
+  task automatic test_reset_values();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    $display("test: reset values and access types");
+    foreach (reg_table[i]) begin
+      axil_read_ex(reg_table[i].addr, 0, data, resp);
+      if (reg_table[i].addr == A_CAPS) begin
+        check(data == model_read(A_CAPS), $sformatf("CAPS = 0x%08h", data));
+      end else begin
+        check(data == reg_table[i].reset_value && resp == OKAY, $sformatf(
+              "reset value of 0x%03h = 0x%08h", reg_table[i].addr, data));
+      end
+    end
+
+    // Write ones and zeros to each register, then read back through the model
+    foreach (reg_table[i]) begin
+      if (reg_table[i].addr inside {A_JOB_PUSH}) continue;
+      wr(reg_table[i].addr, 32'hFFFF_FFFF);
+      rd_check(reg_table[i].addr);
+      wr(reg_table[i].addr, $urandom, 4'($urandom));
+      rd_check(reg_table[i].addr);
+    end
+    wr(A_CTRL, 32'h0);
+    wr(A_MODE_FLOOR, 0);
+    rd_check(A_CTRL);
+    check(!enable && !stop && !layer_replay, "control outputs cleared");
+  endtask
+
+  task automatic test_unmapped();
+    logic [11:0] addr;
+    $display("test: unmapped offsets");
+    for (int i = 0; i < 40; i++) begin
+      do addr = {$urandom_range(0, 1023), 2'b00}; while (is_mapped(addr));
+      wr(addr, $urandom);
+      rd_check(addr);
+    end
+    foreach (reg_table[i]) rd_check(reg_table[i].addr);
+    wr(12'hFFC, 32'h1);
+    rd_check(12'hFFC);
+    wr(12'h018, 32'h1);
+    rd_check(12'h018);
+  endtask
+
+  task automatic test_channel_orders();
+    logic [ 1:0] resp;
+    logic [31:0] value;
+    $display("test: AW and W orders with B and R backpressure");
+    for (int order = 0; order < 4; order++) begin
+      for (int i = 0; i < 8; i++) begin
+        value = $urandom;
+        axil_write_ex(A_ALERT_HOLDOFF, value, 4'hF, order, $urandom_range(0, 4), resp);
+        void'(model_write(A_ALERT_HOLDOFF, value, 4'hF, 1'b0));
+        check(resp == OKAY && alert_holdoff == value, $sformatf("order %0d write", order));
+        rd_check(A_ALERT_HOLDOFF);
+      end
+    end
+  endtask
+
+  task automatic test_modes();
+    $display("test: mode register saturation");
+    for (int v = 0; v < 4; v++) begin
+      wr(A_MODE_FLOOR, v);
+      rd_check(A_MODE_FLOOR);
+      check(floor_mode == mode_e'(model_sat_mode(2'(v))), "floor output");
+      wr(A_ALERT_MODE, v);
+      rd_check(A_ALERT_MODE);
+      check(alert_mode == mode_e'(model_sat_mode(2'(v))), "alert output");
+    end
+    wr(A_AXI_ATTR, 32'h7654);
+    check(arcache == 4'h4 && awcache == 4'h5 && arprot == 3'h6 && awprot == 3'h7,
+          "attribute outputs");
+    wr(A_MODE_FLOOR, 0);
+  endtask
+
+  task automatic test_job_queue();
+    logic [1:0] resp;
+    completion_t rec;
+    $display("test: job queue");
+    wr(A_IRQ_ENABLE, 6'h3F);
+    wr(A_JOB_ADDR_HI, 8'h5A);
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      wr(A_JOB_ADDR_LO, 32'h1000_0000 + i * 64);
+      wr(A_JOB_PUSH, {8'd0, 8'(i + 1), 16'(i + 3)});
+    end
+    rd_check(A_STATUS);
+    check(irq == 1'b0, "no interrupt before a refusal");
+
+    // Refused when full
+    wr(A_JOB_PUSH, {8'd0, 8'hEE, 16'd5});
+    rd_check(A_CNT_QUEUE_REFUSED);
+    rd_check(A_IRQ_STATUS);
+    check(irq == 1'b1, "refusal raises the interrupt");
+    wr(A_IRQ_STATUS, 6'h20);
+    rd_check(A_IRQ_STATUS);
+    @(posedge clk);
+    check(irq == 1'b0, "interrupt cleared");
+
+    // A push meeting a pop on the full queue is accepted
+    write_racing(A_JOB_PUSH, {8'd0, 8'h99, 16'd7}, 1, resp);
+    begin
+      job_t expected = m_jobs.pop_front();
+      check(resp == OKAY, "push meeting a pop accepted");
+      m_busy = 1'b1;
+      void'(model_write(A_JOB_PUSH, {8'd0, 8'h99, 16'd7}, 4'hF, 1'b1));
+      expected = expected;
+    end
+    rd_check(A_STATUS);
+
+    // Refused on a zero count, even with room
+    rec = '{id: 8'd1, status: STATUS_OK, desc_index: 16'd2, fail_addr: 40'd0};
+    push_cpl(rec);
+    take_job();
+    wr(A_JOB_PUSH, {8'd0, 8'h42, 16'd0});
+    rd_check(A_CNT_QUEUE_REFUSED);
+    rd_check(A_STATUS);
+
+    // Drain the queue through the command side
+    while (m_jobs.size() > 0) begin
+      rec = '{id: 8'($urandom), status: STATUS_OK, desc_index: 16'($urandom), fail_addr: 40'd0};
+      push_cpl(rec);
+      while (m_cpls.size() > 4) wr(A_CPL_POP, 1);
+      take_job();
+    end
+    push_cpl(rec);
+    while (m_cpls.size() > 0) wr(A_CPL_POP, 1);
+    rd_check(A_STATUS);
+    wr(A_IRQ_STATUS, 6'h3F);
+  endtask
+
+  task automatic test_cpl_queue();
+    completion_t rec;
+    logic [1:0] resp;
+    $display("test: completion queue");
+    wr(A_CTRL, 0);
+    wr(A_JOB_ADDR_LO, 32'h40);
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      wr(A_JOB_PUSH, {8'd0, 8'(i), 16'd1});
+      take_job();
+      rec = '{
+          id: 8'(i),
+          status: status_e'(i % 8),
+          desc_index: 16'($urandom),
+          fail_addr: {8'($urandom), 32'($urandom)}
+      };
+      push_cpl(rec);
+      rd_check(A_IRQ_STATUS);
+    end
+
+    // A full completion queue holds the next job back
+    wr(A_JOB_PUSH, {8'd0, 8'h55, 16'd1});
+    repeat (3) @(posedge clk);
+    check(!job_valid, "job held while the completion queue is full");
+    rd_check(A_STATUS);
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      rd_check(A_CPL_STATUS);
+      rd_check(A_CPL_INDEX);
+      rd_check(A_CPL_ADDR_LO);
+      rd_check(A_CPL_ADDR_HI);
+      wr(A_CPL_POP, 32'h0, 4'h1);
+      if (i == 0) begin
+        @(posedge clk);
+        check(job_valid, "job released once a record is popped");
+      end
+    end
+    rd_check(A_CPL_STATUS);
+    wr(A_CPL_POP, 1);
+    rd_check(A_STATUS);
+
+    // A pop of an empty queue meeting a record leaves the record
+    take_job();
+    rec = '{id: 8'h31, status: STATUS_POISON, desc_index: 16'd9, fail_addr: 40'h12_3456_7890};
+    cpl = rec;
+    write_racing(A_CPL_POP, 32'h1, 3, resp);
+    m_cpls.push_back(rec);
+    m_busy = 1'b0;
+    m_irq_status[1] = 1'b1;
+    check(resp == OKAY, "pop response");
+    rd_check(A_STATUS);
+    rd_check(A_CPL_STATUS);
+
+    // A record meeting a pop of a non-empty queue: both act
+    wr(A_JOB_PUSH, {8'd0, 8'h56, 16'd1});
+    take_job();
+    rec = '{id: 8'h32, status: STATUS_OK, desc_index: 16'd1, fail_addr: 40'h0};
+    cpl = rec;
+    write_racing(A_CPL_POP, 32'h1, 3, resp);
+    void'(m_cpls.pop_front());
+    m_cpls.push_back(rec);
+    m_busy = 1'b0;
+    m_irq_status[0] = 1'b1;
+    rd_check(A_STATUS);
+    rd_check(A_CPL_STATUS);
+    while (m_cpls.size() > 0) wr(A_CPL_POP, 1);
+    wr(A_IRQ_STATUS, 6'h3F);
+    rd_check(A_IRQ_STATUS);
+  endtask
+
+  task automatic test_faults();
+    fault_event_t f;
+    logic [1:0] resp;
+    $display("test: fault records");
+    for (int i = 0; i < QUEUE_DEPTH + 2; i++) begin
+      f = '{
+          mode: mode_e'(i % 3),
+          layer_id: 16'($urandom),
+          seq: 16'($urandom),
+          row: 5'($urandom),
+          col: 5'($urandom),
+          extra: 6'($urandom)
+      };
+      push_fault(f);
+    end
+    rd_check(A_STATUS);
+    rd_check(A_CNT_MISMATCH);
+    rd_check(A_CNT_FAULT_DROPPED);
+    rd_check(A_FAULT_INFO);
+    rd_check(A_FAULT_TILE);
+
+    // Full queue: a record meeting a pop is stored
+    write_racing(A_FAULT_POP, 32'h1, 2, resp);
+    void'(m_faults.pop_front());
+    model_fault(
+        '{mode: MODE_DUAL, layer_id: 16'hAB, seq: 16'h77, row: 5'd3, col: 5'd4, extra: 6'd2},
+        1'b1);
+    check(resp == OKAY, "fault pop response");
+    rd_check(A_STATUS);
+    rd_check(A_CNT_FAULT_DROPPED);
+    rd_check(A_CNT_MISMATCH);
+    while (m_faults.size() > 0) begin
+      rd_check(A_FAULT_INFO);
+      rd_check(A_FAULT_TILE);
+      wr(A_FAULT_POP, 32'h0, 4'h8);
+    end
+    rd_check(A_FAULT_INFO);
+    wr(A_FAULT_POP, 1);
+    rd_check(A_STATUS);
+  endtask
+
+  task automatic test_races();
+    logic [1:0] resp;
+    $display("test: clearing writes meeting events");
+    wr(A_IRQ_ENABLE, 6'h08);
+
+    // W1C and a new event on the same bit
+    @(negedge clk);
+    ecc = '{corrected: 1'b1, uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h0042};
+    @(negedge clk);
+    ecc = '0;
+    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h0042});
+    rd_check(A_IRQ_STATUS);
+    write_racing(A_IRQ_STATUS, 32'h08, 0, resp);
+    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h1234});
+    rd_check(A_IRQ_STATUS);
+    check(irq == 1'b1, "interrupt stays set");
+
+    // Counter clear and a new event
+    write_racing(A_CNT_ECC_CORR, 32'h0, 0, resp);
+    m_cnt[0] = 0;
+    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h1234});
+    rd_check(A_CNT_ECC_CORR);
+    check(model_read(A_CNT_ECC_CORR) == 1, "model counts the racing event");
+
+    // Counter clear and a fault with further mismatches
+    write_racing(A_CNT_MISMATCH, 32'h0, 2, resp);
+    m_cnt[2] = 0;
+    model_fault(
+        '{mode: MODE_DUAL, layer_id: 16'hAB, seq: 16'h77, row: 5'd3, col: 5'd4, extra: 6'd2},
+        1'b0);
+    rd_check(A_CNT_MISMATCH);
+    while (m_faults.size() > 0) wr(A_FAULT_POP, 1);
+    wr(A_IRQ_STATUS, 6'h3F);
+    rd_check(A_IRQ_STATUS);
+
+    // Read and write of one register accepted in one cycle
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = A_ALERT_HOLDOFF;
+    wvalid  = 1'b1;
+    wdata   = 32'hCAFE_0001;
+    wstrb   = 4'hF;
+    arvalid = 1'b1;
+    araddr  = A_ALERT_HOLDOFF;
+    @(posedge clk);
+    check(awready && wready && arready, "write and read accepted together");
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b1;
+    rready  = 1'b1;
+    do @(posedge clk); while (!rvalid);
+    check(rdata == m_holdoff, "read returns the value before the write");
+    @(negedge clk);
+    void'(model_write(A_ALERT_HOLDOFF, 32'hCAFE_0001, 4'hF, 1'b0));
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    rready = 1'b0;
+    rd_check(A_ALERT_HOLDOFF);
+  endtask
+
+  task automatic test_events();
+    ecc_event_t e;
+    int corr_pulses;
+    int uncorr_pulses;
+    $display("test: error pulses, interrupts and ECC address");
+    wr(A_IRQ_ENABLE, 6'h18);
+    corr_pulses   = int'(m_cnt[0]);
+    uncorr_pulses = int'(m_cnt[1]);
+    fork
+      begin
+        for (int i = 0; i < 20; i++) begin
+          @(negedge clk);
+          e.corrected = $urandom_range(0, 1);
+          e.uncorrectable = !e.corrected && $urandom_range(0, 1);
+          e.range_error = $urandom_range(0, 1);
+          e.addr = 17'($urandom);
+          ecc = e;
+          model_ecc(e);
+        end
+        @(negedge clk);
+        ecc = '0;
+      end
+      begin
+        repeat (24) begin
+          @(posedge clk);
+          corr_pulses += int'(err_corr);
+          uncorr_pulses += int'(err_uncorr);
+        end
+        #1;
+        corr_pulses -= int'(m_cnt[0]);
+        uncorr_pulses -= int'(m_cnt[1]);
+      end
+    join
+    check(corr_pulses == 0, $sformatf("corrected pulses off by %0d", corr_pulses));
+    check(uncorr_pulses == 0, $sformatf("uncorrectable pulses off by %0d", uncorr_pulses));
+    rd_check(A_CNT_ECC_CORR);
+    rd_check(A_CNT_ECC_UNCORR);
+    rd_check(A_ECC_ADDR);
+    rd_check(A_IRQ_STATUS);
+    check(irq == |(m_irq_status & m_irq_enable), "interrupt level");
+
+    // One-cycle pulse per event
+    @(negedge clk);
+    ecc = '{corrected: 1'b1, uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h5};
+    @(negedge clk);
+    ecc = '0;
+    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h5});
+    check(err_corr, "correctable pulse");
+    @(negedge clk);
+    check(!err_corr, "correctable pulse lasts one cycle");
+
+    // Interrupt follows status one cycle later and masks by enable
+    wr(A_IRQ_ENABLE, 6'h00);
+    @(posedge clk);
+    check(!irq, "interrupt masked");
+    wr(A_IRQ_STATUS, 6'h3F);
+    wr(A_IRQ_ENABLE, 6'h3F);
+    rd_check(A_IRQ_STATUS);
+    check(!irq, "no interrupt with a clear status");
+    wr(A_CNT_ECC_CORR, 0);
+    wr(A_CNT_ECC_UNCORR, 0);
+  endtask
+
+  task automatic test_status_and_control();
+    $display("test: status inputs, control pulses, alert and flush");
+    idle_in = 1'b1;
+    halted_in = 1'b1;
+    init_done_in = 1'b1;
+    eff_mode_in = MODE_TRIPLE;
+    rd_check(A_STATUS);
+    idle_in = 1'b0;
+    halted_in = 1'b0;
+    eff_mode_in = MODE_DUAL;
+    rd_check(A_STATUS);
+
+    // Alert through the synchronizer
+    @(negedge clk);
+    rad_alert_in = 1'b1;
+    @(posedge clk);
+    check(!rad_alert, "alert not yet through");
+    @(posedge clk);
+    @(posedge clk);
+    #1;
+    check(rad_alert, "alert after two flops");
+    rd_check(A_STATUS);
+    rad_alert_in = 1'b0;
+    repeat (3) @(posedge clk);
+    rd_check(A_STATUS);
+
+    // Resume and flush act for one cycle
+    fork
+      wr(A_CTRL, 32'h0000_0105);
+      begin
+        int resume_cycles = 0;
+        repeat (12) begin
+          @(posedge clk);
+          resume_cycles += int'(resume);
+        end
+        check(resume_cycles == 1, $sformatf("resume lasts one cycle (%0d)", resume_cycles));
+      end
+    join
+    check(enable && !stop && layer_replay, "control bits");
+    rd_check(A_CTRL);
+    wr(A_JOB_PUSH, {8'd0, 8'd1, 16'd1});
+    wr(A_JOB_PUSH, {8'd0, 8'd2, 16'd1});
+    rd_check(A_STATUS);
+    fork
+      wr(A_CTRL, 32'h0000_0200, 4'h2);
+      begin
+        int flush_cycles = 0;
+        repeat (12) begin
+          @(posedge clk);
+          flush_cycles += int'(flush);
+        end
+        check(flush_cycles == 1, "flush lasts one cycle");
+      end
+    join
+    m_jobs.delete();
+    rd_check(A_STATUS);
+    rd_check(A_CTRL);
+    check(!job_valid, "flushed queue offers nothing");
+    wr(A_CTRL, 32'h0000_0002);
+    check(stop && !enable, "stop bit");
+    wr(A_CTRL, 0);
+  endtask
+
+  task automatic test_perf();
+    int job_len;
+    int layer_len;
+    completion_t rec;
+    $display("test: cycle measurements");
+    wr(A_JOB_PUSH, {8'd0, 8'd3, 16'd1});
+    take_job();
+    begin
+      longint start_cycle;
+      longint layer_end_cycle;
+      longint cpl_cycle;
+      layer_len = $urandom_range(3, 40);
+      job_len   = layer_len + $urandom_range(2, 30);
+      @(negedge clk);
+      job_start   = 1'b1;
+      layer_start = 1'b1;
+      start_cycle = cycle;
+      @(negedge clk);
+      job_start   = 1'b0;
+      layer_start = 1'b0;
+      repeat (layer_len - 1) @(negedge clk);
+      layer_end = 1'b1;
+      layer_end_cycle = cycle;
+      @(negedge clk);
+      layer_end = 1'b0;
+      repeat (job_len - layer_len - 1) @(negedge clk);
+      rec = '{id: 8'd3, status: STATUS_OK, desc_index: 16'd0, fail_addr: 40'd0};
+      cpl_cycle = cycle + 1;
+      push_cpl(rec);
+      m_perf_job   = 32'(cpl_cycle - start_cycle);
+      m_perf_layer = 32'(layer_end_cycle - start_cycle);
+    end
+    rd_check(A_PERF_JOB);
+    rd_check(A_PERF_LAYER);
+    wr(A_CPL_POP, 1);
+    wr(A_IRQ_STATUS, 6'h3F);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    $display("test: reset in mid-transaction and the first cycle after reset");
+    wr(A_ALERT_HOLDOFF, 32'h1234_5678);
+
+    // Address accepted, data not yet, then reset
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = A_ALERT_HOLDOFF;
+    @(posedge clk);
+    @(negedge clk);
+    awvalid = 1'b0;
+    arvalid = 1'b1;
+    araddr  = A_ID;
+    @(posedge clk);
+    @(negedge clk);
+    arvalid = 1'b0;
+    apply_reset(3);
+    repeat (4) begin
+      @(posedge clk);
+      check(!bvalid && !rvalid, "no response for a transaction cut by reset");
+    end
+    rd_check(A_ALERT_HOLDOFF);
+
+    // Data alone after reset gets no response
+    @(negedge clk);
+    wvalid = 1'b1;
+    wdata  = 32'h0000_0042;
+    wstrb  = 4'hF;
+    @(posedge clk);
+    @(negedge clk);
+    wvalid = 1'b0;
+    repeat (4) begin
+      @(posedge clk);
+      check(!bvalid, "no response to data without address");
+    end
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = A_MODE_FLOOR;
+    @(posedge clk);
+    @(negedge clk);
+    awvalid = 1'b0;
+    bready  = 1'b1;
+    do @(posedge clk); while (!bvalid);
+    check(bresp == OKAY, "response once the address arrives");
+    @(negedge clk);
+    bready = 1'b0;
+    void'(model_write(A_MODE_FLOOR, 32'h42, 4'hF, 1'b0));
+    rd_check(A_MODE_FLOOR);
+
+    // Requests held through reset are accepted in the first cycle after it
+    @(negedge clk);
+    rst_n   = 1'b0;
+    awvalid = 1'b1;
+    awaddr  = A_JOB_ADDR_LO;
+    wvalid  = 1'b1;
+    wdata   = 32'hABCD_0040;
+    arvalid = 1'b1;
+    araddr  = A_ID;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+    @(posedge clk);
+    check(awready && wready && arready, "accepted in the first cycle after reset");
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b1;
+    rready  = 1'b1;
+    do @(posedge clk); while (!rvalid);
+    check(rdata == 32'h4348_5731 && rresp == OKAY, "first read after reset");
+    @(negedge clk);
+    bready = 1'b0;
+    rready = 1'b0;
+    void'(model_write(A_JOB_ADDR_LO, 32'hABCD_0040, 4'hF, 1'b0));
+    rd_check(A_JOB_ADDR_LO);
+    data = '0;
+    resp = '0;
+  endtask
+
+  task automatic test_saturation();
+    $display("test: counter saturation");
+`ifndef VERILATOR
+    // Start the counter two below its limit, since counting there takes 2^32 events
+    @(negedge clk);
+    force dut.cnt_r[0] = 32'hFFFF_FFFD;
+    @(negedge clk);
+    release dut.cnt_r[0];
+    m_cnt[0] = 32'hFFFF_FFFD;
+    for (int i = 0; i < 4; i++) begin
+      @(negedge clk);
+      ecc = '{corrected: 1'b1, uncorrectable: 1'b0, range_error: 1'b0, addr: 17'(i)};
+      model_ecc(ecc);
+      @(negedge clk);
+      ecc = '0;
+      rd_check(A_CNT_ECC_CORR);
+    end
+    check(m_cnt[0] == 32'hFFFF_FFFF, "model saturates");
+    wr(A_CNT_ECC_CORR, 0);
+    rd_check(A_CNT_ECC_CORR);
+    wr(A_IRQ_STATUS, 6'h3F);
+`else
+    $display("counter saturation needs force, which this simulator build skips");
+`endif
+  endtask
+
+  task automatic test_random();
+    logic [11:0] rw_regs[$] = '{
+        A_CTRL,
+        A_IRQ_ENABLE,
+        A_JOB_ADDR_LO,
+        A_JOB_ADDR_HI,
+        A_MODE_FLOOR,
+        A_ALERT_MODE,
+        A_ALERT_HOLDOFF,
+        A_AXI_ATTR,
+        A_ID,
+        A_CAPS,
+        A_CNT_REPLAY
+    };
+    $display("test: random register traffic");
+    for (int i = 0; i < 300; i++) begin
+      logic [11:0] addr;
+      case ($urandom_range(
+          0, 5
+      ))
+        0: addr = {$urandom_range(0, 1023), 2'b00};
+        default: addr = rw_regs[$urandom_range(0, rw_regs.size()-1)];
+      endcase
+      if (addr == A_CTRL || addr == A_JOB_PUSH || addr == A_CPL_POP || addr == A_FAULT_POP)
+        addr = A_AXI_ATTR;
+      if ($urandom_range(0, 1)) wr(addr, $urandom, 4'($urandom));
+      else rd_check(addr);
+    end
+  endtask
+
+  initial begin
+    $display("chw_ctrl unit test, N %0d, TRIPLE %0d, INT4 %0d, DEPTHWISE %0d", N, ENABLE_TRIPLE,
+             ENABLE_INT4, ENABLE_DEPTHWISE);
+    build_table();
+    model_reset();
+    repeat (3) @(posedge clk);
+    apply_reset(4);
+    test_reset_values();
+    test_unmapped();
+    test_channel_orders();
+    test_modes();
+    test_job_queue();
+    test_cpl_queue();
+    test_faults();
+    test_races();
+    test_events();
+    test_status_and_control();
+    test_perf();
+    test_saturation();
+    test_random();
+    test_reset_mid_traffic();
+    $display("%0d passed, %0d failed", pass_count, fail_count);
+    if (fail_count != 0) $error("chw_ctrl unit test failed");
+    $finish;
+  end
+
+endmodule
