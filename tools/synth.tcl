@@ -36,6 +36,7 @@ set sources {}
 set params {}
 read_list $filelist sources params
 
+set_design_rules -same_polarity
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 set parameter_args {}
 foreach param $params {
@@ -43,7 +44,6 @@ foreach param $params {
 }
 read_rtl -top chw_top -define CHW_ASAP7_MACROS=1 {*}$parameter_args $sources
 read_sdc $sdc
-set_design_rules -same_polarity
 set_thread_count 8
 synthesize -effort medium -goal speed
 
