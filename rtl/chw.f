@@ -10,6 +10,12 @@ rtl/common/chw_secded_dec.sv
 rtl/ctrl/chw_ctrl.sv
 rtl/cmd/chw_cmd_decode.sv
 rtl/cmd/chw_cmd.sv
+rtl/dma/chw_dma_pkg.sv
+rtl/dma/chw_dma_burst.sv
+rtl/dma/chw_dma_rd.sv
+rtl/dma/chw_dma_wr.sv
+rtl/dma/chw_dma_funnel.sv
+rtl/dma/chw_dma_lanes.sv
 rtl/dma/chw_dma.sv
 rtl/spad/chw_spad.sv
 rtl/compute/chw_tileseq.sv

@@ -1,0 +1,294 @@
+// DMA read engine
+
+module chw_dma_rd
+  import chw_pkg::*;
+  import chw_dma_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AXI4 read channels
+    output logic                  o_m_arvalid,
+    input  logic                  i_m_arready,
+    output logic [AXI_ADDR_W-1:0] o_m_araddr,
+    output logic [           7:0] o_m_arlen,
+    output logic [           3:0] o_m_arcache,
+    output logic [           2:0] o_m_arprot,
+    input  logic                  i_m_rvalid,
+    output logic                  o_m_rready,
+    input  logic [  AXI_ID_W-1:0] i_m_rid,
+    input  logic [AXI_DATA_W-1:0] i_m_rdata,
+    input  logic [           1:0] i_m_rresp,
+    input  logic                  i_m_rlast,
+    input  logic [           3:0] i_arcache,
+    input  logic [           2:0] i_arprot,
+
+    // Burst candidates
+    input  logic   i_fetch_burst_valid,
+    input  burst_t i_fetch_burst,
+    output logic   o_fetch_burst_ready,
+    input  logic   i_xfer_burst_valid,
+    input  burst_t i_xfer_burst,
+    output logic   o_xfer_burst_ready,
+    input  logic   i_stop,
+    input  logic   i_abort,
+
+    // Descriptor beats
+    output logic                  o_fetch_beat_valid,
+    output logic [AXI_DATA_W-1:0] o_fetch_beat,
+    output logic                  o_fetch_beat_last,
+    output logic                  o_fetch_beat_error,
+
+    // Transfer beats towards the funnel
+    output logic      o_beat_valid,
+    output run_beat_t o_beat,
+    input  logic      i_beat_ready,
+
+    // First failing burst of a transfer
+    output logic                  o_err_valid,
+    output logic [AXI_ADDR_W-1:0] o_err_addr,
+    output logic [           1:0] o_err_resp,
+
+    output logic o_xfer_quiet,
+    output logic o_bus_quiet
+);
+
+  localparam int INFO_COUNT_W = $clog2(RD_INFO_DEPTH + 1);
+  localparam int PORT_BEATS_W = $clog2(RD_INFO_DEPTH * 16 + 1);
+  localparam int RQUEUE_DEPTH = 4;
+
+  typedef struct packed {
+    logic                   fetch;
+    logic                   run_first;
+    logic                   run_last;
+    logic [BURST_LEN_W-1:0] len_m1;
+    logic [BEAT_ADDR_W-1:0] addr;
+  } rd_info_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  fetch;
+    logic                  first;
+    logic                  last;
+    logic                  burst_last;
+    logic                  error;
+  } rd_beat_t;
+
+  // Address channel
+  logic                                  arvalid_r;
+  logic     [           BEAT_ADDR_W-1:0] araddr_r;
+  logic     [           BURST_LEN_W-1:0] arlen_r;
+  logic     [                       3:0] arcache_r;
+  logic     [                       2:0] arprot_r;
+  logic                                  ar_free;
+  logic                                  take_fetch;
+  logic                                  take_xfer;
+  logic                                  ar_load;
+  burst_t                                ar_burst;
+
+  // Burst records
+  logic                                  info_push;
+  rd_info_t                              info_in;
+  logic                                  info_push_ready;
+  logic                                  info_valid;
+  rd_info_t                              info;
+  logic                                  info_pop;
+  logic     [          INFO_COUNT_W-1:0] info_count;
+
+  // Data channel
+  logic     [          PORT_BEATS_W-1:0] port_beats_r;
+  logic     [           BURST_LEN_W-1:0] beat_r;
+  logic     [          INFO_COUNT_W-1:0] xfer_bursts_r;
+  logic                                  r_take;
+  logic                                  burst_end;
+  rd_beat_t                              rqueue_in;
+  logic                                  rqueue_push_ready;
+  logic                                  rqueue_valid;
+  rd_beat_t                              rqueue;
+  logic                                  rqueue_pop;
+  logic     [$clog2(RQUEUE_DEPTH+1)-1:0] rqueue_count;
+  logic                                  fetch_beat_valid_r;
+  logic     [            AXI_DATA_W-1:0] fetch_beat_r;
+  logic                                  fetch_beat_last_r;
+  logic                                  fetch_beat_error_r;
+
+  // Pick a fetch burst ahead of a transfer burst
+  assign ar_free = !arvalid_r || i_m_arready;
+  assign take_fetch = ar_free && !i_stop && info_push_ready && i_fetch_burst_valid;
+  assign take_xfer  = ar_free && !i_stop && info_push_ready && !i_fetch_burst_valid &&
+                      i_xfer_burst_valid && !i_abort;
+  assign ar_load = take_fetch || take_xfer;
+  assign ar_burst = take_fetch ? i_fetch_burst : i_xfer_burst;
+
+  assign o_fetch_burst_ready = take_fetch;
+  assign o_xfer_burst_ready = take_xfer;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arvalid_r <= 1'b0;
+    end else if (ar_load) begin
+      arvalid_r <= 1'b1;
+    end else if (i_m_arready) begin
+      arvalid_r <= 1'b0;
+    end
+  end
+
+  // Hold the attributes with the address so the payload stays stable
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      araddr_r  <= ar_burst.addr;
+      arlen_r   <= ar_burst.len_m1;
+      arcache_r <= i_arcache;
+      arprot_r  <= i_arprot;
+    end
+  end
+
+  assign o_m_arvalid       = arvalid_r && i_rst_n;
+  assign o_m_araddr        = {araddr_r, BEAT_OFF_W'(0)};
+  assign o_m_arlen         = 8'(arlen_r);
+  assign o_m_arcache       = arcache_r;
+  assign o_m_arprot        = arprot_r;
+
+  // Record each burst when its address is loaded
+  assign info_push         = ar_load;
+  assign info_in.fetch     = take_fetch;
+  assign info_in.run_first = ar_burst.first;
+  assign info_in.run_last  = ar_burst.last;
+  assign info_in.len_m1    = ar_burst.len_m1;
+  assign info_in.addr      = ar_burst.addr;
+
+  chw_fifo #(
+      .WIDTH($bits(rd_info_t)),
+      .DEPTH(RD_INFO_DEPTH)
+  ) u_info (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(info_push),
+      .o_push_ready(info_push_ready),
+      .i_push_data (info_in),
+      .o_pop_valid (info_valid),
+      .i_pop_ready (info_pop),
+      .o_pop_data  (info),
+      .o_count     (info_count)
+  );
+
+  // Accept R beats only while beats are owed and there is room
+  assign o_m_rready = (port_beats_r != '0) && rqueue_push_ready;
+  assign r_take     = i_m_rvalid && o_m_rready;
+  assign burst_end  = (beat_r == info.len_m1);
+  assign info_pop   = r_take && burst_end;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_beats_r <= '0;
+      beat_r       <= '0;
+    end else begin
+      port_beats_r <= port_beats_r
+                    + ((o_m_arvalid && i_m_arready) ? PORT_BEATS_W'(arlen_r) + 1'b1 : '0)
+                    - PORT_BEATS_W'(r_take);
+      if (r_take) begin
+        beat_r <= burst_end ? '0 : beat_r + 1'b1;
+      end
+    end
+  end
+
+  // Tag each beat with its place in the run
+  assign rqueue_in.data       = i_m_rdata;
+  assign rqueue_in.fetch      = info.fetch;
+  assign rqueue_in.first      = info.run_first && (beat_r == '0);
+  assign rqueue_in.last       = info.run_last && burst_end;
+  assign rqueue_in.burst_last = burst_end;
+  assign rqueue_in.error      = (i_m_rresp != RESP_OKAY);
+
+  chw_fifo #(
+      .WIDTH($bits(rd_beat_t)),
+      .DEPTH(RQUEUE_DEPTH)
+  ) u_rqueue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(r_take),
+      .o_push_ready(rqueue_push_ready),
+      .i_push_data (rqueue_in),
+      .o_pop_valid (rqueue_valid),
+      .i_pop_ready (rqueue_pop),
+      .o_pop_data  (rqueue),
+      .o_count     (rqueue_count)
+  );
+
+  // Report the first failing transfer burst at the port
+  assign o_err_valid  = r_take && !info.fetch && rqueue_in.error;
+  assign o_err_addr   = {info.addr, BEAT_OFF_W'(0)};
+  assign o_err_resp   = i_m_rresp;
+
+  // Route beats: descriptor beats always drain, failed or aborted beats are dropped
+  assign o_beat_valid = rqueue_valid && !rqueue.fetch && !rqueue.error && !i_abort;
+  assign o_beat.data  = rqueue.data;
+  assign o_beat.first = rqueue.first;
+  assign o_beat.last  = rqueue.last;
+  assign rqueue_pop   = rqueue_valid && (rqueue.fetch || rqueue.error || i_abort || i_beat_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xfer_bursts_r      <= '0;
+      fetch_beat_valid_r <= 1'b0;
+    end else begin
+      xfer_bursts_r <= xfer_bursts_r + INFO_COUNT_W'(take_xfer)
+                     - INFO_COUNT_W'(rqueue_pop && !rqueue.fetch && rqueue.burst_last);
+      fetch_beat_valid_r <= rqueue_pop && rqueue.fetch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rqueue_pop && rqueue.fetch) begin
+      fetch_beat_r       <= rqueue.data;
+      fetch_beat_last_r  <= rqueue.last;
+      fetch_beat_error_r <= rqueue.error;
+    end
+  end
+
+  assign o_fetch_beat_valid = fetch_beat_valid_r;
+  assign o_fetch_beat       = fetch_beat_r;
+  assign o_fetch_beat_last  = fetch_beat_last_r;
+  assign o_fetch_beat_error = fetch_beat_error_r;
+
+  assign o_xfer_quiet       = (xfer_bursts_r == '0);
+  assign o_bus_quiet        = (info_count == '0);
+
+`ifndef SYNTHESIS
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_m_arvalid);
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(
+      o_m_araddr
+  ) && $stable(
+      o_m_arlen
+  ) && $stable(
+      o_m_arcache
+  ) && $stable(
+      o_m_arprot
+  ));
+  a_r_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_m_rvalid && o_m_rready |-> info_valid && (port_beats_r != '0));
+  a_rlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_take |-> (i_m_rlast == burst_end));
+  a_rd_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    info_count <= INFO_COUNT_W'(AXI_MAX_RD_OUT));
+  a_ar_4k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_arvalid |-> ({1'b0, o_m_araddr[11:0]} + 13'({o_m_arlen[4:0], 5'b0}) + 13'd32) <= 13'd4096);
+  a_ar_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_arvalid |-> o_m_arlen < 8'd16);
+  a_rin_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_take |-> rqueue_count < ($clog2(
+      RQUEUE_DEPTH + 1
+  ))'(RQUEUE_DEPTH));
+  a_rid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_rvalid |-> i_m_rid == '0);
+`endif
+
+endmodule

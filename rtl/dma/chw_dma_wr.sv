@@ -1,0 +1,305 @@
+// DMA write engine
+
+module chw_dma_wr
+  import chw_pkg::*;
+  import chw_dma_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    // AXI4 write channels
+    output logic                  o_m_awvalid,
+    input  logic                  i_m_awready,
+    output logic [AXI_ADDR_W-1:0] o_m_awaddr,
+    output logic [           7:0] o_m_awlen,
+    output logic [           3:0] o_m_awcache,
+    output logic [           2:0] o_m_awprot,
+    output logic                  o_m_wvalid,
+    input  logic                  i_m_wready,
+    output logic [AXI_DATA_W-1:0] o_m_wdata,
+    output logic [AXI_STRB_W-1:0] o_m_wstrb,
+    output logic                  o_m_wlast,
+    input  logic                  i_m_bvalid,
+    output logic                  o_m_bready,
+    input  logic [  AXI_ID_W-1:0] i_m_bid,
+    input  logic [           1:0] i_m_bresp,
+    input  logic [           3:0] i_awcache,
+    input  logic [           2:0] i_awprot,
+
+    // Bursts and their data
+    input  logic                   i_burst_valid,
+    input  logic [BEAT_ADDR_W-1:0] i_burst_addr,
+    input  logic [BURST_LEN_W-1:0] i_burst_len,
+    output logic                   o_burst_ready,
+    input  logic                   i_data_valid,
+    input  logic [ AXI_DATA_W-1:0] i_data,
+    input  logic [ AXI_STRB_W-1:0] i_strb,
+    output logic                   o_data_ready,
+    input  logic                   i_stop,
+    input  logic                   i_abort,
+
+    // First failing burst
+    output logic                  o_err_valid,
+    output logic [AXI_ADDR_W-1:0] o_err_addr,
+    output logic [           1:0] o_err_resp,
+
+    output logic o_quiet,
+    output logic o_buffer_empty
+);
+
+  localparam int WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
+  localparam int INFO_COUNT_W = $clog2(WR_INFO_DEPTH + 1);
+  localparam int WBUF_SLICES = AXI_DATA_W / SPAD_DATA_W;
+  localparam int SLICE_W = SPAD_DATA_W + WORD_BYTES;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } wr_beat_t;
+
+  // Address channel
+  logic                        awvalid_r;
+  logic     [ BEAT_ADDR_W-1:0] awaddr_r;
+  logic     [ BURST_LEN_W-1:0] awlen_r;
+  logic     [             3:0] awcache_r;
+  logic     [             2:0] awprot_r;
+  logic     [WBUF_COUNT_W-1:0] avail_r;
+  logic                        aw_load;
+  logic                        info_push_ready;
+  logic                        len_push_ready;
+
+  // Data buffer and W channel
+  logic                        wbuf_push_ready;
+  logic                        wbuf_valid;
+  wr_beat_t                    wbuf;
+  logic                        wbuf_pop;
+  logic     [WBUF_COUNT_W-1:0] wbuf_count;
+  logic                        len_valid;
+  logic     [ BURST_LEN_W-1:0] len_head;
+  logic     [INFO_COUNT_W-1:0] len_count;
+  logic                        wvalid_r;
+  logic     [  AXI_DATA_W-1:0] wdata_r;
+  logic     [  AXI_STRB_W-1:0] wstrb_r;
+  logic                        wlast_r;
+  logic     [ BURST_LEN_W-1:0] wbeat_r;
+  logic                        w_load;
+  logic                        w_end;
+
+  // Response channel
+  logic     [INFO_COUNT_W-1:0] port_bursts_r;
+  logic                        b_take;
+  logic                        info_valid;
+  logic     [ BEAT_ADDR_W-1:0] info_addr;
+  logic     [INFO_COUNT_W-1:0] info_count;
+
+  // Issue a burst only when all of its beats are buffered
+  assign aw_load = (!awvalid_r || i_m_awready) && i_burst_valid && !i_stop && !i_abort &&
+                   info_push_ready && len_push_ready &&
+                   (avail_r > WBUF_COUNT_W'(i_burst_len));
+  assign o_burst_ready = aw_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awvalid_r <= 1'b0;
+    end else if (aw_load) begin
+      awvalid_r <= 1'b1;
+    end else if (i_m_awready) begin
+      awvalid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_load) begin
+      awaddr_r  <= i_burst_addr;
+      awlen_r   <= i_burst_len;
+      awcache_r <= i_awcache;
+      awprot_r  <= i_awprot;
+    end
+  end
+
+  assign o_m_awvalid = awvalid_r && i_rst_n;
+  assign o_m_awaddr = {awaddr_r, BEAT_OFF_W'(0)};
+  assign o_m_awlen = 8'(awlen_r);
+  assign o_m_awcache = awcache_r;
+  assign o_m_awprot = awprot_r;
+
+  // Count buffered beats not yet claimed by a burst
+  assign o_data_ready = wbuf_push_ready || i_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      avail_r <= '0;
+    end else begin
+      avail_r <= avail_r + WBUF_COUNT_W'(i_data_valid && !i_abort && wbuf_push_ready)
+               - (aw_load ? WBUF_COUNT_W'(i_burst_len) + 1'b1 : '0);
+    end
+  end
+
+  // Slice the buffer by word so that each slice stays within the flop array limit
+  for (genvar slice = 0; slice < WBUF_SLICES; slice++) begin : g_wbuf
+    logic [     SLICE_W-1:0] slice_in;
+    logic [     SLICE_W-1:0] slice_out;
+    logic                    slice_push_ready;
+    logic                    slice_valid;
+    logic [WBUF_COUNT_W-1:0] slice_count;
+
+    assign slice_in = {
+      i_strb[slice*WORD_BYTES+:WORD_BYTES], i_data[slice*SPAD_DATA_W+:SPAD_DATA_W]
+    };
+
+    chw_fifo #(
+        .WIDTH(SLICE_W),
+        .DEPTH(WBUF_DEPTH)
+    ) u_slice (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (i_flush),
+        .i_push_valid(i_data_valid && !i_abort),
+        .o_push_ready(slice_push_ready),
+        .i_push_data (slice_in),
+        .o_pop_valid (slice_valid),
+        .i_pop_ready (wbuf_pop),
+        .o_pop_data  (slice_out),
+        .o_count     (slice_count)
+    );
+
+    assign wbuf.data[slice*SPAD_DATA_W+:SPAD_DATA_W] = slice_out[SPAD_DATA_W-1:0];
+    assign wbuf.strb[slice*WORD_BYTES+:WORD_BYTES]   = slice_out[SLICE_W-1:SPAD_DATA_W];
+
+`ifndef SYNTHESIS
+    a_slices_agree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slice_count == wbuf_count && slice_valid == wbuf_valid && slice_push_ready == wbuf_push_ready);
+`endif
+  end
+
+  assign wbuf_push_ready = g_wbuf[0].slice_push_ready;
+  assign wbuf_valid      = g_wbuf[0].slice_valid;
+  assign wbuf_count      = g_wbuf[0].slice_count;
+
+  // Queue the length of every loaded burst for the W channel
+  chw_fifo #(
+      .WIDTH(BURST_LEN_W),
+      .DEPTH(WR_INFO_DEPTH)
+  ) u_len (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(aw_load),
+      .o_push_ready(len_push_ready),
+      .i_push_data (i_burst_len),
+      .o_pop_valid (len_valid),
+      .i_pop_ready (w_load && w_end),
+      .o_pop_data  (len_head),
+      .o_count     (len_count)
+  );
+
+  // Send the beats of loaded bursts, strobes low after an error
+  assign w_load   = (!wvalid_r || i_m_wready) && len_valid;
+  assign w_end    = (wbeat_r == len_head);
+  assign wbuf_pop = w_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wvalid_r <= 1'b0;
+      wbeat_r  <= '0;
+    end else begin
+      if (w_load) begin
+        wvalid_r <= 1'b1;
+        wbeat_r  <= w_end ? '0 : wbeat_r + 1'b1;
+      end else if (i_m_wready) begin
+        wvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_load) begin
+      wdata_r <= wbuf.data;
+      wstrb_r <= i_abort ? '0 : wbuf.strb;
+      wlast_r <= w_end;
+    end
+  end
+
+  assign o_m_wvalid = wvalid_r && i_rst_n;
+  assign o_m_wdata  = wdata_r;
+  assign o_m_wstrb  = wstrb_r;
+  assign o_m_wlast  = wlast_r;
+
+  // Keep each burst's address until its response
+  chw_fifo #(
+      .WIDTH(BEAT_ADDR_W),
+      .DEPTH(WR_INFO_DEPTH)
+  ) u_info (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(aw_load),
+      .o_push_ready(info_push_ready),
+      .i_push_data (i_burst_addr),
+      .o_pop_valid (info_valid),
+      .i_pop_ready (b_take),
+      .o_pop_data  (info_addr),
+      .o_count     (info_count)
+  );
+
+  assign o_m_bready = (port_bursts_r != '0);
+  assign b_take     = i_m_bvalid && o_m_bready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_bursts_r <= '0;
+    end else begin
+      port_bursts_r <= port_bursts_r + INFO_COUNT_W'(o_m_awvalid && i_m_awready) - INFO_COUNT_W'(b_take);
+    end
+  end
+
+  assign o_err_valid    = b_take && (i_m_bresp != RESP_OKAY);
+  assign o_err_addr     = {info_addr, BEAT_OFF_W'(0)};
+  assign o_err_resp     = i_m_bresp;
+  assign o_quiet        = (info_count == '0);
+  assign o_buffer_empty = (wbuf_count == '0);
+
+`ifndef SYNTHESIS
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_m_awvalid && !o_m_wvalid);
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(
+      o_m_awaddr
+  ) && $stable(
+      o_m_awlen
+  ) && $stable(
+      o_m_awcache
+  ) && $stable(
+      o_m_awprot
+  ));
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable(
+      o_m_wdata
+  ) && $stable(
+      o_m_wstrb
+  ) && $stable(
+      o_m_wlast
+  ));
+  a_w_buffered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_load |-> wbuf_valid);
+  a_w_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) len_count <= info_count);
+  a_bid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_bvalid |-> i_m_bid == '0);
+  a_b_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> info_valid);
+  a_wr_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    info_count <= INFO_COUNT_W'(AXI_MAX_WR_OUT));
+  a_wbuf_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) avail_r <= wbuf_count);
+  a_aw_4k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_awvalid |-> ({1'b0, o_m_awaddr[11:0]} + 13'({o_m_awlen[4:0], 5'b0}) + 13'd32) <= 13'd4096);
+`endif
+
+endmodule
