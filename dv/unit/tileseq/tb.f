@@ -1,0 +1,3 @@
+rtl/pkg/chw_pkg.sv
+rtl/compute/chw_tileseq.sv
+dv/unit/tileseq/tb.sv

@@ -1,0 +1,956 @@
+// Tile sequencer testbench
+
+module tb;
+  import chw_pkg::*;
+
+  parameter int N = ARRAY_DIM;
+  localparam longint ADDR_MASK = (64'd1 << SPAD_BYTE_ADDR_W) - 1;
+  localparam int RANDOM_LAYERS = 160;
+  localparam int LAYER_WATCHDOG = 20000;
+  localparam int SCALE = ARRAY_DIM / N;
+  localparam longint TOTAL_WATCHDOG = 64'd30000000 * longint'(SCALE * SCALE);
+  localparam int MAX_FAILURES = 20;
+
+  // Clock and DUT signals
+  logic               clk;
+  logic               rst_n;
+  layer_cfg_t         cfg;
+  logic               start;
+  logic               abort;
+  mode_e              mode;
+  logic               issue_done;
+  logic               idle;
+  logic               tile_valid;
+  tile_cmd_t          tile;
+  row_base_t  [N-1:0] tile_rows;
+  logic               tile_ready;
+  logic               credit_return;
+  logic               retire;
+  logic               rewind;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  chw_tileseq #(
+      .N(N)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_start        (start),
+      .i_abort        (abort),
+      .i_mode         (mode),
+      .o_issue_done   (issue_done),
+      .o_idle         (idle),
+      .o_tile_valid   (tile_valid),
+      .o_tile         (tile),
+      .o_tile_rows    (tile_rows),
+      .i_tile_ready   (tile_ready),
+      .i_credit_return(credit_return),
+      .i_retire       (retire),
+      .i_rewind       (rewind)
+  );
+
+  // Expected tile, without epoch and sequence number
+  typedef struct {
+    tile_cmd_t cmd;
+    row_base_t rows[N];
+  } exp_tile_t;
+
+  // Next tile of the layer: a band's first channel, its width, a pending upper half with its
+  // restart pixel, and the first pixel
+  typedef struct {
+    int base;
+    bit narrow;
+    bit pending;
+    int restart;
+    int pixel;
+  } place_t;
+
+  // Tile issued and not yet retired or discarded
+  typedef struct {
+    place_t place;
+    int     pixel_base;
+    int     pixels;
+    int     band_base;
+    int     channels;
+    int     epoch;
+    int     layer;
+    longint due;
+  } flight_t;
+
+  // Reference state
+  place_t  place;
+  flight_t flight_q              [ $];
+  longint  credit_due_q          [ $];
+  byte     hits                  [];
+  int      model_credit;
+  int      model_epoch;
+  int      model_seq;
+  int      layer_count;
+  int      layer_tiles;
+  int      most_tiles;
+  int      pixel_total;
+  bit      model_active;
+  bit      model_issue_done;
+  bit      layer_aborted;
+  bit      in_reset;
+  mode_e   eff_mode;
+  mode_e   eff_mode_prev;
+
+  // Stimulus knobs, set per layer
+  int      ready_percent;
+  bit      paced;
+  int      pace;
+  longint  next_feed;
+  int      drain_min;
+  int      drain_max;
+  int      credit_min;
+  int      credit_max;
+  int      rewind_permille;
+  int      rewind_budget;
+  int      retire_rewind_percent;
+  int      rise_permille;
+  int      rise_at_take          [ $];
+  mode_e   rise_to               [ $];
+  longint  rise_cycle;
+  int      rise_latency;
+  mode_e   rise_mode;
+
+  // Driven in the last cycle, applied to the model at the next edge
+  bit      drove_retire;
+  bit      drove_rewind;
+
+  // Results
+  int      passed;
+  int      failed;
+  longint  cycle_count;
+  int      layer_rewinds;
+  int      feed_waits;
+  int      tiles_taken;
+  int      most_in_flight;
+
+  // Scenario counts
+  int      seen_split_rise;
+  int      seen_rise_in_split;
+  int      seen_split_rewind;
+  int      seen_rewind_pending;
+  mode_e   last_take_mode;
+
+  // Record one check
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("check failed at cycle %0d: %s", cycle_count, what);
+      if (failed >= MAX_FAILURES) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "stopping after %0d failures", failed);
+      end
+    end
+  endtask
+
+  // Width of the tiles of a full or narrow band
+  function automatic int band_width(input bit narrow);
+    return narrow ? N / 2 : N;
+  endfunction
+
+  // Rows of a tile in a mode
+  function automatic int tile_rows_of(input mode_e m);
+    return (m == MODE_TRIPLE) ? N / 2 : N;
+  endfunction
+
+  // Split a full band at the next tile when the mode narrows the tiles
+  function automatic place_t fit_place(input place_t at, input mode_e m);
+    place_t fitted;
+    fitted = at;
+    if (!at.narrow && m != MODE_PERF) begin
+      fitted.narrow  = 1'b1;
+      fitted.pending = (int'(cfg.c_out) - at.base > N / 2);
+      fitted.restart = at.pixel;
+    end
+    return fitted;
+  endfunction
+
+  // Step past one tile: the next pixel block, the upper half of a split band, or the next band
+  function automatic place_t next_place(input place_t at, input mode_e m);
+    place_t next;
+    int pixels;
+    next   = at;
+    pixels = pixel_total - at.pixel;
+    if (pixels > tile_rows_of(m)) pixels = tile_rows_of(m);
+    next.pixel = at.pixel + pixels;
+    if (next.pixel == pixel_total) begin
+      next.base = at.base + band_width(at.narrow);
+      if (at.pending) begin
+        next.pixel   = at.restart;
+        next.pending = 1'b0;
+      end else begin
+        next.pixel  = 0;
+        next.narrow = 1'b0;
+      end
+    end
+    return next;
+  endfunction
+
+  // Tell whether a place is past the last channel
+  function automatic bit place_done(input place_t at);
+    return at.base >= int'(cfg.c_out);
+  endfunction
+
+  // Compute the expected tile at a place with multiplies and divides
+  function automatic exp_tile_t expected_tile(input place_t at, input mode_e m);
+    exp_tile_t t;
+    int width;
+    int pixels;
+    int channels;
+    int stride;
+    int oy;
+    int ox;
+    width  = band_width(at.narrow);
+    pixels = pixel_total - at.pixel;
+    if (pixels > tile_rows_of(m)) pixels = tile_rows_of(m);
+    channels = int'(cfg.c_out) - at.base;
+    if (channels > width) channels = width;
+    stride = cfg.stride2 ? 2 : 1;
+    oy = at.pixel / int'(cfg.out_w);
+    ox = at.pixel % int'(cfg.out_w);
+    t.cmd = '0;
+    t.cmd.tag.pos.oy = DIM_W'(oy);
+    t.cmd.tag.pos.ox = DIM_W'(ox);
+    t.cmd.tag.pos.out_addr = SPAD_BYTE_ADDR_W'((longint'(cfg.out_base) + longint'(oy) * cfg.out_row_pitch
+        + longint'(ox) * cfg.out_pitch) & ADDR_MASK);
+    t.cmd.tag.mode = m;
+    t.cmd.tag.band_base = CH_W'(at.base);
+    t.cmd.tag.band_width = 6'(width);
+    t.cmd.tag.pixel_base = PIX_W'(at.pixel);
+    t.cmd.tag.pixels = 6'(pixels);
+    t.cmd.tag.channels = 6'(channels);
+    t.cmd.tag.layer_last = place_done(next_place(at, m));
+    t.cmd.wgt_addr = SPAD_BYTE_ADDR_W'((longint'(cfg.wgt_base) + longint'(at.base) * cfg.wgt_pitch) & ADDR_MASK);
+    for (int r = 0; r < N; r++) begin
+      t.rows[r] = '0;
+      if (r < pixels) begin
+        int p;
+        int row_y;
+        int row_x;
+        longint y;
+        longint x;
+        p = at.pixel + r;
+        row_y = (p / int'(cfg.out_w)) * stride - int'(cfg.pad_top);
+        row_x = (p % int'(cfg.out_w)) * stride - int'(cfg.pad_left);
+        y = longint'(row_y);
+        x = longint'(row_x);
+        t.rows[r].y = (DIM_W + 2)'(y);
+        t.rows[r].x = (DIM_W + 2)'(x);
+        t.rows[r].addr = SPAD_BYTE_ADDR_W'((longint'(cfg.in_base) + y * longint'(cfg.in_row_pitch)
+            + x * longint'(cfg.in_pitch)) & ADDR_MASK);
+      end
+    end
+    return t;
+  endfunction
+
+  // Count the tiles of a layer run in one mode
+  function automatic int count_tiles(input mode_e m);
+    place_t at;
+    int count;
+    at = '{default: 0};
+    count = 0;
+    while (!place_done(
+        at
+    )) begin
+      at = next_place(fit_place(at, m), m);
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Draw a valid compute descriptor
+  function automatic layer_cfg_t rand_cfg(input int shape);
+    layer_cfg_t c;
+    int stride;
+    int in_h;
+    int in_w;
+    int kh;
+    int kw;
+    int pad_top;
+    int pad_bottom;
+    int pad_left;
+    int pad_right;
+    c = '0;
+    kh = $urandom_range(1, 7);
+    kw = $urandom_range(1, 7);
+    stride = $urandom_range(1, 2);
+    pad_top = $urandom_range(0, 3);
+    pad_bottom = $urandom_range(0, 3);
+    pad_left = $urandom_range(0, 3);
+    pad_right = $urandom_range(0, 3);
+    c.kh = 3'(kh);
+    c.kw = 3'(kw);
+    c.stride2 = (stride == 2);
+    c.pad_top = 2'(pad_top);
+    c.pad_bottom = 2'(pad_bottom);
+    c.pad_left = 2'(pad_left);
+    c.pad_right = 2'(pad_right);
+    case (shape)
+      0: begin
+        in_h = $urandom_range(1, 24);
+        in_w = $urandom_range(1, 24);
+      end
+      1: begin
+        in_h = $urandom_range(1, 6);
+        in_w = $urandom_range(1, 90);
+      end
+      2: begin
+        in_h = $urandom_range(1, 60);
+        in_w = $urandom_range(1, 4);
+      end
+      default: begin
+        in_h = $urandom_range(1, 3);
+        in_w = $urandom_range(1, 3);
+      end
+    endcase
+    if (in_h + pad_top + pad_bottom < kh) in_h = kh - pad_top - pad_bottom;
+    if (in_w + pad_left + pad_right < kw) in_w = kw - pad_left - pad_right;
+    if (in_h < 1) in_h = 1;
+    if (in_w < 1) in_w = 1;
+    c.in_h = DIM_W'(in_h);
+    c.in_w = DIM_W'(in_w);
+    c.out_h = DIM_W'((in_h + pad_top + pad_bottom - kh) / stride + 1);
+    c.out_w = DIM_W'((in_w + pad_left + pad_right - kw) / stride + 1);
+    c.c_in = CH_W'($urandom_range(1, 300));
+    c.c_out = ($urandom_range(0, 5) == 0) ? CH_W'($urandom_range(1, 260)) :
+        CH_W'($urandom_range(1, 80));
+    c.in_base = SPAD_BYTE_ADDR_W'($urandom_range(0, 131071) * 8);
+    c.in_pitch = 16'($urandom_range(1, 8191) * 8);
+    c.in_row_pitch = SPAD_BYTE_ADDR_W'($urandom_range(0, 131071) * 8);
+    c.wgt_base = SPAD_BYTE_ADDR_W'($urandom_range(0, 131071) * 8);
+    c.wgt_pitch = SPAD_BYTE_ADDR_W'($urandom_range(0, 131071) * 8);
+    c.out_base = SPAD_BYTE_ADDR_W'($urandom_range(0, 131071) * 8);
+    c.out_pitch = 16'($urandom_range(0, 8191) * 8);
+    c.out_row_pitch = SPAD_BYTE_ADDR_W'($urandom_range(0, 131071) * 8);
+    c.layer_id = 16'($urandom);
+    return c;
+  endfunction
+
+  // Compare a taken tile with the reference
+  task automatic check_tile(input exp_tile_t e);
+    tile_cmd_t got;
+    bit        ok;
+    got = tile;
+    got.tag.epoch = '0;
+    got.tag.seq = '0;
+    ok = (got == e.cmd) && (int'(tile.tag.epoch) == model_epoch % (1 << EPOCH_W))
+        && (int'(tile.tag.seq) == model_seq % (1 << SEQ_W));
+    for (int r = 0; r < int'(e.cmd.tag.pixels); r++) begin
+      if (tile_rows[r] != e.rows[r]) begin
+        ok = 1'b0;
+        $display("  row %0d: got y %0d x %0d addr %05h, expected y %0d x %0d addr %05h", r,
+                 tile_rows[r].y, tile_rows[r].x, tile_rows[r].addr, e.rows[r].y, e.rows[r].x,
+                 e.rows[r].addr);
+      end
+    end
+    if (!ok) begin
+      $display("  got      %p", tile);
+      $display("  expected %p (epoch %0d seq %0d)", e.cmd, model_epoch, model_seq);
+    end
+    check(ok, $sformatf("layer %0d tile seq %0d fields and rows", layer_count, model_seq));
+  endtask
+
+  // Count the outputs of a retired tile
+  function automatic void cover_tile(input flight_t f);
+    for (int p = f.pixel_base; p < f.pixel_base + f.pixels; p++) begin
+      for (int c = f.band_base; c < f.band_base + f.channels; c++) begin
+        int index;
+        index = p * int'(cfg.c_out) + c;
+        hits[index] = hits[index] + 1'b1;
+      end
+    end
+  endfunction
+
+  // Sample the DUT at the clock edge and advance the reference
+  task automatic sample_edge();
+    bit take;
+    take = tile_valid && tile_ready;
+    if (!rst_n) begin
+      if (in_reset) begin
+        check(!tile_valid && idle, "no tile offered while in reset");
+      end
+      in_reset = 1'b1;
+      flight_q.delete();
+      credit_due_q.delete();
+      model_credit = HOLD_SLOTS;
+      model_epoch = 0;
+      model_seq = 0;
+      model_active = 1'b0;
+      model_issue_done = 1'b0;
+      return;
+    end
+    in_reset = 1'b0;
+
+    // Status outputs follow the previous edge
+    if (idle != !model_active) begin
+      check(1'b0, $sformatf("idle is %0d, expected %0d", idle, !model_active));
+    end
+    if (issue_done != model_issue_done) begin
+      check(1'b0, $sformatf("issue_done is %0d, expected %0d", issue_done, model_issue_done));
+    end
+
+    // Start a layer
+    eff_mode_prev = eff_mode;
+    if (start) begin
+      model_active = 1'b1;
+      model_issue_done = 1'b0;
+      layer_aborted = 1'b0;
+      model_seq = 0;
+      place = '{default: 0};
+      eff_mode = mode;
+      eff_mode_prev = mode;
+    end else if (model_active && mode > eff_mode) begin
+      eff_mode = mode;
+    end
+
+    // Take a tile
+    if (take) begin
+      flight_t   f;
+      exp_tile_t e;
+      check(model_credit > 0, "tile issued without a credit");
+      check(model_active && !place_done(place), "tile issued outside a layer");
+      check(tile.tag.mode == eff_mode_prev, $sformatf(
+            "tile mode %s, expected %s", tile.tag.mode.name(), eff_mode_prev.name()));
+      if (model_active && !place_done(place)) begin
+        if (tiles_taken > 0 && eff_mode_prev != last_take_mode) begin
+          if (!place.narrow && eff_mode_prev != MODE_PERF) seen_split_rise++;
+          if (place.pending) seen_rise_in_split++;
+        end
+        last_take_mode = eff_mode_prev;
+        place = fit_place(place, eff_mode_prev);
+        e = expected_tile(place, eff_mode_prev);
+        check_tile(e);
+        f.place = place;
+        f.pixel_base = place.pixel;
+        f.pixels = int'(e.cmd.tag.pixels);
+        f.band_base = place.base;
+        f.channels = int'(e.cmd.tag.channels);
+        f.epoch = model_epoch;
+        f.layer = layer_count;
+        f.due = cycle_count + longint'($urandom_range(drain_min, drain_max));
+        flight_q.push_back(f);
+        place = next_place(place, eff_mode_prev);
+        if (place_done(place)) model_issue_done = 1'b1;
+      end
+      model_credit--;
+      if (HOLD_SLOTS - model_credit > most_in_flight) most_in_flight = HOLD_SLOTS - model_credit;
+      model_seq++;
+      tiles_taken++;
+    end
+
+    // Return a credit
+    if (credit_return) begin
+      model_credit++;
+      check(model_credit <= HOLD_SLOTS, "credit returned beyond the pool");
+    end
+
+    // Retire the oldest tile
+    if (drove_retire) begin
+      flight_t f;
+      f = flight_q.pop_front();
+      if (f.layer == layer_count && !layer_aborted) cover_tile(f);
+      credit_due_q.push_back(cycle_count + longint'($urandom_range(credit_min, credit_max)));
+    end
+
+    // Rewind to the oldest tile left
+    if (drove_rewind && model_active && !abort) begin
+      place = flight_q[0].place;
+      if (!place.narrow && mode != MODE_PERF) seen_split_rewind++;
+      if (place.pending) seen_rewind_pending++;
+      model_epoch++;
+      model_issue_done = 1'b0;
+      layer_rewinds++;
+    end
+
+    // Abort the layer
+    if (abort && model_active) begin
+      model_active = 1'b0;
+      model_issue_done = 1'b1;
+      layer_aborted = 1'b1;
+    end
+
+    // Close the layer once every tile has retired
+    if (model_active && model_issue_done) begin
+      bit pending;
+      pending = 1'b0;
+      foreach (flight_q[i]) begin
+        if (flight_q[i].epoch == model_epoch && flight_q[i].layer == layer_count) pending = 1'b1;
+      end
+      if (!pending) model_active = 1'b0;
+    end
+  endtask
+
+  // Drive the feeder and drain models for the next cycle
+  task automatic drive_cycle();
+    drove_retire = 1'b0;
+    drove_rewind = 1'b0;
+    retire = 1'b0;
+    rewind = 1'b0;
+    credit_return = 1'b0;
+    if (!rst_n) begin
+      tile_ready = 1'b0;
+      return;
+    end
+
+    // Feeder: random or paced readiness
+    if (paced) begin
+      tile_ready = (cycle_count >= next_feed);
+    end else begin
+      tile_ready = ($urandom_range(0, 99) < ready_percent);
+    end
+
+    // Raise the mode at random or after a given number of tiles
+    if (model_active && !start) begin
+      mode_e higher;
+      higher = mode;
+      if (rise_at_take.size() != 0 && tiles_taken >= rise_at_take[0]) begin
+        void'(rise_at_take.pop_front());
+        higher = rise_to.pop_front();
+      end else if (mode != MODE_TRIPLE && $urandom_range(0, 999) < rise_permille) begin
+        higher = mode_e'($urandom_range(int'(mode) + 1, 2));
+      end
+      if (higher > mode) begin
+        mode = higher;
+        rise_cycle = cycle_count;
+        rise_mode = higher;
+        rise_latency = -1;
+      end
+    end
+
+    // Return one due credit a cycle
+    if (credit_due_q.size() != 0) begin
+      credit_due_q.sort();
+      if (credit_due_q[0] <= cycle_count) begin
+        void'(credit_due_q.pop_front());
+        credit_return = 1'b1;
+      end
+    end
+
+    // Drain: discard stale tiles, retire or rewind the oldest
+    if (flight_q.size() != 0 && flight_q[0].due <= cycle_count) begin
+      bit stale;
+      stale = (flight_q[0].layer == layer_count) && (flight_q[0].epoch != model_epoch);
+      if (stale) begin
+        void'(flight_q.pop_front());
+        credit_due_q.push_back(cycle_count + longint'($urandom_range(credit_min, credit_max)));
+      end else if (model_active && flight_q[0].layer == layer_count && rewind_budget > 0
+                   && $urandom_range(
+              0, 999
+          ) < rewind_permille) begin
+        rewind = 1'b1;
+        drove_rewind = 1'b1;
+        rewind_budget--;
+      end else begin
+        retire = 1'b1;
+        drove_retire = 1'b1;
+        if (model_active && flight_q.size() > 1 && flight_q[1].layer == layer_count
+            && flight_q[1].epoch == model_epoch && rewind_budget > 0
+            && $urandom_range(
+                0, 99
+            ) < retire_rewind_percent) begin
+          rewind = 1'b1;
+          drove_rewind = 1'b1;
+          rewind_budget--;
+        end
+      end
+    end
+  endtask
+
+  // Advance one clock
+  task automatic cycle();
+    bit was_taken;
+    @(posedge clk);
+    cycle_count++;
+    was_taken = tile_valid && tile_ready && rst_n;
+    if (paced && tile_ready && !tile_valid && rst_n && model_active && !model_issue_done
+        && model_credit > 0 && tiles_taken > 0) begin
+      feed_waits++;
+    end
+    if (rise_latency < 0 && tile_valid && tile.tag.mode == rise_mode && rst_n) begin
+      rise_latency = int'(cycle_count - rise_cycle);
+    end
+    sample_edge();
+    if (was_taken) next_feed = cycle_count + longint'(pace) - 1;
+    if (cycle_count > TOTAL_WATCHDOG) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog: simulation ran past %0d cycles", TOTAL_WATCHDOG);
+    end
+    #1;
+    drive_cycle();
+  endtask
+
+  // Wait for the drain model to empty and the DUT to go idle
+  task automatic wait_quiet();
+    int guard;
+    guard = 0;
+    while (!(idle && flight_q.size() == 0)) begin
+      cycle();
+      guard++;
+      if (guard > LAYER_WATCHDOG) begin
+        check(1'b0, "sequencer did not go idle");
+        return;
+      end
+    end
+  endtask
+
+  // Wait until every credit is back
+  task automatic wait_credits();
+    int guard;
+    guard = 0;
+    while (model_credit != HOLD_SLOTS) begin
+      cycle();
+      guard++;
+      if (guard > LAYER_WATCHDOG) begin
+        check(1'b0, "credits did not return");
+        return;
+      end
+    end
+  endtask
+
+  // Pick stimulus knobs for one layer
+  task automatic rand_knobs();
+    paced = 1'b0;
+    pace  = 32;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: ready_percent = 100;
+      1: ready_percent = 50;
+      2: ready_percent = 10;
+      default: ready_percent = $urandom_range(1, 100);
+    endcase
+    drain_min = $urandom_range(1, 40);
+    drain_max = drain_min + $urandom_range(0, 200);
+    credit_min = $urandom_range(0, 20);
+    credit_max = credit_min +
+        (($urandom_range(0, 3) == 0) ? $urandom_range(0, 600) : $urandom_range(0, 30));
+    case ($urandom_range(
+        0, 2
+    ))
+      0: rewind_permille = 0;
+      1: rewind_permille = 20;
+      default: rewind_permille = 150;
+    endcase
+    rewind_budget = $urandom_range(0, 6);
+    retire_rewind_percent = $urandom_range(0, 1) * 30;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: rise_permille = 2;
+      1: rise_permille = 20;
+      default: rise_permille = 0;
+    endcase
+  endtask
+
+  // Describe a layer in one line
+  function automatic string describe(input mode_e m);
+    return $sformatf(
+        "%s k%0dx%0d s%0d pad %0d/%0d/%0d/%0d out %0dx%0d cout %0d, %0d tiles",
+        m.name(),
+        cfg.kh,
+        cfg.kw,
+        cfg.stride2 ? 2 : 1,
+        cfg.pad_top,
+        cfg.pad_bottom,
+        cfg.pad_left,
+        cfg.pad_right,
+        cfg.out_h,
+        cfg.out_w,
+        cfg.c_out,
+        layer_tiles
+    );
+  endfunction
+
+  // Run one layer, with an optional abort or reset after a given cycle count
+  task automatic run_layer(input layer_cfg_t c, input mode_e m, input int abort_after,
+                           input int reset_after);
+    int guard;
+    bit done;
+    string notes;
+    cfg = c;
+    mode = m;
+    pixel_total = int'(c.out_h) * int'(c.out_w);
+    layer_tiles = count_tiles(m);
+    most_tiles = count_tiles(MODE_TRIPLE);
+    hits = new[pixel_total * int'(c.c_out)];
+    foreach (hits[i]) hits[i] = 0;
+    rise_latency = 0;
+    layer_count++;
+    layer_rewinds = 0;
+    tiles_taken = 0;
+    most_in_flight = 0;
+    feed_waits = 0;
+    next_feed = 0;
+    start = 1'b1;
+    cycle();
+    start = 1'b0;
+    guard = 0;
+    done  = 1'b0;
+    while (!done) begin
+      if (guard == abort_after) begin
+        abort = 1'b1;
+        cycle();
+        abort = 1'b0;
+        check(!tile_valid && issue_done, "abort stops issue");
+        done = 1'b1;
+      end else if (guard == reset_after) begin
+        rst_n = 1'b0;
+        repeat ($urandom_range(1, 3)) cycle();
+        rst_n = 1'b1;
+        done  = 1'b1;
+      end else begin
+        cycle();
+        if (!model_active) done = 1'b1;
+      end
+      guard++;
+      if (guard > LAYER_WATCHDOG + most_tiles * 2000) begin
+        check(1'b0, "layer watchdog");
+        done = 1'b1;
+      end
+    end
+    if (abort_after < 0 && reset_after < 0) begin
+      int missing;
+      int twice;
+      missing = 0;
+      twice   = 0;
+      foreach (hits[i]) begin
+        if (hits[i] == 0) missing++;
+        if (hits[i] > 1) twice++;
+      end
+      check(place_done(place) && issue_done, "every tile of the layer issued");
+      check(missing == 0 && twice == 0, $sformatf(
+            "retired tiles cover every output once: %0d missing, %0d twice", missing, twice));
+    end
+    rise_at_take.delete();
+    rise_to.delete();
+    notes = "";
+    if (abort_after >= 0) notes = {notes, ", aborted"};
+    if (reset_after >= 0) notes = {notes, ", reset"};
+    if (paced) notes = {notes, $sformatf(", paced at %0d with %0d waits", pace, feed_waits)};
+    if (eff_mode != m) notes = {notes, $sformatf(", rose to %s", eff_mode.name())};
+    $display("layer %0d: %s, %0d rewinds%s, %0d checks passed, %0d failed", layer_count, describe(m
+             ), layer_rewinds, notes, passed, failed);
+  endtask
+
+  // Target layer: 3x3, stride 1, 64 to 64 channels, 28x28 outputs
+  function automatic layer_cfg_t target_cfg();
+    layer_cfg_t c;
+    c = '0;
+    c.kh = 3'd3;
+    c.kw = 3'd3;
+    c.pad_top = 2'd1;
+    c.pad_bottom = 2'd1;
+    c.pad_left = 2'd1;
+    c.pad_right = 2'd1;
+    c.in_h = DIM_W'(28);
+    c.in_w = DIM_W'(28);
+    c.out_h = DIM_W'(28);
+    c.out_w = DIM_W'(28);
+    c.c_in = CH_W'(64);
+    c.c_out = CH_W'(64);
+    c.in_base = SPAD_BYTE_ADDR_W'('h1000);
+    c.in_pitch = 16'd64;
+    c.in_row_pitch = SPAD_BYTE_ADDR_W'(28 * 64);
+    c.wgt_base = SPAD_BYTE_ADDR_W'('h40000);
+    c.wgt_pitch = SPAD_BYTE_ADDR_W'(576);
+    c.out_base = SPAD_BYTE_ADDR_W'('h80000);
+    c.out_pitch = 16'd64;
+    c.out_row_pitch = SPAD_BYTE_ADDR_W'(28 * 64);
+    return c;
+  endfunction
+
+  // Run a layer with a feeder that takes one tile every pace cycles
+  task automatic run_paced(input layer_cfg_t c, input mode_e m, input int feed_pace);
+    wait_credits();
+    paced = 1'b1;
+    pace = feed_pace;
+    drain_min = feed_pace + 10;
+    drain_max = feed_pace + 30;
+    credit_min = 2;
+    credit_max = 8;
+    rewind_permille = 0;
+    rewind_budget = 0;
+    retire_rewind_percent = 0;
+    rise_permille = 0;
+    run_layer(c, m, -1, -1);
+    check(feed_waits == 0, $sformatf(
+          "feeder waited %0d cycles for the sequencer at a pace of %0d", feed_waits, feed_pace));
+    paced = 1'b0;
+    wait_quiet();
+  endtask
+
+  // Test sequence
+  initial begin
+    layer_cfg_t c;
+    mode_e      m;
+    passed = 0;
+    failed = 0;
+    cycle_count = 0;
+    layer_count = 0;
+    eff_mode = MODE_PERF;
+    eff_mode_prev = MODE_PERF;
+    place = '{default: 0};
+    rise_permille = 0;
+    rise_latency = 0;
+    rise_cycle = 0;
+    rise_mode = MODE_PERF;
+    seen_split_rise = 0;
+    seen_rise_in_split = 0;
+    seen_split_rewind = 0;
+    seen_rewind_pending = 0;
+    last_take_mode = MODE_PERF;
+    in_reset = 1'b0;
+    rst_n = 1'b0;
+    cfg = '0;
+    start = 1'b0;
+    abort = 1'b0;
+    mode = MODE_PERF;
+    tile_ready = 1'b0;
+    retire = 1'b0;
+    rewind = 1'b0;
+    credit_return = 1'b0;
+    drove_retire = 1'b0;
+    drove_rewind = 1'b0;
+    paced = 1'b0;
+    repeat (3) cycle();
+    rst_n = 1'b1;
+
+    // Target layer at its own pace in every mode
+    $display("target layer, feeder at K = 576");
+    run_paced(target_cfg(), MODE_PERF, 576);
+    run_paced(target_cfg(), MODE_DUAL, 576);
+    run_paced(target_cfg(), MODE_TRIPLE, 576);
+
+    // Shortest tiles, 32 feed cycles each
+    $display("feeder at 32 cycles a tile");
+    for (int k = 0; k < 3; k++) begin
+      run_paced(target_cfg(), mode_e'(k), 32);
+    end
+    for (int i = 0; i < 12; i++) begin
+      run_paced(rand_cfg(i % 4), mode_e'(i % 3), 32);
+    end
+
+    // Directed edges: single pixel, exact multiples, one channel
+    $display("directed layers");
+    rand_knobs();
+    c = rand_cfg(3);
+    c.out_h = DIM_W'(1);
+    c.out_w = DIM_W'(1);
+    c.c_out = CH_W'(1);
+    run_layer(c, MODE_PERF, -1, -1);
+    wait_quiet();
+    c = rand_cfg(0);
+    c.out_h = DIM_W'(8);
+    c.out_w = DIM_W'(8);
+    c.c_out = CH_W'(64);
+    for (int k = 0; k < 3; k++) begin
+      rand_knobs();
+      run_layer(c, mode_e'(k), -1, -1);
+      wait_quiet();
+    end
+    c.out_h = DIM_W'(11);
+    c.out_w = DIM_W'(3);
+    c.c_out = CH_W'(17);
+    for (int k = 0; k < 3; k++) begin
+      rand_knobs();
+      run_layer(c, mode_e'(k), -1, -1);
+      wait_quiet();
+    end
+
+    // Credits held downstream for a long time: exactly the pool is issued, then issue resumes
+    rand_knobs();
+    ready_percent = 100;
+    rewind_permille = 0;
+    rise_permille = 0;
+    credit_min = 3000;
+    credit_max = 3000;
+    run_layer(target_cfg(), MODE_PERF, -1, -1);
+    check(most_in_flight == HOLD_SLOTS, $sformatf(
+          "%0d tiles in flight, expected the pool of %0d", most_in_flight, HOLD_SLOTS));
+    wait_quiet();
+
+    // Alert while tile 5 is fed: the rest is re-tiled from the issue cursor
+    $display("mode rises in mid-layer");
+    rise_at_take = '{6};
+    rise_to = '{MODE_TRIPLE};
+    run_paced(target_cfg(), MODE_PERF, 576);
+    $display("first TRIPLE tile offered %0d cycles after the rise", rise_latency);
+    check(rise_latency >= 0 && rise_latency <= N / 2 + 4, $sformatf(
+          "first TRIPLE tile offered %0d cycles after the rise", rise_latency));
+
+    // Second rise inside a split band, with rewinds across both rises
+    for (int k = 0; k < 8; k++) begin
+      rand_knobs();
+      c = target_cfg();
+      c.c_out = CH_W'((k < 4) ? 64 : 8 * $urandom_range(1, 12));
+      rise_permille = 0;
+      rewind_permille = 150;
+      rewind_budget = 8;
+      retire_rewind_percent = 30;
+      rise_at_take = '{$urandom_range(1, 10), $urandom_range(11, 20)};
+      rise_to = '{MODE_DUAL, MODE_TRIPLE};
+      run_layer(c, MODE_PERF, -1, -1);
+      wait_quiet();
+    end
+
+    // Rewind to a full-width tile after the rise, which splits the band at that tile
+    for (int k = 0; k < 2; k++) begin
+      rand_knobs();
+      ready_percent = 100;
+      drain_min = 200;
+      drain_max = 200;
+      credit_min = 1;
+      credit_max = 4;
+      rise_permille = 0;
+      rewind_permille = 500;
+      rewind_budget = 2;
+      retire_rewind_percent = 0;
+      rise_at_take = '{3};
+      rise_to = '{mode_e'(k + 1)};
+      run_layer(target_cfg(), MODE_PERF, -1, -1);
+      wait_quiet();
+    end
+
+    // Random layers with backpressure, credit delays, rewinds, rises, aborts and resets
+    $display("random layers");
+    for (int i = 0; i < RANDOM_LAYERS; i++) begin
+      int abort_after;
+      int reset_after;
+      int fate;
+      rand_knobs();
+      c = rand_cfg($urandom_range(0, 3));
+      m = mode_e'($urandom_range(0, 2));
+      abort_after = -1;
+      reset_after = -1;
+      fate = $urandom_range(0, 9);
+      if (fate == 0) abort_after = $urandom_range(0, 400);
+      if (fate == 1) reset_after = $urandom_range(0, 400);
+      run_layer(c, m, abort_after, reset_after);
+      if (reset_after < 0) wait_quiet();
+    end
+
+    $display(
+        "scenarios: %0d splits on a rise, %0d rises inside a split band, %0d splits on a rewind,",
+        seen_split_rise, seen_rise_in_split, seen_split_rewind);
+    $display("  %0d rewinds to a tile with a pending upper half", seen_rewind_pending);
+    check(
+        seen_split_rise > 0 && seen_rise_in_split > 0 && seen_split_rewind > 0 && seen_rewind_pending > 0,
+        "every re-tiling scenario was reached");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $error("tile sequencer test failed");
+    end
+    $finish;
+  end
+
+endmodule
