@@ -17,6 +17,10 @@ rtl/dma/chw_dma_wr.sv
 rtl/dma/chw_dma_funnel.sv
 rtl/dma/chw_dma_lanes.sv
 rtl/dma/chw_dma.sv
+rtl/spad/chw_spad_pkg.sv
+rtl/spad/chw_spad_arb.sv
+rtl/spad/chw_spad_init.sv
+rtl/spad/chw_spad_bank.sv
 rtl/spad/chw_spad.sv
 rtl/compute/chw_tileseq.sv
 rtl/compute/chw_feed.sv

@@ -2,53 +2,284 @@
 
 module chw_spad
   import chw_pkg::*;
+  import chw_spad_pkg::*;
 (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  output logic                                 o_init_done,
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_init_done,
 
-  // DMA lanes, read and write
-  input  logic      [SPAD_DMA_LANES-1:0]       i_dma_req_valid,
-  input  spad_req_t [SPAD_DMA_LANES-1:0]       i_dma_req,
-  output logic      [SPAD_DMA_LANES-1:0]       o_dma_req_ready,
-  output logic      [SPAD_DMA_LANES-1:0]       o_dma_rsp_valid,
-  output spad_rsp_t [SPAD_DMA_LANES-1:0]       o_dma_rsp,
+    // DMA lanes, read and write
+    input  logic      [SPAD_DMA_LANES-1:0] i_dma_req_valid,
+    input  spad_req_t [SPAD_DMA_LANES-1:0] i_dma_req,
+    output logic      [SPAD_DMA_LANES-1:0] o_dma_req_ready,
+    output logic      [SPAD_DMA_LANES-1:0] o_dma_rsp_valid,
+    output spad_rsp_t [SPAD_DMA_LANES-1:0] o_dma_rsp,
 
-  // Activation feeder lanes, read only
-  input  logic      [SPAD_ACT_LANES-1:0]       i_act_req_valid,
-  input  spad_req_t [SPAD_ACT_LANES-1:0]       i_act_req,
-  output logic      [SPAD_ACT_LANES-1:0]       o_act_req_ready,
-  output logic      [SPAD_ACT_LANES-1:0]       o_act_rsp_valid,
-  output spad_rsp_t [SPAD_ACT_LANES-1:0]       o_act_rsp,
+    // Activation feeder lanes, read only
+    input  logic      [SPAD_ACT_LANES-1:0] i_act_req_valid,
+    input  spad_req_t [SPAD_ACT_LANES-1:0] i_act_req,
+    output logic      [SPAD_ACT_LANES-1:0] o_act_req_ready,
+    output logic      [SPAD_ACT_LANES-1:0] o_act_rsp_valid,
+    output spad_rsp_t [SPAD_ACT_LANES-1:0] o_act_rsp,
 
-  // Weight feeder lanes, read only
-  input  logic      [SPAD_WGT_LANES-1:0]       i_wgt_req_valid,
-  input  spad_req_t [SPAD_WGT_LANES-1:0]       i_wgt_req,
-  output logic      [SPAD_WGT_LANES-1:0]       o_wgt_req_ready,
-  output logic      [SPAD_WGT_LANES-1:0]       o_wgt_rsp_valid,
-  output spad_rsp_t [SPAD_WGT_LANES-1:0]       o_wgt_rsp,
+    // Weight feeder lanes, read only
+    input  logic      [SPAD_WGT_LANES-1:0] i_wgt_req_valid,
+    input  spad_req_t [SPAD_WGT_LANES-1:0] i_wgt_req,
+    output logic      [SPAD_WGT_LANES-1:0] o_wgt_req_ready,
+    output logic      [SPAD_WGT_LANES-1:0] o_wgt_rsp_valid,
+    output spad_rsp_t [SPAD_WGT_LANES-1:0] o_wgt_rsp,
 
-  // Post-processing write lanes
-  input  logic      [SPAD_POST_WR_LANES-1:0]   i_pwr_req_valid,
-  input  spad_req_t [SPAD_POST_WR_LANES-1:0]   i_pwr_req,
-  output logic      [SPAD_POST_WR_LANES-1:0]   o_pwr_req_ready,
+    // Post-processing write lanes
+    input  logic      [SPAD_POST_WR_LANES-1:0] i_pwr_req_valid,
+    input  spad_req_t [SPAD_POST_WR_LANES-1:0] i_pwr_req,
+    output logic      [SPAD_POST_WR_LANES-1:0] o_pwr_req_ready,
 
-  // Post-processing read lanes
-  input  logic      [SPAD_POST_RD_LANES-1:0]   i_prd_req_valid,
-  input  spad_req_t [SPAD_POST_RD_LANES-1:0]   i_prd_req,
-  output logic      [SPAD_POST_RD_LANES-1:0]   o_prd_req_ready,
-  output logic      [SPAD_POST_RD_LANES-1:0]   o_prd_rsp_valid,
-  output spad_rsp_t [SPAD_POST_RD_LANES-1:0]   o_prd_rsp,
+    // Post-processing read lanes
+    input  logic      [SPAD_POST_RD_LANES-1:0] i_prd_req_valid,
+    input  spad_req_t [SPAD_POST_RD_LANES-1:0] i_prd_req,
+    output logic      [SPAD_POST_RD_LANES-1:0] o_prd_req_ready,
+    output logic      [SPAD_POST_RD_LANES-1:0] o_prd_rsp_valid,
+    output spad_rsp_t [SPAD_POST_RD_LANES-1:0] o_prd_rsp,
 
-  // Depthwise engine lanes, read only
-  input  logic      [SPAD_DW_LANES-1:0]        i_dw_req_valid,
-  input  spad_req_t [SPAD_DW_LANES-1:0]        i_dw_req,
-  output logic      [SPAD_DW_LANES-1:0]        o_dw_req_ready,
-  output logic      [SPAD_DW_LANES-1:0]        o_dw_rsp_valid,
-  output spad_rsp_t [SPAD_DW_LANES-1:0]        o_dw_rsp,
+    // Depthwise engine lanes, read only
+    input  logic      [SPAD_DW_LANES-1:0] i_dw_req_valid,
+    input  spad_req_t [SPAD_DW_LANES-1:0] i_dw_req,
+    output logic      [SPAD_DW_LANES-1:0] o_dw_req_ready,
+    output logic      [SPAD_DW_LANES-1:0] o_dw_rsp_valid,
+    output spad_rsp_t [SPAD_DW_LANES-1:0] o_dw_rsp,
 
-  // Error events
-  output ecc_event_t                           o_ecc_event
+    // Error events
+    output ecc_event_t o_ecc_event
 );
+
+  localparam int LANES = SPAD_LANES;
+  localparam int BANKS = SPAD_BANKS;
+
+  // Init sweep
+  logic                                         init_valid;
+  logic       [SPAD_ROW_W-1:0]                  init_row;
+  logic                                         init_done;
+
+  // Lanes in one vector
+  logic       [     LANES-1:0]                  lane_valid;
+  spad_req_t  [     LANES-1:0]                  lane_req;
+  logic       [     LANES-1:0]                  lane_write;
+  logic       [     LANES-1:0]                  lane_ready;
+  logic       [     LANES-1:0][SPAD_BANK_W-1:0] lane_bank;
+
+  // Arbitration and crossbar
+  logic       [     BANKS-1:0][      LANES-1:0] bank_req;
+  logic       [     BANKS-1:0][      LANES-1:0] bank_grant;
+  logic       [     LANES-1:0][      BANKS-1:0] lane_grant;
+  logic       [     BANKS-1:0]                  bank_hold;
+  logic       [     BANKS-1:0]                  scrub_grant;
+  logic       [     BANKS-1:0]                  bank_req_valid;
+  bank_req_t  [     BANKS-1:0]                  bank_req_sel;
+
+  // Bank outputs
+  logic       [     BANKS-1:0]                  bank_rsp_valid;
+  logic       [     BANKS-1:0][     LANE_W-1:0] bank_rsp_lane;
+  spad_rsp_t  [     BANKS-1:0]                  bank_rsp;
+  ecc_event_t [     BANKS-1:0]                  bank_event;
+
+  // Lane outputs
+  logic       [READ_LANES-1:0]                  rsp_valid_nxt;
+  spad_rsp_t  [READ_LANES-1:0]                  rsp_nxt;
+  logic       [READ_LANES-1:0]                  rsp_valid_r;
+  spad_rsp_t  [READ_LANES-1:0]                  rsp_r;
+  ecc_event_t                                   event_nxt;
+  ecc_event_t                                   event_r;
+
+  chw_spad_init u_init (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_valid(init_valid),
+      .o_row  (init_row),
+      .o_done (init_done)
+  );
+
+  // Gather the lanes
+  assign lane_valid = {
+    i_pwr_req_valid,
+    i_dw_req_valid,
+    i_prd_req_valid,
+    i_wgt_req_valid,
+    i_act_req_valid,
+    i_dma_req_valid
+  };
+  assign lane_req = {i_pwr_req, i_dw_req, i_prd_req, i_wgt_req, i_act_req, i_dma_req};
+
+  // Fix the direction of single-purpose lanes
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane < ACT_BASE) begin
+        lane_write[lane] = lane_req[lane].write;
+      end else if (lane >= PWR_BASE) begin
+        lane_write[lane] = 1'b1;
+      end else begin
+        lane_write[lane] = 1'b0;
+      end
+    end
+  end
+
+  // Route each lane to its bank
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_bank[lane] = bank_of(lane_req[lane].addr[15:0]);
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_req[bank][lane] = lane_valid[lane] && init_done
+                               && (lane_bank[lane] == SPAD_BANK_W'(bank));
+        lane_grant[lane][bank] = bank_grant[bank][lane];
+      end
+      lane_ready[lane] = |lane_grant[lane];
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    // Arbitrate among the lanes, scrub lowest
+    // The scrub port is tied off. A scrub access is a write with mask zero, which the
+    // bank runs as a locked read-correct-write.
+    chw_spad_arb #(
+        .LANES(LANES)
+    ) u_arb (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_req        (bank_req[bank]),
+        .i_scrub_req  (1'b0),
+        .i_hold       (bank_hold[bank]),
+        .o_grant      (bank_grant[bank]),
+        .o_scrub_grant(scrub_grant[bank])
+    );
+
+    // Select the granted access
+    always_comb begin
+      bank_req_sel[bank] = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (bank_grant[bank][lane]) begin
+          bank_req_sel[bank].lane |= LANE_W'(lane);
+          bank_req_sel[bank].write |= lane_write[lane];
+          bank_req_sel[bank].row |= lane_req[lane].addr[SPAD_WORD_ADDR_W-1:SPAD_BANK_W];
+          bank_req_sel[bank].mask |= lane_req[lane].mask;
+          bank_req_sel[bank].wdata |= lane_req[lane].wdata;
+        end
+      end
+    end
+
+    assign bank_req_valid[bank] = |bank_grant[bank];
+
+    chw_spad_bank #(
+        .BANK(bank)
+    ) u_bank (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_init_valid(init_valid),
+        .i_init_row  (init_row),
+        .i_req_valid (bank_req_valid[bank]),
+        .i_req       (bank_req_sel[bank]),
+        .o_hold      (bank_hold[bank]),
+        .o_rsp_valid (bank_rsp_valid[bank]),
+        .o_rsp_lane  (bank_rsp_lane[bank]),
+        .o_rsp       (bank_rsp[bank]),
+        .o_event     (bank_event[bank])
+    );
+  end
+
+  // Return each response to its lane
+  always_comb begin
+    for (int lane = 0; lane < READ_LANES; lane++) begin
+      rsp_valid_nxt[lane] = 1'b0;
+      rsp_nxt[lane]       = '0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (bank_rsp_valid[bank] && bank_rsp_lane[bank] == LANE_W'(lane)) begin
+          rsp_valid_nxt[lane] = 1'b1;
+          rsp_nxt[lane] |= bank_rsp[bank];
+        end
+      end
+    end
+  end
+
+  // Report the event of the lowest bank
+  // Events of higher banks in the same cycle are not reported.
+  always_comb begin
+    event_nxt = '0;
+    for (int bank = BANKS - 1; bank >= 0; bank--) begin
+      if (bank_event[bank].corrected || bank_event[bank].uncorrectable
+          || bank_event[bank].range_error) begin
+        event_nxt = bank_event[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= '0;
+      event_r     <= '0;
+    end else begin
+      rsp_valid_r <= rsp_valid_nxt;
+      event_r     <= event_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rsp_r <= rsp_nxt;
+  end
+
+  // Drive the lane ports
+  assign o_init_done     = init_done;
+
+  assign o_dma_req_ready = lane_ready[DMA_BASE+:SPAD_DMA_LANES];
+  assign o_dma_rsp_valid = rsp_valid_r[DMA_BASE+:SPAD_DMA_LANES];
+  assign o_dma_rsp       = rsp_r[DMA_BASE+:SPAD_DMA_LANES];
+  assign o_act_req_ready = lane_ready[ACT_BASE+:SPAD_ACT_LANES];
+  assign o_act_rsp_valid = rsp_valid_r[ACT_BASE+:SPAD_ACT_LANES];
+  assign o_act_rsp       = rsp_r[ACT_BASE+:SPAD_ACT_LANES];
+  assign o_wgt_req_ready = lane_ready[WGT_BASE+:SPAD_WGT_LANES];
+  assign o_wgt_rsp_valid = rsp_valid_r[WGT_BASE+:SPAD_WGT_LANES];
+  assign o_wgt_rsp       = rsp_r[WGT_BASE+:SPAD_WGT_LANES];
+  assign o_pwr_req_ready = lane_ready[PWR_BASE+:SPAD_POST_WR_LANES];
+  assign o_prd_req_ready = lane_ready[PRD_BASE+:SPAD_POST_RD_LANES];
+  assign o_prd_rsp_valid = rsp_valid_r[PRD_BASE+:SPAD_POST_RD_LANES];
+  assign o_prd_rsp       = rsp_r[PRD_BASE+:SPAD_POST_RD_LANES];
+  assign o_dw_req_ready  = lane_ready[DW_BASE+:SPAD_DW_LANES];
+  assign o_dw_rsp_valid  = rsp_valid_r[DW_BASE+:SPAD_DW_LANES];
+  assign o_dw_rsp        = rsp_r[DW_BASE+:SPAD_DW_LANES];
+  assign o_ecc_event     = event_r;
+
+`ifndef SYNTHESIS
+  logic [READ_LANES-1:0] read_fire;
+
+  assign read_fire = lane_valid[READ_LANES-1:0] & lane_ready[READ_LANES-1:0]
+                   & ~lane_write[READ_LANES-1:0];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
+    // Hold a request until it is taken
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lane_valid[lane] && !lane_ready[lane]) |=> lane_valid[lane] && $stable(
+        lane_req[lane]
+    ));
+
+    // Accept only a valid request, and only after the sweep
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_ready[lane] |-> lane_valid[lane] && init_done);
+
+    // Respond exactly SPAD_RD_LATENCY cycles after a read is taken
+    if (lane < READ_LANES) begin : g_read
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        init_done |-> (rsp_valid_r[lane] == $past(
+          read_fire[lane], SPAD_RD_LATENCY
+      )));
+    end
+
+    // Keep one grant per lane
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_grant[lane]));
+  end
+
+  // Respond to at most one lane per bank
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {bank_grant[bank], scrub_grant[bank]}
+    ));
+  end
+`endif
 
 endmodule

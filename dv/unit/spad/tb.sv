@@ -1,0 +1,719 @@
+// Scratchpad unit testbench
+
+module tb;
+
+  import chw_pkg::*;
+
+  // Lane numbering of the testbench
+  localparam int DMA0 = 0;
+  localparam int ACT0 = DMA0 + SPAD_DMA_LANES;
+  localparam int WGT0 = ACT0 + SPAD_ACT_LANES;
+  localparam int PWR0 = WGT0 + SPAD_WGT_LANES;
+  localparam int PRD0 = PWR0 + SPAD_POST_WR_LANES;
+  localparam int DW0 = PRD0 + SPAD_POST_RD_LANES;
+  localparam int LANES = DW0 + SPAD_DW_LANES;
+  localparam int WORDS = SPAD_WORDS;
+  localparam int LATENCY = 6;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+
+  // Word states of the reference
+  localparam byte CLEAN = 0;
+  localparam byte SINGLE = 1;
+  localparam byte POISONED = 2;
+
+  typedef struct {
+    longint      due;
+    logic [63:0] data;
+    bit          poison;
+    bit          check_data;
+    int unsigned addr;
+  } expect_t;
+
+  logic                   clk;
+  logic                   rst_n;
+  logic                   init_done;
+
+  logic       [LANES-1:0] valid;
+  spad_req_t  [LANES-1:0] req;
+  logic       [LANES-1:0] ready;
+  logic       [LANES-1:0] rsp_valid;
+  spad_rsp_t  [LANES-1:0] rsp;
+  ecc_event_t             ecc_event;
+
+  chw_spad u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .o_init_done    (init_done),
+      .i_dma_req_valid(valid[DMA0+:SPAD_DMA_LANES]),
+      .i_dma_req      (req[DMA0+:SPAD_DMA_LANES]),
+      .o_dma_req_ready(ready[DMA0+:SPAD_DMA_LANES]),
+      .o_dma_rsp_valid(rsp_valid[DMA0+:SPAD_DMA_LANES]),
+      .o_dma_rsp      (rsp[DMA0+:SPAD_DMA_LANES]),
+      .i_act_req_valid(valid[ACT0+:SPAD_ACT_LANES]),
+      .i_act_req      (req[ACT0+:SPAD_ACT_LANES]),
+      .o_act_req_ready(ready[ACT0+:SPAD_ACT_LANES]),
+      .o_act_rsp_valid(rsp_valid[ACT0+:SPAD_ACT_LANES]),
+      .o_act_rsp      (rsp[ACT0+:SPAD_ACT_LANES]),
+      .i_wgt_req_valid(valid[WGT0+:SPAD_WGT_LANES]),
+      .i_wgt_req      (req[WGT0+:SPAD_WGT_LANES]),
+      .o_wgt_req_ready(ready[WGT0+:SPAD_WGT_LANES]),
+      .o_wgt_rsp_valid(rsp_valid[WGT0+:SPAD_WGT_LANES]),
+      .o_wgt_rsp      (rsp[WGT0+:SPAD_WGT_LANES]),
+      .i_pwr_req_valid(valid[PWR0+:SPAD_POST_WR_LANES]),
+      .i_pwr_req      (req[PWR0+:SPAD_POST_WR_LANES]),
+      .o_pwr_req_ready(ready[PWR0+:SPAD_POST_WR_LANES]),
+      .i_prd_req_valid(valid[PRD0+:SPAD_POST_RD_LANES]),
+      .i_prd_req      (req[PRD0+:SPAD_POST_RD_LANES]),
+      .o_prd_req_ready(ready[PRD0+:SPAD_POST_RD_LANES]),
+      .o_prd_rsp_valid(rsp_valid[PRD0+:SPAD_POST_RD_LANES]),
+      .o_prd_rsp      (rsp[PRD0+:SPAD_POST_RD_LANES]),
+      .i_dw_req_valid (valid[DW0+:SPAD_DW_LANES]),
+      .i_dw_req       (req[DW0+:SPAD_DW_LANES]),
+      .o_dw_req_ready (ready[DW0+:SPAD_DW_LANES]),
+      .o_dw_rsp_valid (rsp_valid[DW0+:SPAD_DW_LANES]),
+      .o_dw_rsp       (rsp[DW0+:SPAD_DW_LANES]),
+      .o_ecc_event    (ecc_event)
+  );
+
+  // Post write lanes have no response port
+  assign rsp_valid[PWR0+:SPAD_POST_WR_LANES] = '0;
+  assign rsp[PWR0+:SPAD_POST_WR_LANES]       = '0;
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
+  // Scoreboard counters
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 40) begin
+        $error("cycle %0d: %s", cycle, what);
+      end
+    end
+  endtask
+
+  // Reference model of the word addressing
+  function automatic int unsigned bank_of(input int unsigned word);
+    return (word ^ (word >> 4) ^ (word >> 8) ^ (word >> 12)) & 15;
+  endfunction
+
+  function automatic int unsigned word_at(input int unsigned bank, input int unsigned row);
+    return (row << 4) | ((bank ^ row ^ (row >> 4) ^ (row >> 8)) & 15);
+  endfunction
+
+  function automatic bit lane_reads(input int lane);
+    return lane < PWR0 || lane >= PRD0;
+  endfunction
+
+  function automatic bit lane_writes(input int lane, input spad_req_t request);
+    if (lane >= PWR0 && lane < PRD0) return 1'b1;
+    if (lane < ACT0) return request.write;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [7:0] parity_of(input logic [63:0] data);
+    logic [7:0] parity;
+    for (int i = 0; i < 8; i++) parity[i] = ^data[i*8+:8];
+    return parity;
+  endfunction
+
+  // Reference memory
+  logic       [63:0] ref_mem  [WORDS];
+  byte               ref_state[WORDS];
+  expect_t           expect_q [LANES]   [$];
+  ecc_event_t        event_due[longint];
+
+  task automatic clear_reference();
+    for (int w = 0; w < WORDS; w++) begin
+      ref_mem[w]   = '0;
+      ref_state[w] = CLEAN;
+    end
+    for (int lane = 0; lane < LANES; lane++) expect_q[lane].delete();
+    event_due.delete();
+  endtask
+
+  // Phase statistics
+  int poison_reads = 0;
+  int clean_reads = 0;
+  longint fires_total = 0;
+  longint feed_fires = 0;
+  longint first_fire_cycle = -1;
+  longint init_done_cycle = -1;
+
+  // Monitor: check responses and events, then apply this cycle's accesses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) expect_q[lane].delete();
+      event_due.delete();
+    end else begin
+      bit         bank_used  [16];
+      int         event_bank;
+      ecc_event_t event_next;
+      ecc_event_t event_seen;
+
+      // Check responses due now
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (expect_q[lane].size() > 0 && expect_q[lane][0].due == cycle) begin
+          expect_t e;
+          e = expect_q[lane].pop_front();
+          check(rsp_valid[lane] === 1'b1, $sformatf(
+                "lane %0d: missing response for word %0h", lane, e.addr));
+          check(
+              rsp[lane].poison === e.poison, $sformatf(
+              "lane %0d word %0h: poison %b, expected %b", lane, e.addr, rsp[lane].poison, e.poison
+              ));
+          if (e.check_data) begin
+            check(rsp[lane].rdata === e.data, $sformatf(
+                  "lane %0d word %0h: data %h, expected %h", lane, e.addr, rsp[lane].rdata, e.data
+                  ));
+            check(rsp[lane].parity === parity_of(e.data), $sformatf(
+                  "lane %0d word %0h: parity %h", lane, e.addr, rsp[lane].parity));
+          end
+          if (rsp[lane].poison === 1'b1) poison_reads++;
+          else clean_reads++;
+        end else if (rsp_valid[lane] !== 1'b0) begin
+          check(1'b0, $sformatf("lane %0d: unexpected response", lane));
+        end
+      end
+
+      // Check the event due now
+      event_seen = ecc_event;
+      if (event_due.exists(cycle)) begin
+        check(event_seen === event_due[cycle], $sformatf(
+              "event %p, expected %p", event_seen, event_due[cycle]));
+        event_due.delete(cycle);
+      end else begin
+        check(!event_seen.corrected && !event_seen.uncorrectable && !event_seen.range_error,
+              $sformatf("unexpected event %p", event_seen));
+      end
+
+      // Check readiness against the sweep
+      if (init_done !== 1'b1) begin
+        check(ready === '0, "ready during the init sweep");
+      end else if (init_done_cycle < 0) begin
+        init_done_cycle = cycle;
+      end
+
+      // Apply the accesses taken in this cycle in the order a memory would
+      event_bank = 16;
+      event_next = '0;
+      foreach (bank_used[b]) bank_used[b] = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (valid[lane] && ready[lane]) begin
+          int unsigned word;
+          int unsigned bank;
+          bit          in_range;
+          bit          write;
+          ecc_event_t  lane_event;
+          word            = req[lane].addr;
+          bank            = bank_of(word);
+          in_range        = word < WORDS;
+          write           = lane_writes(lane, req[lane]);
+          lane_event      = '0;
+          lane_event.addr = req[lane].addr;
+          fires_total++;
+          if (lane >= ACT0 && lane < PWR0) feed_fires++;
+          if (first_fire_cycle < 0) first_fire_cycle = cycle;
+          check(!bank_used[bank], $sformatf("two accesses to bank %0d in one cycle", bank));
+          bank_used[bank] = 1'b1;
+          if (!in_range) begin
+            lane_event.range_error = 1'b1;
+            if (!write) begin
+              expect_t e;
+              e = '{
+                  due: cycle + LATENCY,
+                  data: '0,
+                  poison: 1'b1,
+                  check_data: 1'b1,
+                  addr: word
+              };
+              expect_q[lane].push_back(e);
+            end
+          end else if (!write) begin
+            expect_t e;
+            e = '{
+                due: cycle + LATENCY,
+                data: ref_mem[word],
+                poison: ref_state[word] == POISONED,
+                check_data: ref_state[word] != POISONED,
+                addr: word
+            };
+            expect_q[lane].push_back(e);
+            lane_event.corrected     = ref_state[word] == SINGLE;
+            lane_event.uncorrectable = ref_state[word] == POISONED;
+          end else if (req[lane].mask == 8'hFF) begin
+            ref_mem[word]   = req[lane].wdata;
+            ref_state[word] = CLEAN;
+          end else begin
+            lane_event.corrected     = ref_state[word] == SINGLE;
+            lane_event.uncorrectable = ref_state[word] == POISONED;
+            for (int i = 0; i < 8; i++) begin
+              if (req[lane].mask[i]) ref_mem[word][i*8+:8] = req[lane].wdata[i*8+:8];
+            end
+            if (ref_state[word] == SINGLE) ref_state[word] = CLEAN;
+          end
+          if ((lane_event.corrected || lane_event.uncorrectable || lane_event.range_error)
+              && bank < event_bank) begin
+            event_bank = bank;
+            event_next = lane_event;
+          end
+        end
+      end
+      if (event_bank < 16) event_due[cycle+LATENCY] = event_next;
+    end
+  end
+
+  // Random fields while a lane is idle
+  function automatic spad_req_t idle_req();
+    spad_req_t r;
+    r.write = 1'($urandom);
+    r.addr  = SPAD_WORD_ADDR_W'($urandom);
+    r.mask  = 8'($urandom);
+    r.wdata = {$urandom, $urandom};
+    return r;
+  endfunction
+
+  // Bound the wait of every lane under round robin
+  // A lane waits for at most every other lane once, and a partial write holds its bank four cycles.
+  int wait_cycles[LANES];
+  int longest_wait = 0;
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!rst_n || !init_done || !valid[lane] || ready[lane]) begin
+        wait_cycles[lane] = 0;
+      end else begin
+        wait_cycles[lane]++;
+        if (wait_cycles[lane] > longest_wait) longest_wait = wait_cycles[lane];
+        if (wait_cycles[lane] == 4 * LANES) check(1'b0, $sformatf("lane %0d starved", lane));
+      end
+    end
+  end
+
+  // Count same-word meetings by kind: read, full write, partial write
+  int meet_count[3][3];
+
+  function automatic int kind_of(input int lane, input spad_req_t request);
+    if (!lane_writes(lane, request)) return 0;
+    return (request.mask == 8'hFF) ? 1 : 2;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      for (int first = 0; first < LANES; first++) begin
+        for (int second = first + 1; second < LANES; second++) begin
+          if (valid[first] && valid[second] && req[first].addr == req[second].addr
+              && (ready[first] || ready[second])) begin
+            int kind_first;
+            int kind_second;
+            kind_first  = kind_of(first, req[first]);
+            kind_second = kind_of(second, req[second]);
+            if (kind_first <= kind_second) meet_count[kind_first][kind_second]++;
+            else meet_count[kind_second][kind_first]++;
+          end
+        end
+      end
+    end
+  end
+
+  // Lane drivers with a request queue each
+  spad_req_t drive_q         [LANES][$];
+  int        gap_percent = 0;
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!rst_n) begin
+        valid[lane] <= 1'b0;
+      end else if (!valid[lane] || ready[lane]) begin
+        if (drive_q[lane].size() > 0 && ($urandom_range(99) >= gap_percent)) begin
+          spad_req_t next;
+          next = drive_q[lane].pop_front();
+          // Scramble the write field where the lane's direction is fixed
+          if (lane >= ACT0) next.write = 1'($urandom);
+          req[lane]   <= next;
+          valid[lane] <= 1'b1;
+        end else begin
+          valid[lane] <= 1'b0;
+          req[lane]   <= idle_req();
+        end
+      end
+    end
+  end
+
+  // Request builders
+  function automatic spad_req_t read_req(input int unsigned word);
+    spad_req_t r;
+    r       = '0;
+    r.addr  = SPAD_WORD_ADDR_W'(word);
+    r.wdata = {$urandom, $urandom};
+    r.mask  = 8'($urandom);
+    return r;
+  endfunction
+
+  function automatic spad_req_t write_req(input int unsigned word, input logic [63:0] data,
+                                          input logic [7:0] mask);
+    spad_req_t r;
+    r.write = 1'b1;
+    r.addr  = SPAD_WORD_ADDR_W'(word);
+    r.mask  = mask;
+    r.wdata = data;
+    return r;
+  endfunction
+
+  function automatic logic [63:0] random_data();
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic logic [7:0] random_mask();
+    int pick;
+    pick = $urandom_range(9);
+    if (pick < 5) return 8'hFF;
+    if (pick == 5) return 8'h00;
+    return 8'($urandom);
+  endfunction
+
+  // Wait until every queue, lane and response has drained
+  task automatic drain();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = (valid !== '0);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (drive_q[lane].size() > 0 || expect_q[lane].size() > 0) busy = 1'b1;
+      end
+    end while (busy);
+    repeat (LATENCY + 2) @(posedge clk);
+  endtask
+
+  // Flip stored bits through the RAM model hierarchy
+  for (genvar b = 0; b < 16; b++) begin : g_ram
+    task automatic flip(input int unsigned row, input logic [71:0] bits);
+`ifdef CHW_ASAP7_MACROS
+      case (row / 2048)
+        0: begin
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem_r[row%2048] ^= bits[38:0];
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[0].g_col[1].u_macro.mem_r[row%2048] ^= {
+            6'b0, bits[71:39]
+          };
+        end
+        1: begin
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[1].g_col[0].u_macro.mem_r[row%2048] ^= bits[38:0];
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[1].g_col[1].u_macro.mem_r[row%2048] ^= {
+            6'b0, bits[71:39]
+          };
+        end
+        default: begin
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[2].g_col[0].u_macro.mem_r[row%2048] ^= bits[38:0];
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[2].g_col[1].u_macro.mem_r[row%2048] ^= {
+            6'b0, bits[71:39]
+          };
+        end
+      endcase
+`else
+      u_dut.g_bank[b].u_bank.u_ram.g_behavioural.mem_r[row] ^= bits;
+`endif
+    endtask
+  end
+
+  task automatic flip_word(input int unsigned word, input int count);
+    logic        [71:0] bits;
+    int unsigned        row;
+    int                 first;
+    int                 second;
+    row    = word >> 4;
+    first  = $urandom_range(71);
+    second = (first + 1 + $urandom_range(70)) % 72;
+    bits   = 72'(1) << first;
+    if (count > 1) bits |= 72'(1) << second;
+    case (bank_of(
+        word
+    ))
+      0: g_ram[0].flip(row, bits);
+      1: g_ram[1].flip(row, bits);
+      2: g_ram[2].flip(row, bits);
+      3: g_ram[3].flip(row, bits);
+      4: g_ram[4].flip(row, bits);
+      5: g_ram[5].flip(row, bits);
+      6: g_ram[6].flip(row, bits);
+      7: g_ram[7].flip(row, bits);
+      8: g_ram[8].flip(row, bits);
+      9: g_ram[9].flip(row, bits);
+      10: g_ram[10].flip(row, bits);
+      11: g_ram[11].flip(row, bits);
+      12: g_ram[12].flip(row, bits);
+      13: g_ram[13].flip(row, bits);
+      14: g_ram[14].flip(row, bits);
+      15: g_ram[15].flip(row, bits);
+      default: ;
+    endcase
+    if (count > 1) ref_state[word] = POISONED;
+    else if (ref_state[word] == CLEAN) ref_state[word] = SINGLE;
+    else ref_state[word] = POISONED;
+  endtask
+
+  // Reset and wait for the sweep, with requests waiting on every lane
+  task automatic reset_and_sweep(input int hold_cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (hold_cycles) @(posedge clk);
+    clear_reference();
+    for (int lane = 0; lane < LANES; lane++) begin
+      drive_q[lane].delete();
+      if (lane_reads(lane)) drive_q[lane].push_back(read_req($urandom_range(WORDS - 1)));
+      else drive_q[lane].push_back(write_req($urandom_range(WORDS - 1), random_data(), 8'hFF));
+    end
+    init_done_cycle  = -1;
+    first_fire_cycle = -1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    begin
+      longint release_cycle;
+      @(posedge clk);
+      release_cycle = cycle;
+      wait (init_done_cycle >= 0);
+      check(init_done_cycle - release_cycle == SPAD_INIT_CYCLES, $sformatf(
+            "init sweep took %0d cycles", init_done_cycle - release_cycle));
+      @(posedge clk);
+      check(first_fire_cycle == init_done_cycle, $sformatf(
+            "first access at cycle %0d, sweep done at %0d", first_fire_cycle, init_done_cycle));
+    end
+    drain();
+  endtask
+
+  // Read every word through the read lanes
+  task automatic scan_all();
+    int lane_pick = 0;
+    int read_lanes[$];
+    for (int lane = 0; lane < LANES; lane++) if (lane_reads(lane)) read_lanes.push_back(lane);
+    for (int w = 0; w < WORDS; w++) begin
+      drive_q[read_lanes[lane_pick]].push_back(read_req(w));
+      lane_pick = (lane_pick + 1) % read_lanes.size();
+    end
+    drain();
+  endtask
+
+  // Every lane hits one word, or one bank, in the same cycle
+  task automatic same_word(input int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned word;
+      int unsigned other_row;
+      bit          one_bank;
+      word     = $urandom_range(WORDS - 1);
+      one_bank = 1'($urandom_range(1));
+      for (int lane = 0; lane < LANES; lane++) begin
+        int unsigned target;
+        target = word;
+        if (one_bank && $urandom_range(1) == 1) begin
+          other_row = $urandom_range(SPAD_ROWS - 1);
+          target    = word_at(bank_of(word), other_row);
+        end
+        if (lane < ACT0 && $urandom_range(1) == 1) begin
+          drive_q[lane].push_back(write_req(target, random_data(), random_mask()));
+        end else if (lane >= PWR0 && lane < PRD0) begin
+          drive_q[lane].push_back(write_req(target, random_data(), random_mask()));
+        end else begin
+          drive_q[lane].push_back(read_req(target));
+        end
+      end
+      if (round % 8 == 7) drain();
+    end
+    drain();
+  endtask
+
+  // Random traffic over a hot set, with flips and out-of-range words
+  task automatic random_traffic(input int requests, input int flips);
+    int unsigned hot[4];
+    foreach (hot[i]) hot[i] = $urandom_range(WORDS - 1);
+
+    // Inject the flips while the scratchpad is quiet
+    for (int i = 0; i < flips; i++) begin
+      int unsigned word;
+      word = ($urandom_range(1) == 1) ? hot[$urandom_range(3)] : $urandom_range(WORDS - 1);
+      if (ref_state[word] == CLEAN) flip_word(word, $urandom_range(3) == 0 ? 2 : 1);
+    end
+
+    for (int i = 0; i < requests; i++) begin
+      int          lane;
+      int unsigned word;
+      int          pick;
+      lane = $urandom_range(LANES - 1);
+      pick = $urandom_range(99);
+      if (pick < 30) begin
+        word = hot[$urandom_range(3)];
+      end else if (pick < 60) begin
+        word = word_at(bank_of(hot[$urandom_range(3)]), $urandom_range(SPAD_ROWS - 1));
+      end else if (pick < 95) begin
+        word = $urandom_range(WORDS - 1);
+      end else begin
+        word = WORDS + $urandom_range((1 << SPAD_WORD_ADDR_W) - WORDS - 1);
+      end
+      if ((lane >= PWR0 && lane < PRD0) || (lane < ACT0 && $urandom_range(1) == 1)) begin
+        drive_q[lane].push_back(write_req(word, random_data(), random_mask()));
+      end else begin
+        drive_q[lane].push_back(read_req(word));
+      end
+    end
+  endtask
+
+  // Double flip, then a partial write, then a read
+  task automatic poison_survives(input int rounds);
+    int start_poison;
+    int reads;
+    start_poison = poison_reads;
+    reads        = 0;
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned words[16];
+      foreach (words[b]) words[b] = word_at(b, $urandom_range(SPAD_ROWS - 1));
+      foreach (words[b]) drive_q[DMA0+b%4].push_back(write_req(words[b], random_data(), 8'hFF));
+      drain();
+      foreach (words[b]) flip_word(words[b], 2);
+      foreach (words[b]) begin
+        logic [7:0] mask;
+        mask = 8'($urandom_range(254));
+        drive_q[PWR0+b%4].push_back(write_req(words[b], random_data(), mask));
+      end
+      drain();
+      foreach (words[b]) begin
+        drive_q[ACT0+b%8].push_back(read_req(words[b]));
+        reads++;
+      end
+      drain();
+    end
+    $display("  %0d of %0d reads after a partial write were poisoned", poison_reads - start_poison,
+             reads);
+    check(poison_reads - start_poison == reads, $sformatf(
+          "poison survived %0d of %0d partial writes", poison_reads - start_poison, reads));
+  endtask
+
+  // Feeder read rate over pixel pitches
+  task automatic measure_feed(output real worst, output real mean, output int below_demand);
+    int  pitches = 0;
+    real total = 0.0;
+    worst = 100.0;
+    below_demand = 0;
+    for (int pitch = 8; pitch <= 256; pitch++) begin
+      int     step        [64];
+      longint start_fires;
+      int     cycles;
+      real    rate;
+      foreach (step[i]) step[i] = 0;
+      cycles = 0;
+      start_fires = feed_fires;
+      while (cycles < 300) begin
+        @(negedge clk);
+        for (int lane = ACT0; lane < PWR0; lane++) begin
+          while (drive_q[lane].size() < 2) begin
+            int fetch;
+            int unsigned base;
+            int lane_index;
+            lane_index = lane - ACT0;
+            fetch = (lane_index % 8) * 4 + step[lane_index] % 4;
+            base = (lane < WGT0) ? fetch * pitch : 16384 + fetch * pitch;
+            drive_q[lane].push_back(read_req(base + (step[lane_index] / 4) % pitch));
+            step[lane_index]++;
+          end
+        end
+        @(posedge clk);
+        cycles++;
+      end
+      rate = real'(feed_fires - start_fires) / real'(cycles);
+      total += rate;
+      pitches++;
+      if (rate < worst) worst = rate;
+      if (pitch % 16 == 0 || rate < 8.0) begin
+        $display("  pitch %0d words: %0.2f words per cycle", pitch, rate);
+      end
+      if (rate < 8.0) below_demand++;
+      for (int lane = ACT0; lane < PWR0; lane++) drive_q[lane].delete();
+      drain();
+    end
+    mean = total / pitches;
+  endtask
+
+  // Test sequence
+  initial begin
+    real worst;
+    real mean;
+    int  below_demand;
+    int  seed;
+    rst_n = 1'b0;
+    valid = '0;
+    req   = '0;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+
+    $display("reset and init sweep");
+    reset_and_sweep(4);
+    $display("full scan after the sweep");
+    scan_all();
+
+    $display("same word and same bank from every lane");
+    same_word(400);
+
+    $display("random traffic with flips, no gaps");
+    for (int phase = 0; phase < 20; phase++) begin
+      random_traffic(2000, 16);
+      drain();
+    end
+
+    $display("random traffic with gaps");
+    gap_percent = 40;
+    for (int phase = 0; phase < 10; phase++) begin
+      random_traffic(2000, 16);
+      drain();
+    end
+    gap_percent = 0;
+
+    $display("double flip, partial write, read");
+    poison_survives(40);
+
+    $display("reset in mid-traffic");
+    for (int round = 0; round < 3; round++) begin
+      random_traffic(3000, 0);
+      repeat ($urandom_range(50, 200)) @(posedge clk);
+      reset_and_sweep($urandom_range(1, 5));
+      random_traffic(1000, 8);
+      drain();
+    end
+    scan_all();
+
+    $display("feeder read rate, 16 read lanes, pixel pitch 8 to 256 words");
+    measure_feed(worst, mean, below_demand);
+    $display("feeder read rate: worst %0.2f, mean %0.2f words per cycle, %0d pitches below 8",
+             worst, mean, below_demand);
+
+    $display("%0d reads clean, %0d reads poisoned, %0d accesses, longest wait %0d cycles",
+             clean_reads, poison_reads, fires_total, longest_wait);
+    $display("same-word meetings with one taken: read-read %0d, read-write %0d, read-partial %0d",
+             meet_count[0][0], meet_count[0][1], meet_count[0][2]);
+    $display("  write-write %0d, write-partial %0d, partial-partial %0d", meet_count[1][1],
+             meet_count[1][2], meet_count[2][2]);
+    for (int first = 0; first < 3; first++) begin
+      for (int second = first; second < 3; second++) begin
+        check(meet_count[first][second] > 0, $sformatf(
+              "no same-word meeting of kinds %0d and %0d", first, second));
+      end
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $error("scratchpad test failed");
+    $finish;
+  end
+
+endmodule

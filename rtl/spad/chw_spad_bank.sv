@@ -1,0 +1,280 @@
+// Scratchpad bank
+
+module chw_spad_bank
+  import chw_pkg::*;
+  import chw_spad_pkg::*;
+#(
+    parameter int BANK = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Init sweep
+    input logic                  i_init_valid,
+    input logic [SPAD_ROW_W-1:0] i_init_row,
+
+    // Granted access from the crossbar
+    input  logic      i_req_valid,
+    input  bank_req_t i_req,
+    output logic      o_hold,
+
+    // Read response and event
+    output logic                    o_rsp_valid,
+    output logic       [LANE_W-1:0] o_rsp_lane,
+    output spad_rsp_t               o_rsp,
+    output ecc_event_t              o_event
+);
+
+  localparam logic [SPAD_BANK_W-1:0] BANK_ID = SPAD_BANK_W'(BANK);
+
+  // Stage 1, RAM access
+  logic                          s1_valid_r;
+  bank_req_t                     s1_req_r;
+  logic                          s1_range;
+  logic                          s1_full;
+  logic                          s1_rmw;
+  logic                          s1_read;
+
+  // Stage 2, RAM output
+  logic                          s2_valid_r;
+  logic       [      LANE_W-1:0] s2_lane_r;
+  logic                          s2_read_r;
+  logic                          s2_rmw_r;
+  logic                          s2_range_r;
+  logic       [  SPAD_ROW_W-1:0] s2_row_r;
+  logic       [             7:0] s2_mask_r;
+  logic       [ SPAD_DATA_W-1:0] s2_wdata_r;
+
+  // Stage 3, decode and merge
+  logic                          s3_valid_r;
+  logic       [      LANE_W-1:0] s3_lane_r;
+  logic                          s3_read_r;
+  logic                          s3_rmw_r;
+  logic                          s3_range_r;
+  logic       [  SPAD_ROW_W-1:0] s3_row_r;
+  logic       [             7:0] s3_mask_r;
+  logic       [ SPAD_DATA_W-1:0] s3_wdata_r;
+  logic       [ SPAD_CODE_W-1:0] s3_code_r;
+  logic       [ SPAD_DATA_W-1:0] s3_corrected;
+  logic                          s3_corr;
+  logic                          s3_uncorr;
+  logic       [ SPAD_DATA_W-1:0] s3_data;
+
+  // Stage 4, write-back, parity and event
+  logic                          s4_valid_r;
+  logic       [      LANE_W-1:0] s4_lane_r;
+  logic                          s4_read_r;
+  logic                          s4_rmw_r;
+  logic                          s4_range_r;
+  logic       [  SPAD_ROW_W-1:0] s4_row_r;
+  logic       [ SPAD_DATA_W-1:0] s4_data_r;
+  logic                          s4_corr_r;
+  logic                          s4_uncorr_r;
+  logic       [             7:0] s4_parity;
+
+  // Stage 5, bank output
+  logic                          s5_rsp_valid_r;
+  logic       [      LANE_W-1:0] s5_lane_r;
+  spad_rsp_t                     s5_rsp_r;
+  ecc_event_t                    s5_event_r;
+
+  // RAM port
+  logic                          ram_ce;
+  logic                          ram_we;
+  logic       [  SPAD_ROW_W-1:0] ram_addr;
+  logic       [ SPAD_DATA_W-1:0] enc_data;
+  logic       [SPAD_CHECK_W-1:0] enc_check;
+  logic       [ SPAD_CODE_W-1:0] ram_wdata;
+  logic       [ SPAD_CODE_W-1:0] ram_rdata;
+  logic                          rmw_write;
+
+  // Classify the registered access
+  assign s1_range = row_out_of_range(s1_req_r.row);
+  assign s1_full  = s1_valid_r && s1_req_r.write && (&s1_req_r.mask) && !s1_range;
+  assign s1_rmw   = s1_valid_r && s1_req_r.write && !(&s1_req_r.mask) && !s1_range;
+  assign s1_read  = s1_valid_r && !s1_req_r.write && !s1_range;
+
+  // Hold the bank from the read of a read-modify-write to its write
+  assign o_hold   = s1_rmw || (s2_valid_r && s2_rmw_r) || (s3_valid_r && s3_rmw_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_req_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_req_valid) begin
+      s1_req_r <= i_req;
+    end
+  end
+
+  // Select the RAM access
+  // The sweep, a merged write and a lane access never meet, because the arbiter
+  // grants nothing during the sweep or while a read-modify-write holds the bank.
+  assign rmw_write = s4_valid_r && s4_rmw_r;
+  assign ram_ce    = i_init_valid || s1_full || s1_rmw || s1_read || rmw_write;
+  assign ram_we    = i_init_valid || s1_full || rmw_write;
+
+  always_comb begin
+    if (i_init_valid) begin
+      ram_addr = i_init_row;
+    end else if (rmw_write) begin
+      ram_addr = s4_row_r;
+    end else begin
+      ram_addr = s1_req_r.row;
+    end
+  end
+
+  // Encode the stored word
+  assign enc_data = rmw_write ? s4_data_r : s1_req_r.wdata;
+
+  chw_secded_enc #(
+      .DATA_W(SPAD_DATA_W)
+  ) u_enc (
+      .i_data (enc_data),
+      .o_check(enc_check)
+  );
+
+  always_comb begin
+    if (i_init_valid) begin
+      ram_wdata = '0;
+    end else if (rmw_write && s4_uncorr_r) begin
+      ram_wdata = {enc_check ^ POISON_SYNDROME, enc_data};
+    end else begin
+      ram_wdata = {enc_check, enc_data};
+    end
+  end
+
+  chw_ram_sp #(
+      .WIDTH(SPAD_CODE_W),
+      .DEPTH(SPAD_ROWS)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_ce   (ram_ce),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  // Carry reads, merges and range errors past the RAM
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+      s4_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r && (!s1_req_r.write || s1_rmw || s1_range);
+      s3_valid_r <= s2_valid_r;
+      s4_valid_r <= s3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_lane_r  <= s1_req_r.lane;
+    s2_read_r  <= !s1_req_r.write;
+    s2_rmw_r   <= s1_rmw;
+    s2_range_r <= s1_range;
+    s2_row_r   <= s1_req_r.row;
+    s2_mask_r  <= s1_req_r.mask;
+    s2_wdata_r <= s1_req_r.wdata;
+  end
+
+  // Register the RAM word ahead of the decoder
+  always_ff @(posedge i_clk) begin
+    s3_lane_r  <= s2_lane_r;
+    s3_read_r  <= s2_read_r;
+    s3_rmw_r   <= s2_rmw_r;
+    s3_range_r <= s2_range_r;
+    s3_row_r   <= s2_row_r;
+    s3_mask_r  <= s2_mask_r;
+    s3_wdata_r <= s2_wdata_r;
+    s3_code_r  <= ram_rdata;
+  end
+
+  // Decode and correct
+  chw_secded_dec #(
+      .DATA_W(SPAD_DATA_W)
+  ) u_dec (
+      .i_data         (s3_code_r[SPAD_DATA_W-1:0]),
+      .i_check        (s3_code_r[SPAD_CODE_W-1:SPAD_DATA_W]),
+      .o_data         (s3_corrected),
+      .o_corrected    (s3_corr),
+      .o_uncorrectable(s3_uncorr)
+  );
+
+  // Merge the written bytes, or zero an out-of-range read
+  always_comb begin
+    for (int byte_idx = 0; byte_idx < 8; byte_idx++) begin
+      if (s3_range_r) begin
+        s3_data[byte_idx*8+:8] = '0;
+      end else if (s3_rmw_r && s3_mask_r[byte_idx]) begin
+        s3_data[byte_idx*8+:8] = s3_wdata_r[byte_idx*8+:8];
+      end else begin
+        s3_data[byte_idx*8+:8] = s3_corrected[byte_idx*8+:8];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s4_lane_r   <= s3_lane_r;
+    s4_read_r   <= s3_read_r;
+    s4_rmw_r    <= s3_rmw_r;
+    s4_range_r  <= s3_range_r;
+    s4_row_r    <= s3_row_r;
+    s4_data_r   <= s3_data;
+    s4_corr_r   <= s3_corr && !s3_range_r;
+    s4_uncorr_r <= s3_uncorr && !s3_range_r;
+  end
+
+  // Generate byte parity on the corrected data
+  always_comb begin
+    for (int byte_idx = 0; byte_idx < 8; byte_idx++) begin
+      s4_parity[byte_idx] = ^s4_data_r[byte_idx*8+:8];
+    end
+  end
+
+  // Register the response and the event
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_rsp_valid_r <= 1'b0;
+      s5_event_r     <= '0;
+    end else begin
+      s5_rsp_valid_r           <= s4_valid_r && s4_read_r;
+      s5_event_r.corrected     <= s4_valid_r && s4_corr_r;
+      s5_event_r.uncorrectable <= s4_valid_r && s4_uncorr_r;
+      s5_event_r.range_error   <= s4_valid_r && s4_range_r;
+      s5_event_r.addr          <= word_of(BANK_ID, s4_row_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s5_lane_r       <= s4_lane_r;
+    s5_rsp_r.poison <= s4_uncorr_r || s4_range_r;
+    s5_rsp_r.parity <= s4_parity;
+    s5_rsp_r.rdata  <= s4_data_r;
+  end
+
+  assign o_rsp_valid = s5_rsp_valid_r;
+  assign o_rsp_lane  = s5_lane_r;
+  assign o_rsp       = s5_rsp_r;
+  assign o_event     = s5_event_r;
+
+`ifndef SYNTHESIS
+  // One RAM access per cycle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_init_valid, s1_full || s1_rmw || s1_read, rmw_write}
+  ));
+
+  // Nothing granted while held or sweeping
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_hold || i_init_valid) |-> !i_req_valid);
+
+  // A merge writes exactly three cycles after its read
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_rmw |-> ##3 rmw_write);
+`endif
+
+endmodule
