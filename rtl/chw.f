@@ -24,7 +24,12 @@ rtl/spad/chw_spad_bank.sv
 rtl/spad/chw_spad.sv
 rtl/compute/chw_tileseq.sv
 rtl/compute/chw_feed.sv
+rtl/compute/chw_pe.sv
 rtl/compute/chw_array.sv
+rtl/compute/chw_drain_pkg.sv
+rtl/compute/chw_drain_fill.sv
+rtl/compute/chw_drain_hold.sv
+rtl/compute/chw_drain_out.sv
 rtl/compute/chw_drain.sv
 rtl/post/chw_post.sv
 rtl/top/chw_top.sv

@@ -2,37 +2,521 @@
 
 module chw_drain
   import chw_pkg::*;
+  import chw_drain_pkg::*;
 #(
-  parameter int N = ARRAY_DIM,
-  parameter bit ENABLE_TRIPLE = 1'b1
+    parameter int N = ARRAY_DIM,
+    parameter bit ENABLE_TRIPLE = 1'b1
 ) (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
-  input  logic                                  i_abort,
-  input  logic [LAYER_ID_W-1:0]                 i_layer_id,
-  output logic                                  o_idle,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_abort,
+    input  logic [LAYER_ID_W-1:0] i_layer_id,
+    output logic                  o_idle,
 
-  // Drain lanes from the array
-  input  drain_lane_t [N-1:0][CHAIN_PAR-1:0]    i_drain,
+    // Drain lanes from the array
+    input drain_lane_t [N-1:0][CHAIN_PAR-1:0] i_drain,
 
-  // Tags of fed tiles
-  input  logic                                  i_tag_valid,
-  input  tile_tag_t                             i_tag,
+    // Tags of fed tiles
+    input logic      i_tag_valid,
+    input tile_tag_t i_tag,
 
-  // Checked pixels to post-processing
-  output logic                                  o_pix_valid,
-  output pix_hdr_t                              o_pix,
-  output logic        [N-1:0][ACC_W-1:0]        o_pix_acc,
-  input  logic                                  i_pix_ready,
+    // Checked pixels to post-processing
+    output logic                        o_pix_valid,
+    output pix_hdr_t                    o_pix,
+    output logic     [N-1:0][ACC_W-1:0] o_pix_acc,
+    input  logic                        i_pix_ready,
 
-  // Credit, retire and rewind to the sequencer
-  output logic                                  o_credit_return,
-  output logic                                  o_retire,
-  output logic                                  o_rewind,
+    // Credit, retire and rewind to the sequencer
+    output logic o_credit_return,
+    output logic o_retire,
+    output logic o_rewind,
 
-  // Mismatch events
-  output logic                                  o_fault_valid,
-  output fault_event_t                          o_fault
+    // Mismatch events
+    output logic         o_fault_valid,
+    output fault_event_t o_fault
 );
+
+  localparam int GROUPS = N / 2;
+  localparam int ROW_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int ADDR_W = SLOT_W + ROW_W;
+  localparam int ATTEMPT_W = 2;
+  localparam int ECC_COUNT_W = 16;
+  localparam int FLUSH_CYCLES = 3 * N + 8;
+  localparam int FLUSH_W = $clog2(FLUSH_CYCLES + 1);
+
+  // Slot table
+  logic         [ HOLD_SLOTS-1:0]                           has_tag_r;
+  tile_tag_t    [ HOLD_SLOTS-1:0]                           tag_r;
+  logic         [ HOLD_SLOTS-1:0]                           started_r;
+  logic         [ HOLD_SLOTS-1:0]                           filled_r;
+  tile_check_t  [ HOLD_SLOTS-1:0]                           check_r;
+  slot_state_e  [ HOLD_SLOTS-1:0]                           state_r;
+  logic         [ HOLD_SLOTS-1:0]                           discard_r;
+  logic         [ HOLD_SLOTS-1:0]                           read_done_r;
+  logic         [ HOLD_SLOTS-1:0]                           sent_r;
+  logic         [ HOLD_SLOTS-1:0]                           occupied;
+
+  // Ring pointers in tile order
+  logic         [     SLOT_W-1:0]                           tag_ptr_r;
+  logic         [     SLOT_W-1:0]                           fill_ptr_r;
+  logic         [     SLOT_W-1:0]                           decide_ptr_r;
+  logic         [     SLOT_W-1:0]                           read_ptr_r;
+  logic         [     SLOT_W-1:0]                           release_ptr_r;
+
+  // Fill side
+  logic                                                     start;
+  logic         [     GROUPS-1:0]                           wr_en;
+  logic         [     GROUPS-1:0][   ADDR_W-1:0]            wr_addr;
+  logic         [          N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] wr_data;
+  logic                                                     rows_valid;
+  logic         [     SLOT_W-1:0]                           rows_slot;
+  logic         [        ROW_W:0]                           rows_count;
+  logic         [     SLOT_W-1:0]                           rows_slot_r;
+  logic         [        ROW_W:0]                           rows_count_r;
+  logic                                                     filled;
+  logic         [     SLOT_W-1:0]                           filled_slot;
+  tile_check_t                                              filled_check;
+
+  // Read side
+  logic                                                     rd_en;
+  logic         [     ADDR_W-1:0]                           rd_addr;
+  logic         [          N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] rd_data;
+  logic         [          N-1:0]                           rd_corrected;
+  logic         [          N-1:0]                           rd_uncorrectable;
+  logic                                                     read_tile_valid;
+  logic                                                     read_skip;
+  logic         [        ROW_W:0]                           read_rows;
+  logic                                                     read_tile_done;
+  logic                                                     out_empty;
+  logic                                                     sent;
+  logic         [     SLOT_W-1:0]                           sent_slot;
+  logic                                                     ecc_corrected;
+  logic                                                     ecc_uncorrectable;
+
+  // Verdict
+  logic         [    EPOCH_W-1:0]                           head_epoch;
+  mode_e                                                    head_mode;
+  logic         [      SEQ_W-1:0]                           head_seq;
+  logic         [            5:0]                           head_pixels;
+  logic                                                     head_parity;
+  tile_check_t                                              head_check;
+  logic                                                     head_ready;
+  logic                                                     head_older;
+  logic                                                     head_redundant;
+  miss_t                                                    head_miss;
+  logic                                                     decide;
+  logic                                                     commit;
+  logic                                                     drop;
+  logic                                                     mismatch;
+  logic                                                     release_slot;
+  logic         [    EPOCH_W-1:0]                           epoch_r;
+  logic                                                     rewound_r;
+  logic         [  ATTEMPT_W-1:0]                           attempt_r;
+  logic         [ECC_COUNT_W-1:0]                           votes_corrected_r;
+  logic         [ECC_COUNT_W-1:0]                           hold_corrected_r;
+  logic         [ECC_COUNT_W-1:0]                           hold_uncorrectable_r;
+
+  // Abort flush and sweep
+  logic         [    FLUSH_W-1:0]                           flush_r;
+  logic                                                     aborting;
+  logic                                                     sweep_r;
+  logic                                                     sweep_slot;
+
+  // Registered outputs
+  logic                                                     credit_r;
+  logic                                                     retire_r;
+  logic                                                     rewind_r;
+  logic                                                     fault_valid_r;
+  fault_event_t                                             fault_nxt;
+  logic                                                     idle_r;
+
+  // Advance a slot pointer around the ring
+  function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
+    return (slot == SLOT_W'(HOLD_SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  // Saturating event counter step
+  function automatic logic [ECC_COUNT_W-1:0] count_up(input logic [ECC_COUNT_W-1:0] count,
+                                                      input logic [ECC_COUNT_W-1:0] step);
+    logic [ECC_COUNT_W:0] total;
+    total = {1'b0, count} + {1'b0, step};
+    return total[ECC_COUNT_W] ? '1 : total[ECC_COUNT_W-1:0];
+  endfunction
+
+  // Capture, compare and summarize drained rows
+  chw_drain_fill #(
+      .N            (N),
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+  ) u_fill (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_drain      (i_drain),
+      .i_fill_slot  (fill_ptr_r),
+      .o_start      (start),
+      .o_wr_en      (wr_en),
+      .o_wr_addr    (wr_addr),
+      .o_wr_data    (wr_data),
+      .o_rows_valid (rows_valid),
+      .o_rows_slot  (rows_slot),
+      .o_rows_count (rows_count),
+      .o_filled     (filled),
+      .o_filled_slot(filled_slot),
+      .o_check      (filled_check)
+  );
+
+  // Hold buffer
+  chw_drain_hold #(
+      .N(N)
+  ) u_hold (
+      .i_clk             (i_clk),
+      .i_wr_en           (wr_en),
+      .i_wr_addr         (wr_addr),
+      .i_wr_data         (wr_data),
+      .i_rd_en           (rd_en),
+      .i_rd_addr         (rd_addr),
+      .o_rd_data         (rd_data),
+      .o_rd_corrected    (rd_corrected),
+      .o_rd_uncorrectable(rd_uncorrectable)
+  );
+
+  // Pixel readout
+  chw_drain_out #(
+      .N            (N),
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+  ) u_out (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_abort            (aborting),
+      .o_empty            (out_empty),
+      .i_tile_valid       (read_tile_valid),
+      .i_tile_slot        (read_ptr_r),
+      .i_tile_mode        (tag_r[read_ptr_r].mode),
+      .i_tile_pixels      (tag_r[read_ptr_r].pixels),
+      .i_tile_rows        (read_rows),
+      .o_tile_done        (read_tile_done),
+      .i_slot_tag         (tag_r),
+      .o_rd_en            (rd_en),
+      .o_rd_addr          (rd_addr),
+      .i_rd_data          (rd_data),
+      .i_rd_corrected     (rd_corrected),
+      .i_rd_uncorrectable (rd_uncorrectable),
+      .o_ecc_corrected    (ecc_corrected),
+      .o_ecc_uncorrectable(ecc_uncorrectable),
+      .o_pix_valid        (o_pix_valid),
+      .o_pix              (o_pix),
+      .o_pix_acc          (o_pix_acc),
+      .i_pix_ready        (i_pix_ready),
+      .o_sent             (sent),
+      .o_sent_slot        (sent_slot)
+  );
+
+  // Track the row steps written of the tile in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rows_slot_r  <= '0;
+      rows_count_r <= '0;
+    end else if (rows_valid) begin
+      rows_slot_r  <= rows_slot;
+      rows_count_r <= rows_count;
+    end
+  end
+
+  assign occupied = has_tag_r | started_r;
+
+  // Judge the oldest undecided tile
+  // A tile of an epoch older than the one expected after a rewind was issued behind the failing
+  // tile and is dropped. Any other epoch is adopted, which follows a layer replay on its own.
+  assign head_epoch = tag_r[decide_ptr_r].epoch;
+  assign head_mode = tag_r[decide_ptr_r].mode;
+  assign head_seq = tag_r[decide_ptr_r].seq;
+  assign head_pixels = tag_r[decide_ptr_r].pixels;
+  assign head_parity = tag_r[decide_ptr_r].parity_error;
+  assign head_check = check_r[decide_ptr_r];
+  assign head_ready = has_tag_r[decide_ptr_r] && (state_r[decide_ptr_r] == SLOT_OPEN);
+  assign head_older     = rewound_r && head_epoch != epoch_r
+                       && (head_epoch - epoch_r) >= EPOCH_W'(1 << (EPOCH_W - 1));
+  assign head_redundant = (head_mode != MODE_PERF);
+  assign head_miss      = (ENABLE_TRIPLE && head_mode == MODE_TRIPLE) ? head_check.triple : head_check.dual;
+
+  always_comb begin
+    decide   = 1'b0;
+    commit   = 1'b0;
+    drop     = 1'b0;
+    mismatch = 1'b0;
+    if (head_ready) begin
+      if (aborting || discard_r[decide_ptr_r] || head_older) begin
+        decide = 1'b1;
+        drop   = 1'b1;
+      end else if (head_parity) begin
+        decide   = 1'b1;
+        mismatch = 1'b1;
+      end else if (!head_redundant) begin
+        decide = 1'b1;
+        commit = 1'b1;
+      end else if (filled_r[decide_ptr_r]) begin
+        decide   = 1'b1;
+        mismatch = head_miss.found;
+        commit   = !head_miss.found;
+      end
+    end
+  end
+
+  // Follow the sequencer's epoch and count attempts at the retire position
+  // The attempt count is kept for the recovery rules. Escalation and the uncorrectable report
+  // have no port yet, so the count only clears on retire and abort.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r   <= '0;
+      rewound_r <= 1'b0;
+      attempt_r <= '0;
+    end else if (i_abort) begin
+      rewound_r <= 1'b0;
+      attempt_r <= '0;
+    end else if (commit) begin
+      epoch_r   <= head_epoch;
+      rewound_r <= 1'b0;
+      attempt_r <= '0;
+    end else if (mismatch) begin
+      epoch_r   <= head_epoch + 1'b1;
+      rewound_r <= 1'b1;
+      attempt_r <= (attempt_r == '1) ? attempt_r : attempt_r + 1'b1;
+    end
+  end
+
+  // Read committed tiles in order and skip dropped ones
+  assign read_tile_valid = (state_r[read_ptr_r] == SLOT_COMMIT) && !read_done_r[read_ptr_r];
+  assign read_skip = (state_r[read_ptr_r] == SLOT_DROP) && !read_done_r[read_ptr_r];
+  assign read_rows       = filled_r[read_ptr_r] ? (ROW_W + 1)'(GROUPS)
+                         : (started_r[read_ptr_r] && rows_slot_r == read_ptr_r) ? rows_count_r : '0;
+
+  // Drop what is in flight for a fixed time after an abort, then free every slot left
+  // The feeder flushes on abort, so a tile can have results without a tag or a tag without
+  // results. Once the array has drained, the sweep frees such slots in ring order and lines up
+  // the pointers again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= '0;
+      sweep_r <= 1'b0;
+    end else if (i_abort) begin
+      flush_r <= FLUSH_W'(FLUSH_CYCLES);
+      sweep_r <= 1'b0;
+    end else if (flush_r != '0) begin
+      flush_r <= flush_r - 1'b1;
+      sweep_r <= (flush_r == FLUSH_W'(1));
+    end else if (!(|occupied)) begin
+      sweep_r <= 1'b0;
+    end
+  end
+
+  assign aborting = i_abort || (flush_r != '0);
+  assign sweep_slot = sweep_r && occupied[release_ptr_r];
+
+  // Free the oldest slot once its results are all in and it is sent or dropped
+  assign release_slot = sweep_slot || has_tag_r[release_ptr_r] && filled_r[release_ptr_r] && read_done_r[release_ptr_r]
+                     && ((state_r[release_ptr_r] == SLOT_DROP)
+                      || (state_r[release_ptr_r] == SLOT_COMMIT && sent_r[release_ptr_r]));
+
+  // Update the slot table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      has_tag_r   <= '0;
+      started_r   <= '0;
+      filled_r    <= '0;
+      discard_r   <= '0;
+      read_done_r <= '0;
+      sent_r      <= '0;
+      for (int s = 0; s < HOLD_SLOTS; s++) begin
+        state_r[s] <= SLOT_OPEN;
+      end
+    end else begin
+      if (i_tag_valid) begin
+        has_tag_r[tag_ptr_r] <= 1'b1;
+      end
+      if (start) begin
+        started_r[fill_ptr_r] <= 1'b1;
+      end
+      if (filled) begin
+        filled_r[filled_slot] <= 1'b1;
+      end
+      if (decide) begin
+        state_r[decide_ptr_r] <= commit ? SLOT_COMMIT : SLOT_DROP;
+        if (commit && head_pixels == '0) begin
+          read_done_r[decide_ptr_r] <= 1'b1;
+          sent_r[decide_ptr_r]      <= 1'b1;
+        end
+      end
+      if (read_skip || read_tile_done) begin
+        read_done_r[read_ptr_r] <= 1'b1;
+      end
+      if (sent) begin
+        sent_r[sent_slot] <= 1'b1;
+      end
+
+      // Mark everything held or arriving during an abort for discard
+      if (aborting) begin
+        for (int s = 0; s < HOLD_SLOTS; s++) begin
+          if (occupied[s]) begin
+            discard_r[s] <= 1'b1;
+            if (state_r[s] == SLOT_COMMIT && !sent_r[s]) begin
+              state_r[s] <= SLOT_DROP;
+            end
+          end
+        end
+        if (i_tag_valid) begin
+          discard_r[tag_ptr_r] <= 1'b1;
+        end
+        if (start) begin
+          discard_r[fill_ptr_r] <= 1'b1;
+        end
+      end
+
+      if (release_slot) begin
+        has_tag_r[release_ptr_r]   <= 1'b0;
+        started_r[release_ptr_r]   <= 1'b0;
+        filled_r[release_ptr_r]    <= 1'b0;
+        discard_r[release_ptr_r]   <= 1'b0;
+        read_done_r[release_ptr_r] <= 1'b0;
+        sent_r[release_ptr_r]      <= 1'b0;
+        state_r[release_ptr_r]     <= SLOT_OPEN;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tag_valid) begin
+      tag_r[tag_ptr_r] <= i_tag;
+    end
+    if (filled) begin
+      check_r[filled_slot] <= filled_check;
+    end
+  end
+
+  // Step the ring pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_ptr_r     <= '0;
+      fill_ptr_r    <= '0;
+      decide_ptr_r  <= '0;
+      read_ptr_r    <= '0;
+      release_ptr_r <= '0;
+    end else begin
+      if (i_tag_valid) begin
+        tag_ptr_r <= next_slot(tag_ptr_r);
+      end
+      if (start) begin
+        fill_ptr_r <= next_slot(fill_ptr_r);
+      end
+      if (decide) begin
+        decide_ptr_r <= next_slot(decide_ptr_r);
+      end
+      if (read_skip || read_tile_done) begin
+        read_ptr_r <= next_slot(read_ptr_r);
+      end
+      if (release_slot) begin
+        release_ptr_r <= next_slot(release_ptr_r);
+      end
+      if (sweep_r && !(|occupied)) begin
+        tag_ptr_r    <= release_ptr_r;
+        fill_ptr_r   <= release_ptr_r;
+        decide_ptr_r <= release_ptr_r;
+        read_ptr_r   <= release_ptr_r;
+      end
+    end
+  end
+
+  // Report verdicts, credits and faults
+  // A parity error has no mismatching output and reports row and column zero.
+  always_comb begin
+    fault_nxt.mode     = head_mode;
+    fault_nxt.layer_id = i_layer_id;
+    fault_nxt.seq      = head_seq;
+    fault_nxt.row      = head_parity ? '0 : head_miss.row;
+    fault_nxt.col      = head_parity ? '0 : head_miss.col;
+    fault_nxt.extra    = head_parity ? '0 : head_miss.extra;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r      <= 1'b0;
+      retire_r      <= 1'b0;
+      rewind_r      <= 1'b0;
+      fault_valid_r <= 1'b0;
+      idle_r        <= 1'b0;
+    end else begin
+      credit_r      <= release_slot;
+      retire_r      <= commit;
+      rewind_r      <= mismatch;
+      fault_valid_r <= mismatch;
+      idle_r        <= !(|occupied) && out_empty && !start && !aborting && !sweep_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_fault <= fault_nxt;
+  end
+
+  assign o_credit_return = credit_r;
+  assign o_retire        = retire_r;
+  assign o_rewind        = rewind_r;
+  assign o_fault_valid   = fault_valid_r;
+  assign o_idle          = idle_r;
+
+  // Count votes that corrected a copy and hold buffer errors
+  // These counters have no port yet. They are kept for the safety unit and read by the testbench.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      votes_corrected_r    <= '0;
+      hold_corrected_r     <= '0;
+      hold_uncorrectable_r <= '0;
+    end else begin
+      if (commit && ENABLE_TRIPLE && head_mode == MODE_TRIPLE) begin
+        votes_corrected_r <= count_up(votes_corrected_r, ECC_COUNT_W'(head_check.corrected));
+      end
+      if (ecc_corrected) begin
+        hold_corrected_r <= count_up(hold_corrected_r, ECC_COUNT_W'(1));
+      end
+      if (ecc_uncorrectable) begin
+        hold_uncorrectable_r <= count_up(hold_uncorrectable_r, ECC_COUNT_W'(1));
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Count tiles as they take a slot, by their tag or by their first results
+  int unsigned tiles_seen;
+  int unsigned credits_sent;
+  logic        tile_by_tag;
+  logic        tile_by_start;
+
+  assign tile_by_tag = i_tag_valid && !occupied[tag_ptr_r];
+  assign tile_by_start = start && !occupied[fill_ptr_r] && !(tile_by_tag && tag_ptr_r == fill_ptr_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tiles_seen   <= 0;
+      credits_sent <= 0;
+    end else begin
+      tiles_seen   <= tiles_seen + 32'(tile_by_tag) + 32'(tile_by_start);
+      credits_sent <= credits_sent + 32'(o_credit_return);
+    end
+  end
+
+  a_credits_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_sent <= tiles_seen)
+  else $error("more credits returned than tiles received");
+  a_tag_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag_valid |-> !has_tag_r[tag_ptr_r])
+  else $error("tag arrived with no free slot");
+  a_start_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !started_r[fill_ptr_r])
+  else $error("tile results arrived with no free slot");
+  a_triple_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tag_valid |-> (ENABLE_TRIPLE || i_tag.mode != MODE_TRIPLE));
+  a_verdict_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({commit, drop, mismatch}));
+  a_events_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_retire, o_rewind}));
+`endif
 
 endmodule

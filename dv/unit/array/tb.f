@@ -1,0 +1,4 @@
+rtl/pkg/chw_pkg.sv
+rtl/compute/chw_pe.sv
+rtl/compute/chw_array.sv
+dv/unit/array/tb.sv

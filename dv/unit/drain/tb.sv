@@ -1,0 +1,843 @@
+// Drain checker testbench
+
+`ifndef TB_N
+`define TB_N 8
+`endif
+
+module tb;
+  import chw_pkg::*;
+
+  localparam int N = `TB_N;
+  localparam int P = CHAIN_PAR;
+  localparam int G = N / 2;
+  localparam int WATCHDOG = 300000;
+
+  typedef drain_lane_t [N-1:0][P-1:0] drain_vec_t;
+
+  typedef enum int {
+    OUT_COMMIT,
+    OUT_MISMATCH,
+    OUT_DROP
+  } outcome_e;
+
+  // One tile position of a layer, the same on every replay
+  typedef struct {
+    mode_e            mode;
+    int               pixels;
+    int               channels;
+    logic [ACC_W-1:0] value[N][N];
+  } position_t;
+
+  // One issue of a position
+  typedef struct {
+    int        pos;
+    tile_tag_t tag;
+    longint    drain_at;
+    longint    done_at;
+    longint    tag_at;
+    outcome_e  outcome;
+    int        miss_row;
+    int        miss_col;
+    int        miss_extra;
+    int        corrected;
+  } attempt_t;
+
+  // Expected retire or rewind
+  typedef struct {
+    bit           rewind;
+    int           attempt;
+    fault_event_t fault;
+  } event_t;
+
+  // Expected pixel
+  typedef struct {
+    int attempt;
+    int index;
+  } pixel_t;
+
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     abort;
+  logic         [LAYER_ID_W-1:0]            layer_id;
+  logic                                     idle;
+  drain_vec_t                               drain;
+  logic                                     tag_valid;
+  tile_tag_t                                tag;
+  logic                                     pix_valid;
+  pix_hdr_t                                 pix;
+  logic         [         N-1:0][ACC_W-1:0] pix_acc;
+  logic                                     pix_ready;
+  logic                                     credit_return;
+  logic                                     retire;
+  logic                                     rewind;
+  logic                                     fault_valid;
+  fault_event_t                             fault;
+
+  chw_drain #(
+      .N            (N),
+      .ENABLE_TRIPLE(1'b1)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_abort        (abort),
+      .i_layer_id     (layer_id),
+      .o_idle         (idle),
+      .i_drain        (drain),
+      .i_tag_valid    (tag_valid),
+      .i_tag          (tag),
+      .o_pix_valid    (pix_valid),
+      .o_pix          (pix),
+      .o_pix_acc      (pix_acc),
+      .i_pix_ready    (pix_ready),
+      .o_credit_return(credit_return),
+      .o_retire       (retire),
+      .o_rewind       (rewind),
+      .o_fault_valid  (fault_valid),
+      .o_fault        (fault)
+  );
+
+  // Array model output and tag schedule, keyed by cycle
+  drain_vec_t                drain_plan       [longint];
+  tile_tag_t                 tag_plan         [longint];
+
+  // Layer, sequencer and checker model state
+  position_t                 positions        [$];
+  attempt_t                  attempts         [$];
+  event_t                    events           [$];
+  pixel_t                    pixels           [$];
+  int                        issue_pos;
+  int                        retire_pos;
+  int                        credits;
+  logic        [EPOCH_W-1:0] seq_epoch;
+  logic        [EPOCH_W-1:0] model_epoch;
+  bit                        model_window;
+  longint                    last_drain_at;
+  longint                    last_tag_at;
+  longint                    last_plan_at;
+  int unsigned               issued_total;
+  int unsigned               credited_total;
+  int unsigned               corrected_expect;
+  int unsigned               corrected_base;
+
+  // Knobs of the running phase
+  bit                        issue_enable;
+  int                        fault_rate;
+  int                        parity_rate;
+  int                        bump_rate;
+  int                        glitch_rate;
+  int                        ready_mode;
+  int                        spacing_extra;
+  bit                        latency_check;
+  int                        stall_left;
+  int                        rewinds_due;
+  bit                        tag_first;
+
+  longint                    cycle;
+  int                        passed;
+  int                        failed;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Record a check result
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("check failed at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Random nonzero 32-bit mask
+  function automatic logic [ACC_W-1:0] flip_mask();
+    logic [ACC_W-1:0] m;
+    m = ACC_W'($urandom);
+    return (m == '0) ? ACC_W'(1) : m;
+  endfunction
+
+  // Make a random tile position
+  function automatic position_t make_position(input mode_e mode, input bit full);
+    position_t p;
+    int        rows;
+    int        cols;
+    rows       = (mode == MODE_TRIPLE) ? G : N;
+    cols       = (mode == MODE_PERF) ? N : G;
+    p.mode     = mode;
+    p.pixels   = full ? rows : $urandom_range(1, rows);
+    p.channels = full ? cols : $urandom_range(1, cols);
+    for (int r = 0; r < N; r++) begin
+      for (int c = 0; c < N; c++) begin
+        p.value[r][c] = ACC_W'($urandom);
+      end
+    end
+    return p;
+  endfunction
+
+  // Add a layer of positions in random or fixed modes
+  task automatic add_layer(input int count, input int mode_pick);
+    for (int n = 0; n < count; n++) begin
+      mode_e m;
+      m = (mode_pick >= 0) ? mode_e'(mode_pick) : mode_e'($urandom_range(0, 2));
+      positions.push_back(make_position(m, $urandom_range(0, 3) == 0));
+    end
+  endtask
+
+  // Merge one drained PE result into the plan
+  task automatic plan_pe(input longint at, input int i, input int j, input bit valid,
+                         input logic [ACC_W-1:0] data);
+    drain_vec_t v;
+    if (drain_plan.exists(at)) begin
+      v = drain_plan[at];
+    end else begin
+      v = '0;
+    end
+    v[j][i%2].valid = valid;
+    v[j][i%2].data  = data;
+    drain_plan[at]  = v;
+    if (at > last_plan_at) begin
+      last_plan_at = at;
+    end
+  endtask
+
+  // Issue the next position: tag, drained results with faults, and the checker model's verdict
+  task automatic issue();
+    attempt_t              a;
+    position_t             p;
+    logic      [ACC_W-1:0] pe_val        [N][N];
+    bit                    pe_valid      [N][N];
+    bit                    rows_off;
+    bit                    dual_bad      [N][N];
+    bit                    triple_bad    [N][N];
+    bit                    triple_fix    [N][N];
+    bit                    valid_dropped;
+    int                    offset;
+
+    p                  = positions[issue_pos];
+    a.pos              = issue_pos;
+    a.tag              = '0;
+    a.tag.epoch        = seq_epoch;
+    a.tag.seq          = SEQ_W'(issue_pos);
+    a.tag.mode         = p.mode;
+    a.tag.band_base    = CH_W'($urandom);
+    a.tag.band_width   = 6'((p.mode == MODE_PERF) ? N : G);
+    a.tag.pixel_base   = PIX_W'($urandom);
+    a.tag.pixels       = 6'(p.pixels);
+    a.tag.channels     = 6'(p.channels);
+    a.tag.layer_last   = (issue_pos == positions.size() - 1);
+    a.tag.parity_error = ($urandom_range(0, 99) < parity_rate);
+    a.tag.pos.ox       = DIM_W'($urandom);
+    a.tag.pos.oy       = DIM_W'($urandom);
+    a.tag.pos.out_addr = SPAD_BYTE_ADDR_W'($urandom);
+    a.corrected        = 0;
+    a.miss_row         = 0;
+    a.miss_col         = 0;
+    a.miss_extra       = 0;
+
+    // Lay the outputs onto PEs by mode
+    rows_off           = ($urandom_range(0, 1) == 0);
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        int r;
+        int c;
+        bit idle_pe;
+        r                = (p.mode == MODE_TRIPLE) ? i / 2 : i;
+        c                = (p.mode == MODE_PERF) ? j : j / 2;
+        idle_pe          = (p.mode == MODE_TRIPLE) && (i % 2 == 1) && (j % 2 == 1);
+        pe_val[i][j]     = idle_pe ? ACC_W'($urandom) : p.value[r][c];
+        pe_valid[i][j]   = idle_pe ? 1'($urandom) : !(rows_off && r >= p.pixels);
+        dual_bad[i][j]   = 1'b0;
+        triple_bad[i][j] = 1'b0;
+        triple_fix[i][j] = 1'b0;
+      end
+    end
+
+    // Corrupt single copies, or two copies of one TRIPLE output differently
+    valid_dropped = 1'b0;
+    if (p.mode != MODE_PERF && $urandom_range(0, 99) < fault_rate) begin
+      int hits;
+      hits = $urandom_range(1, 4);
+      for (int h = 0; h < hits; h++) begin
+        int r;
+        int c;
+        int copy;
+        int pe_i[3];
+        int pe_j[3];
+        bit drop_valid;
+        r = $urandom_range(0, ((p.mode == MODE_TRIPLE) ? G : N) - 1);
+        c = $urandom_range(0, G - 1);
+        if (rows_off && r >= p.pixels) begin
+          r = $urandom_range(0, p.pixels - 1);
+        end
+        if (p.mode == MODE_DUAL) begin
+          pe_i = '{r, r, 0};
+          pe_j = '{2 * c, 2 * c + 1, 0};
+        end else begin
+          pe_i = '{2 * r, 2 * r, 2 * r + 1};
+          pe_j = '{2 * c, 2 * c + 1, 2 * c};
+        end
+        if (dual_bad[r][c] || triple_bad[r][c] || triple_fix[r][c]) begin
+          continue;
+        end
+
+        // Drop one valid at most, so that the start vote keeps two live lanes
+        drop_valid = !valid_dropped && ($urandom_range(0, 3) == 0) && !(rows_off && p.pixels < 2);
+        copy = $urandom_range(0, (p.mode == MODE_DUAL) ? 1 : 2);
+        if (p.mode == MODE_TRIPLE && $urandom_range(0, 2) == 0) begin
+          logic [ACC_W-1:0] m0;
+          logic [ACC_W-1:0] m1;
+          m0 = flip_mask();
+          m1 = flip_mask();
+          if (m1 == m0) begin
+            m1 = ~m0;
+          end
+          pe_val[pe_i[0]][pe_j[0]] ^= m0;
+          pe_val[pe_i[1]][pe_j[1]] ^= m1;
+          triple_bad[r][c] = 1'b1;
+        end else begin
+          if (drop_valid) begin
+            pe_valid[pe_i[copy]][pe_j[copy]] = 1'b0;
+            valid_dropped = 1'b1;
+          end else begin
+            pe_val[pe_i[copy]][pe_j[copy]] ^= flip_mask();
+          end
+          if (p.mode == MODE_DUAL) begin
+            dual_bad[r][c] = 1'b1;
+          end else begin
+            triple_fix[r][c] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Schedule the drained results and the tag
+    a.drain_at = cycle + 4 + $urandom_range(0, 8);
+    if (a.drain_at < last_drain_at + N + spacing_extra) begin
+      a.drain_at = last_drain_at + N + spacing_extra;
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      a.drain_at = (a.drain_at < last_drain_at + N) ? last_drain_at + N : a.drain_at;
+    end
+    if ($urandom_range(
+            0, 99
+        ) < glitch_rate && a.drain_at - 3 > last_drain_at + N && a.drain_at - 3 > cycle + 1) begin
+      plan_pe(a.drain_at - 3, 0, 0, 1'b1, ACC_W'($urandom));
+    end
+    last_drain_at = a.drain_at;
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        plan_pe(a.drain_at + j / 2 + 2 * (i / 2), i, j, pe_valid[i][j], pe_val[i][j]);
+      end
+    end
+    a.done_at = a.drain_at + G - 1 + 2 * (G - 1);
+    offset = $urandom_range(0, 3 * N) - N;
+    if (a.drain_at + offset <= last_tag_at) begin
+      last_tag_at = last_tag_at + 1;
+    end else begin
+      last_tag_at = a.drain_at + offset;
+    end
+    // Plan nothing for the next cycle, whose inputs may already be driven
+    if (last_tag_at <= cycle + 1 || tag_first) begin
+      last_tag_at = cycle + 2;
+    end
+    tag_first = 1'b0;
+    a.tag_at = last_tag_at;
+    tag_plan[last_tag_at] = a.tag;
+
+    // Judge the tile as the checker must
+    if (model_window && a.tag.epoch != model_epoch && EPOCH_W'(a.tag.epoch - model_epoch) >= EPOCH_W'(1 << (EPOCH_W - 1))) begin
+      a.outcome = OUT_DROP;
+    end else begin
+      int miss_rows;
+      int miss_cols;
+      bit found;
+      model_epoch  = a.tag.epoch;
+      model_window = 1'b0;
+      found        = 1'b0;
+      miss_rows    = (p.mode == MODE_TRIPLE) ? G : N;
+      miss_cols    = G;
+      for (int r = 0; r < miss_rows && !found; r++) begin
+        int count;
+        count = 0;
+        for (int c = 0; c < miss_cols; c++) begin
+          bit bad;
+          bad = (p.mode == MODE_DUAL) ? dual_bad[r][c] : (p.mode == MODE_TRIPLE) ? triple_bad[r][c] : 1'b0;
+          if (bad) begin
+            if (count == 0) begin
+              a.miss_row = r;
+              a.miss_col = c;
+            end
+            count++;
+          end
+        end
+        if (count > 0) begin
+          found        = 1'b1;
+          a.miss_extra = (count - 1 > 63) ? 63 : count - 1;
+        end
+      end
+      if (a.tag.parity_error) begin
+        a.outcome    = OUT_MISMATCH;
+        a.miss_row   = 0;
+        a.miss_col   = 0;
+        a.miss_extra = 0;
+      end else if (found) begin
+        a.outcome = OUT_MISMATCH;
+      end else begin
+        a.outcome = OUT_COMMIT;
+      end
+      if (a.outcome == OUT_MISMATCH) begin
+        model_epoch  = a.tag.epoch + 1'b1;
+        model_window = 1'b1;
+        rewinds_due++;
+      end
+    end
+    if (a.outcome == OUT_COMMIT && p.mode == MODE_TRIPLE) begin
+      for (int r = 0; r < G; r++) begin
+        for (int c = 0; c < G; c++) begin
+          a.corrected += triple_fix[r][c];
+        end
+      end
+      corrected_expect += a.corrected;
+    end
+
+    // Expect the checker's events and pixels
+    attempts.push_back(a);
+    if (a.outcome != OUT_DROP) begin
+      event_t e;
+      e.rewind         = (a.outcome == OUT_MISMATCH);
+      e.attempt        = attempts.size() - 1;
+      e.fault.mode     = p.mode;
+      e.fault.layer_id = layer_id;
+      e.fault.seq      = a.tag.seq;
+      e.fault.row      = 5'(a.miss_row);
+      e.fault.col      = 5'(a.miss_col);
+      e.fault.extra    = 6'(a.miss_extra);
+      events.push_back(e);
+    end
+    if (a.outcome == OUT_COMMIT) begin
+      for (int r = 0; r < p.pixels; r++) begin
+        pixel_t x;
+        x.attempt = attempts.size() - 1;
+        x.index   = r;
+        pixels.push_back(x);
+      end
+    end
+    issue_pos++;
+    credits--;
+    issued_total++;
+  endtask
+
+  // Drive the array model, the tags and post-processing ready
+  always @(posedge clk) begin
+    longint next;
+    next = cycle + 1;
+    cycle <= next;
+    if (drain_plan.exists(next)) begin
+      drain <= drain_plan[next];
+      drain_plan.delete(next);
+    end else begin
+      drain_vec_t idle_lanes;
+      for (int j = 0; j < N; j++) begin
+        for (int p = 0; p < P; p++) begin
+          idle_lanes[j][p].valid = 1'b0;
+          idle_lanes[j][p].data  = ACC_W'($urandom);
+        end
+      end
+      drain <= idle_lanes;
+    end
+    if (tag_plan.exists(next)) begin
+      tag_valid <= 1'b1;
+      tag       <= tag_plan[next];
+      tag_plan.delete(next);
+    end else begin
+      tag_valid <= 1'b0;
+      tag       <= tile_tag_t'({$urandom, $urandom, $urandom, $urandom});
+    end
+    case (ready_mode)
+      0: pix_ready <= 1'b1;
+      1: pix_ready <= ($urandom_range(0, 1) == 0);
+      2: pix_ready <= ($urandom_range(0, 9) == 0);
+      4: pix_ready <= 1'b0;
+      default: begin
+        if (stall_left > 0) begin
+          stall_left--;
+          pix_ready <= 1'b0;
+        end else begin
+          pix_ready <= 1'b1;
+          if ($urandom_range(0, 63) == 0) begin
+            stall_left = $urandom_range(50, 400);
+          end
+        end
+      end
+    endcase
+    if (abort) begin
+      pix_ready <= 1'b0;
+    end
+  end
+
+  // Issue tiles while credits last
+  always @(posedge clk) begin
+    if (rst_n && issue_enable && !abort && credits > 0 && issue_pos < positions.size()
+        && $urandom_range(
+            0, 3
+        ) != 0) begin
+      // Bump the epoch as a layer replay does, never across a rewind still on its way
+      if ($urandom_range(0, 99) < bump_rate && rewinds_due == 0) begin
+        seq_epoch++;
+      end
+      issue();
+    end
+  end
+
+  // Check pixels, verdicts and credits
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pix_valid && pix_ready) begin
+        if (pixels.size() == 0) begin
+          check(1'b0, "pixel with none expected");
+        end else begin
+          pixel_t   x;
+          attempt_t a;
+          bit       ok;
+          x = pixels.pop_front();
+          a = attempts[x.attempt];
+          ok = (pix.tag == a.tag) && (int'(pix.index) == x.index)
+            && (pix.tile_last == (x.index == positions[a.pos].pixels - 1));
+          for (int m = 0; m < positions[a.pos].channels; m++) begin
+            ok &= (pix_acc[m] == positions[a.pos].value[x.index][m]);
+          end
+          check(ok, $sformatf("pixel %0d of seq %0d (%s)", x.index, a.tag.seq, a.tag.mode.name()));
+          if (!ok) begin
+            $display("  got seq %0d index %0d last %0d epoch %0d, want epoch %0d slot? lanes:",
+                     pix.tag.seq, pix.index, pix.tile_last, pix.tag.epoch, a.tag.epoch);
+            for (int m = 0; m < positions[a.pos].channels; m++) begin
+              $display("    lane %0d got %h want %h", m, pix_acc[m],
+                       positions[a.pos].value[x.index][m]);
+            end
+          end
+          if (latency_check && x.index == 0) begin
+            if (a.tag.mode == MODE_PERF) begin
+              longint ready_at;
+              ready_at = (a.drain_at + G > a.tag_at) ? a.drain_at + G : a.tag_at;
+              check(cycle <= ready_at + 5, $sformatf(
+                    "PERF cut-through latency %0d", cycle - a.drain_at));
+            end else begin
+              check(cycle > a.done_at + 1, $sformatf(
+                    "redundant tile released %0d cycles after drain start", cycle - a.drain_at));
+            end
+          end
+        end
+      end
+      if (retire || rewind) begin
+        if (events.size() == 0) begin
+          check(1'b0, "retire or rewind with none expected");
+        end else begin
+          event_t e;
+          e = events.pop_front();
+          check(rewind == e.rewind && retire == !e.rewind, $sformatf(
+                "seq %0d: %s, expected %s",
+                attempts[e.attempt].tag.seq,
+                rewind ? "rewind" : "retire",
+                e.rewind ? "rewind" : "retire"
+                ));
+          if (rewind) begin
+            check(fault_valid && fault == e.fault, $sformatf(
+                  "fault record %p, expected %p", fault, e.fault));
+            check(retire_pos == attempts[e.attempt].pos, "rewind at the retire position");
+            issue_pos = retire_pos;
+            rewinds_due--;
+            seq_epoch++;
+          end else begin
+            retire_pos++;
+          end
+        end
+      end
+      if (fault_valid && !rewind) begin
+        check(1'b0, "fault event without rewind");
+      end
+      // Credits never exceed the tiles whose results have all drained
+      if (credit_return) begin
+        int unsigned finished;
+        finished = 0;
+        foreach (attempts[n]) begin
+          if (attempts[n].done_at < cycle) begin
+            finished++;
+          end
+        end
+        credits++;
+        credited_total++;
+        check(credited_total <= issued_total, "credit returned beyond tiles issued");
+        check(credited_total <= finished,
+              "credit returned before the tile's results were all drained");
+      end
+    end
+  end
+
+  // Reset the models to an empty layer
+  task automatic clear_models();
+    drain_plan.delete();
+    tag_plan.delete();
+    positions.delete();
+    attempts.delete();
+    events.delete();
+    pixels.delete();
+    issue_pos      = 0;
+    retire_pos     = 0;
+    credits        = HOLD_SLOTS;
+    issued_total   = 0;
+    credited_total = 0;
+    model_window   = 1'b0;
+    rewinds_due    = 0;
+    last_drain_at  = cycle;
+    last_tag_at    = cycle;
+    last_plan_at   = cycle;
+  endtask
+
+  // Run until every position has retired and everything has drained
+  task automatic run_layer(input string name);
+    int guard;
+    guard = 0;
+    while ((retire_pos < positions.size() || !idle || credits != HOLD_SLOTS || last_plan_at >= cycle)
+           && guard < 200000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (4) @(posedge clk);
+    check(retire_pos == positions.size(), $sformatf(
+          "%s: all %0d positions retired", name, positions.size()));
+    check(pixels.size() == 0 && events.size() == 0, $sformatf(
+          "%s: every expected pixel and verdict seen", name));
+    check(credited_total == issued_total, $sformatf(
+          "%s: %0d credits for %0d tiles", name, credited_total, issued_total));
+    check(idle, $sformatf("%s: checker idle", name));
+    check(dut.votes_corrected_r == 16'(corrected_base + corrected_expect), $sformatf(
+          "%s: corrected votes %0d, expected %0d",
+          name,
+          dut.votes_corrected_r,
+          corrected_base + corrected_expect
+          ));
+    begin
+      int drops;
+      int misses;
+      drops  = 0;
+      misses = 0;
+      foreach (attempts[n]) begin
+        drops += (attempts[n].outcome == OUT_DROP);
+        misses += (attempts[n].outcome == OUT_MISMATCH);
+      end
+      $display("%s: %0d tiles issued, %0d mismatched, %0d dropped, %0d passed, %0d failed", name,
+               issued_total, misses, drops, passed, failed);
+    end
+  endtask
+
+  // Start a new layer
+  task automatic new_layer(input int count, input int mode_pick);
+    clear_models();
+    layer_id = LAYER_ID_W'($urandom);
+    add_layer(count, mode_pick);
+    issue_enable = 1'b1;
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $error("watchdog expired at cycle %0d", cycle);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+  initial begin
+    passed           = 0;
+    failed           = 0;
+    cycle            = 0;
+    corrected_expect = 0;
+    corrected_base   = 0;
+    seq_epoch        = '0;
+    model_epoch      = '0;
+    issue_enable     = 1'b0;
+    fault_rate       = 0;
+    parity_rate      = 0;
+    bump_rate        = 0;
+    glitch_rate      = 0;
+    ready_mode       = 0;
+    spacing_extra    = 3 * N;
+    latency_check    = 1'b1;
+    stall_left       = 0;
+    tag_first        = 1'b0;
+    abort            = 1'b0;
+    clear_models();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    $display("drain N=%0d: reset released", N);
+
+    // Sparse tiles with post-processing always ready
+    new_layer(6, int'(MODE_PERF));
+    run_layer("PERF cut-through");
+    new_layer(6, int'(MODE_DUAL));
+    run_layer("DUAL pass-through");
+    new_layer(6, int'(MODE_TRIPLE));
+    run_layer("TRIPLE pass-through");
+
+    // Dense mixed tiles with backpressure and no faults
+    latency_check = 1'b0;
+    spacing_extra = 0;
+    for (int rm = 1; rm < 4; rm++) begin
+      ready_mode = rm;
+      new_layer(30, -1);
+      run_layer($sformatf("mixed, backpressure %0d", rm));
+    end
+
+    // Corrupted copies, three-way differences, parity errors and glitches
+    fault_rate  = 40;
+    parity_rate = 8;
+    glitch_rate = 20;
+    for (int rm = 0; rm < 4; rm++) begin
+      ready_mode = rm;
+      new_layer(40, -1);
+      run_layer($sformatf("faults, backpressure %0d", rm));
+    end
+
+    // Epoch bumps without rewind while faults replay tiles
+    bump_rate  = 10;
+    ready_mode = 1;
+    new_layer(40, -1);
+    run_layer("epoch bumps");
+    bump_rate = 0;
+
+    // Abort in mid-traffic as a pulse or a level, with the feeder flushed, then a fresh layer
+    for (int n = 0; n < 4; n++) begin
+      int     wait_cycles;
+      int     lost;
+      bit     quiet;
+      longint abort_at;
+      ready_mode = (n < 2) ? 0 : 3;
+      new_layer(40, -1);
+      wait_cycles = $urandom_range(100, 600);
+      repeat (wait_cycles) @(posedge clk);
+      abort <= 1'b1;
+      issue_enable = 1'b0;
+      abort_at = cycle;
+
+      // Drop the tags not yet sent and the results of tiles not yet in the array
+      lost = 0;
+      foreach (tag_plan[at]) begin
+        if (at > abort_at + 1) begin
+          tag_plan.delete(at);
+        end
+      end
+      foreach (attempts[a]) begin
+        if (attempts[a].drain_at > abort_at + 2) begin
+          for (int i = 0; i < N; i++) begin
+            for (int j = 0; j < N; j++) begin
+              longint at;
+              at = attempts[a].drain_at + j / 2 + 2 * (i / 2);
+              if (drain_plan.exists(at)) begin
+                drain_plan[at][j][i%2].valid = 1'b0;
+              end
+            end
+          end
+          if (attempts[a].tag_at > abort_at + 1) begin
+            lost++;
+          end
+        end
+      end
+      if (n % 2 == 1) begin
+        repeat ($urandom_range(1, 30)) @(posedge clk);
+      end
+      @(posedge clk);
+      abort <= 1'b0;
+      @(posedge clk);
+      quiet = 1'b1;
+      while (!(idle && drain_plan.size() == 0 && tag_plan.size() == 0)) begin
+        quiet &= !pix_valid && !retire && !rewind && !fault_valid;
+        @(posedge clk);
+      end
+      repeat (2) @(posedge clk);
+      check(quiet, "no pixel or verdict during abort");
+      check(credited_total + lost == issued_total, $sformatf(
+            "abort: %0d credits for %0d tiles, %0d lost in the feeder",
+            credited_total,
+            issued_total,
+            lost
+            ));
+
+      // Give back the credits of tiles that the feeder flushed
+      credits += lost;
+      check(credits == HOLD_SLOTS, "abort: every credit back");
+      corrected_base   = dut.votes_corrected_r;
+      corrected_expect = 0;
+      seq_epoch        = EPOCH_W'($urandom);
+      new_layer(20, -1);
+      run_layer($sformatf("after abort %0d", n));
+    end
+
+    // Correct single-bit upsets in a held tile
+    fault_rate  = 0;
+    parity_rate = 0;
+    glitch_rate = 0;
+    for (int n = 0; n < 2; n++) begin
+      int          slot;
+      int unsigned count_start;
+      int          held_pixels;
+      ready_mode = 4;
+      clear_models();
+      layer_id = LAYER_ID_W'($urandom);
+      positions.push_back(make_position((n == 0) ? MODE_PERF : MODE_DUAL, 1'b1));
+      held_pixels  = positions[0].pixels;
+      issue_enable = 1'b1;
+      do begin
+        @(posedge clk);
+      end while (!(dut.filled_r[dut.release_ptr_r] && dut.has_tag_r[dut.release_ptr_r]));
+      slot = int'(dut.release_ptr_r);
+      for (int k = 0; k < G; k++) begin
+        int bit_first;
+        int bit_last;
+        bit_first = $urandom_range(0, 38);
+        bit_last  = $urandom_range(0, 38);
+        dut.u_hold.g_col[0].g_par[0].u_ram.mem_r[(slot<<$clog2(G))+k][bit_first] ^= 1'b1;
+        dut.u_hold.g_col[N-1].g_par[1].u_ram.mem_r[(slot<<$clog2(G))+k][bit_last] ^= 1'b1;
+      end
+      count_start = dut.hold_corrected_r;
+      ready_mode  = 0;
+      run_layer($sformatf("hold buffer upsets %0d", n));
+      check(
+          dut.hold_corrected_r - count_start + 3 >= held_pixels && dut.hold_corrected_r - count_start <= held_pixels,
+          $sformatf(
+          "%0d hold buffer corrections for %0d pixels",
+          dut.hold_corrected_r - count_start,
+          held_pixels
+          ));
+    end
+    fault_rate  = 40;
+    parity_rate = 8;
+    glitch_rate = 20;
+
+    // Reset in mid-traffic, then a tag in the first cycle after reset
+    ready_mode  = 1;
+    new_layer(40, -1);
+    repeat (500) @(posedge clk);
+    rst_n <= 1'b0;
+    issue_enable = 1'b0;
+    @(posedge clk);
+    repeat (3) @(posedge clk);
+    check(!pix_valid && !credit_return && !retire && !rewind && !fault_valid,
+          "outputs quiet in reset");
+    corrected_base   = 0;
+    corrected_expect = 0;
+    seq_epoch        = EPOCH_W'($urandom);
+    new_layer(20, -1);
+    issue_enable = 1'b0;
+    tag_first = 1'b1;
+    issue();
+    @(posedge clk);
+    rst_n <= 1'b1;
+    issue_enable = 1'b1;
+    run_layer("after reset");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+rtl/pkg/chw_pkg.sv
+rtl/common/chw_secded_pkg.sv
+rtl/common/chw_secded_enc.sv
+rtl/common/chw_secded_dec.sv
+rtl/common/chw_ram_1r1w.sv
+rtl/compute/chw_drain_pkg.sv
+rtl/compute/chw_drain_fill.sv
+rtl/compute/chw_drain_hold.sv
+rtl/compute/chw_drain_out.sv
+rtl/compute/chw_drain.sv
+rtl/compute/chw_pe.sv
+rtl/compute/chw_array.sv
+dv/unit/drain/tb_array.sv

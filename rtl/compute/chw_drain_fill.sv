@@ -1,0 +1,342 @@
+// Drain capture, copy compare and row summary
+
+module chw_drain_fill
+  import chw_pkg::*;
+  import chw_drain_pkg::*;
+#(
+    parameter int N = ARRAY_DIM,
+    parameter bit ENABLE_TRIPLE = 1'b1,
+    localparam int GROUPS = N / 2,
+    localparam int ROW_W = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int ADDR_W = SLOT_W + ROW_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Drain lanes from the array
+    input drain_lane_t [N-1:0][CHAIN_PAR-1:0] i_drain,
+
+    // Tile start
+    input  logic [SLOT_W-1:0] i_fill_slot,
+    output logic              o_start,
+
+    // Hold buffer writes, one port per column pair
+    output logic [GROUPS-1:0]                           o_wr_en,
+    output logic [GROUPS-1:0][   ADDR_W-1:0]            o_wr_addr,
+    output logic [     N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] o_wr_data,
+
+    // Row steps written by the last column pair
+    output logic              o_rows_valid,
+    output logic [SLOT_W-1:0] o_rows_slot,
+    output logic [   ROW_W:0] o_rows_count,
+
+    // Tile fully drained and checked
+    output logic                     o_filled,
+    output logic        [SLOT_W-1:0] o_filled_slot,
+    output tile_check_t              o_check
+);
+
+  localparam int FLAG_W = 4;
+  localparam int FLAG_DUAL_EVEN = 0;
+  localparam int FLAG_DUAL_ODD = 1;
+  localparam int FLAG_TRIPLE_MISS = 2;
+  localparam int FLAG_TRIPLE_FIX = 3;
+  localparam int COUNT_W = $clog2(GROUPS + 1);
+
+  // Input registers
+  logic        [     N-1:0][CHAIN_PAR-1:0]            lane_valid_r;
+  logic        [     N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] lane_data_r;
+
+  // Row strobes of each column pair
+  logic                                               start;
+  logic                                               busy_r;
+  logic                                               phase_r;
+  logic        [ ROW_W-1:0]                           row_r;
+  logic        [SLOT_W-1:0]                           slot_r;
+  logic        [GROUPS-1:0]                           strobe;
+  logic        [GROUPS-1:0][    ROW_W-1:0]            strobe_row;
+  logic        [GROUPS-1:0][   SLOT_W-1:0]            strobe_slot;
+  logic        [GROUPS-1:1]                           strobe_r;
+  logic        [GROUPS-1:1][    ROW_W-1:0]            strobe_row_r;
+  logic        [GROUPS-1:1][   SLOT_W-1:0]            strobe_slot_r;
+
+  // Copy compare flags and their deskew
+  logic        [GROUPS-1:0][   FLAG_W-1:0]            flags;
+  logic        [GROUPS-1:0][   FLAG_W-1:0]            flags_aligned;
+  logic                                               aligned_r;
+  logic        [ ROW_W-1:0]                           aligned_row_r;
+  logic        [SLOT_W-1:0]                           aligned_slot_r;
+
+  // Row summary
+  logic                                               sum_valid_r;
+  logic        [ ROW_W-1:0]                           sum_row_r;
+  logic        [SLOT_W-1:0]                           sum_slot_r;
+  logic        [FLAG_W-1:0]                           sum_any_r;
+  logic        [FLAG_W-1:0][          4:0]            sum_first_r;
+  logic        [FLAG_W-1:0][  COUNT_W-1:0]            sum_count_r;
+  tile_check_t                                        check_r;
+  tile_check_t                                        check_nxt;
+  logic                                               filled_r;
+  logic        [SLOT_W-1:0]                           filled_slot_r;
+
+  // Equal results, where two results without valid are equal whatever their data
+  function automatic logic same(input logic valid_a, input logic [ACC_W-1:0] data_a,
+                                input logic valid_b, input logic [ACC_W-1:0] data_b);
+    return (valid_a == valid_b) && (!valid_a || (data_a == data_b));
+  endfunction
+
+  // Return the lowest set bit position of a flag vector
+  function automatic logic [4:0] first_set(input logic [GROUPS-1:0] vec);
+    logic [4:0] idx;
+    idx = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (vec[g]) begin
+        idx = 5'(g);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Record the first mismatch of a tile and count the rest of its row
+  function automatic miss_t take_miss(input miss_t prev, input logic any, input logic [4:0] row,
+                                      input logic [4:0] col, input logic [COUNT_W-1:0] count);
+    miss_t next;
+    next = prev;
+    if (!prev.found && any) begin
+      next.found = 1'b1;
+      next.row   = row;
+      next.col   = col;
+      next.extra = (int'(count) - 1 > EXTRA_MAX) ? 6'(EXTRA_MAX) : 6'(int'(count) - 1);
+    end
+    return next;
+  endfunction
+
+  // Capture the drain lanes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_valid_r <= '0;
+    end else begin
+      for (int j = 0; j < N; j++) begin
+        for (int p = 0; p < CHAIN_PAR; p++) begin
+          lane_valid_r[j][p] <= i_drain[j][p].valid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < N; j++) begin
+      for (int p = 0; p < CHAIN_PAR; p++) begin
+        lane_data_r[j][p] <= i_drain[j][p].data;
+      end
+    end
+  end
+
+  // Detect a tile by a two-of-three vote of PEs (0,0), (0,1) and (1,0)
+  // These sit on three different activation chains, so a single upset neither starts nor loses a tile.
+  assign start = !busy_r && ((lane_valid_r[0][0] && lane_valid_r[1][0])
+                          || (lane_valid_r[0][0] && lane_valid_r[0][1])
+                          || (lane_valid_r[1][0] && lane_valid_r[0][1]));
+
+  // Step the first column pair through its row strobes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r  <= 1'b0;
+      phase_r <= 1'b0;
+      row_r   <= '0;
+      slot_r  <= '0;
+    end else if (start) begin
+      busy_r  <= 1'b1;
+      phase_r <= 1'b1;
+      row_r   <= '0;
+      slot_r  <= i_fill_slot;
+    end else if (busy_r) begin
+      phase_r <= !phase_r;
+      if (phase_r) begin
+        row_r <= row_r + 1'b1;
+      end else if (row_r == ROW_W'(GROUPS - 1)) begin
+        busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_start        = start;
+  assign strobe[0]      = start || (busy_r && !phase_r);
+  assign strobe_row[0]  = start ? '0 : row_r;
+  assign strobe_slot[0] = start ? i_fill_slot : slot_r;
+
+  // Delay the strobe by one cycle per column pair
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strobe_r <= '0;
+    end else begin
+      for (int g = 1; g < GROUPS; g++) begin
+        strobe_r[g] <= strobe[g-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 1; g < GROUPS; g++) begin
+      strobe_row_r[g]  <= strobe_row[g-1];
+      strobe_slot_r[g] <= strobe_slot[g-1];
+    end
+  end
+
+  for (genvar g = 1; g < GROUPS; g++) begin : g_strobe
+    assign strobe[g]      = strobe_r[g];
+    assign strobe_row[g]  = strobe_row_r[g];
+    assign strobe_slot[g] = strobe_slot_r[g];
+  end
+
+  // Write both rows of a column pair into the hold buffer
+  for (genvar g = 0; g < GROUPS; g++) begin : g_write
+    assign o_wr_en[g]   = strobe[g];
+    assign o_wr_addr[g] = {strobe_slot[g], strobe_row[g]};
+  end
+
+  assign o_wr_data = lane_data_r;
+
+  // Compare copies of each column pair
+  // Lanes of pair g: a = PE (2k, 2g), b = PE (2k+1, 2g), c = PE (2k, 2g+1), d = PE (2k+1, 2g+1).
+  for (genvar g = 0; g < GROUPS; g++) begin : g_compare
+    logic same_ac;
+    logic same_bd;
+
+    assign same_ac = same(
+        lane_valid_r[2*g][0], lane_data_r[2*g][0], lane_valid_r[2*g+1][0], lane_data_r[2*g+1][0]
+    );
+    assign same_bd = same(
+        lane_valid_r[2*g][1], lane_data_r[2*g][1], lane_valid_r[2*g+1][1], lane_data_r[2*g+1][1]
+    );
+    assign flags[g][FLAG_DUAL_EVEN] = !same_ac;
+    assign flags[g][FLAG_DUAL_ODD] = !same_bd;
+
+    if (ENABLE_TRIPLE) begin : g_triple
+      logic same_ab;
+      logic same_bc;
+
+      assign same_ab = same(
+          lane_valid_r[2*g][0], lane_data_r[2*g][0], lane_valid_r[2*g][1], lane_data_r[2*g][1]
+      );
+      assign same_bc = same(
+          lane_valid_r[2*g][1], lane_data_r[2*g][1], lane_valid_r[2*g+1][0], lane_data_r[2*g+1][0]
+      );
+      assign flags[g][FLAG_TRIPLE_MISS] = !same_ab && !same_ac && !same_bc;
+      assign flags[g][FLAG_TRIPLE_FIX] = (same_ab ^ same_ac ^ same_bc) && !(same_ab && same_ac);
+    end else begin : g_no_triple
+      assign flags[g][FLAG_TRIPLE_MISS] = 1'b0;
+      assign flags[g][FLAG_TRIPLE_FIX]  = 1'b0;
+    end
+
+    // Delay by the remaining column pairs so that one row step lines up
+    localparam int DEPTH = GROUPS - g;
+    logic [DEPTH-1:0][FLAG_W-1:0] delay_r;
+
+    always_ff @(posedge i_clk) begin
+      delay_r[0] <= flags[g];
+      for (int d = 1; d < DEPTH; d++) begin
+        delay_r[d] <= delay_r[d-1];
+      end
+    end
+
+    assign flags_aligned[g] = delay_r[DEPTH-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aligned_r <= 1'b0;
+    end else begin
+      aligned_r <= strobe[GROUPS-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    aligned_row_r  <= strobe_row[GROUPS-1];
+    aligned_slot_r <= strobe_slot[GROUPS-1];
+  end
+
+  assign o_rows_valid = aligned_r;
+  assign o_rows_slot  = aligned_slot_r;
+  assign o_rows_count = {1'b0, aligned_row_r} + 1'b1;
+
+  // Find the first mismatch and count mismatches in the row step
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= aligned_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sum_row_r  <= aligned_row_r;
+    sum_slot_r <= aligned_slot_r;
+    for (int f = 0; f < FLAG_W; f++) begin
+      logic [GROUPS-1:0] vec;
+      for (int g = 0; g < GROUPS; g++) begin
+        vec[g] = flags_aligned[g][f];
+      end
+      sum_any_r[f]   <= |vec;
+      sum_first_r[f] <= first_set(vec);
+      sum_count_r[f] <= COUNT_W'($countones(vec));
+    end
+  end
+
+  // Fold the row step into the tile record
+  always_comb begin
+    tile_check_t base;
+    base = (sum_row_r == '0) ? '0 : check_r;
+    check_nxt = base;
+    check_nxt.dual = take_miss(
+      base.dual,
+      sum_any_r[FLAG_DUAL_EVEN],
+      5'(2 * int'(sum_row_r)),
+      sum_first_r[FLAG_DUAL_EVEN],
+      sum_count_r[FLAG_DUAL_EVEN]
+    );
+    check_nxt.dual = take_miss(
+      check_nxt.dual,
+      sum_any_r[FLAG_DUAL_ODD],
+      5'(2 * int'(sum_row_r) + 1),
+      sum_first_r[FLAG_DUAL_ODD],
+      sum_count_r[FLAG_DUAL_ODD]
+    );
+    check_nxt.triple = take_miss(
+      base.triple,
+      sum_any_r[FLAG_TRIPLE_MISS],
+      5'(sum_row_r),
+      sum_first_r[FLAG_TRIPLE_MISS],
+      sum_count_r[FLAG_TRIPLE_MISS]
+    );
+    check_nxt.corrected = base.corrected + CORRECTED_W'(sum_count_r[FLAG_TRIPLE_FIX]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sum_valid_r) begin
+      check_r <= check_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filled_r <= 1'b0;
+    end else begin
+      filled_r <= sum_valid_r && (sum_row_r == ROW_W'(GROUPS - 1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    filled_slot_r <= sum_slot_r;
+  end
+
+  assign o_filled      = filled_r;
+  assign o_filled_slot = filled_slot_r;
+  assign o_check       = check_r;
+
+`ifndef SYNTHESIS
+  a_even_dim :
+  assert property (@(posedge i_clk) (N % 2 == 0) && (N >= 4));
+`endif
+
+endmodule
