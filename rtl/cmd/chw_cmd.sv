@@ -77,7 +77,7 @@ module chw_cmd
     input  logic       i_layer_done,
     input  logic       i_compute_idle,
     input  logic       i_compute_poison,
-    input  logic       i_spad_range_error
+    input  ecc_event_t i_ecc_event
 );
 
   localparam int SLOT_W = (DESC_SLOTS > 1) ? $clog2(DESC_SLOTS) : 1;
@@ -105,104 +105,106 @@ module chw_cmd
   } layer_state_e;
 
   // Job
-  job_state_e                      job_state_r;
-  logic         [    JOB_ID_W-1:0] job_id_r;
-  logic         [DESC_COUNT_W-1:0] job_last_idx_r;
+  job_state_e                          job_state_r;
+  logic         [        JOB_ID_W-1:0] job_id_r;
+  logic         [    DESC_COUNT_W-1:0] job_last_idx_r;
 
   // Fetch
-  logic                            fetch_valid_r;
-  fetch_req_t                      fetch_req_r;
-  logic         [  AXI_ADDR_W-1:0] fetch_addr_r;
-  logic         [DESC_COUNT_W-1:0] fetch_left_r;
-  logic                            fetch_started_r;
-  logic         [  SLOT_CNT_W-1:0] slots_used_r;
-  logic         [  BEAT_CNT_W-1:0] beats_out_r;
-  logic         [      SLOT_W-1:0] fill_slot_r;
-  logic                            fill_half_r;
-  logic         [DESC_COUNT_W-1:0] fill_idx_r;
-  logic         [  DESC_SLOTS-1:0] slot_full_r;
-  logic         [   DESC_BITS-1:0] slot_r          [DESC_SLOTS];
-  logic         [      SLOT_W-1:0] rd_slot_r;
+  logic                                fetch_valid_r;
+  fetch_req_t                          fetch_req_r;
+  logic         [      AXI_ADDR_W-1:0] fetch_addr_r;
+  logic         [    DESC_COUNT_W-1:0] fetch_left_r;
+  logic                                fetch_started_r;
+  logic         [      SLOT_CNT_W-1:0] slots_used_r;
+  logic         [      BEAT_CNT_W-1:0] beats_out_r;
+  logic         [          SLOT_W-1:0] fill_slot_r;
+  logic                                fill_half_r;
+  logic         [    DESC_COUNT_W-1:0] fill_idx_r;
+  logic         [      DESC_SLOTS-1:0] slot_full_r;
+  logic         [       DESC_BITS-1:0] slot_r            [DESC_SLOTS];
+  logic         [          SLOT_W-1:0] rd_slot_r;
 
   // Decoded head descriptor
-  logic                            dec_valid_r;
-  logic                            dec_is_layer_r;
-  logic                            dec_wait_r;
-  logic                            dec_error_r;
-  xfer_t                           dec_xfer_r;
-  layer_cfg_t                      dec_layer_r;
-  logic         [DESC_COUNT_W-1:0] dec_idx_r;
-  logic         [  AXI_ADDR_W-1:0] dec_addr_r;
-  logic         [DESC_COUNT_W-1:0] next_idx_r;
-  logic         [  AXI_ADDR_W-1:0] next_addr_r;
+  logic                                dec_valid_r;
+  logic                                dec_is_layer_r;
+  logic                                dec_wait_r;
+  logic                                dec_error_r;
+  xfer_t                               dec_xfer_r;
+  layer_cfg_t                          dec_layer_r;
+  logic         [    DESC_COUNT_W-1:0] dec_idx_r;
+  logic         [      AXI_ADDR_W-1:0] dec_addr_r;
+  logic         [    DESC_COUNT_W-1:0] next_idx_r;
+  logic         [      AXI_ADDR_W-1:0] next_addr_r;
 
   // Running transfer and layer
-  logic                            all_started_r;
-  logic         [DESC_COUNT_W-1:0] last_idx_r;
-  logic                            xfer_valid_r;
-  xfer_t                           xfer_r;
-  logic                            xfer_busy_r;
-  logic         [DESC_COUNT_W-1:0] xfer_idx_r;
-  layer_state_e                    layer_state_r;
-  layer_cfg_t                      layer_cfg_r;
-  logic                            layer_start_r;
-  logic                            layer_abort_r;
-  logic         [DESC_COUNT_W-1:0] layer_idx_r;
-  mode_e                           tile_mode_r;
+  logic                                all_started_r;
+  logic         [    DESC_COUNT_W-1:0] last_idx_r;
+  logic                                xfer_valid_r;
+  xfer_t                               xfer_r;
+  logic                                xfer_busy_r;
+  logic         [    DESC_COUNT_W-1:0] xfer_idx_r;
+  layer_state_e                        layer_state_r;
+  layer_cfg_t                          layer_cfg_r;
+  logic                                layer_start_r;
+  logic                                layer_abort_r;
+  logic         [    DESC_COUNT_W-1:0] layer_idx_r;
+  mode_e                               tile_mode_r;
 
   // Abort record and completion
-  status_e                         abort_status_r;
-  logic         [DESC_COUNT_W-1:0] abort_idx_r;
-  logic         [  AXI_ADDR_W-1:0] abort_addr_r;
-  logic                            cpl_valid_r;
-  completion_t                     cpl_r;
+  status_e                             abort_status_r;
+  logic         [    DESC_COUNT_W-1:0] abort_idx_r;
+  logic         [      AXI_ADDR_W-1:0] abort_addr_r;
+  logic         [SPAD_BYTE_ADDR_W-1:0] spad_fault_addr_r;
+  logic         [      AXI_ADDR_W-1:0] spad_fault_addr;
+  logic                                cpl_valid_r;
+  completion_t                         cpl_r;
 
   // Modes and idle
-  logic         [            31:0] alert_left_r;
-  mode_e                           alert_level_r;
-  mode_e                           eff_mode_r;
-  logic                            idle_r;
+  logic         [                31:0] alert_left_r;
+  mode_e                               alert_level_r;
+  mode_e                               eff_mode_r;
+  logic                                idle_r;
 
   // Decode outputs
-  logic                            dec_is_layer;
-  logic                            dec_wait;
-  logic                            dec_error;
-  xfer_t                           dec_xfer;
-  layer_cfg_t                      dec_layer;
+  logic                                dec_is_layer;
+  logic                                dec_wait;
+  logic                                dec_error;
+  xfer_t                               dec_xfer;
+  layer_cfg_t                          dec_layer;
 
   // Per-cycle decisions
-  logic                            job_take;
-  logic                            fetch_take;
-  logic                            fetch_load;
-  logic         [  SLOT_CNT_W-1:0] slots_free;
-  logic         [      PAGE_W-1:0] page_left;
-  logic         [  SLOT_CNT_W-1:0] fetch_descs;
-  logic                            beat_take;
-  logic                            beat_desc_done;
-  logic         [  AXI_ADDR_W-1:0] req_addr_head;
+  logic                                job_take;
+  logic                                fetch_take;
+  logic                                fetch_load;
+  logic         [      SLOT_CNT_W-1:0] slots_free;
+  logic         [          PAGE_W-1:0] page_left;
+  logic         [      SLOT_CNT_W-1:0] fetch_descs;
+  logic                                beat_take;
+  logic                                beat_desc_done;
+  logic         [      AXI_ADDR_W-1:0] req_addr_head;
 
   // Request queue flags read by the assertions only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            req_addr_valid;
-  logic                            req_push_ready;
-  logic         [  SLOT_CNT_W-1:0] req_count;
+  logic                                req_addr_valid;
+  logic                                req_push_ready;
+  logic         [      SLOT_CNT_W-1:0] req_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            dec_load;
-  logic                            can_start;
-  logic                            start_xfer;
-  logic                            start_layer;
-  logic                            layer_done_take;
-  logic                            xfer_fail;
-  logic                            abort_any;
-  status_e                         abort_status;
-  logic         [DESC_COUNT_W-1:0] abort_idx;
-  logic         [  AXI_ADDR_W-1:0] abort_addr;
-  logic         [DESC_COUNT_W-1:0] run_idx;
-  logic                            job_finished;
-  logic                            abort_drained;
-  mode_e                           floor_mode;
-  mode_e                           alert_mode;
-  logic                            alert_on;
+  logic                                dec_load;
+  logic                                can_start;
+  logic                                start_xfer;
+  logic                                start_layer;
+  logic                                layer_done_take;
+  logic                                xfer_fail;
+  logic                                abort_any;
+  status_e                             abort_status;
+  logic         [    DESC_COUNT_W-1:0] abort_idx;
+  logic         [      AXI_ADDR_W-1:0] abort_addr;
+  logic         [    DESC_COUNT_W-1:0] run_idx;
+  logic                                job_finished;
+  logic                                abort_drained;
+  mode_e                               floor_mode;
+  mode_e                               alert_mode;
+  logic                                alert_on;
 
   // Limit a mode to what the build has
   function automatic mode_e build_mode(input mode_e mode);
@@ -465,6 +467,20 @@ module chw_cmd
     end
   end
 
+  // Remember the last uncorrectable scratchpad word
+  // A compute unit reports poison a few cycles after the scratchpad's event, so the abort takes the
+  // address from here.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spad_fault_addr_r <= '0;
+    end else if (i_ecc_event.uncorrectable) begin
+      spad_fault_addr_r <= {i_ecc_event.addr, 3'b000};
+    end
+  end
+
+  assign spad_fault_addr = i_ecc_event.uncorrectable ? AXI_ADDR_W'({i_ecc_event.addr, 3'b000})
+                                                     : AXI_ADDR_W'(spad_fault_addr_r);
+
   // Abort causes, in priority order where several meet in one cycle
   assign xfer_fail = i_xfer_done && xfer_busy_r && (i_xfer_result.error || i_xfer_result.poison);
   assign run_idx   = (layer_state_r != LAYER_IDLE) ? layer_idx_r : (xfer_busy_r ? xfer_idx_r : last_idx_r);
@@ -481,9 +497,11 @@ module chw_cmd
     end else if (i_compute_poison) begin
       abort_status = STATUS_POISON;
       abort_idx    = run_idx;
-    end else if (i_spad_range_error) begin
+      abort_addr   = spad_fault_addr;
+    end else if (i_ecc_event.range_error) begin
       abort_status = STATUS_RANGE_ERROR;
       abort_idx    = run_idx;
+      abort_addr   = AXI_ADDR_W'({i_ecc_event.addr, 3'b000});
     end else if (i_fetch_beat_valid && i_fetch_beat_error) begin
       abort_status = STATUS_BUS_ERROR;
       abort_idx    = fill_idx_r;

@@ -296,7 +296,7 @@ module chw_top
     .i_layer_done       (layer_done),
     .i_compute_idle     (compute_idle),
     .i_compute_poison   (compute_poison),
-    .i_spad_range_error (ecc_event.range_error)
+    .i_ecc_event        (ecc_event)
   );
 
   // DMA
