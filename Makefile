@@ -9,7 +9,7 @@ TEST_LIST  ?= dv/tests.list
 
 export BUILD_DIR
 
-.PHONY: all lint test elab synth clean
+.PHONY: all lint test elab mutants synth clean
 
 all: lint test elab
 
@@ -34,6 +34,10 @@ elab:
 	  $(call ELAB_CHECK,$(TOP),$$f) || exit 1; \
 	done
 	@echo "elab: clean"
+
+# Run every deliberate test bug of dv/mutants/mutants.tsv against its test
+mutants:
+	@dv/mutants/run
 
 # Synthesize the full-size design at the slow corner
 synth:

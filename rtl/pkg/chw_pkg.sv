@@ -7,6 +7,7 @@ package chw_pkg;
   localparam int ACC_W = 32;
   localparam int CHAIN_PAR = 2;
   localparam int HOLD_SLOTS = 4;
+  localparam int VOTE_COUNT_W = $clog2(ARRAY_DIM * ARRAY_DIM / 4 + 1);
 
   // Bus widths
   localparam int AXIL_ADDR_W = 12;
@@ -29,7 +30,13 @@ package chw_pkg;
   localparam int SPAD_ROW_W = 13;
   localparam int SPAD_BANK_W = 4;
   localparam int SPAD_WORDS = SPAD_BANKS * SPAD_ROWS;
+  // Read by testbenches only
+  /* verilator lint_off UNUSEDPARAM */
+  // Capacity and table sizes are part of the specification even where no unit reads them
+  /* verilator lint_off UNUSEDPARAM */
   localparam int SPAD_BYTES = SPAD_WORDS * 8;
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on UNUSEDPARAM */
   localparam int SPAD_RD_LATENCY = 6;
   localparam int SPAD_INIT_CYCLES = SPAD_ROWS;
 
@@ -58,7 +65,12 @@ package chw_pkg;
 
   // Parameter table in the scratchpad
   localparam int PARAM_HEADER_BYTES = 32;
+  // Read by testbenches only
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off UNUSEDPARAM */
   localparam int PARAM_ENTRY_BYTES = 16;
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef enum logic [1:0] {
     MODE_PERF   = 2'd0,
