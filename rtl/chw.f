@@ -23,6 +23,15 @@ rtl/spad/chw_spad_init.sv
 rtl/spad/chw_spad_bank.sv
 rtl/spad/chw_spad.sv
 rtl/compute/chw_tileseq.sv
+rtl/compute/chw_feed_pkg.sv
+rtl/compute/chw_feed_layer.sv
+rtl/compute/chw_feed_buf.sv
+rtl/compute/chw_feed_act_lane.sv
+rtl/compute/chw_feed_wgt_lane.sv
+rtl/compute/chw_feed_port.sv
+rtl/compute/chw_feed_route.sv
+rtl/compute/chw_feed_chain.sv
+rtl/compute/chw_feed_tag.sv
 rtl/compute/chw_feed.sv
 rtl/compute/chw_pe.sv
 rtl/compute/chw_array.sv

@@ -1,0 +1,142 @@
+// Scratchpad read lanes model for the feeder testbench
+
+module tb_feed_spad
+  import chw_pkg::*;
+#(
+    parameter int LANES = 8
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic      [2*LANES-1:0] i_req_valid,
+    input  spad_req_t [2*LANES-1:0] i_req,
+    output logic      [2*LANES-1:0] o_req_ready,
+    output logic      [2*LANES-1:0] o_rsp_valid,
+    output spad_rsp_t [2*LANES-1:0] o_rsp
+);
+
+  localparam int MEM_WORDS = 1 << SPAD_WORD_ADDR_W;
+
+  // Response in flight
+  typedef struct packed {
+    logic                        valid;
+    logic [SPAD_WORD_ADDR_W-1:0] addr;
+    logic [7:0]                  flip;
+    logic                        poison;
+  } flight_t;
+
+  logic            [SPAD_DATA_W-1:0] mem                 [ MEM_WORDS];
+
+  // Backpressure: 0 always ready, 1 random ready, 2 banks with round robin and background load
+  int unsigned                       ready_mode = 0;
+  int unsigned                       ready_percent = 100;
+  int unsigned                       busy_percent = 0;
+  int unsigned                       responses = 0;
+  int                                flip_at = -1;
+  int                                poison_at = -1;
+  logic            [            7:0] flip_mask = 8'h01;
+  int unsigned                       handshakes = 0;
+  longint unsigned                   stalls = 0;
+
+  flight_t                           flight              [   2*LANES] [SPAD_RD_LATENCY];
+  int unsigned                       bank_next           [SPAD_BANKS];
+
+  // Map a word address to its bank
+  function automatic int unsigned bank_of(input logic [SPAD_WORD_ADDR_W-1:0] addr);
+    return int'(addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12]);
+  endfunction
+
+  // Read one byte of the image
+  function automatic logic [7:0] read_byte(input logic [SPAD_BYTE_ADDR_W-1:0] addr);
+    return mem[addr[SPAD_BYTE_ADDR_W-1:3]][8*addr[2:0]+:8];
+  endfunction
+
+  // Fill the image with random words
+  task automatic randomize_image();
+    for (int w = 0; w < MEM_WORDS; w++) begin
+      mem[w] = {$urandom(), $urandom()};
+    end
+  endtask
+
+  // Decide ready in the middle of each cycle from the requests of that cycle
+  always @(negedge i_clk) begin
+    logic [SPAD_BANKS-1:0] bank_busy;
+    logic [2*LANES-1:0]    ready;
+    ready = '0;
+    case (ready_mode)
+      0: ready = '1;
+      1: begin
+        for (int l = 0; l < 2 * LANES; l++) begin
+          ready[l] = ($urandom_range(99) < ready_percent);
+        end
+      end
+      default: begin
+        for (int b = 0; b < SPAD_BANKS; b++) begin
+          bank_busy[b] = ($urandom_range(99) < busy_percent);
+        end
+        for (int b = 0; b < SPAD_BANKS; b++) begin
+          if (!bank_busy[b]) begin
+            for (int k = 0; k < 2 * LANES; k++) begin
+              int l;
+              l = (int'(bank_next[b]) + k) % (2 * LANES);
+              if (i_req_valid[l] && bank_of(i_req[l].addr) == b && !bank_busy[b]) begin
+                ready[l]     = 1'b1;
+                bank_busy[b] = 1'b1;
+                bank_next[b] = (l + 1) % (2 * LANES);
+              end
+            end
+          end
+        end
+      end
+    endcase
+    o_req_ready = ready;
+  end
+
+  // Return each read exactly SPAD_RD_LATENCY cycles after its handshake
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < 2 * LANES; l++) begin
+        for (int s = 0; s < SPAD_RD_LATENCY; s++) begin
+          flight[l][s] <= '0;
+        end
+      end
+    end else begin
+      for (int l = 0; l < 2 * LANES; l++) begin
+        flight_t entry;
+        entry = '0;
+        if (i_req_valid[l] && !o_req_ready[l]) begin
+          stalls++;
+        end
+        if (i_req_valid[l] && o_req_ready[l]) begin
+          if (i_req[l].write) begin
+            $error("feeder lane %0d issued a write", l);
+          end
+          entry.valid  = 1'b1;
+          entry.addr   = i_req[l].addr;
+          entry.flip   = (int'(handshakes) == flip_at) ? flip_mask : 8'h00;
+          entry.poison = (int'(handshakes) == poison_at);
+          handshakes++;
+        end
+        flight[l][0] <= entry;
+        for (int s = 1; s < SPAD_RD_LATENCY; s++) begin
+          flight[l][s] <= flight[l][s-1];
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < 2 * LANES; l++) begin : g_rsp
+    flight_t last;
+    assign last = flight[l][SPAD_RD_LATENCY-1];
+    always_comb begin
+      logic [SPAD_DATA_W-1:0] data;
+      data            = mem[last.addr];
+      o_rsp_valid[l]  = last.valid;
+      o_rsp[l].rdata  = data;
+      o_rsp[l].poison = last.poison;
+      for (int b = 0; b < 8; b++) begin
+        o_rsp[l].parity[b] = (^data[8*b+:8]) ^ last.flip[b];
+      end
+    end
+  end
+
+endmodule

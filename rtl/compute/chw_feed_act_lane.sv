@@ -1,0 +1,268 @@
+// Activation fetch lane
+
+module chw_feed_act_lane
+  import chw_pkg::*;
+  import chw_feed_pkg::*;
+#(
+    parameter  int DEPTH  = FETCH_DEPTH,
+    localparam int SLOT_W = $clog2(DEPTH)
+) (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_clear,
+    // The reduction length and byte counts belong to the feed control
+    /* verilator lint_off UNUSEDSIGNAL */
+    input feed_layer_t i_layer,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Next tile
+    input  logic      i_load,
+    input  logic      i_load_active,
+    input  row_base_t i_load_base,
+    output logic      o_next_free,
+
+    // Read request to the arbiter
+    output logic                        o_req_valid,
+    output logic [SPAD_WORD_ADDR_W-1:0] o_req_addr,
+    output logic [          SLOT_W-1:0] o_req_slot,
+    input  logic                        i_grant,
+
+    // Read data
+    input logic                   i_fill,
+    input logic [     SLOT_W-1:0] i_fill_slot,
+    input logic [SPAD_DATA_W-1:0] i_fill_data,
+    input logic [            7:0] i_fill_parity,
+
+    // Operand byte
+    input  logic         i_active,
+    input  logic   [2:0] i_byte_sel,
+    input  logic         i_mask_high,
+    input  logic         i_pop,
+    output logic         o_has,
+    output pbyte_t       o_byte,
+    output logic         o_idle
+);
+
+  localparam int REQ_QUEUE = 2;
+
+  // Read request waiting for its read lane
+  typedef struct packed {
+    logic [SPAD_WORD_ADDR_W-1:0] addr;
+    logic [SLOT_W-1:0]           slot;
+  } request_t;
+
+  // Next tile register
+  logic                                  next_valid_r;
+  logic                                  next_active_r;
+  row_base_t                             next_base_r;
+
+  // Walk state of the current tile
+  logic        [   SPAD_WORD_ADDR_W-1:0] pitch_r;
+  logic        [   SPAD_WORD_ADDR_W-1:0] row_pitch_r;
+  logic                                  busy_r;
+  logic        [   SPAD_WORD_ADDR_W-1:0] row_addr_r;
+  logic        [   SPAD_WORD_ADDR_W-1:0] pos_addr_r;
+  logic        [   SPAD_WORD_ADDR_W-1:0] word_addr_r;
+  logic        [             KDIM_W-1:0] kh_r;
+  logic        [             KDIM_W-1:0] kw_r;
+  logic        [              WPP_W-1:0] word_r;
+  logic signed [              POS_W-1:0] y_r;
+  logic signed [              POS_W-1:0] x_r;
+  logic signed [              POS_W-1:0] x0_r;
+  logic                                  y_in_r;
+  logic                                  in_image_r;
+  logic                                  x0_in_r;
+
+  logic                                  pad_pos;
+  logic                                  space;
+  logic                                  step;
+  logic                                  last_word_r;
+  logic                                  last_kw_r;
+  logic                                  last_kh_r;
+  logic                                  word_wrap;
+  logic                                  kw_wrap;
+  logic                                  kh_wrap;
+  logic                                  tile_done;
+  logic                                  take_next;
+  logic signed [              POS_W-1:0] x_inc;
+  logic signed [              POS_W-1:0] y_inc;
+  logic        [   SPAD_WORD_ADDR_W-1:0] pos_step;
+  logic        [   SPAD_WORD_ADDR_W-1:0] row_step;
+  logic                                  buf_empty;
+  logic                                  req_room;
+  logic        [             SLOT_W-1:0] alloc_slot;
+  request_t                              push_request;
+  request_t                              head_request;
+  logic        [$clog2(REQ_QUEUE+1)-1:0] req_count;
+
+  // Test a coordinate against [0, limit)
+  function automatic logic inside_image(input logic signed [POS_W-1:0] v,
+                                        input logic [DIM_W-1:0] limit);
+    return !v[POS_W-1] && (v < $signed({2'b00, limit}));
+  endfunction
+
+  // Step through words, then kw, then kh. The last-index flags are registered so that no
+  // compare sits between a step and the walk registers.
+  assign word_wrap   = (i_layer.wpp_m1 == '0);
+  assign kw_wrap     = (i_layer.kw_m1 == '0);
+  assign kh_wrap     = (i_layer.kh_m1 == '0);
+  assign pad_pos     = !in_image_r;
+  assign step        = busy_r && space && (pad_pos || req_room);
+  assign tile_done   = step && last_word_r && last_kw_r && last_kh_r;
+  assign take_next   = next_valid_r && (!busy_r || tile_done);
+  assign x_inc       = x_r + 1'b1;
+  assign y_inc       = y_r + 1'b1;
+  assign pos_step    = pos_addr_r + pitch_r;
+  assign row_step    = row_addr_r + row_pitch_r;
+  assign o_next_free = !next_valid_r;
+
+  // Copy the pitches per lane to keep their fan-out off the address adders. The layer
+  // constants settle several cycles before the first tile is accepted.
+  always_ff @(posedge i_clk) begin
+    pitch_r     <= i_layer.pitch_w;
+    row_pitch_r <= i_layer.row_pitch_w;
+  end
+
+  // Next tile handover
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      next_valid_r <= 1'b0;
+    end else if (i_load) begin
+      next_valid_r <= 1'b1;
+    end else if (take_next) begin
+      next_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      next_active_r <= i_load_active;
+      next_base_r   <= i_load_base;
+    end
+  end
+
+  // Walk control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      busy_r <= 1'b0;
+    end else if (take_next) begin
+      busy_r <= next_active_r;
+    end else if (tile_done) begin
+      busy_r <= 1'b0;
+    end
+  end
+
+  // Walk addresses and coordinates
+  always_ff @(posedge i_clk) begin
+    if (take_next) begin
+      row_addr_r <= next_base_r.addr[SPAD_BYTE_ADDR_W-1:3];
+      pos_addr_r <= next_base_r.addr[SPAD_BYTE_ADDR_W-1:3];
+      word_addr_r <= next_base_r.addr[SPAD_BYTE_ADDR_W-1:3];
+      kh_r <= '0;
+      kw_r <= '0;
+      word_r <= '0;
+      last_word_r <= word_wrap;
+      last_kw_r <= kw_wrap;
+      last_kh_r <= kh_wrap;
+      y_r <= next_base_r.y;
+      x_r <= next_base_r.x;
+      x0_r <= next_base_r.x;
+      y_in_r <= inside_image(next_base_r.y, i_layer.in_h);
+      x0_in_r <= inside_image(next_base_r.x, i_layer.in_w);
+      in_image_r <= inside_image(
+          next_base_r.y, i_layer.in_h
+      ) && inside_image(
+          next_base_r.x, i_layer.in_w
+      );
+    end else if (step) begin
+      if (!last_word_r) begin
+        word_r      <= word_r + 1'b1;
+        last_word_r <= (word_r + 1'b1 == i_layer.wpp_m1);
+        word_addr_r <= word_addr_r + 1'b1;
+      end else if (!last_kw_r) begin
+        word_r      <= '0;
+        last_word_r <= word_wrap;
+        kw_r        <= kw_r + 1'b1;
+        last_kw_r   <= (kw_r + 1'b1 == i_layer.kw_m1);
+        x_r         <= x_inc;
+        in_image_r  <= y_in_r && inside_image(x_inc, i_layer.in_w);
+        pos_addr_r  <= pos_step;
+        word_addr_r <= pos_step;
+      end else begin
+        word_r      <= '0;
+        last_word_r <= word_wrap;
+        kw_r        <= '0;
+        last_kw_r   <= kw_wrap;
+        kh_r        <= kh_r + 1'b1;
+        last_kh_r   <= (kh_r + 1'b1 == i_layer.kh_m1);
+        x_r         <= x0_r;
+        in_image_r  <= x0_in_r && inside_image(y_inc, i_layer.in_h);
+        y_r         <= y_inc;
+        y_in_r      <= inside_image(y_inc, i_layer.in_h);
+        row_addr_r  <= row_step;
+        pos_addr_r  <= row_step;
+        word_addr_r <= row_step;
+      end
+    end
+  end
+
+  // Word buffer
+  chw_feed_buf #(
+      .DEPTH(DEPTH)
+  ) u_buf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_alloc      (step),
+      .i_alloc_pad  (pad_pos),
+      .o_alloc_slot (alloc_slot),
+      .o_space      (space),
+      .i_fill       (i_fill),
+      .i_fill_slot  (i_fill_slot),
+      .i_fill_data  (i_fill_data),
+      .i_fill_parity(i_fill_parity),
+      .i_active     (i_active),
+      .i_byte_sel   (i_byte_sel),
+      .i_mask_high  (i_mask_high),
+      .i_pad        (i_mask_high ? i_layer.pad_masked : i_layer.pad),
+      .i_pop        (i_pop),
+      .o_has        (o_has),
+      .o_byte       (o_byte),
+      .o_empty      (buf_empty)
+  );
+
+  // Queue requests so that a grant never steers the address walk
+  chw_fifo #(
+      .WIDTH($bits(request_t)),
+      .DEPTH(REQ_QUEUE)
+  ) u_req_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_clear),
+      .i_push_valid(step && !pad_pos),
+      .o_push_ready(req_room),
+      .i_push_data (push_request),
+      .o_pop_valid (o_req_valid),
+      .i_pop_ready (i_grant),
+      .o_pop_data  (head_request),
+      .o_count     (req_count)
+  );
+
+  always_comb begin
+    push_request.addr = word_addr_r;
+    push_request.slot = alloc_slot;
+  end
+
+  assign o_req_addr = head_request.addr;
+  assign o_req_slot = head_request.slot;
+
+  assign o_idle = !busy_r && !next_valid_r && buf_empty && (req_count == '0);
+
+`ifndef SYNTHESIS
+  a_load_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_load |-> !next_valid_r);
+  a_grant_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_grant |-> o_req_valid);
+`endif
+
+endmodule
