@@ -466,8 +466,16 @@ module chw_tileseq
       hist_rd_r    <= hist_rd_nxt;
       hist_wr_r    <= hist_wr_nxt;
       hist_count_r <= hist_count_nxt;
-      credit_r     <= credit_nxt;
-      credit_ok_r  <= (credit_nxt != '0);
+      // Refill the credits at each layer start
+      // A layer starts only when the units downstream are idle, so every credit is home. The refill
+      // restores credits of tiles that an abort dropped in the feeder before they produced a tag.
+      if (start) begin
+        credit_r    <= CREDIT_W'(HOLD_SLOTS) - CREDIT_W'(take);
+        credit_ok_r <= 1'b1;
+      end else begin
+        credit_r    <= credit_nxt;
+        credit_ok_r <= (credit_nxt != '0);
+      end
       if (rewind) begin
         epoch_r <= epoch_r + 1'b1;
       end

@@ -691,6 +691,9 @@ module tb;
     most_in_flight = 0;
     feed_waits = 0;
     next_feed = 0;
+    // Start only with every unit downstream idle, as the command processor does, then model the refill
+    while (flight_q.size() != 0 || credit_due_q.size() != 0 || credit_return) cycle();
+    model_credit = HOLD_SLOTS;
     start = 1'b1;
     cycle();
     start = 1'b0;
