@@ -506,7 +506,7 @@ The parameter table starts at ``PARAM_BASE`` with a 32-byte header, followed by 
    * - entry 8
      - ``SHIFT`` [5:0]
 
-The header is read only when ``RES_EN`` is set. The residual tensor is INT8, channel-last, with pixel (oy, ox) at ``RES_BASE + oy * RES_ROW_PITCH + ox * RES_PITCH``.
+The header is read only when ``RES_EN`` is set. ``RES_BASE``, ``RES_PITCH`` and ``RES_ROW_PITCH`` must be multiples of 8, and their low three bits are ignored. The residual tensor is INT8, channel-last, with pixel (oy, ox) at ``RES_BASE + oy * RES_ROW_PITCH + ox * RES_PITCH``.
 
 Arithmetic
 ----------

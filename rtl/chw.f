@@ -40,5 +40,11 @@ rtl/compute/chw_drain_fill.sv
 rtl/compute/chw_drain_hold.sv
 rtl/compute/chw_drain_out.sv
 rtl/compute/chw_drain.sv
+rtl/post/chw_post_mulseq.sv
+rtl/post/chw_post_lane.sv
+rtl/post/chw_post_pool.sv
+rtl/post/chw_post_reader.sv
+rtl/post/chw_post_writer.sv
+rtl/post/chw_post_slots.sv
 rtl/post/chw_post.sv
 rtl/top/chw_top.sv

@@ -3,37 +3,712 @@
 module chw_post
   import chw_pkg::*;
 #(
-  parameter int N = ARRAY_DIM,
-  parameter bit ENABLE_INT4 = 1'b1
+    parameter int N = ARRAY_DIM,
+    parameter bit ENABLE_INT4 = 1'b1
 ) (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Layer control
-  input  layer_cfg_t                           i_cfg,
-  input  logic                                 i_start,
-  input  logic                                 i_abort,
-  output logic                                 o_layer_done,
-  output logic                                 o_idle,
-  output logic                                 o_poison,
+    // Layer control, of which only the output and parameter fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  layer_cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       i_start,
+    input  logic       i_abort,
+    output logic       o_layer_done,
+    output logic       o_idle,
+    output logic       o_poison,
 
-  // Checked pixels from the drain checker
-  input  logic                                 i_pix_valid,
-  input  pix_hdr_t                             i_pix,
-  input  logic      [N-1:0][ACC_W-1:0]         i_pix_acc,
-  output logic                                 o_pix_ready,
+    // Checked pixels from the drain checker
+    input  logic                        i_pix_valid,
+    input  pix_hdr_t                    i_pix,
+    input  logic     [N-1:0][ACC_W-1:0] i_pix_acc,
+    output logic                        o_pix_ready,
 
-  // Scratchpad write lanes
-  output logic      [SPAD_POST_WR_LANES-1:0]   o_wr_req_valid,
-  output spad_req_t [SPAD_POST_WR_LANES-1:0]   o_wr_req,
-  input  logic      [SPAD_POST_WR_LANES-1:0]   i_wr_req_ready,
+    // Scratchpad write lanes
+    output logic      [SPAD_POST_WR_LANES-1:0] o_wr_req_valid,
+    output spad_req_t [SPAD_POST_WR_LANES-1:0] o_wr_req,
+    input  logic      [SPAD_POST_WR_LANES-1:0] i_wr_req_ready,
 
-  // Scratchpad read lanes for parameters and residuals
-  output logic      [SPAD_POST_RD_LANES-1:0]   o_rd_req_valid,
-  output spad_req_t [SPAD_POST_RD_LANES-1:0]   o_rd_req,
-  input  logic      [SPAD_POST_RD_LANES-1:0]   i_rd_req_ready,
-  input  logic      [SPAD_POST_RD_LANES-1:0]   i_rd_rsp_valid,
-  input  spad_rsp_t [SPAD_POST_RD_LANES-1:0]   i_rd_rsp
+    // Scratchpad read lanes for parameters and residuals
+    output logic      [SPAD_POST_RD_LANES-1:0] o_rd_req_valid,
+    output spad_req_t [SPAD_POST_RD_LANES-1:0] o_rd_req,
+    input  logic      [SPAD_POST_RD_LANES-1:0] i_rd_req_ready,
+    input  logic      [SPAD_POST_RD_LANES-1:0] i_rd_rsp_valid,
+    input  spad_rsp_t [SPAD_POST_RD_LANES-1:0] i_rd_rsp
 );
+
+  localparam int POS_W = (N > 1) ? $clog2(N) : 1;
+  localparam int ROT_STEPS = (N >= 4) ? 4 : 1;
+  localparam int ROT_STEP = N / ROT_STEPS;
+  localparam int RES_WORDS = (N + 7) / 8;
+  localparam int WR_LANES = SPAD_POST_WR_LANES;
+  localparam int GROUPS = (N + 7) / 8;
+  localparam int USE_W = WR_LANES * GROUPS;
+  localparam int STAGES = 19;
+  localparam int LAST = STAGES - 1;
+  localparam int SHIFT_STAGE = 5;
+  localparam int RES_STAGE = 9;
+  localparam int READ_STAGE = 13;
+  localparam int WRITE_STAGE = 14;
+  localparam int WORD_STAGE = 3;
+  localparam int MAX_COLS = 256;
+  localparam int COL_W = $clog2(MAX_COLS);
+  localparam int AW = SPAD_BYTE_ADDR_W;
+  localparam int WAW = SPAD_WORD_ADDR_W;
+
+  typedef enum logic [1:0] {
+    ST_IDLE  = 2'd0,
+    ST_SETUP = 2'd1,
+    ST_RUN   = 2'd2
+  } state_e;
+
+  typedef enum logic [1:0] {
+    PH_OUT_STEP = 2'd0,
+    PH_HEADER   = 2'd1,
+    PH_RES_STEP = 2'd2
+  } phase_e;
+
+  state_e             state_r;
+  phase_e             phase_r;
+  logic               mul_started_r;
+  logic               last_seen_r;
+  logic               poison_r;
+
+  // Layer constants
+  logic               int4_r;
+  logic               int32_r;
+  logic               pool_en_r;
+  logic               average_r;
+  logic               res_en_r;
+  logic               pool3_r;
+  logic               pool_stride2_r;
+  logic   [      7:0] out_zp_r;
+  logic   [DIM_W-1:0] out_w_m1_r;
+  logic   [   AW-1:0] row_step_r;
+  logic   [   AW-1:0] res_row_step_r;
+  logic   [   AW-1:0] pitch_sum_r;
+  logic   [   AW-1:0] pool_origin_r;
+  logic   [      7:0] clamp_lo_r;
+  logic   [      7:0] clamp_hi_r;
+
+  // Register the format and option bits, which fan out to every lane. The configuration is
+  // held from the start pulse, and no pixel enters before the setup steps have ended.
+  always_ff @(posedge i_clk) begin
+    int4_r         <= ENABLE_INT4 && (i_cfg.out_fmt == FMT_INT4);
+    int32_r        <= (i_cfg.out_fmt == FMT_INT32);
+    pool_en_r      <= (i_cfg.pool != POOL_NONE);
+    average_r      <= (i_cfg.pool == POOL_AVG);
+    res_en_r       <= i_cfg.res_en;
+    pool3_r        <= i_cfg.pool3;
+    pool_stride2_r <= i_cfg.pool_stride2;
+    out_zp_r       <= i_cfg.out_zp;
+  end
+
+  // Fold the clamp bounds and the format range into one pair
+  logic signed [7:0] fmt_lo;
+  logic signed [7:0] fmt_hi;
+  logic signed [7:0] lo_fold;
+  logic signed [7:0] hi_fold;
+  logic signed [7:0] hi_floor;
+  always_comb begin
+    fmt_lo   = int4_r ? -8'sd8 : -8'sd128;
+    fmt_hi   = int4_r ? 8'sd7 : 8'sd127;
+    lo_fold  = ($signed(i_cfg.clamp_lo) > fmt_lo) ? $signed(i_cfg.clamp_lo) : fmt_lo;
+    hi_floor = ($signed(i_cfg.clamp_hi) > fmt_lo) ? $signed(i_cfg.clamp_hi) : fmt_lo;
+    hi_fold  = (hi_floor < fmt_hi) ? hi_floor : fmt_hi;
+    if (lo_fold > hi_fold) begin
+      lo_fold = hi_fold;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_w_m1_r    <= i_cfg.out_w - 1'b1;
+    pitch_sum_r   <= i_cfg.out_row_pitch + AW'(i_cfg.out_pitch);
+    pool_origin_r <= i_cfg.out_base + (pool3_r ? {pitch_sum_r[AW-2:0], 1'b0} : pitch_sum_r);
+    clamp_lo_r    <= lo_fold;
+    clamp_hi_r    <= hi_fold;
+  end
+
+  // Reader and its header
+  logic                                 header_valid;
+  logic      [         31:0]            res_mult;
+  logic      [          5:0]            res_shift;
+  logic      [          7:0]            res_zp;
+  logic      [       AW-1:0]            res_base;
+  logic      [         15:0]            res_pitch;
+  logic      [       AW-1:0]            res_row_pitch;
+  logic                                 load_r;
+  logic                                 load_slot_r;
+  logic      [     CH_W-1:0]            load_block_r;
+  logic                                 load_busy;
+  logic      [          1:0]            slot_valid;
+  logic      [          1:0][ CH_W-1:0] slot_block;
+  logic      [        N-1:0][     31:0] bias;
+  logic      [        N-1:0][     31:0] mult;
+  logic      [        N-1:0][      5:0] shift;
+  logic                                 res_push;
+  logic                                 res_push_ready;
+  logic                                 res_pop;
+  logic                                 res_pop_ready;
+  logic      [        N-1:0][      7:0] res_bytes;
+  logic                                 reader_busy;
+  logic                                 reader_poison;
+  logic                                 header_load;
+
+  // Sequential multiplier
+  logic                                 mul_start;
+  logic      [       AW-1:0]            mul_init;
+  logic      [    DIM_W-1:0]            mul_a0;
+  logic      [       AW-1:0]            mul_b0;
+  logic      [    DIM_W-1:0]            mul_a1;
+  logic      [       AW-1:0]            mul_b1;
+  logic                                 mul_busy;
+  logic                                 mul_done;
+  logic      [       AW-1:0]            mul_result;
+
+  // Pipeline control
+  logic                                 adv;
+  logic                                 hold;
+  logic                                 stall_entry;
+  logic                                 stall_res;
+  logic                                 writer_stall;
+  logic                                 writer_busy;
+  logic                                 accept;
+  logic      [   STAGES-1:0]            valid_r;
+
+  // Written words of the pixel at the writer's two taps
+  logic      [    USE_W-1:0]            used_s1;
+  logic      [    USE_W-1:0]            used_last;
+
+  // Stage 0 state
+  logic      [        N-1:0][ACC_W-1:0] acc_s0;
+  logic      [        N-1:0]            mask_r         [       STAGES];
+  logic                                 sel_r          [SHIFT_STAGE+1];
+  logic      [RES_WORDS-1:0]            res_words_r    [  RES_STAGE+1];
+  logic      [    COL_W-1:0]            col_r          [WRITE_STAGE+1];
+  logic                                 write_r        [       STAGES];
+  logic      [      WAW-1:0]            word_r         [       STAGES];
+  logic      [    DIM_W-1:0]            oy_s0;
+  logic      [    DIM_W-1:0]            ox_s0;
+  logic      [       AW-1:0]            addr_s0;
+  logic      [       AW-1:0]            res_addr_s0;
+  logic                                 jump_s0;
+  logic      [     CH_W-1:0]            block_s0;
+  logic      [       AW-1:0]            pool_diff_s1;
+  logic      [       AW-1:0]            pool_addr_s2;
+  logic      [       AW-1:0]            pool_offset_s1;
+  logic      [       AW-1:0]            pool_offset_s2;
+
+  // Entry steppers
+  logic      [    DIM_W-1:0]            step_oy_r;
+  logic      [    DIM_W-1:0]            step_ox_r;
+  logic      [       AW-1:0]            step_addr_r;
+  logic      [    PIX_W-1:0]            next_pix_r;
+  logic      [       AW-1:0]            res_next_r;
+
+  // Locate the head pixel, whose mode, sequence and parity fields are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  tile_tag_t                            tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 first;
+  logic      [    DIM_W-1:0]            cur_oy;
+  logic      [    DIM_W-1:0]            cur_ox;
+  logic      [       AW-1:0]            cur_addr;
+  logic      [    PIX_W-1:0]            cur_pix;
+  logic                                 ox_last;
+  logic                                 jump;
+  logic      [       AW-1:0]            cur_res;
+  logic      [     CH_W-1:0]            head_block;
+  logic      [    POS_W-1:0]            head_offset;
+  logic      [          1:0]            hit;
+
+  assign tag = i_pix.tag;
+  assign first = (i_pix.index == '0);
+  assign cur_oy = first ? tag.pos.oy : step_oy_r;
+  assign cur_ox = first ? tag.pos.ox : step_ox_r;
+  assign cur_addr = first ? tag.pos.out_addr : step_addr_r;
+  assign cur_pix = first ? tag.pixel_base : next_pix_r;
+  assign ox_last = (cur_ox == out_w_m1_r);
+  assign jump = res_en_r && first && (tag.pixel_base != '0) && (tag.pixel_base != next_pix_r);
+  assign cur_res = (first && (tag.pixel_base == '0)) ? res_base : res_next_r;
+  assign head_offset = POS_W'(tag.band_base);
+  assign head_block = tag.band_base - CH_W'(head_offset);
+
+  assign o_pix_ready = (state_r == ST_RUN) && adv && (hit != '0) && !i_abort;
+  assign accept = i_pix_valid && o_pix_ready;
+
+  // Parameter slot control
+  logic [SHIFT_STAGE:0] stage_valid;
+  logic [SHIFT_STAGE:0] stage_slot;
+  always_comb begin
+    for (int k = 0; k <= SHIFT_STAGE; k++) begin
+      stage_valid[k] = valid_r[k];
+      stage_slot[k]  = sel_r[k];
+    end
+  end
+
+  chw_post_slots #(
+      .N         (N),
+      .USE_STAGES(SHIFT_STAGE + 1)
+  ) u_slots (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_abort      (i_abort),
+      .i_start      (i_start),
+      .i_run        (state_r == ST_RUN),
+      .i_last_seen  (last_seen_r),
+      .i_c_out      (i_cfg.c_out),
+      .i_pix_valid  (i_pix_valid),
+      .i_band_base  (tag.band_base),
+      .i_accept     (accept),
+      .o_hit        (hit),
+      .i_stage_valid(stage_valid),
+      .i_stage_slot (stage_slot),
+      .i_slot_valid (slot_valid),
+      .i_slot_block (slot_block),
+      .i_load_busy  (load_busy),
+      .o_load       (load_r),
+      .o_load_slot  (load_slot_r),
+      .o_load_block (load_block_r)
+  );
+
+  // Layer state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      state_r       <= ST_IDLE;
+      phase_r       <= PH_OUT_STEP;
+      mul_started_r <= 1'b0;
+      last_seen_r   <= 1'b0;
+    end else begin
+      case (state_r)
+        ST_IDLE: begin
+          if (i_start) begin
+            state_r       <= ST_SETUP;
+            phase_r       <= PH_OUT_STEP;
+            mul_started_r <= 1'b1;
+            last_seen_r   <= 1'b0;
+          end
+        end
+        ST_SETUP: begin
+          case (phase_r)
+            PH_OUT_STEP: begin
+              if (mul_done) begin
+                mul_started_r <= 1'b0;
+                phase_r       <= i_cfg.res_en ? PH_HEADER : PH_OUT_STEP;
+                state_r       <= i_cfg.res_en ? ST_SETUP : ST_RUN;
+              end
+            end
+            PH_HEADER: begin
+              if (header_valid) begin
+                phase_r       <= PH_RES_STEP;
+                mul_started_r <= 1'b1;
+              end
+            end
+            default: begin
+              if (mul_done) begin
+                mul_started_r <= 1'b0;
+                state_r       <= ST_RUN;
+              end
+            end
+          endcase
+        end
+        default: begin
+          if (accept && i_pix.tile_last && tag.layer_last) begin
+            last_seen_r <= 1'b1;
+          end
+          if (mul_done) begin
+            mul_started_r <= 1'b0;
+          end else if (valid_r[0] && jump_s0 && !mul_busy) begin
+            mul_started_r <= 1'b1;
+          end
+          if (o_layer_done) begin
+            state_r <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Start each multiply once. In a layer the multiplier recomputes the residual position of a
+  // sub-band that restarts at an earlier pixel, since no stepped position is left for it.
+  always_comb begin
+    mul_start = 1'b0;
+    mul_init  = i_cfg.out_row_pitch;
+    mul_a0    = out_w_m1_r;
+    mul_b0    = -AW'(i_cfg.out_pitch);
+    mul_a1    = '0;
+    mul_b1    = '0;
+    if ((state_r == ST_IDLE) && i_start && !i_abort) begin
+      mul_start = 1'b1;
+      mul_a0    = i_cfg.out_w - 1'b1;
+    end else if ((state_r == ST_SETUP) && (phase_r == PH_HEADER) && header_valid) begin
+      mul_start = 1'b1;
+      mul_init  = res_row_pitch;
+      mul_b0    = -AW'(res_pitch);
+    end else if ((state_r == ST_RUN) && valid_r[0] && jump_s0 && !mul_busy && !mul_started_r) begin
+      mul_start = 1'b1;
+      mul_init  = res_base;
+      mul_a0    = oy_s0;
+      mul_b0    = res_row_pitch;
+      mul_a1    = ox_s0;
+      mul_b1    = AW'(res_pitch);
+    end
+  end
+
+  assign header_load = (state_r == ST_IDLE) && i_start && i_cfg.res_en && !i_abort;
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_SETUP) && mul_done) begin
+      if (phase_r == PH_OUT_STEP) begin
+        row_step_r <= mul_result;
+      end else begin
+        res_row_step_r <= mul_result;
+      end
+    end
+  end
+
+  chw_post_mulseq #(
+      .A_W(DIM_W),
+      .B_W(AW)
+  ) u_mulseq (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (i_abort),
+      .i_start (mul_start),
+      .i_init  (mul_init),
+      .i_a0    (mul_a0),
+      .i_b0    (mul_b0),
+      .i_a1    (mul_a1),
+      .i_b1    (mul_b1),
+      .o_busy  (mul_busy),
+      .o_done  (mul_done),
+      .o_result(mul_result)
+  );
+
+  // Step the output and residual positions at entry
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      next_pix_r <= cur_pix + 1'b1;
+      if (ox_last) begin
+        step_ox_r   <= '0;
+        step_oy_r   <= cur_oy + 1'b1;
+        step_addr_r <= cur_addr + row_step_r;
+        res_next_r  <= cur_res + res_row_step_r;
+      end else begin
+        step_ox_r   <= cur_ox + 1'b1;
+        step_oy_r   <= cur_oy;
+        step_addr_r <= cur_addr + AW'(i_cfg.out_pitch);
+        res_next_r  <= cur_res + AW'(res_pitch);
+      end
+    end else if ((state_r == ST_RUN) && mul_done) begin
+      res_next_r <= (ox_s0 == out_w_m1_r) ? mul_result + res_row_step_r : mul_result + AW'(res_pitch);
+    end
+  end
+
+  // Rotate the band into its positions and register stage 0
+  logic [N-1:0][ACC_W-1:0] acc_rotated;
+  logic [N-1:0]            head_mask;
+  always_comb begin
+    acc_rotated = i_pix_acc;
+    for (int k = 1; k < ROT_STEPS; k++) begin
+      if (32'(head_offset) == k * ROT_STEP) begin
+        for (int p = 0; p < N; p++) begin
+          acc_rotated[p] = i_pix_acc[(p+N-k*ROT_STEP)%N];
+        end
+      end
+    end
+    for (int p = 0; p < N; p++) begin
+      head_mask[p] = (p >= 32'(head_offset)) && (p < 32'(head_offset) + 32'(tag.channels));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      acc_s0      <= acc_rotated;
+      oy_s0       <= cur_oy;
+      ox_s0       <= cur_ox;
+      addr_s0     <= cur_addr;
+      res_addr_s0 <= cur_res;
+      jump_s0     <= jump;
+      block_s0    <= head_block;
+    end else if ((state_r == ST_RUN) && mul_done) begin
+      res_addr_s0 <= mul_result;
+      jump_s0     <= 1'b0;
+    end
+  end
+
+  // Stall sources. One enable holds the whole pipeline. It is decoded from registered state
+  // only, so the path to its fan-out tree stays short.
+  assign stall_entry = valid_r[0] && (jump_s0 || (res_en_r && !res_push_ready));
+  assign stall_res   = valid_r[RES_STAGE] && res_en_r && !res_pop_ready;
+  assign hold        = stall_entry || stall_res;
+  assign adv         = !hold && !writer_stall;
+  assign res_push    = adv && valid_r[0] && res_en_r;
+  assign res_pop     = adv && valid_r[RES_STAGE] && res_en_r;
+
+  // Stage valids, a raw layer leaves after stage 1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      valid_r <= '0;
+    end else if (adv) begin
+      valid_r[0] <= accept;
+      valid_r[1] <= valid_r[0];
+      valid_r[2] <= valid_r[1] && !int32_r;
+      for (int k = 3; k < STAGES; k++) begin
+        valid_r[k] <= valid_r[k-1];
+      end
+    end
+  end
+
+  // Mark the written words of a pixel, for a raw pixel per group of eight positions
+  function automatic logic [USE_W-1:0] word_usage(input logic [N-1:0] mask);
+    logic [USE_W-1:0] used;
+    used = '0;
+    for (int p = 0; p < N; p++) begin
+      if (mask[p]) begin
+        if (int32_r) begin
+          used[WR_LANES*(p/8)+(p%8)/2] = 1'b1;
+        end else if (int4_r) begin
+          used[p/16] = 1'b1;
+        end else begin
+          used[p/8] = 1'b1;
+        end
+      end
+    end
+    return used;
+  endfunction
+
+  // Full-window test and pooled address
+  logic [DIM_W-1:0] window_last;
+  logic             fire_s0;
+  logic [   AW-1:0] block_offset_s0;
+  assign window_last = pool3_r ? DIM_W'(2) : DIM_W'(1);
+  assign fire_s0 = (oy_s0 >= window_last) && (ox_s0 >= window_last) &&
+                   (!pool_stride2_r || ((oy_s0[0] == window_last[0]) && (ox_s0[0] == window_last[0])));
+  always_comb begin
+    block_offset_s0 = AW'(block_s0);
+    if (int32_r) begin
+      block_offset_s0 = AW'({block_s0, 2'b00});
+    end else if (int4_r) begin
+      block_offset_s0 = AW'(block_s0[CH_W-1:1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      mask_r[0] <= head_mask;
+      used_s1 <= word_usage(mask_r[0]);
+      used_last <= word_usage(mask_r[LAST-1]);
+      sel_r[0] <= hit[1];
+      col_r[0] <= COL_W'(cur_ox);
+      res_words_r[0] <= '0;
+      for (int p = 0; p < N; p++) begin
+        if (head_mask[p]) begin
+          res_words_r[0][p/8] <= 1'b1;
+        end
+      end
+      write_r[1] <= !pool_en_r || fire_s0;
+      word_r[1] <= WAW'((addr_s0 + block_offset_s0) >> 3);
+      pool_diff_s1 <= addr_s0 - pool_origin_r;
+      pool_offset_s1 <= block_offset_s0;
+      pool_addr_s2 <= i_cfg.out_base + (pool_stride2_r ? {1'b0, pool_diff_s1[AW-1:1]} : pool_diff_s1);
+      pool_offset_s2 <= pool_offset_s1;
+      for (int k = 2; k < STAGES; k++) begin
+        write_r[k] <= write_r[k-1];
+        if (k == WORD_STAGE) begin
+          word_r[k] <= pool_en_r ? WAW'((pool_addr_s2 + pool_offset_s2) >> 3) : word_r[k-1];
+        end else begin
+          word_r[k] <= word_r[k-1];
+        end
+      end
+      for (int k = 1; k < STAGES; k++) begin
+        mask_r[k] <= mask_r[k-1];
+      end
+      for (int k = 1; k <= SHIFT_STAGE; k++) begin
+        sel_r[k] <= sel_r[k-1];
+      end
+      for (int k = 1; k <= RES_STAGE; k++) begin
+        res_words_r[k] <= res_words_r[k-1];
+      end
+      for (int k = 1; k <= WRITE_STAGE; k++) begin
+        col_r[k] <= col_r[k-1];
+      end
+    end
+  end
+
+  chw_post_reader #(
+      .N(N)
+  ) u_reader (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_abort         (i_abort),
+      .i_start         (i_start),
+      .i_param_word    (i_cfg.param_base[AW-1:3]),
+      .i_c_out         (i_cfg.c_out),
+      .i_header_load   (header_load),
+      .o_header_valid  (header_valid),
+      .o_res_mult      (res_mult),
+      .o_res_shift     (res_shift),
+      .o_res_zp        (res_zp),
+      .o_res_base      (res_base),
+      .o_res_pitch     (res_pitch),
+      .o_res_row_pitch (res_row_pitch),
+      .i_load          (load_r),
+      .i_load_slot     (load_slot_r),
+      .i_load_block    (load_block_r),
+      .o_load_busy     (load_busy),
+      .o_slot_valid    (slot_valid),
+      .o_slot_block    (slot_block),
+      .i_bias_slot     (sel_r[0]),
+      .o_bias          (bias),
+      .o_mult          (mult),
+      .i_shift_slot    (sel_r[SHIFT_STAGE]),
+      .o_shift         (shift),
+      .i_res_push      (res_push),
+      .i_res_push_words(res_words_r[0]),
+      .i_res_addr      (WAW'((res_addr_s0 + AW'(block_s0)) >> 3)),
+      .o_res_push_ready(res_push_ready),
+      .i_res_pop       (res_pop),
+      .i_res_pop_words (res_words_r[RES_STAGE]),
+      .o_res_pop_ready (res_pop_ready),
+      .o_res_bytes     (res_bytes),
+      .o_rd_req_valid  (o_rd_req_valid),
+      .o_rd_req        (o_rd_req),
+      .i_rd_req_ready  (i_rd_req_ready),
+      .i_rd_rsp_valid  (i_rd_rsp_valid),
+      .i_rd_rsp        (i_rd_rsp),
+      .o_busy          (reader_busy),
+      .o_poison        (reader_poison)
+  );
+
+  // Lanes
+  logic [N-1:0][31:0] sums;
+  logic [N-1:0][ 7:0] values;
+  logic [N-1:0][ 7:0] results;
+  logic               line_read;
+  logic               line_write;
+  logic [N-1:0][15:0] line_rows;
+  logic [N-1:0][15:0] line_update;
+  assign line_read  = adv && valid_r[READ_STAGE] && pool_en_r;
+  assign line_write = adv && valid_r[WRITE_STAGE] && pool_en_r;
+
+  for (genvar p = 0; p < N; p++) begin : g_lane
+    chw_post_lane u_lane (
+        .i_clk      (i_clk),
+        .i_adv      (adv),
+        .i_res_en   (res_en_r),
+        .i_acc      (acc_s0[p]),
+        .i_bias     (bias[p]),
+        .i_mult     (mult[p]),
+        .i_shift    (shift[p]),
+        .i_out_zp   (out_zp_r),
+        .i_clamp_lo (clamp_lo_r),
+        .i_clamp_hi (clamp_hi_r),
+        .i_res_mult (res_mult),
+        .i_res_shift(res_shift),
+        .i_res_zp   (res_zp),
+        .i_res_byte (res_bytes[p]),
+        .o_sum      (sums[p]),
+        .o_value    (values[p])
+    );
+
+    chw_post_pool u_pool (
+        .i_clk    (i_clk),
+        .i_adv    (adv),
+        .i_pool_en(pool_en_r),
+        .i_average(average_r),
+        .i_pool3  (pool3_r),
+        .i_update (line_write && mask_r[WRITE_STAGE][p]),
+        .i_rows   (line_rows[p]),
+        .o_rows   (line_update[p]),
+        .i_value  (values[p]),
+        .o_value  (results[p])
+    );
+
+    // Line buffer lane of two rows per column, written only for the band's lanes so that a
+    // band split later into sub-bands keeps the state of the other lanes
+    chw_ram_1r1w #(
+        .WIDTH(16),
+        .DEPTH(MAX_COLS)
+    ) u_line (
+        .i_clk  (i_clk),
+        .i_we   (line_write && mask_r[WRITE_STAGE][p]),
+        .i_waddr(col_r[WRITE_STAGE]),
+        .i_wdata(line_update[p]),
+        .i_re   (line_read),
+        .i_raddr(col_r[READ_STAGE]),
+        .o_rdata(line_rows[p])
+    );
+  end
+
+  // Writer
+  logic             writer_valid;
+  logic [  WAW-1:0] writer_word;
+  logic [USE_W-1:0] writer_used;
+  logic [    N-1:0] writer_mask;
+  assign writer_valid = int32_r ? valid_r[1] : (valid_r[LAST] && write_r[LAST]);
+  assign writer_word  = int32_r ? word_r[1] : word_r[LAST];
+  assign writer_mask  = int32_r ? mask_r[1] : mask_r[LAST];
+  assign writer_used  = int32_r ? used_s1 : used_last;
+
+  chw_post_writer #(
+      .N(N)
+  ) u_writer (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_abort       (i_abort),
+      .i_int4        (int4_r),
+      .i_int32       (int32_r),
+      .i_valid       (writer_valid),
+      .i_hold        (hold),
+      .i_word_addr   (writer_word),
+      .i_mask        (writer_mask),
+      .i_word_used   (writer_used),
+      .i_values      (results),
+      .i_sums        (sums),
+      .o_stall       (writer_stall),
+      .o_wr_req_valid(o_wr_req_valid),
+      .o_wr_req      (o_wr_req),
+      .i_wr_req_ready(i_wr_req_ready),
+      .o_busy        (writer_busy)
+  );
+
+  // Completion
+  logic drained;
+  assign drained      = (valid_r == '0) && !writer_busy && !reader_busy;
+  assign o_layer_done = (state_r == ST_RUN) && last_seen_r && drained && !i_abort;
+  assign o_idle       = (state_r == ST_IDLE) && drained && !mul_busy;
+
+  // Hold poison until the next layer or abort
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_start) begin
+      poison_r <= 1'b0;
+    end else if (reader_poison) begin
+      poison_r <= 1'b1;
+    end
+  end
+  assign o_poison = poison_r;
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+  a_pix_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+    i_rst_n && !i_abort && i_pix_valid && !o_pix_ready |=> i_pix_valid);
+  a_row_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && !first |-> cur_pix == tag.pixel_base + PIX_W'(i_pix.index));
+  a_band_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> (32'(head_offset) % ROT_STEP) == 0 && 32'(head_offset) + 32'(tag.channels) <= N);
+  a_columns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && pool_en_r |-> 32'(i_cfg.out_w) <= MAX_COLS);
+  a_residual_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_addr_s0[2:0] == 3'd0);
+  a_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_layer_done |=> !o_layer_done);
+`endif
 
 endmodule

@@ -1,0 +1,11 @@
+rtl/pkg/chw_pkg.sv
+rtl/common/chw_fifo.sv
+rtl/common/chw_ram_1r1w.sv
+rtl/post/chw_post_mulseq.sv
+rtl/post/chw_post_lane.sv
+rtl/post/chw_post_pool.sv
+rtl/post/chw_post_reader.sv
+rtl/post/chw_post_writer.sv
+rtl/post/chw_post_slots.sv
+rtl/post/chw_post.sv
+dv/unit/post/tb.sv

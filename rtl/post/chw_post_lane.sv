@@ -1,0 +1,256 @@
+// Requantizer lane
+
+module chw_post_lane
+  import chw_pkg::*;
+(
+    input logic i_clk,
+    input logic i_adv,
+    input logic i_res_en,
+
+    // Stage 0 operands
+    input logic [ACC_W-1:0] i_acc,
+    input logic [     31:0] i_bias,
+    input logic [     31:0] i_mult,
+
+    // Stage 5 shift
+    input logic [5:0] i_shift,
+
+    // Layer constants
+    input logic [ 7:0] i_out_zp,
+    input logic [ 7:0] i_clamp_lo,
+    input logic [ 7:0] i_clamp_hi,
+    input logic [31:0] i_res_mult,
+    input logic [ 5:0] i_res_shift,
+    input logic [ 7:0] i_res_zp,
+
+    // Stage 9 residual byte
+    input logic [7:0] i_res_byte,
+
+    output logic [31:0] o_sum,
+    output logic [ 7:0] o_value
+);
+
+  localparam logic signed [31:0] MAX32 = 32'sh7fff_ffff;
+  localparam logic signed [31:0] MIN32 = 32'sh8000_0000;
+  localparam int RES_PROD_W = 41;
+
+  // Stage registers
+  logic signed [          31:0] sum_s1;
+  logic signed [          31:0] mult_s1;
+  logic        [          31:0] ll_s2;
+  logic signed [          32:0] lh_s2;
+  logic signed [          32:0] hl_s2;
+  logic signed [          31:0] hh_s2;
+  logic        [          31:0] ll_s3;
+  logic signed [          33:0] mid_s3;
+  logic signed [          31:0] hh_s3;
+  logic        [          32:0] lo_s4;
+  logic signed [          31:0] hi_s4;
+  logic signed [          63:0] prod_s5;
+  logic        [          31:0] quot_s6;
+  logic                         inc_s6;
+  logic                         over_s6;
+  logic                         under_s6;
+  logic signed [          31:0] q_s7;
+  logic signed [           8:0] diff_s10;
+  logic signed [          31:0] v_s8;
+  logic signed [RES_PROD_W-1:0] rprod_s11;
+  logic signed [          31:0] v_s9;
+  logic signed [          31:0] v_s10;
+  logic signed [          31:0] v_s11;
+  logic signed [          31:0] v_s12;
+  logic        [          31:0] rquot_s12;
+  logic                         rinc_s12;
+  logic                         rover_s12;
+  logic                         runder_s12;
+  logic signed [          31:0] w_s13;
+  logic signed [           7:0] y_s14;
+
+  // Saturate a 33-bit sum to 32 bits
+  function automatic logic signed [31:0] sat33(input logic signed [32:0] x);
+    if (x[32] != x[31]) begin
+      return x[32] ? MIN32 : MAX32;
+    end
+    return x[31:0];
+  endfunction
+
+  // Add bias with saturation
+  logic signed [32:0] bias_sum;
+  assign bias_sum = {i_acc[ACC_W-1], i_acc} + {i_bias[31], i_bias};
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      sum_s1  <= sat33(bias_sum);
+      mult_s1 <= i_mult;
+    end
+  end
+
+  // Form the four 16x16 partial products
+  logic        [15:0] a_lo;
+  logic signed [15:0] a_hi;
+  logic        [15:0] b_lo;
+  logic signed [15:0] b_hi;
+  assign a_lo = sum_s1[15:0];
+  assign a_hi = sum_s1[31:16];
+  assign b_lo = mult_s1[15:0];
+  assign b_hi = mult_s1[31:16];
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      ll_s2 <= a_lo * b_lo;
+      lh_s2 <= $signed({1'b0, a_lo}) * b_hi;
+      hl_s2 <= a_hi * $signed({1'b0, b_lo});
+      hh_s2 <= a_hi * b_hi;
+    end
+  end
+
+  // Add the cross products
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      ll_s3  <= ll_s2;
+      mid_s3 <= 34'(lh_s2) + 34'(hl_s2);
+      hh_s3  <= hh_s2;
+    end
+  end
+
+  // Add the cross sum into both halves
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      lo_s4 <= {1'b0, ll_s3} + {1'b0, mid_s3[15:0], 16'h0000};
+      hi_s4 <= hh_s3 + 32'(signed'(mid_s3[33:16]));
+    end
+  end
+
+  // Propagate the low carry
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      prod_s5 <= {hi_s4 + 32'(lo_s4[32]), lo_s4[31:0]};
+    end
+  end
+
+  // Shift right and find the rounding increment
+  logic signed [63:0] prod_shifted;
+  logic        [63:0] half;
+  logic               round_bit;
+  logic               sticky;
+  assign prod_shifted = prod_s5 >>> i_shift;
+  assign half         = (i_shift == 6'd0) ? 64'd0 : (64'd1 << (i_shift - 6'd1));
+  assign round_bit    = |(prod_s5 & half);
+  assign sticky       = |(prod_s5 & (half - 64'd1));
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      quot_s6  <= prod_shifted[31:0];
+      inc_s6   <= round_bit && (!prod_s5[63] || sticky);
+      over_s6  <= !prod_shifted[63] && (prod_shifted[62:31] != '0);
+      under_s6 <= prod_shifted[63] && (prod_shifted[62:31] != '1);
+    end
+  end
+
+  // Round and saturate
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      if (under_s6) begin
+        q_s7 <= MIN32;
+      end else if (over_s6 || (inc_s6 && quot_s6 == MAX32)) begin
+        q_s7 <= MAX32;
+      end else begin
+        q_s7 <= quot_s6 + 32'(inc_s6);
+      end
+    end
+  end
+
+  // Add the output zero point
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      v_s8 <= sat33({q_s7[31], q_s7} + 33'(signed'(i_out_zp)));
+    end
+  end
+
+  // Hold the value until the residual term is ready. The residual byte is taken three stages
+  // after the output zero point, which leaves time for its read to return without a stall.
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      v_s9  <= v_s8;
+      v_s10 <= v_s9;
+      v_s11 <= v_s10;
+    end
+  end
+
+  // Remove the residual zero point and scale
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      diff_s10  <= {i_res_byte[7], i_res_byte} - {i_res_zp[7], i_res_zp};
+      rprod_s11 <= diff_s10 * signed'(i_res_mult);
+    end
+  end
+
+  // Shift the residual product
+  logic signed [RES_PROD_W-1:0] rprod_shifted;
+  logic        [RES_PROD_W-1:0] rhalf;
+  assign rprod_shifted = rprod_s11 >>> i_res_shift;
+  assign rhalf = (i_res_shift == 6'd0) ? '0 : (RES_PROD_W'(1) << (i_res_shift - 6'd1));
+
+  // Shifts past the product width round every value to zero
+  logic rzero;
+  assign rzero = (32'(i_res_shift) >= RES_PROD_W);
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      v_s12 <= v_s11;
+      rquot_s12 <= rzero ? '0 : rprod_shifted[31:0];
+      rinc_s12   <= !rzero && |(rprod_s11 & rhalf) && (!rprod_s11[RES_PROD_W-1] || |(rprod_s11 & (rhalf - 1'b1)));
+      rover_s12 <= !rzero && !rprod_shifted[RES_PROD_W-1] && (rprod_shifted[RES_PROD_W-2:31] != '0);
+      runder_s12 <= !rzero && rprod_shifted[RES_PROD_W-1] && (rprod_shifted[RES_PROD_W-2:31] != '1);
+    end
+  end
+
+  // Add the residual term with saturation
+  logic signed [31:0] rterm;
+  logic               rcarry;
+  logic signed [32:0] res_sum;
+  always_comb begin
+    rterm  = rquot_s12;
+    rcarry = rinc_s12 && (rquot_s12 != MAX32);
+    if (rover_s12) begin
+      rterm  = MAX32;
+      rcarry = 1'b0;
+    end else if (runder_s12) begin
+      rterm  = MIN32;
+      rcarry = 1'b0;
+    end
+    if (!i_res_en) begin
+      rterm  = '0;
+      rcarry = 1'b0;
+    end
+  end
+  assign res_sum = {v_s12[31], v_s12} + {rterm[31], rterm} + 33'(rcarry);
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      w_s13 <= sat33(res_sum);
+    end
+  end
+
+  // Clamp to the combined output range, whose low bound never exceeds the high one
+  logic signed [31:0] lo_ext;
+  logic signed [31:0] hi_ext;
+  assign lo_ext = 32'(signed'(i_clamp_lo));
+  assign hi_ext = 32'(signed'(i_clamp_hi));
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      if (w_s13 > hi_ext) begin
+        y_s14 <= i_clamp_hi;
+      end else if (w_s13 < lo_ext) begin
+        y_s14 <= i_clamp_lo;
+      end else begin
+        y_s14 <= w_s13[7:0];
+      end
+    end
+  end
+
+  assign o_sum   = sum_s1;
+  assign o_value = y_s14;
+
+endmodule

@@ -1,0 +1,220 @@
+// Output writer
+
+module chw_post_writer
+  import chw_pkg::*;
+#(
+    parameter int N = ARRAY_DIM,
+    localparam int LANES = SPAD_POST_WR_LANES,
+    localparam int GROUPS = (N + 7) / 8,
+    localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_abort,
+
+    // Layer format
+    input logic i_int4,
+    input logic i_int32,
+
+    // Pixel from the pipeline
+    input  logic                              i_valid,
+    input  logic                              i_hold,
+    input  logic [SPAD_WORD_ADDR_W-1:0]       i_word_addr,
+    input  logic [               N-1:0]       i_mask,
+    input  logic [    LANES*GROUPS-1:0]       i_word_used,
+    input  logic [               N-1:0][ 7:0] i_values,
+    input  logic [               N-1:0][31:0] i_sums,
+    output logic                              o_stall,
+
+    // Scratchpad write lanes
+    output logic      [LANES-1:0] o_wr_req_valid,
+    output spad_req_t [LANES-1:0] o_wr_req,
+    input  logic      [LANES-1:0] i_wr_req_ready,
+
+    output logic o_busy
+);
+
+  localparam int FIFO_DEPTH = 4;
+  localparam int REQ_W = $bits(spad_req_t);
+  localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+
+  logic                                 mid_r;
+  logic      [GROUP_W-1:0]              group_r;
+  logic      [ GROUPS-1:0]              group_used;
+  logic      [GROUP_W-1:0]              group_first;
+  logic      [GROUP_W-1:0]              group;
+  logic      [GROUP_W-1:0]              group_next;
+  logic                                 group_last;
+  spad_req_t [  LANES-1:0]              word;
+  logic      [  LANES-1:0]              push;
+  logic      [  LANES-1:0]              needed;
+  logic      [  LANES-1:0]              push_ready;
+  logic                                 push_ok;
+  logic                                 take;
+  logic      [  LANES-1:0]              fifo_valid;
+  spad_req_t [  LANES-1:0]              fifo_head;
+  logic      [  LANES-1:0]              fifo_pop;
+  logic      [  LANES-1:0][COUNT_W-1:0] fifo_count;
+  logic      [  LANES-1:0]              out_valid_r;
+  spad_req_t [  LANES-1:0]              out_r;
+
+  // Find the groups of eight positions that hold channels, from the registered word usage
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_used[g] = |i_word_used[LANES*g+:LANES];
+    end
+    group_first = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_used[g]) begin
+        group_first = GROUP_W'(g);
+      end
+    end
+    group = mid_r ? group_r : group_first;
+    group_next = group;
+    group_last = 1'b1;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_used[g] && (GROUP_W'(g) > group)) begin
+        group_next = GROUP_W'(g);
+        group_last = 1'b0;
+      end
+    end
+    if (!i_int32) begin
+      group_last = 1'b1;
+    end
+  end
+
+  // Pack the words of one cycle
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      word[j].write = 1'b1;
+      word[j].mask  = '0;
+      word[j].wdata = '0;
+      word[j].addr  = i_word_addr + SPAD_WORD_ADDR_W'(j);
+      if (i_int32) begin
+        word[j].addr = i_word_addr + SPAD_WORD_ADDR_W'(4 * 32'(group) + j);
+        for (int h = 0; h < 2; h++) begin
+          for (int g = 0; g < GROUPS; g++) begin
+            if ((GROUP_W'(g) == group) && (8 * g + 2 * j + h < N)) begin
+              word[j].mask[4*h+:4] = {4{i_mask[(8*g+2*j+h)%N]}};
+              word[j].wdata[32*h+:32] = i_sums[(8*g+2*j+h)%N];
+            end
+          end
+        end
+      end else if (i_int4) begin
+        for (int b = 0; b < 8; b++) begin
+          for (int h = 0; h < 2; h++) begin
+            if (16 * j + 2 * b + h < N) begin
+              if (i_mask[(16*j+2*b+h)%N]) begin
+                word[j].mask[b] = 1'b1;
+                word[j].wdata[8*b+4*h+:4] = i_values[(16*j+2*b+h)%N][3:0];
+              end
+            end
+          end
+        end
+      end else begin
+        for (int b = 0; b < 8; b++) begin
+          if (8 * j + b < N) begin
+            word[j].mask[b]       = i_mask[(8*j+b)%N];
+            word[j].wdata[8*b+:8] = i_values[(8*j+b)%N];
+          end
+        end
+      end
+    end
+  end
+
+  // Push every word with bytes to write, all lanes together. The usage bits come from a
+  // register, which keeps the packing logic off the stall path.
+  always_comb begin
+    needed = i_word_used[LANES-1:0];
+    for (int g = 1; g < GROUPS; g++) begin
+      if (i_int32 && (GROUP_W'(g) == group)) begin
+        needed = i_word_used[LANES*g+:LANES];
+      end
+    end
+    push_ok = 1'b1;
+    for (int j = 0; j < LANES; j++) begin
+      if (needed[j] && !push_ready[j]) begin
+        push_ok = 1'b0;
+      end
+    end
+    take = i_valid && push_ok && !i_hold;
+    for (int j = 0; j < LANES; j++) begin
+      push[j] = take && needed[j];
+    end
+  end
+
+  assign o_stall = i_valid && !(push_ok && group_last);
+
+  // Walk the groups of a raw pixel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      mid_r   <= 1'b0;
+      group_r <= '0;
+    end else if (take) begin
+      mid_r   <= !group_last;
+      group_r <= group_next;
+    end
+  end
+
+  for (genvar j = 0; j < LANES; j++) begin : g_lane
+    chw_fifo #(
+        .WIDTH(REQ_W),
+        .DEPTH(FIFO_DEPTH)
+    ) u_queue (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (i_abort),
+        .i_push_valid(push[j]),
+        .o_push_ready(push_ready[j]),
+        .i_push_data (word[j]),
+        .o_pop_valid (fifo_valid[j]),
+        .i_pop_ready (fifo_pop[j]),
+        .o_pop_data  (fifo_head[j]),
+        .o_count     (fifo_count[j])
+    );
+
+    // Keep a presented request until the scratchpad takes it, even through an abort
+    assign fifo_pop[j] = fifo_valid[j] && (!out_valid_r[j] || i_wr_req_ready[j]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        out_valid_r[j] <= 1'b0;
+      end else if (!out_valid_r[j] || i_wr_req_ready[j]) begin
+        out_valid_r[j] <= fifo_valid[j] && !i_abort;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (fifo_pop[j]) begin
+        out_r[j] <= fifo_head[j];
+      end
+    end
+  end
+
+  assign o_wr_req_valid = out_valid_r;
+  assign o_wr_req       = out_r;
+  assign o_busy         = (fifo_valid != '0) || (out_valid_r != '0);
+
+`ifndef SYNTHESIS
+  for (genvar j = 0; j < LANES; j++) begin : g_assert
+    a_req_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_wr_req_valid[j] && !i_wr_req_ready[j] |=> o_wr_req_valid[j] && $stable(
+        o_wr_req[j]
+    ));
+    a_queue_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count[j]) <= FIFO_DEPTH);
+    a_mask_nonzero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid[j] |-> o_wr_req[j].mask != '0);
+  end
+  a_pixel_has_channels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_mask != '0);
+  for (genvar j = 0; j < LANES; j++) begin : g_assert_usage
+    a_usage_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> needed[j] == (word[j].mask != '0));
+  end
+`endif
+
+endmodule
