@@ -6,10 +6,12 @@ TOP        := chw_top
 BUILD_DIR  ?= build
 BUILDS     := rtl/chw.f rtl/chw_min.f
 TEST_LIST  ?= dv/tests.list
+VENV       := $(BUILD_DIR)/venv
+PY_PKGS    := onnxruntime==1.32.0 onnx==1.24.0 ml-dtypes==0.7.0 numpy==2.4.6
 
 export BUILD_DIR
 
-.PHONY: all lint test elab mutants synth clean
+.PHONY: all lint test cases elab mutants synth clean
 
 all: lint test elab
 
@@ -24,8 +26,17 @@ lint:
 	@echo "lint: clean"
 
 # Run the unit and top-level tests
-test:
+test: cases
 	@dv/bin/run_tests $(TEST_LIST)
+
+# Build the Python environment for the independent check
+$(VENV)/bin/python:
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install -q $(PY_PKGS)
+
+# Generate the independent ONNX cases
+cases: $(VENV)/bin/python
+	$(VENV)/bin/python dv/onnx/gen_cases.py --out $(BUILD_DIR)/dv/cases --seed 1
 
 # Check every build in the synthesis front end
 elab:

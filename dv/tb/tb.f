@@ -1,0 +1,8 @@
+-f rtl/chw.f
++incdir+dv/tb
+dv/model/chw_model_pkg.sv
+dv/tb/chw_tb_if.sv
+dv/tb/chw_tb_ram_probe.sv
+dv/tb/chw_tb_pkg.sv
+dv/tests/chw_tests_pkg.sv
+dv/tb/tb.sv
