@@ -16,7 +16,7 @@ While ``i_rst_n`` is low:
 * ``o_axi_awvalid``, ``o_axi_wvalid`` and ``o_axi_arvalid`` are low;
 * ``o_irq``, ``o_err_correctable`` and ``o_err_uncorrectable`` are low.
 
-Every register returns to its reset value. Queued jobs, completion records, fault records and counters are lost. The contents of the scratchpad are not kept: after reset the scratchpad runs an init sweep that writes zero, with a valid check code, into every word. The sweep takes 6,144 cycles. ``STATUS.INIT_DONE`` rises when it ends.
+Every register returns to its reset value. An AXI4-Lite access in progress when reset is asserted gets no response. Queued jobs, completion records, fault records and counters are lost. The contents of the scratchpad are not kept: after reset the scratchpad runs an init sweep that writes zero, with a valid check code, into every word. The sweep takes 6,144 cycles. ``STATUS.INIT_DONE`` rises when it ends.
 
 The register interface accepts transfers from the first cycle after reset. Jobs can be queued during the sweep and start when it has ended.
 
@@ -274,7 +274,7 @@ A job is a contiguous array of 64-byte descriptors in memory, starting at a 64-b
 
 The job queue holds 8 jobs. A push is refused when the queue is full or the count is zero. A refused push returns SLVERR, sets ``IRQ_STATUS.QUEUE_REFUSED`` and increments ``CNT_QUEUE_REFUSED``, and the queue is unchanged. A push in the same cycle as the command processor takes a job from a full queue is accepted.
 
-While ``CTRL.ENABLE`` is 1, ``STATUS.INIT_DONE`` is 1 and the block is not halted, the command processor takes the oldest job and runs its descriptors in order. It reads descriptors ahead of the one running. A transfer and a compute layer may run at the same time, unless the later descriptor has its wait flag set, in which case it starts only after every earlier descriptor of the job has finished. Two transfers never run at the same time, and neither do two compute layers. Descriptors are started in job order.
+While ``CTRL.ENABLE`` is 1, ``STATUS.INIT_DONE`` is 1 and the block is not halted, the command processor takes the oldest job and runs its descriptors in order. Jobs run one at a time, in queue order. Bits 5:0 of the descriptor address are ignored. It reads descriptors ahead of the one running. A transfer and a compute layer may run at the same time, unless the later descriptor has its wait flag set, in which case it starts only after every earlier descriptor of the job has finished. Two transfers never run at the same time, and neither do two compute layers. Descriptors are started in job order.
 
 When every descriptor has finished, or the job is aborted, the command processor writes a completion record into the 8-entry completion queue and sets ``IRQ_STATUS.JOB_DONE`` (status OK) or ``IRQ_STATUS.JOB_ABORT`` (any other status). A job does not start while the completion queue is full. Read the oldest record from ``CPL_STATUS``, ``CPL_INDEX``, ``CPL_ADDR_LO`` and ``CPL_ADDR_HI``, then write ``CPL_POP``. A pop of an empty queue has no effect.
 
@@ -289,10 +289,10 @@ When every descriptor has finished, or the job is aborted, the command processor
      - Every descriptor finished
    * - 1
      - ``BUS_ERROR``
-     - SLVERR or DECERR on a descriptor read or a transfer. The failing address is the start address of the failing burst.
+     - SLVERR or DECERR on a descriptor read or a transfer. The failing address is the start address of the failing burst. For a descriptor read, the index is that of the first descriptor whose data came back with the error.
    * - 2
      - ``POISON``
-     - An uncorrectable scratchpad word was read by a compute layer or by a store. The failing address is the scratchpad byte address of the word.
+     - An uncorrectable scratchpad word was read by a compute layer or by a store. The failing address is the scratchpad byte address of the word, a multiple of 8.
    * - 3
      - ``DESC_ERROR``
      - A descriptor failed validation. The failing address is the descriptor's address.
@@ -304,7 +304,7 @@ When every descriptor has finished, or the job is aborted, the command processor
      - The self-test failed
    * - 6
      - ``RANGE_ERROR``
-     - A scratchpad access beyond the 768 KiB. The failing address is the scratchpad byte address.
+     - A scratchpad access beyond the 768 KiB. The failing address is the scratchpad byte address of the first word found out of range, a multiple of 8.
 
 An aborted job ends cleanly: no further descriptor starts, transfers in progress end as described for bus errors, and tiles already issued finish or are discarded. Scratchpad and memory contents written by an aborted job are undefined. The block then halts (``STATUS.HALTED``) and starts no job until you write ``CTRL.RESUME``, which lets the queue continue with the next job. ``CTRL.FLUSH`` removes every job that has not started, without completion records. Both may be written at any time. Resume on a block that is not halted has no effect.
 
@@ -461,7 +461,7 @@ The command processor checks each descriptor before it starts, and a failure abo
 * pooling is set and ``OUT_H`` or ``OUT_W`` is smaller than the pool size, or ``OUT_W`` is above 256;
 * a ``DWCONV`` has a kernel other than 3x3, ``INT4`` set or ``C_OUT`` different from ``C_IN``.
 
-In a build without TRIPLE, a ``MIN_MODE`` of 2 is taken as DUAL.
+In a build without TRIPLE, a ``MIN_MODE`` of 2 is taken as DUAL. Reserved bits, and the ``INT4`` bit of a transfer, are ignored. The following are not checked, and their result is undefined: ``CLAMP_LO`` above ``CLAMP_HI``, an ``IN_PITCH`` or ``OUT_PITCH`` smaller than the bytes of one pixel, and a layer whose output overlaps its input, weights, parameters or residual.
 
 Scratchpad
 ----------
@@ -473,7 +473,7 @@ Tensor layout
 
 Tensors are stored channel-last (HWC). Input pixel (y, x) starts at ``IN_BASE + y * IN_ROW_PITCH + x * IN_PITCH``, and channel c is byte c of the pixel for INT8. For INT4, channel c is in byte c/2, in the low nibble for even c and the high nibble for odd c, as ml-dtypes packs it. Values are signed two's complement. ``IN_PITCH`` must cover the pixel's bytes.
 
-Weight vector j (output channel j) starts at ``WGT_BASE + j * WGT_PITCH``. It is a byte string in (kh, kw, c) order. For INT8 each kernel position holds ``C_IN`` bytes. For INT4 each kernel position holds ceil(``C_IN``/2) bytes, packed as above, and with an odd ``C_IN`` the high nibble of each position's last byte is ignored. Weights have no zero point.
+Weight vector j (output channel j) starts at ``WGT_BASE + j * WGT_PITCH``. It is a byte string in (kh, kw, c) order. For INT8 each kernel position holds ``C_IN`` bytes. For INT4 each kernel position holds ceil(``C_IN``/2) bytes, packed as above, and with an odd ``C_IN`` the high nibble of each position's last byte is ignored. The same holds for the last byte of each INT4 input pixel. Weights have no zero point.
 
 Output pixel (oy, ox) starts at ``OUT_BASE + oy * OUT_ROW_PITCH + ox * OUT_PITCH``. Channel c is byte c (INT8), the nibble of byte c/2 as above (INT4), or bytes 4c to 4c+3, little endian (INT32). Only the bytes holding the layer's channels are written, and the rest of the pixel's words are unchanged. With INT4 and an odd ``C_OUT`` the high nibble of the last byte is written as zero. With pooling, pooled pixel (py, px) is written at the same formula with (py, px) in place of (oy, ox).
 
@@ -506,7 +506,7 @@ The parameter table starts at ``PARAM_BASE`` with a 32-byte header, followed by 
    * - entry 8
      - ``SHIFT`` [5:0]
 
-The header is read only when ``RES_EN`` is set. ``RES_BASE``, ``RES_PITCH`` and ``RES_ROW_PITCH`` must be multiples of 8, and their low three bits are ignored. The residual tensor is INT8, channel-last, with pixel (oy, ox) at ``RES_BASE + oy * RES_ROW_PITCH + ox * RES_PITCH``.
+The header is read only when ``RES_EN`` is set. ``RES_BASE``, ``RES_PITCH`` and ``RES_ROW_PITCH`` must be multiples of 8, and their low three bits are ignored. The residual tensor is INT8, channel-last, ``OUT_H`` by ``OUT_W`` pixels of ``C_OUT`` channels, with pixel (oy, ox) at ``RES_BASE + oy * RES_ROW_PITCH + ox * RES_PITCH``. It is added before pooling.
 
 Arithmetic
 ----------

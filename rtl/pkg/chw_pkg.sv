@@ -30,12 +30,9 @@ package chw_pkg;
   localparam int SPAD_ROW_W = 13;
   localparam int SPAD_BANK_W = 4;
   localparam int SPAD_WORDS = SPAD_BANKS * SPAD_ROWS;
-  // Read by testbenches only
-  /* verilator lint_off UNUSEDPARAM */
   // Capacity and table sizes are part of the specification even where no unit reads them
   /* verilator lint_off UNUSEDPARAM */
   localparam int SPAD_BYTES = SPAD_WORDS * 8;
-  /* verilator lint_on UNUSEDPARAM */
   /* verilator lint_on UNUSEDPARAM */
   localparam int SPAD_RD_LATENCY = 6;
   localparam int SPAD_INIT_CYCLES = SPAD_ROWS;
@@ -65,11 +62,8 @@ package chw_pkg;
 
   // Parameter table in the scratchpad
   localparam int PARAM_HEADER_BYTES = 32;
-  // Read by testbenches only
-  /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off UNUSEDPARAM */
   localparam int PARAM_ENTRY_BYTES = 16;
-  /* verilator lint_on UNUSEDPARAM */
   /* verilator lint_on UNUSEDPARAM */
 
   typedef enum logic [1:0] {
@@ -104,8 +98,7 @@ package chw_pkg;
     STATUS_DESC_ERROR  = 4'd3,
     STATUS_MISMATCH    = 4'd4,
     STATUS_SELFTEST    = 4'd5,
-    STATUS_RANGE_ERROR = 4'd6,
-    STATUS_FLUSHED     = 4'd7
+    STATUS_RANGE_ERROR = 4'd6
   } status_e;
 
   // Scratchpad lane request and response
