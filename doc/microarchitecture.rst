@@ -156,7 +156,7 @@ A load never lands on a result still in transit as long as the last operands of 
    * - First pixel of a PERF tile at the output, post-processing ready and the tag present
      - D + N/2 + 5
 
-The checker finds a tile by a vote of three drain lanes that belong to three different activation chains, so that an upset on one chain can neither start a tile nor hide one. The vote needs two live lanes, which holds in TRIPLE and in any tile with two or more pixels. For a one-pixel PERF or DUAL tile only PEs (0, 0) and (0, 1) finish, and both must report. Row steps of a tile are taken at fixed offsets from the start, whatever their valid bits.
+The checker finds a tile by a vote of three drain lanes that belong to three different activation chains, so that an upset on one chain can neither start a tile nor hide one. The vote needs two live lanes. The feeder drives the control flags on every activation chain lane of the mode's geometry for every operand, rows at or beyond ``tag.pixels`` included, and leaves only the idle lanes of TRIPLE quads low. PEs (0, 0), (0, 1) and (1, 0) therefore finish in every tile, one-pixel tiles included, and the vote has three live lanes. Any other source of drain results must keep these three lanes live too. With row 1 idle, a one-pixel PERF or DUAL tile would have only two live lanes, one upset could hide it, and its tag would be paired with the next tile's results. Row steps of a tile are taken at fixed offsets from the start, whatever their valid bits.
 
 Each column pair compares its copies as they leave the array, before any register shared between copies. Two results are equal when both valid bits are low, or both are high with equal data. DUAL compares PE (i, 2c) with PE (i, 2c+1). TRIPLE compares the three copies pairwise, counts an output where exactly one pair is equal as corrected, and an output where no pair is equal as mismatched. The checker compares every output of the mode's geometry, including pixels at or above ``tag.pixels`` and channels at or above ``tag.channels``, because the copies of an unused output are fed identical operands as well. The compare flags are delayed per column pair so that one row step lines up, and the first mismatching output of the first row with a mismatch and the count of further ones in that row are kept for the tile. In DUAL, pixel 2k is judged before pixel 2k + 1.
 
@@ -196,7 +196,7 @@ Taking a rise
 
 A rise needs no drain and no flush. The sequencer re-tiles from its issue cursor in the cycle in which it sees the higher mode, as described in "Re-tiling and rewind". Tiles that the feeder has already taken keep their own mode. The feeder routes each tile's fetch lanes to chain lanes by the mode in that tile's tag, so the old tile's last operands and the new tile's first operands can follow each other through the chain lanes and skew lines without a gap. The drain checker groups copies by the mode in each tile's tag, so every tile is compared or voted in the mode it was fed in. For this reason the command processor has no separate quiesce, drain, regroup or resume states, and the feeder's skew flush stays unused.
 
-From a rise of ``i_rad_alert`` at the top level, the tile mode rises after 4 cycles: 2 in the synchronizer, 1 for the alert level and 1 for the tile mode. The sequencer regenerates its next tile in the new mode at once, and the feeder takes it at the end of the tile it is feeding. The target is one tile time plus 100 cycles. In the top-level modes test (24x24 output pixels, 32 to 64 channels, 3x3 kernel) with a probe bound into ``chw_top``, the first TRIPLE tile was taken 83 cycles after the alert rose, with a tile interval of 217 cycles. That is a single measurement at one alert time.
+From a rise of ``i_rad_alert`` at the top level, the tile mode rises after 4 cycles: 2 in the synchronizer, 1 for the alert level and 1 for the tile mode. The sequencer regenerates its next tile in the new mode at once, and the feeder takes it at the end of the tile it is feeding. The target is one tile time plus 100 cycles. A probe bound into ``chw_top`` raised the alert at random times inside layers of the top-level modes, random layer, kernel sweep and pooling tests. Over six alerts the first TRIPLE tile was taken 23 to 106 cycles after the alert rose, against tile intervals of 32 to 217 cycles, so every sample was at least 101 cycles inside the target. An alert that comes after the layer's last tile has been issued is taken by the next layer and is not part of this figure.
 
 Layer replay
 ~~~~~~~~~~~~

@@ -36,10 +36,7 @@ module chw_cmd
     input  mode_e        i_floor_mode,
     input  mode_e        i_alert_mode,
     input  logic  [31:0] i_alert_holdoff,
-    // Read by the mode state machine, which needs a tile boundary from the sequencer
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         i_layer_replay,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         i_rad_alert,
     output mode_e        o_eff_mode,
 
@@ -77,7 +74,15 @@ module chw_cmd
     input  logic       i_layer_done,
     input  logic       i_compute_idle,
     input  logic       i_compute_poison,
-    input  ecc_event_t i_ecc_event
+    // Corrected reads are counted by the control interface
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ecc_event_t i_ecc_event,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Recovery requests from the drain checker
+    input logic  i_escalate,
+    input mode_e i_escalate_mode,
+    input logic  i_uncorrectable
 );
 
   localparam int SLOT_W = (DESC_SLOTS > 1) ? $clog2(DESC_SLOTS) : 1;
@@ -97,11 +102,13 @@ module chw_cmd
     JOB_HALT
   } job_state_e;
 
-  // Layer run state. The mode change states join these once the sequencer reports tile boundaries.
+  // Layer run state. LAYER_RESTART aborts the compute units and starts the layer again after a
+  // mode rise under CTRL.LAYER_REPLAY.
   typedef enum logic [1:0] {
     LAYER_IDLE,
     LAYER_RUN,
-    LAYER_CANCEL
+    LAYER_CANCEL,
+    LAYER_RESTART
   } layer_state_e;
 
   // Job
@@ -148,7 +155,9 @@ module chw_cmd
   logic                                layer_start_r;
   logic                                layer_abort_r;
   logic         [    DESC_COUNT_W-1:0] layer_idx_r;
+  logic                                layer_start_evt_r;
   mode_e                               tile_mode_r;
+  mode_e                               fault_level_r;
 
   // Abort record and completion
   status_e                             abort_status_r;
@@ -175,6 +184,10 @@ module chw_cmd
   // Per-cycle decisions
   logic                                job_take;
   logic                                fetch_take;
+  // The top bit is needed only with eight descriptor slots
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [                 4:0] fetch_beats;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                fetch_load;
   logic         [      SLOT_CNT_W-1:0] slots_free;
   logic         [          PAGE_W-1:0] page_left;
@@ -204,7 +217,15 @@ module chw_cmd
   logic                                abort_drained;
   mode_e                               floor_mode;
   mode_e                               alert_mode;
+  mode_e                               escalate_mode;
+  mode_e                               escalate_level;
   logic                                alert_on;
+  logic                                layer_active;
+  mode_e                               level_mode;
+  mode_e                               layer_level;
+  mode_e                               run_mode;
+  logic                                mode_rise;
+  logic                                replay_take;
 
   // Limit a mode to what the build has
   function automatic mode_e build_mode(input mode_e mode);
@@ -214,8 +235,9 @@ module chw_cmd
     return mode;
   endfunction
 
-  assign floor_mode = build_mode(i_floor_mode);
-  assign alert_mode = build_mode(i_alert_mode);
+  assign floor_mode    = build_mode(i_floor_mode);
+  assign alert_mode    = build_mode(i_alert_mode);
+  assign escalate_mode = build_mode(i_escalate_mode);
 
   // Take a job
   assign o_job_ready = (job_state_r == JOB_IDLE) && i_enable && i_spad_init_done && !i_stop;
@@ -238,6 +260,7 @@ module chw_cmd
   assign fetch_load = (job_state_r == JOB_RUN) && !abort_any && !i_stop && !fetch_valid_r
                       && (fetch_left_r != '0) && (slots_free != '0);
   assign fetch_take = fetch_valid_r && i_fetch_ready;
+  assign fetch_beats = {1'b0, fetch_req_r.beats_m1} + 5'd1;
 
   // Fetch request
   always_ff @(posedge i_clk) begin
@@ -263,7 +286,7 @@ module chw_cmd
         fetch_valid_r   <= 1'b0;
         fetch_started_r <= 1'b1;
       end
-      beats_out_r <= beats_out_r + (fetch_take ? BEAT_CNT_W'(fetch_req_r.beats_m1) + 1'b1 : '0)
+      beats_out_r <= beats_out_r + (fetch_take ? BEAT_CNT_W'(fetch_beats) : '0)
           - BEAT_CNT_W'(i_fetch_beat_valid);
     end
   end
@@ -423,21 +446,42 @@ module chw_cmd
 
   // Layer run
   assign layer_done_take = (layer_state_r == LAYER_RUN) && i_layer_done;
+  assign layer_active = (layer_state_r == LAYER_RUN) || (layer_state_r == LAYER_RESTART);
+
+  // Raise the tile mode as soon as the effective mode of the running layer rises
+  // The sequencer re-tiles from its issue cursor on the rise. Issued tiles finish in their own mode,
+  // which the feeder and the checker read from each tag, so nothing is drained or flushed first.
+  // The escalation of a second failure reaches the sequencer in the cycle of its rewind, so
+  // that the replay is generated in the new mode.
+  assign escalate_level = (layer_active && i_escalate) ? escalate_mode : MODE_PERF;
+  assign level_mode = mode_max(mode_max(floor_mode, alert_level_r), layer_cfg_r.min_mode);
+  assign run_mode = mode_max(level_mode, mode_max(fault_level_r, escalate_level));
+  assign mode_rise = layer_active && (run_mode > tile_mode_r);
+  assign replay_take = (layer_state_r == LAYER_RUN) && mode_rise && i_layer_replay && !i_layer_done
+                       && (job_state_r == JOB_RUN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      layer_state_r <= LAYER_IDLE;
-      layer_start_r <= 1'b0;
-      layer_abort_r <= 1'b0;
-      tile_mode_r   <= MODE_PERF;
+      layer_state_r     <= LAYER_IDLE;
+      layer_start_r     <= 1'b0;
+      layer_start_evt_r <= 1'b0;
+      layer_abort_r     <= 1'b0;
+      tile_mode_r       <= MODE_PERF;
+      fault_level_r     <= MODE_PERF;
     end else begin
-      layer_start_r <= start_layer;
-      layer_abort_r <= 1'b0;
+      layer_start_r     <= start_layer;
+      layer_start_evt_r <= start_layer;
+      layer_abort_r     <= 1'b0;
+      if (mode_rise) begin
+        tile_mode_r <= run_mode;
+      end
+      fault_level_r <= mode_max(fault_level_r, escalate_level);
       case (layer_state_r)
         LAYER_IDLE: begin
           if (start_layer) begin
             layer_state_r <= LAYER_RUN;
             tile_mode_r   <= mode_max(mode_max(floor_mode, alert_level_r), dec_layer_r.min_mode);
+            fault_level_r <= MODE_PERF;
           end
         end
         LAYER_RUN: begin
@@ -446,12 +490,26 @@ module chw_cmd
           end else if (job_state_r == JOB_ABORT) begin
             layer_state_r <= LAYER_CANCEL;
             layer_abort_r <= 1'b1;
+          end else if (replay_take) begin
+            layer_state_r <= LAYER_RESTART;
+            layer_abort_r <= 1'b1;
           end
         end
         // Sample idle only after the units have seen the abort pulse
         LAYER_CANCEL: begin
           if (!layer_abort_r && i_compute_idle) begin
             layer_state_r <= LAYER_IDLE;
+          end
+        end
+        // Start the same layer again from its first tile once the compute units are empty
+        LAYER_RESTART: begin
+          if (!layer_abort_r && i_compute_idle) begin
+            if (job_state_r == JOB_RUN) begin
+              layer_state_r <= LAYER_RUN;
+              layer_start_r <= 1'b1;
+            end else begin
+              layer_state_r <= LAYER_IDLE;
+            end
           end
         end
         default: layer_state_r <= LAYER_IDLE;
@@ -502,6 +560,10 @@ module chw_cmd
       abort_status = STATUS_RANGE_ERROR;
       abort_idx    = run_idx;
       abort_addr   = AXI_ADDR_W'({i_ecc_event.addr, 3'b000});
+    end else if (i_uncorrectable && (layer_state_r != LAYER_IDLE)) begin
+      abort_status = STATUS_MISMATCH;
+      abort_idx    = run_idx;
+      abort_addr   = '0;
     end else if (i_fetch_beat_valid && i_fetch_beat_error) begin
       abort_status = STATUS_BUS_ERROR;
       abort_idx    = fill_idx_r;
@@ -586,6 +648,14 @@ module chw_cmd
     end
   end
 
+  // Show the minimum mode and fault level of the running layer in the effective mode
+  always_comb begin
+    layer_level = MODE_PERF;
+    if (layer_state_r != LAYER_IDLE) begin
+      layer_level = mode_max(layer_cfg_r.min_mode, fault_level_r);
+    end
+  end
+
   // Alert level holds for the hold-off after the alert falls
   assign alert_on = i_rad_alert || (alert_left_r != '0);
 
@@ -602,12 +672,7 @@ module chw_cmd
         alert_left_r <= alert_left_r - 1'b1;
       end
       alert_level_r <= alert_on ? alert_mode : MODE_PERF;
-      eff_mode_r <= mode_max(
-          mode_max(
-              floor_mode, alert_level_r
-          ),
-          (layer_state_r != LAYER_IDLE) ? layer_cfg_r.min_mode : MODE_PERF
-      );
+      eff_mode_r <= mode_max(mode_max(floor_mode, alert_level_r), layer_level);
       idle_r        <= i_dma_idle && i_compute_idle && (beats_out_r == '0) && (layer_state_r == LAYER_IDLE)
                        && !fetch_take && !(xfer_valid_r && i_xfer_ready);
     end
@@ -620,7 +685,7 @@ module chw_cmd
   assign o_halted          = (job_state_r == JOB_HALT);
   assign o_eff_mode        = eff_mode_r;
   assign o_job_start       = fetch_take && !fetch_started_r;
-  assign o_layer_start_evt = layer_start_r;
+  assign o_layer_start_evt = layer_start_evt_r;
   assign o_layer_end_evt   = layer_done_take;
   assign o_fetch_valid     = fetch_valid_r;
   assign o_fetch           = fetch_req_r;
@@ -630,7 +695,7 @@ module chw_cmd
   assign o_layer_cfg       = layer_cfg_r;
   assign o_layer_start     = layer_start_r;
   assign o_layer_abort     = layer_abort_r;
-  assign o_tile_mode       = tile_mode_r;
+  assign o_tile_mode       = mode_max(tile_mode_r, escalate_level);
 
 `ifndef SYNTHESIS
   localparam int MAX_FETCH_DESCS = 16 / BEATS_PER_DESC;
@@ -665,7 +730,7 @@ module chw_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_used_r <= SLOT_CNT_W'(DESC_SLOTS));
   a_beats_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(beats_out_r) <= 32'(BEATS_PER_DESC) * 32'(slots_used_r));
+    32'(beats_out_r) <= BEATS_PER_DESC * 32'(slots_used_r));
 
   // Transfers
   a_xfer_stable :
@@ -685,8 +750,15 @@ module chw_cmd
       layer_state_r != LAYER_IDLE
   ) |-> $stable(
       o_layer_cfg
-  ) && $stable(
-      o_tile_mode
+  ) && (tile_mode_r >= $past(
+      tile_mode_r
+  )));
+  a_tile_mode_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) layer_active |-> o_tile_mode >= tile_mode_r);
+  a_restart_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_layer_start && !o_layer_start_evt |-> $past(
+      layer_state_r == LAYER_RESTART && i_compute_idle
   ));
   a_layer_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -696,7 +768,7 @@ module chw_cmd
     start_layer |-> (layer_state_r == LAYER_IDLE));
   a_abort_in_layer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_layer_abort |-> (layer_state_r == LAYER_CANCEL));
+    o_layer_abort |-> (layer_state_r == LAYER_CANCEL) || (layer_state_r == LAYER_RESTART));
 
   // Jobs
   a_job_count :

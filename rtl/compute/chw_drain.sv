@@ -33,102 +33,129 @@ module chw_drain
 
     // Mismatch events
     output logic         o_fault_valid,
-    output fault_event_t o_fault
+    output fault_event_t o_fault,
+
+    // Recovery actions and counts
+    output logic                     o_replay,
+    output logic                     o_escalate,
+    output mode_e                    o_escalate_mode,
+    output logic                     o_uncorrectable,
+    output logic  [VOTE_COUNT_W-1:0] o_vote_corrected
 );
 
   localparam int GROUPS = N / 2;
   localparam int ROW_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int ADDR_W = SLOT_W + ROW_W;
   localparam int ATTEMPT_W = 2;
+  localparam int HALF = N / 2;
   localparam int ECC_COUNT_W = 16;
   localparam int FLUSH_CYCLES = 3 * N + 8;
   localparam int FLUSH_W = $clog2(FLUSH_CYCLES + 1);
 
   // Slot table
-  logic         [ HOLD_SLOTS-1:0]                           has_tag_r;
-  tile_tag_t    [ HOLD_SLOTS-1:0]                           tag_r;
-  logic         [ HOLD_SLOTS-1:0]                           started_r;
-  logic         [ HOLD_SLOTS-1:0]                           filled_r;
-  tile_check_t  [ HOLD_SLOTS-1:0]                           check_r;
-  slot_state_e  [ HOLD_SLOTS-1:0]                           state_r;
-  logic         [ HOLD_SLOTS-1:0]                           discard_r;
-  logic         [ HOLD_SLOTS-1:0]                           read_done_r;
-  logic         [ HOLD_SLOTS-1:0]                           sent_r;
-  logic         [ HOLD_SLOTS-1:0]                           occupied;
+  logic         [  HOLD_SLOTS-1:0]                           has_tag_r;
+  tile_tag_t    [  HOLD_SLOTS-1:0]                           tag_r;
+  logic         [  HOLD_SLOTS-1:0]                           started_r;
+  logic         [  HOLD_SLOTS-1:0]                           filled_r;
+  tile_check_t  [  HOLD_SLOTS-1:0]                           check_r;
+  slot_state_e  [  HOLD_SLOTS-1:0]                           state_r;
+  logic         [  HOLD_SLOTS-1:0]                           discard_r;
+  logic         [  HOLD_SLOTS-1:0]                           read_done_r;
+  logic         [  HOLD_SLOTS-1:0]                           sent_r;
+  logic         [  HOLD_SLOTS-1:0]                           occupied;
 
   // Ring pointers in tile order
-  logic         [     SLOT_W-1:0]                           tag_ptr_r;
-  logic         [     SLOT_W-1:0]                           fill_ptr_r;
-  logic         [     SLOT_W-1:0]                           decide_ptr_r;
-  logic         [     SLOT_W-1:0]                           read_ptr_r;
-  logic         [     SLOT_W-1:0]                           release_ptr_r;
+  logic         [      SLOT_W-1:0]                           tag_ptr_r;
+  logic         [      SLOT_W-1:0]                           fill_ptr_r;
+  logic         [      SLOT_W-1:0]                           decide_ptr_r;
+  logic         [      SLOT_W-1:0]                           read_ptr_r;
+  logic         [      SLOT_W-1:0]                           release_ptr_r;
 
   // Fill side
-  logic                                                     start;
-  logic         [     GROUPS-1:0]                           wr_en;
-  logic         [     GROUPS-1:0][   ADDR_W-1:0]            wr_addr;
-  logic         [          N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] wr_data;
-  logic                                                     rows_valid;
-  logic         [     SLOT_W-1:0]                           rows_slot;
-  logic         [        ROW_W:0]                           rows_count;
-  logic         [     SLOT_W-1:0]                           rows_slot_r;
-  logic         [        ROW_W:0]                           rows_count_r;
-  logic                                                     filled;
-  logic         [     SLOT_W-1:0]                           filled_slot;
-  tile_check_t                                              filled_check;
+  logic                                                      start;
+  logic         [      GROUPS-1:0]                           wr_en;
+  logic         [      GROUPS-1:0][   ADDR_W-1:0]            wr_addr;
+  logic         [           N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] wr_data;
+  logic                                                      rows_valid;
+  logic         [      SLOT_W-1:0]                           rows_slot;
+  logic         [         ROW_W:0]                           rows_count;
+  logic         [      SLOT_W-1:0]                           rows_slot_r;
+  logic         [         ROW_W:0]                           rows_count_r;
+  logic                                                      filled;
+  logic         [      SLOT_W-1:0]                           filled_slot;
+  tile_check_t                                               filled_check;
 
   // Read side
-  logic                                                     rd_en;
-  logic         [     ADDR_W-1:0]                           rd_addr;
-  logic         [          N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] rd_data;
-  logic         [          N-1:0]                           rd_corrected;
-  logic         [          N-1:0]                           rd_uncorrectable;
-  logic                                                     read_tile_valid;
-  logic                                                     read_skip;
-  logic         [        ROW_W:0]                           read_rows;
-  logic                                                     read_tile_done;
-  logic                                                     out_empty;
-  logic                                                     sent;
-  logic         [     SLOT_W-1:0]                           sent_slot;
-  logic                                                     ecc_corrected;
-  logic                                                     ecc_uncorrectable;
+  logic                                                      rd_en;
+  logic         [      ADDR_W-1:0]                           rd_addr;
+  logic         [           N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] rd_data;
+  logic         [           N-1:0]                           rd_corrected;
+  logic         [           N-1:0]                           rd_uncorrectable;
+  logic                                                      read_tile_valid;
+  logic                                                      read_skip;
+  logic         [         ROW_W:0]                           read_rows;
+  logic                                                      read_tile_done;
+  logic                                                      out_empty;
+  logic                                                      sent;
+  logic         [      SLOT_W-1:0]                           sent_slot;
+  logic                                                      ecc_corrected;
+  logic                                                      ecc_uncorrectable;
 
   // Verdict
-  logic         [    EPOCH_W-1:0]                           head_epoch;
-  mode_e                                                    head_mode;
-  logic         [      SEQ_W-1:0]                           head_seq;
-  logic         [            5:0]                           head_pixels;
-  logic                                                     head_parity;
-  tile_check_t                                              head_check;
-  logic                                                     head_ready;
-  logic                                                     head_older;
-  logic                                                     head_redundant;
-  miss_t                                                    head_miss;
-  logic                                                     decide;
-  logic                                                     commit;
-  logic                                                     drop;
-  logic                                                     mismatch;
-  logic                                                     release_slot;
-  logic         [    EPOCH_W-1:0]                           epoch_r;
-  logic                                                     rewound_r;
-  logic         [  ATTEMPT_W-1:0]                           attempt_r;
-  logic         [ECC_COUNT_W-1:0]                           votes_corrected_r;
-  logic         [ECC_COUNT_W-1:0]                           hold_corrected_r;
-  logic         [ECC_COUNT_W-1:0]                           hold_uncorrectable_r;
+  logic         [     EPOCH_W-1:0]                           head_epoch;
+  mode_e                                                     head_mode;
+  logic         [       SEQ_W-1:0]                           head_seq;
+  logic         [             5:0]                           head_pixels;
+  logic                                                      head_parity;
+  tile_check_t                                               head_check;
+  logic                                                      head_ready;
+  logic                                                      head_older;
+  logic                                                      head_redundant;
+  miss_t                                                     head_miss;
+  logic                                                      decide;
+  logic                                                      commit;
+  logic                                                      drop;
+  logic                                                      mismatch;
+  logic                                                      release_slot;
+  logic         [     EPOCH_W-1:0]                           epoch_r;
+  logic                                                      rewound_r;
+  logic         [   ATTEMPT_W-1:0]                           attempt_r;
+  logic         [   ATTEMPT_W-1:0]                           attempt_nxt;
+  logic                                                      track_r;
+  logic         [       PIX_W-1:0]                           track_pixel_r;
+  logic         [       PIX_W-1:0]                           track_pixel_hi_r;
+  logic         [        CH_W-1:0]                           track_band_r;
+  logic         [        CH_W-1:0]                           track_band_hi_r;
+  logic         [             3:0]                           track_left_r;
+  logic         [             3:0]                           track_cover;
+  logic         [             1:0]                           head_pixel_cover;
+  logic         [             1:0]                           head_band_cover;
+  logic                                                      head_in_track;
+  logic                                                      replay;
+  logic                                                      escalate;
+  logic                                                      uncorrectable;
+  mode_e                                                     escalate_mode;
+  logic         [ ECC_COUNT_W-1:0]                           votes_corrected_r;
+  logic         [ ECC_COUNT_W-1:0]                           hold_corrected_r;
+  logic         [ ECC_COUNT_W-1:0]                           hold_uncorrectable_r;
 
   // Abort flush and sweep
-  logic         [    FLUSH_W-1:0]                           flush_r;
-  logic                                                     aborting;
-  logic                                                     sweep_r;
-  logic                                                     sweep_slot;
+  logic         [     FLUSH_W-1:0]                           flush_r;
+  logic                                                      aborting;
+  logic                                                      sweep_r;
+  logic                                                      sweep_slot;
 
   // Registered outputs
-  logic                                                     credit_r;
-  logic                                                     retire_r;
-  logic                                                     rewind_r;
-  logic                                                     fault_valid_r;
-  fault_event_t                                             fault_nxt;
-  logic                                                     idle_r;
+  logic                                                      credit_r;
+  logic                                                      retire_r;
+  logic                                                      rewind_r;
+  logic                                                      escalate_r;
+  mode_e                                                     escalate_mode_r;
+  logic                                                      uncorrectable_r;
+  logic         [VOTE_COUNT_W-1:0]                           vote_corrected_r;
+  logic                                                      fault_valid_r;
+  fault_event_t                                              fault_nxt;
+  logic                                                      idle_r;
 
   // Advance a slot pointer around the ring
   function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
@@ -261,25 +288,90 @@ module chw_drain
     end
   end
 
-  // Follow the sequencer's epoch and count attempts at the retire position
-  // The attempt count is kept for the recovery rules. Escalation and the uncorrectable report
-  // have no port yet, so the count only clears on retire and abort.
+  // Find which quarters of the tracked position the head tile covers
+  // Replays start at the failing tile and step by half an array in a narrower mode, so a quarter
+  // is covered by a tile that starts on it or by a wider tile that starts on the lower quarter.
+  always_comb begin
+    head_pixel_cover[0] = (tag_r[decide_ptr_r].pixel_base == track_pixel_r) && (head_pixels != '0);
+    head_pixel_cover[1] = (tag_r[decide_ptr_r].pixel_base == track_pixel_hi_r)
+                       || (head_pixel_cover[0] && head_pixels > 6'(HALF));
+    head_band_cover[0] = (tag_r[decide_ptr_r].band_base == track_band_r);
+    head_band_cover[1]  = (tag_r[decide_ptr_r].band_base == track_band_hi_r)
+                       || (head_band_cover[0] && tag_r[decide_ptr_r].band_width > 6'(HALF));
+    for (int q = 0; q < 4; q++) begin
+      track_cover[q] = head_pixel_cover[q/2] && head_band_cover[q%2];
+    end
+  end
+
+  assign head_in_track = track_r && (|track_cover);
+
+  // Choose the recovery action from the attempts at the failing position
+  // The first failure replays the tile, the second escalates one level and replays, and the
+  // third is uncorrectable. A PERF tile fails only by parity and escalates to DUAL.
+  assign attempt_nxt   = head_in_track ? ((attempt_r == '1) ? attempt_r : attempt_r + 1'b1)
+                                       : ATTEMPT_W'(1);
+  assign replay = mismatch && (attempt_nxt != ATTEMPT_W'(3));
+  assign escalate = mismatch && (attempt_nxt == ATTEMPT_W'(2)) && (head_mode != escalate_mode);
+  assign uncorrectable = mismatch && (attempt_nxt == ATTEMPT_W'(3));
+  assign escalate_mode = (head_mode == MODE_PERF) ? MODE_DUAL
+                       : ENABLE_TRIPLE ? MODE_TRIPLE : MODE_DUAL;
+
+  // Follow the sequencer's epoch
+  // An uncorrectable tile moves the expected epoch on without a rewind, so that every later tile
+  // of the layer is dropped until the abort.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       epoch_r   <= '0;
       rewound_r <= 1'b0;
-      attempt_r <= '0;
     end else if (i_abort) begin
       rewound_r <= 1'b0;
-      attempt_r <= '0;
     end else if (commit) begin
       epoch_r   <= head_epoch;
       rewound_r <= 1'b0;
-      attempt_r <= '0;
     end else if (mismatch) begin
       epoch_r   <= head_epoch + 1'b1;
       rewound_r <= 1'b1;
-      attempt_r <= (attempt_r == '1) ? attempt_r : attempt_r + 1'b1;
+    end
+  end
+
+  // Count attempts at the failing position until all of its pixels and channels have retired
+  // The position is the pixel and channel range of the failing tile, split in quarters. A
+  // failure outside the tracked position starts a new one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_r      <= 1'b0;
+      track_left_r <= '0;
+      attempt_r    <= '0;
+    end else if (i_abort) begin
+      track_r      <= 1'b0;
+      track_left_r <= '0;
+      attempt_r    <= '0;
+    end else if (mismatch) begin
+      track_r   <= 1'b1;
+      attempt_r <= attempt_nxt;
+      if (!head_in_track) begin
+        track_left_r <= {
+          (head_pixels > 6'(HALF)) && (tag_r[decide_ptr_r].channels > 6'(HALF)),
+          head_pixels > 6'(HALF),
+          tag_r[decide_ptr_r].channels > 6'(HALF),
+          1'b1
+        };
+      end
+    end else if (commit && track_r) begin
+      track_left_r <= track_left_r & ~track_cover;
+      if ((track_left_r & ~track_cover) == '0) begin
+        track_r   <= 1'b0;
+        attempt_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mismatch && !head_in_track) begin
+      track_pixel_r    <= tag_r[decide_ptr_r].pixel_base;
+      track_pixel_hi_r <= tag_r[decide_ptr_r].pixel_base + PIX_W'(HALF);
+      track_band_r     <= tag_r[decide_ptr_r].band_base;
+      track_band_hi_r  <= tag_r[decide_ptr_r].band_base + CH_W'(HALF);
     end
   end
 
@@ -437,17 +529,26 @@ module chw_drain
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credit_r      <= 1'b0;
-      retire_r      <= 1'b0;
-      rewind_r      <= 1'b0;
-      fault_valid_r <= 1'b0;
-      idle_r        <= 1'b0;
+      credit_r         <= 1'b0;
+      retire_r         <= 1'b0;
+      rewind_r         <= 1'b0;
+      escalate_r       <= 1'b0;
+      escalate_mode_r  <= MODE_PERF;
+      uncorrectable_r  <= 1'b0;
+      vote_corrected_r <= '0;
+      fault_valid_r    <= 1'b0;
+      idle_r           <= 1'b0;
     end else begin
-      credit_r      <= release_slot;
-      retire_r      <= commit;
-      rewind_r      <= mismatch;
+      credit_r <= release_slot;
+      retire_r <= commit;
+      rewind_r <= replay;
+      escalate_r <= escalate;
+      escalate_mode_r <= escalate_mode;
+      uncorrectable_r <= uncorrectable;
+      vote_corrected_r <= (commit && ENABLE_TRIPLE && head_mode == MODE_TRIPLE)
+                          ? head_check.corrected : '0;
       fault_valid_r <= mismatch;
-      idle_r        <= !(|occupied) && out_empty && !start && !aborting && !sweep_r;
+      idle_r <= !(|occupied) && out_empty && !start && !aborting && !sweep_r;
     end
   end
 
@@ -455,14 +556,19 @@ module chw_drain
     o_fault <= fault_nxt;
   end
 
-  assign o_credit_return = credit_r;
-  assign o_retire        = retire_r;
-  assign o_rewind        = rewind_r;
-  assign o_fault_valid   = fault_valid_r;
-  assign o_idle          = idle_r;
+  assign o_credit_return  = credit_r;
+  assign o_retire         = retire_r;
+  assign o_rewind         = rewind_r;
+  assign o_replay         = rewind_r;
+  assign o_escalate       = escalate_r;
+  assign o_escalate_mode  = escalate_mode_r;
+  assign o_uncorrectable  = uncorrectable_r;
+  assign o_vote_corrected = vote_corrected_r;
+  assign o_fault_valid    = fault_valid_r;
+  assign o_idle           = idle_r;
 
   // Count votes that corrected a copy and hold buffer errors
-  // These counters have no port yet. They are kept for the safety unit and read by the testbench.
+  // The hold buffer counts have no port yet. The testbench reads them and the vote count.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       votes_corrected_r    <= '0;
@@ -517,6 +623,12 @@ module chw_drain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({commit, drop, mismatch}));
   a_events_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_retire, o_rewind}));
+  a_escalate_with_rewind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_escalate |-> o_rewind);
+  a_uncorrectable_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_uncorrectable |-> !o_rewind && o_fault_valid);
+  a_escalate_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) escalate |-> escalate_mode > head_mode);
 `endif
 
 endmodule

@@ -42,18 +42,37 @@ module chw_pe
   logic          [ ACC_W-1:0] drain_data_r;
 
   // Register operands and flags
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctrl_r <= '0;
-    end else begin
-      ctrl_r <= i_act.ctrl;
-    end
-  end
+  // Copies of one output on different chains carry the same bytes and flags, so each hop is a
+  // register that synthesis keeps apart. The operand bytes need no reset.
+  chw_keep_reg #(
+      .WIDTH($bits(operand_ctrl_t))
+  ) u_ctrl_hop (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (i_act.ctrl),
+      .o_q    (ctrl_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    act_r <= i_act.data;
-    wgt_r <= i_wgt;
-  end
+  chw_keep_reg #(
+      .WIDTH(8)
+  ) u_act_hop (
+      .i_clk  (i_clk),
+      .i_rst_n(1'b1),
+      .i_en   (1'b1),
+      .i_d    (i_act.data),
+      .o_q    (act_r)
+  );
+
+  chw_keep_reg #(
+      .WIDTH(8)
+  ) u_wgt_hop (
+      .i_clk  (i_clk),
+      .i_rst_n(1'b1),
+      .i_en   (1'b1),
+      .i_d    (i_wgt),
+      .o_q    (wgt_r)
+  );
 
   assign o_act.ctrl = ctrl_r;
   assign o_act.data = act_r;

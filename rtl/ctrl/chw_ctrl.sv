@@ -84,7 +84,13 @@ module chw_ctrl
     input fault_event_t i_fault,
     input logic         i_job_start,
     input logic         i_layer_start,
-    input logic         i_layer_end
+    input logic         i_layer_end,
+
+    // Recovery events from the drain checker
+    input logic [VOTE_COUNT_W-1:0] i_vote_corrected,
+    input logic                    i_replay,
+    input logic                    i_escalate,
+    input logic                    i_uncorrectable_tile
 );
 
   // Register word offsets (byte offset / 4)
@@ -118,15 +124,19 @@ module chw_ctrl
   localparam logic [31:0] BLOCK_ID = 32'h4348_5731;
   localparam logic [31:0] HOLDOFF_RESET = 32'h0001_0000;
 
-  // Counter indices, in register order from CNT_ECC_CORR. Indices 3 to 7 (vote corrections, replays,
-  // escalations, uncorrectable tiles, self-test failures) have no source yet and stay at zero.
+  // Counter indices, in register order from CNT_ECC_CORR. Index 7 (self-test failures) has no
+  // source yet and stays at zero.
   localparam int CNT_ECC_CORR = 0;
   localparam int CNT_ECC_UNCORR = 1;
   localparam int CNT_MISMATCH = 2;
+  localparam int CNT_VOTE_CORR = 3;
+  localparam int CNT_REPLAY = 4;
+  localparam int CNT_ESCALATE = 5;
+  localparam int CNT_UNCORR_TILE = 6;
   localparam int CNT_QUEUE_REFUSED = 8;
   localparam int CNT_FAULT_DROPPED = 9;
   localparam int NUM_CNT = 10;
-  localparam int CNT_INC_W = 7;
+  localparam int CNT_INC_W = VOTE_COUNT_W;
 
   // Interrupt bits
   localparam int IRQ_JOB_DONE = 0;
@@ -496,6 +506,10 @@ module chw_ctrl
     cnt_inc[CNT_ECC_CORR]      = CNT_INC_W'(i_ecc_event.corrected);
     cnt_inc[CNT_ECC_UNCORR]    = CNT_INC_W'(i_ecc_event.uncorrectable);
     cnt_inc[CNT_MISMATCH]      = i_fault_valid ? CNT_INC_W'(i_fault.extra) + 1'b1 : '0;
+    cnt_inc[CNT_VOTE_CORR]     = i_vote_corrected;
+    cnt_inc[CNT_REPLAY]        = CNT_INC_W'(i_replay);
+    cnt_inc[CNT_ESCALATE]      = CNT_INC_W'(i_escalate);
+    cnt_inc[CNT_UNCORR_TILE]   = CNT_INC_W'(i_uncorrectable_tile);
     cnt_inc[CNT_QUEUE_REFUSED] = CNT_INC_W'(push_refused);
     cnt_inc[CNT_FAULT_DROPPED] = CNT_INC_W'(fault_dropped);
   end
@@ -533,8 +547,8 @@ module chw_ctrl
         ecc_uncorr_r <= i_ecc_event.uncorrectable;
         ecc_addr_r   <= i_ecc_event.addr;
       end
-      err_corr_r   <= i_ecc_event.corrected;
-      err_uncorr_r <= i_ecc_event.uncorrectable;
+      err_corr_r   <= i_ecc_event.corrected || (i_vote_corrected != '0);
+      err_uncorr_r <= i_ecc_event.uncorrectable || i_uncorrectable_tile;
     end
   end
 
@@ -609,9 +623,9 @@ module chw_ctrl
         rd_mux[3]     = rad_alert_sync;
         rd_mux[5:4]   = i_eff_mode;
         rd_mux[6]     = busy_r;
-        rd_mux[11:8]  = 4'(job_level);
-        rd_mux[15:12] = 4'(cpl_level);
-        rd_mux[19:16] = 4'(fault_level);
+        rd_mux[11:8]  = job_level;
+        rd_mux[15:12] = cpl_level;
+        rd_mux[19:16] = fault_level;
       end
       REG_IRQ_STATUS: rd_mux[IRQ_W-1:0] = irq_status_r;
       REG_IRQ_ENABLE: rd_mux[IRQ_W-1:0] = irq_enable_r;

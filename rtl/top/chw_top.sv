@@ -3,398 +3,415 @@
 module chw_top
   import chw_pkg::*;
 #(
-  parameter int N = ARRAY_DIM,
-  parameter bit ENABLE_TRIPLE = 1'b1,
-  parameter bit ENABLE_INT4 = 1'b1,
-  parameter bit ENABLE_DEPTHWISE = 1'b1
+    parameter int N = ARRAY_DIM,
+    parameter bit ENABLE_TRIPLE = 1'b1,
+    parameter bit ENABLE_INT4 = 1'b1,
+    parameter bit ENABLE_DEPTHWISE = 1'b1
 ) (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // AXI4-Lite slave
-  input  logic                   i_axil_awvalid,
-  output logic                   o_axil_awready,
-  input  logic [AXIL_ADDR_W-1:0] i_axil_awaddr,
-  input  logic [2:0]             i_axil_awprot,
-  input  logic                   i_axil_wvalid,
-  output logic                   o_axil_wready,
-  input  logic [AXIL_DATA_W-1:0] i_axil_wdata,
-  input  logic [3:0]             i_axil_wstrb,
-  output logic                   o_axil_bvalid,
-  input  logic                   i_axil_bready,
-  output logic [1:0]             o_axil_bresp,
-  input  logic                   i_axil_arvalid,
-  output logic                   o_axil_arready,
-  input  logic [AXIL_ADDR_W-1:0] i_axil_araddr,
-  input  logic [2:0]             i_axil_arprot,
-  output logic                   o_axil_rvalid,
-  input  logic                   i_axil_rready,
-  output logic [AXIL_DATA_W-1:0] o_axil_rdata,
-  output logic [1:0]             o_axil_rresp,
+    // AXI4-Lite slave
+    input  logic                   i_axil_awvalid,
+    output logic                   o_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input  logic [            2:0] i_axil_awprot,
+    input  logic                   i_axil_wvalid,
+    output logic                   o_axil_wready,
+    input  logic [AXIL_DATA_W-1:0] i_axil_wdata,
+    input  logic [            3:0] i_axil_wstrb,
+    output logic                   o_axil_bvalid,
+    input  logic                   i_axil_bready,
+    output logic [            1:0] o_axil_bresp,
+    input  logic                   i_axil_arvalid,
+    output logic                   o_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] i_axil_araddr,
+    input  logic [            2:0] i_axil_arprot,
+    output logic                   o_axil_rvalid,
+    input  logic                   i_axil_rready,
+    output logic [AXIL_DATA_W-1:0] o_axil_rdata,
+    output logic [            1:0] o_axil_rresp,
 
-  // AXI4 master
-  output logic                   o_axi_awvalid,
-  input  logic                   i_axi_awready,
-  output logic [AXI_ID_W-1:0]    o_axi_awid,
-  output logic [AXI_ADDR_W-1:0]  o_axi_awaddr,
-  output logic [7:0]             o_axi_awlen,
-  output logic [2:0]             o_axi_awsize,
-  output logic [1:0]             o_axi_awburst,
-  output logic [3:0]             o_axi_awcache,
-  output logic [2:0]             o_axi_awprot,
-  output logic                   o_axi_wvalid,
-  input  logic                   i_axi_wready,
-  output logic [AXI_DATA_W-1:0]  o_axi_wdata,
-  output logic [AXI_STRB_W-1:0]  o_axi_wstrb,
-  output logic                   o_axi_wlast,
-  input  logic                   i_axi_bvalid,
-  output logic                   o_axi_bready,
-  input  logic [AXI_ID_W-1:0]    i_axi_bid,
-  input  logic [1:0]             i_axi_bresp,
-  output logic                   o_axi_arvalid,
-  input  logic                   i_axi_arready,
-  output logic [AXI_ID_W-1:0]    o_axi_arid,
-  output logic [AXI_ADDR_W-1:0]  o_axi_araddr,
-  output logic [7:0]             o_axi_arlen,
-  output logic [2:0]             o_axi_arsize,
-  output logic [1:0]             o_axi_arburst,
-  output logic [3:0]             o_axi_arcache,
-  output logic [2:0]             o_axi_arprot,
-  input  logic                   i_axi_rvalid,
-  output logic                   o_axi_rready,
-  input  logic [AXI_ID_W-1:0]    i_axi_rid,
-  input  logic [AXI_DATA_W-1:0]  i_axi_rdata,
-  input  logic [1:0]             i_axi_rresp,
-  input  logic                   i_axi_rlast,
+    // AXI4 master
+    output logic                  o_axi_awvalid,
+    input  logic                  i_axi_awready,
+    output logic [  AXI_ID_W-1:0] o_axi_awid,
+    output logic [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [           7:0] o_axi_awlen,
+    output logic [           2:0] o_axi_awsize,
+    output logic [           1:0] o_axi_awburst,
+    output logic [           3:0] o_axi_awcache,
+    output logic [           2:0] o_axi_awprot,
+    output logic                  o_axi_wvalid,
+    input  logic                  i_axi_wready,
+    output logic [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                  o_axi_wlast,
+    input  logic                  i_axi_bvalid,
+    output logic                  o_axi_bready,
+    input  logic [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic [           1:0] i_axi_bresp,
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [           7:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    output logic [           3:0] o_axi_arcache,
+    output logic [           2:0] o_axi_arprot,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [           1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
 
-  // Interrupt, error pulses and radiation alert
-  output logic                   o_irq,
-  output logic                   o_err_correctable,
-  output logic                   o_err_uncorrectable,
-  input  logic                   i_rad_alert
+    // Interrupt, error pulses and radiation alert
+    output logic o_irq,
+    output logic o_err_correctable,
+    output logic o_err_uncorrectable,
+    input  logic i_rad_alert
 );
 
   // Control and command signals
-  logic         job_valid;
-  job_t         job;
-  logic         job_ready;
-  logic         cpl_valid;
-  completion_t  cpl;
-  logic         ctl_enable;
-  logic         ctl_stop;
-  logic         ctl_resume;
-  logic         ctl_flush;
-  logic         cmd_idle;
-  logic         cmd_halted;
-  mode_e        floor_mode;
-  mode_e        alert_mode;
-  logic [31:0]  alert_holdoff;
-  logic         layer_replay;
-  logic         rad_alert_sync;
-  mode_e        eff_mode;
-  logic [3:0]   arcache;
-  logic [3:0]   awcache;
-  logic [2:0]   arprot;
-  logic [2:0]   awprot;
-  logic         job_start_evt;
-  logic         layer_start_evt;
-  logic         layer_end_evt;
+  logic                                                      job_valid;
+  job_t                                                      job;
+  logic                                                      job_ready;
+  logic                                                      cpl_valid;
+  completion_t                                               cpl;
+  logic                                                      ctl_enable;
+  logic                                                      ctl_stop;
+  logic                                                      ctl_resume;
+  logic                                                      ctl_flush;
+  logic                                                      cmd_idle;
+  logic                                                      cmd_halted;
+  mode_e                                                     floor_mode;
+  mode_e                                                     alert_mode;
+  logic         [                  31:0]                     alert_holdoff;
+  logic                                                      layer_replay;
+  logic                                                      rad_alert_sync;
+  mode_e                                                     eff_mode;
+  logic         [                   3:0]                     arcache;
+  logic         [                   3:0]                     awcache;
+  logic         [                   2:0]                     arprot;
+  logic         [                   2:0]                     awprot;
+  logic                                                      job_start_evt;
+  logic                                                      layer_start_evt;
+  logic                                                      layer_end_evt;
 
   // DMA signals
-  logic                   fetch_valid;
-  fetch_req_t             fetch;
-  logic                   fetch_ready;
-  logic                   fetch_beat_valid;
-  logic [AXI_DATA_W-1:0]  fetch_beat;
-  logic                   fetch_beat_last;
-  logic                   fetch_beat_error;
-  logic                   xfer_valid;
-  xfer_t                  xfer;
-  logic                   xfer_ready;
-  logic                   xfer_done;
-  xfer_result_t           xfer_result;
-  logic                   dma_stop;
-  logic                   dma_idle;
+  logic                                                      fetch_valid;
+  fetch_req_t                                                fetch;
+  logic                                                      fetch_ready;
+  logic                                                      fetch_beat_valid;
+  logic         [        AXI_DATA_W-1:0]                     fetch_beat;
+  logic                                                      fetch_beat_last;
+  logic                                                      fetch_beat_error;
+  logic                                                      xfer_valid;
+  xfer_t                                                     xfer;
+  logic                                                      xfer_ready;
+  logic                                                      xfer_done;
+  xfer_result_t                                              xfer_result;
+  logic                                                      dma_stop;
+  logic                                                      dma_idle;
 
   // Compute layer signals
-  layer_cfg_t             layer_cfg;
-  logic                   layer_start;
-  logic                   layer_abort;
-  mode_e                  tile_mode;
-  logic                   layer_done;
-  logic                   compute_idle;
-  logic                   compute_poison;
-  logic                   seq_idle;
-  logic                   seq_issue_done;
-  logic                   feed_idle;
-  logic                   feed_poison;
-  logic                   drain_idle;
-  logic                   post_idle;
-  logic                   post_poison;
+  layer_cfg_t                                                layer_cfg;
+  logic                                                      layer_start;
+  logic                                                      layer_abort;
+  mode_e                                                     tile_mode;
+  logic                                                      layer_done;
+  logic                                                      compute_idle;
+  logic                                                      compute_poison;
+  logic                                                      seq_idle;
+  // Issue done is for the depthwise engine's hand-over and has no reader yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                      seq_issue_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                      feed_idle;
+  logic                                                      feed_poison;
+  logic                                                      drain_idle;
+  logic                                                      post_idle;
+  logic                                                      post_poison;
 
   // Tiles, chains and pixels
-  logic                                   tile_valid;
-  tile_cmd_t                              tile;
-  row_base_t [N-1:0]                      tile_rows;
-  logic                                   tile_ready;
-  logic                                   credit_return;
-  logic                                   retire;
-  logic                                   rewind;
-  act_lane_t [N-1:0][CHAIN_PAR-1:0]       act_lanes;
-  logic [N-1:0][CHAIN_PAR-1:0][7:0]       wgt_lanes;
-  drain_lane_t [N-1:0][CHAIN_PAR-1:0]     drain_lanes;
-  logic                                   tag_valid;
-  tile_tag_t                              tag;
-  logic                                   pix_valid;
-  pix_hdr_t                               pix;
-  logic [N-1:0][ACC_W-1:0]                pix_acc;
-  logic                                   pix_ready;
-  logic                                   fault_valid;
-  fault_event_t                           fault;
+  logic                                                      tile_valid;
+  tile_cmd_t                                                 tile;
+  row_base_t    [                 N-1:0]                     tile_rows;
+  logic                                                      tile_ready;
+  logic                                                      credit_return;
+  logic                                                      retire;
+  logic                                                      rewind;
+  act_lane_t    [                 N-1:0][CHAIN_PAR-1:0]      act_lanes;
+  logic         [                 N-1:0][CHAIN_PAR-1:0][7:0] wgt_lanes;
+  drain_lane_t  [                 N-1:0][CHAIN_PAR-1:0]      drain_lanes;
+  logic                                                      tag_valid;
+  tile_tag_t                                                 tag;
+  logic                                                      pix_valid;
+  pix_hdr_t                                                  pix;
+  logic         [                 N-1:0][    ACC_W-1:0]      pix_acc;
+  logic                                                      pix_ready;
+  logic                                                      fault_valid;
+  fault_event_t                                              fault;
+  logic                                                      replay;
+  logic                                                      escalate;
+  mode_e                                                     escalate_mode;
+  logic                                                      uncorrectable;
+  logic         [      VOTE_COUNT_W-1:0]                     vote_corrected;
 
   // Scratchpad lanes
-  logic                                   spad_init_done;
-  ecc_event_t                             ecc_event;
-  logic      [SPAD_DMA_LANES-1:0]         dma_req_valid;
-  spad_req_t [SPAD_DMA_LANES-1:0]         dma_req;
-  logic      [SPAD_DMA_LANES-1:0]         dma_req_ready;
-  logic      [SPAD_DMA_LANES-1:0]         dma_rsp_valid;
-  spad_rsp_t [SPAD_DMA_LANES-1:0]         dma_rsp;
-  logic      [SPAD_ACT_LANES-1:0]         act_req_valid;
-  spad_req_t [SPAD_ACT_LANES-1:0]         act_req;
-  logic      [SPAD_ACT_LANES-1:0]         act_req_ready;
-  logic      [SPAD_ACT_LANES-1:0]         act_rsp_valid;
-  spad_rsp_t [SPAD_ACT_LANES-1:0]         act_rsp;
-  logic      [SPAD_WGT_LANES-1:0]         wgt_req_valid;
-  spad_req_t [SPAD_WGT_LANES-1:0]         wgt_req;
-  logic      [SPAD_WGT_LANES-1:0]         wgt_req_ready;
-  logic      [SPAD_WGT_LANES-1:0]         wgt_rsp_valid;
-  spad_rsp_t [SPAD_WGT_LANES-1:0]         wgt_rsp;
-  logic      [SPAD_POST_WR_LANES-1:0]     pwr_req_valid;
-  spad_req_t [SPAD_POST_WR_LANES-1:0]     pwr_req;
-  logic      [SPAD_POST_WR_LANES-1:0]     pwr_req_ready;
-  logic      [SPAD_POST_RD_LANES-1:0]     prd_req_valid;
-  spad_req_t [SPAD_POST_RD_LANES-1:0]     prd_req;
-  logic      [SPAD_POST_RD_LANES-1:0]     prd_req_ready;
-  logic      [SPAD_POST_RD_LANES-1:0]     prd_rsp_valid;
-  spad_rsp_t [SPAD_POST_RD_LANES-1:0]     prd_rsp;
-  logic      [SPAD_DW_LANES-1:0]          dw_req_valid;
-  spad_req_t [SPAD_DW_LANES-1:0]          dw_req;
-  logic      [SPAD_DW_LANES-1:0]          dw_req_ready;
-  logic      [SPAD_DW_LANES-1:0]          dw_rsp_valid;
-  spad_rsp_t [SPAD_DW_LANES-1:0]          dw_rsp;
+  logic                                                      spad_init_done;
+  ecc_event_t                                                ecc_event;
+  logic         [    SPAD_DMA_LANES-1:0]                     dma_req_valid;
+  spad_req_t    [    SPAD_DMA_LANES-1:0]                     dma_req;
+  logic         [    SPAD_DMA_LANES-1:0]                     dma_req_ready;
+  logic         [    SPAD_DMA_LANES-1:0]                     dma_rsp_valid;
+  spad_rsp_t    [    SPAD_DMA_LANES-1:0]                     dma_rsp;
+  logic         [    SPAD_ACT_LANES-1:0]                     act_req_valid;
+  spad_req_t    [    SPAD_ACT_LANES-1:0]                     act_req;
+  logic         [    SPAD_ACT_LANES-1:0]                     act_req_ready;
+  logic         [    SPAD_ACT_LANES-1:0]                     act_rsp_valid;
+  spad_rsp_t    [    SPAD_ACT_LANES-1:0]                     act_rsp;
+  logic         [    SPAD_WGT_LANES-1:0]                     wgt_req_valid;
+  spad_req_t    [    SPAD_WGT_LANES-1:0]                     wgt_req;
+  logic         [    SPAD_WGT_LANES-1:0]                     wgt_req_ready;
+  logic         [    SPAD_WGT_LANES-1:0]                     wgt_rsp_valid;
+  spad_rsp_t    [    SPAD_WGT_LANES-1:0]                     wgt_rsp;
+  logic         [SPAD_POST_WR_LANES-1:0]                     pwr_req_valid;
+  spad_req_t    [SPAD_POST_WR_LANES-1:0]                     pwr_req;
+  logic         [SPAD_POST_WR_LANES-1:0]                     pwr_req_ready;
+  logic         [SPAD_POST_RD_LANES-1:0]                     prd_req_valid;
+  spad_req_t    [SPAD_POST_RD_LANES-1:0]                     prd_req;
+  logic         [SPAD_POST_RD_LANES-1:0]                     prd_req_ready;
+  logic         [SPAD_POST_RD_LANES-1:0]                     prd_rsp_valid;
+  spad_rsp_t    [SPAD_POST_RD_LANES-1:0]                     prd_rsp;
+  logic         [     SPAD_DW_LANES-1:0]                     dw_req_valid;
+  spad_req_t    [     SPAD_DW_LANES-1:0]                     dw_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [     SPAD_DW_LANES-1:0]                     dw_req_ready;
+  logic         [     SPAD_DW_LANES-1:0]                     dw_rsp_valid;
+  spad_rsp_t    [     SPAD_DW_LANES-1:0]                     dw_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Control interface
   chw_ctrl #(
-    .N                (N),
-    .ENABLE_TRIPLE    (ENABLE_TRIPLE),
-    .ENABLE_INT4      (ENABLE_INT4),
-    .ENABLE_DEPTHWISE (ENABLE_DEPTHWISE)
+      .N               (N),
+      .ENABLE_TRIPLE   (ENABLE_TRIPLE),
+      .ENABLE_INT4     (ENABLE_INT4),
+      .ENABLE_DEPTHWISE(ENABLE_DEPTHWISE)
   ) u_ctrl (
-    .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
-    .i_s_awvalid         (i_axil_awvalid),
-    .o_s_awready         (o_axil_awready),
-    .i_s_awaddr          (i_axil_awaddr),
-    .i_s_awprot          (i_axil_awprot),
-    .i_s_wvalid          (i_axil_wvalid),
-    .o_s_wready          (o_axil_wready),
-    .i_s_wdata           (i_axil_wdata),
-    .i_s_wstrb           (i_axil_wstrb),
-    .o_s_bvalid          (o_axil_bvalid),
-    .i_s_bready          (i_axil_bready),
-    .o_s_bresp           (o_axil_bresp),
-    .i_s_arvalid         (i_axil_arvalid),
-    .o_s_arready         (o_axil_arready),
-    .i_s_araddr          (i_axil_araddr),
-    .i_s_arprot          (i_axil_arprot),
-    .o_s_rvalid          (o_axil_rvalid),
-    .i_s_rready          (i_axil_rready),
-    .o_s_rdata           (o_axil_rdata),
-    .o_s_rresp           (o_axil_rresp),
-    .o_irq               (o_irq),
-    .o_err_correctable   (o_err_correctable),
-    .o_err_uncorrectable (o_err_uncorrectable),
-    .i_rad_alert         (i_rad_alert),
-    .o_rad_alert         (rad_alert_sync),
-    .o_job_valid         (job_valid),
-    .o_job               (job),
-    .i_job_ready         (job_ready),
-    .i_cpl_valid         (cpl_valid),
-    .i_cpl               (cpl),
-    .o_enable            (ctl_enable),
-    .o_stop              (ctl_stop),
-    .o_resume            (ctl_resume),
-    .o_flush             (ctl_flush),
-    .i_idle              (cmd_idle),
-    .i_halted            (cmd_halted),
-    .o_floor_mode        (floor_mode),
-    .o_alert_mode        (alert_mode),
-    .o_alert_holdoff     (alert_holdoff),
-    .o_layer_replay      (layer_replay),
-    .i_eff_mode          (eff_mode),
-    .o_arcache           (arcache),
-    .o_awcache           (awcache),
-    .o_arprot            (arprot),
-    .o_awprot            (awprot),
-    .i_ecc_event         (ecc_event),
-    .i_spad_init_done    (spad_init_done),
-    .i_fault_valid       (fault_valid),
-    .i_fault             (fault),
-    .i_job_start         (job_start_evt),
-    .i_layer_start       (layer_start_evt),
-    .i_layer_end         (layer_end_evt)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_s_awvalid         (i_axil_awvalid),
+      .o_s_awready         (o_axil_awready),
+      .i_s_awaddr          (i_axil_awaddr),
+      .i_s_awprot          (i_axil_awprot),
+      .i_s_wvalid          (i_axil_wvalid),
+      .o_s_wready          (o_axil_wready),
+      .i_s_wdata           (i_axil_wdata),
+      .i_s_wstrb           (i_axil_wstrb),
+      .o_s_bvalid          (o_axil_bvalid),
+      .i_s_bready          (i_axil_bready),
+      .o_s_bresp           (o_axil_bresp),
+      .i_s_arvalid         (i_axil_arvalid),
+      .o_s_arready         (o_axil_arready),
+      .i_s_araddr          (i_axil_araddr),
+      .i_s_arprot          (i_axil_arprot),
+      .o_s_rvalid          (o_axil_rvalid),
+      .i_s_rready          (i_axil_rready),
+      .o_s_rdata           (o_axil_rdata),
+      .o_s_rresp           (o_axil_rresp),
+      .o_irq               (o_irq),
+      .o_err_correctable   (o_err_correctable),
+      .o_err_uncorrectable (o_err_uncorrectable),
+      .i_rad_alert         (i_rad_alert),
+      .o_rad_alert         (rad_alert_sync),
+      .o_job_valid         (job_valid),
+      .o_job               (job),
+      .i_job_ready         (job_ready),
+      .i_cpl_valid         (cpl_valid),
+      .i_cpl               (cpl),
+      .o_enable            (ctl_enable),
+      .o_stop              (ctl_stop),
+      .o_resume            (ctl_resume),
+      .o_flush             (ctl_flush),
+      .i_idle              (cmd_idle),
+      .i_halted            (cmd_halted),
+      .o_floor_mode        (floor_mode),
+      .o_alert_mode        (alert_mode),
+      .o_alert_holdoff     (alert_holdoff),
+      .o_layer_replay      (layer_replay),
+      .i_eff_mode          (eff_mode),
+      .o_arcache           (arcache),
+      .o_awcache           (awcache),
+      .o_arprot            (arprot),
+      .o_awprot            (awprot),
+      .i_ecc_event         (ecc_event),
+      .i_spad_init_done    (spad_init_done),
+      .i_fault_valid       (fault_valid),
+      .i_fault             (fault),
+      .i_job_start         (job_start_evt),
+      .i_layer_start       (layer_start_evt),
+      .i_layer_end         (layer_end_evt),
+      .i_vote_corrected    (vote_corrected),
+      .i_replay            (replay),
+      .i_escalate          (escalate),
+      .i_uncorrectable_tile(uncorrectable)
   );
 
   // Command processor
   chw_cmd #(
-    .ENABLE_TRIPLE    (ENABLE_TRIPLE),
-    .ENABLE_INT4      (ENABLE_INT4),
-    .ENABLE_DEPTHWISE (ENABLE_DEPTHWISE)
+      .ENABLE_TRIPLE   (ENABLE_TRIPLE),
+      .ENABLE_INT4     (ENABLE_INT4),
+      .ENABLE_DEPTHWISE(ENABLE_DEPTHWISE)
   ) u_cmd (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_job_valid        (job_valid),
-    .i_job              (job),
-    .o_job_ready        (job_ready),
-    .o_cpl_valid        (cpl_valid),
-    .o_cpl              (cpl),
-    .i_enable           (ctl_enable),
-    .i_stop             (ctl_stop),
-    .i_resume           (ctl_resume),
-    .i_flush            (ctl_flush),
-    .o_idle             (cmd_idle),
-    .o_halted           (cmd_halted),
-    .i_spad_init_done   (spad_init_done),
-    .i_floor_mode       (floor_mode),
-    .i_alert_mode       (alert_mode),
-    .i_alert_holdoff    (alert_holdoff),
-    .i_layer_replay     (layer_replay),
-    .i_rad_alert        (rad_alert_sync),
-    .o_eff_mode         (eff_mode),
-    .o_job_start        (job_start_evt),
-    .o_layer_start_evt  (layer_start_evt),
-    .o_layer_end_evt    (layer_end_evt),
-    .o_fetch_valid      (fetch_valid),
-    .o_fetch            (fetch),
-    .i_fetch_ready      (fetch_ready),
-    .i_fetch_beat_valid (fetch_beat_valid),
-    .i_fetch_beat       (fetch_beat),
-    .i_fetch_beat_last  (fetch_beat_last),
-    .i_fetch_beat_error (fetch_beat_error),
-    .o_xfer_valid       (xfer_valid),
-    .o_xfer             (xfer),
-    .i_xfer_ready       (xfer_ready),
-    .i_xfer_done        (xfer_done),
-    .i_xfer_result      (xfer_result),
-    .o_dma_stop         (dma_stop),
-    .i_dma_idle         (dma_idle),
-    .o_layer_cfg        (layer_cfg),
-    .o_layer_start      (layer_start),
-    .o_layer_abort      (layer_abort),
-    .o_tile_mode        (tile_mode),
-    .i_layer_done       (layer_done),
-    .i_compute_idle     (compute_idle),
-    .i_compute_poison   (compute_poison),
-    .i_ecc_event        (ecc_event)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_job_valid       (job_valid),
+      .i_job             (job),
+      .o_job_ready       (job_ready),
+      .o_cpl_valid       (cpl_valid),
+      .o_cpl             (cpl),
+      .i_enable          (ctl_enable),
+      .i_stop            (ctl_stop),
+      .i_resume          (ctl_resume),
+      .i_flush           (ctl_flush),
+      .o_idle            (cmd_idle),
+      .o_halted          (cmd_halted),
+      .i_spad_init_done  (spad_init_done),
+      .i_floor_mode      (floor_mode),
+      .i_alert_mode      (alert_mode),
+      .i_alert_holdoff   (alert_holdoff),
+      .i_layer_replay    (layer_replay),
+      .i_rad_alert       (rad_alert_sync),
+      .o_eff_mode        (eff_mode),
+      .o_job_start       (job_start_evt),
+      .o_layer_start_evt (layer_start_evt),
+      .o_layer_end_evt   (layer_end_evt),
+      .o_fetch_valid     (fetch_valid),
+      .o_fetch           (fetch),
+      .i_fetch_ready     (fetch_ready),
+      .i_fetch_beat_valid(fetch_beat_valid),
+      .i_fetch_beat      (fetch_beat),
+      .i_fetch_beat_last (fetch_beat_last),
+      .i_fetch_beat_error(fetch_beat_error),
+      .o_xfer_valid      (xfer_valid),
+      .o_xfer            (xfer),
+      .i_xfer_ready      (xfer_ready),
+      .i_xfer_done       (xfer_done),
+      .i_xfer_result     (xfer_result),
+      .o_dma_stop        (dma_stop),
+      .i_dma_idle        (dma_idle),
+      .o_layer_cfg       (layer_cfg),
+      .o_layer_start     (layer_start),
+      .o_layer_abort     (layer_abort),
+      .o_tile_mode       (tile_mode),
+      .i_layer_done      (layer_done),
+      .i_compute_idle    (compute_idle),
+      .i_compute_poison  (compute_poison),
+      .i_ecc_event       (ecc_event),
+      .i_escalate        (escalate),
+      .i_escalate_mode   (escalate_mode),
+      .i_uncorrectable   (uncorrectable)
   );
 
   // DMA
   chw_dma u_dma (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .o_m_awvalid        (o_axi_awvalid),
-    .i_m_awready        (i_axi_awready),
-    .o_m_awid           (o_axi_awid),
-    .o_m_awaddr         (o_axi_awaddr),
-    .o_m_awlen          (o_axi_awlen),
-    .o_m_awsize         (o_axi_awsize),
-    .o_m_awburst        (o_axi_awburst),
-    .o_m_awcache        (o_axi_awcache),
-    .o_m_awprot         (o_axi_awprot),
-    .o_m_wvalid         (o_axi_wvalid),
-    .i_m_wready         (i_axi_wready),
-    .o_m_wdata          (o_axi_wdata),
-    .o_m_wstrb          (o_axi_wstrb),
-    .o_m_wlast          (o_axi_wlast),
-    .i_m_bvalid         (i_axi_bvalid),
-    .o_m_bready         (o_axi_bready),
-    .i_m_bid            (i_axi_bid),
-    .i_m_bresp          (i_axi_bresp),
-    .o_m_arvalid        (o_axi_arvalid),
-    .i_m_arready        (i_axi_arready),
-    .o_m_arid           (o_axi_arid),
-    .o_m_araddr         (o_axi_araddr),
-    .o_m_arlen          (o_axi_arlen),
-    .o_m_arsize         (o_axi_arsize),
-    .o_m_arburst        (o_axi_arburst),
-    .o_m_arcache        (o_axi_arcache),
-    .o_m_arprot         (o_axi_arprot),
-    .i_m_rvalid         (i_axi_rvalid),
-    .o_m_rready         (o_axi_rready),
-    .i_m_rid            (i_axi_rid),
-    .i_m_rdata          (i_axi_rdata),
-    .i_m_rresp          (i_axi_rresp),
-    .i_m_rlast          (i_axi_rlast),
-    .i_arcache          (arcache),
-    .i_awcache          (awcache),
-    .i_arprot           (arprot),
-    .i_awprot           (awprot),
-    .i_fetch_valid      (fetch_valid),
-    .i_fetch            (fetch),
-    .o_fetch_ready      (fetch_ready),
-    .o_fetch_beat_valid (fetch_beat_valid),
-    .o_fetch_beat       (fetch_beat),
-    .o_fetch_beat_last  (fetch_beat_last),
-    .o_fetch_beat_error (fetch_beat_error),
-    .i_xfer_valid       (xfer_valid),
-    .i_xfer             (xfer),
-    .o_xfer_ready       (xfer_ready),
-    .o_xfer_done        (xfer_done),
-    .o_xfer_result      (xfer_result),
-    .i_stop             (dma_stop),
-    .o_idle             (dma_idle),
-    .o_spad_req_valid   (dma_req_valid),
-    .o_spad_req         (dma_req),
-    .i_spad_req_ready   (dma_req_ready),
-    .i_spad_rsp_valid   (dma_rsp_valid),
-    .i_spad_rsp         (dma_rsp)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .o_m_awvalid       (o_axi_awvalid),
+      .i_m_awready       (i_axi_awready),
+      .o_m_awid          (o_axi_awid),
+      .o_m_awaddr        (o_axi_awaddr),
+      .o_m_awlen         (o_axi_awlen),
+      .o_m_awsize        (o_axi_awsize),
+      .o_m_awburst       (o_axi_awburst),
+      .o_m_awcache       (o_axi_awcache),
+      .o_m_awprot        (o_axi_awprot),
+      .o_m_wvalid        (o_axi_wvalid),
+      .i_m_wready        (i_axi_wready),
+      .o_m_wdata         (o_axi_wdata),
+      .o_m_wstrb         (o_axi_wstrb),
+      .o_m_wlast         (o_axi_wlast),
+      .i_m_bvalid        (i_axi_bvalid),
+      .o_m_bready        (o_axi_bready),
+      .i_m_bid           (i_axi_bid),
+      .i_m_bresp         (i_axi_bresp),
+      .o_m_arvalid       (o_axi_arvalid),
+      .i_m_arready       (i_axi_arready),
+      .o_m_arid          (o_axi_arid),
+      .o_m_araddr        (o_axi_araddr),
+      .o_m_arlen         (o_axi_arlen),
+      .o_m_arsize        (o_axi_arsize),
+      .o_m_arburst       (o_axi_arburst),
+      .o_m_arcache       (o_axi_arcache),
+      .o_m_arprot        (o_axi_arprot),
+      .i_m_rvalid        (i_axi_rvalid),
+      .o_m_rready        (o_axi_rready),
+      .i_m_rid           (i_axi_rid),
+      .i_m_rdata         (i_axi_rdata),
+      .i_m_rresp         (i_axi_rresp),
+      .i_m_rlast         (i_axi_rlast),
+      .i_arcache         (arcache),
+      .i_awcache         (awcache),
+      .i_arprot          (arprot),
+      .i_awprot          (awprot),
+      .i_fetch_valid     (fetch_valid),
+      .i_fetch           (fetch),
+      .o_fetch_ready     (fetch_ready),
+      .o_fetch_beat_valid(fetch_beat_valid),
+      .o_fetch_beat      (fetch_beat),
+      .o_fetch_beat_last (fetch_beat_last),
+      .o_fetch_beat_error(fetch_beat_error),
+      .i_xfer_valid      (xfer_valid),
+      .i_xfer            (xfer),
+      .o_xfer_ready      (xfer_ready),
+      .o_xfer_done       (xfer_done),
+      .o_xfer_result     (xfer_result),
+      .i_stop            (dma_stop),
+      .o_idle            (dma_idle),
+      .o_spad_req_valid  (dma_req_valid),
+      .o_spad_req        (dma_req),
+      .i_spad_req_ready  (dma_req_ready),
+      .i_spad_rsp_valid  (dma_rsp_valid),
+      .i_spad_rsp        (dma_rsp)
   );
 
   // Scratchpad
   chw_spad u_spad (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .o_init_done     (spad_init_done),
-    .i_dma_req_valid (dma_req_valid),
-    .i_dma_req       (dma_req),
-    .o_dma_req_ready (dma_req_ready),
-    .o_dma_rsp_valid (dma_rsp_valid),
-    .o_dma_rsp       (dma_rsp),
-    .i_act_req_valid (act_req_valid),
-    .i_act_req       (act_req),
-    .o_act_req_ready (act_req_ready),
-    .o_act_rsp_valid (act_rsp_valid),
-    .o_act_rsp       (act_rsp),
-    .i_wgt_req_valid (wgt_req_valid),
-    .i_wgt_req       (wgt_req),
-    .o_wgt_req_ready (wgt_req_ready),
-    .o_wgt_rsp_valid (wgt_rsp_valid),
-    .o_wgt_rsp       (wgt_rsp),
-    .i_pwr_req_valid (pwr_req_valid),
-    .i_pwr_req       (pwr_req),
-    .o_pwr_req_ready (pwr_req_ready),
-    .i_prd_req_valid (prd_req_valid),
-    .i_prd_req       (prd_req),
-    .o_prd_req_ready (prd_req_ready),
-    .o_prd_rsp_valid (prd_rsp_valid),
-    .o_prd_rsp       (prd_rsp),
-    .i_dw_req_valid  (dw_req_valid),
-    .i_dw_req        (dw_req),
-    .o_dw_req_ready  (dw_req_ready),
-    .o_dw_rsp_valid  (dw_rsp_valid),
-    .o_dw_rsp        (dw_rsp),
-    .o_ecc_event     (ecc_event)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_init_done    (spad_init_done),
+      .i_dma_req_valid(dma_req_valid),
+      .i_dma_req      (dma_req),
+      .o_dma_req_ready(dma_req_ready),
+      .o_dma_rsp_valid(dma_rsp_valid),
+      .o_dma_rsp      (dma_rsp),
+      .i_act_req_valid(act_req_valid),
+      .i_act_req      (act_req),
+      .o_act_req_ready(act_req_ready),
+      .o_act_rsp_valid(act_rsp_valid),
+      .o_act_rsp      (act_rsp),
+      .i_wgt_req_valid(wgt_req_valid),
+      .i_wgt_req      (wgt_req),
+      .o_wgt_req_ready(wgt_req_ready),
+      .o_wgt_rsp_valid(wgt_rsp_valid),
+      .o_wgt_rsp      (wgt_rsp),
+      .i_pwr_req_valid(pwr_req_valid),
+      .i_pwr_req      (pwr_req),
+      .o_pwr_req_ready(pwr_req_ready),
+      .i_prd_req_valid(prd_req_valid),
+      .i_prd_req      (prd_req),
+      .o_prd_req_ready(prd_req_ready),
+      .o_prd_rsp_valid(prd_rsp_valid),
+      .o_prd_rsp      (prd_rsp),
+      .i_dw_req_valid (dw_req_valid),
+      .i_dw_req       (dw_req),
+      .o_dw_req_ready (dw_req_ready),
+      .o_dw_rsp_valid (dw_rsp_valid),
+      .o_dw_rsp       (dw_rsp),
+      .o_ecc_event    (ecc_event)
   );
 
   // Depthwise lanes stay idle until the engine is present
@@ -403,118 +420,123 @@ module chw_top
 
   // Tile sequencer
   chw_tileseq #(
-    .N (N)
+      .N(N)
   ) u_tileseq (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_cfg           (layer_cfg),
-    .i_start         (layer_start),
-    .i_abort         (layer_abort),
-    .i_mode          (tile_mode),
-    .o_issue_done    (seq_issue_done),
-    .o_idle          (seq_idle),
-    .o_tile_valid    (tile_valid),
-    .o_tile          (tile),
-    .o_tile_rows     (tile_rows),
-    .i_tile_ready    (tile_ready),
-    .i_credit_return (credit_return),
-    .i_retire        (retire),
-    .i_rewind        (rewind)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (layer_cfg),
+      .i_start        (layer_start),
+      .i_abort        (layer_abort),
+      .i_mode         (tile_mode),
+      .o_issue_done   (seq_issue_done),
+      .o_idle         (seq_idle),
+      .o_tile_valid   (tile_valid),
+      .o_tile         (tile),
+      .o_tile_rows    (tile_rows),
+      .i_tile_ready   (tile_ready),
+      .i_credit_return(credit_return),
+      .i_retire       (retire),
+      .i_rewind       (rewind)
   );
 
   // Feeders and skew
   chw_feed #(
-    .N           (N),
-    .ENABLE_INT4 (ENABLE_INT4)
+      .N          (N),
+      .ENABLE_INT4(ENABLE_INT4)
   ) u_feed (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_cfg           (layer_cfg),
-    .i_abort         (layer_abort),
-    .i_flush         (1'b0),
-    .o_idle          (feed_idle),
-    .o_poison        (feed_poison),
-    .i_tile_valid    (tile_valid),
-    .i_tile          (tile),
-    .i_tile_rows     (tile_rows),
-    .o_tile_ready    (tile_ready),
-    .o_act_req_valid (act_req_valid),
-    .o_act_req       (act_req),
-    .i_act_req_ready (act_req_ready),
-    .i_act_rsp_valid (act_rsp_valid),
-    .i_act_rsp       (act_rsp),
-    .o_wgt_req_valid (wgt_req_valid),
-    .o_wgt_req       (wgt_req),
-    .i_wgt_req_ready (wgt_req_ready),
-    .i_wgt_rsp_valid (wgt_rsp_valid),
-    .i_wgt_rsp       (wgt_rsp),
-    .o_act           (act_lanes),
-    .o_wgt           (wgt_lanes),
-    .o_tag_valid     (tag_valid),
-    .o_tag           (tag)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (layer_cfg),
+      .i_abort        (layer_abort),
+      .i_flush        (1'b0),
+      .o_idle         (feed_idle),
+      .o_poison       (feed_poison),
+      .i_tile_valid   (tile_valid),
+      .i_tile         (tile),
+      .i_tile_rows    (tile_rows),
+      .o_tile_ready   (tile_ready),
+      .o_act_req_valid(act_req_valid),
+      .o_act_req      (act_req),
+      .i_act_req_ready(act_req_ready),
+      .i_act_rsp_valid(act_rsp_valid),
+      .i_act_rsp      (act_rsp),
+      .o_wgt_req_valid(wgt_req_valid),
+      .o_wgt_req      (wgt_req),
+      .i_wgt_req_ready(wgt_req_ready),
+      .i_wgt_rsp_valid(wgt_rsp_valid),
+      .i_wgt_rsp      (wgt_rsp),
+      .o_act          (act_lanes),
+      .o_wgt          (wgt_lanes),
+      .o_tag_valid    (tag_valid),
+      .o_tag          (tag)
   );
 
   // PE array
   chw_array #(
-    .N           (N),
-    .ENABLE_INT4 (ENABLE_INT4)
+      .N          (N),
+      .ENABLE_INT4(ENABLE_INT4)
   ) u_array (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_act   (act_lanes),
-    .i_wgt   (wgt_lanes),
-    .o_drain (drain_lanes)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_act  (act_lanes),
+      .i_wgt  (wgt_lanes),
+      .o_drain(drain_lanes)
   );
 
   // Drain checker
   chw_drain #(
-    .N             (N),
-    .ENABLE_TRIPLE (ENABLE_TRIPLE)
+      .N            (N),
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
   ) u_drain (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_abort         (layer_abort),
-    .i_layer_id      (layer_cfg.layer_id),
-    .o_idle          (drain_idle),
-    .i_drain         (drain_lanes),
-    .i_tag_valid     (tag_valid),
-    .i_tag           (tag),
-    .o_pix_valid     (pix_valid),
-    .o_pix           (pix),
-    .o_pix_acc       (pix_acc),
-    .i_pix_ready     (pix_ready),
-    .o_credit_return (credit_return),
-    .o_retire        (retire),
-    .o_rewind        (rewind),
-    .o_fault_valid   (fault_valid),
-    .o_fault         (fault)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_abort         (layer_abort),
+      .i_layer_id      (layer_cfg.layer_id),
+      .o_idle          (drain_idle),
+      .i_drain         (drain_lanes),
+      .i_tag_valid     (tag_valid),
+      .i_tag           (tag),
+      .o_pix_valid     (pix_valid),
+      .o_pix           (pix),
+      .o_pix_acc       (pix_acc),
+      .i_pix_ready     (pix_ready),
+      .o_credit_return (credit_return),
+      .o_retire        (retire),
+      .o_rewind        (rewind),
+      .o_fault_valid   (fault_valid),
+      .o_fault         (fault),
+      .o_replay        (replay),
+      .o_escalate      (escalate),
+      .o_escalate_mode (escalate_mode),
+      .o_uncorrectable (uncorrectable),
+      .o_vote_corrected(vote_corrected)
   );
 
   // Post-processing
   chw_post #(
-    .N           (N),
-    .ENABLE_INT4 (ENABLE_INT4)
+      .N          (N),
+      .ENABLE_INT4(ENABLE_INT4)
   ) u_post (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_cfg          (layer_cfg),
-    .i_start        (layer_start),
-    .i_abort        (layer_abort),
-    .o_layer_done   (layer_done),
-    .o_idle         (post_idle),
-    .o_poison       (post_poison),
-    .i_pix_valid    (pix_valid),
-    .i_pix          (pix),
-    .i_pix_acc      (pix_acc),
-    .o_pix_ready    (pix_ready),
-    .o_wr_req_valid (pwr_req_valid),
-    .o_wr_req       (pwr_req),
-    .i_wr_req_ready (pwr_req_ready),
-    .o_rd_req_valid (prd_req_valid),
-    .o_rd_req       (prd_req),
-    .i_rd_req_ready (prd_req_ready),
-    .i_rd_rsp_valid (prd_rsp_valid),
-    .i_rd_rsp       (prd_rsp)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (layer_cfg),
+      .i_start       (layer_start),
+      .i_abort       (layer_abort),
+      .o_layer_done  (layer_done),
+      .o_idle        (post_idle),
+      .o_poison      (post_poison),
+      .i_pix_valid   (pix_valid),
+      .i_pix         (pix),
+      .i_pix_acc     (pix_acc),
+      .o_pix_ready   (pix_ready),
+      .o_wr_req_valid(pwr_req_valid),
+      .o_wr_req      (pwr_req),
+      .i_wr_req_ready(pwr_req_ready),
+      .o_rd_req_valid(prd_req_valid),
+      .o_rd_req      (prd_req),
+      .i_rd_req_ready(prd_req_ready),
+      .i_rd_rsp_valid(prd_rsp_valid),
+      .i_rd_rsp      (prd_rsp)
   );
 
   assign compute_idle   = seq_idle && feed_idle && drain_idle && post_idle;

@@ -21,7 +21,8 @@ module tb;
     INJ_XFER_POISON,
     INJ_COMPUTE_POISON,
     INJ_RANGE_LAYER,
-    INJ_RANGE_XFER
+    INJ_RANGE_XFER,
+    INJ_UNCORRECTABLE
   } inject_e;
 
   // Descriptor fields as the specification lists them
@@ -128,6 +129,9 @@ module tb;
   logic                          compute_idle;
   logic                          compute_poison = 1'b0;
   logic                          range_error = 1'b0;
+  logic                          escalate = 1'b0;
+  mode_e                         escalate_mode = MODE_PERF;
+  logic                          uncorrectable = 1'b0;
 
   longint                        cycle = 0;
   int                            pass_count = 0;
@@ -141,51 +145,54 @@ module tb;
       .ENABLE_INT4     (ENABLE_INT4),
       .ENABLE_DEPTHWISE(ENABLE_DEPTHWISE)
   ) dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_job_valid       (job_valid),
-      .i_job             (job_in),
-      .o_job_ready       (job_ready),
-      .o_cpl_valid       (cpl_valid),
-      .o_cpl             (cpl),
-      .i_enable          (enable),
-      .i_stop            (stop),
-      .i_resume          (resume),
-      .i_flush           (flush),
-      .o_idle            (idle),
-      .o_halted          (halted),
-      .i_spad_init_done  (init_done),
-      .i_floor_mode      (floor_mode),
-      .i_alert_mode      (alert_mode),
-      .i_alert_holdoff   (alert_holdoff),
-      .i_layer_replay    (layer_replay),
-      .i_rad_alert       (rad_alert),
-      .o_eff_mode        (eff_mode),
-      .o_job_start       (job_start_evt),
-      .o_layer_start_evt (layer_start_evt),
-      .o_layer_end_evt   (layer_end_evt),
-      .o_fetch_valid     (fetch_valid),
-      .o_fetch           (fetch),
-      .i_fetch_ready     (fetch_ready),
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_job_valid(job_valid),
+      .i_job(job_in),
+      .o_job_ready(job_ready),
+      .o_cpl_valid(cpl_valid),
+      .o_cpl(cpl),
+      .i_enable(enable),
+      .i_stop(stop),
+      .i_resume(resume),
+      .i_flush(flush),
+      .o_idle(idle),
+      .o_halted(halted),
+      .i_spad_init_done(init_done),
+      .i_floor_mode(floor_mode),
+      .i_alert_mode(alert_mode),
+      .i_alert_holdoff(alert_holdoff),
+      .i_layer_replay(layer_replay),
+      .i_rad_alert(rad_alert),
+      .o_eff_mode(eff_mode),
+      .o_job_start(job_start_evt),
+      .o_layer_start_evt(layer_start_evt),
+      .o_layer_end_evt(layer_end_evt),
+      .o_fetch_valid(fetch_valid),
+      .o_fetch(fetch),
+      .i_fetch_ready(fetch_ready),
       .i_fetch_beat_valid(beat_valid),
-      .i_fetch_beat      (beat),
-      .i_fetch_beat_last (beat_last),
+      .i_fetch_beat(beat),
+      .i_fetch_beat_last(beat_last),
       .i_fetch_beat_error(beat_error),
-      .o_xfer_valid      (xfer_valid),
-      .o_xfer            (xfer),
-      .i_xfer_ready      (xfer_ready),
-      .i_xfer_done       (xfer_done),
-      .i_xfer_result     (xfer_result),
-      .o_dma_stop        (dma_stop),
-      .i_dma_idle        (dma_idle),
-      .o_layer_cfg       (layer_cfg),
-      .o_layer_start     (layer_start),
-      .o_layer_abort     (layer_abort),
-      .o_tile_mode       (tile_mode),
-      .i_layer_done      (layer_done),
-      .i_compute_idle    (compute_idle),
-      .i_compute_poison  (compute_poison),
-      .i_ecc_event('{corrected: 1'b0, uncorrectable: 1'b0, range_error: range_error, addr: '0})
+      .o_xfer_valid(xfer_valid),
+      .o_xfer(xfer),
+      .i_xfer_ready(xfer_ready),
+      .i_xfer_done(xfer_done),
+      .i_xfer_result(xfer_result),
+      .o_dma_stop(dma_stop),
+      .i_dma_idle(dma_idle),
+      .o_layer_cfg(layer_cfg),
+      .o_layer_start(layer_start),
+      .o_layer_abort(layer_abort),
+      .o_tile_mode(tile_mode),
+      .i_layer_done(layer_done),
+      .i_compute_idle(compute_idle),
+      .i_compute_poison(compute_poison),
+      .i_ecc_event('{corrected: 1'b0, uncorrectable: 1'b0, range_error: range_error, addr: '0}),
+      .i_escalate(escalate),
+      .i_escalate_mode(escalate_mode),
+      .i_uncorrectable(uncorrectable)
   );
 
   // Checks
@@ -598,6 +605,7 @@ module tb;
         c.fail_addr = cur.inject_addr;
       end
       INJ_COMPUTE_POISON: c.status = STATUS_POISON;
+      INJ_UNCORRECTABLE: c.status = STATUS_MISMATCH;
       default: c.status = STATUS_RANGE_ERROR;
     endcase
     return c;
@@ -734,6 +742,9 @@ module tb;
   int layer_min_len = 4;
   int layer_max_len = 80;
   int inject_at;
+  int escalate_pct = 0;
+  bit force_escalate = 1'b0;
+  mode_e force_escalate_mode = MODE_TRIPLE;
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -746,7 +757,18 @@ module tb;
       layer_done = 1'b0;
       compute_poison = 1'b0;
       range_error = 1'b0;
+      uncorrectable = 1'b0;
+      escalate = 1'b0;
       if (layer_tail > 0) layer_tail--;
+      if (layer_run_m && escalate_pct > 0 && $urandom_range(0, 99) < escalate_pct) begin
+        escalate = 1'b1;
+        escalate_mode = mode_e'($urandom_range(1, 2));
+      end
+      if (layer_run_m && force_escalate) begin
+        escalate = 1'b1;
+        escalate_mode = force_escalate_mode;
+        force_escalate = 1'b0;
+      end
       if (layer_run_m) begin
         if (layer_left == 0) begin
           layer_done  = 1'b1;
@@ -757,6 +779,7 @@ module tb;
           if (layer_left == inject_at && layer_idx_m == cur.inject_idx) begin
             compute_poison = (cur.inject == INJ_COMPUTE_POISON);
             range_error = (cur.inject == INJ_RANGE_LAYER);
+            uncorrectable = (cur.inject == INJ_UNCORRECTABLE);
           end
         end
       end
@@ -805,7 +828,19 @@ module tb;
         xfer_busy_m = 1'b1;
         xfer_left   = $urandom_range(xfer_min_len, xfer_max_len);
       end
-      if (layer_start) begin
+      if (layer_start && replay_pending) begin
+        check(layer_cfg == last_layer_cfg, "layer replay restarts the same layer");
+        check(!layer_start_evt, "no layer start event on a replay");
+        check(tile_mode >= replay_mode, $sformatf(
+              "replay in mode %0d, at least %0d", tile_mode, replay_mode));
+        check(!layer_run_m && layer_tail == 0, "replay starts once compute is idle");
+        replay_pending = 1'b0;
+        replays_seen++;
+        layer_run_m = 1'b1;
+        layer_left  = $urandom_range(layer_min_len, layer_max_len);
+        inject_at   = $urandom_range(1, layer_left - 1);
+      end else if (layer_start) begin
+        last_layer_cfg = layer_cfg;
         if (next_start >= cur_descs.size()) begin
           check(1'b0, "layer started beyond the job");
         end else begin
@@ -823,7 +858,15 @@ module tb;
               mode_max(mode_max(build_mode(floor_mode), alert_level_m), build_mode(d.min_mode));
           if (alert_steady)
             check(tile_mode == expected_mode, $sformatf(
-                  "tile mode %0d expected %0d", tile_mode, expected_mode));
+                  "tile mode %0d expected %0d (replay %0d esc %0d rad %0d floor %0d min %0d)",
+                  tile_mode,
+                  expected_mode,
+                  layer_replay,
+                  escalate_pct,
+                  rad_alert,
+                  floor_mode,
+                  d.min_mode
+                  ));
           check(layer_start_evt, "layer start event with the start");
           layer_idx_m = next_start;
           next_start++;
@@ -835,6 +878,11 @@ module tb;
       end
       if (layer_abort) begin
         check(layer_run_m || layer_done, "abort only for a running layer");
+        if (cur.inject == INJ_NONE) begin
+          check(layer_replay, "a layer of a clean job aborts only for a replay");
+          replay_pending = 1'b1;
+          replay_mode    = tile_mode;
+        end
         layer_run_m = 1'b0;
         layer_tail  = $urandom_range(1, 8);
       end
@@ -843,6 +891,68 @@ module tb;
       if (cur.inject == INJ_NONE && layer_end_evt != layer_done)
         check(1'b0, "layer end event with done");
       if (dma_stop != stop) check(1'b0, "DMA stop follows stop");
+    end
+  end
+
+  // Layer replay bookkeeping
+  bit         replay_pending = 1'b0;
+  mode_e      replay_mode = MODE_PERF;
+  layer_cfg_t last_layer_cfg;
+  int         replays_seen = 0;
+
+  // Reference tile mode inside a layer: it follows every rise of the effective mode at once and
+  // never falls until the next layer starts. A replay restart keeps the fault level.
+  bit         mode_track = 1'b0;
+  mode_e      tile_mode_m = MODE_PERF;
+  mode_e      fault_level_m = MODE_PERF;
+  mode_e      layer_min_m = MODE_PERF;
+  int         mode_checks = 0;
+  mode_e      fault_q1 = MODE_PERF;
+  mode_e      fault_q2 = MODE_PERF;
+
+  function automatic mode_e mode_target();
+    mode_e t;
+    t = mode_max(mode_max(build_mode(floor_mode), alert_level_m),
+                 mode_max(layer_min_m, fault_level_m));
+    if (escalate) t = mode_max(t, build_mode(escalate_mode));
+    return t;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mode_track <= 1'b0;
+    end else begin
+      if (mode_track && !layer_start) begin
+        mode_e want;
+        want = escalate ? mode_max(tile_mode_m, build_mode(escalate_mode)) : tile_mode_m;
+        check(tile_mode == want, $sformatf("tile mode %0d in a layer, expected %0d", tile_mode, want
+              ));
+        mode_checks++;
+
+        // The effective mode shows the fault level two cycles after the escalation
+        check(eff_mode >= fault_q2, $sformatf(
+              "effective mode %0d below the fault level %0d", eff_mode, fault_q2));
+      end
+      fault_q2 = fault_q1;
+      fault_q1 = fault_level_m;
+      if (layer_start) begin
+        if (layer_start_evt) begin
+          fault_level_m = MODE_PERF;
+          layer_min_m   = layer_cfg.min_mode;
+          fault_q1      = MODE_PERF;
+          fault_q2      = MODE_PERF;
+        end
+        mode_track  <= 1'b1;
+        tile_mode_m <= mode_max(tile_mode, mode_target());
+      end else if (layer_done || layer_abort) begin
+        mode_track <= 1'b0;
+      end else if (mode_track) begin
+        tile_mode_m <= mode_max(tile_mode_m, mode_target());
+      end
+      if (escalate && (mode_track || layer_start)) begin
+        fault_level_m = mode_max(fault_level_m, build_mode(escalate_mode));
+        fault_q1      = fault_level_m;
+      end
     end
   end
 
@@ -960,6 +1070,7 @@ module tb;
     repeat (3) @(negedge clk);
     plan_queue.delete();
     cur_valid = 1'b0;
+    replay_pending = 1'b0;
     rst_n = 1'b1;
   endtask
 
@@ -1334,6 +1445,143 @@ module tb;
     alert_steady = 1'b1;
   endtask
 
+  // Plain convolution layers of the lowest minimum mode
+  task automatic plain_layers(input int count, output desc_t descs[$]);
+    descs.delete();
+    for (int i = 0; i < count; i++) begin
+      desc_t d;
+      d = rand_conv();
+      d.min_mode = 0;
+      descs.push_back(d);
+    end
+  endtask
+
+  // Wait for the start of the n-th new layer from now
+  task automatic wait_layers(input int n);
+    int seen = 0;
+    while (seen < n) begin
+      @(posedge clk);
+      if (layer_start && layer_start_evt) seen++;
+    end
+  endtask
+
+  task automatic test_live_modes();
+    desc_t descs[$];
+    int    latency;
+    int    replays_before;
+    $display("test: live mode rises, alert hold-off, fall at layer start, layer replay");
+    layer_min_len = 300;
+    layer_max_len = 400;
+    floor_mode    = MODE_PERF;
+    alert_mode    = MODE_TRIPLE;
+    alert_holdoff = 32'd10;
+
+    // Alert inside a layer raises the tile mode two cycles later, and the mode holds to the end
+    plain_layers(2, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    fork
+      run_jobs();
+      begin
+        wait_layers(1);
+        repeat (40) @(posedge clk);
+        check(tile_mode == MODE_PERF, "layer starts in PERF");
+        @(negedge clk);
+        rad_alert = 1'b1;
+        latency   = 0;
+        while (tile_mode != build_mode(
+            2
+        ) && latency < 20) begin
+          @(negedge clk);
+          latency++;
+        end
+        check(latency == 2, $sformatf("alert to tile mode in %0d cycles, expected 2", latency));
+        repeat (5) @(negedge clk);
+        rad_alert = 1'b0;
+        repeat (int'(alert_holdoff) + 20) @(negedge clk);
+        check(layer_run_m && tile_mode == build_mode(2),
+              "tile mode holds after the alert level falls");
+        check(eff_mode == MODE_PERF, "effective mode falls after the hold-off");
+        wait_layers(1);
+        check(tile_mode == MODE_PERF, "fall applied at the next layer start");
+      end
+    join
+
+    // Floor rise inside a layer, then a fall that waits for the next layer
+    plain_layers(2, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    fork
+      run_jobs();
+      begin
+        wait_layers(1);
+        repeat (30) @(negedge clk);
+        floor_mode = MODE_DUAL;
+        @(negedge clk);
+        check(tile_mode == build_mode(1), "floor rise taken in one cycle");
+        repeat (30) @(negedge clk);
+        floor_mode = MODE_PERF;
+        repeat (30) @(negedge clk);
+        check(tile_mode == build_mode(1), "floor fall not taken inside the layer");
+        wait_layers(1);
+        check(tile_mode == MODE_PERF, "floor fall taken at the next layer start");
+      end
+    join
+
+    // Layer replay on a floor rise, then on a second-attempt escalation
+    layer_replay   = 1'b1;
+    replays_before = replays_seen;
+    plain_layers(3, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    fork
+      run_jobs();
+      begin
+        wait_layers(2);
+        repeat (50) @(negedge clk);
+        floor_mode = MODE_DUAL;
+        repeat (3) @(posedge clk);
+        check(replay_pending || replays_seen > replays_before, "layer aborted for a replay");
+        while (replays_seen == replays_before) @(negedge clk);
+        check(tile_mode == build_mode(1), "replay runs in the new mode");
+        floor_mode = MODE_PERF;
+        wait_layers(1);
+        check(tile_mode == MODE_PERF, "next layer after a replay starts in the lower mode");
+        repeat (50) @(negedge clk);
+        force_escalate_mode = MODE_TRIPLE;
+        force_escalate = 1'b1;
+      end
+    join
+    check(replays_seen == replays_before + 2, $sformatf(
+          "%0d layer replays, expected 2", replays_seen - replays_before));
+
+    // Random escalations with and without layer replay
+    for (int rep = 0; rep < 2; rep++) begin
+      layer_replay  = (rep == 1);
+      layer_min_len = 20;
+      layer_max_len = 200;
+      escalate_pct  = 1;
+      for (int j = 0; j < 3; j++) begin
+        plain_layers(4, descs);
+        add_job(descs, INJ_NONE, 0, 1'b0);
+      end
+      run_jobs();
+      escalate_pct = 0;
+    end
+    layer_replay = 1'b0;
+
+    // Third failure of a tile aborts the job with MISMATCH
+    $display("test: uncorrectable tile aborts the job");
+    for (int j = 0; j < 4; j++) begin
+      int at;
+      rand_chain($urandom_range(2, 6), descs);
+      at = $urandom_range(0, descs.size() - 1);
+      descs[at] = rand_conv();
+      add_job(descs, INJ_UNCORRECTABLE, at, 1'b0);
+    end
+    run_jobs();
+    layer_min_len = 4;
+    layer_max_len = 80;
+    $display("test: tile mode checked in %0d layer cycles", mode_checks);
+  endtask
+
   task automatic test_reset_mid_job();
     desc_t descs[$];
     $display("test: reset in mid-job");
@@ -1386,6 +1634,7 @@ module tb;
     test_flush_and_halt();
     test_stop();
     test_modes();
+    test_live_modes();
     test_reset_mid_job();
     test_random_traffic();
     $display("%0d passed, %0d failed", pass_count, fail_count);

@@ -36,7 +36,10 @@ module tb;
   localparam logic [11:0] A_CNT_ECC_CORR = 12'h080;
   localparam logic [11:0] A_CNT_ECC_UNCORR = 12'h084;
   localparam logic [11:0] A_CNT_MISMATCH = 12'h088;
+  localparam logic [11:0] A_CNT_VOTE_CORR = 12'h08C;
   localparam logic [11:0] A_CNT_REPLAY = 12'h090;
+  localparam logic [11:0] A_CNT_ESCALATE = 12'h094;
+  localparam logic [11:0] A_CNT_UNCORR_TILE = 12'h098;
   localparam logic [11:0] A_CNT_QUEUE_REFUSED = 12'h0A0;
   localparam logic [11:0] A_CNT_FAULT_DROPPED = 12'h0A4;
   localparam logic [11:0] A_ECC_ADDR = 12'h0B0;
@@ -61,63 +64,67 @@ module tb;
     logic [31:0] rw_mask;
   } reg_spec_t;
 
-  reg_spec_t           reg_table               [$];
+  reg_spec_t                       reg_table               [$];
 
-  logic                clk = 1'b0;
-  logic                rst_n = 1'b0;
-  logic                awvalid = 1'b0;
-  logic                awready;
-  logic         [11:0] awaddr = '0;
-  logic                wvalid = 1'b0;
-  logic                wready;
-  logic         [31:0] wdata = '0;
-  logic         [ 3:0] wstrb = '0;
-  logic                bvalid;
-  logic                bready = 1'b0;
-  logic         [ 1:0] bresp;
-  logic                arvalid = 1'b0;
-  logic                arready;
-  logic         [11:0] araddr = '0;
-  logic                rvalid;
-  logic                rready = 1'b0;
-  logic         [31:0] rdata;
-  logic         [ 1:0] rresp;
-  logic                irq;
-  logic                err_corr;
-  logic                err_uncorr;
-  logic                rad_alert_in = 1'b0;
-  logic                rad_alert;
-  logic                job_valid;
-  job_t                job;
-  logic                job_ready = 1'b0;
-  logic                cpl_valid = 1'b0;
-  completion_t         cpl = '0;
-  logic                enable;
-  logic                stop;
-  logic                resume;
-  logic                flush;
-  logic                idle_in = 1'b0;
-  logic                halted_in = 1'b0;
-  mode_e               floor_mode;
-  mode_e               alert_mode;
-  logic         [31:0] alert_holdoff;
-  logic                layer_replay;
-  mode_e               eff_mode_in = MODE_PERF;
-  logic         [ 3:0] arcache;
-  logic         [ 3:0] awcache;
-  logic         [ 2:0] arprot;
-  logic         [ 2:0] awprot;
-  ecc_event_t          ecc = '0;
-  logic                init_done_in = 1'b0;
-  logic                fault_valid = 1'b0;
-  fault_event_t        fault = '0;
-  logic                job_start = 1'b0;
-  logic                layer_start = 1'b0;
-  logic                layer_end = 1'b0;
+  logic                            clk = 1'b0;
+  logic                            rst_n = 1'b0;
+  logic                            awvalid = 1'b0;
+  logic                            awready;
+  logic         [            11:0] awaddr = '0;
+  logic                            wvalid = 1'b0;
+  logic                            wready;
+  logic         [            31:0] wdata = '0;
+  logic         [             3:0] wstrb = '0;
+  logic                            bvalid;
+  logic                            bready = 1'b0;
+  logic         [             1:0] bresp;
+  logic                            arvalid = 1'b0;
+  logic                            arready;
+  logic         [            11:0] araddr = '0;
+  logic                            rvalid;
+  logic                            rready = 1'b0;
+  logic         [            31:0] rdata;
+  logic         [             1:0] rresp;
+  logic                            irq;
+  logic                            err_corr;
+  logic                            err_uncorr;
+  logic                            rad_alert_in = 1'b0;
+  logic                            rad_alert;
+  logic                            job_valid;
+  job_t                            job;
+  logic                            job_ready = 1'b0;
+  logic                            cpl_valid = 1'b0;
+  completion_t                     cpl = '0;
+  logic                            enable;
+  logic                            stop;
+  logic                            resume;
+  logic                            flush;
+  logic                            idle_in = 1'b0;
+  logic                            halted_in = 1'b0;
+  mode_e                           floor_mode;
+  mode_e                           alert_mode;
+  logic         [            31:0] alert_holdoff;
+  logic                            layer_replay;
+  mode_e                           eff_mode_in = MODE_PERF;
+  logic         [             3:0] arcache;
+  logic         [             3:0] awcache;
+  logic         [             2:0] arprot;
+  logic         [             2:0] awprot;
+  ecc_event_t                      ecc = '0;
+  logic                            init_done_in = 1'b0;
+  logic                            fault_valid = 1'b0;
+  fault_event_t                    fault = '0;
+  logic                            job_start = 1'b0;
+  logic                            layer_start = 1'b0;
+  logic                            layer_end = 1'b0;
+  logic         [VOTE_COUNT_W-1:0] vote_corrected = '0;
+  logic                            replay = 1'b0;
+  logic                            escalate = 1'b0;
+  logic                            uncorr_tile = 1'b0;
 
-  longint              cycle = 0;
-  int                  pass_count = 0;
-  int                  fail_count = 0;
+  longint                          cycle = 0;
+  int                              pass_count = 0;
+  int                              fail_count = 0;
 
   always #5 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -128,59 +135,63 @@ module tb;
       .ENABLE_INT4     (ENABLE_INT4),
       .ENABLE_DEPTHWISE(ENABLE_DEPTHWISE)
   ) dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_s_awvalid        (awvalid),
-      .o_s_awready        (awready),
-      .i_s_awaddr         (awaddr),
-      .i_s_awprot         (3'd0),
-      .i_s_wvalid         (wvalid),
-      .o_s_wready         (wready),
-      .i_s_wdata          (wdata),
-      .i_s_wstrb          (wstrb),
-      .o_s_bvalid         (bvalid),
-      .i_s_bready         (bready),
-      .o_s_bresp          (bresp),
-      .i_s_arvalid        (arvalid),
-      .o_s_arready        (arready),
-      .i_s_araddr         (araddr),
-      .i_s_arprot         (3'd0),
-      .o_s_rvalid         (rvalid),
-      .i_s_rready         (rready),
-      .o_s_rdata          (rdata),
-      .o_s_rresp          (rresp),
-      .o_irq              (irq),
-      .o_err_correctable  (err_corr),
-      .o_err_uncorrectable(err_uncorr),
-      .i_rad_alert        (rad_alert_in),
-      .o_rad_alert        (rad_alert),
-      .o_job_valid        (job_valid),
-      .o_job              (job),
-      .i_job_ready        (job_ready),
-      .i_cpl_valid        (cpl_valid),
-      .i_cpl              (cpl),
-      .o_enable           (enable),
-      .o_stop             (stop),
-      .o_resume           (resume),
-      .o_flush            (flush),
-      .i_idle             (idle_in),
-      .i_halted           (halted_in),
-      .o_floor_mode       (floor_mode),
-      .o_alert_mode       (alert_mode),
-      .o_alert_holdoff    (alert_holdoff),
-      .o_layer_replay     (layer_replay),
-      .i_eff_mode         (eff_mode_in),
-      .o_arcache          (arcache),
-      .o_awcache          (awcache),
-      .o_arprot           (arprot),
-      .o_awprot           (awprot),
-      .i_ecc_event        (ecc),
-      .i_spad_init_done   (init_done_in),
-      .i_fault_valid      (fault_valid),
-      .i_fault            (fault),
-      .i_job_start        (job_start),
-      .i_layer_start      (layer_start),
-      .i_layer_end        (layer_end)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_s_awvalid         (awvalid),
+      .o_s_awready         (awready),
+      .i_s_awaddr          (awaddr),
+      .i_s_awprot          (3'd0),
+      .i_s_wvalid          (wvalid),
+      .o_s_wready          (wready),
+      .i_s_wdata           (wdata),
+      .i_s_wstrb           (wstrb),
+      .o_s_bvalid          (bvalid),
+      .i_s_bready          (bready),
+      .o_s_bresp           (bresp),
+      .i_s_arvalid         (arvalid),
+      .o_s_arready         (arready),
+      .i_s_araddr          (araddr),
+      .i_s_arprot          (3'd0),
+      .o_s_rvalid          (rvalid),
+      .i_s_rready          (rready),
+      .o_s_rdata           (rdata),
+      .o_s_rresp           (rresp),
+      .o_irq               (irq),
+      .o_err_correctable   (err_corr),
+      .o_err_uncorrectable (err_uncorr),
+      .i_rad_alert         (rad_alert_in),
+      .o_rad_alert         (rad_alert),
+      .o_job_valid         (job_valid),
+      .o_job               (job),
+      .i_job_ready         (job_ready),
+      .i_cpl_valid         (cpl_valid),
+      .i_cpl               (cpl),
+      .o_enable            (enable),
+      .o_stop              (stop),
+      .o_resume            (resume),
+      .o_flush             (flush),
+      .i_idle              (idle_in),
+      .i_halted            (halted_in),
+      .o_floor_mode        (floor_mode),
+      .o_alert_mode        (alert_mode),
+      .o_alert_holdoff     (alert_holdoff),
+      .o_layer_replay      (layer_replay),
+      .i_eff_mode          (eff_mode_in),
+      .o_arcache           (arcache),
+      .o_awcache           (awcache),
+      .o_arprot            (arprot),
+      .o_awprot            (awprot),
+      .i_ecc_event         (ecc),
+      .i_spad_init_done    (init_done_in),
+      .i_fault_valid       (fault_valid),
+      .i_fault             (fault),
+      .i_job_start         (job_start),
+      .i_layer_start       (layer_start),
+      .i_layer_end         (layer_end),
+      .i_vote_corrected    (vote_corrected),
+      .i_replay            (replay),
+      .i_escalate          (escalate),
+      .i_uncorrectable_tile(uncorr_tile)
   );
 
   // Reference model of the register state
@@ -601,8 +612,8 @@ module tb;
         awvalid = 1'b0;
         wvalid  = 1'b0;
         case (action)
-          0: ecc = '{corrected: 1'b1, uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h1234};
-          1: job_ready = 1'b1;
+          0:       ecc = '{corrected: 1'b1, uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h1234};
+          1:       job_ready = 1'b1;
           2: begin
             fault_valid = 1'b1;
             fault = '{
@@ -614,7 +625,13 @@ module tb;
                 extra: 6'd2
             };
           end
-          3: cpl_valid = 1'b1;
+          3:       cpl_valid = 1'b1;
+          4: begin
+            vote_corrected = VOTE_COUNT_W'(5);
+            replay         = 1'b1;
+            escalate       = 1'b1;
+            uncorr_tile    = 1'b1;
+          end
           default: ;
         endcase
         @(posedge clk);
@@ -624,6 +641,10 @@ module tb;
         job_ready = 1'b0;
         fault_valid = 1'b0;
         cpl_valid = 1'b0;
+        vote_corrected = '0;
+        replay = 1'b0;
+        escalate = 1'b0;
+        uncorr_tile = 1'b0;
         bready = 1'b1;
         @(posedge clk);
         resp = bresp;
@@ -998,6 +1019,106 @@ module tb;
     wr(A_CNT_ECC_UNCORR, 0);
   endtask
 
+  function automatic void model_recovery(input int votes, input bit rep, input bit esc,
+                                         input bit unc);
+    m_cnt[3] = sat_add(m_cnt[3], votes);
+    m_cnt[4] = sat_add(m_cnt[4], int'(rep));
+    m_cnt[5] = sat_add(m_cnt[5], int'(esc));
+    m_cnt[6] = sat_add(m_cnt[6], int'(unc));
+  endfunction
+
+  task automatic test_recovery();
+    ecc_event_t e;
+    int corr_pulses;
+    int uncorr_pulses;
+    int corr_expect;
+    int uncorr_expect;
+    logic [1:0] resp;
+    $display("test: vote, replay, escalation and uncorrectable tile counters and error pulses");
+    corr_pulses   = 0;
+    uncorr_pulses = 0;
+    corr_expect   = 0;
+    uncorr_expect = 0;
+    fork
+      begin
+        for (int i = 0; i < 300; i++) begin
+          int votes;
+          @(negedge clk);
+          votes = ($urandom_range(0, 3) == 0) ? $urandom_range(1, N * N / 4) : 0;
+          vote_corrected = VOTE_COUNT_W'(votes);
+          replay = ($urandom_range(0, 3) == 0);
+          escalate = replay && $urandom_range(0, 1);
+          uncorr_tile = !replay && ($urandom_range(0, 7) == 0);
+          e = '0;
+          e.corrected = ($urandom_range(0, 5) == 0);
+          e.uncorrectable = !e.corrected && ($urandom_range(0, 7) == 0);
+          e.addr = 17'($urandom);
+          ecc = e;
+          model_ecc(e);
+          model_recovery(votes, replay, escalate, uncorr_tile);
+          corr_expect += int'(e.corrected || votes != 0);
+          uncorr_expect += int'(e.uncorrectable || uncorr_tile);
+        end
+        @(negedge clk);
+        ecc = '0;
+        vote_corrected = '0;
+        replay = 1'b0;
+        escalate = 1'b0;
+        uncorr_tile = 1'b0;
+      end
+      begin
+        repeat (304) begin
+          @(posedge clk);
+          corr_pulses += int'(err_corr);
+          uncorr_pulses += int'(err_uncorr);
+        end
+      end
+    join
+    check(corr_pulses == corr_expect, $sformatf(
+          "%0d correctable pulses, expected %0d", corr_pulses, corr_expect));
+    check(uncorr_pulses == uncorr_expect, $sformatf(
+          "%0d uncorrectable pulses, expected %0d", uncorr_pulses, uncorr_expect));
+    rd_check(A_CNT_VOTE_CORR);
+    rd_check(A_CNT_REPLAY);
+    rd_check(A_CNT_ESCALATE);
+    rd_check(A_CNT_UNCORR_TILE);
+    rd_check(A_CNT_ECC_CORR);
+    rd_check(A_CNT_ECC_UNCORR);
+    check(m_cnt[3] > 0 && m_cnt[4] > 0 && m_cnt[5] > 0 && m_cnt[6] > 0,
+          "every new counter counted");
+
+    // One pulse for several corrected outputs of one tile
+    @(negedge clk);
+    vote_corrected = VOTE_COUNT_W'(7);
+    @(negedge clk);
+    vote_corrected = '0;
+    model_recovery(7, 1'b0, 1'b0, 1'b0);
+    check(err_corr, "correctable pulse for a tile's corrected votes");
+    @(negedge clk);
+    check(!err_corr, "one pulse for the tile");
+
+    // Counter clears meeting new events
+    write_racing(A_CNT_VOTE_CORR, 32'h0, 4, resp);
+    m_cnt[3] = 0;
+    model_recovery(5, 1'b1, 1'b1, 1'b1);
+    rd_check(A_CNT_VOTE_CORR);
+    check(model_read(A_CNT_VOTE_CORR) == 5, "racing vote count kept");
+    write_racing(A_CNT_UNCORR_TILE, 32'h0, 4, resp);
+    m_cnt[6] = 0;
+    model_recovery(5, 1'b1, 1'b1, 1'b1);
+    rd_check(A_CNT_UNCORR_TILE);
+    rd_check(A_CNT_REPLAY);
+    rd_check(A_CNT_ESCALATE);
+    wr(A_CNT_VOTE_CORR, 0);
+    wr(A_CNT_REPLAY, 0);
+    wr(A_CNT_ESCALATE, 0);
+    wr(A_CNT_UNCORR_TILE, 0);
+    wr(A_CNT_ECC_CORR, 0);
+    wr(A_CNT_ECC_UNCORR, 0);
+    wr(A_IRQ_STATUS, 6'h3F);
+    rd_check(A_CNT_VOTE_CORR);
+  endtask
+
   task automatic test_status_and_control();
     $display("test: status inputs, control pulses, alert and flush");
     idle_in = 1'b1;
@@ -1253,6 +1374,7 @@ module tb;
     test_faults();
     test_races();
     test_events();
+    test_recovery();
     test_status_and_control();
     test_perf();
     test_saturation();

@@ -25,6 +25,10 @@ module tb;
     mode_e            mode;
     int               pixels;
     int               channels;
+    int               pixel_base;
+    int               band_base;
+    int               band_width;
+    int               force_parity;
     logic [ACC_W-1:0] value[N][N];
   } position_t;
 
@@ -45,6 +49,9 @@ module tb;
   // Expected retire or rewind
   typedef struct {
     bit           rewind;
+    bit           uncorrectable;
+    bit           escalate;
+    mode_e        escalate_mode;
     int           attempt;
     fault_event_t fault;
   } event_t;
@@ -55,56 +62,66 @@ module tb;
     int index;
   } pixel_t;
 
-  logic                                     clk;
-  logic                                     rst_n;
-  logic                                     abort;
-  logic         [LAYER_ID_W-1:0]            layer_id;
-  logic                                     idle;
-  drain_vec_t                               drain;
-  logic                                     tag_valid;
-  tile_tag_t                                tag;
-  logic                                     pix_valid;
-  pix_hdr_t                                 pix;
-  logic         [         N-1:0][ACC_W-1:0] pix_acc;
-  logic                                     pix_ready;
-  logic                                     credit_return;
-  logic                                     retire;
-  logic                                     rewind;
-  logic                                     fault_valid;
-  fault_event_t                             fault;
+  logic                                       clk;
+  logic                                       rst_n;
+  logic                                       abort;
+  logic         [  LAYER_ID_W-1:0]            layer_id;
+  logic                                       idle;
+  drain_vec_t                                 drain;
+  logic                                       tag_valid;
+  tile_tag_t                                  tag;
+  logic                                       pix_valid;
+  pix_hdr_t                                   pix;
+  logic         [           N-1:0][ACC_W-1:0] pix_acc;
+  logic                                       pix_ready;
+  logic                                       credit_return;
+  logic                                       retire;
+  logic                                       rewind;
+  logic                                       fault_valid;
+  logic                                       replay;
+  logic                                       escalate;
+  mode_e                                      escalate_mode;
+  logic                                       uncorrectable;
+  logic         [VOTE_COUNT_W-1:0]            vote_corrected;
+  fault_event_t                               fault;
 
   chw_drain #(
       .N            (N),
       .ENABLE_TRIPLE(1'b1)
   ) dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_abort        (abort),
-      .i_layer_id     (layer_id),
-      .o_idle         (idle),
-      .i_drain        (drain),
-      .i_tag_valid    (tag_valid),
-      .i_tag          (tag),
-      .o_pix_valid    (pix_valid),
-      .o_pix          (pix),
-      .o_pix_acc      (pix_acc),
-      .i_pix_ready    (pix_ready),
-      .o_credit_return(credit_return),
-      .o_retire       (retire),
-      .o_rewind       (rewind),
-      .o_fault_valid  (fault_valid),
-      .o_fault        (fault)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_abort         (abort),
+      .i_layer_id      (layer_id),
+      .o_idle          (idle),
+      .i_drain         (drain),
+      .i_tag_valid     (tag_valid),
+      .i_tag           (tag),
+      .o_pix_valid     (pix_valid),
+      .o_pix           (pix),
+      .o_pix_acc       (pix_acc),
+      .i_pix_ready     (pix_ready),
+      .o_credit_return (credit_return),
+      .o_retire        (retire),
+      .o_rewind        (rewind),
+      .o_fault_valid   (fault_valid),
+      .o_fault         (fault),
+      .o_replay        (replay),
+      .o_escalate      (escalate),
+      .o_escalate_mode (escalate_mode),
+      .o_uncorrectable (uncorrectable),
+      .o_vote_corrected(vote_corrected)
   );
 
   // Array model output and tag schedule, keyed by cycle
-  drain_vec_t                drain_plan       [longint];
-  tile_tag_t                 tag_plan         [longint];
+  drain_vec_t                drain_plan           [longint];
+  tile_tag_t                 tag_plan             [longint];
 
   // Layer, sequencer and checker model state
-  position_t                 positions        [$];
-  attempt_t                  attempts         [$];
-  event_t                    events           [$];
-  pixel_t                    pixels           [$];
+  position_t                 positions            [$];
+  attempt_t                  attempts             [$];
+  event_t                    events               [$];
+  pixel_t                    pixels               [$];
   int                        issue_pos;
   int                        retire_pos;
   int                        credits;
@@ -118,6 +135,29 @@ module tb;
   int unsigned               credited_total;
   int unsigned               corrected_expect;
   int unsigned               corrected_base;
+  int unsigned               vote_port_total;
+  int unsigned               vote_port_base;
+
+  // Attempt model: the failing position's range, its quarters still to retire, and the count
+  bit                        trk_valid;
+  int                        trk_pixel;
+  int                        trk_band;
+  int                        trk_pixels;
+  int                        trk_width;
+  bit                        trk_left             [4];
+  int                        trk_count;
+  bit                        allow_uncorrectable;
+  int                        expect_replays;
+  int                        expect_escalations;
+  int                        expect_uncorrectable;
+  int                        seen_replays;
+  int                        seen_escalations;
+  int                        seen_uncorrectable;
+
+  // Narrower tiles that replace the rest of the layer at the next rewinds, as a re-tiling does
+  position_t                 retile_first         [$];
+  position_t                 retile_second        [$];
+  int                        retile_stage;
 
   // Knobs of the running phase
   bit                        issue_enable;
@@ -161,11 +201,15 @@ module tb;
     position_t p;
     int        rows;
     int        cols;
-    rows       = (mode == MODE_TRIPLE) ? G : N;
-    cols       = (mode == MODE_PERF) ? N : G;
-    p.mode     = mode;
-    p.pixels   = full ? rows : $urandom_range(1, rows);
-    p.channels = full ? cols : $urandom_range(1, cols);
+    rows           = (mode == MODE_TRIPLE) ? G : N;
+    cols           = (mode == MODE_PERF) ? N : G;
+    p.mode         = mode;
+    p.pixels       = full ? rows : $urandom_range(1, rows);
+    p.channels     = full ? cols : $urandom_range(1, cols);
+    p.pixel_base   = 4 * N * positions.size();
+    p.band_base    = $urandom_range(0, (1 << CH_W) - 4 * N);
+    p.band_width   = cols;
+    p.force_parity = 0;
     for (int r = 0; r < N; r++) begin
       for (int c = 0; c < N; c++) begin
         p.value[r][c] = ACC_W'($urandom);
@@ -200,6 +244,13 @@ module tb;
     end
   endtask
 
+  // Whether a tile overlaps the tracked failing position
+  function automatic bit in_track(input tile_tag_t t);
+    return int'(t.pixel_base) < trk_pixel + trk_pixels && trk_pixel < int'(t.pixel_base) + int'(t.pixels)
+        && int'(t.band_base) < trk_band + trk_width && trk_band < int'(t.band_base) + int'(t.band_width)
+        && t.pixels != 0;
+  endfunction
+
   // Issue the next position: tag, drained results with faults, and the checker model's verdict
   task automatic issue();
     attempt_t              a;
@@ -212,20 +263,32 @@ module tb;
     bit                    triple_fix    [N][N];
     bit                    valid_dropped;
     int                    offset;
+    bit                    suppress;
 
     p                  = positions[issue_pos];
+    suppress           = 1'b0;
     a.pos              = issue_pos;
     a.tag              = '0;
     a.tag.epoch        = seq_epoch;
     a.tag.seq          = SEQ_W'(issue_pos);
     a.tag.mode         = p.mode;
-    a.tag.band_base    = CH_W'($urandom);
-    a.tag.band_width   = 6'((p.mode == MODE_PERF) ? N : G);
-    a.tag.pixel_base   = PIX_W'($urandom);
+    a.tag.band_base    = CH_W'(p.band_base);
+    a.tag.band_width   = 6'(p.band_width);
+    a.tag.pixel_base   = PIX_W'(p.pixel_base);
     a.tag.pixels       = 6'(p.pixels);
     a.tag.channels     = 6'(p.channels);
     a.tag.layer_last   = (issue_pos == positions.size() - 1);
     a.tag.parity_error = ($urandom_range(0, 99) < parity_rate);
+    if (p.force_parity > 0) begin
+      a.tag.parity_error = 1'b1;
+      positions[issue_pos].force_parity--;
+    end
+
+    // Keep random faults off a third attempt unless the test wants it uncorrectable
+    if (!allow_uncorrectable && trk_valid && trk_count >= 2 && in_track(a.tag)) begin
+      a.tag.parity_error = 1'b0;
+      suppress = 1'b1;
+    end
     a.tag.pos.ox       = DIM_W'($urandom);
     a.tag.pos.oy       = DIM_W'($urandom);
     a.tag.pos.out_addr = SPAD_BYTE_ADDR_W'($urandom);
@@ -254,7 +317,7 @@ module tb;
 
     // Corrupt single copies, or two copies of one TRIPLE output differently
     valid_dropped = 1'b0;
-    if (p.mode != MODE_PERF && $urandom_range(0, 99) < fault_rate) begin
+    if (p.mode != MODE_PERF && !suppress && $urandom_range(0, 99) < fault_rate) begin
       int hits;
       hits = $urandom_range(1, 4);
       for (int h = 0; h < hits; h++) begin
@@ -388,7 +451,43 @@ module tb;
       if (a.outcome == OUT_MISMATCH) begin
         model_epoch  = a.tag.epoch + 1'b1;
         model_window = 1'b1;
-        rewinds_due++;
+        if (trk_valid && in_track(a.tag)) begin
+          trk_count = (trk_count < 3) ? trk_count + 1 : 3;
+        end else begin
+          trk_valid  = 1'b1;
+          trk_count  = 1;
+          trk_pixel  = int'(a.tag.pixel_base);
+          trk_band   = int'(a.tag.band_base);
+          trk_pixels = p.pixels;
+          trk_width  = p.channels;
+          for (int q = 0; q < 4; q++) begin
+            trk_left[q] = (q / 2) * G < p.pixels && (q % 2) * G < p.channels;
+          end
+        end
+        if (trk_count < 3) begin
+          rewinds_due++;
+          expect_replays++;
+        end else begin
+          expect_uncorrectable++;
+        end
+      end else if (a.outcome == OUT_COMMIT && trk_valid) begin
+        bit any_left;
+        any_left = 1'b0;
+        for (int q = 0; q < 4; q++) begin
+          int qp;
+          int qc;
+          qp = trk_pixel + (q / 2) * G;
+          qc = trk_band + (q % 2) * G;
+          if (qp >= int'(a.tag.pixel_base) && qp < int'(a.tag.pixel_base) + p.pixels
+              && qc >= int'(a.tag.band_base) && qc < int'(a.tag.band_base) + p.band_width) begin
+            trk_left[q] = 1'b0;
+          end
+          any_left |= trk_left[q];
+        end
+        if (!any_left) begin
+          trk_valid = 1'b0;
+          trk_count = 0;
+        end
       end
     end
     if (a.outcome == OUT_COMMIT && p.mode == MODE_TRIPLE) begin
@@ -404,7 +503,13 @@ module tb;
     attempts.push_back(a);
     if (a.outcome != OUT_DROP) begin
       event_t e;
-      e.rewind         = (a.outcome == OUT_MISMATCH);
+      e.rewind        = (a.outcome == OUT_MISMATCH) && (trk_count < 3);
+      e.uncorrectable = (a.outcome == OUT_MISMATCH) && (trk_count == 3);
+      e.escalate      = (a.outcome == OUT_MISMATCH) && (trk_count == 2) && (p.mode != MODE_TRIPLE);
+      e.escalate_mode = (p.mode == MODE_PERF) ? MODE_DUAL : MODE_TRIPLE;
+      if (e.escalate) begin
+        expect_escalations++;
+      end
       e.attempt        = attempts.size() - 1;
       e.fault.mode     = p.mode;
       e.fault.layer_id = layer_id;
@@ -489,6 +594,21 @@ module tb;
     end
   end
 
+  // Replace the positions from the retire point with the planned narrower tiles
+  function automatic void apply_retile();
+    if (retile_stage == 1 || retile_stage == 2) begin
+      while (positions.size() > retire_pos) begin
+        void'(positions.pop_back());
+      end
+      if (retile_stage == 1) begin
+        foreach (retile_first[n]) positions.push_back(retile_first[n]);
+      end else begin
+        foreach (retile_second[n]) positions.push_back(retile_second[n]);
+      end
+      retile_stage++;
+    end
+  endfunction
+
   // Check pixels, verdicts and credits
   always @(posedge clk) begin
     if (rst_n) begin
@@ -528,32 +648,58 @@ module tb;
           end
         end
       end
-      if (retire || rewind) begin
+      vote_port_total += vote_corrected;
+      seen_replays += replay;
+      seen_escalations += escalate;
+      seen_uncorrectable += uncorrectable;
+      check(replay == rewind, "replay count pulse with every rewind");
+      if (retire || rewind || uncorrectable) begin
         if (events.size() == 0) begin
-          check(1'b0, "retire or rewind with none expected");
+          check(1'b0, "retire, rewind or uncorrectable with none expected");
         end else begin
           event_t e;
           e = events.pop_front();
-          check(rewind == e.rewind && retire == !e.rewind, $sformatf(
-                "seq %0d: %s, expected %s",
+          check(
+              rewind == e.rewind && uncorrectable == e.uncorrectable
+                && retire == !(e.rewind || e.uncorrectable),
+              $sformatf(
+              "seq %0d: retire %0d rewind %0d uncorrectable %0d, expected rewind %0d uncorrectable %0d",
+              attempts[e.attempt].tag.seq,
+              retire,
+              rewind,
+              uncorrectable,
+              e.rewind,
+              e.uncorrectable
+              ));
+          check(escalate == e.escalate && (!e.escalate || escalate_mode == e.escalate_mode),
+                $sformatf(
+                "seq %0d: escalate %0d to %0d, expected %0d to %0d",
                 attempts[e.attempt].tag.seq,
-                rewind ? "rewind" : "retire",
-                e.rewind ? "rewind" : "retire"
+                escalate,
+                escalate_mode,
+                e.escalate,
+                e.escalate_mode
                 ));
-          if (rewind) begin
+          if (rewind || uncorrectable) begin
             check(fault_valid && fault == e.fault, $sformatf(
                   "fault record %p, expected %p", fault, e.fault));
-            check(retire_pos == attempts[e.attempt].pos, "rewind at the retire position");
+            check(retire_pos == attempts[e.attempt].pos, "failure at the retire position");
+          end
+          if (rewind) begin
             issue_pos = retire_pos;
             rewinds_due--;
             seq_epoch++;
-          end else begin
+            apply_retile();
+          end else if (retire) begin
             retire_pos++;
           end
         end
       end
-      if (fault_valid && !rewind) begin
-        check(1'b0, "fault event without rewind");
+      if (fault_valid && !rewind && !uncorrectable) begin
+        check(1'b0, "fault event without rewind or uncorrectable");
+      end
+      if (escalate && !rewind) begin
+        check(1'b0, "escalation without rewind");
       end
       // Credits never exceed the tiles whose results have all drained
       if (credit_return) begin
@@ -581,16 +727,23 @@ module tb;
     attempts.delete();
     events.delete();
     pixels.delete();
-    issue_pos      = 0;
-    retire_pos     = 0;
-    credits        = HOLD_SLOTS;
-    issued_total   = 0;
-    credited_total = 0;
-    model_window   = 1'b0;
-    rewinds_due    = 0;
-    last_drain_at  = cycle;
-    last_tag_at    = cycle;
-    last_plan_at   = cycle;
+    issue_pos            = 0;
+    retire_pos           = 0;
+    credits              = HOLD_SLOTS;
+    issued_total         = 0;
+    credited_total       = 0;
+    model_window         = 1'b0;
+    rewinds_due          = 0;
+    retile_stage         = 0;
+    expect_replays       = 0;
+    expect_escalations   = 0;
+    expect_uncorrectable = 0;
+    seen_replays         = 0;
+    seen_escalations     = 0;
+    seen_uncorrectable   = 0;
+    last_drain_at        = cycle;
+    last_tag_at          = cycle;
+    last_plan_at         = cycle;
   endtask
 
   // Run until every position has retired and everything has drained
@@ -610,6 +763,25 @@ module tb;
     check(credited_total == issued_total, $sformatf(
           "%s: %0d credits for %0d tiles", name, credited_total, issued_total));
     check(idle, $sformatf("%s: checker idle", name));
+    check(vote_port_total - vote_port_base == corrected_expect, $sformatf(
+          "%s: corrected votes on the port %0d, expected %0d",
+          name,
+          vote_port_total - vote_port_base,
+          corrected_expect
+          ));
+    check(
+        seen_replays == expect_replays && seen_escalations == expect_escalations
+          && seen_uncorrectable == expect_uncorrectable,
+        $sformatf(
+        "%s: %0d replays, %0d escalations, %0d uncorrectable, expected %0d, %0d, %0d",
+        name,
+        seen_replays,
+        seen_escalations,
+        seen_uncorrectable,
+        expect_replays,
+        expect_escalations,
+        expect_uncorrectable
+        ));
     check(dut.votes_corrected_r == 16'(corrected_base + corrected_expect), $sformatf(
           "%s: corrected votes %0d, expected %0d",
           name,
@@ -625,8 +797,130 @@ module tb;
         drops += (attempts[n].outcome == OUT_DROP);
         misses += (attempts[n].outcome == OUT_MISMATCH);
       end
-      $display("%s: %0d tiles issued, %0d mismatched, %0d dropped, %0d passed, %0d failed", name,
-               issued_total, misses, drops, passed, failed);
+      $display(
+          "%s: %0d tiles issued, %0d mismatched, %0d dropped, %0d escalated, %0d passed, %0d failed",
+          name, issued_total, misses, drops, seen_escalations, passed, failed);
+    end
+  endtask
+
+  // Make a full tile at a given place
+  function automatic position_t place(input mode_e mode, input int pixel_base, input int band_base,
+                                      input int force_parity);
+    position_t p;
+    p              = make_position(mode, 1'b1);
+    p.pixel_base   = pixel_base;
+    p.band_base    = band_base;
+    p.force_parity = force_parity;
+    return p;
+  endfunction
+
+  // Wait for an uncorrectable tile, check that the tiles behind it are dropped, then abort
+  task automatic finish_uncorrectable(input string name);
+    int guard;
+    guard = 0;
+    while (seen_uncorrectable == 0 && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(seen_uncorrectable == 1, $sformatf("%s: uncorrectable tile reported", name));
+    issue_enable = 1'b0;
+    guard = 0;
+    while (!(idle && drain_plan.size() == 0 && tag_plan.size() == 0) && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (4) @(posedge clk);
+    check(events.size() == 0 && pixels.size() == 0, $sformatf(
+          "%s: nothing retires behind the uncorrectable tile", name));
+    check(credited_total == issued_total, $sformatf(
+          "%s: %0d credits for %0d tiles", name, credited_total, issued_total));
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    @(posedge clk);
+    while (!idle) @(posedge clk);
+    trk_valid           = 1'b0;
+    allow_uncorrectable = 1'b0;
+    check(
+        seen_replays == expect_replays && seen_escalations == expect_escalations
+          && seen_uncorrectable == expect_uncorrectable,
+        $sformatf(
+        "%s: %0d replays, %0d escalations, %0d uncorrectable, expected %0d, %0d, %0d",
+        name,
+        seen_replays,
+        seen_escalations,
+        seen_uncorrectable,
+        expect_replays,
+        expect_escalations,
+        expect_uncorrectable
+        ));
+    seq_epoch = seq_epoch + 1'b1;
+  endtask
+
+  // Three failures of one tile: replay, escalate and replay, uncorrectable
+  task automatic escalation_sequence(input mode_e mode);
+    string name;
+    name = $sformatf("escalation sequence %s", mode.name());
+    clear_models();
+    layer_id = LAYER_ID_W'($urandom);
+    positions.push_back(place(mode, 0, 64, 3));
+    add_layer(3, int'(mode));
+    allow_uncorrectable = 1'b1;
+    issue_enable = 1'b1;
+    finish_uncorrectable(name);
+    check(
+        expect_replays == 2 && expect_escalations == ((mode == MODE_TRIPLE) ? 0 : 1)
+          && expect_uncorrectable == 1,
+        $sformatf("%s: model saw the 1-2-3 sequence", name));
+
+    // The abort cleared the count, so the same position starts again at one
+    clear_models();
+    positions.push_back(place(mode, 0, 64, 2));
+    add_layer(2, int'(mode));
+    issue_enable = 1'b1;
+    run_layer($sformatf("%s, count cleared by abort", name));
+    check(expect_replays == 2 && expect_escalations == ((mode == MODE_TRIPLE) ? 0 : 1), $sformatf(
+          "%s: two failures after the abort replay and escalate", name));
+  endtask
+
+  // A PERF tile fails, its DUAL replay covers it with two half-width tiles far apart, and the
+  // upper half's failure is the second attempt. A TRIPLE replay then covers that half with two
+  // tiles. The count clears only when the last quarter retires.
+  task automatic narrow_replay(input bit third_fails);
+    string name;
+    int    p0;
+    int    c0;
+    name = third_fails ? "narrow replay, third failure" : "narrow replay, position clears";
+    p0   = 64 * N;
+    c0   = 128;
+    clear_models();
+    layer_id = LAYER_ID_W'($urandom);
+    positions.push_back(place(MODE_PERF, p0, c0, 1));
+    positions.push_back(place(MODE_PERF, p0 + N, c0, 0));
+    retile_first.delete();
+    retile_first.push_back(place(MODE_DUAL, p0, c0, 0));
+    retile_first.push_back(place(MODE_DUAL, p0 + N, c0, 0));
+    retile_first.push_back(place(MODE_DUAL, p0, c0 + G, 1));
+    retile_first.push_back(place(MODE_DUAL, p0 + N, c0 + G, 0));
+    retile_second.delete();
+    retile_second.push_back(place(MODE_TRIPLE, p0, c0 + G, 0));
+    retile_second.push_back(place(MODE_TRIPLE, p0 + G, c0 + G, third_fails ? 1 : 0));
+    retile_second.push_back(place(MODE_TRIPLE, p0 + N, c0 + G, 0));
+    retile_second.push_back(place(MODE_TRIPLE, p0 + N + G, c0 + G, 0));
+    if (!third_fails) begin
+      retile_second.push_back(place(MODE_DUAL, p0, c0, 1));
+    end
+    retile_stage        = 1;
+    allow_uncorrectable = third_fails;
+    issue_enable        = 1'b1;
+    if (third_fails) begin
+      finish_uncorrectable(name);
+      check(expect_replays == 2 && expect_escalations == 1, $sformatf(
+            "%s: one replay and one escalation before the third failure", name));
+    end else begin
+      run_layer(name);
+      check(expect_replays == 3 && expect_escalations == 1, $sformatf(
+            "%s: a failure after the position cleared counts as a first attempt", name));
     end
   endtask
 
@@ -647,24 +941,29 @@ module tb;
   end
 
   initial begin
-    passed           = 0;
-    failed           = 0;
-    cycle            = 0;
-    corrected_expect = 0;
-    corrected_base   = 0;
-    seq_epoch        = '0;
-    model_epoch      = '0;
-    issue_enable     = 1'b0;
-    fault_rate       = 0;
-    parity_rate      = 0;
-    bump_rate        = 0;
-    glitch_rate      = 0;
-    ready_mode       = 0;
-    spacing_extra    = 3 * N;
-    latency_check    = 1'b1;
-    stall_left       = 0;
-    tag_first        = 1'b0;
-    abort            = 1'b0;
+    passed              = 0;
+    failed              = 0;
+    cycle               = 0;
+    corrected_expect    = 0;
+    corrected_base      = 0;
+    vote_port_total     = 0;
+    vote_port_base      = 0;
+    trk_valid           = 1'b0;
+    trk_count           = 0;
+    allow_uncorrectable = 1'b0;
+    seq_epoch           = '0;
+    model_epoch         = '0;
+    issue_enable        = 1'b0;
+    fault_rate          = 0;
+    parity_rate         = 0;
+    bump_rate           = 0;
+    glitch_rate         = 0;
+    ready_mode          = 0;
+    spacing_extra       = 3 * N;
+    latency_check       = 1'b1;
+    stall_left          = 0;
+    tag_first           = 1'b0;
+    abort               = 1'b0;
     clear_models();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -768,15 +1067,25 @@ module tb;
       check(credits == HOLD_SLOTS, "abort: every credit back");
       corrected_base   = dut.votes_corrected_r;
       corrected_expect = 0;
+      vote_port_base   = vote_port_total;
+      trk_valid        = 1'b0;
       seq_epoch        = EPOCH_W'($urandom);
       new_layer(20, -1);
       run_layer($sformatf("after abort %0d", n));
     end
 
-    // Correct single-bit upsets in a held tile
+    // Escalation sequence and attempt counter clearing
     fault_rate  = 0;
     parity_rate = 0;
     glitch_rate = 0;
+    ready_mode  = 1;
+    escalation_sequence(MODE_PERF);
+    escalation_sequence(MODE_DUAL);
+    escalation_sequence(MODE_TRIPLE);
+    narrow_replay(1'b0);
+    narrow_replay(1'b1);
+
+    // Correct single-bit upsets in a held tile
     for (int n = 0; n < 2; n++) begin
       int          slot;
       int unsigned count_start;
@@ -826,6 +1135,8 @@ module tb;
           "outputs quiet in reset");
     corrected_base   = 0;
     corrected_expect = 0;
+    vote_port_base   = vote_port_total;
+    trk_valid        = 1'b0;
     seq_epoch        = EPOCH_W'($urandom);
     new_layer(20, -1);
     issue_enable = 1'b0;

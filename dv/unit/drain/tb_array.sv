@@ -29,23 +29,28 @@ module tb;
     logic [ACC_W-1:0] result[N][N];
   } position_t;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  act_lane_t    [N-1:0][    P-1:0]      act;
-  logic         [N-1:0][    P-1:0][7:0] wgt;
-  drain_lane_t  [N-1:0][    P-1:0]      drain;
-  logic                                 tag_valid;
-  tile_tag_t                            tag;
-  logic                                 pix_valid;
-  pix_hdr_t                             pix;
-  logic         [N-1:0][ACC_W-1:0]      pix_acc;
-  logic                                 pix_ready;
-  logic                                 credit_return;
-  logic                                 retire;
-  logic                                 rewind;
-  logic                                 fault_valid;
-  fault_event_t                         fault;
-  logic                                 idle;
+  logic                                            clk;
+  logic                                            rst_n;
+  act_lane_t    [           N-1:0][    P-1:0]      act;
+  logic         [           N-1:0][    P-1:0][7:0] wgt;
+  drain_lane_t  [           N-1:0][    P-1:0]      drain;
+  logic                                            tag_valid;
+  tile_tag_t                                       tag;
+  logic                                            pix_valid;
+  pix_hdr_t                                        pix;
+  logic         [           N-1:0][ACC_W-1:0]      pix_acc;
+  logic                                            pix_ready;
+  logic                                            credit_return;
+  logic                                            retire;
+  logic                                            rewind;
+  logic                                            fault_valid;
+  logic                                            replay;
+  logic                                            escalate;
+  mode_e                                           escalate_mode;
+  logic                                            uncorrectable;
+  logic         [VOTE_COUNT_W-1:0]                 vote_corrected;
+  fault_event_t                                    fault;
+  logic                                            idle;
 
   chw_array #(
       .N          (N),
@@ -62,23 +67,28 @@ module tb;
       .N            (N),
       .ENABLE_TRIPLE(1'b1)
   ) u_drain (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_abort        (1'b0),
-      .i_layer_id     (16'h00a5),
-      .o_idle         (idle),
-      .i_drain        (drain),
-      .i_tag_valid    (tag_valid),
-      .i_tag          (tag),
-      .o_pix_valid    (pix_valid),
-      .o_pix          (pix),
-      .o_pix_acc      (pix_acc),
-      .i_pix_ready    (pix_ready),
-      .o_credit_return(credit_return),
-      .o_retire       (retire),
-      .o_rewind       (rewind),
-      .o_fault_valid  (fault_valid),
-      .o_fault        (fault)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_abort         (1'b0),
+      .i_layer_id      (16'h00a5),
+      .o_idle          (idle),
+      .i_drain         (drain),
+      .i_tag_valid     (tag_valid),
+      .i_tag           (tag),
+      .o_pix_valid     (pix_valid),
+      .o_pix           (pix),
+      .o_pix_acc       (pix_acc),
+      .i_pix_ready     (pix_ready),
+      .o_credit_return (credit_return),
+      .o_retire        (retire),
+      .o_rewind        (rewind),
+      .o_fault_valid   (fault_valid),
+      .o_fault         (fault),
+      .o_replay        (replay),
+      .o_escalate      (escalate),
+      .o_escalate_mode (escalate_mode),
+      .o_uncorrectable (uncorrectable),
+      .o_vote_corrected(vote_corrected)
   );
 
   // Stimulus before skew and tags, keyed by cycle
@@ -235,7 +245,7 @@ module tb;
     end
     plan_issue(p, t, last_at);
     if (p.mode != MODE_PERF && upset_at < cycle && $urandom_range(0, 2) == 0) begin
-      upset_pe = $urandom_range(0, 3);
+      upset_pe = $urandom_range(0, 6);
       upset_at = last_at - p.k / 2;
       upsets_due.push_back(issue_pos);
     end
@@ -243,15 +253,20 @@ module tb;
     credits--;
   endtask
 
-  // Flip an accumulator bit of one of four PEs
-  // In DUAL these hold one copy of outputs (0,0), (2,1), (3,1) and (2,1). In TRIPLE they hold
-  // one copy of outputs (0,0) and (1,1), so the vote must mask each of them.
+  // Flip an accumulator bit of one of four PEs, or an operand hop register of one PE
+  // In DUAL the accumulators hold one copy of outputs (0,0), (2,1), (3,1) and (2,1). In TRIPLE
+  // they hold one copy of outputs (0,0) and (1,1), so the vote must mask each of them. A flipped
+  // hop register passes its byte or flag on along one chain, so it spoils one copy of several
+  // outputs of a row or a column, or only idle PEs in TRIPLE.
   task automatic upset(input int which);
     case (which)
       0: u_array.g_row[0].g_col[1].u_pe.acc_r ^= 32'h0000_0100;
       1: u_array.g_row[2].g_col[2].u_pe.acc_r ^= 32'h0001_0000;
       2: u_array.g_row[3].g_col[2].u_pe.acc_r ^= 32'h8000_0000;
-      default: u_array.g_row[2].g_col[3].u_pe.acc_r ^= 32'h0000_0004;
+      3: u_array.g_row[2].g_col[3].u_pe.acc_r ^= 32'h0000_0004;
+      4: u_array.g_row[2].g_col[2].u_pe.u_act_hop.q_r ^= 8'h10;
+      5: u_array.g_row[3].g_col[1].u_pe.u_wgt_hop.q_r ^= 8'h41;
+      default: u_array.g_row[0].g_col[1].u_pe.u_ctrl_hop.q_r ^= 4'b0001;
     endcase
   endtask
 
