@@ -536,6 +536,27 @@ Modes
 
 Every tile runs in one of three modes. PERF computes a tile of 32 output pixels by 32 output channels with one copy of each output. DUAL computes 32 pixels by 16 channels with two copies of each output and compares them. TRIPLE computes 16 pixels by 16 channels with three copies and takes a bitwise majority vote. The mode of each tile is the highest of the descriptor's ``MIN_MODE``, ``MODE_FLOOR``, the alert level and the fault level. The alert level is ``ALERT_MODE`` while the synchronized alert is high, and for ``ALERT_HOLDOFF`` cycles after it falls. Results are the same in every mode. The mode is visible in ``STATUS.EFF_MODE`` and in fault records.
 
+A rise of the mode is taken at the next tile boundary of the running layer. Tiles already fed finish, are checked and are written in their own mode, and the rest of the layer is tiled in the new geometry. A fall is taken only when the next layer starts. Where ``CTRL.LAYER_REPLAY`` is set when a rise is taken, the layer instead starts again from its first tile in the new mode, so its outputs are written once more. Such a layer must not run in place.
+
+Replay and escalation
+~~~~~~~~~~~~~~~~~~~~~
+
+A DUAL tile whose copies differ, a TRIPLE tile whose three copies all differ, and a tile of any mode whose operands failed a parity check are mismatched. A mismatched tile is not written. Each mismatch produces a fault record. The tile and every tile issued after it are computed again, and the outcome depends on the failed attempts at the tile's position:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failed attempts
+     - Outcome
+   * - 1
+     - The tile is replayed in the same mode, and ``CNT_REPLAY`` counts it.
+   * - 2
+     - The fault level rises one mode above the tile's mode (PERF to DUAL, DUAL to TRIPLE) until the layer ends, the tile is replayed in it, and ``CNT_REPLAY`` and ``CNT_ESCALATE`` count it. A TRIPLE tile is replayed in TRIPLE and no escalation is counted.
+   * - 3
+     - The tile is uncorrectable. ``CNT_UNCORR_TILE`` counts it, ``o_err_uncorrectable`` pulses, and the job aborts with status ``MISMATCH`` and a failing address of zero.
+
+A TRIPLE output where one copy differs is corrected by the vote, counted in ``CNT_VOTE_CORR`` and reported on ``o_err_correctable``, and the tile is written.
+
 Where requests meet
 -------------------
 

@@ -196,7 +196,7 @@ Taking a rise
 
 A rise needs no drain and no flush. The sequencer re-tiles from its issue cursor in the cycle in which it sees the higher mode, as described in "Re-tiling and rewind". Tiles that the feeder has already taken keep their own mode. The feeder routes each tile's fetch lanes to chain lanes by the mode in that tile's tag, so the old tile's last operands and the new tile's first operands can follow each other through the chain lanes and skew lines without a gap. The drain checker groups copies by the mode in each tile's tag, so every tile is compared or voted in the mode it was fed in. For this reason the command processor has no separate quiesce, drain, regroup or resume states, and the feeder's skew flush stays unused.
 
-From a rise of ``i_rad_alert`` at the top level, the tile mode rises after 4 cycles: 2 in the synchronizer, 1 for the alert level and 1 for the tile mode. The sequencer regenerates its next tile in the new mode at once, and the feeder takes it at the end of the tile it is feeding. The target is one tile time plus 100 cycles. A probe bound into ``chw_top`` raised the alert at random times inside layers of the top-level modes, random layer, kernel sweep and pooling tests. Over six alerts the first TRIPLE tile was taken 23 to 106 cycles after the alert rose, against tile intervals of 32 to 217 cycles, so every sample was at least 101 cycles inside the target. An alert that comes after the layer's last tile has been issued is taken by the next layer and is not part of this figure.
+From a rise of ``i_rad_alert`` at the top level, the tile mode rises after 4 cycles: 2 in the synchronizer, 1 for the alert level and 1 for the tile mode. The sequencer regenerates its next tile in the new mode at once, and the feeder takes it at the end of the tile it is feeding, so the first TRIPLE tile follows the alert by at most one tile time and a few cycles. The target is one tile time plus 100 cycles. An alert that comes after the layer's last tile has been issued is taken by the next layer.
 
 Layer replay
 ~~~~~~~~~~~~
