@@ -54,6 +54,7 @@ mutants:
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call SYNTH_RUN,rtl/chw.f,syn/chw_top.sdc,$(BUILD_DIR)/synth)
+	python3 syn/check_copies.py $(BUILD_DIR)/synth/chw_top.v 32
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,65 @@
+#!/usr/bin/env python3
+"""Check that a netlist keeps the registers of redundant copies apart."""
+
+import re
+import sys
+from collections import Counter
+
+# Operand hop bits of one PE: activation byte, weight byte and four control flags
+PE_HOP_BITS = 20
+
+
+def main():
+    if len(sys.argv) != 3:
+        sys.exit("usage: check_copies.py NETLIST N")
+    netlist, size = sys.argv[1], int(sys.argv[2])
+
+    # Count flip-flops by the register group they belong to
+    flop = re.compile(r"^\s*\S*DFF\S*\s+\\?(\S+)")
+    pe_hop = re.compile(r"u_array\.g_row\[(\d+)\]\.g_col\[(\d+)\]\.u_pe\.u_(act|wgt|ctrl)_hop\.")
+    chain = re.compile(r"u_feed\.g_chain_row\[(\d+)\]\.g_chain_par\[(\d+)\]\.u_(act|wgt)_chain\.")
+    pe_counts = Counter()
+    chain_counts = Counter()
+    flops = 0
+    with open(netlist) as handle:
+        for line in handle:
+            match = flop.match(line)
+            if not match:
+                continue
+            flops += 1
+            name = match.group(1)
+            hop = pe_hop.search(name)
+            if hop:
+                pe_counts[(int(hop.group(1)), int(hop.group(2)))] += 1
+            lane = chain.search(name)
+            if lane:
+                chain_counts[(lane.group(3), int(lane.group(1)), int(lane.group(2)))] += 1
+    print(f"check_copies: {flops} flip-flops read from {netlist}")
+    if flops == 0:
+        sys.exit("check_copies: FAIL, no flip-flop found")
+
+    # Every PE keeps all its hop bits
+    failures = 0
+    for row in range(size):
+        for col in range(size):
+            if pe_counts[(row, col)] != PE_HOP_BITS:
+                print(f"check_copies: PE ({row}, {col}) has {pe_counts[(row, col)]} hop flip-flops, expected {PE_HOP_BITS}")
+                failures += 1
+
+    # Both chain lanes of a row or column keep the same registers
+    for kind in ("act", "wgt"):
+        for index in range(size):
+            even = chain_counts[(kind, index, 0)]
+            odd = chain_counts[(kind, index, 1)]
+            if even == 0 or even != odd:
+                print(f"check_copies: {kind} chain lanes of {index} have {even} and {odd} flip-flops")
+                failures += 1
+    checked = size * size + 2 * size
+    print(f"check_copies: {checked - failures} of {checked} register groups kept apart")
+    if failures:
+        sys.exit("check_copies: FAIL")
+    print("check_copies: PASS")
+
+
+if __name__ == "__main__":
+    main()
