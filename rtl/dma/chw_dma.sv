@@ -190,6 +190,7 @@ module chw_dma
   logic                                     rd_xfer_quiet;
   logic                                     rd_bus_quiet;
   logic                                     wr_quiet;
+  logic                                     wr_bus_quiet;
   logic                                     wbuf_empty;
   logic                                     all_idle;
   logic                                     abort_quiet;
@@ -221,7 +222,7 @@ module chw_dma
       done_r <= done;
 
       // Raise idle under stop even with a transfer or fetch paused, so that the block can be reset once the bus is quiet
-      idle_r <= rd_bus_quiet && wr_quiet && (i_stop || (!busy_r && !fetch_busy_r && !fetch_accept &&
+      idle_r <= rd_bus_quiet && wr_bus_quiet && (i_stop || (!busy_r && !fetch_busy_r && !fetch_accept &&
                                                         !xfer_accept));
     end
   end
@@ -540,6 +541,7 @@ module chw_dma
       .o_err_addr    (wr_err_addr),
       .o_err_resp    (wr_err_resp),
       .o_quiet       (wr_quiet),
+      .o_bus_quiet   (wr_bus_quiet),
       .o_buffer_empty(wbuf_empty)
   );
 

@@ -45,6 +45,7 @@ module chw_dma_wr
     output logic [           1:0] o_err_resp,
 
     output logic o_quiet,
+    output logic o_bus_quiet,
     output logic o_buffer_empty
 );
 
@@ -58,71 +59,140 @@ module chw_dma_wr
     logic [AXI_STRB_W-1:0] strb;
   } wr_beat_t;
 
+  typedef struct packed {
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [BURST_LEN_W-1:0] len_m1;
+    logic [3:0]             cache;
+    logic [2:0]             prot;
+  } aw_entry_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } w_entry_t;
+
   // Address channel
-  logic                        awvalid_r;
-  logic     [ BEAT_ADDR_W-1:0] awaddr_r;
-  logic     [ BURST_LEN_W-1:0] awlen_r;
-  logic     [             3:0] awcache_r;
-  logic     [             2:0] awprot_r;
-  logic     [WBUF_COUNT_W-1:0] avail_r;
-  logic                        aw_load;
-  logic                        info_push_ready;
-  logic                        len_push_ready;
+  logic                         awvalid_r;
+  aw_entry_t                    aw_r;
+  logic                         aw_skid_valid_r;
+  aw_entry_t                    aw_skid_r;
+  aw_entry_t                    aw_in;
+  logic                         aw_out_free;
+  logic                         aw_skid_go;
+  logic                         aw_skid_drop;
+  logic                         aw_new_r;
+  logic                         aw_sent_r;
+  logic      [INFO_COUNT_W-1:0] claims_r;
+  logic                         error_seen;
+  logic      [WBUF_COUNT_W-1:0] avail_r;
+  logic                         aw_load;
+  logic                         info_push_ready;
+  logic                         len_push_ready;
 
   // Data buffer and W channel
-  logic                        wbuf_push_ready;
-  logic                        wbuf_valid;
-  wr_beat_t                    wbuf;
-  logic                        wbuf_pop;
-  logic     [WBUF_COUNT_W-1:0] wbuf_count;
-  logic                        len_valid;
-  logic     [ BURST_LEN_W-1:0] len_head;
-  logic     [INFO_COUNT_W-1:0] len_count;
-  logic                        wvalid_r;
-  logic     [  AXI_DATA_W-1:0] wdata_r;
-  logic     [  AXI_STRB_W-1:0] wstrb_r;
-  logic                        wlast_r;
-  logic     [ BURST_LEN_W-1:0] wbeat_r;
-  logic                        w_load;
-  logic                        w_end;
+  logic                         wbuf_push_ready;
+  logic                         wbuf_valid;
+  wr_beat_t                     wbuf;
+  logic                         wbuf_pop;
+  logic      [WBUF_COUNT_W-1:0] wbuf_count;
+  logic                         len_valid;
+  logic      [ BURST_LEN_W-1:0] len_head;
+  logic      [INFO_COUNT_W-1:0] len_count;
+  logic                         wvalid_r;
+  w_entry_t                     w_r;
+  logic                         w_skid_valid_r;
+  w_entry_t                     w_skid_r;
+  w_entry_t                     w_in;
+  logic                         w_out_free;
+  logic      [ BURST_LEN_W-1:0] wbeat_r;
+  logic                         w_load;
+  logic                         w_end;
 
   // Response channel
-  logic     [INFO_COUNT_W-1:0] port_bursts_r;
-  logic                        b_take;
-  logic                        info_valid;
-  logic     [ BEAT_ADDR_W-1:0] info_addr;
-  logic     [INFO_COUNT_W-1:0] info_count;
+  logic                         bready_r;
+  logic                         b_valid_r;
+  logic      [             1:0] b_resp_r;
+  logic      [INFO_COUNT_W-1:0] port_bursts_r;
+  logic      [INFO_COUNT_W-1:0] port_bursts_next;
+  logic                         b_take;
+  logic                         info_valid;
+  logic      [ BEAT_ADDR_W-1:0] info_addr;
+  logic      [INFO_COUNT_W-1:0] info_count;
 
-  // Issue a burst only when all of its beats are buffered
-  assign aw_load = (!awvalid_r || i_m_awready) && i_burst_valid && !i_stop && !i_abort &&
-                   info_push_ready && len_push_ready &&
+  // Issue a burst only when all of its beats are buffered. A burst is taken while the skid
+  // entry is empty and fewer than the limit of bursts are claimed, so that AWREADY reaches
+  // only the output register.
+  assign aw_load = !aw_skid_valid_r && i_burst_valid && !i_stop && !i_abort && !error_seen &&
+                   (claims_r < INFO_COUNT_W'(WR_INFO_DEPTH)) &&
                    (avail_r > WBUF_COUNT_W'(i_burst_len));
   assign o_burst_ready = aw_load;
 
+  assign aw_in.addr = i_burst_addr;
+  assign aw_in.len_m1 = i_burst_len;
+  assign aw_in.cache = i_awcache;
+  assign aw_in.prot = i_awprot;
+
+  // Park the skid entry under stop, and drop it once the transfer fails. W beats of a burst
+  // start once its address is valid on the bus, so none has been sent for the skid entry.
+  assign aw_skid_drop = aw_skid_valid_r && (i_abort || error_seen);
+  assign aw_skid_go = aw_skid_valid_r && !aw_skid_drop && !i_stop;
+
+  // Move the skid entry or a new burst into the output register
+  assign aw_out_free = !awvalid_r || i_m_awready;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      awvalid_r <= 1'b0;
-    end else if (aw_load) begin
-      awvalid_r <= 1'b1;
-    end else if (i_m_awready) begin
-      awvalid_r <= 1'b0;
+      awvalid_r       <= 1'b0;
+      aw_skid_valid_r <= 1'b0;
+    end else begin
+      if (aw_out_free) begin
+        awvalid_r <= aw_skid_valid_r ? aw_skid_go : aw_load;
+      end
+      if (aw_load && !aw_out_free) begin
+        aw_skid_valid_r <= 1'b1;
+      end else if (aw_skid_drop || (aw_skid_go && aw_out_free)) begin
+        aw_skid_valid_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (aw_load) begin
-      awaddr_r  <= i_burst_addr;
-      awlen_r   <= i_burst_len;
-      awcache_r <= i_awcache;
-      awprot_r  <= i_awprot;
+      aw_skid_r <= aw_in;
+    end
+    if (aw_out_free) begin
+      aw_r <= aw_skid_valid_r ? aw_skid_r : aw_in;
     end
   end
 
   assign o_m_awvalid = awvalid_r && i_rst_n;
-  assign o_m_awaddr = {awaddr_r, BEAT_OFF_W'(0)};
-  assign o_m_awlen = 8'(awlen_r);
-  assign o_m_awcache = awcache_r;
-  assign o_m_awprot = awprot_r;
+  assign o_m_awaddr  = {aw_r.addr, BEAT_OFF_W'(0)};
+  assign o_m_awlen   = 8'(aw_r.len_m1);
+  assign o_m_awcache = aw_r.cache;
+  assign o_m_awprot  = aw_r.prot;
+
+  // Record each burst in its first cycle in the output register, and count each accepted
+  // address one cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_new_r  <= 1'b0;
+      aw_sent_r <= 1'b0;
+    end else begin
+      aw_new_r  <= aw_out_free && (aw_skid_valid_r ? aw_skid_go : aw_load);
+      aw_sent_r <= awvalid_r && i_m_awready;
+    end
+  end
+
+  // Count bursts from their take to their response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claims_r <= '0;
+    end else begin
+      claims_r <= claims_r + INFO_COUNT_W'(aw_load) - INFO_COUNT_W'(b_take) -
+                  INFO_COUNT_W'(aw_skid_drop);
+    end
+  end
 
   // Count buffered beats not yet claimed by a burst
   assign o_data_ready = wbuf_push_ready || i_abort;
@@ -186,46 +256,64 @@ module chw_dma_wr
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
-      .i_push_valid(aw_load),
+      .i_push_valid(aw_new_r),
       .o_push_ready(len_push_ready),
-      .i_push_data (i_burst_len),
+      .i_push_data (aw_r.len_m1),
       .o_pop_valid (len_valid),
       .i_pop_ready (w_load && w_end),
       .o_pop_data  (len_head),
       .o_count     (len_count)
   );
 
-  // Send the beats of loaded bursts, strobes low after an error
-  assign w_load   = (!wvalid_r || i_m_wready) && len_valid;
+  // Send the beats of loaded bursts, strobes low after an error. A beat leaves the buffer
+  // while the skid entry is empty, so that WREADY reaches only the output register.
+  assign w_load   = !w_skid_valid_r && len_valid;
   assign w_end    = (wbeat_r == len_head);
   assign wbuf_pop = w_load;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wvalid_r <= 1'b0;
-      wbeat_r  <= '0;
-    end else begin
-      if (w_load) begin
-        wvalid_r <= 1'b1;
-        wbeat_r  <= w_end ? '0 : wbeat_r + 1'b1;
-      end else if (i_m_wready) begin
-        wvalid_r <= 1'b0;
-      end
+      wbeat_r <= '0;
+    end else if (w_load) begin
+      wbeat_r <= w_end ? '0 : wbeat_r + 1'b1;
+    end
+  end
+
+  assign w_in.data  = wbuf.data;
+  assign w_in.strb  = (i_abort || error_seen) ? '0 : wbuf.strb;
+  assign w_in.last  = w_end;
+
+  // Move the skid entry or a new beat into the output register
+  assign w_out_free = !wvalid_r || i_m_wready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wvalid_r       <= 1'b0;
+      w_skid_valid_r <= 1'b0;
+    end else if (w_out_free) begin
+      wvalid_r       <= w_skid_valid_r || w_load;
+      w_skid_valid_r <= w_skid_valid_r && w_load;
+    end else if (w_load) begin
+      w_skid_valid_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (w_load) begin
-      wdata_r <= wbuf.data;
-      wstrb_r <= i_abort ? '0 : wbuf.strb;
-      wlast_r <= w_end;
+      w_skid_r <= w_in;
+    end
+    if (w_out_free) begin
+      w_r <= w_skid_valid_r ? w_skid_r : w_in;
+      if (w_skid_valid_r && (i_abort || error_seen)) begin
+        w_r.strb <= '0;
+      end
     end
   end
 
   assign o_m_wvalid = wvalid_r && i_rst_n;
-  assign o_m_wdata  = wdata_r;
-  assign o_m_wstrb  = wstrb_r;
-  assign o_m_wlast  = wlast_r;
+  assign o_m_wdata  = w_r.data;
+  assign o_m_wstrb  = w_r.strb;
+  assign o_m_wlast  = w_r.last;
 
   // Keep each burst's address until its response
   chw_fifo #(
@@ -235,30 +323,52 @@ module chw_dma_wr
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
-      .i_push_valid(aw_load),
+      .i_push_valid(aw_new_r),
       .o_push_ready(info_push_ready),
-      .i_push_data (i_burst_addr),
+      .i_push_data (aw_r.addr),
       .o_pop_valid (info_valid),
       .i_pop_ready (b_take),
       .o_pop_data  (info_addr),
       .o_count     (info_count)
   );
 
-  assign o_m_bready = (port_bursts_r != '0);
-  assign b_take     = i_m_bvalid && o_m_bready;
+  // Register each response before it is counted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_m_bvalid && bready_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bready_r) begin
+      b_resp_r <= i_m_bresp;
+    end
+  end
+
+  // Raise BREADY only with a response owed. The count lags the bus by a cycle, so a response
+  // taken in this cycle is assumed.
+  assign port_bursts_next = port_bursts_r + INFO_COUNT_W'(aw_sent_r) - INFO_COUNT_W'(b_valid_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       port_bursts_r <= '0;
+      bready_r      <= 1'b0;
     end else begin
-      port_bursts_r <= port_bursts_r + INFO_COUNT_W'(o_m_awvalid && i_m_awready) - INFO_COUNT_W'(b_take);
+      port_bursts_r <= port_bursts_next;
+      bready_r      <= (port_bursts_next > INFO_COUNT_W'(bready_r));
     end
   end
 
-  assign o_err_valid    = b_take && (i_m_bresp != RESP_OKAY);
+  assign o_m_bready     = bready_r;
+  assign b_take         = b_valid_r;
+  assign error_seen     = b_take && (b_resp_r != RESP_OKAY);
+  assign o_err_valid    = error_seen;
   assign o_err_addr     = {info_addr, BEAT_OFF_W'(0)};
-  assign o_err_resp     = i_m_bresp;
-  assign o_quiet        = (info_count == '0);
+  assign o_err_resp     = b_resp_r;
+  assign o_quiet        = (claims_r == '0);
+  assign o_bus_quiet    = !awvalid_r && (info_count == '0);
   assign o_buffer_empty = (wbuf_count == '0);
 
 `ifndef SYNTHESIS
@@ -292,9 +402,22 @@ module chw_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_bvalid |-> i_m_bid == '0);
   a_b_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> info_valid);
+  a_b_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_m_bvalid && o_m_bready |-> port_bursts_r != '0);
+  a_w_skid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_skid_valid_r |-> wvalid_r);
   a_wr_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    info_count <= INFO_COUNT_W'(AXI_MAX_WR_OUT));
+    info_count <= INFO_COUNT_W'(AXI_MAX_WR_OUT) && claims_r <= INFO_COUNT_W'(AXI_MAX_WR_OUT));
+  a_info_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_new_r |-> info_push_ready && len_push_ready);
+  a_claims :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    claims_r == info_count + INFO_COUNT_W'(aw_new_r) + INFO_COUNT_W'(aw_skid_valid_r));
+  a_aw_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_new_r |-> awvalid_r);
   a_wbuf_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) avail_r <= wbuf_count);
   a_aw_4k :

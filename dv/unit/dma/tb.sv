@@ -661,11 +661,11 @@ module tb;
       x.count1 = 1;
       x.count2 = 16'($urandom_range(2, 1));
     end
-    x.mem_stride1  = 32'(int'(x.run_bytes) + $urandom_range(100));
+    x.mem_stride1  = int'(x.run_bytes) + int'($urandom_range(100));
     x.spad_stride1 = 20'(int'(x.run_bytes) + $urandom_range(100));
     footprint1     = int'(x.mem_stride1) * int'(x.count1);
     footprint2     = int'(x.spad_stride1) * int'(x.count1);
-    x.mem_stride2  = 32'(footprint1 + $urandom_range(200));
+    x.mem_stride2  = footprint1 + int'($urandom_range(200));
     x.spad_stride2 = 20'(footprint2 + $urandom_range(200));
     if ($urandom_range(7) == 0) x.mem_addr = 40'hFF_FFFF_F000 + 40'($urandom_range(4095));
     else x.mem_addr = {8'($urandom_range(127)), $urandom};
@@ -693,6 +693,8 @@ module tb;
     mem.valid_pct  = valid_pct;
     mem.lat_min    = lat_min;
     mem.lat_max    = lat_max;
+    mem.stall_max  = 0;
+    mem.aw_after_w = 0;
     spad_ready_pct = spad_pct;
   endtask
 
@@ -785,13 +787,13 @@ module tb;
     for (int mem_off = 0; mem_off < 32; mem_off++) begin
       for (int spad_off = 0; spad_off < 32; spad_off++) begin
         x = '0;
-        x.store = (mem_off + spad_off) % 2;
+        x.store = 1'((mem_off + spad_off) % 2);
         x.mem_addr = {8'h01, 7'($urandom), 20'($urandom_range(255)), 5'(mem_off)};
         x.spad_addr = {3'b010, 12'($urandom_range(4095)), 5'(spad_off)};
         x.run_bytes = 20'($urandom_range(100, 1));
         x.count1 = 2;
         x.count2 = 1;
-        x.mem_stride1 = 32'(32 * $urandom_range(8, 4));
+        x.mem_stride1 = 32 * int'($urandom_range(8, 4));
         x.spad_stride1 = 20'(32 * $urandom_range(8, 4));
         run_xfer(x, $sformatf("offsets %0d %0d run %0d", mem_off, spad_off, x.run_bytes));
       end
@@ -805,16 +807,21 @@ module tb;
     fetch_enable = fetches;
     for (int i = 0; i < n; i++) begin
       case ($urandom_range(
-          3
+          4
       ))
         0: set_traffic(100, 100, 0, 0, 100);
         1: set_traffic(70, 70, 0, 10, 70);
         2: set_traffic(40, 50, 2, 40, 40);
+        3: begin
+          // Stall the ready signals for stretches, so bursts wait in the address queues
+          set_traffic(70, 90, 0, 10, 90);
+          mem.stall_max = 16;
+        end
         default: set_traffic(90, 90, 20, 60, 90);
       endcase
       mem.rd_err_pct = ($urandom_range(3) == 0) ? err_pct : 0;
       mem.wr_err_pct = mem.rd_err_pct;
-      x = random_xfer($urandom_range(1), ($urandom_range(3) == 0) ? 6000 : 300);
+      x = random_xfer(1'($urandom_range(1)), ($urandom_range(3) == 0) ? 6000 : 300);
       run_xfer(x, $sformatf(
                "random %0d %s run %0d x %0d x %0d mem %h spad %h",
                i,
@@ -830,6 +837,37 @@ module tb;
     mem.wr_err_pct = 0;
     fetch_enable   = 0;
     wait_idle("random");
+  endtask
+
+  task automatic phase_queue_stalls();
+    xfer_t x;
+    $display("[%0d] long ready stalls with errors, bursts waiting in the address queues", cycle);
+    for (int i = 0; i < 24; i++) begin
+      set_traffic(20, 100, 0, 0, 90);
+      mem.stall_max = 64;
+      mem.rd_err_pct = (i % 4 < 2) ? 0 : 40;
+      mem.wr_err_pct = mem.rd_err_pct;
+      x = random_xfer(1'(i % 2), 6000);
+      x.run_bytes = (i % 3 == 0) ? 20'd2048 : 20'($urandom_range(160, 32));
+      x.count1 = (i % 3 == 0) ? 16'd4 : 16'd24;
+      x.count2 = 1;
+      x.mem_stride1 = 32'd2048;
+      x.spad_stride1 = 20'd2048;
+      x.spad_addr = 20'h20000 + 20'($urandom_range(255));
+      run_xfer(x, $sformatf("queue stall %0d", i));
+    end
+    mem.rd_err_pct = 0;
+    mem.wr_err_pct = 0;
+  endtask
+
+  task automatic phase_address_after_data();
+    $display("[%0d] stores to a slave that takes each write address after its first W beat", cycle);
+    for (int i = 0; i < 6; i++) begin
+      set_traffic(80, 80, 0, 10, 90);
+      mem.aw_after_w = 1;
+      run_xfer(random_xfer(1, 3000), $sformatf("address after data %0d", i));
+    end
+    set_traffic(100, 100, 0, 0, 100);
   endtask
 
   task automatic phase_fetch_errors();
@@ -880,9 +918,14 @@ module tb;
     xfer_t x;
     bit    saw_idle;
     $display("[%0d] stop in mid-transfer, then resume", cycle);
-    for (int i = 0; i < 8; i++) begin
-      set_traffic(80, 80, 0, 30, 80);
-      x = random_xfer(i % 2, 6000);
+    for (int i = 0; i < 12; i++) begin
+      if (i < 8) begin
+        set_traffic(80, 80, 0, 30, 80);
+      end else begin
+        set_traffic(30, 80, 0, 30, 80);
+        mem.stall_max = 32;
+      end
+      x = random_xfer(1'(i % 2), 6000);
       x.run_bytes = 20'd4000;
       x.count1 = 12;
       x.count2 = 1;
@@ -915,7 +958,7 @@ module tb;
     for (int i = 0; i < 4; i++) begin
       set_traffic(70, 70, 0, 40, 80);
       fetch_enable = 1;
-      x = random_xfer(i % 2, 6000);
+      x = random_xfer(1'(i % 2), 6000);
       x.run_bytes = 20'd5000;
       x.count1 = 6;
       x.count2 = 1;
@@ -950,7 +993,7 @@ module tb;
     for (int i = 0; i < 6; i++) begin
       set_traffic(80, 80, 0, 20, 80);
       fetch_enable = 1;
-      x = random_xfer(i % 2, 6000);
+      x = random_xfer(1'(i % 2), 6000);
       x.run_bytes = 20'd3000;
       mem.clear_error();
       send_xfer(x);
@@ -999,6 +1042,8 @@ module tb;
     phase_alignment();
     phase_random(120, 0, 1);
     phase_random(60, 40, 1);
+    phase_queue_stalls();
+    phase_address_after_data();
     phase_fetch_errors();
     phase_poison();
     phase_stop();

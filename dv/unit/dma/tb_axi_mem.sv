@@ -33,12 +33,17 @@ package tb_axi_mem_pkg;
     int             lat_min                       = 0;
     int             lat_max                       = 0;
     int             rd_err_pct                    = 0;
+    int             stall_max                     = 0;
+    bit             aw_after_w                    = 0;
     int             wr_err_pct                    = 0;
     logic   [  7:0] fetch_region                  = 8'h80;
 
     // Bursts in flight
     burst_s         ar_q            [$];
     int             r_beat;
+    int             ar_stall;
+    int             aw_stall;
+    int             w_stall;
     burst_s         aw_q            [$];
     wbeat_s         w_q             [$];
     bresp_s         b_q             [$];
@@ -79,18 +84,21 @@ package tb_axi_mem_pkg;
       aw_q.delete();
       w_q.delete();
       b_q.delete();
-      r_beat  = 0;
-      rd_out  = 0;
-      wr_out  = 0;
+      r_beat = 0;
+      ar_stall = 0;
+      aw_stall = 0;
+      w_stall = 0;
+      rd_out = 0;
+      wr_out = 0;
       arready = 0;
-      rvalid  = 0;
-      rdata   = '0;
-      rresp   = 0;
-      rlast   = 0;
+      rvalid = 0;
+      rdata = '0;
+      rresp = 0;
+      rlast = 0;
       awready = 0;
-      wready  = 0;
-      bvalid  = 0;
-      bresp   = 0;
+      wready = 0;
+      bvalid = 0;
+      bresp = 0;
     endfunction
 
     function void clear_error();
@@ -175,7 +183,7 @@ package tb_axi_mem_pkg;
         b.len      = int'(arlen);
         b.due      = now + latency();
         b.err_beat = chance(rd_err_pct) ? $urandom_range(b.len) : -1;
-        b.err_resp = $urandom_range(1) ? 2'b10 : 2'b11;
+        b.err_resp = ($urandom_range(1) != 0) ? 2'b10 : 2'b11;
         ar_q.push_back(b);
         rd_out++;
         if (rd_out > max_rd_out) max_rd_out = rd_out;
@@ -230,7 +238,7 @@ package tb_axi_mem_pkg;
           write_beat(b.addr + 35'(i), w.data, w.strb);
         end
         br.addr = b.addr;
-        br.resp = chance(wr_err_pct) ? ($urandom_range(1) ? 2'b10 : 2'b11) : 2'b00;
+        br.resp = chance(wr_err_pct) ? (($urandom_range(1) != 0) ? 2'b10 : 2'b11) : 2'b00;
         br.due  = now + latency();
         b_q.push_back(br);
       end
@@ -249,9 +257,13 @@ package tb_axi_mem_pkg;
       end
 
       // Drive the next cycle, holding any valid not yet taken
-      arready = chance(ready_pct);
-      awready = chance(ready_pct);
-      wready  = chance(ready_pct);
+      arready = next_ready(ar_stall);
+      awready = next_ready(aw_stall);
+      wready  = next_ready(w_stall);
+
+      // Hold AWREADY until a W beat of the burst is in, as a slave may
+      if (aw_after_w && !(aw_q.size() == 0 && w_q.size() > 0)) awready = 0;
+
       if (!(rvalid && !rready)) begin
         rvalid = 0;
         if (ar_q.size() > 0 && ar_q[0].due <= now && chance(valid_pct)) begin
@@ -268,6 +280,18 @@ package tb_axi_mem_pkg;
           bresp  = b_q[0].resp;
         end
       end
+    endfunction
+
+    // Hold a ready low for a stretch of up to stall_max cycles where stalls are on
+    function bit next_ready(inout int stall);
+      if (stall_max == 0) return chance(ready_pct);
+      if (stall > 0) begin
+        stall--;
+        return 0;
+      end
+      if (chance(ready_pct)) return 1;
+      stall = $urandom_range(stall_max - 1);
+      return 0;
     endfunction
 
     function bit writes_quiet();
