@@ -50,7 +50,7 @@ A write with ``mask`` = 0xFF stores the word. A write with another non-zero mask
 
 Each bank serves one access per cycle, granted round robin among the requesting lanes. No lane accepts a request before the init sweep has ended.
 
-``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access, with the word address.
+``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access in any bank, with one word address: the lowest bank's uncorrectable word, else the lowest out-of-range access, else the lowest corrected word. ``o_ecc_count`` carries, in the same cycle, the number of banks that found a corrected and an uncorrectable word, which the control interface adds to its counters.
 
 Command processor and DMA
 -------------------------

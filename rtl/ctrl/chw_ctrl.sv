@@ -75,10 +75,8 @@ module chw_ctrl
     output logic [2:0] o_awprot,
 
     // Events and measurements
-    // Out-of-range accesses go to the command processor, not to a register
-    /* verilator lint_off UNUSEDSIGNAL */
     input ecc_event_t   i_ecc_event,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input ecc_count_t   i_ecc_count,
     input logic         i_spad_init_done,
     input logic         i_fault_valid,
     input fault_event_t i_fault,
@@ -503,8 +501,8 @@ module chw_ctrl
     for (int i = 0; i < NUM_CNT; i++) begin
       cnt_inc[i] = '0;
     end
-    cnt_inc[CNT_ECC_CORR]      = CNT_INC_W'(i_ecc_event.corrected);
-    cnt_inc[CNT_ECC_UNCORR]    = CNT_INC_W'(i_ecc_event.uncorrectable);
+    cnt_inc[CNT_ECC_CORR]      = CNT_INC_W'(i_ecc_count.corrected);
+    cnt_inc[CNT_ECC_UNCORR]    = CNT_INC_W'(i_ecc_count.uncorrectable);
     cnt_inc[CNT_MISMATCH]      = i_fault_valid ? CNT_INC_W'(i_fault.extra) + 1'b1 : '0;
     cnt_inc[CNT_VOTE_CORR]     = i_vote_corrected;
     cnt_inc[CNT_REPLAY]        = CNT_INC_W'(i_replay);
@@ -536,6 +534,8 @@ module chw_ctrl
   endfunction
 
   // ECC address and error pulses
+  // The event address belongs to an out-of-range access where one meets a corrected word and no
+  // uncorrectable one, so ECC_ADDR keeps its value in that cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ecc_uncorr_r <= 1'b0;
@@ -543,7 +543,7 @@ module chw_ctrl
       err_corr_r   <= 1'b0;
       err_uncorr_r <= 1'b0;
     end else begin
-      if (i_ecc_event.corrected || i_ecc_event.uncorrectable) begin
+      if (i_ecc_event.uncorrectable || (i_ecc_event.corrected && !i_ecc_event.range_error)) begin
         ecc_uncorr_r <= i_ecc_event.uncorrectable;
         ecc_addr_r   <= i_ecc_event.addr;
       end
@@ -772,6 +772,12 @@ module chw_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_irq == $past(
       |(irq_status_r & irq_enable_r)
   ));
+
+  // ECC counts agree with their flags
+  a_ecc_count_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_ecc_event.corrected == (i_ecc_count.corrected != '0))
+    && (i_ecc_event.uncorrectable == (i_ecc_count.uncorrectable != '0)));
 
   // Modes stay encodable
   a_modes_legal :

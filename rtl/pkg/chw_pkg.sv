@@ -29,6 +29,7 @@ package chw_pkg;
   localparam int SPAD_WORD_ADDR_W = 17;
   localparam int SPAD_ROW_W = 13;
   localparam int SPAD_BANK_W = 4;
+  localparam int SPAD_EVENT_COUNT_W = $clog2(SPAD_BANKS + 1);
   localparam int SPAD_WORDS = SPAD_BANKS * SPAD_ROWS;
   // Capacity and table sizes are part of the specification even where no unit reads them
   /* verilator lint_off UNUSEDPARAM */
@@ -122,6 +123,12 @@ package chw_pkg;
     logic                        range_error;
     logic [SPAD_WORD_ADDR_W-1:0] addr;
   } ecc_event_t;
+
+  // Scratchpad error counts, in the cycle of their ecc_event_t
+  typedef struct packed {
+    logic [SPAD_EVENT_COUNT_W-1:0] corrected;
+    logic [SPAD_EVENT_COUNT_W-1:0] uncorrectable;
+  } ecc_count_t;
 
   // Job queue entry and completion record
   typedef struct packed {

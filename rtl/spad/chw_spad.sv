@@ -49,46 +49,79 @@ module chw_spad
     output spad_rsp_t [SPAD_DW_LANES-1:0] o_dw_rsp,
 
     // Error events
-    output ecc_event_t o_ecc_event
+    output ecc_event_t o_ecc_event,
+    output ecc_count_t o_ecc_count
 );
 
   localparam int LANES = SPAD_LANES;
   localparam int BANKS = SPAD_BANKS;
 
   // Init sweep
-  logic                                         init_valid;
-  logic       [SPAD_ROW_W-1:0]                  init_row;
-  logic                                         init_done;
+  logic                                               init_valid;
+  logic       [      SPAD_ROW_W-1:0]                  init_row;
+  logic                                               init_done;
 
   // Lanes in one vector
-  logic       [     LANES-1:0]                  lane_valid;
-  spad_req_t  [     LANES-1:0]                  lane_req;
-  logic       [     LANES-1:0]                  lane_write;
-  logic       [     LANES-1:0]                  lane_ready;
-  logic       [     LANES-1:0][SPAD_BANK_W-1:0] lane_bank;
+  logic       [           LANES-1:0]                  lane_valid;
+  spad_req_t  [           LANES-1:0]                  lane_req;
+  logic       [           LANES-1:0]                  lane_write;
+  logic       [           LANES-1:0]                  lane_ready;
+  logic       [           LANES-1:0][SPAD_BANK_W-1:0] lane_bank;
 
   // Arbitration and crossbar
-  logic       [     BANKS-1:0][      LANES-1:0] bank_req;
-  logic       [     BANKS-1:0][      LANES-1:0] bank_grant;
-  logic       [     LANES-1:0][      BANKS-1:0] lane_grant;
-  logic       [     BANKS-1:0]                  bank_hold;
-  logic       [     BANKS-1:0]                  scrub_grant;
-  logic       [     BANKS-1:0]                  bank_req_valid;
-  bank_req_t  [     BANKS-1:0]                  bank_req_sel;
+  logic       [           BANKS-1:0][      LANES-1:0] bank_req;
+  logic       [           BANKS-1:0][      LANES-1:0] bank_grant;
+  logic       [           LANES-1:0][      BANKS-1:0] lane_grant;
+  logic       [           BANKS-1:0]                  bank_hold;
+  logic       [           BANKS-1:0]                  scrub_grant;
+  logic       [           BANKS-1:0]                  bank_req_valid;
+  bank_req_t  [           BANKS-1:0]                  bank_req_sel;
 
   // Bank outputs
-  logic       [     BANKS-1:0]                  bank_rsp_valid;
-  logic       [     BANKS-1:0][     LANE_W-1:0] bank_rsp_lane;
-  spad_rsp_t  [     BANKS-1:0]                  bank_rsp;
-  ecc_event_t [     BANKS-1:0]                  bank_event;
+  logic       [           BANKS-1:0]                  bank_rsp_valid;
+  logic       [           BANKS-1:0][     LANE_W-1:0] bank_rsp_lane;
+  spad_rsp_t  [           BANKS-1:0]                  bank_rsp;
+  ecc_event_t [           BANKS-1:0]                  bank_event;
 
   // Lane outputs
-  logic       [READ_LANES-1:0]                  rsp_valid_nxt;
-  spad_rsp_t  [READ_LANES-1:0]                  rsp_nxt;
-  logic       [READ_LANES-1:0]                  rsp_valid_r;
-  spad_rsp_t  [READ_LANES-1:0]                  rsp_r;
-  ecc_event_t                                   event_nxt;
-  ecc_event_t                                   event_r;
+  logic       [      READ_LANES-1:0]                  rsp_valid_nxt;
+  spad_rsp_t  [      READ_LANES-1:0]                  rsp_nxt;
+  logic       [      READ_LANES-1:0]                  rsp_valid_r;
+  spad_rsp_t  [      READ_LANES-1:0]                  rsp_r;
+
+  // Merged events
+  logic       [           BANKS-1:0]                  bank_corr;
+  logic       [           BANKS-1:0]                  bank_uncorr;
+  logic       [           BANKS-1:0]                  bank_range;
+  logic       [SPAD_WORD_ADDR_W-1:0]                  corr_addr;
+  logic       [SPAD_WORD_ADDR_W-1:0]                  uncorr_addr;
+  logic       [SPAD_WORD_ADDR_W-1:0]                  range_addr;
+  ecc_event_t                                         event_nxt;
+  ecc_event_t                                         event_r;
+  ecc_count_t                                         count_nxt;
+  ecc_count_t                                         count_r;
+
+  // Count the set bits of a bank vector with an adder tree
+  // The tree has four levels, so it needs sixteen banks.
+  function automatic logic [SPAD_EVENT_COUNT_W-1:0] count_banks(input logic [BANKS-1:0] bits);
+    logic [1:0] pair_sum[BANKS/2];
+    logic [2:0] quad_sum[BANKS/4];
+    logic [3:0] half_sum[2];
+    for (int i = 0; i < BANKS / 2; i++) begin
+      pair_sum[i] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+    end
+    for (int i = 0; i < BANKS / 4; i++) begin
+      quad_sum[i] = {1'b0, pair_sum[2*i]} + {1'b0, pair_sum[2*i+1]};
+    end
+    for (int i = 0; i < 2; i++) begin
+      half_sum[i] = {1'b0, quad_sum[2*i]} + {1'b0, quad_sum[2*i+1]};
+    end
+    return {1'b0, half_sum[0]} + {1'b0, half_sum[1]};
+  endfunction
+
+  if (BANKS != 16) begin : g_bank_count_check
+    $error("chw_spad: the event count tree needs 16 banks");
+  end
 
   chw_spad_init u_init (
       .i_clk  (i_clk),
@@ -198,25 +231,55 @@ module chw_spad
     end
   end
 
-  // Report the event of the lowest bank
-  // Events of higher banks in the same cycle are not reported.
+  // Find the lowest bank of each event kind
   always_comb begin
-    event_nxt = '0;
+    corr_addr   = '0;
+    uncorr_addr = '0;
+    range_addr  = '0;
     for (int bank = BANKS - 1; bank >= 0; bank--) begin
-      if (bank_event[bank].corrected || bank_event[bank].uncorrectable
-          || bank_event[bank].range_error) begin
-        event_nxt = bank_event[bank];
+      bank_corr[bank]   = bank_event[bank].corrected;
+      bank_uncorr[bank] = bank_event[bank].uncorrectable;
+      bank_range[bank]  = bank_event[bank].range_error;
+      if (bank_event[bank].corrected) begin
+        corr_addr = bank_event[bank].addr;
+      end
+      if (bank_event[bank].uncorrectable) begin
+        uncorr_addr = bank_event[bank].addr;
+      end
+      if (bank_event[bank].range_error) begin
+        range_addr = bank_event[bank].addr;
       end
     end
+  end
+
+  // Merge the events of all banks
+  // Take the address of an uncorrectable word first, then of an out-of-range access, then of a
+  // corrected word. The command processor reads it for the first two kinds, ECC_ADDR for the first
+  // and the last.
+  always_comb begin
+    event_nxt.corrected     = |bank_corr;
+    event_nxt.uncorrectable = |bank_uncorr;
+    event_nxt.range_error   = |bank_range;
+    if (|bank_uncorr) begin
+      event_nxt.addr = uncorr_addr;
+    end else if (|bank_range) begin
+      event_nxt.addr = range_addr;
+    end else begin
+      event_nxt.addr = corr_addr;
+    end
+    count_nxt.corrected     = count_banks(bank_corr);
+    count_nxt.uncorrectable = count_banks(bank_uncorr);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_valid_r <= '0;
       event_r     <= '0;
+      count_r     <= '0;
     end else begin
       rsp_valid_r <= rsp_valid_nxt;
       event_r     <= event_nxt;
+      count_r     <= count_nxt;
     end
   end
 
@@ -244,6 +307,7 @@ module chw_spad
   assign o_dw_rsp_valid  = rsp_valid_r[DW_BASE+:SPAD_DW_LANES];
   assign o_dw_rsp        = rsp_r[DW_BASE+:SPAD_DW_LANES];
   assign o_ecc_event     = event_r;
+  assign o_ecc_count     = count_r;
 
 `ifndef SYNTHESIS
   logic [READ_LANES-1:0] read_fire;
@@ -273,6 +337,13 @@ module chw_spad
     // Keep one grant per lane
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_grant[lane]));
   end
+
+  // Keep the flags and the counts together
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (event_r.corrected == (count_r.corrected != '0))
+    && (event_r.uncorrectable == (count_r.uncorrectable != '0))
+    && (count_r.corrected <= SPAD_EVENT_COUNT_W'(BANKS))
+    && (count_r.uncorrectable <= SPAD_EVENT_COUNT_W'(BANKS)));
 
   // Respond to at most one lane per bank
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_check

@@ -163,6 +163,7 @@ module chw_top
   // Scratchpad lanes
   logic                                                      spad_init_done;
   ecc_event_t                                                ecc_event;
+  ecc_count_t                                                ecc_count;
   logic         [    SPAD_DMA_LANES-1:0]                     dma_req_valid;
   spad_req_t    [    SPAD_DMA_LANES-1:0]                     dma_req;
   logic         [    SPAD_DMA_LANES-1:0]                     dma_req_ready;
@@ -248,6 +249,7 @@ module chw_top
       .o_arprot            (arprot),
       .o_awprot            (awprot),
       .i_ecc_event         (ecc_event),
+      .i_ecc_count         (ecc_count),
       .i_spad_init_done    (spad_init_done),
       .i_fault_valid       (fault_valid),
       .i_fault             (fault),
@@ -411,7 +413,8 @@ module chw_top
       .o_dw_req_ready (dw_req_ready),
       .o_dw_rsp_valid (dw_rsp_valid),
       .o_dw_rsp       (dw_rsp),
-      .o_ecc_event    (ecc_event)
+      .o_ecc_event    (ecc_event),
+      .o_ecc_count    (ecc_count)
   );
 
   // Depthwise lanes stay idle until the engine is present

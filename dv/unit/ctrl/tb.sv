@@ -111,6 +111,9 @@ module tb;
   logic         [             2:0] arprot;
   logic         [             2:0] awprot;
   ecc_event_t                      ecc = '0;
+  ecc_count_t                      ecc_count = '0;
+  bit                              ecc_count_driven = 1'b0;
+  ecc_count_t                      ecc_count_in;
   logic                            init_done_in = 1'b0;
   logic                            fault_valid = 1'b0;
   fault_event_t                    fault = '0;
@@ -182,6 +185,7 @@ module tb;
       .o_arprot            (arprot),
       .o_awprot            (awprot),
       .i_ecc_event         (ecc),
+      .i_ecc_count         (ecc_count_in),
       .i_spad_init_done    (init_done_in),
       .i_fault_valid       (fault_valid),
       .i_fault             (fault),
@@ -583,16 +587,42 @@ module tb;
     model_fault(f, 1'b0);
   endtask
 
-  function automatic void model_ecc(input ecc_event_t e);
+  // Counts of one follow the flags unless a test drives its own
+  assign ecc_count_in = ecc_count_driven ? ecc_count : '{
+          corrected: SPAD_EVENT_COUNT_W'(ecc.corrected),
+          uncorrectable: SPAD_EVENT_COUNT_W'(ecc.uncorrectable)
+      };
+
+  // The address names an out-of-range access where one meets only corrected words
+  function automatic void model_ecc_count(input ecc_event_t e, input int corrected,
+                                          input int uncorrectable);
     if (e.corrected) begin
-      m_cnt[0] = sat_add(m_cnt[0], 1);
+      m_cnt[0] = sat_add(m_cnt[0], corrected);
       m_irq_status[3] = 1'b1;
     end
     if (e.uncorrectable) begin
-      m_cnt[1] = sat_add(m_cnt[1], 1);
+      m_cnt[1] = sat_add(m_cnt[1], uncorrectable);
       m_irq_status[4] = 1'b1;
     end
-    if (e.corrected || e.uncorrectable) m_ecc_addr = {e.uncorrectable, 14'd0, e.addr};
+    if (e.uncorrectable || (e.corrected && !e.range_error)) begin
+      m_ecc_addr = {e.uncorrectable, 14'd0, e.addr};
+    end
+  endfunction
+
+  function automatic void model_ecc(input ecc_event_t e);
+    model_ecc_count(e, 1, 1);
+  endfunction
+
+  // Drive one cycle of ECC events with counts, flags set where a count is non-zero
+  function automatic ecc_event_t counted_event(input int corrected, input int uncorrectable,
+                                               input bit range_error,
+                                               input logic [SPAD_WORD_ADDR_W-1:0] addr);
+    ecc_event_t e;
+    e.corrected     = corrected != 0;
+    e.uncorrectable = uncorrectable != 0;
+    e.range_error   = range_error;
+    e.addr          = addr;
+    return e;
   endfunction
 
   // Issue a write and line an action up with the cycle in which the write takes effect
@@ -626,6 +656,11 @@ module tb;
             };
           end
           3:       cpl_valid = 1'b1;
+          5: begin
+            ecc = counted_event(7, 16, 1'b0, 17'h0ABC);
+            ecc_count = '{corrected: 5'd7, uncorrectable: 5'd16};
+            ecc_count_driven = 1'b1;
+          end
           4: begin
             vote_corrected = VOTE_COUNT_W'(5);
             replay         = 1'b1;
@@ -638,6 +673,8 @@ module tb;
         @(negedge clk);
         check(bvalid, "write took effect in the raced cycle");
         ecc = '0;
+        ecc_count = '0;
+        ecc_count_driven = 1'b0;
         job_ready = 1'b0;
         fault_valid = 1'b0;
         cpl_valid = 1'b0;
@@ -1019,6 +1056,132 @@ module tb;
     wr(A_CNT_ECC_UNCORR, 0);
   endtask
 
+  task automatic test_ecc_counts();
+    int         corr_pulses;
+    int         uncorr_pulses;
+    int         corr_cycles;
+    int         uncorr_cycles;
+    logic [1:0] resp;
+    $display("test: several ECC events in one cycle");
+    wr(A_IRQ_STATUS, 6'h3F);
+    wr(A_IRQ_ENABLE, 6'h18);
+
+    // Random counts, one pulse per cycle with events
+    corr_pulses   = 0;
+    uncorr_pulses = 0;
+    corr_cycles   = 0;
+    uncorr_cycles = 0;
+    fork
+      begin
+        for (int i = 0; i < 200; i++) begin
+          int corrected;
+          int uncorrectable;
+          @(negedge clk);
+          corrected = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, SPAD_BANKS);
+          uncorrectable = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, SPAD_BANKS);
+          if (corrected + uncorrectable > SPAD_BANKS) uncorrectable = SPAD_BANKS - corrected;
+          ecc = counted_event(corrected, uncorrectable, $urandom_range(0, 3) == 0, 17'($urandom));
+          ecc_count = '{
+              corrected: SPAD_EVENT_COUNT_W'(corrected),
+              uncorrectable: SPAD_EVENT_COUNT_W'(uncorrectable)
+          };
+          ecc_count_driven = 1'b1;
+          model_ecc_count(ecc, corrected, uncorrectable);
+          corr_cycles += int'(corrected != 0);
+          uncorr_cycles += int'(uncorrectable != 0);
+        end
+        @(negedge clk);
+        ecc = '0;
+        ecc_count = '0;
+        ecc_count_driven = 1'b0;
+      end
+      begin
+        repeat (204) begin
+          @(posedge clk);
+          corr_pulses += int'(err_corr);
+          uncorr_pulses += int'(err_uncorr);
+        end
+      end
+    join
+    check(corr_pulses == corr_cycles, $sformatf(
+          "%0d corrected pulses for %0d cycles with events", corr_pulses, corr_cycles));
+    check(uncorr_pulses == uncorr_cycles, $sformatf(
+          "%0d uncorrectable pulses for %0d cycles with events", uncorr_pulses, uncorr_cycles));
+    rd_check(A_CNT_ECC_CORR);
+    rd_check(A_CNT_ECC_UNCORR);
+    rd_check(A_ECC_ADDR);
+    rd_check(A_IRQ_STATUS);
+
+    // Sixteen events of each kind give one pulse each
+    @(negedge clk);
+    ecc = counted_event(16, 16, 1'b0, 17'h1_FFFF);
+    ecc_count = '{corrected: 5'd16, uncorrectable: 5'd16};
+    ecc_count_driven = 1'b1;
+    model_ecc_count(ecc, 16, 16);
+    @(negedge clk);
+    ecc = '0;
+    ecc_count = '0;
+    ecc_count_driven = 1'b0;
+    check(err_corr && err_uncorr, "one pulse of each for sixteen events");
+    @(negedge clk);
+    check(!err_corr && !err_uncorr, "the pulse for sixteen events lasts one cycle");
+    rd_check(A_CNT_ECC_CORR);
+    rd_check(A_CNT_ECC_UNCORR);
+    rd_check(A_ECC_ADDR);
+
+    // Clear meeting a count above one, on both counters
+    write_racing(A_CNT_ECC_CORR, 32'h0, 5, resp);
+    check(resp == OKAY, "clear of CNT_ECC_CORR responds OKAY");
+    m_cnt[0] = 0;
+    model_ecc_count(counted_event(7, 16, 1'b0, 17'h0ABC), 7, 16);
+    rd_check(A_CNT_ECC_CORR);
+    check(model_read(A_CNT_ECC_CORR) == 7, "model keeps the seven racing events");
+    write_racing(A_CNT_ECC_UNCORR, 32'h0, 5, resp);
+    m_cnt[1] = 0;
+    model_ecc_count(counted_event(7, 16, 1'b0, 17'h0ABC), 7, 16);
+    rd_check(A_CNT_ECC_UNCORR);
+    rd_check(A_CNT_ECC_CORR);
+
+`ifndef VERILATOR
+    // Saturate from just below the limit with counts above one
+    @(negedge clk);
+    force dut.cnt_r[0] = 32'hFFFF_FFF0;
+    force dut.cnt_r[1] = 32'hFFFF_FFFE;
+    @(negedge clk);
+    release dut.cnt_r[0];
+    release dut.cnt_r[1];
+    m_cnt[0] = 32'hFFFF_FFF0;
+    m_cnt[1] = 32'hFFFF_FFFE;
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      ecc = counted_event(9, 2, 1'b0, 17'(i));
+      ecc_count = '{corrected: 5'd9, uncorrectable: 5'd2};
+      ecc_count_driven = 1'b1;
+      model_ecc_count(ecc, 9, 2);
+      @(negedge clk);
+      ecc = '0;
+      ecc_count = '0;
+      ecc_count_driven = 1'b0;
+      rd_check(A_CNT_ECC_CORR);
+      rd_check(A_CNT_ECC_UNCORR);
+    end
+    check(m_cnt[0] == 32'hFFFF_FFFF && m_cnt[1] == 32'hFFFF_FFFF, "model saturates both");
+
+    // Clear a saturated counter in the cycle of a count
+    write_racing(A_CNT_ECC_UNCORR, 32'h0, 5, resp);
+    m_cnt[1] = 0;
+    model_ecc_count(counted_event(7, 16, 1'b0, 17'h0ABC), 7, 16);
+    rd_check(A_CNT_ECC_UNCORR);
+    rd_check(A_CNT_ECC_CORR);
+`else
+    $display("saturation with counts needs force, which this simulator build skips");
+`endif
+    wr(A_CNT_ECC_CORR, 0);
+    wr(A_CNT_ECC_UNCORR, 0);
+    wr(A_IRQ_STATUS, 6'h3F);
+    rd_check(A_IRQ_STATUS);
+  endtask
+
   function automatic void model_recovery(input int votes, input bit rep, input bit esc,
                                          input bit unc);
     m_cnt[3] = sat_add(m_cnt[3], votes);
@@ -1374,6 +1537,7 @@ module tb;
     test_faults();
     test_races();
     test_events();
+    test_ecc_counts();
     test_recovery();
     test_status_and_control();
     test_perf();

@@ -39,6 +39,7 @@ module tb;
   logic       [LANES-1:0] rsp_valid;
   spad_rsp_t  [LANES-1:0] rsp;
   ecc_event_t             ecc_event;
+  ecc_count_t             ecc_count;
 
   chw_spad u_dut (
       .i_clk          (clk),
@@ -72,7 +73,8 @@ module tb;
       .o_dw_req_ready (ready[DW0+:SPAD_DW_LANES]),
       .o_dw_rsp_valid (rsp_valid[DW0+:SPAD_DW_LANES]),
       .o_dw_rsp       (rsp[DW0+:SPAD_DW_LANES]),
-      .o_ecc_event    (ecc_event)
+      .o_ecc_event    (ecc_event),
+      .o_ecc_count    (ecc_count)
   );
 
   // Post write lanes have no response port
@@ -140,6 +142,7 @@ module tb;
   byte               ref_state[WORDS];
   expect_t           expect_q [LANES]   [$];
   ecc_event_t        event_due[longint];
+  ecc_count_t        count_due[longint];
 
   task automatic clear_reference();
     for (int w = 0; w < WORDS; w++) begin
@@ -148,6 +151,7 @@ module tb;
     end
     for (int lane = 0; lane < LANES; lane++) expect_q[lane].delete();
     event_due.delete();
+    count_due.delete();
   endtask
 
   // Phase statistics
@@ -157,17 +161,31 @@ module tb;
   longint feed_fires = 0;
   longint first_fire_cycle = -1;
   longint init_done_cycle = -1;
+  int count_histogram[2][17];
+
+  // Event cycles of one kind with 2 to 15 words
+  function automatic int middle_counts(input int kind);
+    int total = 0;
+    for (int count = 2; count < 16; count++) total += count_histogram[kind][count];
+    return total;
+  endfunction
 
   // Monitor: check responses and events, then apply this cycle's accesses
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int lane = 0; lane < LANES; lane++) expect_q[lane].delete();
       event_due.delete();
+      count_due.delete();
     end else begin
-      bit         bank_used  [16];
-      int         event_bank;
-      ecc_event_t event_next;
-      ecc_event_t event_seen;
+      bit          bank_used   [16];
+      int          corr_bank;
+      int          uncorr_bank;
+      int          range_bank;
+      int unsigned bank_addr   [16];
+      ecc_event_t  event_next;
+      ecc_count_t  count_next;
+      ecc_event_t  event_seen;
+      ecc_count_t  count_seen;
 
       // Check responses due now
       for (int lane = 0; lane < LANES; lane++) begin
@@ -194,15 +212,22 @@ module tb;
         end
       end
 
-      // Check the event due now
+      // Check the event and the counts due now
       event_seen = ecc_event;
+      count_seen = ecc_count;
       if (event_due.exists(cycle)) begin
         check(event_seen === event_due[cycle], $sformatf(
               "event %p, expected %p", event_seen, event_due[cycle]));
+        check(count_seen === count_due[cycle], $sformatf(
+              "counts %p, expected %p", count_seen, count_due[cycle]));
+        count_histogram[0][count_due[cycle].corrected]++;
+        count_histogram[1][count_due[cycle].uncorrectable]++;
         event_due.delete(cycle);
+        count_due.delete(cycle);
       end else begin
         check(!event_seen.corrected && !event_seen.uncorrectable && !event_seen.range_error,
               $sformatf("unexpected event %p", event_seen));
+        check(count_seen === '0, $sformatf("unexpected counts %p", count_seen));
       end
 
       // Check readiness against the sweep
@@ -213,8 +238,11 @@ module tb;
       end
 
       // Apply the accesses taken in this cycle in the order a memory would
-      event_bank = 16;
-      event_next = '0;
+      corr_bank   = 16;
+      uncorr_bank = 16;
+      range_bank  = 16;
+      event_next  = '0;
+      count_next  = '0;
       foreach (bank_used[b]) bank_used[b] = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (valid[lane] && ready[lane]) begin
@@ -270,14 +298,31 @@ module tb;
             end
             if (ref_state[word] == SINGLE) ref_state[word] = CLEAN;
           end
-          if ((lane_event.corrected || lane_event.uncorrectable || lane_event.range_error)
-              && bank < event_bank) begin
-            event_bank = bank;
-            event_next = lane_event;
+          // Count every event, and keep the lowest bank of each kind
+          bank_addr[bank] = word;
+          if (lane_event.corrected) begin
+            count_next.corrected++;
+            if (bank < corr_bank) corr_bank = bank;
           end
+          if (lane_event.uncorrectable) begin
+            count_next.uncorrectable++;
+            if (bank < uncorr_bank) uncorr_bank = bank;
+          end
+          if (lane_event.range_error && bank < range_bank) range_bank = bank;
         end
       end
-      if (event_bank < 16) event_due[cycle+LATENCY] = event_next;
+
+      // Take the address of an uncorrectable word, else out of range, else corrected
+      event_next.corrected     = corr_bank < 16;
+      event_next.uncorrectable = uncorr_bank < 16;
+      event_next.range_error   = range_bank < 16;
+      if (uncorr_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[uncorr_bank]);
+      else if (range_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[range_bank]);
+      else if (corr_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[corr_bank]);
+      if (event_next.corrected || event_next.uncorrectable || event_next.range_error) begin
+        event_due[cycle+LATENCY] = event_next;
+        count_due[cycle+LATENCY] = count_next;
+      end
     end
   end
 
@@ -603,6 +648,39 @@ module tb;
           "poison survived %0d of %0d partial writes", poison_reads - start_poison, reads));
   endtask
 
+  // Flipped words in many banks, read in one cycle
+  // Round 0 flips one bit in every bank and round 1 two bits, for the largest counts. Later rounds
+  // pick the kind of each bank at random and add out-of-range reads and partial writes.
+  task automatic many_bank_events(input int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned words[16];
+      int          kind [16];
+      foreach (words[b]) begin
+        words[b] = word_at(b, $urandom_range(SPAD_ROWS - 1));
+        if (round < 2) kind[b] = round + 1;
+        else if (round % 4 == 3) kind[b] = $urandom_range(3);
+        else kind[b] = $urandom_range(2);
+      end
+      foreach (words[b]) drive_q[DMA0+b%4].push_back(write_req(words[b], random_data(), 8'hFF));
+      drain();
+
+      foreach (words[b]) begin
+        if (kind[b] == 3) words[b] = word_at(b, $urandom_range(SPAD_ROWS, (1 << SPAD_ROW_W) - 1));
+        else if (kind[b] > 0) flip_word(words[b], kind[b]);
+      end
+
+      // Read every bank from its own lane, with partial writes in some rounds
+      foreach (words[b]) begin
+        if (round % 3 == 2 && b < SPAD_DMA_LANES) begin
+          drive_q[DMA0+b].push_back(write_req(words[b], random_data(), 8'($urandom_range(254))));
+        end else begin
+          drive_q[ACT0+b].push_back(read_req(words[b]));
+        end
+      end
+      drain();
+    end
+  endtask
+
   // Feeder read rate over pixel pitches
   task automatic measure_feed(output real worst, output real mean, output int below_demand);
     int  pitches = 0;
@@ -683,6 +761,17 @@ module tb;
 
     $display("double flip, partial write, read");
     poison_survives(40);
+
+    $display("single and double flips in many banks, read in one cycle");
+    many_bank_events(60);
+    $display("  corrected words per event cycle: 1: %0d, 2 to 15: %0d, 16: %0d",
+             count_histogram[0][1], middle_counts(0), count_histogram[0][16]);
+    $display("  uncorrectable words per event cycle: 1: %0d, 2 to 15: %0d, 16: %0d",
+             count_histogram[1][1], middle_counts(1), count_histogram[1][16]);
+    for (int kind = 0; kind < 2; kind++) begin
+      check(count_histogram[kind][16] > 0, $sformatf("no cycle with 16 events of kind %0d", kind));
+      check(middle_counts(kind) > 0, $sformatf("no cycle with 2 to 15 events of kind %0d", kind));
+    end
 
     $display("reset in mid-traffic");
     for (int round = 0; round < 3; round++) begin
