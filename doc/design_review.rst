@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before and during design, by reviewers who saw only the requirements and the plan and worked concrete cases through it. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A row whose cover says "not built yet" names a unit that is still missing, and the case is in ``doc/testplan.rst`` for when it lands.
+The architecture was reviewed before design and once more during it, by reviewers who saw only the requirements and the architecture and worked concrete cases through it. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A row whose cover says "not built yet" names a unit or check that is still missing, and its case is listed in ``doc/testplan.rst`` for when it lands.
 
 .. list-table::
    :header-rows: 1
