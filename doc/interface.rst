@@ -206,7 +206,7 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``CNT_MISMATCH``
      - RC
      - 0
-     - Mismatching outputs
+     - Mismatching outputs reported in fault records, one plus the further count of each record
    * - 0x08C
      - ``CNT_VOTE_CORR``
      - RC
@@ -323,7 +323,7 @@ Each ``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. Wh
 Fault records
 ~~~~~~~~~~~~~
 
-Every mismatch found by the drain checker produces a fault record with the tile's mode, layer id and tile sequence number, and the tile-local row and column of the first mismatching output in the drained row, with the count of further mismatching outputs in that row (saturating at 63). Records go into an 8-entry fault queue and set ``IRQ_STATUS.FAULT``. When the queue is full a new record is dropped and counted in ``CNT_FAULT_DROPPED``.
+Every mismatched tile produces one fault record, for the first drained row of the tile that holds a mismatch. The record holds the tile's mode, layer id and tile sequence number, the tile-local row and column of the first mismatching output in that row, and the count of further mismatching outputs in that row (saturating at 63). A corruption that spans several rows, such as a column of outputs, is therefore reported by its first row alone. Records go into an 8-entry fault queue and set ``IRQ_STATUS.FAULT``. When the queue is full a new record is dropped and counted in ``CNT_FAULT_DROPPED``.
 
 Descriptors
 -----------

@@ -29,9 +29,9 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
    * - Coverage
      - ``dv/tb/chw_tb_pkg.sv``
      - Covergroups of the stimulus
-   * - RAM probe
+   * - Probes and monitors
      - ``dv/tb/chw_tb_ram_probe.sv``
-     - The only file that names a design module. It binds into the RAM wrapper and plants double-bit errors.
+     - The only file that names a design module or an internal signal. It binds into the RAM wrapper to plant double-bit errors, into every PE to flip register bits, and into ``chw_top`` for the invariant monitors.
    * - Tests
      - ``dv/tests/chw_tests_pkg.sv``
      - One class per test
@@ -42,6 +42,20 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
 The memory model checks every burst for INCR type, 32-byte size, 1 to 16 beats, 32-byte alignment, ID 0, no 4 KiB crossing, at most 32 reads and 8 writes outstanding, and WLAST on the last beat only. Concurrent assertions in ``tb`` check that a master request or an AXI4-Lite response is held until it is accepted, and the testbench checks that every ready and valid output, ``o_irq`` and both error outputs are low while reset is held.
 
 The scoreboard compares, for every completion record, the job id, the status, the descriptor index and, for aborted jobs, the failing address. For a bus error the expected address is the start address of the first burst that the memory model answered with an error. After an aborted job the destinations of all its descriptors are undefined, as the specification states, and the memory comparison leaves them out until they are written again.
+
+Invariant monitors
+------------------
+
+Two monitors are bound into ``chw_top`` and run in every top-level test. Their findings are reported as checks when the test ends, so any test that breaks an invariant fails.
+
+The output monitor watches the post-processing write lanes of the scratchpad (``i_pwr_req_valid``, ``i_pwr_req`` and ``o_pwr_req_ready`` of ``u_spad``). When the environment predicts a compute layer, it hands the model's output bytes of that layer to the monitor. Every start of the tile sequencer (``u_tileseq.i_start``) begins an execution. A start with the same layer id and output base right after an abort of the sequencer is a restart by ``CTRL.LAYER_REPLAY``, and it begins a new execution of the same layer. Within one execution every write must land on an output byte of the layer, carry the model's value and be the only write of that byte. When an execution ends without an abort, every output byte must have been written. An execution ended by a restart is checked for values and single writes only. Writes of a job that completes with any status other than OK are ignored.
+
+The tile monitor watches the tile commands at the sequencer output (``o_tile_valid``, ``o_tile`` and ``i_tile_ready`` of ``u_tileseq``). Within one execution and epoch, a tile sequence number must keep one mode, and every output pixel and channel must be covered by tiles of one mode. The mode of the tiles must never fall within an execution. The monitor also keeps the tiles of the running execution, the cycle of the last valid drain lane at the array output, tile starts at PE (0, 0) and the cycle of each rise of ``i_rad_alert``, which the fault and alert tests use for timing.
+
+Fault injection
+---------------
+
+A probe bound into every PE flips one bit of one register on request: the activation byte hop, the weight byte hop, the product or the accumulator, at the paths given in the microarchitecture's fault injection points. A flip forces the register to its current value with one bit inverted and releases it at once, so the register holds the flipped value until its next clocked update. The flip is made at a falling clock edge, and the probe also returns the PE's operand valid flag at that moment. A flip into a PE whose valid flag is low is counted as idle. A flip into a PE that lies beyond the valid pixels or channels of the tile then starting at PE (0, 0) is counted as outside. For this count, rows hold pixels and columns hold channels, with TRIPLE taking a pixel per row pair and DUAL and TRIPLE a channel per column pair.
 
 Running
 -------
@@ -105,6 +119,17 @@ Tests
    * - ``onnx_model``
      - The same cases on the reference model alone, which checks the model against onnxruntime without the design
 
+   * - ``fault_inject``
+     - A 3x3 layer of 12x12 outputs, 32 to 32 channels, with INT32 outputs resident in the scratchpad, run once per flip in PERF, DUAL and TRIPLE. Each run flips one random bit of one class in a random PE at a random cycle while tiles compute. ``+injections=N`` sets the flips per class and mode (6 by default). PERF counts, per class, the flips that corrupted at least one output (four bytes counted as one output) and prints the vulnerability and the wrong outputs per corrupting flip. This is a measurement, not a check. DUAL requires that no wrong byte is written, that a counted mismatch comes with a replay and a fault record of mode DUAL and the layer's id, and that nothing escalates. TRIPLE requires no wrong byte, no replay and no uncorrectable tile, and counts the flips that raised ``CNT_VOTE_CORR``. Each mode ends with a store and a memory comparison.
+   * - ``alert``
+     - Nine layers with tile times from 32 to 600 cycles: INT4, stride 2, max and average pooling, a residual add, and a layer that starts in DUAL. The alert rises at three random cycles while tiles issue, and the latency from the rise of ``i_rad_alert`` to the first TRIPLE tile taken by the feeder must not exceed the tile time, max(K, 32), plus 100 cycles. The alert also rises in the last drain cycle of each layer (aimed from a clean run and retried until it lands), and the next layer must start in TRIPLE. Six runs raise the alert 1 to 6 cycles before a layer starts, aimed from the last read beat of the layer's descriptor and no earlier than that beat, and a layer whose alert came at least 4 cycles ahead must start in TRIPLE. With ``ALERT_HOLDOFF`` at 6,000 cycles, an alert that falls inside a layer leaves that layer in TRIPLE, a layer starting inside the hold-off runs in TRIPLE, and a layer starting after it runs in PERF. The worst latency is printed.
+   * - ``replay_escalate``
+     - A DUAL layer. An accumulator flip in PE (0, 0) fails its second tile, a second flip fails the replay, which must then run in TRIPLE, and flips in all four PEs of quad (0, 0) make the three copies of the TRIPLE replay differ. The job must end with status ``MISMATCH``, index 0 and address 0. ``CNT_REPLAY`` must grow by 2, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` by 1, ``CNT_MISMATCH`` by at least 3, ``o_err_uncorrectable`` must pulse, and three fault records of modes DUAL, DUAL and TRIPLE with the layer's id must be queued. The next job must then run normally.
+   * - ``layer_replay``
+     - ``CTRL.LAYER_REPLAY`` set and a PERF layer raised in mid-layer by the alert, by ``MODE_FLOOR`` and by the alert again. The layer must restart once, its last execution must start at pixel 0 and channel 0 with every tile in the new mode, and results must equal the model. The output monitor counts writes per execution, and the test prints how many output bytes both executions wrote.
+   * - ``padded_s2_narrow``
+     - A padded 3x3 stride-2 layer of 12x11 outputs (132 pixels) with 40 or 24 output channels, so that the last TRIPLE tile is partial in pixels and channels. It runs from PERF and from DUAL with an alert in mid-layer, and in TRIPLE throughout. The last tile must be TRIPLE and partial, and results must equal the model.
+
 Cover points
 ------------
 
@@ -123,11 +148,25 @@ The covergroups are in class ``chw_cov``.
      - ``cp_status``
    * - ``cg_reset``
      - ``cp_phase``
+   * - ``cg_fault``
+     - ``cp_kind`` (activation, weight, product, accumulator), ``cp_mode``, ``cp_outcome`` (idle, no effect, effect), ``x_kind_mode_outcome``
+   * - ``cg_alert``
+     - ``cp_phase`` (mid-layer, last drain cycle, before a layer start, hold-off)
+   * - ``cg_rise``
+     - ``cp_rise`` (alert, ``MODE_FLOOR`` and escalation without restart, alert and ``MODE_FLOOR`` with ``LAYER_REPLAY``)
 
 Known limits
 ------------
 
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault, so compare, vote, replay and escalation are not checked by it. Fault injection into array registers, the alert latency measurement, layer replay, the depthwise engine, scrub and self-test have no test yet.
+The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine, scrub and self-test have no test yet.
+
+The fault tests flip the operand hops, product and accumulator only. The operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is approximate. Operands reach PE (i, j) i + j cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design. In the runs so far some flips counted as outside were still detected, so the count is a hint only.
+
+``fault_inject`` cannot tell whether a DUAL flip corrupted a copy. It relies instead on the output monitor: a corrupted copy that escaped the compare would be written with a wrong value and fail the test. The shape of PERF corruption (one output for a product or accumulator, a column for a weight hop, a row for an activation hop) is printed, not checked. The growth of ``CNT_MISMATCH`` per flip is printed and not compared with the number of corrupted outputs.
+
+``replay_escalate`` finds the tile that reaches the array by counting tile starts at PE (0, 0). It assumes that the feeder feeds every tile it has taken, in order.
+
+The requirement that the copies of one output never share a register is not checked by a monitor. It is exercised only through the DUAL and TRIPLE flips of ``fault_inject``.
 
 ``ecc_double`` finds the scratchpad banks as RAM wrappers of 72 x 6,144 bits. If the scratchpad is built from wrappers of another shape, the test fails with a message saying that no bank was found.
 

@@ -170,6 +170,7 @@ class chw_env;
       end else begin
         cov.sample_layer(j.descs[k].layer, j.descs[k].layer.min_mode);
         st = model.conv(j.descs[k].layer);
+        if (st == ST_OK) expect_image(j, j.descs[k].layer);
       end
       if (st != ST_OK) begin
         j.exp_status = st;
@@ -180,6 +181,51 @@ class chw_env;
         break;
       end
     end
+  endfunction
+
+  // Hand the model's output bytes of a layer to the output monitor
+  function void expect_image(chw_job j, chw_layer_cfg l);
+    chw_tb_mon_pkg::chw_layer_image image;
+    image = new();
+    image.name = j.name;
+    image.job = j.id;
+    image.layer_id = l.layer_id;
+    image.out_base = l.out_base;
+    for (int py = 0; py < l.final_h(); py++)
+    for (int px = 0; px < l.final_w(); px++)
+    for (int b = 0; b < l.out_pixel_bytes(); b++) begin
+      int a;
+      a = (int'(l.out_base) + py * l.out_row_pitch + px * l.out_pitch + b) % SPAD_SPACE;
+      image.value[a] = model.spad[a];
+    end
+    chw_tb_mon_pkg::expected.push_back(image);
+  endfunction
+
+  // Leave the monitored writes of an aborted job unchecked
+  function void monitor_job_aborted(chw_job j);
+    foreach (chw_tb_mon_pkg::expected[i])
+    if (chw_tb_mon_pkg::expected[i].job == j.id) chw_tb_mon_pkg::expected[i].job_aborted = 1;
+    if (chw_tb_mon_pkg::current != null && chw_tb_mon_pkg::current.job == j.id)
+      chw_tb_mon_pkg::current.job_aborted = 1;
+  endfunction
+
+  // Report the invariant monitors' findings as checks
+  function void close_monitors();
+    chw_tb_mon_pkg::finish_execution(0);
+    chw_tb_mon_pkg::current = null;
+    foreach (chw_tb_mon_pkg::errors[i]) chw_log::check(0, chw_tb_mon_pkg::errors[i]);
+    chw_log::check(chw_tb_mon_pkg::errors.size() == 0, "invariant monitors");
+    chw_log::note($sformatf(
+                  "monitors: %0d layer executions (%0d restarts, %0d unpredicted), %0d checked, %0d tiles (PERF %0d, DUAL %0d, TRIPLE %0d)",
+                  chw_tb_mon_pkg::executions,
+                  chw_tb_mon_pkg::restarts,
+                  chw_tb_mon_pkg::unpredicted_layers,
+                  chw_tb_mon_pkg::checked_executions,
+                  chw_tb_mon_pkg::tiles,
+                  chw_tb_mon_pkg::tiles_by_mode[0],
+                  chw_tb_mon_pkg::tiles_by_mode[1],
+                  chw_tb_mon_pkg::tiles_by_mode[2]
+                  ));
   endfunction
 
   // Carry undefined scratchpad bytes out through a store
@@ -274,6 +320,7 @@ class chw_env;
 
   // Leave every destination of an aborted job undefined
   function void forget_job(chw_job j);
+    monitor_job_aborted(j);
     foreach (j.descs[k]) forget_dest(j.descs[k]);
   endfunction
 

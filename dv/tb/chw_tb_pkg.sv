@@ -22,9 +22,14 @@ package chw_tb_pkg;
   localparam bit [11:0] REG_ALERT_MODE = 12'h054;
   localparam bit [11:0] REG_ALERT_HOLDOFF = 12'h058;
   localparam bit [11:0] REG_FAULT_INFO = 12'h060;
+  localparam bit [11:0] REG_FAULT_TILE = 12'h064;
+  localparam bit [11:0] REG_FAULT_POP = 12'h068;
   localparam bit [11:0] REG_CNT_ECC_UNCORR = 12'h084;
   localparam bit [11:0] REG_CNT_MISMATCH = 12'h088;
+  localparam bit [11:0] REG_CNT_VOTE_CORR = 12'h08C;
   localparam bit [11:0] REG_CNT_REPLAY = 12'h090;
+  localparam bit [11:0] REG_CNT_ESCALATE = 12'h094;
+  localparam bit [11:0] REG_CNT_UNCORR_TILE = 12'h098;
   localparam bit [11:0] REG_CNT_QUEUE_REFUSED = 12'h0A0;
   localparam bit [11:0] REG_ECC_ADDR = 12'h0B0;
   localparam bit [11:0] REG_PERF_JOB_CYCLES = 12'h0D0;
@@ -35,6 +40,7 @@ package chw_tb_pkg;
   // CTRL and IRQ bits
   localparam bit [31:0] CTRL_ENABLE = 32'h001;
   localparam bit [31:0] CTRL_STOP = 32'h002;
+  localparam bit [31:0] CTRL_LAYER_REPLAY = 32'h004;
   localparam bit [31:0] CTRL_RESUME = 32'h100;
   localparam bit [31:0] CTRL_FLUSH = 32'h200;
   localparam bit [31:0] IRQ_JOB_DONE = 32'h01;
@@ -179,6 +185,11 @@ package chw_tb_pkg;
     int status;
     int lat;
     int reset_phase;
+    int flip_kind;
+    int flip_mode;
+    int flip_outcome;
+    int alert_phase;
+    int rise_kind;
 
     covergroup cg_layer;
       cp_kernel_h: coverpoint kh {bins k[] = {[1 : 7]};}
@@ -225,11 +236,58 @@ package chw_tb_pkg;
       }
     endgroup
 
+    covergroup cg_fault;
+      cp_kind: coverpoint flip_kind {
+        bins activation = {0}; bins weight = {1}; bins product = {2}; bins accumulator = {3};
+      }
+      cp_mode: coverpoint flip_mode {bins m[] = {[0 : 2]};}
+      cp_outcome: coverpoint flip_outcome {
+        bins idle = {0}; bins no_effect = {1}; bins effect = {2};
+      }
+      x_kind_mode_outcome: cross cp_kind, cp_mode, cp_outcome;
+    endgroup
+
+    covergroup cg_alert;
+      cp_phase: coverpoint alert_phase {
+        bins mid_layer = {0}; bins last_drain = {1}; bins before_start = {2}; bins holdoff = {3};
+      }
+    endgroup
+
+    covergroup cg_rise;
+      cp_rise: coverpoint rise_kind {
+        bins alert = {0};
+        bins floor = {1};
+        bins escalation = {2};
+        bins alert_restart = {3};
+        bins floor_restart = {4};
+      }
+    endgroup
+
     function new();
       cg_layer  = new();
       cg_xfer   = new();
       cg_status = new();
       cg_reset  = new();
+      cg_fault  = new();
+      cg_alert  = new();
+      cg_rise   = new();
+    endfunction
+
+    function void sample_fault(int kind, int mode, int outcome);
+      flip_kind = kind;
+      flip_mode = mode;
+      flip_outcome = outcome;
+      cg_fault.sample();
+    endfunction
+
+    function void sample_alert(int phase);
+      alert_phase = phase;
+      cg_alert.sample();
+    endfunction
+
+    function void sample_rise(int kind);
+      rise_kind = kind;
+      cg_rise.sample();
     endfunction
 
     function void sample_layer(chw_layer_cfg l, int eff_mode);

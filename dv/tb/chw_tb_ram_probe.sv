@@ -85,3 +85,390 @@ bind chw_ram_sp chw_tb_ram_probe #(
     .i_addr (i_addr),
     .i_wdata(i_wdata)
 );
+
+// Output and tile invariant monitors
+package chw_tb_mon_pkg;
+  import chw_pkg::*;
+
+  // Expected output bytes of one predicted compute layer
+  class chw_layer_image;
+    string name;
+    int job;
+    bit [15:0] layer_id;
+    bit [19:0] out_base;
+    bit job_aborted;
+    byte unsigned value[int];
+  endclass
+
+  chw_layer_image expected[$];
+  chw_layer_image current;
+  int written[int];
+  bit current_aborted;
+  bit measuring;
+  longint unsigned cycle;
+
+  // Totals
+  int executions;
+  int restarts;
+  int checked_executions;
+  int wrong_bytes;
+  int measured_wrong_bytes;
+  bit measured_wrong_words[int];
+  int unpredicted_layers;
+  bit previous_written[int];
+  int rewritten;
+  string errors[$];
+
+  // Tile totals
+  int tiles;
+  int tiles_by_mode[3];
+  longint unsigned first_triple_after;
+  longint unsigned first_triple_cycle;
+  int seq_mode[int];
+  int position_mode[longint];
+  int last_epoch;
+
+  // Tiles and timing of the running execution
+  tile_tag_t history[$];
+  longint unsigned history_cycle[$];
+  int highest_mode;
+  longint unsigned start_cycle;
+  longint unsigned last_drain_cycle;
+  longint unsigned layer_last_drain_cycle;
+  int pe_firsts;
+  bit alert_r;
+  longint unsigned alert_rise_cycle;
+  int alert_rises;
+  longint unsigned read_last_cycle;
+  int read_bursts;
+
+  // Return the valid bits of every drain lane
+  function automatic logic [ARRAY_DIM*CHAIN_PAR-1:0] drain_valid_bits(
+      drain_lane_t [ARRAY_DIM-1:0][CHAIN_PAR-1:0] lanes);
+    for (int j = 0; j < ARRAY_DIM; j++)
+    for (int p = 0; p < CHAIN_PAR; p++) drain_valid_bits[j*CHAIN_PAR+p] = lanes[j][p].valid;
+  endfunction
+
+  function automatic void fail(string msg);
+    if (errors.size() < 64) $display("[%0t] monitor: %s", $time, msg);
+    errors.push_back(msg);
+  endfunction
+
+  // Close the running execution and check it
+  function automatic void finish_execution(bit restarted);
+    int missing;
+    int twice;
+    if (current == null) return;
+    if (current.job_aborted) begin
+      current = null;
+      return;
+    end
+    missing = 0;
+    twice   = 0;
+    foreach (written[a]) if (written[a] > 1) twice++;
+    if (!restarted) foreach (current.value[a]) if (!written.exists(a)) missing++;
+    if (twice != 0)
+      fail($sformatf(
+           "%s: %0d output bytes written more than once in one execution", current.name, twice));
+    if (missing != 0) fail($sformatf("%s: %0d output bytes never written", current.name, missing));
+    checked_executions++;
+    previous_written.delete();
+    if (restarted) foreach (written[a]) previous_written[a] = 1;
+    written.delete();
+  endfunction
+
+  function automatic void on_reset();
+    current = null;
+    previous_written.delete();
+    expected.delete();
+    written.delete();
+    seq_mode.delete();
+    position_mode.delete();
+  endfunction
+
+  function automatic void on_start(bit [15:0] layer_id, bit [19:0] out_base);
+    bit restart;
+    restart = current != null && current_aborted && current.layer_id == layer_id &&
+        current.out_base == out_base;
+    executions++;
+    if (restart) restarts++;
+    finish_execution(restart);
+    layer_last_drain_cycle = last_drain_cycle;
+    history.delete();
+    history_cycle.delete();
+    highest_mode = 0;
+    start_cycle = cycle;
+    pe_firsts = 0;
+    written.delete();
+    seq_mode.delete();
+    position_mode.delete();
+    last_epoch = -1;
+    current_aborted = 0;
+    if (restart) return;
+    current = null;
+    while (expected.size() != 0) begin
+      chw_layer_image i;
+      i = expected.pop_front();
+      if (i.layer_id == layer_id && i.out_base == out_base) begin
+        current = i;
+        break;
+      end
+    end
+    if (current == null) unpredicted_layers++;
+  endfunction
+
+  function automatic void on_abort();
+    current_aborted = 1;
+  endfunction
+
+  function automatic void on_write(int addr, byte unsigned data);
+    if (current == null || current.job_aborted) return;
+    if (!current.value.exists(addr)) begin
+      fail($sformatf("%s: write to 0x%05h outside the output image", current.name, addr));
+      return;
+    end
+    written[addr] = written.exists(addr) ? written[addr] + 1 : 1;
+    if (previous_written.exists(addr) && written[addr] == 1) rewritten++;
+    if (current.value[addr] == data) return;
+    if (measuring) begin
+      measured_wrong_bytes++;
+      measured_wrong_words[addr/4] = 1;
+      return;
+    end
+    wrong_bytes++;
+    fail($sformatf(
+         "%s: output byte 0x%05h written as 0x%02h, model 0x%02h",
+         current.name,
+         addr,
+         data,
+         current.value[addr]
+         ));
+  endfunction
+
+  function automatic void on_tile(tile_tag_t tag);
+    int key;
+    tiles++;
+    tiles_by_mode[int'(tag.mode)%3]++;
+    history.push_back(tag);
+    history_cycle.push_back(cycle);
+
+    // Check that the mode never falls inside an execution
+    if (int'(tag.mode) < highest_mode)
+      fail($sformatf(
+           "tile %0d of layer execution %0d issued in mode %0d after a tile in mode %0d",
+           tag.seq,
+           executions,
+           tag.mode,
+           highest_mode
+           ));
+    if (int'(tag.mode) > highest_mode) highest_mode = int'(tag.mode);
+    if (tag.mode == MODE_TRIPLE && first_triple_cycle == 0 && cycle >= first_triple_after)
+      first_triple_cycle = cycle;
+
+    // Forget an epoch number when it comes round again
+    if (int'(tag.epoch) != last_epoch) begin
+      foreach (seq_mode[k]) if (k / 65536 == int'(tag.epoch)) seq_mode.delete(k);
+      foreach (position_mode[k])
+      if (k / (longint'(1) << 36) == int'(tag.epoch)) position_mode.delete(k);
+      last_epoch = int'(tag.epoch);
+    end
+    key = int'(tag.epoch) * 65536 + int'(tag.seq);
+    if (seq_mode.exists(key) && seq_mode[key] != int'(tag.mode))
+      fail($sformatf(
+           "tile %0d of epoch %0d issued in mode %0d and in mode %0d",
+           tag.seq,
+           tag.epoch,
+           seq_mode[key],
+           tag.mode
+           ));
+    seq_mode[key] = int'(tag.mode);
+    for (int p = 0; p < int'(tag.pixels); p++)
+    for (int c = 0; c < int'(tag.channels); c++) begin
+      longint k;
+      k = (longint'(tag.epoch) << 36) | (longint'(int'(tag.pixel_base) + p) << 12) |
+          longint'(int'(tag.band_base) + c);
+      if (position_mode.exists(k) && position_mode[k] != int'(tag.mode)) begin
+        fail($sformatf(
+             "output pixel %0d channel %0d in epoch %0d covered in modes %0d and %0d",
+             int'(tag.pixel_base) + p,
+             int'(tag.band_base) + c,
+             tag.epoch,
+             position_mode[k],
+             tag.mode
+             ));
+        return;
+      end
+      position_mode[k] = int'(tag.mode);
+    end
+  endfunction
+endpackage
+
+// PE register flips
+package chw_tb_pe_pkg;
+  typedef enum int {
+    FLIP_ACT  = 0,
+    FLIP_WGT  = 1,
+    FLIP_PROD = 2,
+    FLIP_ACC  = 3
+  } flip_kind_e;
+
+  int req_row;
+  int req_col;
+  flip_kind_e req_kind;
+  int req_bit;
+  bit req_done;
+  bit req_operand_valid;
+  int probes_found;
+  event kick;
+
+  // Return the index inside brackets after a key of a path
+  function automatic int index_after(string path, string key);
+    int value;
+    for (int i = 0; i + key.len() < path.len(); i++) begin
+      if (path.substr(i, i + key.len() - 1) != key) continue;
+      value = 0;
+      for (int k = i + key.len(); k < path.len() && path[k] >= "0" && path[k] <= "9"; k++)
+      value = value * 10 + (path[k] - "0");
+      return value;
+    end
+    return -1;
+  endfunction
+
+  // Flip one bit of one PE register now; returns 0 when no PE answered
+  task automatic flip(int row, int col, flip_kind_e kind, int bit_index, output bit found,
+                      output bit operand_valid);
+    req_row  = row;
+    req_col  = col;
+    req_kind = kind;
+    req_bit  = bit_index;
+    req_done = 0;
+    ->kick;
+    #0;
+    #0;
+    found = req_done;
+    operand_valid = req_operand_valid;
+  endtask
+endpackage
+
+module chw_tb_pe_probe (
+    input logic i_clk
+);
+  import chw_tb_pe_pkg::*;
+  int row;
+  int col;
+  logic [31:0] value32;
+  logic [15:0] value16;
+  logic [7:0] value8;
+
+  // Deposit the flipped value. Forcing a copy and releasing it at once leaves
+  // the register holding the flipped value until its next clocked update.
+  initial begin
+    row = index_after($sformatf("%m"), "g_row[");
+    col = index_after($sformatf("%m"), "g_col[");
+    probes_found++;
+    forever begin
+      @(kick);
+      if (row == req_row && col == req_col) begin
+        req_operand_valid = chw_pe.u_ctrl_hop.q_r[3];
+        case (req_kind)
+          FLIP_ACT: begin
+            value8 = chw_pe.u_act_hop.q_r ^ (8'd1 << req_bit);
+            force chw_pe.u_act_hop.q_r = value8;
+            release chw_pe.u_act_hop.q_r;
+          end
+          FLIP_WGT: begin
+            value8 = chw_pe.u_wgt_hop.q_r ^ (8'd1 << req_bit);
+            force chw_pe.u_wgt_hop.q_r = value8;
+            release chw_pe.u_wgt_hop.q_r;
+          end
+          FLIP_PROD: begin
+            value16 = chw_pe.prod_r ^ (16'd1 << req_bit);
+            force chw_pe.prod_r = value16;
+            release chw_pe.prod_r;
+          end
+          default: begin
+            value32 = chw_pe.acc_r ^ (32'd1 << req_bit);
+            force chw_pe.acc_r = value32;
+            release chw_pe.acc_r;
+          end
+        endcase
+        req_done = 1;
+      end
+    end
+  end
+endmodule
+
+bind chw_pe chw_tb_pe_probe u_tb_pe_probe (.i_clk(i_clk));
+
+module chw_tb_top_probe
+  import chw_pkg::*;
+#(
+    parameter int LANES = SPAD_POST_WR_LANES
+) (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic       [LANES-1:0] i_write_valid,
+    input spad_req_t  [LANES-1:0] i_write,
+    input logic       [LANES-1:0] i_write_ready,
+    input logic                   i_start,
+    input logic                   i_abort,
+    input layer_cfg_t             i_cfg,
+    input logic                   i_tile_valid,
+    input tile_cmd_t              i_tile,
+    input logic                   i_tile_ready,
+    input logic                   i_drain_valid,
+    input logic                   i_first_flags,
+    input logic                   i_alert,
+    input logic                   i_read_last
+);
+  logic first_flags_r;
+  import chw_tb_mon_pkg::*;
+
+  // Sample every handshake after the clock edge
+  always @(posedge i_clk) begin
+    cycle++;
+    if (i_rst_n !== 1'b1) on_reset();
+    else begin
+      if (i_start === 1'b1) on_start(i_cfg.layer_id, i_cfg.out_base);
+      if (i_abort === 1'b1) on_abort();
+      for (int l = 0; l < LANES; l++)
+      if (i_write_valid[l] === 1'b1 && i_write_ready[l] === 1'b1 && i_write[l].write === 1'b1)
+        for (int b = 0; b < SPAD_DATA_W / 8; b++)
+        if (i_write[l].mask[b])
+          on_write(int'(i_write[l].addr) * (SPAD_DATA_W / 8) + b, i_write[l].wdata[8*b+:8]);
+      if (i_tile_valid === 1'b1 && i_tile_ready === 1'b1) on_tile(i_tile.tag);
+      if (i_drain_valid === 1'b1) last_drain_cycle = cycle;
+      if (i_first_flags === 1'b1 && first_flags_r !== 1'b1) pe_firsts++;
+      if (i_alert === 1'b1 && alert_r !== 1'b1) begin
+        alert_rise_cycle = cycle;
+        alert_rises++;
+        first_triple_after = cycle;
+        first_triple_cycle = 0;
+      end
+      alert_r = i_alert;
+      if (i_read_last === 1'b1) begin
+        read_last_cycle = cycle;
+        read_bursts++;
+      end
+      first_flags_r <= i_first_flags;
+    end
+  end
+endmodule
+
+bind chw_top chw_tb_top_probe u_tb_top_probe (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_write_valid(u_spad.i_pwr_req_valid),
+    .i_write      (u_spad.i_pwr_req),
+    .i_write_ready(u_spad.o_pwr_req_ready),
+    .i_start      (u_tileseq.i_start),
+    .i_abort      (u_tileseq.i_abort),
+    .i_cfg        (u_tileseq.i_cfg),
+    .i_tile_valid (u_tileseq.o_tile_valid),
+    .i_tile       (u_tileseq.o_tile),
+    .i_tile_ready (u_tileseq.i_tile_ready),
+    .i_drain_valid(|chw_tb_mon_pkg::drain_valid_bits(u_array.o_drain)),
+    .i_first_flags(&u_array.g_row[0].g_col[0].u_pe.u_ctrl_hop.q_r[3:2]),
+    .i_alert      (i_rad_alert),
+    .i_read_last  (i_axi_rvalid && o_axi_rready && i_axi_rlast)
+);

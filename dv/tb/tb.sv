@@ -162,8 +162,11 @@ module tb;
   assert property (p_stable_axil_b)
   else chw_log::check(0, "AXI-Lite B response changed or dropped before BREADY");
 
+  chw_env env;
+
   // Print the summary and end; Verilator needs an explicit failing exit
   function automatic void finish();
+    if (env != null) env.close_monitors();
     chw_log::summary();
 `ifdef VERILATOR
     if (chw_log::failed != 0) $fatal(1, "%0d checks failed", chw_log::failed);
@@ -183,7 +186,6 @@ module tb;
   initial begin
     string name;
     int seed;
-    chw_env env;
     chw_test t;
     sys.rst_n = 1'b0;
     sys.rad_alert = 1'b0;

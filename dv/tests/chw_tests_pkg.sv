@@ -1469,6 +1469,837 @@ package chw_tests_pkg;
     endtask
   endclass
 
+  // Helpers for fault, alert and replay tests
+  class chw_safety_test extends chw_test;
+    function new(chw_env env, string name);
+      super.new(env, name);
+    endfunction
+
+    // Read mismatch, vote, replay, escalation and uncorrectable tile counters
+    task read_counters(output int c[5]);
+      bit [31:0] v;
+      env.axil.rd(REG_CNT_MISMATCH, v);
+      c[0] = int'(v);
+      env.axil.rd(REG_CNT_VOTE_CORR, v);
+      c[1] = int'(v);
+      env.axil.rd(REG_CNT_REPLAY, v);
+      c[2] = int'(v);
+      env.axil.rd(REG_CNT_ESCALATE, v);
+      c[3] = int'(v);
+      env.axil.rd(REG_CNT_UNCORR_TILE, v);
+      c[4] = int'(v);
+    endtask
+
+    // Pop every fault record and return their modes and tile words
+    task pop_faults(output int n, ref int modes[$], ref bit [31:0] tiles[$]);
+      bit [31:0] info;
+      bit [31:0] tile;
+      n = 0;
+      while (n < 64 && !env.axil.dead) begin
+        env.axil.rd(REG_FAULT_INFO, info);
+        if (info[31] !== 1'b1) break;
+        env.axil.rd(REG_FAULT_TILE, tile);
+        modes.push_back(int'(info[17:16]));
+        tiles.push_back(tile);
+        env.axil.wr(REG_FAULT_POP, 32'd1);
+        n++;
+      end
+    endtask
+
+    // Tile time of a layer in cycles
+    function int tile_time(chw_layer_cfg l);
+      int k;
+      k = l.kh * l.kw * (l.int4 ? (l.c_in + 1) / 2 : l.c_in);
+      return k > 32 ? k : 32;
+    endfunction
+
+    // Tiles of a layer in one mode
+    function int tiles_in(chw_layer_cfg l, int mode);
+      int pixels;
+      int channels;
+      pixels   = mode == 2 ? 16 : 32;
+      channels = mode == 0 ? 32 : 16;
+      return ((l.out_h * l.out_w + pixels - 1) / pixels) * ((l.c_out + channels - 1) / channels);
+    endfunction
+
+    // Submit a job holding only the layer, whose operands are resident
+    task submit_layer(chw_layer_cfg l, string tag, output chw_job j);
+      j = new();
+      j.name = tag;
+      j.add_layer(l, 1);
+      env.submit(j);
+    endtask
+
+    // Store the layer's output and compare memory with the model
+    task store_and_check(chw_layer_cfg l, string tag);
+      chw_job j;
+      j = new();
+      j.name = tag;
+      void'(env.add_store(j, l));
+      env.run_job(j);
+      env.check_memory(tag);
+    endtask
+
+    // Wait until a new layer execution has taken its first tile
+    task wait_first_tile(int executions_before, output bit ok);
+      int n;
+      n = 0;
+      while ((chw_tb_mon_pkg::executions == executions_before ||
+              chw_tb_mon_pkg::history.size() == 0) && n < 200000) begin
+        env.cycles(1);
+        n++;
+      end
+      ok = n < 200000;
+      chw_log::check(ok, $sformatf("%s: no tile taken within %0d cycles", name, n));
+    endtask
+
+    // Flip one PE register bit at the next falling clock edge
+    task flip(int row, int col, chw_tb_pe_pkg::flip_kind_e kind, int bit_index,
+              output bit operand_valid);
+      bit found;
+      @(negedge env.sys.clk);
+      chw_tb_pe_pkg::flip(row, col, kind, bit_index, found, operand_valid);
+      chw_log::check(found, $sformatf("%s: no probe answered for PE (%0d, %0d)", name, row, col));
+    endtask
+  endclass
+
+  // Single bit flips in PE registers
+  class test_fault_inject extends chw_safety_test;
+    function new(chw_env env);
+      super.new(env, "fault_inject");
+    endfunction
+
+    // Return whether a PE lies beyond the valid pixels or channels of the tile that PE (0, 0)
+    // is computing. PE rows hold pixels and columns channels, with a copy per row or column of a
+    // quad in the redundant modes. Operands reach PE (i, j) i + j cycles after PE (0, 0), so a
+    // flip near a tile boundary may be classed with the wrong tile.
+    function bit flip_outside(int mode, int row, int col);
+      chw_pkg::tile_tag_t t;
+      int index;
+      int pixel;
+      int channel;
+      index = chw_tb_mon_pkg::pe_firsts - 1;
+      if (index < 0 || index >= chw_tb_mon_pkg::history.size()) return 0;
+      t = chw_tb_mon_pkg::history[index];
+      pixel = mode == 2 ? row / 2 : row;
+      channel = mode == 0 ? col : col / 2;
+      return pixel >= int'(t.pixels) || channel >= int'(t.channels);
+    endfunction
+
+    task run();
+      bit alive;
+      int per_class;
+      string kind_name[4] = '{"activation hop", "weight hop", "product", "accumulator"};
+      string mode_name[3] = '{"PERF", "DUAL", "TRIPLE"};
+      int injected[3][4];
+      int idle[3][4];
+      int effect[3][4];
+      int wrong_sum[3][4];
+      int replay_only[3][4];
+      int beyond[3][4];
+      up(alive);
+      if (!alive) return;
+      if (!$value$plusargs("injections=%d", per_class)) per_class = 6;
+      chw_log::check(chw_tb_pe_pkg::probes_found == chw_pkg::ARRAY_DIM * chw_pkg::ARRAY_DIM,
+                     $sformatf(
+                     "fault_inject: %0d PE probes bound, expected %0d",
+                     chw_tb_pe_pkg::probes_found,
+                     chw_pkg::ARRAY_DIM * chw_pkg::ARRAY_DIM
+                     ));
+
+      for (int m = 0; m < 3 && !env.axil.dead; m++) begin
+        chw_layer_cfg l;
+        int tt;
+        l = plain_layer(3, 3, 0, 12, 12, 32, 32, 0, 2, 1, 1, 1, 1);
+        l.min_mode = 2'(m);
+        tt = tile_time(l);
+        env.run_layer(l, $sformatf("fault_inject %s load", mode_name[m]));
+        chw_tb_mon_pkg::measuring = m == 0;
+
+        for (int k = 0; k < 4 * per_class && !env.axil.dead; k++) begin
+          chw_job j;
+          int prior[5];
+          int later[5];
+          int faults;
+          int fault_modes[$];
+          bit [31:0] fault_tiles[$];
+          int wrong_before;
+          int executions_before;
+          int row;
+          int col;
+          int bit_index;
+          int delay;
+          bit valid;
+          bit ok;
+          bit outside;
+          int effect_before;
+          chw_tb_pe_pkg::flip_kind_e kind;
+          kind = chw_tb_pe_pkg::flip_kind_e'(k % 4);
+          row = $urandom_range(0, chw_pkg::ARRAY_DIM - 1);
+          col = $urandom_range(0, chw_pkg::ARRAY_DIM - 1);
+          bit_index = $urandom_range(
+              0, kind == chw_tb_pe_pkg::FLIP_ACC ? 31 : kind == chw_tb_pe_pkg::FLIP_PROD ? 15 : 7);
+          read_counters(prior);
+          wrong_before = chw_tb_mon_pkg::measured_wrong_bytes;
+          chw_tb_mon_pkg::measured_wrong_words.delete();
+          executions_before = chw_tb_mon_pkg::executions;
+
+          // Flip at a random cycle while the layer computes
+          submit_layer(l, $sformatf("fault_inject %s %0d", mode_name[m], k), j);
+          wait_first_tile(executions_before, ok);
+          if (!ok) break;
+          delay = $urandom_range(tt / 2, tiles_in(l, m) * tt - tt / 2);
+          env.cycles(delay);
+          flip(row, col, kind, bit_index, valid);
+          outside = flip_outside(m, row, col);
+          env.collect(j);
+          read_counters(later);
+          pop_faults(faults, fault_modes, fault_tiles);
+
+          // Tally the outcome
+          injected[m][k%4]++;
+          if (!valid) idle[m][k%4]++;
+          else if (outside) beyond[m][k%4]++;
+          effect_before = effect[m][k%4];
+          case (m)
+            0: begin
+              int wrong;
+              wrong = chw_tb_mon_pkg::measured_wrong_words.size();
+              if (wrong > 0) begin
+                effect[m][k%4]++;
+                wrong_sum[m][k%4] += wrong;
+              end
+              $display(
+                  "  PERF %s PE (%0d, %0d) bit %0d after %0d cycles: %0d wrong outputs (%0d bytes)%s",
+                  kind_name[k%4], row, col, bit_index, delay, wrong,
+                  chw_tb_mon_pkg::measured_wrong_bytes - wrong_before,
+                  valid ? (outside ? " (outside)" : "") : " (idle)");
+            end
+            1: begin
+              bit grew;
+              grew = later[0] != prior[0] || later[2] != prior[2];
+              if (grew) effect[m][k%4]++;
+              if (later[2] != prior[2] && later[0] == prior[0]) replay_only[m][k%4]++;
+              chw_log::check(!grew || (later[2] > prior[2] && faults > 0), $sformatf(
+                             "DUAL %s PE (%0d, %0d): mismatches %0d, replays %0d, fault records %0d",
+                             kind_name[k%4],
+                             row,
+                             col,
+                             later[0] - prior[0],
+                             later[2] - prior[2],
+                             faults
+                             ));
+              chw_log::check(later[4] == prior[4] && later[3] == prior[3], $sformatf(
+                             "DUAL %s PE (%0d, %0d): one flip escalated or was uncorrectable",
+                             kind_name[k%4],
+                             row,
+                             col
+                             ));
+              foreach (fault_modes[i])
+              chw_log::check(fault_modes[i] == 1 && fault_tiles[i][31:16] == l.layer_id, $sformatf(
+                             "DUAL fault record %0d has mode %0d and layer 0x%04h",
+                             i,
+                             fault_modes[i],
+                             fault_tiles[i][31:16]
+                             ));
+              $display(
+                  "  DUAL %s PE (%0d, %0d) bit %0d: mismatches +%0d, replays +%0d, %0d records%s",
+                  kind_name[k%4], row, col, bit_index, later[0] - prior[0], later[2] - prior[2],
+                  faults, valid ? (outside ? " (outside)" : "") : " (idle)");
+            end
+            default: begin
+              if (later[1] != prior[1]) effect[m][k%4]++;
+              chw_log::check(later[2] == prior[2] && later[4] == prior[4], $sformatf(
+                             "TRIPLE %s PE (%0d, %0d): one flip caused %0d replays",
+                             kind_name[k%4],
+                             row,
+                             col,
+                             later[2] - prior[2]
+                             ));
+              $display("  TRIPLE %s PE (%0d, %0d) bit %0d: votes +%0d, replays +%0d%s",
+                       kind_name[k%4], row, col, bit_index, later[1] - prior[1],
+                       later[2] - prior[2], valid ? (outside ? " (outside)" : "") : " (idle)");
+            end
+          endcase
+          env.cov.sample_fault(k % 4, m, !valid ? 0 : effect[m][k%4] != effect_before ? 2 : 1);
+        end
+
+        // Rewrite the outputs without a fault before the PERF comparison
+        chw_tb_mon_pkg::measuring = 0;
+        if (m == 0) begin
+          chw_job j;
+          submit_layer(l, "fault_inject PERF clean", j);
+          env.collect(j);
+        end
+        store_and_check(l, $sformatf("fault_inject %s", mode_name[m]));
+      end
+
+      // Print the tally
+      $display("fault_inject results (INT32 outputs, %0d flips per class and mode)", per_class);
+      $display(
+          "  mode    class            flips  idle  outside  effect  wrong outputs per effective flip");
+      for (int m = 0; m < 3; m++)
+        for (int c = 0; c < 4; c++)
+          $display(
+              "  %7s %16s %5d %5d %8d %7d  %s",
+              mode_name[m],
+              kind_name[c],
+              injected[m][c],
+              idle[m][c],
+              beyond[m][c],
+              effect[m][c],
+              m == 0 && effect[m][c] > 0 ? $sformatf(
+                  "%0.1f", real'(wrong_sum[m][c]) / effect[m][c]
+              ) : "-"
+          );
+      $display(
+          "  idle: operand valid low; outside: beyond the valid pixels or channels of the tile at PE (0, 0)");
+      $display(
+          "  effect: PERF output corrupted, DUAL mismatch or replay counted, TRIPLE vote counted");
+      for (int c = 0; c < 4; c++)
+        $display(
+            "  PERF vulnerability of %s: %0.2f",
+            kind_name[c],
+            injected[0][c] > 0 ? real'(effect[0][c]) / injected[0][c] : 0.0
+        );
+    endtask
+  endclass
+
+  // Two replays, an escalation and a mismatch abort
+  class test_replay_escalate extends chw_safety_test;
+    int uncorrectable_pulses;
+    bit watching;
+
+    function new(chw_env env);
+      super.new(env, "replay_escalate");
+    endfunction
+
+    // Wait for the tile with index n of the execution to start at PE (0, 0)
+    task wait_tile_start(int n, output bit ok);
+      int c;
+      c = 0;
+      while (chw_tb_mon_pkg::pe_firsts <= n && c < 100000) begin
+        env.cycles(1);
+        c++;
+      end
+      ok = c < 100000;
+      chw_log::check(ok, $sformatf("replay_escalate: tile %0d never reached PE (0, 0)", n));
+    endtask
+
+    // Find the next tile taken at the position of a tile in a new epoch
+    task wait_replay(int earlier, output int index);
+      int c;
+      chw_pkg::tile_tag_t t;
+      t = chw_tb_mon_pkg::history[earlier];
+      index = -1;
+      for (c = 0; c < 100000 && index < 0; c++) begin
+        for (int i = earlier + 1; i < chw_tb_mon_pkg::history.size(); i++)
+        if (chw_tb_mon_pkg::history[i].epoch != t.epoch &&
+            chw_tb_mon_pkg::history[i].pixel_base == t.pixel_base &&
+            chw_tb_mon_pkg::history[i].band_base == t.band_base) begin
+          index = i;
+          break;
+        end
+        if (index < 0) env.cycles(1);
+      end
+      chw_log::check(index >= 0, $sformatf("replay_escalate: tile %0d was not replayed", earlier));
+    endtask
+
+    task run();
+      bit alive;
+      bit ok;
+      bit valid;
+      chw_layer_cfg l;
+      chw_job j;
+      int prior[5];
+      int later[5];
+      int faults;
+      int fault_modes[$];
+      bit [31:0] fault_tiles[$];
+      int target;
+      int replay;
+      int tt;
+      up(alive);
+      if (!alive) return;
+
+      l = plain_layer(3, 3, 0, 12, 12, 32, 32, 0, 2, 1, 1, 1, 1);
+      l.min_mode = 2'd1;
+      tt = tile_time(l);
+      env.run_layer(l, "replay_escalate load");
+      pop_faults(faults, fault_modes, fault_tiles);
+      fault_modes.delete();
+      fault_tiles.delete();
+      read_counters(prior);
+
+      // Count uncorrectable pulses
+      watching = 1;
+      fork
+        while (watching) begin
+          @(posedge env.sys.clk);
+          if (env.sys.err_uncorrectable === 1'b1) uncorrectable_pulses++;
+        end
+      join_none
+
+      submit_layer(l, "replay_escalate faults", j);
+      j.exp_status = ST_MISMATCH;
+      j.exp_index  = 0;
+      j.exp_addr   = 0;
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+
+      // Fail the second tile once in DUAL
+      target = 1;
+      wait_tile_start(target, ok);
+      env.cycles(tt / 2);
+      flip(0, 0, chw_tb_pe_pkg::FLIP_ACC, 12, valid);
+      chw_log::note($sformatf(
+                    "replay_escalate: flip 1 in tile %0d (operand valid %0d)", target, valid));
+
+      // Fail its replay in DUAL
+      wait_replay(target, replay);
+      if (replay >= 0) begin
+        chw_log::check(chw_tb_mon_pkg::history[replay].mode == chw_pkg::MODE_DUAL, $sformatf(
+                       "replay_escalate: first replay in mode %0d, expected DUAL",
+                       chw_tb_mon_pkg::history[replay].mode
+                       ));
+        wait_tile_start(replay, ok);
+        env.cycles(tt / 2);
+        flip(0, 0, chw_tb_pe_pkg::FLIP_ACC, 13, valid);
+        chw_log::note($sformatf(
+                      "replay_escalate: flip 2 in tile %0d (operand valid %0d)", replay, valid));
+        target = replay;
+
+        // Fail all three copies of the escalated replay in TRIPLE
+        wait_replay(target, replay);
+      end
+      if (replay >= 0) begin
+        chw_log::check(chw_tb_mon_pkg::history[replay].mode == chw_pkg::MODE_TRIPLE, $sformatf(
+                       "replay_escalate: second replay in mode %0d, expected TRIPLE",
+                       chw_tb_mon_pkg::history[replay].mode
+                       ));
+        wait_tile_start(replay, ok);
+        env.cycles(tt / 2);
+        @(negedge env.sys.clk);
+        for (int q = 0; q < 4; q++) begin
+          bit found;
+          chw_tb_pe_pkg::flip(q / 2, q % 2, chw_tb_pe_pkg::FLIP_ACC, 14 + q, found, valid);
+        end
+        chw_log::note($sformatf("replay_escalate: flip 3 in the copies of tile %0d", replay));
+        env.cov.sample_rise(2);
+      end
+      env.collect(j);
+      env.cycles(50);
+      watching = 0;
+
+      // Check counters, fault records and the error output
+      read_counters(later);
+      pop_faults(faults, fault_modes, fault_tiles);
+      chw_log::check(later[2] - prior[2] == 2, $sformatf(
+                     "replay_escalate: CNT_REPLAY grew by %0d, expected 2", later[2] - prior[2]));
+      chw_log::check(later[3] - prior[3] == 1, $sformatf(
+                     "replay_escalate: CNT_ESCALATE grew by %0d, expected 1", later[3] - prior[3]));
+      chw_log::check(later[4] - prior[4] == 1, $sformatf(
+                     "replay_escalate: CNT_UNCORR_TILE grew by %0d, expected 1", later[4] - prior[4]
+                     ));
+      chw_log::check(
+          later[0] - prior[0] >= 3, $sformatf(
+          "replay_escalate: CNT_MISMATCH grew by %0d, expected at least 3", later[0] - prior[0]));
+      chw_log::check(
+          uncorrectable_pulses >= 1, $sformatf(
+          "replay_escalate: o_err_uncorrectable high for %0d cycles", uncorrectable_pulses));
+      chw_log::check(faults == 3, $sformatf("replay_escalate: %0d fault records, expected 3", faults
+                     ));
+      if (faults == 3) begin
+        chw_log::check(fault_modes[0] == 1 && fault_modes[1] == 1 && fault_modes[2] == 2, $sformatf(
+                       "replay_escalate: fault record modes %0d %0d %0d, expected 1 1 2",
+                       fault_modes[0],
+                       fault_modes[1],
+                       fault_modes[2]
+                       ));
+        foreach (fault_tiles[i])
+        chw_log::check(fault_tiles[i][31:16] == l.layer_id, $sformatf(
+                       "replay_escalate: fault record %0d names layer 0x%04h, expected 0x%04h",
+                       i,
+                       fault_tiles[i][31:16],
+                       l.layer_id
+                       ));
+      end
+
+      // The next job runs normally
+      env.run_layer(plain_layer(3, 3, 0, 10, 10, 16, 24, 0, 0, 1, 1, 1, 1),
+                    "replay_escalate next job");
+      read_counters(prior);
+      chw_log::check(prior[2] == later[2] && prior[4] == later[4],
+                     "replay_escalate: the next job replayed or failed a tile");
+    endtask
+  endclass
+
+  // Layer restart on a mode rise
+  class test_layer_replay extends chw_safety_test;
+    function new(chw_env env);
+      super.new(env, "layer_replay");
+    endfunction
+
+    task run_case(int rise, string tag);
+      chw_layer_cfg l;
+      chw_job j;
+      int restarts;
+      int rewritten;
+      bit ok;
+      int tt;
+      l = plain_layer(3, 3, 0, 16, 16, 32, 48, 0, 0, 1, 1, 1, 1);
+      tt = tile_time(l);
+      j = env.layer_job(l, tag);
+      restarts = chw_tb_mon_pkg::restarts;
+      rewritten = chw_tb_mon_pkg::rewritten;
+      env.submit(j);
+
+      // Raise the mode after the layer's first tiles
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+      env.cycles($urandom_range(tt, 3 * tt));
+      if (rise == 0) env.sys.rad_alert <= 1'b1;
+      else env.axil.wr(REG_MODE_FLOOR, 32'd1);
+      env.cov.sample_rise(rise == 0 ? 3 : 4);
+      env.collect(j);
+      env.sys.rad_alert <= 1'b0;
+      env.axil.wr(REG_MODE_FLOOR, 32'd0);
+      env.check_memory(tag);
+
+      // Check the restart and the tiles of the last execution
+      chw_log::note($sformatf(
+                    "%s: %0d output bytes written by both executions",
+                    tag,
+                    chw_tb_mon_pkg::rewritten - rewritten
+                    ));
+      chw_log::check(chw_tb_mon_pkg::restarts - restarts == 1, $sformatf(
+                     "%s: %0d layer restarts, expected 1", tag, chw_tb_mon_pkg::restarts - restarts
+                     ));
+      if (chw_tb_mon_pkg::history.size() > 0) begin
+        chw_pkg::mode_e expected_mode;
+        int wrong_mode;
+        expected_mode = rise == 0 ? chw_pkg::MODE_TRIPLE : chw_pkg::MODE_DUAL;
+        wrong_mode = 0;
+        foreach (chw_tb_mon_pkg::history[i])
+        if (chw_tb_mon_pkg::history[i].mode != expected_mode) wrong_mode++;
+        chw_log::check(
+            chw_tb_mon_pkg::history[0].pixel_base == 0 &&
+                       chw_tb_mon_pkg::history[0].band_base == 0 && wrong_mode == 0,
+            $sformatf(
+            "%s: restart began at pixel %0d channel %0d with %0d of %0d tiles in another mode",
+            tag,
+            chw_tb_mon_pkg::history[0].pixel_base,
+            chw_tb_mon_pkg::history[0].band_base,
+            wrong_mode,
+            chw_tb_mon_pkg::history.size()
+            ));
+      end
+    endtask
+
+    task run();
+      bit alive;
+      up(alive);
+      if (!alive) return;
+      env.axil.wr(REG_CTRL, CTRL_ENABLE | CTRL_LAYER_REPLAY);
+      env.axil.wr(REG_ALERT_MODE, 32'd2);
+      env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+      run_case(0, "layer_replay alert");
+      run_case(1, "layer_replay MODE_FLOOR");
+      run_case(0, "layer_replay alert again");
+    endtask
+  endclass
+
+  // Padded stride-2 layer with partial narrowed tiles
+  class test_padded_s2_narrow extends chw_safety_test;
+    function new(chw_env env);
+      super.new(env, "padded_s2_narrow");
+    endfunction
+
+    task run_case(int c_out, bit alert, int min_mode, string tag);
+      chw_layer_cfg l;
+      chw_job j;
+      bit ok;
+      int triple;
+      l = plain_layer(3, 3, 1, 23, 21, 24, c_out, 0, 0, 1, 1, 1, 1);
+      l.min_mode = 2'(min_mode);
+      j = env.layer_job(l, tag);
+      env.submit(j);
+      if (alert) begin
+        wait_first_tile(chw_tb_mon_pkg::executions, ok);
+        env.cycles($urandom_range(tile_time(l) / 2, 2 * tile_time(l)));
+        env.sys.rad_alert <= 1'b1;
+        env.cov.sample_rise(0);
+      end
+      env.collect(j);
+      env.sys.rad_alert <= 1'b0;
+      env.check_memory(tag);
+
+      // Check that the layer ended on a partial TRIPLE tile
+      triple = 0;
+      foreach (chw_tb_mon_pkg::history[i])
+        if (chw_tb_mon_pkg::history[i].mode == chw_pkg::MODE_TRIPLE) triple++;
+      if (chw_tb_mon_pkg::history.size() > 0) begin
+        chw_pkg::tile_tag_t t;
+        t = chw_tb_mon_pkg::history[$];
+        chw_log::check(t.mode == chw_pkg::MODE_TRIPLE && (t.pixels < 16 || t.channels < 16),
+                       $sformatf(
+                       "%s: last tile mode %0d with %0d pixels and %0d channels",
+                       tag,
+                       t.mode,
+                       t.pixels,
+                       t.channels
+                       ));
+      end
+      chw_log::note($sformatf(
+                    "%s: %0d tiles, %0d in TRIPLE", tag, chw_tb_mon_pkg::history.size(), triple));
+    endtask
+
+    task run();
+      bit alive;
+      up(alive);
+      if (!alive) return;
+      env.axil.wr(REG_ALERT_MODE, 32'd2);
+      env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+      run_case(40, 1, 0, "padded_s2_narrow alert C_OUT 40");
+      run_case(24, 1, 1, "padded_s2_narrow alert from DUAL C_OUT 24");
+      run_case(40, 0, 2, "padded_s2_narrow TRIPLE C_OUT 40");
+    endtask
+  endclass
+
+  // Radiation alert latency and hold-off
+  class test_alert extends chw_safety_test;
+    int worst;
+    int worst_budget;
+
+    function new(chw_env env);
+      super.new(env, "alert");
+    endfunction
+
+    // Check the latency from the last alert rise to the first TRIPLE tile
+    function void check_latency(chw_layer_cfg l, string tag, bit bounded);
+      int latency;
+      int budget;
+      budget = tile_time(l) + 100;
+      if (chw_tb_mon_pkg::first_triple_cycle == 0) begin
+        chw_log::check(!bounded, $sformatf("%s: no TRIPLE tile after the alert", tag));
+        return;
+      end
+      latency = int'(chw_tb_mon_pkg::first_triple_cycle - chw_tb_mon_pkg::alert_rise_cycle);
+      chw_log::note($sformatf(
+                    "%s: alert to first TRIPLE tile %0d cycles, budget %0d%s",
+                    tag,
+                    latency,
+                    budget,
+                    bounded ? "" : " (taken by the next layer)"
+                    ));
+      if (!bounded) return;
+      chw_log::check(
+          latency <= budget, $sformatf(
+          "%s: alert to first TRIPLE tile took %0d cycles, budget %0d", tag, latency, budget));
+      if (latency - budget > worst - worst_budget || worst == 0) begin
+        worst = latency;
+        worst_budget = budget;
+      end
+    endfunction
+
+    // Run a resident layer with the alert raised after a delay from its first tile
+    task alert_run(chw_layer_cfg l, int delay, string tag);
+      chw_job j;
+      bit ok;
+      submit_layer(l, tag, j);
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+      env.cycles(delay);
+      env.sys.rad_alert <= 1'b1;
+      env.cov.sample_alert(0);
+      env.collect(j);
+      env.sys.rad_alert <= 1'b0;
+      check_latency(l, tag,
+                    chw_tb_mon_pkg::alert_rise_cycle + 4 < chw_tb_mon_pkg::history_cycle[$]);
+    endtask
+
+    task run();
+      bit alive;
+      chw_layer_cfg ls[$];
+      up(alive);
+      if (!alive) return;
+      env.axil.wr(REG_ALERT_MODE, 32'd2);
+      env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+      ls.push_back(plain_layer(3, 3, 0, 12, 12, 8, 40, 0, 0, 1, 1, 1, 1));
+      ls.push_back(plain_layer(3, 3, 0, 12, 12, 32, 32, 0, 0, 1, 1, 1, 1));
+      ls.push_back(plain_layer(1, 1, 0, 14, 14, 16, 48));
+      ls.push_back(plain_layer(3, 3, 0, 10, 12, 40, 32, 1, 1, 1, 1, 1, 1));
+      ls.push_back(plain_layer(5, 5, 1, 19, 19, 24, 32, 0, 0, 2, 2, 2, 2));
+
+      // Pooling, residual and a layer that starts in DUAL
+      ls.push_back(plain_layer(3, 3, 0, 14, 13, 16, 40, 0, 0, 1, 1, 1, 1));
+      ls[$].pool = 1;
+      ls[$].pool_stride2 = 1;
+      ls[$].choose_params();
+      ls.push_back(plain_layer(3, 3, 0, 13, 13, 24, 24, 0, 0, 1, 1, 1, 1));
+      ls[$].pool  = 2;
+      ls[$].pool3 = 1;
+      ls[$].choose_params();
+      ls.push_back(plain_layer(3, 3, 0, 12, 12, 16, 32, 0, 0, 1, 1, 1, 1));
+      ls[$].res_en = 1;
+      ls[$].choose_params();
+      ls.push_back(plain_layer(3, 3, 0, 12, 12, 32, 48, 0, 0, 1, 1, 1, 1));
+      ls[$].min_mode = 2'd1;
+
+      foreach (ls[n]) begin
+        chw_layer_cfg l;
+        int span;
+        int drain;
+        chw_job j;
+        bit ok;
+        l = ls[n];
+        env.run_layer(l, $sformatf("alert layer %0d load", n));
+        span = int'(chw_tb_mon_pkg::history_cycle[$] - chw_tb_mon_pkg::start_cycle);
+
+        // Alert at random cycles while tiles issue
+        for (int r = 0; r < 3; r++)
+        alert_run(l, $urandom_range(0, span), $sformatf("alert layer %0d run %0d", n, r));
+
+        // Alert in the last drain cycle of the layer, held over the next layer
+        submit_layer(l, $sformatf("alert layer %0d drain", n), j);
+        env.collect(j);
+        drain = int'(chw_tb_mon_pkg::last_drain_cycle - chw_tb_mon_pkg::start_cycle);
+
+        // Aim again where the alert missed the cycle, since the pin and the monitor count
+        // may be a cycle apart
+        for (int attempt = 0; attempt < 4; attempt++) begin
+          int miss;
+          submit_layer(l, $sformatf("alert layer %0d last drain cycle", n), j);
+          wait_first_tile(chw_tb_mon_pkg::executions, ok);
+          while (chw_tb_mon_pkg::cycle + 1 < chw_tb_mon_pkg::start_cycle + drain) env.cycles(1);
+          env.sys.rad_alert <= 1'b1;
+          env.collect(j);
+          miss = int'(chw_tb_mon_pkg::alert_rise_cycle) - int'(chw_tb_mon_pkg::last_drain_cycle);
+          chw_log::note($sformatf(
+                        "alert layer %0d: alert %0d cycles after the last drain cycle", n, miss));
+          if (miss == 0) env.cov.sample_alert(1);
+          if (miss == 0 || attempt == 3) begin
+            chw_log::check(miss == 0, $sformatf(
+                           "alert layer %0d: the alert never rose in the last drain cycle", n));
+            break;
+          end
+          env.sys.rad_alert <= 1'b0;
+          env.cycles(10);
+          drain -= miss;
+        end
+        submit_layer(l, $sformatf("alert layer %0d after drain alert", n), j);
+        env.collect(j);
+        chw_log::check(
+            chw_tb_mon_pkg::tiles_by_mode[2] > 0 && chw_tb_mon_pkg::history.size() > 0 &&
+                       chw_tb_mon_pkg::history[0].mode == chw_pkg::MODE_TRIPLE,
+            $sformatf("alert layer %0d: layer after a drain-cycle alert did not start in TRIPLE", n
+            ));
+        env.sys.rad_alert <= 1'b0;
+
+        store_and_check(l, $sformatf("alert layer %0d", n));
+      end
+      before_start();
+      holdoff();
+      chw_log::note($sformatf(
+                    "alert: worst latency %0d cycles against a budget of %0d", worst, worst_budget
+                    ));
+    endtask
+
+    // Raise the alert at a measured offset before the layer's start
+    task before_start();
+      chw_layer_cfg l;
+      chw_job j;
+      longint unsigned pushed;
+      int lead;
+      int leads[6] = '{1, 2, 3, 4, 5, 6};
+      l = plain_layer(3, 3, 0, 12, 12, 32, 32, 0, 0, 1, 1, 1, 1);
+      env.run_layer(l, "alert before start load");
+      foreach (leads[k]) begin
+        int executions;
+        int bursts;
+        int seen;
+
+        // Measure the cycles from the descriptor's last read beat to the layer start
+        executions = chw_tb_mon_pkg::executions;
+        submit_layer(l, $sformatf("alert before start measure %0d", k), j);
+        while (chw_tb_mon_pkg::executions == executions) env.cycles(1);
+        lead = int'(chw_tb_mon_pkg::start_cycle - chw_tb_mon_pkg::read_last_cycle);
+        env.collect(j);
+
+        // Aim the alert at a few cycles before the start
+        executions = chw_tb_mon_pkg::executions;
+        bursts = chw_tb_mon_pkg::read_bursts;
+        submit_layer(l, $sformatf("alert before start %0d", k), j);
+        while (chw_tb_mon_pkg::read_bursts == bursts) env.cycles(1);
+        pushed = chw_tb_mon_pkg::read_last_cycle;
+        while (chw_tb_mon_pkg::cycle < pushed + lead - leads[k] &&
+               chw_tb_mon_pkg::executions == executions)
+        env.cycles(1);
+        env.sys.rad_alert <= 1'b1;
+        env.collect(j);
+        env.sys.rad_alert <= 1'b0;
+        seen = int'(chw_tb_mon_pkg::start_cycle) - int'(chw_tb_mon_pkg::alert_rise_cycle);
+        chw_log::note($sformatf(
+                      "alert before start %0d: aimed %0d, rose %0d cycles before the layer start",
+                      k,
+                      leads[k],
+                      seen
+                      ));
+        if (seen > 0) env.cov.sample_alert(2);
+        if (seen >= 4)
+          chw_log::check(
+              chw_tb_mon_pkg::history[0].mode == chw_pkg::MODE_TRIPLE, $sformatf(
+              "alert before start %0d: alert %0d cycles ahead, first tile not TRIPLE", k, seen));
+        check_latency(l, $sformatf("alert before start %0d", k), 1);
+      end
+      store_and_check(l, "alert before start");
+    endtask
+
+    // The mode falls only at a layer start after the hold-off
+    task holdoff();
+      chw_layer_cfg l;
+      chw_job j;
+      bit ok;
+      int holdoff_cycles;
+      longint unsigned fell;
+      holdoff_cycles = 6000;
+      env.axil.wr(REG_ALERT_HOLDOFF, 32'(holdoff_cycles));
+      l = plain_layer(3, 3, 0, 12, 12, 32, 32, 0, 0, 1, 1, 1, 1);
+      env.run_layer(l, "alert hold-off load");
+
+      // Alert up and down inside one layer
+      submit_layer(l, "alert hold-off pulse", j);
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+      env.cycles(tile_time(l));
+      env.sys.rad_alert <= 1'b1;
+      env.cycles(tile_time(l));
+      env.sys.rad_alert <= 1'b0;
+      fell = chw_tb_mon_pkg::cycle;
+      env.cov.sample_alert(3);
+      env.collect(j);
+      chw_log::check(chw_tb_mon_pkg::history[$].mode == chw_pkg::MODE_TRIPLE,
+                     "alert hold-off: mode fell inside the layer after the alert fell");
+
+      // A layer starting inside the hold-off stays in TRIPLE
+      submit_layer(l, "alert hold-off inside", j);
+      env.collect(j);
+      chw_log::check(chw_tb_mon_pkg::start_cycle < fell + holdoff_cycles, $sformatf(
+                     "alert hold-off: the second layer started %0d cycles after the fall",
+                     chw_tb_mon_pkg::start_cycle - fell
+                     ));
+      chw_log::check(
+          chw_tb_mon_pkg::history[0].mode == chw_pkg::MODE_TRIPLE &&
+                     chw_tb_mon_pkg::history[$].mode == chw_pkg::MODE_TRIPLE,
+          "alert hold-off: a layer inside the hold-off left TRIPLE");
+
+      // A layer starting after the hold-off runs in PERF
+      while (chw_tb_mon_pkg::cycle < fell + holdoff_cycles + 20) env.cycles(1);
+      submit_layer(l, "alert hold-off after", j);
+      env.collect(j);
+      chw_log::check(chw_tb_mon_pkg::history[0].mode == chw_pkg::MODE_PERF,
+                     "alert hold-off: a layer after the hold-off did not start in PERF");
+      store_and_check(l, "alert hold-off");
+      env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    endtask
+  endclass
+
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
     test_smoke t_smoke;
@@ -1492,6 +2323,11 @@ package chw_tests_pkg;
     test_random_init t_random_init;
     test_modes t_modes;
     test_onnx t_onnx;
+    test_fault_inject t_fault_inject;
+    test_replay_escalate t_replay_escalate;
+    test_layer_replay t_layer_replay;
+    test_padded_s2_narrow t_padded_s2_narrow;
+    test_alert t_alert;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -1584,6 +2420,26 @@ package chw_tests_pkg;
       "onnx_model": begin
         t_onnx = new(env, 1);
         return t_onnx;
+      end
+      "fault_inject": begin
+        t_fault_inject = new(env);
+        return t_fault_inject;
+      end
+      "replay_escalate": begin
+        t_replay_escalate = new(env);
+        return t_replay_escalate;
+      end
+      "layer_replay": begin
+        t_layer_replay = new(env);
+        return t_layer_replay;
+      end
+      "padded_s2_narrow": begin
+        t_padded_s2_narrow = new(env);
+        return t_padded_s2_narrow;
+      end
+      "alert": begin
+        t_alert = new(env);
+        return t_alert;
       end
       default: return null;
     endcase
