@@ -16,7 +16,7 @@ The architecture was reviewed before design and once more during it, by reviewer
      - An alert during a PERF tile re-tiles the band from the retire point, so a tile still in flight retires in PERF and again in the new mode, and its outputs are written twice.
      - high
      - Separate issue and retire cursors. A mode rise re-tiles from the issue cursor, and only a rewind goes back to the retire cursor, with a new epoch.
-     - ``unit/tileseq`` (rises at random tiles, exactly-once count per output), ``top/modes``
+     - ``unit/tileseq`` (rises at random tiles, exactly-once count per output), ``top/alert`` and ``top/padded_s2_narrow`` with the exactly-once and single-mode monitors
    * - R2
      - With raw INT32 output and K = 32, post-processing needs 128 cycles per tile while tiles arrive every 32, so an unthrottled hold buffer overflows.
      - high
@@ -51,7 +51,7 @@ The architecture was reviewed before design and once more during it, by reviewer
      - The alert latency budget leaves out the feeder's buffered bytes and stalls.
      - medium
      - Fetched words carry their mode, and the budget counts a tile time as the layer's own issue interval.
-     - ``unit/cmd`` (alert to tile mode), ``unit/tileseq`` (rise to first TRIPLE tile offered)
+     - ``top/alert`` (alert to first TRIPLE tile, including an alert in the last drain cycle), ``unit/cmd``, ``unit/tileseq``
    * - R9
      - Small channel counts starve the activation feed.
      - medium
