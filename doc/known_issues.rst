@@ -20,7 +20,7 @@ Features not built yet
 Missed targets
 --------------
 
-* None measured as missed. Timing at 600 MHz is met only before placement (``make synth``). Place and route, timing at the fast corner and hold have not been run.
+* None measured as missed. Timing at 600 MHz is met only before placement (``make synth``), and with a thin margin: the worst path, at +19 ps, runs from a DMA lane's request register through a scratchpad bank arbiter into the read-lane counters of post-processing, because a lane's ready depends on the other lanes' requests to the same bank. Place and route, timing at the fast corner and hold have not been run.
 
 Weaknesses
 ----------
