@@ -111,7 +111,7 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``STATUS``
      - RO
      - 0
-     - [0] ``IDLE``; [1] ``HALTED``; [2] ``INIT_DONE``; [3] ``RAD_ALERT``; [5:4] ``EFF_MODE``; [6] ``BUSY``; [11:8] job queue level; [15:12] completion queue level; [19:16] fault queue level
+     - [0] ``IDLE``; [1] ``HALTED``; [2] ``INIT_DONE``; [3] ``RAD_ALERT``; [5:4] ``EFF_MODE``; [6] ``BUSY``; [11:8] job queue level; [15:12] completion queue level; [19:16] fault queue level; [22:20] ``MODE_STATE`` (0 RUN, 1 QUIESCE, 2 DRAIN, 3 REGROUP, 4 RESUME); [23] ``SELFTEST_BUSY``
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -262,6 +262,51 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - RO
      - 0
      - Cycles of the last compute layer, from its dispatch to its last output write
+   * - 0x0E0
+     - ``SELFTEST_CTRL``
+     - RW
+     - 0
+     - [0] ``START`` (write 1 acts, reads 0); [1] ``PERIODIC``
+   * - 0x0E4
+     - ``SELFTEST_INTERVAL``
+     - RW
+     - 0x00100000
+     - [31:0] cycles from the end of a pass to the next periodic pass
+   * - 0x0E8
+     - ``SELFTEST_STATUS``
+     - RO
+     - 0
+     - [0] ``DONE`` (a pass has ended since reset); [1] ``FAIL`` (the last pass failed); [2] ``RUNNING``; [15:8] passes ended, saturating at 255
+   * - 0x0EC
+     - ``SELFTEST_SIG``
+     - RO
+     - 0
+     - Signature of the last pass
+   * - 0x0F0
+     - ``SCRUB_INTERVAL``
+     - RW
+     - 0x00000400
+     - [31:0] cycles between scrubbed words while the alert level is inactive; 0 stops the scrub
+   * - 0x0F4
+     - ``SCRUB_INTERVAL_ALERT``
+     - RW
+     - 0x00000040
+     - [31:0] cycles between scrubbed words while the alert level is active; 0 stops the scrub
+   * - 0x0F8
+     - ``SCRUB_SWEEPS``
+     - RO
+     - 0
+     - Completed sweeps over every scratchpad word, saturating
+   * - 0x100
+     - ``FAULT_WINDOW``
+     - RW
+     - 0x00010000
+     - [31:0] length in cycles of the window in which mismatched tiles are counted
+   * - 0x104
+     - ``FAULT_THRESHOLD``
+     - RW
+     - 0x00000804
+     - [7:0] mismatched tiles in one window that raise the fault level to DUAL; [15:8] to TRIPLE; 0 leaves that step off
 
 Access types: RO is read-only, WO is write-only and reads as zero, RW is read-write, W1C clears each bit written as one, and RC is a saturating 32-bit counter that any write clears.
 

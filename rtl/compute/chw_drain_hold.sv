@@ -53,6 +53,7 @@ module chw_drain_hold
           .i_clk  (i_clk),
           .i_we   (i_wr_en[j/2]),
           .i_waddr(i_wr_addr[j/2]),
+          .i_wmask('1),
           .i_wdata({wr_check, i_wr_data[j][p]}),
           .i_re   (i_rd_en),
           .i_raddr(i_rd_addr),

@@ -73,6 +73,14 @@ package chw_pkg;
     MODE_TRIPLE = 2'd2
   } mode_e;
 
+  typedef enum logic [2:0] {
+    MST_RUN     = 3'd0,
+    MST_QUIESCE = 3'd1,
+    MST_DRAIN   = 3'd2,
+    MST_REGROUP = 3'd3,
+    MST_RESUME  = 3'd4
+  } mode_state_e;
+
   typedef enum logic [3:0] {
     OP_LOAD   = 4'd1,
     OP_STORE  = 4'd2,

@@ -635,6 +635,7 @@ module chw_post
         .i_clk  (i_clk),
         .i_we   (line_write && mask_r[WRITE_STAGE][p]),
         .i_waddr(col_r[WRITE_STAGE]),
+        .i_wmask('1),
         .i_wdata(line_update[p]),
         .i_re   (line_read),
         .i_raddr(col_r[READ_STAGE]),
