@@ -11,7 +11,7 @@ PY_PKGS    := onnxruntime==1.32.0 onnx==1.24.0 ml-dtypes==0.7.0 numpy==2.4.6
 
 export BUILD_DIR
 
-.PHONY: all lint test cases elab mutants synth clean
+.PHONY: all lint test cases elab formal mutants synth clean
 
 all: lint test elab
 
@@ -45,6 +45,10 @@ elab:
 	  $(call ELAB_CHECK,$(TOP),$$f) || exit 1; \
 	done
 	@echo "elab: clean"
+
+# Prove the properties of dv/formal at small sizes
+formal:
+	@dv/formal/run
 
 # Run every deliberate test bug of dv/mutants/mutants.tsv against its test
 mutants:
