@@ -3,6 +3,7 @@ rtl/common/chw_secded_pkg.sv
 rtl/common/chw_sync2.sv
 rtl/common/chw_keep_reg.sv
 rtl/common/chw_fifo.sv
+rtl/common/chw_skid.sv
 rtl/common/chw_ram_sp.sv
 rtl/common/chw_ram_1r1w.sv
 rtl/common/chw_secded_enc.sv

@@ -82,14 +82,17 @@ module chw_dma_rd
   } rd_beat_t;
 
   // Address channel
-  logic                           arvalid_r;
-  ar_entry_t                      ar_r;
-  logic                           ar_skid_valid_r;
-  ar_entry_t                      ar_skid_r;
-  logic                           ar_skid_go;
+  logic                           arvalid;
+  ar_entry_t                      ar_out;
+  logic                           ar_skid_valid;
+  // Only the fetch flag of the skid entry and no load strobe are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  ar_entry_t                      ar_skid;
+  logic                           ar_new;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           ar_skid_drop;
+  logic                           ar_room;
   ar_entry_t                      ar_in;
-  logic                           ar_out_free;
   logic                           ar_sent_r;
   rd_info_t                       ar_sent_info_r;
   logic      [  INFO_COUNT_W-1:0] claims_r;
@@ -136,9 +139,9 @@ module chw_dma_rd
   // Pick a fetch burst ahead of a transfer burst. A burst is taken while the skid entry is
   // empty and fewer than the limit of bursts are claimed, so that ARREADY reaches only the
   // output register and not the burst records.
-  assign take_fetch = !ar_skid_valid_r && !i_stop && (claims_r < INFO_COUNT_W'(RD_INFO_DEPTH)) &&
+  assign take_fetch = ar_room && !i_stop && (claims_r < INFO_COUNT_W'(RD_INFO_DEPTH)) &&
                       i_fetch_burst_valid;
-  assign take_xfer = !ar_skid_valid_r && !i_stop && (claims_r < INFO_COUNT_W'(RD_INFO_DEPTH)) &&
+  assign take_xfer = ar_room && !i_stop && (claims_r < INFO_COUNT_W'(RD_INFO_DEPTH)) &&
                      !i_fetch_burst_valid && i_xfer_burst_valid && !i_abort && !xfer_error;
   assign ar_load = take_fetch || take_xfer;
   assign ar_burst = take_fetch ? i_fetch_burst : i_xfer_burst;
@@ -157,55 +160,44 @@ module chw_dma_rd
 
   // Park the skid entry under stop, and drop a transfer burst there once the transfer fails.
   // Such a burst has not reached the bus, so nothing is owed for it.
-  assign ar_skid_drop = ar_skid_valid_r && !ar_skid_r.info.fetch && (i_abort || xfer_error);
-  assign ar_skid_go = ar_skid_valid_r && !ar_skid_drop && !i_stop;
+  assign ar_skid_drop = ar_skid_valid && !ar_skid.info.fetch && (i_abort || xfer_error);
 
-  // Move the skid entry or a new burst into the output register
-  assign ar_out_free = !arvalid_r || i_m_arready;
+  chw_skid #(
+      .WIDTH($bits(ar_entry_t))
+  ) u_ar_skid (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (ar_load),
+      .o_ready     (ar_room),
+      .i_data      (ar_in),
+      .o_valid     (arvalid),
+      .i_ready     (i_m_arready),
+      .o_data      (ar_out),
+      .i_park      (i_stop),
+      .i_drop      (ar_skid_drop),
+      .o_skid_valid(ar_skid_valid),
+      .o_skid_data (ar_skid),
+      .o_load      (ar_new)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      arvalid_r       <= 1'b0;
-      ar_skid_valid_r <= 1'b0;
-    end else begin
-      if (ar_out_free) begin
-        arvalid_r <= ar_skid_valid_r ? ar_skid_go : ar_load;
-      end
-      if (ar_load && !ar_out_free) begin
-        ar_skid_valid_r <= 1'b1;
-      end else if (ar_skid_drop || (ar_skid_go && ar_out_free)) begin
-        ar_skid_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ar_load) begin
-      ar_skid_r <= ar_in;
-    end
-    if (ar_out_free) begin
-      ar_r <= ar_skid_valid_r ? ar_skid_r : ar_in;
-    end
-  end
-
-  assign o_m_arvalid = arvalid_r && i_rst_n;
-  assign o_m_araddr  = {ar_r.info.addr, BEAT_OFF_W'(0)};
-  assign o_m_arlen   = 8'(ar_r.info.len_m1);
-  assign o_m_arcache = ar_r.cache;
-  assign o_m_arprot  = ar_r.prot;
+  assign o_m_arvalid = arvalid && i_rst_n;
+  assign o_m_araddr  = {ar_out.info.addr, BEAT_OFF_W'(0)};
+  assign o_m_arlen   = 8'(ar_out.info.len_m1);
+  assign o_m_arcache = ar_out.cache;
+  assign o_m_arprot  = ar_out.prot;
 
   // Record each burst one cycle after its address is accepted
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_sent_r <= 1'b0;
     end else begin
-      ar_sent_r <= arvalid_r && i_m_arready;
+      ar_sent_r <= arvalid && i_m_arready;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (arvalid_r) begin
-      ar_sent_info_r <= ar_r.info;
+    if (arvalid) begin
+      ar_sent_info_r <= ar_out.info;
     end
   end
 
@@ -349,7 +341,7 @@ module chw_dma_rd
   assign o_fetch_beat_error = fetch_beat_error_r;
 
   assign o_xfer_quiet       = (xfer_bursts_r == '0);
-  assign o_bus_quiet        = !arvalid_r && !ar_sent_r && (info_count == '0);
+  assign o_bus_quiet        = !arvalid && !ar_sent_r && (info_count == '0);
 
 `ifndef SYNTHESIS
   a_no_valid_in_reset :
@@ -379,8 +371,8 @@ module chw_dma_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) info_push |-> info_push_ready);
   a_claims :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    claims_r == info_count + INFO_COUNT_W'(ar_sent_r) + INFO_COUNT_W'(arvalid_r) +
-                INFO_COUNT_W'(ar_skid_valid_r));
+    claims_r == info_count + INFO_COUNT_W'(ar_sent_r) + INFO_COUNT_W'(arvalid) +
+                INFO_COUNT_W'(ar_skid_valid));
   a_ar_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_arvalid |-> ({1'b0, o_m_araddr[11:0]} + 13'({o_m_arlen[4:0], 5'b0}) + 13'd32) <= 13'd4096);

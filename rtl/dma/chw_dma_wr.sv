@@ -73,14 +73,17 @@ module chw_dma_wr
   } w_entry_t;
 
   // Address channel
-  logic                         awvalid_r;
-  aw_entry_t                    aw_r;
-  logic                         aw_skid_valid_r;
-  aw_entry_t                    aw_skid_r;
+  logic                         awvalid;
+  aw_entry_t                    aw_out;
+  logic                         aw_skid_valid;
   aw_entry_t                    aw_in;
-  logic                         aw_out_free;
-  logic                         aw_skid_go;
+  logic                         aw_room;
   logic                         aw_skid_drop;
+  logic                         aw_new;
+  // The drop needs no field of the skid entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  aw_entry_t                    aw_skid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         aw_new_r;
   logic                         aw_sent_r;
   logic      [INFO_COUNT_W-1:0] claims_r;
@@ -123,7 +126,7 @@ module chw_dma_wr
   // Issue a burst only when all of its beats are buffered. A burst is taken while the skid
   // entry is empty and fewer than the limit of bursts are claimed, so that AWREADY reaches
   // only the output register.
-  assign aw_load = !aw_skid_valid_r && i_burst_valid && !i_stop && !i_abort && !error_seen &&
+  assign aw_load = aw_room && i_burst_valid && !i_stop && !i_abort && !error_seen &&
                    (claims_r < INFO_COUNT_W'(WR_INFO_DEPTH)) &&
                    (avail_r > WBUF_COUNT_W'(i_burst_len));
   assign o_burst_ready = aw_load;
@@ -135,42 +138,31 @@ module chw_dma_wr
 
   // Park the skid entry under stop, and drop it once the transfer fails. W beats of a burst
   // start once its address is valid on the bus, so none has been sent for the skid entry.
-  assign aw_skid_drop = aw_skid_valid_r && (i_abort || error_seen);
-  assign aw_skid_go = aw_skid_valid_r && !aw_skid_drop && !i_stop;
+  assign aw_skid_drop = aw_skid_valid && (i_abort || error_seen);
 
-  // Move the skid entry or a new burst into the output register
-  assign aw_out_free = !awvalid_r || i_m_awready;
+  chw_skid #(
+      .WIDTH($bits(aw_entry_t))
+  ) u_aw_skid (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (aw_load),
+      .o_ready     (aw_room),
+      .i_data      (aw_in),
+      .o_valid     (awvalid),
+      .i_ready     (i_m_awready),
+      .o_data      (aw_out),
+      .i_park      (i_stop),
+      .i_drop      (aw_skid_drop),
+      .o_skid_valid(aw_skid_valid),
+      .o_skid_data (aw_skid),
+      .o_load      (aw_new)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      awvalid_r       <= 1'b0;
-      aw_skid_valid_r <= 1'b0;
-    end else begin
-      if (aw_out_free) begin
-        awvalid_r <= aw_skid_valid_r ? aw_skid_go : aw_load;
-      end
-      if (aw_load && !aw_out_free) begin
-        aw_skid_valid_r <= 1'b1;
-      end else if (aw_skid_drop || (aw_skid_go && aw_out_free)) begin
-        aw_skid_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (aw_load) begin
-      aw_skid_r <= aw_in;
-    end
-    if (aw_out_free) begin
-      aw_r <= aw_skid_valid_r ? aw_skid_r : aw_in;
-    end
-  end
-
-  assign o_m_awvalid = awvalid_r && i_rst_n;
-  assign o_m_awaddr  = {aw_r.addr, BEAT_OFF_W'(0)};
-  assign o_m_awlen   = 8'(aw_r.len_m1);
-  assign o_m_awcache = aw_r.cache;
-  assign o_m_awprot  = aw_r.prot;
+  assign o_m_awvalid = awvalid && i_rst_n;
+  assign o_m_awaddr  = {aw_out.addr, BEAT_OFF_W'(0)};
+  assign o_m_awlen   = 8'(aw_out.len_m1);
+  assign o_m_awcache = aw_out.cache;
+  assign o_m_awprot  = aw_out.prot;
 
   // Record each burst in its first cycle in the output register, and count each accepted
   // address one cycle late
@@ -179,8 +171,8 @@ module chw_dma_wr
       aw_new_r  <= 1'b0;
       aw_sent_r <= 1'b0;
     end else begin
-      aw_new_r  <= aw_out_free && (aw_skid_valid_r ? aw_skid_go : aw_load);
-      aw_sent_r <= awvalid_r && i_m_awready;
+      aw_new_r  <= aw_new;
+      aw_sent_r <= awvalid && i_m_awready;
     end
   end
 
@@ -258,7 +250,7 @@ module chw_dma_wr
       .i_flush     (1'b0),
       .i_push_valid(aw_new_r),
       .o_push_ready(len_push_ready),
-      .i_push_data (aw_r.len_m1),
+      .i_push_data (aw_out.len_m1),
       .o_pop_valid (len_valid),
       .i_pop_ready (w_load && w_end),
       .o_pop_data  (len_head),
@@ -325,7 +317,7 @@ module chw_dma_wr
       .i_flush     (1'b0),
       .i_push_valid(aw_new_r),
       .o_push_ready(info_push_ready),
-      .i_push_data (aw_r.addr),
+      .i_push_data (aw_out.addr),
       .o_pop_valid (info_valid),
       .i_pop_ready (b_take),
       .o_pop_data  (info_addr),
@@ -368,7 +360,7 @@ module chw_dma_wr
   assign o_err_addr     = {info_addr, BEAT_OFF_W'(0)};
   assign o_err_resp     = b_resp_r;
   assign o_quiet        = (claims_r == '0);
-  assign o_bus_quiet    = !awvalid_r && (info_count == '0);
+  assign o_bus_quiet    = !awvalid && (info_count == '0);
   assign o_buffer_empty = (wbuf_count == '0);
 
 `ifndef SYNTHESIS
@@ -415,9 +407,9 @@ module chw_dma_wr
     aw_new_r |-> info_push_ready && len_push_ready);
   a_claims :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    claims_r == info_count + INFO_COUNT_W'(aw_new_r) + INFO_COUNT_W'(aw_skid_valid_r));
+    claims_r == info_count + INFO_COUNT_W'(aw_new_r) + INFO_COUNT_W'(aw_skid_valid));
   a_aw_new :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_new_r |-> awvalid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_new_r |-> awvalid);
   a_wbuf_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) avail_r <= wbuf_count);
   a_aw_4k :

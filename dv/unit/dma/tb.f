@@ -1,5 +1,6 @@
 rtl/pkg/chw_pkg.sv
 rtl/common/chw_fifo.sv
+rtl/common/chw_skid.sv
 rtl/dma/chw_dma_pkg.sv
 rtl/dma/chw_dma_burst.sv
 rtl/dma/chw_dma_rd.sv
