@@ -42,13 +42,17 @@ The main path runs from the DMA into the scratchpad, then through the tile seque
 Scratchpad lanes
 ----------------
 
-Every client reaches the scratchpad through lanes with a valid and ready handshake on a ``spad_req_t``. A request holds its value while valid is high and ready is low. Ready may depend on valid in the same cycle, so a client drives its request from registers and never makes valid depend on ready. A read returns its ``spad_rsp_t`` on the lane exactly ``SPAD_RD_LATENCY`` (6) cycles after the handshake cycle. Responses on one lane therefore come back in request order. A write has no response.
+Every client reaches the scratchpad through lanes with a valid and ready handshake on a ``spad_req_t``. A request holds its value while valid is high and ready is low, and valid never depends on ready. Ready comes from a register, so it never depends on valid or on any lane's request in the same cycle. Each lane has a two-entry buffer in the scratchpad, and ready is high while its second entry is empty, so a lane can hand over one request in every cycle. The bank arbiters see only the oldest buffered request of each lane.
+
+A read returns its ``spad_rsp_t`` on the lane at least ``SPAD_RD_LATENCY`` (7) cycles after the handshake cycle. The latency is exactly 7 when the request finds its lane buffer empty and its bank free, and grows by the cycles it waits for its bank. Requests of one lane are granted in order, so responses on one lane come back in request order. A client matches each response to the oldest read it has outstanding and must not count on a fixed latency. A write has no response.
 
 The word address ``addr`` is a 17-bit word index (byte address bits 19:3). Bank = addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12] and row = addr[16:4]. A row at or above 6,144 is out of range: such a read returns ``poison`` set and data zero, such a write is dropped, and both raise ``range_error`` in ``o_ecc_event``.
 
 A write with ``mask`` = 0xFF stores the word. A write with another non-zero mask is a read-modify-write that holds its bank from the read to the write. Where that read finds an uncorrectable word, the merged word is stored with the check bits of the merged data XORed with a fixed double-error syndrome, so that it keeps reading as uncorrectable. A read returns corrected data, ``parity`` (bit i is the even parity of byte i of the returned data) and ``poison`` for an uncorrectable word.
 
-Each bank serves one access per cycle, granted round robin among the requesting lanes. No lane accepts a request before the init sweep has ended.
+Each bank serves one access per cycle, granted round robin among the lanes whose oldest buffered request targets it. A request waits at most until every other lane has been granted once by its bank. No lane accepts a request before the init sweep has ended.
+
+A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_dma_lanes_empty`` and ``o_pwr_lanes_empty`` are high when no request of the DMA lanes or of the post-processing write lanes waits in its lane buffers. The DMA finishes a transfer, and post-processing a layer, only once its own lanes are empty, so that every later request sees their writes.
 
 ``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access in any bank, with one word address: the lowest bank's uncorrectable word, else the lowest out-of-range access, else the lowest corrected word. ``o_ecc_count`` carries, in the same cycle, the number of banks that found a corrected and an uncorrectable word, which the control interface adds to its counters.
 
@@ -62,7 +66,7 @@ A transfer is an ``xfer_t`` handed over with valid and ready. The DMA runs one t
 Compute layers
 --------------
 
-The command processor holds the decoded ``layer_cfg_t`` stable from ``o_layer_start`` to ``i_layer_done``. The start pulse goes to the sequencer and to post-processing. Post-processing pulses ``o_layer_done`` when the last write of the layer's last tile has been accepted by the scratchpad.
+The command processor holds the decoded ``layer_cfg_t`` stable from ``o_layer_start`` to ``i_layer_done``. The start pulse goes to the sequencer and to post-processing. Post-processing pulses ``o_layer_done`` when the last write of the layer's last tile has been granted by its scratchpad bank.
 
 ``o_layer_abort`` stops tile issue. Tiles already issued run through the array and the drain checker. The compute units report idle once nothing of the layer is left in them.
 

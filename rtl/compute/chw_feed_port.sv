@@ -34,7 +34,10 @@ module chw_feed_port
 );
 
   localparam int QUEUE = 2;
+  localparam int TRACK = SPAD_RD_LATENCY + 1;
   localparam int COUNT_W = $clog2(QUEUE + 1);
+  localparam int TRACK_COUNT_W = $clog2(TRACK + 1);
+  localparam int DROP_W = $clog2(QUEUE + TRACK + 1);
 
   // Request waiting for the scratchpad
   typedef struct packed {
@@ -43,29 +46,30 @@ module chw_feed_port
     logic [SLOT_W-1:0]           slot;
   } request_t;
 
-  // Request tracking until its response returns
+  // Destination of a read until its response returns
   typedef struct packed {
-    logic              valid;
-    logic              live;
     logic [LANE_W-1:0] lane;
     logic [SLOT_W-1:0] slot;
   } flight_t;
 
-  logic     [  LANES-1:0] mask_r;
-  logic     [  LANES-1:0] masked;
-  logic     [  LANES-1:0] pick;
-  logic     [COUNT_W-1:0] dead_r;
-  flight_t                flight_r     [SPAD_RD_LATENCY];
-  logic                   push;
-  logic                   queue_ready;
-  request_t               push_request;
-  logic                   queue_valid;
-  request_t               head;
-  logic     [COUNT_W-1:0] queue_count;
-  logic                   handshake;
-  logic                   found;
-  flight_t                retire;
-  logic                   flight_busy;
+  logic     [        LANES-1:0] mask_r;
+  logic     [        LANES-1:0] masked;
+  logic     [        LANES-1:0] pick;
+  logic     [       DROP_W-1:0] drop_r;
+  logic                         push;
+  logic                         queue_ready;
+  request_t                     push_request;
+  logic                         queue_valid;
+  request_t                     head;
+  logic     [      COUNT_W-1:0] queue_count;
+  logic                         handshake;
+  logic                         found;
+  flight_t                      flight_in;
+  logic                         track_room;
+  logic                         track_valid;
+  flight_t                      retire;
+  logic     [TRACK_COUNT_W-1:0] track_count;
+  logic                         live;
 
   // Pick the lowest requesting lane above the last winner, else the lowest
   assign masked = i_lane_valid & mask_r;
@@ -106,13 +110,16 @@ module chw_feed_port
       .o_push_ready(queue_ready),
       .i_push_data (push_request),
       .o_pop_valid (queue_valid),
-      .i_pop_ready (i_req_ready),
+      .i_pop_ready (i_req_ready && track_room),
       .o_pop_data  (head),
       .o_count     (queue_count)
   );
 
-  assign handshake   = queue_valid && i_req_ready;
-  assign o_req_valid = queue_valid;
+  // Offer a request only with room to track its response
+  // The room comes from a register and falls only after a handshake, so a request once
+  // offered stays valid until it is taken.
+  assign handshake   = o_req_valid && i_req_ready;
+  assign o_req_valid = queue_valid && track_room;
 
   always_comb begin
     o_req       = '0;
@@ -120,57 +127,52 @@ module chw_feed_port
     o_req.addr  = head.addr;
   end
 
-  // Requests queued before a clear still go out, and their data is dropped
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dead_r <= '0;
-    end else if (i_clear) begin
-      dead_r <= queue_count + COUNT_W'(push) - COUNT_W'(handshake);
-    end else if (handshake && dead_r != '0) begin
-      dead_r <= dead_r - 1'b1;
-    end
-  end
+  // Track each accepted read until its response, which returns in request order
+  assign flight_in.lane = head.lane;
+  assign flight_in.slot = head.slot;
 
-  // Track each accepted request for the fixed read latency
+  chw_fifo #(
+      .WIDTH($bits(flight_t)),
+      .DEPTH(TRACK)
+  ) u_track (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_push_valid(handshake),
+      .o_push_ready(track_room),
+      .i_push_data (flight_in),
+      .o_pop_valid (track_valid),
+      .i_pop_ready (i_rsp_valid),
+      .o_pop_data  (retire),
+      .o_count     (track_count)
+  );
+
+  // Drop the data of every read queued or in flight at a clear
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < SPAD_RD_LATENCY; s++) begin
-        flight_r[s] <= '0;
-      end
-    end else begin
-      flight_r[0].valid <= handshake;
-      flight_r[0].live  <= handshake && (dead_r == '0) && !i_clear;
-      flight_r[0].lane  <= head.lane;
-      flight_r[0].slot  <= head.slot;
-      for (int s = 1; s < SPAD_RD_LATENCY; s++) begin
-        flight_r[s]      <= flight_r[s-1];
-        flight_r[s].live <= flight_r[s-1].live && !i_clear;
-      end
+      drop_r <= '0;
+    end else if (i_clear) begin
+      drop_r <= DROP_W'(32'(queue_count) + 32'(track_count) + 32'(push) - 32'(i_rsp_valid));
+    end else if (i_rsp_valid && drop_r != '0) begin
+      drop_r <= drop_r - 1'b1;
     end
   end
 
   // Return data to its lane and slot
-  assign retire        = flight_r[SPAD_RD_LATENCY-1];
+  assign live          = i_rsp_valid && (drop_r == '0) && !i_clear;
   assign o_fill_slot   = retire.slot;
   assign o_fill_data   = i_rsp.rdata;
   assign o_fill_parity = i_rsp.parity;
-  assign o_poison      = retire.live && !i_clear && i_rsp_valid && i_rsp.poison;
+  assign o_poison      = live && i_rsp.poison;
 
   always_comb begin
     o_fill = '0;
-    if (retire.live && !i_clear) begin
+    if (live) begin
       o_fill[retire.lane] = 1'b1;
     end
   end
 
-  always_comb begin
-    flight_busy = 1'b0;
-    for (int s = 0; s < SPAD_RD_LATENCY; s++) begin
-      flight_busy = flight_busy || flight_r[s].valid;
-    end
-  end
-
-  assign o_idle = !queue_valid && !flight_busy;
+  assign o_idle = !queue_valid && !track_valid;
 
 `ifndef SYNTHESIS
   a_req_stable :
@@ -178,10 +180,11 @@ module chw_feed_port
     (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
       o_req
   )));
-  a_dead_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dead_r <= queue_count);
+  a_drop_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(drop_r) <= 32'(queue_count) + 32'(track_count));
   a_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid == retire.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> track_valid);
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
 `endif

@@ -71,7 +71,8 @@ module chw_dma
     output spad_req_t [SPAD_DMA_LANES-1:0] o_spad_req,
     input  logic      [SPAD_DMA_LANES-1:0] i_spad_req_ready,
     input  logic      [SPAD_DMA_LANES-1:0] i_spad_rsp_valid,
-    input  spad_rsp_t [SPAD_DMA_LANES-1:0] i_spad_rsp
+    input  spad_rsp_t [SPAD_DMA_LANES-1:0] i_spad_rsp,
+    input  logic                           i_spad_lanes_empty
 );
 
   localparam int SPAD_RUNS = 4;
@@ -475,6 +476,7 @@ module chw_dma
       .i_spad_req_ready  (i_spad_req_ready),
       .i_spad_rsp_valid  (i_spad_rsp_valid),
       .i_spad_rsp        (i_spad_rsp),
+      .i_spad_empty      (i_spad_lanes_empty),
       .o_quiet           (lanes_quiet),
       .o_idle            (lanes_idle)
   );

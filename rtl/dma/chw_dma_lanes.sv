@@ -32,6 +32,7 @@ module chw_dma_lanes
     input  logic      [SPAD_DMA_LANES-1:0] i_spad_req_ready,
     input  logic      [SPAD_DMA_LANES-1:0] i_spad_rsp_valid,
     input  spad_rsp_t [SPAD_DMA_LANES-1:0] i_spad_rsp,
+    input  logic                           i_spad_empty,
 
     output logic o_quiet,
     output logic o_idle
@@ -287,7 +288,8 @@ module chw_dma_lanes
     end
   end
 
-  assign o_quiet = (&req_empty) && (&reserved_zero);
+  // Count a write as done only once the scratchpad has granted it
+  assign o_quiet = (&req_empty) && (&reserved_zero) && i_spad_empty;
   assign o_idle  = o_quiet && !active_r && group_info_empty;
 
 `ifndef SYNTHESIS

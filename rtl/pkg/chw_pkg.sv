@@ -35,7 +35,8 @@ package chw_pkg;
   /* verilator lint_off UNUSEDPARAM */
   localparam int SPAD_BYTES = SPAD_WORDS * 8;
   /* verilator lint_on UNUSEDPARAM */
-  localparam int SPAD_RD_LATENCY = 6;
+  // Shortest read latency from the handshake, reached when the bank is free
+  localparam int SPAD_RD_LATENCY = 7;
   localparam int SPAD_INIT_CYCLES = SPAD_ROWS;
 
   // Scratchpad client lanes

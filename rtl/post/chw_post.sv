@@ -35,7 +35,8 @@ module chw_post
     output spad_req_t [SPAD_POST_RD_LANES-1:0] o_rd_req,
     input  logic      [SPAD_POST_RD_LANES-1:0] i_rd_req_ready,
     input  logic      [SPAD_POST_RD_LANES-1:0] i_rd_rsp_valid,
-    input  spad_rsp_t [SPAD_POST_RD_LANES-1:0] i_rd_rsp
+    input  spad_rsp_t [SPAD_POST_RD_LANES-1:0] i_rd_rsp,
+    input  logic                               i_wr_lanes_empty
 );
 
   localparam int POS_W = (N > 1) ? $clog2(N) : 1;
@@ -677,7 +678,7 @@ module chw_post
 
   // Completion
   logic drained;
-  assign drained      = (valid_r == '0) && !writer_busy && !reader_busy;
+  assign drained      = (valid_r == '0) && !writer_busy && !reader_busy && i_wr_lanes_empty;
   assign o_layer_done = (state_r == ST_RUN) && last_seen_r && drained && !i_abort;
   assign o_idle       = (state_r == ST_IDLE) && drained && !mul_busy;
 

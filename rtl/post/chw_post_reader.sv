@@ -322,6 +322,17 @@ module chw_post_reader
       assign resq_push[l%RES_WORDS] = i_res_push && i_res_push_words[l%RES_WORDS];
       assign resd_pop[l%RES_WORDS]  = i_res_pop && i_res_pop_words[l%RES_WORDS];
 
+      logic                        queue_valid;
+      logic [SPAD_WORD_ADDR_W-1:0] queue_addr;
+      logic [SPAD_WORD_ADDR_W-1:0] push_addr;
+
+      // Let a pushed address pass an empty queue
+      // The residual must be read within the lead of the pipeline, and a queue cycle on top of
+      // the scratchpad's read latency would cost a stall at every start of a burst.
+      assign push_addr    = i_res_addr + SPAD_WORD_ADDR_W'(l);
+      assign resq_valid[l] = queue_valid || resq_push[l%RES_WORDS];
+      assign resq_addr[l]  = queue_valid ? queue_addr : push_addr;
+
       chw_fifo #(
           .WIDTH(SPAD_WORD_ADDR_W),
           .DEPTH(RES_Q_DEPTH)
@@ -329,12 +340,12 @@ module chw_post_reader
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
           .i_flush     (i_abort),
-          .i_push_valid(resq_push[l%RES_WORDS]),
+          .i_push_valid(resq_push[l%RES_WORDS] && !(take_res[l] && !queue_valid)),
           .o_push_ready(resq_push_ready[l]),
-          .i_push_data (i_res_addr + SPAD_WORD_ADDR_W'(l)),
-          .o_pop_valid (resq_valid[l]),
-          .i_pop_ready (take_res[l]),
-          .o_pop_data  (resq_addr[l]),
+          .i_push_data (push_addr),
+          .o_pop_valid (queue_valid),
+          .i_pop_ready (take_res[l] && queue_valid),
+          .o_pop_data  (queue_addr),
           .o_count     (resq_count[l])
       );
 

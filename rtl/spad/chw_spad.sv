@@ -48,6 +48,10 @@ module chw_spad
     output logic      [SPAD_DW_LANES-1:0] o_dw_rsp_valid,
     output spad_rsp_t [SPAD_DW_LANES-1:0] o_dw_rsp,
 
+    // No request of the lane group waits in its lane buffers
+    output logic o_dma_lanes_empty,
+    output logic o_pwr_lanes_empty,
+
     // Error events
     output ecc_event_t o_ecc_event,
     output ecc_count_t o_ecc_count
@@ -62,11 +66,17 @@ module chw_spad
   logic                                               init_done;
 
   // Lanes in one vector
-  logic       [           LANES-1:0]                  lane_valid;
-  spad_req_t  [           LANES-1:0]                  lane_req;
-  logic       [           LANES-1:0]                  lane_write;
-  logic       [           LANES-1:0]                  lane_ready;
-  logic       [           LANES-1:0][SPAD_BANK_W-1:0] lane_bank;
+  logic        [           LANES-1:0]                  lane_valid;
+  spad_req_t   [           LANES-1:0]                  lane_req;
+  logic        [           LANES-1:0]                  lane_write;
+  logic        [           LANES-1:0]                  lane_ready;
+  lane_entry_t [           LANES-1:0]                  lane_in;
+
+  // Lane buffers
+  logic        [           LANES-1:0]                  head_valid;
+  lane_entry_t [           LANES-1:0]                  head;
+  logic        [           LANES-1:0]                  head_pop;
+  logic        [           LANES-1:0]                  skid_valid;
 
   // Arbitration and crossbar
   logic       [           BANKS-1:0][      LANES-1:0] bank_req;
@@ -155,16 +165,88 @@ module chw_spad
     end
   end
 
-  // Route each lane to its bank
+  // Decode the bank ahead of the lane buffer
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_bank[lane] = bank_of(lane_req[lane].addr[15:0]);
+      lane_in[lane].target.bank = '0;
+      lane_in[lane].target.bank[bank_of(lane_req[lane].addr[15:0])] = 1'b1;
+      lane_in[lane].target.addr = lane_req[lane].addr;
+      lane_in[lane].payload.write = lane_write[lane];
+      lane_in[lane].payload.mask = lane_req[lane].mask;
+      lane_in[lane].payload.wdata = lane_req[lane].wdata;
+    end
+  end
+
+  // Buffer every lane so that ready comes from a register
+  // A lane's ready never depends on the requests of this cycle, its own included. The bank
+  // arbiters see only the buffered heads, at the cost of one cycle of read latency.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic buffer_ready;
+
+    // Neither the skid entry nor the load strobe is needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic skid_load;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (lane < ACT_BASE || lane >= PWR_BASE) begin : g_write
+      /* verilator lint_off UNUSEDSIGNAL */
+      lane_entry_t skid_entry;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      chw_skid #(
+          .WIDTH($bits(lane_entry_t))
+      ) u_skid (
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_valid     (lane_valid[lane] && init_done),
+          .o_ready     (buffer_ready),
+          .i_data      (lane_in[lane]),
+          .o_valid     (head_valid[lane]),
+          .i_ready     (head_pop[lane]),
+          .o_data      (head[lane]),
+          .i_park      (1'b0),
+          .i_drop      (1'b0),
+          .o_skid_valid(skid_valid[lane]),
+          .o_skid_data (skid_entry),
+          .o_load      (skid_load)
+      );
+    end else begin : g_read
+      /* verilator lint_off UNUSEDSIGNAL */
+      lane_target_t skid_entry;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      chw_skid #(
+          .WIDTH($bits(lane_target_t))
+      ) u_skid (
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_valid     (lane_valid[lane] && init_done),
+          .o_ready     (buffer_ready),
+          .i_data      (lane_in[lane].target),
+          .o_valid     (head_valid[lane]),
+          .i_ready     (head_pop[lane]),
+          .o_data      (head[lane].target),
+          .i_park      (1'b0),
+          .i_drop      (1'b0),
+          .o_skid_valid(skid_valid[lane]),
+          .o_skid_data (skid_entry),
+          .o_load      (skid_load)
+      );
+
+      assign head[lane].payload = '0;
+    end
+
+    assign lane_ready[lane] = buffer_ready && init_done;
+  end
+
+  // Route each buffered head to its bank
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
-        bank_req[bank][lane] = lane_valid[lane] && init_done
-                               && (lane_bank[lane] == SPAD_BANK_W'(bank));
+        bank_req[bank][lane]   = head_valid[lane] && head[lane].target.bank[bank];
         lane_grant[lane][bank] = bank_grant[bank][lane];
       end
-      lane_ready[lane] = |lane_grant[lane];
+      head_pop[lane] = |lane_grant[lane];
     end
   end
 
@@ -190,10 +272,10 @@ module chw_spad
       for (int lane = 0; lane < LANES; lane++) begin
         if (bank_grant[bank][lane]) begin
           bank_req_sel[bank].lane |= LANE_W'(lane);
-          bank_req_sel[bank].write |= lane_write[lane];
-          bank_req_sel[bank].row |= lane_req[lane].addr[SPAD_WORD_ADDR_W-1:SPAD_BANK_W];
-          bank_req_sel[bank].mask |= lane_req[lane].mask;
-          bank_req_sel[bank].wdata |= lane_req[lane].wdata;
+          bank_req_sel[bank].write |= head[lane].payload.write;
+          bank_req_sel[bank].row |= head[lane].target.addr[SPAD_WORD_ADDR_W-1:SPAD_BANK_W];
+          bank_req_sel[bank].mask |= head[lane].payload.mask;
+          bank_req_sel[bank].wdata |= head[lane].payload.wdata;
         end
       end
     end
@@ -306,11 +388,14 @@ module chw_spad
   assign o_dw_req_ready  = lane_ready[DW_BASE+:SPAD_DW_LANES];
   assign o_dw_rsp_valid  = rsp_valid_r[DW_BASE+:SPAD_DW_LANES];
   assign o_dw_rsp        = rsp_r[DW_BASE+:SPAD_DW_LANES];
+  assign o_dma_lanes_empty = !(|head_valid[DMA_BASE+:SPAD_DMA_LANES]);
+  assign o_pwr_lanes_empty = !(|head_valid[PWR_BASE+:SPAD_POST_WR_LANES]);
   assign o_ecc_event     = event_r;
   assign o_ecc_count     = count_r;
 
 `ifndef SYNTHESIS
   logic [READ_LANES-1:0] read_fire;
+  logic [READ_LANES-1:0] read_grant;
 
   assign read_fire = lane_valid[READ_LANES-1:0] & lane_ready[READ_LANES-1:0]
                    & ~lane_write[READ_LANES-1:0];
@@ -322,16 +407,32 @@ module chw_spad
         lane_req[lane]
     ));
 
-    // Accept only a valid request, and only after the sweep
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lane_ready[lane] |-> lane_valid[lane] && init_done);
+    // Accept nothing before the sweep has ended
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_ready[lane] |-> init_done);
 
-    // Respond exactly SPAD_RD_LATENCY cycles after a read is taken
+    // Grant only the head, and never beyond a full buffer
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_pop[lane] |-> head_valid[lane]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid[lane] |-> head_valid[lane]);
+
+    // Respond a fixed time after the grant, and owe a response for every read taken
     if (lane < READ_LANES) begin : g_read
+      logic [7:0] owed_r;
+
+      assign read_grant[lane] = head_pop[lane] && !head[lane].payload.write;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          owed_r <= '0;
+        end else begin
+          owed_r <= owed_r + 8'(read_fire[lane]) - 8'(rsp_valid_r[lane]);
+        end
+      end
+
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         init_done |-> (rsp_valid_r[lane] == $past(
-          read_fire[lane], SPAD_RD_LATENCY
+          read_grant[lane], SPAD_RD_LATENCY - 1
       )));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r[lane] |-> owed_r != '0);
     end
 
     // Keep one grant per lane

@@ -32,6 +32,24 @@ package chw_spad_pkg;
     logic [SPAD_DATA_W-1:0] wdata;
   } bank_req_t;
 
+  // Request held in a lane buffer, with its bank decoded
+  typedef struct packed {
+    logic [SPAD_BANKS-1:0]       bank;
+    logic [SPAD_WORD_ADDR_W-1:0] addr;
+  } lane_target_t;
+
+  // Write fields of a request, kept only on lanes that write
+  typedef struct packed {
+    logic                   write;
+    logic [7:0]             mask;
+    logic [SPAD_DATA_W-1:0] wdata;
+  } lane_payload_t;
+
+  typedef struct packed {
+    lane_target_t  target;
+    lane_payload_t payload;
+  } lane_entry_t;
+
   // Bank of a word address
   function automatic logic [SPAD_BANK_W-1:0] bank_of(input logic [15:0] addr);
     return addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12];

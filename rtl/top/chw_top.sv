@@ -187,6 +187,8 @@ module chw_top
   logic         [SPAD_POST_RD_LANES-1:0]                     prd_req_ready;
   logic         [SPAD_POST_RD_LANES-1:0]                     prd_rsp_valid;
   spad_rsp_t    [SPAD_POST_RD_LANES-1:0]                     prd_rsp;
+  logic                                                      dma_lanes_empty;
+  logic                                                      pwr_lanes_empty;
   logic         [     SPAD_DW_LANES-1:0]                     dw_req_valid;
   spad_req_t    [     SPAD_DW_LANES-1:0]                     dw_req;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -377,7 +379,8 @@ module chw_top
       .o_spad_req        (dma_req),
       .i_spad_req_ready  (dma_req_ready),
       .i_spad_rsp_valid  (dma_rsp_valid),
-      .i_spad_rsp        (dma_rsp)
+      .i_spad_rsp        (dma_rsp),
+      .i_spad_lanes_empty(dma_lanes_empty)
   );
 
   // Scratchpad
@@ -413,6 +416,8 @@ module chw_top
       .o_dw_req_ready (dw_req_ready),
       .o_dw_rsp_valid (dw_rsp_valid),
       .o_dw_rsp       (dw_rsp),
+      .o_dma_lanes_empty(dma_lanes_empty),
+      .o_pwr_lanes_empty(pwr_lanes_empty),
       .o_ecc_event    (ecc_event),
       .o_ecc_count    (ecc_count)
   );
@@ -539,7 +544,8 @@ module chw_top
       .o_rd_req      (prd_req),
       .i_rd_req_ready(prd_req_ready),
       .i_rd_rsp_valid(prd_rsp_valid),
-      .i_rd_rsp      (prd_rsp)
+      .i_rd_rsp      (prd_rsp),
+      .i_wr_lanes_empty(pwr_lanes_empty)
   );
 
   assign compute_idle   = seq_idle && feed_idle && drain_idle && post_idle;

@@ -129,7 +129,8 @@ module tb;
       .o_spad_req        (spad_req),
       .i_spad_req_ready  (spad_req_ready),
       .i_spad_rsp_valid  (spad_rsp_valid),
-      .i_spad_rsp        (spad_rsp)
+      .i_spad_rsp        (spad_rsp),
+      .i_spad_lanes_empty(1'b1)
   );
 
   // Scoreboard counts

@@ -495,6 +495,7 @@ module tb;
           u_spad.ready_mode    = cases % 3;
           u_spad.ready_percent = 30 + $urandom_range(60);
           u_spad.busy_percent  = $urandom_range(40);
+          u_spad.extra_max     = (cases % 4 == 1) ? $urandom_range(1, 6) : 0;
           gap_max              = (cases % 5 == 0) ? 40 : 3;
           $display(
               "case %0d: %0dx%0d c_in %0d %s stride %0d pad %0d/%0d/%0d/%0d out %0dx%0d c_out %0d mode %0d ready %0d",
@@ -507,6 +508,7 @@ module tb;
         end
       end
     end
+    u_spad.extra_max = 0;
   endtask
 
   // Flip one parity bit in a response during one of several tiles

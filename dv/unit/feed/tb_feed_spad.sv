@@ -24,6 +24,11 @@ module tb_feed_spad
     logic                        poison;
   } flight_t;
 
+  typedef struct {
+    longint  due;
+    flight_t entry;
+  } pending_t;
+
   logic            [SPAD_DATA_W-1:0] mem                 [ MEM_WORDS];
 
   // Backpressure: 0 always ready, 1 random ready, 2 banks with round robin and background load
@@ -37,7 +42,12 @@ module tb_feed_spad
   int unsigned                       handshakes = 0;
   longint unsigned                   stalls = 0;
 
-  flight_t                           flight              [   2*LANES] [SPAD_RD_LATENCY];
+  // Extra read latency of up to this many cycles per read, in order on each lane
+  int unsigned                       extra_max = 0;
+  longint                            cycle = 0;
+  longint                            last_due            [   2*LANES];
+  pending_t                          pending             [   2*LANES] [$];
+  flight_t                           last                [   2*LANES];
   int unsigned                       bank_next           [SPAD_BANKS];
 
   // Map a word address to its bank
@@ -91,13 +101,13 @@ module tb_feed_spad
     o_req_ready = ready;
   end
 
-  // Return each read exactly SPAD_RD_LATENCY cycles after its handshake
+  // Return each read SPAD_RD_LATENCY cycles after its handshake, plus any extra delay
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int l = 0; l < 2 * LANES; l++) begin
-        for (int s = 0; s < SPAD_RD_LATENCY; s++) begin
-          flight[l][s] <= '0;
-        end
+        pending[l].delete();
+        last[l] <= '0;
+        last_due[l] = 0;
       end
     end else begin
       for (int l = 0; l < 2 * LANES; l++) begin
@@ -107,6 +117,7 @@ module tb_feed_spad
           stalls++;
         end
         if (i_req_valid[l] && o_req_ready[l]) begin
+          longint due;
           if (i_req[l].write) begin
             $error("feeder lane %0d issued a write", l);
           end
@@ -115,26 +126,34 @@ module tb_feed_spad
           entry.flip   = (int'(handshakes) == flip_at) ? flip_mask : 8'h00;
           entry.poison = (int'(handshakes) == poison_at);
           handshakes++;
+          due = cycle + SPAD_RD_LATENCY + longint'($urandom_range(extra_max));
+          if (due <= last_due[l]) due = last_due[l] + 1;
+          last_due[l] = due;
+          pending[l].push_back('{due: due, entry: entry});
         end
-        flight[l][0] <= entry;
-        for (int s = 1; s < SPAD_RD_LATENCY; s++) begin
-          flight[l][s] <= flight[l][s-1];
+      end
+    end
+    cycle = cycle + 1;
+    if (i_rst_n) begin
+      for (int l = 0; l < 2 * LANES; l++) begin
+        if (pending[l].size() > 0 && pending[l][0].due == cycle) begin
+          last[l] <= pending[l].pop_front().entry;
+        end else begin
+          last[l] <= '0;
         end
       end
     end
   end
 
   for (genvar l = 0; l < 2 * LANES; l++) begin : g_rsp
-    flight_t last;
-    assign last = flight[l][SPAD_RD_LATENCY-1];
     always_comb begin
       logic [SPAD_DATA_W-1:0] data;
-      data            = mem[last.addr];
-      o_rsp_valid[l]  = last.valid;
+      data            = mem[last[l].addr];
+      o_rsp_valid[l]  = last[l].valid;
       o_rsp[l].rdata  = data;
-      o_rsp[l].poison = last.poison;
+      o_rsp[l].poison = last[l].poison;
       for (int b = 0; b < 8; b++) begin
-        o_rsp[l].parity[b] = (^data[8*b+:8]) ^ last.flip[b];
+        o_rsp[l].parity[b] = (^data[8*b+:8]) ^ last[l].flip[b];
       end
     end
   end

@@ -62,7 +62,8 @@ module tb;
       .o_rd_req      (rd_req),
       .i_rd_req_ready(rd_ready),
       .i_rd_rsp_valid(rsp_valid),
-      .i_rd_rsp      (rsp)
+      .i_rd_rsp      (rsp),
+      .i_wr_lanes_empty(1'b1)
   );
 
   // Checks
@@ -119,7 +120,7 @@ module tb;
       rd_ready  <= '0;
       wr_ready  <= '0;
     end else begin
-      // Accept reads and return them six cycles later
+      // Accept reads and return them SPAD_RD_LATENCY cycles later
       for (int l = 0; l < RD_LANES; l++) begin
         if (rd_valid[l] && rd_ready[l]) begin
           spad_rsp_t r;

@@ -13,7 +13,7 @@ module tb;
   localparam int DW0 = PRD0 + SPAD_POST_RD_LANES;
   localparam int LANES = DW0 + SPAD_DW_LANES;
   localparam int WORDS = SPAD_WORDS;
-  localparam int LATENCY = 6;
+  localparam int LATENCY = SPAD_RD_LATENCY - 1;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
   // Word states of the reference
@@ -22,7 +22,13 @@ module tb;
   localparam byte POISONED = 2;
 
   typedef struct {
+    longint    taken;
+    spad_req_t req;
+  } pending_t;
+
+  typedef struct {
     longint      due;
+    longint      taken;
     logic [63:0] data;
     bit          poison;
     bit          check_data;
@@ -84,7 +90,7 @@ module tb;
   // Clock and watchdog
   initial begin
     clk = 1'b0;
-    forever #1 clk = !clk;
+    forever #2 clk = !clk;
   end
 
   longint cycle = 0;
@@ -131,6 +137,15 @@ module tb;
     return 1'b0;
   endfunction
 
+  // Lane of the scratchpad that serves a testbench lane
+  function automatic int dut_lane(input int lane);
+    if (lane >= DW0) return lane - DW0 + SPAD_DMA_LANES + SPAD_ACT_LANES + SPAD_WGT_LANES
+                          + SPAD_POST_RD_LANES;
+    if (lane >= PRD0) return lane - PRD0 + SPAD_DMA_LANES + SPAD_ACT_LANES + SPAD_WGT_LANES;
+    if (lane >= PWR0) return lane - PWR0 + LANES - SPAD_POST_WR_LANES;
+    return lane;
+  endfunction
+
   function automatic logic [7:0] parity_of(input logic [63:0] data);
     logic [7:0] parity;
     for (int i = 0; i < 8; i++) parity[i] = ^data[i*8+:8];
@@ -141,6 +156,7 @@ module tb;
   logic       [63:0] ref_mem  [WORDS];
   byte               ref_state[WORDS];
   expect_t           expect_q [LANES]   [$];
+  pending_t          pending_q[LANES]   [$];
   ecc_event_t        event_due[longint];
   ecc_count_t        count_due[longint];
 
@@ -150,6 +166,7 @@ module tb;
       ref_state[w] = CLEAN;
     end
     for (int lane = 0; lane < LANES; lane++) expect_q[lane].delete();
+    for (int lane = 0; lane < LANES; lane++) pending_q[lane].delete();
     event_due.delete();
     count_due.delete();
   endtask
@@ -174,6 +191,7 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int lane = 0; lane < LANES; lane++) expect_q[lane].delete();
+      for (int lane = 0; lane < LANES; lane++) pending_q[lane].delete();
       event_due.delete();
       count_due.delete();
     end else begin
@@ -194,6 +212,9 @@ module tb;
           e = expect_q[lane].pop_front();
           check(rsp_valid[lane] === 1'b1, $sformatf(
                 "lane %0d: missing response for word %0h", lane, e.addr));
+          check(cycle - e.taken >= SPAD_RD_LATENCY, $sformatf(
+                "lane %0d word %0h: response %0d cycles after the handshake", lane, e.addr,
+                cycle - e.taken));
           check(
               rsp[lane].poison === e.poison, $sformatf(
               "lane %0d word %0h: poison %b, expected %b", lane, e.addr, rsp[lane].poison, e.poison
@@ -237,7 +258,10 @@ module tb;
         init_done_cycle = cycle;
       end
 
-      // Apply the accesses taken in this cycle in the order a memory would
+      // Apply the accesses granted in this cycle in the order a memory would
+      // A lane's buffered requests are granted oldest first. The testbench keeps its own copy of
+      // each request from its handshake and takes from the design only which lane's oldest
+      // request its bank granted.
       corr_bank   = 16;
       uncorr_bank = 16;
       range_bank  = 16;
@@ -245,21 +269,24 @@ module tb;
       count_next  = '0;
       foreach (bank_used[b]) bank_used[b] = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (valid[lane] && ready[lane]) begin
+        if (u_dut.head_pop[dut_lane(lane)] === 1'b1 && pending_q[lane].size() == 0) begin
+          check(1'b0, $sformatf("lane %0d: grant with no request waiting", lane));
+        end else if (u_dut.head_pop[dut_lane(lane)] === 1'b1) begin
+          pending_t    granted;
+          spad_req_t   request;
           int unsigned word;
           int unsigned bank;
           bit          in_range;
           bit          write;
           ecc_event_t  lane_event;
-          word            = req[lane].addr;
+          granted         = pending_q[lane].pop_front();
+          request         = granted.req;
+          word            = request.addr;
           bank            = bank_of(word);
           in_range        = word < WORDS;
-          write           = lane_writes(lane, req[lane]);
+          write           = lane_writes(lane, request);
           lane_event      = '0;
-          lane_event.addr = req[lane].addr;
-          fires_total++;
-          if (lane >= ACT0 && lane < PWR0) feed_fires++;
-          if (first_fire_cycle < 0) first_fire_cycle = cycle;
+          lane_event.addr = request.addr;
           check(!bank_used[bank], $sformatf("two accesses to bank %0d in one cycle", bank));
           bank_used[bank] = 1'b1;
           if (!in_range) begin
@@ -268,6 +295,7 @@ module tb;
               expect_t e;
               e = '{
                   due: cycle + LATENCY,
+                  taken: granted.taken,
                   data: '0,
                   poison: 1'b1,
                   check_data: 1'b1,
@@ -279,6 +307,7 @@ module tb;
             expect_t e;
             e = '{
                 due: cycle + LATENCY,
+                taken: granted.taken,
                 data: ref_mem[word],
                 poison: ref_state[word] == POISONED,
                 check_data: ref_state[word] != POISONED,
@@ -287,14 +316,14 @@ module tb;
             expect_q[lane].push_back(e);
             lane_event.corrected     = ref_state[word] == SINGLE;
             lane_event.uncorrectable = ref_state[word] == POISONED;
-          end else if (req[lane].mask == 8'hFF) begin
-            ref_mem[word]   = req[lane].wdata;
+          end else if (request.mask == 8'hFF) begin
+            ref_mem[word]   = request.wdata;
             ref_state[word] = CLEAN;
           end else begin
             lane_event.corrected     = ref_state[word] == SINGLE;
             lane_event.uncorrectable = ref_state[word] == POISONED;
             for (int i = 0; i < 8; i++) begin
-              if (req[lane].mask[i]) ref_mem[word][i*8+:8] = req[lane].wdata[i*8+:8];
+              if (request.mask[i]) ref_mem[word][i*8+:8] = request.wdata[i*8+:8];
             end
             if (ref_state[word] == SINGLE) ref_state[word] = CLEAN;
           end
@@ -323,6 +352,16 @@ module tb;
         event_due[cycle+LATENCY] = event_next;
         count_due[cycle+LATENCY] = count_next;
       end
+
+      // Record the handshakes of this cycle
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (valid[lane] && ready[lane]) begin
+          pending_q[lane].push_back('{taken: cycle, req: req[lane]});
+          fires_total++;
+          if (lane >= ACT0 && lane < PWR0) feed_fires++;
+          if (first_fire_cycle < 0) first_fire_cycle = cycle;
+        end
+      end
     end
   end
 
@@ -336,20 +375,43 @@ module tb;
     return r;
   endfunction
 
-  // Bound the wait of every lane under round robin
-  // A lane waits for at most every other lane once, and a partial write holds its bank four cycles.
-  int wait_cycles[LANES];
+  // Bound the wait of every request under round robin
+  // A lane's oldest request waits for at most every other lane once, and a partial write holds
+  // its bank four cycles. A request can wait behind one older request of its own lane.
   int longest_wait = 0;
 
   always @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (!rst_n || !init_done || !valid[lane] || ready[lane]) begin
-        wait_cycles[lane] = 0;
-      end else begin
-        wait_cycles[lane]++;
-        if (wait_cycles[lane] > longest_wait) longest_wait = wait_cycles[lane];
-        if (wait_cycles[lane] == 4 * LANES) check(1'b0, $sformatf("lane %0d starved", lane));
+      if (rst_n && pending_q[lane].size() > 0) begin
+        longint waited;
+        waited = cycle - pending_q[lane][0].taken;
+        if (waited > longest_wait) longest_wait = int'(waited);
+        if (waited == 8 * LANES) check(1'b0, $sformatf("lane %0d starved", lane));
       end
+    end
+  end
+
+  // Ready comes from registers: change every request in mid-cycle and watch ready
+  int ready_probes = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      logic      [LANES-1:0] ready_before;
+      logic      [LANES-1:0] valid_saved;
+      spad_req_t [LANES-1:0] req_saved;
+      ready_before = ready;
+      valid_saved  = valid;
+      req_saved    = req;
+      for (int lane = 0; lane < LANES; lane++) begin
+        valid[lane] = 1'($urandom);
+        req[lane]   = idle_req();
+      end
+      #1;
+      check(ready === ready_before, $sformatf(
+            "ready %h changed to %h with the requests of the cycle", ready_before, ready));
+      ready_probes++;
+      valid = valid_saved;
+      req   = req_saved;
     end
   end
 
@@ -443,6 +505,7 @@ module tb;
       busy = (valid !== '0);
       for (int lane = 0; lane < LANES; lane++) begin
         if (drive_q[lane].size() > 0 || expect_q[lane].size() > 0) busy = 1'b1;
+        if (pending_q[lane].size() > 0) busy = 1'b1;
       end
     end while (busy);
     repeat (LATENCY + 2) @(posedge clk);
@@ -790,6 +853,8 @@ module tb;
 
     $display("%0d reads clean, %0d reads poisoned, %0d accesses, longest wait %0d cycles",
              clean_reads, poison_reads, fires_total, longest_wait);
+    $display("ready unchanged in %0d mid-cycle probes with every request changed", ready_probes);
+    check(ready_probes > 100000, "too few ready probes");
     $display("same-word meetings with one taken: read-read %0d, read-write %0d, read-partial %0d",
              meet_count[0][0], meet_count[0][1], meet_count[0][2]);
     $display("  write-write %0d, write-partial %0d, partial-partial %0d", meet_count[1][1],
