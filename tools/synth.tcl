@@ -49,6 +49,7 @@ synthesize -effort medium -goal speed
 
 write_verilog $outdir/chw_top.v
 report_checks -path_count 20 -group_path_count 20 > $outdir/timing.rpt
+report_checks -path_count 10000 -slack_max 167 -format end > $outdir/thin.rpt
 report_wns > $outdir/wns.rpt
 report_tns > $outdir/tns.rpt
 report_design_area > $outdir/area.rpt
