@@ -46,6 +46,8 @@ module tb;
   spad_rsp_t  [LANES-1:0] rsp;
   ecc_event_t             ecc_event;
   ecc_count_t             ecc_count;
+  logic                   dma_lanes_empty;
+  logic                   pwr_lanes_empty;
 
   chw_spad u_dut (
       .i_clk          (clk),
@@ -79,6 +81,8 @@ module tb;
       .o_dw_req_ready (ready[DW0+:SPAD_DW_LANES]),
       .o_dw_rsp_valid (rsp_valid[DW0+:SPAD_DW_LANES]),
       .o_dw_rsp       (rsp[DW0+:SPAD_DW_LANES]),
+      .o_dma_lanes_empty(dma_lanes_empty),
+      .o_pwr_lanes_empty(pwr_lanes_empty),
       .o_ecc_event    (ecc_event),
       .o_ecc_count    (ecc_count)
   );
@@ -256,6 +260,24 @@ module tb;
         check(ready === '0, "ready during the init sweep");
       end else if (init_done_cycle < 0) begin
         init_done_cycle = cycle;
+      end
+
+      // Check the empty flags against the requests waiting before this cycle's grants
+      begin
+        bit dma_waiting;
+        bit pwr_waiting;
+        dma_waiting = 1'b0;
+        pwr_waiting = 1'b0;
+        for (int lane = DMA0; lane < ACT0; lane++) begin
+          if (pending_q[lane].size() > 0) dma_waiting = 1'b1;
+        end
+        for (int lane = PWR0; lane < PRD0; lane++) begin
+          if (pending_q[lane].size() > 0) pwr_waiting = 1'b1;
+        end
+        check(dma_lanes_empty === !dma_waiting, $sformatf(
+              "DMA lanes empty %b with requests waiting %b", dma_lanes_empty, dma_waiting));
+        check(pwr_lanes_empty === !pwr_waiting, $sformatf(
+              "post write lanes empty %b with requests waiting %b", pwr_lanes_empty, pwr_waiting));
       end
 
       // Apply the accesses granted in this cycle in the order a memory would
