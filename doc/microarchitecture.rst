@@ -50,7 +50,7 @@ The word address ``addr`` is a 17-bit word index (byte address bits 19:3). Bank 
 
 A write with ``mask`` = 0xFF stores the word. A write with another non-zero mask is a read-modify-write that holds its bank from the read to the write. Where that read finds an uncorrectable word, the merged word is stored with the check bits of the merged data XORed with a fixed double-error syndrome, so that it keeps reading as uncorrectable. A read returns corrected data, ``parity`` (bit i is the even parity of byte i of the returned data) and ``poison`` for an uncorrectable word.
 
-Each bank serves one access per cycle, granted round robin among the lanes whose oldest buffered request targets it. A request waits at most until every other lane has been granted once by its bank. No lane accepts a request before the init sweep has ended.
+Each bank serves one access per cycle, granted round robin among the lanes whose oldest buffered request targets it. The oldest buffered request of a lane waits at most until every other lane has been granted once by its bank, and a partial write holds the bank for four cycles. A scrub access is granted only in a cycle in which no lane requests the bank. No lane accepts a request before the init sweep has ended.
 
 A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_dma_lanes_empty`` and ``o_pwr_lanes_empty`` are high when no request of the DMA lanes or of the post-processing write lanes waits in its lane buffers. The DMA finishes a transfer, and post-processing a layer, only once its own lanes are empty, so that every later request sees their writes.
 
