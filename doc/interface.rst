@@ -286,12 +286,12 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``SCRUB_INTERVAL``
      - RW
      - 0x00000400
-     - [31:0] cycles between scrubbed words while the alert level is inactive; 0 stops the scrub
+     - [31:0] cycles between scrub steps while the alert level is inactive; 0 stops the scrub
    * - 0x0F4
      - ``SCRUB_INTERVAL_ALERT``
      - RW
      - 0x00000040
-     - [31:0] cycles between scrubbed words while the alert level is active; 0 stops the scrub
+     - [31:0] cycles between scrub steps while the alert level is active; 0 stops the scrub
    * - 0x0F8
      - ``SCRUB_SWEEPS``
      - RO
@@ -553,6 +553,61 @@ The parameter table starts at ``PARAM_BASE`` with a 32-byte header, followed by 
 
 The header is read only when ``RES_EN`` is set. ``RES_BASE``, ``RES_PITCH`` and ``RES_ROW_PITCH`` must be multiples of 8, and their low three bits are ignored. The residual tensor is INT8, channel-last, ``OUT_H`` by ``OUT_W`` pixels of ``C_OUT`` channels, with pixel (oy, ox) at ``RES_BASE + oy * RES_ROW_PITCH + ox * RES_PITCH``. It is added before pooling.
 
+Scrub
+~~~~~
+
+The scratchpad scrubs its words in the background, so that a single-bit upset is removed before a second upset in the same word makes it uncorrectable. The scrub reads a word, corrects it and writes it back, and it runs on all 16 banks at once.
+
+A sweep is 6,144 steps. Step r scrubs the 16 words at word addresses 16r to 16r + 15, which are row r of every bank. The interval I is ``SCRUB_INTERVAL``, or ``SCRUB_INTERVAL_ALERT`` while the alert level is active, and it counts cycles between the starts of two steps. A step starts once I cycles have passed since the previous step started and every bank has taken its scrub access of the previous step. The first step after reset starts about I cycles after the init sweep ends. While the banks keep up, a sweep takes 6,144 x I cycles (98,304 x I / 16). At the reset value of 1,024 that is 6,291,456 cycles, about 10.5 ms at 600 MHz. ``SCRUB_SWEEPS`` counts each sweep whose last step has ended, and the next sweep starts at step 0 without a pause.
+
+A scrub access is a locked read-correct-write. The bank grants no other access from the scrub's read until its write, so no client access to the word falls between them, and a client write is never undone by a scrub. The scrub writes a word back only when its read found an error:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word read by the scrub
+     - Write-back
+     - Reported
+   * - Clean
+     - None
+     - Nothing
+   * - Single-bit error
+     - The corrected data with a fresh check code
+     - As a corrected read
+   * - Uncorrectable
+     - The poison encoding, as for a partial write over an uncorrectable word, so the word keeps reading as uncorrectable
+     - As an uncorrectable read
+
+A scrub read is reported like a client read. A corrected one increments ``CNT_ECC_CORR``, sets ``IRQ_STATUS.ECC_CORR``, pulses ``o_err_correctable`` and loads ``ECC_ADDR``. An uncorrectable one increments ``CNT_ECC_UNCORR``, sets ``IRQ_STATUS.ECC_UNCORR``, pulses ``o_err_uncorrectable`` and loads ``ECC_ADDR`` with bit 31 set. A scrub read never aborts a job. Only a read of the poisoned word by a compute layer or a store does. Note that an error planted in the scratchpad can therefore be found by the scrub before any client reads it, and the counters and ``ECC_ADDR`` then show the scrub's read as well.
+
+A client read that is corrected queues its word for an early scrub. Each bank has a queue of 2 words. A queued word is scrubbed ahead of the sweep, but a bank never takes two queued words in a row while a sweep step waits in it. A word that is already queued, or whose scrub is waiting for the bank, is not queued again. A corrected read that finds its bank's queue full is not queued. Its word is corrected again, and counted again, on every later read until the sweep reaches it. Partial writes are not queued, since they write a fresh check code themselves.
+
+Scrub accesses have the lowest priority, below every client lane, but they are never starved. A scrub access that has waited 16 cycles for its bank makes the bank refuse every lane until the scrub is granted. A scrub access is therefore granted at most 19 cycles after it is requested, a step ends at most 42 cycles after it starts, and a sweep ends at most 6,144 x max(I, 42) cycles after its first step starts, whatever the client traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Words per step
+     - 16, one row of every bank
+   * - Steps per sweep
+     - 6,144
+   * - Wait before a scrub access takes its bank
+     - 16 cycles
+   * - Longest wait of a scrub access
+     - 19 cycles
+   * - Longest step
+     - 42 cycles
+   * - Longest sweep
+     - 6,144 x max(I, 42) cycles
+   * - Queue of corrected-read words
+     - 2 words per bank
+
+An interval of 0 stops the scrub. No step starts and no scrub access is requested, although an access already requested is still granted. Queued words stay queued. A nonzero interval lets the scrub continue from the step where it stopped. A change of the interval takes effect at once, so the next step starts when the cycles since the last step start reach the new value.
+
+A reset ends the sweep and empties the queues, and a sweep cut short by a reset is not counted. After the init sweep, which writes every word anyway, the scrub starts again at step 0.
+
 Arithmetic
 ----------
 
@@ -630,3 +685,5 @@ Where requests meet
      - The running job continues. Queued jobs are removed.
    * - Two scratchpad accesses to one word
      - Served one after the other in the order the scratchpad grants them. A read granted after a write returns the written data. Where a transfer and a compute layer that run at the same time touch the same word, the order is free, so jobs that need an order must set ``WAIT``.
+   * - A scrub and a client access to one word
+     - Served one after the other in either order. A read returns the corrected data either way, and a write is kept.
