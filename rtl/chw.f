@@ -21,6 +21,7 @@ rtl/spad/chw_spad_pkg.sv
 rtl/spad/chw_spad_arb.sv
 rtl/spad/chw_spad_init.sv
 rtl/spad/chw_spad_bank.sv
+rtl/spad/chw_spad_scrub.sv
 rtl/spad/chw_spad.sv
 rtl/compute/chw_tileseq.sv
 rtl/compute/chw_feed_pkg.sv

@@ -8,6 +8,10 @@ module chw_spad
     input  logic i_rst_n,
     output logic o_init_done,
 
+    // Scrub schedule
+    input  logic [31:0] i_scrub_interval,
+    output logic        o_scrub_sweep,
+
     // DMA lanes, read and write
     input  logic      [SPAD_DMA_LANES-1:0] i_dma_req_valid,
     input  spad_req_t [SPAD_DMA_LANES-1:0] i_dma_req,
@@ -74,6 +78,13 @@ module chw_spad
   logic       [           LANES-1:0][      BANKS-1:0] lane_grant;
   logic       [           BANKS-1:0]                  bank_hold;
   logic       [           BANKS-1:0]                  scrub_grant;
+
+  // Scrub engine
+  logic       [           BANKS-1:0]                  scrub_req;
+  logic       [           BANKS-1:0][ SPAD_ROW_W-1:0] scrub_row;
+  logic       [           BANKS-1:0]                  scrub_urgent;
+  logic       [           BANKS-1:0]                  bank_read_corr;
+  logic       [           BANKS-1:0][ SPAD_ROW_W-1:0] bank_corr_row;
   logic       [           BANKS-1:0]                  bank_req_valid;
   bank_req_t  [           BANKS-1:0]                  bank_req_sel;
 
@@ -131,6 +142,20 @@ module chw_spad
       .o_done (init_done)
   );
 
+  chw_spad_scrub u_scrub (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_init_done (init_done),
+      .i_interval  (i_scrub_interval),
+      .o_sweep     (o_scrub_sweep),
+      .i_corr_valid(bank_read_corr),
+      .i_corr_row  (bank_corr_row),
+      .o_req       (scrub_req),
+      .o_row       (scrub_row),
+      .o_urgent    (scrub_urgent),
+      .i_grant     (scrub_grant)
+  );
+
   // Gather the lanes
   assign lane_valid = {
     i_pwr_req_valid,
@@ -155,12 +180,12 @@ module chw_spad
     end
   end
 
-  // Route each lane to its bank
+  // Route each lane to its bank, unless a scrub has waited too long there
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_bank[lane] = bank_of(lane_req[lane].addr[15:0]);
       for (int bank = 0; bank < BANKS; bank++) begin
-        bank_req[bank][lane] = lane_valid[lane] && init_done
+        bank_req[bank][lane] = lane_valid[lane] && init_done && !scrub_urgent[bank]
                                && (lane_bank[lane] == SPAD_BANK_W'(bank));
         lane_grant[lane][bank] = bank_grant[bank][lane];
       end
@@ -170,15 +195,13 @@ module chw_spad
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     // Arbitrate among the lanes, scrub lowest
-    // The scrub port is tied off. A scrub access is a write with mask zero, which the
-    // bank runs as a locked read-correct-write.
     chw_spad_arb #(
         .LANES(LANES)
     ) u_arb (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_req        (bank_req[bank]),
-        .i_scrub_req  (1'b0),
+        .i_scrub_req  (scrub_req[bank]),
         .i_hold       (bank_hold[bank]),
         .o_grant      (bank_grant[bank]),
         .o_scrub_grant(scrub_grant[bank])
@@ -203,18 +226,23 @@ module chw_spad
     chw_spad_bank #(
         .BANK(bank)
     ) u_bank (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_init_valid(init_valid),
-        .i_init_row  (init_row),
-        .i_req_valid (bank_req_valid[bank]),
-        .i_req       (bank_req_sel[bank]),
-        .o_hold      (bank_hold[bank]),
-        .o_rsp_valid (bank_rsp_valid[bank]),
-        .o_rsp_lane  (bank_rsp_lane[bank]),
-        .o_rsp       (bank_rsp[bank]),
-        .o_event     (bank_event[bank])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_init_valid    (init_valid),
+        .i_init_row      (init_row),
+        .i_req_valid     (bank_req_valid[bank]),
+        .i_req           (bank_req_sel[bank]),
+        .o_hold          (bank_hold[bank]),
+        .i_scrub_valid   (scrub_grant[bank]),
+        .i_scrub_row     (scrub_row[bank]),
+        .o_rsp_valid     (bank_rsp_valid[bank]),
+        .o_rsp_lane      (bank_rsp_lane[bank]),
+        .o_rsp           (bank_rsp[bank]),
+        .o_event         (bank_event[bank]),
+        .o_read_corrected(bank_read_corr[bank])
     );
+
+    assign bank_corr_row[bank] = bank_event[bank].addr[SPAD_WORD_ADDR_W-1:SPAD_BANK_W];
   end
 
   // Return each response to its lane
@@ -345,11 +373,15 @@ module chw_spad
     && (count_r.corrected <= SPAD_EVENT_COUNT_W'(BANKS))
     && (count_r.uncorrectable <= SPAD_EVENT_COUNT_W'(BANKS)));
 
-  // Respond to at most one lane per bank
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_check
+    // Respond to at most one lane per bank
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         {bank_grant[bank], scrub_grant[bank]}
     ));
+
+    // Grant the scrub once it shuts out the lanes and the bank is free
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (scrub_urgent[bank] && !bank_hold[bank]) |-> scrub_grant[bank]);
   end
 `endif
 

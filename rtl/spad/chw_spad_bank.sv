@@ -18,17 +18,23 @@ module chw_spad_bank
     input  bank_req_t i_req,
     output logic      o_hold,
 
+    // Scrub access, granted when no lane is
+    input logic                  i_scrub_valid,
+    input logic [SPAD_ROW_W-1:0] i_scrub_row,
+
     // Read response and event
     output logic                    o_rsp_valid,
     output logic       [LANE_W-1:0] o_rsp_lane,
     output spad_rsp_t               o_rsp,
-    output ecc_event_t              o_event
+    output ecc_event_t              o_event,
+    output logic                    o_read_corrected
 );
 
   localparam logic [SPAD_BANK_W-1:0] BANK_ID = SPAD_BANK_W'(BANK);
 
   // Stage 1, RAM access
   logic                          s1_valid_r;
+  logic                          s1_scrub_r;
   bank_req_t                     s1_req_r;
   logic                          s1_range;
   logic                          s1_full;
@@ -40,6 +46,7 @@ module chw_spad_bank
   logic       [      LANE_W-1:0] s2_lane_r;
   logic                          s2_read_r;
   logic                          s2_rmw_r;
+  logic                          s2_scrub_r;
   logic                          s2_range_r;
   logic       [  SPAD_ROW_W-1:0] s2_row_r;
   logic       [             7:0] s2_mask_r;
@@ -50,6 +57,7 @@ module chw_spad_bank
   logic       [      LANE_W-1:0] s3_lane_r;
   logic                          s3_read_r;
   logic                          s3_rmw_r;
+  logic                          s3_scrub_r;
   logic                          s3_range_r;
   logic       [  SPAD_ROW_W-1:0] s3_row_r;
   logic       [             7:0] s3_mask_r;
@@ -65,6 +73,7 @@ module chw_spad_bank
   logic       [      LANE_W-1:0] s4_lane_r;
   logic                          s4_read_r;
   logic                          s4_rmw_r;
+  logic                          s4_scrub_r;
   logic                          s4_range_r;
   logic       [  SPAD_ROW_W-1:0] s4_row_r;
   logic       [ SPAD_DATA_W-1:0] s4_data_r;
@@ -77,6 +86,7 @@ module chw_spad_bank
   logic       [      LANE_W-1:0] s5_lane_r;
   spad_rsp_t                     s5_rsp_r;
   ecc_event_t                    s5_event_r;
+  logic                          s5_read_corr_r;
 
   // RAM port
   logic                          ram_ce;
@@ -100,13 +110,21 @@ module chw_spad_bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
+      s1_scrub_r <= 1'b0;
     end else begin
-      s1_valid_r <= i_req_valid;
+      s1_valid_r <= i_req_valid || i_scrub_valid;
+      s1_scrub_r <= i_scrub_valid;
     end
   end
 
+  // Take a scrub as a partial write with an empty byte mask
   always_ff @(posedge i_clk) begin
-    if (i_req_valid) begin
+    if (i_scrub_valid) begin
+      s1_req_r.lane  <= '0;
+      s1_req_r.write <= 1'b1;
+      s1_req_r.row   <= i_scrub_row;
+      s1_req_r.mask  <= '0;
+    end else if (i_req_valid) begin
       s1_req_r <= i_req;
     end
   end
@@ -114,7 +132,8 @@ module chw_spad_bank
   // Select the RAM access
   // The sweep, a merged write and a lane access never meet, because the arbiter
   // grants nothing during the sweep or while a read-modify-write holds the bank.
-  assign rmw_write = s4_valid_r && s4_rmw_r;
+  // A scrub writes back only a word whose read found an error.
+  assign rmw_write = s4_valid_r && s4_rmw_r && (!s4_scrub_r || s4_corr_r || s4_uncorr_r);
   assign ram_ce    = i_init_valid || s1_full || s1_rmw || s1_read || rmw_write;
   assign ram_we    = i_init_valid || s1_full || rmw_write;
 
@@ -177,6 +196,7 @@ module chw_spad_bank
     s2_lane_r  <= s1_req_r.lane;
     s2_read_r  <= !s1_req_r.write;
     s2_rmw_r   <= s1_rmw;
+    s2_scrub_r <= s1_scrub_r;
     s2_range_r <= s1_range;
     s2_row_r   <= s1_req_r.row;
     s2_mask_r  <= s1_req_r.mask;
@@ -188,6 +208,7 @@ module chw_spad_bank
     s3_lane_r  <= s2_lane_r;
     s3_read_r  <= s2_read_r;
     s3_rmw_r   <= s2_rmw_r;
+    s3_scrub_r <= s2_scrub_r;
     s3_range_r <= s2_range_r;
     s3_row_r   <= s2_row_r;
     s3_mask_r  <= s2_mask_r;
@@ -223,6 +244,7 @@ module chw_spad_bank
     s4_lane_r   <= s3_lane_r;
     s4_read_r   <= s3_read_r;
     s4_rmw_r    <= s3_rmw_r;
+    s4_scrub_r  <= s3_scrub_r;
     s4_range_r  <= s3_range_r;
     s4_row_r    <= s3_row_r;
     s4_data_r   <= s3_data;
@@ -242,8 +264,10 @@ module chw_spad_bank
     if (!i_rst_n) begin
       s5_rsp_valid_r <= 1'b0;
       s5_event_r     <= '0;
+      s5_read_corr_r <= 1'b0;
     end else begin
       s5_rsp_valid_r           <= s4_valid_r && s4_read_r;
+      s5_read_corr_r           <= s4_valid_r && s4_read_r && s4_corr_r;
       s5_event_r.corrected     <= s4_valid_r && s4_corr_r;
       s5_event_r.uncorrectable <= s4_valid_r && s4_uncorr_r;
       s5_event_r.range_error   <= s4_valid_r && s4_range_r;
@@ -258,10 +282,13 @@ module chw_spad_bank
     s5_rsp_r.rdata  <= s4_data_r;
   end
 
-  assign o_rsp_valid = s5_rsp_valid_r;
-  assign o_rsp_lane  = s5_lane_r;
-  assign o_rsp       = s5_rsp_r;
-  assign o_event     = s5_event_r;
+  assign o_rsp_valid      = s5_rsp_valid_r;
+  assign o_rsp_lane       = s5_lane_r;
+  assign o_rsp            = s5_rsp_r;
+  assign o_event          = s5_event_r;
+
+  // Queue a corrected lane read for the scrub
+  assign o_read_corrected = s5_read_corr_r;
 
 `ifndef SYNTHESIS
   // One RAM access per cycle
@@ -271,10 +298,29 @@ module chw_spad_bank
 
   // Nothing granted while held or sweeping
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_hold || i_init_valid) |-> !i_req_valid);
+    (o_hold || i_init_valid) |-> !i_req_valid && !i_scrub_valid);
+
+  // Never grant a lane and the scrub together
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_req_valid && i_scrub_valid));
+
+  // Hold the bank from a scrub read to its write-back
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s1_valid_r && s1_scrub_r) |-> o_hold ##1 o_hold ##1 o_hold);
+
+  // Scrub only rows that exist
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_valid_r && s1_scrub_r) |-> s1_rmw);
+
+  // Write back only the word a scrub read three cycles before
+  logic [SPAD_ROW_W:0] s1_scrub_read;
+
+  assign s1_scrub_read = {s1_valid_r && s1_scrub_r, s1_req_r.row};
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rmw_write && s4_scrub_r) |-> ($past(
+      s1_scrub_read, 3
+  ) == {1'b1, s4_row_r}));
 
   // A merge writes exactly three cycles after its read
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_rmw |-> ##3 rmw_write);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_rmw && !s1_scrub_r) |-> ##3 rmw_write);
 `endif
 
 endmodule

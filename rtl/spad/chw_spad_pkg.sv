@@ -23,6 +23,13 @@ package chw_spad_pkg;
   // keeps the most weight-3 columns from aliasing to a single error after one more flip.
   localparam logic [SPAD_CHECK_W-1:0] POISON_SYNDROME = '1;
 
+  // Scrub queue and priority
+  // A scrub access that has waited SCRUB_WAIT_LIMIT cycles shuts out the lanes of its bank, and
+  // the longest lane hold (a partial write) adds three cycles to its wait.
+  localparam int SCRUB_QUEUE_DEPTH = 2;
+  localparam int SCRUB_WAIT_LIMIT = 16;
+  localparam int SCRUB_GRANT_BOUND = SCRUB_WAIT_LIMIT + 3;
+
   // Access presented to one bank by the crossbar
   typedef struct packed {
     logic [LANE_W-1:0]      lane;
