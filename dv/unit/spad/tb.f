@@ -7,6 +7,7 @@ rtl/spad/chw_spad_pkg.sv
 rtl/spad/chw_spad_arb.sv
 rtl/spad/chw_spad_init.sv
 rtl/spad/chw_spad_bank.sv
+rtl/spad/chw_spad_scrub.sv
 rtl/spad/chw_spad.sv
 dv/models/fakeram7_2048x39.sv
 dv/unit/spad/tb.sv

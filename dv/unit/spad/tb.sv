@@ -14,7 +14,12 @@ module tb;
   localparam int LANES = DW0 + SPAD_DW_LANES;
   localparam int WORDS = SPAD_WORDS;
   localparam int LATENCY = 6;
-  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+
+  // Scrub figures of the specification
+  localparam int STEPS = SPAD_ROWS;
+  localparam int SCRUB_WAIT_BOUND = 19;
+  localparam int STEP_BOUND = 42;
 
   // Word states of the reference
   localparam byte CLEAN = 0;
@@ -40,46 +45,88 @@ module tb;
   spad_rsp_t  [LANES-1:0] rsp;
   ecc_event_t             ecc_event;
   ecc_count_t             ecc_count;
+  logic       [     31:0] scrub_interval;
+  logic                   scrub_sweep;
 
   chw_spad u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .o_init_done    (init_done),
-      .i_dma_req_valid(valid[DMA0+:SPAD_DMA_LANES]),
-      .i_dma_req      (req[DMA0+:SPAD_DMA_LANES]),
-      .o_dma_req_ready(ready[DMA0+:SPAD_DMA_LANES]),
-      .o_dma_rsp_valid(rsp_valid[DMA0+:SPAD_DMA_LANES]),
-      .o_dma_rsp      (rsp[DMA0+:SPAD_DMA_LANES]),
-      .i_act_req_valid(valid[ACT0+:SPAD_ACT_LANES]),
-      .i_act_req      (req[ACT0+:SPAD_ACT_LANES]),
-      .o_act_req_ready(ready[ACT0+:SPAD_ACT_LANES]),
-      .o_act_rsp_valid(rsp_valid[ACT0+:SPAD_ACT_LANES]),
-      .o_act_rsp      (rsp[ACT0+:SPAD_ACT_LANES]),
-      .i_wgt_req_valid(valid[WGT0+:SPAD_WGT_LANES]),
-      .i_wgt_req      (req[WGT0+:SPAD_WGT_LANES]),
-      .o_wgt_req_ready(ready[WGT0+:SPAD_WGT_LANES]),
-      .o_wgt_rsp_valid(rsp_valid[WGT0+:SPAD_WGT_LANES]),
-      .o_wgt_rsp      (rsp[WGT0+:SPAD_WGT_LANES]),
-      .i_pwr_req_valid(valid[PWR0+:SPAD_POST_WR_LANES]),
-      .i_pwr_req      (req[PWR0+:SPAD_POST_WR_LANES]),
-      .o_pwr_req_ready(ready[PWR0+:SPAD_POST_WR_LANES]),
-      .i_prd_req_valid(valid[PRD0+:SPAD_POST_RD_LANES]),
-      .i_prd_req      (req[PRD0+:SPAD_POST_RD_LANES]),
-      .o_prd_req_ready(ready[PRD0+:SPAD_POST_RD_LANES]),
-      .o_prd_rsp_valid(rsp_valid[PRD0+:SPAD_POST_RD_LANES]),
-      .o_prd_rsp      (rsp[PRD0+:SPAD_POST_RD_LANES]),
-      .i_dw_req_valid (valid[DW0+:SPAD_DW_LANES]),
-      .i_dw_req       (req[DW0+:SPAD_DW_LANES]),
-      .o_dw_req_ready (ready[DW0+:SPAD_DW_LANES]),
-      .o_dw_rsp_valid (rsp_valid[DW0+:SPAD_DW_LANES]),
-      .o_dw_rsp       (rsp[DW0+:SPAD_DW_LANES]),
-      .o_ecc_event    (ecc_event),
-      .o_ecc_count    (ecc_count)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .o_init_done     (init_done),
+      .i_scrub_interval(scrub_interval),
+      .o_scrub_sweep   (scrub_sweep),
+      .i_dma_req_valid (valid[DMA0+:SPAD_DMA_LANES]),
+      .i_dma_req       (req[DMA0+:SPAD_DMA_LANES]),
+      .o_dma_req_ready (ready[DMA0+:SPAD_DMA_LANES]),
+      .o_dma_rsp_valid (rsp_valid[DMA0+:SPAD_DMA_LANES]),
+      .o_dma_rsp       (rsp[DMA0+:SPAD_DMA_LANES]),
+      .i_act_req_valid (valid[ACT0+:SPAD_ACT_LANES]),
+      .i_act_req       (req[ACT0+:SPAD_ACT_LANES]),
+      .o_act_req_ready (ready[ACT0+:SPAD_ACT_LANES]),
+      .o_act_rsp_valid (rsp_valid[ACT0+:SPAD_ACT_LANES]),
+      .o_act_rsp       (rsp[ACT0+:SPAD_ACT_LANES]),
+      .i_wgt_req_valid (valid[WGT0+:SPAD_WGT_LANES]),
+      .i_wgt_req       (req[WGT0+:SPAD_WGT_LANES]),
+      .o_wgt_req_ready (ready[WGT0+:SPAD_WGT_LANES]),
+      .o_wgt_rsp_valid (rsp_valid[WGT0+:SPAD_WGT_LANES]),
+      .o_wgt_rsp       (rsp[WGT0+:SPAD_WGT_LANES]),
+      .i_pwr_req_valid (valid[PWR0+:SPAD_POST_WR_LANES]),
+      .i_pwr_req       (req[PWR0+:SPAD_POST_WR_LANES]),
+      .o_pwr_req_ready (ready[PWR0+:SPAD_POST_WR_LANES]),
+      .i_prd_req_valid (valid[PRD0+:SPAD_POST_RD_LANES]),
+      .i_prd_req       (req[PRD0+:SPAD_POST_RD_LANES]),
+      .o_prd_req_ready (ready[PRD0+:SPAD_POST_RD_LANES]),
+      .o_prd_rsp_valid (rsp_valid[PRD0+:SPAD_POST_RD_LANES]),
+      .o_prd_rsp       (rsp[PRD0+:SPAD_POST_RD_LANES]),
+      .i_dw_req_valid  (valid[DW0+:SPAD_DW_LANES]),
+      .i_dw_req        (req[DW0+:SPAD_DW_LANES]),
+      .o_dw_req_ready  (ready[DW0+:SPAD_DW_LANES]),
+      .o_dw_rsp_valid  (rsp_valid[DW0+:SPAD_DW_LANES]),
+      .o_dw_rsp        (rsp[DW0+:SPAD_DW_LANES]),
+      .o_ecc_event     (ecc_event),
+      .o_ecc_count     (ecc_count)
   );
 
   // Post write lanes have no response port
   assign rsp_valid[PWR0+:SPAD_POST_WR_LANES] = '0;
   assign rsp[PWR0+:SPAD_POST_WR_LANES]       = '0;
+
+  // Probe the scrub accesses and the bank pipelines
+  // The scrub runs on its own schedule, so the testbench takes the cycle and row of each scrub
+  // grant from the design and applies it to its own model of the words in grant order.
+  logic [15:0]                                 scrub_take;
+  logic [15:0][SPAD_ROW_W-1:0]                 scrub_row;
+  logic [15:0]                                 scrub_asked;
+  logic [15:0][           3:0]                 stage_valid;
+  logic [15:0][           3:0][SPAD_ROW_W-1:0] stage_row;
+
+  assign scrub_take  = u_dut.scrub_grant;
+  assign scrub_row   = u_dut.scrub_row;
+  assign scrub_asked = u_dut.scrub_req;
+
+  for (genvar b = 0; b < 16; b++) begin : g_probe
+    assign stage_valid[b] = {
+      u_dut.g_bank[b].u_bank.s4_valid_r,
+      u_dut.g_bank[b].u_bank.s3_valid_r,
+      u_dut.g_bank[b].u_bank.s2_valid_r,
+      u_dut.g_bank[b].u_bank.s1_valid_r
+    };
+    assign stage_row[b] = {
+      u_dut.g_bank[b].u_bank.s4_row_r,
+      u_dut.g_bank[b].u_bank.s3_row_r,
+      u_dut.g_bank[b].u_bank.s2_row_r,
+      u_dut.g_bank[b].u_bank.s1_req_r.row
+    };
+  end
+
+  // A word is busy while an access granted earlier has yet to read or write it
+  function automatic bit word_busy(input int unsigned word);
+    int unsigned bank;
+    bank = bank_of(word);
+    for (int stage = 0; stage < 4; stage++) begin
+      if (stage_valid[bank][stage] !== 1'b0 && stage_row[bank][stage] == (word >> 4)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Clock and watchdog
   initial begin
@@ -138,17 +185,39 @@ module tb;
   endfunction
 
   // Reference memory
-  logic       [63:0] ref_mem  [WORDS];
-  byte               ref_state[WORDS];
-  expect_t           expect_q [LANES]   [$];
-  ecc_event_t        event_due[longint];
-  ecc_count_t        count_due[longint];
+  logic       [63:0] ref_mem                [WORDS];
+  byte               ref_state              [WORDS];
+  expect_t           expect_q               [LANES]   [$];
+  ecc_event_t        event_due              [longint];
+  ecc_count_t        count_due              [longint];
+
+  // Scrub bookkeeping
+  bit                scrubbed               [WORDS];
+  int                scrubbed_count = 0;
+  longint            scrub_total = 0;
+  longint            scrub_corrected = 0;
+  longint            scrub_poisoned = 0;
+  longint            sweeps_seen = 0;
+  longint            last_sweep_cycle = -1;
+  longint            sweep_cycles           [    $];
+  bit                interval_steady = 1'b0;
+  int                longest_scrub_wait = 0;
+  int                scrub_wait             [   16];
+  int                first_scrub_row        [   16];
+
+  task automatic clear_scrubbed();
+    for (int w = 0; w < WORDS; w++) scrubbed[w] = 1'b0;
+    scrubbed_count = 0;
+  endtask
 
   task automatic clear_reference();
     for (int w = 0; w < WORDS; w++) begin
       ref_mem[w]   = '0;
       ref_state[w] = CLEAN;
     end
+    clear_scrubbed();
+    last_sweep_cycle = -1;
+    interval_steady  = 1'b0;
     for (int lane = 0; lane < LANES; lane++) expect_q[lane].delete();
     event_due.delete();
     count_due.delete();
@@ -312,6 +381,31 @@ module tb;
         end
       end
 
+      // Apply the scrub accesses granted in this cycle
+      for (int bank = 0; bank < 16; bank++) begin
+        if (scrub_take[bank] === 1'b1) begin
+          int unsigned word;
+          word = word_at(bank, scrub_row[bank]);
+          check(!bank_used[bank], $sformatf("scrub and lane in bank %0d in one cycle", bank));
+          check(scrub_row[bank] < SPAD_ROWS, $sformatf("scrub of row %0d", scrub_row[bank]));
+          bank_used[bank] = 1'b1;
+          bank_addr[bank] = word;
+          scrub_total++;
+          if (!scrubbed[word]) scrubbed_count++;
+          scrubbed[word] = 1'b1;
+          if (ref_state[word] == SINGLE) begin
+            scrub_corrected++;
+            count_next.corrected++;
+            if (bank < corr_bank) corr_bank = bank;
+            ref_state[word] = CLEAN;
+          end else if (ref_state[word] == POISONED) begin
+            scrub_poisoned++;
+            count_next.uncorrectable++;
+            if (bank < uncorr_bank) uncorr_bank = bank;
+          end
+        end
+      end
+
       // Take the address of an uncorrectable word, else out of range, else corrected
       event_next.corrected     = corr_bank < 16;
       event_next.uncorrectable = uncorr_bank < 16;
@@ -353,6 +447,65 @@ module tb;
     end
   end
 
+  // Check each sweep for its words and its length, and bound the wait of each scrub access
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (scrub_wait[b]) scrub_wait[b] = 0;
+      foreach (first_scrub_row[b]) first_scrub_row[b] = -1;
+    end else begin
+      for (int bank = 0; bank < 16; bank++) begin
+        if (scrub_take[bank] === 1'b1 && first_scrub_row[bank] < 0) begin
+          first_scrub_row[bank] = scrub_row[bank];
+        end
+        if (scrub_asked[bank] === 1'b1) begin
+          if (scrub_wait[bank] > longest_scrub_wait) longest_scrub_wait = scrub_wait[bank];
+          if (scrub_wait[bank] == SCRUB_WAIT_BOUND + 1) begin
+            check(1'b0, $sformatf("scrub in bank %0d waits past %0d cycles", bank, SCRUB_WAIT_BOUND
+                  ));
+          end
+          scrub_wait[bank] = (scrub_take[bank] === 1'b1) ? 0 : scrub_wait[bank] + 1;
+        end else begin
+          check(scrub_take[bank] !== 1'b1, $sformatf("scrub grant without request, bank %0d", bank
+                ));
+          scrub_wait[bank] = 0;
+        end
+      end
+      if (scrub_sweep === 1'b1) begin
+        check(scrubbed_count == WORDS, $sformatf(
+              "sweep ended with %0d of %0d words scrubbed", scrubbed_count, WORDS));
+        if (last_sweep_cycle >= 0 && interval_steady) begin
+          longint length;
+          longint bound;
+          length = cycle - last_sweep_cycle;
+          bound  = longint'(STEPS) * ((scrub_interval > STEP_BOUND) ? scrub_interval : STEP_BOUND);
+          sweep_cycles.push_back(length);
+          check(length <= bound, $sformatf("sweep took %0d cycles, bound %0d", length, bound));
+          check(length >= longint'(STEPS - 1) * scrub_interval, $sformatf(
+                "sweep took %0d cycles at interval %0d", length, scrub_interval));
+        end
+        sweeps_seen++;
+        last_sweep_cycle = cycle;
+        interval_steady  = 1'b1;
+        clear_scrubbed();
+      end
+    end
+  end
+
+  // Check that the scrub started again at step 0 after a reset
+  task automatic check_restart();
+    foreach (first_scrub_row[b]) begin
+      check(first_scrub_row[b] == 0, $sformatf(
+            "bank %0d scrubbed row %0d first after reset", b, first_scrub_row[b]));
+    end
+  endtask
+
+  // Set the scrub interval, which starts a new sweep length measurement
+  task automatic set_interval(input int unsigned interval);
+    @(negedge clk);
+    scrub_interval  = interval;
+    interval_steady = 1'b0;
+  endtask
+
   // Count same-word meetings by kind: read, full write, partial write
   int meet_count[3][3];
 
@@ -380,14 +533,19 @@ module tb;
   end
 
   // Lane drivers with a request queue each
-  spad_req_t drive_q         [LANES][$];
-  int        gap_percent = 0;
+  spad_req_t   drive_q         [LANES] [$];
+  int          gap_percent = 0;
+  bit          heavy = 1'b0;
+  bit          pause = 1'b0;
+  int unsigned heavy_hot       [    8];
 
   always @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (!rst_n) begin
         valid[lane] <= 1'b0;
       end else if (!valid[lane] || ready[lane]) begin
+        // Keep every lane busy in heavy traffic
+        if (heavy && !pause && drive_q[lane].size() == 0) drive_q[lane].push_back(heavy_req(lane));
         if (drive_q[lane].size() > 0 && ($urandom_range(99) >= gap_percent)) begin
           spad_req_t next;
           next = drive_q[lane].pop_front();
@@ -433,6 +591,21 @@ module tb;
     if (pick < 5) return 8'hFF;
     if (pick == 5) return 8'h00;
     return 8'($urandom);
+  endfunction
+
+  // Request of heavy traffic: hot words, their banks, and any word
+  function automatic spad_req_t heavy_req(input int lane);
+    int unsigned word;
+    int          pick;
+    pick = $urandom_range(99);
+    if (pick < 30) word = heavy_hot[$urandom_range(7)];
+    else if (pick < 60)
+      word = word_at(bank_of(heavy_hot[$urandom_range(7)]), $urandom_range(SPAD_ROWS - 1));
+    else word = $urandom_range(WORDS - 1);
+    if ((lane >= PWR0 && lane < PRD0) || (lane < ACT0 && $urandom_range(1) == 1)) begin
+      return write_req(word, random_data(), random_mask());
+    end
+    return read_req(word);
   endfunction
 
   // Wait until every queue, lane and response has drained
@@ -483,7 +656,12 @@ module tb;
     int unsigned        row;
     int                 first;
     int                 second;
-    row    = word >> 4;
+    row = word >> 4;
+
+    // Flip only while no earlier access is in flight on the word, so that the model and the RAM
+    // see the same order
+    @(negedge clk);
+    while (word_busy(word)) @(negedge clk);
     first  = $urandom_range(71);
     second = (first + 1 + $urandom_range(70)) % 72;
     bits   = 72'(1) << first;
@@ -726,6 +904,221 @@ module tb;
     mean = total / pitches;
   endtask
 
+  // Wait for sweeps to end
+  task automatic wait_sweeps(input int count);
+    longint target;
+    target = sweeps_seen + count;
+    while (sweeps_seen < target) @(posedge clk);
+  endtask
+
+  // Read words back through random read lanes
+  task automatic read_back(input int unsigned words[$]);
+    int read_lanes[$];
+    for (int lane = 0; lane < LANES; lane++) if (lane_reads(lane)) read_lanes.push_back(lane);
+    foreach (words[i])
+      drive_q[read_lanes[$urandom_range(read_lanes.size()-1)]].push_back(read_req(words[i]));
+    drain();
+  endtask
+
+  // Plant flips, let the scrub sweep over them in a quiet scratchpad, then read them back
+  task automatic scrub_clean_sweep(input int singles, input int doubles, input int interval);
+    int unsigned planted          [$];
+    longint      corrected_before;
+    longint      poisoned_before;
+    corrected_before = scrub_corrected;
+    poisoned_before  = scrub_poisoned;
+    for (int i = 0; i < singles + doubles; i++) begin
+      int unsigned word;
+      word = $urandom_range(WORDS - 1);
+      if (ref_state[word] != CLEAN) continue;
+      flip_word(word, (i < singles) ? 1 : 2);
+      planted.push_back(word);
+    end
+    set_interval(interval);
+    wait_sweeps(2);
+    check(sweep_cycles.size() > 0 && sweep_cycles[$] == longint'(STEPS) * interval, $sformatf(
+          "quiet sweep at interval %0d took %0d cycles", interval, sweep_cycles[$]));
+    $display("  %0d words planted, %0d scrub reads corrected, %0d found poison, sweep %0d cycles",
+             planted.size(), scrub_corrected - corrected_before, scrub_poisoned - poisoned_before,
+             sweep_cycles[$]);
+    foreach (planted[i]) begin
+      check(ref_state[planted[i]] != SINGLE, $sformatf("word %0h not scrubbed", planted[i]));
+    end
+
+    // Read them back: a corrected word reads clean, a poisoned one stays poisoned
+    read_back(planted);
+    set_interval(0);
+    repeat (SCRUB_WAIT_BOUND + 8) @(posedge clk);
+  endtask
+
+  // Scrub of one word against every client
+  // Half of the rounds reach the word through the queue of corrected reads and half through the
+  // sweep. Waves of reads and of writes to the word start at random offsets around the scrub request.
+  int scrub_first[6];
+  int lane_first [6];
+
+  function automatic int group_of(input int lane);
+    if (lane < ACT0) return 0;
+    if (lane < WGT0) return 1;
+    if (lane < PWR0) return 2;
+    if (lane < PRD0) return 3;
+    if (lane < DW0) return 4;
+    return 5;
+  endfunction
+
+  task automatic scrub_race(input int rounds);
+    foreach (scrub_first[g]) begin
+      scrub_first[g] = 0;
+      lane_first[g]  = 0;
+    end
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned word;
+      int          bank;
+      int          read_delay;
+      int          write_delay;
+      bit          by_sweep;
+      int          read_lanes  [$];
+      by_sweep = round % 2 == 1;
+      for (int lane = 0; lane < LANES; lane++) if (lane_reads(lane)) read_lanes.push_back(lane);
+
+      if (by_sweep) begin
+        // Pick a word a few steps ahead of the sweep
+        int unsigned now_row;
+        set_interval(6);
+        @(negedge clk);
+        while (scrub_asked === '0) @(negedge clk);
+        now_row = 0;
+        for (int b = 0; b < 16; b++) if (scrub_asked[b]) now_row = scrub_row[b];
+        word = word_at($urandom_range(15), (now_row + 12) % STEPS);
+        flip_word(word, ($urandom_range(3) == 0) ? 2 : 1);
+      end else begin
+        // Queue the word through a corrected read
+        set_interval(100000);
+        word = $urandom_range(WORDS - 1);
+        while (ref_state[word] != CLEAN) word = $urandom_range(WORDS - 1);
+        flip_word(word, 1);
+        drive_q[read_lanes[$urandom_range(read_lanes.size()-1)]].push_back(read_req(word));
+      end
+      bank = bank_of(word);
+
+      // Wait for the scrub request of the word
+      begin
+        int waited = 0;
+        @(negedge clk);
+        while (!(scrub_asked[bank] === 1'b1 && scrub_row[bank] == (word >> 4)) && waited < 400) begin
+          if (by_sweep && scrub_asked[bank] === 1'b1 && scrub_row[bank] == ((word >> 4) + STEPS - 1) % STEPS)
+            break;
+          @(negedge clk);
+          waited++;
+        end
+        check(waited < 400, $sformatf("no scrub request for word %0h", word));
+      end
+
+      read_delay  = $urandom_range(0, 12);
+      write_delay = $urandom_range(0, 30);
+      fork
+        begin
+          repeat (read_delay) @(negedge clk);
+          foreach (read_lanes[i]) begin
+            drive_q[read_lanes[i]].push_back(read_req(word));
+            if ($urandom_range(1) == 1) drive_q[read_lanes[i]].push_back(read_req(word));
+          end
+        end
+        begin
+          repeat (write_delay) @(negedge clk);
+          for (int lane = DMA0; lane < ACT0; lane++) begin
+            drive_q[lane].push_back(write_req(word, random_data(), random_mask()));
+          end
+          for (int lane = PWR0; lane < PRD0; lane++) begin
+            drive_q[lane].push_back(write_req(word, random_data(), random_mask()));
+          end
+        end
+        begin
+          // Count who took the word first around the scrub
+          repeat (120) begin
+            @(negedge clk);
+            for (int lane = 0; lane < LANES; lane++) begin
+              if (valid[lane] && req[lane].addr == word) begin
+                if (scrub_take[bank] === 1'b1 && scrub_row[bank] == (word >> 4)) begin
+                  scrub_first[group_of(lane)]++;
+                end
+                if (ready[lane] && scrub_asked[bank] === 1'b1 && scrub_row[bank] == (word >> 4)) begin
+                  lane_first[group_of(lane)]++;
+                end
+              end
+            end
+          end
+        end
+      join
+      drain();
+      read_back('{word});
+    end
+    set_interval(0);
+    repeat (SCRUB_WAIT_BOUND + 8) @(posedge clk);
+    $display(
+        "  scrub ahead of a waiting lane: DMA %0d, act %0d, wgt %0d, post write %0d, post read %0d, dw %0d",
+        scrub_first[0], scrub_first[1], scrub_first[2], scrub_first[3], scrub_first[4],
+        scrub_first[5]);
+    $display(
+        "  lane ahead of a waiting scrub: DMA %0d, act %0d, wgt %0d, post write %0d, post read %0d, dw %0d",
+        lane_first[0], lane_first[1], lane_first[2], lane_first[3], lane_first[4], lane_first[5]);
+    foreach (scrub_first[g]) begin
+      check(scrub_first[g] > 0, $sformatf("scrub never went ahead of client group %0d", g));
+      check(lane_first[g] > 0, $sformatf("client group %0d never went ahead of the scrub", g));
+    end
+  endtask
+
+  // Full sweeps under heavy traffic on every lane at interval 1, with flips planted in pauses
+  task automatic heavy_sweep(input int sweeps);
+    longint start_sweeps;
+    foreach (heavy_hot[i]) heavy_hot[i] = $urandom_range(WORDS - 1);
+    start_sweeps = sweeps_seen;
+    set_interval(1);
+    heavy = 1'b1;
+    while (sweeps_seen < start_sweeps + sweeps + 1) begin
+      repeat (4000) @(posedge clk);
+      pause = 1'b1;
+      while (valid !== '0) @(posedge clk);
+      for (int i = 0; i < 8; i++) begin
+        int unsigned word;
+        word = ($urandom_range(1) == 1) ? heavy_hot[$urandom_range(7)] : $urandom_range(WORDS - 1);
+        if (ref_state[word] == CLEAN) flip_word(word, ($urandom_range(7) == 0) ? 2 : 1);
+      end
+      pause = 1'b0;
+    end
+    heavy = 1'b0;
+    drain();
+    $display("  sweep under heavy traffic took %0d cycles, bound %0d", sweep_cycles[$],
+             STEPS * STEP_BOUND);
+    set_interval(0);
+    repeat (SCRUB_WAIT_BOUND + 8) @(posedge clk);
+  endtask
+
+  // Stop the scrub with interval 0 in mid-sweep, check that it stays stopped, then resume it
+  task automatic scrub_stop_start();
+    longint stopped_total;
+    longint stopped_sweeps;
+    set_interval(2);
+    repeat ($urandom_range(2000, 9000)) @(posedge clk);
+    set_interval(0);
+    repeat (SCRUB_WAIT_BOUND + 4) @(posedge clk);
+    stopped_total  = scrub_total;
+    stopped_sweeps = sweeps_seen;
+    for (int phase = 0; phase < 3; phase++) begin
+      random_traffic(1000, 8);
+      drain();
+    end
+    repeat (2000) @(posedge clk);
+    check(scrub_total == stopped_total, $sformatf(
+          "%0d scrub accesses at interval 0", scrub_total - stopped_total));
+    check(sweeps_seen == stopped_sweeps, "sweep ended at interval 0");
+    set_interval(2);
+    wait_sweeps(1);
+    $display("  stopped for the traffic phases, then resumed and ended the sweep");
+    set_interval(0);
+    repeat (SCRUB_WAIT_BOUND + 8) @(posedge clk);
+  endtask
+
   // Test sequence
   initial begin
     real worst;
@@ -734,7 +1127,8 @@ module tb;
     int  seed;
     rst_n = 1'b0;
     valid = '0;
-    req   = '0;
+    req = '0;
+    scrub_interval = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
     $display("reset and init sweep");
@@ -773,15 +1167,35 @@ module tb;
       check(middle_counts(kind) > 0, $sformatf("no cycle with 2 to 15 events of kind %0d", kind));
     end
 
-    $display("reset in mid-traffic");
+    $display("scrub off at interval 0 since reset");
+    check(scrub_total == 0 && sweeps_seen == 0, $sformatf(
+          "%0d scrub accesses and %0d sweeps at interval 0", scrub_total, sweeps_seen));
+
+    $display("scrub sweep over planted single and double flips, quiet");
+    scrub_clean_sweep(200, 40, 4);
+
+    $display("scrub racing every client on one word");
+    scrub_race(200);
+
+    $display("scrub stopped in mid-sweep and resumed");
+    scrub_stop_start();
+
+    $display("full sweeps under heavy traffic");
+    heavy_sweep(1);
+
+    $display("reset in mid-traffic and mid-sweep");
     for (int round = 0; round < 3; round++) begin
+      scrub_interval = 2;
       random_traffic(3000, 0);
-      repeat ($urandom_range(50, 200)) @(posedge clk);
+      repeat ($urandom_range(50, 3000)) @(posedge clk);
       reset_and_sweep($urandom_range(1, 5));
       random_traffic(1000, 8);
       drain();
+      check_restart();
     end
     scan_all();
+    set_interval(0);
+    repeat (SCRUB_WAIT_BOUND + 8) @(posedge clk);
 
     $display("feeder read rate, 16 read lanes, pixel pitch 8 to 256 words");
     measure_feed(worst, mean, below_demand);
@@ -790,6 +1204,8 @@ module tb;
 
     $display("%0d reads clean, %0d reads poisoned, %0d accesses, longest wait %0d cycles",
              clean_reads, poison_reads, fires_total, longest_wait);
+    $display("%0d scrub accesses, %0d corrected, %0d poisoned, %0d sweeps, longest scrub wait %0d",
+             scrub_total, scrub_corrected, scrub_poisoned, sweeps_seen, longest_scrub_wait);
     $display("same-word meetings with one taken: read-read %0d, read-write %0d, read-partial %0d",
              meet_count[0][0], meet_count[0][1], meet_count[0][2]);
     $display("  write-write %0d, write-partial %0d, partial-partial %0d", meet_count[1][1],
