@@ -164,6 +164,10 @@ module chw_top
   logic                                                      spad_init_done;
   ecc_event_t                                                ecc_event;
   ecc_count_t                                                ecc_count;
+  // The sweep pulse is for the safety unit's sweep counter and has no reader yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                      scrub_sweep;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [    SPAD_DMA_LANES-1:0]                     dma_req_valid;
   spad_req_t    [    SPAD_DMA_LANES-1:0]                     dma_req;
   logic         [    SPAD_DMA_LANES-1:0]                     dma_req_ready;
@@ -414,7 +418,11 @@ module chw_top
       .o_dw_rsp_valid (dw_rsp_valid),
       .o_dw_rsp       (dw_rsp),
       .o_ecc_event    (ecc_event),
-      .o_ecc_count    (ecc_count)
+      .o_ecc_count    (ecc_count),
+
+      // Scrub at the reset value of SCRUB_INTERVAL until the safety unit drives it
+      .i_scrub_interval(32'h400),
+      .o_scrub_sweep   (scrub_sweep)
   );
 
   // Depthwise lanes stay idle until the engine is present
