@@ -48,9 +48,37 @@ The word address ``addr`` is a 17-bit word index (byte address bits 19:3). Bank 
 
 A write with ``mask`` = 0xFF stores the word. A write with another non-zero mask is a read-modify-write that holds its bank from the read to the write. Where that read finds an uncorrectable word, the merged word is stored with the check bits of the merged data XORed with a fixed double-error syndrome, so that it keeps reading as uncorrectable. A read returns corrected data, ``parity`` (bit i is the even parity of byte i of the returned data) and ``poison`` for an uncorrectable word.
 
-Each bank serves one access per cycle, granted round robin among the requesting lanes. No lane accepts a request before the init sweep has ended.
+Each bank serves one access per cycle, granted round robin among the requesting lanes, with the scrub below every lane. No lane accepts a request before the init sweep has ended.
 
 ``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access in any bank, with one word address: the lowest bank's uncorrectable word, else the lowest out-of-range access, else the lowest corrected word. ``o_ecc_count`` carries, in the same cycle, the number of banks that found a corrected and an uncorrectable word, which the control interface adds to its counters.
+
+Scrub engine
+~~~~~~~~~~~~
+
+``chw_spad_scrub`` drives the lowest-priority scrub port of every bank arbiter. The scratchpad takes its schedule on two ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_scrub_interval``
+     - in, 32 bits
+     - Cycles between the starts of two scrub steps, 0 stops the scrub
+   * - ``o_scrub_sweep``
+     - out
+     - One-cycle pulse when the last step of a sweep has ended
+
+A step scrubs one row in each of the 16 banks. One step timer and one row counter serve all banks, and each bank keeps a pending bit for the current step. The timer restarts at each step start, and the next step starts when the timer has reached the interval and every pending bit is clear. The row counter starts at row 0 after reset and wraps after row 6,143, where ``o_scrub_sweep`` pulses as the last pending bit clears. Scrubbing starts once the init sweep has ended.
+
+Each bank has one scrub request register with its row. When the request is free, the bank takes the head of its queue of corrected-read rows, or the pending step, or nothing. After a queued row it takes the pending step next, so a step waits behind at most one queued word. The bank reports every corrected lane read (not partial writes or scrubs) five cycles after its grant, and the engine appends the row unless it is already in the queue or in the request register. A row that arrives at a full queue is dropped.
+
+A scrub grant enters the bank as a partial write with an empty byte mask, so it is a locked read-modify-write that holds the bank for the three cycles from its read to its write slot. The bank writes the word back only when the decoder found an error, with a fresh code for a corrected word and the poison encoding for an uncorrectable one. Its event reaches ``o_ecc_event`` and ``o_ecc_count`` like that of a lane read, but it has no response.
+
+A request waits while lanes request its bank. After 16 cycles of waiting the engine raises the bank's urgent bit, and the scratchpad masks every lane request to that bank until the scrub is granted. The bank is then free within the three cycles of a partial write already holding it, so a scrub request waits at most 19 cycles. A new request is presented two cycles after the previous grant, and a step can wait behind one queued word, so every bank ends a step within 42 cycles of its start. These figures and the interval rule are those of the interface specification's "Scrub" section.
+
+A reset clears the timer, the pending bits, the queues and the requests, and sets the row counter back, so the next sweep starts at row 0 after the init sweep. A sweep cut by a reset gives no pulse.
 
 Command processor and DMA
 -------------------------
