@@ -26,7 +26,7 @@ The architecture was reviewed before design and once more during it, by reviewer
      - A scrub write-back can overwrite newer data, and a partial write can hide a double-bit error under a fresh code.
      - high
      - Locked read-modify-write and read-correct-write. A merged word over an uncorrectable read is stored with a double-error syndrome folded into its check bits.
-     - ``unit/spad``
+     - ``unit/spad`` (scrub racing every client on one word, double flip then partial write then read, double-bit words found by the scrub)
    * - R4
      - Depthwise TRIPLE has no lane assignment, and a mid-layer alert cannot fit 16 channels in three copies.
      - medium

@@ -158,7 +158,7 @@ The covergroups are in class ``chw_cov``.
 Known limits
 ------------
 
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine, scrub and self-test have no test yet.
+The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine and self-test have no test yet. The scrub is tested in the scratchpad unit testbench only.
 
 The fault tests flip the operand hops, product and accumulator only. The operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is approximate. Operands reach PE (i, j) floor(i/2) + floor(j/2) cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design. In the runs so far some flips counted as outside were still detected, so the count is a hint only.
 
@@ -186,8 +186,6 @@ These cases come from the design review and wait for their units.
      - A depthwise layer escalated from PERF to TRIPLE and from DUAL to TRIPLE in mid-layer, with lanes m, m+8 and m+16 in TRIPLE and a restart pixel for each pending 8-channel group; results against ``ConvInteger`` with one group per channel
    * - Self-test
      - One pass of every sub-pass within 4,096 cycles, the signature compared with the reference model's constant, and stuck-at coverage of the PE and voter netlists of at least 95%
-   * - Scrub engine
-     - A scrub correction racing every client on one word, and a double-bit word found by the scrub keeping its poison
    * - Netlist check
      - ``syn/check_copies.py`` on the routed netlist, as it runs on the synthesized one in ``make synth``
 
