@@ -990,6 +990,9 @@ module tb;
         now_row = 0;
         for (int b = 0; b < 16; b++) if (scrub_asked[b]) now_row = scrub_row[b];
         word = word_at($urandom_range(15), (now_row + 12) % STEPS);
+        for (int tries = 0; tries < 256 && ref_state[word] != CLEAN; tries++) begin
+          word = word_at($urandom_range(15), (now_row + 12 + tries / 16) % STEPS);
+        end
         flip_word(word, ($urandom_range(3) == 0) ? 2 : 1);
       end else begin
         // Queue the word through a corrected read
