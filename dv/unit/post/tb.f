@@ -1,6 +1,9 @@
 rtl/pkg/chw_pkg.sv
 rtl/common/chw_fifo.sv
 rtl/common/chw_ram_1r1w.sv
+dv/models/fakeregfile_32x46.sv
+dv/models/fakeregfile_64x64.sv
+dv/models/fakeregfile_128x64.sv
 rtl/post/chw_post_mulseq.sv
 rtl/post/chw_post_lane.sv
 rtl/post/chw_post_pool.sv
