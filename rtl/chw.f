@@ -38,6 +38,7 @@ rtl/compute/chw_array.sv
 rtl/compute/chw_drain_pkg.sv
 rtl/compute/chw_drain_fill.sv
 rtl/compute/chw_drain_hold.sv
+rtl/compute/chw_drain_vote.sv
 rtl/compute/chw_drain_out.sv
 rtl/compute/chw_drain.sv
 rtl/post/chw_post_mulseq.sv

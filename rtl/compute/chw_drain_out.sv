@@ -147,7 +147,23 @@ module chw_drain_out
   assign o_ecc_corrected     = corrected_r;
   assign o_ecc_uncorrectable = uncorrectable_r;
 
-  // Select copies by mode and vote in TRIPLE
+  // Vote the three copies of each TRIPLE channel
+  logic [GROUPS-1:0][ACC_W-1:0] vote;
+
+  for (genvar m = 0; m < GROUPS; m++) begin : g_vote
+    if (ENABLE_TRIPLE) begin : g_voter
+      chw_drain_vote u_vote (
+          .i_copy_a(dec_data_r[2*m][0]),
+          .i_copy_b(dec_data_r[2*m][1]),
+          .i_copy_c(dec_data_r[2*m+1][0]),
+          .o_vote  (vote[m])
+      );
+    end else begin : g_no_voter
+      assign vote[m] = '0;
+    end
+  end
+
+  // Select copies by mode
   always_comb begin
     pick = '0;
     for (int m = 0; m < N; m++) begin
@@ -155,9 +171,7 @@ module chw_drain_out
         pick[m] = dec_data_r[m][dec_pixel_r[0]];
       end else if (m < GROUPS) begin
         if (ENABLE_TRIPLE && dec_mode_r == MODE_TRIPLE) begin
-          pick[m] = (dec_data_r[2*m][0] & dec_data_r[2*m][1])
-                  | (dec_data_r[2*m][0] & dec_data_r[2*m+1][0])
-                  | (dec_data_r[2*m][1] & dec_data_r[2*m+1][0]);
+          pick[m] = vote[m];
         end else begin
           pick[m] = dec_data_r[2*m][dec_pixel_r[0]];
         end

@@ -9,6 +9,7 @@ dv/models/fakeregfile_128x64.sv
 rtl/compute/chw_drain_pkg.sv
 rtl/compute/chw_drain_fill.sv
 rtl/compute/chw_drain_hold.sv
+rtl/compute/chw_drain_vote.sv
 rtl/compute/chw_drain_out.sv
 rtl/compute/chw_drain.sv
 rtl/common/chw_keep_reg.sv
