@@ -602,6 +602,8 @@ A DUAL tile whose copies differ, a TRIPLE tile whose three copies all differ, an
 
 A TRIPLE output where one copy differs is corrected by the vote, counted in ``CNT_VOTE_CORR`` and reported on ``o_err_correctable``, and the tile is written.
 
+Only the outputs that a tile writes take part in the compare and the vote. These are its pixels below the tile's pixel count and its channels below the tile's channel count. The last tile of a band can have fewer pixels than the mode's tile height, and the last band of a layer fewer channels than its width. The copies of the outputs beyond these counts are computed as well, but a difference between them is not a mismatch, causes no replay and no fault record, and is not counted in ``CNT_VOTE_CORR`` or ``CNT_MISMATCH``. The row and column of a fault record therefore always name an output of the tile.
+
 Where requests meet
 -------------------
 

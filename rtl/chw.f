@@ -37,6 +37,7 @@ rtl/compute/chw_pe.sv
 rtl/compute/chw_array.sv
 rtl/compute/chw_drain_pkg.sv
 rtl/compute/chw_drain_fill.sv
+rtl/compute/chw_drain_judge.sv
 rtl/compute/chw_drain_hold.sv
 rtl/compute/chw_drain_vote.sv
 rtl/compute/chw_drain_out.sv

@@ -57,7 +57,7 @@ module chw_drain
   tile_tag_t    [  HOLD_SLOTS-1:0]                           tag_r;
   logic         [  HOLD_SLOTS-1:0]                           started_r;
   logic         [  HOLD_SLOTS-1:0]                           filled_r;
-  tile_check_t  [  HOLD_SLOTS-1:0]                           check_r;
+  tile_flags_t  [  HOLD_SLOTS-1:0]                           flags_r;
   slot_state_e  [  HOLD_SLOTS-1:0]                           state_r;
   logic         [  HOLD_SLOTS-1:0]                           discard_r;
   logic         [  HOLD_SLOTS-1:0]                           read_done_r;
@@ -83,7 +83,7 @@ module chw_drain
   logic         [         ROW_W:0]                           rows_count_r;
   logic                                                      filled;
   logic         [      SLOT_W-1:0]                           filled_slot;
-  tile_check_t                                               filled_check;
+  tile_flags_t                                               filled_flags;
 
   // Read side
   logic                                                      rd_en;
@@ -107,7 +107,11 @@ module chw_drain
   logic         [       SEQ_W-1:0]                           head_seq;
   logic         [             5:0]                           head_pixels;
   logic                                                      head_parity;
-  tile_check_t                                               head_check;
+  logic                                                      judge_start;
+  logic                                                      judge_clear;
+  logic                                                      judge_busy;
+  logic                                                      judged;
+  logic         [ CORRECTED_W-1:0]                           head_corrected;
   logic                                                      head_ready;
   logic                                                      head_older;
   logic                                                      head_redundant;
@@ -188,7 +192,7 @@ module chw_drain
       .o_rows_count (rows_count),
       .o_filled     (filled),
       .o_filled_slot(filled_slot),
-      .o_check      (filled_check)
+      .o_flags      (filled_flags)
   );
 
   // Hold buffer
@@ -196,6 +200,7 @@ module chw_drain
       .N(N)
   ) u_hold (
       .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_wr_en           (wr_en),
       .i_wr_addr         (wr_addr),
       .i_wr_data         (wr_data),
@@ -258,12 +263,36 @@ module chw_drain
   assign head_seq = tag_r[decide_ptr_r].seq;
   assign head_pixels = tag_r[decide_ptr_r].pixels;
   assign head_parity = tag_r[decide_ptr_r].parity_error;
-  assign head_check = check_r[decide_ptr_r];
   assign head_ready = has_tag_r[decide_ptr_r] && (state_r[decide_ptr_r] == SLOT_OPEN);
   assign head_older     = rewound_r && head_epoch != epoch_r
                        && (head_epoch - epoch_r) >= EPOCH_W'(1 << (EPOCH_W - 1));
   assign head_redundant = (head_mode != MODE_PERF);
-  assign head_miss      = (ENABLE_TRIPLE && head_mode == MODE_TRIPLE) ? head_check.triple : head_check.dual;
+
+  // Judge the used outputs of a redundant head tile once its tag and all its flags are in
+  // Outputs at or beyond the tag's pixel and channel counts take no part, so an upset there
+  // causes no replay and no count. The tag can arrive after the results, so the mask is applied
+  // here and not while the rows drain.
+  assign judge_start = head_ready && head_redundant && filled_r[decide_ptr_r] && !head_parity
+                    && !aborting && !discard_r[decide_ptr_r] && !head_older && !judge_busy
+                    && !judged;
+  assign judge_clear = decide || aborting || sweep_r;
+
+  chw_drain_judge #(
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+  ) u_judge (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (judge_start),
+      .i_clear    (judge_clear),
+      .i_mode     (head_mode),
+      .i_pixels   (head_pixels),
+      .i_channels (tag_r[decide_ptr_r].channels),
+      .i_flags    (flags_r[decide_ptr_r]),
+      .o_busy     (judge_busy),
+      .o_valid    (judged),
+      .o_miss     (head_miss),
+      .o_corrected(head_corrected)
+  );
 
   always_comb begin
     decide   = 1'b0;
@@ -280,7 +309,7 @@ module chw_drain
       end else if (!head_redundant) begin
         decide = 1'b1;
         commit = 1'b1;
-      end else if (filled_r[decide_ptr_r]) begin
+      end else if (judged) begin
         decide   = 1'b1;
         mismatch = head_miss.found;
         commit   = !head_miss.found;
@@ -479,7 +508,7 @@ module chw_drain
       tag_r[tag_ptr_r] <= i_tag;
     end
     if (filled) begin
-      check_r[filled_slot] <= filled_check;
+      flags_r[filled_slot] <= filled_flags;
     end
   end
 
@@ -546,7 +575,7 @@ module chw_drain
       escalate_mode_r <= escalate_mode;
       uncorrectable_r <= uncorrectable;
       vote_corrected_r <= (commit && ENABLE_TRIPLE && head_mode == MODE_TRIPLE)
-                          ? head_check.corrected : '0;
+                          ? head_corrected : '0;
       fault_valid_r <= mismatch;
       idle_r <= !(|occupied) && out_empty && !start && !aborting && !sweep_r;
     end
@@ -576,7 +605,7 @@ module chw_drain
       hold_uncorrectable_r <= '0;
     end else begin
       if (commit && ENABLE_TRIPLE && head_mode == MODE_TRIPLE) begin
-        votes_corrected_r <= count_up(votes_corrected_r, ECC_COUNT_W'(head_check.corrected));
+        votes_corrected_r <= count_up(votes_corrected_r, ECC_COUNT_W'(head_corrected));
       end
       if (ecc_corrected) begin
         hold_corrected_r <= count_up(hold_corrected_r, ECC_COUNT_W'(1));

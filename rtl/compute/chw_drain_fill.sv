@@ -30,10 +30,10 @@ module chw_drain_fill
     output logic [SLOT_W-1:0] o_rows_slot,
     output logic [   ROW_W:0] o_rows_count,
 
-    // Tile fully drained and checked
+    // Tile fully drained, with its compare flags
     output logic                     o_filled,
     output logic        [SLOT_W-1:0] o_filled_slot,
-    output tile_check_t              o_check
+    output tile_flags_t              o_flags
 );
 
   localparam int FLAG_W = 4;
@@ -41,7 +41,6 @@ module chw_drain_fill
   localparam int FLAG_DUAL_ODD = 1;
   localparam int FLAG_TRIPLE_MISS = 2;
   localparam int FLAG_TRIPLE_FIX = 3;
-  localparam int COUNT_W = $clog2(GROUPS + 1);
 
   // Input registers
   logic        [     N-1:0][CHAIN_PAR-1:0]            lane_valid_r;
@@ -67,15 +66,9 @@ module chw_drain_fill
   logic        [ ROW_W-1:0]                           aligned_row_r;
   logic        [SLOT_W-1:0]                           aligned_slot_r;
 
-  // Row summary
-  logic                                               sum_valid_r;
-  logic        [ ROW_W-1:0]                           sum_row_r;
-  logic        [SLOT_W-1:0]                           sum_slot_r;
-  logic        [FLAG_W-1:0]                           sum_any_r;
-  logic        [FLAG_W-1:0][          4:0]            sum_first_r;
-  logic        [FLAG_W-1:0][  COUNT_W-1:0]            sum_count_r;
-  tile_check_t                                        check_r;
-  tile_check_t                                        check_nxt;
+  // Tile flags
+  tile_flags_t                                        flags_r;
+  tile_flags_t                                        flags_nxt;
   logic                                               filled_r;
   logic        [SLOT_W-1:0]                           filled_slot_r;
 
@@ -83,32 +76,6 @@ module chw_drain_fill
   function automatic logic same(input logic valid_a, input logic [ACC_W-1:0] data_a,
                                 input logic valid_b, input logic [ACC_W-1:0] data_b);
     return (valid_a == valid_b) && (!valid_a || (data_a == data_b));
-  endfunction
-
-  // Return the lowest set bit position of a flag vector
-  function automatic logic [4:0] first_set(input logic [GROUPS-1:0] vec);
-    logic [4:0] idx;
-    idx = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (vec[g]) begin
-        idx = 5'(g);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Record the first mismatch of a tile and count the rest of its row
-  function automatic miss_t take_miss(input miss_t prev, input logic any, input logic [4:0] row,
-                                      input logic [4:0] col, input logic [COUNT_W-1:0] count);
-    miss_t next;
-    next = prev;
-    if (!prev.found && any) begin
-      next.found = 1'b1;
-      next.row   = row;
-      next.col   = col;
-      next.extra = (int'(count) - 1 > EXTRA_MAX) ? 6'(EXTRA_MAX) : 6'(int'(count) - 1);
-    end
-    return next;
   endfunction
 
   // Capture the drain lanes
@@ -260,61 +227,30 @@ module chw_drain_fill
   assign o_rows_slot  = aligned_slot_r;
   assign o_rows_count = {1'b0, aligned_row_r} + 1'b1;
 
-  // Find the first mismatch and count mismatches in the row step
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sum_valid_r <= 1'b0;
-    end else begin
-      sum_valid_r <= aligned_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    sum_row_r  <= aligned_row_r;
-    sum_slot_r <= aligned_slot_r;
-    for (int f = 0; f < FLAG_W; f++) begin
-      logic [GROUPS-1:0] vec;
-      for (int g = 0; g < GROUPS; g++) begin
-        vec[g] = flags_aligned[g][f];
-      end
-      sum_any_r[f]   <= |vec;
-      sum_first_r[f] <= first_set(vec);
-      sum_count_r[f] <= COUNT_W'($countones(vec));
-    end
-  end
-
-  // Fold the row step into the tile record
+  // Keep the lowest mismatching row of each channel and every corrected vote
   always_comb begin
-    tile_check_t base;
-    base = (sum_row_r == '0) ? '0 : check_r;
-    check_nxt = base;
-    check_nxt.dual = take_miss(
-      base.dual,
-      sum_any_r[FLAG_DUAL_EVEN],
-      5'(2 * int'(sum_row_r)),
-      sum_first_r[FLAG_DUAL_EVEN],
-      sum_count_r[FLAG_DUAL_EVEN]
-    );
-    check_nxt.dual = take_miss(
-      check_nxt.dual,
-      sum_any_r[FLAG_DUAL_ODD],
-      5'(2 * int'(sum_row_r) + 1),
-      sum_first_r[FLAG_DUAL_ODD],
-      sum_count_r[FLAG_DUAL_ODD]
-    );
-    check_nxt.triple = take_miss(
-      base.triple,
-      sum_any_r[FLAG_TRIPLE_MISS],
-      5'(sum_row_r),
-      sum_first_r[FLAG_TRIPLE_MISS],
-      sum_count_r[FLAG_TRIPLE_MISS]
-    );
-    check_nxt.corrected = base.corrected + CORRECTED_W'(sum_count_r[FLAG_TRIPLE_FIX]);
+    tile_flags_t base;
+    base = (aligned_row_r == '0) ? '0 : flags_r;
+    flags_nxt = base;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (!base.dual_found[g] && flags_aligned[g][FLAG_DUAL_EVEN]) begin
+        flags_nxt.dual_found[g] = 1'b1;
+        flags_nxt.dual_row[g]   = DUAL_ROW_W'(2 * int'(aligned_row_r));
+      end else if (!base.dual_found[g] && flags_aligned[g][FLAG_DUAL_ODD]) begin
+        flags_nxt.dual_found[g] = 1'b1;
+        flags_nxt.dual_row[g]   = DUAL_ROW_W'(2 * int'(aligned_row_r) + 1);
+      end
+      if (!base.triple_found[g] && flags_aligned[g][FLAG_TRIPLE_MISS]) begin
+        flags_nxt.triple_found[g] = 1'b1;
+        flags_nxt.triple_row[g]   = TRIPLE_ROW_W'(int'(aligned_row_r));
+      end
+      flags_nxt.fixed[aligned_row_r][g] = flags_aligned[g][FLAG_TRIPLE_FIX];
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (sum_valid_r) begin
-      check_r <= check_nxt;
+    if (aligned_r) begin
+      flags_r <= flags_nxt;
     end
   end
 
@@ -322,17 +258,17 @@ module chw_drain_fill
     if (!i_rst_n) begin
       filled_r <= 1'b0;
     end else begin
-      filled_r <= sum_valid_r && (sum_row_r == ROW_W'(GROUPS - 1));
+      filled_r <= aligned_r && (aligned_row_r == ROW_W'(GROUPS - 1));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    filled_slot_r <= sum_slot_r;
+    filled_slot_r <= aligned_slot_r;
   end
 
   assign o_filled      = filled_r;
   assign o_filled_slot = filled_slot_r;
-  assign o_check       = check_r;
+  assign o_flags       = flags_r;
 
 `ifndef SYNTHESIS
   a_even_dim :

@@ -16,12 +16,20 @@ package chw_drain_pkg;
     logic [5:0] extra;
   } miss_t;
 
-  // Check results of one drained tile, for both redundant groupings
+  // Compare flags of one drained tile, kept per channel until its tag is known
+  // A channel keeps the lowest row of its mismatches, which is enough to find the first mismatch
+  // of the tile and to count the rest of that row below any pixel count.
+  localparam int FLAG_CH = ARRAY_DIM / 2;
+  localparam int DUAL_ROW_W = $clog2(ARRAY_DIM);
+  localparam int TRIPLE_ROW_W = $clog2(FLAG_CH);
+
   typedef struct packed {
-    miss_t                  dual;
-    miss_t                  triple;
-    logic [CORRECTED_W-1:0] corrected;
-  } tile_check_t;
+    logic [FLAG_CH-1:0]                   dual_found;
+    logic [FLAG_CH-1:0][DUAL_ROW_W-1:0]   dual_row;
+    logic [FLAG_CH-1:0]                   triple_found;
+    logic [FLAG_CH-1:0][TRIPLE_ROW_W-1:0] triple_row;
+    logic [FLAG_CH-1:0][FLAG_CH-1:0]      fixed;
+  } tile_flags_t;
 
   // Slot progress
   typedef enum logic [1:0] {

@@ -8,6 +8,7 @@ dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_128x64.sv
 rtl/compute/chw_drain_pkg.sv
 rtl/compute/chw_drain_fill.sv
+rtl/compute/chw_drain_judge.sv
 rtl/compute/chw_drain_hold.sv
 rtl/compute/chw_drain_vote.sv
 rtl/compute/chw_drain_out.sv

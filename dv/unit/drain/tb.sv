@@ -147,6 +147,8 @@ module tb;
   bit                        trk_left             [4];
   int                        trk_count;
   bit                        allow_uncorrectable;
+  bit                        unused_only;
+  int                        unused_hits;
   int                        expect_replays;
   int                        expect_escalations;
   int                        expect_uncorrectable;
@@ -188,6 +190,34 @@ module tb;
       $error("check failed at cycle %0d: %s", cycle, what);
     end
   endfunction
+
+  // Flip a stored bit of lane (0, 0) or of lane (N - 1, 1)
+  // Lane (0, 0) is the lowest word of the first hold buffer RAM and lane (N - 1, 1) the highest
+  // word of the last one. In the macro build at N=32 they sit in the first and the fifth macro.
+  localparam int CODE_W = 39;
+  localparam int LAST_WORD = 7;
+  localparam int MACRO_W = 64;
+  localparam int LAST_MACRO = LAST_WORD * CODE_W / MACRO_W;
+
+  task automatic flip_hold_bit(input int addr, input bit last_lane, input int bit_index);
+`ifdef CHW_ASAP7_MACROS
+    if (N != 32) begin
+      $fatal(1, "the macro build of this testbench flips hold buffer bits only at N=32");
+    end
+    if (last_lane) begin
+      dut.u_hold.g_bank[N/4-1].u_ram.g_macro.g_row[0].g_col[LAST_MACRO].g_64x64.u_macro.mem_r[addr][
+        LAST_WORD*CODE_W-LAST_MACRO*MACRO_W+bit_index] ^= 1'b1;
+    end else begin
+      dut.u_hold.g_bank[0].u_ram.g_macro.g_row[0].g_col[0].g_64x64.u_macro.mem_r[addr][bit_index] ^= 1'b1;
+    end
+`else
+    if (last_lane) begin
+      dut.u_hold.g_bank[N/4-1].u_ram.g_behavioural.mem_r[addr][LAST_WORD*CODE_W+bit_index] ^= 1'b1;
+    end else begin
+      dut.u_hold.g_bank[0].u_ram.g_behavioural.mem_r[addr][bit_index] ^= 1'b1;
+    end
+`endif
+  endtask
 
   // Random nonzero 32-bit mask
   function automatic logic [ACC_W-1:0] flip_mask();
@@ -298,7 +328,7 @@ module tb;
     a.miss_extra       = 0;
 
     // Lay the outputs onto PEs by mode
-    rows_off           = ($urandom_range(0, 1) == 0);
+    rows_off           = !unused_only && ($urandom_range(0, 1) == 0);
     for (int i = 0; i < N; i++) begin
       for (int j = 0; j < N; j++) begin
         int r;
@@ -329,7 +359,19 @@ module tb;
         bit drop_valid;
         r = $urandom_range(0, ((p.mode == MODE_TRIPLE) ? G : N) - 1);
         c = $urandom_range(0, G - 1);
-        if (rows_off && r >= p.pixels) begin
+        if (unused_only) begin
+          // Move the fault onto an output beyond the pixel or channel count
+          if (p.pixels < ((p.mode == MODE_TRIPLE) ? G : N) && (p.channels == G || $urandom_range(
+                  0, 1
+              ) == 0)) begin
+            r = $urandom_range(p.pixels, ((p.mode == MODE_TRIPLE) ? G : N) - 1);
+          end else if (p.channels < G) begin
+            c = $urandom_range(p.channels, G - 1);
+          end else begin
+            continue;
+          end
+          unused_hits++;
+        end else if (rows_off && r >= p.pixels) begin
           r = $urandom_range(0, p.pixels - 1);
         end
         if (p.mode == MODE_DUAL) begin
@@ -417,8 +459,9 @@ module tb;
       model_epoch  = a.tag.epoch;
       model_window = 1'b0;
       found        = 1'b0;
-      miss_rows    = (p.mode == MODE_TRIPLE) ? G : N;
-      miss_cols    = G;
+      // Only outputs below the tile's pixel and channel counts are compared
+      miss_rows    = p.pixels;
+      miss_cols    = p.channels;
       for (int r = 0; r < miss_rows && !found; r++) begin
         int count;
         count = 0;
@@ -491,8 +534,8 @@ module tb;
       end
     end
     if (a.outcome == OUT_COMMIT && p.mode == MODE_TRIPLE) begin
-      for (int r = 0; r < G; r++) begin
-        for (int c = 0; c < G; c++) begin
+      for (int r = 0; r < p.pixels; r++) begin
+        for (int c = 0; c < p.channels; c++) begin
           a.corrected += triple_fix[r][c];
         end
       end
@@ -951,6 +994,8 @@ module tb;
     trk_valid           = 1'b0;
     trk_count           = 0;
     allow_uncorrectable = 1'b0;
+    unused_only         = 1'b0;
+    unused_hits         = 0;
     seq_epoch           = '0;
     model_epoch         = '0;
     issue_enable        = 1'b0;
@@ -998,9 +1043,29 @@ module tb;
       run_layer($sformatf("faults, backpressure %0d", rm));
     end
 
+    // Faults only on outputs beyond the pixel or channel count, which must neither replay nor count
+    fault_rate  = 100;
+    parity_rate = 0;
+    glitch_rate = 0;
+    unused_only = 1'b1;
+    unused_hits = 0;
+    ready_mode  = 1;
+    new_layer(30, -1);
+    run_layer("faults on unused outputs");
+    check(unused_hits > 0 && seen_replays == 0 && seen_uncorrectable == 0, $sformatf(
+          "unused outputs: %0d faults placed, %0d replays, %0d uncorrectable",
+          unused_hits,
+          seen_replays,
+          seen_uncorrectable
+          ));
+    unused_only = 1'b0;
+    fault_rate  = 40;
+    parity_rate = 8;
+    glitch_rate = 20;
+
     // Epoch bumps without rewind while faults replay tiles
-    bump_rate  = 10;
-    ready_mode = 1;
+    bump_rate   = 10;
+    ready_mode  = 1;
     new_layer(40, -1);
     run_layer("epoch bumps");
     bump_rate = 0;
@@ -1105,8 +1170,8 @@ module tb;
         int bit_last;
         bit_first = $urandom_range(0, 38);
         bit_last  = $urandom_range(0, 38);
-        dut.u_hold.g_col[0].g_par[0].u_ram.mem_r[(slot<<$clog2(G))+k][bit_first] ^= 1'b1;
-        dut.u_hold.g_col[N-1].g_par[1].u_ram.mem_r[(slot<<$clog2(G))+k][bit_last] ^= 1'b1;
+        flip_hold_bit((slot << $clog2(G)) + k, 1'b0, bit_first);
+        flip_hold_bit((slot << $clog2(G)) + k, 1'b1, bit_last);
       end
       count_start = dut.hold_corrected_r;
       ready_mode  = 0;
