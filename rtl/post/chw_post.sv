@@ -590,6 +590,7 @@ module chw_post
   logic               line_write;
   logic [N-1:0][15:0] line_rows;
   logic [N-1:0][15:0] line_update;
+  logic [N-1:0][15:0] line_mask;
   assign line_read  = adv && valid_r[READ_STAGE] && pool_en_r;
   assign line_write = adv && valid_r[WRITE_STAGE] && pool_en_r;
 
@@ -626,20 +627,34 @@ module chw_post
         .o_value  (results[p])
     );
 
-    // Line buffer lane of two rows per column, written only for the band's lanes so that a
-    // band split later into sub-bands keeps the state of the other lanes
+    assign line_mask[p] = {16{mask_r[WRITE_STAGE][p]}};
+  end
+
+  // Line buffer of two rows per column, one RAM per quarter of the lanes
+  // Only the band's lanes are written, so that a band split later into sub-bands keeps the
+  // state of the other lanes. Sub-bands start on quarter boundaries, and the last pixel of one
+  // sub-band can write the column that the first pixel of the next reads in the same cycle. Each
+  // quarter is therefore read and written only for its own lanes, so that the read never meets
+  // the write of the same word.
+  for (genvar q = 0; q < ROT_STEPS; q++) begin : g_line
+    logic write_quarter;
+    logic read_quarter;
+
+    assign write_quarter = line_write && (|mask_r[WRITE_STAGE][q*ROT_STEP+:ROT_STEP]);
+    assign read_quarter  = line_read && (|mask_r[READ_STAGE][q*ROT_STEP+:ROT_STEP]);
+
     chw_ram_1r1w #(
-        .WIDTH(16),
+        .WIDTH(ROT_STEP * 16),
         .DEPTH(MAX_COLS)
     ) u_line (
         .i_clk  (i_clk),
-        .i_we   (line_write && mask_r[WRITE_STAGE][p]),
+        .i_we   (write_quarter),
         .i_waddr(col_r[WRITE_STAGE]),
-        .i_wmask('1),
-        .i_wdata(line_update[p]),
-        .i_re   (line_read),
+        .i_wmask(line_mask[q*ROT_STEP+:ROT_STEP]),
+        .i_wdata(line_update[q*ROT_STEP+:ROT_STEP]),
+        .i_re   (read_quarter),
         .i_raddr(col_r[READ_STAGE]),
-        .o_rdata(line_rows[p])
+        .o_rdata(line_rows[q*ROT_STEP+:ROT_STEP])
     );
   end
 
