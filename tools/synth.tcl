@@ -10,7 +10,10 @@ set libs [list \
   $libdir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $libdir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  $libdir/fakeram7_2048x39.lib]
+  $libdir/fakeram7_2048x39.lib \
+  $libdir/fakeregfile_64x64.lib \
+  $libdir/fakeregfile_128x64.lib \
+  $libdir/fakeregfile_32x46.lib]
 
 # Read the file list, following nested lists and parameters
 proc read_list {path sources_var params_var} {
