@@ -17,6 +17,13 @@ Features not built yet
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
 * Stuck-at coverage of the self-test, which needs the safety unit.
 
+Waived mutants
+--------------
+
+``make mutants`` reads the entries below and reports these mutants as waived instead of failing on them. At most two may be listed.
+
+* ``mutant 32``: the mutated loop over the banks runs one step past the last bank, where every read and write falls outside its array and is dropped, so the logic does not change. eqy proves the mutant equal to the design with ``dv/mutants/m32.eqy``.
+
 Missed targets
 --------------
 
