@@ -66,7 +66,7 @@ The architecture was reviewed before design and once more during it, by reviewer
      - Chain lanes that carry the same byte have identical inputs, so synthesis merges their registers and one flip corrupts two copies of a TRIPLE output.
      - high
      - Every chain lane, skew stage and PE operand hop register is a ``chw_keep_reg`` instance that synthesis must keep.
-     - Netlist check not built yet
+     - ``make synth`` (``syn/check_copies.py`` on the synthesized netlist)
    * - R12
      - Tiles discarded after a mismatch never return their credits, so repeated replays hang the layer.
      - high

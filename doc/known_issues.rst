@@ -25,14 +25,13 @@ Missed targets
 Weaknesses
 ----------
 
-* Where several scratchpad banks report a corrected or uncorrectable read in the same cycle, only the lowest bank's event reaches the control interface. ``CNT_ECC_CORR`` and ``CNT_ECC_UNCORR`` can then undercount, and ``ECC_ADDR`` shows the lowest bank's word.
 * The bank mapping spreads some pixel pitches badly. In the scratchpad unit test, 32 pixel bases at pitches of 34, 120, 136 and 240 words give 7.96, 6.42, 7.52 and 6.90 words per cycle on the 16 feeder lanes, below the 8 that both feeders need on average, so layers with these pitches run with feed bubbles.
 * A third bit flip in a poisoned scratchpad word can make it read as a correctable word (16 of the 72 possible flips), which is beyond what SECDED covers.
-* The drain checker's hold buffer (about 160 Kbit) and the pooling line buffer of post-processing are built from flip-flops, because the reference flow has only single-port SRAM macros. Together with the feeders' word buffers they make the design about 555,000 flip-flops, which dominates its area.
+* The Liberty models of the register-file macros (``fakeregfile_64x64``, ``fakeregfile_128x64``, ``fakeregfile_32x46``) are given at one typical corner only, so ``make synth`` times the hold buffer and the pooling line buffer with typical macro delays inside a slow-corner run.
+* The Liberty and LEF files of the register-file macros do not say what the read port gives between reads or when a word is read in the cycle it is written. The simulation models in ``dv/models/`` hold the last word read and return unknown bits for the written bits of such a word. The design never reads a word in the cycle it writes it, and the RAM wrapper asserts this.
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
 * The top-level tests run on the default build only. The build without TRIPLE, INT4 and the depthwise engine is covered by lint, the synthesis front end and the control interface and command processor unit tests.
 * The drain checker tracks the failed attempts of one tile position at a time. A failure outside that position, before all of it has retired, restarts the count, so a later failure there counts from one again.
-* The drain checker compares every drained output, including rows beyond a tile's pixel count and channels beyond its channel count, so an upset there causes a replay that is not strictly needed.
 * The drain checker's own control state (slot table, pointers, attempt counter) is outside the redundancy domain.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the layer, escalations included.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.

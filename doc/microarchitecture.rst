@@ -256,6 +256,33 @@ Recovery and vote counts
 
 Votes of a tile that is dropped are not counted. The fault record of a parity error has row, column and count zero. The register map has no field for the cause.
 
+Memories
+--------
+
+Every memory above 4,096 bits sits behind a RAM wrapper, ``chw_ram_sp`` for one port and ``chw_ram_1r1w`` for one read and one write port. Both read one cycle after the request into a registered output, which holds its word until the next read. A read of a word in the cycle it is written returns undefined data, and ``chw_ram_1r1w`` asserts that no user does it. Where ``CHW_ASAP7_MACROS`` is defined, as in synthesis, each wrapper above 4,096 bits is tiled from the platform's macros and padded to whole macros. Otherwise it is a behavioural array. The two-port wrapper takes ``fakeregfile_32x46`` for up to 32 words, ``fakeregfile_64x64`` for up to 64 and ``fakeregfile_128x64`` beyond, tiled in depth, and passes its bit write mask through to the macros.
+
+.. list-table:: Memories at full size
+   :header-rows: 1
+
+   * - Memory
+     - Wrapper instances
+     - Words x bits each
+     - Macros
+   * - Scratchpad banks
+     - 16 ``chw_ram_sp``
+     - 6,144 x 72
+     - 96 ``fakeram7_2048x39``
+   * - Drain hold buffer
+     - 8 ``chw_ram_1r1w``
+     - 64 x 312
+     - 40 ``fakeregfile_64x64``
+   * - Pooling line buffer
+     - 4 ``chw_ram_1r1w``
+     - 256 x 128
+     - 16 ``fakeregfile_128x64``
+
+The pooling line buffer keeps two rows of 16 bits per column and lane, for up to 256 columns. Lanes are written through the mask, only where they belong to the band. It is split into quarters of eight lanes because a band is split into sub-bands on quarter boundaries, and the last pixel of one sub-band can write the column that the first pixel of the next reads in the same cycle. Each quarter is read and written only for its own lanes, so that this read and write meet in different RAMs.
+
 Fault injection points
 ----------------------
 
