@@ -28,6 +28,8 @@ module chw_drain_judge
   localparam int FIX_W = $clog2(FLAG_CH + 1);
   localparam int COL_W = $clog2(FLAG_CH);
   localparam int HIT_W = $clog2(FLAG_CH + 1);
+  localparam int ROWS = 2 ** ROW_W;
+  localparam int SUM_LEVELS = $clog2(FLAG_CH);
 
   // Stage valids
   logic                               mask_valid_r;
@@ -118,19 +120,35 @@ module chw_drain_judge
   end
 
   // Find the lowest mismatching row and total the corrected votes
+  // The lowest row is taken from a map of the rows that hold a mismatch, and the total from a
+  // tree of adders, so that neither becomes a chain of sixteen steps.
   always_comb begin
-    any       = 1'b0;
-    lowest    = '1;
-    fix_total = '0;
+    logic [ROWS-1:0] row_map;
+    logic [SUM_LEVELS:0][FLAG_CH-1:0][CORRECTED_W-1:0] partial;
+    row_map = '0;
     for (int g = 0; g < FLAG_CH; g++) begin
-      if (found_r[g] && (!any || row_r[g] < lowest)) begin
-        lowest = row_r[g];
+      if (found_r[g]) begin
+        row_map[row_r[g]] = 1'b1;
       end
-      any |= found_r[g];
     end
+    any    = |row_map;
+    lowest = '0;
+    for (int r = ROWS - 1; r >= 0; r--) begin
+      if (row_map[r]) begin
+        lowest = ROW_W'(r);
+      end
+    end
+
+    partial = '0;
     for (int r = 0; r < FLAG_CH; r++) begin
-      fix_total += CORRECTED_W'(fixes_r[r]);
+      partial[0][r] = CORRECTED_W'(fixes_r[r]);
     end
+    for (int level = 1; level <= SUM_LEVELS; level++) begin
+      for (int r = 0; r < (FLAG_CH >> level); r++) begin
+        partial[level][r] = partial[level-1][2*r] + partial[level-1][2*r+1];
+      end
+    end
+    fix_total = partial[SUM_LEVELS][0];
   end
 
   always_ff @(posedge i_clk) begin
