@@ -581,7 +581,7 @@ Modes
 
 Every tile runs in one of three modes. PERF computes a tile of 32 output pixels by 32 output channels with one copy of each output. DUAL computes 32 pixels by 16 channels with two copies of each output and compares them. TRIPLE computes 16 pixels by 16 channels with three copies and takes a bitwise majority vote. The mode of each tile is the highest of the descriptor's ``MIN_MODE``, ``MODE_FLOOR``, the alert level and the fault level. The alert level is ``ALERT_MODE`` while the synchronized alert is high, and for ``ALERT_HOLDOFF`` cycles after it falls. Results are the same in every mode. The mode is visible in ``STATUS.EFF_MODE`` and in fault records.
 
-A rise of the mode is taken at the next tile boundary of the running layer. Tiles already fed finish, are checked and are written in their own mode, and the rest of the layer is tiled in the new geometry. A fall is taken only when the next layer starts. Where ``CTRL.LAYER_REPLAY`` is set when a rise is taken, the layer instead starts again from its first tile in the new mode, so its outputs are written once more. Such a layer must not run in place.
+A rise of the mode is taken at the next tile boundary of the running layer, through the mode change sequence described in "Mode changes" below. Tiles already fed finish, are checked and are written in their own mode, and the rest of the layer is tiled in the new geometry. A fall is taken only when the next layer starts. Where ``CTRL.LAYER_REPLAY`` is set when a rise is taken, the layer instead starts again from its first tile in the new mode, so its outputs are written once more. Such a layer must not run in place.
 
 Replay and escalation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -601,6 +601,77 @@ A DUAL tile whose copies differ, a TRIPLE tile whose three copies all differ, an
      - The tile is uncorrectable. ``CNT_UNCORR_TILE`` counts it, ``o_err_uncorrectable`` pulses, and the job aborts with status ``MISMATCH`` and a failing address of zero.
 
 A TRIPLE output where one copy differs is corrected by the vote, counted in ``CNT_VOTE_CORR`` and reported on ``o_err_correctable``, and the tile is written.
+
+Mode changes
+~~~~~~~~~~~~
+
+The command processor changes the mode of a running layer through five states, which you can read in ``STATUS.MODE_STATE``. A layer runs in RUN. When the effective mode rises above the mode of the layer's tiles, the block stops issuing tiles, lets the operands of the tiles already issued leave the feeders, switches the routing and the tile geometry while the feeders are empty, and then issues tiles in the new mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MODE_STATE``
+     - State
+     - What the block does
+     - Left
+   * - 0
+     - RUN
+     - Issues tiles in the layer's tile mode
+     - On a rise of the effective mode above the tile mode while a layer runs
+   * - 1
+     - QUIESCE
+     - Issues no new tile. A tile handed over in the cycle before is the last tile of the old mode.
+     - After one cycle, to DRAIN
+   * - 2
+     - DRAIN
+     - Issues no new tile and feeds the tiles already issued to their end
+     - When no operand of an issued tile is left in the feeders and skew lines, to REGROUP
+   * - 3
+     - REGROUP
+     - Takes the highest effective mode as the new tile mode, clears every skew register and chain lane, and re-tiles the rest of the layer from the first tile not yet issued. With ``CTRL.LAYER_REPLAY`` set it aborts the layer instead and starts it again from its first tile in the new mode.
+     - After one cycle, or with ``CTRL.LAYER_REPLAY`` once the layer has started again, to RESUME
+   * - 4
+     - RESUME
+     - Lets tile issue start again. The first tile issued from here on is in the new mode.
+     - After one cycle, to RUN, or to QUIESCE where the effective mode has risen again
+
+The tiles of the old mode that are already in the array finish, are checked in their own mode and are written. Tile issue stops for the tiles that are fed ahead of the tile boundary: the tile being fed when the rise is taken, and at most one further tile that the feeder took in the last 32 operands of it. ``MODE_FLOOR``, ``ALERT_MODE`` and a rise of the alert all take this path. From a rise of ``i_rad_alert`` to the first tile issued in TRIPLE takes at most one tile time plus 100 cycles, where a tile time is the layer's own tile length, max(K, 32) cycles plus its feed bubbles. An alert that rises after the layer's last tile has been issued is taken by the next layer, which starts in the new mode.
+
+An escalation after a second failed attempt stops tile issue in the cycle in which the failure is reported, together with the replay. The replay of the failing tile and every tile after it are then issued in the escalated mode only, after the mode change sequence. No tile of the failing position is issued in the old mode after the escalation.
+
+A fall of the effective mode never enters this sequence. It is taken at the start of the next layer, which begins in RUN with the tile mode set from ``MIN_MODE``, ``MODE_FLOOR``, the alert level and the fault level at that moment.
+
+.. list-table:: Events that meet a mode change
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - A further rise in QUIESCE or DRAIN, for example DUAL and then TRIPLE in quick succession
+     - One mode change to the highest effective mode seen in the last cycle of DRAIN. No tile is issued in the intermediate mode.
+   * - A further rise seen in REGROUP
+     - REGROUP completes with the mode it took. RESUME then keeps tile issue stopped and goes to QUIESCE, and a second mode change follows. No tile is issued in the intermediate mode.
+   * - A further rise seen in RESUME
+     - Taken like a rise in RUN. RESUME goes to QUIESCE, and a tile handed over in the RESUME cycle is in the mode of the first change.
+   * - An escalation in RUN
+     - Tile issue stops in the cycle of the escalation, the replay starts from the failing tile with a new epoch, and the mode change sequence follows at once
+   * - An escalation in QUIESCE or DRAIN
+     - The replay starts from the failing tile with a new epoch, and the escalated mode joins the mode that REGROUP takes
+   * - An escalation in REGROUP
+     - The replay starts from the failing tile in the mode that this REGROUP took. Where the escalated mode is higher, RESUME keeps tile issue stopped and a second mode change follows, so the replay is issued in the escalated mode only.
+   * - An escalation in RESUME
+     - Tile issue stops in that cycle and RESUME goes to QUIESCE
+   * - A replay without escalation in QUIESCE, DRAIN or REGROUP
+     - The replay starts from the failing tile with a new epoch. Its tiles are issued after RESUME in the new mode.
+   * - The layer's last tile issued in the cycle before QUIESCE
+     - The sequence runs to its end with nothing left to re-tile, and the layer finishes in the old mode. A replay of one of its tiles after RESUME runs in the new mode.
+   * - The layer ends in QUIESCE, DRAIN, REGROUP or RESUME
+     - The state returns to RUN in the next cycle. The rise applies to the next layer if the effective mode is still high when it starts.
+   * - A job abort (bus error, poison, uncorrectable tile, descriptor error) in QUIESCE, DRAIN or REGROUP
+     - The layer is aborted as in any other state, the state returns to RUN in the cycle after the abort is sent, and no REGROUP follows. The job ends with the status of the abort.
+   * - A rise while no layer runs
+     - No mode change sequence. ``STATUS.EFF_MODE`` shows the rise, and the next layer starts in the new mode.
+   * - A reset in any state
+     - The state returns to RUN, tile issue is no longer stopped, and every unit is reset as described in "Clock and reset".
 
 Where requests meet
 -------------------
@@ -623,7 +694,7 @@ Where requests meet
    * - A read and a write of one register in one cycle
      - The read returns the value before the write
    * - Register write while a job runs
-     - ``MODE_FLOOR``, ``ALERT_MODE`` and ``ALERT_HOLDOFF`` take effect at the next tile boundary. ``AXI_ATTR`` applies to bursts issued afterwards. ``CTRL.LAYER_REPLAY`` is read when a mode change is taken.
+     - ``MODE_FLOOR``, ``ALERT_MODE`` and ``ALERT_HOLDOFF`` take effect at the next tile boundary. ``AXI_ATTR`` applies to bursts issued afterwards. ``CTRL.LAYER_REPLAY`` is read when the mode change reaches REGROUP.
    * - ``CTRL.STOP`` during a burst
      - The burst completes, and no new burst is issued until ``STOP`` is cleared
    * - ``CTRL.FLUSH`` while a job runs

@@ -87,6 +87,8 @@ The control flags (``valid``, ``first``, ``last``, ``int4``) travel on the activ
 
 Mode routing in the feeder: in PERF, activation fetch lane i drives both lanes of row i and weight fetch lane j drives both lanes of column j. In DUAL, weight fetch lane c drives both lanes of columns 2c and 2c+1. In TRIPLE, activation fetch lane r drives both lanes of rows 2r and 2r+1 and weight fetch lane c drives columns 2c and 2c+1. Idle lanes carry zero with ``valid`` low.
 
+``i_flush`` clears every chain lane register and skew register and the parity alignment behind them. It is sent only in REGROUP, when the lanes hold bubbles alone, so that no upset bit planted in a skew register before the regroup can reach a PE afterwards. ``o_chain_empty`` is registered and is high when the feeder holds no tile, its fetch lanes and read lanes hold no word, and the last operand fed has left the longest skew line. It is low from the cycle after a tile is taken.
+
 The feeder pushes a ``tile_tag_t`` to the drain checker once per tile, after the tile's last operand has passed the lane parity checks, with ``parity_error`` set where any lane found one.
 
 Pixels to post-processing
@@ -115,7 +117,7 @@ The sequencer keeps two cursors. The issue cursor is the first tile that the fee
      - None
      - Tiles not yet taken are dropped and the layer ends.
 
-In both the rise and the rewind, ``o_tile_valid`` can fall without a handshake. A tile taken in the cycle of a rewind carries the old epoch, so the drain checker discards it. Where ``i_retire`` and ``i_rewind`` arrive in the same cycle, the retire is applied first and the rewind goes to the next oldest tile. A rewind needs at least one tile that has been taken and not retired. Mode falls are ignored inside a layer.
+While ``i_issue_hold`` is high, ``o_tile_valid`` is low, and generation, rises and rewinds go on behind it. In the hold, the rise and the rewind, ``o_tile_valid`` can fall without a handshake. A tile taken in the cycle of a rewind carries the old epoch, so the drain checker discards it. Where ``i_retire`` and ``i_rewind`` arrive in the same cycle, the retire is applied first and the rewind goes to the next oldest tile. A rewind needs at least one tile that has been taken and not retired. Mode falls are ignored inside a layer.
 
 Split bands
 ~~~~~~~~~~~
@@ -187,21 +189,103 @@ A mismatch or a parity error starts the recovery described in "Mode changes". Th
 Mode changes
 ------------
 
-The command processor keeps the tile mode of the running layer in one register and drives it on ``o_tile_mode``. At the start of a layer the tile mode is the highest of ``MIN_MODE``, the floor mode and the alert level. While the layer runs, the effective mode also takes in the fault level, and any rise of it above the tile mode is taken in the next cycle. The tile mode never falls inside a layer. A fall of the floor or alert level, and the end of the fault level, apply when the next layer starts.
+The command processor keeps the tile mode of the running layer in one register and drives it on ``o_tile_mode``. The effective mode is the highest of ``MIN_MODE``, the floor mode, the alert level, the escalation fault level and ``i_policy_mode``, the fault level that the safety unit derives from the recent mismatch rate. At the start of a layer the tile mode is set to the effective mode. While the layer runs, a rise of the effective mode above the tile mode is taken through the mode state machine below, and ``o_tile_mode`` changes only in its REGROUP state. The tile mode never falls inside a layer. A fall of the floor, alert or policy level, and the end of the escalation fault level, apply when the next layer starts.
 
-The alert level is ``ALERT_MODE`` while the synchronized alert is high and for ``ALERT_HOLDOFF`` cycles after it falls. The fault level is set by an escalation from the drain checker and lasts until the next layer starts, including across a layer replay. ``STATUS.EFF_MODE`` shows the effective mode with the fault level of the running layer.
+The alert level is ``ALERT_MODE`` while the synchronized alert is high and for ``ALERT_HOLDOFF`` cycles after it falls. The escalation fault level is set by an escalation from the drain checker and lasts until the next layer starts, including across a layer replay. ``STATUS.EFF_MODE`` shows the effective mode with the fault level of the running layer.
 
-Taking a rise
-~~~~~~~~~~~~~
+Mode state machine
+~~~~~~~~~~~~~~~~~~
 
-A rise needs no drain and no flush. The sequencer re-tiles from its issue cursor in the cycle in which it sees the higher mode, as described in "Re-tiling and rewind". Tiles that the feeder has already taken keep their own mode. The feeder routes each tile's fetch lanes to chain lanes by the mode in that tile's tag, so the old tile's last operands and the new tile's first operands can follow each other through the chain lanes and skew lines without a gap. The drain checker groups copies by the mode in each tile's tag, so every tile is compared or voted in the mode it was fed in. For this reason the command processor has no separate quiesce, drain, regroup or resume states, and the feeder's skew flush stays unused.
+The state machine sits in ``chw_cmd`` and is shown on ``o_mode_state`` (``mode_state_e``), which the control interface reads into ``STATUS.MODE_STATE``. It acts on the compute engines through three signals.
 
-From a rise of ``i_rad_alert`` at the top level, the tile mode rises after 4 cycles: 2 in the synchronizer, 1 for the alert level and 1 for the tile mode. The sequencer regenerates its next tile in the new mode at once, and the feeder takes it at the end of the tile it is feeding, so the first TRIPLE tile follows the alert by at most one tile time and a few cycles. The target is one tile time plus 100 cycles. An alert that comes after the layer's last tile has been issued is taken by the next layer.
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction at ``chw_cmd``
+     - Meaning
+   * - ``o_issue_hold``
+     - out, level
+     - While high, the tile sequencer and the depthwise engine's sequencer hand over no new tile. Their tile valid may fall without a handshake.
+   * - ``o_flush``
+     - out, one-cycle pulse
+     - Pulses in the first cycle of REGROUP. The feeder clears every chain lane register, every skew register and its parity alignment, and the depthwise engine clears every register that holds operands of the old mode.
+   * - ``i_chain_empty``
+     - in, level
+     - The AND of the feeder's and the depthwise engine's ``o_chain_empty``. High when no operand of an issued tile is left in the fetch lanes, chain lanes or skew lines, or in the depthwise engine ahead of its accumulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``o_issue_hold``
+     - Entered
+     - Left
+   * - RUN
+     - low
+     - After reset, at a layer start, from RESUME, and in the cycle after the layer leaves its run (done, abort)
+     - To QUIESCE in the cycle after the effective mode is seen above ``o_tile_mode`` while a layer runs
+   * - QUIESCE
+     - high
+     - From RUN or RESUME
+     - To DRAIN after one cycle
+   * - DRAIN
+     - high
+     - From QUIESCE
+     - To REGROUP in the cycle after ``i_chain_empty`` is seen high. The effective mode of that cycle becomes the new tile mode.
+   * - REGROUP
+     - high
+     - From DRAIN, with ``o_tile_mode`` already showing the new mode and ``o_flush`` high in its first cycle
+     - To RESUME after one cycle. With ``CTRL.LAYER_REPLAY`` set when DRAIN ends, REGROUP pulses ``o_layer_abort`` in its first cycle, waits for the compute units to report idle, and goes to RESUME with the restart pulse of ``o_layer_start``.
+   * - RESUME
+     - low, or high where the effective mode is already above the new tile mode
+     - From REGROUP
+     - To RUN after one cycle, or to QUIESCE where the effective mode is above the tile mode
+
+``o_issue_hold`` is driven from a register, except that an escalation from the drain checker raises it in its own cycle without a register, so that no tile is handed over in the cycle of the escalation's rewind. A tile handed over in the last cycle of RUN, the cycle in which the rise is first seen, is the last tile of the old mode.
+
+The tile sequencer sees the higher mode in REGROUP and re-tiles from its issue cursor as described in "Re-tiling and rewind". Because the hold is high, no tile has been handed over since QUIESCE, so the issue cursor is exactly the first tile that the old mode did not issue. In RESUME the hold falls and the sequencer hands over its first tile of the new geometry as soon as it has generated it and holds a credit. Tiles of the old mode still in the array finish and are compared or voted in their own mode, because the drain checker reads the mode from each tile's tag.
+
+An escalation after a second failure arrives with a rewind. The sequencer rewinds in the cycle of the escalation in its current mode, while the hold keeps the regenerated tiles back, and in REGROUP it re-tiles from its issue cursor, which is then the rewound tile, in the escalated mode. The replay of the failing position is therefore handed over in the escalated mode only. Tiles of the old epoch still in the feeder are fed during DRAIN and dropped by the drain checker.
+
+The feeder takes a new tile only when no other tile waits in it and the tile being fed has at most ``FEED_LEAD`` (32) operands left, or when no tile is being fed. This keeps the fetch lanes busy across a tile boundary and bounds the work that DRAIN waits for: the rest of the tile being fed and at most one further tile.
+
+Each state is left within a bound. QUIESCE, REGROUP without a layer replay, and RESUME last one cycle. Without feed bubbles, DRAIN lasts at most the rest of the tile being fed, 32 operands and one further tile of max(K, 32) cycles, and 22 cycles for the operand register, the skew lines and the empty flag. Feed bubbles lengthen it. A REGROUP with a layer replay lasts until the compute units have dropped the aborted tiles. The assertions in ``chw_cmd`` allow DRAIN and a replaying REGROUP 8 x max(K, 32) + 2,048 cycles each, to leave room for feed bubbles and the drain checker's abort window.
+
+.. list-table:: Alert latency budget, from a rise of ``i_rad_alert`` at the top level
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Synchronizer and alert level
+     - 3
+   * - Rise seen, QUIESCE entered
+     - 1
+   * - DRAIN, rest of the tile being fed and one tile taken in its last 32 operands
+     - at most 32 + one tile time
+   * - Operand register, skew lines and empty flag
+     - 22
+   * - REGROUP and RESUME
+     - 2
+   * - Generation of the first TRIPLE tile (16 rows) and its output register
+     - 18
+   * - Total
+     - at most one tile time + 78, against a target of one tile time + 100
 
 Layer replay
 ~~~~~~~~~~~~
 
-Where ``CTRL.LAYER_REPLAY`` is set in the cycle in which a rise is taken, the command processor restarts the layer instead of letting it continue in mixed modes. It pulses ``o_layer_abort``, waits until the compute units report idle, and pulses ``o_layer_start`` again with the same configuration and the new tile mode. Post-processing clears its pooling state on start, and the drain checker adopts the epoch of the new tiles as they arrive. The restart raises no layer start event, so ``PERF_LAYER_CYCLES`` covers every execution of the layer. This applies to every rise, including an escalation after a second failure. Where the job aborts while the layer waits to restart, the layer ends instead.
+Where ``CTRL.LAYER_REPLAY`` is set in the cycle in which DRAIN ends, REGROUP restarts the layer instead of re-tiling it. It pulses ``o_layer_abort``, waits until the compute units report idle, and pulses ``o_layer_start`` again with the same configuration and the new tile mode. A further rise while REGROUP waits raises the tile mode of the restart. Post-processing clears its pooling state on start, and the drain checker adopts the epoch of the new tiles as they arrive. The restart raises no layer start event, so ``PERF_LAYER_CYCLES`` covers every execution of the layer. This applies to every rise, including an escalation after a second failure. Where the job aborts while REGROUP waits, the layer ends and the state returns to RUN.
+
+Meeting cases
+~~~~~~~~~~~~~
+
+The outcome of every event that meets the state machine is given in the interface specification, section "Mode changes". In terms of the signals above, a further rise before DRAIN ends only raises the mode that REGROUP takes. A rise or an escalation seen in REGROUP keeps the hold high through RESUME and starts a new QUIESCE. A rewind in QUIESCE or DRAIN regenerates tiles in the old mode behind the hold, and REGROUP re-tiles them. A rewind in the REGROUP cycle meets the rise in the sequencer, which then regenerates from the rewind target in the new mode. A layer end, or the abort of a job, returns the state to RUN in the next cycle without a REGROUP. ``i_job_block`` from the safety unit stops the command processor from taking a new job and has no effect on the running one. ``o_job_active`` is high from the cycle in which a job is taken up to the cycle in which its completion record is written, and it depends on ``i_job_block`` in the cycle of the take, so ``i_job_block`` must come from a register.
+
+Assertions and cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``chw_cmd`` asserts that each state is left within its bound, that ``o_tile_mode`` changes inside a layer only in REGROUP, that ``i_chain_empty`` is high in REGROUP, and that the hold is high from QUIESCE to the end of REGROUP. The feeder asserts that a flush finds only bubbles in its chain lanes and skew lines, and ``chw_top`` asserts that the sequencer hands over no tile from QUIESCE to the end of REGROUP. ``chw_cmd`` has a cover point for each state and each transition.
 
 Recovery from mismatches
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -224,7 +308,7 @@ A tile with a data mismatch in DUAL or TRIPLE, or with ``parity_error`` in any m
      - ``o_uncorrectable``, ``o_fault_valid``, no rewind
      - The command processor aborts the job with status ``MISMATCH``. The checker drops every later tile until the abort.
 
-All these outputs are registered and pulse in the same cycle. The command processor passes ``o_escalate_mode`` to ``o_tile_mode`` without a register in that cycle, so the sequencer applies the higher mode to the rewind that arrives with it.
+All these outputs are registered and pulse in the same cycle. The command processor raises ``o_issue_hold`` in that cycle and takes the escalated mode through the mode state machine, as described in "Mode state machine".
 
 The checker divides the position into quarters of N/2 pixels by N/2 channels, of which only those holding pixels and channels of the tile exist. A replay in the same mode covers the whole position with one tile. A replay in a narrower mode starts at the failing tile and steps by N/2 pixels or channels, so each of its tiles starts on a quarter. A retired tile clears every quarter that it covers, and the count clears when no quarter is left. A failure of a tile that touches a quarter of the position counts as a further attempt, and any other failure starts a new position at one. The checker tracks one position. Where a tile outside the tracked position fails before all of it has retired, for example inside the lower half of a split band, the earlier count is lost, and a later failure there counts from one again. An abort and a reset also clear the count.
 
