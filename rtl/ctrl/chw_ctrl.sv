@@ -67,6 +67,7 @@ module chw_ctrl
     output logic  [31:0] o_alert_holdoff,
     output logic         o_layer_replay,
     input  mode_e        i_eff_mode,
+    input  mode_state_e  i_mode_state,
 
     // AXI4 master attributes
     output logic [3:0] o_arcache,
@@ -626,6 +627,7 @@ module chw_ctrl
         rd_mux[11:8]  = job_level;
         rd_mux[15:12] = cpl_level;
         rd_mux[19:16] = fault_level;
+        rd_mux[22:20] = i_mode_state;
       end
       REG_IRQ_STATUS: rd_mux[IRQ_W-1:0] = irq_status_r;
       REG_IRQ_ENABLE: rd_mux[IRQ_W-1:0] = irq_enable_r;

@@ -92,6 +92,7 @@ module chw_top
   logic                                                      layer_replay;
   logic                                                      rad_alert_sync;
   mode_e                                                     eff_mode;
+  mode_state_e                                               mode_state;
   logic         [                   3:0]                     arcache;
   logic         [                   3:0]                     awcache;
   logic         [                   2:0]                     arprot;
@@ -244,6 +245,7 @@ module chw_top
       .o_alert_holdoff     (alert_holdoff),
       .o_layer_replay      (layer_replay),
       .i_eff_mode          (eff_mode),
+      .i_mode_state        (mode_state),
       .o_arcache           (arcache),
       .o_awcache           (awcache),
       .o_arprot            (arprot),
@@ -541,6 +543,9 @@ module chw_top
       .i_rd_rsp_valid(prd_rsp_valid),
       .i_rd_rsp      (prd_rsp)
   );
+
+  // Mode state stays in RUN until the command processor drives it
+  assign mode_state     = MST_RUN;
 
   assign compute_idle   = seq_idle && feed_idle && drain_idle && post_idle;
   assign compute_poison = feed_poison || post_poison;

@@ -106,6 +106,7 @@ module tb;
   logic         [            31:0] alert_holdoff;
   logic                            layer_replay;
   mode_e                           eff_mode_in = MODE_PERF;
+  mode_state_e                     mode_state_in = MST_RUN;
   logic         [             3:0] arcache;
   logic         [             3:0] awcache;
   logic         [             2:0] arprot;
@@ -180,6 +181,7 @@ module tb;
       .o_alert_holdoff     (alert_holdoff),
       .o_layer_replay      (layer_replay),
       .i_eff_mode          (eff_mode_in),
+      .i_mode_state        (mode_state_in),
       .o_arcache           (arcache),
       .o_awcache           (awcache),
       .o_arprot            (arprot),
@@ -319,7 +321,8 @@ module tb;
       A_CTRL: v = {29'd0, m_ctrl[2:0]};
       A_STATUS:
       v = {
-        12'd0,
+        9'd0,
+        mode_state_in,
         4'(m_faults.size()),
         4'(m_cpls.size()),
         4'(m_jobs.size()),
@@ -1293,6 +1296,13 @@ module tb;
     halted_in = 1'b0;
     eff_mode_in = MODE_DUAL;
     rd_check(A_STATUS);
+
+    // Mode state field
+    for (int m = 0; m <= 4; m++) begin
+      mode_state_in = mode_state_e'(m);
+      rd_check(A_STATUS);
+    end
+    mode_state_in = MST_RUN;
 
     // Alert through the synchronizer
     @(negedge clk);
