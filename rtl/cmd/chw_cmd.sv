@@ -15,6 +15,8 @@ module chw_cmd
     input  logic i_job_valid,
     input  job_t i_job,
     output logic o_job_ready,
+    input  logic i_job_block,
+    output logic o_job_active,
 
     // Completion queue
     output logic        o_cpl_valid,
@@ -38,7 +40,9 @@ module chw_cmd
     input  logic  [31:0] i_alert_holdoff,
     input  logic         i_layer_replay,
     input  logic         i_rad_alert,
+    input  mode_e        i_policy_mode,
     output mode_e        o_eff_mode,
+    output mode_state_e  o_mode_state,
 
     // Measurements
     output logic o_job_start,
@@ -71,6 +75,9 @@ module chw_cmd
     output logic       o_layer_start,
     output logic       o_layer_abort,
     output mode_e      o_tile_mode,
+    output logic       o_issue_hold,
+    output logic       o_flush,
+    input  logic       i_chain_empty,
     input  logic       i_layer_done,
     input  logic       i_compute_idle,
     input  logic       i_compute_poison,
@@ -102,8 +109,8 @@ module chw_cmd
     JOB_HALT
   } job_state_e;
 
-  // Layer run state. LAYER_RESTART aborts the compute units and starts the layer again after a
-  // mode rise under CTRL.LAYER_REPLAY.
+  // Layer run state. LAYER_RESTART aborts the compute units and starts the layer again when a
+  // mode change under CTRL.LAYER_REPLAY reaches REGROUP.
   typedef enum logic [1:0] {
     LAYER_IDLE,
     LAYER_RUN,
@@ -158,6 +165,14 @@ module chw_cmd
   logic                                layer_start_evt_r;
   mode_e                               tile_mode_r;
   mode_e                               fault_level_r;
+
+  // Mode state machine
+  mode_state_e                         mode_state_r;
+  mode_state_e                         mode_state_nxt;
+  logic                                hold_r;
+  logic                                hold_nxt;
+  logic                                flush_r;
+  logic                                regroup_replay_r;
 
   // Abort record and completion
   status_e                             abort_status_r;
@@ -217,6 +232,7 @@ module chw_cmd
   logic                                abort_drained;
   mode_e                               floor_mode;
   mode_e                               alert_mode;
+  mode_e                               policy_mode;
   mode_e                               escalate_mode;
   mode_e                               escalate_level;
   logic                                alert_on;
@@ -224,8 +240,12 @@ module chw_cmd
   mode_e                               level_mode;
   mode_e                               layer_level;
   mode_e                               run_mode;
+  logic                                layer_running;
+  logic                                layer_leave;
   logic                                mode_rise;
+  logic                                drain_done;
   logic                                replay_take;
+  logic                                restart_go;
 
   // Limit a mode to what the build has
   function automatic mode_e build_mode(input mode_e mode);
@@ -238,9 +258,11 @@ module chw_cmd
   assign floor_mode    = build_mode(i_floor_mode);
   assign alert_mode    = build_mode(i_alert_mode);
   assign escalate_mode = build_mode(i_escalate_mode);
+  assign policy_mode   = build_mode(i_policy_mode);
 
   // Take a job
-  assign o_job_ready = (job_state_r == JOB_IDLE) && i_enable && i_spad_init_done && !i_stop;
+  assign o_job_ready = (job_state_r == JOB_IDLE) && i_enable && i_spad_init_done && !i_stop
+                       && !i_job_block;
   assign job_take    = o_job_ready && i_job_valid;
 
   // Size the next fetch by free slots, descriptors left and the 4 KiB page
@@ -448,18 +470,81 @@ module chw_cmd
   assign layer_done_take = (layer_state_r == LAYER_RUN) && i_layer_done;
   assign layer_active = (layer_state_r == LAYER_RUN) || (layer_state_r == LAYER_RESTART);
 
-  // Raise the tile mode as soon as the effective mode of the running layer rises
-  // The sequencer re-tiles from its issue cursor on the rise. Issued tiles finish in their own mode,
-  // which the feeder and the checker read from each tag, so nothing is drained or flushed first.
-  // The escalation of a second failure reaches the sequencer in the cycle of its rewind, so
-  // that the replay is generated in the new mode.
+  // Collect the effective mode of the running layer
+  // An escalation joins in its own cycle, so that the state machine sees the rise at once.
   assign escalate_level = (layer_active && i_escalate) ? escalate_mode : MODE_PERF;
-  assign level_mode = mode_max(mode_max(floor_mode, alert_level_r), layer_cfg_r.min_mode);
+  assign level_mode = mode_max(mode_max(floor_mode, alert_level_r),
+                               mode_max(layer_cfg_r.min_mode, policy_mode));
   assign run_mode = mode_max(level_mode, mode_max(fault_level_r, escalate_level));
-  assign mode_rise = layer_active && (run_mode > tile_mode_r);
-  assign replay_take = (layer_state_r == LAYER_RUN) && mode_rise && i_layer_replay && !i_layer_done
-                       && (job_state_r == JOB_RUN);
+  assign layer_running = (layer_state_r == LAYER_RUN);
+  assign mode_rise = layer_running && (run_mode > tile_mode_r);
 
+  // Find where the layer leaves its run, on done or on a job abort
+  assign layer_leave = (layer_running && (i_layer_done || (job_state_r == JOB_ABORT)))
+                     || (layer_state_r == LAYER_IDLE) || (layer_state_r == LAYER_CANCEL);
+
+  assign drain_done = (mode_state_r == MST_DRAIN) && i_chain_empty && !layer_leave && !abort_any;
+  assign replay_take = drain_done && i_layer_replay && (job_state_r == JOB_RUN);
+  assign restart_go = (layer_state_r == LAYER_RESTART) && !layer_abort_r && i_compute_idle
+                      && (job_state_r == JOB_RUN);
+
+  // Step the mode state machine
+  always_comb begin
+    mode_state_nxt = mode_state_r;
+    case (mode_state_r)
+      MST_RUN: begin
+        if (mode_rise) begin
+          mode_state_nxt = MST_QUIESCE;
+        end
+      end
+      MST_QUIESCE: mode_state_nxt = MST_DRAIN;
+      MST_DRAIN: begin
+        if (drain_done) begin
+          mode_state_nxt = MST_REGROUP;
+        end
+      end
+      MST_REGROUP: begin
+        if (!regroup_replay_r || restart_go) begin
+          mode_state_nxt = MST_RESUME;
+        end
+      end
+      MST_RESUME: mode_state_nxt = mode_rise ? MST_QUIESCE : MST_RUN;
+      default: mode_state_nxt = MST_RUN;
+    endcase
+
+    // Return to RUN once the layer leaves its run
+    if (layer_leave) begin
+      mode_state_nxt = MST_RUN;
+    end
+  end
+
+  // Hold tile issue from QUIESCE to REGROUP, and through RESUME where a further rise waits
+  always_comb begin
+    hold_nxt = 1'b0;
+    case (mode_state_nxt)
+      MST_QUIESCE, MST_DRAIN, MST_REGROUP: hold_nxt = 1'b1;
+      MST_RESUME: hold_nxt = mode_rise;
+      default: hold_nxt = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_state_r     <= MST_RUN;
+      hold_r           <= 1'b0;
+      flush_r          <= 1'b0;
+      regroup_replay_r <= 1'b0;
+    end else begin
+      mode_state_r <= mode_state_nxt;
+      hold_r       <= hold_nxt;
+      flush_r      <= drain_done;
+      if (drain_done) begin
+        regroup_replay_r <= replay_take;
+      end
+    end
+  end
+
+  // Layer run, abort and restart
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       layer_state_r     <= LAYER_IDLE;
@@ -472,15 +557,19 @@ module chw_cmd
       layer_start_r     <= start_layer;
       layer_start_evt_r <= start_layer;
       layer_abort_r     <= 1'b0;
-      if (mode_rise) begin
-        tile_mode_r <= run_mode;
+      fault_level_r     <= mode_max(fault_level_r, escalate_level);
+
+      // Change the tile mode only on entering REGROUP and while a replay waits in it
+      if (drain_done || ((mode_state_r == MST_REGROUP) && (layer_state_r == LAYER_RESTART))) begin
+        tile_mode_r <= mode_max(tile_mode_r, run_mode);
       end
-      fault_level_r <= mode_max(fault_level_r, escalate_level);
+
       case (layer_state_r)
         LAYER_IDLE: begin
           if (start_layer) begin
             layer_state_r <= LAYER_RUN;
-            tile_mode_r   <= mode_max(mode_max(floor_mode, alert_level_r), dec_layer_r.min_mode);
+            tile_mode_r   <= mode_max(mode_max(floor_mode, alert_level_r),
+                                      mode_max(dec_layer_r.min_mode, policy_mode));
             fault_level_r <= MODE_PERF;
           end
         end
@@ -503,13 +592,11 @@ module chw_cmd
         end
         // Start the same layer again from its first tile once the compute units are empty
         LAYER_RESTART: begin
-          if (!layer_abort_r && i_compute_idle) begin
-            if (job_state_r == JOB_RUN) begin
-              layer_state_r <= LAYER_RUN;
-              layer_start_r <= 1'b1;
-            end else begin
-              layer_state_r <= LAYER_IDLE;
-            end
+          if (restart_go) begin
+            layer_state_r <= LAYER_RUN;
+            layer_start_r <= 1'b1;
+          end else if (!layer_abort_r && i_compute_idle) begin
+            layer_state_r <= LAYER_IDLE;
           end
         end
         default: layer_state_r <= LAYER_IDLE;
@@ -672,7 +759,7 @@ module chw_cmd
         alert_left_r <= alert_left_r - 1'b1;
       end
       alert_level_r <= alert_on ? alert_mode : MODE_PERF;
-      eff_mode_r <= mode_max(mode_max(floor_mode, alert_level_r), layer_level);
+      eff_mode_r <= mode_max(mode_max(floor_mode, alert_level_r), mode_max(layer_level, policy_mode));
       idle_r        <= i_dma_idle && i_compute_idle && (beats_out_r == '0) && (layer_state_r == LAYER_IDLE)
                        && !fetch_take && !(xfer_valid_r && i_xfer_ready);
     end
@@ -695,7 +782,14 @@ module chw_cmd
   assign o_layer_cfg       = layer_cfg_r;
   assign o_layer_start     = layer_start_r;
   assign o_layer_abort     = layer_abort_r;
-  assign o_tile_mode       = mode_max(tile_mode_r, escalate_level);
+  assign o_tile_mode       = tile_mode_r;
+  assign o_mode_state      = mode_state_r;
+  assign o_flush           = flush_r;
+  assign o_job_active      = job_take || (job_state_r == JOB_RUN) || (job_state_r == JOB_ABORT)
+                             || cpl_valid_r;
+
+  // Stop issue in the cycle of an escalation, whose rewind arrives with it
+  assign o_issue_hold      = hold_r || (layer_active && i_escalate);
 
 `ifndef SYNTHESIS
   localparam int MAX_FETCH_DESCS = 16 / BEATS_PER_DESC;
@@ -770,6 +864,104 @@ module chw_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_layer_abort |-> (layer_state_r == LAYER_CANCEL) || (layer_state_r == LAYER_RESTART));
 
+  // Mode state machine
+  // Bound DRAIN and a replaying REGROUP by the layer's tile length, with room for feed bubbles
+  // and the drain checker's abort window.
+  localparam int STATE_COUNT_W = 24;
+
+  logic [STATE_COUNT_W-1:0] state_cycles_r;
+  int                       state_bound;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (mode_state_nxt != mode_state_r)) begin
+      state_cycles_r <= '0;
+    end else if (state_cycles_r != '1) begin
+      state_cycles_r <= state_cycles_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    int k_len;
+    k_len = int'(layer_cfg_r.kh) * int'(layer_cfg_r.kw)
+          * (layer_cfg_r.int4 ? (int'(layer_cfg_r.c_in) + 1) / 2 : int'(layer_cfg_r.c_in));
+    state_bound = 8 * ((k_len > 32) ? k_len : 32) + 2048;
+  end
+
+  a_quiesce_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_QUIESCE |=> mode_state_r != MST_QUIESCE);
+  a_resume_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_RESUME |=> mode_state_r != MST_RESUME);
+  a_regroup_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_REGROUP && !regroup_replay_r |=> mode_state_r != MST_REGROUP);
+  a_state_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r inside {MST_DRAIN, MST_REGROUP} |-> int'(state_cycles_r) < state_bound);
+  a_state_in_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r != MST_RUN |-> layer_state_r != LAYER_IDLE);
+  a_hold_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP} |-> o_issue_hold);
+  a_hold_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_RUN && !i_escalate |-> !o_issue_hold);
+  a_flush_regroup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_flush |-> (mode_state_r == MST_REGROUP) && $past(mode_state_r == MST_DRAIN));
+  a_flush_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> i_chain_empty);
+  a_tile_mode_regroup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_tile_mode != $past(o_tile_mode)) && !o_layer_start |-> mode_state_r == MST_REGROUP);
+
+  // Cover every state and transition
+  c_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_RUN);
+  c_quiesce :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_QUIESCE);
+  c_drain :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_DRAIN);
+  c_regroup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_REGROUP);
+  c_resume :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_RESUME);
+  c_run_quiesce :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_RUN ##1 mode_state_r == MST_QUIESCE);
+  c_quiesce_drain :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_QUIESCE ##1 mode_state_r == MST_DRAIN);
+  c_quiesce_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_QUIESCE ##1 mode_state_r == MST_RUN);
+  c_drain_regroup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_DRAIN ##1 mode_state_r == MST_REGROUP);
+  c_drain_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_DRAIN ##1 mode_state_r == MST_RUN);
+  c_regroup_resume :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RESUME);
+  c_regroup_replay_resume :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_REGROUP && regroup_replay_r ##1 mode_state_r == MST_RESUME);
+  c_regroup_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RUN);
+  c_resume_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_RESUME ##1 mode_state_r == MST_RUN);
+  c_resume_quiesce :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_RESUME ##1 mode_state_r == MST_QUIESCE);
+  c_escalate_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_RUN && o_issue_hold);
+
   // Jobs
   a_job_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take |-> (i_job.count != '0));
@@ -781,6 +973,11 @@ module chw_cmd
   a_halt_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_halted |-> !o_fetch_valid && !o_xfer_valid && (beats_out_r == '0) && !xfer_busy_r);
+  a_job_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (job_state_r inside {JOB_RUN, JOB_ABORT}) || o_cpl_valid |-> o_job_active);
+  a_job_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_block |-> !job_take);
   a_idle_no_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (job_state_r == JOB_IDLE) |-> (beats_out_r == '0) && !fetch_valid_r);

@@ -15,6 +15,7 @@ module chw_feed
     input  logic       i_abort,
     input  logic       i_flush,
     output logic       o_idle,
+    output logic       o_chain_empty,
     output logic       o_poison,
 
     // Tile commands from the sequencer
@@ -50,6 +51,7 @@ module chw_feed
   localparam int TILE_QUEUE = 4;
   localparam int MIN_TILE = 32;
   localparam int SPAN_W = $clog2(MIN_TILE + 1);
+  localparam int FEED_LEAD = 32;
 
   // Tile waiting to be fed, with its active lanes
   typedef struct packed {
@@ -126,6 +128,8 @@ module chw_feed
   logic                                                         mask_high;
   logic                                                         tile_end;
   logic                                                         load_cur;
+  logic        [               OPS_W-1:0]                       ops_left_r;
+  logic                                                         intake_open;
 
   // Operand stage
   logic                                                         op_valid_r;
@@ -168,11 +172,17 @@ module chw_feed
   assign o_tile_ready  = tile_ready_r && !i_abort;
   assign accept        = i_tile_valid && o_tile_ready;
 
+  // Take a tile only near the end of the one being fed, with no other tile waiting
+  // This bounds the old-mode work that a mode change must drain to the rest of one tile and one
+  // further tile, while the lanes still fetch ahead across the tile boundary.
+  assign intake_open = (queue_count == '0) && (!cur_valid_r || (ops_left_r < OPS_W'(FEED_LEAD)));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tile_ready_r <= 1'b0;
     end else begin
-      tile_ready_r <= layer_ready && all_next_free && queue_push_ready && !accept && !i_abort;
+      tile_ready_r <= layer_ready && all_next_free && queue_push_ready && intake_open && !accept
+                      && !i_abort;
     end
   end
 
@@ -432,6 +442,17 @@ module chw_feed
     end
   end
 
+  // Count the operands left in the tile being fed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ops_left_r <= '0;
+    end else if (load_cur) begin
+      ops_left_r <= layer.ops_m1;
+    end else if (go && (ops_left_r != '0)) begin
+      ops_left_r <= ops_left_r - 1'b1;
+    end
+  end
+
   // Register the operand before the fork
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -540,7 +561,9 @@ module chw_feed
     end
   end
 
-  assign o_idle = idle_r;
+  // Chain empty is the same condition as idle, read by the mode state machine in DRAIN
+  assign o_idle        = idle_r;
+  assign o_chain_empty = idle_r;
 
 `ifndef SYNTHESIS
   a_accept_layer :
@@ -554,6 +577,12 @@ module chw_feed
     !op_valid_r |-> (chain_act_in == '0 && chain_wgt_in == '0));
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queue_count) <= TILE_QUEUE);
+  a_one_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queue_count) <= 1);
+  a_ops_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_end |-> ops_left_r == '0);
+  a_empty_after_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> !o_chain_empty);
 `endif
 
 endmodule

@@ -138,6 +138,7 @@ module chw_feed_layer
       layer_r.pad <= with_parity(snap_r.int4 ? {2{snap_r.pad_value[3:0]}} : snap_r.pad_value);
       layer_r.pad_masked <= with_parity({4'b0, snap_r.pad_value[3:0]});
       layer_r.kwords_m1 <= KWORDS_W'((k_bytes_r - 1'b1) >> 3);
+      layer_r.ops_m1 <= k_bytes_r - 1'b1;
     end
   end
 

@@ -10,6 +10,7 @@ package chw_feed_pkg;
   localparam int KWORDS_W = 15;
   localparam int POS_W = DIM_W + 2;
   localparam int KDIM_W = 3;
+  localparam int OPS_W = KWORDS_W + 3;
 
   // Byte with its even parity bit
   typedef struct packed {
@@ -38,6 +39,7 @@ package chw_feed_pkg;
     pbyte_t                      pad;
     pbyte_t                      pad_masked;
     logic [KWORDS_W-1:0]         kwords_m1;
+    logic [OPS_W-1:0]            ops_m1;
   } feed_layer_t;
 
   // Attach even parity to a byte

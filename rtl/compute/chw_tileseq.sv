@@ -13,6 +13,7 @@ module chw_tileseq
     input  logic       i_start,
     input  logic       i_abort,
     input  mode_e      i_mode,
+    input  logic       i_issue_hold,
     output logic       o_issue_done,
     output logic       o_idle,
 
@@ -526,7 +527,7 @@ module chw_tileseq
   end
 
   // Drive the tile command
-  assign o_tile_valid = out_full_r && credit_ok_r;
+  assign o_tile_valid = out_full_r && credit_ok_r && !i_issue_hold;
   assign out_width    = tile_width(out_start_r.narrow);
 
   always_comb begin
@@ -578,15 +579,19 @@ module chw_tileseq
   a_take_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> credit_r != '0);
 
-  // Command holds until taken, unless dropped by abort, rewind or re-tiling
+  // Command holds until taken, unless dropped by abort, rewind, re-tiling or the issue hold
   a_tile_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tile_valid && !i_tile_ready && !i_abort && !i_rewind && !rise |=> o_tile_valid
-        && $stable(
+    o_tile_valid && !i_tile_ready && !i_abort && !i_rewind && !rise |=> i_issue_hold
+        || (o_tile_valid && $stable(
       o_tile
   ) && $stable(
       o_tile_rows
-  ));
+  )));
+
+  // Issue nothing while held
+  a_hold_no_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_hold |-> !take);
 
   // History never overflows, because each entry holds a credit
   a_hist_bound :

@@ -93,6 +93,10 @@ module chw_top
   logic                                                      rad_alert_sync;
   mode_e                                                     eff_mode;
   mode_state_e                                               mode_state;
+  // Job active is for the safety unit's self-test scheduling and has no reader yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                      job_active;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [                   3:0]                     arcache;
   logic         [                   3:0]                     awcache;
   logic         [                   2:0]                     arprot;
@@ -122,6 +126,10 @@ module chw_top
   logic                                                      layer_start;
   logic                                                      layer_abort;
   mode_e                                                     tile_mode;
+  logic                                                      issue_hold;
+  logic                                                      mode_flush;
+  logic                                                      chain_empty;
+  logic                                                      feed_chain_empty;
   logic                                                      layer_done;
   logic                                                      compute_idle;
   logic                                                      compute_poison;
@@ -275,6 +283,8 @@ module chw_top
       .i_job_valid       (job_valid),
       .i_job             (job),
       .o_job_ready       (job_ready),
+      .i_job_block       (1'b0),
+      .o_job_active      (job_active),
       .o_cpl_valid       (cpl_valid),
       .o_cpl             (cpl),
       .i_enable          (ctl_enable),
@@ -289,7 +299,9 @@ module chw_top
       .i_alert_holdoff   (alert_holdoff),
       .i_layer_replay    (layer_replay),
       .i_rad_alert       (rad_alert_sync),
+      .i_policy_mode     (MODE_PERF),
       .o_eff_mode        (eff_mode),
+      .o_mode_state      (mode_state),
       .o_job_start       (job_start_evt),
       .o_layer_start_evt (layer_start_evt),
       .o_layer_end_evt   (layer_end_evt),
@@ -311,6 +323,9 @@ module chw_top
       .o_layer_start     (layer_start),
       .o_layer_abort     (layer_abort),
       .o_tile_mode       (tile_mode),
+      .o_issue_hold      (issue_hold),
+      .o_flush           (mode_flush),
+      .i_chain_empty     (chain_empty),
       .i_layer_done      (layer_done),
       .i_compute_idle    (compute_idle),
       .i_compute_poison  (compute_poison),
@@ -433,6 +448,7 @@ module chw_top
       .i_start        (layer_start),
       .i_abort        (layer_abort),
       .i_mode         (tile_mode),
+      .i_issue_hold   (issue_hold),
       .o_issue_done   (seq_issue_done),
       .o_idle         (seq_idle),
       .o_tile_valid   (tile_valid),
@@ -453,8 +469,9 @@ module chw_top
       .i_rst_n        (i_rst_n),
       .i_cfg          (layer_cfg),
       .i_abort        (layer_abort),
-      .i_flush        (1'b0),
+      .i_flush        (mode_flush),
       .o_idle         (feed_idle),
+      .o_chain_empty  (feed_chain_empty),
       .o_poison       (feed_poison),
       .i_tile_valid   (tile_valid),
       .i_tile         (tile),
@@ -544,10 +561,19 @@ module chw_top
       .i_rd_rsp      (prd_rsp)
   );
 
-  // Mode state stays in RUN until the command processor drives it
-  assign mode_state     = MST_RUN;
+  // Chain empty of the depthwise engine joins here once the engine is present
+  assign chain_empty    = feed_chain_empty;
 
   assign compute_idle   = seq_idle && feed_idle && drain_idle && post_idle;
   assign compute_poison = feed_poison || post_poison;
+
+`ifndef SYNTHESIS
+  // Issue nothing from QUIESCE to REGROUP, and flush only empty skew lines
+  a_no_issue_in_mode_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP} |-> !(tile_valid && tile_ready));
+  a_flush_feed_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_flush |-> feed_chain_empty);
+`endif
 
 endmodule

@@ -132,6 +132,13 @@ module tb;
   logic                          escalate = 1'b0;
   mode_e                         escalate_mode = MODE_PERF;
   logic                          uncorrectable = 1'b0;
+  logic                          job_block = 1'b0;
+  logic                          job_active;
+  mode_e                         policy_mode = MODE_PERF;
+  mode_state_e                   mode_state;
+  logic                          issue_hold;
+  logic                          mode_flush;
+  logic                          chain_empty;
 
   longint                        cycle = 0;
   int                            pass_count = 0;
@@ -150,6 +157,8 @@ module tb;
       .i_job_valid(job_valid),
       .i_job(job_in),
       .o_job_ready(job_ready),
+      .i_job_block(job_block),
+      .o_job_active(job_active),
       .o_cpl_valid(cpl_valid),
       .o_cpl(cpl),
       .i_enable(enable),
@@ -164,7 +173,9 @@ module tb;
       .i_alert_holdoff(alert_holdoff),
       .i_layer_replay(layer_replay),
       .i_rad_alert(rad_alert),
+      .i_policy_mode(policy_mode),
       .o_eff_mode(eff_mode),
+      .o_mode_state(mode_state),
       .o_job_start(job_start_evt),
       .o_layer_start_evt(layer_start_evt),
       .o_layer_end_evt(layer_end_evt),
@@ -186,6 +197,9 @@ module tb;
       .o_layer_start(layer_start),
       .o_layer_abort(layer_abort),
       .o_tile_mode(tile_mode),
+      .o_issue_hold(issue_hold),
+      .o_flush(mode_flush),
+      .i_chain_empty(chain_empty),
       .i_layer_done(layer_done),
       .i_compute_idle(compute_idle),
       .i_compute_poison(compute_poison),
@@ -745,6 +759,8 @@ module tb;
   int escalate_pct = 0;
   bit force_escalate = 1'b0;
   mode_e force_escalate_mode = MODE_TRIPLE;
+  longint escalate_cycle = -1;
+  mode_e escalate_cycle_mode = MODE_TRIPLE;
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -769,6 +785,10 @@ module tb;
         escalate_mode = force_escalate_mode;
         force_escalate = 1'b0;
       end
+      if (layer_run_m && cycle == escalate_cycle) begin
+        escalate = 1'b1;
+        escalate_mode = escalate_cycle_mode;
+      end
       if (layer_run_m) begin
         if (layer_left == 0) begin
           layer_done  = 1'b1;
@@ -791,6 +811,36 @@ module tb;
   end
 
   assign compute_idle = !layer_run_m && (layer_tail == 0);
+
+  // Chain lanes of the feeders: busy while tiles issue, empty a random time after the hold
+  // rises, or kept busy while a test stalls the drain
+  bit chain_busy = 1'b0;
+  bit hold_q = 1'b0;
+  bit drain_stall = 1'b0;
+  int drain_left = 0;
+  int drain_max = 30;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chain_busy <= 1'b0;
+      hold_q     <= 1'b0;
+    end else begin
+      hold_q <= issue_hold;
+      if (issue_hold) begin
+        if (!hold_q) drain_left = $urandom_range(0, drain_max);
+        if (!drain_stall) begin
+          if (drain_left == 0) chain_busy <= 1'b0;
+          else drain_left--;
+        end
+      end else if (layer_run_m) begin
+        if ($urandom_range(0, 3) != 0) chain_busy <= 1'b1;
+      end else begin
+        chain_busy <= 1'b0;
+      end
+    end
+  end
+
+  assign chain_empty = !chain_busy;
 
   // Monitor of starts, order, WAIT and overlap
   int overlap_cycles;
@@ -854,8 +904,8 @@ module tb;
             wait_starts++;
           end
           check(!stop_q, "no layer started while stopped");
-          expected_mode =
-              mode_max(mode_max(build_mode(floor_mode), alert_level_m), build_mode(d.min_mode));
+          expected_mode = mode_max(mode_max(build_mode(floor_mode), alert_level_m),
+                                   mode_max(build_mode(d.min_mode), build_mode(policy_mode)));
           if (alert_steady)
             check(tile_mode == expected_mode, $sformatf(
                   "tile mode %0d expected %0d (replay %0d esc %0d rad %0d floor %0d min %0d)",
@@ -900,56 +950,131 @@ module tb;
   layer_cfg_t last_layer_cfg;
   int         replays_seen = 0;
 
-  // Reference tile mode inside a layer: it follows every rise of the effective mode at once and
-  // never falls until the next layer starts. A replay restart keeps the fault level.
-  bit         mode_track = 1'b0;
-  mode_e      tile_mode_m = MODE_PERF;
-  mode_e      fault_level_m = MODE_PERF;
-  mode_e      layer_min_m = MODE_PERF;
-  int         mode_checks = 0;
-  mode_e      fault_q1 = MODE_PERF;
-  mode_e      fault_q2 = MODE_PERF;
+  // Reference mode state machine, from the state table of the specification. It checks every
+  // cycle of the layers of clean jobs. A layer start of a job with an injected fault turns it
+  // off until the next clean layer starts.
+  bit          model_on = 1'b0;
+  bit          layer_run_ref = 1'b0;
+  mode_state_e state_ref = MST_RUN;
+  mode_e       tile_mode_m = MODE_PERF;
+  mode_e       fault_level_m = MODE_PERF;
+  mode_e       layer_min_m = MODE_PERF;
+  bit          hold_ref = 1'b0;
+  bit          flush_ref = 1'b0;
+  bit          replay_ref = 1'b0;
+  int          mode_checks = 0;
+  int          flush_count = 0;
+  mode_e       fault_q1 = MODE_PERF;
+  mode_e       fault_q2 = MODE_PERF;
+  int          visits       [5];
+  int          moves        [5] [5];
+  mode_state_e state_q = MST_RUN;
 
-  function automatic mode_e mode_target();
+  function automatic mode_e mode_target(input bit with_escalate);
     mode_e t;
     t = mode_max(mode_max(build_mode(floor_mode), alert_level_m),
-                 mode_max(layer_min_m, fault_level_m));
-    if (escalate) t = mode_max(t, build_mode(escalate_mode));
+                 mode_max(mode_max(layer_min_m, build_mode(policy_mode)), fault_level_m));
+    if (with_escalate && escalate) t = mode_max(t, build_mode(escalate_mode));
     return t;
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mode_track <= 1'b0;
+      model_on      = 1'b0;
+      layer_run_ref = 1'b0;
+      state_ref     = MST_RUN;
+      hold_ref      = 1'b0;
+      flush_ref     = 1'b0;
+      state_q       = MST_RUN;
     end else begin
-      if (mode_track && !layer_start) begin
-        mode_e want;
-        want = escalate ? mode_max(tile_mode_m, build_mode(escalate_mode)) : tile_mode_m;
-        check(tile_mode == want, $sformatf("tile mode %0d in a layer, expected %0d", tile_mode, want
-              ));
-        mode_checks++;
+      bit          active;
+      bit          rise;
+      mode_e       target;
+      mode_state_e next;
 
-        // The effective mode shows the fault level two cycles after the escalation
-        check(eff_mode >= fault_q2, $sformatf(
-              "effective mode %0d below the fault level %0d", eff_mode, fault_q2));
-      end
-      fault_q2 = fault_q1;
-      fault_q1 = fault_level_m;
-      if (layer_start) begin
+      // Take the events that the model cannot foresee
+      if (layer_start && state_ref == MST_REGROUP && replay_ref) begin
+        state_ref     = MST_RESUME;
+        hold_ref      = 1'b0;
+        layer_run_ref = 1'b1;
+      end else if (layer_start) begin
+        model_on      = cur_valid && (cur.inject == INJ_NONE);
+        state_ref     = MST_RUN;
+        hold_ref      = 1'b0;
+        flush_ref     = 1'b0;
+        layer_run_ref = 1'b1;
+        tile_mode_m   = tile_mode;
         if (layer_start_evt) begin
           fault_level_m = MODE_PERF;
           layer_min_m   = layer_cfg.min_mode;
           fault_q1      = MODE_PERF;
           fault_q2      = MODE_PERF;
         end
-        mode_track  <= 1'b1;
-        tile_mode_m <= mode_max(tile_mode, mode_target());
-      end else if (layer_done || layer_abort) begin
-        mode_track <= 1'b0;
-      end else if (mode_track) begin
-        tile_mode_m <= mode_max(tile_mode_m, mode_target());
       end
-      if (escalate && (mode_track || layer_start)) begin
+      if (layer_abort && !(state_ref == MST_REGROUP && replay_ref)) begin
+        state_ref     = MST_RUN;
+        hold_ref      = 1'b0;
+        layer_run_ref = 1'b0;
+      end
+      active = layer_run_ref || (state_ref == MST_REGROUP && replay_ref);
+
+      // Compare the design with the model
+      if (model_on) begin
+        check(mode_state == state_ref, $sformatf(
+              "mode state %0d, expected %0d", mode_state, state_ref));
+        check(issue_hold == (hold_ref || (escalate && active)), $sformatf(
+              "issue hold %0b in state %0d, expected %0b", issue_hold, mode_state,
+              hold_ref || (escalate && active)));
+        check(mode_flush == flush_ref, $sformatf(
+              "flush %0b in state %0d, expected %0b", mode_flush, mode_state, flush_ref));
+        check(tile_mode == tile_mode_m, $sformatf(
+              "tile mode %0d in state %0d, expected %0d", tile_mode, mode_state, tile_mode_m));
+        if (layer_run_ref)
+          check(eff_mode >= fault_q2, $sformatf(
+                "effective mode %0d below the fault level %0d", eff_mode, fault_q2));
+        mode_checks++;
+      end
+      if (mode_flush) flush_count++;
+      visits[int'(mode_state)]++;
+      moves[int'(state_q)][int'(mode_state)]++;
+      state_q = mode_state;
+      check(mode_state == MST_RUN || !halted, "mode state RUN while halted");
+
+      // Step the model
+      target = mode_target(active);
+      rise   = layer_run_ref && (target > tile_mode_m);
+      next   = state_ref;
+      flush_ref = 1'b0;
+      case (state_ref)
+        MST_RUN: if (rise) next = MST_QUIESCE;
+        MST_QUIESCE: next = MST_DRAIN;
+        MST_DRAIN: begin
+          if (chain_empty) begin
+            next        = MST_REGROUP;
+            flush_ref   = 1'b1;
+            replay_ref  = layer_replay;
+            tile_mode_m = mode_max(tile_mode_m, target);
+          end
+        end
+        MST_REGROUP: begin
+          if (!replay_ref) next = MST_RESUME;
+          else tile_mode_m = mode_max(tile_mode_m, target);
+        end
+        MST_RESUME: next = rise ? MST_QUIESCE : MST_RUN;
+        default: next = MST_RUN;
+      endcase
+      if (layer_run_ref && layer_done) begin
+        next          = MST_RUN;
+        flush_ref     = 1'b0;
+        layer_run_ref = 1'b0;
+      end
+      hold_ref = (next inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP})
+               || (next == MST_RESUME && state_ref == MST_REGROUP && !replay_ref && rise);
+      state_ref = next;
+
+      fault_q2 = fault_q1;
+      fault_q1 = fault_level_m;
+      if (escalate && active) begin
         fault_level_m = mode_max(fault_level_m, build_mode(escalate_mode));
         fault_q1      = fault_level_m;
       end
@@ -985,6 +1110,13 @@ module tb;
   int          job_start_events;
 
   always @(posedge clk) begin
+    // Job active from the take to the completion record, and no take while blocked
+    if (rst_n) begin
+      check(job_active == ((job_valid && job_ready) || cur_valid), $sformatf(
+            "job active %0b, take %0b, job running %0b", job_active, job_valid && job_ready,
+            cur_valid));
+      if (job_block) check(!job_ready, "no job taken while blocked");
+    end
     if (rst_n && job_start_evt) job_start_events++;
     if (rst_n && cpl_valid) begin
       completion_t expected;
@@ -1476,7 +1608,8 @@ module tb;
     alert_mode    = MODE_TRIPLE;
     alert_holdoff = 32'd10;
 
-    // Alert inside a layer raises the tile mode two cycles later, and the mode holds to the end
+    // Alert inside a layer raises the tile mode in REGROUP after the drain, and the mode holds to
+    // the end
     plain_layers(2, descs);
     add_job(descs, INJ_NONE, 0, 1'b0);
     fork
@@ -1490,11 +1623,13 @@ module tb;
         latency   = 0;
         while (tile_mode != build_mode(
             2
-        ) && latency < 20) begin
+        ) && latency < 100) begin
           @(negedge clk);
           latency++;
         end
-        check(latency == 2, $sformatf("alert to tile mode in %0d cycles, expected 2", latency));
+        check(mode_state == MST_REGROUP, "tile mode rises in REGROUP");
+        check(latency >= 4 && latency <= drain_max + 6, $sformatf(
+              "alert to tile mode in %0d cycles, expected 4 to %0d", latency, drain_max + 6));
         repeat (5) @(negedge clk);
         rad_alert = 1'b0;
         repeat (int'(alert_holdoff) + 20) @(negedge clk);
@@ -1515,8 +1650,13 @@ module tb;
         wait_layers(1);
         repeat (30) @(negedge clk);
         floor_mode = MODE_DUAL;
-        @(negedge clk);
-        check(tile_mode == build_mode(1), "floor rise taken in one cycle");
+        latency = 0;
+        while (tile_mode != build_mode(1) && latency < 100) begin
+          @(negedge clk);
+          latency++;
+        end
+        check(tile_mode == build_mode(1) && mode_state == MST_REGROUP,
+              "floor rise taken in REGROUP");
         repeat (30) @(negedge clk);
         floor_mode = MODE_PERF;
         repeat (30) @(negedge clk);
@@ -1537,7 +1677,11 @@ module tb;
         wait_layers(2);
         repeat (50) @(negedge clk);
         floor_mode = MODE_DUAL;
-        repeat (3) @(posedge clk);
+        latency = 0;
+        while (!replay_pending && replays_seen == replays_before && latency < 100) begin
+          @(posedge clk);
+          latency++;
+        end
         check(replay_pending || replays_seen > replays_before, "layer aborted for a replay");
         while (replays_seen == replays_before) @(negedge clk);
         check(tile_mode == build_mode(1), "replay runs in the new mode");
@@ -1580,6 +1724,346 @@ module tb;
     layer_min_len = 4;
     layer_max_len = 80;
     $display("test: tile mode checked in %0d layer cycles", mode_checks);
+  endtask
+
+  // Wait for a mode state, sampled in mid-cycle, and return its cycle
+  task automatic wait_state(input mode_state_e st, input int limit, output longint at);
+    int waited = 0;
+    @(negedge clk);
+    while (mode_state != st && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(mode_state == st, $sformatf("mode state %0d reached", st));
+    at = cycle;
+  endtask
+
+  // Start one long clean layer and wait until it runs
+  task automatic long_layer();
+    desc_t descs[$];
+    layer_min_len = 3000;
+    layer_max_len = 3000;
+    plain_layers(1, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    wait_layers(1);
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Let the layer finish and restore the defaults
+  task automatic end_case();
+    drain_stall = 1'b0;
+    run_jobs();
+    floor_mode    = MODE_PERF;
+    policy_mode   = MODE_PERF;
+    layer_replay  = 1'b0;
+    layer_min_len = 4;
+    layer_max_len = 80;
+  endtask
+
+  // Events that meet the mode state machine
+  task automatic test_mode_machine();
+    longint at;
+    longint t0;
+    int flushes;
+    bit hold_gap;
+    mode_e high;
+    $display("test: mode state machine and the events that meet it");
+    high = build_mode(2);
+    alert_holdoff = 32'd0;
+
+    // Further rise during DRAIN gives one regroup to the higher mode
+    fork
+      long_layer();
+      run_jobs();
+    join_any
+    drain_stall = 1'b1;
+    @(negedge clk);
+    floor_mode = MODE_DUAL;
+    wait_state(MST_DRAIN, 10, at);
+    repeat (5) @(negedge clk);
+    floor_mode = high;
+    repeat (5) @(negedge clk);
+    check(mode_state == MST_DRAIN && issue_hold, "DRAIN holds issue while the chain is busy");
+    flushes = flush_count;
+    drain_stall = 1'b0;
+    wait_state(MST_REGROUP, 100, at);
+    check(tile_mode == high && mode_flush, "one regroup straight to the highest mode");
+    repeat (20) @(negedge clk);
+    check(flush_count == flushes + 1 && mode_state == MST_RUN, "a single regroup and back in RUN");
+    wait fork;
+    end_case();
+
+    // Further rise seen in REGROUP keeps the hold through RESUME and regroups again
+    if (ENABLE_TRIPLE) begin
+      fork
+        long_layer();
+        run_jobs();
+      join_any
+      drain_stall = 1'b1;
+      @(negedge clk);
+      floor_mode = MODE_DUAL;
+      wait_state(MST_DRAIN, 10, at);
+      drain_stall = 1'b0;
+      wait_state(MST_REGROUP, 100, at);
+      floor_mode = MODE_TRIPLE;
+      check(tile_mode == MODE_DUAL, "first regroup takes DUAL");
+      @(negedge clk);
+      check(mode_state == MST_RESUME && issue_hold, "RESUME keeps the hold after a rise in REGROUP");
+      @(negedge clk);
+      check(mode_state == MST_QUIESCE, "second QUIESCE follows at once");
+      wait_state(MST_REGROUP, 100, at);
+      check(tile_mode == MODE_TRIPLE, "second regroup takes TRIPLE");
+      wait fork;
+      end_case();
+
+      // Further rise seen in RESUME is taken like a rise in RUN
+      fork
+        long_layer();
+        run_jobs();
+      join_any
+      @(negedge clk);
+      floor_mode = MODE_DUAL;
+      wait_state(MST_RESUME, 100, at);
+      floor_mode = MODE_TRIPLE;
+      check(!issue_hold, "RESUME releases the hold");
+      @(negedge clk);
+      check(mode_state == MST_QUIESCE && issue_hold, "rise in RESUME starts QUIESCE");
+      wait_state(MST_REGROUP, 100, at);
+      check(tile_mode == MODE_TRIPLE, "regroup to TRIPLE after the rise in RESUME");
+      wait fork;
+      end_case();
+    end
+
+    // Escalation in RUN, QUIESCE, DRAIN, REGROUP and RESUME
+    for (int where = 0; where < 5; where++) begin
+      fork
+        long_layer();
+        run_jobs();
+      join_any
+      escalate_cycle_mode = high;
+      if (where == 0) begin
+        @(negedge clk);
+        escalate_cycle = cycle + 1;
+        @(negedge clk);
+        #1;
+        check(mode_state == MST_RUN && escalate && issue_hold, "escalation holds issue in its cycle");
+        @(negedge clk);
+        check(mode_state == MST_QUIESCE && issue_hold, "escalation starts QUIESCE");
+      end else begin
+        drain_stall = 1'b1;
+        @(negedge clk);
+        floor_mode = MODE_DUAL;
+        wait_state(MST_QUIESCE, 10, at);
+        if (where == 1) begin
+          escalate_cycle = cycle;
+          drain_stall = 1'b0;
+        end else if (where == 2) begin
+          @(negedge clk);
+          escalate_cycle = cycle + 1;
+          repeat (3) @(negedge clk);
+          drain_stall = 1'b0;
+        end else begin
+          @(negedge clk);
+          drain_stall = 1'b0;
+          escalate_cycle = cycle + ((where == 3) ? 2 : 3);
+        end
+      end
+      t0 = cycle;
+      hold_gap = 1'b0;
+      while (tile_mode != high && cycle < t0 + 200) begin
+        @(negedge clk);
+        if (!issue_hold && mode_state != MST_RUN) hold_gap = 1'b1;
+      end
+      check(tile_mode == high && mode_state == MST_REGROUP, $sformatf(
+            "escalation at point %0d reaches the escalated mode in REGROUP", where));
+      if (where == 3 && ENABLE_TRIPLE) begin
+        check(hold_gap == 1'b0, "no issue between the escalation in REGROUP and the second regroup");
+      end
+      escalate_cycle = -1;
+      wait fork;
+      end_case();
+    end
+
+    // Layer ends during DRAIN
+    layer_min_len = 60;
+    layer_max_len = 60;
+    begin
+      desc_t descs[$];
+      plain_layers(1, descs);
+      add_job(descs, INJ_NONE, 0, 1'b0);
+    end
+    fork
+      run_jobs();
+      begin
+        wait_layers(1);
+        repeat (10) @(negedge clk);
+        drain_stall = 1'b1;
+        flushes = flush_count;
+        floor_mode = MODE_DUAL;
+        wait_state(MST_DRAIN, 10, at);
+        while (!layer_done) @(negedge clk);
+        @(negedge clk);
+        check(mode_state == MST_RUN && !issue_hold, "layer end in DRAIN returns to RUN");
+        check(flush_count == flushes, "no flush after the layer ended in DRAIN");
+      end
+    join
+    end_case();
+
+    // Layer ends in QUIESCE and in REGROUP
+    for (int where = 0; where < 2; where++) begin
+      fork
+        long_layer();
+        run_jobs();
+      join_any
+      flushes = flush_count;
+      drain_stall = (where == 1);
+      @(negedge clk);
+      floor_mode = MODE_DUAL;
+      if (where == 1) begin
+        wait_state(MST_DRAIN, 10, at);
+        drain_stall = 1'b0;
+        drain_left = 0;
+        @(posedge clk);
+      end
+      @(posedge clk);
+      layer_left = 0;
+      @(negedge clk);
+      #1;
+      check(layer_done && mode_state == ((where == 0) ? MST_QUIESCE : MST_REGROUP), $sformatf(
+            "layer ends in %s", (where == 0) ? "QUIESCE" : "REGROUP"));
+      @(negedge clk);
+      check(mode_state == MST_RUN && !issue_hold, "RUN in the cycle after the layer ends");
+      check(flush_count == flushes + where, "no flush after the layer ended");
+      wait fork;
+      end_case();
+    end
+
+    // Job abort during DRAIN
+    begin
+      desc_t descs[$];
+      plain_layers(1, descs);
+      add_job(descs, INJ_COMPUTE_POISON, 0, 1'b0);
+      layer_min_len = 400;
+      layer_max_len = 400;
+    end
+    fork
+      run_jobs();
+      begin
+        wait_layers(1);
+        drain_stall = 1'b1;
+        @(negedge clk);
+        flushes = flush_count;
+        floor_mode = MODE_DUAL;
+        wait_state(MST_DRAIN, 10, at);
+        while (!layer_abort) begin
+          @(negedge clk);
+          check(mode_state == MST_DRAIN || layer_abort, "DRAIN lasts until the abort");
+        end
+        check(mode_state == MST_RUN && !issue_hold, "RUN from the cycle the abort is sent");
+        check(tile_mode == MODE_PERF, "tile mode unchanged by an aborted mode change");
+        repeat (30) @(negedge clk);
+        check(flush_count == flushes, "no REGROUP after an abort in DRAIN");
+      end
+    join
+    end_case();
+
+    // Layer replay: REGROUP aborts, waits and restarts the layer in the new mode
+    layer_replay = 1'b1;
+    fork
+      long_layer();
+      run_jobs();
+    join_any
+    @(negedge clk);
+    policy_mode = MODE_DUAL;
+    wait_state(MST_REGROUP, 100, at);
+    check(mode_flush && tile_mode == MODE_DUAL, "replay REGROUP flushes and takes the mode");
+    @(negedge clk);
+    check(mode_state == MST_REGROUP && layer_abort == 1'b0, "REGROUP waits for the restart");
+    while (!layer_start) begin
+      @(negedge clk);
+      if (!layer_start) check(mode_state == MST_REGROUP && issue_hold, "hold while REGROUP waits");
+    end
+    check(mode_state == MST_RESUME && tile_mode == MODE_DUAL, "restart in RESUME in the new mode");
+    check(eff_mode >= MODE_DUAL, "policy mode shows in the effective mode");
+    wait fork;
+    end_case();
+
+    // Rise with no layer running
+    repeat (10) @(negedge clk);
+    floor_mode = MODE_DUAL;
+    repeat (20) @(negedge clk);
+    check(mode_state == MST_RUN && !issue_hold && !mode_flush, "no mode change without a layer");
+    floor_mode = MODE_PERF;
+
+    // Reset in each state
+    for (int st = 0; st < 5; st++) begin
+      fork
+        long_layer();
+        run_jobs();
+      join_none
+      while (!layer_run_m) @(negedge clk);
+      repeat (10) @(negedge clk);
+      if (st > 0) begin
+        drain_stall = (st == 2);
+        @(negedge clk);
+        floor_mode = MODE_DUAL;
+        wait_state(mode_state_e'(st), 200, at);
+      end
+      disable fork;
+      rst_n = 1'b0;
+      reset_gen++;
+      @(negedge clk);
+      check(mode_state == MST_RUN && !issue_hold && !mode_flush && tile_mode == MODE_PERF
+            && !job_active, $sformatf("outputs reset in state %0d", st));
+      repeat (2) @(negedge clk);
+      plan_queue.delete();
+      cur_valid = 1'b0;
+      replay_pending = 1'b0;
+      drain_stall = 1'b0;
+      floor_mode = MODE_PERF;
+      rst_n = 1'b1;
+      @(negedge clk);
+      check(mode_state == MST_RUN && !issue_hold && !job_active, "RUN in the first cycle after reset");
+    end
+    end_case();
+
+    // Job block stops the next job and leaves the running one alone
+    begin
+      desc_t descs[$];
+      plain_layers(2, descs);
+      add_job(descs, INJ_NONE, 0, 1'b0);
+      plain_layers(1, descs);
+      add_job(descs, INJ_NONE, 0, 1'b0);
+    end
+    fork
+      run_jobs();
+      begin
+        wait (cur_valid);
+        @(negedge clk);
+        job_block = 1'b1;
+        wait (!cur_valid);
+        repeat (100) @(negedge clk);
+        check(!cur_valid && plan_queue.size() == 1, "blocked job waits in the queue");
+        job_block = 1'b0;
+      end
+    join
+    end_case();
+
+    $display("test: %0d flushes; state cycles RUN %0d QUIESCE %0d DRAIN %0d REGROUP %0d RESUME %0d",
+             flush_count, visits[0], visits[1], visits[2], visits[3], visits[4]);
+
+    // Every transition of the state table, the layer end and abort exits included
+    begin
+      int from_state[9] = '{0, 1, 1, 2, 2, 3, 3, 4, 4};
+      int to_state[9] = '{1, 2, 0, 3, 0, 4, 0, 0, 1};
+      for (int k = 0; k < 9; k++) begin
+        string names[5] = '{"RUN", "QUIESCE", "DRAIN", "REGROUP", "RESUME"};
+        $display("test: transition %s to %s seen %0d times", names[from_state[k]],
+                 names[to_state[k]], moves[from_state[k]][to_state[k]]);
+        check(moves[from_state[k]][to_state[k]] > 0, $sformatf(
+              "transition %s to %s reached", names[from_state[k]], names[to_state[k]]));
+      end
+    end
   endtask
 
   task automatic test_reset_mid_job();
@@ -1635,6 +2119,7 @@ module tb;
     test_stop();
     test_modes();
     test_live_modes();
+    test_mode_machine();
     test_reset_mid_job();
     test_random_traffic();
     $display("%0d passed, %0d failed", pass_count, fail_count);

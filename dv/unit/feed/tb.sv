@@ -28,6 +28,7 @@ module tb;
   logic                                                       abort;
   logic                                                       flush;
   logic                                                       idle;
+  logic                                                       chain_empty;
   logic                                                       poison;
   logic                                                       tile_valid;
   tile_cmd_t                                                  tile;
@@ -70,6 +71,7 @@ module tb;
       .i_abort        (abort),
       .i_flush        (flush),
       .o_idle         (idle),
+      .o_chain_empty  (chain_empty),
       .o_poison       (poison),
       .i_tile_valid   (tile_valid),
       .i_tile         (tile),
@@ -254,11 +256,30 @@ module tb;
     while (!tile_ready) begin
       @(negedge clk);
     end
+    check_intake();
     streaming.push_back(t);
     @(posedge clk);
     tile_valid <= 1'b0;
     tile       <= tile_cmd_t'({$urandom(), $urandom(), $urandom(), $urandom()});
   endtask
+
+  // A tile is taken only near the end of the tile ahead of it. Its remaining operands are counted
+  // at the deskewed output, which trails the feed by the operand register and the skew lines.
+  localparam int FEED_LEAD = 32;
+  int intake_checks = 0;
+  bit intake_on = 1'b1;
+
+  function automatic void check_intake();
+    int ahead;
+    if (!intake_on) return;
+    ahead = 0;
+    foreach (streaming[i]) begin
+      ahead += streaming[i].k - ((i == 0) ? operand : 0);
+    end
+    intake_checks++;
+    check(ahead <= FEED_LEAD + SKEW + 3, $sformatf(
+          "tile taken with %0d operands still ahead of it", ahead));
+  endfunction
 
   // Chain lane history and the deskewed stream
   act_lane_t [N-1:0][CHAIN_PAR-1:0]      hist_act           [HIST];
@@ -584,6 +605,7 @@ module tb;
   task automatic abort_restart_test();
     tile_c t;
     $display("abort: restart without waiting for idle");
+    intake_on = 1'b0;
     set_layer(3, 24, 1'b0, 1'b0, 7, 7, N);
     u_spad.ready_mode    = 1;
     u_spad.ready_percent = 25;
@@ -613,6 +635,7 @@ module tb;
       wait fork;
       wait_drained(50000);
     end
+    intake_on = 1'b1;
   endtask
 
   // Drop the partly streamed tile after an abort, flush or reset
@@ -654,6 +677,104 @@ module tb;
     set_layer(1, 3, 1'b0, 1'b0, 5, 5, N);
     run_layer(2, 3);
     wait_drained(20000);
+  endtask
+
+  // Chain empty tracks the operands of taken tiles, and nothing valid leaves the chain lanes while
+  // it is high
+  bit     chain_quiet = 1'b0;
+  longint empty_rise = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n || (tile_valid && tile_ready)) begin
+      chain_quiet <= 1'b0;
+    end else if (chain_empty && checking) begin
+      if (!chain_quiet) empty_rise = longint'(cycle);
+      chain_quiet <= 1'b1;
+      for (int i = 0; i < N; i++) begin
+        for (int p = 0; p < CHAIN_PAR; p++) begin
+          if (act_out[i][p].ctrl.valid) begin
+            check(1'b0, $sformatf("valid operand on lane (%0d,%0d) while the chain is empty", i, p));
+          end
+        end
+      end
+    end
+  end
+
+  // Plant a flip in a skew register that is not the last of its line, so that it could reach the
+  // array only through later cycles
+  task automatic plant_flips(input int which);
+    case (which % 3)
+      0: begin
+        force dut.g_chain_row[4].g_chain_par[0].u_act_chain.u_byte.q_r =
+            dut.g_chain_row[4].g_chain_par[0].u_act_chain.u_byte.q_r ^ 13'h1001;
+        release dut.g_chain_row[4].g_chain_par[0].u_act_chain.u_byte.q_r;
+      end
+      1: begin
+        force dut.g_chain_row[7].g_chain_par[1].u_act_chain.g_skew[2].u_skew.q_r =
+            dut.g_chain_row[7].g_chain_par[1].u_act_chain.g_skew[2].u_skew.q_r ^ 13'h1010;
+        release dut.g_chain_row[7].g_chain_par[1].u_act_chain.g_skew[2].u_skew.q_r;
+      end
+      default: begin
+        force dut.g_chain_row[6].g_chain_par[1].u_wgt_chain.g_skew[1].u_skew.q_r =
+            dut.g_chain_row[6].g_chain_par[1].u_wgt_chain.g_skew[1].u_skew.q_r ^ 9'h042;
+        release dut.g_chain_row[6].g_chain_par[1].u_wgt_chain.g_skew[1].u_skew.q_r;
+      end
+    endcase
+  endtask
+
+  // Mode change as the command processor makes it: stop issue, wait for chain empty, flush in the
+  // regroup cycle with flips planted just before it, and go on in the new mode
+  task automatic regroup_test();
+    mode_e from_mode[3] = '{MODE_PERF, MODE_DUAL, MODE_PERF};
+    mode_e to_mode[3] = '{MODE_DUAL, MODE_TRIPLE, MODE_TRIPLE};
+    int    seen;
+    $display("regroup: drain to chain empty, flush with planted flips, continue in the new mode");
+    for (int c = 0; c < 3; c++) begin
+      set_layer(3, 16 + 8 * c, 1'b0, 1'b0, 7, 7, N);
+      u_spad.ready_mode    = 1;
+      u_spad.ready_percent = 60;
+      gap_max              = 0;
+      issue_tile(make_tile(from_mode[c], 0, 0, 10 * c));
+      issue_tile(make_tile(from_mode[c], 0, N / 2, 10 * c + 1));
+      @(posedge clk);
+      check(!chain_empty, "chain busy while tiles are fed");
+      while (!chain_empty) @(posedge clk);
+      check(longint'(cycle) - last_valid <= 4, $sformatf(
+            "chain empty %0d cycles after the last operand left the skew lines",
+            longint'(cycle) - last_valid));
+      check(streaming.size() == 0, "every operand left before chain empty");
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+      @(negedge clk);
+      plant_flips(c);
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+      repeat (SKEW + 4) @(posedge clk);
+      check(act_out == '0 && wgt_out == '0, "no planted flip left after the flush");
+      issue_tile(make_tile(to_mode[c], 0, 0, 10 * c + 2));
+      issue_tile(make_tile(to_mode[c], 0, N / 2, 10 * c + 3));
+      wait_drained(20000);
+    end
+
+    // Without the flush a planted flip reaches the array, so the check above can fail
+    set_layer(3, 16, 1'b0, 1'b0, 7, 7, N);
+    issue_tile(make_tile(MODE_PERF, 0, 0, 90));
+    wait_drained(20000);
+    checking <= 1'b0;
+    @(negedge clk);
+    plant_flips(0);
+    seen = 0;
+    repeat (SKEW + 4) begin
+      @(posedge clk);
+      if (act_out != '0 || wgt_out != '0) seen++;
+    end
+    check(seen > 0, "a planted flip reaches the chain outputs when nothing flushes it");
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    @(posedge clk);
+    checking <= 1'b1;
+    $display("regroup: %0d intake checks", intake_checks);
   endtask
 
   // Reset in mid-traffic, then a tile at the first opportunity
@@ -770,6 +891,7 @@ module tb;
       poison_abort_test();
       abort_restart_test();
       flush_test();
+      regroup_test();
       reset_test();
     end
     if (N == 32) begin

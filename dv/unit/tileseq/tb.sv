@@ -18,6 +18,7 @@ module tb;
   logic               start;
   logic               abort;
   mode_e              mode;
+  logic               issue_hold;
   logic               issue_done;
   logic               idle;
   logic               tile_valid;
@@ -42,6 +43,7 @@ module tb;
       .i_start        (start),
       .i_abort        (abort),
       .i_mode         (mode),
+      .i_issue_hold   (issue_hold),
       .o_issue_done   (issue_done),
       .o_idle         (idle),
       .o_tile_valid   (tile_valid),
@@ -118,6 +120,17 @@ module tb;
   longint  rise_cycle;
   int      rise_latency;
   mode_e   rise_mode;
+
+  // Issue hold: random holds, and mode changes that rise under the hold as the command
+  // processor's QUIESCE, DRAIN, REGROUP and RESUME do
+  int      hold_permille;
+  bit      hold_sequence;
+  int      hold_left;
+  mode_e   hold_rise_mode;
+  longint  release_cycle;
+  int      resume_latency;
+  int      held_rewinds;
+  int      sequences;
 
   // Driven in the last cycle, applied to the model at the next edge
   bit      drove_retire;
@@ -391,6 +404,10 @@ module tb;
     end
     in_reset = 1'b0;
 
+    // Nothing is offered while held
+    if (issue_hold && tile_valid) check(1'b0, "tile offered while the issue hold is high");
+    if (issue_hold && drove_rewind) held_rewinds++;
+
     // Status outputs follow the previous edge
     if (idle != !model_active) begin
       check(1'b0, $sformatf("idle is %0d, expected %0d", idle, !model_active));
@@ -499,6 +516,8 @@ module tb;
     credit_return = 1'b0;
     if (!rst_n) begin
       tile_ready = 1'b0;
+      issue_hold = 1'b0;
+      hold_left = 0;
       return;
     end
 
@@ -510,7 +529,7 @@ module tb;
     end
 
     // Raise the mode at random or after a given number of tiles
-    if (model_active && !start) begin
+    if (model_active && !start && hold_left == 0) begin
       mode_e higher;
       higher = mode;
       if (rise_at_take.size() != 0 && tiles_taken >= rise_at_take[0]) begin
@@ -519,11 +538,32 @@ module tb;
       end else if (mode != MODE_TRIPLE && $urandom_range(0, 999) < rise_permille) begin
         higher = mode_e'($urandom_range(int'(mode) + 1, 2));
       end
-      if (higher > mode) begin
+      if (higher > mode && hold_sequence) begin
+        hold_left = $urandom_range(3, 60);
+        hold_rise_mode = higher;
+        sequences++;
+      end else if (higher > mode) begin
         mode = higher;
         rise_cycle = cycle_count;
         rise_mode = higher;
         rise_latency = -1;
+      end
+    end
+
+    // Hold issue, and raise the mode in the last held cycle as REGROUP does
+    if (hold_left == 0 && model_active && $urandom_range(0, 999) < hold_permille) begin
+      hold_left = $urandom_range(1, 40);
+      hold_rise_mode = mode;
+    end
+    issue_hold = (hold_left != 0);
+    if (hold_left != 0) begin
+      hold_left--;
+      if (hold_left == 0 && hold_rise_mode > mode) begin
+        mode = hold_rise_mode;
+        rise_cycle = cycle_count;
+        rise_mode = hold_rise_mode;
+        rise_latency = -1;
+        release_cycle = cycle_count + 1;
       end
     end
 
@@ -578,6 +618,7 @@ module tb;
     end
     if (rise_latency < 0 && tile_valid && tile.tag.mode == rise_mode && rst_n) begin
       rise_latency = int'(cycle_count - rise_cycle);
+      resume_latency = int'(cycle_count - release_cycle);
     end
     sample_edge();
     if (was_taken) next_feed = cycle_count + longint'(pace) - 1;
@@ -643,6 +684,8 @@ module tb;
     endcase
     rewind_budget = $urandom_range(0, 6);
     retire_rewind_percent = $urandom_range(0, 1) * 30;
+    hold_permille = ($urandom_range(0, 2) == 0) ? 10 : 0;
+    hold_sequence = ($urandom_range(0, 1) == 0);
     case ($urandom_range(
         0, 3
     ))
@@ -736,6 +779,9 @@ module tb;
     end
     rise_at_take.delete();
     rise_to.delete();
+    hold_left = 0;
+    issue_hold = 1'b0;
+    if (mode < hold_rise_mode && model_active) mode = hold_rise_mode;
     notes = "";
     if (abort_after >= 0) notes = {notes, ", aborted"};
     if (reset_after >= 0) notes = {notes, ", reset"};
@@ -785,6 +831,7 @@ module tb;
     rewind_budget = 0;
     retire_rewind_percent = 0;
     rise_permille = 0;
+    hold_permille = 0;
     run_layer(c, m, -1, -1);
     check(feed_waits == 0, $sformatf(
           "feeder waited %0d cycles for the sequencer at a pace of %0d", feed_waits, feed_pace));
@@ -825,6 +872,15 @@ module tb;
     drove_retire = 1'b0;
     drove_rewind = 1'b0;
     paced = 1'b0;
+    issue_hold = 1'b0;
+    hold_left = 0;
+    hold_permille = 0;
+    hold_sequence = 1'b0;
+    hold_rise_mode = MODE_PERF;
+    release_cycle = 0;
+    resume_latency = 0;
+    held_rewinds = 0;
+    sequences = 0;
     repeat (3) cycle();
     rst_n = 1'b1;
 
@@ -890,6 +946,36 @@ module tb;
     $display("first TRIPLE tile offered %0d cycles after the rise", rise_latency);
     check(rise_latency >= 0 && rise_latency <= N / 2 + 4, $sformatf(
           "first TRIPLE tile offered %0d cycles after the rise", rise_latency));
+
+    // The same rise through the mode change sequence: held, raised in the last held cycle, then
+    // released, with the first TRIPLE tile offered within the generation time of its rows
+    hold_sequence = 1'b1;
+    rise_at_take = '{6};
+    rise_to = '{MODE_TRIPLE};
+    run_paced(target_cfg(), MODE_PERF, 576);
+    $display("first TRIPLE tile offered %0d cycles after the hold fell", resume_latency);
+    check(rise_latency >= 0 && resume_latency <= N / 2 + 3, $sformatf(
+          "first TRIPLE tile offered %0d cycles after the hold fell", resume_latency));
+    hold_sequence = 1'b0;
+
+    // Rewinds while held and rises in the last held cycle, as after an escalation
+    for (int k = 0; k < 6; k++) begin
+      rand_knobs();
+      ready_percent = 100;
+      drain_min = 40;
+      drain_max = 120;
+      hold_sequence = 1'b1;
+      hold_permille = 20;
+      rewind_permille = 300;
+      rewind_budget = 8;
+      rise_permille = 0;
+      rise_at_take = '{$urandom_range(2, 8), $urandom_range(9, 16)};
+      rise_to = '{MODE_DUAL, MODE_TRIPLE};
+      run_layer(target_cfg(), MODE_PERF, -1, -1);
+      wait_quiet();
+    end
+    $display("%0d mode change sequences, %0d rewinds while held", sequences, held_rewinds);
+    check(held_rewinds > 0, "a rewind arrived while the issue hold was high");
 
     // Second rise inside a split band, with rewinds across both rises
     for (int k = 0; k < 8; k++) begin
