@@ -667,7 +667,7 @@ A fall of the effective mode never enters this sequence. It is taken at the star
    * - The layer ends in QUIESCE, DRAIN, REGROUP or RESUME
      - The state returns to RUN in the next cycle. The rise applies to the next layer if the effective mode is still high when it starts.
    * - A job abort (bus error, poison, uncorrectable tile, descriptor error) in QUIESCE, DRAIN or REGROUP
-     - The layer is aborted as in any other state, the state returns to RUN in the cycle after the abort is sent, and no REGROUP follows. The job ends with the status of the abort.
+     - The layer is aborted as in any other state. The state is RUN from the cycle in which the abort reaches the compute units, and no REGROUP follows, even where the feeders became empty in the cycle of the abort. The job ends with the status of the abort.
    * - A rise while no layer runs
      - No mode change sequence. ``STATUS.EFF_MODE`` shows the rise, and the next layer starts in the new mode.
    * - A reset in any state

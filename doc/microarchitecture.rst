@@ -280,7 +280,7 @@ Where ``CTRL.LAYER_REPLAY`` is set in the cycle in which DRAIN ends, REGROUP res
 Meeting cases
 ~~~~~~~~~~~~~
 
-The outcome of every event that meets the state machine is given in the interface specification, section "Mode changes". In terms of the signals above, a further rise before DRAIN ends only raises the mode that REGROUP takes. A rise or an escalation seen in REGROUP keeps the hold high through RESUME and starts a new QUIESCE. A rewind in QUIESCE or DRAIN regenerates tiles in the old mode behind the hold, and REGROUP re-tiles them. A rewind in the REGROUP cycle meets the rise in the sequencer, which then regenerates from the rewind target in the new mode. A layer end, or the abort of a job, returns the state to RUN in the next cycle without a REGROUP. ``i_job_block`` from the safety unit stops the command processor from taking a new job and has no effect on the running one. ``o_job_active`` is high from the cycle in which a job is taken up to the cycle in which its completion record is written, and it depends on ``i_job_block`` in the cycle of the take, so ``i_job_block`` must come from a register.
+The outcome of every event that meets the state machine is given in the interface specification, section "Mode changes". In terms of the signals above, a further rise before DRAIN ends only raises the mode that REGROUP takes. A rise or an escalation seen in REGROUP keeps the hold high through RESUME and starts a new QUIESCE. A rewind in QUIESCE or DRAIN regenerates tiles in the old mode behind the hold, and REGROUP re-tiles them. A rewind in the REGROUP cycle meets the rise in the sequencer, which then regenerates from the rewind target in the new mode. A layer end returns the state to RUN in the next cycle without a REGROUP. The abort of a job does the same, so the state is RUN in the cycle in which ``o_layer_abort`` pulses, and DRAIN does not end in a cycle in which an abort cause is seen. ``i_job_block`` from the safety unit stops the command processor from taking a new job and has no effect on the running one. ``o_job_active`` is high from the cycle in which a job is taken up to the cycle in which its completion record is written, and it depends on ``i_job_block`` in the cycle of the take, so ``i_job_block`` must come from a register.
 
 Assertions and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
