@@ -635,7 +635,7 @@ The command processor changes the mode of a running layer through five states, w
      - Lets tile issue start again. The first tile issued from here on is in the new mode.
      - After one cycle, to RUN, or to QUIESCE where the effective mode has risen again
 
-The tiles of the old mode that are already in the array finish, are checked in their own mode and are written. Tile issue stops for the tiles that are fed ahead of the tile boundary: the tile being fed when the rise is taken, and at most one further tile that the feeder took in the last 32 operands of it. ``MODE_FLOOR``, ``ALERT_MODE`` and a rise of the alert all take this path. From a rise of ``i_rad_alert`` to the first tile issued in TRIPLE takes at most one tile time plus 100 cycles, where a tile time is the layer's own tile length, max(K, 32) cycles plus its feed bubbles. An alert that rises after the layer's last tile has been issued is taken by the next layer, which starts in the new mode.
+The tiles of the old mode that are already in the array finish, are checked in their own mode and are written. DRAIN waits for the tile being fed when the rise is taken, and for at most one further tile that the feeder took within the last 32 operands of it. Both are fed in the old mode. ``MODE_FLOOR``, ``ALERT_MODE`` and a rise of the alert all take this path. From a rise of ``i_rad_alert`` to the first tile issued in TRIPLE takes at most one tile time plus 100 cycles, where a tile time is the layer's own tile length, max(K, 32) cycles plus its feed bubbles. An alert that rises after the layer's last tile has been issued is taken by the next layer, which starts in the new mode.
 
 An escalation after a second failed attempt stops tile issue in the cycle in which the failure is reported, together with the replay. The replay of the failing tile and every tile after it are then issued in the escalated mode only, after the mode change sequence. No tile of the failing position is issued in the old mode after the escalation.
 
