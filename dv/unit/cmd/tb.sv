@@ -840,7 +840,7 @@ module tb;
     end
   end
 
-  assign chain_empty = !chain_busy;
+  assign chain_empty = !chain_busy && !drain_stall;
 
   // Monitor of starts, order, WAIT and overlap
   int overlap_cycles;
@@ -989,6 +989,7 @@ module tb;
     end else begin
       bit          active;
       bit          rise;
+      mode_e       previous_tile_mode;
       mode_e       target;
       mode_state_e next;
 
@@ -1045,6 +1046,7 @@ module tb;
       rise   = layer_run_ref && (target > tile_mode_m);
       next   = state_ref;
       flush_ref = 1'b0;
+      previous_tile_mode = tile_mode_m;
       case (state_ref)
         MST_RUN: if (rise) next = MST_QUIESCE;
         MST_QUIESCE: next = MST_DRAIN;
@@ -1067,6 +1069,7 @@ module tb;
         next          = MST_RUN;
         flush_ref     = 1'b0;
         layer_run_ref = 1'b0;
+        tile_mode_m   = previous_tile_mode;
       end
       hold_ref = (next inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP})
                || (next == MST_RESUME && state_ref == MST_REGROUP && !replay_ref && rise);
@@ -2060,8 +2063,10 @@ module tb;
         string names[5] = '{"RUN", "QUIESCE", "DRAIN", "REGROUP", "RESUME"};
         $display("test: transition %s to %s seen %0d times", names[from_state[k]],
                  names[to_state[k]], moves[from_state[k]][to_state[k]]);
-        check(moves[from_state[k]][to_state[k]] > 0, $sformatf(
-              "transition %s to %s reached", names[from_state[k]], names[to_state[k]]));
+        // A second rise after RESUME needs three modes
+        if (ENABLE_TRIPLE || k != 8)
+          check(moves[from_state[k]][to_state[k]] > 0, $sformatf(
+                "transition %s to %s reached", names[from_state[k]], names[to_state[k]]));
       end
     end
   endtask
