@@ -272,6 +272,8 @@ Each state is left within a bound. QUIESCE, REGROUP without a layer replay, and 
    * - Total
      - at most one tile time + 78, against a target of one tile time + 100
 
+The worst latency that ``top/alert`` measures in ``make test`` is given in the README.
+
 Layer replay
 ~~~~~~~~~~~~
 
