@@ -653,7 +653,7 @@ A fall of the effective mode never enters this sequence. It is taken at the star
    * - A further rise seen in RESUME
      - Taken like a rise in RUN. RESUME goes to QUIESCE, and a tile handed over in the RESUME cycle is in the mode of the first change.
    * - An escalation in RUN
-     - Tile issue stops in the cycle of the escalation, the replay starts from the failing tile with a new epoch, and the mode change sequence follows at once
+     - Tile issue stops in the cycle of the escalation and the replay starts from the failing tile with a new epoch. Where the escalated mode is above the tile mode, the mode change sequence follows at once. Otherwise issue goes on in the next cycle in the tile mode.
    * - An escalation in QUIESCE or DRAIN
      - The replay starts from the failing tile with a new epoch, and the escalated mode joins the mode that REGROUP takes
    * - An escalation in REGROUP
