@@ -1,0 +1,498 @@
+// Depthwise engine unit testbench
+
+module tb;
+  import chw_pkg::*;
+
+  localparam int N = ARRAY_DIM;
+  localparam int LANES = SPAD_DW_LANES;
+  localparam int LATENCY = SPAD_RD_LATENCY;
+
+  typedef drain_lane_t [N-1:0][CHAIN_PAR-1:0] drain_vec_t;
+
+  // Layer under test
+  typedef struct {
+    int in_h, in_w, ch, stride, pt, pb, pl, pr;
+    int out_h, out_w;
+    int pad_value;
+    mode_e mode;
+  } layer_t;
+
+  // Tile seen at the drain lanes
+  typedef struct {
+    longint    start;
+    tile_tag_t tag;
+  } open_tile_t;
+
+  logic         clk;
+  logic         rst_n;
+  layer_cfg_t   cfg;
+  logic         start;
+  logic         abort;
+  mode_e        mode;
+  logic         issue_hold;
+  logic         flush;
+  logic         chain_empty;
+  logic         idle;
+  logic         poison;
+  logic      [LANES-1:0] req_valid;
+  spad_req_t [LANES-1:0] req;
+  logic      [LANES-1:0] req_ready;
+  logic      [LANES-1:0] rsp_valid;
+  spad_rsp_t [LANES-1:0] rsp;
+  drain_vec_t   drain;
+  logic         tag_valid;
+  tile_tag_t    tag;
+  logic         credit_return;
+  logic         retire;
+  logic         rewind;
+
+  chw_dw #(
+      .N            (N),
+      .ENABLE_TRIPLE(1'b1)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_start        (start),
+      .i_abort        (abort),
+      .i_mode         (mode),
+      .i_issue_hold   (issue_hold),
+      .i_flush        (flush),
+      .o_chain_empty  (chain_empty),
+      .o_idle         (idle),
+      .o_poison       (poison),
+      .o_req_valid    (req_valid),
+      .o_req          (req),
+      .i_req_ready    (req_ready),
+      .i_rsp_valid    (rsp_valid),
+      .i_rsp          (rsp),
+      .o_drain        (drain),
+      .o_tag_valid    (tag_valid),
+      .o_tag          (tag),
+      .i_credit_return(credit_return),
+      .i_retire       (retire),
+      .i_rewind       (rewind)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Scratchpad image, words by word address
+  logic [63:0] mem       [int];
+  int          poison_word;
+  int          ready_pct;
+  longint      cycle;
+
+  // Model state
+  layer_t      layer;
+  int          in_pitch, in_row_pitch, in_base, wgt_base, wgt_pitch, out_base, out_pitch, out_row_pitch;
+  int          written   [int];
+  tile_tag_t   tags      [$];
+  open_tile_t  open      [$];
+  int          expect_epoch;
+  int          rewind_pct;
+  int          rewinds_done;
+  int          tiles_checked;
+  int          tiles_retired;
+  int          errors;
+  int          passed;
+  int          failed;
+  int          pending_credit;
+  int          pending_retire;
+  int          pending_rewind;
+  longint      last_start;
+  longint      first_req;
+  longint      last_retire;
+
+  // Read one byte of the scratchpad image
+  function automatic int mem_byte(int addr);
+    int word = (addr >> 3) & 32'h1FFFF;
+    logic [63:0] data = mem.exists(word) ? mem[word] : 64'd0;
+    return int'(data[8*(addr&7)+:8]);
+  endfunction
+
+  function automatic int signed8(int value);
+    return (value & 128) ? value - 256 : value & 255;
+  endfunction
+
+  // Reference accumulator from the definition of a depthwise convolution
+  function automatic int reference(int oy, int ox, int c);
+    int sum = 0;
+    for (int kh = 0; kh < 3; kh++) begin
+      for (int kw = 0; kw < 3; kw++) begin
+        int y = oy * layer.stride - layer.pt + kh;
+        int x = ox * layer.stride - layer.pl + kw;
+        int a;
+        int w;
+        if (y < 0 || y >= layer.in_h || x < 0 || x >= layer.in_w) begin
+          a = signed8(layer.pad_value);
+        end else begin
+          a = signed8(mem_byte(in_base + y * in_row_pitch + x * in_pitch + c));
+        end
+        w = signed8(mem_byte(wgt_base + c * wgt_pitch + kh * 3 + kw));
+        sum += a * w;
+      end
+    end
+    return sum;
+  endfunction
+
+  // Scratchpad lane model with random ready and fixed latency
+  spad_rsp_t   rsp_pipe [LANES][LATENCY];
+  logic        rsp_live [LANES][LATENCY];
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      req_ready[l] <= ($urandom_range(99) < ready_pct);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int k = LATENCY - 1; k > 0; k--) begin
+        rsp_pipe[l][k] = rsp_pipe[l][k-1];
+        rsp_live[l][k] = rsp_live[l][k-1];
+      end
+      rsp_live[l][0] = rst_n && req_valid[l] && req_ready[l];
+      rsp_pipe[l][0] = '0;
+      if (rsp_live[l][0]) begin
+        int word = int'(req[l].addr);
+        if (first_req < 0) first_req = cycle;
+        rsp_pipe[l][0].rdata  = mem.exists(word) ? mem[word] : 64'd0;
+        rsp_pipe[l][0].poison = (word == poison_word);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      rsp_valid[l] = rsp_live[l][LATENCY-1];
+      rsp[l]       = rsp_pipe[l][LATENCY-1];
+    end
+  end
+
+  // Collect tags in order
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && tag_valid) begin
+      tags.push_back(tag);
+    end
+  end
+
+  // Check one drain lane against the open tiles
+  task automatic check_lane(int j, int p, drain_lane_t lane);
+    logic expect_valid = 1'b0;
+    for (int t = 0; t < open.size(); t++) begin
+      longint u = cycle - open[t].start - j / 2;
+      tile_tag_t tt = open[t].tag;
+      int steps = N / 2;
+      if (u >= 0 && u % 2 == 0 && u / 2 < steps) begin
+        int k = int'(u / 2);
+        int r, c;
+        logic live = 1'b1;
+        logic known;
+        case (tt.mode)
+          MODE_PERF: begin r = 2 * k + p; c = j; end
+          MODE_DUAL: begin r = 2 * k + p; c = j / 2; end
+          default: begin
+            r = k; c = j / 2;
+            live = !(j % 2 == 1 && p == 1);
+          end
+        endcase
+        if (!live) continue;
+        expect_valid = 1'b1;
+        if (!lane.valid) begin
+          $error("cycle %0d: lane (%0d, %0d) not valid in tile seq %0d step %0d", cycle, j, p, tt.seq, k);
+          errors++;
+        end
+        known = (r >= tt.pixels) || (c < tt.channels && !(tt.mode == MODE_TRIPLE && j >= N / 2));
+        if (tt.mode == MODE_TRIPLE && j >= N / 2) begin
+          if (lane.data != '0) begin
+            $error("cycle %0d: idle TRIPLE lane (%0d, %0d) carries %0h", cycle, j, p, lane.data);
+            errors++;
+          end
+        end else if (known) begin
+          int want = (r >= tt.pixels) ? 0 : reference(int'(tt.pos.oy), int'(tt.pos.ox) + r, int'(tt.band_base) + c);
+          if (lane.data != ACC_W'(want)) begin
+            $error("cycle %0d: tile seq %0d mode %0d pixel %0d ch %0d lane (%0d, %0d): got %0d expected %0d",
+                   cycle, tt.seq, tt.mode, int'(tt.pixel_base) + r, int'(tt.band_base) + c, j, p,
+                   $signed(lane.data), want);
+            errors++;
+          end
+        end
+      end
+    end
+    if (!expect_valid && lane.valid) begin
+      $error("cycle %0d: lane (%0d, %0d) valid outside any tile", cycle, j, p);
+      errors++;
+    end
+  endtask
+
+  // Judge a tile once its results have all left, the way the drain checker does
+  task automatic judge(tile_tag_t tt);
+    tiles_checked++;
+    pending_credit++;
+    if (int'(tt.epoch) != expect_epoch) begin
+      return;
+    end
+    if ($urandom_range(99) < rewind_pct) begin
+      pending_rewind++;
+      rewinds_done++;
+      expect_epoch = (expect_epoch + 1) % (1 << EPOCH_W);
+      return;
+    end
+    pending_retire++;
+    tiles_retired++;
+    last_retire = cycle;
+    // Check the tag against the tile's own geometry
+    if (int'(tt.pixel_base) != int'(tt.pos.oy) * layer.out_w + int'(tt.pos.ox)) begin
+      $error("tile seq %0d: pixel base %0d does not match (%0d, %0d)", tt.seq, tt.pixel_base, tt.pos.oy, tt.pos.ox);
+      errors++;
+    end
+    if (int'(tt.pos.out_addr) != ((out_base + int'(tt.pos.oy) * out_row_pitch + int'(tt.pos.ox) * out_pitch) & 32'hFFFFF)) begin
+      $error("tile seq %0d: output address %0h wrong", tt.seq, tt.pos.out_addr);
+      errors++;
+    end
+    for (int r = 0; r < int'(tt.pixels); r++) begin
+      for (int c = 0; c < int'(tt.channels); c++) begin
+        int key = ((int'(tt.pos.oy) * layer.out_w + int'(tt.pos.ox) + r) << 12) + int'(tt.band_base) + c;
+        if (int'(tt.pos.ox) + r >= layer.out_w || int'(tt.band_base) + c >= layer.ch) begin
+          $error("tile seq %0d: output (%0d, %0d) outside the layer", tt.seq, int'(tt.pixel_base) + r,
+                 int'(tt.band_base) + c);
+          errors++;
+        end
+        written[key] = written.exists(key) ? written[key] + 1 : 1;
+      end
+    end
+  endtask
+
+  // Watch the drain lanes, open a tile at each start and judge it when it is done
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (drain[0][0].valid && (open.size() == 0 || cycle > open[$].start + N - 2)) begin
+        open_tile_t ot;
+        if (tags.size() == 0) begin
+          $error("cycle %0d: tile results without a tag", cycle);
+          errors++;
+        end else begin
+          ot.start = cycle;
+          ot.tag   = tags.pop_front();
+          if (open.size() != 0 && cycle - open[$].start < N) begin
+            $error("cycle %0d: tiles only %0d cycles apart", cycle, cycle - open[$].start);
+            errors++;
+          end
+          open.push_back(ot);
+        end
+      end
+      for (int j = 0; j < N; j++) begin
+        for (int p = 0; p < CHAIN_PAR; p++) begin
+          check_lane(j, p, drain[j][p]);
+        end
+      end
+      while (open.size() != 0 && cycle >= open[0].start + N + N / 2) begin
+        judge(open[0].tag);
+        void'(open.pop_front());
+      end
+    end
+  end
+
+  // Send credits, retires and rewinds one per cycle, never a retire and a rewind together
+  always @(posedge clk) begin
+    credit_return <= 1'b0;
+    retire        <= 1'b0;
+    rewind        <= 1'b0;
+    if (pending_credit > 0) begin
+      credit_return <= 1'b1;
+      pending_credit--;
+    end
+    if (pending_retire > 0) begin
+      retire <= 1'b1;
+      pending_retire--;
+    end else if (pending_rewind > 0) begin
+      rewind <= 1'b1;
+      pending_rewind--;
+    end
+  end
+
+  // Fill the scratchpad with a layer's tensors
+  task automatic setup_layer(layer_t l);
+    layer = l;
+    layer.out_h = (l.in_h + l.pt + l.pb - 3) / l.stride + 1;
+    layer.out_w = (l.in_w + l.pl + l.pr - 3) / l.stride + 1;
+    in_pitch = ((l.ch + 7) / 8) * 8 + 8 * $urandom_range(1);
+    in_row_pitch = in_pitch * l.in_w + 8 * $urandom_range(2);
+    in_base = 8 * $urandom_range(4000);
+    wgt_base = in_base + in_row_pitch * l.in_h + 8 * $urandom_range(40);
+    wgt_pitch = 16 + 8 * $urandom_range(1);
+    out_base = 32'h80000 + 8 * $urandom_range(100);
+    out_pitch = 8 * $urandom_range(1, 8);
+    out_row_pitch = out_pitch * layer.out_w + 8;
+    mem.delete();
+    for (int a = in_base; a < wgt_base + wgt_pitch * l.ch + 16; a += 8) begin
+      mem[a>>3] = {$urandom(), $urandom()};
+    end
+    cfg = '0;
+    cfg.depthwise = 1'b1;
+    cfg.in_base = 20'(in_base);
+    cfg.in_h = DIM_W'(l.in_h);
+    cfg.in_w = DIM_W'(l.in_w);
+    cfg.in_row_pitch = 20'(in_row_pitch);
+    cfg.in_pitch = 16'(in_pitch);
+    cfg.c_in = CH_W'(l.ch);
+    cfg.c_out = CH_W'(l.ch);
+    cfg.kh = 3'd3;
+    cfg.kw = 3'd3;
+    cfg.stride2 = (l.stride == 2);
+    cfg.pad_top = 2'(l.pt);
+    cfg.pad_bottom = 2'(l.pb);
+    cfg.pad_left = 2'(l.pl);
+    cfg.pad_right = 2'(l.pr);
+    cfg.pad_value = 8'(l.pad_value);
+    cfg.out_h = DIM_W'(layer.out_h);
+    cfg.out_w = DIM_W'(layer.out_w);
+    cfg.wgt_base = 20'(wgt_base);
+    cfg.wgt_pitch = 20'(wgt_pitch);
+    cfg.out_base = 20'(out_base);
+    cfg.out_pitch = 16'(out_pitch);
+    cfg.out_row_pitch = 20'(out_row_pitch);
+  endtask
+
+  // Run one layer, with mode rises at the given cycles after start
+  task automatic run_layer(string name, layer_t l, int rise_dual, int rise_triple, int rew_pct, int ready);
+    int errors_before = errors;
+    int missing = 0;
+    int twice = 0;
+    longint t0;
+    setup_layer(l);
+    written.delete();
+    rewind_pct = rew_pct;
+    ready_pct = ready;
+    rewinds_done = 0;
+    tiles_retired = 0;
+    first_req = -1;
+    mode = l.mode;
+    $display("%s: %0dx%0d in, %0dx%0d out, %0d channels, stride %0d, pads %0d %0d %0d %0d, mode %0d",
+             name, l.in_h, l.in_w, layer.out_h, layer.out_w, l.ch, l.stride, l.pt, l.pb, l.pl, l.pr, l.mode);
+    @(posedge clk);
+    start <= 1'b1;
+    t0 = cycle;
+    @(posedge clk);
+    start <= 1'b0;
+    fork
+      begin
+        if (rise_dual > 0) begin
+          repeat (rise_dual) @(posedge clk);
+          if (mode < MODE_DUAL) mode <= MODE_DUAL;
+        end
+        if (rise_triple > 0) begin
+          repeat (rise_triple) @(posedge clk);
+          mode <= MODE_TRIPLE;
+        end
+      end
+    join_none
+    do @(posedge clk); while (!idle && cycle - t0 < 400000);
+    disable fork;
+    repeat (4) @(posedge clk);
+    if (!idle) begin
+      $error("%s: engine not idle after %0d cycles", name, cycle - t0);
+      errors++;
+    end
+    // Every output written exactly once
+    for (int p = 0; p < layer.out_h * layer.out_w; p++) begin
+      for (int c = 0; c < l.ch; c++) begin
+        int key = (p << 12) + c;
+        if (!written.exists(key)) missing++;
+        else if (written[key] != 1) twice++;
+      end
+    end
+    if (missing != 0 || twice != 0) begin
+      $error("%s: %0d outputs never retired, %0d retired more than once", name, missing, twice);
+      errors++;
+    end
+    if (tags.size() != 0 || open.size() != 0) begin
+      $error("%s: %0d tags and %0d tiles left over", name, tags.size(), open.size());
+      errors++;
+      tags.delete();
+      open.delete();
+    end
+    $display("%s: %0d tiles retired, %0d rewinds, %0d cycles, %0d errors", name, tiles_retired, rewinds_done,
+             last_retire - t0, errors - errors_before);
+    if (errors == errors_before) passed++;
+    else failed++;
+  endtask
+
+  function automatic layer_t make(int in_h, int in_w, int ch, int stride, int pt, int pb, int pl, int pr,
+                                  mode_e m);
+    layer_t l;
+    l.in_h = in_h; l.in_w = in_w; l.ch = ch; l.stride = stride;
+    l.pt = pt; l.pb = pb; l.pl = pl; l.pr = pr;
+    l.pad_value = $urandom_range(255);
+    l.mode = m;
+    return l;
+  endfunction
+
+  initial begin
+    int random_layers = 12;
+    layer_t l;
+    void'($value$plusargs("layers=%d", random_layers));
+    cycle = 0;
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    expect_epoch = 0;
+    pending_credit = 0;
+    pending_retire = 0;
+    pending_rewind = 0;
+    poison_word = -1;
+    ready_pct = 100;
+    rst_n = 1'b0;
+    start = 1'b0;
+    abort = 1'b0;
+    issue_hold = 1'b0;
+    flush = 1'b0;
+    mode = MODE_PERF;
+    cfg = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Directed layers
+    run_layer("perf_s1", make(10, 12, 64, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 0, 100);
+    run_layer("perf_s2_odd_channels", make(9, 13, 40, 2, 1, 1, 1, 1, MODE_PERF), 0, 0, 0, 80);
+    run_layer("pads_uneven", make(7, 9, 8, 1, 2, 0, 0, 2, MODE_PERF), 0, 0, 0, 70);
+    run_layer("wide_rows", make(4, 70, 33, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 0, 90);
+    run_layer("dual_s1", make(6, 40, 48, 1, 1, 1, 1, 1, MODE_DUAL), 0, 0, 0, 90);
+    run_layer("triple_s2", make(11, 37, 20, 2, 1, 0, 0, 1, MODE_TRIPLE), 0, 0, 0, 90);
+    run_layer("no_pad_one_pixel", make(3, 3, 5, 1, 0, 0, 0, 0, MODE_PERF), 0, 0, 0, 100);
+    run_layer("rise_in_split_band", make(8, 50, 64, 1, 1, 1, 1, 1, MODE_PERF), 150, 400, 0, 90);
+    run_layer("rewind", make(6, 45, 40, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 15, 90);
+    run_layer("rise_and_rewind", make(7, 40, 64, 2, 1, 1, 1, 1, MODE_PERF), 300, 700, 10, 80);
+
+    // Random layers
+    for (int i = 0; i < random_layers; i++) begin
+      int s = $urandom_range(1, 2);
+      mode_e m = mode_e'($urandom_range(2));
+      l = make($urandom_range(1, 12), $urandom_range(1, 80), $urandom_range(1, 70), s, $urandom_range(3),
+               $urandom_range(3), $urandom_range(3), $urandom_range(3), m);
+      if (l.in_h + l.pt + l.pb < 3) l.pb = 3 - l.in_h - l.pt;
+      if (l.in_w + l.pl + l.pr < 3) l.pr = 3 - l.in_w - l.pl;
+      if (l.pb > 3) begin l.pt = 3 - l.in_h; l.pb = 0; end
+      if (l.pr > 3) begin l.pl = 3 - l.in_w; l.pr = 0; end
+      run_layer($sformatf("random_%0d", i), l, $urandom_range(1) * $urandom_range(1, 2000),
+                $urandom_range(1) * $urandom_range(1, 2000), $urandom_range(1) * 8, $urandom_range(50, 100));
+    end
+
+    // Resident 56x56, 64-channel, stride-1 layer in PERF
+    run_layer("perf_56x56", make(56, 56, 64, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 0, 100);
+    begin
+      real share;
+      share = 100.0 * (56.0 * 56.0 * 64.0) / (32.0 * real'(last_retire - first_req));
+      $display("perf_56x56: %0d cycles from the first read to the last retire, %0.1f%% of peak MACs",
+               last_retire - first_req, share);
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("unit/dw failed");
+    $finish;
+  end
+
+endmodule

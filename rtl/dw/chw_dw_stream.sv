@@ -1,0 +1,211 @@
+// Depthwise window stream
+
+module chw_dw_stream
+  import chw_pkg::*;
+  import chw_dw_pkg::*;
+#(
+    parameter int N = ARRAY_DIM
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Layer control
+    input  layer_cfg_t i_cfg,
+    input  logic       i_start,
+    input  logic       i_abort,
+    output logic       o_busy,
+
+    // Fetched tiles
+    input  logic                i_entry_valid,
+    input  dw_entry_t           i_entry,
+    output logic                o_entry_pop,
+    output logic [DW_SLOTS-1:0] o_slots,
+    output logic [1:0]          o_pass,
+
+    // Line buffer reads, even and odd columns
+    output logic [1:0]                   o_lb_re,
+    output logic [1:0][DW_LB_ADDR_W-1:0] o_lb_raddr,
+
+    // Lane control, aligned with the read data
+    output dw_ctl_t o_ctl,
+
+    // Tile tags to the drain checker
+    output logic      o_tag_valid,
+    output tile_tag_t o_tag
+);
+
+  localparam int STEP_W = $clog2(N + 1);
+
+  // Layer constants
+  logic signed [DW_POS_W-1:0] in_w_r;
+  logic                       stride2_r;
+  logic        [         7:0] pad_value_r;
+
+  // Tile being streamed
+  logic                       active_r;
+  dw_entry_t                  tile_r;
+  logic        [  STEP_W-1:0] step_r;
+  logic        [  STEP_W-1:0] last_step;
+  logic                       tick_r;
+  logic signed [DW_POS_W-1:0] col_r;
+
+  // Step decode
+  logic                       tick;
+  logic                       finish;
+  logic                       load;
+  logic                       two;
+  logic                       produce;
+  logic                       clear;
+  logic signed [DW_POS_W-1:0] col_b;
+  logic                       pad_a;
+  logic                       pad_b;
+  logic        [  STEP_W-1:0] pixel;
+  dw_ctl_t                    ctl_r;
+  dw_ctl_t                    ctl;
+  logic        [         2:0] tail_r;
+
+  // Capture layer constants at start
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      in_w_r      <= DW_POS_W'(i_cfg.in_w);
+      stride2_r   <= i_cfg.stride2;
+      pad_value_r <= i_cfg.pad_value;
+    end
+  end
+
+  // Decode the step of this cycle
+  assign last_step = (tile_r.tag.mode == MODE_TRIPLE) ? STEP_W'(N / 2) : STEP_W'(N);
+  assign tick      = active_r && ((tile_r.tag.mode != MODE_TRIPLE) || !tick_r);
+  assign finish    = tick && (step_r == last_step);
+  assign load      = i_entry_valid && (!active_r || finish) && !i_abort;
+  assign pixel     = step_r - 1'b1;
+  assign produce   = (step_r != '0);
+  assign clear     = produce && (6'(pixel) >= tile_r.tag.pixels);
+  assign two       = stride2_r ? produce : !produce;
+  assign col_b     = col_r + 1'b1;
+  assign pad_a     = (col_r < 0) || (col_r >= in_w_r);
+  assign pad_b     = (col_b < 0) || (col_b >= in_w_r);
+
+  // Read the new columns of this step
+  always_comb begin
+    o_lb_re    = '0;
+    o_lb_raddr = '0;
+    if (tick && !clear) begin
+      if (!pad_a) begin
+        o_lb_re[col_r[0]]    = 1'b1;
+        o_lb_raddr[col_r[0]] = col_r[DW_COL_W-1:1];
+      end
+      if (two && !pad_b) begin
+        o_lb_re[col_b[0]]    = 1'b1;
+        o_lb_raddr[col_b[0]] = col_b[DW_COL_W-1:1];
+      end
+    end
+  end
+
+  // Describe the step for the lanes
+  always_comb begin
+    ctl           = '0;
+    ctl.mode      = tile_r.tag.mode;
+    ctl.step      = tick;
+    ctl.two       = two;
+    ctl.bank_a    = col_r[0];
+    ctl.bank_b    = col_b[0];
+    ctl.pad_a     = pad_a;
+    ctl.pad_b     = pad_b;
+    ctl.pad_row   = ~tile_r.row_in;
+    ctl.pad_value = pad_value_r;
+    ctl.produce   = tick && produce;
+    ctl.clear     = clear;
+    ctl.odd       = pixel[0];
+    ctl.load_wgt  = tick && !produce;
+    for (int r = 0; r < 3; r++) begin
+      ctl.slot[r] = DW_SLOT_W'(tile_r.y0) + DW_SLOT_W'(r);
+    end
+  end
+
+  // Walk the steps of a tile
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      active_r <= 1'b0;
+      tick_r   <= 1'b0;
+      step_r   <= '0;
+    end else if (load) begin
+      active_r <= 1'b1;
+      tick_r   <= 1'b0;
+      step_r   <= '0;
+    end else if (finish) begin
+      active_r <= 1'b0;
+    end else if (active_r) begin
+      tick_r <= !tick_r;
+      if (tick) begin
+        step_r <= step_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      tile_r <= i_entry;
+      col_r  <= i_entry.xs;
+    end else if (tick) begin
+      col_r <= two ? col_r + DW_POS_W'(2) : col_r + DW_POS_W'(1);
+    end
+  end
+
+  // Register the lane control beside the read data
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctl_r  <= '0;
+      tail_r <= '0;
+    end else begin
+      ctl_r <= ctl;
+      if (tick) begin
+        tail_r <= 3'd4;
+      end else if (tail_r != '0) begin
+        tail_r <= tail_r - 1'b1;
+      end
+    end
+  end
+
+  assign o_ctl       = ctl_r;
+  assign o_entry_pop = load;
+  assign o_slots     = active_r ? tile_r.read_slots : '0;
+  assign o_pass      = tile_r.pass;
+  assign o_busy      = active_r || (tail_r != '0);
+
+  // Send the tag as the tile enters the lanes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_tag_valid <= 1'b0;
+    end else begin
+      o_tag_valid <= load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      o_tag <= i_entry.tag;
+    end
+  end
+
+  // Fields the stream does not use
+  logic unused;
+  assign unused = ^{i_cfg, pixel[STEP_W-1]};
+
+`ifndef SYNTHESIS
+  // Tiles leave the lanes at least 32 cycles apart
+  a_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load |=> !load [* N]);
+
+  // Two reads of one step fall in different banks
+  a_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tick && two && !clear && !pad_a && !pad_b |-> col_r[0] != col_b[0]);
+
+  // The stream takes only tiles that are fetched
+  a_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_entry_pop |-> i_entry_valid);
+`endif
+
+endmodule
