@@ -168,8 +168,8 @@ module chw_dw_fetch
   logic        [LANES-1:0][RSP_W-1:0] rsp_data;
   logic        [LANES-1:0]    rsp_push;
   logic        [LANES-1:0]    rsp_pop;
-  logic        [LANES-1:0][PEND_W-1:0] pending_r;
-  logic        [LANES-1:0][PEND_W-1:0] discard_r;
+  logic        [PEND_W-1:0]   pending_r    [LANES];
+  logic        [PEND_W-1:0]   discard_r    [LANES];
   logic                       clear;
 
   // Consumer
@@ -403,6 +403,7 @@ module chw_dw_fetch
         beat.kind = BEAT_END;
       end
     endcase
+    beat.lanes = beat_lanes;
   end
 
   assign beat_ok = info_push_ready && ((state_r == FETCH_END)

@@ -148,18 +148,22 @@ module tb;
 
   always @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
+      spad_rsp_t word_rsp;
+      logic      taken;
       for (int k = LATENCY - 1; k > 0; k--) begin
-        rsp_pipe[l][k] = rsp_pipe[l][k-1];
-        rsp_live[l][k] = rsp_live[l][k-1];
+        rsp_pipe[l][k] <= rsp_pipe[l][k-1];
+        rsp_live[l][k] <= rsp_live[l][k-1];
       end
-      rsp_live[l][0] = rst_n && req_valid[l] && req_ready[l];
-      rsp_pipe[l][0] = '0;
-      if (rsp_live[l][0]) begin
+      taken    = rst_n && req_valid[l] && req_ready[l];
+      word_rsp = '0;
+      if (taken) begin
         int word = int'(req[l].addr);
         if (first_req < 0) first_req = cycle;
-        rsp_pipe[l][0].rdata  = mem.exists(word) ? mem[word] : 64'd0;
-        rsp_pipe[l][0].poison = (word == poison_word);
+        word_rsp.rdata  = mem.exists(word) ? mem[word] : 64'd0;
+        word_rsp.poison = (word == poison_word);
       end
+      rsp_live[l][0] <= taken;
+      rsp_pipe[l][0] <= word_rsp;
     end
   end
 
@@ -206,13 +210,13 @@ module tb;
         end
         known = (r >= tt.pixels) || (c < tt.channels && !(tt.mode == MODE_TRIPLE && j >= N / 2));
         if (tt.mode == MODE_TRIPLE && j >= N / 2) begin
-          if (lane.data != '0) begin
+          if (lane.data !== '0) begin
             $error("cycle %0d: idle TRIPLE lane (%0d, %0d) carries %0h", cycle, j, p, lane.data);
             errors++;
           end
         end else if (known) begin
           int want = (r >= tt.pixels) ? 0 : reference(int'(tt.pos.oy), int'(tt.pos.ox) + r, int'(tt.band_base) + c);
-          if (lane.data != ACC_W'(want)) begin
+          if (lane.data !== ACC_W'(want)) begin
             $error("cycle %0d: tile seq %0d mode %0d pixel %0d ch %0d lane (%0d, %0d): got %0d expected %0d",
                    cycle, tt.seq, tt.mode, int'(tt.pixel_base) + r, int'(tt.band_base) + c, j, p,
                    $signed(lane.data), want);
@@ -443,6 +447,12 @@ module tb;
     pending_retire = 0;
     pending_rewind = 0;
     poison_word = -1;
+    for (int l = 0; l < LANES; l++) begin
+      for (int k = 0; k < LATENCY; k++) begin
+        rsp_live[l][k] = 1'b0;
+        rsp_pipe[l][k] = '0;
+      end
+    end
     ready_pct = 100;
     rst_n = 1'b0;
     start = 1'b0;
