@@ -47,4 +47,10 @@ rtl/post/chw_post_reader.sv
 rtl/post/chw_post_writer.sv
 rtl/post/chw_post_slots.sv
 rtl/post/chw_post.sv
+rtl/dw/chw_dw_pkg.sv
+rtl/dw/chw_dw_seq.sv
+rtl/dw/chw_dw_fetch.sv
+rtl/dw/chw_dw_stream.sv
+rtl/dw/chw_dw_lane.sv
+rtl/dw/chw_dw.sv
 rtl/top/chw_top.sv

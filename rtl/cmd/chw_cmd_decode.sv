@@ -15,9 +15,9 @@ module chw_cmd_decode
     output logic                          o_error
 );
 
-  // Refuse DWCONV until the depthwise engine is part of the build
-  localparam bit DW_ENGINE_PRESENT = 1'b0;
-  localparam bit DW_ACCEPTED = ENABLE_DEPTHWISE && DW_ENGINE_PRESENT;
+  // Refuse DWCONV in a build without the depthwise engine
+  localparam bit DW_ACCEPTED = ENABLE_DEPTHWISE;
+  localparam int DW_MAX_IN_W = 256;
 
   localparam int SUM_W = DIM_W + 1;
   localparam int POOL_W_MAX = 256;
@@ -152,7 +152,8 @@ module chw_cmd_decode
                          || (SUM_W'(layer.out_w) > SUM_W'(POOL_W_MAX)));
 
   // Check the depthwise restrictions
-  assign err_dw = is_dw && ((layer.kh != 3'd3) || (layer.kw != 3'd3) || int4 || (layer.c_out != layer.c_in));
+  assign err_dw = is_dw && ((layer.kh != 3'd3) || (layer.kw != 3'd3) || int4 || (layer.c_out != layer.c_in)
+                            || (SUM_W'(layer.in_w) > SUM_W'(DW_MAX_IN_W)));
 
   assign o_is_layer = is_conv || is_dw;
   assign o_wait = word[0][4];

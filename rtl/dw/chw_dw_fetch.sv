@@ -171,6 +171,10 @@ module chw_dw_fetch
   logic        [PEND_W-1:0]   pending_r    [LANES];
   logic        [PEND_W-1:0]   discard_r    [LANES];
   logic                       clear;
+  logic        [$clog2(INFO_DEPTH+1)-1:0] info_count;
+  logic        [LANES-1:0][1:0] req_count;
+  logic        [LANES-1:0][$clog2(DW_OUTSTANDING+1)-1:0] rsp_count;
+  logic        [LANES-1:0]    rsp_room;
 
   // Consumer
   logic                       info_push_ready;
@@ -194,13 +198,13 @@ module chw_dw_fetch
   endfunction
 
   // Return the line buffer slots of the rows in a mask
-  function automatic logic [DW_SLOTS-1:0] row_slots(input logic signed [DW_POS_W-1:0] y0,
+  function automatic logic [DW_SLOTS-1:0] row_slots(input logic [DW_SLOT_W-1:0] y0,
                                                     input logic [2:0] rows);
     logic [DW_SLOTS-1:0] slots;
     logic [DW_SLOT_W-1:0] slot;
     slots = '0;
     for (int r = 0; r < 3; r++) begin
-      slot = DW_SLOT_W'(y0) + DW_SLOT_W'(r);
+      slot = y0 + DW_SLOT_W'(r);
       if (rows[r]) begin
         slots[slot] = 1'b1;
       end
@@ -250,8 +254,8 @@ module chw_dw_fetch
     col_last   = (span_end < in_w_r) ? span_end : in_w_r - 1'b1;
     col_offset = 2'(col_first - i_tile.xs);
     has_beats  = (col_first <= col_last) && (fetch_rows != '0);
-    read_slots = row_slots(i_tile.y0, row_in);
-    write_slots = has_beats ? row_slots(i_tile.y0, fetch_rows) : '0;
+    read_slots = row_slots(DW_SLOT_W'(i_tile.y0), row_in);
+    write_slots = has_beats ? row_slots(DW_SLOT_W'(i_tile.y0), fetch_rows) : '0;
     new_pass   = cont ? pass_r : pass_r + 1'b1;
     conflict   = ((i_stream_slots & write_slots) != '0) && (i_stream_pass != new_pass);
     for (int q = 0; q < QUEUE; q++) begin
@@ -379,7 +383,7 @@ module chw_dw_fetch
     beat.mode  = f_mode_r;
     beat.words = f_words_r;
     beat.col   = f_col_r;
-    beat.slot  = f_slot0_r + DW_SLOT_W'(f_row_r);
+    beat.slot  = f_slot0_r + f_row_r;
     beat.pair  = f_pair_r;
     beat_lanes = '0;
     beat_addr  = '0;
@@ -502,7 +506,7 @@ module chw_dw_fetch
       .o_pop_valid (info_valid),
       .i_pop_ready (info_pop),
       .o_pop_data  (info),
-      .o_count     ()
+      .o_count     (info_count)
   );
 
   // Request and response buffers per scratchpad lane
@@ -530,7 +534,7 @@ module chw_dw_fetch
         .o_pop_valid (o_req_valid[l]),
         .i_pop_ready (i_req_ready[l]),
         .o_pop_data  (o_req[l]),
-        .o_count     ()
+        .o_count     (req_count[l])
     );
 
     assign rsp_push[l] = i_rsp_valid[l] && (discard_r[l] == '0);
@@ -543,12 +547,12 @@ module chw_dw_fetch
         .i_rst_n     (i_rst_n),
         .i_flush     (clear),
         .i_push_valid(rsp_push[l]),
-        .o_push_ready(),
+        .o_push_ready(rsp_room[l]),
         .i_push_data ({i_rsp[l].poison, i_rsp[l].rdata}),
         .o_pop_valid (rsp_valid[l]),
         .i_pop_ready (rsp_pop[l]),
         .o_pop_data  (rsp_data[l]),
-        .o_count     ()
+        .o_count     (rsp_count[l])
     );
 
     // Count reads in flight and drop those of a cleared layer
@@ -651,7 +655,8 @@ module chw_dw_fetch
 
   // Fields the fetch unit does not use
   logic unused;
-  assign unused = ^{i_cfg, i_rsp[0].parity, i_rsp[1].parity, i_rsp[2].parity, i_rsp[3].parity};
+  assign unused = ^{i_cfg, i_rsp[0].parity, i_rsp[1].parity, i_rsp[2].parity, i_rsp[3].parity,
+                    f_row_addr[2:0], info_count, req_count, rsp_count, rsp_room};
 
 `ifndef SYNTHESIS
   initial begin
@@ -667,7 +672,7 @@ module chw_dw_fetch
   for (genvar l = 0; l < LANES; l++) begin : g_rsp_check
     a_rsp_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_push[l] |-> g_port[l].u_rsp.o_push_ready);
+      rsp_push[l] |-> rsp_room[l]);
   end
 
   // The stream takes only fetched tiles

@@ -80,7 +80,7 @@ module chw_dw_stream
   assign load      = i_entry_valid && (!active_r || finish) && !i_abort;
   assign pixel     = step_r - 1'b1;
   assign produce   = (step_r != '0);
-  assign clear     = produce && (6'(pixel) >= tile_r.tag.pixels);
+  assign clear     = produce && (pixel >= tile_r.tag.pixels);
   assign two       = stride2_r ? produce : !produce;
   assign col_b     = col_r + 1'b1;
   assign pad_a     = (col_r < 0) || (col_r >= in_w_r);
@@ -190,7 +190,7 @@ module chw_dw_stream
 
   // Fields the stream does not use
   logic unused;
-  assign unused = ^{i_cfg, pixel[STEP_W-1]};
+  assign unused = ^{i_cfg, pixel[STEP_W-1], tile_r};
 
 `ifndef SYNTHESIS
   // Tiles leave the lanes at least 32 cycles apart

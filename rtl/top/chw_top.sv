@@ -125,7 +125,7 @@ module chw_top
   logic                                                      compute_idle;
   logic                                                      compute_poison;
   logic                                                      seq_idle;
-  // Issue done is for the depthwise engine's hand-over and has no reader yet
+  // Issue done has no reader, because the depthwise engine takes whole layers
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                      seq_issue_done;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -134,6 +134,20 @@ module chw_top
   logic                                                      drain_idle;
   logic                                                      post_idle;
   logic                                                      post_poison;
+  logic                                                      seq_start;
+  logic                                                      dw_start;
+  logic                                                      dw_idle;
+  logic                                                      dw_poison;
+  // Chain empty waits for the mode state machine's drain step
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                      dw_chain_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+  drain_lane_t  [                 N-1:0][CHAIN_PAR-1:0]      dw_drain;
+  logic                                                      dw_tag_valid;
+  tile_tag_t                                                 dw_tag;
+  drain_lane_t  [                 N-1:0][CHAIN_PAR-1:0]      check_drain;
+  logic                                                      check_tag_valid;
+  tile_tag_t                                                 check_tag;
 
   // Tiles, chains and pixels
   logic                                                      tile_valid;
@@ -189,11 +203,9 @@ module chw_top
   spad_rsp_t    [SPAD_POST_RD_LANES-1:0]                     prd_rsp;
   logic         [     SPAD_DW_LANES-1:0]                     dw_req_valid;
   spad_req_t    [     SPAD_DW_LANES-1:0]                     dw_req;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [     SPAD_DW_LANES-1:0]                     dw_req_ready;
   logic         [     SPAD_DW_LANES-1:0]                     dw_rsp_valid;
   spad_rsp_t    [     SPAD_DW_LANES-1:0]                     dw_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Control interface
   chw_ctrl #(
@@ -417,9 +429,55 @@ module chw_top
       .o_ecc_count    (ecc_count)
   );
 
-  // Depthwise lanes stay idle until the engine is present
-  assign dw_req_valid = '0;
-  assign dw_req       = '0;
+  // Start the engine that the layer's opcode names
+  assign seq_start = layer_start && !layer_cfg.depthwise;
+  assign dw_start  = layer_start && layer_cfg.depthwise;
+
+  // Depthwise engine
+  if (ENABLE_DEPTHWISE) begin : g_dw
+    // The mode state machine does not yet hold issue or flush the lanes, so both stay low
+    chw_dw #(
+        .N            (N),
+        .ENABLE_TRIPLE(ENABLE_TRIPLE)
+    ) u_dw (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_cfg          (layer_cfg),
+        .i_start        (dw_start),
+        .i_abort        (layer_abort),
+        .i_mode         (tile_mode),
+        .i_issue_hold   (1'b0),
+        .i_flush        (1'b0),
+        .o_chain_empty  (dw_chain_empty),
+        .o_idle         (dw_idle),
+        .o_poison       (dw_poison),
+        .o_req_valid    (dw_req_valid),
+        .o_req          (dw_req),
+        .i_req_ready    (dw_req_ready),
+        .i_rsp_valid    (dw_rsp_valid),
+        .i_rsp          (dw_rsp),
+        .o_drain        (dw_drain),
+        .o_tag_valid    (dw_tag_valid),
+        .o_tag          (dw_tag),
+        .i_credit_return(credit_return && layer_cfg.depthwise),
+        .i_retire       (retire && layer_cfg.depthwise),
+        .i_rewind       (rewind && layer_cfg.depthwise)
+    );
+  end else begin : g_no_dw
+    assign dw_req_valid   = '0;
+    assign dw_req         = '0;
+    assign dw_chain_empty = 1'b1;
+    assign dw_idle        = 1'b1;
+    assign dw_poison      = 1'b0;
+    assign dw_drain       = '0;
+    assign dw_tag_valid   = 1'b0;
+    assign dw_tag         = '0;
+  end
+
+  // Feed the drain checker from the engine of the running layer
+  assign check_drain     = layer_cfg.depthwise ? dw_drain : drain_lanes;
+  assign check_tag_valid = layer_cfg.depthwise ? dw_tag_valid : tag_valid;
+  assign check_tag       = layer_cfg.depthwise ? dw_tag : tag;
 
   // Tile sequencer
   chw_tileseq #(
@@ -428,7 +486,7 @@ module chw_top
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (layer_cfg),
-      .i_start        (layer_start),
+      .i_start        (seq_start),
       .i_abort        (layer_abort),
       .i_mode         (tile_mode),
       .o_issue_done   (seq_issue_done),
@@ -437,9 +495,9 @@ module chw_top
       .o_tile         (tile),
       .o_tile_rows    (tile_rows),
       .i_tile_ready   (tile_ready),
-      .i_credit_return(credit_return),
-      .i_retire       (retire),
-      .i_rewind       (rewind)
+      .i_credit_return(credit_return && !layer_cfg.depthwise),
+      .i_retire       (retire && !layer_cfg.depthwise),
+      .i_rewind       (rewind && !layer_cfg.depthwise)
   );
 
   // Feeders and skew
@@ -496,9 +554,9 @@ module chw_top
       .i_abort         (layer_abort),
       .i_layer_id      (layer_cfg.layer_id),
       .o_idle          (drain_idle),
-      .i_drain         (drain_lanes),
-      .i_tag_valid     (tag_valid),
-      .i_tag           (tag),
+      .i_drain         (check_drain),
+      .i_tag_valid     (check_tag_valid),
+      .i_tag           (check_tag),
       .o_pix_valid     (pix_valid),
       .o_pix           (pix),
       .o_pix_acc       (pix_acc),
@@ -542,7 +600,7 @@ module chw_top
       .i_rd_rsp      (prd_rsp)
   );
 
-  assign compute_idle   = seq_idle && feed_idle && drain_idle && post_idle;
-  assign compute_poison = feed_poison || post_poison;
+  assign compute_idle   = seq_idle && feed_idle && drain_idle && post_idle && dw_idle;
+  assign compute_poison = feed_poison || post_poison || dw_poison;
 
 endmodule
