@@ -490,7 +490,7 @@ Compute descriptor
 
 The stride is 2 when ``STRIDE2`` is set and 1 otherwise. ``OUT_H`` must equal floor((``IN_H`` + ``PAD_TOP`` + ``PAD_BOTTOM`` - ``KH``) / stride) + 1, and ``OUT_W`` likewise. Word 15 is reserved.
 
-A ``DWCONV`` descriptor uses the same layout with ``KH`` = ``KW`` = 3, ``C_OUT`` = ``C_IN`` and INT8 operands. Weight vector j then holds the 9 weights of channel j.
+A ``DWCONV`` descriptor uses the same layout with ``KH`` = ``KW`` = 3, ``C_OUT`` = ``C_IN``, at most 256 input columns and INT8 operands. Weight vector j then holds the 9 weights of channel j.
 
 Validation
 ~~~~~~~~~~
@@ -504,7 +504,7 @@ The command processor checks each descriptor before it starts, and a failure abo
 * ``IN_BASE``, ``IN_PITCH``, ``IN_ROW_PITCH``, ``WGT_BASE``, ``WGT_PITCH``, ``OUT_BASE``, ``OUT_PITCH``, ``OUT_ROW_PITCH`` or ``PARAM_BASE`` is not a multiple of 8;
 * ``OUT_FMT`` is 3 or ``POOL`` is 3, or ``OUT_FMT`` is INT32 with pooling or with ``RES_EN``;
 * pooling is set and ``OUT_H`` or ``OUT_W`` is smaller than the pool size, or ``OUT_W`` is above 256;
-* a ``DWCONV`` has a kernel other than 3x3, ``INT4`` set or ``C_OUT`` different from ``C_IN``.
+* a ``DWCONV`` has a kernel other than 3x3, ``INT4`` set, ``C_OUT`` different from ``C_IN``, or ``IN_W`` above 256.
 
 In a build without TRIPLE, a ``MIN_MODE`` of 2 is taken as DUAL. Reserved bits, and the ``INT4`` bit of a transfer, are ignored. The following are not checked, and their result is undefined: ``CLAMP_LO`` above ``CLAMP_HI``, an ``IN_PITCH`` or ``OUT_PITCH`` smaller than the bytes of one pixel, and a layer whose output overlaps its input, weights, parameters or residual.
 
@@ -574,12 +574,20 @@ Post-processing then computes, per channel, with every step in signed arithmetic
 
 rshift(x, n) is x for n = 0, and otherwise x / 2^n rounded to the nearest integer with halves rounded away from zero. sat32 saturates to the signed 32-bit range.
 
+A ``DWCONV`` layer computes each output channel from its own input channel, as ONNX ``ConvInteger`` with ``group`` equal to the channel count does:
+
+  acc = sum over kh, kw of a(oy * s + kh - ``PAD_TOP``, ox * s + kw - ``PAD_LEFT``, j) * w_j(kh, kw)
+
+The 9 weights of channel j are bytes 0 to 8 of its weight vector at ``WGT_BASE + j * WGT_PITCH``, in (kh, kw) order, so that byte kh * 3 + kw holds w_j(kh, kw). Post-processing, pooling, residual add and the output formats apply to a ``DWCONV`` layer as to a ``CONV`` layer.
+
 Pooling takes full windows only, over the final values of one channel, with window size 2 or 3 and stride 1 or 2. The pooled height is floor((``OUT_H`` - size) / pool stride) + 1, and likewise the width. Max pooling takes the largest value. Average pooling divides the window sum by 4 or 9 and rounds to the nearest integer with halves away from zero.
 
 Modes
 -----
 
 Every tile runs in one of three modes. PERF computes a tile of 32 output pixels by 32 output channels with one copy of each output. DUAL computes 32 pixels by 16 channels with two copies of each output and compares them. TRIPLE computes 16 pixels by 16 channels with three copies and takes a bitwise majority vote. The mode of each tile is the highest of the descriptor's ``MIN_MODE``, ``MODE_FLOOR``, the alert level and the fault level. The alert level is ``ALERT_MODE`` while the synchronized alert is high, and for ``ALERT_HOLDOFF`` cycles after it falls. Results are the same in every mode. The mode is visible in ``STATUS.EFF_MODE`` and in fault records.
+
+A ``DWCONV`` layer has its own tile geometry: a tile is a run of up to 32 output pixels of one output row for 32 channels in PERF, 32 pixels for 16 channels in DUAL, and 16 pixels for 8 channels in TRIPLE. Bands of channels are taken in order, and each band's pixels in raster order.
 
 A rise of the mode is taken at the next tile boundary of the running layer. Tiles already fed finish, are checked and are written in their own mode, and the rest of the layer is tiled in the new geometry. A fall is taken only when the next layer starts. Where ``CTRL.LAYER_REPLAY`` is set when a rise is taken, the layer instead starts again from its first tile in the new mode, so its outputs are written once more. Such a layer must not run in place.
 

@@ -11,7 +11,8 @@ None at present.
 Features not built yet
 ----------------------
 
-* The depthwise engine. A ``DWCONV`` descriptor ends the job with ``DESC_ERROR`` in every build, and ``CAPS[10]`` still reports the build option.
+* The mode state machine's quiesce, drain and regroup steps for the depthwise engine. The engine has the issue hold, flush and chain-empty ports, but ``chw_top`` ties its hold and flush inputs low and does not read its chain-empty output yet.
+* A top-level test of ``DWCONV`` layers. The engine is tested by its unit testbench (``unit/dw``), which also measures its throughput.
 * The safety unit: the online array self-test, the scrub engine and its schedule, and the self-test counter (``CNT_SELFTEST_FAIL`` stays at zero). The scratchpad arbiters have a lowest-priority scrub port that is tied off.
 * The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
@@ -37,4 +38,8 @@ Weaknesses
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the layer, escalations included.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
+* The depthwise engine checks no byte parity after the fork into lane copies, and its tags never carry ``parity_error``. Its line buffer, window and weight routing, sequencing and stream control are shared between copies up to the line buffer write, and a shared control upset is not detected.
+* The depthwise line buffer holds four input rows, not two, so that the fetch of the next output row can overlap the stream of the last tile of the previous one. It needs 256 Kbit in two register-file wrappers.
+* A depthwise tile takes 33 cycles, so a layer whose output rows are a multiple of 32 pixels reaches at most 97% of the engine's peak, and a 56-pixel row, split into tiles of 32 and 24 pixels, at most 85%. Stride 2 is limited by the fetch of two new input rows per output row.
+* In TRIPLE the drain lanes of the geometry's channels 8 to 15 take their valid bit from one lane each, so an upset there is compared against copies that share it.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.

@@ -38,6 +38,9 @@ The main path runs from the DMA into the scratchpad, then through the tile seque
    * - Post-processing
      - ``chw_post``
      - Bias, requantization, residual, clamp, pooling, writeback
+   * - Depthwise engine
+     - ``chw_dw``
+     - Depthwise tile loop, line buffer, 32 lanes of 3x3 MACs, drain-format output
 
 Scratchpad lanes
 ----------------
@@ -280,3 +283,81 @@ A test can flip bits in the PE registers below by hierarchical path. Paths are r
      - 32
 
 A flipped hop register passes its wrong byte or flag on to every later PE of its chain, so it spoils one copy of several outputs in a row or a column. A flipped ``last`` or ``valid`` flag can also break the drain timing, which the PE's assertion reports.
+
+Depthwise engine
+----------------
+
+The depthwise engine ``chw_dw`` computes ``DWCONV`` layers. It has its own tile sequencer (``chw_dw_seq``), a fetch unit on the engine's four scratchpad lanes (``chw_dw_fetch``), a line buffer, a window stream (``chw_dw_stream``) and 32 MAC lanes (``chw_dw_lane``). Its results and tags enter the drain checker in place of the array's, so compare, vote, hold, replay, escalation and post-processing work as for a convolution. While a depthwise layer runs, the drain checker's credit, retire and rewind pulses go to the engine and not to the array's sequencer.
+
+Lanes and tiles
+~~~~~~~~~~~~~~~
+
+A depthwise tile is a run of up to R output pixels of one output row for W channels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - R x W
+     - Lanes of channel m
+     - Drain lanes of pixel r, channel m
+   * - PERF
+     - 32 x 32
+     - m
+     - (column m, parity r mod 2)
+   * - DUAL
+     - 32 x 16
+     - m, m + 16
+     - (2m, r mod 2), (2m + 1, r mod 2)
+   * - TRIPLE
+     - 16 x 8
+     - m, m + 8, m + 16
+     - (2m, 0), (2m + 1, 0), (2m, 1)
+
+Lane copy k of a channel drives the drain lane of copy k. In TRIPLE, lanes 24 to 31 are idle, and the drain lanes of the geometry's channels 8 to 15 carry zero with ``valid`` high, so that every lane of the mode's geometry is live. Rows at or beyond ``tag.pixels`` carry zero with ``valid`` high in every mode.
+
+The sequencer walks bands of 32 channels (outer loop) and, inside a band, output pixels in raster order. Each band is four groups of 8 channels, and each group keeps its own restart walker (output position, input and output addresses). A tile takes the lowest group that has pixels left and as many groups as the mode's width covers, from that group's walker. A mode rise therefore needs no split step: the next tile is formed from the issue cursor in the new mode, and the groups not covered keep their restart walkers. A second rise inside a split band leaves the pending groups where they were, so no pixel is skipped or repeated. The issue cursor of every issued tile is kept in a history of ``HOLD_SLOTS`` entries, and ``i_rewind`` reloads the oldest one that has not retired and increments the epoch, as in the array's sequencer. Tiles formed from a rewound cursor are marked cold, so that the fetch unit does not trust the line buffer.
+
+Line buffer and fetch
+~~~~~~~~~~~~~~~~~~~~~
+
+The line buffer holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. A word holds one column of all four slots, and the write mask selects the slot of the row being written. Even and odd columns sit in two ``chw_ram_1r1w`` instances of 128 words of 1,024 bits, so that a stride-2 step reads two columns in one cycle. Each lane copy has its own bytes in every word.
+
+The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the band changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. A write waits one cycle where it would meet a read of the same word.
+
+Up to two fetched tiles wait for the stream. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits.
+
+Stream, lanes and drain format
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stream starts a tile once its fetch is complete and runs one step per cycle (every other cycle in TRIPLE). Step 0 loads the first columns and the weights, and each further step shifts one column (stride 1) or two columns (stride 2) into every lane's window and produces one pixel. A tile takes 33 cycles, so tiles leave at least 33 cycles apart.
+
+Each lane registers its window, multiplies the nine taps, adds the three products of each kernel row and then the three row sums. An even pixel waits one cycle for its odd neighbour, and the pair enters a delay line whose tap for each mode gives the drain cycle D + 2 * floor(r/2) + floor(c/2) of the array's drain law. D is 9 cycles after the tile's first step. The tag is sent to the drain checker one cycle after the first step.
+
+``o_chain_empty`` is high when no tile is being fetched or waits and the stream has no step in the lanes ahead of the accumulators. ``i_issue_hold`` holds the sequencer's tile valid low, and ``i_flush`` clears the window and product registers and the line buffer and weight state.
+
+Fault injection points
+~~~~~~~~~~~~~~~~~~~~~~
+
+Paths are relative to ``chw_top``, for lane l from 0 to 31.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Path
+     - Width
+   * - Window, byte kh * 3 + kw
+     - ``g_dw.u_dw.g_lane[l].u_lane.win_r``
+     - 72
+   * - Weights, byte kh * 3 + kw
+     - ``g_dw.u_dw.g_lane[l].u_lane.wgt_r``
+     - 72
+   * - Products, 16 bits per tap
+     - ``g_dw.u_dw.g_lane[l].u_lane.prod_r``
+     - 144
+   * - Result
+     - ``g_dw.u_dw.g_lane[l].u_lane.acc_r``
+     - 32
+
+A flipped window or weight bit spoils the outputs of one lane copy until the register is reloaded, and a flipped product or result bit spoils one output of one copy.
