@@ -208,6 +208,15 @@ module tb;
           $error("cycle %0d: lane (%0d, %0d) not valid in tile seq %0d step %0d", cycle, j, p, tt.seq, k);
           errors++;
         end
+        // Copies of one output must agree, known value or not
+        if (tt.mode == MODE_DUAL && j % 2 == 0 && drain[j+1][p] !== lane) begin
+          $error("cycle %0d: DUAL copies of pixel %0d channel %0d differ", cycle, r, c);
+          errors++;
+        end
+        if (tt.mode == MODE_TRIPLE && j % 2 == 0 && p == 0 && (drain[j+1][0] !== lane || drain[j][1] !== lane)) begin
+          $error("cycle %0d: TRIPLE copies of pixel %0d channel %0d differ", cycle, r, c);
+          errors++;
+        end
         known = (r >= tt.pixels) || (c < tt.channels && !(tt.mode == MODE_TRIPLE && j >= N / 2));
         if (tt.mode == MODE_TRIPLE && j >= N / 2) begin
           if (lane.data !== '0) begin
@@ -269,9 +278,22 @@ module tb;
     end
   endtask
 
-  // Watch the drain lanes, open a tile at each start and judge it when it is done
+  // Stop early once a run is clearly broken
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (errors > 40) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "unit/dw: stopped after %0d errors", errors);
+    end
+  end
+
+  // Watch the drain lanes, open a tile at each start and judge it when it is done
+  bit aborting = 1'b0;
+
+  always @(posedge clk) begin
+    if (aborting) begin
+      open.delete();
+      tags.delete();
+    end else if (rst_n) begin
       if (drain[0][0].valid && (open.size() == 0 || cycle > open[$].start + N - 2)) begin
         open_tile_t ot;
         if (tags.size() == 0) begin
@@ -393,7 +415,7 @@ module tb;
         end
       end
     join_none
-    do @(posedge clk); while (!idle && cycle - t0 < 400000);
+    do @(posedge clk); while (!idle && cycle - t0 < 60000);
     disable fork;
     repeat (4) @(posedge clk);
     if (!idle) begin
@@ -420,6 +442,47 @@ module tb;
     end
     $display("%s: %0d tiles retired, %0d rewinds, %0d cycles, %0d errors", name, tiles_retired, rewinds_done,
              last_retire - t0, errors - errors_before);
+    if (errors == errors_before) passed++;
+    else failed++;
+  endtask
+
+  // Read a poisoned word, expect the poison flag, abort in mid-layer and expect the engine idle
+  task automatic run_poison_abort();
+    int errors_before = errors;
+    longint t0;
+    setup_layer(make(12, 60, 64, 1, 1, 1, 1, 1, MODE_PERF));
+    poison_word = (in_base + 3 * in_row_pitch + 5 * in_pitch) >> 3;
+    ready_pct = 90;
+    rewind_pct = 0;
+    mode = MODE_PERF;
+    $display("poison_abort: poisoned word %0h, abort after the flag", poison_word);
+    @(posedge clk);
+    start <= 1'b1;
+    t0 = cycle;
+    @(posedge clk);
+    start <= 1'b0;
+    do @(posedge clk); while (!poison && cycle - t0 < 20000);
+    if (!poison) begin
+      $error("poison_abort: no poison flag");
+      errors++;
+    end
+    repeat ($urandom_range(0, 20)) @(posedge clk);
+    abort <= 1'b1;
+    aborting = 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    // Results still in the lanes drain out and are dropped, as the drain checker does after an abort
+    expect_epoch = -1;
+    do @(posedge clk); while (!idle && cycle - t0 < 40000);
+    repeat (N + N / 2 + 2) @(posedge clk);
+    if (!idle || poison) begin
+      $error("poison_abort: idle %0d poison %0d after the abort", idle, poison);
+      errors++;
+    end
+    aborting = 1'b0;
+    poison_word = -1;
+    expect_epoch = int'(dut.u_seq.epoch_r);
+    $display("poison_abort: %0d errors", errors - errors_before);
     if (errors == errors_before) passed++;
     else failed++;
   endtask
@@ -476,6 +539,10 @@ module tb;
     run_layer("rise_in_split_band", make(8, 50, 64, 1, 1, 1, 1, 1, MODE_PERF), 150, 400, 0, 90);
     run_layer("rewind", make(6, 45, 40, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 15, 90);
     run_layer("rise_and_rewind", make(7, 40, 64, 2, 1, 1, 1, 1, MODE_PERF), 300, 700, 10, 80);
+
+    // Poisoned word, then an abort in mid-layer, then a clean layer
+    run_poison_abort();
+    run_layer("after_abort", make(5, 20, 24, 1, 1, 1, 1, 1, MODE_DUAL), 0, 0, 0, 90);
 
     // Random layers
     for (int i = 0; i < random_layers; i++) begin
