@@ -582,14 +582,19 @@ module chw_dw_fetch
   // Route the pixel's words to the lanes of the mode
   always_comb begin
     for (int l = 0; l < N; l++) begin
-      int channel;
+      int  channel;
+      logic idle;
+      idle = 1'b0;
       case (info.mode)
         MODE_PERF: channel = l;
         MODE_DUAL: channel = l % (N / 2);
-        default:   channel = (l < 3 * N / 4) ? l % (N / 4) : N;
+        default: begin
+          channel = l % (N / 4);
+          idle    = (l >= 3 * N / 4);
+        end
       endcase
       route[l] = '0;
-      if (channel < N && 3'(channel / 8) < info.words) begin
+      if (!idle && 3'(channel / 8) < info.words) begin
         route[l] = rsp_data[channel/8][8*(channel%8)+:8];
       end
     end

@@ -510,6 +510,10 @@ module chw_dw_seq
   a_credit_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(HOLD_SLOTS));
 
+  // Credit flag follows the count
+  a_credit_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_ok_r == (credit_r != '0));
+
   // Issue only with a credit
   a_take_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> credit_r != '0);
