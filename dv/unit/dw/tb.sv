@@ -92,6 +92,7 @@ module tb;
   int          expect_epoch;
   int          rewind_pct;
   int          rewinds_done;
+  int          regroups_done;
   int          tiles_checked;
   int          tiles_retired;
   int          errors;
@@ -278,6 +279,14 @@ module tb;
     end
   endtask
 
+  // No tile leaves the sequencer while issue is held
+  always @(posedge clk) begin
+    if (rst_n && issue_hold && dut.tile_valid) begin
+      $error("cycle %0d: tile offered while issue is held", cycle);
+      errors++;
+    end
+  end
+
   // Stop early once a run is clearly broken
   always @(posedge clk) begin
     if (errors > 40) begin
@@ -383,7 +392,8 @@ module tb;
   endtask
 
   // Run one layer, with mode rises at the given cycles after start
-  task automatic run_layer(string name, layer_t l, int rise_dual, int rise_triple, int rew_pct, int ready);
+  task automatic run_layer(string name, layer_t l, int rise_dual, int rise_triple, int rew_pct, int ready,
+                           int regroup_at = 0);
     int errors_before = errors;
     int missing = 0;
     int twice = 0;
@@ -393,6 +403,7 @@ module tb;
     rewind_pct = rew_pct;
     ready_pct = ready;
     rewinds_done = 0;
+    regroups_done = 0;
     tiles_retired = 0;
     first_req = -1;
     mode = l.mode;
@@ -414,9 +425,25 @@ module tb;
           mode <= MODE_TRIPLE;
         end
       end
+      // Quiesce, drain, flush and regroup one level up, as the mode state machine does
+      if (regroup_at > 0) begin
+        repeat (regroup_at) @(posedge clk);
+        issue_hold <= 1'b1;
+        do @(posedge clk); while (!chain_empty);
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+        flush <= 1'b1;
+        if (mode != MODE_TRIPLE) mode <= mode_e'(mode + 1);
+        @(posedge clk);
+        flush <= 1'b0;
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+        issue_hold <= 1'b0;
+        regroups_done++;
+      end
     join_none
     do @(posedge clk); while (!idle && cycle - t0 < 60000);
     disable fork;
+    issue_hold <= 1'b0;
+    flush <= 1'b0;
     repeat (4) @(posedge clk);
     if (!idle) begin
       $error("%s: engine not idle after %0d cycles", name, cycle - t0);
@@ -440,8 +467,8 @@ module tb;
       tags.delete();
       open.delete();
     end
-    $display("%s: %0d tiles retired, %0d rewinds, %0d cycles, %0d errors", name, tiles_retired, rewinds_done,
-             last_retire - t0, errors - errors_before);
+    $display("%s: %0d tiles retired, %0d rewinds, %0d regroups, %0d cycles, %0d errors", name, tiles_retired,
+             rewinds_done, regroups_done, last_retire - t0, errors - errors_before);
     if (errors == errors_before) passed++;
     else failed++;
   endtask
@@ -539,6 +566,8 @@ module tb;
     run_layer("rise_in_split_band", make(8, 50, 64, 1, 1, 1, 1, 1, MODE_PERF), 150, 400, 0, 90);
     run_layer("rewind", make(6, 45, 40, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 15, 90);
     run_layer("rise_and_rewind", make(7, 40, 64, 2, 1, 1, 1, 1, MODE_PERF), 300, 700, 10, 80);
+    run_layer("regroup_perf_to_dual", make(9, 48, 64, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 0, 90, 500);
+    run_layer("regroup_dual_to_triple", make(8, 33, 40, 2, 0, 1, 1, 0, MODE_DUAL), 0, 0, 5, 80, 300);
 
     // Poisoned word, then an abort in mid-layer, then a clean layer
     run_poison_abort();
@@ -555,7 +584,8 @@ module tb;
       if (l.pb > 3) begin l.pt = 3 - l.in_h; l.pb = 0; end
       if (l.pr > 3) begin l.pl = 3 - l.in_w; l.pr = 0; end
       run_layer($sformatf("random_%0d", i), l, $urandom_range(1) * $urandom_range(1, 2000),
-                $urandom_range(1) * $urandom_range(1, 2000), $urandom_range(1) * 8, $urandom_range(50, 100));
+                $urandom_range(1) * $urandom_range(1, 2000), $urandom_range(1) * 8, $urandom_range(50, 100),
+                $urandom_range(1) * $urandom_range(1, 1500));
     end
 
     // Resident 56x56, 64-channel, stride-1 layer in PERF
