@@ -39,11 +39,12 @@ module chw_dw_lane
   logic     [2:0][7:0]         col_b;
   logic     [71:0]             win_nxt;
 
-  // Window, weights, products and sums
-  (* keep = "true" *) logic [71:0]       win_r;
-  (* keep = "true" *) logic [71:0]       wgt_r;
-  (* keep = "true" *) logic [143:0]      prod_r;
-  (* keep = "true" *) logic [ACC_W-1:0]  acc_r;
+  // Keep each lane's window, weights, products and result apart, because copies of one output
+  // run on different lanes with the same data and a merged register would be shared
+  (* keep = "true", dont_touch = "true" *) logic [71:0]       win_r;
+  (* keep = "true", dont_touch = "true" *) logic [71:0]       wgt_r;
+  (* keep = "true", dont_touch = "true" *) logic [143:0]      prod_r;
+  (* keep = "true", dont_touch = "true" *) logic [ACC_W-1:0]  acc_r;
   logic     [2:0][PSUM_W-1:0]  psum_r;
   logic                        win_v_r;
   logic                        win_odd_r;
