@@ -18,8 +18,10 @@ def main():
     flop = re.compile(r"^\s*\S*DFF\S*\s+\\?(\S+)")
     pe_hop = re.compile(r"u_array\.g_row\[(\d+)\]\.g_col\[(\d+)\]\.u_pe\.u_(act|wgt|ctrl)_hop\.")
     chain = re.compile(r"u_feed\.g_chain_row\[(\d+)\]\.g_chain_par\[(\d+)\]\.u_(act|wgt)_chain\.")
+    dw_lane = re.compile(r"g_lane\[(\d+)\]\.u_lane\.(win|wgt|prod|acc)_r")
     pe_counts = Counter()
     chain_counts = Counter()
+    dw_counts = Counter()
     flops = 0
     with open(netlist) as handle:
         for line in handle:
@@ -34,6 +36,9 @@ def main():
             lane = chain.search(name)
             if lane:
                 chain_counts[(lane.group(3), int(lane.group(1)), int(lane.group(2)))] += 1
+            copy = dw_lane.search(name)
+            if copy:
+                dw_counts[(copy.group(2), int(copy.group(1)))] += 1
     print(f"check_copies: {flops} flip-flops read from {netlist}")
     if flops == 0:
         sys.exit("check_copies: FAIL, no flip-flop found")
@@ -54,7 +59,17 @@ def main():
             if even == 0 or even != odd:
                 print(f"check_copies: {kind} chain lanes of {index} have {even} and {odd} flip-flops")
                 failures += 1
-    checked = size * size + 2 * size
+    # Every depthwise lane keeps its own window, weight, product and result registers
+    checked_dw = 0
+    if dw_counts:
+        for kind in ("win", "wgt", "prod", "acc"):
+            first = dw_counts[(kind, 0)]
+            for index in range(size):
+                checked_dw += 1
+                if first == 0 or dw_counts[(kind, index)] != first:
+                    print(f"check_copies: depthwise lane {index} has {dw_counts[(kind, index)]} {kind} flip-flops, lane 0 has {first}")
+                    failures += 1
+    checked = size * size + 2 * size + checked_dw
     print(f"check_copies: {checked - failures} of {checked} register groups kept apart")
     if failures:
         sys.exit("check_copies: FAIL")
