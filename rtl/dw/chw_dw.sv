@@ -207,7 +207,7 @@ module chw_dw
     ) u_lane (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_flush(i_flush),
+        .i_flush(i_flush || i_abort),
         .i_ctl  (ctl),
         .i_even (even),
         .i_odd  (odd),

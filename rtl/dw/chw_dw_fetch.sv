@@ -344,6 +344,7 @@ module chw_dw_fetch
         queue_r[0].row_in     <= row_in;
         queue_r[0].read_slots <= read_slots;
         queue_r[0].pass       <= new_pass;
+        queue_r[0].cont       <= cont;
       end else begin
         queue_r[1].tag        <= i_tile.tag;
         queue_r[1].y0         <= i_tile.y0;
@@ -351,6 +352,7 @@ module chw_dw_fetch
         queue_r[1].row_in     <= row_in;
         queue_r[1].read_slots <= read_slots;
         queue_r[1].pass       <= new_pass;
+        queue_r[1].cont       <= cont;
       end
     end
   end

@@ -156,7 +156,7 @@ module chw_dw_lane
 
   // Add the rows into the result
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       acc_r      <= '0;
       acc_v_r    <= 1'b0;
       acc_odd_r  <= 1'b0;
@@ -171,7 +171,7 @@ module chw_dw_lane
 
   // Pair even and odd pixels, or place a TRIPLE copy on its row parity
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       hold_v_r <= 1'b0;
       hold_r   <= '0;
     end else if (acc_v_r && !acc_odd_r && acc_mode_r != MODE_TRIPLE) begin
@@ -226,7 +226,7 @@ module chw_dw_lane
   // Pixels of a pair come one cycle apart
   a_pair_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    acc_v_r && !acc_odd_r && acc_mode_r != MODE_TRIPLE |=> acc_v_r && acc_odd_r);
+    acc_v_r && !acc_odd_r && acc_mode_r != MODE_TRIPLE && !i_flush |=> acc_v_r && acc_odd_r);
 
   // Taps stay inside the line
   initial begin

@@ -52,6 +52,7 @@ package chw_dw_pkg;
     logic [2:0]                 row_in;
     logic [DW_SLOTS-1:0]        read_slots;
     logic [1:0]                 pass;
+    logic                       cont;
   } dw_entry_t;
 
   // Stream control to the lanes, one step

@@ -76,7 +76,9 @@ module chw_dw_stream
   // Decode the step of this cycle
   assign last_step = (tile_r.tag.mode == MODE_TRIPLE) ? STEP_W'(N / 2) : STEP_W'(N);
   assign tick      = active_r && ((tile_r.tag.mode != MODE_TRIPLE) || !tick_r);
-  assign finish    = tick && (step_r == last_step);
+  // A TRIPLE tile ends one cycle after its last step, so that the next tile keeps the two-cycle step
+  assign finish    = (tile_r.tag.mode == MODE_TRIPLE) ? active_r && (step_r == last_step + 1'b1)
+                                                      : tick && (step_r == last_step);
   assign load      = i_entry_valid && (!active_r || finish) && !i_abort;
   assign pixel     = step_r - 1'b1;
   assign produce   = (step_r != '0);
@@ -132,7 +134,7 @@ module chw_dw_stream
     end else if (load) begin
       active_r <= 1'b1;
       tick_r   <= 1'b0;
-      step_r   <= '0;
+      step_r   <= i_entry.cont ? STEP_W'(1) : '0;
     end else if (finish) begin
       active_r <= 1'b0;
     end else if (active_r) begin
@@ -144,9 +146,16 @@ module chw_dw_stream
   end
 
   always_ff @(posedge i_clk) begin
+    // Start a continuing tile at its first pixel, because the window already holds its first columns
     if (load) begin
       tile_r <= i_entry;
-      col_r  <= i_entry.xs;
+      if (!i_entry.cont) begin
+        col_r <= i_entry.xs;
+      end else if (stride2_r) begin
+        col_r <= i_entry.xs + DW_POS_W'(1);
+      end else begin
+        col_r <= i_entry.xs + DW_POS_W'(2);
+      end
     end else if (tick) begin
       col_r <= two ? col_r + DW_POS_W'(2) : col_r + DW_POS_W'(1);
     end
@@ -154,7 +163,7 @@ module chw_dw_stream
 
   // Register the lane control beside the read data
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       ctl_r  <= '0;
       tail_r <= '0;
     end else begin
@@ -196,7 +205,8 @@ module chw_dw_stream
   // Tiles leave the lanes at least 32 cycles apart
   a_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |=> !load [* N]);
+    load |=> !load [* N-1]);
+
 
   // Two reads of one step fall in different banks
   a_banks :
