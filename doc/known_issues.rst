@@ -40,6 +40,7 @@ Weaknesses
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The depthwise engine checks no byte parity after the fork into lane copies, and its tags never carry ``parity_error``. Its line buffer, window and weight routing, sequencing and stream control are shared between copies up to the line buffer write, and a shared control upset is not detected.
 * The depthwise line buffer holds four input rows, not two, so that the fetch of the next output row can overlap the stream of the last tile of the previous one. It needs 256 Kbit in two register-file wrappers.
-* A depthwise tile takes 33 cycles, so a layer whose output rows are a multiple of 32 pixels reaches at most 97% of the engine's peak, and a 56-pixel row, split into tiles of 32 and 24 pixels, at most 85%. Stride 2 is limited by the fetch of two new input rows per output row.
+* The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count. A 56-pixel row therefore takes 65 cycles, and the 56x56 layer of ``unit/dw`` reaches 83.7% of the engine's peak. Stride 2 is limited by the fetch of two new input rows per output row.
+* Mutant 32 of ``dv/mutants/mutants.tsv`` survives ``unit/dw``, because it is equivalent to the design: the extra loop pass indexes a fifth channel group that does not exist, so its read finds no block and its write is dropped. eqy proved the mutated sequencer equal to the design (``dv/mutants/m32.eqy``, all 1,246 partitions). ``dv/mutants/run`` has no way to accept a proof, so it still counts the row as a survivor.
 * In TRIPLE the drain lanes of the geometry's channels 8 to 15 take their valid bit from one lane each, so an upset there is compared against copies that share it.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.

@@ -330,7 +330,7 @@ Up to two fetched tiles wait for the stream. A tile is not taken while its rows 
 Stream, lanes and drain format
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The stream starts a tile once its fetch is complete and runs one step per cycle (every other cycle in TRIPLE). Step 0 loads the first columns and the weights, and each further step shifts one column (stride 1) or two columns (stride 2) into every lane's window and produces one pixel. A tile takes 33 cycles, so tiles leave at least 33 cycles apart.
+The stream starts a tile once its fetch is complete and runs one step per cycle (every other cycle in TRIPLE). Step 0 loads the first columns and the weights, and each further step shifts one column (stride 1) or two columns (stride 2) into every lane's window and produces one pixel. Every tile runs 32 pixel steps (16 in TRIPLE), and steps beyond ``tag.pixels`` produce zero. A tile that continues the previous tile of its output row in the same band and mode skips step 0, because the window already holds its first columns and the lanes hold its weights. Tiles therefore leave 32 cycles apart inside a row and 33 cycles apart at a row start. An abort clears the stream control and the lane registers ahead of the delay lines.
 
 Each lane registers its window, multiplies the nine taps, adds the three products of each kernel row and then the three row sums. An even pixel waits one cycle for its odd neighbour, and the pair enters a delay line whose tap for each mode gives the drain cycle D + 2 * floor(r/2) + floor(c/2) of the array's drain law. D is 9 cycles after the tile's first step. The tag is sent to the drain checker one cycle after the first step.
 
