@@ -13,6 +13,9 @@ Features not built yet
 
 * The depthwise engine. A ``DWCONV`` descriptor ends the job with ``DESC_ERROR`` in every build, and ``CAPS[10]`` still reports the build option.
 * The safety unit: the online array self-test, the scrub schedule and the self-test counter (``CNT_SELFTEST_FAIL`` stays at zero). Until the schedule is built, the top level runs the scrub at an interval of 1,024 cycles, the reset value of ``SCRUB_INTERVAL``, and ``SCRUB_SWEEPS`` stays at zero.
+* The mode state machine's quiesce, drain and regroup steps for the depthwise engine. The engine has the issue hold, flush and chain-empty ports, but ``chw_top`` ties its hold and flush inputs low and does not read its chain-empty output yet.
+* A top-level test of ``DWCONV`` layers. The engine is tested by its unit testbench (``unit/dw``), which also measures its throughput.
+* The safety unit: the online array self-test, the scrub engine and its schedule, and the self-test counter (``CNT_SELFTEST_FAIL`` stays at zero). The scratchpad arbiters have a lowest-priority scrub port that is tied off.
 * The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
 * Stuck-at coverage of the self-test, which needs the safety unit.
@@ -55,4 +58,9 @@ Weaknesses
 * The sequencer re-tiles only when it sees the new mode in REGROUP, so the first tile of the new mode is offered N/2 + 2 cycles (TRIPLE) or N + 2 cycles (DUAL) after the hold falls. The alert latency budget includes this time.
 * The bound that the command processor asserts for DRAIN and for a replaying REGROUP, 8 x max(K, 32) + 2,048 cycles, is a generous limit chosen to leave room for feed bubbles, not a proven worst case.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.
+* The depthwise engine checks no byte parity after the fork into lane copies, and its tags never carry ``parity_error``. Its line buffer, window and weight routing, sequencing and stream control are shared between copies up to the line buffer write, and a shared control upset is not detected.
+* The depthwise line buffer holds four input rows, not two, so that the fetch of the next output row can overlap the stream of the last tile of the previous one. It needs 256 Kbit in two register-file wrappers.
+* The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count. A 56-pixel row therefore takes 65 cycles, and the 56x56 layer of ``unit/dw`` reaches 83.7% of the engine's peak. Stride 2 is limited by the fetch of two new input rows per output row.
+* ``mutant 36``: the mutated loop over the channel groups of the depthwise sequencer runs one pass past the last group, which indexes a fifth group that does not exist, so its read finds no block and its write is dropped. eqy proves the mutant equal to the design with ``dv/mutants/m36.eqy``.
+* In TRIPLE the drain lanes of the geometry's channels 8 to 15 take their valid bit from one lane each, so an upset there is compared against copies that share it.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
