@@ -280,3 +280,183 @@ A test can flip bits in the PE registers below by hierarchical path. Paths are r
      - 32
 
 A flipped hop register passes its wrong byte or flag on to every later PE of its chain, so it spoils one copy of several outputs in a row or a column. A flipped ``last`` or ``valid`` flag can also break the drain timing, which the PE's assertion reports.
+
+Array self-test
+---------------
+
+The safety unit tests the PE array and the drain checker between jobs. A pass drives its own operands into the array's chain-lane inputs, in place of the feeder's lanes, and its own tags into the drain checker, in place of the feeder's tags. It then compacts what the drain checker reports into signatures and compares them with constants computed by the reference model. Everything that the signatures depend on is defined below at the array's chain-lane inputs and at the drain checker's outputs, so that you can compute them from the PE arithmetic ("Chain lanes and skew" and "Drain timing") and the drain checker's rules ("Drain timing", "Mode changes") alone. The signatures do not depend on cycle timing.
+
+The definitions hold for the full-size array (N = 32). Registers, start conditions and reporting are specified in ``interface.rst``.
+
+Pass sequence
+~~~~~~~~~~~~~
+
+A pass has three phases.
+
+#. Start flush. The safety unit pulses the drain checker's abort for one cycle and waits until the checker reports idle. This drops nothing, because the array and the checker are idle when a pass starts, but it leaves the checker with no rewind pending and no tracked failure position.
+#. Tiles. The safety unit feeds 96 tiles, numbered t = 0 to 95, in six sub-passes of 16 tiles each. Sub-pass s holds tiles 16s to 16s + 15. The tiles follow each other without a regroup, because the checker takes the mode of each tile from its tag.
+#. End flush. When every tile has a verdict, every committed tile has sent all its pixels and every credit has returned, the safety unit pulses the checker's abort again and waits until the checker reports idle. This clears the failure position that the mismatching sub-passes leave tracked, so that the first job after a pass starts with a fresh attempt count.
+
+.. list-table:: Sub-passes
+   :header-rows: 1
+
+   * - Sub-pass s
+     - Tiles t
+     - Mode
+     - Copy data
+   * - 0
+     - 0 to 15
+     - PERF
+     - One copy
+   * - 1
+     - 16 to 31
+     - DUAL
+     - Both copies equal
+   * - 2
+     - 32 to 47
+     - DUAL
+     - The two copies differ
+   * - 3
+     - 48 to 63
+     - TRIPLE
+     - All three copies equal
+   * - 4
+     - 64 to 79
+     - TRIPLE
+     - One copy differs
+   * - 5
+     - 80 to 95
+     - TRIPLE
+     - All three copies differ
+
+In a build without TRIPLE, a pass runs sub-passes 0 to 2 (tiles 0 to 47) only.
+
+Tiles and tags
+~~~~~~~~~~~~~~
+
+Every tile has a reduction length of K = 32 operands, numbered n = 0 to 31. The tag of tile t holds the fields below. The safety unit presents the tag to the drain checker in the cycle in which the tile's first operand is on the activation lanes of row 0.
+
+.. list-table:: Tag of tile t
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``epoch``
+     - t mod 16
+   * - ``seq``
+     - t
+   * - ``mode``
+     - The mode of the tile's sub-pass
+   * - ``band_base``
+     - 0
+   * - ``band_width``, ``channels``
+     - 32 in PERF, 16 in DUAL and TRIPLE
+   * - ``pixels``
+     - 32 in PERF and DUAL, 16 in TRIPLE
+   * - ``pixel_base``
+     - 64t
+   * - ``pos`` (``oy``, ``ox``, ``out_addr``)
+     - 0
+   * - ``layer_last``, ``parity_error``
+     - 0
+
+Because every tile carries the next epoch, a tile that follows a mismatching tile has the epoch that the checker expects and is judged, never dropped. Because the pixel bases are 64 apart, no tile falls inside the tracked position of an earlier failure. Every mismatch is therefore a first failed attempt, so it causes a replay request and no escalation or uncorrectable outcome. The safety unit ignores the rewinds and replays that result.
+
+Pattern generators
+~~~~~~~~~~~~~~~~~~
+
+Two 32-bit generators, A for activations and B for weights, step once per operand. Both use the step function
+
+  step(x, d) = ((x << 1) mod 2^32) XOR (x[31] ? 0x00400007 : 0) XOR d
+
+with d = 0, which is multiplication by x modulo the primitive polynomial x^32 + x^22 + x^2 + x + 1. Operand g of the pass, where g = 32t + n counts every operand of every tile from g = 0, uses the states A_g and B_g, with A_0 = 0x1C3A5F27, B_0 = 0x8B6D0E93, A_(g+1) = step(A_g, 0) and B_(g+1) = step(B_g, 0). Bubble cycles do not step the generators.
+
+From these states, operand g defines an activation byte for pixel x and data index k, and a weight byte for channel y and data index k:
+
+* a(x, k) = rotr(A_g, (x + 11k) mod 32)[7:0], so that bit b of the byte is bit (x + 11k + b) mod 32 of A_g;
+* w(y, k) = rotr(B_g, (y + 11k) mod 32)[7:0], so that bit b of the byte is bit (y + 11k + b) mod 32 of B_g.
+
+Bytes are signed INT8 values in the products.
+
+Chain-lane assignment
+~~~~~~~~~~~~~~~~~~~~~
+
+Activation lane (i, p) is row i, parity p of the array input, and weight lane (j, p) is column j, parity p, as in "Chain lanes and skew". In each mode a lane belongs to one copy k of the outputs, or is idle. The copy's data index D(k) then selects its bytes.
+
+.. list-table:: Lane to copy, pixel and channel
+   :header-rows: 1
+
+   * - Mode
+     - Activation lane (i, p)
+     - Weight lane (j, p)
+   * - PERF
+     - Copy 0, pixel i
+     - Copy 0, channel j
+   * - DUAL
+     - Copy p, pixel i
+     - Copy j mod 2, channel floor(j/2)
+   * - TRIPLE
+     - Idle where i is odd and p = 1. Otherwise pixel floor(i/2), and copy 2 where i is odd, else copy p.
+     - Idle where j is odd and p = 1. Otherwise channel floor(j/2), and copy 2 where p = 1, else copy j mod 2.
+
+.. list-table:: Data index of copy k
+   :header-rows: 1
+
+   * - Sub-pass
+     - D(k)
+   * - 0, 1, 3
+     - 0 for every copy
+   * - 2, 5
+     - k
+   * - 4
+     - 1 for copy u mod 3 and 0 for the other copies, where u = t - 64 is the tile's index in the sub-pass
+
+For operand g of tile t, an activation lane of pixel x and copy k carries a(x, D(k)), and a weight lane of channel y and copy k carries w(y, D(k)). An idle lane carries zero.
+
+Flags and timing
+~~~~~~~~~~~~~~~~
+
+Every activation lane that is not idle carries ``valid`` = 1, ``first`` = 1 for n = 0 only, ``last`` = 1 for n = 31 only and ``int4`` = 0 with each operand. Idle activation lanes carry every flag low. The skew is the array's own: where tile t's operand n enters unskewed in cycle c_t + n, the activation lanes of row i carry it in cycle c_t + n + floor(i/2) and the weight lanes of column j in cycle c_t + n + floor(j/2). In every other cycle a lane carries zero with every flag low.
+
+The operands of one tile enter in 32 consecutive cycles. A tile starts only while the safety unit holds an issue credit. It holds ``HOLD_SLOTS`` credits at the start of the pass, spends one per tile and regains one per credit returned by the checker. Tiles are otherwise fed back to back, so c_(t+1) >= c_t + 32, and any gap between them is bubble cycles. The PE at (i, j) therefore accumulates, for tile t, the sum over n of act(i, j mod 2) x wgt(j, i mod 2) of operand 32t + n, as a signed 32-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports it as "Drain timing" describes. The checker's pixel ready is held high during a pass.
+
+Signature registers
+~~~~~~~~~~~~~~~~~~~
+
+Each sub-pass s has two 32-bit multiple-input signature registers (MISRs): a pixel MISR P_s and a verdict MISR V_s. All twelve start at 0xFFFFFFFF at the start of the pass. Each takes words with the same step function as the generators, m := step(m, word), one word after another in the order given below.
+
+Each pixel that the drain checker sends (``o_pix_valid`` with ready) steps P_s of s = floor(``seq`` / 16) of its tag 33 times:
+
+#. the header word {``seq``[15:0], ``epoch``[3:0], 2'b00, ``mode``[1:0], 2'b00, ``tile_last``, ``index``[4:0]}, from bit 31 down to bit 0;
+#. then one word for each lane c = 0 to 31 of ``o_pix_acc``, in that order: the lane's 32-bit accumulator where c is below the tag's ``channels``, and zero otherwise.
+
+Pixels come in tile order and, within a tile, in row order, so the order of these steps is fixed.
+
+Each verdict of the drain checker is the kth verdict of the pass, counting from k = 0, and steps V_s of s = floor(k / 16). A verdict is a cycle with ``o_retire`` or with ``o_fault_valid``, which never meet.
+
+* A retire steps V_s once with {4'h1, 19'b0, ``o_vote_corrected``[8:0]}.
+* A fault steps V_s twice. The first word is {4'h2, ``o_rewind``, ``o_escalate``, ``o_uncorrectable``, 7'b0000000, ``mode``[1:0], ``row``[4:0], ``col``[4:0], ``extra``[5:0]}, and the second {16'h0000, ``seq``[15:0]}, with the fields of ``o_fault``. The layer id of the fault event is not taken.
+
+Verdicts come in tile order, so the order of these steps is fixed too. Credit returns are not compacted.
+
+The signature of sub-pass s is Sig_s = P_s XOR V_s, taken after the end flush. A pass passes when Sig_s equals the expected constant for every sub-pass that ran, and fails otherwise. ``SELFTEST_SIG`` shows the XOR of the signatures of the sub-passes that ran.
+
+With these patterns, every tile of sub-passes 2 and 5 is expected to mismatch, with no pixels, and every output of sub-pass 4 to be corrected by the vote. A reference model must take these outcomes from its own computation of the accumulators and of the checker's rules, not from this paragraph.
+
+Expected constants
+~~~~~~~~~~~~~~~~~~
+
+The expected signatures are in the generated package ``chw_selftest_sig_pkg`` (``rtl/safety/chw_selftest_sig_pkg.sv``), written by ``dv/model/gen_selftest_sig.py``. Its first line says that it is generated by that script. It declares
+
+.. code-block:: systemverilog
+
+   parameter logic [5:0][31:0] SELFTEST_SIGNATURE = {
+       32'h..., 32'h..., 32'h..., 32'h..., 32'h..., 32'h...
+   };
+
+in which element s, ``SELFTEST_SIGNATURE[s]``, is the expected Sig_s, so that the first word in the braces is sub-pass 5 and the last is sub-pass 0. The same constants serve the build without TRIPLE, which compares elements 0 to 2 only.
+
+Failures and time-out
+~~~~~~~~~~~~~~~~~~~~~
+
+The first failing sub-pass is the lowest s whose signature differs from its constant. A pixel whose ``seq`` is 96 or more, or a verdict beyond the 96th (48th without TRIPLE), fails the pass. Where the tiles phase has not ended 3,968 cycles after the pass started, the pass is ended as a failure by time-out: the safety unit stops feeding, runs the end flush, and names as failing the sub-pass floor(k / 16) of the first tile k without a verdict (at most the last sub-pass). A whole pass, from the cycle in which the safety unit takes over the array to the cycle in which it hands it back, takes at most 4,096 cycles.
