@@ -32,6 +32,11 @@ module chw_cmd
     output logic o_halted,
     input  logic i_spad_init_done,
 
+    // Safety unit
+    input  logic  i_job_block,
+    input  mode_e i_policy_mode,
+    output logic  o_job_active,
+
     // Mode control
     input  mode_e        i_floor_mode,
     input  mode_e        i_alert_mode,
@@ -235,12 +240,13 @@ module chw_cmd
     return mode;
   endfunction
 
-  assign floor_mode    = build_mode(i_floor_mode);
+  assign floor_mode    = mode_max(build_mode(i_floor_mode), build_mode(i_policy_mode));
   assign alert_mode    = build_mode(i_alert_mode);
   assign escalate_mode = build_mode(i_escalate_mode);
 
   // Take a job
-  assign o_job_ready = (job_state_r == JOB_IDLE) && i_enable && i_spad_init_done && !i_stop;
+  assign o_job_ready = (job_state_r == JOB_IDLE) && i_enable && i_spad_init_done && !i_stop
+                       && !i_job_block;
   assign job_take    = o_job_ready && i_job_valid;
 
   // Size the next fetch by free slots, descriptors left and the 4 KiB page
@@ -683,6 +689,7 @@ module chw_cmd
   assign o_cpl             = cpl_r;
   assign o_idle            = idle_r;
   assign o_halted          = (job_state_r == JOB_HALT);
+  assign o_job_active      = (job_state_r == JOB_RUN) || (job_state_r == JOB_ABORT) || cpl_valid_r;
   assign o_eff_mode        = eff_mode_r;
   assign o_job_start       = fetch_take && !fetch_started_r;
   assign o_layer_start_evt = layer_start_evt_r;
