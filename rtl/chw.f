@@ -1,5 +1,7 @@
 rtl/pkg/chw_pkg.sv
 rtl/common/chw_secded_pkg.sv
+rtl/safety/chw_safety_pkg.sv
+rtl/safety/chw_selftest_sig_pkg.sv
 rtl/common/chw_sync2.sv
 rtl/common/chw_keep_reg.sv
 rtl/common/chw_fifo.sv
@@ -47,4 +49,8 @@ rtl/post/chw_post_reader.sv
 rtl/post/chw_post_writer.sv
 rtl/post/chw_post_slots.sv
 rtl/post/chw_post.sv
+rtl/safety/chw_safety_gen.sv
+rtl/safety/chw_safety_misr.sv
+rtl/safety/chw_safety_rate.sv
+rtl/safety/chw_safety.sv
 rtl/top/chw_top.sv

@@ -1,0 +1,380 @@
+// Safety unit
+
+module chw_safety
+  import chw_pkg::*;
+  import chw_safety_pkg::*;
+  import chw_selftest_sig_pkg::*;
+#(
+    parameter int N = ARRAY_DIM,
+    parameter bit ENABLE_TRIPLE = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Registers
+    input  safety_cfg_t             i_cfg,
+    input  logic                    i_selftest_start,
+    input  logic                    i_rate_restart,
+    input  logic                    i_rad_alert,
+    output selftest_status_t        o_selftest_status,
+    output logic             [31:0] o_selftest_sig,
+    output logic                    o_selftest_busy,
+    output logic             [31:0] o_scrub_sweeps,
+
+    // Failure report
+    output logic         o_selftest_fail,
+    output fault_event_t o_selftest_fault,
+
+    // Command processor
+    input  logic  i_job_active,
+    input  logic  i_compute_idle,
+    output logic  o_job_block,
+    output mode_e o_policy_mode,
+
+    // Scratchpad scrub
+    output logic [31:0] o_scrub_interval,
+    input  logic        i_scrub_sweep,
+
+    // Self-test lanes into the array and tags into the drain checker
+    output logic                                    o_st_active,
+    output act_lane_t [N-1:0][CHAIN_PAR-1:0]        o_st_act,
+    output logic      [N-1:0][CHAIN_PAR-1:0][7:0]   o_st_wgt,
+    output logic                                    o_st_tag_valid,
+    output tile_tag_t                               o_st_tag,
+    output logic                                    o_st_abort,
+
+    // Drain checker outputs
+    input  logic                                    i_drain_idle,
+    input  logic                                    i_pix_valid,
+    input  pix_hdr_t                                i_pix,
+    input  logic      [N-1:0][ACC_W-1:0]            i_pix_acc,
+    output logic                                    o_pix_ready,
+    input  logic                                    i_credit_return,
+    input  logic                                    i_retire,
+    input  logic                                    i_rewind,
+    input  logic                                    i_fault_valid,
+    input  fault_event_t                            i_fault,
+    input  logic                                    i_escalate,
+    input  logic                                    i_uncorrectable,
+    input  logic         [VOTE_COUNT_W-1:0]         i_vote_corrected
+);
+
+  localparam int SUBPASSES = ENABLE_TRIPLE ? ST_SUBPASSES : ST_SUBPASSES / 2;
+  localparam int TILES = SUBPASSES * ST_TILES_PER_SUBPASS;
+  localparam int CYCLE_W = $clog2(ST_PASS_LIMIT + 1);
+  localparam int CREDIT_W = $clog2(HOLD_SLOTS + 1);
+  localparam int FLUSH_WAIT = 4;
+  localparam logic [LAYER_ID_W-1:0] SELFTEST_LAYER_ID = '1;
+
+  typedef enum logic [2:0] {
+    PASS_IDLE      = 3'd0,
+    PASS_FLUSH_IN  = 3'd1,
+    PASS_FEED      = 3'd2,
+    PASS_FINISH    = 3'd3,
+    PASS_FLUSH_OUT = 3'd4,
+    PASS_REPORT    = 3'd5
+  } pass_state_e;
+
+  // Pass control
+  pass_state_e                                     state_r;
+  logic                                            pending_r;
+  logic        [         31:0]                     timer_r;
+  logic        [  CYCLE_W-1:0]                     cycles_r;
+  logic        [          2:0]                     wait_r;
+  logic        [ CREDIT_W-1:0]                     credits_r;
+  logic                                            timeout_r;
+  logic                                            active_r;
+  logic                                            pass_start;
+  logic                                            clear;
+  logic                                            go;
+  logic                                            tile_start;
+  logic                                            gen_done;
+  logic                                            timed_out;
+  logic                                            flush_done;
+  logic                                            tiles_done;
+
+  // Signatures and outcome
+  logic        [ST_SUBPASSES-1:0][SIG_W-1:0]       sig;
+  logic        [ST_TILE_W-1:0]                     verdicts;
+  logic                                            stray;
+  logic                                            misr_busy;
+  logic        [ST_SUBPASSES-1:0]                  sig_wrong;
+  logic        [ST_SUBPASS_W-1:0]                  first_wrong;
+  logic        [ST_SUBPASS_W-1:0]                  stalled_subpass;
+  logic        [SIG_W-1:0]                         sig_total;
+  logic                                            pass_fail;
+  selftest_status_t                                status_r;
+  logic        [SIG_W-1:0]                         sig_r;
+  logic                                            fail_r;
+  fault_event_t                                    fault_r;
+
+  // Scrub and rate policy
+  logic        [         31:0]                     scrub_interval_r;
+  logic        [         31:0]                     sweeps_r;
+
+  // Request a pass by a write or by the periodic timer
+  // A request blocks new jobs at once. The pass itself starts once the running job has written
+  // its completion and the compute units are empty.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+      timer_r   <= '0;
+    end else begin
+      if (pass_start) begin
+        pending_r <= 1'b0;
+      end else if (state_r == PASS_IDLE && !pending_r) begin
+        pending_r <= i_selftest_start
+                  || (i_cfg.selftest_periodic && (timer_r >= i_cfg.selftest_interval));
+      end
+
+      if (!i_cfg.selftest_periodic || state_r != PASS_IDLE || pending_r) begin
+        timer_r <= '0;
+      end else if (timer_r != '1) begin
+        timer_r <= timer_r + 1'b1;
+      end
+    end
+  end
+
+  // Step through the pass
+  assign timed_out = (cycles_r >= CYCLE_W'(ST_TIMEOUT));
+  assign flush_done = (wait_r == 3'(FLUSH_WAIT)) && i_drain_idle;
+  assign tiles_done = gen_done && (credits_r == CREDIT_W'(HOLD_SLOTS))
+                   && (verdicts == ST_TILE_W'(TILES)) && i_drain_idle && !misr_busy;
+
+  assign pass_start = (state_r == PASS_IDLE) && pending_r && !i_job_active && i_compute_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r   <= PASS_IDLE;
+      active_r  <= 1'b0;
+      cycles_r  <= '0;
+      wait_r    <= '0;
+      timeout_r <= 1'b0;
+    end else begin
+      // Keep the hand-over of the array in a register of its own, since it steers every lane
+      if (pass_start) begin
+        active_r <= 1'b1;
+      end else if (state_r == PASS_REPORT) begin
+        active_r <= 1'b0;
+      end
+
+      if (state_r == PASS_IDLE) begin
+        cycles_r <= '0;
+      end else if (cycles_r != '1) begin
+        cycles_r <= cycles_r + 1'b1;
+      end
+
+      if (o_st_abort) begin
+        wait_r <= '0;
+      end else if (wait_r != 3'(FLUSH_WAIT)) begin
+        wait_r <= wait_r + 1'b1;
+      end
+
+      case (state_r)
+        PASS_IDLE: begin
+          if (pass_start) begin
+            state_r   <= PASS_FLUSH_IN;
+            timeout_r <= 1'b0;
+          end
+        end
+        PASS_FLUSH_IN: begin
+          if (timed_out) begin
+            state_r   <= PASS_FLUSH_OUT;
+            timeout_r <= 1'b1;
+          end else if (flush_done) begin
+            state_r <= PASS_FEED;
+          end
+        end
+        PASS_FEED, PASS_FINISH: begin
+          if (timed_out) begin
+            state_r   <= PASS_FLUSH_OUT;
+            timeout_r <= 1'b1;
+          end else if (state_r == PASS_FEED && gen_done) begin
+            state_r <= PASS_FINISH;
+          end else if (state_r == PASS_FINISH && tiles_done) begin
+            state_r <= PASS_FLUSH_OUT;
+          end
+        end
+        PASS_FLUSH_OUT: begin
+          if (flush_done) begin
+            state_r <= PASS_REPORT;
+          end
+        end
+        default: state_r <= PASS_IDLE;
+      endcase
+    end
+  end
+
+  // Pulse the checker's abort on entering either flush
+  assign o_st_abort = pass_start
+                   || ((state_r == PASS_FLUSH_IN || state_r == PASS_FEED || state_r == PASS_FINISH)
+                       && timed_out)
+                   || (state_r == PASS_FINISH && tiles_done);
+  assign clear = (state_r == PASS_IDLE);
+
+  // Spend a credit per tile and take back the checker's returns
+  assign go = (state_r == PASS_FEED) && (credits_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      credits_r <= CREDIT_W'(HOLD_SLOTS);
+    end else if (state_r == PASS_FEED || state_r == PASS_FINISH) begin
+      credits_r <= credits_r - CREDIT_W'(tile_start) + CREDIT_W'(i_credit_return);
+    end
+  end
+
+  // Patterns, tags and signatures
+  chw_safety_gen #(
+      .N            (N),
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+  ) u_gen (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (clear),
+      .i_go        (go),
+      .i_stop      (state_r != PASS_FEED),
+      .o_tile_start(tile_start),
+      .o_done      (gen_done),
+      .o_act       (o_st_act),
+      .o_wgt       (o_st_wgt),
+      .o_tag_valid (o_st_tag_valid),
+      .o_tag       (o_st_tag)
+  );
+
+  chw_safety_misr #(
+      .N            (N),
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+  ) u_misr (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (clear),
+      .i_pix_valid     (i_pix_valid && o_st_active),
+      .i_pix           (i_pix),
+      .i_pix_acc       (i_pix_acc),
+      .i_retire        (i_retire && o_st_active),
+      .i_vote_corrected(i_vote_corrected),
+      .i_fault_valid   (i_fault_valid && o_st_active),
+      .i_fault         (i_fault),
+      .i_rewind        (i_rewind),
+      .i_escalate      (i_escalate),
+      .i_uncorrectable (i_uncorrectable),
+      .o_sig           (sig),
+      .o_verdicts      (verdicts),
+      .o_stray         (stray),
+      .o_busy          (misr_busy)
+  );
+
+  // Compare the signatures with the reference model's constants
+  always_comb begin
+    sig_total   = '0;
+    sig_wrong   = '0;
+    first_wrong = '0;
+    for (int s = ST_SUBPASSES - 1; s >= 0; s--) begin
+      if (s < SUBPASSES) begin
+        sig_total = sig_total ^ sig[s];
+        sig_wrong[s] = (sig[s] != SELFTEST_SIGNATURE[s]);
+        if (sig_wrong[s]) begin
+          first_wrong = ST_SUBPASS_W'(s);
+        end
+      end
+    end
+  end
+
+  // Name the sub-pass of the first tile without a verdict after a time-out
+  assign stalled_subpass = (verdicts >= ST_TILE_W'(TILES)) ? ST_SUBPASS_W'(SUBPASSES - 1)
+                         : verdicts[6:4];
+  assign pass_fail = (|sig_wrong) || timeout_r || stray;
+
+  // Report the outcome
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_r <= '0;
+      sig_r    <= '0;
+      fail_r   <= 1'b0;
+    end else begin
+      fail_r           <= 1'b0;
+      status_r.running <= (state_r != PASS_IDLE) && (state_r != PASS_REPORT);
+      if (state_r == PASS_REPORT) begin
+        status_r.done    <= 1'b1;
+        status_r.fail    <= pass_fail;
+        status_r.timeout <= timeout_r;
+        status_r.fail_subpass <= pass_fail ? ((|sig_wrong) ? first_wrong : stalled_subpass) : '0;
+        if (status_r.passes != '1) begin
+          status_r.passes <= status_r.passes + 1'b1;
+        end
+        sig_r  <= sig_total;
+        fail_r <= pass_fail;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == PASS_REPORT) begin
+      fault_r          <= '0;
+      fault_r.layer_id <= SELFTEST_LAYER_ID;
+      fault_r.mode     <= subpass_mode((|sig_wrong) ? first_wrong : stalled_subpass);
+      fault_r.seq      <= SEQ_W'((|sig_wrong) ? first_wrong : stalled_subpass) << 4;
+    end
+  end
+
+  assign o_selftest_status = status_r;
+  assign o_selftest_sig    = sig_r;
+  assign o_selftest_busy   = pending_r || (state_r != PASS_IDLE);
+  assign o_selftest_fail   = fail_r;
+  assign o_selftest_fault  = fault_r;
+  assign o_job_block       = i_selftest_start || pending_r || (state_r != PASS_IDLE);
+  assign o_st_active       = active_r;
+  assign o_pix_ready       = 1'b1;
+
+  // Fault level from the mismatch rate of jobs
+  chw_safety_rate #(
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+  ) u_rate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_window   (i_cfg.fault_window),
+      .i_threshold(i_cfg.fault_threshold),
+      .i_restart  (i_rate_restart),
+      .i_fault    (i_fault_valid && !o_st_active),
+      .o_level    (o_policy_mode)
+  );
+
+  // Scrub interval and sweep count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_interval_r <= SCRUB_INTERVAL_RESET;
+      sweeps_r         <= '0;
+    end else begin
+      scrub_interval_r <= i_rad_alert ? i_cfg.scrub_interval_alert : i_cfg.scrub_interval;
+      if (i_scrub_sweep && sweeps_r != '1) begin
+        sweeps_r <= sweeps_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_scrub_interval = scrub_interval_r;
+  assign o_scrub_sweeps   = sweeps_r;
+
+`ifndef SYNTHESIS
+  a_pass_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_st_active |-> cycles_r < CYCLE_W'(ST_PASS_LIMIT))
+  else $error("self-test pass exceeded its cycle bound");
+  a_no_job_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_active |-> !i_job_active)
+  else $error("a job ran during a self-test pass");
+  a_block_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_active |-> o_job_block);
+  a_credits_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(HOLD_SLOTS));
+  a_tile_has_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_start |-> credits_r != '0);
+  a_tag_only_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_tag_valid |-> o_st_active);
+  a_active_matches_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r == (state_r != PASS_IDLE));
+  a_fail_reports_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_selftest_fail |=> !o_selftest_fail);
+`endif
+
+endmodule

@@ -1,0 +1,285 @@
+// Self-test pattern generator
+
+module chw_safety_gen
+  import chw_pkg::*;
+  import chw_safety_pkg::*;
+#(
+    parameter int N = ARRAY_DIM,
+    parameter bit ENABLE_TRIPLE = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Pass control
+    input  logic i_clear,
+    input  logic i_go,
+    input  logic i_stop,
+    output logic o_tile_start,
+    output logic o_done,
+
+    // Chain lanes into the array
+    output act_lane_t [N-1:0][CHAIN_PAR-1:0]      o_act,
+    output logic      [N-1:0][CHAIN_PAR-1:0][7:0] o_wgt,
+
+    // Tags to the drain checker
+    output logic      o_tag_valid,
+    output tile_tag_t o_tag
+);
+
+  localparam int SKEW = N / 2;
+  localparam int TILES = ENABLE_TRIPLE ? ST_TILES : ST_TILES / 2;
+  localparam int OP_W = $clog2(ST_OPERANDS);
+
+  // Operand counters and generators
+  logic        [ST_TILE_W-1:0]                 tile_r;
+  logic        [     OP_W-1:0]                 op_r;
+  logic                                        in_tile_r;
+  logic        [    SIG_W-1:0]                 act_state_r;
+  logic        [    SIG_W-1:0]                 wgt_state_r;
+  logic                                        feed;
+  logic        [ST_SUBPASS_W-1:0]              subpass;
+  logic        [          3:0]                 local_tile;
+  logic        [          1:0]                 odd_copy;
+
+  // Operand history for the skew
+  st_operand_t                                 operand;
+  st_operand_t [   SKEW-1:0]                   hist;
+  st_operand_t [   SKEW-1:1]                   hist_r;
+
+  // Output registers
+  act_lane_t   [        N-1:0][CHAIN_PAR-1:0]      act_r;
+  logic        [        N-1:0][CHAIN_PAR-1:0][7:0] wgt_r;
+  logic                                        tag_valid_r;
+  tile_tag_t                                   tag_r;
+
+  // Pick the copy of sub-pass 4 that gets different data
+  function automatic logic [1:0] third_of(input logic [3:0] index);
+    case (index)
+      4'd0, 4'd3, 4'd6, 4'd9, 4'd12, 4'd15: return 2'd0;
+      4'd1, 4'd4, 4'd7, 4'd10, 4'd13: return 2'd1;
+      default: return 2'd2;
+    endcase
+  endfunction
+
+  // Walk tiles and operands
+  // A tile starts only with i_go, which carries the issue credit, and then runs its operands
+  // back to back so that its last operand is never delayed.
+  assign feed = !i_stop && (in_tile_r || (i_go && (tile_r < ST_TILE_W'(TILES))));
+  assign subpass = tile_r[6:4];
+  assign local_tile = tile_r[3:0];
+  assign odd_copy = third_of(local_tile);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      tile_r      <= '0;
+      op_r        <= '0;
+      in_tile_r   <= 1'b0;
+      act_state_r <= GEN_SEED_ACT;
+      wgt_state_r <= GEN_SEED_WGT;
+    end else if (feed) begin
+      act_state_r <= sig_step(act_state_r, '0);
+      wgt_state_r <= sig_step(wgt_state_r, '0);
+      op_r        <= op_r + 1'b1;
+      in_tile_r   <= (op_r != OP_W'(ST_OPERANDS - 1));
+      if (op_r == OP_W'(ST_OPERANDS - 1)) begin
+        tile_r <= tile_r + 1'b1;
+      end
+    end else if (i_stop) begin
+      in_tile_r <= 1'b0;
+    end
+  end
+
+  assign o_tile_start = feed && (op_r == '0);
+  assign o_done = (tile_r == ST_TILE_W'(TILES)) && !in_tile_r;
+
+  // Describe the operand entering unskewed
+  always_comb begin
+    operand.valid = feed;
+    operand.first = feed && (op_r == '0);
+    operand.last = feed && (op_r == OP_W'(ST_OPERANDS - 1));
+    operand.mode = subpass_mode(subpass);
+    operand.data_index = '0;
+    if (subpass == 3'd2 || subpass == 3'd5) begin
+      operand.data_index = {2'd2, 2'd1, 2'd0};
+    end else if (subpass == 3'd4) begin
+      operand.data_index[odd_copy] = 2'd1;
+    end
+    operand.act_state = act_state_r;
+    operand.wgt_state = wgt_state_r;
+  end
+
+  // Keep the last operands for the skewed rows and columns
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int d = 1; d < SKEW; d++) begin
+        hist_r[d] <= '0;
+      end
+    end else begin
+      hist_r[1] <= operand;
+      for (int d = 2; d < SKEW; d++) begin
+        hist_r[d] <= hist_r[d-1];
+      end
+    end
+  end
+
+  assign hist[0] = operand;
+  for (genvar d = 1; d < SKEW; d++) begin : g_hist
+    assign hist[d] = hist_r[d];
+  end
+
+  // Drive the activation lanes
+  for (genvar i = 0; i < N; i++) begin : g_act_row
+    for (genvar p = 0; p < CHAIN_PAR; p++) begin : g_par
+      operand_ctrl_t                  flags;
+      mode_e                          mode;
+      logic          [ST_COPIES-1:0][1:0] data_index;
+      logic          [    SIG_W-1:0]  state;
+      logic                           idle;
+      logic          [          1:0]  copy;
+      logic          [          1:0]  index;
+      logic          [          7:0]  byte_value;
+
+      assign flags      = '{valid: hist[i/2].valid, first: hist[i/2].first, last: hist[i/2].last, int4: 1'b0};
+      assign mode       = hist[i/2].mode;
+      assign data_index = hist[i/2].data_index;
+      assign state      = hist[i/2].act_state;
+
+      // Map the lane to its copy and pixel
+      always_comb begin
+        idle = 1'b0;
+        copy = 2'd0;
+        case (mode)
+          MODE_DUAL: copy = 2'(p);
+          MODE_TRIPLE: begin
+            idle = (i % 2 == 1) && (p == 1);
+            copy = (i % 2 == 1) ? 2'd2 : 2'(p);
+          end
+          default: copy = 2'd0;
+        endcase
+        index = data_index[copy];
+      end
+
+      // Select the byte of the lane's pixel for the copy's data index
+      localparam int PIXEL_PERF = i;
+      localparam int PIXEL_TRIPLE = i / 2;
+
+      always_comb begin
+        if (mode == MODE_TRIPLE) begin
+          byte_value = (index == 2'd2) ? rot_byte(state, PIXEL_TRIPLE + 2 * COPY_SHIFT)
+                     : (index == 2'd1) ? rot_byte(state, PIXEL_TRIPLE + COPY_SHIFT)
+                     : rot_byte(state, PIXEL_TRIPLE);
+        end else begin
+          byte_value = (index == 2'd2) ? rot_byte(state, PIXEL_PERF + 2 * COPY_SHIFT)
+                     : (index == 2'd1) ? rot_byte(state, PIXEL_PERF + COPY_SHIFT)
+                     : rot_byte(state, PIXEL_PERF);
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          act_r[i][p].ctrl <= '0;
+        end else begin
+          act_r[i][p].ctrl <= idle ? '0 : flags;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        act_r[i][p].data <= (flags.valid && !idle) ? byte_value : '0;
+      end
+    end
+  end
+
+  // Drive the weight lanes
+  for (genvar j = 0; j < N; j++) begin : g_wgt_col
+    for (genvar p = 0; p < CHAIN_PAR; p++) begin : g_par
+      logic                           valid;
+      mode_e                          mode;
+      logic          [ST_COPIES-1:0][1:0] data_index;
+      logic          [    SIG_W-1:0]  state;
+      logic                           idle;
+      logic          [          1:0]  copy;
+      logic          [          1:0]  index;
+      logic          [          7:0]  byte_value;
+
+      assign valid      = hist[j/2].valid;
+      assign mode       = hist[j/2].mode;
+      assign data_index = hist[j/2].data_index;
+      assign state      = hist[j/2].wgt_state;
+
+      // Map the lane to its copy and channel
+      always_comb begin
+        idle = 1'b0;
+        copy = 2'd0;
+        case (mode)
+          MODE_DUAL: copy = 2'(j % 2);
+          MODE_TRIPLE: begin
+            idle = (j % 2 == 1) && (p == 1);
+            copy = (p == 1) ? 2'd2 : 2'(j % 2);
+          end
+          default: copy = 2'd0;
+        endcase
+        index = data_index[copy];
+      end
+
+      // Select the byte of the lane's channel for the copy's data index
+      localparam int CHANNEL_PERF = j;
+      localparam int CHANNEL_PAIR = j / 2;
+
+      always_comb begin
+        if (mode == MODE_PERF) begin
+          byte_value = rot_byte(state, CHANNEL_PERF);
+        end else begin
+          byte_value = (index == 2'd2) ? rot_byte(state, CHANNEL_PAIR + 2 * COPY_SHIFT)
+                     : (index == 2'd1) ? rot_byte(state, CHANNEL_PAIR + COPY_SHIFT)
+                     : rot_byte(state, CHANNEL_PAIR);
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        wgt_r[j][p] <= (valid && !idle) ? byte_value : '0;
+      end
+    end
+  end
+
+  assign o_act = act_r;
+  assign o_wgt = wgt_r;
+
+  // Tag each tile as its first operand enters row 0
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_valid_r <= 1'b0;
+    end else begin
+      tag_valid_r <= operand.first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (operand.first) begin
+      tag_r              <= '0;
+      tag_r.epoch        <= tile_r[EPOCH_W-1:0];
+      tag_r.seq          <= SEQ_W'(tile_r);
+      tag_r.mode         <= operand.mode;
+      tag_r.band_width   <= (operand.mode == MODE_PERF) ? 6'(N) : 6'(N / 2);
+      tag_r.channels     <= (operand.mode == MODE_PERF) ? 6'(N) : 6'(N / 2);
+      tag_r.pixels       <= (operand.mode == MODE_TRIPLE) ? 6'(N / 2) : 6'(N);
+      tag_r.pixel_base   <= PIX_W'(tile_r) << 6;
+    end
+  end
+
+  assign o_tag_valid = tag_valid_r;
+  assign o_tag = tag_r;
+
+`ifndef SYNTHESIS
+  a_tile_runs_through :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    in_tile_r && !i_stop |-> feed);
+  a_tag_with_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tile_start |-> operand.first);
+  a_tiles_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_r <= ST_TILE_W'(TILES));
+  a_triple_built :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    operand.valid |-> (ENABLE_TRIPLE || operand.mode != MODE_TRIPLE));
+`endif
+
+endmodule

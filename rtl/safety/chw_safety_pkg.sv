@@ -1,0 +1,87 @@
+// Safety unit types
+
+package chw_safety_pkg;
+
+  import chw_pkg::*;
+
+  // Self-test pass shape
+  localparam int ST_SUBPASSES = 6;
+  localparam int ST_TILES_PER_SUBPASS = 16;
+  localparam int ST_TILES = ST_SUBPASSES * ST_TILES_PER_SUBPASS;
+  localparam int ST_OPERANDS = 32;
+  localparam int ST_TILE_W = $clog2(ST_TILES + 1);
+  localparam int ST_SUBPASS_W = 3;
+  localparam int ST_COPIES = 3;
+  localparam int ST_PASS_LIMIT = 4096;
+  localparam int ST_TIMEOUT = 3968;
+
+  // Generator and signature constants
+  localparam int SIG_W = 32;
+  localparam logic [SIG_W-1:0] SIG_POLY = 32'h0040_0007;
+  localparam logic [SIG_W-1:0] GEN_SEED_ACT = 32'h1C3A_5F27;
+  localparam logic [SIG_W-1:0] GEN_SEED_WGT = 32'h8B6D_0E93;
+  localparam logic [SIG_W-1:0] MISR_SEED = 32'hFFFF_FFFF;
+  localparam int COPY_SHIFT = 11;
+
+  // Register reset values
+  localparam logic [31:0] SELFTEST_INTERVAL_RESET = 32'h0010_0000;
+  localparam logic [31:0] SCRUB_INTERVAL_RESET = 32'h0000_0400;
+  localparam logic [31:0] SCRUB_INTERVAL_ALERT_RESET = 32'h0000_0040;
+  localparam logic [31:0] FAULT_WINDOW_RESET = 32'h0001_0000;
+  localparam logic [15:0] FAULT_THRESHOLD_RESET = 16'h0804;
+
+  // Safety registers programmed through the control interface
+  typedef struct packed {
+    logic        selftest_periodic;
+    logic [31:0] selftest_interval;
+    logic [31:0] scrub_interval;
+    logic [31:0] scrub_interval_alert;
+    logic [31:0] fault_window;
+    logic [15:0] fault_threshold;
+  } safety_cfg_t;
+
+  // Self-test outcome shown in SELFTEST_STATUS
+  typedef struct packed {
+    logic [7:0]              passes;
+    logic                    reserved;
+    logic [ST_SUBPASS_W-1:0] fail_subpass;
+    logic                    timeout;
+    logic                    running;
+    logic                    fail;
+    logic                    done;
+  } selftest_status_t;
+
+  // One unskewed operand of the pass, kept for the skew of later rows and columns
+  typedef struct packed {
+    logic                       valid;
+    logic                       first;
+    logic                       last;
+    mode_e                      mode;
+    logic [ST_COPIES-1:0][1:0]  data_index;
+    logic [SIG_W-1:0]           act_state;
+    logic [SIG_W-1:0]           wgt_state;
+  } st_operand_t;
+
+  // Step a generator or signature register by one word
+  function automatic logic [SIG_W-1:0] sig_step(input logic [SIG_W-1:0] state,
+                                                input logic [SIG_W-1:0] word);
+    return {state[SIG_W-2:0], 1'b0} ^ (state[SIG_W-1] ? SIG_POLY : '0) ^ word;
+  endfunction
+
+  // Rotate a generator state right and take its low byte
+  function automatic logic [7:0] rot_byte(input logic [SIG_W-1:0] state, input int unsigned shift);
+    logic [2*SIG_W-1:0] doubled;
+    doubled = {state, state};
+    return doubled[shift%SIG_W+:8];
+  endfunction
+
+  // Mode of a sub-pass
+  function automatic mode_e subpass_mode(input logic [ST_SUBPASS_W-1:0] subpass);
+    case (subpass)
+      3'd0: return MODE_PERF;
+      3'd1, 3'd2: return MODE_DUAL;
+      default: return MODE_TRIPLE;
+    endcase
+  endfunction
+
+endpackage
