@@ -2,6 +2,7 @@
 
 module chw_ctrl
   import chw_pkg::*;
+  import chw_safety_pkg::*;
 #(
     parameter int N = ARRAY_DIM,
     parameter bit ENABLE_TRIPLE = 1'b1,
@@ -88,7 +89,19 @@ module chw_ctrl
     input logic [VOTE_COUNT_W-1:0] i_vote_corrected,
     input logic                    i_replay,
     input logic                    i_escalate,
-    input logic                    i_uncorrectable_tile
+    input logic                    i_uncorrectable_tile,
+
+    // Safety unit
+    output safety_cfg_t             o_safety_cfg,
+    output logic                    o_selftest_start,
+    output logic                    o_rate_restart,
+    input  selftest_status_t        i_selftest_status,
+    input  logic             [31:0] i_selftest_sig,
+    input  logic                    i_selftest_busy,
+    input  logic             [31:0] i_scrub_sweeps,
+    input  logic                    i_selftest_fail,
+    input  fault_event_t            i_selftest_fault,
+    input  mode_state_e             i_mode_state
 );
 
   // Register word offsets (byte offset / 4)
@@ -118,12 +131,20 @@ module chw_ctrl
   localparam logic [REG_W-1:0] REG_AXI_ATTR = REG_W'('h0C0 >> 2);
   localparam logic [REG_W-1:0] REG_PERF_JOB = REG_W'('h0D0 >> 2);
   localparam logic [REG_W-1:0] REG_PERF_LAYER = REG_W'('h0D4 >> 2);
+  localparam logic [REG_W-1:0] REG_SELFTEST_CTRL = REG_W'('h0E0 >> 2);
+  localparam logic [REG_W-1:0] REG_SELFTEST_INTERVAL = REG_W'('h0E4 >> 2);
+  localparam logic [REG_W-1:0] REG_SELFTEST_STATUS = REG_W'('h0E8 >> 2);
+  localparam logic [REG_W-1:0] REG_SELFTEST_SIG = REG_W'('h0EC >> 2);
+  localparam logic [REG_W-1:0] REG_SCRUB_INTERVAL = REG_W'('h0F0 >> 2);
+  localparam logic [REG_W-1:0] REG_SCRUB_INTERVAL_ALERT = REG_W'('h0F4 >> 2);
+  localparam logic [REG_W-1:0] REG_SCRUB_SWEEPS = REG_W'('h0F8 >> 2);
+  localparam logic [REG_W-1:0] REG_FAULT_WINDOW = REG_W'('h100 >> 2);
+  localparam logic [REG_W-1:0] REG_FAULT_THRESHOLD = REG_W'('h104 >> 2);
 
   localparam logic [31:0] BLOCK_ID = 32'h4348_5731;
   localparam logic [31:0] HOLDOFF_RESET = 32'h0001_0000;
 
-  // Counter indices, in register order from CNT_ECC_CORR. Index 7 (self-test failures) has no
-  // source yet and stays at zero.
+  // Counter indices, in register order from CNT_ECC_CORR
   localparam int CNT_ECC_CORR = 0;
   localparam int CNT_ECC_UNCORR = 1;
   localparam int CNT_MISMATCH = 2;
@@ -131,6 +152,7 @@ module chw_ctrl
   localparam int CNT_REPLAY = 4;
   localparam int CNT_ESCALATE = 5;
   localparam int CNT_UNCORR_TILE = 6;
+  localparam int CNT_SELFTEST_FAIL = 7;
   localparam int CNT_QUEUE_REFUSED = 8;
   localparam int CNT_FAULT_DROPPED = 9;
   localparam int NUM_CNT = 10;
@@ -181,6 +203,9 @@ module chw_ctrl
   mode_e                          alert_mode_r;
   logic         [           31:0] alert_holdoff_r;
   logic         [           14:0] axi_attr_r;
+  safety_cfg_t                    safety_cfg_r;
+  logic                           selftest_start_r;
+  logic                           rate_restart_r;
 
   // Status and measurements
   logic         [           31:0] cnt_r            [NUM_CNT];
@@ -213,6 +238,12 @@ module chw_ctrl
   logic                           wr_fault_pop;
   logic                           wr_cnt_clear;
   logic                           wr_axi_attr;
+  logic                           wr_selftest_ctrl;
+  logic                           wr_selftest_interval;
+  logic                           wr_scrub_interval;
+  logic                           wr_scrub_interval_alert;
+  logic                           wr_fault_window;
+  logic                           wr_fault_threshold;
   logic         [           31:0] wr_byte_mask;
 
   // Queues
@@ -234,6 +265,8 @@ module chw_ctrl
   logic                           fault_pop;
   logic                           fault_push;
   logic                           fault_dropped;
+  logic                           fault_in_valid;
+  fault_event_t                   fault_in;
 
   // Queue flags read by the assertions only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -291,6 +324,12 @@ module chw_ctrl
   assign wr_alert_holdoff = wr_en && (aw_word_r == REG_ALERT_HOLDOFF);
   assign wr_fault_pop = wr_en && (aw_word_r == REG_FAULT_POP) && wr_any_strb;
   assign wr_axi_attr = wr_en && (aw_word_r == REG_AXI_ATTR);
+  assign wr_selftest_ctrl = wr_en && (aw_word_r == REG_SELFTEST_CTRL) && w_strb_r[0];
+  assign wr_selftest_interval = wr_en && (aw_word_r == REG_SELFTEST_INTERVAL);
+  assign wr_scrub_interval = wr_en && (aw_word_r == REG_SCRUB_INTERVAL);
+  assign wr_scrub_interval_alert = wr_en && (aw_word_r == REG_SCRUB_INTERVAL_ALERT);
+  assign wr_fault_window = wr_en && (aw_word_r == REG_FAULT_WINDOW);
+  assign wr_fault_threshold = wr_en && (aw_word_r == REG_FAULT_THRESHOLD);
   assign wr_cnt_clear     = wr_en && (aw_word_r >= REG_CNT_FIRST)
                             && (aw_word_r < REG_CNT_FIRST + REG_W'(NUM_CNT));
 
@@ -307,7 +346,9 @@ module chw_ctrl
       REG_JOB_ADDR_HI, REG_JOB_PUSH, REG_CPL_STATUS, REG_CPL_INDEX, REG_CPL_ADDR_LO,
       REG_CPL_ADDR_HI, REG_CPL_POP, REG_MODE_FLOOR, REG_ALERT_MODE, REG_ALERT_HOLDOFF,
       REG_FAULT_INFO, REG_FAULT_TILE, REG_FAULT_POP, REG_ECC_ADDR, REG_AXI_ATTR, REG_PERF_JOB,
-      REG_PERF_LAYER:
+      REG_PERF_LAYER, REG_SELFTEST_CTRL, REG_SELFTEST_INTERVAL, REG_SELFTEST_STATUS,
+      REG_SELFTEST_SIG, REG_SCRUB_INTERVAL, REG_SCRUB_INTERVAL_ALERT, REG_SCRUB_SWEEPS,
+      REG_FAULT_WINDOW, REG_FAULT_THRESHOLD:
       wr_mapped = 1'b1;
       default:
       wr_mapped = (aw_word_r >= REG_CNT_FIRST) && (aw_word_r < REG_CNT_FIRST + REG_W'(NUM_CNT));
@@ -395,7 +436,10 @@ module chw_ctrl
       if (wr_job_addr_hi && w_strb_r[0]) begin
         job_addr_hi_r <= w_data_r[7:0];
       end
-      if (wr_mode_floor) begin
+      // Raise the floor on a failed self-test, which wins over a write in the same cycle
+      if (i_selftest_fail) begin
+        floor_mode_r <= sat_mode(2'd2);
+      end else if (wr_mode_floor) begin
         floor_mode_r <= sat_mode(w_data_r[1:0]);
       end
       if (wr_alert_mode) begin
@@ -407,6 +451,46 @@ module chw_ctrl
       if (wr_axi_attr) begin
         axi_attr_r <=
             merge_bytes({17'd0, axi_attr_r}, w_data_r, wr_byte_mask & 32'h0000_77FF) [14:0];
+      end
+    end
+  end
+
+  // Safety registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      safety_cfg_r.selftest_periodic    <= 1'b0;
+      safety_cfg_r.selftest_interval    <= SELFTEST_INTERVAL_RESET;
+      safety_cfg_r.scrub_interval       <= SCRUB_INTERVAL_RESET;
+      safety_cfg_r.scrub_interval_alert <= SCRUB_INTERVAL_ALERT_RESET;
+      safety_cfg_r.fault_window         <= FAULT_WINDOW_RESET;
+      safety_cfg_r.fault_threshold      <= FAULT_THRESHOLD_RESET;
+      selftest_start_r                  <= 1'b0;
+      rate_restart_r                    <= 1'b0;
+    end else begin
+      selftest_start_r <= wr_selftest_ctrl && w_data_r[0];
+      rate_restart_r   <= wr_fault_window || wr_fault_threshold;
+      if (wr_selftest_ctrl) begin
+        safety_cfg_r.selftest_periodic <= w_data_r[1];
+      end
+      if (wr_selftest_interval) begin
+        safety_cfg_r.selftest_interval <=
+            merge_bytes(safety_cfg_r.selftest_interval, w_data_r, wr_byte_mask);
+      end
+      if (wr_scrub_interval) begin
+        safety_cfg_r.scrub_interval <=
+            merge_bytes(safety_cfg_r.scrub_interval, w_data_r, wr_byte_mask);
+      end
+      if (wr_scrub_interval_alert) begin
+        safety_cfg_r.scrub_interval_alert <=
+            merge_bytes(safety_cfg_r.scrub_interval_alert, w_data_r, wr_byte_mask);
+      end
+      if (wr_fault_window) begin
+        safety_cfg_r.fault_window <= merge_bytes(safety_cfg_r.fault_window, w_data_r, wr_byte_mask);
+      end
+      if (wr_fault_threshold) begin
+        safety_cfg_r.fault_threshold <= merge_bytes(
+            {16'd0, safety_cfg_r.fault_threshold}, w_data_r, wr_byte_mask & 32'h0000_FFFF
+        ) [15:0];
       end
     end
   end
@@ -453,9 +537,12 @@ module chw_ctrl
   );
 
   // Fault record queue, one entry above its depth like the job queue
-  assign fault_pop     = wr_fault_pop && fault_fifo_valid;
-  assign fault_push    = i_fault_valid && ((fault_level < LEVEL_W'(QUEUE_DEPTH)) || fault_pop);
-  assign fault_dropped = i_fault_valid && !fault_push;
+  // A failed self-test writes a fault record of its own
+  assign fault_in_valid = i_fault_valid || i_selftest_fail;
+  assign fault_in       = i_selftest_fail ? i_selftest_fault : i_fault;
+  assign fault_pop      = wr_fault_pop && fault_fifo_valid;
+  assign fault_push     = fault_in_valid && ((fault_level < LEVEL_W'(QUEUE_DEPTH)) || fault_pop);
+  assign fault_dropped  = fault_in_valid && !fault_push;
 
   chw_fifo #(
       .WIDTH($bits(fault_event_t)),
@@ -466,7 +553,7 @@ module chw_ctrl
       .i_flush     (1'b0),
       .i_push_valid(fault_push),
       .o_push_ready(fault_push_ready),
-      .i_push_data (i_fault),
+      .i_push_data (fault_in),
       .o_pop_valid (fault_fifo_valid),
       .i_pop_ready (wr_fault_pop),
       .o_pop_data  (fault_head),
@@ -478,7 +565,7 @@ module chw_ctrl
     irq_events                    = '0;
     irq_events[IRQ_JOB_DONE]      = i_cpl_valid && (i_cpl.status == STATUS_OK);
     irq_events[IRQ_JOB_ABORT]     = i_cpl_valid && (i_cpl.status != STATUS_OK);
-    irq_events[IRQ_FAULT]         = i_fault_valid;
+    irq_events[IRQ_FAULT]         = fault_in_valid;
     irq_events[IRQ_ECC_CORR]      = i_ecc_event.corrected;
     irq_events[IRQ_ECC_UNCORR]    = i_ecc_event.uncorrectable;
     irq_events[IRQ_QUEUE_REFUSED] = push_refused;
@@ -508,6 +595,7 @@ module chw_ctrl
     cnt_inc[CNT_REPLAY]        = CNT_INC_W'(i_replay);
     cnt_inc[CNT_ESCALATE]      = CNT_INC_W'(i_escalate);
     cnt_inc[CNT_UNCORR_TILE]   = CNT_INC_W'(i_uncorrectable_tile);
+    cnt_inc[CNT_SELFTEST_FAIL] = CNT_INC_W'(i_selftest_fail);
     cnt_inc[CNT_QUEUE_REFUSED] = CNT_INC_W'(push_refused);
     cnt_inc[CNT_FAULT_DROPPED] = CNT_INC_W'(fault_dropped);
   end
@@ -548,7 +636,7 @@ module chw_ctrl
         ecc_addr_r   <= i_ecc_event.addr;
       end
       err_corr_r   <= i_ecc_event.corrected || (i_vote_corrected != '0);
-      err_uncorr_r <= i_ecc_event.uncorrectable || i_uncorrectable_tile;
+      err_uncorr_r <= i_ecc_event.uncorrectable || i_uncorrectable_tile || i_selftest_fail;
     end
   end
 
@@ -626,6 +714,8 @@ module chw_ctrl
         rd_mux[11:8]  = job_level;
         rd_mux[15:12] = cpl_level;
         rd_mux[19:16] = fault_level;
+        rd_mux[22:20] = i_mode_state;
+        rd_mux[23]    = i_selftest_busy;
       end
       REG_IRQ_STATUS: rd_mux[IRQ_W-1:0] = irq_status_r;
       REG_IRQ_ENABLE: rd_mux[IRQ_W-1:0] = irq_enable_r;
@@ -665,6 +755,15 @@ module chw_ctrl
       REG_AXI_ATTR: rd_mux[14:0] = axi_attr_r;
       REG_PERF_JOB: rd_mux = perf_job_r;
       REG_PERF_LAYER: rd_mux = perf_layer_r;
+      REG_SELFTEST_CTRL: rd_mux[1] = safety_cfg_r.selftest_periodic;
+      REG_SELFTEST_INTERVAL: rd_mux = safety_cfg_r.selftest_interval;
+      REG_SELFTEST_STATUS: rd_mux[15:0] = i_selftest_status;
+      REG_SELFTEST_SIG: rd_mux = i_selftest_sig;
+      REG_SCRUB_INTERVAL: rd_mux = safety_cfg_r.scrub_interval;
+      REG_SCRUB_INTERVAL_ALERT: rd_mux = safety_cfg_r.scrub_interval_alert;
+      REG_SCRUB_SWEEPS: rd_mux = i_scrub_sweeps;
+      REG_FAULT_WINDOW: rd_mux = safety_cfg_r.fault_window;
+      REG_FAULT_THRESHOLD: rd_mux[15:0] = safety_cfg_r.fault_threshold;
       REG_JOB_PUSH, REG_CPL_POP, REG_FAULT_POP: rd_mux = '0;
       default: begin
         rd_mapped = 1'b0;
@@ -724,6 +823,9 @@ module chw_ctrl
   assign o_awcache           = axi_attr_r[7:4];
   assign o_arprot            = axi_attr_r[10:8];
   assign o_awprot            = axi_attr_r[14:12];
+  assign o_safety_cfg        = safety_cfg_r;
+  assign o_selftest_start    = selftest_start_r;
+  assign o_rate_restart      = rate_restart_r;
 
 `ifndef SYNTHESIS
   // AXI4-Lite response stability
@@ -778,6 +880,10 @@ module chw_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_ecc_event.corrected == (i_ecc_count.corrected != '0))
     && (i_ecc_event.uncorrectable == (i_ecc_count.uncorrectable != '0)));
+
+  // Self-test records never meet checker records
+  a_fault_sources_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fault_valid && i_selftest_fail));
 
   // Modes stay encodable
   a_modes_legal :

@@ -1,4 +1,5 @@
 rtl/pkg/chw_pkg.sv
+rtl/safety/chw_safety_pkg.sv
 rtl/common/chw_fifo.sv
 rtl/common/chw_sync2.sv
 rtl/ctrl/chw_ctrl.sv

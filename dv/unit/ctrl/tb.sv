@@ -2,6 +2,7 @@
 
 module tb;
   import chw_pkg::*;
+  import chw_safety_pkg::*;
 
   parameter int N = 32;
   parameter bit ENABLE_TRIPLE = 1'b1;
@@ -46,6 +47,16 @@ module tb;
   localparam logic [11:0] A_AXI_ATTR = 12'h0C0;
   localparam logic [11:0] A_PERF_JOB = 12'h0D0;
   localparam logic [11:0] A_PERF_LAYER = 12'h0D4;
+  localparam logic [11:0] A_SELFTEST_CTRL = 12'h0E0;
+  localparam logic [11:0] A_SELFTEST_INTERVAL = 12'h0E4;
+  localparam logic [11:0] A_SELFTEST_STATUS = 12'h0E8;
+  localparam logic [11:0] A_SELFTEST_SIG = 12'h0EC;
+  localparam logic [11:0] A_SCRUB_INTERVAL = 12'h0F0;
+  localparam logic [11:0] A_SCRUB_INTERVAL_ALERT = 12'h0F4;
+  localparam logic [11:0] A_SCRUB_SWEEPS = 12'h0F8;
+  localparam logic [11:0] A_FAULT_WINDOW = 12'h100;
+  localparam logic [11:0] A_FAULT_THRESHOLD = 12'h104;
+  localparam logic [11:0] A_CNT_SELFTEST_FAIL = 12'h09C;
 
   // Access kinds of the register table
   typedef enum int {
@@ -124,6 +135,16 @@ module tb;
   logic                            replay = 1'b0;
   logic                            escalate = 1'b0;
   logic                            uncorr_tile = 1'b0;
+  safety_cfg_t                     safety_cfg;
+  logic                            selftest_start;
+  logic                            rate_restart;
+  selftest_status_t                st_status_in = '0;
+  logic         [            31:0] st_sig_in = '0;
+  logic                            st_busy_in = 1'b0;
+  logic         [            31:0] sweeps_in = '0;
+  logic                            st_fail = 1'b0;
+  fault_event_t                    st_fault = '0;
+  mode_state_e                     mode_state_in = MST_RUN;
 
   longint                          cycle = 0;
   int                              pass_count = 0;
@@ -195,7 +216,17 @@ module tb;
       .i_vote_corrected    (vote_corrected),
       .i_replay            (replay),
       .i_escalate          (escalate),
-      .i_uncorrectable_tile(uncorr_tile)
+      .i_uncorrectable_tile(uncorr_tile),
+      .o_safety_cfg        (safety_cfg),
+      .o_selftest_start    (selftest_start),
+      .o_rate_restart      (rate_restart),
+      .i_selftest_status   (st_status_in),
+      .i_selftest_sig      (st_sig_in),
+      .i_selftest_busy     (st_busy_in),
+      .i_scrub_sweeps      (sweeps_in),
+      .i_selftest_fail     (st_fail),
+      .i_selftest_fault    (st_fault),
+      .i_mode_state        (mode_state_in)
   );
 
   // Reference model of the register state
@@ -213,6 +244,12 @@ module tb;
   logic         [31:0] m_perf_job;
   logic         [31:0] m_perf_layer;
   logic                m_busy;
+  logic                m_periodic;
+  logic         [31:0] m_st_interval;
+  logic         [31:0] m_scrub;
+  logic         [31:0] m_scrub_alert;
+  logic         [31:0] m_window;
+  logic         [15:0] m_threshold;
   job_t                m_jobs       [ $];
   completion_t         m_cpls       [ $];
   fault_event_t        m_faults     [ $];
@@ -242,6 +279,12 @@ module tb;
     m_perf_job   = '0;
     m_perf_layer = '0;
     m_busy       = 1'b0;
+    m_periodic   = 1'b0;
+    m_st_interval = 32'h0010_0000;
+    m_scrub      = 32'h0000_0400;
+    m_scrub_alert = 32'h0000_0040;
+    m_window     = 32'h0001_0000;
+    m_threshold  = 16'h0804;
     m_jobs.delete();
     m_cpls.delete();
     m_faults.delete();
@@ -292,6 +335,12 @@ module tb;
       A_ALERT_MODE: if (strb[0]) m_alert = model_sat_mode(data[1:0]);
       A_ALERT_HOLDOFF: m_holdoff = (m_holdoff & ~mask) | (data & mask);
       A_AXI_ATTR: m_attr = 15'(((32'(m_attr) & ~mask) | (data & mask)) & 32'h77FF);
+      A_SELFTEST_CTRL: if (strb[0]) m_periodic = data[1];
+      A_SELFTEST_INTERVAL: m_st_interval = (m_st_interval & ~mask) | (data & mask);
+      A_SCRUB_INTERVAL: m_scrub = (m_scrub & ~mask) | (data & mask);
+      A_SCRUB_INTERVAL_ALERT: m_scrub_alert = (m_scrub_alert & ~mask) | (data & mask);
+      A_FAULT_WINDOW: m_window = (m_window & ~mask) | (data & mask);
+      A_FAULT_THRESHOLD: m_threshold = 16'(({16'd0, m_threshold} & ~mask) | (data & mask));
       default: begin
         if (a >= 12'h080 && a <= 12'h0A4) m_cnt[(a-12'h080)>>2] = '0;
       end
@@ -319,7 +368,9 @@ module tb;
       A_CTRL: v = {29'd0, m_ctrl[2:0]};
       A_STATUS:
       v = {
-        12'd0,
+        8'd0,
+        st_busy_in,
+        3'(mode_state_in),
         4'(m_faults.size()),
         4'(m_cpls.size()),
         4'(m_jobs.size()),
@@ -350,6 +401,15 @@ module tb;
       A_AXI_ATTR: v = {17'd0, m_attr};
       A_PERF_JOB: v = m_perf_job;
       A_PERF_LAYER: v = m_perf_layer;
+      A_SELFTEST_CTRL: v = {30'd0, m_periodic, 1'b0};
+      A_SELFTEST_INTERVAL: v = m_st_interval;
+      A_SELFTEST_STATUS: v = {16'd0, st_status_in};
+      A_SELFTEST_SIG: v = st_sig_in;
+      A_SCRUB_INTERVAL: v = m_scrub;
+      A_SCRUB_INTERVAL_ALERT: v = m_scrub_alert;
+      A_SCRUB_SWEEPS: v = sweeps_in;
+      A_FAULT_WINDOW: v = m_window;
+      A_FAULT_THRESHOLD: v = {16'd0, m_threshold};
       default: if (a >= 12'h080 && a <= 12'h0A4) v = m_cnt[(a-12'h080)>>2];
     endcase
     return v;
@@ -390,7 +450,16 @@ module tb;
         '{A_ECC_ADDR, K_RO, 0, 0},
         '{A_AXI_ATTR, K_RW, 0, 32'h77FF},
         '{A_PERF_JOB, K_RO, 0, 0},
-        '{A_PERF_LAYER, K_RO, 0, 0}
+        '{A_PERF_LAYER, K_RO, 0, 0},
+        '{A_SELFTEST_CTRL, K_RW, 0, 32'h2},
+        '{A_SELFTEST_INTERVAL, K_RW, 32'h0010_0000, 32'hFFFF_FFFF},
+        '{A_SELFTEST_STATUS, K_RO, 0, 0},
+        '{A_SELFTEST_SIG, K_RO, 0, 0},
+        '{A_SCRUB_INTERVAL, K_RW, 32'h0000_0400, 32'hFFFF_FFFF},
+        '{A_SCRUB_INTERVAL_ALERT, K_RW, 32'h0000_0040, 32'hFFFF_FFFF},
+        '{A_SCRUB_SWEEPS, K_RO, 0, 0},
+        '{A_FAULT_WINDOW, K_RW, 32'h0001_0000, 32'hFFFF_FFFF},
+        '{A_FAULT_THRESHOLD, K_RW, 32'h0000_0804, 32'hFFFF}
     };
   endfunction
 
@@ -667,6 +736,17 @@ module tb;
             escalate       = 1'b1;
             uncorr_tile    = 1'b1;
           end
+          6: begin
+            st_fail  = 1'b1;
+            st_fault = '{
+                mode: MODE_DUAL,
+                layer_id: 16'hFFFF,
+                seq: 16'd32,
+                row: 5'd0,
+                col: 5'd0,
+                extra: 6'd0
+            };
+          end
           default: ;
         endcase
         @(posedge clk);
@@ -682,6 +762,7 @@ module tb;
         replay = 1'b0;
         escalate = 1'b0;
         uncorr_tile = 1'b0;
+        st_fail = 1'b0;
         bready = 1'b1;
         @(posedge clk);
         resp = bresp;
@@ -1345,6 +1426,131 @@ module tb;
     wr(A_CTRL, 0);
   endtask
 
+  // Count the cycles in which a one-cycle output pulses while a write completes
+  task automatic write_counting(input logic [11:0] addr, input logic [31:0] data,
+                                input bit restart, output int pulses);
+    pulses = 0;
+    fork
+      wr(addr, data);
+      repeat (14) begin
+        @(posedge clk);
+        pulses += restart ? int'(rate_restart) : int'(selftest_start);
+      end
+    join
+  endtask
+
+  // Drive a self-test failure for one cycle and apply it to the model
+  task automatic selftest_failure(input fault_event_t f);
+    @(negedge clk);
+    st_fail  = 1'b1;
+    st_fault = f;
+    @(posedge clk);
+    #1;
+    check(floor_mode == model_sat_mode(2'd2), "floor raised in the cycle after the failure");
+    @(negedge clk);
+    st_fail  = 1'b0;
+    st_fault = $urandom;
+    m_irq_status[2] = 1'b1;
+    m_cnt[7] = sat_add(m_cnt[7], 1);
+    m_floor = model_sat_mode(2'd2);
+    if (m_faults.size() < QUEUE_DEPTH) m_faults.push_back(f);
+    else m_cnt[9] = sat_add(m_cnt[9], 1);
+  endtask
+
+  task automatic test_safety();
+    int pulses;
+    int uncorr_pulses;
+    fault_event_t f;
+    logic [1:0] resp;
+    $display("test: safety registers, self-test start and failure reports");
+
+    // Register values reach the safety unit
+    wr(A_SELFTEST_INTERVAL, 32'h0000_1234);
+    wr(A_SCRUB_INTERVAL, 32'h0000_0077, 4'h1);
+    wr(A_SCRUB_INTERVAL_ALERT, 32'h0009_0005);
+    wr(A_FAULT_THRESHOLD, 32'hFFFF_0302);
+    check(safety_cfg.selftest_interval == m_st_interval, "self-test interval to the unit");
+    check(safety_cfg.scrub_interval == m_scrub, "scrub interval to the unit");
+    check(safety_cfg.scrub_interval_alert == m_scrub_alert, "alert scrub interval to the unit");
+    check(safety_cfg.fault_threshold == 16'h0302, "thresholds to the unit");
+    rd_check(A_FAULT_THRESHOLD);
+    rd_check(A_SCRUB_INTERVAL);
+
+    // START pulses once and reads as zero, PERIODIC is kept
+    write_counting(A_SELFTEST_CTRL, 32'h3, 1'b0, pulses);
+    check(pulses == 1, $sformatf("START pulses once (%0d)", pulses));
+    check(safety_cfg.selftest_periodic, "PERIODIC set");
+    rd_check(A_SELFTEST_CTRL);
+    write_counting(A_SELFTEST_CTRL, 32'h0, 1'b0, pulses);
+    check(pulses == 0, "no pulse without START");
+    check(!safety_cfg.selftest_periodic, "PERIODIC cleared");
+
+    // A write of either rate register restarts the window once
+    write_counting(A_FAULT_WINDOW, 32'h0000_0100, 1'b1, pulses);
+    check(pulses == 1, $sformatf("window write restarts (%0d)", pulses));
+    check(safety_cfg.fault_window == 32'h100, "window to the unit");
+    write_counting(A_FAULT_THRESHOLD, 32'h0000_0201, 1'b1, pulses);
+    check(pulses == 1, "threshold write restarts");
+    write_counting(A_SCRUB_INTERVAL, 32'h0000_0400, 1'b1, pulses);
+    check(pulses == 0, "other writes do not restart");
+
+    // Status inputs
+    st_status_in = '{passes: 8'd3, reserved: 1'b0, fail_subpass: 3'd4, timeout: 1'b1, running: 1'b1,
+                     fail: 1'b1, done: 1'b1};
+    st_sig_in = 32'hDEAD_BEEF;
+    sweeps_in = 32'd17;
+    st_busy_in = 1'b1;
+    mode_state_in = MST_REGROUP;
+    rd_check(A_SELFTEST_STATUS);
+    rd_check(A_SELFTEST_SIG);
+    rd_check(A_SCRUB_SWEEPS);
+    rd_check(A_STATUS);
+    st_busy_in = 1'b0;
+    mode_state_in = MST_RUN;
+    rd_check(A_STATUS);
+
+    // A failure writes a record, counts, interrupts, pulses the error output and raises the floor
+    wr(A_MODE_FLOOR, 0);
+    f = '{mode: MODE_TRIPLE, layer_id: 16'hFFFF, seq: 16'd64, row: 5'd0, col: 5'd0, extra: 6'd0};
+    uncorr_pulses = 0;
+    fork
+      selftest_failure(f);
+      repeat (6) begin
+        @(posedge clk);
+        uncorr_pulses += int'(err_uncorr);
+      end
+    join
+    check(uncorr_pulses == 1, $sformatf("one uncorrectable pulse (%0d)", uncorr_pulses));
+    rd_check(A_MODE_FLOOR);
+    rd_check(A_CNT_SELFTEST_FAIL);
+    rd_check(A_CNT_MISMATCH);
+    rd_check(A_IRQ_STATUS);
+    rd_check(A_FAULT_INFO);
+    rd_check(A_FAULT_TILE);
+    wr(A_FAULT_POP, 1);
+
+    // A failure wins over a floor write in the same cycle
+    write_racing(A_MODE_FLOOR, 32'h0, 6, resp);
+    check(resp == OKAY, "raced floor write response");
+    m_floor = model_sat_mode(2'd2);
+    m_irq_status[2] = 1'b1;
+    m_cnt[7] = sat_add(m_cnt[7], 1);
+    m_faults.push_back('{mode: MODE_DUAL, layer_id: 16'hFFFF, seq: 16'd32, row: 5'd0, col: 5'd0,
+                         extra: 6'd0});
+    rd_check(A_MODE_FLOOR);
+    rd_check(A_CNT_SELFTEST_FAIL);
+    rd_check(A_FAULT_TILE);
+    wr(A_FAULT_POP, 1);
+
+    // Software lowers the floor again
+    wr(A_MODE_FLOOR, 0);
+    rd_check(A_MODE_FLOOR);
+    wr(A_CNT_SELFTEST_FAIL, 0);
+    rd_check(A_CNT_SELFTEST_FAIL);
+    wr(A_IRQ_STATUS, 32'h3F);
+    rd_check(A_IRQ_STATUS);
+  endtask
+
   task automatic test_perf();
     int job_len;
     int layer_len;
@@ -1501,6 +1707,12 @@ module tb;
         A_ALERT_MODE,
         A_ALERT_HOLDOFF,
         A_AXI_ATTR,
+        A_SELFTEST_INTERVAL,
+        A_SCRUB_INTERVAL,
+        A_SCRUB_INTERVAL_ALERT,
+        A_FAULT_WINDOW,
+        A_FAULT_THRESHOLD,
+        A_SELFTEST_SIG,
         A_ID,
         A_CAPS,
         A_CNT_REPLAY
@@ -1540,6 +1752,7 @@ module tb;
     test_ecc_counts();
     test_recovery();
     test_status_and_control();
+    test_safety();
     test_perf();
     test_saturation();
     test_random();
