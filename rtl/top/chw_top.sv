@@ -2,6 +2,7 @@
 
 module chw_top
   import chw_pkg::*;
+  import chw_safety_pkg::*;
 #(
     parameter int N = ARRAY_DIM,
     parameter bit ENABLE_TRIPLE = 1'b1,
@@ -99,6 +100,9 @@ module chw_top
   logic                                                      job_start_evt;
   logic                                                      layer_start_evt;
   logic                                                      layer_end_evt;
+  logic                                                      job_block;
+  logic                                                      job_active;
+  mode_e                                                     policy_mode;
 
   // DMA signals
   logic                                                      fetch_valid;
@@ -145,13 +149,27 @@ module chw_top
   logic                                                      rewind;
   act_lane_t    [                 N-1:0][CHAIN_PAR-1:0]      act_lanes;
   logic         [                 N-1:0][CHAIN_PAR-1:0][7:0] wgt_lanes;
+  act_lane_t    [                 N-1:0][CHAIN_PAR-1:0]      feed_act_lanes;
+  logic         [                 N-1:0][CHAIN_PAR-1:0][7:0] feed_wgt_lanes;
   drain_lane_t  [                 N-1:0][CHAIN_PAR-1:0]      drain_lanes;
   logic                                                      tag_valid;
   tile_tag_t                                                 tag;
+  logic                                                      feed_tag_valid;
+  tile_tag_t                                                 feed_tag;
   logic                                                      pix_valid;
   pix_hdr_t                                                  pix;
   logic         [                 N-1:0][    ACC_W-1:0]      pix_acc;
-  logic                                                      pix_ready;
+  logic                                                      drain_pix_valid;
+  logic                                                      drain_pix_ready;
+  logic                                                      post_pix_ready;
+  logic                                                      drain_credit_return;
+  logic                                                      drain_retire;
+  logic                                                      drain_rewind;
+  logic                                                      drain_fault_valid;
+  logic                                                      drain_replay;
+  logic                                                      drain_escalate;
+  logic                                                      drain_uncorrectable;
+  logic         [      VOTE_COUNT_W-1:0]                     drain_vote_corrected;
   logic                                                      fault_valid;
   fault_event_t                                              fault;
   logic                                                      replay;
@@ -159,6 +177,29 @@ module chw_top
   mode_e                                                     escalate_mode;
   logic                                                      uncorrectable;
   logic         [      VOTE_COUNT_W-1:0]                     vote_corrected;
+
+  // Safety unit
+  safety_cfg_t                                               safety_cfg;
+  logic                                                      selftest_start;
+  logic                                                      rate_restart;
+  selftest_status_t                                          selftest_status;
+  logic         [                  31:0]                     selftest_sig;
+  logic                                                      selftest_busy;
+  logic         [                  31:0]                     scrub_sweeps;
+  logic                                                      selftest_fail;
+  fault_event_t                                              selftest_fault;
+  logic                                                      st_active;
+  act_lane_t    [                 N-1:0][CHAIN_PAR-1:0]      st_act;
+  logic         [                 N-1:0][CHAIN_PAR-1:0][7:0] st_wgt;
+  logic                                                      st_tag_valid;
+  tile_tag_t                                                 st_tag;
+  logic                                                      st_abort;
+  logic                                                      st_pix_ready;
+  logic                                                      drain_abort;
+  // The scratchpad's scrub port is added with the scrub engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [                  31:0]                     scrub_interval;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Scratchpad lanes
   logic                                                      spad_init_done;
@@ -259,7 +300,17 @@ module chw_top
       .i_vote_corrected    (vote_corrected),
       .i_replay            (replay),
       .i_escalate          (escalate),
-      .i_uncorrectable_tile(uncorrectable)
+      .i_uncorrectable_tile(uncorrectable),
+      .o_safety_cfg        (safety_cfg),
+      .o_selftest_start    (selftest_start),
+      .o_rate_restart      (rate_restart),
+      .i_selftest_status   (selftest_status),
+      .i_selftest_sig      (selftest_sig),
+      .i_selftest_busy     (selftest_busy),
+      .i_scrub_sweeps      (scrub_sweeps),
+      .i_selftest_fail     (selftest_fail),
+      .i_selftest_fault    (selftest_fault),
+      .i_mode_state        (MST_RUN)
   );
 
   // Command processor
@@ -282,6 +333,9 @@ module chw_top
       .o_idle            (cmd_idle),
       .o_halted          (cmd_halted),
       .i_spad_init_done  (spad_init_done),
+      .i_job_block       (job_block),
+      .i_policy_mode     (policy_mode),
+      .o_job_active      (job_active),
       .i_floor_mode      (floor_mode),
       .i_alert_mode      (alert_mode),
       .i_alert_holdoff   (alert_holdoff),
@@ -468,11 +522,61 @@ module chw_top
       .i_wgt_req_ready(wgt_req_ready),
       .i_wgt_rsp_valid(wgt_rsp_valid),
       .i_wgt_rsp      (wgt_rsp),
-      .o_act          (act_lanes),
-      .o_wgt          (wgt_lanes),
-      .o_tag_valid    (tag_valid),
-      .o_tag          (tag)
+      .o_act          (feed_act_lanes),
+      .o_wgt          (feed_wgt_lanes),
+      .o_tag_valid    (feed_tag_valid),
+      .o_tag          (feed_tag)
   );
+
+  // Safety unit
+  chw_safety #(
+      .N            (N),
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+  ) u_safety (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (safety_cfg),
+      .i_selftest_start (selftest_start),
+      .i_rate_restart   (rate_restart),
+      .i_rad_alert      (rad_alert_sync),
+      .o_selftest_status(selftest_status),
+      .o_selftest_sig   (selftest_sig),
+      .o_selftest_busy  (selftest_busy),
+      .o_scrub_sweeps   (scrub_sweeps),
+      .o_selftest_fail  (selftest_fail),
+      .o_selftest_fault (selftest_fault),
+      .i_job_active     (job_active),
+      .i_compute_idle   (compute_idle),
+      .o_job_block      (job_block),
+      .o_policy_mode    (policy_mode),
+      .o_scrub_interval (scrub_interval),
+      .i_scrub_sweep    (1'b0),
+      .o_st_active      (st_active),
+      .o_st_act         (st_act),
+      .o_st_wgt         (st_wgt),
+      .o_st_tag_valid   (st_tag_valid),
+      .o_st_tag         (st_tag),
+      .o_st_abort       (st_abort),
+      .i_drain_idle     (drain_idle),
+      .i_pix_valid      (drain_pix_valid),
+      .i_pix            (pix),
+      .i_pix_acc        (pix_acc),
+      .o_pix_ready      (st_pix_ready),
+      .i_credit_return  (drain_credit_return),
+      .i_retire         (drain_retire),
+      .i_rewind         (drain_rewind),
+      .i_fault_valid    (drain_fault_valid),
+      .i_fault          (fault),
+      .i_escalate       (drain_escalate),
+      .i_uncorrectable  (drain_uncorrectable),
+      .i_vote_corrected (drain_vote_corrected)
+  );
+
+  // Give the array and the checker's tag input to the self-test while it runs
+  assign act_lanes = st_active ? st_act : feed_act_lanes;
+  assign wgt_lanes = st_active ? st_wgt : feed_wgt_lanes;
+  assign tag_valid = st_active ? st_tag_valid : feed_tag_valid;
+  assign tag       = st_active ? st_tag : feed_tag;
 
   // PE array
   chw_array #(
@@ -493,27 +597,40 @@ module chw_top
   ) u_drain (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_abort         (layer_abort),
+      .i_abort         (drain_abort),
       .i_layer_id      (layer_cfg.layer_id),
       .o_idle          (drain_idle),
       .i_drain         (drain_lanes),
       .i_tag_valid     (tag_valid),
       .i_tag           (tag),
-      .o_pix_valid     (pix_valid),
+      .o_pix_valid     (drain_pix_valid),
       .o_pix           (pix),
       .o_pix_acc       (pix_acc),
-      .i_pix_ready     (pix_ready),
-      .o_credit_return (credit_return),
-      .o_retire        (retire),
-      .o_rewind        (rewind),
-      .o_fault_valid   (fault_valid),
+      .i_pix_ready     (drain_pix_ready),
+      .o_credit_return (drain_credit_return),
+      .o_retire        (drain_retire),
+      .o_rewind        (drain_rewind),
+      .o_fault_valid   (drain_fault_valid),
       .o_fault         (fault),
-      .o_replay        (replay),
-      .o_escalate      (escalate),
+      .o_replay        (drain_replay),
+      .o_escalate      (drain_escalate),
       .o_escalate_mode (escalate_mode),
-      .o_uncorrectable (uncorrectable),
-      .o_vote_corrected(vote_corrected)
+      .o_uncorrectable (drain_uncorrectable),
+      .o_vote_corrected(drain_vote_corrected)
   );
+
+  // Keep the checker's results of a self-test away from the job path
+  assign drain_abort     = layer_abort || st_abort;
+  assign pix_valid       = drain_pix_valid && !st_active;
+  assign drain_pix_ready = st_active ? st_pix_ready : post_pix_ready;
+  assign credit_return   = drain_credit_return && !st_active;
+  assign retire          = drain_retire && !st_active;
+  assign rewind          = drain_rewind && !st_active;
+  assign fault_valid     = drain_fault_valid && !st_active;
+  assign replay          = drain_replay && !st_active;
+  assign escalate        = drain_escalate && !st_active;
+  assign uncorrectable   = drain_uncorrectable && !st_active;
+  assign vote_corrected  = st_active ? '0 : drain_vote_corrected;
 
   // Post-processing
   chw_post #(
@@ -531,7 +648,7 @@ module chw_top
       .i_pix_valid   (pix_valid),
       .i_pix         (pix),
       .i_pix_acc     (pix_acc),
-      .o_pix_ready   (pix_ready),
+      .o_pix_ready   (post_pix_ready),
       .o_wr_req_valid(pwr_req_valid),
       .o_wr_req      (pwr_req),
       .i_wr_req_ready(pwr_req_ready),
