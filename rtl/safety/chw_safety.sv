@@ -210,7 +210,7 @@ module chw_safety
                    || ((state_r == PASS_FLUSH_IN || state_r == PASS_FEED || state_r == PASS_FINISH)
                        && timed_out)
                    || (state_r == PASS_FINISH && tiles_done);
-  assign clear = (state_r == PASS_IDLE);
+  assign clear = pass_start;
 
   // Spend a credit per tile and take back the checker's returns
   assign go = (state_r == PASS_FEED) && (credits_r != '0);

@@ -1,0 +1,760 @@
+// Safety unit testbench
+
+module tb;
+  import chw_pkg::*;
+  import chw_safety_pkg::*;
+  import chw_selftest_sig_pkg::*;
+
+  parameter bit ENABLE_TRIPLE = 1'b1;
+
+  localparam int N = 32;
+  localparam int P = CHAIN_PAR;
+  localparam int SUBPASSES = ENABLE_TRIPLE ? 6 : 3;
+  localparam int TILES = SUBPASSES * 16;
+  localparam int OPERANDS = TILES * 32;
+  localparam int WATCHDOG_CYCLES = 600000;
+  localparam logic [31:0] POLY = 32'h0040_0007;
+
+  logic                                    clk = 1'b0;
+  logic                                    rst_n = 1'b0;
+  longint                                  cycle = 0;
+  int                                      passed = 0;
+  int                                      failed = 0;
+
+  // Register side
+  safety_cfg_t                             cfg;
+  logic                                    st_start = 1'b0;
+  logic                                    rate_restart = 1'b0;
+  logic                                    rad_alert = 1'b0;
+  selftest_status_t                        status;
+  logic             [31:0]                 sig;
+  logic                                    busy;
+  logic             [31:0]                 sweeps;
+  logic                                    st_fail;
+  fault_event_t                            st_fault;
+
+  // Command processor side
+  logic                                    job_active = 1'b0;
+  logic                                    job_block;
+  mode_e                                   policy_mode;
+  logic             [31:0]                 scrub_interval;
+  logic                                    scrub_sweep = 1'b0;
+
+  // Array and checker
+  logic                                    st_active;
+  act_lane_t        [N-1:0][P-1:0]         st_act;
+  logic             [N-1:0][P-1:0][7:0]    st_wgt;
+  logic                                    st_tag_valid;
+  tile_tag_t                               st_tag;
+  logic                                    st_abort;
+  drain_lane_t      [N-1:0][P-1:0]         drain_lanes;
+  logic                                    drain_idle;
+  logic                                    pix_valid;
+  pix_hdr_t                                pix;
+  logic             [N-1:0][ACC_W-1:0]     pix_acc;
+  logic                                    pix_ready;
+  logic                                    credit_return;
+  logic                                    retire;
+  logic                                    rewind;
+  logic                                    fault_valid;
+  fault_event_t                            fault;
+  logic                                    replay;
+  logic                                    escalate;
+  mode_e                                   escalate_mode;
+  logic                                    uncorrectable;
+  logic             [VOTE_COUNT_W-1:0]     vote_corrected;
+
+  // Testbench overrides of the checker outputs
+  logic                                    hold_credits = 1'b0;
+  logic                                    tb_fault = 1'b0;
+  logic                                    fault_to_unit;
+
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  chw_safety #(
+      .N            (N),
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+  ) dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_cfg            (cfg),
+      .i_selftest_start (st_start),
+      .i_rate_restart   (rate_restart),
+      .i_rad_alert      (rad_alert),
+      .o_selftest_status(status),
+      .o_selftest_sig   (sig),
+      .o_selftest_busy  (busy),
+      .o_scrub_sweeps   (sweeps),
+      .o_selftest_fail  (st_fail),
+      .o_selftest_fault (st_fault),
+      .i_job_active     (job_active),
+      .i_compute_idle   (drain_idle),
+      .o_job_block      (job_block),
+      .o_policy_mode    (policy_mode),
+      .o_scrub_interval (scrub_interval),
+      .i_scrub_sweep    (scrub_sweep),
+      .o_st_active      (st_active),
+      .o_st_act         (st_act),
+      .o_st_wgt         (st_wgt),
+      .o_st_tag_valid   (st_tag_valid),
+      .o_st_tag         (st_tag),
+      .o_st_abort       (st_abort),
+      .i_drain_idle     (drain_idle),
+      .i_pix_valid      (pix_valid),
+      .i_pix            (pix),
+      .i_pix_acc        (pix_acc),
+      .o_pix_ready      (pix_ready),
+      .i_credit_return  (credit_return && !hold_credits),
+      .i_retire         (retire),
+      .i_rewind         (rewind),
+      .i_fault_valid    (fault_to_unit),
+      .i_fault          (fault),
+      .i_escalate       (escalate),
+      .i_uncorrectable  (uncorrectable),
+      .i_vote_corrected (vote_corrected)
+  );
+
+  assign fault_to_unit = st_active ? fault_valid : tb_fault;
+
+  chw_array #(
+      .N          (N),
+      .ENABLE_INT4(1'b1)
+  ) u_array (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_act  (st_act),
+      .i_wgt  (st_wgt),
+      .o_drain(drain_lanes)
+  );
+
+  chw_drain #(
+      .N            (N),
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+  ) u_drain (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_abort         (st_abort),
+      .i_layer_id      (16'h1234),
+      .o_idle          (drain_idle),
+      .i_drain         (drain_lanes),
+      .i_tag_valid     (st_tag_valid),
+      .i_tag           (st_tag),
+      .o_pix_valid     (pix_valid),
+      .o_pix           (pix),
+      .o_pix_acc       (pix_acc),
+      .i_pix_ready     (pix_ready),
+      .o_credit_return (credit_return),
+      .o_retire        (retire),
+      .o_rewind        (rewind),
+      .o_fault_valid   (fault_valid),
+      .o_fault         (fault),
+      .o_replay        (replay),
+      .o_escalate      (escalate),
+      .o_escalate_mode (escalate_mode),
+      .o_uncorrectable (uncorrectable),
+      .o_vote_corrected(vote_corrected)
+  );
+
+  // Checks
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("FAIL %s", what);
+    end
+  endtask
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("FAIL watchdog expired");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+  // Reference model of the pass, written from the self-test specification
+  logic [31:0] gen_act[OPERANDS];
+  logic [31:0] gen_wgt[OPERANDS];
+  logic [31:0] exp_sig[6];
+  int          exp_faults[6];
+  int          exp_corrected[6];
+
+  function automatic logic [31:0] step(input logic [31:0] x, input logic [31:0] d);
+    return {x[30:0], 1'b0} ^ (x[31] ? POLY : 32'h0) ^ d;
+  endfunction
+
+  function automatic logic [7:0] window(input logic [31:0] x, input int shift);
+    logic [7:0] b;
+    for (int k = 0; k < 8; k++) b[k] = x[(shift+k)%32];
+    return b;
+  endfunction
+
+  function automatic mode_e mode_of_tile(input int t);
+    int s = t / 16;
+    if (s == 0) return MODE_PERF;
+    if (s <= 2) return MODE_DUAL;
+    return MODE_TRIPLE;
+  endfunction
+
+  function automatic int data_index(input int t, input int copy);
+    int s = t / 16;
+    int u = t % 16;
+    if (s == 2 || s == 5) return copy;
+    if (s == 4) return (copy == u % 3) ? 1 : 0;
+    return 0;
+  endfunction
+
+  // Byte and idle flag of an activation lane for operand g
+  function automatic void act_lane(input int g, input int i, input int p, output bit idle,
+                                   output logic [7:0] value);
+    int t = g / 32;
+    mode_e m = mode_of_tile(t);
+    int x;
+    int copy;
+    idle = 1'b0;
+    case (m)
+      MODE_PERF: begin
+        x = i;
+        copy = 0;
+      end
+      MODE_DUAL: begin
+        x = i;
+        copy = p;
+      end
+      default: begin
+        idle = (i % 2 == 1) && (p == 1);
+        x = i / 2;
+        copy = (i % 2 == 1) ? 2 : p;
+      end
+    endcase
+    value = idle ? 8'd0 : window(gen_act[g], x + 11 * data_index(t, copy));
+  endfunction
+
+  function automatic void wgt_lane(input int g, input int j, input int p, output bit idle,
+                                   output logic [7:0] value);
+    int t = g / 32;
+    mode_e m = mode_of_tile(t);
+    int y;
+    int copy;
+    idle = 1'b0;
+    case (m)
+      MODE_PERF: begin
+        y = j;
+        copy = 0;
+      end
+      MODE_DUAL: begin
+        y = j / 2;
+        copy = j % 2;
+      end
+      default: begin
+        idle = (j % 2 == 1) && (p == 1);
+        y = j / 2;
+        copy = (p == 1) ? 2 : j % 2;
+      end
+    endcase
+    value = idle ? 8'd0 : window(gen_wgt[g], y + 11 * data_index(t, copy));
+  endfunction
+
+  // Compute the accumulators of every PE for one tile
+  function automatic void tile_acc(input int t, output logic [31:0] acc[N][N],
+                                   output bit live[N][N]);
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        bit a_idle;
+        bit w_idle;
+        logic [7:0] a;
+        logic [7:0] w;
+        int sum = 0;
+        act_lane(32 * t, i, j % 2, a_idle, a);
+        live[i][j] = !a_idle;
+        for (int n = 0; n < 32; n++) begin
+          act_lane(32 * t + n, i, j % 2, a_idle, a);
+          wgt_lane(32 * t + n, j, i % 2, w_idle, w);
+          sum += int'($signed(a)) * int'($signed(w));
+        end
+        acc[i][j] = sum;
+      end
+    end
+  endfunction
+
+  // Compute every sub-pass signature from the patterns and the checker's rules
+  function automatic void build_model();
+    logic [31:0] pix_sig[6];
+    logic [31:0] ver_sig[6];
+    gen_act[0] = 32'h1C3A_5F27;
+    gen_wgt[0] = 32'h8B6D_0E93;
+    for (int g = 1; g < OPERANDS; g++) begin
+      gen_act[g] = step(gen_act[g-1], 0);
+      gen_wgt[g] = step(gen_wgt[g-1], 0);
+    end
+    foreach (pix_sig[s]) begin
+      exp_faults[s] = 0;
+      exp_corrected[s] = 0;
+      pix_sig[s] = 32'hFFFF_FFFF;
+      ver_sig[s] = 32'hFFFF_FFFF;
+    end
+    for (int t = 0; t < TILES; t++) begin
+      logic [31:0] acc[N][N];
+      bit live[N][N];
+      mode_e m = mode_of_tile(t);
+      int s = t / 16;
+      int rows = (m == MODE_TRIPLE) ? N / 2 : N;
+      int chans = (m == MODE_PERF) ? N : N / 2;
+      logic [31:0] out[N][N];
+      bit found = 1'b0;
+      int miss_row = 0;
+      int miss_col = 0;
+      int miss_count = 0;
+      int corrected = 0;
+      tile_acc(t, acc, live);
+      for (int r = 0; r < rows; r++) begin
+        int row_misses = 0;
+        int row_first = 0;
+        for (int c = 0; c < chans; c++) begin
+          bit miss = 1'b0;
+          case (m)
+            MODE_PERF: out[r][c] = acc[r][c];
+            MODE_DUAL: begin
+              out[r][c] = acc[r][2*c];
+              miss = acc[r][2*c] != acc[r][2*c+1];
+            end
+            default: begin
+              logic [31:0] x = acc[2*r][2*c];
+              logic [31:0] y = acc[2*r][2*c+1];
+              logic [31:0] z = acc[2*r+1][2*c];
+              int pairs = int'(x == y) + int'(x == z) + int'(y == z);
+              out[r][c] = (x & y) | (x & z) | (y & z);
+              miss = (pairs == 0);
+              if (pairs == 1) corrected++;
+            end
+          endcase
+          if (miss) begin
+            if (row_misses == 0) row_first = c;
+            row_misses++;
+          end
+        end
+        if (!found && row_misses != 0) begin
+          found = 1'b1;
+          miss_row = r;
+          miss_col = row_first;
+          miss_count = row_misses;
+        end
+      end
+      if (found) exp_faults[s]++;
+      exp_corrected[s] += found ? 0 : corrected;
+      if (found) begin
+        logic [31:0] word = {4'h2, 1'b1, 1'b0, 1'b0, 7'd0, 2'(m), 5'(miss_row), 5'(miss_col),
+                             6'((miss_count - 1 > 63) ? 63 : miss_count - 1)};
+        ver_sig[s] = step(step(ver_sig[s], word), {16'd0, 16'(t)});
+      end else begin
+        ver_sig[s] = step(ver_sig[s], {4'h1, 28'(corrected)});
+        for (int r = 0; r < rows; r++) begin
+          pix_sig[s] = step(pix_sig[s], {16'(t), 4'(t % 16), 2'b00, 2'(m), 2'b00,
+                                         1'(r == rows - 1), 5'(r)});
+          for (int c = 0; c < N; c++) begin
+            pix_sig[s] = step(pix_sig[s], (c < chans) ? out[r][c] : 32'h0);
+          end
+        end
+      end
+    end
+    foreach (exp_sig[s]) exp_sig[s] = pix_sig[s] ^ ver_sig[s];
+  endfunction
+
+  // Lane monitor: row 0 defines the operand order, every other lane follows its skew
+  int    row0_op[longint];
+  int    next_op;
+  bit    lane_checking = 1'b0;
+  int    lane_errors;
+  int    tag_errors;
+  int    tags_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && lane_checking) begin
+      if (st_act[0][0].ctrl.valid) begin
+        row0_op[cycle] = next_op;
+        if (st_act[0][0].ctrl.first != (next_op % 32 == 0)
+            || st_act[0][0].ctrl.last != (next_op % 32 == 31)
+            || st_act[0][0].ctrl.int4) begin
+          lane_errors++;
+        end
+        if (st_tag_valid != (next_op % 32 == 0)) begin
+          tag_errors++;
+        end
+        if (st_tag_valid) begin
+          automatic int t = next_op / 32;
+          automatic tile_tag_t e = '0;
+          e.epoch = 4'(t % 16);
+          e.seq = 16'(t);
+          e.mode = mode_of_tile(t);
+          e.band_width = (e.mode == MODE_PERF) ? 6'd32 : 6'd16;
+          e.channels = e.band_width;
+          e.pixels = (e.mode == MODE_TRIPLE) ? 6'd16 : 6'd32;
+          e.pixel_base = 20'(64 * t);
+          tags_seen++;
+          if (st_tag != e) tag_errors++;
+        end
+        next_op++;
+      end else begin
+        row0_op[cycle] = -1;
+        if (st_tag_valid) tag_errors++;
+      end
+      for (int i = 0; i < N; i++) begin
+        for (int p = 0; p < P; p++) begin
+          automatic longint at = cycle - i / 2;
+          automatic int g = row0_op.exists(at) ? row0_op[at] : -1;
+          automatic bit idle;
+          automatic logic [7:0] value;
+          if (g < 0) begin
+            if (st_act[i][p] != '0) lane_errors++;
+          end else begin
+            act_lane(g, i, p, idle, value);
+            if (st_act[i][p].data != value || st_act[i][p].ctrl.valid == idle
+                || st_act[i][p].ctrl.first != (!idle && g % 32 == 0)
+                || st_act[i][p].ctrl.last != (!idle && g % 32 == 31)
+                || st_act[i][p].ctrl.int4) begin
+              lane_errors++;
+            end
+          end
+          at = cycle - i / 2;
+          g = row0_op.exists(at) ? row0_op[at] : -1;
+          if (g < 0) begin
+            if (st_wgt[i][p] != '0) lane_errors++;
+          end else begin
+            wgt_lane(g, i, p, idle, value);
+            if (st_wgt[i][p] != value) lane_errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // Reset and register defaults
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic default_cfg();
+    cfg.selftest_periodic    = 1'b0;
+    cfg.selftest_interval    = SELFTEST_INTERVAL_RESET;
+    cfg.scrub_interval       = SCRUB_INTERVAL_RESET;
+    cfg.scrub_interval_alert = SCRUB_INTERVAL_ALERT_RESET;
+    cfg.fault_window         = FAULT_WINDOW_RESET;
+    cfg.fault_threshold      = FAULT_THRESHOLD_RESET;
+  endtask
+
+  task automatic pulse_start();
+    @(negedge clk);
+    st_start = 1'b1;
+    @(negedge clk);
+    st_start = 1'b0;
+  endtask
+
+  // Run one pass from a start pulse and check it against the model
+  task automatic run_pass(input string name, output longint length);
+    longint start_at;
+    bit report_fail;
+    lane_errors = 0;
+    tag_errors = 0;
+    tags_seen = 0;
+    next_op = 0;
+    row0_op.delete();
+    lane_checking = 1'b1;
+    pulse_start();
+    while (!st_active) @(posedge clk);
+    start_at = cycle;
+    report_fail = 1'b0;
+    while (st_active) begin
+      @(posedge clk);
+      if (st_fail) report_fail = 1'b1;
+    end
+    length = cycle - start_at;
+    repeat (2) begin
+      @(posedge clk);
+      if (st_fail) report_fail = 1'b1;
+    end
+    lane_checking = 1'b0;
+    $display("%s: pass of %0d cycles, %0d operands, %0d tags", name, length, next_op, tags_seen);
+    check(length <= 4096, $sformatf("%s: pass within 4,096 cycles (%0d)", name, length));
+    check(next_op == OPERANDS, $sformatf("%s: every operand fed (%0d)", name, next_op));
+    check(lane_errors == 0, $sformatf("%s: chain lanes match the specification (%0d errors)", name,
+                                      lane_errors));
+    check(tag_errors == 0 && tags_seen == TILES, $sformatf(
+          "%s: tags match the specification (%0d errors, %0d tags)", name, tag_errors, tags_seen));
+    for (int s = 0; s < SUBPASSES; s++) begin
+      check(dut.u_misr.o_sig[s] == exp_sig[s], $sformatf(
+            "%s: sub-pass %0d signature 0x%08h expected 0x%08h", name, s, dut.u_misr.o_sig[s],
+            exp_sig[s]));
+    end
+    begin
+      logic [31:0] total = '0;
+      bit wrong = 1'b0;
+      int first = -1;
+      for (int s = 0; s < SUBPASSES; s++) begin
+        total ^= exp_sig[s];
+        if (exp_sig[s] != SELFTEST_SIGNATURE[s]) begin
+          wrong = 1'b1;
+          if (first < 0) first = s;
+        end
+      end
+      check(sig == total, $sformatf("%s: SELFTEST_SIG 0x%08h expected 0x%08h", name, sig, total));
+      check(status.done && !status.running && !status.timeout, $sformatf("%s: status done", name));
+      check(status.fail == wrong && report_fail == wrong, $sformatf(
+            "%s: outcome against the package constants (fail %0d, expected %0d)", name,
+            status.fail, wrong));
+      if (wrong) begin
+        check(status.fail_subpass == 3'(first), $sformatf("%s: first failing sub-pass %0d", name,
+                                                          status.fail_subpass));
+        check(st_fault.layer_id == 16'hFFFF && st_fault.seq == 16'(16 * first)
+              && st_fault.mode == mode_of_tile(16 * first) && st_fault.row == 0
+              && st_fault.col == 0 && st_fault.extra == 0,
+              $sformatf("%s: fault record of the failure", name));
+      end
+    end
+  endtask
+
+  // Tests
+  task automatic test_clean_pass();
+    longint length;
+    $display("test: clean pass against the model");
+    run_pass("first pass", length);
+    check(status.passes == 8'd1, "one pass counted");
+    run_pass("second pass", length);
+    check(status.passes == 8'd2, "two passes counted");
+    check(!busy && !job_block, "block released after the passes");
+  endtask
+
+  task automatic test_job_block();
+    longint length;
+    int waited;
+    $display("test: a job running at the start request and a job pushed during a pass");
+    @(negedge clk);
+    job_active = 1'b1;
+    pulse_start();
+    check(job_block, "request blocks new jobs");
+    waited = 0;
+    repeat (200) begin
+      @(posedge clk);
+      if (st_active) waited++;
+    end
+    check(waited == 0, "pass waits for the running job");
+    check(busy && job_block, "request pending while the job runs");
+    @(negedge clk);
+    job_active = 1'b0;
+    lane_checking = 1'b0;
+    while (!st_active) @(posedge clk);
+    waited = 0;
+    while (st_active) begin
+      @(posedge clk);
+      #1;
+      if (st_active && !job_block) waited++;
+    end
+    check(waited == 0, "jobs blocked through the whole pass");
+    @(posedge clk);
+    #1;
+    check(!job_block, "jobs released after the pass");
+
+    // The start pulse itself blocks in its own cycle
+    @(negedge clk);
+    st_start = 1'b1;
+    #1;
+    check(job_block, "start pulse blocks at once");
+    @(negedge clk);
+    st_start = 1'b0;
+    while (st_active || busy) @(posedge clk);
+    run_pass("pass after a job", length);
+  endtask
+
+  task automatic test_periodic();
+    longint ended;
+    longint gap;
+    $display("test: periodic passes");
+    @(negedge clk);
+    cfg.selftest_interval = 32'd500;
+    cfg.selftest_periodic = 1'b1;
+    while (!st_active) @(posedge clk);
+    while (st_active) @(posedge clk);
+    ended = cycle;
+    while (!st_active) @(posedge clk);
+    gap = cycle - ended;
+    $display("periodic gap %0d cycles for an interval of 500", gap);
+    check(gap >= 500 && gap <= 504, $sformatf("periodic pass after the interval (%0d)", gap));
+    @(negedge clk);
+    cfg.selftest_periodic = 1'b0;
+    while (st_active) @(posedge clk);
+    repeat (1000) @(posedge clk);
+    check(!st_active && !busy, "no pass after PERIODIC is cleared");
+  endtask
+
+  task automatic test_timeout();
+    longint start_at;
+    longint length;
+    bit report_fail;
+    $display("test: a pass that loses its credits ends by time-out");
+    hold_credits = 1'b1;
+    pulse_start();
+    while (!st_active) @(posedge clk);
+    start_at = cycle;
+    report_fail = 1'b0;
+    while (st_active) begin
+      @(posedge clk);
+      if (st_fail) report_fail = 1'b1;
+    end
+    length = cycle - start_at;
+    repeat (2) begin
+      @(posedge clk);
+      if (st_fail) report_fail = 1'b1;
+    end
+    hold_credits = 1'b0;
+    $display("time-out pass of %0d cycles", length);
+    check(length <= 4096, $sformatf("time-out pass within 4,096 cycles (%0d)", length));
+    check(status.fail && status.timeout && report_fail, "time-out reported as a failure");
+    check(st_fault.layer_id == 16'hFFFF && st_fault.seq == 16'(16 * status.fail_subpass),
+          "time-out fault record");
+    repeat (20) @(posedge clk);
+    check(drain_idle, "checker idle after the time-out flush");
+  endtask
+
+  task automatic test_reset_mid_pass();
+    longint length;
+    $display("test: reset in mid-pass, then a clean pass");
+    pulse_start();
+    while (!st_active) @(posedge clk);
+    repeat (1500) @(posedge clk);
+    apply_reset();
+    #1;
+    check(!st_active && !busy && !job_block, "reset ends the pass");
+    check(status == '0 && sig == '0, "reset clears the status");
+    run_pass("pass after reset", length);
+  endtask
+
+  // Fault level from the mismatch rate, against a model of the rule
+  task automatic test_rate();
+    mode_e expected;
+    mode_e window_reached;
+    int count;
+    int left;
+    int errors;
+    $display("test: fault level from the mismatch rate");
+    @(negedge clk);
+    cfg.fault_window = 32'd200;
+    cfg.fault_threshold = 16'h0503;
+    rate_restart = 1'b1;
+    @(negedge clk);
+    rate_restart = 1'b0;
+    expected = policy_mode;
+    window_reached = MODE_PERF;
+    count = 0;
+    left = 198;
+    errors = 0;
+    for (int k = 0; k < 3000; k++) begin
+      bit event_now;
+      int phase = k / 600;
+      case (phase)
+        0: event_now = ($urandom_range(0, 99) < 3);
+        1: event_now = ($urandom_range(0, 99) < 1);
+        2: event_now = 1'b0;
+        3: event_now = ($urandom_range(0, 99) < 4);
+        default: event_now = 1'b0;
+      endcase
+      @(negedge clk);
+      tb_fault = event_now;
+      @(posedge clk);
+      #1;
+      // Model the rule for the cycle just taken
+      if (event_now && count < 255) count++;
+      begin
+        mode_e reached = MODE_PERF;
+        if (count >= 3) reached = MODE_DUAL;
+        if (count >= 5) reached = ENABLE_TRIPLE ? MODE_TRIPLE : MODE_DUAL;
+        if (left == 0) begin
+          expected = (window_reached > reached) ? window_reached : reached;
+          window_reached = MODE_PERF;
+          count = 0;
+          left = 199;
+        end else begin
+          if (reached > window_reached) window_reached = reached;
+          if (reached > expected) expected = reached;
+          left--;
+        end
+      end
+      if (policy_mode != expected) errors++;
+    end
+    @(negedge clk);
+    tb_fault = 1'b0;
+    check(errors == 0, $sformatf("rate level follows the rule (%0d errors)", errors));
+
+    // A zero window turns the level off
+    cfg.fault_window = 32'd0;
+    repeat (3) @(posedge clk);
+    #1;
+    check(policy_mode == MODE_PERF, "zero window, level off");
+    @(negedge clk);
+    cfg.fault_window = FAULT_WINDOW_RESET;
+    rate_restart = 1'b1;
+    @(negedge clk);
+    rate_restart = 1'b0;
+  endtask
+
+  task automatic test_scrub();
+    $display("test: scrub interval and sweep count");
+    @(negedge clk);
+    cfg.scrub_interval = 32'd1000;
+    cfg.scrub_interval_alert = 32'd50;
+    repeat (2) @(posedge clk);
+    #1;
+    check(scrub_interval == 32'd1000, "scrub interval without alert");
+    @(negedge clk);
+    rad_alert = 1'b1;
+    repeat (2) @(posedge clk);
+    #1;
+    check(scrub_interval == 32'd50, "scrub interval with alert");
+    @(negedge clk);
+    rad_alert = 1'b0;
+    repeat (5) begin
+      @(negedge clk);
+      scrub_sweep = 1'b1;
+      @(negedge clk);
+      scrub_sweep = 1'b0;
+    end
+    @(posedge clk);
+    #1;
+    check(sweeps == 32'd5, $sformatf("five sweeps counted (%0d)", sweeps));
+  endtask
+
+  initial begin
+    $display("chw_safety unit test, TRIPLE %0d", ENABLE_TRIPLE);
+    default_cfg();
+    build_model();
+    for (int s = 0; s < SUBPASSES; s++) begin
+      $display("model: sub-pass %0d signature 0x%08h, %0d mismatched tiles, %0d outputs voted",
+               s, exp_sig[s], exp_faults[s], exp_corrected[s]);
+    end
+    check(exp_faults[0] == 0 && exp_faults[1] == 0 && exp_faults[2] == 16,
+          "patterns: only the differing DUAL sub-pass mismatches");
+    if (ENABLE_TRIPLE) begin
+      check(exp_faults[3] == 0 && exp_faults[4] == 0 && exp_faults[5] == 16,
+            "patterns: only the all-different TRIPLE sub-pass mismatches");
+      check(exp_corrected[3] == 0 && exp_corrected[4] == 16 * 256,
+            "patterns: every output of sub-pass 4 is voted");
+    end
+    apply_reset();
+    repeat (5) @(posedge clk);
+    check(!st_active && !busy && !job_block && policy_mode == MODE_PERF, "idle after reset");
+    test_clean_pass();
+    test_job_block();
+    test_periodic();
+    test_timeout();
+    test_reset_mid_pass();
+    test_rate();
+    test_scrub();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("chw_safety unit test failed");
+    $finish;
+  end
+
+endmodule
