@@ -38,6 +38,9 @@ The main path runs from the DMA into the scratchpad, then through the tile seque
    * - Post-processing
      - ``chw_post``
      - Bias, requantization, residual, clamp, pooling, writeback
+   * - Safety unit
+     - ``chw_safety``
+     - Array self-test, fault-rate level, scrub schedule
 
 Scratchpad lanes
 ----------------
@@ -418,7 +421,7 @@ Flags and timing
 
 Every activation lane that is not idle carries ``valid`` = 1, ``first`` = 1 for n = 0 only, ``last`` = 1 for n = 31 only and ``int4`` = 0 with each operand. Idle activation lanes carry every flag low. The skew is the array's own: where tile t's operand n enters unskewed in cycle c_t + n, the activation lanes of row i carry it in cycle c_t + n + floor(i/2) and the weight lanes of column j in cycle c_t + n + floor(j/2). In every other cycle a lane carries zero with every flag low.
 
-The operands of one tile enter in 32 consecutive cycles. A tile starts only while the safety unit holds an issue credit. It holds ``HOLD_SLOTS`` credits at the start of the pass, spends one per tile and regains one per credit returned by the checker. Tiles are otherwise fed back to back, so c_(t+1) >= c_t + 32, and any gap between them is bubble cycles. The PE at (i, j) therefore accumulates, for tile t, the sum over n of act(i, j mod 2) x wgt(j, i mod 2) of operand 32t + n, as a signed 32-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports it as "Drain timing" describes. The checker's pixel ready is held high during a pass.
+The operands of one tile enter in 32 consecutive cycles. A tile starts only while the safety unit holds an issue credit. It holds ``HOLD_SLOTS`` credits at the start of the pass, spends one per tile and regains one per credit returned by the checker. Tiles are otherwise fed back to back, so c_(t+1) >= c_t + 32, and any gap between them is bubble cycles. The PE at (i, j) therefore accumulates, for tile t, the sum over n of act(i, j mod 2) x wgt(j, i mod 2) of operand 32t + n, as a signed 32-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports them as "Drain timing" describes. The checker's pixel ready is held high during a pass.
 
 Signature registers
 ~~~~~~~~~~~~~~~~~~~
