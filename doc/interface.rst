@@ -276,22 +276,22 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``SELFTEST_STATUS``
      - RO
      - 0
-     - [0] ``DONE`` (a pass has ended since reset); [1] ``FAIL`` (the last pass failed); [2] ``RUNNING``; [15:8] passes ended, saturating at 255
+     - [0] ``DONE`` (a pass has ended since reset); [1] ``FAIL`` (the last pass failed); [2] ``RUNNING``; [3] ``TIMEOUT`` (the last pass ended by time-out); [6:4] ``FAIL_SUBPASS`` (first failing sub-pass of the last pass, 0 when it passed); [15:8] passes ended, saturating at 255
    * - 0x0EC
      - ``SELFTEST_SIG``
      - RO
      - 0
-     - Signature of the last pass
+     - Signature of the last pass, the XOR of its sub-pass signatures
    * - 0x0F0
      - ``SCRUB_INTERVAL``
      - RW
      - 0x00000400
-     - [31:0] cycles between scrubbed words while the alert level is inactive; 0 stops the scrub
+     - [31:0] cycles between scrubbed words while the synchronized radiation alert is low; 0 stops the scrub
    * - 0x0F4
      - ``SCRUB_INTERVAL_ALERT``
      - RW
      - 0x00000040
-     - [31:0] cycles between scrubbed words while the alert level is active; 0 stops the scrub
+     - [31:0] cycles between scrubbed words while the synchronized radiation alert is high; 0 stops the scrub
    * - 0x0F8
      - ``SCRUB_SWEEPS``
      - RO
@@ -579,7 +579,7 @@ Pooling takes full windows only, over the final values of one channel, with wind
 Modes
 -----
 
-Every tile runs in one of three modes. PERF computes a tile of 32 output pixels by 32 output channels with one copy of each output. DUAL computes 32 pixels by 16 channels with two copies of each output and compares them. TRIPLE computes 16 pixels by 16 channels with three copies and takes a bitwise majority vote. The mode of each tile is the highest of the descriptor's ``MIN_MODE``, ``MODE_FLOOR``, the alert level and the fault level. The alert level is ``ALERT_MODE`` while the synchronized alert is high, and for ``ALERT_HOLDOFF`` cycles after it falls. Results are the same in every mode. The mode is visible in ``STATUS.EFF_MODE`` and in fault records.
+Every tile runs in one of three modes. PERF computes a tile of 32 output pixels by 32 output channels with one copy of each output. DUAL computes 32 pixels by 16 channels with two copies of each output and compares them. TRIPLE computes 16 pixels by 16 channels with three copies and takes a bitwise majority vote. The mode of each tile is the highest of the descriptor's ``MIN_MODE``, ``MODE_FLOOR``, the alert level, the fault level and the rate level (see "Fault-rate level"). The alert level is ``ALERT_MODE`` while the synchronized alert is high, and for ``ALERT_HOLDOFF`` cycles after it falls. Results are the same in every mode. The mode is visible in ``STATUS.EFF_MODE`` and in fault records.
 
 A rise of the mode is taken at the next tile boundary of the running layer. Tiles already fed finish, are checked and are written in their own mode, and the rest of the layer is tiled in the new geometry. A fall is taken only when the next layer starts. Where ``CTRL.LAYER_REPLAY`` is set when a rise is taken, the layer instead starts again from its first tile in the new mode, so its outputs are written once more. Such a layer must not run in place.
 
@@ -601,6 +601,71 @@ A DUAL tile whose copies differ, a TRIPLE tile whose three copies all differ, an
      - The tile is uncorrectable. ``CNT_UNCORR_TILE`` counts it, ``o_err_uncorrectable`` pulses, and the job aborts with status ``MISMATCH`` and a failing address of zero.
 
 A TRIPLE output where one copy differs is corrected by the vote, counted in ``CNT_VOTE_CORR`` and reported on ``o_err_correctable``, and the tile is written.
+
+Safety unit
+-----------
+
+Array self-test
+~~~~~~~~~~~~~~~
+
+The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. It compacts the checked results into one signature per sub-pass and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles. The microarchitecture document gives the patterns and signatures in its section "Array self-test".
+
+Write 1 to ``SELFTEST_CTRL.START`` to request a pass. With ``SELFTEST_CTRL.PERIODIC`` set, a pass is also requested ``SELFTEST_INTERVAL`` cycles after the previous pass ended, or after ``PERIODIC`` was set where no pass has ended since. A requested pass starts once no job is running and the compute units are empty. From the cycle after the write of ``START`` until the pass has ended, the command processor takes no job from the queue, so jobs pushed in the meantime wait in the queue. A job taken in or before the cycle of the write runs first, and the pass starts after its completion record. A write of ``START`` while a pass is requested or running has no effect. Passes run whether ``CTRL.ENABLE`` is set or not, and also while the block is halted.
+
+``STATUS.SELFTEST_BUSY`` is 1 from the request to the end of the pass. ``SELFTEST_STATUS`` and ``SELFTEST_SIG`` are updated when a pass ends.
+
+A pass fails when any sub-pass signature differs from its constant, or when the pass has not finished its tiles 3,968 cycles after it started (``SELFTEST_STATUS.TIMEOUT``). A failed pass:
+
+* pulses ``o_err_uncorrectable`` once;
+* writes a fault record with layer id 0xFFFF, the mode of the first failing sub-pass, the tile sequence number of that sub-pass's first tile (16 times the sub-pass number), and row, column and count zero;
+* increments ``CNT_SELFTEST_FAIL`` (not ``CNT_MISMATCH``) and sets ``IRQ_STATUS.FAULT``;
+* sets ``MODE_FLOOR`` to TRIPLE (DUAL in a build without TRIPLE).
+
+Jobs continue after a failed pass, in the raised floor mode, until you write ``MODE_FLOOR`` again. Completion status 5 (``SELFTEST``) is not produced by this release.
+
+.. list-table:: Sub-passes, as reported in ``SELFTEST_STATUS.FAIL_SUBPASS``
+   :header-rows: 1
+
+   * - Sub-pass
+     - Mode
+     - Copies
+   * - 0
+     - PERF
+     - One copy
+   * - 1
+     - DUAL
+     - Equal
+   * - 2
+     - DUAL
+     - Different
+   * - 3
+     - TRIPLE
+     - Equal
+   * - 4
+     - TRIPLE
+     - One copy different
+   * - 5
+     - TRIPLE
+     - All different
+
+A build without TRIPLE runs sub-passes 0 to 2 only.
+
+Fault-rate level
+~~~~~~~~~~~~~~~~
+
+The rate level raises the mode when mismatches come often. Mismatched tiles of jobs, one per fault record of the drain checker, are counted in consecutive windows of ``FAULT_WINDOW`` cycles. The records of a failed self-test are not counted. The count of a window saturates at 255. The rules are:
+
+* In the cycle after the count of the current window reaches ``FAULT_THRESHOLD[7:0]``, the rate level becomes at least DUAL. In the cycle after it reaches ``FAULT_THRESHOLD[15:8]``, the rate level becomes TRIPLE (DUAL in a build without TRIPLE). A threshold of zero leaves its step off.
+* When a window ends, the rate level becomes the highest level that the count of that window reached, or PERF where it reached none. A mismatched tile in the last cycle of a window counts in that window.
+* The first window starts in the first cycle after reset. A write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` ends the current window without changing the rate level and starts a new window, with a count of zero, two cycles after the write.
+* A ``FAULT_WINDOW`` of zero holds the rate level at PERF and counts nothing.
+
+Like a floor or alert level, a rise of the rate level is taken at the next tile boundary of the running layer, and a fall when the next layer starts.
+
+Scrub schedule
+~~~~~~~~~~~~~~
+
+The scratchpad scrub reads one word every ``SCRUB_INTERVAL`` cycles while the synchronized radiation alert (``STATUS.RAD_ALERT``) is low, and every ``SCRUB_INTERVAL_ALERT`` cycles while it is high. The interval in use follows a change of the synchronized alert or of either register one cycle later. ``SCRUB_SWEEPS`` counts the sweeps that have covered every scratchpad word.
 
 Where requests meet
 -------------------
@@ -628,5 +693,13 @@ Where requests meet
      - The burst completes, and no new burst is issued until ``STOP`` is cleared
    * - ``CTRL.FLUSH`` while a job runs
      - The running job continues. Queued jobs are removed.
+   * - ``SELFTEST_CTRL.START`` written in the cycle in which a job is taken
+     - The job runs first, and the pass starts after its completion record. No job is taken from the next cycle until the pass has ended.
+   * - ``SELFTEST_CTRL.START`` while a pass is requested or running
+     - No effect
+   * - Failed self-test and a write of ``MODE_FLOOR`` in one cycle
+     - ``MODE_FLOOR`` becomes TRIPLE
+   * - Mismatched tile in the last cycle of a fault-rate window
+     - Counted in that window
    * - Two scratchpad accesses to one word
      - Served one after the other in the order the scratchpad grants them. A read granted after a write returns the written data. Where a transfer and a compute layer that run at the same time touch the same word, the order is free, so jobs that need an order must set ``WAIT``.

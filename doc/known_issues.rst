@@ -6,16 +6,18 @@ This list holds every failing test, every missed target, every feature not built
 Failing tests
 -------------
 
-None at present.
+* ``test top/selftest_smoke``: the expected self-test signatures in ``rtl/safety/chw_selftest_sig_pkg.sv`` are zero placeholders until ``dv/model/gen_selftest_sig.py`` has generated them, so every pass reports a failure, raises ``MODE_FLOOR`` to TRIPLE and writes a fault record.
 
 Features not built yet
 ----------------------
 
 * The depthwise engine. A ``DWCONV`` descriptor ends the job with ``DESC_ERROR`` in every build, and ``CAPS[10]`` still reports the build option.
-* The safety unit: the online array self-test, the scrub engine and its schedule, and the self-test counter (``CNT_SELFTEST_FAIL`` stays at zero). The scratchpad arbiters have a lowest-priority scrub port that is tied off.
+* The scrub engine. The scratchpad arbiters have a lowest-priority scrub port that is tied off, and the scratchpad has no scrub interval input or sweep output yet, so the safety unit's scrub interval is not connected and ``SCRUB_SWEEPS`` stays at zero.
+* The expected self-test signatures (see "Failing tests").
+* The mode state machine's states. ``STATUS.MODE_STATE`` reads 0 (RUN), because the command processor takes a rise without quiesce, drain and regroup states and has no state output yet.
 * The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
-* Stuck-at coverage of the self-test, which needs the safety unit.
+* Stuck-at coverage of the self-test on the PE and voter netlists has not been measured, so the 95% target is unverified.
 
 Missed targets
 --------------
@@ -37,4 +39,8 @@ Weaknesses
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the layer, escalations included.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
+* The self-test drives every operand with ``int4`` low, so the INT4 products of the PE are not exercised by a pass.
+* The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
+* A self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time.
+* The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.

@@ -284,6 +284,66 @@ A test can flip bits in the PE registers below by hierarchical path. Paths are r
 
 A flipped hop register passes its wrong byte or flag on to every later PE of its chain, so it spoils one copy of several outputs in a row or a column. A flipped ``last`` or ``valid`` flag can also break the drain timing, which the PE's assertion reports.
 
+Safety unit
+-----------
+
+The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate level and sets the scrub interval. Its registers are held in the control interface, which also writes the fault record of a failed pass and raises ``MODE_FLOOR``. It has four parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``chw_safety``
+     - Pass requests, job block, pass state machine, issue credits, signature compare, status, scrub interval and sweep count
+   * - ``chw_safety_gen``
+     - Pattern generators, tile and operand counters, operand history for the skew, chain-lane and tag registers
+   * - ``chw_safety_misr``
+     - Pixel and verdict signature registers of each sub-pass
+   * - ``chw_safety_rate``
+     - Fault-rate windows and level
+
+Hand-over of the array
+~~~~~~~~~~~~~~~~~~~~~~
+
+While ``o_st_active`` is high, ``chw_top`` feeds the array from the safety unit's chain lanes (``o_st_act``, ``o_st_wgt``) instead of the feeder's, and the drain checker's tag input from ``o_st_tag_valid`` and ``o_st_tag``. The checker's pixels, credits, retires, rewinds, fault events, replays, escalations, uncorrectable tiles and vote counts then go to the safety unit only, and the checker's pixel ready comes from it. The sequencers, the command processor, the control interface and post-processing see none of them. The checker's abort input is the layer abort ORed with the safety unit's ``o_st_abort``. ``o_st_active`` is a register of its own, because it steers every chain lane.
+
+A pass starts only while ``chw_cmd``'s ``o_job_active`` is low and the compute units report idle, so the feeder, the array and the checker hold nothing of a job. ``o_job_block`` goes to ``chw_cmd`` and is high from the start pulse of the control interface until the pass has ended.
+
+.. list-table:: Pass states
+   :header-rows: 1
+
+   * - State
+     - Action
+     - Next
+   * - ``PASS_IDLE``
+     - Wait for a request with no job and idle compute units, then pulse the checker's abort
+     - ``PASS_FLUSH_IN``
+   * - ``PASS_FLUSH_IN``
+     - Wait four cycles and for the checker to report idle
+     - ``PASS_FEED``
+   * - ``PASS_FEED``
+     - Feed the tiles, each with an issue credit
+     - ``PASS_FINISH`` when every tile is fed
+   * - ``PASS_FINISH``
+     - Wait for every verdict, every credit and an idle checker, then pulse the checker's abort
+     - ``PASS_FLUSH_OUT``
+   * - ``PASS_FLUSH_OUT``
+     - Wait four cycles and for the checker to report idle
+     - ``PASS_REPORT``
+   * - ``PASS_REPORT``
+     - Compare the signatures, update the status, pulse the failure report
+     - ``PASS_IDLE``
+
+From ``PASS_FLUSH_IN``, ``PASS_FEED`` and ``PASS_FINISH`` the pass goes to ``PASS_FLUSH_OUT`` by time-out 3,968 cycles after it started. The flush then takes 3N + 8 cycles of the checker and a few more, so a pass never exceeds 4,096 cycles, which an assertion checks. The unit testbench measures 3,345 cycles for a clean pass and 4,077 for a pass ended by time-out.
+
+Pattern and signature hardware
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The generator keeps the last N/2 - 1 unskewed operands, each with its generator states, flags, mode and data indices, and drives the lanes of row i and column j from the operand floor(i/2) and floor(j/2) cycles old. Each lane's byte is a fixed selection of generator bits, so the lane logic is a small multiplexer on the copy's data index. Every lane and the tag leave through registers.
+
+A pixel steps a signature register 33 times. The steps are linear, so the signature logic sums four groups of words from a zero state in the cycle in which the pixel arrives and, in the next cycle, moves the sub-pass register on by 33 steps and adds the groups, each moved on by the steps of the words after it. A verdict steps its register once or twice in one cycle.
+
 Array self-test
 ---------------
 

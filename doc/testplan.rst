@@ -127,6 +127,8 @@ Tests
      - A DUAL layer. An accumulator flip in PE (0, 0) fails its second tile, a second flip fails the replay, which must then run in TRIPLE, and flips in all four PEs of quad (0, 0) make the three copies of the TRIPLE replay differ. The job must end with status ``MISMATCH``, index 0 and address 0. ``CNT_REPLAY`` must grow by 2, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` by 1, ``CNT_MISMATCH`` by at least 3, ``o_err_uncorrectable`` must pulse, and three fault records of modes DUAL, DUAL and TRIPLE with the layer's id must be queued. The next job must then run normally.
    * - ``layer_replay``
      - ``CTRL.LAYER_REPLAY`` set and a PERF layer raised in mid-layer by the alert, by ``MODE_FLOOR`` and by the alert again. The layer must restart once, its last execution must start at pixel 0 and channel 0 with every tile in the new mode, and results must equal the model. The output monitor counts writes per execution, and the test prints how many output bytes both executions wrote.
+   * - ``selftest_smoke``
+     - Self-test passes through the registers alone: one on an idle block with ``STATUS.SELFTEST_BUSY`` during it, a job after it, a job pushed while a pass runs and a pass requested while a job runs. Each pass must end without failure or time-out and with ``SELFTEST_SIG`` equal to the XOR of the reference model's sub-pass constants, the jobs must complete with the model's results, and no fault record, ``CNT_SELFTEST_FAIL`` or raised ``MODE_FLOOR`` may remain.
    * - ``padded_s2_narrow``
      - A padded 3x3 stride-2 layer of 12x11 outputs (132 pixels) with 40 or 24 output channels, so that the last TRIPLE tile is partial in pixels and channels. It runs from PERF and from DUAL with an alert in mid-layer, and in TRIPLE throughout. The last tile must be TRIPLE and partial, and results must equal the model.
 
@@ -158,7 +160,7 @@ The covergroups are in class ``chw_cov``.
 Known limits
 ------------
 
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine, scrub and self-test have no test yet.
+The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine and scrub have no test yet.
 
 The fault tests flip the operand hops, product and accumulator only. The operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is approximate. Operands reach PE (i, j) floor(i/2) + floor(j/2) cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design. In the runs so far some flips counted as outside were still detected, so the count is a hint only.
 
@@ -171,6 +173,21 @@ The requirement that the copies of one output never share a register is not chec
 ``ecc_double`` finds the scratchpad banks as RAM wrappers of 72 x 6,144 bits. If the scratchpad is built from wrappers of another shape, the test fails with a message saying that no bank was found.
 
 The rounding rule is reached only on exact halves, so a quarter of the channels in random parameter tables use a power-of-two multiplier, and half of the residual headers use a multiplier and shift that halve the residual.
+
+Safety unit testbench
+---------------------
+
+``dv/unit/safety`` runs ``chw_safety`` with the real PE array and drain checker. The testbench computes the pass from the self-test specification alone: the generator states, the byte of every chain lane for every operand, the accumulators of every PE, the checker's compare, vote and fault record rules, and the signature steps of every pixel and verdict. It checks the following.
+
+* Every chain lane in every cycle of a pass, against the operand that row 0 carried floor(i/2) or floor(j/2) cycles before, with the flags, and every tag.
+* Every sub-pass signature and ``SELFTEST_SIG`` against the model, and the pass outcome against the package constants.
+* That the patterns make exactly the tiles of sub-passes 2 and 5 mismatch and have every output of sub-pass 4 corrected by the vote.
+* The pass length against 4,096 cycles, for a clean pass and for a pass ended by time-out when the checker's credits are withheld.
+* A start request while a job runs, the job block through the whole pass, a periodic pass after its interval, and a reset in mid-pass followed by a clean pass.
+* The fault-rate level over 3,000 cycles of random mismatch events against a model of the window and threshold rule, and a zero window.
+* The scrub interval with and without the alert, and the sweep count.
+
+It runs in the default build, in the build without TRIPLE and from a random start state.
 
 Cases for parts not built yet
 -----------------------------
@@ -185,7 +202,7 @@ These cases come from the design review and wait for their units.
    * - Depthwise engine
      - A depthwise layer escalated from PERF to TRIPLE and from DUAL to TRIPLE in mid-layer, with lanes m, m+8 and m+16 in TRIPLE and a restart pixel for each pending 8-channel group; results against ``ConvInteger`` with one group per channel
    * - Self-test
-     - One pass of every sub-pass within 4,096 cycles, the signature compared with the reference model's constant, and stuck-at coverage of the PE and voter netlists of at least 95%
+     - Stuck-at coverage of the PE and voter netlists of at least 95% under the stimulus of one pass
    * - Scrub engine
      - A scrub correction racing every client on one word, and a double-bit word found by the scrub keeping its poison
    * - Netlist check

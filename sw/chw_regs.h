@@ -40,6 +40,15 @@
 #define CHW_AXI_ATTR           0x0C0u
 #define CHW_PERF_JOB_CYCLES    0x0D0u
 #define CHW_PERF_LAYER_CYCLES  0x0D4u
+#define CHW_SELFTEST_CTRL      0x0E0u
+#define CHW_SELFTEST_INTERVAL  0x0E4u
+#define CHW_SELFTEST_STATUS    0x0E8u
+#define CHW_SELFTEST_SIG       0x0ECu
+#define CHW_SCRUB_INTERVAL     0x0F0u
+#define CHW_SCRUB_INTERVAL_ALERT 0x0F4u
+#define CHW_SCRUB_SWEEPS       0x0F8u
+#define CHW_FAULT_WINDOW       0x100u
+#define CHW_FAULT_THRESHOLD    0x104u
 
 #define CHW_ID_VALUE           0x43485731u
 
@@ -69,6 +78,16 @@
 #define CHW_STATUS_JOBQ_SHIFT  8
 #define CHW_STATUS_CPLQ_SHIFT  12
 #define CHW_STATUS_FLTQ_SHIFT  16
+#define CHW_STATUS_MSTATE_SHIFT 20
+#define CHW_STATUS_MSTATE_MASK (7u << 20)
+#define CHW_STATUS_SELFTEST_BUSY (1u << 23)
+
+/* STATUS.MODE_STATE values */
+#define CHW_MSTATE_RUN         0u
+#define CHW_MSTATE_QUIESCE     1u
+#define CHW_MSTATE_DRAIN       2u
+#define CHW_MSTATE_REGROUP     3u
+#define CHW_MSTATE_RESUME      4u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define CHW_IRQ_JOB_DONE       (1u << 0)
@@ -106,6 +125,23 @@
 #define CHW_FAULT_EXTRA(v)     (((v) >> 10) & 0x3Fu)
 #define CHW_FAULT_COL(v)       (((v) >> 5) & 0x1Fu)
 #define CHW_FAULT_ROW(v)       ((v) & 0x1Fu)
+
+/* SELFTEST_CTRL and SELFTEST_STATUS fields */
+#define CHW_SELFTEST_START     (1u << 0)
+#define CHW_SELFTEST_PERIODIC  (1u << 1)
+#define CHW_SELFTEST_DONE      (1u << 0)
+#define CHW_SELFTEST_FAIL      (1u << 1)
+#define CHW_SELFTEST_RUNNING   (1u << 2)
+#define CHW_SELFTEST_TIMEOUT   (1u << 3)
+#define CHW_SELFTEST_SUBPASS(v) (((v) >> 4) & 0x7u)
+#define CHW_SELFTEST_PASSES(v) (((v) >> 8) & 0xFFu)
+
+/* Fault record layer id of a failed self-test */
+#define CHW_SELFTEST_LAYER_ID  0xFFFFu
+
+/* FAULT_THRESHOLD fields */
+#define CHW_FAULT_THRESHOLD_VALUE(dual, triple) \
+  (((uint32_t)(dual) & 0xFFu) | (((uint32_t)(triple) & 0xFFu) << 8))
 
 /* Descriptor opcodes and word 0 fields */
 #define CHW_OP_LOAD            1u

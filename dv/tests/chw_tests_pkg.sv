@@ -111,6 +111,99 @@ package chw_tests_pkg;
     endtask
   endclass
 
+
+  // Self-test passes on an idle block and between jobs, through the registers alone
+  class test_selftest_smoke extends chw_test;
+    localparam bit [11:0] REG_SELFTEST_CTRL = 12'h0E0;
+    localparam bit [11:0] REG_SELFTEST_STATUS = 12'h0E8;
+    localparam bit [11:0] REG_SELFTEST_SIG = 12'h0EC;
+    localparam bit [11:0] REG_CNT_SELFTEST_FAIL = 12'h09C;
+    localparam int PASS_TIMEOUT = 50000;
+
+    function new(chw_env env);
+      super.new(env, "selftest_smoke");
+    endfunction
+
+    // Return the pass signature from the reference model's generated constants
+    function bit [31:0] expected_sig();
+      bit [31:0] v = '0;
+      for (int s = 0; s < 6; s++) v ^= chw_selftest_sig_pkg::SELFTEST_SIGNATURE[s];
+      return v;
+    endfunction
+
+    // Wait until SELFTEST_STATUS counts the given passes and check the outcome
+    task wait_pass(int passes, string what);
+      bit [31:0] st;
+      bit [31:0] sig;
+      int waited = 0;
+      do begin
+        env.cycles(100);
+        waited += 100;
+        env.axil.rd(REG_SELFTEST_STATUS, st);
+      end while (int'(st[15:8]) < passes && waited < PASS_TIMEOUT && !env.axil.dead);
+      chw_log::note($sformatf("%s: SELFTEST_STATUS 0x%08h after about %0d cycles", what, st, waited));
+      chw_log::check(int'(st[15:8]) == passes, $sformatf(
+                     "%s: %0d passes counted, expected %0d", what, st[15:8], passes));
+      chw_log::check(st[0] && !st[2], $sformatf("%s: pass done and not running", what));
+      chw_log::check(!st[3], $sformatf("%s: pass ended without time-out", what));
+      chw_log::check(!st[1], $sformatf("%s: pass failed in sub-pass %0d", what, st[6:4]));
+      env.axil.rd(REG_SELFTEST_SIG, sig);
+      chw_log::check(sig == expected_sig(), $sformatf(
+                     "%s: SELFTEST_SIG 0x%08h, expected 0x%08h", what, sig, expected_sig()));
+    endtask
+
+    task run();
+      bit alive;
+      bit [31:0] v;
+      chw_layer_cfg l;
+      chw_job j;
+      up(alive);
+      if (!alive) return;
+
+      // Pass on an idle block
+      chw_log::note("selftest_smoke: pass on an idle block");
+      env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+      env.axil.rd(REG_STATUS, v);
+      chw_log::check(v[23], "STATUS.SELFTEST_BUSY during the pass");
+      wait_pass(1, "idle pass");
+      env.axil.rd(REG_STATUS, v);
+      chw_log::check(!v[23], "STATUS.SELFTEST_BUSY clear after the pass");
+
+      // A job after the pass
+      chw_log::note("selftest_smoke: a job after the pass");
+      l = plain_layer(3, 3, 0, 10, 10, 24, 40, 0, 0, 1, 1, 1, 1);
+      env.run_layer(l, "selftest_smoke after a pass");
+
+      // A job pushed while a pass runs waits for it
+      chw_log::note("selftest_smoke: a job pushed during a pass");
+      env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+      l = plain_layer(3, 3, 1, 12, 12, 16, 32, 0, 0, 1, 1, 1, 1);
+      j = env.layer_job(l, "selftest_smoke pushed during a pass");
+      env.submit(j);
+      env.collect(j);
+      env.check_memory("selftest_smoke pushed during a pass");
+      wait_pass(2, "pass with a job pushed");
+
+      // A pass requested while a job runs follows it
+      chw_log::note("selftest_smoke: a pass requested while a job runs");
+      l = plain_layer(1, 1, 0, 16, 16, 32, 48);
+      j = env.layer_job(l, "selftest_smoke during a job");
+      env.submit(j);
+      env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+      env.collect(j);
+      env.check_memory("selftest_smoke during a job");
+      wait_pass(3, "pass after a job");
+
+      // Nothing was reported as a fault
+      env.axil.rd(REG_CNT_SELFTEST_FAIL, v);
+      chw_log::check(v == 0, $sformatf("CNT_SELFTEST_FAIL %0d after clean passes", v));
+      env.axil.rd(REG_MODE_FLOOR, v);
+      chw_log::check(v == 0, $sformatf("MODE_FLOOR %0d after clean passes", v));
+      env.axil.rd(REG_STATUS, v);
+      chw_log::check(v[19:16] == 0, "no fault record after clean passes");
+    endtask
+  endclass
+
   // Random layers under random memory timing
   class test_random_layers extends chw_test;
     function new(chw_env env);
@@ -2328,6 +2421,7 @@ package chw_tests_pkg;
     test_layer_replay t_layer_replay;
     test_padded_s2_narrow t_padded_s2_narrow;
     test_alert t_alert;
+    test_selftest_smoke t_selftest_smoke;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -2440,6 +2534,10 @@ package chw_tests_pkg;
       "alert": begin
         t_alert = new(env);
         return t_alert;
+      end
+      "selftest_smoke": begin
+        t_selftest_smoke = new(env);
+        return t_selftest_smoke;
       end
       default: return null;
     endcase
