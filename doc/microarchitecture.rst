@@ -317,25 +317,25 @@ A pass starts only while ``chw_cmd``'s ``o_job_active`` is low and the compute u
      - Action
      - Next
    * - ``PASS_IDLE``
-     - Wait for a request with no job and idle compute units, then pulse the checker's abort
+     - Wait for a request with no job and idle compute units
      - ``PASS_FLUSH_IN``
    * - ``PASS_FLUSH_IN``
-     - Wait four cycles and for the checker to report idle
+     - Pulse the checker's abort in the first cycle, then wait four cycles and for the checker to report idle
      - ``PASS_FEED``
    * - ``PASS_FEED``
      - Feed the tiles, each with an issue credit
      - ``PASS_FINISH`` when every tile is fed
    * - ``PASS_FINISH``
-     - Wait for every verdict, every credit and an idle checker, then pulse the checker's abort
+     - Wait for every verdict, every credit and an idle checker
      - ``PASS_FLUSH_OUT``
    * - ``PASS_FLUSH_OUT``
-     - Wait four cycles and for the checker to report idle
+     - Pulse the checker's abort in the first cycle, then wait four cycles and for the checker to report idle
      - ``PASS_REPORT``
    * - ``PASS_REPORT``
      - Compare the signatures, update the status, pulse the failure report
      - ``PASS_IDLE``
 
-From ``PASS_FLUSH_IN``, ``PASS_FEED`` and ``PASS_FINISH`` the pass goes to ``PASS_FLUSH_OUT`` by time-out 3,968 cycles after it started. The flush then takes 3N + 8 cycles of the checker and a few more, so a pass never exceeds 4,096 cycles, which an assertion checks. The unit testbench measures 3,345 cycles for a clean pass and 4,077 for a pass ended by time-out.
+From ``PASS_FLUSH_IN``, ``PASS_FEED`` and ``PASS_FINISH`` the pass goes to ``PASS_FLUSH_OUT`` by time-out 3,968 cycles after it started. The flush then takes 3N + 8 cycles of the checker and a few more, so a pass never exceeds 4,096 cycles, which an assertion checks. The unit testbench measures 3,347 cycles for a clean pass and 4,078 for a pass ended by time-out.
 
 Pattern and signature hardware
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -208,7 +208,7 @@ module chw_ctrl
   logic                           rate_restart_r;
 
   // Status and measurements
-  logic         [           31:0] cnt_r            [NUM_CNT];
+  logic         [           31:0] cnt_r                   [NUM_CNT];
   logic                           ecc_uncorr_r;
   logic         [           16:0] ecc_addr_r;
   logic                           err_corr_r;
@@ -278,7 +278,7 @@ module chw_ctrl
 
   // Events
   logic         [      IRQ_W-1:0] irq_events;
-  logic         [  CNT_INC_W-1:0] cnt_inc          [NUM_CNT];
+  logic         [  CNT_INC_W-1:0] cnt_inc                 [NUM_CNT];
   logic                           rad_alert_sync;
   logic         [AXIL_DATA_W-1:0] rd_mux;
   logic                           rd_mapped;
@@ -488,9 +488,8 @@ module chw_ctrl
         safety_cfg_r.fault_window <= merge_bytes(safety_cfg_r.fault_window, w_data_r, wr_byte_mask);
       end
       if (wr_fault_threshold) begin
-        safety_cfg_r.fault_threshold <= merge_bytes(
-            {16'd0, safety_cfg_r.fault_threshold}, w_data_r, wr_byte_mask & 32'h0000_FFFF
-        ) [15:0];
+        safety_cfg_r.fault_threshold <= merge_bytes({16'd0, safety_cfg_r.fault_threshold}, w_data_r,
+                                                    wr_byte_mask & 32'h0000_FFFF) [15:0];
       end
     end
   end

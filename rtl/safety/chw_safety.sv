@@ -36,27 +36,27 @@ module chw_safety
     input  logic        i_scrub_sweep,
 
     // Self-test lanes into the array and tags into the drain checker
-    output logic                                    o_st_active,
-    output act_lane_t [N-1:0][CHAIN_PAR-1:0]        o_st_act,
-    output logic      [N-1:0][CHAIN_PAR-1:0][7:0]   o_st_wgt,
-    output logic                                    o_st_tag_valid,
-    output tile_tag_t                               o_st_tag,
-    output logic                                    o_st_abort,
+    output logic                                  o_st_active,
+    output act_lane_t [N-1:0][CHAIN_PAR-1:0]      o_st_act,
+    output logic      [N-1:0][CHAIN_PAR-1:0][7:0] o_st_wgt,
+    output logic                                  o_st_tag_valid,
+    output tile_tag_t                             o_st_tag,
+    output logic                                  o_st_abort,
 
     // Drain checker outputs
-    input  logic                                    i_drain_idle,
-    input  logic                                    i_pix_valid,
-    input  pix_hdr_t                                i_pix,
-    input  logic      [N-1:0][ACC_W-1:0]            i_pix_acc,
-    output logic                                    o_pix_ready,
-    input  logic                                    i_credit_return,
-    input  logic                                    i_retire,
-    input  logic                                    i_rewind,
-    input  logic                                    i_fault_valid,
-    input  fault_event_t                            i_fault,
-    input  logic                                    i_escalate,
-    input  logic                                    i_uncorrectable,
-    input  logic         [VOTE_COUNT_W-1:0]         i_vote_corrected
+    input  logic                                       i_drain_idle,
+    input  logic                                       i_pix_valid,
+    input  pix_hdr_t                                   i_pix,
+    input  logic         [           N-1:0][ACC_W-1:0] i_pix_acc,
+    output logic                                       o_pix_ready,
+    input  logic                                       i_credit_return,
+    input  logic                                       i_retire,
+    input  logic                                       i_rewind,
+    input  logic                                       i_fault_valid,
+    input  fault_event_t                               i_fault,
+    input  logic                                       i_escalate,
+    input  logic                                       i_uncorrectable,
+    input  logic         [VOTE_COUNT_W-1:0]            i_vote_corrected
 );
 
   localparam int SUBPASSES = ENABLE_TRIPLE ? ST_SUBPASSES : ST_SUBPASSES / 2;
@@ -76,41 +76,43 @@ module chw_safety
   } pass_state_e;
 
   // Pass control
-  pass_state_e                                     state_r;
-  logic                                            pending_r;
-  logic        [         31:0]                     timer_r;
-  logic        [  CYCLE_W-1:0]                     cycles_r;
-  logic        [          2:0]                     wait_r;
-  logic        [ CREDIT_W-1:0]                     credits_r;
-  logic                                            timeout_r;
-  logic                                            active_r;
-  logic                                            pass_start;
-  logic                                            clear;
-  logic                                            go;
-  logic                                            tile_start;
-  logic                                            gen_done;
-  logic                                            timed_out;
-  logic                                            flush_done;
-  logic                                            tiles_done;
+  pass_state_e                                    state_r;
+  logic                                           pending_r;
+  logic             [            31:0]            timer_r;
+  logic             [     CYCLE_W-1:0]            cycles_r;
+  logic             [             2:0]            wait_r;
+  logic             [    CREDIT_W-1:0]            credits_r;
+  logic                                           timeout_r;
+  logic                                           active_r;
+  logic                                           abort_nxt;
+  logic                                           abort_r;
+  logic                                           pass_start;
+  logic                                           clear;
+  logic                                           go;
+  logic                                           tile_start;
+  logic                                           gen_done;
+  logic                                           timed_out;
+  logic                                           flush_done;
+  logic                                           tiles_done;
 
   // Signatures and outcome
-  logic        [ST_SUBPASSES-1:0][SIG_W-1:0]       sig;
-  logic        [ST_TILE_W-1:0]                     verdicts;
-  logic                                            stray;
-  logic                                            misr_busy;
-  logic        [ST_SUBPASSES-1:0]                  sig_wrong;
-  logic        [ST_SUBPASS_W-1:0]                  first_wrong;
-  logic        [ST_SUBPASS_W-1:0]                  stalled_subpass;
-  logic        [SIG_W-1:0]                         sig_total;
-  logic                                            pass_fail;
-  selftest_status_t                                status_r;
-  logic        [SIG_W-1:0]                         sig_r;
-  logic                                            fail_r;
-  fault_event_t                                    fault_r;
+  logic             [ST_SUBPASSES-1:0][SIG_W-1:0] sig;
+  logic             [   ST_TILE_W-1:0]            verdicts;
+  logic                                           stray;
+  logic                                           misr_busy;
+  logic             [ST_SUBPASSES-1:0]            sig_wrong;
+  logic             [ST_SUBPASS_W-1:0]            first_wrong;
+  logic             [ST_SUBPASS_W-1:0]            stalled_subpass;
+  logic             [       SIG_W-1:0]            sig_total;
+  logic                                           pass_fail;
+  selftest_status_t                               status_r;
+  logic             [       SIG_W-1:0]            sig_r;
+  logic                                           fail_r;
+  fault_event_t                                   fault_r;
 
   // Scrub and rate policy
-  logic        [         31:0]                     scrub_interval_r;
-  logic        [         31:0]                     sweeps_r;
+  logic             [            31:0]            scrub_interval_r;
+  logic             [            31:0]            sweeps_r;
 
   // Request a pass by a write or by the periodic timer
   // A request blocks new jobs at once. The pass itself starts once the running job has written
@@ -164,7 +166,7 @@ module chw_safety
         cycles_r <= cycles_r + 1'b1;
       end
 
-      if (o_st_abort) begin
+      if (abort_nxt) begin
         wait_r <= '0;
       end else if (wait_r != 3'(FLUSH_WAIT)) begin
         wait_r <= wait_r + 1'b1;
@@ -205,11 +207,22 @@ module chw_safety
     end
   end
 
-  // Pulse the checker's abort on entering either flush
-  assign o_st_abort = pass_start
-                   || ((state_r == PASS_FLUSH_IN || state_r == PASS_FEED || state_r == PASS_FINISH)
-                       && timed_out)
-                   || (state_r == PASS_FINISH && tiles_done);
+  // Pulse the checker's abort in the first cycle of either flush
+  // The pulse leaves a register, since the checker's abort fans out into its whole slot table.
+  assign abort_nxt = pass_start
+                  || ((state_r == PASS_FLUSH_IN || state_r == PASS_FEED || state_r == PASS_FINISH)
+                      && timed_out)
+                  || (state_r == PASS_FINISH && tiles_done);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= 1'b0;
+    end else begin
+      abort_r <= abort_nxt;
+    end
+  end
+
+  assign o_st_abort = abort_r;
   assign clear = pass_start;
 
   // Spend a credit per tile and take back the checker's returns
@@ -371,6 +384,9 @@ module chw_safety
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_start |-> credits_r != '0);
   a_tag_only_in_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_tag_valid |-> o_st_active);
+  a_flush_sees_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == PASS_FLUSH_IN || state_r == PASS_FLUSH_OUT) && flush_done |-> !abort_r);
   a_active_matches_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r == (state_r != PASS_IDLE));
   a_fail_reports_once :

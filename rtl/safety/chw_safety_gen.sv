@@ -31,26 +31,26 @@ module chw_safety_gen
   localparam int OP_W = $clog2(ST_OPERANDS);
 
   // Operand counters and generators
-  logic        [ST_TILE_W-1:0]                 tile_r;
-  logic        [     OP_W-1:0]                 op_r;
-  logic                                        in_tile_r;
-  logic        [    SIG_W-1:0]                 act_state_r;
-  logic        [    SIG_W-1:0]                 wgt_state_r;
-  logic                                        feed;
-  logic        [ST_SUBPASS_W-1:0]              subpass;
-  logic        [          3:0]                 local_tile;
-  logic        [          1:0]                 odd_copy;
+  logic        [   ST_TILE_W-1:0]                     tile_r;
+  logic        [        OP_W-1:0]                     op_r;
+  logic                                               in_tile_r;
+  logic        [       SIG_W-1:0]                     act_state_r;
+  logic        [       SIG_W-1:0]                     wgt_state_r;
+  logic                                               feed;
+  logic        [ST_SUBPASS_W-1:0]                     subpass;
+  logic        [             3:0]                     local_tile;
+  logic        [             1:0]                     odd_copy;
 
   // Operand history for the skew
-  st_operand_t                                 operand;
-  st_operand_t [   SKEW-1:0]                   hist;
-  st_operand_t [   SKEW-1:1]                   hist_r;
+  st_operand_t                                        operand;
+  st_operand_t [        SKEW-1:0]                     hist;
+  st_operand_t [        SKEW-1:1]                     hist_r;
 
   // Output registers
-  act_lane_t   [        N-1:0][CHAIN_PAR-1:0]      act_r;
-  logic        [        N-1:0][CHAIN_PAR-1:0][7:0] wgt_r;
-  logic                                        tag_valid_r;
-  tile_tag_t                                   tag_r;
+  act_lane_t   [           N-1:0][CHAIN_PAR-1:0]      act_r;
+  logic        [           N-1:0][CHAIN_PAR-1:0][7:0] wgt_r;
+  logic                                               tag_valid_r;
+  tile_tag_t                                          tag_r;
 
   // Pick the copy of sub-pass 4 that gets different data
   function automatic logic [1:0] third_of(input logic [3:0] index);
@@ -130,19 +130,24 @@ module chw_safety_gen
   // Drive the activation lanes
   for (genvar i = 0; i < N; i++) begin : g_act_row
     for (genvar p = 0; p < CHAIN_PAR; p++) begin : g_par
-      operand_ctrl_t                  flags;
-      mode_e                          mode;
+      operand_ctrl_t                      flags;
+      mode_e                              mode;
       logic          [ST_COPIES-1:0][1:0] data_index;
-      logic          [    SIG_W-1:0]  state;
-      logic                           idle;
-      logic          [          1:0]  copy;
-      logic          [          1:0]  index;
-      logic          [          7:0]  byte_value;
+      logic          [    SIG_W-1:0]      state;
+      logic                               idle;
+      logic          [          1:0]      copy;
+      logic          [          1:0]      index;
+      logic          [          7:0]      byte_value;
 
-      assign flags      = '{valid: hist[i/2].valid, first: hist[i/2].first, last: hist[i/2].last, int4: 1'b0};
-      assign mode       = hist[i/2].mode;
+      assign flags = '{
+              valid: hist[i/2].valid,
+              first: hist[i/2].first,
+              last: hist[i/2].last,
+              int4: 1'b0
+          };
+      assign mode = hist[i/2].mode;
       assign data_index = hist[i/2].data_index;
-      assign state      = hist[i/2].act_state;
+      assign state = hist[i/2].act_state;
 
       // Map the lane to its copy and pixel
       always_comb begin
@@ -154,7 +159,7 @@ module chw_safety_gen
             idle = (i % 2 == 1) && (p == 1);
             copy = (i % 2 == 1) ? 2'd2 : 2'(p);
           end
-          default: copy = 2'd0;
+          default:   copy = 2'd0;
         endcase
         index = data_index[copy];
       end
@@ -165,13 +170,13 @@ module chw_safety_gen
 
       always_comb begin
         if (mode == MODE_TRIPLE) begin
-          byte_value = (index == 2'd2) ? rot_byte(state, PIXEL_TRIPLE + 2 * COPY_SHIFT)
-                     : (index == 2'd1) ? rot_byte(state, PIXEL_TRIPLE + COPY_SHIFT)
-                     : rot_byte(state, PIXEL_TRIPLE);
+          byte_value = (index == 2'd2) ?
+              rot_byte(state, PIXEL_TRIPLE + 2 * COPY_SHIFT) : (index == 2'd1) ?
+              rot_byte(state, PIXEL_TRIPLE + COPY_SHIFT) : rot_byte(state, PIXEL_TRIPLE);
         end else begin
-          byte_value = (index == 2'd2) ? rot_byte(state, PIXEL_PERF + 2 * COPY_SHIFT)
-                     : (index == 2'd1) ? rot_byte(state, PIXEL_PERF + COPY_SHIFT)
-                     : rot_byte(state, PIXEL_PERF);
+          byte_value = (index == 2'd2) ?
+              rot_byte(state, PIXEL_PERF + 2 * COPY_SHIFT) : (index == 2'd1) ?
+              rot_byte(state, PIXEL_PERF + COPY_SHIFT) : rot_byte(state, PIXEL_PERF);
         end
       end
 
@@ -192,14 +197,14 @@ module chw_safety_gen
   // Drive the weight lanes
   for (genvar j = 0; j < N; j++) begin : g_wgt_col
     for (genvar p = 0; p < CHAIN_PAR; p++) begin : g_par
-      logic                           valid;
-      mode_e                          mode;
-      logic          [ST_COPIES-1:0][1:0] data_index;
-      logic          [    SIG_W-1:0]  state;
-      logic                           idle;
-      logic          [          1:0]  copy;
-      logic          [          1:0]  index;
-      logic          [          7:0]  byte_value;
+      logic                       valid;
+      mode_e                      mode;
+      logic  [ST_COPIES-1:0][1:0] data_index;
+      logic  [    SIG_W-1:0]      state;
+      logic                       idle;
+      logic  [          1:0]      copy;
+      logic  [          1:0]      index;
+      logic  [          7:0]      byte_value;
 
       assign valid      = hist[j/2].valid;
       assign mode       = hist[j/2].mode;
@@ -216,7 +221,7 @@ module chw_safety_gen
             idle = (j % 2 == 1) && (p == 1);
             copy = (p == 1) ? 2'd2 : 2'(j % 2);
           end
-          default: copy = 2'd0;
+          default:   copy = 2'd0;
         endcase
         index = data_index[copy];
       end
@@ -229,9 +234,9 @@ module chw_safety_gen
         if (mode == MODE_PERF) begin
           byte_value = rot_byte(state, CHANNEL_PERF);
         end else begin
-          byte_value = (index == 2'd2) ? rot_byte(state, CHANNEL_PAIR + 2 * COPY_SHIFT)
-                     : (index == 2'd1) ? rot_byte(state, CHANNEL_PAIR + COPY_SHIFT)
-                     : rot_byte(state, CHANNEL_PAIR);
+          byte_value = (index == 2'd2) ?
+              rot_byte(state, CHANNEL_PAIR + 2 * COPY_SHIFT) : (index == 2'd1) ?
+              rot_byte(state, CHANNEL_PAIR + COPY_SHIFT) : rot_byte(state, CHANNEL_PAIR);
         end
       end
 
@@ -255,14 +260,14 @@ module chw_safety_gen
 
   always_ff @(posedge i_clk) begin
     if (operand.first) begin
-      tag_r              <= '0;
-      tag_r.epoch        <= tile_r[EPOCH_W-1:0];
-      tag_r.seq          <= SEQ_W'(tile_r);
-      tag_r.mode         <= operand.mode;
-      tag_r.band_width   <= (operand.mode == MODE_PERF) ? 6'(N) : 6'(N / 2);
-      tag_r.channels     <= (operand.mode == MODE_PERF) ? 6'(N) : 6'(N / 2);
-      tag_r.pixels       <= (operand.mode == MODE_TRIPLE) ? 6'(N / 2) : 6'(N);
-      tag_r.pixel_base   <= PIX_W'(tile_r) << 6;
+      tag_r            <= '0;
+      tag_r.epoch      <= tile_r[EPOCH_W-1:0];
+      tag_r.seq        <= SEQ_W'(tile_r);
+      tag_r.mode       <= operand.mode;
+      tag_r.band_width <= (operand.mode == MODE_PERF) ? 6'(N) : 6'(N / 2);
+      tag_r.channels   <= (operand.mode == MODE_PERF) ? 6'(N) : 6'(N / 2);
+      tag_r.pixels     <= (operand.mode == MODE_TRIPLE) ? 6'(N / 2) : 6'(N);
+      tag_r.pixel_base <= PIX_W'(tile_r) << 6;
     end
   end
 

@@ -12,21 +12,21 @@ module chw_safety_misr
     input logic i_clear,
 
     // Pixels from the drain checker
-    input logic                    i_pix_valid,
-    input pix_hdr_t                i_pix,
-    input logic [N-1:0][ACC_W-1:0] i_pix_acc,
+    input logic                        i_pix_valid,
+    input pix_hdr_t                    i_pix,
+    input logic     [N-1:0][ACC_W-1:0] i_pix_acc,
 
     // Verdicts from the drain checker
-    input logic                    i_retire,
-    input logic [VOTE_COUNT_W-1:0] i_vote_corrected,
-    input logic                    i_fault_valid,
+    input logic                            i_retire,
+    input logic         [VOTE_COUNT_W-1:0] i_vote_corrected,
+    input logic                            i_fault_valid,
     // The layer id of a fault event is left out of the signature
     /* verilator lint_off UNUSEDSIGNAL */
-    input fault_event_t            i_fault,
+    input fault_event_t                    i_fault,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                    i_rewind,
-    input logic                    i_escalate,
-    input logic                    i_uncorrectable,
+    input logic                            i_rewind,
+    input logic                            i_escalate,
+    input logic                            i_uncorrectable,
 
     // Signatures and stream checks
     output logic [ST_SUBPASSES-1:0][SIG_W-1:0] o_sig,
@@ -41,23 +41,23 @@ module chw_safety_misr
   localparam int GROUP_WORDS = (WORDS + GROUPS - 1) / GROUPS;
 
   // Pixel words and their group sums
-  logic [WORDS-1:0][SIG_W-1:0]  pix_words;
-  logic [GROUPS-1:0][SIG_W-1:0] group_sum;
-  logic                         group_valid_r;
-  logic [GROUPS-1:0][SIG_W-1:0] group_sum_r;
-  logic [ST_SUBPASS_W-1:0]      group_subpass_r;
-  logic [SIG_W-1:0]             pix_contrib;
+  logic [       WORDS-1:0][SIG_W-1:0] pix_words;
+  logic [      GROUPS-1:0][SIG_W-1:0] group_sum;
+  logic                               group_valid_r;
+  logic [      GROUPS-1:0][SIG_W-1:0] group_sum_r;
+  logic [ST_SUBPASS_W-1:0]            group_subpass_r;
+  logic [       SIG_W-1:0]            pix_contrib;
 
   // Signature state
   logic [ST_SUBPASSES-1:0][SIG_W-1:0] pix_sig_r;
   logic [ST_SUBPASSES-1:0][SIG_W-1:0] verdict_sig_r;
-  logic [ST_TILE_W-1:0]               verdicts_r;
+  logic [   ST_TILE_W-1:0]            verdicts_r;
   logic                               stray_r;
   logic [ST_SUBPASS_W-1:0]            pix_subpass;
   logic [ST_SUBPASS_W-1:0]            verdict_subpass;
-  logic [SIG_W-1:0]                   retire_word;
-  logic [SIG_W-1:0]                   fault_word;
-  logic [SIG_W-1:0]                   seq_word;
+  logic [       SIG_W-1:0]            retire_word;
+  logic [       SIG_W-1:0]            fault_word;
+  logic [       SIG_W-1:0]            seq_word;
 
   // Apply the register's step matrix a fixed number of times
   function automatic logic [SIG_W-1:0] advance(input logic [SIG_W-1:0] state, input int steps);
@@ -72,13 +72,7 @@ module chw_safety_misr
   // Form the words of one pixel
   always_comb begin
     pix_words[0] = {
-      i_pix.tag.seq,
-      i_pix.tag.epoch,
-      2'b00,
-      i_pix.tag.mode,
-      2'b00,
-      i_pix.tile_last,
-      i_pix.index
+      i_pix.tag.seq, i_pix.tag.epoch, 2'b00, i_pix.tag.mode, 2'b00, i_pix.tile_last, i_pix.index
     };
     for (int c = 0; c < N; c++) begin
       pix_words[c+1] = (6'(c) < i_pix.tag.channels) ? i_pix_acc[c] : '0;
@@ -119,7 +113,7 @@ module chw_safety_misr
     pix_contrib = '0;
     for (int g = 0; g < GROUPS; g++) begin
       int last_word;
-      last_word = ((g + 1) * GROUP_WORDS < WORDS) ? (g + 1) * GROUP_WORDS - 1 : WORDS - 1;
+      last_word   = ((g + 1) * GROUP_WORDS < WORDS) ? (g + 1) * GROUP_WORDS - 1 : WORDS - 1;
       pix_contrib = pix_contrib ^ advance(group_sum_r[g], WORDS - 1 - last_word);
     end
   end
@@ -185,8 +179,7 @@ module chw_safety_misr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     group_valid_r |-> group_subpass_r < ST_SUBPASS_W'(ST_SUBPASSES));
   a_verdict_subpass_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    verdicts_r <= ST_TILE_W'(TILES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdicts_r <= ST_TILE_W'(TILES));
 `endif
 
 endmodule

@@ -53,13 +53,13 @@ package chw_safety_pkg;
 
   // One unskewed operand of the pass, kept for the skew of later rows and columns
   typedef struct packed {
-    logic                       valid;
-    logic                       first;
-    logic                       last;
-    mode_e                      mode;
-    logic [ST_COPIES-1:0][1:0]  data_index;
-    logic [SIG_W-1:0]           act_state;
-    logic [SIG_W-1:0]           wgt_state;
+    logic                      valid;
+    logic                      first;
+    logic                      last;
+    mode_e                     mode;
+    logic [ST_COPIES-1:0][1:0] data_index;
+    logic [SIG_W-1:0]          act_state;
+    logic [SIG_W-1:0]          wgt_state;
   } st_operand_t;
 
   // Step a generator or signature register by one word

@@ -75,80 +75,80 @@ module tb;
     logic [31:0] rw_mask;
   } reg_spec_t;
 
-  reg_spec_t                       reg_table               [$];
+  reg_spec_t                           reg_table               [$];
 
-  logic                            clk = 1'b0;
-  logic                            rst_n = 1'b0;
-  logic                            awvalid = 1'b0;
-  logic                            awready;
-  logic         [            11:0] awaddr = '0;
-  logic                            wvalid = 1'b0;
-  logic                            wready;
-  logic         [            31:0] wdata = '0;
-  logic         [             3:0] wstrb = '0;
-  logic                            bvalid;
-  logic                            bready = 1'b0;
-  logic         [             1:0] bresp;
-  logic                            arvalid = 1'b0;
-  logic                            arready;
-  logic         [            11:0] araddr = '0;
-  logic                            rvalid;
-  logic                            rready = 1'b0;
-  logic         [            31:0] rdata;
-  logic         [             1:0] rresp;
-  logic                            irq;
-  logic                            err_corr;
-  logic                            err_uncorr;
-  logic                            rad_alert_in = 1'b0;
-  logic                            rad_alert;
-  logic                            job_valid;
-  job_t                            job;
-  logic                            job_ready = 1'b0;
-  logic                            cpl_valid = 1'b0;
-  completion_t                     cpl = '0;
-  logic                            enable;
-  logic                            stop;
-  logic                            resume;
-  logic                            flush;
-  logic                            idle_in = 1'b0;
-  logic                            halted_in = 1'b0;
-  mode_e                           floor_mode;
-  mode_e                           alert_mode;
-  logic         [            31:0] alert_holdoff;
-  logic                            layer_replay;
-  mode_e                           eff_mode_in = MODE_PERF;
-  logic         [             3:0] arcache;
-  logic         [             3:0] awcache;
-  logic         [             2:0] arprot;
-  logic         [             2:0] awprot;
-  ecc_event_t                      ecc = '0;
-  ecc_count_t                      ecc_count = '0;
-  bit                              ecc_count_driven = 1'b0;
-  ecc_count_t                      ecc_count_in;
-  logic                            init_done_in = 1'b0;
-  logic                            fault_valid = 1'b0;
-  fault_event_t                    fault = '0;
-  logic                            job_start = 1'b0;
-  logic                            layer_start = 1'b0;
-  logic                            layer_end = 1'b0;
-  logic         [VOTE_COUNT_W-1:0] vote_corrected = '0;
-  logic                            replay = 1'b0;
-  logic                            escalate = 1'b0;
-  logic                            uncorr_tile = 1'b0;
-  safety_cfg_t                     safety_cfg;
-  logic                            selftest_start;
-  logic                            rate_restart;
-  selftest_status_t                st_status_in = '0;
-  logic         [            31:0] st_sig_in = '0;
-  logic                            st_busy_in = 1'b0;
-  logic         [            31:0] sweeps_in = '0;
-  logic                            st_fail = 1'b0;
-  fault_event_t                    st_fault = '0;
-  mode_state_e                     mode_state_in = MST_RUN;
+  logic                                clk = 1'b0;
+  logic                                rst_n = 1'b0;
+  logic                                awvalid = 1'b0;
+  logic                                awready;
+  logic             [            11:0] awaddr = '0;
+  logic                                wvalid = 1'b0;
+  logic                                wready;
+  logic             [            31:0] wdata = '0;
+  logic             [             3:0] wstrb = '0;
+  logic                                bvalid;
+  logic                                bready = 1'b0;
+  logic             [             1:0] bresp;
+  logic                                arvalid = 1'b0;
+  logic                                arready;
+  logic             [            11:0] araddr = '0;
+  logic                                rvalid;
+  logic                                rready = 1'b0;
+  logic             [            31:0] rdata;
+  logic             [             1:0] rresp;
+  logic                                irq;
+  logic                                err_corr;
+  logic                                err_uncorr;
+  logic                                rad_alert_in = 1'b0;
+  logic                                rad_alert;
+  logic                                job_valid;
+  job_t                                job;
+  logic                                job_ready = 1'b0;
+  logic                                cpl_valid = 1'b0;
+  completion_t                         cpl = '0;
+  logic                                enable;
+  logic                                stop;
+  logic                                resume;
+  logic                                flush;
+  logic                                idle_in = 1'b0;
+  logic                                halted_in = 1'b0;
+  mode_e                               floor_mode;
+  mode_e                               alert_mode;
+  logic             [            31:0] alert_holdoff;
+  logic                                layer_replay;
+  mode_e                               eff_mode_in = MODE_PERF;
+  logic             [             3:0] arcache;
+  logic             [             3:0] awcache;
+  logic             [             2:0] arprot;
+  logic             [             2:0] awprot;
+  ecc_event_t                          ecc = '0;
+  ecc_count_t                          ecc_count = '0;
+  bit                                  ecc_count_driven = 1'b0;
+  ecc_count_t                          ecc_count_in;
+  logic                                init_done_in = 1'b0;
+  logic                                fault_valid = 1'b0;
+  fault_event_t                        fault = '0;
+  logic                                job_start = 1'b0;
+  logic                                layer_start = 1'b0;
+  logic                                layer_end = 1'b0;
+  logic             [VOTE_COUNT_W-1:0] vote_corrected = '0;
+  logic                                replay = 1'b0;
+  logic                                escalate = 1'b0;
+  logic                                uncorr_tile = 1'b0;
+  safety_cfg_t                         safety_cfg;
+  logic                                selftest_start;
+  logic                                rate_restart;
+  selftest_status_t                    st_status_in = '0;
+  logic             [            31:0] st_sig_in = '0;
+  logic                                st_busy_in = 1'b0;
+  logic             [            31:0] sweeps_in = '0;
+  logic                                st_fail = 1'b0;
+  fault_event_t                        st_fault = '0;
+  mode_state_e                         mode_state_in = MST_RUN;
 
-  longint                          cycle = 0;
-  int                              pass_count = 0;
-  int                              fail_count = 0;
+  longint                              cycle = 0;
+  int                                  pass_count = 0;
+  int                                  fail_count = 0;
 
   always #5 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -239,7 +239,7 @@ module tb;
   logic         [ 1:0] m_alert;
   logic         [31:0] m_holdoff;
   logic         [14:0] m_attr;
-  logic         [31:0] m_cnt        [10];
+  logic         [31:0] m_cnt         [10];
   logic         [31:0] m_ecc_addr;
   logic         [31:0] m_perf_job;
   logic         [31:0] m_perf_layer;
@@ -250,9 +250,9 @@ module tb;
   logic         [31:0] m_scrub_alert;
   logic         [31:0] m_window;
   logic         [15:0] m_threshold;
-  job_t                m_jobs       [ $];
-  completion_t         m_cpls       [ $];
-  fault_event_t        m_faults     [ $];
+  job_t                m_jobs        [ $];
+  completion_t         m_cpls        [ $];
+  fault_event_t        m_faults      [ $];
 
   function automatic logic [1:0] model_sat_mode(input logic [1:0] value);
     if (value >= 2) return ENABLE_TRIPLE ? 2'd2 : 2'd1;
@@ -275,16 +275,16 @@ module tb;
     m_holdoff    = 32'h0001_0000;
     m_attr       = '0;
     foreach (m_cnt[i]) m_cnt[i] = '0;
-    m_ecc_addr   = '0;
-    m_perf_job   = '0;
-    m_perf_layer = '0;
-    m_busy       = 1'b0;
-    m_periodic   = 1'b0;
+    m_ecc_addr    = '0;
+    m_perf_job    = '0;
+    m_perf_layer  = '0;
+    m_busy        = 1'b0;
+    m_periodic    = 1'b0;
     m_st_interval = 32'h0010_0000;
-    m_scrub      = 32'h0000_0400;
+    m_scrub       = 32'h0000_0400;
     m_scrub_alert = 32'h0000_0040;
-    m_window     = 32'h0001_0000;
-    m_threshold  = 16'h0804;
+    m_window      = 32'h0001_0000;
+    m_threshold   = 16'h0804;
     m_jobs.delete();
     m_cpls.delete();
     m_faults.delete();
@@ -737,7 +737,7 @@ module tb;
             uncorr_tile    = 1'b1;
           end
           6: begin
-            st_fail  = 1'b1;
+            st_fail = 1'b1;
             st_fault = '{
                 mode: MODE_DUAL,
                 layer_id: 16'hFFFF,
@@ -1427,8 +1427,8 @@ module tb;
   endtask
 
   // Count the cycles in which a one-cycle output pulses while a write completes
-  task automatic write_counting(input logic [11:0] addr, input logic [31:0] data,
-                                input bit restart, output int pulses);
+  task automatic write_counting(input logic [11:0] addr, input logic [31:0] data, input bit restart,
+                                output int pulses);
     pulses = 0;
     fork
       wr(addr, data);
@@ -1448,7 +1448,7 @@ module tb;
     #1;
     check(floor_mode == model_sat_mode(2'd2), "floor raised in the cycle after the failure");
     @(negedge clk);
-    st_fail  = 1'b0;
+    st_fail = 1'b0;
     st_fault = $urandom;
     m_irq_status[2] = 1'b1;
     m_cnt[7] = sat_add(m_cnt[7], 1);
@@ -1495,8 +1495,15 @@ module tb;
     check(pulses == 0, "other writes do not restart");
 
     // Status inputs
-    st_status_in = '{passes: 8'd3, reserved: 1'b0, fail_subpass: 3'd4, timeout: 1'b1, running: 1'b1,
-                     fail: 1'b1, done: 1'b1};
+    st_status_in = '{
+        passes: 8'd3,
+        reserved: 1'b0,
+        fail_subpass: 3'd4,
+        timeout: 1'b1,
+        running: 1'b1,
+        fail: 1'b1,
+        done: 1'b1
+    };
     st_sig_in = 32'hDEAD_BEEF;
     sweeps_in = 32'd17;
     st_busy_in = 1'b1;
@@ -1511,7 +1518,14 @@ module tb;
 
     // A failure writes a record, counts, interrupts, pulses the error output and raises the floor
     wr(A_MODE_FLOOR, 0);
-    f = '{mode: MODE_TRIPLE, layer_id: 16'hFFFF, seq: 16'd64, row: 5'd0, col: 5'd0, extra: 6'd0};
+    f = '{
+        mode: MODE_TRIPLE,
+        layer_id: 16'hFFFF,
+        seq: 16'd64,
+        row: 5'd0,
+        col: 5'd0,
+        extra: 6'd0
+    };
     uncorr_pulses = 0;
     fork
       selftest_failure(f);
@@ -1535,8 +1549,8 @@ module tb;
     m_floor = model_sat_mode(2'd2);
     m_irq_status[2] = 1'b1;
     m_cnt[7] = sat_add(m_cnt[7], 1);
-    m_faults.push_back('{mode: MODE_DUAL, layer_id: 16'hFFFF, seq: 16'd32, row: 5'd0, col: 5'd0,
-                         extra: 6'd0});
+    m_faults.push_back('{mode: MODE_DUAL, layer_id: 16'hFFFF, seq: 16'd32, row: 5'd0,
+                       col: 5'd0, extra: 6'd0});
     rd_check(A_MODE_FLOOR);
     rd_check(A_CNT_SELFTEST_FAIL);
     rd_check(A_FAULT_TILE);

@@ -15,59 +15,59 @@ module tb;
   localparam int WATCHDOG_CYCLES = 600000;
   localparam logic [31:0] POLY = 32'h0040_0007;
 
-  logic                                    clk = 1'b0;
-  logic                                    rst_n = 1'b0;
-  longint                                  cycle = 0;
-  int                                      passed = 0;
-  int                                      failed = 0;
+  logic                                                clk = 1'b0;
+  logic                                                rst_n = 1'b0;
+  longint                                              cycle = 0;
+  int                                                  passed = 0;
+  int                                                  failed = 0;
 
   // Register side
-  safety_cfg_t                             cfg;
-  logic                                    st_start = 1'b0;
-  logic                                    rate_restart = 1'b0;
-  logic                                    rad_alert = 1'b0;
-  selftest_status_t                        status;
-  logic             [31:0]                 sig;
-  logic                                    busy;
-  logic             [31:0]                 sweeps;
-  logic                                    st_fail;
-  fault_event_t                            st_fault;
+  safety_cfg_t                                         cfg;
+  logic                                                st_start = 1'b0;
+  logic                                                rate_restart = 1'b0;
+  logic                                                rad_alert = 1'b0;
+  selftest_status_t                                    status;
+  logic             [            31:0]                 sig;
+  logic                                                busy;
+  logic             [            31:0]                 sweeps;
+  logic                                                st_fail;
+  fault_event_t                                        st_fault;
 
   // Command processor side
-  logic                                    job_active = 1'b0;
-  logic                                    job_block;
-  mode_e                                   policy_mode;
-  logic             [31:0]                 scrub_interval;
-  logic                                    scrub_sweep = 1'b0;
+  logic                                                job_active = 1'b0;
+  logic                                                job_block;
+  mode_e                                               policy_mode;
+  logic             [            31:0]                 scrub_interval;
+  logic                                                scrub_sweep = 1'b0;
 
   // Array and checker
-  logic                                    st_active;
-  act_lane_t        [N-1:0][P-1:0]         st_act;
-  logic             [N-1:0][P-1:0][7:0]    st_wgt;
-  logic                                    st_tag_valid;
-  tile_tag_t                               st_tag;
-  logic                                    st_abort;
-  drain_lane_t      [N-1:0][P-1:0]         drain_lanes;
-  logic                                    drain_idle;
-  logic                                    pix_valid;
-  pix_hdr_t                                pix;
-  logic             [N-1:0][ACC_W-1:0]     pix_acc;
-  logic                                    pix_ready;
-  logic                                    credit_return;
-  logic                                    retire;
-  logic                                    rewind;
-  logic                                    fault_valid;
-  fault_event_t                            fault;
-  logic                                    replay;
-  logic                                    escalate;
-  mode_e                                   escalate_mode;
-  logic                                    uncorrectable;
-  logic             [VOTE_COUNT_W-1:0]     vote_corrected;
+  logic                                                st_active;
+  act_lane_t        [           N-1:0][    P-1:0]      st_act;
+  logic             [           N-1:0][    P-1:0][7:0] st_wgt;
+  logic                                                st_tag_valid;
+  tile_tag_t                                           st_tag;
+  logic                                                st_abort;
+  drain_lane_t      [           N-1:0][    P-1:0]      drain_lanes;
+  logic                                                drain_idle;
+  logic                                                pix_valid;
+  pix_hdr_t                                            pix;
+  logic             [           N-1:0][ACC_W-1:0]      pix_acc;
+  logic                                                pix_ready;
+  logic                                                credit_return;
+  logic                                                retire;
+  logic                                                rewind;
+  logic                                                fault_valid;
+  fault_event_t                                        fault;
+  logic                                                replay;
+  logic                                                escalate;
+  mode_e                                               escalate_mode;
+  logic                                                uncorrectable;
+  logic             [VOTE_COUNT_W-1:0]                 vote_corrected;
 
   // Testbench overrides of the checker outputs
-  logic                                    hold_credits = 1'b0;
-  logic                                    tb_fault = 1'b0;
-  logic                                    fault_to_unit;
+  logic                                                hold_credits = 1'b0;
+  logic                                                tb_fault = 1'b0;
+  logic                                                fault_to_unit;
 
   always #5 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -174,11 +174,11 @@ module tb;
   end
 
   // Reference model of the pass, written from the self-test specification
-  logic [31:0] gen_act[OPERANDS];
-  logic [31:0] gen_wgt[OPERANDS];
-  logic [31:0] exp_sig[6];
-  int          exp_faults[6];
-  int          exp_corrected[6];
+  logic [31:0] gen_act      [OPERANDS];
+  logic [31:0] gen_wgt      [OPERANDS];
+  logic [31:0] exp_sig      [       6];
+  int          exp_faults   [       6];
+  int          exp_corrected[       6];
 
   function automatic logic [31:0] step(input logic [31:0] x, input logic [31:0] d);
     return {x[30:0], 1'b0} ^ (x[31] ? POLY : 32'h0) ^ d;
@@ -344,14 +344,23 @@ module tb;
       if (found) exp_faults[s]++;
       exp_corrected[s] += found ? 0 : corrected;
       if (found) begin
-        logic [31:0] word = {4'h2, 1'b1, 1'b0, 1'b0, 7'd0, 2'(m), 5'(miss_row), 5'(miss_col),
-                             6'((miss_count - 1 > 63) ? 63 : miss_count - 1)};
+        logic [31:0] word = {
+          4'h2,
+          1'b1,
+          1'b0,
+          1'b0,
+          7'd0,
+          2'(m),
+          5'(miss_row),
+          5'(miss_col),
+          6'((miss_count - 1 > 63) ? 63 : miss_count - 1)
+        };
         ver_sig[s] = step(step(ver_sig[s], word), {16'd0, 16'(t)});
       end else begin
         ver_sig[s] = step(ver_sig[s], {4'h1, 28'(corrected)});
         for (int r = 0; r < rows; r++) begin
-          pix_sig[s] = step(pix_sig[s], {16'(t), 4'(t % 16), 2'b00, 2'(m), 2'b00,
-                                         1'(r == rows - 1), 5'(r)});
+          pix_sig[s] =
+              step(pix_sig[s], {16'(t), 4'(t % 16), 2'b00, 2'(m), 2'b00, 1'(r == rows - 1), 5'(r)});
           for (int c = 0; c < N; c++) begin
             pix_sig[s] = step(pix_sig[s], (c < chans) ? out[r][c] : 32'h0);
           end
@@ -417,7 +426,7 @@ module tb;
             end
           end
           at = cycle - i / 2;
-          g = row0_op.exists(at) ? row0_op[at] : -1;
+          g  = row0_op.exists(at) ? row0_op[at] : -1;
           if (g < 0) begin
             if (st_wgt[i][p] != '0) lane_errors++;
           end else begin
@@ -481,14 +490,18 @@ module tb;
     $display("%s: pass of %0d cycles, %0d operands, %0d tags", name, length, next_op, tags_seen);
     check(length <= 4096, $sformatf("%s: pass within 4,096 cycles (%0d)", name, length));
     check(next_op == OPERANDS, $sformatf("%s: every operand fed (%0d)", name, next_op));
-    check(lane_errors == 0, $sformatf("%s: chain lanes match the specification (%0d errors)", name,
-                                      lane_errors));
+    check(lane_errors == 0, $sformatf(
+          "%s: chain lanes match the specification (%0d errors)", name, lane_errors));
     check(tag_errors == 0 && tags_seen == TILES, $sformatf(
           "%s: tags match the specification (%0d errors, %0d tags)", name, tag_errors, tags_seen));
     for (int s = 0; s < SUBPASSES; s++) begin
       check(dut.u_misr.o_sig[s] == exp_sig[s], $sformatf(
-            "%s: sub-pass %0d signature 0x%08h expected 0x%08h", name, s, dut.u_misr.o_sig[s],
-            exp_sig[s]));
+            "%s: sub-pass %0d signature 0x%08h expected 0x%08h",
+            name,
+            s,
+            dut.u_misr.o_sig[s],
+            exp_sig[s]
+            ));
     end
     begin
       logic [31:0] total = '0;
@@ -504,15 +517,19 @@ module tb;
       check(sig == total, $sformatf("%s: SELFTEST_SIG 0x%08h expected 0x%08h", name, sig, total));
       check(status.done && !status.running && !status.timeout, $sformatf("%s: status done", name));
       check(status.fail == wrong && report_fail == wrong, $sformatf(
-            "%s: outcome against the package constants (fail %0d, expected %0d)", name,
-            status.fail, wrong));
+            "%s: outcome against the package constants (fail %0d, expected %0d)",
+            name,
+            status.fail,
+            wrong
+            ));
       if (wrong) begin
-        check(status.fail_subpass == 3'(first), $sformatf("%s: first failing sub-pass %0d", name,
-                                                          status.fail_subpass));
-        check(st_fault.layer_id == 16'hFFFF && st_fault.seq == 16'(16 * first)
-              && st_fault.mode == mode_of_tile(16 * first) && st_fault.row == 0
-              && st_fault.col == 0 && st_fault.extra == 0,
-              $sformatf("%s: fault record of the failure", name));
+        check(status.fail_subpass == 3'(first), $sformatf(
+              "%s: first failing sub-pass %0d", name, status.fail_subpass));
+        check(
+            st_fault.layer_id == 16'hFFFF && st_fault.seq == 16'(16 * first)
+              && st_fault.mode == mode_of_tile(
+            16 * first) && st_fault.row == 0 && st_fault.col == 0 && st_fault.extra == 0, $sformatf(
+            "%s: fault record of the failure", name));
       end
     end
   endtask
@@ -731,8 +748,8 @@ module tb;
     default_cfg();
     build_model();
     for (int s = 0; s < SUBPASSES; s++) begin
-      $display("model: sub-pass %0d signature 0x%08h, %0d mismatched tiles, %0d outputs voted",
-               s, exp_sig[s], exp_faults[s], exp_corrected[s]);
+      $display("model: sub-pass %0d signature 0x%08h, %0d mismatched tiles, %0d outputs voted", s,
+               exp_sig[s], exp_faults[s], exp_corrected[s]);
     end
     check(exp_faults[0] == 0 && exp_faults[1] == 0 && exp_faults[2] == 16,
           "patterns: only the differing DUAL sub-pass mismatches");
