@@ -58,6 +58,11 @@ module chw_safety_misr
   logic [       SIG_W-1:0]            retire_word;
   logic [       SIG_W-1:0]            fault_word;
   logic [       SIG_W-1:0]            seq_word;
+  logic [       SIG_W-1:0]            pix_picked;
+  logic [       SIG_W-1:0]            pix_next;
+  logic [       SIG_W-1:0]            verdict_picked;
+  logic [       SIG_W-1:0]            verdict_next;
+  logic                               verdict_take;
 
   // Apply the register's step matrix a fixed number of times
   function automatic logic [SIG_W-1:0] advance(input logic [SIG_W-1:0] state, input int steps);
@@ -134,6 +139,26 @@ module chw_safety_misr
   };
   assign seq_word = {16'd0, i_fault.seq};
 
+  // Pick the register of each stream's sub-pass and step it
+  // The sub-pass index can reach 7, so the registers are picked by comparison, not by index.
+  always_comb begin
+    pix_picked     = '0;
+    verdict_picked = '0;
+    for (int s = 0; s < ST_SUBPASSES; s++) begin
+      if (group_subpass_r == ST_SUBPASS_W'(s)) begin
+        pix_picked = pix_sig_r[s];
+      end
+      if (verdict_subpass == ST_SUBPASS_W'(s)) begin
+        verdict_picked = verdict_sig_r[s];
+      end
+    end
+    pix_next = advance(pix_picked, WORDS) ^ pix_contrib;
+    verdict_next = i_fault_valid ? sig_step(sig_step(verdict_picked, fault_word), seq_word) :
+        sig_step(verdict_picked, retire_word);
+  end
+
+  assign verdict_take = (i_retire || i_fault_valid) && (verdicts_r < ST_TILE_W'(TILES));
+
   // Step the signature registers of the sub-pass of each word
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -142,17 +167,16 @@ module chw_safety_misr
       verdicts_r    <= '0;
       stray_r       <= 1'b0;
     end else begin
-      if (group_valid_r) begin
-        pix_sig_r[group_subpass_r] <= advance(pix_sig_r[group_subpass_r], WORDS) ^ pix_contrib;
-      end
-      if ((i_retire || i_fault_valid) && (verdicts_r < ST_TILE_W'(TILES))) begin
-        verdicts_r <= verdicts_r + 1'b1;
-        if (i_fault_valid) begin
-          verdict_sig_r[verdict_subpass] <=
-              sig_step(sig_step(verdict_sig_r[verdict_subpass], fault_word), seq_word);
-        end else begin
-          verdict_sig_r[verdict_subpass] <= sig_step(verdict_sig_r[verdict_subpass], retire_word);
+      for (int s = 0; s < ST_SUBPASSES; s++) begin
+        if (group_valid_r && group_subpass_r == ST_SUBPASS_W'(s)) begin
+          pix_sig_r[s] <= pix_next;
         end
+        if (verdict_take && verdict_subpass == ST_SUBPASS_W'(s)) begin
+          verdict_sig_r[s] <= verdict_next;
+        end
+      end
+      if (verdict_take) begin
+        verdicts_r <= verdicts_r + 1'b1;
       end
       if ((i_retire || i_fault_valid) && (verdicts_r >= ST_TILE_W'(TILES))) begin
         stray_r <= 1'b1;
