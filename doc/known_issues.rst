@@ -6,7 +6,7 @@ This list holds every failing test, every missed target, every feature not built
 Failing tests
 -------------
 
-None at present.
+* ``test top/selftest_smoke``: the expected self-test signatures in ``rtl/safety/chw_selftest_sig_pkg.sv`` are zero placeholders until ``dv/model/gen_selftest_sig.py`` has generated them, so every pass reports a failure, raises ``MODE_FLOOR`` to TRIPLE and writes a fault record.
 
 Features not built yet
 ----------------------
@@ -27,6 +27,10 @@ Waived mutants
 ``make mutants`` reads the entries below and reports these mutants as waived instead of failing on them. At most two may be listed.
 
 * ``mutant 32``: the mutated loop over the banks runs one step past the last bank, where every read and write falls outside its array and is dropped, so the logic does not change. eqy proves the mutant equal to the design with ``dv/mutants/m32.eqy``.
+* The scrub engine. The scratchpad arbiters have a lowest-priority scrub port that is tied off, and the scratchpad has no scrub interval input or sweep output yet, so the safety unit's scrub interval is not connected and ``SCRUB_SWEEPS`` stays at zero.
+* The expected self-test signatures (see "Failing tests").
+* The mode state machine's states. ``STATUS.MODE_STATE`` reads 0 (RUN), because the command processor takes a rise without quiesce, drain and regroup states and has no state output yet.
+* Stuck-at coverage of the self-test on the PE and voter netlists has not been measured, so the 95% target is unverified.
 
 Missed targets
 --------------
@@ -63,4 +67,8 @@ Weaknesses
 * The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count. A 56-pixel row therefore takes 65 cycles, and the 56x56 layer of ``unit/dw`` reaches 83.7% of the engine's peak. Stride 2 is limited by the fetch of two new input rows per output row.
 * ``mutant 36``: the mutated loop over the channel groups of the depthwise sequencer runs one pass past the last group, which indexes a fifth group that does not exist, so its read finds no block and its write is dropped. eqy proves the mutant equal to the design with ``dv/mutants/m36.eqy``.
 * In TRIPLE the drain lanes of the geometry's channels 8 to 15 take their valid bit from one lane each, so an upset there is compared against copies that share it.
+* The self-test drives every operand with ``int4`` low, so the INT4 products of the PE are not exercised by a pass.
+* The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
+* A self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time.
+* The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.

@@ -1,5 +1,7 @@
 rtl/pkg/chw_pkg.sv
 rtl/common/chw_secded_pkg.sv
+rtl/safety/chw_safety_pkg.sv
+rtl/safety/chw_selftest_sig_pkg.sv
 rtl/common/chw_sync2.sv
 rtl/common/chw_keep_reg.sv
 rtl/common/chw_fifo.sv
@@ -57,4 +59,8 @@ rtl/dw/chw_dw_fetch.sv
 rtl/dw/chw_dw_stream.sv
 rtl/dw/chw_dw_lane.sv
 rtl/dw/chw_dw.sv
+rtl/safety/chw_safety_gen.sv
+rtl/safety/chw_safety_misr.sv
+rtl/safety/chw_safety_rate.sv
+rtl/safety/chw_safety.sv
 rtl/top/chw_top.sv

@@ -2,6 +2,7 @@
 
 module chw_top
   import chw_pkg::*;
+  import chw_safety_pkg::*;
 #(
     parameter int N = ARRAY_DIM,
     parameter bit ENABLE_TRIPLE = 1'b1,
@@ -93,10 +94,9 @@ module chw_top
   logic                                                      rad_alert_sync;
   mode_e                                                     eff_mode;
   mode_state_e                                               mode_state;
-  // Job active is for the safety unit's self-test scheduling and has no reader yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                      job_active;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                      job_block;
+  mode_e                                                     policy_mode;
   logic         [                   3:0]                     arcache;
   logic         [                   3:0]                     awcache;
   logic         [                   2:0]                     arprot;
@@ -174,7 +174,21 @@ module chw_top
   logic                                                      pix_valid;
   pix_hdr_t                                                  pix;
   logic         [                 N-1:0][    ACC_W-1:0]      pix_acc;
-  logic                                                      pix_ready;
+  logic                                                      drain_pix_valid;
+  logic                                                      drain_pix_ready;
+  logic                                                      post_pix_ready;
+  logic                                                      drain_credit_return;
+  logic                                                      drain_retire;
+  logic                                                      drain_rewind;
+  logic                                                      drain_fault_valid;
+  logic                                                      drain_replay;
+  logic                                                      drain_escalate;
+  logic                                                      drain_uncorrectable;
+  logic         [      VOTE_COUNT_W-1:0]                     drain_vote_corrected;
+  act_lane_t    [                 N-1:0][CHAIN_PAR-1:0]      feed_act_lanes;
+  logic         [                 N-1:0][CHAIN_PAR-1:0][7:0] feed_wgt_lanes;
+  logic                                                      feed_tag_valid;
+  tile_tag_t                                                 feed_tag;
   logic                                                      fault_valid;
   fault_event_t                                              fault;
   logic                                                      replay;
@@ -183,14 +197,31 @@ module chw_top
   logic                                                      uncorrectable;
   logic         [      VOTE_COUNT_W-1:0]                     vote_corrected;
 
+  // Safety unit
+  safety_cfg_t                                               safety_cfg;
+  logic                                                      selftest_start;
+  logic                                                      rate_restart;
+  selftest_status_t                                          selftest_status;
+  logic         [                  31:0]                     selftest_sig;
+  logic                                                      selftest_busy;
+  logic         [                  31:0]                     scrub_sweeps;
+  logic                                                      selftest_fail;
+  fault_event_t                                              selftest_fault;
+  logic                                                      st_active;
+  act_lane_t    [                 N-1:0][CHAIN_PAR-1:0]      st_act;
+  logic         [                 N-1:0][CHAIN_PAR-1:0][7:0] st_wgt;
+  logic                                                      st_tag_valid;
+  tile_tag_t                                                 st_tag;
+  logic                                                      st_abort;
+  logic                                                      st_pix_ready;
+  logic                                                      drain_abort;
+  logic         [                  31:0]                     scrub_interval;
+
   // Scratchpad lanes
   logic                                                      spad_init_done;
   ecc_event_t                                                ecc_event;
   ecc_count_t                                                ecc_count;
-  // The sweep pulse is for the safety unit's sweep counter and has no reader yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                      scrub_sweep;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [    SPAD_DMA_LANES-1:0]                     dma_req_valid;
   spad_req_t    [    SPAD_DMA_LANES-1:0]                     dma_req;
   logic         [    SPAD_DMA_LANES-1:0]                     dma_req_ready;
@@ -272,6 +303,15 @@ module chw_top
       .o_layer_replay      (layer_replay),
       .i_eff_mode          (eff_mode),
       .i_mode_state        (mode_state),
+      .o_safety_cfg        (safety_cfg),
+      .o_selftest_start    (selftest_start),
+      .o_rate_restart      (rate_restart),
+      .i_selftest_status   (selftest_status),
+      .i_selftest_sig      (selftest_sig),
+      .i_selftest_busy     (selftest_busy),
+      .i_scrub_sweeps      (scrub_sweeps),
+      .i_selftest_fail     (selftest_fail),
+      .i_selftest_fault    (selftest_fault),
       .o_arcache           (arcache),
       .o_awcache           (awcache),
       .o_arprot            (arprot),
@@ -301,7 +341,7 @@ module chw_top
       .i_job_valid       (job_valid),
       .i_job             (job),
       .o_job_ready       (job_ready),
-      .i_job_block       (1'b0),
+      .i_job_block       (job_block),
       .o_job_active      (job_active),
       .o_cpl_valid       (cpl_valid),
       .o_cpl             (cpl),
@@ -317,7 +357,7 @@ module chw_top
       .i_alert_holdoff   (alert_holdoff),
       .i_layer_replay    (layer_replay),
       .i_rad_alert       (rad_alert_sync),
-      .i_policy_mode     (MODE_PERF),
+      .i_policy_mode     (policy_mode),
       .o_eff_mode        (eff_mode),
       .o_mode_state      (mode_state),
       .o_job_start       (job_start_evt),
@@ -453,9 +493,7 @@ module chw_top
       .o_pwr_lanes_empty(pwr_lanes_empty),
       .o_ecc_event    (ecc_event),
       .o_ecc_count    (ecc_count),
-
-      // Scrub at the reset value of SCRUB_INTERVAL until the safety unit drives it
-      .i_scrub_interval(32'h400),
+      .i_scrub_interval(scrub_interval),
       .o_scrub_sweep   (scrub_sweep)
   );
 
@@ -504,9 +542,9 @@ module chw_top
   end
 
   // Feed the drain checker from the engine of the running layer
-  assign check_drain     = layer_cfg.depthwise ? dw_drain : drain_lanes;
-  assign check_tag_valid = layer_cfg.depthwise ? dw_tag_valid : tag_valid;
-  assign check_tag       = layer_cfg.depthwise ? dw_tag : tag;
+  assign check_drain     = (layer_cfg.depthwise && !st_active) ? dw_drain : drain_lanes;
+  assign feed_tag_valid  = layer_cfg.depthwise ? dw_tag_valid : tag_valid;
+  assign feed_tag        = layer_cfg.depthwise ? dw_tag : tag;
 
   // Tile sequencer
   chw_tileseq #(
@@ -557,11 +595,61 @@ module chw_top
       .i_wgt_req_ready(wgt_req_ready),
       .i_wgt_rsp_valid(wgt_rsp_valid),
       .i_wgt_rsp      (wgt_rsp),
-      .o_act          (act_lanes),
-      .o_wgt          (wgt_lanes),
+      .o_act          (feed_act_lanes),
+      .o_wgt          (feed_wgt_lanes),
       .o_tag_valid    (tag_valid),
       .o_tag          (tag)
   );
+
+  // Safety unit
+  chw_safety #(
+      .N            (N),
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+  ) u_safety (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (safety_cfg),
+      .i_selftest_start (selftest_start),
+      .i_rate_restart   (rate_restart),
+      .i_rad_alert      (rad_alert_sync),
+      .o_selftest_status(selftest_status),
+      .o_selftest_sig   (selftest_sig),
+      .o_selftest_busy  (selftest_busy),
+      .o_scrub_sweeps   (scrub_sweeps),
+      .o_selftest_fail  (selftest_fail),
+      .o_selftest_fault (selftest_fault),
+      .i_job_active     (job_active),
+      .i_compute_idle   (compute_idle),
+      .o_job_block      (job_block),
+      .o_policy_mode    (policy_mode),
+      .o_scrub_interval (scrub_interval),
+      .i_scrub_sweep    (scrub_sweep),
+      .o_st_active      (st_active),
+      .o_st_act         (st_act),
+      .o_st_wgt         (st_wgt),
+      .o_st_tag_valid   (st_tag_valid),
+      .o_st_tag         (st_tag),
+      .o_st_abort       (st_abort),
+      .i_drain_idle     (drain_idle),
+      .i_pix_valid      (drain_pix_valid),
+      .i_pix            (pix),
+      .i_pix_acc        (pix_acc),
+      .o_pix_ready      (st_pix_ready),
+      .i_credit_return  (drain_credit_return),
+      .i_retire         (drain_retire),
+      .i_rewind         (drain_rewind),
+      .i_fault_valid    (drain_fault_valid),
+      .i_fault          (fault),
+      .i_escalate       (drain_escalate),
+      .i_uncorrectable  (drain_uncorrectable),
+      .i_vote_corrected (drain_vote_corrected)
+  );
+
+  // Give the array and the checker's tag input to the self-test while it runs
+  assign act_lanes       = st_active ? st_act : feed_act_lanes;
+  assign wgt_lanes       = st_active ? st_wgt : feed_wgt_lanes;
+  assign check_tag_valid = st_active ? st_tag_valid : feed_tag_valid;
+  assign check_tag       = st_active ? st_tag : feed_tag;
 
   // PE array
   chw_array #(
@@ -582,27 +670,40 @@ module chw_top
   ) u_drain (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_abort         (layer_abort),
+      .i_abort         (drain_abort),
       .i_layer_id      (layer_cfg.layer_id),
       .o_idle          (drain_idle),
       .i_drain         (check_drain),
       .i_tag_valid     (check_tag_valid),
       .i_tag           (check_tag),
-      .o_pix_valid     (pix_valid),
+      .o_pix_valid     (drain_pix_valid),
       .o_pix           (pix),
       .o_pix_acc       (pix_acc),
-      .i_pix_ready     (pix_ready),
-      .o_credit_return (credit_return),
-      .o_retire        (retire),
-      .o_rewind        (rewind),
-      .o_fault_valid   (fault_valid),
+      .i_pix_ready     (drain_pix_ready),
+      .o_credit_return (drain_credit_return),
+      .o_retire        (drain_retire),
+      .o_rewind        (drain_rewind),
+      .o_fault_valid   (drain_fault_valid),
       .o_fault         (fault),
-      .o_replay        (replay),
-      .o_escalate      (escalate),
+      .o_replay        (drain_replay),
+      .o_escalate      (drain_escalate),
       .o_escalate_mode (escalate_mode),
-      .o_uncorrectable (uncorrectable),
-      .o_vote_corrected(vote_corrected)
+      .o_uncorrectable (drain_uncorrectable),
+      .o_vote_corrected(drain_vote_corrected)
   );
+
+  // Keep the checker's results of a self-test away from the job path
+  assign drain_abort     = layer_abort || st_abort;
+  assign pix_valid       = drain_pix_valid && !st_active;
+  assign drain_pix_ready = st_active ? st_pix_ready : post_pix_ready;
+  assign credit_return   = drain_credit_return && !st_active;
+  assign retire          = drain_retire && !st_active;
+  assign rewind          = drain_rewind && !st_active;
+  assign fault_valid     = drain_fault_valid && !st_active;
+  assign replay          = drain_replay && !st_active;
+  assign escalate        = drain_escalate && !st_active;
+  assign uncorrectable   = drain_uncorrectable && !st_active;
+  assign vote_corrected  = st_active ? '0 : drain_vote_corrected;
 
   // Post-processing
   chw_post #(
@@ -620,7 +721,7 @@ module chw_top
       .i_pix_valid   (pix_valid),
       .i_pix         (pix),
       .i_pix_acc     (pix_acc),
-      .o_pix_ready   (pix_ready),
+      .o_pix_ready   (post_pix_ready),
       .o_wr_req_valid(pwr_req_valid),
       .o_wr_req      (pwr_req),
       .i_wr_req_ready(pwr_req_ready),
