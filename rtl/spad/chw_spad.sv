@@ -226,19 +226,21 @@ module chw_spad
     chw_spad_bank #(
         .BANK(bank)
     ) u_bank (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_init_valid    (init_valid),
-        .i_init_row      (init_row),
-        .i_req_valid     (bank_req_valid[bank]),
-        .i_req           (bank_req_sel[bank]),
-        .o_hold          (bank_hold[bank]),
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_init_valid(init_valid),
+        .i_init_row  (init_row),
+        .i_req_valid (bank_req_valid[bank]),
+        .i_req       (bank_req_sel[bank]),
+        .o_hold      (bank_hold[bank]),
+        .o_rsp_valid (bank_rsp_valid[bank]),
+        .o_rsp_lane  (bank_rsp_lane[bank]),
+        .o_rsp       (bank_rsp[bank]),
+        .o_event     (bank_event[bank]),
+
+        // Scrub access and corrected reads for its queue
         .i_scrub_valid   (scrub_grant[bank]),
         .i_scrub_row     (scrub_row[bank]),
-        .o_rsp_valid     (bank_rsp_valid[bank]),
-        .o_rsp_lane      (bank_rsp_lane[bank]),
-        .o_rsp           (bank_rsp[bank]),
-        .o_event         (bank_event[bank]),
         .o_read_corrected(bank_read_corr[bank])
     );
 
