@@ -302,6 +302,7 @@ module tb;
       // Check readiness against the sweep
       if (init_done !== 1'b1) begin
         check(ready === '0, "ready during the init sweep");
+        check(scrub_asked === '0 && scrub_take === '0, "scrub during the init sweep");
       end else if (init_done_cycle < 0) begin
         init_done_cycle = cycle;
       end
