@@ -144,13 +144,13 @@ module chw_top
   logic                                                      post_idle;
   logic                                                      post_poison;
   logic                                                      seq_start;
+  // Read only by the depthwise engine, which a build can leave out
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                      dw_start;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                      dw_idle;
   logic                                                      dw_poison;
-  // Chain empty waits for the mode state machine's drain step
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                      dw_chain_empty;
-  /* verilator lint_on UNUSEDSIGNAL */
   drain_lane_t  [                 N-1:0][CHAIN_PAR-1:0]      dw_drain;
   logic                                                      dw_tag_valid;
   tile_tag_t                                                 dw_tag;
@@ -249,9 +249,12 @@ module chw_top
   logic                                                      pwr_lanes_empty;
   logic         [     SPAD_DW_LANES-1:0]                     dw_req_valid;
   spad_req_t    [     SPAD_DW_LANES-1:0]                     dw_req;
+  // Read only by the depthwise engine, which a build can leave out
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [     SPAD_DW_LANES-1:0]                     dw_req_ready;
   logic         [     SPAD_DW_LANES-1:0]                     dw_rsp_valid;
   spad_rsp_t    [     SPAD_DW_LANES-1:0]                     dw_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Control interface
   chw_ctrl #(

@@ -226,8 +226,7 @@ module tb;
       .i_selftest_busy     (st_busy_in),
       .i_scrub_sweeps      (sweeps_in),
       .i_selftest_fail     (st_fail),
-      .i_selftest_fault    (st_fault),
-      .i_mode_state        (mode_state_in)
+      .i_selftest_fault    (st_fault)
   );
 
   // Reference model of the register state

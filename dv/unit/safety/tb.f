@@ -8,7 +8,9 @@ rtl/common/chw_ram_1r1w.sv
 rtl/common/chw_keep_reg.sv
 rtl/compute/chw_drain_pkg.sv
 rtl/compute/chw_drain_fill.sv
+rtl/compute/chw_drain_judge.sv
 rtl/compute/chw_drain_hold.sv
+rtl/compute/chw_drain_vote.sv
 rtl/compute/chw_drain_out.sv
 rtl/compute/chw_drain.sv
 rtl/compute/chw_pe.sv
