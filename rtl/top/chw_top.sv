@@ -135,7 +135,9 @@ module chw_top
   logic                                                      post_idle;
   logic                                                      post_poison;
   logic                                                      seq_start;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                      dw_start;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                      dw_idle;
   logic                                                      dw_poison;
   // Chain empty waits for the mode state machine's drain step
@@ -203,9 +205,12 @@ module chw_top
   spad_rsp_t    [SPAD_POST_RD_LANES-1:0]                     prd_rsp;
   logic         [     SPAD_DW_LANES-1:0]                     dw_req_valid;
   spad_req_t    [     SPAD_DW_LANES-1:0]                     dw_req;
+  // Unread in a build without the depthwise engine
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [     SPAD_DW_LANES-1:0]                     dw_req_ready;
   logic         [     SPAD_DW_LANES-1:0]                     dw_rsp_valid;
   spad_rsp_t    [     SPAD_DW_LANES-1:0]                     dw_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Control interface
   chw_ctrl #(
