@@ -11,7 +11,7 @@ PY_PKGS    := onnxruntime==1.32.0 onnx==1.24.0 ml-dtypes==0.7.0 numpy==2.4.6
 
 export BUILD_DIR
 
-.PHONY: all lint test cases elab mutants synth clean
+.PHONY: all lint test cases elab mutants synth stuck_at clean
 
 all: lint test elab
 
@@ -55,6 +55,22 @@ synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call SYNTH_RUN,rtl/chw.f,syn/chw_top.sdc,$(BUILD_DIR)/synth)
 	python3 syn/check_copies.py $(BUILD_DIR)/synth/chw_top.v 32
+
+# Stuck-at coverage of the self-test on the synthesized PE netlist, outside CI
+STUCK_PYTHON ?= python3.13
+STUCK_VENV   := $(BUILD_DIR)/venv-stuck
+STUCK_PKGS   := kyupy==0.0.6 numba==0.68.1 numpy==2.5.5
+
+$(STUCK_VENV)/bin/python:
+	$(STUCK_PYTHON) -m venv $(STUCK_VENV)
+	$(STUCK_VENV)/bin/pip install -q $(STUCK_PKGS)
+
+stuck_at: $(STUCK_VENV)/bin/python
+	@mkdir -p $(BUILD_DIR)/stuck
+	$(call SYNTH_SMALL,chw_pe,dv/stuck/pe.f,$(BUILD_DIR)/stuck/chw_pe.v)
+	tools/sim dv/stuck/capture.f 1 +capture=$(BUILD_DIR)/stuck/pe_vectors.txt > $(BUILD_DIR)/stuck/capture.log
+	$(STUCK_VENV)/bin/python dv/stuck/pe_stuck_at.py $(BUILD_DIR)/stuck/chw_pe.v $(BUILD_DIR)/stuck/pe_vectors.txt \
+	  --sample 400 --seed 1
 
 clean:
 	rm -rf $(BUILD_DIR)

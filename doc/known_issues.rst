@@ -17,12 +17,14 @@ Features not built yet
 * The mode state machine's states. ``STATUS.MODE_STATE`` reads 0 (RUN), because the command processor takes a rise without quiesce, drain and regroup states and has no state output yet.
 * The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
-* Stuck-at coverage of the self-test on the PE and voter netlists has not been measured, so the 95% target is unverified.
+* Stuck-at coverage of the self-test on the voter netlist. The vote and compare logic sits inside the drain checker's fill and readout modules, so there is no voter module to synthesize alone.
 
 Missed targets
 --------------
 
-* None measured as missed. Timing at 600 MHz is met only before placement (``make synth``), and with a thin margin: the worst path, at +19 ps, runs from a DMA lane's request register through a scratchpad bank arbiter into the read-lane counters of post-processing, because a lane's ready depends on the other lanes' requests to the same bank. Place and route, timing at the fast corner and hold have not been run.
+* Stuck-at coverage of the self-test on the PE netlist is 81.0% for the worst of eight sampled PEs and 82.1% on average (``make stuck_at``, 400 faults drawn at random from 9,562, within 3.8% at 95% confidence), against a target of at least 95%. The pass drives every operand with ``int4`` low, so the INT4 products and their selection in the PE are never exercised, which is the likeliest cause. The undetected faults have not been analysed further.
+
+* Timing at 600 MHz is met only before placement (``make synth``), and with a thin margin: the worst path, at +19 ps, runs from a DMA lane's request register through a scratchpad bank arbiter into the read-lane counters of post-processing, because a lane's ready depends on the other lanes' requests to the same bank. Place and route, timing at the fast corner and hold have not been run.
 
 Weaknesses
 ----------

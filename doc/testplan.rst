@@ -189,6 +189,13 @@ Safety unit testbench
 
 It runs in the default build, in the build without TRIPLE and from a random start state.
 
+Stuck-at coverage of the self-test
+----------------------------------
+
+``make stuck_at`` runs outside CI. It synthesizes ``chw_pe`` alone into a flat netlist of ASAP7 cells, runs the safety unit testbench with a bind probe (``dv/stuck/chw_st_capture.sv``) that writes the inputs of eight PEs in every cycle up to the end of the first pass, and then simulates stuck-at faults on that netlist with kyupy (``dv/stuck/pe_stuck_at.py``). The eight PEs are (0, 0), (0, 1), (1, 0), (1, 1), (14, 15), (17, 2), (30, 30) and (31, 31), so that both chain parities, the idle PE of a TRIPLE quad and the far ends of the drain chains are among them.
+
+Each cell is written as simulator primitives, a fault sits on any line of that description, including fanout branches and lines inside a complex cell, and both stuck-at values are simulated. The netlist is simulated cycle by cycle over the whole pass, from reset, with the flip-flops fed back. A fault counts as detected for a PE where any output of that PE (its activation, weight and drain chain outputs) differs from the fault-free netlist in any cycle. This takes an output difference as detection by the pass and does not follow it through the neighbouring PEs and the drain checker into the signature. The target make runs a fixed random sample of 400 of the faults, because the full list of 9,562 faults takes several hours on the machine at hand, and it prints the coverage of each PE with the sampling error of the worst one.
+
 Cases for parts not built yet
 -----------------------------
 
@@ -202,7 +209,7 @@ These cases come from the design review and wait for their units.
    * - Depthwise engine
      - A depthwise layer escalated from PERF to TRIPLE and from DUAL to TRIPLE in mid-layer, with lanes m, m+8 and m+16 in TRIPLE and a restart pixel for each pending 8-channel group; results against ``ConvInteger`` with one group per channel
    * - Self-test
-     - Stuck-at coverage of the PE and voter netlists of at least 95% under the stimulus of one pass
+     - Stuck-at coverage of the voter netlist under the stimulus of one pass, once the voter is a module of its own
    * - Scrub engine
      - A scrub correction racing every client on one word, and a double-bit word found by the scrub keeping its poison
    * - Netlist check

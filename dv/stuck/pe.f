@@ -1,0 +1,3 @@
+rtl/pkg/chw_pkg.sv
+rtl/common/chw_keep_reg.sv
+rtl/compute/chw_pe.sv
