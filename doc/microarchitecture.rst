@@ -522,4 +522,4 @@ in which element s, ``SELFTEST_SIGNATURE[s]``, is the expected Sig_s, so that th
 Failures and time-out
 ~~~~~~~~~~~~~~~~~~~~~
 
-The first failing sub-pass is the lowest s whose signature differs from its constant. A pixel whose ``seq`` is 96 or more, or a verdict beyond the 96th (48th without TRIPLE), fails the pass. Where the tiles phase has not ended 3,968 cycles after the pass started, the pass is ended as a failure by time-out: the safety unit stops feeding, runs the end flush, and names as failing the sub-pass floor(k / 16) of the first tile k without a verdict (at most the last sub-pass). A whole pass, from the cycle in which the safety unit takes over the array to the cycle in which it hands it back, takes at most 4,096 cycles.
+The first failing sub-pass is the lowest s whose signature differs from its constant. A pixel whose ``seq`` is not below the number of tiles of the pass (96, or 48 without TRIPLE), or a verdict beyond that number, fails the pass. Where the tiles phase has not ended 3,968 cycles after the pass started, the pass is ended as a failure by time-out: the safety unit stops feeding and runs the end flush. Where a pass fails and no sub-pass signature differs, the failing sub-pass is floor(k / 16) of the first tile k without a verdict, or the last sub-pass where every tile has one. A whole pass, from the cycle in which the safety unit takes over the array to the cycle in which it hands it back, takes at most 4,096 cycles.
