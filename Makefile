@@ -8,10 +8,11 @@ BUILDS     := rtl/chw.f rtl/chw_min.f
 TEST_LIST  ?= dv/tests.list
 VENV       := $(BUILD_DIR)/venv
 PY_PKGS    := onnxruntime==1.32.0 onnx==1.24.0 ml-dtypes==0.7.0 numpy==2.4.6
+SELFTEST_SIG := rtl/safety/chw_selftest_sig_pkg.sv
 
 export BUILD_DIR
 
-.PHONY: all lint test cases elab mutants synth clean
+.PHONY: all lint test cases elab mutants synth selftest_sig clean
 
 all: lint test elab
 
@@ -23,7 +24,12 @@ lint:
 	  echo "lint: slang on $$f"; \
 	  slang -q -f $$f --top $(TOP) -Wextra -Werror || exit 1; \
 	done
+	@python3 dv/model/gen_selftest_sig.py --check $(SELFTEST_SIG)
 	@echo "lint: clean"
+
+# Regenerate the expected self-test signatures from the model
+selftest_sig:
+	python3 dv/model/gen_selftest_sig.py --out $(SELFTEST_SIG)
 
 # Run the unit and top-level tests
 test: cases

@@ -1,0 +1,325 @@
+#!/usr/bin/env python3
+"""Array self-test signature model.
+
+Computes the expected signature of every sub-pass of the array self-test from
+the chain-lane patterns, the PE arithmetic and the drain checker's rules, and
+writes them as the constant package chw_selftest_sig_pkg.
+
+Usage:
+  gen_selftest_sig.py --out FILE     write the package
+  gen_selftest_sig.py --check FILE   fail unless FILE equals the package
+"""
+
+import argparse
+import sys
+
+N = 32
+HALF = N // 2
+K = 32
+SUB_PASSES = 6
+TILES_PER_SUB = 16
+TILES = SUB_PASSES * TILES_PER_SUB
+MASK = 0xFFFFFFFF
+FEEDBACK = 0x00400007
+A_SEED = 0x1C3A5F27
+B_SEED = 0x8B6D0E93
+MISR_SEED = 0xFFFFFFFF
+
+PERF, DUAL, TRIPLE = 0, 1, 2
+MODE_NAME = ("PERF", "DUAL", "TRIPLE")
+SUB_MODE = (PERF, DUAL, DUAL, TRIPLE, TRIPLE, TRIPLE)
+
+
+def step(x, d):
+    """Multiply by x modulo x^32 + x^22 + x^2 + x + 1 and add a word."""
+    y = (x << 1) & MASK
+    if x & 0x80000000:
+        y ^= FEEDBACK
+    return y ^ (d & MASK)
+
+
+def signed8(v):
+    return v - 256 if v & 0x80 else v
+
+
+def signed32(v):
+    v &= MASK
+    return v - (1 << 32) if v & 0x80000000 else v
+
+
+def rotr_byte(x, r):
+    """Return rotr(x, r)[7:0] as a signed byte."""
+    r %= 32
+    v = ((x >> r) | (x << (32 - r))) & 0xFF
+    return signed8(v)
+
+
+def data_index(sub, tile, copy):
+    """Data index D(k) of copy k in a tile."""
+    if sub in (0, 1, 3):
+        return 0
+    if sub in (2, 5):
+        return copy
+    return 1 if copy == (tile - 64) % 3 else 0
+
+
+def act_lane(mode, i, p):
+    """Return (pixel, copy) of activation lane (i, p), or None where it is idle."""
+    if mode == PERF:
+        return i, 0
+    if mode == DUAL:
+        return i, p
+    if i % 2 == 1 and p == 1:
+        return None
+    return i // 2, (2 if i % 2 == 1 else p)
+
+
+def wgt_lane(mode, j, p):
+    """Return (channel, copy) of weight lane (j, p), or None where it is idle."""
+    if mode == PERF:
+        return j, 0
+    if mode == DUAL:
+        return j // 2, j % 2
+    if j % 2 == 1 and p == 1:
+        return None
+    return j // 2, (2 if p == 1 else j % 2)
+
+
+def pe_results(tile, sub, states_a, states_b):
+    """Return the drained result of every PE as (valid, value) for one tile."""
+    mode = SUB_MODE[sub]
+    base = K * tile
+    a_states = states_a[base:base + K]
+    b_states = states_b[base:base + K]
+
+    # Bytes of every lane over the tile's operands
+    act = {}
+    for i in range(N):
+        for p in range(2):
+            lane = act_lane(mode, i, p)
+            if lane is None:
+                act[i, p] = None
+                continue
+            x, copy = lane
+            k = data_index(sub, tile, copy)
+            act[i, p] = [rotr_byte(s, x + 11 * k) for s in a_states]
+    wgt = {}
+    for j in range(N):
+        for p in range(2):
+            lane = wgt_lane(mode, j, p)
+            if lane is None:
+                wgt[j, p] = [0] * K
+                continue
+            y, copy = lane
+            k = data_index(sub, tile, copy)
+            wgt[j, p] = [rotr_byte(s, y + 11 * k) for s in b_states]
+
+    # Accumulate act(i, j mod 2) x wgt(j, i mod 2) where the activation lane is live
+    result = {}
+    for i in range(N):
+        for j in range(N):
+            a = act[i, j % 2]
+            if a is None:
+                result[i, j] = (0, 0)
+                continue
+            w = wgt[j, i % 2]
+            result[i, j] = (1, signed32(sum(x * y for x, y in zip(a, w))) & MASK)
+    return result
+
+
+def vote(x, y, z):
+    return (x & y) | (y & z) | (x & z)
+
+
+class Checker:
+    """The drain checker's verdicts, pixels and attempt count for one pass."""
+
+    def __init__(self):
+        self.track = None
+        self.count = 0
+        self.expected_epoch = None
+
+    def judge(self, tag, pe):
+        """Return (verdict, pixels, corrected, fault) for one tile."""
+        mode = tag["mode"]
+        rows = HALF if mode == TRIPLE else N
+        cols = N if mode == PERF else HALF
+        value = {}
+        bad = {}
+        corrected = 0
+        for r in range(rows):
+            for c in range(cols):
+                if mode == PERF:
+                    copies = [pe[r, c]]
+                elif mode == DUAL:
+                    copies = [pe[r, 2 * c], pe[r, 2 * c + 1]]
+                else:
+                    copies = [pe[2 * r, 2 * c], pe[2 * r, 2 * c + 1], pe[2 * r + 1, 2 * c]]
+                if mode == PERF:
+                    bad[r, c] = False
+                    value[r, c] = copies[0][1]
+                elif mode == DUAL:
+                    bad[r, c] = copies[0] != copies[1]
+                    value[r, c] = copies[0][1]
+                else:
+                    equal = (copies[0] == copies[1]) + (copies[1] == copies[2]) + \
+                        (copies[0] == copies[2])
+                    bad[r, c] = equal == 0
+                    corrected += equal == 1
+                    value[r, c] = vote(copies[0][1], copies[1][1], copies[2][1])
+
+        # The first mismatching row in drain order holds the fault record
+        fault = None
+        for r in range(rows):
+            miss = [c for c in range(cols) if bad[r, c]]
+            if miss:
+                fault = {"row": r, "col": miss[0], "extra": min(len(miss) - 1, 63)}
+                break
+        if fault is None:
+            self.clear(tag)
+            pixels = []
+            for r in range(min(rows, tag["pixels"])):
+                lanes = [value[r, c] if c < tag["channels"] else 0 for c in range(N)]
+                pixels.append((r, r == tag["pixels"] - 1, lanes))
+            return "retire", pixels, corrected if mode == TRIPLE else 0, None
+
+        # Count the failed attempts at the tile's position
+        span = (tag["pixel_base"], tag["pixel_base"] + tag["pixels"],
+                tag["band_base"], tag["band_base"] + tag["channels"])
+        if self.track is not None and overlaps(self.track, span):
+            self.count = min(self.count + 1, 3)
+        else:
+            self.track = span
+            self.count = 1
+        fault["mode"] = mode
+        fault["seq"] = tag["seq"]
+        fault["rewind"] = int(self.count < 3)
+        fault["escalate"] = int(self.count == 2 and mode != TRIPLE)
+        fault["uncorrectable"] = int(self.count == 3)
+        return "fault", [], 0, fault
+
+    def clear(self, tag):
+        """Clear the tracked position once a tile covering it retires."""
+        span = (tag["pixel_base"], tag["pixel_base"] + tag["pixels"],
+                tag["band_base"], tag["band_base"] + tag["channels"])
+        if self.track is not None and overlaps(self.track, span):
+            self.track = None
+            self.count = 0
+
+
+def overlaps(a, b):
+    return a[0] < b[1] and b[0] < a[1] and a[2] < b[3] and b[2] < a[3]
+
+
+def tile_tag(t):
+    mode = SUB_MODE[t // TILES_PER_SUB]
+    return {
+        "epoch": t % 16,
+        "seq": t,
+        "mode": mode,
+        "band_base": 0,
+        "channels": N if mode == PERF else HALF,
+        "pixels": N if mode != TRIPLE else HALF,
+        "pixel_base": 64 * t,
+    }
+
+
+def header_word(tag, index, last):
+    return ((tag["seq"] & 0xFFFF) << 16) | ((tag["epoch"] & 0xF) << 12) | \
+        ((tag["mode"] & 0x3) << 8) | (int(last) << 5) | (index & 0x1F)
+
+
+def fault_words(f):
+    first = (0x2 << 28) | (f["rewind"] << 27) | (f["escalate"] << 26) | \
+        (f["uncorrectable"] << 25) | ((f["mode"] & 0x3) << 16) | ((f["row"] & 0x1F) << 11) | \
+        ((f["col"] & 0x1F) << 6) | (f["extra"] & 0x3F)
+    return [first, f["seq"] & 0xFFFF]
+
+
+def signatures(verbose=True):
+    """Return the six sub-pass signatures."""
+    states_a = [A_SEED]
+    states_b = [B_SEED]
+    for _ in range(TILES * K - 1):
+        states_a.append(step(states_a[-1], 0))
+        states_b.append(step(states_b[-1], 0))
+
+    checker = Checker()
+    pixel_misr = [MISR_SEED] * SUB_PASSES
+    verdict_misr = [MISR_SEED] * SUB_PASSES
+    for t in range(TILES):
+        sub = t // TILES_PER_SUB
+        tag = tile_tag(t)
+        pe = pe_results(t, sub, states_a, states_b)
+        verdict, pixels, corrected, fault = checker.judge(tag, pe)
+
+        # Compact pixels into P_s and the verdict into V_s of the tile's sub-pass
+        for index, last, lanes in pixels:
+            pixel_misr[sub] = step(pixel_misr[sub], header_word(tag, index, last))
+            for word in lanes:
+                pixel_misr[sub] = step(pixel_misr[sub], word)
+        if verdict == "retire":
+            verdict_misr[sub] = step(verdict_misr[sub], (0x1 << 28) | (corrected & 0x1FF))
+        else:
+            for word in fault_words(fault):
+                verdict_misr[sub] = step(verdict_misr[sub], word)
+
+        if verbose and t % TILES_PER_SUB == TILES_PER_SUB - 1:
+            print(f"sub-pass {sub} ({MODE_NAME[SUB_MODE[sub]]}): last tile {verdict}"
+                  + (f", fault row {fault['row']} column {fault['col']} extra {fault['extra']}"
+                     if fault else f", {len(pixels)} pixels, {corrected} corrected"),
+                  flush=True)
+    sig = [pixel_misr[s] ^ verdict_misr[s] for s in range(SUB_PASSES)]
+    if verbose:
+        for s in range(SUB_PASSES):
+            print(f"sub-pass {s}: P 0x{pixel_misr[s]:08x} V 0x{verdict_misr[s]:08x} "
+                  f"signature 0x{sig[s]:08x}")
+    return sig
+
+
+def package_text(sig):
+    words = ",\n".join(f"      32'h{sig[s]:08x}" for s in reversed(range(SUB_PASSES)))
+    return (
+        "// Generated by dv/model/gen_selftest_sig.py; do not edit, run make selftest_sig\n"
+        "// Expected self-test signatures, element s for sub-pass s\n"
+        "\n"
+        "package chw_selftest_sig_pkg;\n"
+        "\n"
+        "  parameter logic [5:0][31:0] SELFTEST_SIGNATURE = {\n"
+        f"{words}\n"
+        "  };\n"
+        "\n"
+        "endpackage\n"
+    )
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Array self-test signature model")
+    group = parser.add_mutually_exclusive_group(required=True)
+    group.add_argument("--out", help="write the package to this file")
+    group.add_argument("--check", help="compare this file with the package")
+    args = parser.parse_args()
+
+    print("gen_selftest_sig: computing 96 tiles of the self-test pass", flush=True)
+    text = package_text(signatures())
+    if args.out:
+        with open(args.out, "w", encoding="ascii") as f:
+            f.write(text)
+        print(f"gen_selftest_sig: wrote {args.out}")
+        return 0
+    try:
+        with open(args.check, encoding="ascii") as f:
+            committed = f.read()
+    except OSError as err:
+        print(f"gen_selftest_sig: cannot read {args.check}: {err}")
+        return 1
+    if committed != text:
+        print(f"gen_selftest_sig: {args.check} differs from the model's output; "
+              "run make selftest_sig")
+        return 1
+    print(f"gen_selftest_sig: {args.check} matches the model")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
