@@ -196,15 +196,13 @@ module chw_top
   logic                                                          st_abort;
   logic                                                          st_pix_ready;
   logic                                                          drain_abort;
-  // The scratchpad's scrub port is added with the scrub engine
-  /* verilator lint_off UNUSEDSIGNAL */
   logic             [                  31:0]                     scrub_interval;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Scratchpad lanes
   logic                                                          spad_init_done;
   ecc_event_t                                                    ecc_event;
   ecc_count_t                                                    ecc_count;
+  logic                                                          scrub_sweep;
   logic             [    SPAD_DMA_LANES-1:0]                     dma_req_valid;
   spad_req_t        [    SPAD_DMA_LANES-1:0]                     dma_req;
   logic             [    SPAD_DMA_LANES-1:0]                     dma_req_ready;
@@ -468,7 +466,11 @@ module chw_top
       .o_dw_rsp_valid (dw_rsp_valid),
       .o_dw_rsp       (dw_rsp),
       .o_ecc_event    (ecc_event),
-      .o_ecc_count    (ecc_count)
+      .o_ecc_count    (ecc_count),
+
+      // Scrub at the reset value of SCRUB_INTERVAL until the safety unit drives it
+      .i_scrub_interval(scrub_interval),
+      .o_scrub_sweep   (scrub_sweep)
   );
 
   // Depthwise lanes stay idle until the engine is present
@@ -550,7 +552,7 @@ module chw_top
       .o_job_block      (job_block),
       .o_policy_mode    (policy_mode),
       .o_scrub_interval (scrub_interval),
-      .i_scrub_sweep    (1'b0),
+      .i_scrub_sweep    (scrub_sweep),
       .o_st_active      (st_active),
       .o_st_act         (st_act),
       .o_st_wgt         (st_wgt),
