@@ -132,6 +132,57 @@ Tests
    * - ``padded_s2_narrow``
      - A padded 3x3 stride-2 layer of 12x11 outputs (132 pixels) with 40 or 24 output channels, so that the last TRIPLE tile is partial in pixels and channels. It runs from PERF and from DUAL with an alert in mid-layer, and in TRIPLE throughout. The last tile must be TRIPLE and partial, and results must equal the model.
 
+Mode change, self-test and scrub tests
+--------------------------------------
+
+These tests drive the block through its ports like the others, with both invariant monitors on. Further monitors, also in ``dv/tb/chw_tb_ram_probe.sv``, watch the ports of the units named in the microarchitecture: the mode state (``o_mode_state``), flush (``o_flush``) and layer abort of the command processor, the rewind, escalation and uncorrectable outputs of the drain checker, the tile handshake of the sequencer, the self-test's ``o_st_active`` and the scratchpad's ``o_scrub_sweep``. The state monitor records every state change with its cycle and fails a test where a tile is taken in DRAIN or REGROUP or where the state leaves the five states. A probe bound into ``chw_keep_reg`` flips bits in the feeder's chain and skew registers, and two probes hold a stuck-at bit on a PE accumulator or on a drain lane into the checker by depositing it after every rising edge.
+
+Tests aim an event at a state by the cycle. Where an event reaches the state machine a fixed number of cycles after a pin (the alert reaches the effective mode about four cycles after ``i_rad_alert``), the test measures the timing in a first run and moves the event until the monitor shows that it met the wanted state, with a limited number of tries. A test fails when no try met the state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``mode_walk``
+     - Rises from PERF to TRIPLE and from DUAL to TRIPLE by the alert, from PERF to DUAL by ``MODE_FLOOR``, and with 32-cycle tiles. Each must make exactly one walk RUN, QUIESCE, DRAIN, REGROUP, RESUME, RUN with one flush pulse in REGROUP. ``STATUS.MODE_STATE``, read as fast as the bus allows during the walk, must show only states in that order and at least one state other than RUN, and must read RUN at rest and after reset. The last tile must be in the new mode, and the results must equal the model.
+   * - ``mode_rise_rise``
+     - A rise to DUAL by ``MODE_FLOOR`` and a second rise to TRIPLE by the alert, aimed so that the second rise meets QUIESCE, DRAIN and REGROUP of the first, each at least once. The layer must end in TRIPLE with the model's results and the state back in RUN, and the tile monitor must see no mode fall.
+   * - ``mode_replay_regroup``
+     - A DUAL layer with an accumulator flip in its second tile (a rewind) and, in a second case, a further flip in the replay (a mismatch on the replay itself, which escalates). The alert is moved earlier run by run until the rewind, and then the escalation, has met QUIESCE, DRAIN and REGROUP. Every rewind must come with one ``CNT_REPLAY`` count and one fault record, every escalation with one ``CNT_ESCALATE`` count, a second failure of a DUAL tile must escalate, no tile may be uncorrectable, the job must end OK with the model's results and the last tile in TRIPLE.
+   * - ``mode_last_tile``
+     - The alert raised after the layer's second-to-last tile was taken, at six offsets, until the last tile is taken in the cycle before QUIESCE. The layer must end with the model's results, the state must return to RUN, and the next layer must start in TRIPLE.
+   * - ``mode_abort_drain``
+     - A layer with a ``STORE`` beside it whose write response is held back and then fails with SLVERR once the state machine is in DRAIN. The job must end with ``BUS_ERROR``, index 1 and the burst's address, the layer abort must meet DRAIN, the state must return to RUN with ``STATUS.BUSY`` low, and the next job must run in PERF with the model's results.
+   * - ``mode_reset``
+     - A reset in RUN, QUIESCE, DRAIN, REGROUP and RESUME, each entered from an alert in mid-layer, with ``ID`` read in the first cycle after the reset, ``STATUS`` showing RUN and empty queues, and a full job in PERF afterwards.
+   * - ``mode_alert_last_drain``
+     - The alert in the last drain cycle of the second and of the third tile of a layer with 288-cycle tiles, aimed from a clean run. The first TRIPLE tile must follow within one tile time plus 100 cycles, with one full walk.
+   * - ``mode_skew_flush``
+     - Three walks in which a data bit of every chain and skew register of the feeder is flipped in REGROUP, before the flush. In RESUME every one of these registers must be clear, no counter may move, and the results must equal the model.
+   * - ``selftest_clean``
+     - One pass: ``SELFTEST_STATUS`` zero after reset, then ``DONE`` without ``FAIL`` and one pass counted, ``SELFTEST_SIG`` equal to the XOR of the six constants of ``chw_selftest_sig_pkg``, the pass at most 4,096 cycles (printed), ``STATUS.SELFTEST_BUSY`` during it, and no counter, fault record or error pulse from it. A job afterwards runs in PERF.
+   * - ``selftest_jobs``
+     - Three passes between jobs, two jobs pushed while a pass runs (10 and 1,500 cycles into it), which must start after the pass ends, and a start written while a job runs, which must wait for the job. No pass and job may be active in the same cycle, and every pass must be clean.
+   * - ``selftest_reset``
+     - A reset 5 cycles and twice a random number of cycles into a pass, ``ID`` read in the first cycle after the reset, ``SELFTEST_STATUS``, ``STATUS.SELFTEST_BUSY`` and ``MODE_FLOOR`` back at zero, then a clean pass and a job.
+   * - ``selftest_stuck``
+     - A stuck-at-1 on bit 9 of the accumulator of PE (2, 3), and a stuck-at-0 on bit 4 of drain lane (5, 0) into the checker, held through a pass and the next job. The pass must fail (``DONE`` and ``FAIL``), pulse ``o_err_uncorrectable``, count one ``CNT_SELFTEST_FAIL``, set ``IRQ_STATUS.FAULT``, queue one fault record of layer 0xFFFF and raise ``MODE_FLOOR`` to TRIPLE. The next job must run in TRIPLE and still match the model. With the fault removed and the floor cleared, a pass must be clean again.
+   * - ``selftest_periodic``
+     - ``SELFTEST_CTRL.PERIODIC`` with an interval of 3,000 cycles: idle passes must start 3,000 to 3,016 cycles after the previous pass ended, passes must run between jobs and never meet one, and clearing ``PERIODIC`` stops them.
+   * - ``fault_rate``
+     - A DUAL layer with ``FAULT_THRESHOLD[15:8]`` at 2 and accumulator flips in two tiles at different positions. The second mismatch must raise the layer to TRIPLE in mid-layer without an escalation, with two replays and the model's results. After quiet windows the next layer must start in DUAL again, and with both thresholds at zero three mismatches must leave the mode alone.
+   * - ``scrub_correct``
+     - Single-bit flips planted in six rows through the RAM probe while a ``LOAD`` writes them, never read by a job. Two sweeps at an interval of 1 must count each once in ``CNT_ECC_CORR`` with one ``o_err_correctable`` pulse each, set ``IRQ_STATUS.ECC_CORR`` and leave ``ECC_ADDR`` on a planted row, and ``SCRUB_SWEEPS`` must equal the sweep pulses. A further sweep must find nothing, and a ``STORE`` of the rows must return the loaded data without a correction.
+   * - ``scrub_double``
+     - Two-bit flips in three weight rows of a layer. A sweep, with a job running beside it, must count them in ``CNT_ECC_UNCORR``, pulse ``o_err_uncorrectable`` and set ``ECC_ADDR`` bit 31 on a planted row without aborting the job. The layer reading the rows must then abort with ``POISON`` and an address in those rows, and it runs again after a reload.
+   * - ``scrub_partial``
+     - Eight rounds of single-bit flips in eight rows, each followed by six ``LOAD`` transfers of 1 to 7 bytes per run into the same words, while the scrub runs at an interval of 1. A ``STORE`` must then return the transfers' data.
+   * - ``scrub_sweep``
+     - Sweeps at an interval of 4 idle (at least 6,144 x 4 cycles) and under heavy traffic (layers with a concurrent ``LOAD``), which must end within 6,144 x max(I, 42) cycles, no sweep with ``SCRUB_INTERVAL`` at 0, sweeps at ``SCRUB_INTERVAL_ALERT`` while the alert is high, and none after it falls.
+
+The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires.
+
 Cover points
 ------------
 
@@ -160,7 +211,7 @@ The covergroups are in class ``chw_cov``.
 Known limits
 ------------
 
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine and scrub have no test yet.
+The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine has no test yet.
 
 The fault tests flip the operand hops, product and accumulator only. The operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is approximate. Operands reach PE (i, j) floor(i/2) + floor(j/2) cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design. In the runs so far some flips counted as outside were still detected, so the count is a hint only.
 
@@ -203,8 +254,6 @@ These cases come from the design review and wait for their units.
      - A depthwise layer escalated from PERF to TRIPLE and from DUAL to TRIPLE in mid-layer, with lanes m, m+8 and m+16 in TRIPLE and a restart pixel for each pending 8-channel group; results against ``ConvInteger`` with one group per channel
    * - Self-test
      - Stuck-at coverage of the PE and voter netlists of at least 95% under the stimulus of one pass
-   * - Scrub engine
-     - A scrub correction racing every client on one word, and a double-bit word found by the scrub keeping its poison
    * - Netlist check
      - ``syn/check_copies.py`` on the routed netlist, as it runs on the synthesized one in ``make synth``
 

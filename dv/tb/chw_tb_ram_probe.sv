@@ -472,3 +472,353 @@ bind chw_top chw_tb_top_probe u_tb_top_probe (
     .i_alert      (i_rad_alert),
     .i_read_last  (i_axi_rvalid && o_axi_rready && i_axi_rlast)
 );
+
+// Mode state machine, recovery and self-test monitors
+package chw_tb_mode_pkg;
+  localparam int STATES = 5;
+
+  int state;
+  int entries[STATES];
+  int transitions[STATES][STATES];
+  longint unsigned state_cycle;
+  int last_length[STATES];
+  int flushes;
+  int flush_state;
+  int aborts;
+  int abort_state = -1;
+  int tiles_held;
+  int take_state;
+  string errors[$];
+
+  // Drain checker recovery events and the state they met
+  int rewinds;
+  int escalations;
+  int rewind_state = -1;
+  int escalate_state = -1;
+  longint unsigned rewind_cycle;
+  int uncorrectable_tiles;
+
+  // Self-test passes seen at the safety unit
+  bit st_active;
+  int st_passes;
+  longint unsigned st_rise_cycle;
+  longint unsigned st_fall_cycle;
+  int st_last_cycles;
+  int st_longest;
+  int st_job_overlap;
+  bit job_active;
+
+  function automatic void fail(string msg);
+    if (errors.size() < 32) $display("[%0t] mode monitor: %s", $time, msg);
+    errors.push_back(msg);
+  endfunction
+
+  function automatic void on_reset();
+    state = 0;
+    st_active = 0;
+    job_active = 0;
+  endfunction
+
+  function automatic string state_name(int s);
+    case (s)
+      0: return "RUN";
+      1: return "QUIESCE";
+      2: return "DRAIN";
+      3: return "REGROUP";
+      4: return "RESUME";
+      default: return $sformatf("state %0d", s);
+    endcase
+  endfunction
+
+  // Clear the per-state counts
+  function automatic void clear_counts();
+    foreach (entries[i]) entries[i] = 0;
+    foreach (transitions[i, k]) transitions[i][k] = 0;
+    flushes = 0;
+    aborts = 0;
+    abort_state = -1;
+    rewinds = 0;
+    escalations = 0;
+    rewind_state = -1;
+    escalate_state = -1;
+  endfunction
+endpackage
+
+module chw_tb_cmd_probe (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic  [2:0] i_state,
+    input logic        i_flush,
+    input logic        i_abort,
+    input logic        i_job_active
+);
+  import chw_tb_mode_pkg::*;
+
+  // Record every state change with the cycle it happened in
+  always @(posedge i_clk) begin
+    if (i_rst_n !== 1'b1) on_reset();
+    else begin
+      if (int'(i_state) != state) begin
+        if (int'(i_state) >= STATES) fail($sformatf("mode state %0d is not a state", i_state));
+        else begin
+          entries[int'(i_state)]++;
+          transitions[state][int'(i_state)]++;
+        end
+        last_length[state] = int'(chw_tb_mon_pkg::cycle - state_cycle);
+        state = int'(i_state);
+        state_cycle = chw_tb_mon_pkg::cycle;
+      end
+      if (i_flush === 1'b1) begin
+        flushes++;
+        flush_state = state;
+      end
+      if (i_abort === 1'b1) begin
+        aborts++;
+        abort_state = state;
+      end
+      job_active = i_job_active === 1'b1;
+    end
+  end
+endmodule
+
+bind chw_cmd chw_tb_cmd_probe u_tb_cmd_probe (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_state     (o_mode_state),
+    .i_flush     (o_flush),
+    .i_abort     (o_layer_abort),
+    .i_job_active(o_job_active)
+);
+
+module chw_tb_drain_probe (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_rewind,
+    input logic i_escalate,
+    input logic i_uncorrectable
+);
+  import chw_tb_mode_pkg::*;
+
+  // Note the mode state that each recovery event meets
+  always @(posedge i_clk) begin
+    if (i_rst_n === 1'b1) begin
+      if (i_rewind === 1'b1) begin
+        rewinds++;
+        rewind_state = state;
+        rewind_cycle = chw_tb_mon_pkg::cycle;
+      end
+      if (i_escalate === 1'b1) begin
+        escalations++;
+        escalate_state = state;
+      end
+      if (i_uncorrectable === 1'b1) uncorrectable_tiles++;
+    end
+  end
+endmodule
+
+bind chw_drain chw_tb_drain_probe u_tb_drain_probe (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_rewind       (o_rewind),
+    .i_escalate     (o_escalate),
+    .i_uncorrectable(o_uncorrectable)
+);
+
+module chw_tb_seq_probe (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_tile_valid,
+    input logic i_tile_ready
+);
+  import chw_tb_mode_pkg::*;
+
+  // No tile may be taken while the state machine drains or regroups
+  always @(posedge i_clk) begin
+    if (i_rst_n === 1'b1 && i_tile_valid === 1'b1 && i_tile_ready === 1'b1) begin
+      take_state = state;
+      if (state == 2 || state == 3) begin
+        tiles_held++;
+        fail($sformatf("tile taken in state %s", state_name(state)));
+      end
+    end
+  end
+endmodule
+
+bind chw_tileseq chw_tb_seq_probe u_tb_seq_probe (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_tile_valid(o_tile_valid),
+    .i_tile_ready(i_tile_ready)
+);
+
+module chw_tb_safety_probe (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_st_active
+);
+  import chw_tb_mode_pkg::*;
+
+  // Time every self-test pass and check that none meets a job
+  always @(posedge i_clk) begin
+    if (i_rst_n !== 1'b1) st_active = 0;
+    else begin
+      if (i_st_active === 1'b1 && !st_active) st_rise_cycle = chw_tb_mon_pkg::cycle;
+      if (i_st_active !== 1'b1 && st_active) begin
+        st_fall_cycle = chw_tb_mon_pkg::cycle;
+        st_last_cycles = int'(chw_tb_mon_pkg::cycle - st_rise_cycle);
+        if (st_last_cycles > st_longest) st_longest = st_last_cycles;
+        st_passes++;
+      end
+      if (i_st_active === 1'b1 && job_active) st_job_overlap++;
+      st_active = i_st_active === 1'b1;
+    end
+  end
+endmodule
+
+bind chw_safety chw_tb_safety_probe u_tb_safety_probe (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_st_active(o_st_active)
+);
+
+// Scrub sweeps seen at the scratchpad
+package chw_tb_scrub_pkg;
+  int sweeps;
+  longint unsigned sweep_cycles[$];
+endpackage
+
+module chw_tb_scrub_probe (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_sweep
+);
+  import chw_tb_scrub_pkg::*;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n === 1'b1 && i_sweep === 1'b1) begin
+      sweeps++;
+      sweep_cycles.push_back(chw_tb_mon_pkg::cycle);
+    end
+  end
+endmodule
+
+bind chw_spad chw_tb_scrub_probe u_tb_scrub_probe (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_sweep(o_scrub_sweep)
+);
+
+// Stuck-at faults held on a PE accumulator bit or a drain lane bit
+package chw_tb_stuck_pkg;
+  int pe_row = -1;
+  int pe_col = -1;
+  int pe_bit;
+  bit pe_value;
+  int lane_col = -1;
+  int lane_parity;
+  int lane_bit;
+  bit lane_value;
+endpackage
+
+module chw_tb_pe_stuck (
+    input logic i_clk
+);
+  import chw_tb_stuck_pkg::*;
+  int row;
+  int col;
+  logic [31:0] value;
+
+  // Deposit the stuck bit after every rising edge, so that every edge samples it
+  initial begin
+    row = chw_tb_pe_pkg::index_after($sformatf("%m"), "g_row[");
+    col = chw_tb_pe_pkg::index_after($sformatf("%m"), "g_col[");
+    forever begin
+      @(negedge i_clk);
+      if (row == pe_row && col == pe_col) begin
+        value = chw_pe.acc_r;
+        value[pe_bit] = pe_value;
+        force chw_pe.acc_r = value;
+        release chw_pe.acc_r;
+      end
+    end
+  end
+endmodule
+
+bind chw_pe chw_tb_pe_stuck u_tb_pe_stuck (.i_clk(i_clk));
+
+module chw_tb_lane_stuck
+  import chw_pkg::*;
+(
+    input logic i_clk
+);
+  import chw_tb_stuck_pkg::*;
+  drain_lane_t [ARRAY_DIM-1:0][CHAIN_PAR-1:0] lanes;
+  bit forcing;
+
+  // Hold one bit of the drain lanes into the checker, refreshed at every falling edge
+  initial
+    forever begin
+      @(negedge i_clk);
+      if (forcing) begin
+        release chw_array.o_drain;
+        forcing = 0;
+      end
+      if (lane_col >= 0) begin
+        #0;
+        lanes = chw_array.o_drain;
+        lanes[lane_col][lane_parity].data[lane_bit] = lane_value;
+        force chw_array.o_drain = lanes;
+        forcing = 1;
+      end
+    end
+endmodule
+
+bind chw_array chw_tb_lane_stuck u_tb_lane_stuck (.i_clk(i_clk));
+
+// Bit flips in the keep registers of the feeder's chain lanes and skew lines
+package chw_tb_keep_pkg;
+  string paths[$];
+  int widths[$];
+  int flip_index[$];
+  int flip_bits[$];
+  int flips_done;
+  bit nonzero[int];
+  event kick;
+  event sample;
+endpackage
+
+module chw_tb_keep_probe #(
+    parameter int WIDTH = 1
+) (
+    input logic i_clk
+);
+  import chw_tb_keep_pkg::*;
+  int index;
+  logic [WIDTH-1:0] value;
+
+  // Register this instance, then deposit the requested flips into its state
+  initial begin
+    index = paths.size();
+    paths.push_back($sformatf("%m"));
+    widths.push_back(WIDTH);
+    fork
+      forever begin
+        @(sample);
+        if (chw_keep_reg.q_r !== '0) nonzero[index] = 1;
+      end
+    join_none
+    forever begin
+      @(kick);
+      foreach (flip_index[k]) begin
+        if (flip_index[k] != index) continue;
+        value = chw_keep_reg.q_r;
+        value[flip_bits[k]%WIDTH] = !value[flip_bits[k]%WIDTH];
+        force chw_keep_reg.q_r = value;
+        release chw_keep_reg.q_r;
+        flips_done++;
+      end
+    end
+  end
+endmodule
+
+bind chw_keep_reg chw_tb_keep_probe #(.WIDTH($bits(q_r))) u_tb_keep_probe (.i_clk(i_clk));

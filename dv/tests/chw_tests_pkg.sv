@@ -2393,6 +2393,9 @@ package chw_tests_pkg;
     endtask
   endclass
 
+  `include "chw_tests_mode.svh"
+  `include "chw_tests_safety.svh"
+
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
     test_smoke t_smoke;
@@ -2539,7 +2542,7 @@ package chw_tests_pkg;
         t_selftest_smoke = new(env);
         return t_selftest_smoke;
       end
-      default: return null;
+      default: return create_safety(name, env);
     endcase
   endfunction
 

@@ -1,0 +1,865 @@
+// Mode state machine tests
+
+// Registers of the safety unit and the scrub engine
+localparam bit [11:0] REG_CNT_ECC_CORR = 12'h080;
+localparam bit [11:0] REG_CNT_SELFTEST_FAIL = 12'h09C;
+localparam bit [11:0] REG_SELFTEST_CTRL = 12'h0E0;
+localparam bit [11:0] REG_SELFTEST_INTERVAL = 12'h0E4;
+localparam bit [11:0] REG_SELFTEST_STATUS = 12'h0E8;
+localparam bit [11:0] REG_SELFTEST_SIG = 12'h0EC;
+localparam bit [11:0] REG_SCRUB_INTERVAL = 12'h0F0;
+localparam bit [11:0] REG_SCRUB_INTERVAL_ALERT = 12'h0F4;
+localparam bit [11:0] REG_SCRUB_SWEEPS = 12'h0F8;
+localparam bit [11:0] REG_FAULT_WINDOW = 12'h100;
+localparam bit [11:0] REG_FAULT_THRESHOLD = 12'h104;
+
+localparam int MST_RUN = 0;
+localparam int MST_QUIESCE = 1;
+localparam int MST_DRAIN = 2;
+localparam int MST_REGROUP = 3;
+localparam int MST_RESUME = 4;
+
+// Base test with mode state helpers
+class chw_mode_test extends chw_safety_test;
+  int status_states[$];
+  bit polling;
+  bit alert_armed;
+
+  function new(chw_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Wait for one clock edge and let the monitors sample it
+  task tick();
+    @(posedge env.sys.clk);
+    #1;
+  endtask
+
+  // Return STATUS.MODE_STATE
+  task read_mode_state(output int s);
+    bit [31:0] v;
+    env.axil.rd(REG_STATUS, v);
+    s = int'(v[22:20]);
+  endtask
+
+  // Wait until the state machine is in a state; returns 0 on a time-out
+  task wait_state(int s, int limit, output bit ok);
+    int n;
+    n = 0;
+    while (chw_tb_mode_pkg::state != s && n < limit) begin
+      tick();
+      n++;
+    end
+    ok = chw_tb_mode_pkg::state == s;
+  endtask
+
+  // Raise the alert pin so that the monitor sees it in a given cycle
+  task alert_at(longint unsigned at_cycle);
+    while (chw_tb_mon_pkg::cycle + 1 < at_cycle) tick();
+    env.sys.rad_alert <= 1'b1;
+  endtask
+
+  // Raise the alert in a given cycle unless disarmed first
+  task alert_armed_at(longint unsigned at_cycle);
+    alert_armed = 1;
+    while (alert_armed && chw_tb_mon_pkg::cycle + 1 < at_cycle) tick();
+    if (alert_armed) env.sys.rad_alert <= 1'b1;
+    alert_armed = 0;
+  endtask
+
+  // Poll STATUS.MODE_STATE until polling is cleared, keeping every value read
+  task poll_states();
+    int s;
+    int last;
+    last = -1;
+    status_states.delete();
+    while (polling && !env.axil.dead) begin
+      read_mode_state(s);
+      if (s != last) status_states.push_back(s);
+      last = s;
+    end
+  endtask
+
+  // Check that STATUS.MODE_STATE values read in a walk are legal and in order
+  function void check_status_walk(string tag);
+    int order[5] = '{0, 1, 2, 3, 4};
+    int position;
+    bit ok;
+    string seen;
+    position = 0;
+    ok = 1;
+    seen = "";
+    foreach (status_states[i]) begin
+      int s;
+      s = status_states[i];
+      seen = {seen, " ", chw_tb_mode_pkg::state_name(s)};
+      if (s > 4) ok = 0;
+      else if (s == 0) position = 0;
+      else if (s < position) ok = 0;
+      else position = s;
+    end
+    chw_log::note($sformatf("%s: STATUS.MODE_STATE read as%s", tag, seen));
+    chw_log::check(ok, $sformatf("%s: STATUS.MODE_STATE walked out of order:%s", tag, seen));
+  endfunction
+
+  // Check that the state machine went through one full walk per rise
+  function void check_walks(string tag, int rises);
+    string counts;
+    counts = "";
+    for (int s = 0; s < 5; s++)
+    counts = {counts, $sformatf(" %s %0d", chw_tb_mode_pkg::state_name(s),
+                                chw_tb_mode_pkg::entries[s])};
+    chw_log::note($sformatf("%s: state entries%s, flushes %0d", tag, counts,
+                            chw_tb_mode_pkg::flushes));
+    chw_log::check(
+        chw_tb_mode_pkg::transitions[MST_RUN][MST_QUIESCE] == rises &&
+            chw_tb_mode_pkg::transitions[MST_QUIESCE][MST_DRAIN] == rises &&
+            chw_tb_mode_pkg::transitions[MST_DRAIN][MST_REGROUP] == rises &&
+            chw_tb_mode_pkg::transitions[MST_REGROUP][MST_RESUME] == rises &&
+            chw_tb_mode_pkg::transitions[MST_RESUME][MST_RUN] == rises,
+        $sformatf("%s: expected %0d walks RUN, QUIESCE, DRAIN, REGROUP, RESUME, RUN;%s", tag,
+                  rises, counts));
+    chw_log::check(chw_tb_mode_pkg::flushes == rises && (rises == 0 ||
+                   chw_tb_mode_pkg::flush_state == MST_REGROUP), $sformatf(
+                   "%s: %0d flush pulses, the last in state %s, expected %0d in REGROUP", tag,
+                   chw_tb_mode_pkg::flushes, chw_tb_mode_pkg::state_name(
+                   chw_tb_mode_pkg::flush_state), rises));
+  endfunction
+
+  // Check that the state machine rests in RUN, read through STATUS
+  task check_rest(string tag);
+    int s;
+    read_mode_state(s);
+    chw_log::check(s == MST_RUN, $sformatf("%s: STATUS.MODE_STATE reads %0d at rest, expected 0",
+                                           tag, s));
+  endtask
+
+  // Return the mode of the last tile taken
+  function int last_mode();
+    if (chw_tb_mon_pkg::history.size() == 0) return -1;
+    return int'(chw_tb_mon_pkg::history[$].mode);
+  endfunction
+
+  // Return the cycles since the start of the running execution
+  function int since_start();
+    return int'(chw_tb_mon_pkg::cycle - chw_tb_mon_pkg::start_cycle);
+  endfunction
+
+  // Reset the alert state between cases
+  task alert_off();
+    env.sys.rad_alert <= 1'b0;
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    env.axil.wr(REG_MODE_FLOOR, 32'd0);
+    env.cycles(8);
+  endtask
+
+  // A resident layer with 288-cycle tiles
+  function chw_layer_cfg long_layer(int c_out = 48, int fmt = 0);
+    return plain_layer(3, 3, 0, 14, 14, 32, c_out, 0, fmt, 1, 1, 1, 1);
+  endfunction
+endclass
+
+// A full walk for each kind of rise, with STATUS.MODE_STATE read along it
+class test_mode_walk extends chw_mode_test;
+  function new(chw_env env);
+    super.new(env, "mode_walk");
+  endfunction
+
+  task walk(chw_layer_cfg l, int min_mode, int rise, string tag);
+    chw_job j;
+    bit ok;
+    int target;
+    l.min_mode = 2'(min_mode);
+    target = rise == 1 ? 1 : 2;
+    chw_tb_mode_pkg::clear_counts();
+    submit_layer(l, tag, j);
+    wait_first_tile(chw_tb_mon_pkg::executions, ok);
+    env.cycles($urandom_range(tile_time(l), 2 * tile_time(l)));
+    polling = 1;
+    fork
+      poll_states();
+    join_none
+    if (rise == 1) env.axil.wr(REG_MODE_FLOOR, 32'd1);
+    else env.sys.rad_alert <= 1'b1;
+    env.collect(j);
+    polling = 0;
+    env.cycles(20);
+    check_walks(tag, 1);
+    check_status_walk(tag);
+    chw_log::check(status_states.size() > 1, $sformatf(
+                   "%s: STATUS.MODE_STATE never read other than RUN during the walk", tag));
+    chw_log::check(last_mode() == target, $sformatf("%s: last tile in mode %0d, expected %0d",
+                                                    tag, last_mode(), target));
+    check_rest(tag);
+    alert_off();
+    store_and_check(l, tag);
+  endtask
+
+  task run();
+    bit alive;
+    chw_layer_cfg l;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    check_rest("mode_walk after reset");
+    l = long_layer();
+    env.run_layer(l, "mode_walk load");
+    walk(l, 0, 0, "mode_walk PERF to TRIPLE by the alert");
+    walk(l, 1, 0, "mode_walk DUAL to TRIPLE by the alert");
+    walk(l, 0, 1, "mode_walk PERF to DUAL by MODE_FLOOR");
+    l = plain_layer(1, 1, 0, 16, 16, 16, 64, 0, 2);
+    env.run_layer(l, "mode_walk short tiles load");
+    walk(l, 0, 0, "mode_walk short tiles PERF to TRIPLE");
+  endtask
+endclass
+
+// A second rise meeting QUIESCE, DRAIN or REGROUP of the first
+class test_mode_rise_rise extends chw_mode_test;
+  function new(chw_env env);
+    super.new(env, "mode_rise_rise");
+  endfunction
+
+  task run();
+    bit alive;
+    chw_layer_cfg l;
+    int drain_len;
+    int met[5];
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    l = long_layer();
+    env.run_layer(l, "mode_rise_rise load");
+    drain_len = 16;
+
+    // Rise to DUAL with MODE_FLOOR, then to TRIPLE with the alert in a chosen state
+    for (int attempt = 0; attempt < 15 && !env.axil.dead; attempt++) begin
+      chw_job j;
+      bit ok;
+      int target;
+      int seen;
+      string tag;
+      target = MST_QUIESCE + attempt % 3;
+      if (met[target] >= 2) continue;
+      tag = $sformatf("mode_rise_rise %0d aimed at %s", attempt, chw_tb_mode_pkg::state_name(
+                      target));
+      chw_tb_mode_pkg::clear_counts();
+      submit_layer(l, tag, j);
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+      env.cycles($urandom_range(tile_time(l), 2 * tile_time(l)));
+      env.axil.wr(REG_MODE_FLOOR, 32'd1);
+      wait_state(MST_QUIESCE, 4 * tile_time(l), ok);
+      if (target == MST_QUIESCE) alert_at(chw_tb_mon_pkg::cycle + 1);
+      else begin
+        wait_state(MST_DRAIN, 4 * tile_time(l), ok);
+        // The alert needs about four cycles to reach the effective mode
+        if (target == MST_DRAIN) alert_at(chw_tb_mon_pkg::cycle + 1);
+        else alert_at(chw_tb_mon_pkg::cycle + longint'(drain_len) - 4 + (attempt / 3) % 3 - 1);
+      end
+      env.cycles(4);
+      seen = chw_tb_mode_pkg::state;
+      met[seen]++;
+      chw_log::note($sformatf("%s: alert reached the effective mode in %s", tag,
+                              chw_tb_mode_pkg::state_name(seen)));
+      env.collect(j);
+      chw_log::check(last_mode() == 2, $sformatf("%s: last tile in mode %0d, expected TRIPLE",
+                                                 tag, last_mode()));
+      chw_log::check(chw_tb_mode_pkg::errors.size() == 0, $sformatf(
+                     "%s: the state machine monitor found faults", tag));
+      check_rest(tag);
+      alert_off();
+      store_and_check(l, tag);
+      if (target == MST_QUIESCE) drain_len = chw_tb_mode_pkg::last_length[MST_DRAIN];
+    end
+    for (int s = MST_QUIESCE; s <= MST_REGROUP; s++)
+    chw_log::check(met[s] > 0, $sformatf("mode_rise_rise: no second rise met %s",
+                                         chw_tb_mode_pkg::state_name(s)));
+  endtask
+endclass
+
+// A rewind or an escalation from the drain checker meeting the walk of an alert
+class test_mode_replay_regroup extends chw_mode_test;
+  function new(chw_env env);
+    super.new(env, "mode_replay_regroup");
+  endfunction
+
+  // Flip the accumulator of PE (0, 0) halfway through a tile of the running execution
+  task flip_tile(int index, int bit_index, int tt);
+    bit ok;
+    bit valid;
+    while (chw_tb_mon_pkg::pe_firsts <= index) tick();
+    env.cycles(tt / 2);
+    flip(0, 0, chw_tb_pe_pkg::FLIP_ACC, bit_index, valid);
+  endtask
+
+  // Return the index of the next tile at the position of a tile, in a later epoch
+  task next_replay(int earlier, output int index);
+    chw_pkg::tile_tag_t t;
+    t = chw_tb_mon_pkg::history[earlier];
+    index = -1;
+    for (int c = 0; c < 20000 && index < 0; c++) begin
+      for (int i = earlier + 1; i < chw_tb_mon_pkg::history.size(); i++)
+      if (chw_tb_mon_pkg::history[i].epoch != t.epoch &&
+          chw_tb_mon_pkg::history[i].pixel_base == t.pixel_base &&
+          chw_tb_mon_pkg::history[i].band_base == t.band_base) begin
+        index = i;
+        break;
+      end
+      if (index < 0) tick();
+    end
+  endtask
+
+  // Run the layer with one or two flips and the alert a given number of cycles before the
+  // expected recovery event; returns the cycle of the event and the state it met
+  task attempt(chw_layer_cfg l, int flips, int lead, longint unsigned expect_at, string tag,
+               output longint unsigned event_cycle, output int met);
+    chw_job j;
+    bit ok;
+    int prior[5];
+    int later[5];
+    int faults;
+    int fault_modes[$];
+    bit [31:0] fault_tiles[$];
+    int replay;
+    int tt;
+    longint unsigned started;
+    tt = tile_time(l);
+    read_counters(prior);
+    chw_tb_mode_pkg::clear_counts();
+    submit_layer(l, tag, j);
+    wait_first_tile(chw_tb_mon_pkg::executions, ok);
+    started = chw_tb_mon_pkg::start_cycle;
+    if (lead >= 0)
+      fork
+        alert_armed_at(started + expect_at - longint'(lead));
+      join_none
+    flip_tile(1, 12, tt);
+    if (flips == 2) begin
+      next_replay(1, replay);
+      if (replay >= 0 && chw_tb_mon_pkg::history[replay].mode == chw_pkg::MODE_DUAL)
+        flip_tile(replay, 13, tt);
+    end
+    env.collect(j);
+    alert_armed = 0;
+    event_cycle = (flips == 2 ? chw_tb_mode_pkg::escalations : chw_tb_mode_pkg::rewinds) > 0 ?
+        chw_tb_mode_pkg::rewind_cycle - started : 0;
+    met = flips == 2 ? chw_tb_mode_pkg::escalate_state : chw_tb_mode_pkg::rewind_state;
+    read_counters(later);
+    pop_faults(faults, fault_modes, fault_tiles);
+    chw_log::note($sformatf(
+                  "%s: %0d rewinds, %0d escalations, the last met %s, last tile mode %0d", tag,
+                  chw_tb_mode_pkg::rewinds, chw_tb_mode_pkg::escalations,
+                  chw_tb_mode_pkg::state_name(met), last_mode()));
+
+    // Every rewind is a counted replay with a fault record, and a second failure escalates
+    chw_log::check(later[2] - prior[2] == chw_tb_mode_pkg::rewinds && faults ==
+                   chw_tb_mode_pkg::rewinds, $sformatf(
+                   "%s: CNT_REPLAY grew by %0d and %0d fault records for %0d rewinds", tag,
+                   later[2] - prior[2], faults, chw_tb_mode_pkg::rewinds));
+    chw_log::check(later[3] - prior[3] == chw_tb_mode_pkg::escalations, $sformatf(
+                   "%s: CNT_ESCALATE grew by %0d for %0d escalations", tag, later[3] - prior[3],
+                   chw_tb_mode_pkg::escalations));
+    if (flips == 2 && chw_tb_mode_pkg::rewinds == 2)
+      chw_log::check(chw_tb_mode_pkg::escalations == 1, $sformatf(
+                     "%s: the second failure of a DUAL tile raised %0d escalations", tag,
+                     chw_tb_mode_pkg::escalations));
+    chw_log::check(later[4] == prior[4], $sformatf("%s: an uncorrectable tile was counted", tag));
+    if (lead >= 0)
+      chw_log::check(last_mode() == 2, $sformatf("%s: last tile in mode %0d, expected TRIPLE",
+                                                 tag, last_mode()));
+    check_rest(tag);
+    alert_off();
+  endtask
+
+  task run_case(chw_layer_cfg l, int flips, string what);
+    longint unsigned at;
+    longint unsigned seen;
+    int met;
+    int hits[5];
+    int lead;
+    int step;
+
+    // Find the cycle of the recovery event without an alert
+    attempt(l, flips, -1, 0, $sformatf("mode_replay_regroup %s without alert", what), at, met);
+    chw_log::check(at != 0, $sformatf("mode_replay_regroup %s: no recovery event", what));
+    if (at == 0) return;
+
+    // Move the alert earlier until the event has met QUIESCE, DRAIN and REGROUP
+    lead = 2;
+    step = 2;
+    for (int n = 0; n < 40 && !env.axil.dead; n++) begin
+      attempt(l, flips, lead, at, $sformatf("mode_replay_regroup %s lead %0d", what, lead), seen,
+              met);
+      if (met >= 0) hits[met]++;
+      if (hits[MST_QUIESCE] > 0 && hits[MST_DRAIN] > 0 && hits[MST_REGROUP] > 0) break;
+      if (met == MST_QUIESCE || met == MST_RUN && hits[MST_QUIESCE] > 0) step = 1;
+      if (met == MST_RESUME) lead -= 3;
+      lead += step;
+    end
+    for (int s = MST_QUIESCE; s <= MST_REGROUP; s++)
+    chw_log::check(hits[s] > 0, $sformatf("mode_replay_regroup %s: no event met %s", what,
+                                          chw_tb_mode_pkg::state_name(s)));
+    store_and_check(l, $sformatf("mode_replay_regroup %s", what));
+  endtask
+
+  task run();
+    bit alive;
+    chw_layer_cfg l;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    l = plain_layer(3, 3, 0, 12, 12, 32, 32, 0, 2, 1, 1, 1, 1);
+    l.min_mode = 2'd1;
+    env.run_layer(l, "mode_replay_regroup load");
+    run_case(l, 1, "rewind");
+    run_case(l, 2, "escalation");
+  endtask
+endclass
+
+// The layer's last tile issued while the state machine quiesces
+class test_mode_last_tile extends chw_mode_test;
+  function new(chw_env env);
+    super.new(env, "mode_last_tile");
+  endfunction
+
+  task run();
+    bit alive;
+    chw_layer_cfg l;
+    chw_layer_cfg next;
+    int total;
+    int hits;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    l = long_layer();
+    next = plain_layer(3, 3, 0, 10, 10, 16, 24, 0, 0, 1, 1, 1, 1);
+    env.run_layer(next, "mode_last_tile next layer load");
+    env.run_layer(l, "mode_last_tile load");
+    total = tiles_in(l, 0);
+    for (int attempt = 0; attempt < 6 && hits < 2 && !env.axil.dead; attempt++) begin
+      chw_job j;
+      bit ok;
+      string tag;
+      tag = $sformatf("mode_last_tile %0d", attempt);
+      chw_tb_mode_pkg::clear_counts();
+      submit_layer(l, tag, j);
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+
+      // Raise the alert while the last tile waits to be taken
+      while (chw_tb_mon_pkg::history.size() < total - 1) tick();
+      env.cycles(attempt * tile_time(l) / 6);
+      env.sys.rad_alert <= 1'b1;
+      env.collect(j);
+      chw_log::note($sformatf("%s: last tile taken in %s, %0d tiles, last in mode %0d", tag,
+                              chw_tb_mode_pkg::state_name(chw_tb_mode_pkg::take_state),
+                              chw_tb_mon_pkg::history.size(), last_mode()));
+      if (chw_tb_mode_pkg::take_state == MST_QUIESCE) hits++;
+      chw_log::check(chw_tb_mode_pkg::errors.size() == 0, $sformatf(
+                     "%s: the state machine monitor found faults", tag));
+      env.cycles(50);
+      check_rest(tag);
+
+      // The next layer starts in TRIPLE
+      submit_layer(next, $sformatf("%s next layer", tag), j);
+      env.collect(j);
+      chw_log::check(chw_tb_mon_pkg::history.size() > 0 && chw_tb_mon_pkg::history[0].mode ==
+                     chw_pkg::MODE_TRIPLE, $sformatf("%s: the next layer did not start in TRIPLE",
+                                                      tag));
+      alert_off();
+      store_and_check(l, tag);
+      store_and_check(next, $sformatf("%s next layer", tag));
+    end
+    chw_log::check(hits > 0, "mode_last_tile: the last tile was never taken in QUIESCE");
+  endtask
+endclass
+
+// A bus error that aborts the job while the state machine drains
+class test_mode_abort_drain extends chw_mode_test;
+  function new(chw_env env);
+    super.new(env, "mode_abort_drain");
+  endfunction
+
+  task run();
+    bit alive;
+    chw_layer_cfg l;
+    int hits;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    l = long_layer();
+    env.run_layer(l, "mode_abort_drain load");
+    for (int attempt = 0; attempt < 6 && hits < 2 && !env.axil.dead; attempt++) begin
+      chw_job j;
+      chw_xfer_cfg st;
+      chw_err_rule rule;
+      bit ok;
+      bit [31:0] v;
+      string tag;
+      tag = $sformatf("mode_abort_drain %0d", attempt);
+
+      // A store beside the layer whose write response is held back and then fails
+      j = new();
+      j.name = tag;
+      j.add_layer(l, 1);
+      st = add_store_free(j, l);
+      env.place(j);
+      env.predict(j);
+      j.exp_status = ST_BUS_ERROR;
+      j.exp_index = 1;
+      j.addr_from_bus = 1;
+      env.axi.clear_errors();
+      rule = new(1, st.mem_addr & ~40'h1f, st.mem_addr + 40'(st.run_bytes), 2'b10);
+      env.axi.rules.push_back(rule);
+      env.axi.b_valid_pct = 0;
+      chw_tb_mode_pkg::clear_counts();
+      begin
+        bit [1:0] resp;
+        env.push(j, resp);
+        j.pushed = resp == 2'b00;
+      end
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+      env.cycles(tile_time(l) + attempt * 7);
+      env.sys.rad_alert <= 1'b1;
+      wait_state(MST_DRAIN, 4 * tile_time(l), ok);
+      env.cycles(attempt % 3);
+      env.axi.b_valid_pct = 100;
+      env.collect(j);
+      env.axi.clear_errors();
+      env.axi.profile("default");
+      chw_log::note($sformatf("%s: the layer abort met %s", tag, chw_tb_mode_pkg::state_name(
+                              chw_tb_mode_pkg::abort_state)));
+      if (chw_tb_mode_pkg::abort_state == MST_DRAIN) hits++;
+      chw_log::check(chw_tb_mode_pkg::errors.size() == 0, $sformatf(
+                     "%s: the state machine monitor found faults", tag));
+      env.cycles(100);
+      check_rest(tag);
+      env.axil.rd(REG_STATUS, v);
+      chw_log::check(v[6] == 1'b0, $sformatf("%s: STATUS.BUSY still set after the abort", tag));
+      alert_off();
+
+      // The next job runs in PERF
+      env.run_layer(plain_layer(3, 3, 0, 9, 9, 16, 24, 0, 0, 1, 1, 1, 1), $sformatf(
+                    "%s next job", tag));
+      chw_log::check(chw_tb_mon_pkg::history.size() > 0 && chw_tb_mon_pkg::history[0].mode ==
+                     chw_pkg::MODE_PERF, $sformatf("%s: the next job did not run in PERF", tag));
+      env.run_layer(l, $sformatf("%s reload", tag));
+    end
+    chw_log::check(hits > 0, "mode_abort_drain: no abort met DRAIN");
+  endtask
+
+  // Add a store of the layer's output that runs beside the layer
+  function chw_xfer_cfg add_store_free(chw_job j, chw_layer_cfg l);
+    chw_xfer_cfg st;
+    st = env.add_store(j, l);
+    j.descs[$].wait_flag = 0;
+    return st;
+  endfunction
+endclass
+
+// A reset in each state of the walk, then an access in the first cycle after it
+class test_mode_reset extends chw_mode_test;
+  function new(chw_env env);
+    super.new(env, "mode_reset");
+  endfunction
+
+  task run();
+    bit alive;
+    up(alive);
+    if (!alive) return;
+    for (int s = MST_RUN; s <= MST_RESUME && !env.axil.dead; s++) begin
+      chw_layer_cfg l;
+      chw_job j;
+      bit [1:0] resp;
+      bit [31:0] v;
+      bit ok;
+      int seen;
+      string tag;
+      tag = $sformatf("mode_reset in %s", chw_tb_mode_pkg::state_name(s));
+      env.axil.wr(REG_ALERT_MODE, 32'd2);
+      env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+
+      // Load and start a layer, then raise the alert
+      l = long_layer();
+      j = env.layer_job(l, tag);
+      env.place(j);
+      env.predict(j);
+      env.push(j, resp);
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+      env.cycles(tile_time(l) / 2);
+      if (s != MST_RUN) begin
+        env.sys.rad_alert <= 1'b1;
+        wait_state(s, 4 * tile_time(l), ok);
+      end
+      seen = chw_tb_mode_pkg::state;
+      chw_log::check(seen == s, $sformatf("%s: the state machine never reached it", tag));
+
+      // Reset in that state and read in the first cycle after it
+      env.sys.rst_n <= 1'b0;
+      env.sys.rad_alert <= 1'b0;
+      env.cycles($urandom_range(1, 12));
+      env.sys.rst_n <= 1'b1;
+      env.axil.rd(REG_ID, v);
+      chw_log::check(v == ID_VALUE, $sformatf("%s: ID reads 0x%08h in the first cycle after reset",
+                                              tag, v));
+      env.axil.rd(REG_STATUS, v);
+      chw_log::check(v[22:20] == 3'd0 && v[11:8] == 0 && v[15:12] == 0, $sformatf(
+                     "%s: STATUS 0x%08h after reset, expected RUN and empty queues", tag, v));
+      chw_log::check(!env.axi.busy(), $sformatf("%s: memory model busy after reset", tag));
+      env.model.reset_spad();
+      env.spad_unknown.delete();
+      env.forget_job(j);
+      env.irq_enabled = 0;
+      env.wait_init();
+      env.enable();
+
+      // A full job afterwards runs in PERF
+      env.run_layer(plain_layer(3, 3, 1, 9, 9, 16, 24, 0, 0, 1, 1, 1, 1), $sformatf(
+                    "%s, job after reset", tag));
+      chw_log::check(chw_tb_mon_pkg::history.size() > 0 && last_mode() == 0, $sformatf(
+                     "%s: the job after reset did not run in PERF", tag));
+      check_rest(tag);
+    end
+  endtask
+endclass
+
+// An alert in the last drain cycle of a tile in mid-layer
+class test_mode_last_drain extends chw_mode_test;
+  bit running;
+  int ends[$];
+
+  function new(chw_env env);
+    super.new(env, "mode_alert_last_drain");
+  endfunction
+
+  // Collect the cycles, from the start, in which a tile's drain ended
+  task drain_ends();
+    longint unsigned seen;
+    ends.delete();
+    seen = 0;
+    while (running) begin
+      tick();
+      if (chw_tb_mon_pkg::last_drain_cycle + 1 == chw_tb_mon_pkg::cycle &&
+          chw_tb_mon_pkg::last_drain_cycle != seen) begin
+        seen = chw_tb_mon_pkg::last_drain_cycle;
+        ends.push_back(int'(seen - chw_tb_mon_pkg::start_cycle));
+      end
+    end
+  endtask
+
+  task run();
+    bit alive;
+    chw_layer_cfg l;
+    chw_job j;
+    int hits;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    l = long_layer();
+    env.run_layer(l, "mode_alert_last_drain load");
+
+    // Measure the drain ends of a clean run, with no alert
+    running = 1;
+    fork
+      drain_ends();
+    join_none
+    submit_layer(l, "mode_alert_last_drain clean", j);
+    env.collect(j);
+    running = 0;
+    env.cycles(2);
+    chw_log::note($sformatf("mode_alert_last_drain: %0d drain ends in a clean run", ends.size()));
+    chw_log::check(ends.size() >= 4, "mode_alert_last_drain: fewer than four tile drains seen");
+    if (ends.size() < 4) return;
+
+    // Aim the alert at the last drain cycle of the second and the third tile
+    for (int k = 1; k <= 2; k++) begin
+      int aim;
+      aim = ends[k];
+      for (int n = 0; n < 4; n++) begin
+        bit ok;
+        int miss;
+        int latency;
+        string tag;
+        tag = $sformatf("mode_alert_last_drain tile %0d try %0d", k, n);
+        chw_tb_mode_pkg::clear_counts();
+        submit_layer(l, tag, j);
+        wait_first_tile(chw_tb_mon_pkg::executions, ok);
+        alert_at(chw_tb_mon_pkg::start_cycle + longint'(aim));
+        tick();
+        env.collect(j);
+        miss = int'(chw_tb_mon_pkg::alert_rise_cycle - chw_tb_mon_pkg::start_cycle) - ends[k];
+        latency = int'(chw_tb_mon_pkg::first_triple_cycle - chw_tb_mon_pkg::alert_rise_cycle);
+        chw_log::note($sformatf(
+                      "%s: alert %0d cycles after the drain end, first TRIPLE tile %0d cycles later",
+                      tag, miss, latency));
+        chw_log::check(chw_tb_mon_pkg::first_triple_cycle != 0 && latency <= tile_time(l) + 100,
+                       $sformatf("%s: alert to first TRIPLE tile %0d cycles, budget %0d", tag,
+                                 latency, tile_time(l) + 100));
+        check_walks(tag, 1);
+        alert_off();
+        if (miss == 0) begin
+          hits++;
+          env.cov.sample_alert(1);
+          break;
+        end
+        aim -= miss;
+      end
+    end
+    chw_log::check(hits == 2, $sformatf(
+                   "mode_alert_last_drain: the alert met the last drain cycle of %0d of 2 tiles",
+                   hits));
+    store_and_check(l, "mode_alert_last_drain");
+  endtask
+endclass
+
+
+// Flips planted in the feeder's chain and skew registers in REGROUP are flushed
+class test_mode_skew_flush extends chw_mode_test;
+  int feeder[$];
+
+  function new(chw_env env);
+    super.new(env, "mode_skew_flush");
+  endfunction
+
+  // Return whether a path holds a key
+  function bit has(string path, string key);
+    for (int i = 0; i + key.len() <= path.len(); i++)
+    if (path.substr(i, i + key.len() - 1) == key) return 1;
+    return 0;
+  endfunction
+
+  task walk(chw_layer_cfg l, int min_mode, int rise, string tag);
+    chw_job j;
+    bit ok;
+    int prior[5];
+    int later[5];
+    int planted;
+    l.min_mode = 2'(min_mode);
+    read_counters(prior);
+    chw_tb_mode_pkg::clear_counts();
+    submit_layer(l, tag, j);
+    wait_first_tile(chw_tb_mon_pkg::executions, ok);
+    env.cycles($urandom_range(tile_time(l), 2 * tile_time(l)));
+    if (rise == 1) env.axil.wr(REG_MODE_FLOOR, 32'd1);
+    else env.sys.rad_alert <= 1'b1;
+
+    // Flip a data bit of every chain and skew register in the cycle of the flush
+    wait_state(MST_REGROUP, 8 * tile_time(l), ok);
+    chw_log::check(ok, $sformatf("%s: REGROUP never reached", tag));
+    @(negedge env.sys.clk);
+    chw_tb_keep_pkg::flip_index.delete();
+    chw_tb_keep_pkg::flip_bits.delete();
+    foreach (feeder[k]) begin
+      chw_tb_keep_pkg::flip_index.push_back(feeder[k]);
+      chw_tb_keep_pkg::flip_bits.push_back($urandom_range(0, 7));
+    end
+    planted = chw_tb_keep_pkg::flips_done;
+    ->chw_tb_keep_pkg::kick;
+    #1;
+    planted = chw_tb_keep_pkg::flips_done - planted;
+    chw_tb_keep_pkg::flip_index.delete();
+
+    // Every register is clear in RESUME
+    @(negedge env.sys.clk);
+    chw_tb_keep_pkg::nonzero.delete();
+    ->chw_tb_keep_pkg::sample;
+    #1;
+    begin
+      int left;
+      left = 0;
+      foreach (feeder[k]) if (chw_tb_keep_pkg::nonzero.exists(feeder[k])) left++;
+      chw_log::note($sformatf("%s: %0d flips planted in REGROUP, %0d registers not clear in %s",
+                              tag, planted, left, chw_tb_mode_pkg::state_name(
+                              chw_tb_mode_pkg::state)));
+      chw_log::check(planted == feeder.size() && left == 0 && chw_tb_mode_pkg::state ==
+                     MST_RESUME, $sformatf(
+                     "%s: %0d of %0d flips planted, %0d registers not clear in %s", tag, planted,
+                     feeder.size(), left, chw_tb_mode_pkg::state_name(chw_tb_mode_pkg::state)));
+    end
+    env.collect(j);
+    read_counters(later);
+    chw_log::check(later == prior, $sformatf("%s: counters moved from %p to %p", tag, prior, later
+                   ));
+    check_walks(tag, 1);
+    alert_off();
+    store_and_check(l, tag);
+  endtask
+
+  task run();
+    bit alive;
+    chw_layer_cfg l;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+
+    // Find the feeder's keep registers
+    foreach (chw_tb_keep_pkg::paths[i])
+    if (has(chw_tb_keep_pkg::paths[i], "feed") && !has(chw_tb_keep_pkg::paths[i], "u_pe"))
+      feeder.push_back(i);
+    chw_log::note($sformatf("mode_skew_flush: %0d keep registers, %0d in the feeder",
+                            chw_tb_keep_pkg::paths.size(), feeder.size()));
+    for (int k = 0; k < 3 && k < feeder.size(); k++)
+    chw_log::note($sformatf("  for example %s", chw_tb_keep_pkg::paths[feeder[k*feeder.size()/3]]));
+    chw_log::check(feeder.size() >= 256, $sformatf(
+                   "mode_skew_flush: %0d feeder keep registers found, expected at least 256",
+                   feeder.size()));
+    if (feeder.size() == 0) return;
+    l = long_layer(48, 2);
+    env.run_layer(l, "mode_skew_flush load");
+    walk(l, 0, 0, "mode_skew_flush PERF to TRIPLE");
+    walk(l, 1, 0, "mode_skew_flush DUAL to TRIPLE");
+    walk(l, 0, 1, "mode_skew_flush PERF to DUAL");
+  endtask
+endclass
+
+// Return the mode state machine test of a name
+function automatic chw_test create_mode(string name, chw_env env);
+  test_mode_walk t_walk;
+  test_mode_rise_rise t_rise_rise;
+  test_mode_replay_regroup t_replay_regroup;
+  test_mode_last_tile t_last_tile;
+  test_mode_abort_drain t_abort_drain;
+  test_mode_reset t_reset;
+  test_mode_last_drain t_last_drain;
+  test_mode_skew_flush t_skew_flush;
+  case (name)
+    "mode_walk": begin
+      t_walk = new(env);
+      return t_walk;
+    end
+    "mode_rise_rise": begin
+      t_rise_rise = new(env);
+      return t_rise_rise;
+    end
+    "mode_replay_regroup": begin
+      t_replay_regroup = new(env);
+      return t_replay_regroup;
+    end
+    "mode_last_tile": begin
+      t_last_tile = new(env);
+      return t_last_tile;
+    end
+    "mode_abort_drain": begin
+      t_abort_drain = new(env);
+      return t_abort_drain;
+    end
+    "mode_reset": begin
+      t_reset = new(env);
+      return t_reset;
+    end
+    "mode_alert_last_drain": begin
+      t_last_drain = new(env);
+      return t_last_drain;
+    end
+    "mode_skew_flush": begin
+      t_skew_flush = new(env);
+      return t_skew_flush;
+    end
+    default: return null;
+  endcase
+endfunction

@@ -1,0 +1,943 @@
+// Self-test, fault-rate and scrub tests
+
+// Base test with self-test and scrub helpers
+class chw_guard_test extends chw_mode_test;
+  int correctable_pulses;
+  int uncorrectable_pulses;
+  bit counting;
+
+  function new(chw_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Count the error output pulses until counting is cleared
+  task count_pulses();
+    correctable_pulses = 0;
+    uncorrectable_pulses = 0;
+    counting = 1;
+    fork
+      while (counting) begin
+        @(posedge env.sys.clk);
+        if (env.sys.err_correctable === 1'b1) correctable_pulses++;
+        if (env.sys.err_uncorrectable === 1'b1) uncorrectable_pulses++;
+      end
+    join_none
+  endtask
+
+  // Return the XOR of the expected signatures of the sub-passes that run
+  function bit [31:0] expected_sig();
+    bit [31:0] v;
+    v = 0;
+    for (int s = 0; s < 6; s++) v ^= chw_selftest_sig_pkg::SELFTEST_SIGNATURE[s];
+    return v;
+  endfunction
+
+  // Start one pass and wait for it to end; returns SELFTEST_STATUS
+  task pass(string tag, output bit [31:0] st);
+    int passes;
+    int n;
+    passes = chw_tb_mode_pkg::st_passes;
+    env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+    wait_pass(passes, tag, st);
+  endtask
+
+  // Wait until the probe has seen a pass end after a count; returns SELFTEST_STATUS
+  task wait_pass(int passes, string tag, output bit [31:0] st);
+    int n;
+    n = 0;
+    while (chw_tb_mode_pkg::st_passes == passes && n < 400000) begin
+      env.cycles(16);
+      n += 16;
+    end
+    chw_log::check(chw_tb_mode_pkg::st_passes > passes, $sformatf(
+                   "%s: no self-test pass ended within %0d cycles", tag, n));
+    env.cycles(4);
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+  endtask
+
+  // Check a clean pass: status, signature, length and no side effects at the ports
+  task check_clean(string tag, bit [31:0] st, int passes_before);
+    bit [31:0] sig;
+    env.axil.rd(REG_SELFTEST_SIG, sig);
+    chw_log::note($sformatf("%s: pass of %0d cycles, SELFTEST_STATUS 0x%08h, SELFTEST_SIG 0x%08h",
+                            tag, chw_tb_mode_pkg::st_last_cycles, st, sig));
+    chw_log::check(st[0] == 1'b1 && st[1] == 1'b0 && st[2] == 1'b0, $sformatf(
+                   "%s: SELFTEST_STATUS 0x%08h, expected DONE without FAIL or RUNNING", tag, st));
+    chw_log::check(int'(st[15:8]) == passes_before + 1, $sformatf(
+                   "%s: SELFTEST_STATUS counts %0d passes, expected %0d", tag, st[15:8],
+                   passes_before + 1));
+    chw_log::check(sig == expected_sig(), $sformatf(
+                   "%s: SELFTEST_SIG 0x%08h, the model's signatures give 0x%08h", tag, sig,
+                   expected_sig()));
+    chw_log::check(chw_tb_mode_pkg::st_last_cycles <= 4096, $sformatf(
+                   "%s: the pass took %0d cycles, limit 4,096", tag,
+                   chw_tb_mode_pkg::st_last_cycles));
+  endtask
+
+  // Return the value of a counter register
+  task counter(bit [11:0] addr, output int value);
+    bit [31:0] v;
+    env.axil.rd(addr, v);
+    value = int'(v);
+  endtask
+endclass
+
+// One clean pass, checked against the model's signatures
+class test_selftest_clean extends chw_guard_test;
+  function new(chw_env env);
+    super.new(env, "selftest_clean");
+  endfunction
+
+  task run();
+    bit alive;
+    bit [31:0] st;
+    bit [31:0] v;
+    int prior[5];
+    int later[5];
+    int faults;
+    int fault_modes[$];
+    bit [31:0] fault_tiles[$];
+    int busy_seen;
+    up(alive);
+    if (!alive) return;
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+    chw_log::check(st == 0, $sformatf("SELFTEST_STATUS 0x%08h after reset, expected 0", st));
+    read_counters(prior);
+    count_pulses();
+
+    // Watch STATUS.SELFTEST_BUSY while the pass runs
+    env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+    for (int n = 0; n < 8; n++) begin
+      env.axil.rd(REG_STATUS, v);
+      busy_seen += v[23];
+    end
+    wait_pass(0, "selftest_clean", st);
+    counting = 0;
+    check_clean("selftest_clean", st, 0);
+    chw_log::check(busy_seen > 0, "selftest_clean: STATUS.SELFTEST_BUSY never read as 1");
+    env.axil.rd(REG_STATUS, v);
+    chw_log::check(v[23] == 1'b0, "selftest_clean: STATUS.SELFTEST_BUSY still set after the pass");
+
+    // Nothing of the pass reaches the counters, fault records or error outputs
+    read_counters(later);
+    pop_faults(faults, fault_modes, fault_tiles);
+    chw_log::check(later == prior, $sformatf(
+                   "selftest_clean: counters moved from %p to %p during a pass", prior, later));
+    chw_log::check(faults == 0, $sformatf("selftest_clean: %0d fault records after a pass",
+                                          faults));
+    chw_log::check(correctable_pulses == 0 && uncorrectable_pulses == 0, $sformatf(
+                   "selftest_clean: %0d correctable and %0d uncorrectable pulses during a pass",
+                   correctable_pulses, uncorrectable_pulses));
+    env.axil.rd(REG_MODE_FLOOR, v);
+    chw_log::check(v == 0, $sformatf("selftest_clean: MODE_FLOOR reads %0d after a clean pass", v
+                   ));
+
+    // A job afterwards runs in PERF
+    env.run_layer(plain_layer(3, 3, 0, 10, 10, 16, 40, 0, 0, 1, 1, 1, 1),
+                  "selftest_clean job after the pass");
+    chw_log::check(last_mode() == 0, "selftest_clean: the job after the pass left PERF");
+  endtask
+endclass
+
+// Passes between jobs, a job pushed during a pass and a start during a job
+class test_selftest_jobs extends chw_guard_test;
+  function new(chw_env env);
+    super.new(env, "selftest_jobs");
+  endfunction
+
+  task run();
+    bit alive;
+    bit [31:0] st;
+    chw_layer_cfg l;
+    int passes;
+    up(alive);
+    if (!alive) return;
+    l = plain_layer(3, 3, 0, 12, 12, 24, 40, 0, 0, 1, 1, 1, 1);
+    env.run_layer(l, "selftest_jobs load");
+    passes = 0;
+
+    // Back to back with jobs
+    for (int i = 0; i < 3; i++) begin
+      chw_job j;
+      pass($sformatf("selftest_jobs pass %0d", i), st);
+      check_clean($sformatf("selftest_jobs pass %0d", i), st, passes);
+      passes++;
+      submit_layer(l, $sformatf("selftest_jobs job %0d", i), j);
+      env.collect(j);
+    end
+
+    // A job pushed during a pass waits for the pass
+    for (int i = 0; i < 2; i++) begin
+      chw_job j;
+      int executions;
+      int earlier;
+      earlier = chw_tb_mode_pkg::st_passes;
+      executions = chw_tb_mon_pkg::executions;
+      env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+      env.cycles(i == 0 ? 10 : 1500);
+      submit_layer(l, $sformatf("selftest_jobs job during pass %0d", i), j);
+      env.collect(j);
+      wait_pass(earlier, "selftest_jobs pass with a job pushed", st);
+      check_clean($sformatf("selftest_jobs pass with a job pushed %0d", i), st, passes);
+      passes++;
+      chw_log::check(chw_tb_mon_pkg::executions > executions &&
+                     chw_tb_mon_pkg::start_cycle > chw_tb_mode_pkg::st_fall_cycle, $sformatf(
+                     "selftest_jobs: a job pushed during pass %0d started at cycle %0d, before the pass ended at %0d",
+                     i, chw_tb_mon_pkg::start_cycle, chw_tb_mode_pkg::st_fall_cycle));
+    end
+
+    // A start during a job waits for the job
+    begin
+      chw_job j;
+      int earlier;
+      earlier = chw_tb_mode_pkg::st_passes;
+      submit_layer(l, "selftest_jobs start during a job", j);
+      wait_first_tile(chw_tb_mon_pkg::executions, alive);
+      env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+      env.collect(j);
+      wait_pass(earlier, "selftest_jobs start during a job", st);
+      check_clean("selftest_jobs start during a job", st, passes);
+      passes++;
+    end
+    chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
+                   "selftest_jobs: a pass and a job were active together for %0d cycles",
+                   chw_tb_mode_pkg::st_job_overlap));
+    store_and_check(l, "selftest_jobs");
+  endtask
+endclass
+
+// Reset in mid-pass, an access in the first cycle after it, then a clean pass
+class test_selftest_reset extends chw_guard_test;
+  function new(chw_env env);
+    super.new(env, "selftest_reset");
+  endfunction
+
+  task run();
+    bit alive;
+    bit [31:0] st;
+    bit [31:0] v;
+    up(alive);
+    if (!alive) return;
+    for (int i = 0; i < 3; i++) begin
+      int delay;
+      int n;
+      delay = i == 0 ? 5 : $urandom_range(100, 3500);
+      env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+      n = 0;
+      while (!chw_tb_mode_pkg::st_active && n < 1000) begin
+        tick();
+        n++;
+      end
+      chw_log::check(chw_tb_mode_pkg::st_active, "selftest_reset: the pass did not start");
+      env.cycles(delay);
+      chw_log::note($sformatf("selftest_reset: reset %0d cycles into the pass", delay));
+
+      // Reset and read in the first cycle after it
+      env.sys.rst_n <= 1'b0;
+      env.cycles($urandom_range(1, 12));
+      env.sys.rst_n <= 1'b1;
+      env.axil.rd(REG_ID, v);
+      chw_log::check(v == ID_VALUE, $sformatf("selftest_reset: ID reads 0x%08h after reset", v));
+      env.axil.rd(REG_SELFTEST_STATUS, st);
+      chw_log::check(st == 0, $sformatf("selftest_reset: SELFTEST_STATUS 0x%08h after reset", st)
+                     );
+      env.axil.rd(REG_STATUS, v);
+      chw_log::check(v[23] == 1'b0, "selftest_reset: STATUS.SELFTEST_BUSY set after reset");
+      env.axil.rd(REG_MODE_FLOOR, v);
+      chw_log::check(v == 0, $sformatf("selftest_reset: MODE_FLOOR reads %0d after reset", v));
+      env.model.reset_spad();
+      env.spad_unknown.delete();
+      env.irq_enabled = 0;
+      env.wait_init();
+      env.enable();
+
+      // A clean pass and a job afterwards
+      pass("selftest_reset pass after reset", st);
+      check_clean("selftest_reset pass after reset", st, 0);
+      env.run_layer(plain_layer(3, 3, 0, 9, 9, 16, 24, 0, 0, 1, 1, 1, 1), $sformatf(
+                    "selftest_reset job %0d", i));
+    end
+  endtask
+endclass
+
+// A stuck-at fault in a PE or in the voter's input fails the pass and raises the floor
+class test_selftest_stuck extends chw_guard_test;
+  function new(chw_env env);
+    super.new(env, "selftest_stuck");
+  endfunction
+
+  task stuck_case(int kind, string tag, chw_layer_cfg l);
+    bit [31:0] st;
+    bit [31:0] v;
+    int fails_before;
+    int fails_after;
+    int faults;
+    int fault_modes[$];
+    bit [31:0] fault_tiles[$];
+    int passes;
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+    passes = int'(st[15:8]);
+    counter(REG_CNT_SELFTEST_FAIL, fails_before);
+    pop_faults(faults, fault_modes, fault_tiles);
+    fault_tiles.delete();
+    fault_modes.delete();
+    env.axil.wr(REG_IRQ_STATUS, 32'h4);
+
+    // Hold the fault through the pass and the next job
+    if (kind == 0) begin
+      chw_tb_stuck_pkg::pe_row = 2;
+      chw_tb_stuck_pkg::pe_col = 3;
+      chw_tb_stuck_pkg::pe_bit = 9;
+      chw_tb_stuck_pkg::pe_value = 1;
+    end else begin
+      chw_tb_stuck_pkg::lane_col = 5;
+      chw_tb_stuck_pkg::lane_parity = 0;
+      chw_tb_stuck_pkg::lane_bit = 4;
+      chw_tb_stuck_pkg::lane_value = 0;
+    end
+    count_pulses();
+    pass(tag, st);
+    counting = 0;
+    env.axil.rd(REG_SELFTEST_SIG, v);
+    chw_log::note($sformatf("%s: SELFTEST_STATUS 0x%08h, SELFTEST_SIG 0x%08h", tag, st, v));
+    chw_log::check(st[0] == 1'b1 && st[1] == 1'b1 && int'(st[15:8]) == passes + 1, $sformatf(
+                   "%s: SELFTEST_STATUS 0x%08h, expected DONE and FAIL", tag, st));
+    chw_log::check(uncorrectable_pulses >= 1, $sformatf(
+                   "%s: o_err_uncorrectable did not pulse for the failed pass", tag));
+    counter(REG_CNT_SELFTEST_FAIL, fails_after);
+    chw_log::check(fails_after == fails_before + 1, $sformatf(
+                   "%s: CNT_SELFTEST_FAIL went from %0d to %0d", tag, fails_before, fails_after));
+    env.axil.rd(REG_IRQ_STATUS, v);
+    chw_log::check(v[2] == 1'b1, $sformatf("%s: IRQ_STATUS.FAULT not set", tag));
+    pop_faults(faults, fault_modes, fault_tiles);
+    chw_log::check(faults == 1 && fault_tiles[0][31:16] == 16'hFFFF, $sformatf(
+                   "%s: %0d fault records, the first naming layer 0x%04h, expected one of 0xFFFF",
+                   tag, faults, faults > 0 ? fault_tiles[0][31:16] : 0));
+    env.axil.rd(REG_MODE_FLOOR, v);
+    chw_log::check(v == 2, $sformatf("%s: MODE_FLOOR reads %0d after a failed pass, expected 2",
+                                     tag, v));
+
+    // The next job runs voted and still matches the model
+    env.run_layer(l, $sformatf("%s job", tag));
+    chw_log::check(chw_tb_mon_pkg::history.size() > 0 && chw_tb_mon_pkg::tiles_by_mode[2] > 0 &&
+                   chw_tb_mon_pkg::history[0].mode == chw_pkg::MODE_TRIPLE && last_mode() == 2,
+                   $sformatf("%s: the job after the failed pass did not run in TRIPLE", tag));
+
+    // Remove the fault, clear the floor and pass again
+    chw_tb_stuck_pkg::pe_row = -1;
+    chw_tb_stuck_pkg::lane_col = -1;
+    env.cycles(2);
+    env.axil.wr(REG_MODE_FLOOR, 32'd0);
+    pass($sformatf("%s after repair", tag), st);
+    check_clean($sformatf("%s after repair", tag), st, passes + 1);
+  endtask
+
+  task run();
+    bit alive;
+    chw_layer_cfg l;
+    up(alive);
+    if (!alive) return;
+    l = plain_layer(3, 3, 0, 12, 12, 16, 32, 0, 2, 1, 1, 1, 1);
+    stuck_case(0, "selftest_stuck PE (2, 3) accumulator bit 9 at 1", l);
+    stuck_case(1, "selftest_stuck drain lane (5, 0) bit 4 at 0", l);
+  endtask
+endclass
+
+// Periodic passes between jobs
+class test_selftest_periodic extends chw_guard_test;
+  function new(chw_env env);
+    super.new(env, "selftest_periodic");
+  endfunction
+
+  task run();
+    bit alive;
+    bit [31:0] st;
+    chw_layer_cfg l;
+    int interval;
+    int passes;
+    up(alive);
+    if (!alive) return;
+    l = plain_layer(3, 3, 0, 12, 12, 24, 40, 0, 0, 1, 1, 1, 1);
+    env.run_layer(l, "selftest_periodic load");
+    interval = 3000;
+    env.axil.wr(REG_SELFTEST_INTERVAL, 32'(interval));
+    env.axil.wr(REG_SELFTEST_CTRL, 32'h2);
+
+    // Idle: passes follow each other at the interval
+    for (int i = 0; i < 3; i++) begin
+      int earlier;
+      longint unsigned fell;
+      earlier = chw_tb_mode_pkg::st_passes;
+      fell = chw_tb_mode_pkg::st_fall_cycle;
+      wait_pass(earlier, "selftest_periodic idle", st);
+      if (i > 0) begin
+        int gap;
+        gap = int'(chw_tb_mode_pkg::st_rise_cycle - fell);
+        chw_log::note($sformatf("selftest_periodic: %0d cycles from a pass end to the next start",
+                                gap));
+        chw_log::check(gap >= interval && gap <= interval + 16, $sformatf(
+                       "selftest_periodic: a pass started %0d cycles after the last, interval %0d",
+                       gap, interval));
+      end
+      chw_log::check(st[1] == 1'b0, "selftest_periodic: a periodic pass failed");
+    end
+
+    // Jobs in between: no pass meets a job
+    passes = chw_tb_mode_pkg::st_passes;
+    for (int i = 0; i < 4; i++) begin
+      chw_job j;
+      submit_layer(l, $sformatf("selftest_periodic job %0d", i), j);
+      env.collect(j);
+      env.cycles($urandom_range(500, 2500));
+    end
+    chw_log::check(chw_tb_mode_pkg::st_passes > passes,
+                   "selftest_periodic: no pass ran between the jobs");
+    chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
+                   "selftest_periodic: a pass and a job were active together for %0d cycles",
+                   chw_tb_mode_pkg::st_job_overlap));
+
+    // Clearing PERIODIC stops the passes
+    env.axil.wr(REG_SELFTEST_CTRL, 32'h0);
+    env.cycles(4200);
+    passes = chw_tb_mode_pkg::st_passes;
+    env.cycles(2 * interval + 4200);
+    chw_log::check(chw_tb_mode_pkg::st_passes == passes,
+                   "selftest_periodic: a pass ran after PERIODIC was cleared");
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+    chw_log::check(st[1] == 1'b0 && int'(st[15:8]) == (chw_tb_mode_pkg::st_passes > 255 ? 255 :
+                   chw_tb_mode_pkg::st_passes), $sformatf(
+                   "selftest_periodic: SELFTEST_STATUS 0x%08h after %0d passes", st,
+                   chw_tb_mode_pkg::st_passes));
+    store_and_check(l, "selftest_periodic");
+  endtask
+endclass
+
+// The fault level from the mismatch rate raises the mode in mid-layer
+class test_fault_rate extends chw_guard_test;
+  function new(chw_env env);
+    super.new(env, "fault_rate");
+  endfunction
+
+  // Return the index of the first tile taken at the position of a tile, in a later epoch
+  task replay_of(int earlier, output int index);
+    chw_pkg::tile_tag_t t;
+    t = chw_tb_mon_pkg::history[earlier];
+    index = -1;
+    for (int c = 0; c < 50000 && index < 0; c++) begin
+      for (int i = earlier + 1; i < chw_tb_mon_pkg::history.size(); i++)
+      if (chw_tb_mon_pkg::history[i].epoch != t.epoch &&
+          chw_tb_mon_pkg::history[i].pixel_base == t.pixel_base &&
+          chw_tb_mon_pkg::history[i].band_base == t.band_base) begin
+        index = i;
+        break;
+      end
+      if (index < 0) tick();
+    end
+  endtask
+
+  // Run the layer with an accumulator flip in each of several tiles at new positions
+  task flipped_run(chw_layer_cfg l, int flips, string tag, output int triple_from);
+    chw_job j;
+    bit ok;
+    bit valid;
+    int target;
+    submit_layer(l, tag, j);
+    wait_first_tile(chw_tb_mon_pkg::executions, ok);
+    target = 1;
+    for (int k = 0; k < flips && target >= 0; k++) begin
+      while (chw_tb_mon_pkg::pe_firsts <= target) tick();
+      env.cycles(tile_time(l) / 2);
+      flip(0, 0, chw_tb_pe_pkg::FLIP_ACC, 10 + k, valid);
+
+      // Flip next a tile two places after the replay, so that each failure is a first one
+      if (k + 1 < flips) begin
+        replay_of(target, target);
+        if (target >= 0) target += 2;
+      end
+    end
+    env.collect(j);
+    triple_from = -1;
+    foreach (chw_tb_mon_pkg::history[i])
+    if (chw_tb_mon_pkg::history[i].mode == chw_pkg::MODE_TRIPLE && triple_from < 0)
+      triple_from = i;
+  endtask
+
+  task run();
+    bit alive;
+    chw_layer_cfg l;
+    int prior[5];
+    int later[5];
+    int triple_from;
+    int faults;
+    int fault_modes[$];
+    bit [31:0] fault_tiles[$];
+    int tiles;
+    up(alive);
+    if (!alive) return;
+    l = plain_layer(3, 3, 0, 16, 16, 32, 32, 0, 2, 1, 1, 1, 1);
+    l.min_mode = 2'd1;
+    tiles = tiles_in(l, 1);
+    env.run_layer(l, "fault_rate load");
+
+    // Two mismatched tiles in one window raise the level to TRIPLE
+    env.axil.wr(REG_FAULT_WINDOW, 32'd100000);
+    env.axil.wr(REG_FAULT_THRESHOLD, 32'h0000_0200);
+    read_counters(prior);
+    flipped_run(l, 2, "fault_rate threshold 2", triple_from);
+    read_counters(later);
+    pop_faults(faults, fault_modes, fault_tiles);
+    chw_log::note($sformatf("fault_rate threshold 2: %0d tiles, TRIPLE from tile %0d, %0d faults",
+                            chw_tb_mon_pkg::history.size(), triple_from, faults));
+    chw_log::check(later[2] - prior[2] == 2 && later[3] == prior[3], $sformatf(
+                   "fault_rate: CNT_REPLAY grew by %0d and CNT_ESCALATE by %0d, expected 2 and 0",
+                   later[2] - prior[2], later[3] - prior[3]));
+    chw_log::check(triple_from > 0 && last_mode() == 2, $sformatf(
+                   "fault_rate: the layer did not rise to TRIPLE after two mismatches (first TRIPLE tile %0d)",
+                   triple_from));
+    check_rest("fault_rate threshold 2");
+    store_and_check(l, "fault_rate threshold 2");
+
+    // The level falls at the end of a quiet window and applies at the next layer start
+    begin
+      bit [31:0] v;
+      int n;
+      n = 0;
+      do begin
+        env.cycles(2000);
+        n += 2000;
+        env.axil.rd(REG_STATUS, v);
+      end while (v[5:4] == 2'd2 && n < 250000);
+      chw_log::note($sformatf("fault_rate: STATUS.EFF_MODE fell to %0d after %0d quiet cycles",
+                              v[5:4], n));
+    end
+    begin
+      chw_job j;
+      submit_layer(l, "fault_rate after quiet windows", j);
+      env.collect(j);
+      chw_log::check(chw_tb_mon_pkg::history.size() > 0 && chw_tb_mon_pkg::history[0].mode ==
+                     chw_pkg::MODE_DUAL, $sformatf(
+                     "fault_rate: the layer after quiet windows started in mode %0d, expected DUAL",
+                     chw_tb_mon_pkg::history.size() > 0 ? chw_tb_mon_pkg::history[0].mode : 0));
+    end
+
+    // Thresholds of zero leave the level off
+    env.axil.wr(REG_FAULT_THRESHOLD, 32'h0);
+    flipped_run(l, 3, "fault_rate thresholds off", triple_from);
+    chw_log::check(triple_from < 0, $sformatf(
+                   "fault_rate: the mode rose with both thresholds at zero (TRIPLE from tile %0d)",
+                   triple_from));
+    pop_faults(faults, fault_modes, fault_tiles);
+    store_and_check(l, "fault_rate thresholds off");
+  endtask
+endclass
+
+// Scrub: plant flips through the RAM probe and watch the scrub find them
+class chw_scrub_test extends chw_guard_test;
+  chw_ram_probe banks[$];
+
+  function new(chw_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Find the scratchpad banks; returns 0 when they are not there
+  function bit find_banks();
+    find(72, 6144, banks);
+    chw_log::check(banks.size() == 16, $sformatf(
+                   "%s: found %0d scratchpad RAM wrappers of 72 x 6144 bits, expected 16", name,
+                   banks.size()));
+    return banks.size() == 16;
+  endfunction
+
+  // Load random bytes into a scratchpad range, planting a flip in chosen rows
+  task load_planted(bit [19:0] spad, int bytes, int rows[$], int bits_per_word, string tag);
+    chw_job j;
+    byte unsigned b[];
+    bit [39:0] m;
+    foreach (rows[i]) begin
+      bit [127:0] mask;
+      int first;
+      first = $urandom_range(0, 71 - bits_per_word);
+      mask = 0;
+      for (int k = 0; k < bits_per_word; k++) mask[first+k*($urandom_range(1, 2))] = 1'b1;
+      banks[i%16].arm(rows[i], mask);
+    end
+    env.random_bytes(b, bytes);
+    m = env.alloc_mem(bytes);
+    env.mem_write(m, b);
+    j = new();
+    j.name = tag;
+    j.add_xfer(env.xfer(0, m, spad, bytes, 1, 1, 0, 0, 0, 0), 0);
+    env.run_job(j);
+    foreach (rows[i]) begin
+      chw_log::check(banks[i%16].flips > 0, $sformatf("%s: no flip planted in row %0d", tag,
+                                                       rows[i]));
+      banks[i%16].flips = 0;
+      banks[i%16].disarm();
+    end
+  endtask
+
+  // Wait until the scrub has finished a given number of further sweeps
+  task wait_sweeps(int count, int limit, string tag, output bit ok);
+    int target;
+    int n;
+    target = chw_tb_scrub_pkg::sweeps + count;
+    n = 0;
+    while (chw_tb_scrub_pkg::sweeps < target && n < limit) begin
+      env.cycles(64);
+      n += 64;
+    end
+    ok = chw_tb_scrub_pkg::sweeps >= target;
+    chw_log::check(ok, $sformatf("%s: %0d of %0d sweeps in %0d cycles", tag,
+                                 chw_tb_scrub_pkg::sweeps - target + count, count, n));
+  endtask
+
+  // Store a scratchpad range and compare it with the model
+  task store_range(bit [19:0] spad, int bytes, string tag);
+    chw_job j;
+    bit [39:0] m;
+    m = env.alloc_mem(bytes);
+    j = new();
+    j.name = tag;
+    j.add_xfer(env.xfer(1, m, spad, bytes, 1, 1, 0, 0, 0, 0), 0);
+    env.run_job(j);
+    env.check_memory(tag);
+  endtask
+endclass
+
+// Single-bit flips are corrected and counted by the scrub alone
+class test_scrub_correct extends chw_scrub_test;
+  function new(chw_env env);
+    super.new(env, "scrub_correct");
+  endfunction
+
+  task run();
+    bit alive;
+    bit ok;
+    bit [31:0] v;
+    int rows[$];
+    int count;
+    bit [19:0] base;
+    up(alive);
+    if (!alive || !find_banks()) return;
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'd0);
+    base = 20'h40000;
+    for (int i = 0; i < 6; i++) rows.push_back(int'(base / 128) + 3 + 5 * i);
+    load_planted(base, 4096, rows, 1, "scrub_correct load");
+    env.axil.wr(REG_CNT_ECC_CORR, 32'd0);
+    env.axil.wr(REG_IRQ_STATUS, 32'h18);
+    count_pulses();
+
+    // One sweep at the shortest interval finds every flip
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'd1);
+    wait_sweeps(2, 600000, "scrub_correct", ok);
+    counting = 0;
+    counter(REG_CNT_ECC_CORR, count);
+    chw_log::note($sformatf("scrub_correct: %0d corrected words, %0d pulses", count,
+                            correctable_pulses));
+    chw_log::check(count == rows.size(), $sformatf(
+                   "scrub_correct: CNT_ECC_CORR reads %0d after two sweeps, %0d flips planted",
+                   count, rows.size()));
+    chw_log::check(correctable_pulses == rows.size() && uncorrectable_pulses == 0, $sformatf(
+                   "scrub_correct: %0d correctable and %0d uncorrectable pulses, expected %0d and 0",
+                   correctable_pulses, uncorrectable_pulses, rows.size()));
+    env.axil.rd(REG_ECC_ADDR, v);
+    chw_log::check(v[31] == 1'b0 && int'(v[16:4]) inside {rows}, $sformatf(
+                   "scrub_correct: ECC_ADDR 0x%08h names no planted row", v));
+    env.axil.rd(REG_IRQ_STATUS, v);
+    chw_log::check(v[3] == 1'b1 && v[4] == 1'b0, $sformatf(
+                   "scrub_correct: IRQ_STATUS 0x%08h, expected ECC_CORR alone", v));
+    env.axil.rd(REG_SCRUB_SWEEPS, v);
+    chw_log::check(int'(v) == chw_tb_scrub_pkg::sweeps, $sformatf(
+                   "scrub_correct: SCRUB_SWEEPS reads %0d, %0d sweep pulses seen", v,
+                   chw_tb_scrub_pkg::sweeps));
+
+    // The words were written back, so a further sweep finds nothing
+    env.axil.wr(REG_CNT_ECC_CORR, 32'd0);
+    wait_sweeps(1, 300000, "scrub_correct second", ok);
+    counter(REG_CNT_ECC_CORR, count);
+    chw_log::check(count == 0, $sformatf(
+                   "scrub_correct: %0d corrections in a sweep after the write-back", count));
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'h400);
+    store_range(base, 4096, "scrub_correct data");
+    counter(REG_CNT_ECC_CORR, count);
+    chw_log::check(count == 0, $sformatf("scrub_correct: the store corrected %0d words", count));
+  endtask
+endclass
+
+// Double-bit flips are poisoned by the scrub and abort a later compute read
+class test_scrub_double extends chw_scrub_test;
+  function new(chw_env env);
+    super.new(env, "scrub_double");
+  endfunction
+
+  task run();
+    bit alive;
+    bit ok;
+    bit [31:0] v;
+    int rows[$];
+    int count;
+    chw_layer_cfg l;
+    chw_layer_cfg other;
+    chw_job j;
+    up(alive);
+    if (!alive || !find_banks()) return;
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'd0);
+
+    // Operands of a layer, with two-bit flips in rows of its weights
+    l = plain_layer(3, 3, 0, 8, 8, 32, 32, 0, 0, 1, 1, 1, 1);
+    l.choose_pitches(0);
+    env.place_layer(l);
+    for (int i = 0; i < 3; i++) rows.push_back(int'((l.wgt_base + 20'd255) / 128) + 2 * i);
+    foreach (rows[i]) banks[i].arm(rows[i], 128'h3 << (2 * i + 7));
+    j = new();
+    j.name = "scrub_double load";
+    env.add_loads(j, l);
+    env.run_job(j);
+    foreach (rows[i]) begin
+      chw_log::check(banks[i].flips > 0, $sformatf("scrub_double: no flip planted in row %0d",
+                                                   rows[i]));
+      banks[i].disarm();
+    end
+    env.axil.wr(REG_CNT_ECC_UNCORR, 32'd0);
+    count_pulses();
+
+    // A sweep reports every poisoned word and aborts no job
+    other = plain_layer(3, 3, 0, 10, 10, 16, 24, 0, 0, 1, 1, 1, 1);
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'd1);
+    env.run_layer(other, "scrub_double job during the sweep");
+    wait_sweeps(1, 600000, "scrub_double", ok);
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'd0);
+    env.cycles(100);
+    counting = 0;
+    counter(REG_CNT_ECC_UNCORR, count);
+    chw_log::note($sformatf("scrub_double: %0d uncorrectable words, %0d pulses", count,
+                            uncorrectable_pulses));
+    chw_log::check(count >= rows.size() && count % rows.size() == 0, $sformatf(
+                   "scrub_double: CNT_ECC_UNCORR reads %0d, %0d poisoned words planted", count,
+                   rows.size()));
+    chw_log::check(uncorrectable_pulses >= rows.size(), $sformatf(
+                   "scrub_double: %0d uncorrectable pulses for %0d poisoned words",
+                   uncorrectable_pulses, rows.size()));
+    env.axil.rd(REG_ECC_ADDR, v);
+    chw_log::check(v[31] == 1'b1 && int'(v[16:4]) inside {rows}, $sformatf(
+                   "scrub_double: ECC_ADDR 0x%08h, expected a planted row with bit 31", v));
+
+    // A compute read of a poisoned word aborts with POISON
+    j = new();
+    j.name = "scrub_double conv";
+    j.add_layer(l, 1);
+    env.place(j);
+    env.predict(j);
+    j.exp_status = ST_POISON;
+    j.exp_index = 0;
+    j.addr_in_range = 1;
+    j.addr_lo = 40'(rows[0] * 128);
+    j.addr_hi = 40'(rows[$] * 128 + 128);
+    begin
+      bit [1:0] resp;
+      env.push(j, resp);
+      j.pushed = resp == 2'b00;
+    end
+    env.collect(j);
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'h400);
+    env.run_layer(l, "scrub_double rerun after reload");
+  endtask
+endclass
+
+// Scrub write-backs racing partial writes of the DMA to the same words
+class test_scrub_partial extends chw_scrub_test;
+  function new(chw_env env);
+    super.new(env, "scrub_partial");
+  endfunction
+
+  task run();
+    bit alive;
+    bit [19:0] base;
+    up(alive);
+    if (!alive || !find_banks()) return;
+    base = 20'h60000;
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'd1);
+    for (int round = 0; round < 8; round++) begin
+      int rows[$];
+      for (int i = 0; i < 8; i++) rows.push_back(int'(base / 128) + i);
+      load_planted(base, 1024, rows, 1, $sformatf("scrub_partial plant %0d", round));
+
+      // Partial words of the same rows, many times over while the scrub runs
+      for (int k = 0; k < 6; k++) begin
+        chw_job j;
+        byte unsigned b[];
+        bit [39:0] m;
+        int off;
+        int run;
+        off = $urandom_range(0, 200);
+        run = $urandom_range(1, 7);
+        env.random_bytes(b, 64 * run);
+        m = env.alloc_mem(b.size());
+        env.mem_write(m, b);
+        j = new();
+        j.name = $sformatf("scrub_partial round %0d write %0d", round, k);
+        j.add_xfer(env.xfer(0, m, base + 20'(off), run, 64, 1, run, 0, run + 1 + 8 * (k % 2), 0),
+                   0);
+        env.run_job(j);
+      end
+    end
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'h400);
+    store_range(base, 2048, "scrub_partial data");
+  endtask
+endclass
+
+// Sweep length, stop and alert interval
+class test_scrub_sweep extends chw_scrub_test;
+  function new(chw_env env);
+    super.new(env, "scrub_sweep");
+  endfunction
+
+  // Return the cycles of the last sweep, from the pulse before it
+  function int last_sweep();
+    int n;
+    n = chw_tb_scrub_pkg::sweep_cycles.size();
+    if (n < 2) return 0;
+    return int'(chw_tb_scrub_pkg::sweep_cycles[n-1] - chw_tb_scrub_pkg::sweep_cycles[n-2]);
+  endfunction
+
+  task run();
+    bit alive;
+    bit ok;
+    bit [31:0] v;
+    int interval;
+    int length;
+    int earlier;
+    up(alive);
+    if (!alive || !find_banks()) return;
+
+    // Idle sweeps take 6,144 intervals
+    interval = 4;
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'(interval));
+    wait_sweeps(2, 400000, "scrub_sweep idle", ok);
+    length = last_sweep();
+    chw_log::note($sformatf("scrub_sweep: idle sweep at interval %0d took %0d cycles", interval,
+                            length));
+    chw_log::check(length >= 6144 * interval && length <= 6144 * 42, $sformatf(
+                   "scrub_sweep: idle sweep of %0d cycles at interval %0d", length, interval));
+
+    // Under heavy traffic a sweep ends within 6,144 x max(I, 42) cycles
+    earlier = chw_tb_scrub_pkg::sweeps;
+    fork
+      begin
+        for (int i = 0; i < 40 && chw_tb_scrub_pkg::sweeps < earlier + 2; i++) begin
+          chw_layer_cfg l;
+          chw_job j;
+          chw_xfer_cfg busy;
+          byte unsigned b[];
+          bit [39:0] m;
+          l = plain_layer(1, 1, 0, 16, 16, 32, 64, 0, 2);
+          l.choose_pitches(1);
+          env.place_layer(l);
+          j = new();
+          j.name = $sformatf("scrub_sweep traffic %0d", i);
+          env.add_loads(j, l);
+          j.add_layer(l, 1);
+          env.random_bytes(b, 24576);
+          m = env.alloc_mem(b.size());
+          env.mem_write(m, b);
+          busy = env.xfer(0, m, 20'h90000, 512, 48, 1, 512, 0, 520, 0);
+          j.add_xfer(busy, 0);
+          void'(env.add_store(j, l));
+          env.run_job(j);
+        end
+      end
+    join
+    length = last_sweep();
+    chw_log::note($sformatf("scrub_sweep: sweep under traffic took %0d cycles, bound %0d",
+                            length, 6144 * 42));
+    chw_log::check(chw_tb_scrub_pkg::sweeps >= earlier + 2 && length <= 6144 * 42, $sformatf(
+                   "scrub_sweep: %0d sweeps under traffic, the last of %0d cycles, bound %0d",
+                   chw_tb_scrub_pkg::sweeps - earlier, length, 6144 * 42));
+    env.check_memory("scrub_sweep traffic");
+
+    // Interval 0 stops the scrub
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'd0);
+    env.cycles(200);
+    earlier = chw_tb_scrub_pkg::sweeps;
+    env.axil.rd(REG_SCRUB_SWEEPS, v);
+    env.cycles(6144 * interval * 2);
+    chw_log::check(chw_tb_scrub_pkg::sweeps == earlier, "scrub_sweep: a sweep ended at interval 0");
+
+    // The alert interval applies while the alert is high
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    env.axil.wr(REG_SCRUB_INTERVAL_ALERT, 32'd3);
+    env.sys.rad_alert <= 1'b1;
+    wait_sweeps(2, 300000, "scrub_sweep alert", ok);
+    length = last_sweep();
+    chw_log::note($sformatf("scrub_sweep: sweep at the alert interval 3 took %0d cycles", length));
+    chw_log::check(length >= 6144 * 3 && length <= 6144 * 42, $sformatf(
+                   "scrub_sweep: sweep of %0d cycles at the alert interval 3", length));
+    env.sys.rad_alert <= 1'b0;
+    env.cycles(300);
+    earlier = chw_tb_scrub_pkg::sweeps;
+    env.cycles(6144 * 3 * 3);
+    chw_log::check(chw_tb_scrub_pkg::sweeps == earlier,
+                   "scrub_sweep: the scrub ran on after the alert fell with SCRUB_INTERVAL 0");
+    env.axil.rd(REG_SCRUB_SWEEPS, v);
+    chw_log::check(int'(v) == chw_tb_scrub_pkg::sweeps, $sformatf(
+                   "scrub_sweep: SCRUB_SWEEPS reads %0d, %0d sweep pulses seen", v,
+                   chw_tb_scrub_pkg::sweeps));
+  endtask
+endclass
+
+// Return the mode, self-test or scrub test of a name
+function automatic chw_test create_safety(string name, chw_env env);
+  test_selftest_clean t_clean;
+  test_selftest_jobs t_jobs;
+  test_selftest_reset t_reset;
+  test_selftest_stuck t_stuck;
+  test_selftest_periodic t_periodic;
+  test_fault_rate t_rate;
+  test_scrub_correct t_correct;
+  test_scrub_double t_double;
+  test_scrub_partial t_partial;
+  test_scrub_sweep t_sweep;
+  case (name)
+    "selftest_clean": begin
+      t_clean = new(env);
+      return t_clean;
+    end
+    "selftest_jobs": begin
+      t_jobs = new(env);
+      return t_jobs;
+    end
+    "selftest_reset": begin
+      t_reset = new(env);
+      return t_reset;
+    end
+    "selftest_stuck": begin
+      t_stuck = new(env);
+      return t_stuck;
+    end
+    "selftest_periodic": begin
+      t_periodic = new(env);
+      return t_periodic;
+    end
+    "fault_rate": begin
+      t_rate = new(env);
+      return t_rate;
+    end
+    "scrub_correct": begin
+      t_correct = new(env);
+      return t_correct;
+    end
+    "scrub_double": begin
+      t_double = new(env);
+      return t_double;
+    end
+    "scrub_partial": begin
+      t_partial = new(env);
+      return t_partial;
+    end
+    "scrub_sweep": begin
+      t_sweep = new(env);
+      return t_sweep;
+    end
+    default: return create_mode(name, env);
+  endcase
+endfunction
