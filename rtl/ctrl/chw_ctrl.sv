@@ -68,6 +68,7 @@ module chw_ctrl
     output logic  [31:0] o_alert_holdoff,
     output logic         o_layer_replay,
     input  mode_e        i_eff_mode,
+    input  mode_state_e  i_mode_state,
 
     // AXI4 master attributes
     output logic [3:0] o_arcache,
@@ -100,8 +101,7 @@ module chw_ctrl
     input  logic                    i_selftest_busy,
     input  logic             [31:0] i_scrub_sweeps,
     input  logic                    i_selftest_fail,
-    input  fault_event_t            i_selftest_fault,
-    input  mode_state_e             i_mode_state
+    input  fault_event_t            i_selftest_fault
 );
 
   // Register word offsets (byte offset / 4)

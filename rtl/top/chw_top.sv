@@ -103,6 +103,7 @@ module chw_top
   logic                                                          job_block;
   logic                                                          job_active;
   mode_e                                                         policy_mode;
+  mode_state_e                                                   mode_state;
 
   // DMA signals
   logic                                                          fetch_valid;
@@ -129,6 +130,10 @@ module chw_top
   logic                                                          compute_idle;
   logic                                                          compute_poison;
   logic                                                          seq_idle;
+  logic                                                      issue_hold;
+  logic                                                      mode_flush;
+  logic                                                      chain_empty;
+  logic                                                      feed_chain_empty;
   // Issue done is for the depthwise engine's hand-over and has no reader yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                          seq_issue_done;
@@ -283,6 +288,7 @@ module chw_top
       .o_alert_holdoff     (alert_holdoff),
       .o_layer_replay      (layer_replay),
       .i_eff_mode          (eff_mode),
+      .i_mode_state        (mode_state),
       .o_arcache           (arcache),
       .o_awcache           (awcache),
       .o_arprot            (arprot),
@@ -307,8 +313,7 @@ module chw_top
       .i_selftest_busy     (selftest_busy),
       .i_scrub_sweeps      (scrub_sweeps),
       .i_selftest_fail     (selftest_fail),
-      .i_selftest_fault    (selftest_fault),
-      .i_mode_state        (MST_RUN)
+      .i_selftest_fault    (selftest_fault)
   );
 
   // Command processor
@@ -340,6 +345,7 @@ module chw_top
       .i_layer_replay    (layer_replay),
       .i_rad_alert       (rad_alert_sync),
       .o_eff_mode        (eff_mode),
+      .o_mode_state      (mode_state),
       .o_job_start       (job_start_evt),
       .o_layer_start_evt (layer_start_evt),
       .o_layer_end_evt   (layer_end_evt),
@@ -361,6 +367,9 @@ module chw_top
       .o_layer_start     (layer_start),
       .o_layer_abort     (layer_abort),
       .o_tile_mode       (tile_mode),
+      .o_issue_hold      (issue_hold),
+      .o_flush           (mode_flush),
+      .i_chain_empty     (chain_empty),
       .i_layer_done      (layer_done),
       .i_compute_idle    (compute_idle),
       .i_compute_poison  (compute_poison),
@@ -487,6 +496,7 @@ module chw_top
       .i_start        (layer_start),
       .i_abort        (layer_abort),
       .i_mode         (tile_mode),
+      .i_issue_hold   (issue_hold),
       .o_issue_done   (seq_issue_done),
       .o_idle         (seq_idle),
       .o_tile_valid   (tile_valid),
@@ -507,8 +517,9 @@ module chw_top
       .i_rst_n        (i_rst_n),
       .i_cfg          (layer_cfg),
       .i_abort        (layer_abort),
-      .i_flush        (1'b0),
+      .i_flush        (mode_flush),
       .o_idle         (feed_idle),
+      .o_chain_empty  (feed_chain_empty),
       .o_poison       (feed_poison),
       .i_tile_valid   (tile_valid),
       .i_tile         (tile),
@@ -661,7 +672,19 @@ module chw_top
       .i_rd_rsp      (prd_rsp)
   );
 
+  // Chain empty of the depthwise engine joins here once the engine is present
+  assign chain_empty    = feed_chain_empty;
+
   assign compute_idle   = seq_idle && feed_idle && drain_idle && post_idle;
   assign compute_poison = feed_poison || post_poison;
+
+`ifndef SYNTHESIS
+  // Issue nothing from QUIESCE to REGROUP, and flush only empty skew lines
+  a_no_issue_in_mode_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP} |-> !(tile_valid && tile_ready));
+  a_flush_feed_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_flush |-> feed_chain_empty);
+`endif
 
 endmodule

@@ -201,6 +201,7 @@ module tb;
       .o_alert_holdoff     (alert_holdoff),
       .o_layer_replay      (layer_replay),
       .i_eff_mode          (eff_mode_in),
+      .i_mode_state        (mode_state_in),
       .o_arcache           (arcache),
       .o_awcache           (awcache),
       .o_arprot            (arprot),
@@ -1374,6 +1375,13 @@ module tb;
     halted_in = 1'b0;
     eff_mode_in = MODE_DUAL;
     rd_check(A_STATUS);
+
+    // Mode state field
+    for (int m = 0; m <= 4; m++) begin
+      mode_state_in = mode_state_e'(m);
+      rd_check(A_STATUS);
+    end
+    mode_state_in = MST_RUN;
 
     // Alert through the synchronizer
     @(negedge clk);
