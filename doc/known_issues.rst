@@ -6,7 +6,7 @@ This list holds every failing test, every missed target, every feature not built
 Failing tests
 -------------
 
-* ``test top/selftest_smoke``: the expected self-test signatures in ``rtl/safety/chw_selftest_sig_pkg.sv`` are zero placeholders until ``dv/model/gen_selftest_sig.py`` has generated them, so every pass reports a failure, raises ``MODE_FLOOR`` to TRIPLE and writes a fault record.
+None at present.
 
 Features not built yet
 ----------------------

@@ -488,6 +488,10 @@ package chw_tb_mode_pkg;
   int abort_state = -1;
   int tiles_held;
   int take_state;
+  longint unsigned entered[STATES];
+  int eff_mode;
+  int rise_states[$];
+  longint unsigned rise_cycles[$];
   string errors[$];
 
   // Drain checker recovery events and the state they met
@@ -515,6 +519,7 @@ package chw_tb_mode_pkg;
 
   function automatic void on_reset();
     state = 0;
+    eff_mode = 0;
     st_active = 0;
     job_active = 0;
   endfunction
@@ -541,6 +546,8 @@ package chw_tb_mode_pkg;
     escalations = 0;
     rewind_state = -1;
     escalate_state = -1;
+    rise_states.delete();
+    rise_cycles.delete();
   endfunction
 endpackage
 
@@ -550,12 +557,15 @@ module chw_tb_cmd_probe (
     input logic  [2:0] i_state,
     input logic        i_flush,
     input logic        i_abort,
-    input logic        i_job_active
+    input logic        i_job_active,
+    input logic  [1:0] i_eff_mode
 );
   import chw_tb_mode_pkg::*;
 
-  // Record every state change with the cycle it happened in
+  // Record every state change with the cycle it happened in. The monitors below wait one step
+  // longer, so that each reads the cycle count and the state of the same clock edge.
   always @(posedge i_clk) begin
+    #0;
     if (i_rst_n !== 1'b1) on_reset();
     else begin
       if (int'(i_state) != state) begin
@@ -567,7 +577,15 @@ module chw_tb_cmd_probe (
         last_length[state] = int'(chw_tb_mon_pkg::cycle - state_cycle);
         state = int'(i_state);
         state_cycle = chw_tb_mon_pkg::cycle;
+        if (state < STATES) entered[state] = state_cycle;
       end
+
+      // Note the state that each rise of the effective mode meets
+      if (int'(i_eff_mode) > eff_mode) begin
+        rise_states.push_back(state);
+        rise_cycles.push_back(chw_tb_mon_pkg::cycle);
+      end
+      eff_mode = int'(i_eff_mode);
       if (i_flush === 1'b1) begin
         flushes++;
         flush_state = state;
@@ -587,7 +605,8 @@ bind chw_cmd chw_tb_cmd_probe u_tb_cmd_probe (
     .i_state     (o_mode_state),
     .i_flush     (o_flush),
     .i_abort     (o_layer_abort),
-    .i_job_active(o_job_active)
+    .i_job_active(o_job_active),
+    .i_eff_mode  (o_eff_mode)
 );
 
 module chw_tb_drain_probe (
@@ -601,6 +620,8 @@ module chw_tb_drain_probe (
 
   // Note the mode state that each recovery event meets
   always @(posedge i_clk) begin
+    #0;
+    #0;
     if (i_rst_n === 1'b1) begin
       if (i_rewind === 1'b1) begin
         rewinds++;
@@ -634,6 +655,8 @@ module chw_tb_seq_probe (
 
   // No tile may be taken while the state machine drains or regroups
   always @(posedge i_clk) begin
+    #0;
+    #0;
     if (i_rst_n === 1'b1 && i_tile_valid === 1'b1 && i_tile_ready === 1'b1) begin
       take_state = state;
       if (state == 2 || state == 3) begin
@@ -660,6 +683,8 @@ module chw_tb_safety_probe (
 
   // Time every self-test pass and check that none meets a job
   always @(posedge i_clk) begin
+    #0;
+    #0;
     if (i_rst_n !== 1'b1) st_active = 0;
     else begin
       if (i_st_active === 1'b1 && !st_active) st_rise_cycle = chw_tb_mon_pkg::cycle;
@@ -695,6 +720,8 @@ module chw_tb_scrub_probe (
   import chw_tb_scrub_pkg::*;
 
   always @(posedge i_clk) begin
+    #0;
+    #0;
     if (i_rst_n === 1'b1 && i_sweep === 1'b1) begin
       sweeps++;
       sweep_cycles.push_back(chw_tb_mon_pkg::cycle);

@@ -220,61 +220,113 @@ class test_mode_rise_rise extends chw_mode_test;
     super.new(env, "mode_rise_rise");
   endfunction
 
+  // Rise to DUAL by MODE_FLOOR at a fixed cycle of the layer, and to TRIPLE by the alert at a
+  // cycle from the start, or at DRAIN entry where that cycle is 0, or never where it is
+  // negative; returns the state that
+  // the second rise met, the first rise's cycle and the REGROUP entry, both from the start
+  task attempt(chw_layer_cfg l, int offset, int alert_cycle, string tag, output int met,
+               output int first_rise, output int regroup);
+    chw_job j;
+    bit ok;
+    longint unsigned start;
+    int dual_tiles;
+    chw_tb_mode_pkg::clear_counts();
+    submit_layer(l, tag, j);
+    wait_first_tile(chw_tb_mon_pkg::executions, ok);
+    start = chw_tb_mon_pkg::start_cycle;
+    while (chw_tb_mon_pkg::cycle < start + longint'(offset)) tick();
+    fork
+      env.axil.wr(REG_MODE_FLOOR, 32'd1);
+    join_none
+    if (alert_cycle > 0) alert_at(start + longint'(alert_cycle));
+    else if (alert_cycle == 0) begin
+      wait_state(MST_DRAIN, 8 * tile_time(l), ok);
+      env.sys.rad_alert <= 1'b1;
+    end
+    env.collect(j);
+    met = chw_tb_mode_pkg::rise_states.size() > 1 ? chw_tb_mode_pkg::rise_states[1] : -1;
+    first_rise = chw_tb_mode_pkg::rise_cycles.size() > 0 ?
+        int'(chw_tb_mode_pkg::rise_cycles[0] - start) : 0;
+    regroup = int'(chw_tb_mode_pkg::entered[MST_REGROUP] - start);
+    dual_tiles = 0;
+    foreach (chw_tb_mon_pkg::history[i])
+    if (chw_tb_mon_pkg::history[i].mode == chw_pkg::MODE_DUAL) dual_tiles++;
+    chw_log::note($sformatf("%s: second rise met %s, %0d REGROUP entries, %0d DUAL tiles", tag,
+                            met < 0 ? "nothing" : chw_tb_mode_pkg::state_name(met),
+                            chw_tb_mode_pkg::entries[MST_REGROUP], dual_tiles));
+
+    // One change to TRIPLE, or two where the second rise came in REGROUP, never a DUAL tile
+    if (alert_cycle >= 0 && met >= 0) begin
+      chw_log::check(last_mode() == 2, $sformatf("%s: last tile in mode %0d, expected TRIPLE",
+                                                 tag, last_mode()));
+      if (met != MST_RUN && met != MST_RESUME)
+        chw_log::check(dual_tiles == 0, $sformatf(
+                       "%s: %0d tiles issued in the intermediate mode DUAL", tag, dual_tiles));
+      if (met == MST_QUIESCE || met == MST_DRAIN)
+        chw_log::check(chw_tb_mode_pkg::entries[MST_REGROUP] == 1, $sformatf(
+                       "%s: %0d mode changes for a second rise in %s, expected one", tag,
+                       chw_tb_mode_pkg::entries[MST_REGROUP], chw_tb_mode_pkg::state_name(met)));
+      if (met == MST_REGROUP)
+        chw_log::check(chw_tb_mode_pkg::entries[MST_REGROUP] == 2 &&
+                       chw_tb_mode_pkg::transitions[MST_RESUME][MST_QUIESCE] == 1, $sformatf(
+                       "%s: %0d mode changes for a second rise in REGROUP, expected two", tag,
+                       chw_tb_mode_pkg::entries[MST_REGROUP]));
+    end
+    chw_log::check(chw_tb_mode_pkg::errors.size() == 0, $sformatf(
+                   "%s: the state machine monitor found faults", tag));
+    check_rest(tag);
+    alert_off();
+    store_and_check(l, tag);
+  endtask
+
   task run();
     bit alive;
     chw_layer_cfg l;
-    int drain_len;
-    int met[5];
+    int offset;
+    int met;
+    int first_rise;
+    int regroup;
+    int later_rise;
+    int later_regroup;
+    int hits[5];
     up(alive);
     if (!alive) return;
     env.axil.wr(REG_ALERT_MODE, 32'd2);
     env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
     l = long_layer();
     env.run_layer(l, "mode_rise_rise load");
-    drain_len = 16;
 
-    // Rise to DUAL with MODE_FLOOR, then to TRIPLE with the alert in a chosen state
-    for (int attempt = 0; attempt < 15 && !env.axil.dead; attempt++) begin
-      chw_job j;
-      bit ok;
-      int target;
-      int seen;
-      string tag;
-      target = MST_QUIESCE + attempt % 3;
-      if (met[target] >= 2) continue;
-      tag = $sformatf("mode_rise_rise %0d aimed at %s", attempt, chw_tb_mode_pkg::state_name(
-                      target));
-      chw_tb_mode_pkg::clear_counts();
-      submit_layer(l, tag, j);
-      wait_first_tile(chw_tb_mon_pkg::executions, ok);
-      env.cycles($urandom_range(tile_time(l), 2 * tile_time(l)));
-      env.axil.wr(REG_MODE_FLOOR, 32'd1);
-      wait_state(MST_QUIESCE, 4 * tile_time(l), ok);
-      if (target == MST_QUIESCE) alert_at(chw_tb_mon_pkg::cycle + 1);
-      else begin
-        wait_state(MST_DRAIN, 4 * tile_time(l), ok);
-        // The alert needs about four cycles to reach the effective mode
-        if (target == MST_DRAIN) alert_at(chw_tb_mon_pkg::cycle + 1);
-        else alert_at(chw_tb_mon_pkg::cycle + longint'(drain_len) - 4 + (attempt / 3) % 3 - 1);
-      end
-      env.cycles(4);
-      seen = chw_tb_mode_pkg::state;
-      met[seen]++;
-      chw_log::note($sformatf("%s: alert reached the effective mode in %s", tag,
-                              chw_tb_mode_pkg::state_name(seen)));
-      env.collect(j);
-      chw_log::check(last_mode() == 2, $sformatf("%s: last tile in mode %0d, expected TRIPLE",
-                                                 tag, last_mode()));
-      chw_log::check(chw_tb_mode_pkg::errors.size() == 0, $sformatf(
-                     "%s: the state machine monitor found faults", tag));
-      check_rest(tag);
-      alert_off();
-      store_and_check(l, tag);
-      if (target == MST_QUIESCE) drain_len = chw_tb_mode_pkg::last_length[MST_DRAIN];
+    // Fixed write timing, so that each run repeats the last one's cycles
+    env.axil.aw_delay_max = 0;
+    env.axil.w_delay_max = 0;
+    offset = tile_time(l) + 37;
+    attempt(l, offset, -1, "mode_rise_rise floor alone", met, first_rise, regroup);
+    chw_log::note($sformatf("mode_rise_rise: floor rise seen %0d cycles and REGROUP %0d cycles after the start",
+                            first_rise, regroup));
+
+    // The alert reaches the effective mode about three cycles after the pin
+    for (int n = 0; n < 12 && !env.axil.dead; n++) begin
+      int lead;
+      lead = 3 + (n / 3) % 3 - (n / 9);
+      case (n % 3)
+        0: if (hits[MST_QUIESCE] == 0)
+          attempt(l, offset, first_rise + 1 - lead, $sformatf(
+                  "mode_rise_rise %0d aimed at QUIESCE", n), met, later_rise, later_regroup);
+        1: if (hits[MST_DRAIN] == 0)
+          attempt(l, offset, 0, $sformatf("mode_rise_rise %0d aimed at DRAIN", n), met,
+                  later_rise, later_regroup);
+        default: if (hits[MST_REGROUP] == 0)
+          attempt(l, offset, regroup - lead, $sformatf(
+                  "mode_rise_rise %0d aimed at REGROUP", n), met, later_rise, later_regroup);
+      endcase
+      if (met >= 0) hits[met]++;
+      met = -1;
     end
+    env.axil.aw_delay_max = 3;
+    env.axil.w_delay_max = 3;
     for (int s = MST_QUIESCE; s <= MST_REGROUP; s++)
-    chw_log::check(met[s] > 0, $sformatf("mode_rise_rise: no second rise met %s",
-                                         chw_tb_mode_pkg::state_name(s)));
+    chw_log::check(hits[s] > 0, $sformatf("mode_rise_rise: no second rise met %s",
+                                          chw_tb_mode_pkg::state_name(s)));
   endtask
 endclass
 
@@ -378,24 +430,37 @@ class test_mode_replay_regroup extends chw_mode_test;
     int met;
     int hits[5];
     int lead;
-    int step;
+    int quiesce_leads[5] = '{4, 3, 5, 2, 6};
 
     // Find the cycle of the recovery event without an alert
     attempt(l, flips, -1, 0, $sformatf("mode_replay_regroup %s without alert", what), at, met);
     chw_log::check(at != 0, $sformatf("mode_replay_regroup %s: no recovery event", what));
     if (at == 0) return;
 
-    // Move the alert earlier until the event has met QUIESCE, DRAIN and REGROUP
-    lead = 2;
-    step = 2;
-    for (int n = 0; n < 40 && !env.axil.dead; n++) begin
+    // The alert is seen about four cycles after the pin, so a lead of four meets QUIESCE
+    foreach (quiesce_leads[n]) begin
+      if (hits[MST_QUIESCE] > 0 || env.axil.dead) break;
+      attempt(l, flips, quiesce_leads[n], at, $sformatf("mode_replay_regroup %s lead %0d", what,
+              quiesce_leads[n]), seen, met);
+      if (met >= 0) hits[met]++;
+    end
+    for (lead = 10; lead <= 20 && hits[MST_DRAIN] == 0 && !env.axil.dead; lead += 5) begin
       attempt(l, flips, lead, at, $sformatf("mode_replay_regroup %s lead %0d", what, lead), seen,
               met);
       if (met >= 0) hits[met]++;
-      if (hits[MST_QUIESCE] > 0 && hits[MST_DRAIN] > 0 && hits[MST_REGROUP] > 0) break;
-      if (met == MST_QUIESCE || met == MST_RUN && hits[MST_QUIESCE] > 0) step = 1;
-      if (met == MST_RESUME) lead -= 3;
-      lead += step;
+    end
+
+    // Move the alert until REGROUP starts in the cycle of the event
+    lead = 50;
+    for (int n = 0; n < 12 && hits[MST_REGROUP] == 0 && !env.axil.dead; n++) begin
+      int miss;
+      attempt(l, flips, lead, at, $sformatf("mode_replay_regroup %s lead %0d", what, lead), seen,
+              met);
+      if (met >= 0) hits[met]++;
+      miss = int'(chw_tb_mode_pkg::entered[MST_REGROUP]) - int'(chw_tb_mode_pkg::rewind_cycle);
+      if (met == MST_REGROUP) break;
+      lead += miss > 0 ? (miss > 8 ? miss : 1) : (miss < -8 ? miss : -1);
+      if (lead < 5) lead = 5 + n;
     end
     for (int s = MST_QUIESCE; s <= MST_REGROUP; s++)
     chw_log::check(hits[s] > 0, $sformatf("mode_replay_regroup %s: no event met %s", what,
@@ -410,7 +475,9 @@ class test_mode_replay_regroup extends chw_mode_test;
     if (!alive) return;
     env.axil.wr(REG_ALERT_MODE, 32'd2);
     env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
-    l = plain_layer(3, 3, 0, 12, 12, 32, 32, 0, 2, 1, 1, 1, 1);
+
+    // Tiles of 32 cycles, so that a drain can end in the cycle of a verdict
+    l = plain_layer(1, 1, 0, 12, 12, 32, 32, 0, 2);
     l.min_mode = 2'd1;
     env.run_layer(l, "mode_replay_regroup load");
     run_case(l, 1, "rewind");
@@ -418,7 +485,7 @@ class test_mode_replay_regroup extends chw_mode_test;
   endtask
 endclass
 
-// The layer's last tile issued while the state machine quiesces
+// The layer's last tile handed over in the cycle in which a rise is first seen
 class test_mode_last_tile extends chw_mode_test;
   function new(chw_env env);
     super.new(env, "mode_last_tile");
@@ -428,8 +495,10 @@ class test_mode_last_tile extends chw_mode_test;
     bit alive;
     chw_layer_cfg l;
     chw_layer_cfg next;
-    int total;
+    chw_job j;
+    int last_take;
     int hits;
+    int leads[6] = '{3, 4, 2, 5, 1, 6};
     up(alive);
     if (!alive) return;
     env.axil.wr(REG_ALERT_MODE, 32'd2);
@@ -438,25 +507,37 @@ class test_mode_last_tile extends chw_mode_test;
     next = plain_layer(3, 3, 0, 10, 10, 16, 24, 0, 0, 1, 1, 1, 1);
     env.run_layer(next, "mode_last_tile next layer load");
     env.run_layer(l, "mode_last_tile load");
-    total = tiles_in(l, 0);
-    for (int attempt = 0; attempt < 6 && hits < 2 && !env.axil.dead; attempt++) begin
-      chw_job j;
+
+    // Find the cycle of the last tile's handover in a clean run
+    submit_layer(l, "mode_last_tile clean", j);
+    env.collect(j);
+    last_take = int'(chw_tb_mon_pkg::history_cycle[$] - chw_tb_mon_pkg::start_cycle);
+    chw_log::note($sformatf("mode_last_tile: last tile taken %0d cycles after the start",
+                            last_take));
+
+    foreach (leads[n]) begin
       bit ok;
+      bit hit;
       string tag;
-      tag = $sformatf("mode_last_tile %0d", attempt);
+      if (hits >= 1 || env.axil.dead) break;
+      tag = $sformatf("mode_last_tile lead %0d", leads[n]);
       chw_tb_mode_pkg::clear_counts();
       submit_layer(l, tag, j);
       wait_first_tile(chw_tb_mon_pkg::executions, ok);
-
-      // Raise the alert while the last tile waits to be taken
-      while (chw_tb_mon_pkg::history.size() < total - 1) tick();
-      env.cycles(attempt * tile_time(l) / 6);
-      env.sys.rad_alert <= 1'b1;
+      alert_at(chw_tb_mon_pkg::start_cycle + longint'(last_take - leads[n]));
       env.collect(j);
-      chw_log::note($sformatf("%s: last tile taken in %s, %0d tiles, last in mode %0d", tag,
-                              chw_tb_mode_pkg::state_name(chw_tb_mode_pkg::take_state),
-                              chw_tb_mon_pkg::history.size(), last_mode()));
-      if (chw_tb_mode_pkg::take_state == MST_QUIESCE) hits++;
+      hit = chw_tb_mode_pkg::rise_cycles.size() > 0 &&
+          chw_tb_mode_pkg::rise_cycles[0] == chw_tb_mon_pkg::history_cycle[$];
+      chw_log::note($sformatf(
+                    "%s: rise seen %0d cycles after the last tile was taken, %0d tiles, last in mode %0d",
+                    tag, chw_tb_mode_pkg::rise_cycles.size() > 0 ? int'(
+                    chw_tb_mode_pkg::rise_cycles[0] - chw_tb_mon_pkg::history_cycle[$]) : 0,
+                    chw_tb_mon_pkg::history.size(), last_mode()));
+      if (hit) begin
+        hits++;
+        chw_log::check(last_mode() == 0 && chw_tb_mon_pkg::tiles_by_mode[0] > 0, $sformatf(
+                       "%s: the layer did not finish in PERF", tag));
+      end
       chw_log::check(chw_tb_mode_pkg::errors.size() == 0, $sformatf(
                      "%s: the state machine monitor found faults", tag));
       env.cycles(50);
@@ -472,7 +553,7 @@ class test_mode_last_tile extends chw_mode_test;
       store_and_check(l, tag);
       store_and_check(next, $sformatf("%s next layer", tag));
     end
-    chw_log::check(hits > 0, "mode_last_tile: the last tile was never taken in QUIESCE");
+    chw_log::check(hits > 0, "mode_last_tile: no rise was first seen in the cycle of the last tile");
   endtask
 endclass
 

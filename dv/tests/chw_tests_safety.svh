@@ -498,15 +498,16 @@ class test_fault_rate extends chw_guard_test;
     store_and_check(l, "fault_rate threshold 2");
 
     // The level falls at the end of a quiet window and applies at the next layer start
+    env.axil.wr(REG_FAULT_WINDOW, 32'd3000);
     begin
       bit [31:0] v;
       int n;
       n = 0;
       do begin
-        env.cycles(2000);
-        n += 2000;
+        env.cycles(1000);
+        n += 1000;
         env.axil.rd(REG_STATUS, v);
-      end while (v[5:4] == 2'd2 && n < 250000);
+      end while (v[5:4] == 2'd2 && n < 20000);
       chw_log::note($sformatf("fault_rate: STATUS.EFF_MODE fell to %0d after %0d quiet cycles",
                               v[5:4], n));
     end
@@ -521,6 +522,7 @@ class test_fault_rate extends chw_guard_test;
     end
 
     // Thresholds of zero leave the level off
+    env.axil.wr(REG_FAULT_WINDOW, 32'd100000);
     env.axil.wr(REG_FAULT_THRESHOLD, 32'h0);
     flipped_run(l, 3, "fault_rate thresholds off", triple_from);
     chw_log::check(triple_from < 0, $sformatf(
