@@ -477,7 +477,9 @@ bind chw_top chw_tb_top_probe u_tb_top_probe (
 package chw_tb_mode_pkg;
   localparam int STATES = 5;
 
+  // State of the cycle that the last clock edge ended, and state of the cycle now running
   int state;
+  int live_state;
   int entries[STATES];
   int transitions[STATES][STATES];
   longint unsigned state_cycle;
@@ -519,6 +521,7 @@ package chw_tb_mode_pkg;
 
   function automatic void on_reset();
     state = 0;
+    live_state = 0;
     eff_mode = 0;
     st_active = 0;
     job_active = 0;
@@ -561,6 +564,9 @@ module chw_tb_cmd_probe (
     input logic  [1:0] i_eff_mode
 );
   import chw_tb_mode_pkg::*;
+
+  // Follow the state as it changes, for tests that act in a state
+  always @(i_state) live_state = int'(i_state);
 
   // Record every state change with the cycle it happened in. The monitors below wait one step
   // longer, so that each reads the cycle count and the state of the same clock edge.

@@ -42,15 +42,15 @@ class chw_mode_test extends chw_safety_test;
     s = int'(v[22:20]);
   endtask
 
-  // Wait until the state machine is in a state; returns 0 on a time-out
+  // Wait until the cycle now running is in a state; returns 0 on a time-out
   task wait_state(int s, int limit, output bit ok);
     int n;
     n = 0;
-    while (chw_tb_mode_pkg::state != s && n < limit) begin
+    while (chw_tb_mode_pkg::live_state != s && n < limit) begin
       tick();
       n++;
     end
-    ok = chw_tb_mode_pkg::state == s;
+    ok = chw_tb_mode_pkg::live_state == s;
   endtask
 
   // Raise the alert pin so that the monitor sees it in a given cycle
@@ -181,8 +181,13 @@ class test_mode_walk extends chw_mode_test;
     join_none
     if (rise == 1) env.axil.wr(REG_MODE_FLOOR, 32'd1);
     else env.sys.rad_alert <= 1'b1;
-    env.collect(j);
+
+    // Stop reading once the walk is back in RUN, so that no read meets the completion
+    for (int n = 0; n < 16 * tile_time(l) && !(chw_tb_mode_pkg::entries[MST_RESUME] > 0 &&
+         chw_tb_mode_pkg::live_state == MST_RUN); n++)
+    tick();
     polling = 0;
+    env.collect(j);
     env.cycles(20);
     check_walks(tag, 1);
     check_status_walk(tag);
@@ -449,18 +454,27 @@ class test_mode_replay_regroup extends chw_mode_test;
               met);
       if (met >= 0) hits[met]++;
     end
+    lead = 40;
 
-    // Move the alert until REGROUP starts in the cycle of the event
-    lead = 50;
-    for (int n = 0; n < 12 && hits[MST_REGROUP] == 0 && !env.axil.dead; n++) begin
+    // REGROUP starts a fixed time after the feed of a tile ends, so lengthen the tiles by the
+    // distance between REGROUP and the event until the two meet
+    for (int n = 0; n < 4 && hits[MST_REGROUP] == 0 && !env.axil.dead; n++) begin
       int miss;
-      attempt(l, flips, lead, at, $sformatf("mode_replay_regroup %s lead %0d", what, lead), seen,
-              met);
+      attempt(l, flips, lead, at, $sformatf("mode_replay_regroup %s C_IN %0d lead %0d", what,
+              l.c_in, lead), seen, met);
       if (met >= 0) hits[met]++;
+      if (met == MST_REGROUP || chw_tb_mode_pkg::entries[MST_REGROUP] == 0) continue;
       miss = int'(chw_tb_mode_pkg::entered[MST_REGROUP]) - int'(chw_tb_mode_pkg::rewind_cycle);
-      if (met == MST_REGROUP) break;
-      lead += miss > 0 ? (miss > 8 ? miss : 1) : (miss < -8 ? miss : -1);
-      if (lead < 5) lead = 5 + n;
+      chw_log::note($sformatf("mode_replay_regroup %s: REGROUP began %0d cycles from the event",
+                              what, miss));
+      if (miss < 0 && l.c_in - miss <= 64) begin
+        l = plain_layer(1, 1, 0, 12, 12, l.c_in - miss, 32, 0, 2);
+        l.min_mode = 2'd1;
+        env.run_layer(l, $sformatf("mode_replay_regroup %s load C_IN %0d", what, l.c_in));
+        attempt(l, flips, -1, 0, $sformatf("mode_replay_regroup %s C_IN %0d without alert", what,
+                l.c_in), at, met);
+        if (at == 0) break;
+      end else lead += miss > 0 ? 1 : -1;
     end
     for (int s = MST_QUIESCE; s <= MST_REGROUP; s++)
     chw_log::check(hits[s] > 0, $sformatf("mode_replay_regroup %s: no event met %s", what,
@@ -603,9 +617,11 @@ class test_mode_abort_drain extends chw_mode_test;
         j.pushed = resp == 2'b00;
       end
       wait_first_tile(chw_tb_mon_pkg::executions, ok);
-      env.cycles(tile_time(l) + attempt * 7);
+      env.cycles(tile_time(l) + attempt * tile_time(l) / 5);
       env.sys.rad_alert <= 1'b1;
-      wait_state(MST_DRAIN, 4 * tile_time(l), ok);
+
+      // Release the failing response in QUIESCE, since the abort follows it by some cycles
+      wait_state(MST_QUIESCE, 4 * tile_time(l), ok);
       env.cycles(attempt % 3);
       env.axi.b_valid_pct = 100;
       env.collect(j);
@@ -675,7 +691,7 @@ class test_mode_reset extends chw_mode_test;
         env.sys.rad_alert <= 1'b1;
         wait_state(s, 4 * tile_time(l), ok);
       end
-      seen = chw_tb_mode_pkg::state;
+      seen = chw_tb_mode_pkg::live_state;
       chw_log::check(seen == s, $sformatf("%s: the state machine never reached it", tag));
 
       // Reset in that state and read in the first cycle after it
@@ -855,11 +871,12 @@ class test_mode_skew_flush extends chw_mode_test;
       foreach (feeder[k]) if (chw_tb_keep_pkg::nonzero.exists(feeder[k])) left++;
       chw_log::note($sformatf("%s: %0d flips planted in REGROUP, %0d registers not clear in %s",
                               tag, planted, left, chw_tb_mode_pkg::state_name(
-                              chw_tb_mode_pkg::state)));
-      chw_log::check(planted == feeder.size() && left == 0 && chw_tb_mode_pkg::state ==
+                              chw_tb_mode_pkg::live_state)));
+      chw_log::check(planted == feeder.size() && left == 0 && chw_tb_mode_pkg::live_state ==
                      MST_RESUME, $sformatf(
                      "%s: %0d of %0d flips planted, %0d registers not clear in %s", tag, planted,
-                     feeder.size(), left, chw_tb_mode_pkg::state_name(chw_tb_mode_pkg::state)));
+                     feeder.size(), left, chw_tb_mode_pkg::state_name(
+                     chw_tb_mode_pkg::live_state)));
     end
     env.collect(j);
     read_counters(later);

@@ -704,9 +704,18 @@ class test_scrub_double extends chw_scrub_test;
     count_pulses();
 
     // A sweep reports every poisoned word and aborts no job
+    // A job beside the sweep, placed away from the poisoned rows
     other = plain_layer(3, 3, 0, 10, 10, 16, 24, 0, 0, 1, 1, 1, 1);
+    other.choose_pitches(1);
+    env.place_layer(other, 20'h60000);
+    j = new();
+    j.name = "scrub_double job during the sweep";
+    env.add_loads(j, other);
+    j.add_layer(other, 1);
+    void'(env.add_store(j, other));
     env.axil.wr(REG_SCRUB_INTERVAL, 32'd1);
-    env.run_layer(other, "scrub_double job during the sweep");
+    env.run_job(j);
+    env.check_memory(j.name);
     wait_sweeps(1, 600000, "scrub_double", ok);
     env.axil.wr(REG_SCRUB_INTERVAL, 32'd0);
     env.cycles(100);
