@@ -29,6 +29,13 @@ class chw_mode_test extends chw_safety_test;
     super.new(env, name);
   endfunction
 
+  // Bring the block up with the scrub stopped, since its accesses move feed timing by a cycle
+  // from one run to the next and the tests aim at single cycles
+  task up(output bit alive);
+    super.up(alive);
+    if (alive) env.axil.wr(REG_SCRUB_INTERVAL, 32'd0);
+  endtask
+
   // Wait for one clock edge and let the monitors sample it
   task tick();
     @(posedge env.sys.clk);

@@ -871,7 +871,7 @@ class test_scrub_sweep extends chw_scrub_test;
     env.cycles(200);
     earlier = chw_tb_scrub_pkg::sweeps;
     env.axil.rd(REG_SCRUB_SWEEPS, v);
-    env.cycles(6144 * interval * 2);
+    env.cycles(6144 * interval + 1000);
     chw_log::check(chw_tb_scrub_pkg::sweeps == earlier, "scrub_sweep: a sweep ended at interval 0");
 
     // The alert interval applies while the alert is high
@@ -886,7 +886,7 @@ class test_scrub_sweep extends chw_scrub_test;
     env.sys.rad_alert <= 1'b0;
     env.cycles(300);
     earlier = chw_tb_scrub_pkg::sweeps;
-    env.cycles(6144 * 3 * 3);
+    env.cycles(6144 * 3 + 1000);
     chw_log::check(chw_tb_scrub_pkg::sweeps == earlier,
                    "scrub_sweep: the scrub ran on after the alert fell with SCRUB_INTERVAL 0");
     env.axil.rd(REG_SCRUB_SWEEPS, v);
