@@ -6,7 +6,7 @@ This list holds every failing test, every missed target, every feature not built
 Failing tests
 -------------
 
-* ``test top/selftest_smoke``: the expected self-test signatures in ``rtl/safety/chw_selftest_sig_pkg.sv`` are zero placeholders until ``dv/model/gen_selftest_sig.py`` has generated them, so every pass reports a failure, raises ``MODE_FLOOR`` to TRIPLE and writes a fault record.
+None at present.
 
 Features not built yet
 ----------------------
@@ -34,6 +34,7 @@ Waived mutants
 * The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
 * Stuck-at coverage of the self-test on the voter netlist. The vote and compare logic sits inside the drain checker's fill and readout modules, so there is no voter module to synthesize alone.
+* The depthwise engine's side of the mode state machine. ``chw_top`` takes ``i_chain_empty`` of the command processor from the feeder alone.
 
 Missed targets
 --------------
@@ -45,6 +46,12 @@ Missed targets
 Weaknesses
 ----------
 
+* ``mode_skew_flush`` flips data bits of the feeder's chain and skew registers only. A flipped flag in a chain register at the array's input reaches a PE in the REGROUP cycle itself, before the flush acts, and the feeder asserts that a flush finds bubbles only, so flag flips would test the assertion rather than the flush.
+* The mode tests aim events at single-cycle states by cycle counts measured in an earlier run. Where the design's timing moves, a test can miss a state and then fails with a message that names the state it never met.
+* ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
+* ``fault_rate`` raises DUAL tiles to TRIPLE only. PERF tiles mismatch only on a parity error, which no test can plant at the top level.
+* The environment's check that ``o_irq`` never rises without a completion record can misfire where a record arrives while a read of ``CPL_STATUS`` waits behind other register reads, so tests that read registers continuously stop before a job completes.
+* The mode, self-test and scrub tests find the scratchpad banks by the shape of their RAM wrappers and the feeder's registers by an instance path that contains ``feed``.
 * Where several scratchpad banks report a corrected or uncorrectable read in the same cycle, only the lowest bank's event reaches the control interface. ``CNT_ECC_CORR`` and ``CNT_ECC_UNCORR`` can then undercount, and ``ECC_ADDR`` shows the lowest bank's word.
 * The bank mapping spreads some pixel pitches badly. In the scratchpad unit test, 32 pixel bases at pitches of 120, 136 and 240 words give 7.39, 7.58 and 6.97 words per cycle on the 16 feeder lanes, below the 8 that both feeders need on average, so layers with these pitches run with feed bubbles.
 * A third bit flip in a poisoned scratchpad word can make it read as a correctable word (16 of the 72 possible flips), which is beyond what SECDED covers.
@@ -64,6 +71,10 @@ Weaknesses
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * A scratchpad read waits in its lane buffer while its bank serves other lanes, so its latency is not fixed. Every client tracks its reads in order, and a client built to a fixed latency would return data to the wrong place.
 * Mutant 1 no longer applies. Its line, the reset of the write address valid register of the DMA write engine, moved into the skid buffer module that both DMA address channels now share, so ``make mutants`` reports it as gone. Mutant 31 is drawn from that module and runs against the same test.
+* The self-test drives every operand with ``int4`` low, so the INT4 products of the PE are not exercised by a pass.
+* The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
+* A self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time.
+* The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
 * After an escalation, DRAIN also waits for the tiles of the old epoch that the feeder still holds, although the drain checker drops them. This lengthens the recovery by up to the rest of one tile and one further tile.
 * The sequencer re-tiles only when it sees the new mode in REGROUP, so the first tile of the new mode is offered N/2 + 2 cycles (TRIPLE) or N + 2 cycles (DUAL) after the hold falls. The alert latency budget includes this time.
 * The bound that the command processor asserts for DRAIN and for a replaying REGROUP, 8 x max(K, 32) + 2,048 cycles, is a generous limit chosen to leave room for feed bubbles, not a proven worst case.
