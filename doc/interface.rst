@@ -246,7 +246,7 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``ECC_ADDR``
      - RO
      - 0
-     - [31] last event was uncorrectable; [16:0] word address of the last corrected or uncorrectable read. Where several such reads meet in one cycle, the register takes the word of the lowest bank among the uncorrectable reads, or among the corrected reads where none is uncorrectable, and it keeps its value in a cycle where corrected reads meet an out-of-range access and no uncorrectable read.
+     - [31] last event was uncorrectable; [16:0] word address of the last corrected or uncorrectable read. Where several such reads meet in one cycle, the register takes the word of the lowest bank among the uncorrectable client reads, else among the uncorrectable scrub reads, else among the corrected reads, and it keeps its value in a cycle where corrected reads meet an out-of-range access and no uncorrectable read.
    * - 0x0C0
      - ``AXI_ATTR``
      - RW

@@ -60,7 +60,7 @@ Each bank serves one access per cycle, granted round robin among the lanes whose
 
 A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_dma_lanes_empty`` and ``o_pwr_lanes_empty`` are high when no request of the DMA lanes or of the post-processing write lanes waits in its lane buffers. The DMA finishes a transfer, and post-processing a layer, only once its own lanes are empty, so that every later request sees their writes.
 
-``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access in any bank, with one word address: the lowest bank's uncorrectable word, else the lowest out-of-range access, else the lowest corrected word. ``o_ecc_count`` carries, in the same cycle, the number of banks that found a corrected and an uncorrectable word, which the control interface adds to its counters.
+``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access in any bank, with one word address: the lowest bank's uncorrectable lane read, else the lowest bank's uncorrectable scrub read, else the lowest out-of-range access, else the lowest corrected word. ``lane_uncorrectable`` is set where a lane read (not the scrub) found the uncorrectable word, and the command processor takes the abort address of a poison read only from such an event, so a scrub that finds another poisoned word in the same window cannot replace it. ``o_ecc_count`` carries, in the same cycle, the number of banks that found a corrected and an uncorrectable word, which the control interface adds to its counters.
 
 Scrub engine
 ~~~~~~~~~~~~

@@ -618,12 +618,12 @@ module chw_cmd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       spad_fault_addr_r <= '0;
-    end else if (i_ecc_event.uncorrectable) begin
+    end else if (i_ecc_event.lane_uncorrectable) begin
       spad_fault_addr_r <= {i_ecc_event.addr, 3'b000};
     end
   end
 
-  assign spad_fault_addr = i_ecc_event.uncorrectable ? AXI_ADDR_W'({i_ecc_event.addr, 3'b000})
+  assign spad_fault_addr = i_ecc_event.lane_uncorrectable ? AXI_ADDR_W'({i_ecc_event.addr, 3'b000})
                                                      : AXI_ADDR_W'(spad_fault_addr_r);
 
   // Abort causes, in priority order where several meet in one cycle

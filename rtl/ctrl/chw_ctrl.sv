@@ -77,7 +77,10 @@ module chw_ctrl
     output logic [2:0] o_awprot,
 
     // Events and measurements
+    // The lane flag of an uncorrectable event is for the command processor's abort address
+    /* verilator lint_off UNUSEDSIGNAL */
     input ecc_event_t   i_ecc_event,
+    /* verilator lint_on UNUSEDSIGNAL */
     input ecc_count_t   i_ecc_count,
     input logic         i_spad_init_done,
     input logic         i_fault_valid,

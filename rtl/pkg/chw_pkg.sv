@@ -129,6 +129,7 @@ package chw_pkg;
   typedef struct packed {
     logic                        corrected;
     logic                        uncorrectable;
+    logic                        lane_uncorrectable;
     logic                        range_error;
     logic [SPAD_WORD_ADDR_W-1:0] addr;
   } ecc_event_t;

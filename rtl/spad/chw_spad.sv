@@ -113,9 +113,11 @@ module chw_spad
   // Merged events
   logic       [           BANKS-1:0]                  bank_corr;
   logic       [           BANKS-1:0]                  bank_uncorr;
+  logic       [           BANKS-1:0]                  bank_lane_uncorr;
   logic       [           BANKS-1:0]                  bank_range;
   logic       [SPAD_WORD_ADDR_W-1:0]                  corr_addr;
   logic       [SPAD_WORD_ADDR_W-1:0]                  uncorr_addr;
+  logic       [SPAD_WORD_ADDR_W-1:0]                  lane_uncorr_addr;
   logic       [SPAD_WORD_ADDR_W-1:0]                  range_addr;
   ecc_event_t                                         event_nxt;
   ecc_event_t                                         event_r;
@@ -345,18 +347,23 @@ module chw_spad
 
   // Find the lowest bank of each event kind
   always_comb begin
-    corr_addr   = '0;
-    uncorr_addr = '0;
-    range_addr  = '0;
+    corr_addr        = '0;
+    uncorr_addr      = '0;
+    lane_uncorr_addr = '0;
+    range_addr       = '0;
     for (int bank = BANKS - 1; bank >= 0; bank--) begin
-      bank_corr[bank]   = bank_event[bank].corrected;
-      bank_uncorr[bank] = bank_event[bank].uncorrectable;
-      bank_range[bank]  = bank_event[bank].range_error;
+      bank_corr[bank]        = bank_event[bank].corrected;
+      bank_uncorr[bank]      = bank_event[bank].uncorrectable;
+      bank_lane_uncorr[bank] = bank_event[bank].lane_uncorrectable;
+      bank_range[bank]       = bank_event[bank].range_error;
       if (bank_event[bank].corrected) begin
         corr_addr = bank_event[bank].addr;
       end
       if (bank_event[bank].uncorrectable) begin
         uncorr_addr = bank_event[bank].addr;
+      end
+      if (bank_event[bank].lane_uncorrectable) begin
+        lane_uncorr_addr = bank_event[bank].addr;
       end
       if (bank_event[bank].range_error) begin
         range_addr = bank_event[bank].addr;
@@ -365,14 +372,17 @@ module chw_spad
   end
 
   // Merge the events of all banks
-  // Take the address of an uncorrectable word first, then of an out-of-range access, then of a
-  // corrected word. The command processor reads it for the first two kinds, ECC_ADDR for the first
-  // and the last.
+  // Take the address of an uncorrectable lane read first, then of an uncorrectable scrub read, then
+  // of an out-of-range access, then of a corrected word. A lane read goes ahead of the scrub because
+  // the command processor reports its word when the read aborts a job.
   always_comb begin
-    event_nxt.corrected     = |bank_corr;
-    event_nxt.uncorrectable = |bank_uncorr;
-    event_nxt.range_error   = |bank_range;
-    if (|bank_uncorr) begin
+    event_nxt.corrected          = |bank_corr;
+    event_nxt.uncorrectable      = |bank_uncorr;
+    event_nxt.lane_uncorrectable = |bank_lane_uncorr;
+    event_nxt.range_error        = |bank_range;
+    if (|bank_lane_uncorr) begin
+      event_nxt.addr = lane_uncorr_addr;
+    end else if (|bank_uncorr) begin
       event_nxt.addr = uncorr_addr;
     end else if (|bank_range) begin
       event_nxt.addr = range_addr;

@@ -271,6 +271,7 @@ module tb;
       bit          bank_used   [16];
       int          corr_bank;
       int          uncorr_bank;
+      int          lane_uncorr_bank;
       int          range_bank;
       int unsigned bank_addr   [16];
       ecc_event_t  event_next;
@@ -356,6 +357,7 @@ module tb;
       // request its bank granted.
       corr_bank   = 16;
       uncorr_bank = 16;
+      lane_uncorr_bank = 16;
       range_bank  = 16;
       event_next  = '0;
       count_next  = '0;
@@ -428,6 +430,7 @@ module tb;
           if (lane_event.uncorrectable) begin
             count_next.uncorrectable++;
             if (bank < uncorr_bank) uncorr_bank = bank;
+            if (bank < lane_uncorr_bank) lane_uncorr_bank = bank;
           end
           if (lane_event.range_error && bank < range_bank) range_bank = bank;
         end
@@ -458,11 +461,13 @@ module tb;
         end
       end
 
-      // Take the address of an uncorrectable word, else out of range, else corrected
-      event_next.corrected     = corr_bank < 16;
-      event_next.uncorrectable = uncorr_bank < 16;
-      event_next.range_error   = range_bank < 16;
-      if (uncorr_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[uncorr_bank]);
+      // Take the address of an uncorrectable lane word, else scrub word, else out of range, else corrected
+      event_next.corrected          = corr_bank < 16;
+      event_next.uncorrectable      = uncorr_bank < 16;
+      event_next.lane_uncorrectable = lane_uncorr_bank < 16;
+      event_next.range_error        = range_bank < 16;
+      if (lane_uncorr_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[lane_uncorr_bank]);
+      else if (uncorr_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[uncorr_bank]);
       else if (range_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[range_bank]);
       else if (corr_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[corr_bank]);
       if (event_next.corrected || event_next.uncorrectable || event_next.range_error) begin
