@@ -1,5 +1,8 @@
-# Synthesis of a file list at the ASAP7 slow corner: synth.tcl FILELIST SDC OUTDIR
-lassign $argv filelist sdc outdir
+# Synthesis of a file list at the ASAP7 slow corner: synth.tcl FILELIST SDC OUTDIR [TOP]
+lassign $argv filelist sdc outdir top
+if {$top eq ""} {
+  set top chw_top
+}
 file mkdir $outdir
 
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -42,12 +45,12 @@ set parameter_args {}
 foreach param $params {
   lappend parameter_args -parameter $param
 }
-read_rtl -top chw_top -define CHW_ASAP7_MACROS=1 {*}$parameter_args $sources
+read_rtl -top $top -define CHW_ASAP7_MACROS=1 {*}$parameter_args $sources
 read_sdc $sdc
 set_thread_count 8
 synthesize -effort medium -goal speed
 
-write_verilog $outdir/chw_top.v
+write_verilog $outdir/$top.v
 report_checks -path_count 20 -group_path_count 20 > $outdir/timing.rpt
 report_checks -path_count 10000 -slack_max 167 -format end > $outdir/thin.rpt
 report_wns > $outdir/wns.rpt
