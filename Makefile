@@ -50,11 +50,17 @@ elab:
 mutants:
 	@dv/mutants/run
 
-# Synthesize the full-size design at the slow corner
+# Synthesize the full-size design at the slow corner, or one unit of it with SYNTH_TOP
+SYNTH_TOP ?= $(TOP)
+
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
-	$(call SYNTH_RUN,rtl/chw.f,syn/chw_top.sdc,$(BUILD_DIR)/synth)
-	python3 syn/check_copies.py $(BUILD_DIR)/synth/chw_top.v 32
+	$(call SYNTH_RUN,rtl/chw.f,syn/chw_top.sdc,$(BUILD_DIR)/synth,$(SYNTH_TOP))
+	@if [ "$(SYNTH_TOP)" = "$(TOP)" ]; then \
+	  python3 syn/check_copies.py $(BUILD_DIR)/synth/$(TOP).v 32; \
+	else \
+	  echo "synth: copy check skipped, it needs the whole design"; \
+	fi
 
 clean:
 	rm -rf $(BUILD_DIR)
