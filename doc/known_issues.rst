@@ -21,7 +21,7 @@ Missed targets
 --------------
 
 * Timing of the whole design has not been measured since the scratchpad lanes were buffered. ``make synth`` needs about 8 GB, and three runs were stopped when the shared host ran out of memory. The path that had the least margin before, from a DMA lane's request register through a scratchpad bank arbiter into the read-lane counters of post-processing, no longer exists, because every lane's ready now comes from a register in the scratchpad.
-* The units were synthesized alone (``make synth SYNTH_TOP=UNIT``) with every port budgeted 500 ps. The scratchpad (+568 ps) and the DMA (+362 ps) have no endpoint under 167 ps, a tenth of the period. The feeder keeps less than that margin. Its activation fetch lanes have about 150 paths between registers with +17 to +167 ps, from the in-image flag and the word buffer count through the step enable into the position and address registers (``y_r``, ``x_r``, ``row_addr_r``, ``pos_addr_r``). Its ``i_abort`` input misses by 24 ps under the 500 ps port budget, which is tighter than the register that drives it at the top level. These paths have not been pipelined yet. Place and route, timing at the fast corner and hold have not been run.
+* The units were synthesized alone (``make synth SYNTH_TOP=UNIT``) with every port budgeted 500 ps. The scratchpad (+568 ps) and the DMA (+362 ps) have no endpoint under 167 ps, a tenth of the period. The feeder keeps less than that margin. Its activation fetch lanes have about 150 paths between registers with +17 to +167 ps, from the in-image flag and the word buffer count through the step enable into the position and address registers (``y_r``, ``x_r``, ``row_addr_r``, ``pos_addr_r``). Its ``i_abort`` input misses by 24 ps under the 500 ps port budget, which is tighter than the register that drives it at the top level. Post-processing keeps less than that margin too. Its lanes have about 170 paths between registers with +65 to +167 ps, from the first product register of the requantization multiplier (``mult_s1``, ``sum_s1``) into the partial products of the next stage (``lh_s2``, ``ll_s2``), and a few in the pooling window and divider stages. Its ``i_pix`` input misses by 56 ps under the 500 ps port budget. These paths have not been pipelined yet. Place and route, timing at the fast corner and hold have not been run.
 
 Weaknesses
 ----------
