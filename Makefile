@@ -11,7 +11,7 @@ PY_PKGS    := onnxruntime==1.32.0 onnx==1.24.0 ml-dtypes==0.7.0 numpy==2.4.6
 
 export BUILD_DIR
 
-.PHONY: all lint test cases elab mutants synth clean
+.PHONY: all lint test cases elab mutants fault_campaign synth clean
 
 all: lint test elab
 
@@ -49,6 +49,10 @@ elab:
 # Run every deliberate test bug of dv/mutants/mutants.tsv against its test
 mutants:
 	@dv/mutants/run
+
+# Run the large fault-injection campaign, outside CI
+fault_campaign:
+	@dv/bin/fault_campaign
 
 # Synthesize the full-size design at the slow corner
 synth:

@@ -6,7 +6,18 @@ This list holds every failing test, every missed target, every feature not built
 Failing tests
 -------------
 
-None at present.
+* ``test min/xfer_int4``: on the reduced build, a ``LOAD`` or ``STORE`` descriptor with the ``INT4`` bit set ends the job with ``DESC_ERROR`` at that descriptor, although the specification says that a transfer ignores the bit.
+* ``test min/int4_out``: on the reduced build, a layer with the INT4 output format writes wrong nibbles, although the specification refuses only the ``INT4`` operand bit in that build.
+* ``test top/dw_random``: the design has no depthwise engine yet, so every ``DWCONV`` descriptor ends the job with ``DESC_ERROR``.
+* ``test top/dw_network``: as ``top/dw_random``.
+* ``test top/dw_alert``: as ``top/dw_random``.
+* ``test top/dw_escalate``: as ``top/dw_random``.
+* ``test top/dw_replay``: as ``top/dw_random``, and the lane probe is not bound.
+* ``test top/dw_fault_inject``: as ``top/dw_replay``.
+* ``test top/dw_ecc_double``: as ``top/dw_random``.
+* ``test top/dw_padded_s2_narrow``: as ``top/dw_random``.
+* ``test top/dw_perf``: as ``top/dw_random``.
+* ``test top/dw_onnx``: as ``top/dw_random``.
 
 Features not built yet
 ----------------------
@@ -30,7 +41,7 @@ Weaknesses
 * A third bit flip in a poisoned scratchpad word can make it read as a correctable word (16 of the 72 possible flips), which is beyond what SECDED covers.
 * The drain checker's hold buffer (about 160 Kbit) and the pooling line buffer of post-processing are built from flip-flops, because the reference flow has only single-port SRAM macros. Together with the feeders' word buffers they make the design about 555,000 flip-flops, which dominates its area.
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
-* The top-level tests run on the default build only. The build without TRIPLE, INT4 and the depthwise engine is covered by lint, the synthesis front end and the control interface and command processor unit tests.
+* The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
 * The drain checker tracks the failed attempts of one tile position at a time. A failure outside that position, before all of it has retired, restarts the count, so a later failure there counts from one again.
 * The drain checker compares every drained output, including rows beyond a tile's pixel count and channels beyond its channel count, so an upset there causes a replay that is not strictly needed.
 * The drain checker's own control state (slot table, pointers, attempt counter) is outside the redundancy domain.

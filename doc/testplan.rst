@@ -6,7 +6,7 @@ The top-level testbench drives ``chw_top`` through its ports only. A class-based
 Environment
 -----------
 
-The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top module ``tb``, and it runs in the simulator and in Verilator.
+The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top module ``tb``, and it runs in the simulator and in Verilator. ``dv/tb/tb_min.f`` builds the same testbench on the reduced build. It reads ``rtl/chw_min.f``, whose parameter overrides set the ``ENABLE_TRIPLE``, ``ENABLE_INT4`` and ``ENABLE_DEPTHWISE`` parameters of ``tb``. The testbench passes them to ``chw_top`` and to the reference model, which then refuses the same descriptors, keeps DUAL for a TRIPLE request and predicts the same ``CAPS`` bits.
 
 .. list-table::
    :header-rows: 1
@@ -16,7 +16,7 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
      - Job
    * - Reference model
      - ``dv/model/chw_model_pkg.sv``
-     - Scratchpad and memory images, 3-D strided ``LOAD`` and ``STORE``, convolution in INT8 and INT4, post-processing, pooling, output placement, descriptor validation
+     - Scratchpad and memory images, 3-D strided ``LOAD`` and ``STORE``, convolution in INT8 and INT4, depthwise convolution, post-processing, pooling, output placement, descriptor validation and the build options
    * - AXI4 memory model
      - ``dv/tb/chw_axi_mem.svh``
      - Random latency and backpressure on every channel, SLVERR and DECERR injection by address range, protocol checks
@@ -33,8 +33,11 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
      - ``dv/tb/chw_tb_ram_probe.sv``
      - The only file that names a design module or an internal signal. It binds into the RAM wrapper to plant double-bit errors, into every PE to flip register bits, and into ``chw_top`` for the invariant monitors.
    * - Tests
-     - ``dv/tests/chw_tests_pkg.sv``
+     - ``dv/tests/chw_tests_pkg.sv`` with ``chw_tests_dw.svh``, ``chw_tests_min.svh`` and ``chw_tests_fault.svh``
      - One class per test
+   * - Fault campaign
+     - ``dv/bin/fault_campaign``
+     - Runs ``fault_campaign`` in parallel shards and combines their tallies
    * - ONNX cases
      - ``dv/onnx/gen_cases.py``
      - Independent expected outputs from onnxruntime
@@ -50,19 +53,23 @@ Two monitors are bound into ``chw_top`` and run in every top-level test. Their f
 
 The output monitor watches the post-processing write lanes of the scratchpad (``i_pwr_req_valid``, ``i_pwr_req`` and ``o_pwr_req_ready`` of ``u_spad``). When the environment predicts a compute layer, it hands the model's output bytes of that layer to the monitor. Every start of the tile sequencer (``u_tileseq.i_start``) begins an execution. A start with the same layer id and output base right after an abort of the sequencer is a restart by ``CTRL.LAYER_REPLAY``, and it begins a new execution of the same layer. Within one execution every write must land on an output byte of the layer, carry the model's value and be the only write of that byte. When an execution ends without an abort, every output byte must have been written. An execution ended by a restart is checked for values and single writes only. Writes of a job that completes with any status other than OK are ignored.
 
-The tile monitor watches the tile commands at the sequencer output (``o_tile_valid``, ``o_tile`` and ``i_tile_ready`` of ``u_tileseq``). Within one execution and epoch, a tile sequence number must keep one mode, and every output pixel and channel must be covered by tiles of one mode. The mode of the tiles must never fall within an execution. The monitor also keeps the tiles of the running execution, the cycle of the last valid drain lane at the array output, tile starts at PE (0, 0) and the cycle of each rise of ``i_rad_alert``, which the fault and alert tests use for timing.
+The tile monitor watches the tile commands at the sequencer output (``o_tile_valid``, ``o_tile`` and ``i_tile_ready`` of ``u_tileseq``). For a depthwise layer the monitors follow ``u_dw`` instead: its ``i_start`` and ``i_abort`` begin and end an execution, each ``o_tag_valid`` adds the tag ``o_tag`` as a tile, and its drain lanes give the last drain cycle. These bindings are compiled with ``+define+CHW_TB_DW``, which ``dv/tb/tb.f`` sets once the design contains the depthwise engine. Within one execution and epoch, a tile sequence number must keep one mode, and every output pixel and channel must be covered by tiles of one mode. The mode of the tiles must never fall within an execution. The monitor also keeps the tiles of the running execution, the cycle of the last valid drain lane at the array output, tile starts at PE (0, 0) and the cycle of each rise of ``i_rad_alert``, which the fault and alert tests use for timing.
 
 Fault injection
 ---------------
 
 A probe bound into every PE flips one bit of one register on request: the activation byte hop, the weight byte hop, the product or the accumulator, at the paths given in the microarchitecture's fault injection points. A flip forces the register to its current value with one bit inverted and releases it at once, so the register holds the flipped value until its next clocked update. The flip is made at a falling clock edge, and the probe also returns the PE's operand valid flag at that moment. A flip into a PE whose valid flag is low is counted as idle. A flip into a PE that lies beyond the valid pixels or channels of the tile then starting at PE (0, 0) is counted as outside. For this count, rows hold pixels and columns hold channels, with TRIPLE taking a pixel per row pair and DUAL and TRIPLE a channel per column pair.
 
+A second probe, bound into ``chw_top`` with the depthwise monitor, flips one bit of the window, weight, product or accumulator register of one of the 32 depthwise lanes, at ``u_dw.g_lane[l].u_lane.win_r``, ``wgt_r``, ``prod_r`` and ``acc_r`` (72, 72, 144 and 32 bits).
+
 Running
 -------
 
 Every test is selected with ``+test=NAME``. The seed is the simulator's ``--seed`` or ``+seed=N``. ``+max_cycles=N`` sets the cycle watchdog (20,000,000 by default). A test prints its progress and ends with one line ``N passed, M failed``. Any failed check also raises ``$error``, so the run exits non-zero.
 
-The ONNX cases are generated into ``build/dv/cases`` by ``dv/onnx/gen_cases.py`` before ``onnx_cases`` or ``onnx_model`` runs. ``+cases=DIR`` points the testbench elsewhere.
+The ONNX cases are generated into ``build/dv/cases`` by ``dv/onnx/gen_cases.py`` before ``onnx_cases`` or ``onnx_model`` runs. Convolution cases are listed in ``cases.lst`` and depthwise cases, made with ``group`` equal to the channel count, in ``cases_dw.lst``. ``+cases=DIR`` points the testbench elsewhere.
+
+``make fault_campaign`` runs the large fault campaign outside CI. It starts eight shards of the ``fault_campaign`` test on ``dv/tb/tb.f`` with fixed seeds, ``CAMPAIGN_JOBS`` at a time (6 by default), and writes their logs to ``build/fault_campaign``. Four shards flip PERF registers, 50 per class each, two on INT8 and two on INT4 operands, which gives 200 flips per class. Four shards flip DUAL and TRIPLE registers, 13 per class and mode each, which gives 52 per class and mode. The script fails when a shard fails, ends without its summary line, or leaves a class short of flips. It prints the PERF vulnerability of each class with its 95% Wilson score interval, for both operand formats together and for each alone.
 
 Tests
 -----
@@ -117,7 +124,7 @@ Tests
    * - ``onnx_cases``
      - Layers from onnxruntime: ``ConvInteger`` outputs as raw INT32 must match exactly, ``QLinearConv`` outputs as INT8 within one LSB, INT4 data packed with ml-dtypes
    * - ``onnx_model``
-     - The same cases on the reference model alone, which checks the model against onnxruntime without the design
+     - The same cases and the depthwise cases on the reference model alone, which checks the model against onnxruntime without the design
 
    * - ``fault_inject``
      - A 3x3 layer of 12x12 outputs, 32 to 32 channels, with INT32 outputs resident in the scratchpad, run once per flip in PERF, DUAL and TRIPLE. Each run flips one random bit of one class in a random PE at a random cycle while tiles compute. ``+injections=N`` sets the flips per class and mode (6 by default). PERF counts, per class, the flips that corrupted at least one output (four bytes counted as one output) and prints the vulnerability and the wrong outputs per corrupting flip. This is a measurement, not a check. DUAL requires that no wrong byte is written, that a counted mismatch comes with a replay and a fault record of mode DUAL and the layer's id, and that nothing escalates. TRIPLE requires no wrong byte, no replay and no uncorrectable tile, and counts the flips that raised ``CNT_VOTE_CORR``. Each mode ends with a store and a memory comparison.
@@ -129,6 +136,41 @@ Tests
      - ``CTRL.LAYER_REPLAY`` set and a PERF layer raised in mid-layer by the alert, by ``MODE_FLOOR`` and by the alert again. The layer must restart once, its last execution must start at pixel 0 and channel 0 with every tile in the new mode, and results must equal the model. The output monitor counts writes per execution, and the test prints how many output bytes both executions wrote.
    * - ``padded_s2_narrow``
      - A padded 3x3 stride-2 layer of 12x11 outputs (132 pixels) with 40 or 24 output channels, so that the last TRIPLE tile is partial in pixels and channels. It runs from PERF and from DUAL with an alert in mid-layer, and in TRIPLE throughout. The last tile must be TRIPLE and partial, and results must equal the model.
+
+   * - ``fault_campaign``
+     - The flips of ``fault_inject`` in larger numbers, on a 3x3 layer of 12x12 outputs and 32 channels with INT32 outputs, with INT8 operands of 32 channels (``+format=int8``) or INT4 operands of 63 channels (``+format=int4``). ``+modes=MASK`` picks PERF (1), DUAL (2) and TRIPLE (4), ``+perf_flips=N`` and ``+redundant_flips=N`` set the flips per class. Each flip hits a random bit of a random PE at a random cycle of its own layer execution. PERF counts the flips that wrote at least one wrong output. DUAL requires a replay and a fault record for every flip that counted a mismatch, no escalation, and no wrong byte written. TRIPLE requires no mismatch, no replay and no wrong byte. Every mode ends with a store and a memory comparison. The test prints one tally line per mode and class, and the PERF vulnerability with its 95% Wilson score interval.
+   * - ``dw_random``
+     - Random depthwise layers, 15 by default, in PERF, DUAL and TRIPLE in turn: stride 1 and 2, padding of 0 or 1 on each side, output widths up to 45, channel counts from 1 to 75 that are not multiples of 8, every output format, pooling, residual add and clamps. Every mode must have run tiles.
+   * - ``dw_network``
+     - One job that loads every operand, runs a 3x3 convolution, two depthwise layers (stride 1 and 2), a 1x1 convolution and a depthwise layer with max pooling, each reading the output of the one before, and stores the last output. It runs with ``MODE_FLOOR`` at PERF, DUAL and TRIPLE.
+   * - ``dw_alert``
+     - A depthwise layer of 44 channels from PERF and from DUAL with the alert raised after five tiles. The execution must hold tiles of its first mode and of TRIPLE. Then the alert is aimed from a clean run at the last drain cycle of a stride-2 layer, and retried with a corrected aim until it lands, and the next layer must start in TRIPLE.
+   * - ``dw_escalate``
+     - Depthwise layers of 40 to 46 channels raised to TRIPLE by the alert at three points in mid-layer, from PERF and from DUAL, where the DUAL band is 16 channels wide and must continue as 8-channel TRIPLE sub-bands. Every TRIPLE tile must be at most 16 pixels by 8 channels, and the results must equal the model.
+   * - ``dw_replay``
+     - A DUAL depthwise layer with INT32 outputs. An accumulator flip in one lane fails a tile, and a second flip in the same lane, made once a tile of the next epoch appears, fails the replay. The layer must end with two replays, one escalation, two DUAL fault records, no uncorrectable tile and the model's results. The test retries up to six times until the replay is hit.
+   * - ``dw_fault_inject``
+     - The four lane registers of the depthwise engine flipped as ``fault_inject`` flips PE registers, 6 per class and mode by default (``+injections=N``), with the same checks and the PERF vulnerability printed per class. TRIPLE flips go to lanes 0 to 23.
+   * - ``dw_ecc_double``
+     - A double-bit error planted in the depthwise weights in every bank must abort a DUAL and a TRIPLE depthwise layer with ``POISON`` and a scratchpad address in the corrupted row. The layer then runs again after a reload.
+   * - ``dw_padded_s2_narrow``
+     - A padded 3x3 stride-2 depthwise layer of 21 output columns and 36 or 20 channels, raised to TRIPLE in mid-layer from PERF and DUAL, and run in TRIPLE throughout. The last tile must be a TRIPLE tile of fewer than 16 pixels and 8 channels.
+   * - ``dw_perf``
+     - A resident 3x3, stride-1, 64-channel depthwise layer with 56x56 outputs in PERF. It prints ``PERF_LAYER_CYCLES``, the testbench's count from the first descriptor read to ``o_irq`` and the share of peak depthwise MACs (32 x 9 per cycle) of each, and checks the outputs.
+   * - ``dw_onnx``
+     - The depthwise ONNX cases on the design: ``ConvInteger`` with one group per channel as raw INT32 exactly, ``QLinearConv`` with one group per channel within one LSB
+   * - ``min_random``
+     - On the reduced build, random INT8 layers with INT8 and INT32 outputs, 12 by default, with ``MIN_MODE`` of PERF, DUAL and TRIPLE in turn. No tile may run in TRIPLE, and DUAL must have been used.
+   * - ``min_modes``
+     - On the reduced build, ``CAPS`` bits 10 to 0 and the queue depth, ``ALERT_MODE`` reset to DUAL, and every value written to ``MODE_FLOOR`` and ``ALERT_MODE`` read back with 2 and 3 stored as 1. Layers with ``MODE_FLOOR`` 2, with ``MIN_MODE`` 2 and with the alert raised in mid-layer must show ``STATUS.EFF_MODE`` DUAL and run no TRIPLE tile.
+   * - ``min_refused``
+     - On the reduced build, ``CONV`` layers with ``INT4`` set and ``DWCONV`` layers at stride 1 and 2 must end with ``DESC_ERROR``, their index and descriptor address, then a plain layer runs
+   * - ``min_xfer_int4``
+     - On the reduced build, jobs whose ``LOAD`` and ``STORE`` descriptors have the ``INT4`` bit set, which a transfer ignores, must run normally
+   * - ``min_int4_out``
+     - On the reduced build, INT8 layers with the INT4 output format, with odd and even channel counts, in PERF and DUAL
+
+The tests ``smoke``, ``err_load`` and ``reset_mid`` also run on the reduced build, as ``min/smoke``, ``min/err_load`` and ``min/reset_mid`` in ``dv/tests.list``.
 
 Cover points
 ------------
@@ -158,9 +200,11 @@ The covergroups are in class ``chw_cov``.
 Known limits
 ------------
 
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine, scrub and self-test have no test yet.
+The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. Scrub and self-test have no test yet.
 
 The fault tests flip the operand hops, product and accumulator only. The operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is approximate. Operands reach PE (i, j) floor(i/2) + floor(j/2) cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design. In the runs so far some flips counted as outside were still detected, so the count is a hint only.
+
+The depthwise tests assume that the engine's ``o_tag_valid`` is high for one cycle per tile. ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle lane from a busy one, so their PERF counts include flips into lanes that held no operand.
 
 ``fault_inject`` cannot tell whether a DUAL flip corrupted a copy. It relies instead on the output monitor: a corrupted copy that escaped the compare would be written with a wrong value and fail the test. The shape of PERF corruption (one output for a product or accumulator, a column for a weight hop, a row for an activation hop) is printed, not checked. The growth of ``CNT_MISMATCH`` per flip is printed and not compared with the number of corrupted outputs.
 
@@ -182,8 +226,6 @@ These cases come from the design review and wait for their units.
 
    * - Part
      - Case
-   * - Depthwise engine
-     - A depthwise layer escalated from PERF to TRIPLE and from DUAL to TRIPLE in mid-layer, with lanes m, m+8 and m+16 in TRIPLE and a restart pixel for each pending 8-channel group; results against ``ConvInteger`` with one group per channel
    * - Self-test
      - One pass of every sub-pass within 4,096 cycles, the signature compared with the reference model's constant, and stuck-at coverage of the PE and voter netlists of at least 95%
    * - Scrub engine

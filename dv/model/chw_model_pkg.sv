@@ -72,7 +72,7 @@ package chw_model_pkg;
     int psize;
     op = w[0][3:0];
     if (op < 1 || op > 4 || w[0][6:5] == 2'd3) return 0;
-    if ((w[0][7] && !has_int4) || (op == 4 && !has_dw)) return 0;
+    if ((w[0][7] && op >= 3 && !has_int4) || (op == 4 && !has_dw)) return 0;
 
     // Transfers
     if (op <= 2) return w[4][19:0] != 0 && w[5][15:0] != 0 && w[5][31:16] != 0;
@@ -288,6 +288,9 @@ package chw_model_pkg;
     int max_c_in = 40;
     int max_c_out = 48;
 
+    // Depthwise layers are set up by the test, never randomized
+    bit depthwise;
+
     bit [15:0] layer_id;
     bit [19:0] in_base;
     bit [19:0] in_row_pitch;
@@ -366,7 +369,7 @@ package chw_model_pkg;
     endfunction
 
     function int k_len();
-      return kh * kw * pos_bytes();
+      return depthwise ? 9 : kh * kw * pos_bytes();
     endfunction
 
     function int out_pixel_bytes();
@@ -446,7 +449,7 @@ package chw_model_pkg;
 
     function bit [31:0] word(int i);
       case (i)
-        0: return {layer_id, 8'd0, int4, min_mode, 1'b0, 4'd3};
+        0: return {layer_id, 8'd0, int4, min_mode, 1'b0, depthwise ? 4'd4 : 4'd3};
         1: return {12'd0, in_base};
         2: return {6'd0, 10'(in_w), 6'd0, 10'(in_h)};
         3: return {12'd0, in_row_pitch};
@@ -495,9 +498,10 @@ package chw_model_pkg;
     function string describe();
       return $sformatf(
           {
-            "%0dx%0dx%0d -> %0dx%0dx%0d k%0dx%0d s%0d pad %0d/%0d/%0d/%0d pv %0d %s",
+            "%s%0dx%0dx%0d -> %0dx%0dx%0d k%0dx%0d s%0d pad %0d/%0d/%0d/%0d pv %0d %s",
             " fmt %0d pool %0d%s%s res %0d zp %0d clamp %0d..%0d mode %0d"
           },
+          depthwise ? "DW " : "",
           in_h,
           in_w,
           c_in,
@@ -533,6 +537,11 @@ package chw_model_pkg;
     byte unsigned spad[];
     chw_mem_image mem;
 
+    // Build options of the block under test
+    bit has_triple = 1;
+    bit has_int4 = 1;
+    bit has_dw = 1;
+
     // Raw accumulators of the last layer, [pixel][channel]
     int acc[];
 
@@ -540,6 +549,37 @@ package chw_model_pkg;
       spad = new[SPAD_SIZE];
       mem  = new();
       reset_spad();
+    endfunction
+
+    function void set_build(bit has_triple, bit has_int4, bit has_dw);
+      this.has_triple = has_triple;
+      this.has_int4 = has_int4;
+      this.has_dw = has_dw;
+    endfunction
+
+    // Check a descriptor against the rules of this build
+    function bit desc_ok(bit [31:0] w[16]);
+      return desc_valid(w, has_triple, has_int4, has_dw);
+    endfunction
+
+    // Return the value that MODE_FLOOR or ALERT_MODE keeps for a write
+    function bit [1:0] mode_stored(bit [1:0] v);
+      if (v >= 2) return has_triple ? 2'd2 : 2'd1;
+      return v;
+    endfunction
+
+    function bit [1:0] alert_mode_reset();
+      return has_triple ? 2'd2 : 2'd1;
+    endfunction
+
+    // Return the mode that a layer's MIN_MODE asks for in this build
+    function int min_mode_taken(int m);
+      return (m >= 2 && !has_triple) ? 1 : m;
+    endfunction
+
+    // Return the build fields of CAPS: array dimension, TRIPLE, INT4 and depthwise
+    function bit [31:0] caps_build();
+      return {21'd0, has_dw, has_int4, has_triple, 8'd32};
     endfunction
 
     // Clear the scratchpad, as the init sweep does
@@ -575,6 +615,7 @@ package chw_model_pkg;
     function int wgt(chw_layer_cfg l, int j, int y, int x, int c);
       byte unsigned b;
       int pos;
+      if (l.depthwise) return int'($signed(spad[(l.wgt_base+j*l.wgt_pitch+y*3+x)%SPAD_SPACE]));
       pos = (y * l.kw + x) * l.pos_bytes();
       b   = spad[(l.wgt_base+j*l.wgt_pitch+pos+(l.int4?c/2 : c))%SPAD_SPACE];
       if (!l.int4) return int'($signed(b));
@@ -615,12 +656,33 @@ package chw_model_pkg;
       return 1;
     endfunction
 
+    // Compute the raw accumulators of a depthwise layer into acc
+    function void accumulate_dw(chw_layer_cfg l);
+      int s;
+      s   = l.stride2 ? 2 : 1;
+      acc = new[l.out_h * l.out_w * l.c_out];
+      for (int oy = 0; oy < l.out_h; oy++)
+      for (int ox = 0; ox < l.out_w; ox++)
+      for (int j = 0; j < l.c_out; j++) begin
+        int sum;
+        sum = 0;
+        for (int y = 0; y < 3; y++)
+        for (int x = 0; x < 3; x++)
+        sum += act(l, oy * s + y - l.pad_top, ox * s + x - l.pad_left, j) * wgt(l, j, y, x, 0);
+        acc[(oy*l.out_w+ox)*l.c_out+j] = sum;
+      end
+    endfunction
+
     // Compute the raw accumulators of a layer into acc
     function void accumulate(chw_layer_cfg l);
       int a[];
       int w[];
       int s;
       int kpos;
+      if (l.depthwise) begin
+        accumulate_dw(l);
+        return;
+      end
       kpos = l.kh * l.kw * l.c_in;
       a = new[(l.in_h + 14) * (l.in_w + 14) * l.c_in];
       w = new[l.c_out * kpos];

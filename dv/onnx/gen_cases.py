@@ -12,7 +12,7 @@ import onnx
 import onnxruntime as ort
 from onnx import TensorProto, helper
 
-# name, int4, c_in, c_out, in_h, in_w, kh, kw, stride, pads (t, b, l, r), pad value, kind
+# name, int4, c_in, c_out, in_h, in_w, kh, kw, stride, pads (t, b, l, r), pad value, kind, depthwise
 CASES = [
     ("ci_3x3_c16", 0, 16, 32, 8, 8, 3, 3, 1, (1, 1, 1, 1), 0, "integer"),
     ("ci_1x1_c32", 0, 32, 64, 16, 16, 1, 1, 1, (0, 0, 0, 0), 0, "integer"),
@@ -23,6 +23,15 @@ CASES = [
     ("ql_3x3_c24", 0, 24, 40, 10, 10, 3, 3, 1, (1, 1, 1, 1), 3, "qlinear"),
     ("ql_1x1_c64", 0, 64, 32, 8, 8, 1, 1, 1, (0, 0, 0, 0), -12, "qlinear"),
     ("ql_5x5_s2", 0, 8, 16, 13, 13, 5, 5, 2, (2, 2, 2, 2), 0, "qlinear"),
+]
+
+# Depthwise cases, one group per channel, listed apart in cases_dw.lst
+DW_CASES = [
+    ("dw_ci_c40", 0, 40, 40, 9, 11, 3, 3, 1, (1, 1, 1, 1), -5, "integer", 1),
+    ("dw_ci_s2_c21", 0, 21, 21, 12, 13, 3, 3, 2, (1, 1, 1, 1), 0, "integer", 1),
+    ("dw_ci_wide_c64", 0, 64, 64, 6, 37, 3, 3, 1, (0, 0, 0, 0), 9, "integer", 1),
+    ("dw_ql_c24", 0, 24, 24, 10, 10, 3, 3, 1, (1, 1, 1, 1), 3, "qlinear", 1),
+    ("dw_ql_s2_c13", 0, 13, 13, 11, 9, 3, 3, 2, (0, 1, 0, 1), -4, "qlinear", 1),
 ]
 
 
@@ -80,10 +89,12 @@ def write_hex(path, data, width=2):
 
 
 def make_case(rng, spec, out_dir):
-    name, int4, c_in, c_out, in_h, in_w, kh, kw, stride, pads, pad_value, kind = spec
+    name, int4, c_in, c_out, in_h, in_w, kh, kw, stride, pads, pad_value, kind = spec[:12]
+    depthwise = spec[12] if len(spec) > 12 else 0
+    group = c_in if depthwise else 1
     lo, hi = (-8, 7) if int4 else (-128, 127)
     x = rng.integers(lo, hi + 1, size=(in_h, in_w, c_in), dtype=np.int64)
-    w = rng.integers(lo, hi + 1, size=(c_out, kh, kw, c_in), dtype=np.int64)
+    w = rng.integers(lo, hi + 1, size=(c_out, kh, kw, c_in // group), dtype=np.int64)
     pt, pb, pl, pr = pads
     out_h = (in_h + pt + pb - kh) // stride + 1
     out_w = (in_w + pl + pr - kw) // stride + 1
@@ -92,7 +103,7 @@ def make_case(rng, spec, out_dir):
     x_nchw = x.transpose(2, 0, 1)[None].astype(np.int8)
     w_oihw = w.transpose(0, 3, 1, 2).astype(np.int8)
     inputs = [helper.make_tensor_value_info("x", TensorProto.INT8, list(x_nchw.shape))]
-    attrs = dict(kernel_shape=[kh, kw], strides=[stride, stride], pads=[pt, pl, pb, pr])
+    attrs = dict(kernel_shape=[kh, kw], strides=[stride, stride], pads=[pt, pl, pb, pr], group=group)
     wsum = w.reshape(c_out, -1).sum(axis=1)
 
     if kind == "integer":
@@ -111,7 +122,7 @@ def make_case(rng, spec, out_dir):
         x_scale = 0.02
         w_scale = rng.uniform(0.005, 0.02, size=c_out).astype(np.float32)
         y_zp = int(rng.integers(-10, 11))
-        acc_std = math.sqrt(kh * kw * c_in) * 74.0 * 74.0
+        acc_std = math.sqrt(kh * kw * c_in // group) * 74.0 * 74.0
         y_scale = float(acc_std * x_scale * float(w_scale.mean()) / 40.0)
         qbias = rng.integers(-3000, 3001, size=c_out)
         inits = [
@@ -139,14 +150,14 @@ def make_case(rng, spec, out_dir):
     os.makedirs(case_dir, exist_ok=True)
     pad_byte = (pad_value & 0xF) if int4 else (pad_value & 0xFF)
     cfg = [in_h, in_w, c_in, c_out, kh, kw, stride, pt, pb, pl, pr, pad_byte, int4, out_fmt, out_zp & 0xFF,
-           0x80, 0x7F, tol]
+           0x80, 0x7F, tol, depthwise]
     write_hex(os.path.join(case_dir, "cfg.hex"), cfg, 8)
     write_hex(os.path.join(case_dir, "input.hex"), pack_vectors(x, int4))
     write_hex(os.path.join(case_dir, "weight.hex"),
               np.concatenate([pack_vectors(w[j], int4) for j in range(c_out)]))
     write_hex(os.path.join(case_dir, "param.hex"), param_table(bias, mult, shift))
     write_hex(os.path.join(case_dir, "expect.hex"), expect)
-    print(f"{name}: {kind}, {in_h}x{in_w}x{c_in} -> {out_h}x{out_w}x{c_out}, "
+    print(f"{name}: {kind}{', depthwise' if depthwise else ''}, {in_h}x{in_w}x{c_in} -> {out_h}x{out_w}x{c_out}, "
           f"k{kh}x{kw} s{stride}, {'INT4' if int4 else 'INT8'}, {expect.size} expected bytes")
     return name
 
@@ -159,10 +170,11 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     print(f"onnxruntime {ort.__version__}, onnx {onnx.__version__}, ml-dtypes {ml_dtypes.__version__}")
     rng = np.random.default_rng(args.seed)
-    names = [make_case(rng, spec, args.out) for spec in CASES]
-    with open(os.path.join(args.out, "cases.lst"), "w") as f:
-        f.write("\n".join(names) + "\n")
-    print(f"{len(names)} cases written to {args.out}")
+    for cases, list_name in ((CASES, "cases.lst"), (DW_CASES, "cases_dw.lst")):
+        names = [make_case(rng, spec, args.out) for spec in cases]
+        with open(os.path.join(args.out, list_name), "w") as f:
+            f.write("\n".join(names) + "\n")
+        print(f"{len(names)} cases listed in {os.path.join(args.out, list_name)}")
     return 0
 
 

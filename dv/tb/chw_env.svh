@@ -151,7 +151,7 @@ class chw_env;
       bit [31:0] w[16];
       int st;
       j.descs[k].words(w);
-      if (!desc_valid(w)) begin
+      if (!model.desc_ok(w)) begin
         j.exp_status = ST_DESC_ERROR;
         j.exp_index  = k;
         j.exp_addr   = j.addr + 40'(64 * k);

@@ -472,3 +472,100 @@ bind chw_top chw_tb_top_probe u_tb_top_probe (
     .i_alert      (i_rad_alert),
     .i_read_last  (i_axi_rvalid && o_axi_rready && i_axi_rlast)
 );
+
+// Depthwise lane register flips
+package chw_tb_dw_pkg;
+  typedef enum int {
+    DW_FLIP_WIN  = 0,
+    DW_FLIP_WGT  = 1,
+    DW_FLIP_PROD = 2,
+    DW_FLIP_ACC  = 3
+  } dw_flip_kind_e;
+
+  localparam int LANES = 32;
+  localparam int WIDTH[4] = '{72, 72, 144, 32};
+
+  int req_lane;
+  dw_flip_kind_e req_kind;
+  int req_bit;
+  bit req_done;
+  int lanes_found;
+  event kick;
+
+  // Flip one bit of one lane register now; returns 0 when no lane answered
+  task automatic flip(int lane, dw_flip_kind_e kind, int bit_index, output bit found);
+    req_lane = lane;
+    req_kind = kind;
+    req_bit  = bit_index;
+    req_done = 0;
+    ->kick;
+    #0;
+    #0;
+    found = req_done;
+  endtask
+endpackage
+
+`ifdef CHW_TB_DW
+module chw_tb_dw_probe
+  import chw_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n
+);
+  import chw_tb_dw_pkg::*;
+  import chw_tb_mon_pkg::*;
+
+  // Follow depthwise layers, tiles and drain like those of the array
+  always @(posedge i_clk) begin
+    if (i_rst_n === 1'b1) begin
+      if (u_dw.i_start === 1'b1) on_start(u_dw.i_cfg.layer_id, u_dw.i_cfg.out_base);
+      if (u_dw.i_abort === 1'b1) on_abort();
+      if (u_dw.o_tag_valid === 1'b1) on_tile(u_dw.o_tag);
+      if (|drain_valid_bits(u_dw.o_drain)) last_drain_cycle = cycle;
+    end
+  end
+
+  // Deposit a flipped value into the register of one lane, as the PE probe does
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    initial begin
+      logic [ 71:0] value72;
+      logic [143:0] value144;
+      logic [ 31:0] value32;
+      lanes_found++;
+      forever begin
+        @(kick);
+        if (req_lane == l) begin
+          case (req_kind)
+            DW_FLIP_WIN: begin
+              value72 = u_dw.g_lane[l].u_lane.win_r ^ (72'd1 << req_bit);
+              force u_dw.g_lane[l].u_lane.win_r = value72;
+              release u_dw.g_lane[l].u_lane.win_r;
+            end
+            DW_FLIP_WGT: begin
+              value72 = u_dw.g_lane[l].u_lane.wgt_r ^ (72'd1 << req_bit);
+              force u_dw.g_lane[l].u_lane.wgt_r = value72;
+              release u_dw.g_lane[l].u_lane.wgt_r;
+            end
+            DW_FLIP_PROD: begin
+              value144 = u_dw.g_lane[l].u_lane.prod_r ^ (144'd1 << req_bit);
+              force u_dw.g_lane[l].u_lane.prod_r = value144;
+              release u_dw.g_lane[l].u_lane.prod_r;
+            end
+            default: begin
+              value32 = u_dw.g_lane[l].u_lane.acc_r ^ (32'd1 << req_bit);
+              force u_dw.g_lane[l].u_lane.acc_r = value32;
+              release u_dw.g_lane[l].u_lane.acc_r;
+            end
+          endcase
+          req_done = 1;
+        end
+      end
+    end
+  end
+endmodule
+
+bind chw_top chw_tb_dw_probe u_tb_dw_probe (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n)
+);
+`endif

@@ -1,5 +1,6 @@
 -f rtl/chw.f
 +incdir+dv/tb
++incdir+dv/tests
 dv/model/chw_model_pkg.sv
 dv/tb/chw_tb_if.sv
 dv/tb/chw_tb_ram_probe.sv

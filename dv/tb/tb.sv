@@ -1,6 +1,10 @@
 // Top-level testbench
 
-module tb;
+module tb #(
+    parameter bit ENABLE_TRIPLE = 1'b1,
+    parameter bit ENABLE_INT4 = 1'b1,
+    parameter bit ENABLE_DEPTHWISE = 1'b1
+);
   import chw_model_pkg::*;
   import chw_tb_pkg::*;
   import chw_tests_pkg::*;
@@ -19,7 +23,11 @@ module tb;
   initial sys.cycle = 0;
   always @(posedge clk) sys.cycle <= sys.cycle + 1;
 
-  chw_top u_dut (
+  chw_top #(
+      .ENABLE_TRIPLE   (ENABLE_TRIPLE),
+      .ENABLE_INT4     (ENABLE_INT4),
+      .ENABLE_DEPTHWISE(ENABLE_DEPTHWISE)
+  ) u_dut (
       .i_clk              (clk),
       .i_rst_n            (sys.rst_n),
       .i_axil_awvalid     (axil.awvalid),
@@ -195,6 +203,10 @@ module tb;
       $display("test %s, seed %0d", name, seed);
     end else $display("test %s, seed from the simulator", name);
     env = new(sys, axi, axil);
+    env.model.set_build(ENABLE_TRIPLE, ENABLE_INT4, ENABLE_DEPTHWISE);
+    if (!ENABLE_TRIPLE || !ENABLE_INT4 || !ENABLE_DEPTHWISE)
+      $display("build options: TRIPLE %0d, INT4 %0d, depthwise %0d", ENABLE_TRIPLE, ENABLE_INT4,
+               ENABLE_DEPTHWISE);
     t   = chw_tests_pkg::create(name, env);
     if (t == null) begin
       chw_log::check(0, $sformatf("unknown test %s", name));

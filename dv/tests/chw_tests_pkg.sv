@@ -1272,11 +1272,16 @@ package chw_tests_pkg;
   // Layers from the independent ONNX cases
   class test_onnx extends chw_test;
     bit model_only;
+    string lists[$];
 
     function new(chw_env env, bit model_only);
       super.new(env, "onnx_cases");
       this.model_only = model_only;
-      if (model_only) name = "onnx_model";
+      lists.push_back("cases.lst");
+      if (model_only) begin
+        name = "onnx_model";
+        lists.push_back("cases_dw.lst");
+      end
     endfunction
 
     // Read a hex file of bytes, one a line
@@ -1305,20 +1310,19 @@ package chw_tests_pkg;
       string case_name;
       bit alive;
       if (!$value$plusargs("cases=%s", dir)) dir = "build/dv/cases";
-      list = {dir, "/cases.lst"};
-      fd   = $fopen(list, "r");
-      chw_log::check(fd != 0, $sformatf(
-                     "%s: no case list %s; run the case generator first", name, list));
-      if (fd == 0) return;
       if (!model_only) begin
         up(alive);
-        if (!alive) begin
-          $fclose(fd);
-          return;
-        end
+        if (!alive) return;
       end
-      while ($fscanf(fd, "%s", case_name) == 1) run_case(dir, case_name);
-      $fclose(fd);
+      foreach (lists[i]) begin
+        list = {dir, "/", lists[i]};
+        fd   = $fopen(list, "r");
+        chw_log::check(fd != 0, $sformatf(
+                       "%s: no case list %s; run the case generator first", name, list));
+        if (fd == 0) return;
+        while ($fscanf(fd, "%s", case_name) == 1) run_case(dir, case_name);
+        $fclose(fd);
+      end
     endtask
 
     task run_case(string dir, string cname);
@@ -1355,6 +1359,7 @@ package chw_tests_pkg;
       l.clamp_lo = byte'(cfg[15]);
       l.clamp_hi = byte'(cfg[16]);
       tol = cfg[17];
+      l.depthwise = cfg[18][0];
       l.out_h = (l.in_h + l.pad_top + l.pad_bottom - l.kh) / (l.stride2 ? 2 : 1) + 1;
       l.out_w = (l.in_w + l.pad_left + l.pad_right - l.kw) / (l.stride2 ? 2 : 1) + 1;
       l.choose_pitches(1);
@@ -2300,6 +2305,10 @@ package chw_tests_pkg;
     endtask
   endclass
 
+  `include "chw_tests_min.svh"
+  `include "chw_tests_fault.svh"
+  `include "chw_tests_dw.svh"
+
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
     test_smoke t_smoke;
@@ -2441,7 +2450,7 @@ package chw_tests_pkg;
         t_alert = new(env);
         return t_alert;
       end
-      default: return null;
+      default: return create_dw_min(name, env);
     endcase
   endfunction
 

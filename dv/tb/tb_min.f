@@ -1,0 +1,9 @@
+-f rtl/chw_min.f
++incdir+dv/tb
++incdir+dv/tests
+dv/model/chw_model_pkg.sv
+dv/tb/chw_tb_if.sv
+dv/tb/chw_tb_ram_probe.sv
+dv/tb/chw_tb_pkg.sv
+dv/tests/chw_tests_pkg.sv
+dv/tb/tb.sv

@@ -1,0 +1,186 @@
+// Fault campaign over INT8 and INT4 layers
+
+  // Wilson score interval of k successes in n trials at 95% confidence
+  function automatic void wilson(int k, int n, output real lo, output real hi);
+    real z;
+    real p;
+    real d;
+    real c;
+    real h;
+    z = 1.96;
+    if (n == 0) begin
+      lo = 0.0;
+      hi = 1.0;
+      return;
+    end
+    p  = real'(k) / n;
+    d  = 1.0 + z * z / n;
+    c  = (p + z * z / (2.0 * n)) / d;
+    h  = z * $sqrt(p * (1.0 - p) / n + z * z / (4.0 * n * n)) / d;
+    lo = c - h;
+    hi = c + h;
+  endfunction
+
+  // Many single bit flips per class, one layer execution each
+  class test_fault_campaign extends test_fault_inject;
+    function new(chw_env env);
+      super.new(env);
+      name = "fault_campaign";
+    endfunction
+
+    // Return the layer of the campaign for an operand format
+    function chw_layer_cfg campaign_layer(bit int4, int mode);
+      chw_layer_cfg l;
+      l = plain_layer(3, 3, 0, 12, 12, int4 ? 63 : 32, 32, int4, 2, 1, 1, 1, 1);
+      l.min_mode = 2'(mode);
+      return l;
+    endfunction
+
+    task run();
+      bit alive;
+      bit int4;
+      int mode_mask;
+      int flips_of[3];
+      string format;
+      string kind_name[4] = '{"activation", "weight", "product", "accumulator"};
+      string mode_name[3] = '{"PERF", "DUAL", "TRIPLE"};
+      int injected[3][4];
+      int idle[3][4];
+      int effect[3][4];
+      int wrong_sum[3][4];
+      up(alive);
+      if (!alive) return;
+      if (!$value$plusargs("format=%s", format)) format = "int8";
+      int4 = format == "int4";
+      if (!$value$plusargs("modes=%d", mode_mask)) mode_mask = 7;
+      if (!$value$plusargs("perf_flips=%d", flips_of[0])) flips_of[0] = 200;
+      if (!$value$plusargs("redundant_flips=%d", flips_of[1])) flips_of[1] = 50;
+      flips_of[2] = flips_of[1];
+      chw_log::check(chw_tb_pe_pkg::probes_found == chw_pkg::ARRAY_DIM * chw_pkg::ARRAY_DIM,
+                     $sformatf("fault_campaign: %0d PE probes bound", chw_tb_pe_pkg::probes_found));
+
+      for (int m = 0; m < 3 && !env.axil.dead; m++) begin
+        chw_layer_cfg l;
+        int tt;
+        if (!mode_mask[m]) continue;
+        l  = campaign_layer(int4, m);
+        tt = tile_time(l);
+        env.run_layer(l, $sformatf("fault_campaign %s %s load", mode_name[m], format));
+        chw_tb_mon_pkg::measuring = m == 0;
+
+        for (int k = 0; k < 4 * flips_of[m] && !env.axil.dead; k++) begin
+          chw_job j;
+          int prior[5];
+          int later[5];
+          int faults;
+          int fault_modes[$];
+          bit [31:0] fault_tiles[$];
+          int executions_before;
+          int row;
+          int col;
+          int bit_index;
+          int delay;
+          int kind;
+          int wrong;
+          bit valid;
+          bit ok;
+          bit hit;
+          kind = k % 4;
+          row = $urandom_range(0, chw_pkg::ARRAY_DIM - 1);
+          col = $urandom_range(0, chw_pkg::ARRAY_DIM - 1);
+          bit_index = $urandom_range(0, kind == 3 ? 31 : kind == 2 ? 15 : 7);
+          read_counters(prior);
+          chw_tb_mon_pkg::measured_wrong_words.delete();
+          executions_before = chw_tb_mon_pkg::executions;
+
+          // Flip at a random cycle while the layer computes
+          submit_layer(l, $sformatf("fault_campaign %s %0d", mode_name[m], k), j);
+          wait_first_tile(executions_before, ok);
+          if (!ok) break;
+          delay = $urandom_range(tt / 2, tiles_in(l, m) * tt - tt / 2);
+          env.cycles(delay);
+          flip(row, col, chw_tb_pe_pkg::flip_kind_e'(kind), bit_index, valid);
+          env.collect(j);
+          read_counters(later);
+          pop_faults(faults, fault_modes, fault_tiles);
+          injected[m][kind]++;
+          if (!valid) idle[m][kind]++;
+
+          // Judge the flip by its mode
+          hit = 0;
+          case (m)
+            0: begin
+              wrong = chw_tb_mon_pkg::measured_wrong_words.size();
+              hit = wrong > 0;
+              wrong_sum[m][kind] += wrong;
+            end
+            1: begin
+              hit = later[0] != prior[0] || later[2] != prior[2];
+              chw_log::check(!hit || (later[2] > prior[2] && faults > 0), $sformatf(
+                             "DUAL %s PE (%0d, %0d) bit %0d: mismatches +%0d, replays +%0d, records %0d",
+                             kind_name[kind],
+                             row,
+                             col,
+                             bit_index,
+                             later[0] - prior[0],
+                             later[2] - prior[2],
+                             faults
+                             ));
+              chw_log::check(later[3] == prior[3] && later[4] == prior[4], $sformatf(
+                             "DUAL %s PE (%0d, %0d) bit %0d: escalated or uncorrectable",
+                             kind_name[kind],
+                             row,
+                             col,
+                             bit_index
+                             ));
+            end
+            default: begin
+              hit = later[1] != prior[1];
+              chw_log::check(later[0] == prior[0] && later[2] == prior[2] && later[4] == prior[4],
+                             $sformatf(
+                             "TRIPLE %s PE (%0d, %0d) bit %0d: mismatches +%0d, replays +%0d",
+                             kind_name[kind],
+                             row,
+                             col,
+                             bit_index,
+                             later[0] - prior[0],
+                             later[2] - prior[2]
+                             ));
+            end
+          endcase
+          if (hit) effect[m][kind]++;
+          env.cov.sample_fault(kind, m, !valid ? 0 : hit ? 2 : 1);
+          $display("  flip %0d %s %s %s PE (%0d, %0d) bit %0d after %0d cycles: %s%s", k,
+                   mode_name[m], format, kind_name[kind], row, col, bit_index, delay,
+                   hit ? "effect" : "no effect", valid ? "" : " (idle)");
+        end
+
+        // Rewrite the outputs without a fault, then compare them with the model
+        chw_tb_mon_pkg::measuring = 0;
+        if (m == 0) begin
+          chw_job j;
+          submit_layer(l, "fault_campaign PERF clean", j);
+          env.collect(j);
+        end
+        store_and_check(l, $sformatf("fault_campaign %s %s", mode_name[m], format));
+      end
+
+      // Print one tally line per mode and class, then the PERF intervals
+      $display("fault_campaign tally (%s operands, INT32 outputs)", format);
+      for (int m = 0; m < 3; m++) begin
+        if (!mode_mask[m]) continue;
+        for (int c = 0; c < 4; c++)
+          $display("tally %s %s %s flips %0d idle %0d effect %0d wrong %0d", mode_name[m], format,
+                   kind_name[c], injected[m][c], idle[m][c], effect[m][c], wrong_sum[m][c]);
+      end
+      if (mode_mask[0])
+        for (int c = 0; c < 4; c++) begin
+          real lo;
+          real hi;
+          wilson(effect[0][c], injected[0][c], lo, hi);
+          $display("  PERF vulnerability of %s: %0d of %0d, %0.3f (95%% interval %0.3f to %0.3f)",
+                   kind_name[c], effect[0][c], injected[0][c],
+                   injected[0][c] > 0 ? real'(effect[0][c]) / injected[0][c] : 0.0, lo, hi);
+        end
+    endtask
+  endclass
