@@ -53,14 +53,14 @@ Two monitors are bound into ``chw_top`` and run in every top-level test. Their f
 
 The output monitor watches the post-processing write lanes of the scratchpad (``i_pwr_req_valid``, ``i_pwr_req`` and ``o_pwr_req_ready`` of ``u_spad``). When the environment predicts a compute layer, it hands the model's output bytes of that layer to the monitor. Every start of the tile sequencer (``u_tileseq.i_start``) begins an execution. A start with the same layer id and output base right after an abort of the sequencer is a restart by ``CTRL.LAYER_REPLAY``, and it begins a new execution of the same layer. Within one execution every write must land on an output byte of the layer, carry the model's value and be the only write of that byte. When an execution ends without an abort, every output byte must have been written. An execution ended by a restart is checked for values and single writes only. Writes of a job that completes with any status other than OK are ignored.
 
-The tile monitor watches the tile commands at the sequencer output (``o_tile_valid``, ``o_tile`` and ``i_tile_ready`` of ``u_tileseq``). For a depthwise layer the monitors follow ``u_dw`` instead: its ``i_start`` and ``i_abort`` begin and end an execution, each ``o_tag_valid`` adds the tag ``o_tag`` as a tile, and its drain lanes give the last drain cycle. These bindings are compiled with ``+define+CHW_TB_DW``, which ``dv/tb/tb.f`` sets once the design contains the depthwise engine. Within one execution and epoch, a tile sequence number must keep one mode, and every output pixel and channel must be covered by tiles of one mode. The mode of the tiles must never fall within an execution. The monitor also keeps the tiles of the running execution, the cycle of the last valid drain lane at the array output, tile starts at PE (0, 0) and the cycle of each rise of ``i_rad_alert``, which the fault and alert tests use for timing.
+The tile monitor watches the tile commands at the sequencer output (``o_tile_valid``, ``o_tile`` and ``i_tile_ready`` of ``u_tileseq``). For a depthwise layer the monitors follow ``g_dw.u_dw`` instead: its ``i_start`` and ``i_abort`` begin and end an execution, each ``o_tag_valid`` adds the tag ``o_tag`` as a tile, and its drain lanes give the last drain cycle. These bindings are compiled with ``+define+CHW_TB_DW``, which ``dv/tb/tb.f`` sets once the design contains the depthwise engine. Within one execution and epoch, a tile sequence number must keep one mode, and every output pixel and channel must be covered by tiles of one mode. The mode of the tiles must never fall within an execution. The monitor also keeps the tiles of the running execution, the cycle of the last valid drain lane at the array output, tile starts at PE (0, 0) and the cycle of each rise of ``i_rad_alert``, which the fault and alert tests use for timing.
 
 Fault injection
 ---------------
 
 A probe bound into every PE flips one bit of one register on request: the activation byte hop, the weight byte hop, the product or the accumulator, at the paths given in the microarchitecture's fault injection points. A flip forces the register to its current value with one bit inverted and releases it at once, so the register holds the flipped value until its next clocked update. The flip is made at a falling clock edge, and the probe also returns the PE's operand valid flag at that moment. A flip into a PE whose valid flag is low is counted as idle. A flip into a PE that lies beyond the valid pixels or channels of the tile then starting at PE (0, 0) is counted as outside. For this count, rows hold pixels and columns hold channels, with TRIPLE taking a pixel per row pair and DUAL and TRIPLE a channel per column pair.
 
-A second probe, bound into ``chw_top`` with the depthwise monitor, flips one bit of the window, weight, product or accumulator register of one of the 32 depthwise lanes, at ``u_dw.g_lane[l].u_lane.win_r``, ``wgt_r``, ``prod_r`` and ``acc_r`` (72, 72, 144 and 32 bits).
+A second probe, bound into ``chw_top`` with the depthwise monitor, flips one bit of the window, weight, product or accumulator register of one of the 32 depthwise lanes, at ``g_dw.u_dw.g_lane[l].u_lane.win_r``, ``wgt_r``, ``prod_r`` and ``acc_r`` (72, 72, 144 and 32 bits).
 
 Running
 -------

@@ -103,7 +103,7 @@ package chw_model_pkg;
     if (w[10][2:0] != 0 || w[11][2:0] != 0 || w[12][2:0] != 0 || w[13][2:0] != 0) return 0;
     if (fmt == 3 || pool == 3 || (fmt == 2 && (pool != 0 || w[14][30]))) return 0;
     if (pool != 0 && (out_h < psize || out_w < psize || out_w > 256)) return 0;
-    if (op == 4 && (kh != 3 || kw != 3 || w[0][7] || c_out != c_in)) return 0;
+    if (op == 4 && (kh != 3 || kw != 3 || w[0][7] || c_out != c_in || in_w > 256)) return 0;
     return 1;
   endfunction
 

@@ -518,10 +518,10 @@ module chw_tb_dw_probe
   // Follow depthwise layers, tiles and drain like those of the array
   always @(posedge i_clk) begin
     if (i_rst_n === 1'b1) begin
-      if (u_dw.i_start === 1'b1) on_start(u_dw.i_cfg.layer_id, u_dw.i_cfg.out_base);
-      if (u_dw.i_abort === 1'b1) on_abort();
-      if (u_dw.o_tag_valid === 1'b1) on_tile(u_dw.o_tag);
-      if (|drain_valid_bits(u_dw.o_drain)) last_drain_cycle = cycle;
+      if (g_dw.u_dw.i_start === 1'b1) on_start(g_dw.u_dw.i_cfg.layer_id, g_dw.u_dw.i_cfg.out_base);
+      if (g_dw.u_dw.i_abort === 1'b1) on_abort();
+      if (g_dw.u_dw.o_tag_valid === 1'b1) on_tile(g_dw.u_dw.o_tag);
+      if (|drain_valid_bits(g_dw.u_dw.o_drain)) last_drain_cycle = cycle;
     end
   end
 
@@ -537,24 +537,24 @@ module chw_tb_dw_probe
         if (req_lane == l) begin
           case (req_kind)
             DW_FLIP_WIN: begin
-              value72 = u_dw.g_lane[l].u_lane.win_r ^ (72'd1 << req_bit);
-              force u_dw.g_lane[l].u_lane.win_r = value72;
-              release u_dw.g_lane[l].u_lane.win_r;
+              value72 = g_dw.u_dw.g_lane[l].u_lane.win_r ^ (72'd1 << req_bit);
+              force g_dw.u_dw.g_lane[l].u_lane.win_r = value72;
+              release g_dw.u_dw.g_lane[l].u_lane.win_r;
             end
             DW_FLIP_WGT: begin
-              value72 = u_dw.g_lane[l].u_lane.wgt_r ^ (72'd1 << req_bit);
-              force u_dw.g_lane[l].u_lane.wgt_r = value72;
-              release u_dw.g_lane[l].u_lane.wgt_r;
+              value72 = g_dw.u_dw.g_lane[l].u_lane.wgt_r ^ (72'd1 << req_bit);
+              force g_dw.u_dw.g_lane[l].u_lane.wgt_r = value72;
+              release g_dw.u_dw.g_lane[l].u_lane.wgt_r;
             end
             DW_FLIP_PROD: begin
-              value144 = u_dw.g_lane[l].u_lane.prod_r ^ (144'd1 << req_bit);
-              force u_dw.g_lane[l].u_lane.prod_r = value144;
-              release u_dw.g_lane[l].u_lane.prod_r;
+              value144 = g_dw.u_dw.g_lane[l].u_lane.prod_r ^ (144'd1 << req_bit);
+              force g_dw.u_dw.g_lane[l].u_lane.prod_r = value144;
+              release g_dw.u_dw.g_lane[l].u_lane.prod_r;
             end
             default: begin
-              value32 = u_dw.g_lane[l].u_lane.acc_r ^ (32'd1 << req_bit);
-              force u_dw.g_lane[l].u_lane.acc_r = value32;
-              release u_dw.g_lane[l].u_lane.acc_r;
+              value32 = g_dw.u_dw.g_lane[l].u_lane.acc_r ^ (32'd1 << req_bit);
+              force g_dw.u_dw.g_lane[l].u_lane.acc_r = value32;
+              release g_dw.u_dw.g_lane[l].u_lane.acc_r;
             end
           endcase
           req_done = 1;

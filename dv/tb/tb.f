@@ -1,6 +1,7 @@
 -f rtl/chw.f
 +incdir+dv/tb
 +incdir+dv/tests
++define+CHW_TB_DW
 dv/model/chw_model_pkg.sv
 dv/tb/chw_tb_if.sv
 dv/tb/chw_tb_ram_probe.sv
