@@ -138,7 +138,7 @@ Tests
      - A padded 3x3 stride-2 layer of 12x11 outputs (132 pixels) with 40 or 24 output channels, so that the last TRIPLE tile is partial in pixels and channels. It runs from PERF and from DUAL with an alert in mid-layer, and in TRIPLE throughout. The last tile must be TRIPLE and partial, and results must equal the model.
 
    * - ``fault_campaign``
-     - The flips of ``fault_inject`` in larger numbers, on a 3x3 layer of 12x12 outputs and 32 channels with INT32 outputs, with INT8 operands of 32 channels (``+format=int8``) or INT4 operands of 63 channels (``+format=int4``). ``+modes=MASK`` picks PERF (1), DUAL (2) and TRIPLE (4), ``+perf_flips=N`` and ``+redundant_flips=N`` set the flips per class. Each flip hits a random bit of a random PE at a random cycle of its own layer execution. PERF counts the flips that wrote at least one wrong output. DUAL requires a replay and a fault record for every flip that counted a mismatch, no escalation, and no wrong byte written. TRIPLE requires no mismatch, no replay and no wrong byte. Every mode ends with a store and a memory comparison. The test prints one tally line per mode and class, and the PERF vulnerability with its 95% Wilson score interval.
+     - The flips of ``fault_inject`` in larger numbers, on a 3x3 layer of 8x8 outputs and 32 output channels with INT32 outputs and a reduction length of 144, with 16 INT8 input channels (``+format=int8``) or 31 INT4 input channels (``+format=int4``). ``+modes=MASK`` picks PERF (1), DUAL (2) and TRIPLE (4), ``+perf_flips=N`` and ``+redundant_flips=N`` set the flips per class. Each flip hits a random bit of a random PE at a random cycle of its own layer execution. PERF counts the flips that wrote at least one wrong output. DUAL requires a replay and a fault record for every flip that counted a mismatch, no escalation, and no wrong byte written. TRIPLE requires no mismatch, no replay and no wrong byte. Every mode ends with a store and a memory comparison. The test prints one tally line per mode and class, and the PERF vulnerability with its 95% Wilson score interval.
    * - ``dw_random``
      - Random depthwise layers, 15 by default, in PERF, DUAL and TRIPLE in turn: stride 1 and 2, padding of 0 or 1 on each side, output widths up to 45, channel counts from 1 to 75 that are not multiples of 8, every output format, pooling, residual add and clamps. Every mode must have run tiles.
    * - ``dw_network``

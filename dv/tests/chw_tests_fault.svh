@@ -31,7 +31,7 @@
     // Return the layer of the campaign for an operand format
     function chw_layer_cfg campaign_layer(bit int4, int mode);
       chw_layer_cfg l;
-      l = plain_layer(3, 3, 0, 12, 12, int4 ? 63 : 32, 32, int4, 2, 1, 1, 1, 1);
+      l = plain_layer(3, 3, 0, 8, 8, int4 ? 31 : 16, 32, int4, 2, 1, 1, 1, 1);
       l.min_mode = 2'(mode);
       return l;
     endfunction
