@@ -69,7 +69,7 @@ Every test is selected with ``+test=NAME``. The seed is the simulator's ``--seed
 
 The ONNX cases are generated into ``build/dv/cases`` by ``dv/onnx/gen_cases.py`` before ``onnx_cases`` or ``onnx_model`` runs. Convolution cases are listed in ``cases.lst`` and depthwise cases, made with ``group`` equal to the channel count, in ``cases_dw.lst``. ``+cases=DIR`` points the testbench elsewhere.
 
-``make fault_campaign`` runs the large fault campaign outside CI. It starts eight shards of the ``fault_campaign`` test on ``dv/tb/tb.f`` with fixed seeds, ``CAMPAIGN_JOBS`` at a time (6 by default), and writes their logs to ``build/fault_campaign``. Four shards flip PERF registers, 50 per class each, two on INT8 and two on INT4 operands, which gives 200 flips per class. Four shards flip DUAL and TRIPLE registers, 13 per class and mode each, which gives 52 per class and mode. The script fails when a shard fails, ends without its summary line, or leaves a class short of flips. It prints the PERF vulnerability of each class with its 95% Wilson score interval, for both operand formats together and for each alone.
+``make fault_campaign`` runs the large fault campaign outside CI. It starts six shards of the ``fault_campaign`` test on ``dv/tb/tb.f`` with fixed seeds, one per mode and operand format, ``CAMPAIGN_JOBS`` at a time (6 by default), and writes their logs to ``build/fault_campaign``. The PERF shards make 100 flips per class each, which gives 200 per class, and the DUAL and TRIPLE shards 26, which gives 52 per class and mode. The script combines the flip lines of the logs. It fails when a shard fails, ends without its summary line, or leaves a class short of flips, and it prints the PERF vulnerability of each class with its 95% Wilson score interval, for both operand formats together and for each alone. ``dv/bin/fault_campaign --combine`` combines the logs already there without running anything, for example after a run was stopped.
 
 Tests
 -----

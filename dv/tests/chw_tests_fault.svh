@@ -150,9 +150,9 @@
           endcase
           if (hit) effect[m][kind]++;
           env.cov.sample_fault(kind, m, !valid ? 0 : hit ? 2 : 1);
-          $display("  flip %0d %s %s %s PE (%0d, %0d) bit %0d after %0d cycles: %s%s", k,
+          $display("  flip %0d %s %s %s PE (%0d, %0d) bit %0d after %0d cycles: %s, wrong %0d%s", k,
                    mode_name[m], format, kind_name[kind], row, col, bit_index, delay,
-                   hit ? "effect" : "no effect", valid ? "" : " (idle)");
+                   hit ? "effect" : "no effect", m == 0 ? wrong : 0, valid ? "" : " (idle)");
         end
 
         // Rewrite the outputs without a fault, then compare them with the model
