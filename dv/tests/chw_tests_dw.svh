@@ -547,12 +547,13 @@
         l.choose_pitches(0);
         env.place_layer(l);
         row = (l.wgt_base + 20'd255) / 128;
+        flips = 0;
+        foreach (banks[i]) flips -= banks[i].flips;
         foreach (banks[i]) banks[i].arm(row, 128'h6);
         ld = new();
         ld.name = "dw_ecc_double load";
         env.add_loads(ld, l);
         env.run_job(ld);
-        flips = 0;
         foreach (banks[i]) begin
           flips += banks[i].flips;
           banks[i].disarm();
@@ -583,6 +584,21 @@
         end
         env.forget_job(cv);
         env.axil.wr(REG_CTRL, CTRL_ENABLE | CTRL_RESUME);
+
+        // Overwrite the poisoned words whole, because a partial write keeps their poison
+        begin
+          chw_job clean;
+          byte unsigned zero[];
+          bit [39:0] m;
+          zero = new[128];
+          foreach (zero[i]) zero[i] = 0;
+          m = env.alloc_mem(128);
+          env.mem_write(m, zero);
+          clean = new();
+          clean.name = "dw_ecc_double clean";
+          clean.add_xfer(env.xfer(0, m, 20'(row * 128), 128, 1, 1, 0, 0, 0, 0), 0);
+          env.run_job(clean);
+        end
         env.run_layer(l, $sformatf("dw_ecc_double %s rerun", mode_name[m]));
       end
     endtask
