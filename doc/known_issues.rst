@@ -8,10 +8,6 @@ Failing tests
 
 * ``test min/xfer_int4``: on the reduced build, a ``LOAD`` or ``STORE`` descriptor with the ``INT4`` bit set ends the job with ``DESC_ERROR`` at that descriptor, although the specification says that a transfer ignores the bit.
 * ``test min/int4_out``: on the reduced build, a layer with the INT4 output format (``OUT_FMT`` 1) is accepted but writes each channel as an INT8 byte, not saturated to 4 bits and not packed two to a byte. The specification refuses only the ``INT4`` operand bit in that build, and the default build writes these layers correctly.
-* ``test top/dw_alert``: as ``top/dw_random``.
-* ``test top/dw_fault_inject``: as ``top/dw_replay``.
-* ``test top/dw_ecc_double``: as ``top/dw_random``.
-* ``test top/dw_perf``: as ``top/dw_random``.
 
 Features not built yet
 ----------------------
