@@ -43,5 +43,5 @@ Weaknesses
 * A depthwise tile takes 33 cycles, so a layer whose output rows are a multiple of 32 pixels reaches at most 97% of the engine's peak, and a 56-pixel row, split into tiles of 32 and 24 pixels, at most 85%. Stride 2 is limited by the fetch of two new input rows per output row.
 * In TRIPLE the drain lanes of the geometry's channels 8 to 15 take their valid bit from one lane each, so an upset there is compared against copies that share it.
 * The only run of ``make fault_campaign`` ends as failed. In two of its six shards (DUAL with INT8 operands, seed 103, and TRIPLE with INT4 operands, seed 106) the environment once read ``CPL_STATUS`` without ``VALID`` while ``o_irq`` was high, which its completion wait counts as a failed check. This happened twice in about 1,300 jobs. Whether the interrupt rises before the completion record can be read, or the check races a record written while the read was in flight, has not been found yet. Every flip and memory check of the campaign passed.
-* The depthwise tests and the fault campaign cannot tell an idle register from a busy one, so their counts include flips that landed where no operand was held.
+* ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
