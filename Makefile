@@ -12,7 +12,7 @@ SELFTEST_SIG := rtl/safety/chw_selftest_sig_pkg.sv
 
 export BUILD_DIR
 
-.PHONY: all lint test cases elab formal mutants synth selftest_sig stuck_at clean
+.PHONY: all lint test cases elab formal mutants fault_campaign synth selftest_sig stuck_at clean
 
 all: lint test elab
 
@@ -59,6 +59,10 @@ formal:
 # Run every deliberate test bug of dv/mutants/mutants.tsv against its test
 mutants:
 	@dv/mutants/run
+
+# Run the large fault-injection campaign, outside CI
+fault_campaign:
+	@dv/bin/fault_campaign
 
 # Synthesize the full-size design at the slow corner, or one unit of it with SYNTH_TOP
 SYNTH_TOP ?= $(TOP)

@@ -6,7 +6,8 @@ This list holds every failing test, every missed target, every feature not built
 Failing tests
 -------------
 
-None at present.
+* ``test min/xfer_int4``: on the reduced build, a ``LOAD`` or ``STORE`` descriptor with the ``INT4`` bit set ends the job with ``DESC_ERROR`` at that descriptor, although the specification says that a transfer ignores the bit.
+* ``test min/int4_out``: on the reduced build, a layer with the INT4 output format (``OUT_FMT`` 1) is accepted but writes each channel as an INT8 byte, not saturated to 4 bits and not packed two to a byte. The specification refuses only the ``INT4`` operand bit in that build, and the default build writes these layers correctly.
 
 Features not built yet
 ----------------------
@@ -14,7 +15,6 @@ Features not built yet
 * The depthwise engine. A ``DWCONV`` descriptor ends the job with ``DESC_ERROR`` in every build, and ``CAPS[10]`` still reports the build option.
 * The safety unit: the online array self-test, the scrub schedule and the self-test counter (``CNT_SELFTEST_FAIL`` stays at zero). Until the schedule is built, the top level runs the scrub at an interval of 1,024 cycles, the reset value of ``SCRUB_INTERVAL``, and ``SCRUB_SWEEPS`` stays at zero.
 * The mode state machine's quiesce, drain and regroup steps for the depthwise engine. The engine has the issue hold, flush and chain-empty ports, but ``chw_top`` ties its hold and flush inputs low and does not read its chain-empty output yet.
-* A top-level test of ``DWCONV`` layers. The engine is tested by its unit testbench (``unit/dw``), which also measures its throughput.
 * The safety unit: the online array self-test, the scrub engine and its schedule, and the self-test counter (``CNT_SELFTEST_FAIL`` stays at zero). The scratchpad arbiters have a lowest-priority scrub port that is tied off.
 * The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
@@ -65,7 +65,7 @@ Weaknesses
 * The Liberty models of the register-file macros (``fakeregfile_64x64``, ``fakeregfile_128x64``, ``fakeregfile_32x46``) are given at one typical corner only, so ``make synth`` times the hold buffer and the pooling line buffer with typical macro delays inside a slow-corner run.
 * The Liberty and LEF files of the register-file macros do not say what the read port gives between reads or when a word is read in the cycle it is written. The simulation models in ``dv/models/`` hold the last word read and return unknown bits for the written bits of such a word. The design never reads a word in the cycle it writes it, and the RAM wrapper asserts this.
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
-* The top-level tests run on the default build only. The build without TRIPLE, INT4 and the depthwise engine is covered by lint, the synthesis front end and the control interface and command processor unit tests.
+* The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
 * The drain checker tracks the failed attempts of one tile position at a time. A failure outside that position, before all of it has retired, restarts the count, so a later failure there counts from one again.
 * The drain checker's own control state (slot table, pointers, attempt counter) is outside the redundancy domain.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the layer, escalations included.
@@ -90,4 +90,6 @@ Weaknesses
 * The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
 * A self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time.
 * The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
+* The only run of ``make fault_campaign`` ends as failed. In two of its six shards (DUAL with INT8 operands, seed 103, and TRIPLE with INT4 operands, seed 106) the environment once read ``CPL_STATUS`` without ``VALID`` while ``o_irq`` was high, which its completion wait counts as a failed check. This happened twice in about 1,300 jobs. Whether the interrupt rises before the completion record can be read, or the check races a record written while the read was in flight, has not been found yet. Every flip and memory check of the campaign passed.
+* ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.

@@ -965,6 +965,6 @@ function automatic chw_test create_mode(string name, chw_env env);
       t_skew_flush = new(env);
       return t_skew_flush;
     end
-    default: return null;
+    default: return create_dw_min(name, env);
   endcase
 endfunction
