@@ -849,6 +849,12 @@ module chw_tb_keep_probe #(
         force chw_keep_reg.q_r = value;
         release chw_keep_reg.q_r;
         flips_done++;
+      end
+    end
+  end
+endmodule
+
+bind chw_keep_reg chw_tb_keep_probe #(.WIDTH($bits(q_r))) u_tb_keep_probe (.i_clk(i_clk));
 
 // Depthwise lane register flips
 package chw_tb_dw_pkg;
@@ -940,8 +946,6 @@ module chw_tb_dw_probe
     end
   end
 endmodule
-
-bind chw_keep_reg chw_tb_keep_probe #(.WIDTH($bits(q_r))) u_tb_keep_probe (.i_clk(i_clk));
 
 bind chw_top chw_tb_dw_probe u_tb_dw_probe (
     .i_clk  (i_clk),
