@@ -500,7 +500,7 @@ Validation
 The command processor checks each descriptor before it starts, and a failure aborts the job with ``DESC_ERROR``. A descriptor fails when:
 
 * ``OPCODE`` is not 1 to 4, or ``MIN_MODE`` is 3;
-* ``INT4`` is set in a build without INT4, or the opcode is ``DWCONV`` in a build without the depthwise engine;
+* ``INT4`` is set on a compute descriptor in a build without INT4, or the opcode is ``DWCONV`` in a build without the depthwise engine;
 * a transfer has ``RUN_BYTES``, ``COUNT1`` or ``COUNT2`` of zero;
 * a compute layer has ``KH`` or ``KW`` outside 1 to 7, ``IN_H``, ``IN_W``, ``C_IN``, ``C_OUT``, ``OUT_H`` or ``OUT_W`` of zero, ``IN_H + PAD_TOP + PAD_BOTTOM < KH`` (or the same for the width), or ``OUT_H`` or ``OUT_W`` different from the formula above;
 * ``IN_BASE``, ``IN_PITCH``, ``IN_ROW_PITCH``, ``WGT_BASE``, ``WGT_PITCH``, ``OUT_BASE``, ``OUT_PITCH``, ``OUT_ROW_PITCH`` or ``PARAM_BASE`` is not a multiple of 8;
@@ -508,7 +508,7 @@ The command processor checks each descriptor before it starts, and a failure abo
 * pooling is set and ``OUT_H`` or ``OUT_W`` is smaller than the pool size, or ``OUT_W`` is above 256;
 * a ``DWCONV`` has a kernel other than 3x3, ``INT4`` set, ``C_OUT`` different from ``C_IN``, or ``IN_W`` above 256.
 
-In a build without TRIPLE, a ``MIN_MODE`` of 2 is taken as DUAL. Reserved bits, and the ``INT4`` bit of a transfer, are ignored. The following are not checked, and their result is undefined: ``CLAMP_LO`` above ``CLAMP_HI``, an ``IN_PITCH`` or ``OUT_PITCH`` smaller than the bytes of one pixel, and a layer whose output overlaps its input, weights, parameters or residual.
+In a build without TRIPLE, a ``MIN_MODE`` of 2 is taken as DUAL. A build without INT4 refuses INT4 operands only: it writes the INT4 output format like any other build. Reserved bits, and the ``INT4`` bit of a transfer, are ignored. The following are not checked, and their result is undefined: ``CLAMP_LO`` above ``CLAMP_HI``, an ``IN_PITCH`` or ``OUT_PITCH`` smaller than the bytes of one pixel, and a layer whose output overlaps its input, weights, parameters or residual.
 
 Scratchpad
 ----------

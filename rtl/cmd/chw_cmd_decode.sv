@@ -116,7 +116,7 @@ module chw_cmd_decode
 
   // Check opcode, mode and build options
   assign err_common = !(is_xfer || is_conv || is_dw) || (min_mode_raw == 2'd3)
-                      || (int4 && !ENABLE_INT4) || (is_dw && !DW_ACCEPTED);
+                      || (int4 && !is_xfer && !ENABLE_INT4) || (is_dw && !DW_ACCEPTED);
 
   // Check transfer counts
   assign err_xfer = (o_xfer.run_bytes == '0) || (o_xfer.count1 == '0) || (o_xfer.count2 == '0);

@@ -3,8 +3,7 @@
 module chw_post
   import chw_pkg::*;
 #(
-    parameter int N = ARRAY_DIM,
-    parameter bit ENABLE_INT4 = 1'b1
+    parameter int N = ARRAY_DIM
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -96,7 +95,7 @@ module chw_post
   // Register the format and option bits, which fan out to every lane. The configuration is
   // held from the start pulse, and no pixel enters before the setup steps have ended.
   always_ff @(posedge i_clk) begin
-    int4_r         <= ENABLE_INT4 && (i_cfg.out_fmt == FMT_INT4);
+    int4_r         <= (i_cfg.out_fmt == FMT_INT4);
     int32_r        <= (i_cfg.out_fmt == FMT_INT32);
     pool_en_r      <= (i_cfg.pool != POOL_NONE);
     average_r      <= (i_cfg.pool == POOL_AVG);

@@ -710,8 +710,7 @@ module chw_top
 
   // Post-processing
   chw_post #(
-      .N          (N),
-      .ENABLE_INT4(ENABLE_INT4)
+      .N(N)
   ) u_post (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

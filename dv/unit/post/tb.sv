@@ -40,8 +40,7 @@ module tb;
   spad_rsp_t  [RD_LANES-1:0]            rsp;
 
   chw_post #(
-      .N          (N),
-      .ENABLE_INT4(1'b1)
+      .N(N)
   ) dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
