@@ -55,7 +55,7 @@ module chw_ram_1r1w #(
     logic [ FULL_ADDR_W-1:0]                rd_full;
     logic [       SEL_W-1:0]                wr_row;
     logic [       SEL_W-1:0]                rd_row;
-    logic [       SEL_W-1:0]                read_row_r;
+    logic [       SEL_W-1:0]                read_sel;
     logic [MACRO_ADDR_W-1:0]                wr_addr;
     logic [MACRO_ADDR_W-1:0]                rd_addr;
     logic [   PAD_WIDTH-1:0]                wdata_pad;
@@ -129,13 +129,21 @@ module chw_ram_1r1w #(
 
     // Remember which tile row was read
     // The macros hold their output between reads, and so does the selected row.
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        read_row_r <= rd_row;
+    if (TILE_ROWS > 1) begin : g_read_row
+      logic [SEL_W-1:0] read_row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          read_row_r <= rd_row;
+        end
       end
+
+      assign read_sel = read_row_r;
+    end else begin : g_read_row_single
+      assign read_sel = '0;
     end
 
-    assign o_rdata = rdata_tile[read_row_r][WIDTH-1:0];
+    assign o_rdata = rdata_tile[read_sel][WIDTH-1:0];
   end
 `endif
 
