@@ -156,13 +156,13 @@ A load never lands on a result still in transit as long as the last operands of 
    * - Verdict on a DUAL or TRIPLE tile whose tag is present
      - D + 3N/2 + 3
    * - First pixel of a PERF tile at the output, post-processing ready and the tag present
-     - D + N/2 + 5
+     - D + N/2 + 6
 
 The checker finds a tile by a vote of three drain lanes that belong to three different activation chains, so that an upset on one chain can neither start a tile nor hide one. The vote needs two live lanes. The feeder drives the control flags on every activation chain lane of the mode's geometry for every operand, rows at or beyond ``tag.pixels`` included, and leaves only the idle lanes of TRIPLE quads low. PEs (0, 0), (0, 1) and (1, 0) therefore finish in every tile, one-pixel tiles included, and the vote has three live lanes. Any other source of drain results must keep these three lanes live too. With row 1 idle, a one-pixel PERF or DUAL tile would have only two live lanes, one upset could hide it, and its tag would be paired with the next tile's results. Row steps of a tile are taken at fixed offsets from the start, whatever their valid bits.
 
 Each column pair compares its copies as they leave the array, before any register shared between copies. Two results are equal when both valid bits are low, or both are high with equal data. DUAL compares PE (i, 2c) with PE (i, 2c+1). TRIPLE compares the three copies pairwise, counts an output where exactly one pair is equal as corrected, and an output where no pair is equal as mismatched. The compare flags are delayed per column pair so that one row step lines up. The tag can arrive after the results, so the checker cannot yet tell which outputs the tile uses. For every channel it keeps the lowest row with a mismatch (DUAL and TRIPLE separately) and, in TRIPLE, one corrected-vote bit per output, which is 432 bits per slot at full size. When the tile's flags are complete and its tag is present, a three-stage judge (``chw_drain_judge``) masks every row at or above ``tag.pixels`` and every channel at or above ``tag.channels``, then finds the lowest mismatching row, the lowest channel in it, the count of further mismatches in that row, and the corrected votes of the used outputs. Outputs beyond the counts therefore cause no mismatch and no count. In DUAL, pixel 2k is judged before pixel 2k + 1.
 
-The hold buffer keeps every result raw, each in its own SECDED-protected 32-bit word of 39 bits, so the checker needs no tag to store results. The tag may therefore arrive before or after the tile's results, as long as tags and tiles come in the same order. A tile's verdict waits for its tag. TRIPLE outputs are voted bitwise from the three decoded copies when they are read, by one ``chw_drain_vote`` per channel. Hold buffer errors are corrected and counted inside the checker.
+The hold buffer keeps every result raw, each in its own SECDED-protected 32-bit word of 39 bits, so the checker needs no tag to store results. The tag may therefore arrive before or after the tile's results, as long as tags and tiles come in the same order. A tile's verdict waits for its tag. TRIPLE outputs are voted bitwise from the three decoded copies when they are read, by one ``chw_drain_vote`` per channel. The read address and enable come straight from registers, because each drives a pin of every hold buffer macro. A read that a stall holds is repeated, and the word of the stalled read stage is kept in a register meanwhile. Hold buffer errors are corrected and counted inside the checker.
 
 The hold buffer is N/4 two-port RAMs (``chw_ram_1r1w``), each holding the eight drain lanes of two column pairs in one word of 312 bits and ``HOLD_SLOTS`` x N/2 words, one per slot and row step. Column pair 2b writes row step k in cycle D + 1 + 2b + 2k and pair 2b + 1 writes the same word one cycle later, so the write mask keeps the half of the other pair. Column pairs of one parity write different row steps in the same cycle and therefore sit in different RAMs. Two tiles must reach the checker at least N cycles apart, or the last write of pair 2b + 1 meets the first write of pair 2b of the next tile. The PE's shadow rule and the feeder's minimum tile length already give this, and the hold buffer asserts it. The copies of one output share a RAM word, which is allowed because they are compared before they are written. The hold buffer is outside the redundancy domain and is covered by its SECDED code.
 

@@ -86,8 +86,8 @@ module chw_drain
   tile_flags_t                                               filled_flags;
 
   // Read side
-  logic                                                      rd_en;
-  logic         [      ADDR_W-1:0]                           rd_addr;
+  logic         [         N/4-1:0]                           rd_en;
+  logic         [         N/4-1:0][   ADDR_W-1:0]            rd_addr;
   logic         [           N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] rd_data;
   logic         [           N-1:0]                           rd_corrected;
   logic         [           N-1:0]                           rd_uncorrectable;

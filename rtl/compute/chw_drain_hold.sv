@@ -18,11 +18,11 @@ module chw_drain_hold
     input logic [     N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] i_wr_data,
 
     // Reads of one row step across all columns
-    input  logic                                        i_rd_en,
-    input  logic [ADDR_W-1:0]                           i_rd_addr,
-    output logic [     N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] o_rd_data,
-    output logic [     N-1:0]                           o_rd_corrected,
-    output logic [     N-1:0]                           o_rd_uncorrectable
+    input  logic [N/4-1:0]                           i_rd_en,
+    input  logic [N/4-1:0][   ADDR_W-1:0]            i_rd_addr,
+    output logic [  N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] o_rd_data,
+    output logic [  N-1:0]                           o_rd_corrected,
+    output logic [  N-1:0]                           o_rd_uncorrectable
 );
 
   localparam int CHECK_W = chw_secded_pkg::check_bits(ACC_W);
@@ -82,8 +82,8 @@ module chw_drain_hold
         .i_waddr(waddr),
         .i_wmask(wmask),
         .i_wdata(wdata),
-        .i_re   (i_rd_en),
-        .i_raddr(i_rd_addr),
+        .i_re   (i_rd_en[b]),
+        .i_raddr(i_rd_addr[b]),
         .o_rdata(rdata)
     );
 

@@ -8,7 +8,8 @@ module chw_drain_out
     parameter bit ENABLE_TRIPLE = 1'b1,
     localparam int GROUPS = N / 2,
     localparam int ROW_W = (GROUPS > 1) ? $clog2(GROUPS) : 1,
-    localparam int ADDR_W = SLOT_W + ROW_W
+    localparam int ADDR_W = SLOT_W + ROW_W,
+    localparam int RD_COPIES = N / 4
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -27,11 +28,11 @@ module chw_drain_out
     input tile_tag_t [HOLD_SLOTS-1:0] i_slot_tag,
 
     // Hold buffer reads
-    output logic                                        o_rd_en,
-    output logic [ADDR_W-1:0]                           o_rd_addr,
-    input  logic [     N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] i_rd_data,
-    input  logic [     N-1:0]                           i_rd_corrected,
-    input  logic [     N-1:0]                           i_rd_uncorrectable,
+    output logic [RD_COPIES-1:0]                           o_rd_en,
+    output logic [RD_COPIES-1:0][   ADDR_W-1:0]            o_rd_addr,
+    input  logic [        N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] i_rd_data,
+    input  logic [        N-1:0]                           i_rd_corrected,
+    input  logic [        N-1:0]                           i_rd_uncorrectable,
 
     // Hold buffer error events
     output logic o_ecc_corrected,
@@ -55,12 +56,26 @@ module chw_drain_out
   logic                                            advance;
   logic                                            issue;
 
+  // Request stage
+  logic                                            req_valid_r;
+  logic     [SLOT_W-1:0]                           req_slot_r;
+  logic     [       4:0]                           req_pixel_r;
+  logic                                            req_last_r;
+  mode_e                                           req_mode_r;
+
   // Read stage
   logic                                            read_valid_r;
   logic     [SLOT_W-1:0]                           read_slot_r;
   logic     [       4:0]                           read_pixel_r;
   logic                                            read_last_r;
   mode_e                                           read_mode_r;
+  logic                                            held_r;
+  logic     [     N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] held_data_r;
+  logic     [     N-1:0]                           held_corrected_r;
+  logic     [     N-1:0]                           held_uncorrectable_r;
+  logic     [     N-1:0][CHAIN_PAR-1:0][ACC_W-1:0] read_data;
+  logic     [     N-1:0]                           read_corrected;
+  logic     [     N-1:0]                           read_uncorrectable;
 
   // Decode stage
   logic                                            dec_valid_r;
@@ -99,20 +114,38 @@ module chw_drain_out
   end
 
   assign o_tile_done = issue && last;
-  assign o_rd_en     = issue;
-  assign o_rd_addr   = {i_tile_slot, step[ROW_W-1:0]};
+
+  // Read the hold buffer from registered requests, one copy per hold buffer RAM
+  // The address and enable drive macro pins, so no logic may sit behind their registers, not even
+  // the stall, and each copy drives the macros of one RAM only. Synthesis must keep the copies
+  // apart. A request held by a stall reads its word again, so the word of the read stage is kept
+  // aside while the stall lasts.
+  for (genvar b = 0; b < RD_COPIES; b++) begin : g_rd_copy
+    chw_keep_reg #(
+        .WIDTH(1 + ADDR_W)
+    ) u_req (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (advance || i_abort),
+        .i_d    ({issue, i_tile_slot, step[ROW_W-1:0]}),
+        .o_q    ({o_rd_en[b], o_rd_addr[b]})
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      req_valid_r  <= 1'b0;
       read_valid_r <= 1'b0;
       dec_valid_r  <= 1'b0;
       out_valid_r  <= 1'b0;
     end else if (i_abort) begin
+      req_valid_r  <= 1'b0;
       read_valid_r <= 1'b0;
       dec_valid_r  <= 1'b0;
       out_valid_r  <= 1'b0;
     end else if (advance) begin
-      read_valid_r <= issue;
+      req_valid_r  <= issue;
+      read_valid_r <= req_valid_r;
       dec_valid_r  <= read_valid_r;
       out_valid_r  <= dec_valid_r;
     end
@@ -121,17 +154,42 @@ module chw_drain_out
   // Carry the pixel position with the read
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      read_slot_r  <= i_tile_slot;
-      read_pixel_r <= pixel_r;
-      read_last_r  <= last;
-      read_mode_r  <= i_tile_mode;
+      req_slot_r   <= i_tile_slot;
+      req_pixel_r  <= pixel_r;
+      req_last_r   <= last;
+      req_mode_r   <= i_tile_mode;
+      read_slot_r  <= req_slot_r;
+      read_pixel_r <= req_pixel_r;
+      read_last_r  <= req_last_r;
+      read_mode_r  <= req_mode_r;
       dec_slot_r   <= read_slot_r;
       dec_pixel_r  <= read_pixel_r;
       dec_last_r   <= read_last_r;
       dec_mode_r   <= read_mode_r;
-      dec_data_r   <= i_rd_data;
+      dec_data_r   <= read_data;
     end
   end
+
+  // Keep the read stage's word while the pipeline stalls
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || advance) begin
+      held_r <= 1'b0;
+    end else if (read_valid_r) begin
+      held_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_valid_r && !advance && !held_r) begin
+      held_data_r          <= i_rd_data;
+      held_corrected_r     <= i_rd_corrected;
+      held_uncorrectable_r <= i_rd_uncorrectable;
+    end
+  end
+
+  assign read_data          = held_r ? held_data_r : i_rd_data;
+  assign read_corrected     = held_r ? held_corrected_r : i_rd_corrected;
+  assign read_uncorrectable = held_r ? held_uncorrectable_r : i_rd_uncorrectable;
 
   // Count hold buffer errors of real reads
   always_ff @(posedge i_clk) begin
@@ -139,8 +197,8 @@ module chw_drain_out
       corrected_r     <= 1'b0;
       uncorrectable_r <= 1'b0;
     end else begin
-      corrected_r     <= advance && read_valid_r && (|i_rd_corrected);
-      uncorrectable_r <= advance && read_valid_r && (|i_rd_uncorrectable);
+      corrected_r     <= advance && read_valid_r && (|read_corrected);
+      uncorrectable_r <= advance && read_valid_r && (|read_uncorrectable);
     end
   end
 
@@ -194,7 +252,7 @@ module chw_drain_out
   assign o_pix_acc   = out_acc_r;
   assign o_sent      = out_valid_r && i_pix_ready && out_hdr_r.tile_last;
   assign o_sent_slot = out_slot_r;
-  assign o_empty     = !read_valid_r && !dec_valid_r && !out_valid_r;
+  assign o_empty     = !req_valid_r && !read_valid_r && !dec_valid_r && !out_valid_r;
 
 `ifndef SYNTHESIS
   a_pix_hold :

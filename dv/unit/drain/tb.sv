@@ -682,7 +682,7 @@ module tb;
             if (a.tag.mode == MODE_PERF) begin
               longint ready_at;
               ready_at = (a.drain_at + G > a.tag_at) ? a.drain_at + G : a.tag_at;
-              check(cycle <= ready_at + 5, $sformatf(
+              check(cycle <= ready_at + 6, $sformatf(
                     "PERF cut-through latency %0d", cycle - a.drain_at));
             end else begin
               check(cycle > a.done_at + 1, $sformatf(
