@@ -591,6 +591,7 @@ module chw_post
   logic [N-1:0][15:0] line_rows;
   logic [N-1:0][15:0] line_update;
   logic [N-1:0][15:0] line_mask;
+  logic [N-1:0]       line_lanes;
   assign line_read  = adv && valid_r[READ_STAGE] && pool_en_r;
   assign line_write = adv && valid_r[WRITE_STAGE] && pool_en_r;
 
@@ -627,7 +628,6 @@ module chw_post
         .o_value  (results[p])
     );
 
-    assign line_mask[p] = {16{mask_r[WRITE_STAGE][p]}};
   end
 
   // Line buffer of two rows per column, one RAM per quarter of the lanes
@@ -639,6 +639,22 @@ module chw_post
   for (genvar q = 0; q < ROT_STEPS; q++) begin : g_line
     logic write_quarter;
     logic read_quarter;
+
+    // Copy the write stage's lane mask for the macros' mask pins alone
+    // Each lane's bit drives sixteen mask pins, which must not load the lane's own logic.
+    chw_keep_reg #(
+        .WIDTH(ROT_STEP)
+    ) u_lanes (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (adv),
+        .i_d    (mask_r[WRITE_STAGE-1][q*ROT_STEP+:ROT_STEP]),
+        .o_q    (line_lanes[q*ROT_STEP+:ROT_STEP])
+    );
+
+    for (genvar l = 0; l < ROT_STEP; l++) begin : g_lane_mask
+      assign line_mask[q*ROT_STEP+l] = {16{line_lanes[q*ROT_STEP+l]}};
+    end
 
     assign write_quarter = line_write && (|mask_r[WRITE_STAGE][q*ROT_STEP+:ROT_STEP]);
     assign read_quarter  = line_read && (|mask_r[READ_STAGE][q*ROT_STEP+:ROT_STEP]);

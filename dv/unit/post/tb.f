@@ -1,5 +1,6 @@
 rtl/pkg/chw_pkg.sv
 rtl/common/chw_fifo.sv
+rtl/common/chw_keep_reg.sv
 rtl/common/chw_ram_1r1w.sv
 dv/models/fakeregfile_32x46.sv
 dv/models/fakeregfile_64x64.sv
