@@ -20,7 +20,8 @@ Features not built yet
 Missed targets
 --------------
 
-* None measured as missed. Timing at 600 MHz is met only before placement (``make synth``), and with a thin margin: the worst path, at +19 ps, runs from a DMA lane's request register through a scratchpad bank arbiter into the read-lane counters of post-processing, because a lane's ready depends on the other lanes' requests to the same bank. Place and route, timing at the fast corner and hold have not been run.
+* Timing at 600 MHz before placement. The last whole-design ``make synth`` run, made before the pooling line buffer's mask pins got their own register, missed the clock by 238 ps (total negative slack 56,625 ps). Its failing paths run from the write stage's lane mask of post-processing, whose bits each drove sixteen macro mask pins unbuffered, into the pooling column history. Synthesis of ``chw_post`` alone after that change leaves one failing path of 65 ps, from the ``i_pix`` input with its 500 ps budget into the reader's address step, and synthesis of ``chw_drain`` alone meets the clock with 300 ps to spare. The whole design has not been synthesized again since. Synthesis does not buffer nets that drive many macro pins, so a macro's address, enable and mask should come from a register that drives little else. Place and route, timing at the fast corner and hold have not been run.
+
 
 Weaknesses
 ----------
