@@ -1,0 +1,124 @@
+// One mode per tile proof harness for the feeder
+
+module chw_fv_modes_feed
+  import chw_pkg::*;
+#(
+    parameter int N = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Layer control
+    input layer_cfg_t i_cfg,
+    input logic       i_abort,
+    input logic       i_flush,
+
+    // Tile stream
+    input logic              i_tile_valid,
+    input tile_cmd_t         i_tile,
+    input row_base_t [N-1:0] i_tile_rows,
+
+    // Scratchpad lanes
+    input logic      [SPAD_ACT_LANES-1:0] i_act_req_ready,
+    input logic      [SPAD_ACT_LANES-1:0] i_act_rsp_valid,
+    input spad_rsp_t [SPAD_ACT_LANES-1:0] i_act_rsp,
+    input logic      [SPAD_WGT_LANES-1:0] i_wgt_req_ready,
+    input logic      [SPAD_WGT_LANES-1:0] i_wgt_rsp_valid,
+    input spad_rsp_t [SPAD_WGT_LANES-1:0] i_wgt_rsp
+);
+
+  logic                                    chain_empty;
+  logic                                    tile_ready;
+  logic                                    tag_valid;
+  tile_tag_t                               tag;
+  act_lane_t [N-1:0][CHAIN_PAR-1:0]        act;
+  logic      [SEQ_W-1:0]                   next_seq_r;
+
+  chw_feed #(
+      .N(N)
+  ) u_feed (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .i_abort        (i_abort),
+      .i_flush        (i_flush),
+      .o_idle         (),
+      .o_chain_empty  (chain_empty),
+      .o_poison       (),
+      .i_tile_valid   (i_tile_valid),
+      .i_tile         (i_tile),
+      .i_tile_rows    (i_tile_rows),
+      .o_tile_ready   (tile_ready),
+      .o_act_req_valid(),
+      .o_act_req      (),
+      .i_act_req_ready(i_act_req_ready),
+      .i_act_rsp_valid(i_act_rsp_valid),
+      .i_act_rsp      (i_act_rsp),
+      .o_wgt_req_valid(),
+      .o_wgt_req      (),
+      .i_wgt_req_ready(i_wgt_req_ready),
+      .i_wgt_rsp_valid(i_wgt_rsp_valid),
+      .i_wgt_rsp      (i_wgt_rsp),
+      .o_act          (act),
+      .o_wgt          (),
+      .o_tag_valid    (tag_valid),
+      .o_tag          (tag)
+  );
+
+  // Observe the router stage by hierarchical reference
+  chw_fv_modes #(
+      .N(N)
+  ) u_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_cur_seq  (u_feed.cur_r.tag.seq),
+      .i_op_valid (u_feed.op_valid_r),
+      .i_op_mode  (u_feed.op_mode_r),
+      .i_act      (act),
+      .i_tag_valid(tag_valid),
+      .i_tag      (tag)
+  );
+
+  // Number the tiles in hand-over order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_seq_r <= '0;
+    end else if (i_tile_valid && tile_ready) begin
+      next_seq_r <= next_seq_r + 1'b1;
+    end
+  end
+
+  logic  started_r = 1'b0;
+  logic  tag_seen_r = 1'b0;
+  mode_e tag_mode_r;
+
+  // Keep the mode of the last tag returned since reset for the reach check
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_seen_r <= 1'b0;
+    end else if (tag_valid) begin
+      tag_seen_r <= 1'b1;
+      tag_mode_r <= tag.mode;
+    end
+  end
+
+  // Start in reset, flush only with empty chain lanes as the mode state machine does
+  always @(posedge i_clk) begin
+    started_r <= 1'b1;
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+    if (i_flush) begin
+      assume (chain_empty);
+    end
+    if (i_tile_valid) begin
+      assume (i_tile.tag.mode != 2'd3);
+      assume (i_tile.tag.seq == next_seq_r);
+    end
+    if (started_r && i_rst_n) begin
+      cover (tag_valid && tag_seen_r && (tag_mode_r == MODE_PERF) && (tag.mode == MODE_TRIPLE));
+    end
+  end
+
+endmodule
