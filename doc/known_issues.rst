@@ -16,7 +16,7 @@ Features not built yet
 * The mode state machine's quiesce, drain and regroup steps for the depthwise engine. The engine has the issue hold, flush and chain-empty ports, but ``chw_top`` ties its hold and flush inputs low and does not read its chain-empty output yet.
 * A top-level test of ``DWCONV`` layers. The engine is tested by its unit testbench (``unit/dw``), which also measures its throughput.
 * The safety unit: the online array self-test, the scrub engine and its schedule, and the self-test counter (``CNT_SELFTEST_FAIL`` stays at zero). The scratchpad arbiters have a lowest-priority scrub port that is tied off.
-* The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
+* The ``coverage`` make target, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
 * Stuck-at coverage of the self-test, which needs the safety unit.
 * The depthwise engine's side of the mode state machine. ``chw_top`` takes ``i_chain_empty`` of the command processor from the feeder alone, and the safety unit's ``i_job_block`` and ``i_policy_mode`` are tied to zero and PERF.
@@ -31,7 +31,7 @@ Waived mutants
 * The expected self-test signatures (see "Failing tests").
 * The mode state machine's states. ``STATUS.MODE_STATE`` reads 0 (RUN), because the command processor takes a rise without quiesce, drain and regroup states and has no state output yet.
 * Stuck-at coverage of the self-test on the PE and voter netlists has not been measured, so the 95% target is unverified.
-* The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
+* The ``coverage`` make target, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
 * Stuck-at coverage of the self-test on the voter netlist. The vote and compare logic sits inside the drain checker's fill and readout modules, so there is no voter module to synthesize alone.
 * The depthwise engine's side of the mode state machine. ``chw_top`` takes ``i_chain_empty`` of the command processor from the feeder alone.
@@ -88,4 +88,5 @@ Weaknesses
 * The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
 * A self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time.
 * The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
+* ``make formal`` proves that no tile computes in two modes on the feeder alone, at N = 4, with its fetch lanes, read lanes and layer constants free. The mode state machine, the PE array and the drain checker's grouping of copies are outside the proof, and CI does not run ``make formal`` yet.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.

@@ -188,6 +188,56 @@ Mode state machine in the unit tests
 
 The unit testbenches of the command processor, the tile sequencer and the feeder test the mode state machine from the specification. ``unit/cmd`` keeps a cycle-by-cycle model of the state table and compares ``o_mode_state``, ``o_issue_hold``, ``o_flush`` and ``o_tile_mode`` with it in every cycle of every layer of a job without injected faults, with a model of the feeders' chain that empties a random time after the hold rises. Directed cases cover each event of the meeting table: a further rise in DRAIN, REGROUP and RESUME, an escalation in each state, the layer ending in QUIESCE, DRAIN and REGROUP, a job abort in DRAIN, a layer replay, a rise with no layer, a reset in each state, ``i_policy_mode`` and ``i_job_block``. It counts every transition of the table and fails if one is never seen. ``unit/tileseq`` raises the hold at random, rewinds while it is high and raises the mode in the last held cycle, and checks that nothing is offered while held, that every output is covered once, and that the first TRIPLE tile is offered within N/2 + 3 cycles of the hold falling. ``unit/feed`` runs each mode change (PERF to DUAL, DUAL to TRIPLE, PERF to TRIPLE) with a flush once ``o_chain_empty`` is high and bit flips planted in skew registers just before it, checks that no flip reaches the chain outputs and that the new tiles are fed exactly, shows that the same flip does reach the outputs without the flush, and checks that a tile is taken only within 32 operands of the end of the tile ahead.
 
+Formal proofs
+-------------
+
+``make formal`` runs ``dv/formal/run``, which proves every task of every ``dv/formal/*.sby`` file with SymbiYosys. The target fails unless every task ends in PASS. A failed, undecided or crashed task fails it, and so does a task that runs longer than ``FORMAL_TIMEOUT`` seconds (1,800 by default). Each property is also written as concurrent assertions and run in the simulator by the ``formal/...`` tests of ``dv/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Slice and size
+     - Kind
+     - Run time
+     - Simulation
+   * - ``copies`` ``class0`` to ``class3``
+     - The copies of one output never share a register
+     - Two ``chw_array`` instances at N = 4
+     - Unbounded, abc pdr
+     - 52 to 113 s per task
+     - ``formal/copies_c0`` to ``formal/copies_c3``
+   * - ``modes`` ``feed``
+     - No tile computes in two modes
+     - ``chw_feed`` at N = 4, with its fetch lanes, read lanes and layer constants cut free
+     - Unbounded, abc pdr
+     - 60 s
+     - ``formal/modes``, ``formal/modes_n8``, ``formal/modes_n32``
+   * - ``modes`` ``reach``
+     - A TRIPLE tile can follow a PERF tile to its tag under the proof's assumptions
+     - As ``modes`` ``feed``
+     - Cover, bounded at 60 cycles
+     - 66 s
+     - None
+
+The run times are wall-clock times of one ``make formal`` run on a two-core machine, about 8 minutes in all.
+
+``copies`` feeds a second array the lanes of one class of PEs (row parity, column parity) and other bytes everywhere else, and proves that the drain lanes of that class match the first array. The copies of one output sit in different classes in DUAL and TRIPLE.
+
+``modes`` checks the feeder with ``chw_fv_modes``, which follows the routing mode and tile number of every operand from the router along a line as deep as each chain lane's skew. The checker requires three things. Every chain lane at the array input carries one tile number in one routing mode from a first flag to its last flag. The lanes of one skew depth carry the same flags in the same cycle, except lane (odd, 1), which carries nothing in TRIPLE. Every tag returned to the drain checker names the oldest tile whose last operand has left the longest skew line, with the mode its operands were routed in. The harness ``chw_fv_modes_feed`` reads the router stage by hierarchical reference. It assumes a reset in the first cycle, valid modes, tile numbers that count up by one per tile handed over, and a flush only while ``o_chain_empty`` is high, as the mode state machine gives. The tile stream, its modes, the abort and the scratchpad inputs are free. Because the fetch lanes, read lanes and layer constants are cut free, the proof holds for any behaviour of theirs, including tiles of any length. A copy of the feeder that routes the last operands of a tile by the mode of the tile waiting behind it fails the proof at step 9, and a copy that returns the tag of the waiting tile fails it at step 12. Both copies fail ``formal/modes`` as well.
+
+The simulation tests run the same checker on the feeder with the scratchpad model of the feeder testbench, 24 layers of random tiles in random modes, a flush after ``o_chain_empty`` before about a quarter of the tiles and at the end of every layer, and an abort in a third of the layers.
+
+These proofs leave out the following:
+
+* The mode state machine of the command processor and the tile sequencer. The proof assumes the flush rule that they give and takes any tile stream.
+* The PE array and the drain checker's grouping of copies. The proof ends at the array input and at the returned tag.
+* The bytes on the chain lanes. The mode of an operand is the mode given to the router, so a wrong routing table inside ``chw_feed_route`` is found by the feeder's unit tests, not by the proof.
+* The fetch lanes, read lanes and layer constants, which are free in the proof.
+* The depthwise engine, which routes its own copies.
+* Array sizes other than N = 4. The simulation tests run the checker at N = 4, 8 and 32.
+
 Cover points
 ------------
 
