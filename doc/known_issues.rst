@@ -16,7 +16,7 @@ Features not built yet
 * The safety unit: the online array self-test, the scrub schedule and the self-test counter (``CNT_SELFTEST_FAIL`` stays at zero). Until the schedule is built, the top level runs the scrub at an interval of 1,024 cycles, the reset value of ``SCRUB_INTERVAL``, and ``SCRUB_SWEEPS`` stays at zero.
 * The mode state machine's quiesce, drain and regroup steps for the depthwise engine. The engine has the issue hold, flush and chain-empty ports, but ``chw_top`` ties its hold and flush inputs low and does not read its chain-empty output yet.
 * The safety unit: the online array self-test, the scrub engine and its schedule, and the self-test counter (``CNT_SELFTEST_FAIL`` stays at zero). The scratchpad arbiters have a lowest-priority scrub port that is tied off.
-* The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
+* The ``coverage`` make target, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
 * Stuck-at coverage of the self-test, which needs the safety unit.
 * The depthwise engine's side of the mode state machine. ``chw_top`` takes ``i_chain_empty`` of the command processor from the feeder alone, and the safety unit's ``i_job_block`` and ``i_policy_mode`` are tied to zero and PERF.
@@ -31,7 +31,7 @@ Waived mutants
 * The expected self-test signatures (see "Failing tests").
 * The mode state machine's states. ``STATUS.MODE_STATE`` reads 0 (RUN), because the command processor takes a rise without quiesce, drain and regroup states and has no state output yet.
 * Stuck-at coverage of the self-test on the PE and voter netlists has not been measured, so the 95% target is unverified.
-* The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
+* The ``coverage`` make target, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
 * Stuck-at coverage of the self-test on the voter netlist. The vote and compare logic sits inside the drain checker's fill and readout modules, so there is no voter module to synthesize alone.
 * The depthwise engine's side of the mode state machine. ``chw_top`` takes ``i_chain_empty`` of the command processor from the feeder alone.
@@ -94,4 +94,5 @@ Weaknesses
 * The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
 * The only run of ``make fault_campaign`` ends as failed. In two of its six shards (DUAL with INT8 operands, seed 103, and TRIPLE with INT4 operands, seed 106) the environment once read ``CPL_STATUS`` without ``VALID`` while ``o_irq`` was high, which its completion wait counts as a failed check. This happened twice in about 1,300 jobs. Whether the interrupt rises before the completion record can be read, or the check races a record written while the read was in flight, has not been found yet. Every flip and memory check of the campaign passed.
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
+* ``make formal`` proves that no tile computes in two modes on the feeder alone, at N = 4, with its fetch lanes, read lanes and layer constants free. The mode state machine, the PE array and the drain checker's grouping of copies are outside the proof, and CI does not run ``make formal`` yet.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
