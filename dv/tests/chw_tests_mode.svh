@@ -33,7 +33,11 @@ class chw_mode_test extends chw_safety_test;
   // from one run to the next and the tests aim at single cycles
   task up(output bit alive);
     super.up(alive);
-    if (alive) env.axil.wr(REG_SCRUB_INTERVAL, 32'd0);
+    if (!alive) return;
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'd0);
+
+    // Hold the fault-rate level at PERF, or the planted mismatches raise the mode by themselves
+    env.axil.wr(REG_FAULT_WINDOW, 32'd0);
   endtask
 
   // Wait for one clock edge and let the monitors sample it
@@ -474,14 +478,19 @@ class test_mode_replay_regroup extends chw_mode_test;
       miss = int'(chw_tb_mode_pkg::entered[MST_REGROUP]) - int'(chw_tb_mode_pkg::rewind_cycle);
       chw_log::note($sformatf("mode_replay_regroup %s: REGROUP began %0d cycles from the event",
                               what, miss));
-      if (miss < 0 && l.c_in - miss <= 64) begin
+      // A late REGROUP moves to the tile before once the tiles grow by the rest of one tile
+      if (miss > 0) begin
+        miss -= l.c_in;
+        lead += l.c_in;
+      end
+      if (l.c_in - miss <= 64) begin
         l = plain_layer(1, 1, 0, 12, 12, l.c_in - miss, 32, 0, 2);
         l.min_mode = 2'd1;
         env.run_layer(l, $sformatf("mode_replay_regroup %s load C_IN %0d", what, l.c_in));
         attempt(l, flips, -1, 0, $sformatf("mode_replay_regroup %s C_IN %0d without alert", what,
                 l.c_in), at, met);
         if (at == 0) break;
-      end else lead += miss > 0 ? 1 : -1;
+      end
     end
     for (int s = MST_QUIESCE; s <= MST_REGROUP; s++)
     chw_log::check(hits[s] > 0, $sformatf("mode_replay_regroup %s: no event met %s", what,
