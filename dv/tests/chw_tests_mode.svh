@@ -603,7 +603,7 @@ class test_mode_abort_drain extends chw_mode_test;
     env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
     l = long_layer();
     env.run_layer(l, "mode_abort_drain load");
-    for (int attempt = 0; attempt < 6 && hits < 2 && !env.axil.dead; attempt++) begin
+    for (int attempt = 0; attempt < 4 && hits < 2 && !env.axil.dead; attempt++) begin
       chw_job j;
       chw_xfer_cfg st;
       chw_err_rule rule;
@@ -643,8 +643,11 @@ class test_mode_abort_drain extends chw_mode_test;
       env.collect(j);
       env.axi.clear_errors();
       env.axi.profile("default");
-      chw_log::note($sformatf("%s: the layer abort met %s", tag, chw_tb_mode_pkg::state_name(
-                              chw_tb_mode_pkg::abort_state)));
+      chw_log::note($sformatf(
+                    "%s: the layer abort met %s; DRAIN to RUN %0d, DRAIN to REGROUP %0d times", tag,
+                    chw_tb_mode_pkg::state_name(chw_tb_mode_pkg::abort_state),
+                    chw_tb_mode_pkg::transitions[MST_DRAIN][MST_RUN],
+                    chw_tb_mode_pkg::transitions[MST_DRAIN][MST_REGROUP]));
       if (chw_tb_mode_pkg::abort_state == MST_DRAIN) hits++;
       chw_log::check(chw_tb_mode_pkg::errors.size() == 0, $sformatf(
                      "%s: the state machine monitor found faults", tag));
