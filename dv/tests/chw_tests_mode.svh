@@ -528,7 +528,7 @@ class test_mode_last_tile extends chw_mode_test;
     chw_job j;
     int last_take;
     int hits;
-    int leads[6] = '{3, 4, 2, 5, 1, 6};
+    int lead;
     up(alive);
     if (!alive) return;
     env.axil.wr(REG_ALERT_MODE, 32'd2);
@@ -545,16 +545,18 @@ class test_mode_last_tile extends chw_mode_test;
     chw_log::note($sformatf("mode_last_tile: last tile taken %0d cycles after the start",
                             last_take));
 
-    foreach (leads[n]) begin
+    // Move the alert by the distance between the rise and the last handover of each run
+    lead = 3;
+    for (int n = 0; n < 6 && hits == 0 && !env.axil.dead; n++) begin
       bit ok;
       bit hit;
+      int miss;
       string tag;
-      if (hits >= 1 || env.axil.dead) break;
-      tag = $sformatf("mode_last_tile lead %0d", leads[n]);
+      tag = $sformatf("mode_last_tile lead %0d", lead);
       chw_tb_mode_pkg::clear_counts();
       submit_layer(l, tag, j);
       wait_first_tile(chw_tb_mon_pkg::executions, ok);
-      alert_at(chw_tb_mon_pkg::start_cycle + longint'(last_take - leads[n]));
+      alert_at(chw_tb_mon_pkg::start_cycle + longint'(last_take - lead));
       env.collect(j);
       hit = chw_tb_mode_pkg::rise_cycles.size() > 0 &&
           chw_tb_mode_pkg::rise_cycles[0] == chw_tb_mon_pkg::history_cycle[$];
@@ -563,6 +565,10 @@ class test_mode_last_tile extends chw_mode_test;
                     tag, chw_tb_mode_pkg::rise_cycles.size() > 0 ? int'(
                     chw_tb_mode_pkg::rise_cycles[0] - chw_tb_mon_pkg::history_cycle[$]) : 0,
                     chw_tb_mon_pkg::history.size(), last_mode()));
+      miss = chw_tb_mode_pkg::rise_cycles.size() > 0 ? int'(chw_tb_mode_pkg::rise_cycles[0]) -
+          int'(chw_tb_mon_pkg::history_cycle[$]) : 0;
+      if (last_mode() == 0) lead += miss;
+      else lead -= 1;
       if (hit) begin
         hits++;
         chw_log::check(last_mode() == 0 && chw_tb_mon_pkg::tiles_by_mode[0] > 0, $sformatf(
