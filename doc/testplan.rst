@@ -135,7 +135,7 @@ Tests
 Mode change, self-test and scrub tests
 --------------------------------------
 
-These tests drive the block through its ports like the others, with both invariant monitors on. Further monitors, also in ``dv/tb/chw_tb_ram_probe.sv``, watch the ports of the units named in the microarchitecture: the mode state (``o_mode_state``), flush (``o_flush``) and layer abort of the command processor, the rewind, escalation and uncorrectable outputs of the drain checker, the tile handshake of the sequencer, the self-test's ``o_st_active`` and the scratchpad's ``o_scrub_sweep``. The state monitor records every state change with its cycle and fails a test where a tile is taken in DRAIN or REGROUP or where the state leaves the five states. A probe bound into ``chw_keep_reg`` flips bits in the feeder's chain and skew registers, and two probes hold a stuck-at bit on a PE accumulator or on a drain lane into the checker by depositing it after every rising edge.
+These tests drive the block through its ports like the others, with both invariant monitors on. The mode tests stop the scrub and hold the fault-rate level off (``FAULT_WINDOW`` 0), so that run-to-run timing repeats and only the planted mismatches act. Further monitors, also in ``dv/tb/chw_tb_ram_probe.sv``, watch the ports of the units named in the microarchitecture: the mode state (``o_mode_state``), flush (``o_flush``) and layer abort of the command processor, the rewind, escalation and uncorrectable outputs of the drain checker, the tile handshake of the sequencer, the self-test's ``o_st_active`` and the scratchpad's ``o_scrub_sweep``. The state monitor records every state change with its cycle and fails a test where a tile is taken in DRAIN or REGROUP or where the state leaves the five states. A probe bound into ``chw_keep_reg`` flips bits in the feeder's chain and skew registers, and two probes hold a stuck-at bit on a PE accumulator or on a drain lane into the checker by depositing it after every rising edge.
 
 Tests aim an event at a state by the cycle. Where an event reaches the state machine a fixed number of cycles after a pin (the alert reaches the effective mode about four cycles after ``i_rad_alert``), the test measures the timing in a first run and moves the event until the monitor shows that it met the wanted state, with a limited number of tries. A test fails when no try met the state.
 
@@ -151,7 +151,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``mode_replay_regroup``
      - A DUAL 1x1 layer with 32-cycle tiles, an accumulator flip in its second tile (a rewind) and, in a second case, a further flip in the replay (a mismatch on the replay itself, which escalates). The alert is aimed at the cycle of the recovery event, measured in a run without it, with leads that make the event meet QUIESCE and DRAIN. REGROUP starts a fixed time after the feed of a tile ends, so the test lengthens the tiles (``C_IN``) by the distance it measured between REGROUP and the event until the two meet. Every rewind must come with one ``CNT_REPLAY`` count and one fault record, every escalation with one ``CNT_ESCALATE`` count, a second failure of a DUAL tile must escalate, no tile may be uncorrectable, and the job must end OK with the model's results and the last tile in TRIPLE.
    * - ``mode_last_tile``
-     - The alert aimed, from a clean run, so that the rise is first seen in the cycle in which the layer's last tile is handed over, the last cycle of RUN. The layer must then finish in PERF with the model's results, the state must return to RUN, and the next layer must start in TRIPLE.
+     - The alert aimed, from a clean run and then by the distance measured in each further run, so that the rise is first seen in the cycle in which the layer's last tile is handed over, the last cycle of RUN. The layer must then finish in PERF with the model's results, the state must return to RUN, and the next layer must start in TRIPLE.
    * - ``mode_abort_drain``
      - A layer with a ``STORE`` beside it whose write responses are held back and then released with SLVERR when the alert's walk enters QUIESCE, so that the abort follows in DRAIN. The job must end with ``BUS_ERROR``, index 1 and the burst's address, the layer abort must meet DRAIN at least once in four tries, the state must return to RUN with ``STATUS.BUSY`` low, and the next job must run in PERF with the model's results.
    * - ``mode_reset``
