@@ -153,7 +153,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``mode_last_tile``
      - The alert aimed, from a clean run and then by the distance measured in each further run, so that the rise is first seen in the cycle in which the layer's last tile is handed over, the last cycle of RUN. The layer must then finish in PERF with the model's results, the state must return to RUN, and the next layer must start in TRIPLE.
    * - ``mode_abort_drain``
-     - A layer with a ``STORE`` beside it whose write responses are held back and then released with SLVERR when the alert's walk enters QUIESCE, so that the abort follows in DRAIN. The job must end with ``BUS_ERROR``, index 1 and the burst's address, the layer abort must meet DRAIN at least once in four tries, the state must return to RUN with ``STATUS.BUSY`` low, and the next job must run in PERF with the model's results.
+     - A layer with a ``STORE`` beside it whose write responses are held back and then released with SLVERR when the alert's walk enters QUIESCE, so that the abort follows in DRAIN. The job must end with ``BUS_ERROR``, index 1 and the burst's address, the layer abort must meet DRAIN, or the first cycle of a RUN entered straight from DRAIN, at least once in four tries, the state must return to RUN with ``STATUS.BUSY`` low, and the next job must run in PERF with the model's results.
    * - ``mode_reset``
      - A reset in RUN, QUIESCE, DRAIN, REGROUP and RESUME, each entered from an alert in mid-layer, with ``ID`` read in the first cycle after the reset, ``STATUS`` showing RUN and empty queues, and a full job in PERF afterwards.
    * - ``mode_alert_last_drain``

@@ -488,6 +488,7 @@ package chw_tb_mode_pkg;
   int flush_state;
   int aborts;
   int abort_state = -1;
+  longint unsigned abort_cycle;
   int tiles_held;
   int take_state;
   longint unsigned entered[STATES];
@@ -599,6 +600,7 @@ module chw_tb_cmd_probe (
       if (i_abort === 1'b1) begin
         aborts++;
         abort_state = state;
+        abort_cycle = chw_tb_mon_pkg::cycle;
       end
       job_active = i_job_active === 1'b1;
     end

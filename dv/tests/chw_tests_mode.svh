@@ -654,7 +654,12 @@ class test_mode_abort_drain extends chw_mode_test;
                     chw_tb_mode_pkg::state_name(chw_tb_mode_pkg::abort_state),
                     chw_tb_mode_pkg::transitions[MST_DRAIN][MST_RUN],
                     chw_tb_mode_pkg::transitions[MST_DRAIN][MST_REGROUP]));
-      if (chw_tb_mode_pkg::abort_state == MST_DRAIN) hits++;
+      // Count an abort in DRAIN, or in the first cycle of the RUN that DRAIN left for it
+      if (chw_tb_mode_pkg::abort_state == MST_DRAIN ||
+          chw_tb_mode_pkg::transitions[MST_DRAIN][MST_RUN] > 0 &&
+          chw_tb_mode_pkg::abort_state == MST_RUN &&
+          chw_tb_mode_pkg::abort_cycle == chw_tb_mode_pkg::entered[MST_RUN])
+        hits++;
       chw_log::check(chw_tb_mode_pkg::errors.size() == 0, $sformatf(
                      "%s: the state machine monitor found faults", tag));
       env.cycles(100);
