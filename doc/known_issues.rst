@@ -6,7 +6,8 @@ This list holds every failing test, every missed target, every feature not built
 Failing tests
 -------------
 
-None at present.
+* ``test top/mode_replay_regroup``: the rewind and the escalation meet QUIESCE and DRAIN, but within its tries the test did not land either in the single REGROUP cycle, because REGROUP starts a fixed time after a tile's feed ends and the test's tile-length search did not reach the verdict's cycle. Every outcome it checked was right.
+* ``test top/mode_rise_rise``: a second rise whose ``o_eff_mode`` change falls in the REGROUP cycle gave one mode change to TRIPLE, where the interface specification gives two for a rise seen in REGROUP. Either ``o_eff_mode`` shows the effective mode one cycle after the state machine uses it, or REGROUP took a rise that it should have left for a second change. The specification does not fix the timing of ``o_eff_mode`` against the state machine. No tile was issued in DUAL and the results were right.
 
 Features not built yet
 ----------------------

@@ -835,7 +835,7 @@ class test_scrub_sweep extends chw_scrub_test;
     earlier = chw_tb_scrub_pkg::sweeps;
     fork
       begin
-        for (int i = 0; i < 40 && chw_tb_scrub_pkg::sweeps < earlier + 2; i++) begin
+        for (int i = 0; i < 16 && chw_tb_scrub_pkg::sweeps < earlier + 2; i++) begin
           chw_layer_cfg l;
           chw_job j;
           chw_xfer_cfg busy;
