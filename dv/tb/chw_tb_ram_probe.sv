@@ -494,6 +494,8 @@ package chw_tb_mode_pkg;
   longint unsigned entered[STATES];
   int eff_mode;
   int rise_states[$];
+  int rise_prev_states[$];
+  int prev_state;
   longint unsigned rise_cycles[$];
   string errors[$];
 
@@ -551,6 +553,7 @@ package chw_tb_mode_pkg;
     rewind_state = -1;
     escalate_state = -1;
     rise_states.delete();
+    rise_prev_states.delete();
     rise_cycles.delete();
   endfunction
 endpackage
@@ -587,12 +590,14 @@ module chw_tb_cmd_probe (
         if (state < STATES) entered[state] = state_cycle;
       end
 
-      // Note the state that each rise of the effective mode meets
+      // Note the state that each rise of the effective mode meets, and the state before it
       if (int'(i_eff_mode) > eff_mode) begin
         rise_states.push_back(state);
+        rise_prev_states.push_back(prev_state);
         rise_cycles.push_back(chw_tb_mon_pkg::cycle);
       end
       eff_mode = int'(i_eff_mode);
+      prev_state = state;
       if (i_flush === 1'b1) begin
         flushes++;
         flush_state = state;

@@ -145,6 +145,20 @@ class chw_mode_test extends chw_safety_test;
                                            tag, s));
   endtask
 
+  // Return the cycles by which o_eff_mode follows the rise that the state machine acts on,
+  // measured on the first rise from RUN: QUIESCE follows that rise by one cycle
+  function int eff_lag();
+    if (chw_tb_mode_pkg::rise_cycles.size() == 0) return 0;
+    return chw_tb_mode_pkg::entered[MST_QUIESCE] == chw_tb_mode_pkg::rise_cycles[0] ? 1 : 0;
+  endfunction
+
+  // Return the state that the rise with an index met, allowing for the lag of o_eff_mode
+  function int rise_met(int index);
+    if (chw_tb_mode_pkg::rise_states.size() <= index) return -1;
+    return eff_lag() == 1 ? chw_tb_mode_pkg::rise_prev_states[index] :
+        chw_tb_mode_pkg::rise_states[index];
+  endfunction
+
   // Return the mode of the last tile taken
   function int last_mode();
     if (chw_tb_mon_pkg::history.size() == 0) return -1;
@@ -260,16 +274,17 @@ class test_mode_rise_rise extends chw_mode_test;
       env.sys.rad_alert <= 1'b1;
     end
     env.collect(j);
-    met = chw_tb_mode_pkg::rise_states.size() > 1 ? chw_tb_mode_pkg::rise_states[1] : -1;
+    met = rise_met(1);
     first_rise = chw_tb_mode_pkg::rise_cycles.size() > 0 ?
         int'(chw_tb_mode_pkg::rise_cycles[0] - start) : 0;
     regroup = int'(chw_tb_mode_pkg::entered[MST_REGROUP] - start);
     dual_tiles = 0;
     foreach (chw_tb_mon_pkg::history[i])
     if (chw_tb_mon_pkg::history[i].mode == chw_pkg::MODE_DUAL) dual_tiles++;
-    chw_log::note($sformatf("%s: second rise met %s, %0d REGROUP entries, %0d DUAL tiles", tag,
-                            met < 0 ? "nothing" : chw_tb_mode_pkg::state_name(met),
-                            chw_tb_mode_pkg::entries[MST_REGROUP], dual_tiles));
+    chw_log::note($sformatf(
+                  "%s: second rise met %s, %0d REGROUP entries, %0d DUAL tiles, o_eff_mode lag %0d",
+                  tag, met < 0 ? "nothing" : chw_tb_mode_pkg::state_name(met),
+                  chw_tb_mode_pkg::entries[MST_REGROUP], dual_tiles, eff_lag()));
 
     // One change to TRIPLE, or two where the second rise came in REGROUP, never a DUAL tile
     if (alert_cycle >= 0 && met >= 0) begin
@@ -559,14 +574,14 @@ class test_mode_last_tile extends chw_mode_test;
       alert_at(chw_tb_mon_pkg::start_cycle + longint'(last_take - lead));
       env.collect(j);
       hit = chw_tb_mode_pkg::rise_cycles.size() > 0 &&
-          chw_tb_mode_pkg::rise_cycles[0] == chw_tb_mon_pkg::history_cycle[$];
+          chw_tb_mode_pkg::rise_cycles[0] - longint'(eff_lag()) == chw_tb_mon_pkg::history_cycle[$];
       chw_log::note($sformatf(
                     "%s: rise seen %0d cycles after the last tile was taken, %0d tiles, last in mode %0d",
                     tag, chw_tb_mode_pkg::rise_cycles.size() > 0 ? int'(
                     chw_tb_mode_pkg::rise_cycles[0] - chw_tb_mon_pkg::history_cycle[$]) : 0,
                     chw_tb_mon_pkg::history.size(), last_mode()));
       miss = chw_tb_mode_pkg::rise_cycles.size() > 0 ? int'(chw_tb_mode_pkg::rise_cycles[0]) -
-          int'(chw_tb_mon_pkg::history_cycle[$]) : 0;
+          eff_lag() - int'(chw_tb_mon_pkg::history_cycle[$]) : 0;
       if (last_mode() == 0) lead += miss;
       else lead -= 1;
       if (hit) begin
