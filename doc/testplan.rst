@@ -147,7 +147,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``mode_walk``
      - Rises from PERF to TRIPLE and from DUAL to TRIPLE by the alert, from PERF to DUAL by ``MODE_FLOOR``, and with 32-cycle tiles. Each must make exactly one walk RUN, QUIESCE, DRAIN, REGROUP, RESUME, RUN with one flush pulse in REGROUP. ``STATUS.MODE_STATE``, read as fast as the bus allows during the walk, must show only states in that order and at least one state other than RUN, and must read RUN at rest and after reset. The last tile must be in the new mode, and the results must equal the model.
    * - ``mode_rise_rise``
-     - A rise to DUAL by ``MODE_FLOOR``, written at a fixed cycle of the layer with no bus delay, and a second rise to TRIPLE by the alert, aimed from a run with the first rise alone so that the second rise meets QUIESCE, DRAIN and REGROUP of the first, each at least once. The monitor classes each rise by the state of the cycle in which the effective mode (``o_eff_mode``) rose. A second rise in QUIESCE or DRAIN must give one mode change, one in REGROUP two, and neither may issue a DUAL tile. The layer must end in TRIPLE with the model's results and the state back in RUN.
+     - A rise to DUAL by ``MODE_FLOOR``, written at a fixed cycle of the layer with no bus delay, and a second rise to TRIPLE by the alert, aimed from a run with the first rise alone so that the second rise meets QUIESCE, DRAIN and REGROUP of the first, each at least once. The monitor classes each rise by the state of the cycle in which the effective mode rose. It sees the rise on ``o_eff_mode``, and where QUIESCE begins in the same cycle as that output's first rise, it takes ``o_eff_mode`` to follow the state machine's rise by one cycle and classes by the state a cycle earlier. A second rise in QUIESCE or DRAIN must give one mode change, one in REGROUP two, and neither may issue a DUAL tile. The layer must end in TRIPLE with the model's results and the state back in RUN.
    * - ``mode_replay_regroup``
      - A DUAL 1x1 layer with 32-cycle tiles, an accumulator flip in its second tile (a rewind) and, in a second case, a further flip in the replay (a mismatch on the replay itself, which escalates). The alert is aimed at the cycle of the recovery event, measured in a run without it, with leads that make the event meet QUIESCE and DRAIN. REGROUP starts a fixed time after the feed of a tile ends, so the test lengthens the tiles (``C_IN``) by the distance it measured between REGROUP and the event until the two meet. Every rewind must come with one ``CNT_REPLAY`` count and one fault record, every escalation with one ``CNT_ESCALATE`` count, a second failure of a DUAL tile must escalate, no tile may be uncorrectable, and the job must end OK with the model's results and the last tile in TRIPLE.
    * - ``mode_last_tile``
