@@ -7,7 +7,7 @@ Failing tests
 -------------
 
 * ``test top/mode_replay_regroup``: the rewind and the escalation meet QUIESCE and DRAIN, but within its tries the test did not land either in the single REGROUP cycle, because REGROUP starts a fixed time after a tile's feed ends and the test's tile-length search did not reach the verdict's cycle. Every outcome it checked was right.
-* ``test top/mode_rise_rise``: a second rise whose ``o_eff_mode`` change falls in the REGROUP cycle gave one mode change to TRIPLE, where the interface specification gives two for a rise seen in REGROUP. Either ``o_eff_mode`` shows the effective mode one cycle after the state machine uses it, or REGROUP took a rise that it should have left for a second change. The specification does not fix the timing of ``o_eff_mode`` against the state machine. No tile was issued in DUAL and the results were right.
+* ``test top/mode_rise_rise``: within its tries the second rise met QUIESCE and DRAIN but never the single REGROUP cycle, whose cycle moved between runs by more than the test's aim allows. In the last run one try was also judged wrongly, because the test took the lag of ``o_eff_mode`` from the second walk's QUIESCE; it now takes it from the first walk, and that change has not been run. Every mode change outcome that met its state was right, and no DUAL tile was issued.
 
 Features not built yet
 ----------------------

@@ -492,6 +492,7 @@ package chw_tb_mode_pkg;
   int tiles_held;
   int take_state;
   longint unsigned entered[STATES];
+  longint unsigned first_quiesce;
   int eff_mode;
   int rise_states[$];
   int rise_prev_states[$];
@@ -552,6 +553,7 @@ package chw_tb_mode_pkg;
     escalations = 0;
     rewind_state = -1;
     escalate_state = -1;
+    first_quiesce = 0;
     rise_states.delete();
     rise_prev_states.delete();
     rise_cycles.delete();
@@ -588,6 +590,7 @@ module chw_tb_cmd_probe (
         state = int'(i_state);
         state_cycle = chw_tb_mon_pkg::cycle;
         if (state < STATES) entered[state] = state_cycle;
+        if (state == 1 && first_quiesce == 0) first_quiesce = state_cycle;
       end
 
       // Note the state that each rise of the effective mode meets, and the state before it

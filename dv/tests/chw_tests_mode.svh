@@ -149,7 +149,7 @@ class chw_mode_test extends chw_safety_test;
   // measured on the first rise from RUN: QUIESCE follows that rise by one cycle
   function int eff_lag();
     if (chw_tb_mode_pkg::rise_cycles.size() == 0) return 0;
-    return chw_tb_mode_pkg::entered[MST_QUIESCE] == chw_tb_mode_pkg::rise_cycles[0] ? 1 : 0;
+    return chw_tb_mode_pkg::first_quiesce == chw_tb_mode_pkg::rise_cycles[0] ? 1 : 0;
   endfunction
 
   // Return the state that the rise with an index met, allowing for the lag of o_eff_mode
