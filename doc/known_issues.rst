@@ -8,6 +8,8 @@ Failing tests
 
 * ``test min/xfer_int4``: on the reduced build, a ``LOAD`` or ``STORE`` descriptor with the ``INT4`` bit set ends the job with ``DESC_ERROR`` at that descriptor, although the specification says that a transfer ignores the bit.
 * ``test min/int4_out``: on the reduced build, a layer with the INT4 output format (``OUT_FMT`` 1) is accepted but writes each channel as an INT8 byte, not saturated to 4 bits and not packed two to a byte. The specification refuses only the ``INT4`` operand bit in that build, and the default build writes these layers correctly.
+* ``test top/mode_replay_regroup``: the rewind and the escalation meet QUIESCE and DRAIN, but within its tries the test did not land either in the single REGROUP cycle, because REGROUP starts a fixed time after a tile's feed ends and the test's tile-length search did not reach the verdict's cycle. Every outcome it checked was right.
+* ``test top/mode_rise_rise``: within its tries the second rise met QUIESCE and DRAIN but never the single REGROUP cycle, whose cycle moved between runs by more than the test's aim allows. In the last run one try was also judged wrongly, because the test took the lag of ``o_eff_mode`` from the second walk's QUIESCE; it now takes it from the first walk, and that change has not been run. Every mode change outcome that met its state was right, and no DUAL tile was issued.
 
 Features not built yet
 ----------------------

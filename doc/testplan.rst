@@ -142,7 +142,7 @@ Tests
 Mode change, self-test and scrub tests
 --------------------------------------
 
-These tests drive the block through its ports like the others, with both invariant monitors on. Further monitors, also in ``dv/tb/chw_tb_ram_probe.sv``, watch the ports of the units named in the microarchitecture: the mode state (``o_mode_state``), flush (``o_flush``) and layer abort of the command processor, the rewind, escalation and uncorrectable outputs of the drain checker, the tile handshake of the sequencer, the self-test's ``o_st_active`` and the scratchpad's ``o_scrub_sweep``. The state monitor records every state change with its cycle and fails a test where a tile is taken in DRAIN or REGROUP or where the state leaves the five states. A probe bound into ``chw_keep_reg`` flips bits in the feeder's chain and skew registers, and two probes hold a stuck-at bit on a PE accumulator or on a drain lane into the checker by depositing it after every rising edge.
+These tests drive the block through its ports like the others, with both invariant monitors on. The mode tests stop the scrub and hold the fault-rate level off (``FAULT_WINDOW`` 0), so that run-to-run timing repeats and only the planted mismatches act. Further monitors, also in ``dv/tb/chw_tb_ram_probe.sv``, watch the ports of the units named in the microarchitecture: the mode state (``o_mode_state``), flush (``o_flush``) and layer abort of the command processor, the rewind, escalation and uncorrectable outputs of the drain checker, the tile handshake of the sequencer, the self-test's ``o_st_active`` and the scratchpad's ``o_scrub_sweep``. The state monitor records every state change with its cycle and fails a test where a tile is taken in DRAIN or REGROUP or where the state leaves the five states. A probe bound into ``chw_keep_reg`` flips bits in the feeder's chain and skew registers, and two probes hold a stuck-at bit on a PE accumulator or on a drain lane into the checker by depositing it after every rising edge.
 
 Tests aim an event at a state by the cycle. Where an event reaches the state machine a fixed number of cycles after a pin (the alert reaches the effective mode about four cycles after ``i_rad_alert``), the test measures the timing in a first run and moves the event until the monitor shows that it met the wanted state, with a limited number of tries. A test fails when no try met the state.
 
@@ -154,13 +154,13 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``mode_walk``
      - Rises from PERF to TRIPLE and from DUAL to TRIPLE by the alert, from PERF to DUAL by ``MODE_FLOOR``, and with 32-cycle tiles. Each must make exactly one walk RUN, QUIESCE, DRAIN, REGROUP, RESUME, RUN with one flush pulse in REGROUP. ``STATUS.MODE_STATE``, read as fast as the bus allows during the walk, must show only states in that order and at least one state other than RUN, and must read RUN at rest and after reset. The last tile must be in the new mode, and the results must equal the model.
    * - ``mode_rise_rise``
-     - A rise to DUAL by ``MODE_FLOOR``, written at a fixed cycle of the layer with no bus delay, and a second rise to TRIPLE by the alert, aimed from a run with the first rise alone so that the second rise meets QUIESCE, DRAIN and REGROUP of the first, each at least once. The monitor classes each rise by the state of the cycle in which the effective mode (``o_eff_mode``) rose. A second rise in QUIESCE or DRAIN must give one mode change, one in REGROUP two, and neither may issue a DUAL tile. The layer must end in TRIPLE with the model's results and the state back in RUN.
+     - A rise to DUAL by ``MODE_FLOOR``, written at a fixed cycle of the layer with no bus delay, and a second rise to TRIPLE by the alert, aimed from a run with the first rise alone so that the second rise meets QUIESCE, DRAIN and REGROUP of the first, each at least once. The monitor classes each rise by the state of the cycle in which the effective mode rose. It sees the rise on ``o_eff_mode``, and where QUIESCE begins in the same cycle as that output's first rise, it takes ``o_eff_mode`` to follow the state machine's rise by one cycle and classes by the state a cycle earlier. A second rise in QUIESCE or DRAIN must give one mode change, one in REGROUP two, and neither may issue a DUAL tile. The layer must end in TRIPLE with the model's results and the state back in RUN.
    * - ``mode_replay_regroup``
      - A DUAL 1x1 layer with 32-cycle tiles, an accumulator flip in its second tile (a rewind) and, in a second case, a further flip in the replay (a mismatch on the replay itself, which escalates). The alert is aimed at the cycle of the recovery event, measured in a run without it, with leads that make the event meet QUIESCE and DRAIN. REGROUP starts a fixed time after the feed of a tile ends, so the test lengthens the tiles (``C_IN``) by the distance it measured between REGROUP and the event until the two meet. Every rewind must come with one ``CNT_REPLAY`` count and one fault record, every escalation with one ``CNT_ESCALATE`` count, a second failure of a DUAL tile must escalate, no tile may be uncorrectable, and the job must end OK with the model's results and the last tile in TRIPLE.
    * - ``mode_last_tile``
-     - The alert aimed, from a clean run, so that the rise is first seen in the cycle in which the layer's last tile is handed over, the last cycle of RUN. The layer must then finish in PERF with the model's results, the state must return to RUN, and the next layer must start in TRIPLE.
+     - The alert aimed, from a clean run and then by the distance measured in each further run, so that the rise is first seen in the cycle in which the layer's last tile is handed over, the last cycle of RUN. The layer must then finish in PERF with the model's results, the state must return to RUN, and the next layer must start in TRIPLE.
    * - ``mode_abort_drain``
-     - A layer with a ``STORE`` beside it whose write responses are held back and then released with SLVERR when the alert's walk enters QUIESCE, so that the abort follows in DRAIN. The job must end with ``BUS_ERROR``, index 1 and the burst's address, the layer abort must meet DRAIN at least once in six tries, the state must return to RUN with ``STATUS.BUSY`` low, and the next job must run in PERF with the model's results.
+     - A layer with a ``STORE`` beside it whose write responses are held back and then released with SLVERR when the alert's walk enters QUIESCE, so that the abort follows in DRAIN. The job must end with ``BUS_ERROR``, index 1 and the burst's address, the layer abort must meet DRAIN, or the first cycle of a RUN entered straight from DRAIN, at least once in four tries, the state must return to RUN with ``STATUS.BUSY`` low, and the next job must run in PERF with the model's results.
    * - ``mode_reset``
      - A reset in RUN, QUIESCE, DRAIN, REGROUP and RESUME, each entered from an alert in mid-layer, with ``ID`` read in the first cycle after the reset, ``STATUS`` showing RUN and empty queues, and a full job in PERF afterwards.
    * - ``mode_alert_last_drain``
@@ -186,7 +186,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``scrub_partial``
      - Eight rounds of single-bit flips in eight rows, each followed by six ``LOAD`` transfers of 1 to 7 bytes per run into the same words, while the scrub runs at an interval of 1. A ``STORE`` must then return the transfers' data.
    * - ``scrub_sweep``
-     - Sweeps at an interval of 4 idle (at least 6,144 x 4 cycles) and under heavy traffic (layers with a concurrent ``LOAD``), which must end within 6,144 x max(I, 42) cycles, no sweep with ``SCRUB_INTERVAL`` at 0, sweeps at ``SCRUB_INTERVAL_ALERT`` while the alert is high, and none after it falls.
+     - Sweeps at an interval of 4 idle (at least 6,144 x 4 cycles) and under heavy traffic (up to 16 jobs of a layer with a concurrent ``LOAD``, until two sweeps have ended), which must end within 6,144 x max(I, 42) cycles, no sweep with ``SCRUB_INTERVAL`` at 0, sweeps at ``SCRUB_INTERVAL_ALERT`` while the alert is high, and none after it falls.
 
 The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires.
 

@@ -488,11 +488,15 @@ package chw_tb_mode_pkg;
   int flush_state;
   int aborts;
   int abort_state = -1;
+  longint unsigned abort_cycle;
   int tiles_held;
   int take_state;
   longint unsigned entered[STATES];
+  longint unsigned first_quiesce;
   int eff_mode;
   int rise_states[$];
+  int rise_prev_states[$];
+  int prev_state;
   longint unsigned rise_cycles[$];
   string errors[$];
 
@@ -549,7 +553,9 @@ package chw_tb_mode_pkg;
     escalations = 0;
     rewind_state = -1;
     escalate_state = -1;
+    first_quiesce = 0;
     rise_states.delete();
+    rise_prev_states.delete();
     rise_cycles.delete();
   endfunction
 endpackage
@@ -584,14 +590,17 @@ module chw_tb_cmd_probe (
         state = int'(i_state);
         state_cycle = chw_tb_mon_pkg::cycle;
         if (state < STATES) entered[state] = state_cycle;
+        if (state == 1 && first_quiesce == 0) first_quiesce = state_cycle;
       end
 
-      // Note the state that each rise of the effective mode meets
+      // Note the state that each rise of the effective mode meets, and the state before it
       if (int'(i_eff_mode) > eff_mode) begin
         rise_states.push_back(state);
+        rise_prev_states.push_back(prev_state);
         rise_cycles.push_back(chw_tb_mon_pkg::cycle);
       end
       eff_mode = int'(i_eff_mode);
+      prev_state = state;
       if (i_flush === 1'b1) begin
         flushes++;
         flush_state = state;
@@ -599,6 +608,7 @@ module chw_tb_cmd_probe (
       if (i_abort === 1'b1) begin
         aborts++;
         abort_state = state;
+        abort_cycle = chw_tb_mon_pkg::cycle;
       end
       job_active = i_job_active === 1'b1;
     end

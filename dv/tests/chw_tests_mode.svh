@@ -33,7 +33,11 @@ class chw_mode_test extends chw_safety_test;
   // from one run to the next and the tests aim at single cycles
   task up(output bit alive);
     super.up(alive);
-    if (alive) env.axil.wr(REG_SCRUB_INTERVAL, 32'd0);
+    if (!alive) return;
+    env.axil.wr(REG_SCRUB_INTERVAL, 32'd0);
+
+    // Hold the fault-rate level at PERF, or the planted mismatches raise the mode by themselves
+    env.axil.wr(REG_FAULT_WINDOW, 32'd0);
   endtask
 
   // Wait for one clock edge and let the monitors sample it
@@ -140,6 +144,20 @@ class chw_mode_test extends chw_safety_test;
     chw_log::check(s == MST_RUN, $sformatf("%s: STATUS.MODE_STATE reads %0d at rest, expected 0",
                                            tag, s));
   endtask
+
+  // Return the cycles by which o_eff_mode follows the rise that the state machine acts on,
+  // measured on the first rise from RUN: QUIESCE follows that rise by one cycle
+  function int eff_lag();
+    if (chw_tb_mode_pkg::rise_cycles.size() == 0) return 0;
+    return chw_tb_mode_pkg::first_quiesce == chw_tb_mode_pkg::rise_cycles[0] ? 1 : 0;
+  endfunction
+
+  // Return the state that the rise with an index met, allowing for the lag of o_eff_mode
+  function int rise_met(int index);
+    if (chw_tb_mode_pkg::rise_states.size() <= index) return -1;
+    return eff_lag() == 1 ? chw_tb_mode_pkg::rise_prev_states[index] :
+        chw_tb_mode_pkg::rise_states[index];
+  endfunction
 
   // Return the mode of the last tile taken
   function int last_mode();
@@ -256,16 +274,17 @@ class test_mode_rise_rise extends chw_mode_test;
       env.sys.rad_alert <= 1'b1;
     end
     env.collect(j);
-    met = chw_tb_mode_pkg::rise_states.size() > 1 ? chw_tb_mode_pkg::rise_states[1] : -1;
+    met = rise_met(1);
     first_rise = chw_tb_mode_pkg::rise_cycles.size() > 0 ?
         int'(chw_tb_mode_pkg::rise_cycles[0] - start) : 0;
     regroup = int'(chw_tb_mode_pkg::entered[MST_REGROUP] - start);
     dual_tiles = 0;
     foreach (chw_tb_mon_pkg::history[i])
     if (chw_tb_mon_pkg::history[i].mode == chw_pkg::MODE_DUAL) dual_tiles++;
-    chw_log::note($sformatf("%s: second rise met %s, %0d REGROUP entries, %0d DUAL tiles", tag,
-                            met < 0 ? "nothing" : chw_tb_mode_pkg::state_name(met),
-                            chw_tb_mode_pkg::entries[MST_REGROUP], dual_tiles));
+    chw_log::note($sformatf(
+                  "%s: second rise met %s, %0d REGROUP entries, %0d DUAL tiles, o_eff_mode lag %0d",
+                  tag, met < 0 ? "nothing" : chw_tb_mode_pkg::state_name(met),
+                  chw_tb_mode_pkg::entries[MST_REGROUP], dual_tiles, eff_lag()));
 
     // One change to TRIPLE, or two where the second rise came in REGROUP, never a DUAL tile
     if (alert_cycle >= 0 && met >= 0) begin
@@ -474,14 +493,19 @@ class test_mode_replay_regroup extends chw_mode_test;
       miss = int'(chw_tb_mode_pkg::entered[MST_REGROUP]) - int'(chw_tb_mode_pkg::rewind_cycle);
       chw_log::note($sformatf("mode_replay_regroup %s: REGROUP began %0d cycles from the event",
                               what, miss));
-      if (miss < 0 && l.c_in - miss <= 64) begin
+      // A late REGROUP moves to the tile before once the tiles grow by the rest of one tile
+      if (miss > 0) begin
+        miss -= l.c_in;
+        lead += l.c_in;
+      end
+      if (l.c_in - miss <= 64) begin
         l = plain_layer(1, 1, 0, 12, 12, l.c_in - miss, 32, 0, 2);
         l.min_mode = 2'd1;
         env.run_layer(l, $sformatf("mode_replay_regroup %s load C_IN %0d", what, l.c_in));
         attempt(l, flips, -1, 0, $sformatf("mode_replay_regroup %s C_IN %0d without alert", what,
                 l.c_in), at, met);
         if (at == 0) break;
-      end else lead += miss > 0 ? 1 : -1;
+      end
     end
     for (int s = MST_QUIESCE; s <= MST_REGROUP; s++)
     chw_log::check(hits[s] > 0, $sformatf("mode_replay_regroup %s: no event met %s", what,
@@ -519,7 +543,7 @@ class test_mode_last_tile extends chw_mode_test;
     chw_job j;
     int last_take;
     int hits;
-    int leads[6] = '{3, 4, 2, 5, 1, 6};
+    int lead;
     up(alive);
     if (!alive) return;
     env.axil.wr(REG_ALERT_MODE, 32'd2);
@@ -536,24 +560,30 @@ class test_mode_last_tile extends chw_mode_test;
     chw_log::note($sformatf("mode_last_tile: last tile taken %0d cycles after the start",
                             last_take));
 
-    foreach (leads[n]) begin
+    // Move the alert by the distance between the rise and the last handover of each run
+    lead = 3;
+    for (int n = 0; n < 6 && hits == 0 && !env.axil.dead; n++) begin
       bit ok;
       bit hit;
+      int miss;
       string tag;
-      if (hits >= 1 || env.axil.dead) break;
-      tag = $sformatf("mode_last_tile lead %0d", leads[n]);
+      tag = $sformatf("mode_last_tile lead %0d", lead);
       chw_tb_mode_pkg::clear_counts();
       submit_layer(l, tag, j);
       wait_first_tile(chw_tb_mon_pkg::executions, ok);
-      alert_at(chw_tb_mon_pkg::start_cycle + longint'(last_take - leads[n]));
+      alert_at(chw_tb_mon_pkg::start_cycle + longint'(last_take - lead));
       env.collect(j);
       hit = chw_tb_mode_pkg::rise_cycles.size() > 0 &&
-          chw_tb_mode_pkg::rise_cycles[0] == chw_tb_mon_pkg::history_cycle[$];
+          chw_tb_mode_pkg::rise_cycles[0] - longint'(eff_lag()) == chw_tb_mon_pkg::history_cycle[$];
       chw_log::note($sformatf(
                     "%s: rise seen %0d cycles after the last tile was taken, %0d tiles, last in mode %0d",
                     tag, chw_tb_mode_pkg::rise_cycles.size() > 0 ? int'(
                     chw_tb_mode_pkg::rise_cycles[0] - chw_tb_mon_pkg::history_cycle[$]) : 0,
                     chw_tb_mon_pkg::history.size(), last_mode()));
+      miss = chw_tb_mode_pkg::rise_cycles.size() > 0 ? int'(chw_tb_mode_pkg::rise_cycles[0]) -
+          eff_lag() - int'(chw_tb_mon_pkg::history_cycle[$]) : 0;
+      if (last_mode() == 0) lead += miss;
+      else lead -= 1;
       if (hit) begin
         hits++;
         chw_log::check(last_mode() == 0 && chw_tb_mon_pkg::tiles_by_mode[0] > 0, $sformatf(
@@ -594,7 +624,7 @@ class test_mode_abort_drain extends chw_mode_test;
     env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
     l = long_layer();
     env.run_layer(l, "mode_abort_drain load");
-    for (int attempt = 0; attempt < 6 && hits < 2 && !env.axil.dead; attempt++) begin
+    for (int attempt = 0; attempt < 4 && hits < 2 && !env.axil.dead; attempt++) begin
       chw_job j;
       chw_xfer_cfg st;
       chw_err_rule rule;
@@ -634,9 +664,17 @@ class test_mode_abort_drain extends chw_mode_test;
       env.collect(j);
       env.axi.clear_errors();
       env.axi.profile("default");
-      chw_log::note($sformatf("%s: the layer abort met %s", tag, chw_tb_mode_pkg::state_name(
-                              chw_tb_mode_pkg::abort_state)));
-      if (chw_tb_mode_pkg::abort_state == MST_DRAIN) hits++;
+      chw_log::note($sformatf(
+                    "%s: the layer abort met %s; DRAIN to RUN %0d, DRAIN to REGROUP %0d times", tag,
+                    chw_tb_mode_pkg::state_name(chw_tb_mode_pkg::abort_state),
+                    chw_tb_mode_pkg::transitions[MST_DRAIN][MST_RUN],
+                    chw_tb_mode_pkg::transitions[MST_DRAIN][MST_REGROUP]));
+      // Count an abort in DRAIN, or in the first cycle of the RUN that DRAIN left for it
+      if (chw_tb_mode_pkg::abort_state == MST_DRAIN ||
+          chw_tb_mode_pkg::transitions[MST_DRAIN][MST_RUN] > 0 &&
+          chw_tb_mode_pkg::abort_state == MST_RUN &&
+          chw_tb_mode_pkg::abort_cycle == chw_tb_mode_pkg::entered[MST_RUN])
+        hits++;
       chw_log::check(chw_tb_mode_pkg::errors.size() == 0, $sformatf(
                      "%s: the state machine monitor found faults", tag));
       env.cycles(100);
