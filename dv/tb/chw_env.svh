@@ -272,7 +272,18 @@ class chw_env;
         ok = 1;
         break;
       end
-      if (sys.irq === 1'b1) chw_log::check(0, "o_irq high with no completion record");
+      // Read again behind the interrupt, since a record can arrive while the first read is in flight
+      if (sys.irq === 1'b1) begin
+        bit [31:0] irq_status;
+        axil.rd(REG_IRQ_STATUS, irq_status);
+        axil.rd(REG_CPL_STATUS, st);
+        if (st[31] === 1'b1) begin
+          ok = 1;
+          break;
+        end
+        chw_log::check((irq_status & (IRQ_JOB_DONE | IRQ_JOB_ABORT)) == 0, $sformatf(
+                       "job interrupt with no completion record, IRQ_STATUS %h", irq_status));
+      end
     end
     if (!ok) return;
 
