@@ -98,3 +98,9 @@ Weaknesses
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
 * ``make formal`` proves that no tile computes in two modes on the feeder alone, at N = 4, with its fetch lanes, read lanes and layer constants free. The mode state machine, the PE array and the drain checker's grouping of copies are outside the proof, and CI does not run ``make formal`` yet.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
+* An alert after a layer's last tile is taken by the next layer, which starts only once the layer's tiles are written, so the alert latency exceeds one tile time plus 100 cycles (design review R15).
+* The alert budget takes a tile time as max(K, 32) cycles and feed bubbles, without the wait for issue credits, so layers paced by post-processing exceed it (design review R16).
+* A self-test pass holds back a job that waits behind it for the rest of the pass, also after an alert (design review R17).
+* The depthwise engine holds up to three tiles, so its DRAIN can exceed the rest of one tile and one further tile that the alert budget allows (design review R18).
+* The longest scrub sweep is 6,144 x max(I, 43) cycles, one cycle per step more than the interface states (design review R19).
+* The interface's "Scrub schedule" section gives one word per interval, against one row of every bank in its "Scrub" section (design review R20).
