@@ -10,6 +10,7 @@ Failing tests
 * ``test min/int4_out``: on the reduced build, a layer with the INT4 output format (``OUT_FMT`` 1) is accepted but writes each channel as an INT8 byte, not saturated to 4 bits and not packed two to a byte. The specification refuses only the ``INT4`` operand bit in that build, and the default build writes these layers correctly.
 * ``test top/mode_replay_regroup``: the rewind and the escalation meet QUIESCE and DRAIN, but within its tries the test did not land either in the single REGROUP cycle, because REGROUP starts a fixed time after a tile's feed ends and the test's tile-length search did not reach the verdict's cycle. Every outcome it checked was right.
 * ``test top/mode_rise_rise``: within its tries the second rise met QUIESCE and DRAIN but never the single REGROUP cycle, whose cycle moved between runs by more than the test's aim allows. In the last run one try was also judged wrongly, because the test took the lag of ``o_eff_mode`` from the second walk's QUIESCE; it now takes it from the first walk, and that change has not been run. Every mode change outcome that met its state was right, and no DUAL tile was issued.
+* ``test top/mode_alert_boundary``: the first TRIPLE tile comes later than one tile time plus 100 cycles after the alert in three cases (design review R15, R16 and R17). An alert after a layer's last tile with the next layer queued takes 199 cycles (INT8) and 603 cycles (INT32), an alert in mid-layer where post-processing paces the tiles takes 148 to 152 cycles, and an alert during a self-test pass with a job queued takes 3,376 cycles, each against a budget of 132.
 
 Features not built yet
 ----------------------

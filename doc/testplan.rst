@@ -167,6 +167,8 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - The alert in the last drain cycle of the second and of the third tile of a layer with 288-cycle tiles, aimed from a clean run. The first TRIPLE tile must follow within one tile time plus 100 cycles, with one full walk.
    * - ``mode_skew_flush``
      - Three walks in which a data bit of every chain and skew register of the feeder is flipped in REGROUP, before the flush. In RESUME every one of these registers must be clear, no counter may move, and the results must equal the model.
+   * - ``mode_alert_boundary``
+     - The alert where tile issue waits on something other than the feeder. A job runs two copies of a resident 1x1 layer with K = 32, and the alert rises one cycle after the first copy's last tile, with INT8 and with INT32 output. With INT32 output the alert also rises 0 to 3 cycles after the fifth tile, where every tile waits for a credit. Last, the alert rises as a job is pushed 10 cycles after ``SELFTEST_CTRL.START``. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles.
    * - ``selftest_clean``
      - One pass: ``SELFTEST_STATUS`` zero after reset, then ``DONE`` without ``FAIL`` and one pass counted, ``SELFTEST_SIG`` equal to the XOR of the six constants of ``chw_selftest_sig_pkg``, the pass at most 4,096 cycles (printed), ``STATUS.SELFTEST_BUSY`` during it, and no counter, fault record or error pulse from it. A job afterwards runs in PERF.
    * - ``selftest_jobs``
