@@ -112,3 +112,8 @@ The architecture was reviewed before design and once more during it, by reviewer
      - low
      - Say in "Scrub schedule" that a step of 16 words, one row of every bank, starts every ``SCRUB_INTERVAL`` cycles, and refer to "Scrub" for the rest.
      - None yet
+   * - R21
+     - In PERF and DUAL the depthwise engine drives two of the three drain lanes that the drain checker votes on to find a tile, (0, 0) and (0, 1), from one MAC lane, lane 0, whose even and odd pixels travel as one pair with one mode field through its delay line. One flipped bit of that mode field while the pair of pixels 0 and 1 of a tile is in the delay line (``g_dw.u_dw.g_lane[0].u_lane.line_r``) removes both from the PERF or DUAL tap, so only lane (1, 0) is live and the vote finds no tile. The checker then pairs the tile's tag with the next tile's results, which are written to the wrong pixels in DUAL as in PERF, because the copies still agree.
+     - medium
+     - Give each pixel of a delay line pair its own mode field, or take the drain lanes (0, 1) and (1, 0) from MAC lanes other than the one that drives (0, 0), so that one upset reaches at most one vote lane.
+     - None yet

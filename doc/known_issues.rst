@@ -105,3 +105,4 @@ Weaknesses
 * The depthwise engine holds up to three tiles, so its DRAIN can exceed the rest of one tile and one further tile that the alert budget allows (design review R18).
 * The longest scrub sweep is 6,144 x max(I, 43) cycles, one cycle per step more than the interface states (design review R19).
 * The interface's "Scrub schedule" section gives one word per interval, against one row of every bank in its "Scrub" section (design review R20).
+* In PERF and DUAL one depthwise MAC lane drives two of the three drain lanes that find a tile, so one upset in its delay line can hide a tile (design review R21).
