@@ -10,6 +10,7 @@ Failing tests
 * ``test min/int4_out``: on the reduced build, a layer with the INT4 output format (``OUT_FMT`` 1) is accepted but writes each channel as an INT8 byte, not saturated to 4 bits and not packed two to a byte. The specification refuses only the ``INT4`` operand bit in that build, and the default build writes these layers correctly.
 * ``test top/mode_replay_regroup``: the rewind and the escalation meet QUIESCE and DRAIN, but within its tries the test did not land either in the single REGROUP cycle, because REGROUP starts a fixed time after a tile's feed ends and the test's tile-length search did not reach the verdict's cycle. Every outcome it checked was right.
 * ``test top/mode_rise_rise``: within its tries the second rise met QUIESCE and DRAIN but never the single REGROUP cycle, whose cycle moved between runs by more than the test's aim allows. In the last run one try was also judged wrongly, because the test took the lag of ``o_eff_mode`` from the second walk's QUIESCE; it now takes it from the first walk, and that change has not been run. Every mode change outcome that met its state was right, and no DUAL tile was issued.
+* ``test top/mode_alert_boundary``: the first TRIPLE tile comes later than one tile time plus 100 cycles after the alert in three cases (design review R15, R16 and R17). An alert after a layer's last tile with the next layer queued takes 199 cycles (INT8) and 603 cycles (INT32), an alert in mid-layer where post-processing paces the tiles takes 148 to 152 cycles, and an alert during a self-test pass with a job queued takes 3,376 cycles, each against a budget of 132.
 
 Features not built yet
 ----------------------
@@ -98,3 +99,10 @@ Weaknesses
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
 * ``make formal`` proves that no tile computes in two modes on the feeder alone, at N = 4, with its fetch lanes, read lanes and layer constants free. The mode state machine, the PE array and the drain checker's grouping of copies are outside the proof, and CI does not run ``make formal`` yet.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
+* An alert after a layer's last tile is taken by the next layer, which starts only once the layer's tiles are written, so the alert latency exceeds one tile time plus 100 cycles (design review R15).
+* The alert budget takes a tile time as max(K, 32) cycles and feed bubbles, without the wait for issue credits, so layers paced by post-processing exceed it (design review R16).
+* A self-test pass holds back a job that waits behind it for the rest of the pass, also after an alert (design review R17).
+* The depthwise engine holds up to three tiles, so its DRAIN can exceed the rest of one tile and one further tile that the alert budget allows (design review R18).
+* The longest scrub sweep is 6,144 x max(I, 43) cycles, one cycle per step more than the interface states (design review R19).
+* The interface's "Scrub schedule" section gives one word per interval, against one row of every bank in its "Scrub" section (design review R20).
+* In PERF and DUAL one depthwise MAC lane drives two of the three drain lanes that find a tile, so one upset in its delay line can hide a tile (design review R21).
