@@ -286,14 +286,12 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``SCRUB_INTERVAL``
      - RW
      - 0x00000400
-     - [31:0] cycles between scrub steps while the alert level is inactive; 0 stops the scrub
-     - [31:0] cycles between scrubbed words while the synchronized radiation alert is low; 0 stops the scrub
+     - [31:0] cycles between scrub steps, each one word of every bank, while the synchronized radiation alert is low; 0 stops the scrub
    * - 0x0F4
      - ``SCRUB_INTERVAL_ALERT``
      - RW
      - 0x00000040
-     - [31:0] cycles between scrub steps while the alert level is active; 0 stops the scrub
-     - [31:0] cycles between scrubbed words while the synchronized radiation alert is high; 0 stops the scrub
+     - [31:0] cycles between scrub steps, each one word of every bank, while the synchronized radiation alert is high; 0 stops the scrub
    * - 0x0F8
      - ``SCRUB_SWEEPS``
      - RO
@@ -739,6 +737,7 @@ A fall of the effective mode never enters this sequence. It is taken at the star
      - No mode change sequence. ``STATUS.EFF_MODE`` shows the rise, and the next layer starts in the new mode.
    * - A reset in any state
      - The state returns to RUN, tile issue is no longer stopped, and every unit is reset as described in "Clock and reset".
+
 Safety unit
 -----------
 
@@ -761,18 +760,24 @@ A pass fails when any sub-pass signature differs from its constant, or when the 
 Jobs continue after a failed pass, in the raised floor mode, until you write ``MODE_FLOOR`` again. Completion status 5 (``SELFTEST``) is not produced by this release.
 
 .. list-table:: Sub-passes, as reported in ``SELFTEST_STATUS.FAIL_SUBPASS``
+   :header-rows: 1
 
    * - Sub-pass
      - Mode
      - Copies
+   * - 0
      - PERF
      - One copy
+   * - 1
      - DUAL
      - Equal
+   * - 2
      - DUAL
      - Different
+   * - 3
      - TRIPLE
      - Equal
+   * - 4
      - TRIPLE
      - One copy different
    * - 5
@@ -796,7 +801,7 @@ Like a floor or alert level, a rise of the rate level is taken at the next tile 
 Scrub schedule
 ~~~~~~~~~~~~~~
 
-The scratchpad scrub reads one word every ``SCRUB_INTERVAL`` cycles while the synchronized radiation alert (``STATUS.RAD_ALERT``) is low, and every ``SCRUB_INTERVAL_ALERT`` cycles while it is high. The interval in use follows a change of the synchronized alert or of either register one cycle later. ``SCRUB_SWEEPS`` counts the sweeps that have covered every scratchpad word.
+The scratchpad scrub starts a step, one word of every bank, every ``SCRUB_INTERVAL`` cycles while the synchronized radiation alert (``STATUS.RAD_ALERT``) is low, and every ``SCRUB_INTERVAL_ALERT`` cycles while it is high, as the "Scrub" section describes. The interval in use follows a change of the synchronized alert or of either register one cycle later. ``SCRUB_SWEEPS`` counts the sweeps that have covered every scratchpad word.
 
 Where requests meet
 -------------------

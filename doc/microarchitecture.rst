@@ -583,6 +583,7 @@ A pass has three phases.
 #. End flush. When every tile has a verdict, every committed tile has sent all its pixels and every credit has returned, the safety unit pulses the checker's abort again and waits until the checker reports idle. This clears the failure position that the mismatching sub-passes leave tracked, so that the first job after a pass starts with a fresh attempt count.
 
 .. list-table:: Sub-passes
+   :header-rows: 1
 
    * - Sub-pass s
      - Tiles t
@@ -621,6 +622,7 @@ Tiles and tags
 Every tile has a reduction length of K = 32 operands, numbered n = 0 to 31. The tag of tile t holds the fields below. The safety unit presents the tag to the drain checker in the cycle in which the tile's first operand is on the activation lanes of row 0.
 
 .. list-table:: Tag of tile t
+   :header-rows: 1
 
    * - Field
      - Value
@@ -662,21 +664,28 @@ From these states, operand g defines an activation byte for pixel x and data ind
 Bytes are signed INT8 values in the products.
 
 Chain-lane assignment
+~~~~~~~~~~~~~~~~~~~~~
 
 Activation lane (i, p) is row i, parity p of the array input, and weight lane (j, p) is column j, parity p, as in "Chain lanes and skew". In each mode a lane belongs to one copy k of the outputs, or is idle. The copy's data index D(k) then selects its bytes.
 
 .. list-table:: Lane to copy, pixel and channel
+   :header-rows: 1
 
+   * - Mode
      - Activation lane (i, p)
      - Weight lane (j, p)
+   * - PERF
      - Copy 0, pixel i
      - Copy 0, channel j
+   * - DUAL
      - Copy p, pixel i
      - Copy j mod 2, channel floor(j/2)
+   * - TRIPLE
      - Idle where i is odd and p = 1. Otherwise pixel floor(i/2), and copy 2 where i is odd, else copy p.
      - Idle where j is odd and p = 1. Otherwise channel floor(j/2), and copy 2 where p = 1, else copy j mod 2.
 
 .. list-table:: Data index of copy k
+   :header-rows: 1
 
    * - Sub-pass
      - D(k)
@@ -733,5 +742,6 @@ The expected signatures are in the generated package ``chw_selftest_sig_pkg`` (`
 in which element s, ``SELFTEST_SIGNATURE[s]``, is the expected Sig_s, so that the first word in the braces is sub-pass 5 and the last is sub-pass 0. The same constants serve the build without TRIPLE, which compares elements 0 to 2 only.
 
 Failures and time-out
+~~~~~~~~~~~~~~~~~~~~~
 
 The first failing sub-pass is the lowest s whose signature differs from its constant. A pixel whose ``seq`` is not below the number of tiles of the pass (96, or 48 without TRIPLE), or a verdict beyond that number, fails the pass. Where the tiles phase has not ended 3,968 cycles after the pass started, the pass is ended as a failure by time-out: the safety unit stops feeding and runs the end flush. Where a pass fails and no sub-pass signature differs, the failing sub-pass is floor(k / 16) of the first tile k without a verdict, or the last sub-pass where every tile has one. A whole pass, from the cycle in which the safety unit takes over the array to the cycle in which it hands it back, takes at most 4,096 cycles.
