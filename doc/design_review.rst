@@ -105,13 +105,13 @@ The architecture was reviewed before design and once more during it, by reviewer
    * - R19
      - The scrub's longest sweep, 6,144 x max(I, 42) cycles, does not hold for I below 43. A step starts in cycle S, a corrected read queues a word of the bank in S, and the queued access is requested in S + 2 and granted in S + 21 after its longest wait of 19 cycles. The step's own access is requested in S + 23 and granted in S + 42, its pending bit clears in S + 43, and the next step cannot start before S + 43. Where every step meets this, a sweep at I = 16 takes 6,144 x 43 = 264,192 cycles, against the stated 258,048.
      - low
-     - State the longest step period as 43 cycles and the longest sweep as 6,144 x max(I, 43) cycles, or let a step start in the cycle in which the last pending access is granted.
-     - None yet
+     - Fixed in the specification: the longest step period is 43 cycles and the longest sweep 6,144 x max(I, 43) cycles.
+     - ``unit/spad`` and ``top/scrub_sweep`` check the 43-cycle bound
    * - R20
      - The interface's "Scrub schedule" section says that the scrub reads one word every ``SCRUB_INTERVAL`` cycles, while its "Scrub" section scrubs one row of all 16 banks per interval. At the reset value of 1,024 the first gives a sweep of 100,663,296 cycles and the second 6,291,456, so a test of ``SCRUB_SWEEPS`` cannot be written from the specification alone.
      - low
-     - Say in "Scrub schedule" that a step of 16 words, one row of every bank, starts every ``SCRUB_INTERVAL`` cycles, and refer to "Scrub" for the rest.
-     - None yet
+     - Fixed in the specification: "Scrub schedule" and the register table now give the interval as the time between steps of one word of every bank.
+     - ``top/scrub_sweep`` (sweep length at the set interval)
    * - R21
      - In PERF and DUAL the depthwise engine drives two of the three drain lanes that the drain checker votes on to find a tile, (0, 0) and (0, 1), from one MAC lane, lane 0, whose even and odd pixels travel as one pair with one mode field through its delay line. One flipped bit of that mode field while the pair of pixels 0 and 1 of a tile is in the delay line (``g_dw.u_dw.g_lane[0].u_lane.line_r``) removes both from the PERF or DUAL tap, so only lane (1, 0) is live and the vote finds no tile. The checker then pairs the tile's tag with the next tile's results, which are written to the wrong pixels in DUAL as in PERF, because the copies still agree.
      - medium

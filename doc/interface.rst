@@ -582,7 +582,7 @@ A scrub read is reported like a client read. A corrected one increments ``CNT_EC
 
 A client read that is corrected queues its word for an early scrub. Each bank has a queue of 2 words. A queued word is scrubbed ahead of the sweep, but a bank never takes two queued words in a row while a sweep step waits in it. A word that is already queued, or whose scrub is waiting for the bank, is not queued again. A corrected read that finds its bank's queue full is not queued. Its word is corrected again, and counted again, on every later read until the sweep reaches it. Partial writes are not queued, since they write a fresh check code themselves.
 
-Scrub accesses have the lowest priority, below every client lane, but they are never starved. A scrub access that has waited 16 cycles for its bank makes the bank refuse every lane until the scrub is granted. A scrub access is therefore granted at most 19 cycles after it is requested, a step ends at most 42 cycles after it starts, and a sweep ends at most 6,144 x max(I, 42) cycles after its first step starts, whatever the client traffic.
+Scrub accesses have the lowest priority, below every client lane, but they are never starved. A scrub access that has waited 16 cycles for its bank makes the bank refuse every lane until the scrub is granted. A scrub access is therefore granted at most 19 cycles after it is requested, a step's last access is granted at most 42 cycles after the step starts, so the next step starts at least 43 cycles after it, and a sweep ends at most 6,144 x max(I, 43) cycles after its first step starts, whatever the client traffic.
 
 .. list-table::
    :header-rows: 1
@@ -597,10 +597,10 @@ Scrub accesses have the lowest priority, below every client lane, but they are n
      - 16 cycles
    * - Longest wait of a scrub access
      - 19 cycles
-   * - Longest step
-     - 42 cycles
+   * - Longest step, from its start to the earliest start of the next
+     - 43 cycles
    * - Longest sweep
-     - 6,144 x max(I, 42) cycles
+     - 6,144 x max(I, 43) cycles
    * - Queue of corrected-read words
      - 2 words per bank
 

@@ -86,7 +86,7 @@ Each bank has one scrub request register with its row. When the request is free,
 
 A scrub grant enters the bank as a partial write with an empty byte mask, so it is a locked read-modify-write that holds the bank for the three cycles from its read to its write slot. The bank writes the word back only when the decoder found an error, with a fresh code for a corrected word and the poison encoding for an uncorrectable one. Its event reaches ``o_ecc_event`` and ``o_ecc_count`` like that of a lane read, but it has no response.
 
-A request waits while lanes request its bank. After 16 cycles of waiting the engine raises the bank's urgent bit, and the scratchpad masks every lane request to that bank until the scrub is granted. The bank is then free within the three cycles of a partial write already holding it, so a scrub request waits at most 19 cycles. A new request is presented two cycles after the previous grant, and a step can wait behind one queued word, so every bank ends a step within 42 cycles of its start. These figures and the interval rule are those of the interface specification's "Scrub" section.
+A request waits while lanes request its bank. After 16 cycles of waiting the engine raises the bank's urgent bit, and the scratchpad masks every lane request to that bank until the scrub is granted. The bank is then free within the three cycles of a partial write already holding it, so a scrub request waits at most 19 cycles. A new request is presented two cycles after the previous grant, and a step can wait behind one queued word, so every bank is granted its step within 42 cycles of the step's start, and the next step can start one cycle later. These figures and the interval rule are those of the interface specification's "Scrub" section.
 
 A reset clears the timer, the pending bits, the queues and the requests, and sets the row counter back, so the next sweep starts at row 0 after the init sweep. A sweep cut by a reset gives no pulse.
 

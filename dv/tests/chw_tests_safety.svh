@@ -828,10 +828,10 @@ class test_scrub_sweep extends chw_scrub_test;
     length = last_sweep();
     chw_log::note($sformatf("scrub_sweep: idle sweep at interval %0d took %0d cycles", interval,
                             length));
-    chw_log::check(length >= 6144 * interval && length <= 6144 * 42, $sformatf(
+    chw_log::check(length >= 6144 * interval && length <= 6144 * 43, $sformatf(
                    "scrub_sweep: idle sweep of %0d cycles at interval %0d", length, interval));
 
-    // Under heavy traffic a sweep ends within 6,144 x max(I, 42) cycles
+    // Under heavy traffic a sweep ends within 6,144 x max(I, 43) cycles
     earlier = chw_tb_scrub_pkg::sweeps;
     fork
       begin
@@ -860,10 +860,10 @@ class test_scrub_sweep extends chw_scrub_test;
     join
     length = last_sweep();
     chw_log::note($sformatf("scrub_sweep: sweep under traffic took %0d cycles, bound %0d",
-                            length, 6144 * 42));
-    chw_log::check(chw_tb_scrub_pkg::sweeps >= earlier + 2 && length <= 6144 * 42, $sformatf(
+                            length, 6144 * 43));
+    chw_log::check(chw_tb_scrub_pkg::sweeps >= earlier + 2 && length <= 6144 * 43, $sformatf(
                    "scrub_sweep: %0d sweeps under traffic, the last of %0d cycles, bound %0d",
-                   chw_tb_scrub_pkg::sweeps - earlier, length, 6144 * 42));
+                   chw_tb_scrub_pkg::sweeps - earlier, length, 6144 * 43));
     env.check_memory("scrub_sweep traffic");
 
     // Interval 0 stops the scrub
@@ -881,7 +881,7 @@ class test_scrub_sweep extends chw_scrub_test;
     wait_sweeps(2, 300000, "scrub_sweep alert", ok);
     length = last_sweep();
     chw_log::note($sformatf("scrub_sweep: sweep at the alert interval 3 took %0d cycles", length));
-    chw_log::check(length >= 6144 * 3 && length <= 6144 * 42, $sformatf(
+    chw_log::check(length >= 6144 * 3 && length <= 6144 * 43, $sformatf(
                    "scrub_sweep: sweep of %0d cycles at the alert interval 3", length));
     env.sys.rad_alert <= 1'b0;
     env.cycles(300);

@@ -19,7 +19,7 @@ module tb;
   // Scrub figures of the specification
   localparam int STEPS = SPAD_ROWS;
   localparam int SCRUB_WAIT_BOUND = 19;
-  localparam int STEP_BOUND = 42;
+  localparam int STEP_BOUND = 43;
 
   // Word states of the reference
   localparam byte CLEAN = 0;
