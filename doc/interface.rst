@@ -745,7 +745,7 @@ Safety unit
 Array self-test
 ~~~~~~~~~~~~~~~
 
-The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. It compacts the checked results into one signature per sub-pass and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles. The microarchitecture document gives the patterns and signatures in its section "Array self-test".
+The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode and, where the INT4 path is built, in both operand formats, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. It compacts the checked results into one signature per sub-pass and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles. The microarchitecture document gives the patterns and signatures in its section "Array self-test".
 
 Write 1 to ``SELFTEST_CTRL.START`` to request a pass. With ``SELFTEST_CTRL.PERIODIC`` set, a pass is also requested ``SELFTEST_INTERVAL`` cycles after the previous pass ended, or after ``PERIODIC`` was set where no pass has ended since. A requested pass starts once no job is running and the compute units are empty. From the cycle after the write of ``START`` until the pass has ended, the command processor takes no job from the queue, so jobs pushed in the meantime wait in the queue. A job taken in or before the cycle of the write runs first, and the pass starts after its completion record. A write of ``START`` while a pass is requested or running has no effect. Passes run whether ``CTRL.ENABLE`` is set or not, and also while the block is halted.
 

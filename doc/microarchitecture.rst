@@ -692,9 +692,9 @@ For operand g of tile t, an activation lane of pixel x and copy k carries a(x, D
 Flags and timing
 ~~~~~~~~~~~~~~~~
 
-Every activation lane that is not idle carries ``valid`` = 1, ``first`` = 1 for n = 0 only, ``last`` = 1 for n = 31 only and ``int4`` = 0 with each operand. Idle activation lanes carry every flag low. The skew is the array's own: where tile t's operand n enters unskewed in cycle c_t + n, the activation lanes of row i carry it in cycle c_t + n + floor(i/2) and the weight lanes of column j in cycle c_t + n + floor(j/2). In every other cycle a lane carries zero with every flag low.
+Every activation lane that is not idle carries ``valid`` = 1, ``first`` = 1 for n = 0 only, ``last`` = 1 for n = 31 only and ``int4`` = t mod 2 with each operand of tile t, so the odd-numbered tiles of every sub-pass are INT4 tiles. In a build without the INT4 path, every tile carries ``int4`` = 0. Idle activation lanes carry every flag low. The skew is the array's own: where tile t's operand n enters unskewed in cycle c_t + n, the activation lanes of row i carry it in cycle c_t + n + floor(i/2) and the weight lanes of column j in cycle c_t + n + floor(j/2). In every other cycle a lane carries zero with every flag low.
 
-The operands of one tile enter in 32 consecutive cycles. A tile starts only while the safety unit holds an issue credit. It holds ``HOLD_SLOTS`` credits at the start of the pass, spends one per tile and regains one per credit returned by the checker. Tiles are otherwise fed back to back, so c_(t+1) >= c_t + 32, and any gap between them is bubble cycles. The PE at (i, j) therefore accumulates, for tile t, the sum over n of act(i, j mod 2) x wgt(j, i mod 2) of operand 32t + n, as a signed 32-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports them as "Drain timing" describes. The checker's pixel ready is held high during a pass.
+The operands of one tile enter in 32 consecutive cycles. A tile starts only while the safety unit holds an issue credit. It holds ``HOLD_SLOTS`` credits at the start of the pass, spends one per tile and regains one per credit returned by the checker. Tiles are otherwise fed back to back, so c_(t+1) >= c_t + 32, and any gap between them is bubble cycles. The PE at (i, j) therefore accumulates, for tile t, the sum over n of the product of act(i, j mod 2) and wgt(j, i mod 2) of operand 32t + n, as a signed 32-bit value. With ``int4`` = 0 the product of bytes a and w is the signed INT8 product a x w. With ``int4`` = 1 it is a[3:0] x w[3:0] + a[7:4] x w[7:4], each nibble being a signed 4-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports them as "Drain timing" describes. The checker's pixel ready is held high during a pass.
 
 Signature registers
 ~~~~~~~~~~~~~~~~~~~
@@ -730,7 +730,11 @@ The expected signatures are in the generated package ``chw_selftest_sig_pkg`` (`
        32'h..., 32'h..., 32'h..., 32'h..., 32'h..., 32'h...
    };
 
-in which element s, ``SELFTEST_SIGNATURE[s]``, is the expected Sig_s, so that the first word in the braces is sub-pass 5 and the last is sub-pass 0. The same constants serve the build without TRIPLE, which compares elements 0 to 2 only.
+   parameter logic [5:0][31:0] SELFTEST_SIGNATURE_INT8 = {
+       32'h..., 32'h..., 32'h..., 32'h..., 32'h..., 32'h...
+   };
+
+in which element s, ``SELFTEST_SIGNATURE[s]``, is the expected Sig_s, so that the first word in the braces is sub-pass 5 and the last is sub-pass 0. A second parameter of the same form, ``SELFTEST_SIGNATURE_INT8``, holds the expected Sig_s of the same pass with ``int4`` = 0 on every tile. A build with the INT4 path compares with ``SELFTEST_SIGNATURE`` and a build without it with ``SELFTEST_SIGNATURE_INT8``. A build without TRIPLE compares elements 0 to 2 only.
 
 Failures and time-out
 
