@@ -6,7 +6,8 @@ module chw_safety
   import chw_selftest_sig_pkg::*;
 #(
     parameter int N = ARRAY_DIM,
-    parameter bit ENABLE_TRIPLE = 1'b1
+    parameter bit ENABLE_TRIPLE = 1'b1,
+    parameter bit ENABLE_INT4 = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -239,7 +240,8 @@ module chw_safety
   // Patterns, tags and signatures
   chw_safety_gen #(
       .N            (N),
-      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+      .ENABLE_TRIPLE(ENABLE_TRIPLE),
+      .ENABLE_INT4  (ENABLE_INT4)
   ) u_gen (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -278,6 +280,10 @@ module chw_safety
   );
 
   // Compare the signatures with the reference model's constants
+  // A build without the INT4 path feeds every tile as INT8, so it has its own constants.
+  localparam logic [ST_SUBPASSES-1:0][SIG_W-1:0] EXPECTED =
+      ENABLE_INT4 ? SELFTEST_SIGNATURE : SELFTEST_SIGNATURE_INT8;
+
   always_comb begin
     sig_total   = '0;
     sig_wrong   = '0;
@@ -285,7 +291,7 @@ module chw_safety
     for (int s = ST_SUBPASSES - 1; s >= 0; s--) begin
       if (s < SUBPASSES) begin
         sig_total = sig_total ^ sig[s];
-        sig_wrong[s] = (sig[s] != SELFTEST_SIGNATURE[s]);
+        sig_wrong[s] = (sig[s] != EXPECTED[s]);
         if (sig_wrong[s]) begin
           first_wrong = ST_SUBPASS_W'(s);
         end

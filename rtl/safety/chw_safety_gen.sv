@@ -5,7 +5,8 @@ module chw_safety_gen
   import chw_safety_pkg::*;
 #(
     parameter int N = ARRAY_DIM,
-    parameter bit ENABLE_TRIPLE = 1'b1
+    parameter bit ENABLE_TRIPLE = 1'b1,
+    parameter bit ENABLE_INT4 = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -97,6 +98,7 @@ module chw_safety_gen
     operand.valid = feed;
     operand.first = feed && (op_r == '0);
     operand.last = feed && (op_r == OP_W'(ST_OPERANDS - 1));
+    operand.int4 = ENABLE_INT4 && feed && tile_r[0];
     operand.mode = subpass_mode(subpass);
     operand.data_index = '0;
     if (subpass == 3'd2 || subpass == 3'd5) begin
@@ -143,7 +145,7 @@ module chw_safety_gen
               valid: hist[i/2].valid,
               first: hist[i/2].first,
               last: hist[i/2].last,
-              int4: 1'b0
+              int4: hist[i/2].int4
           };
       assign mode = hist[i/2].mode;
       assign data_index = hist[i/2].data_index;

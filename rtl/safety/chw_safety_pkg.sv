@@ -56,6 +56,7 @@ package chw_safety_pkg;
     logic                      valid;
     logic                      first;
     logic                      last;
+    logic                      int4;
     mode_e                     mode;
     logic [ST_COPIES-1:0][1:0] data_index;
     logic [SIG_W-1:0]          act_state;

@@ -5,6 +5,15 @@ package chw_selftest_sig_pkg;
 
   parameter logic [5:0][31:0] SELFTEST_SIGNATURE = {
       32'hd5bccc96,
+      32'hc4b41647,
+      32'hfbca5018,
+      32'h466d98e0,
+      32'h01a0640d,
+      32'h97f5c8e5
+  };
+
+  parameter logic [5:0][31:0] SELFTEST_SIGNATURE_INT8 = {
+      32'hd5bccc96,
       32'h4c645790,
       32'hcdda475e,
       32'h666d98e0,

@@ -607,7 +607,8 @@ module chw_top
   // Safety unit
   chw_safety #(
       .N            (N),
-      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+      .ENABLE_TRIPLE(ENABLE_TRIPLE),
+      .ENABLE_INT4  (ENABLE_INT4)
   ) u_safety (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),

@@ -6,6 +6,7 @@ module tb;
   import chw_selftest_sig_pkg::*;
 
   parameter bit ENABLE_TRIPLE = 1'b1;
+  parameter bit ENABLE_INT4 = 1'b1;
 
   localparam int N = 32;
   localparam int P = CHAIN_PAR;
@@ -74,7 +75,8 @@ module tb;
 
   chw_safety #(
       .N            (N),
-      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+      .ENABLE_TRIPLE(ENABLE_TRIPLE),
+      .ENABLE_INT4  (ENABLE_INT4)
   ) dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -119,7 +121,7 @@ module tb;
 
   chw_array #(
       .N          (N),
-      .ENABLE_INT4(1'b1)
+      .ENABLE_INT4(ENABLE_INT4)
   ) u_array (
       .i_clk  (clk),
       .i_rst_n(rst_n),
@@ -197,6 +199,18 @@ module tb;
     return MODE_TRIPLE;
   endfunction
 
+  // Odd tiles are INT4 tiles where the INT4 path is built
+  function automatic bit int4_tile(input int t);
+    return ENABLE_INT4 && (t % 2 == 1);
+  endfunction
+
+  // Multiply two bytes, or their nibble pairs for an INT4 operand
+  function automatic int product(input logic [7:0] a, input logic [7:0] w, input bit int4);
+    if (!int4) return int'($signed(a)) * int'($signed(w));
+    return int'($signed(a[3:0])) * int'($signed(w[3:0])) +
+        int'($signed(a[7:4])) * int'($signed(w[7:4]));
+  endfunction
+
   function automatic int data_index(input int t, input int copy);
     int s = t / 16;
     int u = t % 16;
@@ -271,7 +285,7 @@ module tb;
         for (int n = 0; n < 32; n++) begin
           act_lane(32 * t + n, i, j % 2, a_idle, a);
           wgt_lane(32 * t + n, j, i % 2, w_idle, w);
-          sum += int'($signed(a)) * int'($signed(w));
+          sum += product(a, w, int4_tile(t));
         end
         acc[i][j] = sum;
       end
@@ -384,7 +398,7 @@ module tb;
         row0_op[cycle] = next_op;
         if (st_act[0][0].ctrl.first != (next_op % 32 == 0)
             || st_act[0][0].ctrl.last != (next_op % 32 == 31)
-            || st_act[0][0].ctrl.int4) begin
+            || st_act[0][0].ctrl.int4 != int4_tile(next_op / 32)) begin
           lane_errors++;
         end
         if (st_tag_valid != (next_op % 32 == 0)) begin
@@ -421,7 +435,7 @@ module tb;
             if (st_act[i][p].data != value || st_act[i][p].ctrl.valid == idle
                 || st_act[i][p].ctrl.first != (!idle && g % 32 == 0)
                 || st_act[i][p].ctrl.last != (!idle && g % 32 == 31)
-                || st_act[i][p].ctrl.int4) begin
+                || st_act[i][p].ctrl.int4 != (!idle && int4_tile(g / 32))) begin
               lane_errors++;
             end
           end
@@ -508,8 +522,9 @@ module tb;
       bit wrong = 1'b0;
       int first = -1;
       for (int s = 0; s < SUBPASSES; s++) begin
+        logic [31:0] constant = ENABLE_INT4 ? SELFTEST_SIGNATURE[s] : SELFTEST_SIGNATURE_INT8[s];
         total ^= exp_sig[s];
-        if (exp_sig[s] != SELFTEST_SIGNATURE[s]) begin
+        if (exp_sig[s] != constant) begin
           wrong = 1'b1;
           if (first < 0) first = s;
         end
@@ -744,7 +759,7 @@ module tb;
   endtask
 
   initial begin
-    $display("chw_safety unit test, TRIPLE %0d", ENABLE_TRIPLE);
+    $display("chw_safety unit test, TRIPLE %0d, INT4 %0d", ENABLE_TRIPLE, ENABLE_INT4);
     default_cfg();
     build_model();
     for (int s = 0; s < SUBPASSES; s++) begin
