@@ -66,21 +66,30 @@ synth:
 	$(call SYNTH_RUN,rtl/chw.f,syn/chw_top.sdc,$(BUILD_DIR)/synth)
 	python3 syn/check_copies.py $(BUILD_DIR)/synth/chw_top.v 32
 
-# Stuck-at coverage of the self-test on the synthesized PE netlist, outside CI
-STUCK_PYTHON ?= python3.13
-STUCK_VENV   := $(BUILD_DIR)/venv-stuck
-STUCK_PKGS   := kyupy==0.0.6 numba==0.68.1 numpy==2.5.5
+# Stuck-at coverage of the self-test on the synthesized PE and voter netlists, outside CI
+STUCK_PYTHON    ?= python3.13
+STUCK_VENV      := $(BUILD_DIR)/venv-stuck
+STUCK_PKGS      := kyupy==0.0.6 numba==0.68.1 numpy==2.5.5
+STUCK_PE_SAMPLE ?= 400
+STUCK_DIR       := $(BUILD_DIR)/stuck
+STUCK_RUN       := NUMBA_CACHE_DIR=$(STUCK_DIR)/numba $(STUCK_VENV)/bin/python dv/stuck/stuck_at.py
 
 $(STUCK_VENV)/bin/python:
 	$(STUCK_PYTHON) -m venv $(STUCK_VENV)
 	$(STUCK_VENV)/bin/pip install -q $(STUCK_PKGS)
 
 stuck_at: $(STUCK_VENV)/bin/python
-	@mkdir -p $(BUILD_DIR)/stuck
-	$(call SYNTH_SMALL,chw_pe,dv/stuck/pe.f,$(BUILD_DIR)/stuck/chw_pe.v)
-	tools/sim dv/stuck/capture.f 1 +capture=$(BUILD_DIR)/stuck/pe_vectors.txt > $(BUILD_DIR)/stuck/capture.log
-	$(STUCK_VENV)/bin/python dv/stuck/pe_stuck_at.py $(BUILD_DIR)/stuck/chw_pe.v $(BUILD_DIR)/stuck/pe_vectors.txt \
-	  --sample 400 --seed 1
+	@mkdir -p $(STUCK_DIR)
+	$(call SYNTH_SMALL,chw_pe,dv/stuck/pe.f,$(STUCK_DIR)/chw_pe.v)
+	$(call SYNTH_SMALL,chw_drain_vote,dv/stuck/vote.f,$(STUCK_DIR)/chw_drain_vote.v)
+	tools/sim dv/stuck/capture.f 1 +capture_pe=$(STUCK_DIR)/pe_vectors.txt \
+	  +capture_vote=$(STUCK_DIR)/vote_vectors.txt > $(STUCK_DIR)/capture.log
+	@status=0; \
+	$(STUCK_RUN) $(STUCK_DIR)/chw_pe.v $(STUCK_DIR)/pe_vectors.txt --sample $(STUCK_PE_SAMPLE) \
+	  --seed 1 --undetected $(STUCK_DIR)/pe_undetected.txt || status=1; \
+	$(STUCK_RUN) $(STUCK_DIR)/chw_drain_vote.v $(STUCK_DIR)/vote_vectors.txt \
+	  --undetected $(STUCK_DIR)/vote_undetected.txt || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -245,14 +245,14 @@ Safety unit testbench
 * The fault-rate level over 3,000 cycles of random mismatch events against a model of the window and threshold rule, and a zero window.
 * The scrub interval with and without the alert, and the sweep count.
 
-It runs in the default build, in the build without TRIPLE and from a random start state.
+It runs in the default build, in the build without TRIPLE, in the build without the INT4 path (``unit/safety_int8``, which compares with ``SELFTEST_SIGNATURE_INT8``) and from a random start state.
 
 Stuck-at coverage of the self-test
 ----------------------------------
 
-``make stuck_at`` runs outside CI. It synthesizes ``chw_pe`` alone into a flat netlist of ASAP7 cells, runs the safety unit testbench with a bind probe (``dv/stuck/chw_st_capture.sv``) that writes the inputs of eight PEs in every cycle up to the end of the first pass, and then simulates stuck-at faults on that netlist with kyupy (``dv/stuck/pe_stuck_at.py``). The eight PEs are (0, 0), (0, 1), (1, 0), (1, 1), (14, 15), (17, 2), (30, 30) and (31, 31), so that both chain parities, the idle PE of a TRIPLE quad and the far ends of the drain chains are among them.
+``make stuck_at`` runs outside CI. It synthesizes ``chw_pe`` and ``chw_drain_vote`` alone into flat netlists of ASAP7 cells and runs the safety unit testbench with a bind probe (``dv/stuck/chw_st_capture.sv``). The probe writes the inputs of eight PEs in every cycle up to the end of the first pass, and the inputs of all 16 voters in every cycle of that pass in which the vote enters a pixel sent to the signature. It then simulates stuck-at faults on each netlist with kyupy (``dv/stuck/stuck_at.py``). The eight PEs are (0, 0), (0, 1), (1, 0), (1, 1), (14, 15), (17, 2), (30, 30) and (31, 31), so that both chain parities, the idle PE of a TRIPLE quad and the far ends of the drain chains are among them.
 
-Each cell is written as simulator primitives, a fault sits on any line of that description, including fanout branches and lines inside a complex cell, and both stuck-at values are simulated. The netlist is simulated cycle by cycle over the whole pass, from reset, with the flip-flops fed back. A fault counts as detected for a PE where any output of that PE (its activation, weight and drain chain outputs) differs from the fault-free netlist in any cycle. This takes an output difference as detection by the pass and does not follow it through the neighbouring PEs and the drain checker into the signature. The target make runs a fixed random sample of 400 of the faults, because the full list of 9,562 faults takes several hours on the machine at hand, and it prints the coverage of each PE with the sampling error of the worst one.
+Each cell is written as simulator primitives, a fault sits on any line of that description, including fanout branches and lines inside a complex cell, and both stuck-at values are simulated. The netlist is simulated cycle by cycle over the whole pass, from reset, with the flip-flops fed back. A fault counts as detected for a PE where any output of that PE (its activation, weight and drain chain outputs) differs from the fault-free netlist in any cycle, and for a voter where its vote differs in any captured cycle. This takes an output difference as detection by the pass and does not follow it through the neighbouring PEs and the drain checker into the signature. For the PE, the target runs a fixed random sample of 400 of the faults (``STUCK_PE_SAMPLE``), because the full list of 9,562 faults takes several hours on the machine at hand, and it prints the coverage of each PE with the sampling error of the worst one. For the voter it runs every fault. Faults on the clock pins of the flip-flops stay in the list and are never detected, because the simulator models a flip-flop without its clock.
 
 Cases for parts not built yet
 -----------------------------

@@ -6,13 +6,20 @@ module chw_st_capture;
   localparam int PES = 8;
   localparam int ROW[PES] = '{0, 0, 1, 1, 14, 17, 30, 31};
   localparam int COL[PES] = '{0, 1, 0, 1, 15, 2, 30, 31};
+  localparam int VOTERS = ARRAY_DIM / 2;
 
-  act_lane_t   [PES-1:0]      act;
-  logic        [PES-1:0][7:0] wgt;
-  drain_lane_t [PES-1:0]      drain;
-  int                         handle;
-  bit                         done;
-  string                      path;
+  act_lane_t   [   PES-1:0]               act;
+  logic        [   PES-1:0][       7:0]   wgt;
+  drain_lane_t [   PES-1:0]               drain;
+  logic        [VOTERS-1:0][ACC_W-1:0]    copy_a;
+  logic        [VOTERS-1:0][ACC_W-1:0]    copy_b;
+  logic        [VOTERS-1:0][ACC_W-1:0]    copy_c;
+  logic                                   vote_taken;
+  int                                     pe_handle;
+  int                                     vote_handle;
+  int                                     votes;
+  bit                                     done;
+  string                                  path;
 
   // Tap the inputs of the sampled PEs
   for (genvar k = 0; k < PES; k++) begin : g_tap
@@ -21,31 +28,67 @@ module chw_st_capture;
     assign drain[k] = tb.u_array.g_row[ROW[k]].g_col[COL[k]].u_pe.i_drain;
   end
 
+  // Tap the inputs of every voter
+  for (genvar m = 0; m < VOTERS; m++) begin : g_vote_tap
+    assign copy_a[m] = tb.u_drain.u_out.g_vote[m].g_voter.u_vote.i_copy_a;
+    assign copy_b[m] = tb.u_drain.u_out.g_vote[m].g_voter.u_vote.i_copy_b;
+    assign copy_c[m] = tb.u_drain.u_out.g_vote[m].g_voter.u_vote.i_copy_c;
+  end
+
+  // Take the vote only where it enters a pixel
+  assign vote_taken = tb.u_drain.u_out.dec_valid_r && tb.u_drain.u_out.advance &&
+      (tb.u_drain.u_out.dec_mode_r == MODE_TRIPLE);
+
   initial begin
-    handle = 0;
-    done   = 1'b0;
-    if ($value$plusargs("capture=%s", path)) begin
-      handle = $fopen(path, "w");
-      $fdisplay(handle, "# PE inputs per cycle of the first self-test pass: reset, then per PE act wgt drain");
-      $fwrite(handle, "# PEs");
-      for (int k = 0; k < PES; k++) $fwrite(handle, " %0d,%0d", ROW[k], COL[k]);
-      $fdisplay(handle, "");
+    pe_handle   = 0;
+    vote_handle = 0;
+    votes       = 0;
+    done        = 1'b0;
+    if ($value$plusargs("capture_pe=%s", path)) begin
+      pe_handle = $fopen(path, "w");
+      $fdisplay(pe_handle, "# PE inputs in every cycle of the first self-test pass");
+      $fdisplay(pe_handle, "# ports i_rst_n:1 i_act:12 i_wgt:8 i_drain:33");
+      $fwrite(pe_handle, "# instances");
+      for (int k = 0; k < PES; k++) $fwrite(pe_handle, " pe_%0d_%0d", ROW[k], COL[k]);
+      $fdisplay(pe_handle, "");
       $display("capture: PE inputs to %s", path);
+    end
+    if ($value$plusargs("capture_vote=%s", path)) begin
+      vote_handle = $fopen(path, "w");
+      $fdisplay(vote_handle, "# Voter inputs in the cycles of the first self-test pass whose vote enters a pixel");
+      $fdisplay(vote_handle, "# ports i_copy_a:32 i_copy_b:32 i_copy_c:32");
+      $fwrite(vote_handle, "# instances");
+      for (int m = 0; m < VOTERS; m++) $fwrite(vote_handle, " vote_%0d", m);
+      $fdisplay(vote_handle, "");
+      $display("capture: voter inputs to %s", path);
     end
   end
 
   // Write one line per cycle until the first pass has ended
   always @(posedge tb.clk) begin
-    if (handle != 0 && !done) begin
-      $fwrite(handle, "%0d", tb.rst_n);
-      for (int k = 0; k < PES; k++) begin
-        $fwrite(handle, " %03h %02h %09h", act[k], wgt[k], drain[k]);
+    if (!done) begin
+      if (pe_handle != 0) begin
+        for (int k = 0; k < PES; k++) begin
+          $fwrite(pe_handle, "%s%0d %03h %02h %09h", (k == 0) ? "" : " ", tb.rst_n, act[k],
+                  wgt[k], drain[k]);
+        end
+        $fdisplay(pe_handle, "");
       end
-      $fdisplay(handle, "");
+
+      if (vote_handle != 0 && vote_taken) begin
+        votes++;
+        for (int m = 0; m < VOTERS; m++) begin
+          $fwrite(vote_handle, "%s%08h %08h %08h", (m == 0) ? "" : " ", copy_a[m], copy_b[m],
+                  copy_c[m]);
+        end
+        $fdisplay(vote_handle, "");
+      end
+
       if (tb.dut.status_r.passes != 0) begin
         done = 1'b1;
-        $fclose(handle);
-        $display("capture: closed after the first pass");
+        if (pe_handle != 0) $fclose(pe_handle);
+        if (vote_handle != 0) $fclose(vote_handle);
+        $display("capture: closed after the first pass, %0d voted pixels", votes);
       end
     end
   end
