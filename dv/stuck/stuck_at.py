@@ -206,11 +206,21 @@ def main():
     print(f"stuck-at: {faults} of {total} stuck-at faults simulated"
           + (f", seed {args.seed}" if faults < total else ""), flush=True)
 
+    # Find the clock tree, whose faults the simulator neither injects nor models
+    clock = set()
+    for line in circuit.lines:
+        if line.driver.name == "i_clk" or line.driver.name.startswith("i_clk~"):
+            clock.add(line.index)
+    clock_faults = sum(1 for line, _ in fault_list if line in clock)
+
     def simulate(chunk):
         """Return the detections per instance and the faults no instance detects."""
         found = np.zeros(count, dtype=np.int64)
         missed = []
         for line, model in chunk:
+            if line in clock:
+                missed.append((line, model))
+                continue
             seen = run_pass(sim.ops, sim.c_locs, sim.c, stimulus, pi_locs, ppi_locs, ppo_locs,
                             po_locs, good, line, model, mask, full)
             hits = 0
@@ -256,6 +266,12 @@ def main():
     print(f"stuck-at: {os.path.basename(args.netlist)} mean {mean:.2f}%, worst {worst:.2f}% "
           f"(+/- {margin:.2f}% at 95% confidence), {faults} of {total} faults, "
           f"target {args.target:.1f}%")
+    # Report the share of the faults off the clock tree too, which is not the measured figure
+    if clock_faults:
+        rest = faults - clock_faults
+        print(f"stuck-at: {clock_faults} of the {faults} faults sit on the clock tree and count as "
+              f"undetected; over the other {rest}, mean {100.0 * detected.mean() / rest:.2f}%, "
+              f"worst {100.0 * detected.min() / rest:.2f}%")
     return 0 if worst >= args.target else 1
 
 
