@@ -18,7 +18,6 @@ Features not built yet
 * The safety unit: the online array self-test, the scrub engine and its schedule, and the self-test counter (``CNT_SELFTEST_FAIL`` stays at zero). The scratchpad arbiters have a lowest-priority scrub port that is tied off.
 * The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
-* Stuck-at coverage of the self-test, which needs the safety unit.
 * The depthwise engine's side of the mode state machine. ``chw_top`` takes ``i_chain_empty`` of the command processor from the feeder alone, and the safety unit's ``i_job_block`` and ``i_policy_mode`` are tied to zero and PERF.
 
 Waived mutants
@@ -30,16 +29,14 @@ Waived mutants
 * The scrub engine. The scratchpad arbiters have a lowest-priority scrub port that is tied off, and the scratchpad has no scrub interval input or sweep output yet, so the safety unit's scrub interval is not connected and ``SCRUB_SWEEPS`` stays at zero.
 * The expected self-test signatures (see "Failing tests").
 * The mode state machine's states. ``STATUS.MODE_STATE`` reads 0 (RUN), because the command processor takes a rise without quiesce, drain and regroup states and has no state output yet.
-* Stuck-at coverage of the self-test on the PE and voter netlists has not been measured, so the 95% target is unverified.
 * The ``coverage`` and ``formal`` make targets, ``make pnr`` and the equivalence check of the netlists.
 * The check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
-* Stuck-at coverage of the self-test on the voter netlist. The vote and compare logic sits inside the drain checker's fill and readout modules, so there is no voter module to synthesize alone.
 * The depthwise engine's side of the mode state machine. ``chw_top`` takes ``i_chain_empty`` of the command processor from the feeder alone.
 
 Missed targets
 --------------
 
-* Stuck-at coverage of the self-test on the PE netlist is 81.0% for the worst of eight sampled PEs and 82.1% on average (``make stuck_at``, 400 faults drawn at random from 9,562, within 3.8% at 95% confidence), against a target of at least 95%. The pass drives every operand with ``int4`` low, so the INT4 products and their selection in the PE are never exercised, which is the likeliest cause. The undetected faults have not been analysed further.
+* Stuck-at coverage of the self-test on the PE netlist is 83.0% for the worst of eight sampled PEs and 84.1% on average (``make stuck_at``, 400 faults drawn at random from 9,562, within 3.6% at 95% confidence), against a target of at least 95%. The voter netlist meets the target at 100%, every one of its 1,088 faults in each of the 16 voters. Feeding the odd tiles as INT4 tiles raised the worst PE from 81.0% on the same 400 faults only. Of the 62 sampled faults that no PE detects, 14 sit on the clock tree (418 of the 9,562 faults), which the simulator neither injects nor models. Most of the others, traced by their nets, sit on the accumulator's hold path and on the select of the drain load. The pass feeds zero operands in every cycle with ``valid`` low and never inside a tile, so a stuck accumulator enable adds zero and goes unseen. A tile of 32 operands sums at most 2^19 in magnitude, so accumulator bits 20 to 31 only ever hold copies of the sign and their carry logic sees few patterns. Operands with ``valid`` low but non-zero data inside some tiles would expose the first group, at the cost of a longer pass.
 
 * Timing at 600 MHz is met only before placement (``make synth``), and with a thin margin: the worst path, at +19 ps, runs from a DMA lane's request register through a scratchpad bank arbiter into the read-lane counters of post-processing, because a lane's ready depends on the other lanes' requests to the same bank. Place and route, timing at the fast corner and hold have not been run.
 
@@ -71,8 +68,8 @@ Weaknesses
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * A scratchpad read waits in its lane buffer while its bank serves other lanes, so its latency is not fixed. Every client tracks its reads in order, and a client built to a fixed latency would return data to the wrong place.
 * Mutant 1 no longer applies. Its line, the reset of the write address valid register of the DMA write engine, moved into the skid buffer module that both DMA address channels now share, so ``make mutants`` reports it as gone. Mutant 31 is drawn from that module and runs against the same test.
-* The self-test drives every operand with ``int4`` low, so the INT4 products of the PE are not exercised by a pass.
 * The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
+* ``make stuck_at`` starts each netlist from an all-zero state, so a reset input stuck high goes unseen. It counts a PE fault as detected where any output of the PE differs, also in cycles whose drain valid bit is low, which the drain checker ignores, so its PE figure can be above what the signatures catch.
 * A self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time.
 * The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
 * After an escalation, DRAIN also waits for the tiles of the old epoch that the feeder still holds, although the drain checker drops them. This lengthens the recovery by up to the rest of one tile and one further tile.
@@ -84,7 +81,6 @@ Weaknesses
 * The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count. A 56-pixel row therefore takes 65 cycles, and the 56x56 layer of ``unit/dw`` reaches 83.7% of the engine's peak. Stride 2 is limited by the fetch of two new input rows per output row.
 * ``mutant 36``: the mutated loop over the channel groups of the depthwise sequencer runs one pass past the last group, which indexes a fifth group that does not exist, so its read finds no block and its write is dropped. eqy proves the mutant equal to the design with ``dv/mutants/m36.eqy``.
 * In TRIPLE the drain lanes of the geometry's channels 8 to 15 take their valid bit from one lane each, so an upset there is compared against copies that share it.
-* The self-test drives every operand with ``int4`` low, so the INT4 products of the PE are not exercised by a pass.
 * The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
 * A self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time.
 * The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
