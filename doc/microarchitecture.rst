@@ -712,15 +712,15 @@ Each sub-pass s has two 32-bit multiple-input signature registers (MISRs): a pix
 
 Each pixel that the drain checker sends (``o_pix_valid`` with ready) steps P_s of s = floor(``seq`` / 16) of its tag 33 times:
 
-#. the header word {``seq``[15:0], ``epoch``[3:0], 2'b00, ``mode``[1:0], 2'b00, ``tile_last``, ``index``[4:0]}, from bit 31 down to bit 0;
+#. the header word {``seq[15:0]``, ``epoch[3:0]``, 2'b00, ``mode[1:0]``, 2'b00, ``tile_last``, ``index[4:0]``}, from bit 31 down to bit 0;
 #. then one word for each lane c = 0 to 31 of ``o_pix_acc``, in that order: the lane's 32-bit accumulator where c is below the tag's ``channels``, and zero otherwise.
 
 Pixels come in tile order and, within a tile, in row order, so the order of these steps is fixed.
 
 Each verdict of the drain checker is the kth verdict of the pass, counting from k = 0, and steps V_s of s = floor(k / 16). A verdict is a cycle with ``o_retire`` or with ``o_fault_valid``, which never meet.
 
-* A retire steps V_s once with {4'h1, 19'b0, ``o_vote_corrected``[8:0]}.
-* A fault steps V_s twice. The first word is {4'h2, ``o_rewind``, ``o_escalate``, ``o_uncorrectable``, 7'b0000000, ``mode``[1:0], ``row``[4:0], ``col``[4:0], ``extra``[5:0]}, and the second {16'h0000, ``seq``[15:0]}, with the fields of ``o_fault``. The layer id of the fault event is not taken.
+* A retire steps V_s once with {4'h1, 19'b0, ``o_vote_corrected[8:0]``}.
+* A fault steps V_s twice. The first word is {4'h2, ``o_rewind``, ``o_escalate``, ``o_uncorrectable``, 7'b0000000, ``mode[1:0]``, ``row[4:0]``, ``col[4:0]``, ``extra[5:0]``}, and the second {16'h0000, ``seq[15:0]``}, with the fields of ``o_fault``. The layer id of the fault event is not taken.
 
 Verdicts come in tile order, so the order of these steps is fixed too. Credit returns are not compacted.
 

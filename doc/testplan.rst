@@ -353,19 +353,13 @@ Each cell is written as simulator primitives, a fault sits on any line of that d
 Cases for parts not built yet
 -----------------------------
 
-These cases come from the design review and wait for their units.
+These cases come from the design review and wait for their parts.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Case
-   * - Self-test
-     - One pass of every sub-pass within 4,096 cycles, the signature compared with the reference model's constant, and stuck-at coverage of the PE and voter netlists of at least 95%
-     - Stuck-at coverage of the PE and voter netlists of at least 95% under the stimulus of one pass
-     - Stuck-at coverage of the voter netlist under the stimulus of one pass, once the voter is a module of its own
-   * - Scrub engine
-     - A scrub correction racing every client on one word, and a double-bit word found by the scrub keeping its poison
    * - Netlist check
      - ``syn/check_copies.py`` on the routed netlist, as it runs on the synthesized one in ``make synth``
 
