@@ -29,9 +29,10 @@ module chw_dw_lane
   localparam bit TRIPLE_ODD = (LANE / (N / 4)) == 2;
   localparam int PSUM_W = 18;
 
-  // Line entry with its tile mode
+  // Line entry, each pixel with its own tile mode
   typedef struct packed {
-    mode_e    mode;
+    mode_e    mode0;
+    mode_e    mode1;
     dw_pair_t pair;
   } entry_t;
 
@@ -59,6 +60,7 @@ module chw_dw_lane
   logic                        acc_odd_r;
   mode_e                       acc_mode_r;
   logic                        hold_v_r;
+  mode_e                       hold_mode_r;
   logic     [ACC_W-1:0]        hold_r;
   entry_t                      push;
   entry_t                      line_r [DEPTH+1];
@@ -169,35 +171,45 @@ module chw_dw_lane
     end
   end
 
-  // Pair even and odd pixels, or place a TRIPLE copy on its row parity
+  // Hold an even pixel for the one cycle until its odd partner
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      hold_v_r <= 1'b0;
-      hold_r   <= '0;
+      hold_v_r    <= 1'b0;
+      hold_mode_r <= MODE_PERF;
+      hold_r      <= '0;
     end else if (acc_v_r && !acc_odd_r && acc_mode_r != MODE_TRIPLE) begin
-      hold_v_r <= 1'b1;
-      hold_r   <= acc_r;
-    end else if (acc_v_r) begin
-      hold_v_r <= 1'b0;
-      hold_r   <= '0;
+      hold_v_r    <= 1'b1;
+      hold_mode_r <= acc_mode_r;
+      hold_r      <= acc_r;
+    end else begin
+      hold_v_r    <= 1'b0;
+      hold_mode_r <= MODE_PERF;
+      hold_r      <= '0;
     end
   end
 
+  // Push the even pixel from the hold and the odd pixel or TRIPLE copy from the result.
+  // The two pixels of a pair keep separate valid and mode bits, because in PERF and DUAL
+  // they are two of the three drain lanes that find a tile.
   always_comb begin
     push = '0;
+    if (hold_v_r) begin
+      push.mode0   = hold_mode_r;
+      push.pair.v0 = 1'b1;
+      push.pair.d0 = hold_r;
+    end
     if (acc_v_r && acc_mode_r == MODE_TRIPLE) begin
-      push.mode = MODE_TRIPLE;
       if (TRIPLE_ODD) begin
+        push.mode1   = MODE_TRIPLE;
         push.pair.v1 = 1'b1;
         push.pair.d1 = acc_r;
       end else begin
+        push.mode0   = MODE_TRIPLE;
         push.pair.v0 = 1'b1;
         push.pair.d0 = acc_r;
       end
     end else if (acc_v_r && acc_odd_r) begin
-      push.mode    = acc_mode_r;
-      push.pair.v0 = hold_v_r;
-      push.pair.d0 = hold_r;
+      push.mode1   = acc_mode_r;
       push.pair.v1 = 1'b1;
       push.pair.d1 = acc_r;
     end
@@ -217,10 +229,24 @@ module chw_dw_lane
     end
   end
 
-  assign o_tap[MODE_PERF]   = (line_r[TAP_PERF].mode == MODE_PERF) ? line_r[TAP_PERF].pair : '0;
-  assign o_tap[MODE_DUAL]   = (line_r[TAP_DUAL].mode == MODE_DUAL) ? line_r[TAP_DUAL].pair : '0;
-  assign o_tap[MODE_TRIPLE] = (line_r[TAP_TRIPLE].mode == MODE_TRIPLE) ? line_r[TAP_TRIPLE].pair : '0;
-  assign o_fill = (line_r[TAP_PERF].mode == MODE_TRIPLE) && (line_r[TAP_PERF].pair.v0 || line_r[TAP_PERF].pair.v1);
+  // Keep each pixel of a line stage whose mode matches the tap
+  function automatic dw_pair_t tap_pixels(entry_t stage, mode_e mode);
+    tap_pixels = '0;
+    if (stage.mode0 == mode) begin
+      tap_pixels.v0 = stage.pair.v0;
+      tap_pixels.d0 = stage.pair.d0;
+    end
+    if (stage.mode1 == mode) begin
+      tap_pixels.v1 = stage.pair.v1;
+      tap_pixels.d1 = stage.pair.d1;
+    end
+  endfunction
+
+  assign o_tap[MODE_PERF]   = tap_pixels(line_r[TAP_PERF], MODE_PERF);
+  assign o_tap[MODE_DUAL]   = tap_pixels(line_r[TAP_DUAL], MODE_DUAL);
+  assign o_tap[MODE_TRIPLE] = tap_pixels(line_r[TAP_TRIPLE], MODE_TRIPLE);
+  assign o_fill = (line_r[TAP_PERF].mode0 == MODE_TRIPLE && line_r[TAP_PERF].pair.v0)
+      || (line_r[TAP_PERF].mode1 == MODE_TRIPLE && line_r[TAP_PERF].pair.v1);
 
 `ifndef SYNTHESIS
   // Pixels of a pair come one cycle apart

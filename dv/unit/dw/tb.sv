@@ -105,6 +105,12 @@ module tb;
   longint      first_req;
   longint      last_retire;
 
+  // Upset of one pixel's mode in the delay line of lane 0, whose entry is two modes and a pair
+  localparam int ENTRY_W = 4 + $bits(chw_dw_pkg::dw_pair_t);
+  int          upset_j;
+  int          upset_p;
+  int          upset_misses;
+
   // Read one byte of the scratchpad image
   function automatic int mem_byte(int addr);
     int word = (addr >> 3) & 32'h1FFFF;
@@ -205,6 +211,11 @@ module tb;
         endcase
         if (!live) continue;
         expect_valid = 1'b1;
+        // Count the one result that the upset removes, and check nothing else of it
+        if (!lane.valid && j == upset_j && p == upset_p) begin
+          upset_misses++;
+          continue;
+        end
         if (!lane.valid) begin
           $error("cycle %0d: lane (%0d, %0d) not valid in tile seq %0d step %0d", cycle, j, p, tt.seq, k);
           errors++;
@@ -303,7 +314,9 @@ module tb;
       open.delete();
       tags.delete();
     end else if (rst_n) begin
-      if (drain[0][0].valid && (open.size() == 0 || cycle > open[$].start + N - 2)) begin
+      // Find a tile by a vote of two of the three start lanes, as the drain checker does
+      if (int'(drain[0][0].valid) + int'(drain[1][0].valid) + int'(drain[0][1].valid) >= 2
+          && (open.size() == 0 || cycle > open[$].start + N - 2)) begin
         open_tile_t ot;
         if (tags.size() == 0) begin
           $error("cycle %0d: tile results without a tag", cycle);
@@ -514,6 +527,40 @@ module tb;
     else failed++;
   endtask
 
+  // Flip one mode bit of the first pair of pixels in lane 0's delay line, then expect the tile found
+  // by the other two start lanes and exactly one result missing, on lane (j, p)
+  task automatic run_vote_upset(string name, int flip_bit, int j, int p);
+    logic [ENTRY_W-1:0] value;
+    int errors_before = errors;
+    int passed_before = passed;
+    upset_j = j;
+    upset_p = p;
+    upset_misses = 0;
+    $assertoff(0, dut.a_start_lanes);
+    fork
+      begin
+        do @(negedge clk); while (!(dut.g_lane[0].u_lane.line_r[0].pair.v0 && dut.g_lane[0].u_lane.line_r[0].pair.v1));
+        value = dut.g_lane[0].u_lane.line_r[0] ^ (ENTRY_W'(1) << flip_bit);
+        $display("%s: mode bit %0d of lane 0's first pair flipped at cycle %0d", name, flip_bit, cycle);
+        force dut.g_lane[0].u_lane.line_r[0] = value;
+        release dut.g_lane[0].u_lane.line_r[0];
+      end
+    join_none
+    run_layer(name, make(6, 40, 48, 1, 1, 1, 1, 1, MODE_DUAL), 0, 0, 0, 100);
+    $asserton(0, dut.a_start_lanes);
+    upset_j = -1;
+    upset_p = -1;
+    $display("%s: %0d results removed by the upset", name, upset_misses);
+    if (upset_misses != 1) begin
+      $error("%s: the upset removed %0d results, expected exactly 1", name, upset_misses);
+      errors++;
+      if (passed != passed_before) begin
+        passed--;
+        failed++;
+      end
+    end
+  endtask
+
   function automatic layer_t make(int in_h, int in_w, int ch, int stride, int pt, int pb, int pl, int pr,
                                   mode_e m);
     layer_t l;
@@ -537,6 +584,9 @@ module tb;
     pending_retire = 0;
     pending_rewind = 0;
     poison_word = -1;
+    upset_j = -1;
+    upset_p = -1;
+    upset_misses = 0;
     for (int l = 0; l < LANES; l++) begin
       for (int k = 0; k < LATENCY; k++) begin
         rsp_live[l][k] = 1'b0;
@@ -568,6 +618,10 @@ module tb;
     run_layer("rise_and_rewind", make(7, 40, 64, 2, 1, 1, 1, 1, MODE_PERF), 300, 700, 10, 80);
     run_layer("regroup_perf_to_dual", make(9, 48, 64, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 0, 90, 500);
     run_layer("regroup_dual_to_triple", make(8, 33, 40, 2, 0, 1, 1, 0, MODE_DUAL), 0, 0, 5, 80, 300);
+
+    // Mode upsets of each pixel of a pair in DUAL, from DUAL to the unused encoding
+    run_vote_upset("upset_even_mode", ENTRY_W - 1, 0, 0);
+    run_vote_upset("upset_odd_mode", ENTRY_W - 3, 0, 1);
 
     // Poisoned word, then an abort in mid-layer, then a clean layer
     run_poison_abort();
