@@ -102,7 +102,7 @@ Weaknesses
 * An alert after a layer's last tile is taken by the next layer, which starts only once the layer's tiles are written, so the alert latency exceeds one tile time plus 100 cycles (design review R15).
 * The alert budget takes a tile time as max(K, 32) cycles and feed bubbles, without the wait for issue credits, so layers paced by post-processing exceed it (design review R16).
 * A self-test pass holds back a job that waits behind it for the rest of the pass, also after an alert (design review R17).
-* The depthwise engine holds up to three tiles, so its DRAIN can exceed the rest of one tile and one further tile that the alert budget allows (design review R18).
+* The depthwise engine holds up to three tiles, so the alert budget of one tile time plus 100 cycles is not guaranteed in a ``DWCONV`` layer (design review R18). The alert latency of a ``DWCONV`` layer has not been measured, because the depthwise side of the mode state machine is not built.
 * The longest scrub sweep is 6,144 x max(I, 43) cycles, one cycle per step more than the interface states (design review R19).
 * The interface's "Scrub schedule" section gives one word per interval, against one row of every bank in its "Scrub" section (design review R20).
-* In PERF and DUAL one depthwise MAC lane drives two of the three drain lanes that find a tile, so one upset in its delay line can hide a tile (design review R21).
+* Every depthwise lane takes its step control from one register of the window stream (``ctl_r`` of ``chw_dw_stream``). An upset of its produce or mode bits in the step of a tile's first pixel removes that pixel from drain lanes (0, 0) and (1, 0) together, so it can hide the tile. No test injects into the stream control.
