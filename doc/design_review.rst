@@ -101,7 +101,7 @@ The architecture was reviewed before design and once more during it, by reviewer
      - The interface says that DRAIN waits for the tile being fed and at most one further tile. The depthwise engine holds a streaming tile and a queue of two more, fetched or being fetched. In a DUAL ``DWCONV`` layer inside a row pass, the stream starts tile A in cycle c while tile B waits fetched, the fetch unit takes tile C in cycle c + 1, and the rise is seen in that cycle. DRAIN then waits for three tiles of 32 steps, about 96 cycles and the lane pipeline, where the alert budget allows the rest of one tile and one further tile.
      - low
      - The interface gives a separate DRAIN bound for ``DWCONV`` layers in "Mode changes", and states that the alert budget is not guaranteed there. Holding the engine to one waiting tile lowered the 56x56 layer of ``unit/dw`` from 83.7% to 68.7% of peak, so the intake is unchanged.
-     - None yet (the depthwise side of the mode state machine is not built)
+     - None yet. ``top/dw_alert`` runs the depthwise side of the mode state machine but does not measure this bound.
    * - R19
      - The scrub's longest sweep, 6,144 x max(I, 42) cycles, does not hold for I below 43. A step starts in cycle S, a corrected read queues a word of the bank in S, and the queued access is requested in S + 2 and granted in S + 21 after its longest wait of 19 cycles. The step's own access is requested in S + 23 and granted in S + 42, its pending bit clears in S + 43, and the next step cannot start before S + 43. Where every step meets this, a sweep at I = 16 takes 6,144 x 43 = 264,192 cycles, against the stated 258,048.
      - low
