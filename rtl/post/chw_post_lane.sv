@@ -37,14 +37,19 @@ module chw_post_lane
   // Stage registers
   logic signed [          31:0] sum_s1;
   logic signed [          31:0] mult_s1;
-  logic        [          31:0] ll_s2;
-  logic signed [          32:0] lh_s2;
-  logic signed [          32:0] hl_s2;
-  logic signed [          31:0] hh_s2;
+  logic        [          23:0] ll0_s2;
+  logic        [          23:0] ll1_s2;
+  logic        [          23:0] lh0_s2;
+  logic signed [          24:0] lh1_s2;
+  logic signed [          24:0] hl0_s2;
+  logic signed [          24:0] hl1_s2;
+  logic signed [          24:0] hh0_s2;
+  logic signed [          23:0] hh1_s2;
   logic        [          31:0] ll_s3;
-  logic signed [          33:0] mid_s3;
+  logic signed [          32:0] lh_s3;
+  logic signed [          32:0] hl_s3;
   logic signed [          31:0] hh_s3;
-  logic        [          32:0] lo_s4;
+  logic        [          33:0] lo_s4;
   logic signed [          31:0] hi_s4;
   logic signed [          63:0] prod_s5;
   logic        [          31:0] quot_s6;
@@ -85,46 +90,57 @@ module chw_post_lane
     end
   end
 
-  // Form the four 16x16 partial products
+  // Form eight 16x8 partial products
   logic        [15:0] a_lo;
   logic signed [15:0] a_hi;
-  logic        [15:0] b_lo;
-  logic signed [15:0] b_hi;
-  assign a_lo = sum_s1[15:0];
-  assign a_hi = sum_s1[31:16];
-  assign b_lo = mult_s1[15:0];
-  assign b_hi = mult_s1[31:16];
+  logic        [ 7:0] b_byte0;
+  logic        [ 7:0] b_byte1;
+  logic        [ 7:0] b_byte2;
+  logic signed [ 7:0] b_byte3;
+  assign a_lo    = sum_s1[15:0];
+  assign a_hi    = sum_s1[31:16];
+  assign b_byte0 = mult_s1[7:0];
+  assign b_byte1 = mult_s1[15:8];
+  assign b_byte2 = mult_s1[23:16];
+  assign b_byte3 = mult_s1[31:24];
 
+  // Split each 16x16 product at the multiplier's byte boundary, because a whole 16x16
+  // multiply leaves too little of the period for the register setup.
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
-      ll_s2 <= a_lo * b_lo;
-      lh_s2 <= $signed({1'b0, a_lo}) * b_hi;
-      hl_s2 <= a_hi * $signed({1'b0, b_lo});
-      hh_s2 <= a_hi * b_hi;
+      ll0_s2 <= a_lo * b_byte0;
+      ll1_s2 <= a_lo * b_byte1;
+      lh0_s2 <= a_lo * b_byte2;
+      lh1_s2 <= $signed({1'b0, a_lo}) * b_byte3;
+      hl0_s2 <= a_hi * $signed({1'b0, b_byte0});
+      hl1_s2 <= a_hi * $signed({1'b0, b_byte1});
+      hh0_s2 <= a_hi * $signed({1'b0, b_byte2});
+      hh1_s2 <= a_hi * b_byte3;
     end
   end
 
-  // Add the cross products
+  // Join the byte halves
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
-      ll_s3  <= ll_s2;
-      mid_s3 <= 34'(lh_s2) + 34'(hl_s2);
-      hh_s3  <= hh_s2;
+      ll_s3 <= 32'(ll0_s2) + (32'(ll1_s2) << 8);
+      lh_s3 <= 33'(signed'({1'b0, lh0_s2})) + (33'(lh1_s2) <<< 8);
+      hl_s3 <= 33'(hl0_s2) + (33'(hl1_s2) <<< 8);
+      hh_s3 <= 32'(hh0_s2) + (32'(hh1_s2) <<< 8);
     end
   end
 
-  // Add the cross sum into both halves
+  // Add the cross products into both halves
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
-      lo_s4 <= {1'b0, ll_s3} + {1'b0, mid_s3[15:0], 16'h0000};
-      hi_s4 <= hh_s3 + 32'(signed'(mid_s3[33:16]));
+      lo_s4 <= {2'b00, ll_s3} + {2'b00, lh_s3[15:0], 16'h0000} + {2'b00, hl_s3[15:0], 16'h0000};
+      hi_s4 <= hh_s3 + 32'(signed'(lh_s3[32:16])) + 32'(signed'(hl_s3[32:16]));
     end
   end
 
   // Propagate the low carry
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
-      prod_s5 <= {hi_s4 + 32'(lo_s4[32]), lo_s4[31:0]};
+      prod_s5 <= {hi_s4 + 32'(lo_s4[33:32]), lo_s4[31:0]};
     end
   end
 
