@@ -637,18 +637,24 @@ module chw_post
   // quarter is therefore read and written only for its own lanes, so that the read never meets
   // the write of the same word.
   for (genvar q = 0; q < ROT_STEPS; q++) begin : g_line
-    logic write_quarter;
-    logic read_quarter;
+    logic                write_quarter;
+    logic                read_quarter;
+    logic [ROT_STEP-1:0] lanes_next;
 
     // Copy the write stage's lane mask for the macros' mask pins alone
-    // Each lane's bit drives sixteen mask pins, which must not load the lane's own logic.
+    // Each lane's bit drives sixteen mask pins, which must not load the lane's own logic. While
+    // the pipeline stalls, the copy reloads the write stage's mask, which holds the same bits,
+    // instead of its own output, because a hold loop through the loaded pins is too slow.
+    assign lanes_next = adv ? mask_r[WRITE_STAGE-1][q*ROT_STEP+:ROT_STEP] :
+        mask_r[WRITE_STAGE][q*ROT_STEP+:ROT_STEP];
+
     chw_keep_reg #(
         .WIDTH(ROT_STEP)
     ) u_lanes (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (adv),
-        .i_d    (mask_r[WRITE_STAGE-1][q*ROT_STEP+:ROT_STEP]),
+        .i_en   (1'b1),
+        .i_d    (lanes_next),
         .o_q    (line_lanes[q*ROT_STEP+:ROT_STEP])
     );
 
