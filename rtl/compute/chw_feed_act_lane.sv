@@ -44,6 +44,7 @@ module chw_feed_act_lane
 );
 
   localparam int REQ_QUEUE = 2;
+  localparam int REQ_COUNT_W = $clog2(REQ_QUEUE + 1);
 
   // Read request waiting for its read lane
   typedef struct packed {
@@ -84,16 +85,41 @@ module chw_feed_act_lane
   logic                                  kh_wrap;
   logic                                  tile_done;
   logic                                  take_next;
+  logic                                  walk_load;
+  logic                                  walk_en;
   logic signed [              POS_W-1:0] x_inc;
   logic signed [              POS_W-1:0] y_inc;
   logic        [   SPAD_WORD_ADDR_W-1:0] pos_step;
   logic        [   SPAD_WORD_ADDR_W-1:0] row_step;
+  logic        [   SPAD_WORD_ADDR_W-1:0] row_addr_step;
+  logic        [   SPAD_WORD_ADDR_W-1:0] pos_addr_step;
+  logic        [   SPAD_WORD_ADDR_W-1:0] word_addr_step;
+  logic        [             KDIM_W-1:0] kh_step;
+  logic        [             KDIM_W-1:0] kw_step;
+  logic        [              WPP_W-1:0] word_step;
+  logic                                  last_word_step;
+  logic                                  last_kw_step;
+  logic                                  last_kh_step;
+  logic signed [              POS_W-1:0] y_step;
+  logic signed [              POS_W-1:0] x_step;
+  logic                                  y_in_step;
+  logic                                  in_image_step;
   logic                                  buf_empty;
-  logic                                  req_room;
+  logic                                  req_room_r;
+  logic                                  req_room_nxt;
+  logic                                  busy_nxt;
+  logic                                  step_r;
+  logic                                  step_nxt;
+  logic                                  space_next;
+  logic                                  in_image_nxt;
+  logic                                  in_image_load;
+  logic                                  queue_ready;
+  logic                                  req_push;
+  logic                                  req_pop;
   logic        [             SLOT_W-1:0] alloc_slot;
   request_t                              push_request;
   request_t                              head_request;
-  logic        [$clog2(REQ_QUEUE+1)-1:0] req_count;
+  logic        [        REQ_COUNT_W-1:0] req_count;
 
   // Test a coordinate against [0, limit)
   function automatic logic inside_image(input logic signed [POS_W-1:0] v,
@@ -107,7 +133,7 @@ module chw_feed_act_lane
   assign kw_wrap     = (i_layer.kw_m1 == '0);
   assign kh_wrap     = (i_layer.kh_m1 == '0);
   assign pad_pos     = !in_image_r;
-  assign step        = busy_r && space && (pad_pos || req_room);
+  assign step        = step_r;
   assign tile_done   = step && last_word_r && last_kw_r && last_kh_r;
   assign take_next   = next_valid_r && (!busy_r || tile_done);
   assign x_inc       = x_r + 1'b1;
@@ -142,66 +168,122 @@ module chw_feed_act_lane
   end
 
   // Walk control
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      busy_r <= 1'b0;
-    end else if (take_next) begin
-      busy_r <= next_active_r;
+  always_comb begin
+    busy_nxt = busy_r;
+    if (take_next) begin
+      busy_nxt = next_active_r;
     end else if (tile_done) begin
-      busy_r <= 1'b0;
+      busy_nxt = 1'b0;
+    end
+    if (!i_rst_n || i_clear) begin
+      busy_nxt = 1'b0;
     end
   end
 
-  // Walk addresses and coordinates
   always_ff @(posedge i_clk) begin
-    if (take_next) begin
-      row_addr_r <= next_base_r.addr[SPAD_BYTE_ADDR_W-1:3];
-      pos_addr_r <= next_base_r.addr[SPAD_BYTE_ADDR_W-1:3];
-      word_addr_r <= next_base_r.addr[SPAD_BYTE_ADDR_W-1:3];
-      kh_r <= '0;
-      kw_r <= '0;
-      word_r <= '0;
-      last_word_r <= word_wrap;
-      last_kw_r <= kw_wrap;
-      last_kh_r <= kh_wrap;
-      y_r <= next_base_r.y;
-      x_r <= next_base_r.x;
-      x0_r <= next_base_r.x;
-      y_in_r <= inside_image(next_base_r.y, i_layer.in_h);
-      x0_in_r <= inside_image(next_base_r.x, i_layer.in_w);
-      in_image_r <= inside_image(
-          next_base_r.y, i_layer.in_h
-      ) && inside_image(
-          next_base_r.x, i_layer.in_w
-      );
-    end else if (step) begin
-      if (!last_word_r) begin
-        word_r      <= word_r + 1'b1;
-        last_word_r <= (word_r + 1'b1 == i_layer.wpp_m1);
-        word_addr_r <= word_addr_r + 1'b1;
-      end else if (!last_kw_r) begin
-        word_r      <= '0;
+    busy_r <= busy_nxt;
+  end
+
+  // Decide the step a cycle ahead from the next state, because the step enables every walk
+  // register and its fan-out leaves no time for the decision in the same cycle.
+  assign step_nxt = busy_nxt && space_next && (!in_image_nxt || req_room_nxt);
+
+  always_ff @(posedge i_clk) begin
+    step_r <= step_nxt;
+  end
+
+  // Values after one step, from registers alone
+  always_comb begin
+    row_addr_step  = row_addr_r;
+    pos_addr_step  = pos_addr_r;
+    word_addr_step = word_addr_r + 1'b1;
+    kh_step        = kh_r;
+    kw_step        = kw_r;
+    word_step      = word_r + 1'b1;
+    last_word_step = (word_r + 1'b1 == i_layer.wpp_m1);
+    last_kw_step   = last_kw_r;
+    last_kh_step   = last_kh_r;
+    y_step         = y_r;
+    x_step         = x_r;
+    y_in_step      = y_in_r;
+    in_image_step  = in_image_r;
+    if (last_word_r && !last_kw_r) begin
+      word_step      = '0;
+      last_word_step = word_wrap;
+      kw_step        = kw_r + 1'b1;
+      last_kw_step   = (kw_r + 1'b1 == i_layer.kw_m1);
+      x_step         = x_inc;
+      in_image_step  = y_in_r && inside_image(x_inc, i_layer.in_w);
+      pos_addr_step  = pos_step;
+      word_addr_step = pos_step;
+    end else if (last_word_r) begin
+      word_step      = '0;
+      last_word_step = word_wrap;
+      kw_step        = '0;
+      last_kw_step   = kw_wrap;
+      kh_step        = kh_r + 1'b1;
+      last_kh_step   = (kh_r + 1'b1 == i_layer.kh_m1);
+      x_step         = x0_r;
+      in_image_step  = x0_in_r && inside_image(y_inc, i_layer.in_h);
+      y_step         = y_inc;
+      y_in_step      = inside_image(y_inc, i_layer.in_h);
+      row_addr_step  = row_step;
+      pos_addr_step  = row_step;
+      word_addr_step = row_step;
+    end
+  end
+
+  // Load a new tile or take a step
+  // The walk registers are unused while the lane is idle, so the last step of a tile loads
+  // the next tile's start whether or not one is waiting. The select then comes from registers
+  // alone, and the late step decision drives only the enable.
+  assign walk_load = !busy_r || (last_word_r && last_kw_r && last_kh_r);
+  assign walk_en   = busy_r ? step : next_valid_r;
+  assign in_image_load = inside_image(
+      next_base_r.y, i_layer.in_h
+  ) && inside_image(
+      next_base_r.x, i_layer.in_w
+  );
+
+  always_comb begin
+    in_image_nxt = in_image_r;
+    if (walk_en) begin
+      in_image_nxt = walk_load ? in_image_load : in_image_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_en) begin
+      if (walk_load) begin
+        row_addr_r <= next_base_r.addr[SPAD_BYTE_ADDR_W-1:3];
+        pos_addr_r <= next_base_r.addr[SPAD_BYTE_ADDR_W-1:3];
+        word_addr_r <= next_base_r.addr[SPAD_BYTE_ADDR_W-1:3];
+        kh_r <= '0;
+        kw_r <= '0;
+        word_r <= '0;
         last_word_r <= word_wrap;
-        kw_r        <= kw_r + 1'b1;
-        last_kw_r   <= (kw_r + 1'b1 == i_layer.kw_m1);
-        x_r         <= x_inc;
-        in_image_r  <= y_in_r && inside_image(x_inc, i_layer.in_w);
-        pos_addr_r  <= pos_step;
-        word_addr_r <= pos_step;
+        last_kw_r <= kw_wrap;
+        last_kh_r <= kh_wrap;
+        y_r <= next_base_r.y;
+        x_r <= next_base_r.x;
+        x0_r <= next_base_r.x;
+        y_in_r <= inside_image(next_base_r.y, i_layer.in_h);
+        x0_in_r <= inside_image(next_base_r.x, i_layer.in_w);
+        in_image_r <= in_image_load;
       end else begin
-        word_r      <= '0;
-        last_word_r <= word_wrap;
-        kw_r        <= '0;
-        last_kw_r   <= kw_wrap;
-        kh_r        <= kh_r + 1'b1;
-        last_kh_r   <= (kh_r + 1'b1 == i_layer.kh_m1);
-        x_r         <= x0_r;
-        in_image_r  <= x0_in_r && inside_image(y_inc, i_layer.in_h);
-        y_r         <= y_inc;
-        y_in_r      <= inside_image(y_inc, i_layer.in_h);
-        row_addr_r  <= row_step;
-        pos_addr_r  <= row_step;
-        word_addr_r <= row_step;
+        row_addr_r  <= row_addr_step;
+        pos_addr_r  <= pos_addr_step;
+        word_addr_r <= word_addr_step;
+        kh_r        <= kh_step;
+        kw_r        <= kw_step;
+        word_r      <= word_step;
+        last_word_r <= last_word_step;
+        last_kw_r   <= last_kw_step;
+        last_kh_r   <= last_kh_step;
+        y_r         <= y_step;
+        x_r         <= x_step;
+        y_in_r      <= y_in_step;
+        in_image_r  <= in_image_step;
       end
     end
   end
@@ -217,6 +299,7 @@ module chw_feed_act_lane
       .i_alloc_pad  (pad_pos),
       .o_alloc_slot (alloc_slot),
       .o_space      (space),
+      .o_space_next (space_next),
       .i_fill       (i_fill),
       .i_fill_slot  (i_fill_slot),
       .i_fill_data  (i_fill_data),
@@ -231,6 +314,27 @@ module chw_feed_act_lane
       .o_empty      (buf_empty)
   );
 
+  // Track the free queue entry in a register of its own, because it gates the address walk.
+  assign req_push = step && !pad_pos;
+  assign req_pop  = o_req_valid && i_grant;
+
+  always_comb begin
+    case ({
+      req_push, req_pop
+    })
+      2'b10:   req_room_nxt = (req_count != REQ_COUNT_W'(REQ_QUEUE - 1));
+      2'b01:   req_room_nxt = 1'b1;
+      default: req_room_nxt = req_room_r;
+    endcase
+    if (!i_rst_n || i_clear) begin
+      req_room_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    req_room_r <= req_room_nxt;
+  end
+
   // Queue requests so that a grant never steers the address walk
   chw_fifo #(
       .WIDTH($bits(request_t)),
@@ -239,8 +343,8 @@ module chw_feed_act_lane
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_clear),
-      .i_push_valid(step && !pad_pos),
-      .o_push_ready(req_room),
+      .i_push_valid(req_push),
+      .o_push_ready(queue_ready),
       .i_push_data (push_request),
       .o_pop_valid (o_req_valid),
       .i_pop_ready (i_grant),
@@ -261,6 +365,11 @@ module chw_feed_act_lane
 `ifndef SYNTHESIS
   a_load_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_load |-> !next_valid_r);
+  a_step_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    step_r == (busy_r && space && (pad_pos || req_room_r)));
+  a_room_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) req_room_r == queue_ready);
   a_grant_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_grant |-> o_req_valid);
 `endif

@@ -17,6 +17,7 @@ module chw_feed_buf
     input  logic              i_alloc_pad,
     output logic [SLOT_W-1:0] o_alloc_slot,
     output logic              o_space,
+    output logic              o_space_next,
 
     // Read data into an allocated slot
     input logic                   i_fill,
@@ -42,12 +43,14 @@ module chw_feed_buf
   logic   [     SLOT_W-1:0] wr_ptr_r;
   logic   [     SLOT_W-1:0] rd_ptr_r;
   logic   [    COUNT_W-1:0] count_r;
+  logic                     space_r;
+  logic                     space_nxt;
   logic   [            7:0] head_data;
   logic                     head_parity;
   pbyte_t                   fetched;
 
   assign o_alloc_slot = wr_ptr_r;
-  assign o_space      = (count_r != COUNT_W'(DEPTH));
+  assign o_space      = space_r;
   assign o_empty      = (count_r == '0);
 
   // Pointers and occupancy
@@ -78,6 +81,26 @@ module chw_feed_buf
       endcase
     end
   end
+
+  // Keep the free-slot flag in a register of its own, because it gates the address walk.
+  always_comb begin
+    case ({
+      i_alloc, i_pop
+    })
+      2'b10:   space_nxt = (count_r != COUNT_W'(DEPTH - 1));
+      2'b01:   space_nxt = 1'b1;
+      default: space_nxt = space_r;
+    endcase
+    if (!i_rst_n || i_clear) begin
+      space_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    space_r <= space_nxt;
+  end
+
+  assign o_space_next = space_nxt;
 
   // Slot contents need no reset
   always_ff @(posedge i_clk) begin
@@ -126,6 +149,9 @@ module chw_feed_buf
   a_fill_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_fill |-> !filled_r[i_fill_slot]);
+  a_space_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    space_r == (count_r != COUNT_W'(DEPTH)));
   a_depth_pow2 :
   assert property (@(posedge i_clk) (DEPTH & (DEPTH - 1)) == 0);
 `endif

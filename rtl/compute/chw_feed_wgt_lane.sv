@@ -55,6 +55,10 @@ module chw_feed_wgt_lane
   logic     [   SPAD_WORD_ADDR_W-1:0] addr_r;
   logic     [           KWORDS_W-1:0] left_r;
   logic                               space;
+  // The next free-slot flag serves the activation lanes' early step decision
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                               space_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                               step;
   logic                               tile_done;
   logic                               take_next;
@@ -120,6 +124,7 @@ module chw_feed_wgt_lane
       .i_alloc_pad  (1'b0),
       .o_alloc_slot (alloc_slot),
       .o_space      (space),
+      .o_space_next (space_next),
       .i_fill       (i_fill),
       .i_fill_slot  (i_fill_slot),
       .i_fill_data  (i_fill_data),
