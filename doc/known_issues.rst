@@ -43,8 +43,8 @@ Missed targets
 
 * Timing at 600 MHz is met only before placement (``make synth``), and with a thin margin: the worst path, at +19 ps, runs from a DMA lane's request register through a scratchpad bank arbiter into the read-lane counters of post-processing, because a lane's ready depends on the other lanes' requests to the same bank. Place and route, timing at the fast corner and hold have not been run.
 * Timing of the whole design has not been measured since the scratchpad lanes were buffered. ``make synth`` needs about 8 GB, and three runs were stopped when the shared host ran out of memory. The path that had the least margin before, from a DMA lane's request register through a scratchpad bank arbiter into the read-lane counters of post-processing, no longer exists, because every lane's ready now comes from a register in the scratchpad.
-* The units were synthesized alone (``make synth SYNTH_TOP=UNIT``) with every port budgeted 500 ps. The scratchpad (+568 ps) and the DMA (+362 ps) have no endpoint under 167 ps, a tenth of the period. The feeder keeps less than that margin. Its activation fetch lanes have about 150 paths between registers with +17 to +167 ps, from the in-image flag and the word buffer count through the step enable into the position and address registers (``y_r``, ``x_r``, ``row_addr_r``, ``pos_addr_r``). Its ``i_abort`` input misses by 24 ps under the 500 ps port budget, which is tighter than the register that drives it at the top level. Post-processing keeps less than that margin too. Its lanes have about 170 paths between registers with +65 to +167 ps, from the first product register of the requantization multiplier (``mult_s1``, ``sum_s1``) into the partial products of the next stage (``lh_s2``, ``ll_s2``), and a few in the pooling window and divider stages. Its ``i_pix`` input misses by 56 ps under the 500 ps port budget. These paths have not been pipelined yet. Place and route, timing at the fast corner and hold have not been run.
-* Timing at 600 MHz before placement. The last whole-design ``make synth`` run, made before the pooling line buffer's mask pins got their own register, missed the clock by 238 ps (total negative slack 56,625 ps). Its failing paths run from the write stage's lane mask of post-processing, whose bits each drove sixteen macro mask pins unbuffered, into the pooling column history. Synthesis of ``chw_post`` alone after that change leaves one failing path of 65 ps, from the ``i_pix`` input with its 500 ps budget into the reader's address step, and synthesis of ``chw_drain`` alone meets the clock with 300 ps to spare. The whole design has not been synthesized again since. Synthesis does not buffer nets that drive many macro pins, so a macro's address, enable and mask should come from a register that drives little else. Place and route, timing at the fast corner and hold have not been run.
+* The units were synthesized alone (``make synth SYNTH_TOP=UNIT``) with every port budgeted 500 ps. The scratchpad (+568 ps) and the DMA (+362 ps) have no endpoint under 167 ps, a tenth of the period. The feeder meets the clock but keeps less than that margin on about 40 paths between registers. They run from the early step decision of an activation fetch lane (``step_r``) into its own next value (+84 ps) and into the walk registers that it enables (+110 to +164 ps), and from the layer constants (``offset_r``, ``pair_r``) into the weight lanes' addresses (+91 to +123 ps). The feeder's ``i_abort`` input keeps only +17 ps under the 500 ps port budget, which is tighter than the register that drives it at the top level. Post-processing meets the clock too, and its requantization multiplier has no endpoint under 167 ps since the first stage forms 16x8 partial products. It keeps less than that margin on about 880 paths between registers, from the output format flag (``int32_r``) through the pipeline advance into the residual address step (+37 ps), the sequential multiplier (+53 ps) and the input accumulators (+94 ps). Its ``i_pix``, ``i_cfg`` and ``i_rd_req_ready`` inputs keep +45 to +94 ps under the port budget, and at the top level ``i_pix`` comes from a register of the drain checker. No timing exception covers these ports. Place and route, timing at the fast corner and hold have not been run.
+* Timing at 600 MHz before placement. The last whole-design ``make synth`` run, made before the pooling line buffer's mask pins got their own register, missed the clock by 238 ps (total negative slack 56,625 ps). Its failing paths run from the write stage's lane mask of post-processing, whose bits each drove sixteen macro mask pins unbuffered, into the pooling column history. Synthesis of ``chw_post`` alone now meets the clock, and synthesis of ``chw_drain`` alone meets the clock with 300 ps to spare. The whole design has not been synthesized again since. Synthesis does not buffer nets that drive many macro pins, so a macro's address, enable and mask should come from a register that drives little else. Place and route, timing at the fast corner and hold have not been run.
 
 
 Weaknesses
