@@ -71,6 +71,8 @@ module chw_dw
   logic        [      LB_W-1:0]               lb_wdata;
   logic        [           1:0]               lb_re;
   logic        [           1:0][DW_LB_ADDR_W-1:0] lb_raddr;
+  logic        [           1:0]               next_re;
+  logic        [           1:0][DW_LB_ADDR_W-1:0] next_raddr;
   logic        [           1:0][  LB_W-1:0]   lb_rdata;
 
   // Lanes
@@ -129,8 +131,8 @@ module chw_dw
       .o_lb_waddr    (lb_waddr),
       .o_lb_wmask    (lb_wmask),
       .o_lb_wdata    (lb_wdata),
-      .i_lb_re       (lb_re),
-      .i_lb_raddr    (lb_raddr),
+      .i_next_re     (next_re),
+      .i_next_raddr  (next_raddr),
       .o_wgt         (stage_wgt),
       .o_req_valid   (o_req_valid),
       .o_req         (o_req),
@@ -173,6 +175,8 @@ module chw_dw
       .o_pass       (stream_pass),
       .o_lb_re      (lb_re),
       .o_lb_raddr   (lb_raddr),
+      .o_next_re    (next_re),
+      .o_next_raddr (next_raddr),
       .o_ctl        (ctl),
       .o_tag_valid  (o_tag_valid),
       .o_tag        (o_tag)
@@ -279,6 +283,13 @@ module chw_dw
   a_start_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (drain_r[0][0].valid == drain_r[1][0].valid) && (drain_r[0][0].valid == drain_r[0][1].valid));
+
+  // Line buffer is never written where it is read in the same cycle
+  for (genvar b = 0; b < 2; b++) begin : g_clash_check
+    a_no_clash :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lb_we[b] && lb_re[b] |-> lb_raddr[b] != lb_waddr);
+  end
 
   // Start only when idle
   a_start_idle :

@@ -30,13 +30,13 @@ module chw_dw_fetch
     input  logic [DW_SLOTS-1:0] i_stream_slots,
     input  logic [1:0]          i_stream_pass,
 
-    // Line buffer write port and the stream's reads
+    // Line buffer write port, and the stream's reads that reach the RAM next cycle
     output logic [1:0]                        o_lb_we,
     output logic [DW_LB_ADDR_W-1:0]           o_lb_waddr,
     output logic [DW_SLOTS*N*8-1:0]           o_lb_wmask,
     output logic [DW_SLOTS*N*8-1:0]           o_lb_wdata,
-    input  logic [1:0]                        i_lb_re,
-    input  logic [1:0][DW_LB_ADDR_W-1:0]      i_lb_raddr,
+    input  logic [1:0]                        i_next_re,
+    input  logic [1:0][DW_LB_ADDR_W-1:0]      i_next_raddr,
 
     // Weights of the tile's channels
     output logic [N-1:0][71:0] o_wgt,
@@ -176,14 +176,25 @@ module chw_dw_fetch
   logic        [LANES-1:0][$clog2(DW_OUTSTANDING+1)-1:0] rsp_count;
   logic        [LANES-1:0]    rsp_room;
 
-  // Consumer
+  // Beat-info queue and its head register
   logic                       info_push_ready;
+  logic                       queue_valid;
+  beat_t                      queue_head;
+  logic                       queue_pop;
+  logic                       info_valid_r;
+  beat_t                      info_r;
+
+  // Consumer
   logic                       info_valid;
   beat_t                      info;
   logic                       info_pop;
   logic                       lanes_ready;
   logic                       write_clash;
   logic        [N-1:0][7:0]   route;
+  logic        [1:0]          lb_we_r;
+  logic        [DW_LB_ADDR_W-1:0] lb_waddr_r;
+  logic        [DW_SLOTS*LANE_W-1:0] lb_wmask_r;
+  logic        [DW_SLOTS*LANE_W-1:0] lb_wdata_r;
   logic        [N-1:0][71:0]  wgt_r;
   logic                       poison_r;
 
@@ -505,11 +516,33 @@ module chw_dw_fetch
       .i_push_valid(beat_push),
       .o_push_ready(info_push_ready),
       .i_push_data (beat),
-      .o_pop_valid (info_valid),
-      .i_pop_ready (info_pop),
-      .o_pop_data  (info),
+      .o_pop_valid (queue_valid),
+      .i_pop_ready (queue_pop),
+      .o_pop_data  (queue_head),
       .o_count     (info_count)
   );
+
+  // Keep the head beat in a register, so that the pop decision starts at flops
+  assign queue_pop = queue_valid && (!info_valid_r || info_pop) && !clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      info_valid_r <= 1'b0;
+    end else if (queue_pop) begin
+      info_valid_r <= 1'b1;
+    end else if (info_pop) begin
+      info_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      info_r <= queue_head;
+    end
+  end
+
+  assign info_valid = info_valid_r;
+  assign info       = info_r;
 
   // Request and response buffers per scratchpad lane
   for (genvar l = 0; l < LANES; l++) begin : g_port
@@ -577,8 +610,9 @@ module chw_dw_fetch
 
   // Consume a beat once its words are all back
   assign lanes_ready = ((rsp_valid & info.lanes) == info.lanes);
-  assign write_clash = (info.kind == BEAT_ACT) && i_lb_re[info.col[0]]
-      && (i_lb_raddr[info.col[0]] == info.col[DW_COL_W-1:1]);
+  // Compare with the read that meets this write at the RAM, both one stage later
+  assign write_clash = (info.kind == BEAT_ACT) && i_next_re[info.col[0]]
+      && (i_next_raddr[info.col[0]] == info.col[DW_COL_W-1:1]);
   assign info_pop = info_valid && lanes_ready && !write_clash && !clear;
 
   // Route the pixel's words to the lanes of the mode
@@ -602,22 +636,31 @@ module chw_dw_fetch
     end
   end
 
-  // Write one row of one column into the line buffer
-  always_comb begin
-    o_lb_we    = '0;
-    o_lb_waddr = info.col[DW_COL_W-1:1];
-    o_lb_wmask = '0;
-    o_lb_wdata = '0;
-    if (info_pop && info.kind == BEAT_ACT) begin
-      o_lb_we[info.col[0]] = 1'b1;
-    end
-    for (int s = 0; s < DW_SLOTS; s++) begin
-      o_lb_wdata[s*LANE_W+:LANE_W] = route;
-      if (DW_SLOT_W'(s) == info.slot) begin
-        o_lb_wmask[s*LANE_W+:LANE_W] = '1;
+  // Write one row of one column into the line buffer, from registers in front of the macros
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lb_we_r <= '0;
+    end else begin
+      lb_we_r <= '0;
+      if (info_pop && info.kind == BEAT_ACT) begin
+        lb_we_r[info.col[0]] <= 1'b1;
       end
     end
   end
+
+  // Load address, mask and data every cycle, because only the enable needs the pop
+  always_ff @(posedge i_clk) begin
+    lb_waddr_r <= info.col[DW_COL_W-1:1];
+    for (int s = 0; s < DW_SLOTS; s++) begin
+      lb_wdata_r[s*LANE_W+:LANE_W] <= route;
+      lb_wmask_r[s*LANE_W+:LANE_W] <= {LANE_W{DW_SLOT_W'(s) == info.slot}};
+    end
+  end
+
+  assign o_lb_we    = lb_we_r;
+  assign o_lb_waddr = lb_waddr_r;
+  assign o_lb_wmask = lb_wmask_r;
+  assign o_lb_wdata = lb_wdata_r;
 
   // Stage the weights of a channel pair
   always_ff @(posedge i_clk) begin
@@ -648,8 +691,8 @@ module chw_dw_fetch
 
   assign o_poison = poison_r;
 
-  assign o_empty = (state_r == FETCH_IDLE) && (queue_count_r == '0) && !info_valid
-      && (outstanding_r == '0);
+  assign o_empty = (state_r == FETCH_IDLE) && (queue_count_r == '0) && !info_valid && !queue_valid
+      && (outstanding_r == '0) && (lb_we_r == '0);
 
   always_comb begin
     o_idle = o_empty;
@@ -686,10 +729,16 @@ module chw_dw_fetch
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_entry_pop |-> o_entry_valid);
 
-  // Line buffer is never written where it is read in the same cycle
+  // A write leaves no read of the same word behind it
   a_no_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    |o_lb_we |-> !(i_lb_re[info.col[0]] && i_lb_raddr[info.col[0]] == o_lb_waddr));
+    info_pop && info.kind == BEAT_ACT |-> !(i_next_re[info.col[0]]
+        && i_next_raddr[info.col[0]] == info.col[DW_COL_W-1:1]));
+
+  // The head beat stays until it is consumed
+  a_head_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    info_valid_r && !info_pop && !clear |=> info_valid_r && $stable(info_r));
 
   // Tiles fetched never outnumber tiles queued
   a_ready_count :

@@ -22,9 +22,11 @@ module chw_dw_stream
     output logic [DW_SLOTS-1:0] o_slots,
     output logic [1:0]          o_pass,
 
-    // Line buffer reads, even and odd columns
+    // Line buffer reads, even and odd columns, and the reads that reach the RAM next cycle
     output logic [1:0]                   o_lb_re,
     output logic [1:0][DW_LB_ADDR_W-1:0] o_lb_raddr,
+    output logic [1:0]                   o_next_re,
+    output logic [1:0][DW_LB_ADDR_W-1:0] o_next_raddr,
 
     // Lane control, aligned with the read data
     output dw_ctl_t o_ctl,
@@ -60,9 +62,16 @@ module chw_dw_stream
   logic                       pad_a;
   logic                       pad_b;
   logic        [  STEP_W-1:0] pixel;
+  logic        [         1:0] lb_re;
+  logic        [         1:0][DW_LB_ADDR_W-1:0] lb_raddr;
+  logic        [         1:0] lb_re_r;
+  logic        [         1:0][DW_LB_ADDR_W-1:0] lb_raddr_r;
+  dw_ctl_t                    ctl_read_r;
   dw_ctl_t                    ctl_r;
   dw_ctl_t                    ctl;
   logic        [         2:0] tail_r;
+  logic                       tag_valid_r;
+  tile_tag_t                  tag_r;
 
   // Capture layer constants at start
   always_ff @(posedge i_clk) begin
@@ -90,19 +99,37 @@ module chw_dw_stream
 
   // Read the new columns of this step
   always_comb begin
-    o_lb_re    = '0;
-    o_lb_raddr = '0;
+    lb_re    = '0;
+    lb_raddr = '0;
     if (tick && !clear) begin
       if (!pad_a) begin
-        o_lb_re[col_r[0]]    = 1'b1;
-        o_lb_raddr[col_r[0]] = col_r[DW_COL_W-1:1];
+        lb_re[col_r[0]]    = 1'b1;
+        lb_raddr[col_r[0]] = col_r[DW_COL_W-1:1];
       end
       if (two && !pad_b) begin
-        o_lb_re[col_b[0]]    = 1'b1;
-        o_lb_raddr[col_b[0]] = col_b[DW_COL_W-1:1];
+        lb_re[col_b[0]]    = 1'b1;
+        lb_raddr[col_b[0]] = col_b[DW_COL_W-1:1];
       end
     end
   end
+
+  // Register the read port in front of the macros, because its pins are not buffered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      lb_re_r <= '0;
+    end else begin
+      lb_re_r <= lb_re;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lb_raddr_r <= lb_raddr;
+  end
+
+  assign o_lb_re      = lb_re_r;
+  assign o_lb_raddr   = lb_raddr_r;
+  assign o_next_re    = lb_re;
+  assign o_next_raddr = lb_raddr;
 
   // Describe the step for the lanes
   always_comb begin
@@ -161,15 +188,17 @@ module chw_dw_stream
     end
   end
 
-  // Register the lane control beside the read data
+  // Delay the lane control to the read data, one stage at the RAM port and one in the RAM
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      ctl_r  <= '0;
-      tail_r <= '0;
+      ctl_read_r <= '0;
+      ctl_r      <= '0;
+      tail_r     <= '0;
     end else begin
-      ctl_r <= ctl;
+      ctl_read_r <= ctl;
+      ctl_r      <= ctl_read_r;
       if (tick) begin
-        tail_r <= 3'd4;
+        tail_r <= 3'd5;
       end else if (tail_r != '0) begin
         tail_r <= tail_r - 1'b1;
       end
@@ -185,15 +214,20 @@ module chw_dw_stream
   // Send the tag as the tile enters the lanes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      tag_valid_r <= 1'b0;
       o_tag_valid <= 1'b0;
     end else begin
-      o_tag_valid <= load;
+      tag_valid_r <= load;
+      o_tag_valid <= tag_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      o_tag <= i_entry.tag;
+      tag_r <= i_entry.tag;
+    end
+    if (tag_valid_r) begin
+      o_tag <= tag_r;
     end
   end
 
