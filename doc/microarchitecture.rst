@@ -479,7 +479,7 @@ Line buffer and fetch
 
 The line buffer holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. A word holds one column of all four slots, and the write mask selects the slot of the row being written. Even and odd columns sit in two ``chw_ram_1r1w`` instances of 128 words of 1,024 bits, so that a stride-2 step reads two columns in one cycle. Each lane copy has its own bytes in every word.
 
-The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the band changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. A write waits one cycle where it would meet a read of the same word.
+The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the band changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
 
 Up to two fetched tiles wait for the stream, so a mode change in a ``DWCONV`` layer drains up to three tiles, as the interface specification states in "Mode changes". The fetch of the next tile must overlap the stream to keep the engine's throughput, so the engine does not use the feeder's intake rule. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits.
 
@@ -488,7 +488,7 @@ Stream, lanes and drain format
 
 The stream starts a tile once its fetch is complete and runs one step per cycle (every other cycle in TRIPLE). Step 0 loads the first columns and the weights, and each further step shifts one column (stride 1) or two columns (stride 2) into every lane's window and produces one pixel. Every tile runs 32 pixel steps (16 in TRIPLE), and steps beyond ``tag.pixels`` produce zero. A tile that continues the previous tile of its output row in the same band and mode skips step 0, because the window already holds its first columns and the lanes hold its weights. Tiles therefore leave 32 cycles apart inside a row and 33 cycles apart at a row start. An abort clears the stream control and the lane registers ahead of the delay lines.
 
-Each lane registers its window, multiplies the nine taps, adds the three products of each kernel row and then the three row sums. An even pixel waits one cycle for its odd neighbour, and the pair enters a delay line in which each pixel keeps its own valid and mode bits. In PERF and DUAL the two pixels of lane 0 drive two of the three drain lanes that find a tile, so one upset in the delay line reaches at most one of them. The delay line's tap for each mode gives the drain cycle D + 2 * floor(r/2) + floor(c/2) of the array's drain law. D is 9 cycles after the tile's first step. The tag is sent to the drain checker one cycle after the first step.
+Each lane registers its window, multiplies the nine taps, adds the three products of each kernel row and then the three row sums. An even pixel waits one cycle for its odd neighbour, and the pair enters a delay line in which each pixel keeps its own valid and mode bits. In PERF and DUAL the two pixels of lane 0 drive two of the three drain lanes that find a tile, so one upset in the delay line reaches at most one of them. The delay line's tap for each mode gives the drain cycle D + 2 * floor(r/2) + floor(c/2) of the array's drain law. D is 10 cycles after the tile's first step. The tag is sent to the drain checker two cycles after the first step.
 
 ``o_chain_empty`` is high when no tile is being fetched or waits and the stream has no step in the lanes ahead of the accumulators. ``i_issue_hold`` holds the sequencer's tile valid low, and ``i_flush`` clears the window and product registers and the line buffer and weight state.
 
