@@ -13,8 +13,7 @@ Missed targets
 
 * The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which starts only once every tile of the first has been written, so the first TRIPLE tile comes 199 cycles later with INT8 output and 603 cycles later with INT32 output. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), a tile takes longer than max(K, 32) cycles and the alert takes 148 to 152 cycles. An alert during a self-test pass with a job waiting takes 3,376 cycles, because the pass runs to its end before the job starts. No design change short of overlapping layers keeps the bound at a layer end.
 * Stuck-at coverage of the self-test on the PE netlist is 83.0% for the worst of eight sampled PEs and 84.1% on average (``make stuck_at``, 400 faults drawn at random from 9,562, within 3.6% at 95% confidence), against a target of at least 95%, after a second pattern set that feeds the odd tiles of every sub-pass as INT4 tiles (the first reached 81.0% and 82.1%). The voter netlist meets the target at 100% of its 1,088 faults. Of the 62 sampled faults that no PE detects, 14 sit on the clock tree (418 of the 9,562 faults), which the fault simulation neither injects nor models. Most of the others sit on the accumulator's hold path and on the select of the drain load: the pass feeds zero operands whenever ``valid`` is low and never leaves a gap inside a tile, so a stuck accumulator enable adds zero. A tile of 32 operands sums to at most 2^19 in magnitude, so accumulator bits 20 to 31 only ever hold copies of the sign. Operands with ``valid`` low but non-zero data inside some tiles would expose the first group at the cost of a longer pass.
-* Timing at 600 MHz before placement is missed for the whole design. The last ``make synth`` run gave a worst slack of -810 ps (total -533 ns). Its failing endpoints were in the depthwise engine, from the head of the fetch unit's beat queue through the pop decision, whose net drove 33 loads that synthesis did not buffer, into the queue's counters and the write enables of the line buffer macros, and -62 ps inside the pooling line buffer lanes. That run was made before the depthwise engine's line buffer ports and queue head were registered and before the feeder's fetch step, the requantization multiplier and the pooling mask copy were pipelined. After those changes each unit meets the clock when synthesized alone (``make synth SYNTH_TOP=UNIT``, every port budgeted 500 ps): the depthwise engine with no endpoint under 167 ps, the feeder at +17 ps and post-processing at +37 ps. The whole design has not been synthesized since. The run before the depthwise engine was merged had missed by 238 ps on the pooling line buffer's mask nets. Synthesis does not buffer nets that drive many macro pins, so a macro's address, enable and mask must come from a register that drives little else.
-* A tenth of the period (167 ps) is not kept on every path. Synthesized alone, the feeder keeps about 40 paths between registers under it (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). Port paths under the 500 ps budget of a unit synthesized alone (``i_abort``, ``i_pix``, ``i_cfg``, ``i_rd_req_ready``) come from registers in the whole design. Place and route, timing at the fast corner and hold have not been run.
+
 Not built yet
 -------------
 
@@ -72,8 +71,9 @@ Scratchpad and memories:
 * The depthwise line buffer holds four input rows, not two, so that the fetch of the next output row can overlap the last tile of the previous one. It needs 256 Kbit in two register-file wrappers.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
 
-Performance:
+Performance and timing:
 
+* The whole design meets 600 MHz before placement with no endpoint under a tenth of the period (``make synth``, worst slack +221 ps). Synthesized alone, the feeder keeps about 40 paths between registers under it (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). These paths keep more than 167 ps in the whole design, so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
 * The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count, so a 56-pixel row takes 65 cycles. Stride 2 is limited by the fetch of two new input rows per output row.
 
 Verification:
