@@ -1,4 +1,4 @@
-// Simulation model of the ASAP7 32x46 register-file macro
+// Simulation model of the ASAP7 32x46 register-file macro, with the pins of its Liberty model
 
 module fakeregfile_32x46 (
     input  logic        rclk,
@@ -12,29 +12,19 @@ module fakeregfile_32x46 (
     input  logic [45:0] wdata_in
 );
 
-  logic [45:0] mem_r[32];
-  logic [45:0] rdata_r;
-
-  // Write the bits whose mask is set
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem_r[waddr_in] <= (mem_r[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // Read on the clock edge and hold the word until the next read
-  // A read of the word being written returns unknown bits where the mask is set, so that a
-  // design relying on either order fails.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      if (wen_in && waddr_in == raddr_in) begin
-        rdata_r <= (mem_r[raddr_in] & ~wmask_in) | ({46{1'bx}} & wmask_in);
-      end else begin
-        rdata_r <= mem_r[raddr_in];
-      end
-    end
-  end
-
-  assign rdata_out = rdata_r;
+  chw_regfile_model #(
+      .WIDTH(46),
+      .DEPTH(32)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wmask_in (wmask_in),
+      .wdata_in (wdata_in)
+  );
 
 endmodule

@@ -205,10 +205,10 @@ module tb;
       $fatal(1, "the macro build of this testbench flips hold buffer bits only at N=32");
     end
     if (last_lane) begin
-      dut.u_hold.g_bank[N/4-1].u_ram.g_macro.g_row[0].g_col[LAST_MACRO].g_64x64.u_macro.mem_r[addr][
+      dut.u_hold.g_bank[N/4-1].u_ram.g_macro.g_row[0].g_col[LAST_MACRO].g_64x64.u_macro.u_model.mem_r[addr][
         LAST_WORD*CODE_W-LAST_MACRO*MACRO_W+bit_index] ^= 1'b1;
     end else begin
-      dut.u_hold.g_bank[0].u_ram.g_macro.g_row[0].g_col[0].g_64x64.u_macro.mem_r[addr][bit_index] ^= 1'b1;
+      dut.u_hold.g_bank[0].u_ram.g_macro.g_row[0].g_col[0].g_64x64.u_macro.u_model.mem_r[addr][bit_index] ^= 1'b1;
     end
 `else
     if (last_lane) begin

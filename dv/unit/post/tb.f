@@ -2,6 +2,7 @@ rtl/pkg/chw_pkg.sv
 rtl/common/chw_fifo.sv
 rtl/common/chw_keep_reg.sv
 rtl/common/chw_ram_1r1w.sv
+dv/models/chw_regfile_model.sv
 dv/models/fakeregfile_32x46.sv
 dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_128x64.sv
