@@ -477,16 +477,9 @@ module tb;
     st_start = 1'b0;
   endtask
 
-  // Run one pass from a start pulse and check it against the model
-  task automatic run_pass(input string name, output longint length);
+  // Start a pass, wait for its end and note whether it reported a failure
+  task automatic start_and_wait(output longint length, output bit report_fail);
     longint start_at;
-    bit report_fail;
-    lane_errors = 0;
-    tag_errors = 0;
-    tags_seen = 0;
-    next_op = 0;
-    row0_op.delete();
-    lane_checking = 1'b1;
     pulse_start();
     while (!st_active) @(posedge clk);
     start_at = cycle;
@@ -500,6 +493,18 @@ module tb;
       @(posedge clk);
       if (st_fail) report_fail = 1'b1;
     end
+  endtask
+
+  // Run one pass from a start pulse and check it against the model
+  task automatic run_pass(input string name, output longint length);
+    bit report_fail;
+    lane_errors = 0;
+    tag_errors = 0;
+    tags_seen = 0;
+    next_op = 0;
+    row0_op.delete();
+    lane_checking = 1'b1;
+    start_and_wait(length, report_fail);
     lane_checking = 1'b0;
     $display("%s: pass of %0d cycles, %0d operands, %0d tags", name, length, next_op, tags_seen);
     check(length <= 4096, $sformatf("%s: pass within 4,096 cycles (%0d)", name, length));
@@ -623,24 +628,11 @@ module tb;
   endtask
 
   task automatic test_timeout();
-    longint start_at;
     longint length;
     bit report_fail;
     $display("test: a pass that loses its credits ends by time-out");
     hold_credits = 1'b1;
-    pulse_start();
-    while (!st_active) @(posedge clk);
-    start_at = cycle;
-    report_fail = 1'b0;
-    while (st_active) begin
-      @(posedge clk);
-      if (st_fail) report_fail = 1'b1;
-    end
-    length = cycle - start_at;
-    repeat (2) begin
-      @(posedge clk);
-      if (st_fail) report_fail = 1'b1;
-    end
+    start_and_wait(length, report_fail);
     hold_credits = 1'b0;
     $display("time-out pass of %0d cycles", length);
     check(length <= 4096, $sformatf("time-out pass within 4,096 cycles (%0d)", length));
