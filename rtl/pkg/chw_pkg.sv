@@ -239,6 +239,7 @@ package chw_pkg;
     logic [PIX_W-1:0]   pixel_base;
     logic [5:0]         pixels;
     logic [5:0]         channels;
+    logic               ctx;
     logic               layer_last;
     logic               parity_error;
   } tile_tag_t;
