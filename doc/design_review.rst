@@ -117,3 +117,28 @@ The architecture was reviewed before design and once more during it, by reviewer
      - medium
      - Each pixel of a delay line pair has its own valid and mode bits, from the hold register for the even pixel and the result register for the odd one.
      - ``unit/dw`` (``upset_even_mode`` and ``upset_odd_mode`` flip either pixel's mode in lane 0's delay line in DUAL and expect the tile found with one result missing)
+   * - R22
+     - With layer overlap, a ``CONV`` layer and a ``DWCONV`` layer in flight at once send results into the one drain checker out of order or in the same cycles. ``CONV`` A with K = 576 issues its last tile, ``DWCONV`` B starts, and B's first tile reaches the checker about 170 cycles later while A's last tile arrives about 650 cycles later. The reverse order (``DWCONV`` then a 1x1 ``CONV`` with K = 64) overlaps too. Results are paired with the wrong tag or lost, or the checker waits for ever.
+     - high
+     - The engine of the issuing layer may fetch ahead, but it releases its first results into the drain checker only after the retiring layer's last tile has entered it, with the checker's spacing between tiles. A depthwise cancel is a rewind that also drops younger tiles.
+     - ``top/overlap_conv_dw`` and ``top/overlap_dw_conv`` (chained without ``WAIT``, alert at the boundary, exactly-once scoreboard)
+   * - R23
+     - Issue credits refilled at every layer start over-subscribe the hold buffer once layers overlap. ``CONV`` A has every credit out at its last issue, B starts and its sequencer refills, so B issues ``HOLD_SLOTS`` more tiles, and a ``DWCONV`` B has credits of its own as well. B's results overwrite A's slots or the issue history overflows.
+     - high
+     - One credit pool serves both sequencers. It is filled only when the compute units are idle (reset, job start, the end of an abort), never at a layer start.
+     - ``top/overlap_paced`` (raw ``INT32`` output followed by a chained layer), and an assertion that the tiles in flight never exceed the hold buffer's slots
+   * - R24
+     - A ``CTRL.LAYER_REPLAY`` restart of the issuing layer through the global compute abort tears down the retiring layer. A with 2x2 max pooling has three tiles in flight while B issues. The alert restarts B, the abort drops A's tiles, A's last pooled rows are never written, and B's tiles wait on the read-after-write check for ever. Clearing all pooling state also corrupts A's open rows, and the abort window alone is longer than the 100-cycle margin.
+     - high
+     - The restart is a rewind of B to its first tile that drops only B's tiles by epoch and clears only B's pooling state. No global abort is used for a restart.
+     - ``top/mode_alert_boundary`` (``LAYER_REPLAY`` while a pooled layer retires, figure against the bound) and ``top/overlap_layer_replay``
+   * - R25
+     - A self-test requested during an alert blocks every job until the alert ends. With the alert high and periodic self-test on, J1 runs and J2 waits. The request blocks job taking and the pass may start only with the queue empty, so neither runs for the whole alert. A job pushed in the pass's start cycle waits a whole pass.
+     - high
+     - While the alert level is high a request never blocks jobs, a pass starts only with no job queued or running, and any cycle with a queued job abandons the pass, its start cycle included.
+     - ``top/selftest_alert_periodic`` and ``top/selftest_push_start``
+   * - R26
+     - Abandoning a pass through the drain checker's abort window cannot hand the array back in time. A pass runs and a queued job starts with K = 27 (bound 132 cycles): 4 cycles to synchronize and abandon, 104 cycles of abort window, then the descriptor read over the bus and 18 cycles to the first tile, about 140 cycles plus memory latency.
+     - medium
+     - An abandon clears the PE accumulator, shadow and drain registers and the drain checker's slots directly, within 16 cycles. The command processor reads the queued job's first descriptors during the pass.
+     - ``top/selftest_abandon`` (alert during a pass with a job queued, figure against the bound)

@@ -319,7 +319,7 @@ A job is a contiguous array of 64-byte descriptors in memory, starting at a 64-b
 
 The job queue holds 8 jobs. A push is refused when the queue is full or the count is zero. A refused push returns SLVERR, sets ``IRQ_STATUS.QUEUE_REFUSED`` and increments ``CNT_QUEUE_REFUSED``, and the queue is unchanged. A push in the same cycle as the command processor takes a job from a full queue is accepted.
 
-While ``CTRL.ENABLE`` is 1, ``STATUS.INIT_DONE`` is 1 and the block is not halted, the command processor takes the oldest job and runs its descriptors in order. Jobs run one at a time, in queue order. Bits 5:0 of the descriptor address are ignored. It reads descriptors ahead of the one running. A transfer and a compute layer may run at the same time, unless the later descriptor has its wait flag set, in which case it starts only after every earlier descriptor of the job has finished. Two transfers never run at the same time, and neither do two compute layers. Descriptors are started in job order.
+While ``CTRL.ENABLE`` is 1, ``STATUS.INIT_DONE`` is 1 and the block is not halted, the command processor takes the oldest job and runs its descriptors in order. Jobs run one at a time, in queue order. Bits 5:0 of the descriptor address are ignored. It reads descriptors ahead of the one running. A transfer and a compute layer may run at the same time, unless the later descriptor has its wait flag set, in which case it starts only after every earlier descriptor of the job has finished. Two transfers never run at the same time. Two compute layers overlap as described in "Layer overlap" below. Descriptors are started in job order.
 
 When every descriptor has finished, or the job is aborted, the command processor writes a completion record into the 8-entry completion queue and sets ``IRQ_STATUS.JOB_DONE`` (status OK) or ``IRQ_STATUS.JOB_ABORT`` (any other status). A job does not start while the completion queue is full. Read the oldest record from ``CPL_STATUS``, ``CPL_INDEX``, ``CPL_ADDR_LO`` and ``CPL_ADDR_HI``, then write ``CPL_POP``. A pop of an empty queue has no effect.
 
@@ -352,6 +352,24 @@ When every descriptor has finished, or the job is aborted, the command processor
      - A scratchpad access beyond the 768 KiB. The failing address is the scratchpad byte address of the first word found out of range, a multiple of 8.
 
 An aborted job ends cleanly: no further descriptor starts, transfers in progress end as described for bus errors, and tiles already issued finish or are discarded. Scratchpad and memory contents written by an aborted job are undefined. The block then halts (``STATUS.HALTED``) and starts no job until you write ``CTRL.RESUME``, which lets the queue continue with the next job. ``CTRL.FLUSH`` removes every job that has not started, without completion records. Both may be written at any time. Resume on a block that is not halted has no effect.
+
+Layer overlap
+~~~~~~~~~~~~~
+
+A compute layer (``CONV`` or ``DWCONV``) starts issuing tiles as soon as the previous compute layer of the same job has issued its last tile, so the array and the depthwise engine stay busy across the boundary. At most two compute layers are in flight: the retiring layer, whose last tiles are still being computed, checked or written, and the issuing layer. A third compute layer starts only once the retiring layer has been written completely. Layers of different jobs never overlap, because a job's completion record is written only after every one of its layers has been written.
+
+A layer may read the outputs of the previous layer without ``WAIT``. Before a tile of the issuing layer is issued, the block compares the scratchpad bytes that the tile reads with the bytes that the retiring layer has still to write, and holds the tile until those writes are done. Weights, the parameter table and the residual input of the issuing layer are compared with the whole output tensor of the retiring layer when the issuing layer starts. Where they meet, the issuing layer waits until the retiring layer has been written. The comparison is conservative, so a tile can wait where no byte is shared, but a tile never reads a byte before the retiring layer has written it. Because tiles walk channel bands in the outer loop, the first tiles of a layer that reads its predecessor's outputs usually read rows that were written long before and do not wait. A layer whose predecessor has fewer pixel blocks than tiles in flight waits for part of it.
+
+A layer must not overwrite the inputs, weights or parameters of the layer before it while that layer can still read them. Set ``WAIT`` on such a layer. ``WAIT`` keeps its meaning for every descriptor: the layer starts only after every earlier descriptor of the job has finished, so it never overlaps the previous layer.
+
+Every tile of the retiring layer is issued, checked and written before any tile of the issuing layer. Outputs are written in that order, and fault records come in tile order across the two layers, each naming the layer id of its own tile. The rules of replay, escalation and abort follow the layer of the failing tile:
+
+* A mismatch in a tile of the retiring layer replays that tile and every tile issued after it, the issuing layer's tiles included, which are computed again from its first tile.
+* An escalation raises the mode of the failing tile's layer. The fault level lasts until that layer has been written. A layer that started while it was set keeps the tile mode it started with or was raised to.
+* A third failed attempt aborts the job with ``MISMATCH``, and ``CPL_INDEX`` gives the descriptor index of the failing tile's layer. Any other abort (bus error, poison, descriptor error, range error) cancels both layers.
+* With ``CTRL.LAYER_REPLAY`` set, a mode rise restarts the issuing layer from its first tile in the new mode. The retiring layer is not restarted and finishes in its own mode.
+
+A layer's outputs are complete when the completion record of its job is written. Where the issuing layer starts with a different tile mode from the retiring layer's last tile, the mode change sequence of "Mode changes" runs between them, so each tile is still computed in one mode.
 
 Stop and idle
 ~~~~~~~~~~~~~
@@ -643,9 +661,9 @@ Modes
 Every tile runs in one of three modes. PERF computes a tile of 32 output pixels by 32 output channels with one copy of each output. DUAL computes 32 pixels by 16 channels with two copies of each output and compares them. TRIPLE computes 16 pixels by 16 channels with three copies and takes a bitwise majority vote. The mode of each tile is the highest of the descriptor's ``MIN_MODE``, ``MODE_FLOOR``, the alert level, the fault level and the rate level (see "Fault-rate level"). The alert level is ``ALERT_MODE`` while the synchronized alert is high, and for ``ALERT_HOLDOFF`` cycles after it falls. Results are the same in every mode. The mode is visible in ``STATUS.EFF_MODE`` and in fault records.
 
 A rise of the mode is taken at the next tile boundary of the running layer, through the mode change sequence described in "Mode changes" below. Tiles already fed finish, are checked and are written in their own mode, and the rest of the layer is tiled in the new geometry. A fall is taken only when the next layer starts. Where ``CTRL.LAYER_REPLAY`` is set when a rise is taken, the layer instead starts again from its first tile in the new mode, so its outputs are written once more. Such a layer must not run in place.
+
 A ``DWCONV`` layer has its own tile geometry: a tile is a run of up to 32 output pixels of one output row for 32 channels in PERF, 32 pixels for 16 channels in DUAL, and 16 pixels for 8 channels in TRIPLE. Bands of channels are taken in order, and each band's pixels in raster order.
 
-A rise of the mode is taken at the next tile boundary of the running layer. Tiles already fed finish, are checked and are written in their own mode, and the rest of the layer is tiled in the new geometry. A fall is taken only when the next layer starts. Where ``CTRL.LAYER_REPLAY`` is set when a rise is taken, the layer instead starts again from its first tile in the new mode, so its outputs are written once more. Such a layer must not run in place.
 
 Replay and escalation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -700,7 +718,7 @@ The command processor changes the mode of a running layer through five states, w
      - Lets tile issue start again. The first tile issued from here on is in the new mode.
      - After one cycle, to RUN, or to QUIESCE where the effective mode has risen again
 
-The tiles of the old mode that are already in the array finish, are checked in their own mode and are written. DRAIN waits for the tile being fed when the rise is taken, and for at most one further tile that the feeder took within the last 32 operands of it. Both are fed in the old mode. ``MODE_FLOOR``, ``ALERT_MODE`` and a rise of the alert all take this path. From a rise of ``i_rad_alert`` to the first tile issued in TRIPLE takes at most one tile time plus 100 cycles, where a tile time is the layer's own tile length, max(K, 32) cycles plus its feed bubbles. An alert that rises after the layer's last tile has been issued is taken by the next layer, which starts in the new mode.
+The tiles of the old mode that are already in the array finish, are checked in their own mode and are written. DRAIN waits for the tile being fed when the rise is taken, and for at most one further tile that the feeder took within the last 32 operands of it. Both are fed in the old mode. ``MODE_FLOOR``, ``ALERT_MODE`` and a rise of the alert all take this path. From a rise of ``i_rad_alert`` to the first tile issued in TRIPLE takes at most one tile time plus 100 cycles, where a tile time is the layer's own tile length, max(K, 32) cycles plus its feed bubbles. Where post-processing paces tile issue (``INT32`` output), a tile time is the layer's steady issue interval. The bound holds while a job runs or waits: inside a layer, between layers, and during a self-test pass. An alert that rises after a layer's last tile has been issued is taken by the next layer, which starts overlapped with it in the new mode.
 
 A ``DWCONV`` layer has a longer DRAIN. The depthwise engine can hold the tile that it streams, a tile that waits fetched and a tile that it is fetching, and all three run in the old mode. DRAIN therefore waits for the rest of the streaming tile and for at most two further depthwise tiles of 32 stream cycles each (33 at the start of an output row), plus the fetch of the last of them where it is not yet complete. The alert budget of one tile time plus 100 cycles is not guaranteed for a ``DWCONV`` layer.
 
@@ -841,5 +859,13 @@ Where requests meet
      - Counted in that window
    * - Two scratchpad accesses to one word
      - Served one after the other in the order the scratchpad grants them. A read granted after a write returns the written data. Where a transfer and a compute layer that run at the same time touch the same word, the order is free, so jobs that need an order must set ``WAIT``.
+   * - A tile of the issuing layer reads a byte that the retiring layer has still to write
+     - The tile waits until that write is done. Tiles behind it wait too, because tiles are issued in order.
+   * - A transfer and two overlapped compute layers touch the same word
+     - The order between the transfer and the layers is free, as for one layer. Set ``WAIT`` on the later descriptor where an order is needed.
+   * - A mode rise with ``CTRL.LAYER_REPLAY`` set while two layers are in flight
+     - Only the issuing layer starts again from its first tile. The retiring layer finishes in its own mode and is written once.
+   * - A mismatch in a retiring-layer tile while the issuing layer has issued tiles
+     - The failing tile and every later tile of both layers are computed again, and each output is written once by the surviving execution
    * - A scrub and a client access to one word
      - Served one after the other in either order. A read returns the corrected data either way, and a write is kept.
