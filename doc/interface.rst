@@ -718,7 +718,7 @@ The command processor changes the mode of a running layer through five states, w
      - Lets tile issue start again. The first tile issued from here on is in the new mode.
      - After one cycle, to RUN, or to QUIESCE where the effective mode has risen again
 
-The tiles of the old mode that are already in the array finish, are checked in their own mode and are written. DRAIN waits for the tile being fed when the rise is taken, and for at most one further tile that the feeder took within the last 32 operands of it. Both are fed in the old mode. ``MODE_FLOOR``, ``ALERT_MODE`` and a rise of the alert all take this path. From a rise of ``i_rad_alert`` to the first tile issued in TRIPLE takes at most one tile time plus 100 cycles, where a tile time is the layer's own tile length, max(K, 32) cycles plus its feed bubbles. Where post-processing paces tile issue (``INT32`` output), a tile time is the layer's steady issue interval. The bound holds while a job runs or waits: inside a layer, between layers, and during a self-test pass. An alert that rises after a layer's last tile has been issued is taken by the next layer, which starts overlapped with it in the new mode.
+The tiles of the old mode that are already in the array finish, are checked in their own mode and are written. DRAIN waits for the tile being fed when the rise is taken, and for at most one further tile that the feeder took within the last 32 operands of it. Both are fed in the old mode. ``MODE_FLOOR``, ``ALERT_MODE`` and a rise of the alert all take this path. From a rise of ``i_rad_alert`` to the first tile issued in TRIPLE takes at most one tile time plus 100 cycles, where a tile time is the layer's own tile length, max(K, 32) cycles plus its feed bubbles. Where post-processing paces tile issue (``INT32`` output), a tile time is the layer's steady issue interval. This includes a layer whose first tiles wait for issue credits that a paced layer before it still holds, whose tile time is then that paced interval. The bound holds while a job runs or waits: inside a layer, between layers, and during a self-test pass. An alert that rises after a layer's last tile has been issued is taken by the next layer, which starts overlapped with it in the new mode.
 
 A ``DWCONV`` layer has a longer DRAIN. The depthwise engine can hold the tile that it streams, a tile that waits fetched and a tile that it is fetching, and all three run in the old mode. DRAIN therefore waits for the rest of the streaming tile and for at most two further depthwise tiles of 32 stream cycles each (33 at the start of an output row), plus the fetch of the last of them where it is not yet complete. The alert budget of one tile time plus 100 cycles is not guaranteed for a ``DWCONV`` layer.
 
