@@ -26,6 +26,8 @@ rtl/spad/chw_spad_init.sv
 rtl/spad/chw_spad_bank.sv
 rtl/spad/chw_spad_scrub.sv
 rtl/spad/chw_spad.sv
+rtl/compute/chw_layer_span.sv
+rtl/compute/chw_layer_ctl.sv
 rtl/compute/chw_tileseq.sv
 rtl/compute/chw_feed_pkg.sv
 rtl/compute/chw_feed_layer.sv

@@ -1,0 +1,524 @@
+// Layer control for two layers in flight
+
+module chw_layer_ctl
+  import chw_pkg::*;
+#(
+    parameter  int N      = ARRAY_DIM,
+    localparam int POOL_W = $clog2(HOLD_SLOTS + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Command processor
+    input  logic       i_job_start,
+    input  logic       i_layer_start,
+    input  logic       i_layer_ctx,
+    input  layer_cfg_t i_layer_cfg,
+    input  logic       i_layer_abort,
+    input  logic       i_layer_restart,
+    input  logic       i_restart_ctx,
+    input  logic       i_compute_idle,
+    output logic       o_issue_done,
+
+    // Tile sequencer and feeder
+    output logic                        o_seq_credit_ok,
+    output logic                        o_seq_may_issue,
+    input  logic                        i_seq_credit_take,
+    input  logic                        i_seq_take_ctx,
+    input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_write_lo,
+    input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_write_hi,
+    input  logic [                 1:0] i_seq_issue_done,
+    input  logic                        i_seq_read_ctx,
+    input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_read_lo,
+    input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_read_hi,
+    output logic                        o_seq_read_ok,
+    output logic                        o_seq_retire,
+    output logic                        o_seq_rewind,
+    output logic                        o_seq_restart,
+    output logic                        o_seq_restart_ctx,
+    input  logic                        i_feed_quiet,
+    output logic                        o_feed_release,
+
+    // Depthwise engine
+    output logic              o_dw_credit_ok,
+    output logic              o_dw_may_issue,
+    input  logic              i_dw_credit_take,
+    input  logic              i_dw_take_ctx,
+    input  logic [POOL_W-1:0] i_dw_credit_cancel,
+    input  logic              i_dw_cancel,
+    input  logic              i_dw_issue_done,
+    output logic              o_dw_retire,
+    output logic              o_dw_rewind,
+    output logic              o_dw_restart,
+    input  logic              i_dw_quiet,
+    output logic              o_dw_release,
+
+    // Drain checker
+    input  logic                                 i_credit_return,
+    input  logic                                 i_retire,
+    input  logic                                 i_retire_ctx,
+    input  logic                                 i_rewind,
+    input  logic                                 i_rewind_ctx,
+    input  logic                                 i_check_tag_valid,
+    // Only the tile's ctx, epoch and last flag are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tile_tag_t                            i_check_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [EPOCH_W-1:0]              o_epoch,
+    output logic      [        1:0][EPOCH_W-1:0] o_epoch_floor,
+    output logic                                 o_check_dw,
+
+    // Post-processing
+    input logic                             i_tile_written,
+    input logic                             i_tile_written_ctx,
+    input logic                             i_layer_done,
+    input logic                             i_layer_done_ctx,
+    input logic [1:0]                       i_pool_pending_valid,
+    input logic [1:0][SPAD_BYTE_ADDR_W-1:0] i_pool_pending_lo
+);
+
+  localparam int ADDR_W = SPAD_BYTE_ADDR_W;
+  localparam int RECORDS = 2 * HOLD_SLOTS;
+  localparam int REC_W = $clog2(RECORDS);
+  localparam int PTR_W = REC_W + 1;
+  localparam int GAP = 2 * N + 8;
+  localparam int GAP_W = $clog2(GAP + 1);
+
+  // Pending write of one issued tile
+  typedef struct packed {
+    logic              ctx;
+    logic [ADDR_W-1:0] lo;
+    logic [ADDR_W-1:0] hi;
+  } record_t;
+
+  // Layers in flight
+  logic    [        1:0]              active_r;
+  logic    [        1:0]              active_nxt;
+  logic    [        1:0]              depthwise_r;
+  logic    [        1:0]              pooled_r;
+  logic    [        1:0]              residual_r;
+  logic                               newest_r;
+  logic                               start_seen_r;
+  logic                               both;
+  logic                               split;
+  logic                               young;
+  logic                               old;
+  logic    [        1:0]              issue_done;
+  logic                               issuing;
+
+  // Spans and start check
+  logic    [        1:0]              span_done;
+  logic    [        1:0][ ADDR_W-1:0] out_lo;
+  logic    [        1:0][ ADDR_W-1:0] out_hi;
+  logic    [        1:0][ ADDR_W-1:0] in_lo;
+  logic    [        1:0][ ADDR_W-1:0] in_hi;
+  logic    [        1:0][ ADDR_W-1:0] wgt_lo;
+  logic    [        1:0][ ADDR_W-1:0] wgt_hi;
+  logic    [        1:0][ ADDR_W-1:0] param_lo;
+  logic    [        1:0][ ADDR_W-1:0] param_hi;
+  logic    [        1:0]              start_meet_r;
+  logic                               spans_ready_r;
+  logic                               dw_read_wait;
+
+  // Write records
+  record_t                            rec_r            [RECORDS];
+  logic    [  PTR_W-1:0]              rd_r;
+  logic    [  PTR_W-1:0]              rd_nxt;
+  logic    [  PTR_W-1:0]              ret_r;
+  logic    [  PTR_W-1:0]              ret_nxt;
+  logic    [  PTR_W-1:0]              wr_r;
+  logic    [  PTR_W-1:0]              wr_nxt;
+  logic    [        1:0][  PTR_W-1:0] unret_r;
+  logic    [        1:0][  PTR_W-1:0] unret_nxt;
+  logic    [  PTR_W-1:0]              drop;
+  logic    [  PTR_W-1:0]              drop_young;
+  logic                               push;
+  record_t                            push_record;
+  logic    [  PTR_W-1:0]              rec_count;
+  logic    [RECORDS-1:0]              rec_meet;
+  logic                               pool_meet;
+  logic    [ ADDR_W-1:0]              pend_lo;
+  logic                               read_ok_r;
+
+  // Credits
+  logic    [ POOL_W-1:0]              credit_r;
+  logic    [ POOL_W-1:0]              credit_nxt;
+  logic                               credit_ok_r;
+  logic                               refill_r;
+
+  // Epochs
+  logic    [EPOCH_W-1:0]              epoch_r;
+  logic    [EPOCH_W-1:0]              epoch_nxt;
+  logic    [        1:0][EPOCH_W-1:0] floor_r;
+  logic    [        1:0]              floor_raise;
+  logic                               rewind_old_cross;
+  logic                               cancel_old_cross;
+
+  // Checker input
+  logic    [        1:0]              entered_r;
+  logic                               sel_dw_r;
+  logic                               want_dw;
+  logic    [  GAP_W-1:0]              quiet_r;
+  logic                               quiet;
+
+  // Test two byte spans for a common byte
+  function automatic logic meets(input logic [ADDR_W-1:0] a_lo, input logic [ADDR_W-1:0] a_hi,
+                                 input logic [ADDR_W-1:0] b_lo, input logic [ADDR_W-1:0] b_hi);
+    return (a_lo <= b_hi) && (b_lo <= a_hi);
+  endfunction
+
+  // Tell whether an epoch is older than a floor, modulo the counter width
+  function automatic logic older_than(input logic [EPOCH_W-1:0] epoch,
+                                      input logic [EPOCH_W-1:0] floor);
+    logic [EPOCH_W-1:0] diff;
+    diff = floor - epoch;
+    return (diff != '0) && !diff[EPOCH_W-1];
+  endfunction
+
+  // Order the two contexts
+  assign both  = active_r[0] && active_r[1];
+  assign split = both && (depthwise_r[0] != depthwise_r[1]);
+  assign young = newest_r;
+  assign old   = both ? !newest_r : (active_r[newest_r] ? newest_r : !newest_r);
+
+  for (genvar c = 0; c < 2; c++) begin : g_ctx
+    assign issue_done[c] = depthwise_r[c] ? i_dw_issue_done : i_seq_issue_done[c];
+
+    // Whole-layer spans
+    chw_layer_span u_span (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_start   (i_layer_start && (i_layer_ctx == 1'(c))),
+        .i_cfg     (i_layer_cfg),
+        .o_done    (span_done[c]),
+        .o_out_lo  (out_lo[c]),
+        .o_out_hi  (out_hi[c]),
+        .o_in_lo   (in_lo[c]),
+        .o_in_hi   (in_hi[c]),
+        .o_wgt_lo  (wgt_lo[c]),
+        .o_wgt_hi  (wgt_hi[c]),
+        .o_param_lo(param_lo[c]),
+        .o_param_hi(param_hi[c])
+    );
+
+    // Compare the layer's whole-layer reads with the other layer's output
+    always_ff @(posedge i_clk) begin
+      start_meet_r[c] <= residual_r[c] || meets(wgt_lo[c], wgt_hi[c], out_lo[1-c], out_hi[1-c]) ||
+          meets(param_lo[c], param_hi[c], out_lo[1-c], out_hi[1-c]) ||
+          (depthwise_r[c] && meets(in_lo[c], in_hi[c], out_lo[1-c], out_hi[1-c]));
+    end
+  end
+
+  // Track the layers in flight
+  always_comb begin
+    active_nxt = active_r;
+    if (i_layer_done) begin
+      active_nxt[i_layer_done_ctx] = 1'b0;
+    end
+    if (i_layer_start) begin
+      active_nxt[i_layer_ctx] = 1'b1;
+    end
+    if (i_layer_abort) begin
+      active_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r     <= '0;
+      depthwise_r  <= '0;
+      pooled_r     <= '0;
+      residual_r   <= '0;
+      newest_r     <= 1'b0;
+      start_seen_r <= 1'b0;
+    end else begin
+      active_r     <= active_nxt;
+      start_seen_r <= i_layer_start;
+      if (i_layer_start) begin
+        depthwise_r[i_layer_ctx] <= i_layer_cfg.depthwise;
+        pooled_r[i_layer_ctx]    <= (i_layer_cfg.pool != POOL_NONE);
+        residual_r[i_layer_ctx]  <= i_layer_cfg.res_en;
+        newest_r                 <= i_layer_ctx;
+      end
+    end
+  end
+
+  // Spans are ready once every layer in flight has its own
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spans_ready_r <= 1'b0;
+    end else begin
+      spans_ready_r <= (!active_r[0] || span_done[0]) && (!active_r[1] || span_done[1])
+                       && !i_layer_start;
+    end
+  end
+
+  // Give issue to the older layer's engine until it has issued its last tile
+  assign issuing = issue_done[old] ? young : old;
+  assign dw_read_wait = both && depthwise_r[young] && (!spans_ready_r || start_meet_r[young]);
+
+  assign o_seq_may_issue = !(split && depthwise_r[old] && !i_dw_issue_done);
+  assign o_dw_may_issue = !(split && !depthwise_r[old] && !i_seq_issue_done[old]) && !dw_read_wait;
+  assign o_seq_credit_ok = credit_ok_r && o_seq_may_issue && !(split && depthwise_r[issuing]);
+  assign o_dw_credit_ok = credit_ok_r && o_dw_may_issue && !(split && !depthwise_r[issuing]);
+  assign o_issue_done = issue_done[newest_r] && !start_seen_r;
+
+  // Route retire, rewind and restart to the engine of each layer
+  assign rewind_old_cross = i_rewind && split && (i_rewind_ctx == old);
+  assign cancel_old_cross = i_dw_cancel && both && depthwise_r[old] && !depthwise_r[young];
+
+  assign o_seq_retire = i_retire && !depthwise_r[i_retire_ctx];
+  assign o_dw_retire = i_retire && depthwise_r[i_retire_ctx];
+  assign o_seq_rewind = i_rewind && !depthwise_r[i_rewind_ctx];
+  assign o_dw_rewind = i_rewind && depthwise_r[i_rewind_ctx];
+  assign o_seq_restart = (i_layer_restart && !depthwise_r[i_restart_ctx])
+      || (rewind_old_cross && !depthwise_r[young]) || cancel_old_cross;
+  assign o_seq_restart_ctx = i_layer_restart ? i_restart_ctx : young;
+  assign o_dw_restart = (i_layer_restart && depthwise_r[i_restart_ctx])
+      || (rewind_old_cross && depthwise_r[young]);
+
+  // Bump the epoch on every rewind, restart and depthwise cancel
+  assign epoch_nxt = epoch_r + EPOCH_W'(i_rewind || i_layer_restart || i_dw_cancel);
+
+  always_comb begin
+    floor_raise = '0;
+    if (i_rewind) begin
+      floor_raise = 2'b11;
+    end
+    if (i_layer_restart) begin
+      floor_raise[i_restart_ctx] = 1'b1;
+    end
+    if (cancel_old_cross) begin
+      floor_raise[young] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r <= '0;
+      floor_r <= '0;
+    end else begin
+      epoch_r <= epoch_nxt;
+      for (int c = 0; c < 2; c++) begin
+        if (floor_raise[c] || (i_layer_start && (i_layer_ctx == 1'(c)))) begin
+          floor_r[c] <= epoch_nxt;
+        end
+      end
+    end
+  end
+
+  assign o_epoch       = epoch_r;
+  assign o_epoch_floor = floor_r;
+
+  // Keep the write record of every issued tile until post-processing has written it
+  assign push          = i_seq_credit_take || i_dw_credit_take;
+
+  always_comb begin
+    push_record.ctx = i_seq_credit_take ? i_seq_take_ctx : i_dw_take_ctx;
+    if (i_seq_credit_take) begin
+      push_record.lo = i_seq_write_lo;
+      push_record.hi = i_seq_write_hi;
+    end else begin
+      push_record.lo = out_lo[i_dw_take_ctx];
+      push_record.hi = out_hi[i_dw_take_ctx];
+    end
+    // Pooled outputs are covered by the pending pooled span instead
+    if (pooled_r[push_record.ctx]) begin
+      push_record.lo = '1;
+      push_record.hi = '0;
+    end
+  end
+
+  // Trim the unretired records of a restart or cancel, youngest layer first
+  always_comb begin
+    rd_nxt    = rd_r + PTR_W'(i_tile_written);
+    ret_nxt   = ret_r + PTR_W'(i_retire);
+    wr_nxt    = wr_r + PTR_W'(push);
+    unret_nxt = unret_r;
+    if (i_retire) begin
+      unret_nxt[i_retire_ctx] = unret_nxt[i_retire_ctx] - 1'b1;
+    end
+    if (push) begin
+      unret_nxt[push_record.ctx] = unret_nxt[push_record.ctx] + 1'b1;
+    end
+
+    drop = '0;
+    if (i_layer_restart || o_seq_restart || o_dw_restart) begin
+      drop = unret_nxt[young];
+    end
+    if (i_dw_cancel) begin
+      drop = PTR_W'(i_dw_credit_cancel) + (cancel_old_cross ? unret_nxt[young] : '0);
+    end
+    drop_young = (drop > unret_nxt[young]) ? unret_nxt[young] : drop;
+    wr_nxt = wr_nxt - drop;
+    unret_nxt[young] = unret_nxt[young] - drop_young;
+    unret_nxt[!young] = unret_nxt[!young] - (drop - drop_young);
+
+    if (i_rewind) begin
+      wr_nxt    = ret_nxt;
+      unret_nxt = '0;
+    end
+    if (i_layer_abort) begin
+      rd_nxt    = '0;
+      ret_nxt   = '0;
+      wr_nxt    = '0;
+      unret_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_r    <= '0;
+      ret_r   <= '0;
+      wr_r    <= '0;
+      unret_r <= '0;
+    end else begin
+      rd_r    <= rd_nxt;
+      ret_r   <= ret_nxt;
+      wr_r    <= wr_nxt;
+      unret_r <= unret_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      rec_r[wr_r[REC_W-1:0]] <= push_record;
+    end
+  end
+
+  assign rec_count = wr_r - rd_r;
+
+  // Compare the next tile's reads with the retiring layer's pending writes
+  always_comb begin
+    for (int i = 0; i < RECORDS; i++) begin
+      logic [REC_W-1:0] offset;
+      offset = REC_W'(i) - rd_r[REC_W-1:0];
+      rec_meet[i] = (PTR_W'(offset) < rec_count) && (rec_r[i].ctx == old) &&
+          meets(i_seq_read_lo, i_seq_read_hi, rec_r[i].lo, rec_r[i].hi);
+    end
+  end
+
+  assign pend_lo   = i_pool_pending_valid[old] ? i_pool_pending_lo[old] : out_lo[old];
+  assign pool_meet = pooled_r[old] && meets(i_seq_read_lo, i_seq_read_hi, pend_lo, out_hi[old]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_ok_r <= 1'b0;
+    end else begin
+      read_ok_r <= !(both && (i_seq_read_ctx == young)
+                     && (!spans_ready_r || start_meet_r[young] || (|rec_meet) || pool_meet));
+    end
+  end
+
+  assign o_seq_read_ok = read_ok_r;
+
+  // Count the shared credits, refilled only while the compute units are idle
+  assign credit_nxt = credit_r - POOL_W'(i_seq_credit_take) - POOL_W'(i_dw_credit_take)
+                    + POOL_W'(i_credit_return) + i_dw_credit_cancel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r    <= POOL_W'(HOLD_SLOTS);
+      credit_ok_r <= 1'b0;
+      refill_r    <= 1'b0;
+    end else begin
+      if (refill_r && i_compute_idle) begin
+        credit_r <= POOL_W'(HOLD_SLOTS);
+        refill_r <= 1'b0;
+      end else begin
+        credit_r <= credit_nxt;
+        refill_r <= refill_r || i_layer_abort || i_job_start;
+      end
+      credit_ok_r <= (credit_nxt != '0) && (wr_nxt - rd_nxt < PTR_W'(RECORDS)) && !i_layer_abort;
+    end
+  end
+
+  // Note the last tile of each layer entering the checker
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entered_r <= '0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        if ((i_layer_start && (i_layer_ctx == 1'(c))) || floor_raise[c] || i_layer_abort) begin
+          entered_r[c] <= 1'b0;
+        end else if (i_check_tag_valid && i_check_tag.layer_last && (i_check_tag.ctx == 1'(c))
+                     && !older_than(
+                i_check_tag.epoch, floor_r[c]
+            )) begin
+          entered_r[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Switch the checker input to the oldest layer not yet in it, once the current engine is quiet
+  always_comb begin
+    want_dw = sel_dw_r;
+    if (active_r[young] && !entered_r[young]) begin
+      want_dw = depthwise_r[young];
+    end
+    if (active_r[old] && !entered_r[old]) begin
+      want_dw = depthwise_r[old];
+    end
+  end
+
+  assign quiet = sel_dw_r ? i_dw_quiet : i_feed_quiet;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_dw_r <= 1'b0;
+      quiet_r  <= '0;
+    end else if ((want_dw != sel_dw_r) && (quiet_r == GAP_W'(GAP))) begin
+      sel_dw_r <= want_dw;
+      quiet_r  <= '0;
+    end else if (!quiet) begin
+      quiet_r <= '0;
+    end else if (quiet_r != GAP_W'(GAP)) begin
+      quiet_r <= quiet_r + 1'b1;
+    end
+  end
+
+  assign o_check_dw     = sel_dw_r;
+  assign o_feed_release = !sel_dw_r;
+  assign o_dw_release   = sel_dw_r;
+
+`ifndef SYNTHESIS
+  // Tiles in flight never exceed the hold buffer slots
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= POOL_W'(HOLD_SLOTS));
+  a_take_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_seq_credit_take || i_dw_credit_take) |-> credit_r != '0);
+  a_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_seq_credit_take && i_dw_credit_take));
+  a_return_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_credit_return |-> (credit_r != POOL_W'(HOLD_SLOTS)) || push);
+  a_refill_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    refill_r && i_compute_idle |-> !push && !i_credit_return);
+
+  // Records stay in order and within their depth
+  a_record_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_count <= PTR_W'(RECORDS));
+  a_retire_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_layer_abort)
+    i_retire |-> (ret_r != wr_r) && (rec_r[ret_r[REC_W-1:0]].ctx == i_retire_ctx));
+  a_written_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_layer_abort)
+    i_tile_written |-> (rd_r != ret_r) && (rec_r[rd_r[REC_W-1:0]].ctx == i_tile_written_ctx));
+  a_no_retire_rewind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_retire && i_rewind));
+
+  // Layers start only into a free context, and at most two are in flight
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_layer_start |-> !active_r[i_layer_ctx]);
+  a_cancel_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_dw_credit_cancel != '0) |-> i_dw_cancel);
+  a_rewind_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rewind |-> active_r[i_rewind_ctx]);
+`endif
+
+endmodule
