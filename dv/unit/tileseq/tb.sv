@@ -12,22 +12,38 @@ module tb;
   localparam int MAX_FAILURES = 20;
 
   // Clock and DUT signals
-  logic               clk;
-  logic               rst_n;
-  layer_cfg_t         cfg;
-  logic               start;
-  logic               abort;
-  mode_e              mode;
-  logic               issue_hold;
-  logic               issue_done;
-  logic               idle;
-  logic               tile_valid;
-  tile_cmd_t          tile;
-  row_base_t  [N-1:0] tile_rows;
-  logic               tile_ready;
-  logic               credit_return;
-  logic               retire;
-  logic               rewind;
+  logic                              clk;
+  logic                              rst_n;
+  layer_cfg_t                        cfg;
+  logic                              start;
+  logic                              start_ctx;
+  layer_cfg_t                        dut_cfg;
+  bit                                cfg_hidden;
+  logic                              layer_ctx;
+  logic                              abort;
+  logic                              restart;
+  logic                              restart_ctx;
+  logic                              may_issue;
+  logic       [         EPOCH_W-1:0] epoch;
+  logic       [                 1:0] issue_done_ctx;
+  mode_e                             mode;
+  logic                              issue_hold;
+  logic                              issue_done;
+  logic                              idle;
+  logic                              tile_valid;
+  tile_cmd_t                         tile;
+  row_base_t  [               N-1:0] tile_rows;
+  logic                              tile_ready;
+  logic                              credit_return;
+  logic                              credit_ok;
+  logic                              credit_take;
+  logic                              read_ok;
+  logic       [SPAD_BYTE_ADDR_W-1:0] write_lo;
+  logic       [SPAD_BYTE_ADDR_W-1:0] write_hi;
+  logic       [SPAD_BYTE_ADDR_W-1:0] read_lo;
+  logic       [SPAD_BYTE_ADDR_W-1:0] read_hi;
+  logic                              retire;
+  logic                              rewind;
 
   initial begin
     clk = 1'b0;
@@ -37,23 +53,40 @@ module tb;
   chw_tileseq #(
       .N(N)
   ) dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_cfg          (cfg),
-      .i_start        (start),
-      .i_abort        (abort),
-      .i_mode         (mode),
-      .i_issue_hold   (issue_hold),
-      .o_issue_done   (issue_done),
-      .o_idle         (idle),
-      .o_tile_valid   (tile_valid),
-      .o_tile         (tile),
-      .o_tile_rows    (tile_rows),
-      .i_tile_ready   (tile_ready),
-      .i_credit_return(credit_return),
-      .i_retire       (retire),
-      .i_rewind       (rewind)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (dut_cfg),
+      .i_start      (start),
+      .i_start_ctx  (start_ctx),
+      .i_abort      (abort),
+      .i_restart    (restart),
+      .i_restart_ctx(restart_ctx),
+      .i_mode       (mode),
+      .i_issue_hold (issue_hold),
+      .i_may_issue  (may_issue),
+      .i_epoch      (epoch),
+      .o_issue_done (issue_done_ctx),
+      .o_idle       (idle),
+      .o_tile_valid (tile_valid),
+      .o_tile       (tile),
+      .o_tile_rows  (tile_rows),
+      .i_tile_ready (tile_ready),
+      .i_credit_ok  (credit_ok),
+      .o_credit_take(credit_take),
+      .o_write_lo   (write_lo),
+      .o_write_hi   (write_hi),
+      .o_read_lo    (read_lo),
+      .o_read_hi    (read_hi),
+      .i_read_ok    (read_ok),
+      .i_retire     (retire),
+      .i_rewind     (rewind)
   );
+
+  // The descriptor is valid only in the start cycle, so the overlap test inverts it elsewhere
+  assign dut_cfg = cfg_hidden ? ~cfg : cfg;
+
+  // Issue done of the layer's own context
+  assign issue_done = issue_done_ctx[layer_ctx];
 
   // Expected tile, without epoch and sequence number
   typedef struct {
@@ -356,6 +389,7 @@ module tb;
     got = tile;
     got.tag.epoch = '0;
     got.tag.seq = '0;
+    got.tag.ctx = '0;
     ok = (got == e.cmd) && (int'(tile.tag.epoch) == model_epoch % (1 << EPOCH_W))
         && (int'(tile.tag.seq) == model_seq % (1 << SEQ_W));
     for (int r = 0; r < int'(e.cmd.tag.pixels); r++) begin
@@ -383,6 +417,366 @@ module tb;
       end
     end
   endfunction
+
+  // Two layers in flight: reference state per context
+  layer_cfg_t ov_cfg            [2];
+  int         ov_pixels         [2];
+  place_t     ov_place          [2];
+  bit         ov_active         [2];
+  bit         ov_issue_done     [2];
+  int         ov_floor          [2];
+  byte        ov_hits           [2] [];
+  bit         ov_newest;
+  bit         drove_start;
+  bit         drove_restart;
+  bit         drove_restart_ctx;
+  bit         drove_read_ok;
+  int         ov_layers_done;
+  int         ov_rewinds_old;
+  int         ov_restarts;
+  int         ov_read_waits;
+
+  // Tile of the overlap test in flight
+  typedef struct {
+    bit     ctx;
+    place_t place;
+    int     pixel_base;
+    int     pixels;
+    int     band_base;
+    int     channels;
+    int     epoch;
+    longint due;
+  } ov_flight_t;
+  ov_flight_t ov_flight_q[$];
+
+  // Give the older and the issuing context of the overlap model
+  function automatic bit ov_old();
+    return (ov_active[0] && ov_active[1]) ? !ov_newest : ov_newest;
+  endfunction
+
+  function automatic bit ov_issuing();
+    return (ov_active[ov_old()] && !ov_issue_done[ov_old()]) ? ov_old() : ov_newest;
+  endfunction
+
+  // Point the reference functions at one context
+  function automatic void ov_use(input bit x);
+    cfg = ov_cfg[x];
+    pixel_total = ov_pixels[x];
+  endfunction
+
+  // Check that a taken tile's read and write spans cover every byte it touches
+  task automatic ov_check_spans(input bit x, input exp_tile_t e);
+    longint lo;
+    longint hi;
+    longint cbytes;
+    longint out_bytes;
+    lo = ADDR_MASK;
+    hi = 0;
+    cbytes = longint'(ov_cfg[x].c_in);
+    for (int r = 0; r < int'(e.cmd.tag.pixels); r++) begin
+      for (int ky = 0; ky < int'(ov_cfg[x].kh); ky++) begin
+        for (int kx = 0; kx < int'(ov_cfg[x].kw); kx++) begin
+          longint y;
+          longint xx;
+          longint a;
+          y  = longint'($signed(e.rows[r].y)) + ky;
+          xx = longint'($signed(e.rows[r].x)) + kx;
+          if (y >= 0 && y < ov_cfg[x].in_h && xx >= 0 && xx < ov_cfg[x].in_w) begin
+            a = longint'(ov_cfg[x].in_base) + y * ov_cfg[x].in_row_pitch + xx * ov_cfg[x].in_pitch;
+            if (a < lo) lo = a;
+            if (a + cbytes - 1 > hi) hi = a + cbytes - 1;
+          end
+        end
+      end
+    end
+    if (hi >= lo && hi <= ADDR_MASK) begin
+      check(longint'(read_lo) <= lo && longint'(read_hi) >= hi, $sformatf(
+            "read span %05h..%05h covers %05h..%05h", read_lo, read_hi, lo, hi));
+    end
+    out_bytes = longint'(ov_cfg[x].c_out);
+    lo = longint'(e.cmd.tag.pos.out_addr);
+    hi = lo;
+    for (int r = 0; r < int'(e.cmd.tag.pixels); r++) begin
+      longint p;
+      longint a;
+      p = longint'(e.cmd.tag.pixel_base) + r;
+      a = longint'(ov_cfg[x].out_base) + (p / ov_cfg[x].out_w) * ov_cfg[x].out_row_pitch
+          + (p % ov_cfg[x].out_w) * ov_cfg[x].out_pitch;
+      if (a + out_bytes - 1 > hi) hi = a + out_bytes - 1;
+    end
+    if (hi <= ADDR_MASK) begin
+      check(longint'(write_lo) <= lo && longint'(write_hi) >= hi, $sformatf(
+            "write span %05h..%05h covers %05h..%05h", write_lo, write_hi, lo, hi));
+    end
+  endtask
+
+  // Sample the overlap test at the clock edge
+  task automatic ov_sample();
+    bit took;
+    bit bumped;
+    took = tile_valid && tile_ready;
+
+    // Take a tile of the issuing layer
+    if (took) begin
+      bit         x;
+      exp_tile_t  e;
+      tile_cmd_t  got;
+      ov_flight_t f;
+      x = ov_issuing();
+      check(model_credit > 0 && drove_read_ok && may_issue,
+            "tile taken with a credit, in order and after the read check");
+      check(tile.tag.ctx == x, $sformatf("tile of context %0d, expected %0d", tile.tag.ctx, x));
+      ov_use(x);
+      check(ov_active[x] && !place_done(ov_place[x]), "tile taken inside a layer");
+      e = expected_tile(ov_place[x], MODE_PERF);
+      got = tile;
+      got.tag.epoch = '0;
+      got.tag.seq = '0;
+      got.tag.ctx = '0;
+      check(got == e.cmd && int'(tile.tag.epoch) == model_epoch % (1 << EPOCH_W), $sformatf(
+            "overlap tile of context %0d at pixel %0d band %0d",
+            x,
+            ov_place[x].pixel,
+            ov_place[x].base
+            ));
+      if (got != e.cmd) begin
+        $display("  got      %p", tile);
+        $display("  expected %p", e.cmd);
+      end
+      for (int r = 0; r < int'(e.cmd.tag.pixels); r++) begin
+        check(tile_rows[r] == e.rows[r], "overlap tile row bases");
+      end
+      ov_check_spans(x, e);
+      f.ctx = x;
+      f.place = ov_place[x];
+      f.pixel_base = ov_place[x].pixel;
+      f.pixels = int'(e.cmd.tag.pixels);
+      f.band_base = ov_place[x].base;
+      f.channels = int'(e.cmd.tag.channels);
+      f.epoch = model_epoch;
+      f.due = cycle_count + longint'($urandom_range(drain_min, drain_max));
+      ov_flight_q.push_back(f);
+      ov_place[x] = next_place(ov_place[x], MODE_PERF);
+      if (place_done(ov_place[x])) ov_issue_done[x] = 1'b1;
+      model_credit--;
+    end
+
+    // Return a credit
+    if (credit_return) begin
+      model_credit++;
+      check(model_credit <= HOLD_SLOTS, "credit returned beyond the pool");
+    end
+
+    // Retire the oldest tile and count its outputs
+    if (drove_retire) begin
+      ov_flight_t f;
+      f = ov_flight_q.pop_front();
+      for (int p = f.pixel_base; p < f.pixel_base + f.pixels; p++) begin
+        for (int c = f.band_base; c < f.band_base + f.channels; c++) begin
+          int index;
+          index = p * int'(ov_cfg[f.ctx].c_out) + c;
+          ov_hits[f.ctx][index] = ov_hits[f.ctx][index] + 1'b1;
+        end
+      end
+      credit_due_q.push_back(cycle_count + longint'($urandom_range(credit_min, credit_max)));
+    end
+
+    // Rewind to the oldest tile: the younger layer starts again behind it
+    bumped = 1'b0;
+    if (drove_rewind) begin
+      ov_flight_t f;
+      f = ov_flight_q[0];
+      bumped = 1'b1;
+      ov_floor[0] = model_epoch + 1;
+      ov_floor[1] = model_epoch + 1;
+      ov_place[f.ctx] = f.place;
+      ov_issue_done[f.ctx] = 1'b0;
+      if (ov_active[0] && ov_active[1] && f.ctx == ov_old()) begin
+        ov_place[!f.ctx] = '{default: 0};
+        ov_issue_done[!f.ctx] = 1'b0;
+        ov_rewinds_old++;
+      end
+    end
+
+    // Restart the newest layer from its first tile
+    if (drove_restart) begin
+      bumped = 1'b1;
+      ov_floor[drove_restart_ctx] = model_epoch + 1;
+      ov_place[drove_restart_ctx] = '{default: 0};
+      ov_issue_done[drove_restart_ctx] = 1'b0;
+      for (int i = 0; i < ov_hits[drove_restart_ctx].size(); i++) ov_hits[drove_restart_ctx][i] = 0;
+      ov_restarts++;
+    end
+    if (bumped) model_epoch++;
+
+    // Open a layer
+    if (drove_start) begin
+      ov_active[start_ctx] = 1'b1;
+      ov_issue_done[start_ctx] = 1'b0;
+      ov_place[start_ctx] = '{default: 0};
+      ov_floor[start_ctx] = model_epoch;
+      ov_newest = start_ctx;
+    end
+
+    // Close a layer once it has issued every tile and none of its live tiles is left
+    for (int x = 0; x < 2; x++) begin
+      if (ov_active[x] && ov_issue_done[x]) begin
+        bit live;
+        int missing;
+        int twice;
+        live = 1'b0;
+        foreach (ov_flight_q[i]) begin
+          if (ov_flight_q[i].ctx == x && ov_flight_q[i].epoch >= ov_floor[x]) live = 1'b1;
+        end
+        if (!live) begin
+          missing = 0;
+          twice   = 0;
+          for (int i = 0; i < ov_hits[x].size(); i++) begin
+            if (ov_hits[x][i] == 0) missing++;
+            if (ov_hits[x][i] > 1) twice++;
+          end
+          check(missing == 0 && twice == 0, $sformatf(
+                "overlap layer in context %0d: %0d outputs missing, %0d twice", x, missing, twice));
+          ov_active[x] = 1'b0;
+          ov_layers_done++;
+        end
+      end
+    end
+  endtask
+
+  // Drive the overlap test for the next cycle
+  task automatic ov_drive(input int layers_left, input layer_cfg_t next_cfg);
+    bit next_ctx;
+    drove_retire = 1'b0;
+    drove_rewind = 1'b0;
+    drove_start = 1'b0;
+    drove_restart = 1'b0;
+    retire = 1'b0;
+    rewind = 1'b0;
+    restart = 1'b0;
+    credit_return = 1'b0;
+    start = 1'b0;
+    cfg_hidden = 1'b1;
+
+    // Start the next layer once the one in flight has issued its last tile
+    next_ctx = !ov_newest;
+    if (layers_left > 0 && !ov_active[next_ctx]
+        && (!ov_active[ov_newest] || ov_issue_done[ov_newest]) && $urandom_range(
+            0, 3
+        ) == 0) begin
+      start = 1'b1;
+      start_ctx = next_ctx;
+      ov_cfg[next_ctx] = next_cfg;
+      ov_pixels[next_ctx] = int'(next_cfg.out_h) * int'(next_cfg.out_w);
+      ov_hits[next_ctx] = new[ov_pixels[next_ctx] * int'(next_cfg.c_out)];
+      for (int i = 0; i < ov_hits[next_ctx].size(); i++) ov_hits[next_ctx][i] = 0;
+      cfg = next_cfg;
+      cfg_hidden = 1'b0;
+      drove_start = 1'b1;
+    end
+
+    // Feeder readiness, issue order and the read-after-write check at random
+    tile_ready = ($urandom_range(0, 99) < ready_percent);
+    may_issue = ($urandom_range(0, 19) != 0);
+    drove_read_ok = ($urandom_range(0, 9) != 0);
+    if (!drove_read_ok) ov_read_waits++;
+    read_ok = drove_read_ok;
+
+    // Return one due credit a cycle
+    if (credit_due_q.size() != 0) begin
+      credit_due_q.sort();
+      if (credit_due_q[0] <= cycle_count) begin
+        void'(credit_due_q.pop_front());
+        credit_return = 1'b1;
+      end
+    end
+
+    // Drain: drop stale tiles, retire or rewind the oldest
+    if (ov_flight_q.size() != 0 && ov_flight_q[0].due <= cycle_count) begin
+      if (ov_flight_q[0].epoch < ov_floor[ov_flight_q[0].ctx]) begin
+        void'(ov_flight_q.pop_front());
+        credit_due_q.push_back(cycle_count + longint'($urandom_range(credit_min, credit_max)));
+      end else if (rewind_budget > 0 && $urandom_range(0, 999) < rewind_permille) begin
+        rewind = 1'b1;
+        drove_rewind = 1'b1;
+        rewind_budget--;
+      end else begin
+        retire = 1'b1;
+        drove_retire = 1'b1;
+      end
+    end
+
+    // Restart the newest layer now and then, as a layer replay does
+    if (!drove_start && ov_active[ov_newest] && rewind_budget > 0 && $urandom_range(
+            0, 999
+        ) < 2) begin
+      restart = 1'b1;
+      restart_ctx = ov_newest;
+      drove_restart = 1'b1;
+      drove_restart_ctx = ov_newest;
+      rewind_budget--;
+    end
+  endtask
+
+  // Run a chain of layers, each started once the previous one has issued its last tile
+  task automatic run_overlap(input int count);
+    layer_cfg_t chain   [$];
+    int         started;
+    longint     guard;
+    for (int i = 0; i < count; i++) begin
+      layer_cfg_t c;
+      do begin
+        c = rand_cfg($urandom_range(0, 3));
+        cfg = c;
+        pixel_total = int'(c.out_h) * int'(c.out_w);
+      end while (count_tiles(
+          MODE_PERF
+      ) > 24);
+      chain.push_back(c);
+    end
+    ov_active = '{0, 0};
+    ov_issue_done = '{1, 1};
+    ov_newest = 1'b1;
+    ov_floor = '{model_epoch, model_epoch};
+    ov_flight_q.delete();
+    mode = MODE_PERF;
+    started = 0;
+    guard = 0;
+    while ((started < count || ov_active[0] || ov_active[1] || ov_flight_q.size() != 0
+            || credit_due_q.size() != 0)
+           && guard < 400000) begin
+      @(posedge clk);
+      cycle_count++;
+      ov_sample();
+      #1;
+      if (drove_start) started++;
+      ov_drive(count - started, (started < count) ? chain[started] : layer_cfg_t'('0));
+      credit_ok = (model_credit > 0);
+      epoch = EPOCH_W'(model_epoch);
+      guard++;
+    end
+    if (guard >= 400000) begin
+      $display("  model: active %0d%0d issue_done %0d%0d newest %0d flight %0d credit %0d",
+               ov_active[0], ov_active[1], ov_issue_done[0], ov_issue_done[1], ov_newest,
+               ov_flight_q.size(), model_credit);
+      $display("  dut: active %b gen_done %b issue_done %b gen_busy %0d stage %0d out %0d setup %p",
+               dut.active_r, dut.gen_done_r, dut.issue_done_r, dut.gen_busy_r, dut.stage_full_r,
+               dut.out_full_r, dut.setup_r);
+    end
+    check(guard < 400000, $sformatf("overlap chain of %0d layers finished", count));
+    repeat (4) begin
+      @(posedge clk);
+      if (credit_return) model_credit++;
+      #1;
+      start = 1'b0;
+      retire = 1'b0;
+      rewind = 1'b0;
+      restart = 1'b0;
+      credit_return = 1'b0;
+      cfg_hidden = 1'b0;
+    end
+    check(idle, "sequencer idle after the chain");
+  endtask
 
   // Sample the DUT at the clock edge and advance the reference
   task automatic sample_edge();
@@ -419,6 +813,7 @@ module tb;
     // Start a layer
     eff_mode_prev = eff_mode;
     if (start) begin
+      layer_ctx = start_ctx;
       model_active = 1'b1;
       model_issue_done = 1'b0;
       layer_aborted = 1'b0;
@@ -517,7 +912,7 @@ module tb;
     if (!rst_n) begin
       tile_ready = 1'b0;
       issue_hold = 1'b0;
-      hold_left = 0;
+      hold_left  = 0;
       return;
     end
 
@@ -617,17 +1012,25 @@ module tb;
       feed_waits++;
     end
     if (rise_latency < 0 && tile_valid && tile.tag.mode == rise_mode && rst_n) begin
-      rise_latency = int'(cycle_count - rise_cycle);
+      rise_latency   = int'(cycle_count - rise_cycle);
       resume_latency = int'(cycle_count - release_cycle);
     end
     sample_edge();
     if (was_taken) next_feed = cycle_count + longint'(pace) - 1;
+    if (was_taken) begin
+      check(tile.tag.ctx == layer_ctx, "tile carries its layer's context");
+      check(credit_take, "credit taken with the tile");
+    end
     if (cycle_count > TOTAL_WATCHDOG) begin
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog: simulation ran past %0d cycles", TOTAL_WATCHDOG);
     end
     #1;
     drive_cycle();
+
+    // Stand in for layer control: the credit pool and the epoch
+    credit_ok = rst_n && (model_credit > 0);
+    epoch = EPOCH_W'(model_epoch);
   endtask
 
   // Wait for the drain model to empty and the DUT to go idle
@@ -737,6 +1140,8 @@ module tb;
     // Start only with every unit downstream idle, as the command processor does, then model the refill
     while (flight_q.size() != 0 || credit_due_q.size() != 0 || credit_return) cycle();
     model_credit = HOLD_SLOTS;
+    credit_ok = 1'b1;
+    start_ctx = layer_count[0];
     start = 1'b1;
     cycle();
     start = 1'b0;
@@ -779,7 +1184,7 @@ module tb;
     end
     rise_at_take.delete();
     rise_to.delete();
-    hold_left = 0;
+    hold_left  = 0;
     issue_hold = 1'b0;
     if (mode < hold_rise_mode && model_active) mode = hold_rise_mode;
     notes = "";
@@ -862,8 +1267,17 @@ module tb;
     in_reset = 1'b0;
     rst_n = 1'b0;
     cfg = '0;
+    cfg_hidden = 1'b0;
     start = 1'b0;
+    start_ctx = 1'b0;
+    layer_ctx = 1'b0;
     abort = 1'b0;
+    restart = 1'b0;
+    restart_ctx = 1'b0;
+    may_issue = 1'b1;
+    read_ok = 1'b1;
+    credit_ok = 1'b0;
+    epoch = '0;
     mode = MODE_PERF;
     tile_ready = 1'b0;
     retire = 1'b0;
@@ -1027,6 +1441,28 @@ module tb;
       run_layer(c, m, abort_after, reset_after);
       if (reset_after < 0) wait_quiet();
     end
+
+    // Chains of layers, two in flight, with rewinds into the older layer and restarts
+    $display("overlapped layers");
+    ov_layers_done = 0;
+    ov_rewinds_old = 0;
+    ov_restarts = 0;
+    ov_read_waits = 0;
+    for (int i = 0; i < 12; i++) begin
+      rand_knobs();
+      ready_percent = 70;
+      drain_min = 20;
+      drain_max = 300;
+      credit_min = 1;
+      credit_max = 60;
+      rewind_permille = 40;
+      rewind_budget = 6;
+      run_overlap(6);
+    end
+    $display("overlap: %0d layers, %0d rewinds into the older layer, %0d restarts", ov_layers_done,
+             ov_rewinds_old, ov_restarts);
+    check(ov_layers_done == 72 && ov_rewinds_old > 0 && ov_restarts > 0,
+          "every overlapped layer closed, with rewinds across the boundary and restarts");
 
     $display(
         "scenarios: %0d splits on a rise, %0d rises inside a split band, %0d splits on a rewind,",
