@@ -12,10 +12,10 @@ The main path runs from the DMA into the scratchpad, then through the tile seque
      - Module
      - Job
    * - Control interface
-     - ``chw_ctrl``
+     - ``chw_ctrl``, ``chw_ctrl_queue``, ``chw_ctrl_count``
      - AXI4-Lite slave, registers, job and completion queues, interrupts, fault records, counters, alert synchronizer
    * - Command processor
-     - ``chw_cmd``
+     - ``chw_cmd``, ``chw_cmd_fetch``, ``chw_cmd_decode``, ``chw_cmd_mode``
      - Descriptor fetch and validation, job and layer sequencing, mode state machine, abort
    * - DMA
      - ``chw_dma``
@@ -92,6 +92,8 @@ A reset clears the timer, the pending bits, the queues and the requests, and set
 
 Command processor and DMA
 -------------------------
+
+The command processor is split into descriptor fetch (``chw_cmd_fetch``, with the decoder ``chw_cmd_decode``), the mode state machine with the tile and effective modes (``chw_cmd_mode``), and the job, transfer and layer sequencing with the abort record (``chw_cmd``). The control interface is split the same way into the AXI4-Lite slave with the register file (``chw_ctrl``), the job, completion and fault record queues (``chw_ctrl_queue``), and the event counters with the cycle measurements (``chw_ctrl_count``).
 
 The command processor reads descriptors through the DMA's read engine with a ``fetch_req_t`` of a 32-byte aligned address and a beat count. Every requested beat comes back in order, with ``last`` on the final one and ``error`` on beats whose response was not OKAY. Beats are not back-pressured, so the command processor requests only what it has room for.
 
@@ -238,13 +240,13 @@ The alert level is ``ALERT_MODE`` while the synchronized alert is high and for `
 Mode state machine
 ~~~~~~~~~~~~~~~~~~
 
-The state machine sits in ``chw_cmd`` and is shown on ``o_mode_state`` (``mode_state_e``), which the control interface reads into ``STATUS.MODE_STATE``. It acts on the compute engines through three signals.
+The state machine sits in ``chw_cmd_mode`` and is shown on ``o_mode_state`` (``mode_state_e``), which the control interface reads into ``STATUS.MODE_STATE``. It acts on the compute engines through three signals.
 
 .. list-table::
    :header-rows: 1
 
    * - Signal
-     - Direction at ``chw_cmd``
+     - Direction at ``chw_cmd_mode``
      - Meaning
    * - ``o_issue_hold``
      - out, level
@@ -292,7 +294,7 @@ An escalation after a second failure arrives with a rewind. The sequencer rewind
 
 The feeder takes a new tile only when no other tile waits in it and the tile being fed has at most ``FEED_LEAD`` (32) operands left, or when no tile is being fed. This keeps the fetch lanes busy across a tile boundary and bounds the work that DRAIN waits for: the rest of the tile being fed and at most one further tile.
 
-Each state is left within a bound. QUIESCE, REGROUP without a layer replay, and RESUME last one cycle. Without feed bubbles, DRAIN lasts at most the rest of the tile being fed, 32 operands and one further tile of max(K, 32) cycles, and 22 cycles for the operand register, the skew lines and the empty flag. Feed bubbles lengthen it. A REGROUP with a layer replay lasts until the compute units have dropped the aborted tiles. The assertions in ``chw_cmd`` allow DRAIN and a replaying REGROUP 8 x max(K, 32) + 2,048 cycles each, to leave room for feed bubbles and the drain checker's abort window.
+Each state is left within a bound. QUIESCE, REGROUP without a layer replay, and RESUME last one cycle. Without feed bubbles, DRAIN lasts at most the rest of the tile being fed, 32 operands and one further tile of max(K, 32) cycles, and 22 cycles for the operand register, the skew lines and the empty flag. Feed bubbles lengthen it. A REGROUP with a layer replay lasts until the compute units have dropped the aborted tiles. The assertions in ``chw_cmd_mode`` allow DRAIN and a replaying REGROUP 8 x max(K, 32) + 2,048 cycles each, to leave room for feed bubbles and the drain checker's abort window.
 
 .. list-table:: Alert latency budget, from a rise of ``i_rad_alert`` at the top level
    :header-rows: 1
@@ -329,7 +331,7 @@ The outcome of every event that meets the state machine is given in the interfac
 Assertions and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``chw_cmd`` asserts that each state is left within its bound, that ``o_tile_mode`` changes inside a layer only in REGROUP, that ``i_chain_empty`` is high in REGROUP, and that the hold is high from QUIESCE to the end of REGROUP. The feeder asserts that a flush finds only bubbles in its chain lanes and skew lines, and ``chw_top`` asserts that the sequencer hands over no tile from QUIESCE to the end of REGROUP. ``chw_cmd`` has a cover point for each state and each transition.
+``chw_cmd_mode`` asserts that each state is left within its bound, that ``o_tile_mode`` changes inside a layer only in REGROUP, that ``i_chain_empty`` is high in REGROUP, and that the hold is high from QUIESCE to the end of REGROUP. The feeder asserts that a flush finds only bubbles in its chain lanes and skew lines, and ``chw_top`` asserts that the sequencer hands over no tile from QUIESCE to the end of REGROUP. ``chw_cmd_mode`` has a cover point for each state and each transition.
 
 Recovery from mismatches
 ~~~~~~~~~~~~~~~~~~~~~~~~

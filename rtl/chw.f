@@ -10,8 +10,13 @@ rtl/common/chw_ram_sp.sv
 rtl/common/chw_ram_1r1w.sv
 rtl/common/chw_secded_enc.sv
 rtl/common/chw_secded_dec.sv
+rtl/ctrl/chw_ctrl_pkg.sv
+rtl/ctrl/chw_ctrl_queue.sv
+rtl/ctrl/chw_ctrl_count.sv
 rtl/ctrl/chw_ctrl.sv
 rtl/cmd/chw_cmd_decode.sv
+rtl/cmd/chw_cmd_fetch.sv
+rtl/cmd/chw_cmd_mode.sv
 rtl/cmd/chw_cmd.sv
 rtl/dma/chw_dma_pkg.sv
 rtl/dma/chw_dma_burst.sv

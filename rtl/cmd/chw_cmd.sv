@@ -35,14 +35,14 @@ module chw_cmd
     input  logic i_spad_init_done,
 
     // Mode control
-    input  mode_e        i_floor_mode,
-    input  mode_e        i_alert_mode,
-    input  logic  [31:0] i_alert_holdoff,
-    input  logic         i_layer_replay,
-    input  logic         i_rad_alert,
-    input  mode_e        i_policy_mode,
-    output mode_e        o_eff_mode,
-    output mode_state_e  o_mode_state,
+    input  mode_e              i_floor_mode,
+    input  mode_e              i_alert_mode,
+    input  logic        [31:0] i_alert_holdoff,
+    input  logic               i_layer_replay,
+    input  logic               i_rad_alert,
+    input  mode_e              i_policy_mode,
+    output mode_e              o_eff_mode,
+    output mode_state_e        o_mode_state,
 
     // Measurements
     output logic o_job_start,
@@ -92,15 +92,7 @@ module chw_cmd
     input logic  i_uncorrectable
 );
 
-  localparam int SLOT_W = (DESC_SLOTS > 1) ? $clog2(DESC_SLOTS) : 1;
-  localparam int SLOT_CNT_W = $clog2(DESC_SLOTS + 1);
-  localparam int BEAT_CNT_W = $clog2(2 * DESC_SLOTS + 1);
-  localparam int BEAT_BYTES = AXI_DATA_W / 8;
-  localparam int BEATS_PER_DESC = DESC_BYTES / BEAT_BYTES;
   localparam int DESC_SHIFT = $clog2(DESC_BYTES);
-  localparam int PAGE_DESCS = 4096 / DESC_BYTES;
-  localparam int PAGE_W = $clog2(PAGE_DESCS + 1);
-  localparam int DESC_BITS = DESC_BYTES * 8;
 
   typedef enum logic [1:0] {
     JOB_IDLE,
@@ -123,32 +115,20 @@ module chw_cmd
   logic         [        JOB_ID_W-1:0] job_id_r;
   logic         [    DESC_COUNT_W-1:0] job_last_idx_r;
 
-  // Fetch
-  logic                                fetch_valid_r;
-  fetch_req_t                          fetch_req_r;
-  logic         [      AXI_ADDR_W-1:0] fetch_addr_r;
-  logic         [    DESC_COUNT_W-1:0] fetch_left_r;
-  logic                                fetch_started_r;
-  logic         [      SLOT_CNT_W-1:0] slots_used_r;
-  logic         [      BEAT_CNT_W-1:0] beats_out_r;
-  logic         [          SLOT_W-1:0] fill_slot_r;
-  logic                                fill_half_r;
-  logic         [    DESC_COUNT_W-1:0] fill_idx_r;
-  logic         [      DESC_SLOTS-1:0] slot_full_r;
-  logic         [       DESC_BITS-1:0] slot_r            [DESC_SLOTS];
-  logic         [          SLOT_W-1:0] rd_slot_r;
-
   // Decoded head descriptor
-  logic                                dec_valid_r;
-  logic                                dec_is_layer_r;
-  logic                                dec_wait_r;
-  logic                                dec_error_r;
-  xfer_t                               dec_xfer_r;
-  layer_cfg_t                          dec_layer_r;
-  logic         [    DESC_COUNT_W-1:0] dec_idx_r;
-  logic         [      AXI_ADDR_W-1:0] dec_addr_r;
-  logic         [    DESC_COUNT_W-1:0] next_idx_r;
-  logic         [      AXI_ADDR_W-1:0] next_addr_r;
+  logic                                dec_valid;
+  logic                                dec_is_layer;
+  logic                                dec_wait;
+  logic                                dec_error;
+  xfer_t                               dec_xfer;
+  layer_cfg_t                          dec_layer;
+  logic         [    DESC_COUNT_W-1:0] dec_idx;
+  logic         [      AXI_ADDR_W-1:0] dec_addr;
+  logic         [    DESC_COUNT_W-1:0] fill_idx;
+  logic         [      AXI_ADDR_W-1:0] fill_addr;
+  logic                                fetch_take;
+  logic                                first_fetch;
+  logic                                beats_idle;
 
   // Running transfer and layer
   logic                                all_started_r;
@@ -163,16 +143,6 @@ module chw_cmd
   logic                                layer_abort_r;
   logic         [    DESC_COUNT_W-1:0] layer_idx_r;
   logic                                layer_start_evt_r;
-  mode_e                               tile_mode_r;
-  mode_e                               fault_level_r;
-
-  // Mode state machine
-  mode_state_e                         mode_state_r;
-  mode_state_e                         mode_state_nxt;
-  logic                                hold_r;
-  logic                                hold_nxt;
-  logic                                flush_r;
-  logic                                regroup_replay_r;
 
   // Abort record and completion
   status_e                             abort_status_r;
@@ -182,42 +152,10 @@ module chw_cmd
   logic         [      AXI_ADDR_W-1:0] spad_fault_addr;
   logic                                cpl_valid_r;
   completion_t                         cpl_r;
-
-  // Modes and idle
-  logic         [                31:0] alert_left_r;
-  mode_e                               alert_level_r;
-  mode_e                               eff_mode_r;
   logic                                idle_r;
-
-  // Decode outputs
-  logic                                dec_is_layer;
-  logic                                dec_wait;
-  logic                                dec_error;
-  xfer_t                               dec_xfer;
-  layer_cfg_t                          dec_layer;
 
   // Per-cycle decisions
   logic                                job_take;
-  logic                                fetch_take;
-  // The top bit is needed only with eight descriptor slots
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic         [                 4:0] fetch_beats;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                fetch_load;
-  logic         [      SLOT_CNT_W-1:0] slots_free;
-  logic         [          PAGE_W-1:0] page_left;
-  logic         [      SLOT_CNT_W-1:0] fetch_descs;
-  logic                                beat_take;
-  logic                                beat_desc_done;
-  logic         [      AXI_ADDR_W-1:0] req_addr_head;
-
-  // Request queue flags read by the assertions only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                req_addr_valid;
-  logic                                req_push_ready;
-  logic         [      SLOT_CNT_W-1:0] req_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                dec_load;
   logic                                can_start;
   logic                                start_xfer;
   logic                                start_layer;
@@ -230,214 +168,68 @@ module chw_cmd
   logic         [    DESC_COUNT_W-1:0] run_idx;
   logic                                job_finished;
   logic                                abort_drained;
-  mode_e                               floor_mode;
-  mode_e                               alert_mode;
-  mode_e                               policy_mode;
-  mode_e                               escalate_mode;
-  mode_e                               escalate_level;
-  logic                                alert_on;
   logic                                layer_active;
-  mode_e                               level_mode;
-  mode_e                               layer_level;
-  mode_e                               run_mode;
   logic                                layer_running;
   logic                                layer_leave;
-  logic                                mode_rise;
-  logic                                drain_done;
   logic                                replay_take;
   logic                                restart_go;
-
-  // Limit a mode to what the build has
-  function automatic mode_e build_mode(input mode_e mode);
-    if (mode >= MODE_TRIPLE) begin
-      return ENABLE_TRIPLE ? MODE_TRIPLE : MODE_DUAL;
-    end
-    return mode;
-  endfunction
-
-  assign floor_mode    = build_mode(i_floor_mode);
-  assign alert_mode    = build_mode(i_alert_mode);
-  assign escalate_mode = build_mode(i_escalate_mode);
-  assign policy_mode   = build_mode(i_policy_mode);
 
   // Take a job
   assign o_job_ready = (job_state_r == JOB_IDLE) && i_enable && i_spad_init_done && !i_stop
                        && !i_job_block;
-  assign job_take    = o_job_ready && i_job_valid;
+  assign job_take = o_job_ready && i_job_valid;
 
-  // Size the next fetch by free slots, descriptors left and the 4 KiB page
-  assign slots_free = SLOT_CNT_W'(DESC_SLOTS) - slots_used_r;
-  assign page_left  = PAGE_W'(PAGE_DESCS) - PAGE_W'(fetch_addr_r[11:DESC_SHIFT]);
-
-  always_comb begin
-    fetch_descs = slots_free;
-    if (fetch_left_r < DESC_COUNT_W'(fetch_descs)) begin
-      fetch_descs = SLOT_CNT_W'(fetch_left_r);
-    end
-    if (page_left < PAGE_W'(fetch_descs)) begin
-      fetch_descs = SLOT_CNT_W'(page_left);
-    end
-  end
-
-  assign fetch_load = (job_state_r == JOB_RUN) && !abort_any && !i_stop && !fetch_valid_r
-                      && (fetch_left_r != '0) && (slots_free != '0);
-  assign fetch_take = fetch_valid_r && i_fetch_ready;
-  assign fetch_beats = {1'b0, fetch_req_r.beats_m1} + 5'd1;
-
-  // Fetch request
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetch_valid_r   <= 1'b0;
-      fetch_req_r     <= '0;
-      fetch_addr_r    <= '0;
-      fetch_left_r    <= '0;
-      fetch_started_r <= 1'b0;
-      beats_out_r     <= '0;
-    end else begin
-      if (job_take) begin
-        fetch_addr_r    <= {i_job.desc_addr[AXI_ADDR_W-1:DESC_SHIFT], DESC_SHIFT'(0)};
-        fetch_left_r    <= i_job.count;
-        fetch_started_r <= 1'b0;
-      end else if (fetch_load) begin
-        fetch_valid_r        <= 1'b1;
-        fetch_req_r.addr     <= fetch_addr_r;
-        fetch_req_r.beats_m1 <= 4'(BEATS_PER_DESC * fetch_descs - 1);
-        fetch_addr_r         <= fetch_addr_r + (AXI_ADDR_W'(fetch_descs) << DESC_SHIFT);
-        fetch_left_r         <= fetch_left_r - DESC_COUNT_W'(fetch_descs);
-      end else if (fetch_take) begin
-        fetch_valid_r   <= 1'b0;
-        fetch_started_r <= 1'b1;
-      end
-      beats_out_r <= beats_out_r + (fetch_take ? BEAT_CNT_W'(fetch_beats) : '0)
-          - BEAT_CNT_W'(i_fetch_beat_valid);
-    end
-  end
-
-  // Keep each accepted request's address for the error report
-  chw_fifo #(
-      .WIDTH(AXI_ADDR_W),
-      .DEPTH(DESC_SLOTS)
-  ) u_req_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(fetch_take),
-      .o_push_ready(req_push_ready),
-      .i_push_data (fetch_req_r.addr),
-      .o_pop_valid (req_addr_valid),
-      .i_pop_ready (i_fetch_beat_valid && i_fetch_beat_last),
-      .o_pop_data  (req_addr_head),
-      .o_count     (req_count)
-  );
-
-  // Fill descriptor slots beat by beat, in request order
-  assign beat_take      = i_fetch_beat_valid;
-  assign beat_desc_done = beat_take && fill_half_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_slot_r <= '0;
-      fill_half_r <= 1'b0;
-      fill_idx_r  <= '0;
-    end else if (job_take) begin
-      fill_slot_r <= '0;
-      fill_half_r <= 1'b0;
-      fill_idx_r  <= '0;
-    end else if (beat_take) begin
-      fill_half_r <= !fill_half_r;
-      if (beat_desc_done) begin
-        fill_slot_r <= (fill_slot_r == SLOT_W'(DESC_SLOTS - 1)) ? '0 : fill_slot_r + 1'b1;
-        fill_idx_r  <= fill_idx_r + 1'b1;
-      end
-    end
-  end
-
-  // Slot contents need no reset
-  always_ff @(posedge i_clk) begin
-    if (beat_take) begin
-      slot_r[fill_slot_r][AXI_DATA_W*fill_half_r+:AXI_DATA_W] <= i_fetch_beat;
-    end
-  end
-
-  // Decode the oldest filled slot
-  chw_cmd_decode #(
+  // Descriptor fetch and decode
+  chw_cmd_fetch #(
       .ENABLE_TRIPLE   (ENABLE_TRIPLE),
       .ENABLE_INT4     (ENABLE_INT4),
-      .ENABLE_DEPTHWISE(ENABLE_DEPTHWISE)
-  ) u_decode (
-      .i_desc    (slot_r[rd_slot_r]),
-      .o_is_layer(dec_is_layer),
-      .o_wait    (dec_wait),
-      .o_xfer    (dec_xfer),
-      .o_layer   (dec_layer),
-      .o_error   (dec_error)
+      .ENABLE_DEPTHWISE(ENABLE_DEPTHWISE),
+      .DESC_SLOTS      (DESC_SLOTS)
+  ) u_fetch (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_job_take        (job_take),
+      .i_job_addr        ({i_job.desc_addr[AXI_ADDR_W-1:DESC_SHIFT], DESC_SHIFT'(0)}),
+      .i_job_count       (i_job.count),
+      .i_run             (job_state_r == JOB_RUN),
+      .i_stop            (i_stop),
+      .i_abort           (abort_any),
+      .o_fetch_valid     (o_fetch_valid),
+      .o_fetch           (o_fetch),
+      .i_fetch_ready     (i_fetch_ready),
+      .i_fetch_beat_valid(i_fetch_beat_valid),
+      .i_fetch_beat      (i_fetch_beat),
+      .i_fetch_beat_last (i_fetch_beat_last),
+      .o_fetch_take      (fetch_take),
+      .o_first_fetch     (first_fetch),
+      .o_beats_idle      (beats_idle),
+      .o_head_valid      (dec_valid),
+      .o_head_is_layer   (dec_is_layer),
+      .o_head_wait       (dec_wait),
+      .o_head_error      (dec_error),
+      .o_head_xfer       (dec_xfer),
+      .o_head_layer      (dec_layer),
+      .o_head_idx        (dec_idx),
+      .o_head_addr       (dec_addr),
+      .i_head_take       (start_xfer || start_layer),
+      .o_fill_idx        (fill_idx),
+      .o_fill_addr       (fill_addr)
   );
-
-  assign dec_load = (job_state_r == JOB_RUN) && slot_full_r[rd_slot_r] && (!dec_valid_r || start_xfer || start_layer);
-
-  // Slot occupancy and the decoded head register
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slots_used_r <= '0;
-      slot_full_r  <= '0;
-      rd_slot_r    <= '0;
-      dec_valid_r  <= 1'b0;
-      next_idx_r   <= '0;
-      next_addr_r  <= '0;
-    end else if (job_take) begin
-      slots_used_r <= '0;
-      slot_full_r  <= '0;
-      rd_slot_r    <= '0;
-      dec_valid_r  <= 1'b0;
-      next_idx_r   <= '0;
-      next_addr_r  <= {i_job.desc_addr[AXI_ADDR_W-1:DESC_SHIFT], DESC_SHIFT'(0)};
-    end else begin
-      slots_used_r <= slots_used_r + (fetch_load ? fetch_descs : '0) - SLOT_CNT_W'(dec_load);
-      for (int s = 0; s < DESC_SLOTS; s++) begin
-        if (beat_desc_done && (fill_slot_r == SLOT_W'(s))) begin
-          slot_full_r[s] <= 1'b1;
-        end else if (dec_load && (rd_slot_r == SLOT_W'(s))) begin
-          slot_full_r[s] <= 1'b0;
-        end
-      end
-      if (dec_load) begin
-        rd_slot_r   <= (rd_slot_r == SLOT_W'(DESC_SLOTS - 1)) ? '0 : rd_slot_r + 1'b1;
-        dec_valid_r <= 1'b1;
-        next_idx_r  <= next_idx_r + 1'b1;
-        next_addr_r <= next_addr_r + AXI_ADDR_W'(DESC_BYTES);
-      end else if (start_xfer || start_layer || (job_state_r != JOB_RUN)) begin
-        dec_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  // Decoded fields need no reset
-  always_ff @(posedge i_clk) begin
-    if (dec_load) begin
-      dec_is_layer_r <= dec_is_layer;
-      dec_wait_r     <= dec_wait;
-      dec_error_r    <= dec_error;
-      dec_xfer_r     <= dec_xfer;
-      dec_layer_r    <= dec_layer;
-      dec_idx_r      <= next_idx_r;
-      dec_addr_r     <= next_addr_r;
-    end
-  end
 
   // Start the head descriptor in job order. WAIT needs every earlier descriptor finished. A layer also
   // waits for the compute units to report idle, so that no unit still holds the previous layer.
   always_comb begin
-    if (dec_is_layer_r) begin
-      can_start = (layer_state_r == LAYER_IDLE) && i_compute_idle && (!dec_wait_r || !xfer_busy_r);
+    if (dec_is_layer) begin
+      can_start = (layer_state_r == LAYER_IDLE) && i_compute_idle && (!dec_wait || !xfer_busy_r);
     end else begin
-      can_start = !xfer_busy_r && (!dec_wait_r || (layer_state_r == LAYER_IDLE));
+      can_start = !xfer_busy_r && (!dec_wait || (layer_state_r == LAYER_IDLE));
     end
   end
 
-  assign start_xfer  = (job_state_r == JOB_RUN) && !i_stop && !abort_any && dec_valid_r && !dec_error_r
-                       && can_start && !dec_is_layer_r;
-  assign start_layer = (job_state_r == JOB_RUN) && !i_stop && !abort_any && dec_valid_r && !dec_error_r
-                       && can_start && dec_is_layer_r;
+  assign start_xfer  = (job_state_r == JOB_RUN) && !i_stop && !abort_any && dec_valid && !dec_error
+                       && can_start && !dec_is_layer;
+  assign start_layer = (job_state_r == JOB_RUN) && !i_stop && !abort_any && dec_valid && !dec_error
+                       && can_start && dec_is_layer;
 
   // Transfer handover
   always_ff @(posedge i_clk) begin
@@ -461,8 +253,8 @@ module chw_cmd
 
   always_ff @(posedge i_clk) begin
     if (start_xfer) begin
-      xfer_r     <= dec_xfer_r;
-      xfer_idx_r <= dec_idx_r;
+      xfer_r     <= dec_xfer;
+      xfer_idx_r <= dec_idx;
     end
   end
 
@@ -470,79 +262,48 @@ module chw_cmd
   assign layer_done_take = (layer_state_r == LAYER_RUN) && i_layer_done;
   assign layer_active = (layer_state_r == LAYER_RUN) || (layer_state_r == LAYER_RESTART);
 
-  // Collect the effective mode of the running layer
-  // An escalation joins in its own cycle, so that the state machine sees the rise at once.
-  assign escalate_level = (layer_active && i_escalate) ? escalate_mode : MODE_PERF;
-  assign level_mode = mode_max(mode_max(floor_mode, alert_level_r),
-                               mode_max(layer_cfg_r.min_mode, policy_mode));
-  assign run_mode = mode_max(level_mode, mode_max(fault_level_r, escalate_level));
   assign layer_running = (layer_state_r == LAYER_RUN);
-  assign mode_rise = layer_running && (run_mode > tile_mode_r);
 
   // Find where the layer leaves its run, on done or on a job abort
   assign layer_leave = (layer_running && (i_layer_done || (job_state_r == JOB_ABORT)))
                      || (layer_state_r == LAYER_IDLE) || (layer_state_r == LAYER_CANCEL);
 
-  assign drain_done = (mode_state_r == MST_DRAIN) && i_chain_empty && !layer_leave && !abort_any;
-  assign replay_take = drain_done && i_layer_replay && (job_state_r == JOB_RUN);
   assign restart_go = (layer_state_r == LAYER_RESTART) && !layer_abort_r && i_compute_idle
                       && (job_state_r == JOB_RUN);
 
-  // Step the mode state machine
-  always_comb begin
-    mode_state_nxt = mode_state_r;
-    case (mode_state_r)
-      MST_RUN: begin
-        if (mode_rise) begin
-          mode_state_nxt = MST_QUIESCE;
-        end
-      end
-      MST_QUIESCE: mode_state_nxt = MST_DRAIN;
-      MST_DRAIN: begin
-        if (drain_done) begin
-          mode_state_nxt = MST_REGROUP;
-        end
-      end
-      MST_REGROUP: begin
-        if (!regroup_replay_r || restart_go) begin
-          mode_state_nxt = MST_RESUME;
-        end
-      end
-      MST_RESUME: mode_state_nxt = mode_rise ? MST_QUIESCE : MST_RUN;
-      default: mode_state_nxt = MST_RUN;
-    endcase
-
-    // Return to RUN once the layer leaves its run
-    if (layer_leave) begin
-      mode_state_nxt = MST_RUN;
-    end
-  end
-
-  // Hold tile issue from QUIESCE to REGROUP, and through RESUME where a further rise waits
-  always_comb begin
-    hold_nxt = 1'b0;
-    case (mode_state_nxt)
-      MST_QUIESCE, MST_DRAIN, MST_REGROUP: hold_nxt = 1'b1;
-      MST_RESUME: hold_nxt = mode_rise;
-      default: hold_nxt = 1'b0;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mode_state_r     <= MST_RUN;
-      hold_r           <= 1'b0;
-      flush_r          <= 1'b0;
-      regroup_replay_r <= 1'b0;
-    end else begin
-      mode_state_r <= mode_state_nxt;
-      hold_r       <= hold_nxt;
-      flush_r      <= drain_done;
-      if (drain_done) begin
-        regroup_replay_r <= replay_take;
-      end
-    end
-  end
+  // Mode state machine, tile mode and effective mode
+  chw_cmd_mode #(
+      .ENABLE_TRIPLE(ENABLE_TRIPLE)
+  ) u_mode (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_floor_mode    (i_floor_mode),
+      .i_alert_mode    (i_alert_mode),
+      .i_alert_holdoff (i_alert_holdoff),
+      .i_rad_alert     (i_rad_alert),
+      .i_policy_mode   (i_policy_mode),
+      .i_layer_replay  (i_layer_replay),
+      .i_escalate      (i_escalate),
+      .i_escalate_mode (i_escalate_mode),
+      .i_start_layer   (start_layer),
+      .i_start_min_mode(dec_layer.min_mode),
+      .i_layer_cfg     (layer_cfg_r),
+      .i_layer_busy    (layer_state_r != LAYER_IDLE),
+      .i_layer_running (layer_running),
+      .i_layer_active  (layer_active),
+      .i_layer_restart (layer_state_r == LAYER_RESTART),
+      .i_layer_leave   (layer_leave),
+      .i_restart_go    (restart_go),
+      .i_job_run       (job_state_r == JOB_RUN),
+      .i_abort         (abort_any),
+      .i_chain_empty   (i_chain_empty),
+      .o_mode_state    (o_mode_state),
+      .o_tile_mode     (o_tile_mode),
+      .o_eff_mode      (o_eff_mode),
+      .o_issue_hold    (o_issue_hold),
+      .o_flush         (o_flush),
+      .o_replay_take   (replay_take)
+  );
 
   // Layer run, abort and restart
   always_ff @(posedge i_clk) begin
@@ -551,26 +312,14 @@ module chw_cmd
       layer_start_r     <= 1'b0;
       layer_start_evt_r <= 1'b0;
       layer_abort_r     <= 1'b0;
-      tile_mode_r       <= MODE_PERF;
-      fault_level_r     <= MODE_PERF;
     end else begin
       layer_start_r     <= start_layer;
       layer_start_evt_r <= start_layer;
       layer_abort_r     <= 1'b0;
-      fault_level_r     <= mode_max(fault_level_r, escalate_level);
-
-      // Change the tile mode only on entering REGROUP and while a replay waits in it
-      if (drain_done || ((mode_state_r == MST_REGROUP) && (layer_state_r == LAYER_RESTART))) begin
-        tile_mode_r <= mode_max(tile_mode_r, run_mode);
-      end
-
       case (layer_state_r)
         LAYER_IDLE: begin
           if (start_layer) begin
             layer_state_r <= LAYER_RUN;
-            tile_mode_r   <= mode_max(mode_max(floor_mode, alert_level_r),
-                                      mode_max(dec_layer_r.min_mode, policy_mode));
-            fault_level_r <= MODE_PERF;
           end
         end
         LAYER_RUN: begin
@@ -607,8 +356,8 @@ module chw_cmd
   // Layer configuration holds from start to done and needs no reset
   always_ff @(posedge i_clk) begin
     if (start_layer) begin
-      layer_cfg_r <= dec_layer_r;
-      layer_idx_r <= dec_idx_r;
+      layer_cfg_r <= dec_layer;
+      layer_idx_r <= dec_idx;
     end
   end
 
@@ -653,12 +402,12 @@ module chw_cmd
       abort_addr   = '0;
     end else if (i_fetch_beat_valid && i_fetch_beat_error) begin
       abort_status = STATUS_BUS_ERROR;
-      abort_idx    = fill_idx_r;
-      abort_addr   = req_addr_head;
-    end else if (dec_valid_r && dec_error_r && !i_stop) begin
+      abort_idx    = fill_idx;
+      abort_addr   = fill_addr;
+    end else if (dec_valid && dec_error && !i_stop) begin
       abort_status = STATUS_DESC_ERROR;
-      abort_idx    = dec_idx_r;
-      abort_addr   = dec_addr_r;
+      abort_idx    = dec_idx;
+      abort_addr   = dec_addr;
     end else begin
       abort_any = 1'b0;
     end
@@ -668,7 +417,7 @@ module chw_cmd
   // Job ends
   assign job_finished  = (job_state_r == JOB_RUN) && all_started_r && !xfer_busy_r
                          && (layer_state_r == LAYER_IDLE) && !abort_any;
-  assign abort_drained = (job_state_r == JOB_ABORT) && (beats_out_r == '0) && !fetch_valid_r
+  assign abort_drained = (job_state_r == JOB_ABORT) && beats_idle && !o_fetch_valid
                          && !xfer_busy_r && (layer_state_r == LAYER_IDLE) && i_dma_idle && i_compute_idle;
 
   // Job state, start bookkeeping and completion
@@ -687,8 +436,8 @@ module chw_cmd
     end else begin
       cpl_valid_r <= 1'b0;
       if (start_xfer || start_layer) begin
-        last_idx_r    <= dec_idx_r;
-        all_started_r <= (dec_idx_r == job_last_idx_r);
+        last_idx_r    <= dec_idx;
+        all_started_r <= (dec_idx == job_last_idx_r);
       end
       case (job_state_r)
         JOB_IDLE: begin
@@ -735,97 +484,34 @@ module chw_cmd
     end
   end
 
-  // Show the minimum mode and fault level of the running layer in the effective mode
-  always_comb begin
-    layer_level = MODE_PERF;
-    if (layer_state_r != LAYER_IDLE) begin
-      layer_level = mode_max(layer_cfg_r.min_mode, fault_level_r);
-    end
-  end
-
-  // Alert level holds for the hold-off after the alert falls
-  assign alert_on = i_rad_alert || (alert_left_r != '0);
-
+  // Idle status
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alert_left_r  <= '0;
-      alert_level_r <= MODE_PERF;
-      eff_mode_r    <= MODE_PERF;
-      idle_r        <= 1'b0;
+      idle_r <= 1'b0;
     end else begin
-      if (i_rad_alert) begin
-        alert_left_r <= i_alert_holdoff;
-      end else if (alert_left_r != '0) begin
-        alert_left_r <= alert_left_r - 1'b1;
-      end
-      alert_level_r <= alert_on ? alert_mode : MODE_PERF;
-      eff_mode_r <= mode_max(mode_max(floor_mode, alert_level_r), mode_max(layer_level, policy_mode));
-      idle_r        <= i_dma_idle && i_compute_idle && (beats_out_r == '0) && (layer_state_r == LAYER_IDLE)
-                       && !fetch_take && !(xfer_valid_r && i_xfer_ready);
+      idle_r <= i_dma_idle && i_compute_idle && beats_idle && (layer_state_r == LAYER_IDLE)
+                && !fetch_take && !(xfer_valid_r && i_xfer_ready);
     end
   end
 
   // Outputs
-  assign o_cpl_valid       = cpl_valid_r;
-  assign o_cpl             = cpl_r;
-  assign o_idle            = idle_r;
-  assign o_halted          = (job_state_r == JOB_HALT);
-  assign o_eff_mode        = eff_mode_r;
-  assign o_job_start       = fetch_take && !fetch_started_r;
+  assign o_cpl_valid = cpl_valid_r;
+  assign o_cpl = cpl_r;
+  assign o_idle = idle_r;
+  assign o_halted = (job_state_r == JOB_HALT);
+  assign o_job_start = first_fetch;
   assign o_layer_start_evt = layer_start_evt_r;
-  assign o_layer_end_evt   = layer_done_take;
-  assign o_fetch_valid     = fetch_valid_r;
-  assign o_fetch           = fetch_req_r;
-  assign o_xfer_valid      = xfer_valid_r;
-  assign o_xfer            = xfer_r;
-  assign o_dma_stop        = i_stop;
-  assign o_layer_cfg       = layer_cfg_r;
-  assign o_layer_start     = layer_start_r;
-  assign o_layer_abort     = layer_abort_r;
-  assign o_tile_mode       = tile_mode_r;
-  assign o_mode_state      = mode_state_r;
-  assign o_flush           = flush_r;
+  assign o_layer_end_evt = layer_done_take;
+  assign o_xfer_valid = xfer_valid_r;
+  assign o_xfer = xfer_r;
+  assign o_dma_stop = i_stop;
+  assign o_layer_cfg = layer_cfg_r;
+  assign o_layer_start = layer_start_r;
+  assign o_layer_abort = layer_abort_r;
   assign o_job_active      = job_take || (job_state_r == JOB_RUN) || (job_state_r == JOB_ABORT)
                              || cpl_valid_r;
 
-  // Stop issue in the cycle of an escalation, whose rewind arrives with it
-  assign o_issue_hold      = hold_r || (layer_active && i_escalate);
-
 `ifndef SYNTHESIS
-  localparam int MAX_FETCH_DESCS = 16 / BEATS_PER_DESC;
-
-  initial begin
-    assert (DESC_SLOTS >= 2 && DESC_SLOTS <= MAX_FETCH_DESCS)
-    else $error("DESC_SLOTS must be 2 to %0d", MAX_FETCH_DESCS);
-  end
-
-  // Fetch requests
-  a_fetch_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(
-      o_fetch
-  ));
-  a_fetch_whole_descs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fetch_valid |-> (o_fetch.beats_m1[0] == 1'b1) && (o_fetch.addr[DESC_SHIFT-1:0] == '0));
-  a_fetch_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fetch_valid |-> (13'(o_fetch.addr[11:0]) + 13'(BEAT_BYTES) * (13'(o_fetch.beats_m1) + 13'd1)) <= 13'd4096);
-  a_fetch_not_stopped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_fetch_valid) |-> !$past(i_stop));
-  a_beat_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fetch_beat_valid |-> (beats_out_r != '0) && req_addr_valid);
-  a_req_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_take |-> req_push_ready);
-  a_req_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_count <= slots_used_r);
-  a_slots_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_used_r <= SLOT_CNT_W'(DESC_SLOTS));
-  a_beats_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(beats_out_r) <= BEATS_PER_DESC * 32'(slots_used_r));
-
   // Transfers
   a_xfer_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -844,11 +530,7 @@ module chw_cmd
       layer_state_r != LAYER_IDLE
   ) |-> $stable(
       o_layer_cfg
-  ) && (tile_mode_r >= $past(
-      tile_mode_r
-  )));
-  a_tile_mode_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) layer_active |-> o_tile_mode >= tile_mode_r);
+  ));
   a_restart_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_layer_start && !o_layer_start_evt |-> $past(
@@ -864,104 +546,6 @@ module chw_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_layer_abort |-> (layer_state_r == LAYER_CANCEL) || (layer_state_r == LAYER_RESTART));
 
-  // Mode state machine
-  // Bound DRAIN and a replaying REGROUP by the layer's tile length, with room for feed bubbles
-  // and the drain checker's abort window.
-  localparam int STATE_COUNT_W = 24;
-
-  logic [STATE_COUNT_W-1:0] state_cycles_r;
-  int                       state_bound;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (mode_state_nxt != mode_state_r)) begin
-      state_cycles_r <= '0;
-    end else if (state_cycles_r != '1) begin
-      state_cycles_r <= state_cycles_r + 1'b1;
-    end
-  end
-
-  always_comb begin
-    int k_len;
-    k_len = int'(layer_cfg_r.kh) * int'(layer_cfg_r.kw)
-          * (layer_cfg_r.int4 ? (int'(layer_cfg_r.c_in) + 1) / 2 : int'(layer_cfg_r.c_in));
-    state_bound = 8 * ((k_len > 32) ? k_len : 32) + 2048;
-  end
-
-  a_quiesce_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_QUIESCE |=> mode_state_r != MST_QUIESCE);
-  a_resume_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_RESUME |=> mode_state_r != MST_RESUME);
-  a_regroup_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_REGROUP && !regroup_replay_r |=> mode_state_r != MST_REGROUP);
-  a_state_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r inside {MST_DRAIN, MST_REGROUP} |-> int'(state_cycles_r) < state_bound);
-  a_state_in_layer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r != MST_RUN |-> layer_state_r != LAYER_IDLE);
-  a_hold_states :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP} |-> o_issue_hold);
-  a_hold_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_RUN && !i_escalate |-> !o_issue_hold);
-  a_flush_regroup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_flush |-> (mode_state_r == MST_REGROUP) && $past(mode_state_r == MST_DRAIN));
-  a_flush_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> i_chain_empty);
-  a_tile_mode_regroup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_tile_mode != $past(o_tile_mode)) && !o_layer_start |-> mode_state_r == MST_REGROUP);
-
-  // Cover every state and transition
-  c_run :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_RUN);
-  c_quiesce :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_QUIESCE);
-  c_drain :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_DRAIN);
-  c_regroup :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_REGROUP);
-  c_resume :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_RESUME);
-  c_run_quiesce :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_RUN ##1 mode_state_r == MST_QUIESCE);
-  c_quiesce_drain :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_QUIESCE ##1 mode_state_r == MST_DRAIN);
-  c_quiesce_run :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_QUIESCE ##1 mode_state_r == MST_RUN);
-  c_drain_regroup :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_DRAIN ##1 mode_state_r == MST_REGROUP);
-  c_drain_run :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_DRAIN ##1 mode_state_r == MST_RUN);
-  c_regroup_resume :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RESUME);
-  c_regroup_replay_resume :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_REGROUP && regroup_replay_r ##1 mode_state_r == MST_RESUME);
-  c_regroup_run :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RUN);
-  c_resume_run :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_RESUME ##1 mode_state_r == MST_RUN);
-  c_resume_quiesce :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_RESUME ##1 mode_state_r == MST_QUIESCE);
-  c_escalate_hold :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_RUN && o_issue_hold);
-
   // Jobs
   a_job_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take |-> (i_job.count != '0));
@@ -972,7 +556,7 @@ module chw_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_valid |=> !o_cpl_valid);
   a_halt_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_halted |-> !o_fetch_valid && !o_xfer_valid && (beats_out_r == '0) && !xfer_busy_r);
+    o_halted |-> !o_fetch_valid && !o_xfer_valid && beats_idle && !xfer_busy_r);
   a_job_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (job_state_r inside {JOB_RUN, JOB_ABORT}) || o_cpl_valid |-> o_job_active);
@@ -980,7 +564,7 @@ module chw_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_block |-> !job_take);
   a_idle_no_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (job_state_r == JOB_IDLE) |-> (beats_out_r == '0) && !fetch_valid_r);
+    (job_state_r == JOB_IDLE) |-> beats_idle && !o_fetch_valid);
 `endif
 
 endmodule

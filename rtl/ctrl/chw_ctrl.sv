@@ -3,6 +3,7 @@
 module chw_ctrl
   import chw_pkg::*;
   import chw_safety_pkg::*;
+  import chw_ctrl_pkg::*;
 #(
     parameter int N = ARRAY_DIM,
     parameter bit ENABLE_TRIPLE = 1'b1,
@@ -63,12 +64,12 @@ module chw_ctrl
     input  logic i_halted,
 
     // Mode control
-    output mode_e        o_floor_mode,
-    output mode_e        o_alert_mode,
-    output logic  [31:0] o_alert_holdoff,
-    output logic         o_layer_replay,
-    input  mode_e        i_eff_mode,
-    input  mode_state_e  i_mode_state,
+    output mode_e              o_floor_mode,
+    output mode_e              o_alert_mode,
+    output logic        [31:0] o_alert_holdoff,
+    output logic               o_layer_replay,
+    input  mode_e              i_eff_mode,
+    input  mode_state_e        i_mode_state,
 
     // AXI4 master attributes
     output logic [3:0] o_arcache,
@@ -147,20 +148,6 @@ module chw_ctrl
   localparam logic [31:0] BLOCK_ID = 32'h4348_5731;
   localparam logic [31:0] HOLDOFF_RESET = 32'h0001_0000;
 
-  // Counter indices, in register order from CNT_ECC_CORR
-  localparam int CNT_ECC_CORR = 0;
-  localparam int CNT_ECC_UNCORR = 1;
-  localparam int CNT_MISMATCH = 2;
-  localparam int CNT_VOTE_CORR = 3;
-  localparam int CNT_REPLAY = 4;
-  localparam int CNT_ESCALATE = 5;
-  localparam int CNT_UNCORR_TILE = 6;
-  localparam int CNT_SELFTEST_FAIL = 7;
-  localparam int CNT_QUEUE_REFUSED = 8;
-  localparam int CNT_FAULT_DROPPED = 9;
-  localparam int NUM_CNT = 10;
-  localparam int CNT_INC_W = VOTE_COUNT_W;
-
   // Interrupt bits
   localparam int IRQ_JOB_DONE = 0;
   localparam int IRQ_JOB_ABORT = 1;
@@ -176,115 +163,94 @@ module chw_ctrl
   localparam mode_e ALERT_MODE_RESET = ENABLE_TRIPLE ? MODE_TRIPLE : MODE_DUAL;
 
   // Write channel state
-  logic                           aw_full_r;
-  logic         [      REG_W-1:0] aw_word_r;
-  logic                           w_full_r;
-  logic         [AXIL_DATA_W-1:0] w_data_r;
-  logic         [            3:0] w_strb_r;
-  logic                           bvalid_r;
-  logic         [            1:0] bresp_r;
+  logic                                 aw_full_r;
+  logic         [      REG_W-1:0]       aw_word_r;
+  logic                                 w_full_r;
+  logic         [AXIL_DATA_W-1:0]       w_data_r;
+  logic         [            3:0]       w_strb_r;
+  logic                                 bvalid_r;
+  logic         [            1:0]       bresp_r;
 
   // Read channel state
-  logic                           rd_pend_r;
-  logic         [      REG_W-1:0] rd_word_r;
-  logic                           rvalid_r;
-  logic         [AXIL_DATA_W-1:0] rdata_r;
-  logic         [            1:0] rresp_r;
+  logic                                 rd_pend_r;
+  logic         [      REG_W-1:0]       rd_word_r;
+  logic                                 rvalid_r;
+  logic         [AXIL_DATA_W-1:0]       rdata_r;
+  logic         [            1:0]       rresp_r;
 
   // Programmed registers
-  logic                           ctrl_enable_r;
-  logic                           ctrl_stop_r;
-  logic                           ctrl_replay_r;
-  logic                           resume_r;
-  logic                           flush_r;
-  logic         [      IRQ_W-1:0] irq_status_r;
-  logic         [      IRQ_W-1:0] irq_enable_r;
-  logic                           irq_r;
-  logic         [           31:0] job_addr_lo_r;
-  logic         [            7:0] job_addr_hi_r;
-  mode_e                          floor_mode_r;
-  mode_e                          alert_mode_r;
-  logic         [           31:0] alert_holdoff_r;
-  logic         [           14:0] axi_attr_r;
-  safety_cfg_t                    safety_cfg_r;
-  logic                           selftest_start_r;
-  logic                           rate_restart_r;
+  logic                                 ctrl_enable_r;
+  logic                                 ctrl_stop_r;
+  logic                                 ctrl_replay_r;
+  logic                                 resume_r;
+  logic                                 flush_r;
+  logic         [      IRQ_W-1:0]       irq_status_r;
+  logic         [      IRQ_W-1:0]       irq_enable_r;
+  logic                                 irq_r;
+  logic         [           31:0]       job_addr_lo_r;
+  logic         [            7:0]       job_addr_hi_r;
+  mode_e                                floor_mode_r;
+  mode_e                                alert_mode_r;
+  logic         [           31:0]       alert_holdoff_r;
+  logic         [           14:0]       axi_attr_r;
+  safety_cfg_t                          safety_cfg_r;
+  logic                                 selftest_start_r;
+  logic                                 rate_restart_r;
 
   // Status and measurements
-  logic         [           31:0] cnt_r                   [NUM_CNT];
-  logic                           ecc_uncorr_r;
-  logic         [           16:0] ecc_addr_r;
-  logic                           err_corr_r;
-  logic                           err_uncorr_r;
-  logic                           busy_r;
-  logic                           job_timing_r;
-  logic         [           31:0] job_cycles_r;
-  logic         [           31:0] perf_job_r;
-  logic                           layer_timing_r;
-  logic         [           31:0] layer_cycles_r;
-  logic         [           31:0] perf_layer_r;
+  logic         [    NUM_CNT-1:0][31:0] cnt;
+  logic         [    NUM_CNT-1:0]       cnt_clear;
+  logic                                 ecc_uncorr;
+  logic         [           16:0]       ecc_addr;
+  logic                                 err_corr;
+  logic                                 err_uncorr;
+  logic                                 busy;
+  logic         [           31:0]       perf_job;
+  logic         [           31:0]       perf_layer;
 
   // Write decode
-  logic                           wr_en;
-  logic                           wr_any_strb;
-  logic                           wr_mapped;
-  logic                           wr_ctrl;
-  logic                           wr_irq_status;
-  logic                           wr_irq_enable;
-  logic                           wr_job_addr_lo;
-  logic                           wr_job_addr_hi;
-  logic                           wr_job_push;
-  logic                           wr_cpl_pop;
-  logic                           wr_mode_floor;
-  logic                           wr_alert_mode;
-  logic                           wr_alert_holdoff;
-  logic                           wr_fault_pop;
-  logic                           wr_cnt_clear;
-  logic                           wr_axi_attr;
-  logic                           wr_selftest_ctrl;
-  logic                           wr_selftest_interval;
-  logic                           wr_scrub_interval;
-  logic                           wr_scrub_interval_alert;
-  logic                           wr_fault_window;
-  logic                           wr_fault_threshold;
-  logic         [           31:0] wr_byte_mask;
+  logic                                 wr_en;
+  logic                                 wr_any_strb;
+  logic                                 wr_mapped;
+  logic                                 wr_ctrl;
+  logic                                 wr_irq_status;
+  logic                                 wr_irq_enable;
+  logic                                 wr_job_addr_lo;
+  logic                                 wr_job_addr_hi;
+  logic                                 wr_job_push;
+  logic                                 wr_cpl_pop;
+  logic                                 wr_mode_floor;
+  logic                                 wr_alert_mode;
+  logic                                 wr_alert_holdoff;
+  logic                                 wr_fault_pop;
+  logic                                 wr_cnt_clear;
+  logic                                 wr_axi_attr;
+  logic                                 wr_selftest_ctrl;
+  logic                                 wr_selftest_interval;
+  logic                                 wr_scrub_interval;
+  logic                                 wr_scrub_interval_alert;
+  logic                                 wr_fault_window;
+  logic                                 wr_fault_threshold;
+  logic         [           31:0]       wr_byte_mask;
 
   // Queues
-  logic                           job_fifo_valid;
-  job_t                           job_fifo_data;
-  logic         [    LEVEL_W-1:0] job_level;
-  logic                           job_pop;
-  job_t                           job_new;
-  logic                           push_try;
-  logic                           push_ok;
-  logic                           push_refused;
-  logic                           cpl_fifo_valid;
-  completion_t                    cpl_head;
-  logic         [    LEVEL_W-1:0] cpl_level;
-  logic                           cpl_room;
-  logic                           fault_fifo_valid;
-  fault_event_t                   fault_head;
-  logic         [    LEVEL_W-1:0] fault_level;
-  logic                           fault_pop;
-  logic                           fault_push;
-  logic                           fault_dropped;
-  logic                           fault_in_valid;
-  fault_event_t                   fault_in;
-
-  // Queue flags read by the assertions only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                           cpl_pop;
-  logic                           job_push_ready;
-  logic                           cpl_push_ready;
-  logic                           fault_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    LEVEL_W-1:0]       job_level;
+  job_t                                 job_new;
+  logic                                 push_refused;
+  logic                                 cpl_fifo_valid;
+  completion_t                          cpl_head;
+  logic         [    LEVEL_W-1:0]       cpl_level;
+  logic                                 fault_fifo_valid;
+  fault_event_t                         fault_head;
+  logic         [    LEVEL_W-1:0]       fault_level;
+  logic                                 fault_dropped;
+  logic                                 fault_in_valid;
 
   // Events
-  logic         [      IRQ_W-1:0] irq_events;
-  logic         [  CNT_INC_W-1:0] cnt_inc                 [NUM_CNT];
-  logic                           rad_alert_sync;
-  logic         [AXIL_DATA_W-1:0] rd_mux;
-  logic                           rd_mapped;
+  logic         [      IRQ_W-1:0]       irq_events;
+  logic                                 rad_alert_sync;
+  logic         [AXIL_DATA_W-1:0]       rd_mux;
+  logic                                 rd_mapped;
 
   // Saturate a written mode to the build
   function automatic mode_e sat_mode(input logic [1:0] value);
@@ -357,13 +323,6 @@ module chw_ctrl
       wr_mapped = (aw_word_r >= REG_CNT_FIRST) && (aw_word_r < REG_CNT_FIRST + REG_W'(NUM_CNT));
     endcase
   end
-
-  // Accept a push if a job leaves the full queue in the same cycle
-  assign job_pop = o_job_valid && i_job_ready;
-  assign push_try = wr_job_push;
-  assign push_ok      = push_try && (w_data_r[15:0] != '0)
-                        && ((job_level < LEVEL_W'(QUEUE_DEPTH)) || job_pop);
-  assign push_refused = push_try && !push_ok;
 
   assign job_new.id = w_data_r[23:16];
   assign job_new.count = w_data_r[15:0];
@@ -497,69 +456,37 @@ module chw_ctrl
     end
   end
 
-  // Job queue, one entry above its depth so that a push can meet a pop when full
-  chw_fifo #(
-      .WIDTH($bits(job_t)),
-      .DEPTH(QUEUE_DEPTH + 1)
-  ) u_job_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (wr_ctrl && w_data_r[9] && wr_any_strb),
-      .i_push_valid(push_ok),
-      .o_push_ready(job_push_ready),
-      .i_push_data (job_new),
-      .o_pop_valid (job_fifo_valid),
-      .i_pop_ready (i_job_ready && cpl_room),
-      .o_pop_data  (job_fifo_data),
-      .o_count     (job_level)
-  );
-
-  // Hold jobs back until the completion queue has room for the running job and the next
-  assign cpl_room    = (cpl_level + LEVEL_W'(busy_r)) < LEVEL_W'(QUEUE_DEPTH);
-  assign o_job_valid = job_fifo_valid && cpl_room;
-  assign o_job       = job_fifo_data;
-
-  // Completion queue
-  assign cpl_pop     = wr_cpl_pop && cpl_fifo_valid;
-
-  chw_fifo #(
-      .WIDTH($bits(completion_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_cpl_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(i_cpl_valid),
-      .o_push_ready(cpl_push_ready),
-      .i_push_data (i_cpl),
-      .o_pop_valid (cpl_fifo_valid),
-      .i_pop_ready (wr_cpl_pop),
-      .o_pop_data  (cpl_head),
-      .o_count     (cpl_level)
-  );
-
-  // Fault record queue, one entry above its depth like the job queue
-  // A failed self-test writes a fault record of its own
-  assign fault_in_valid = i_fault_valid || i_selftest_fail;
-  assign fault_in       = i_selftest_fail ? i_selftest_fault : i_fault;
-  assign fault_pop      = wr_fault_pop && fault_fifo_valid;
-  assign fault_push     = fault_in_valid && ((fault_level < LEVEL_W'(QUEUE_DEPTH)) || fault_pop);
-  assign fault_dropped  = fault_in_valid && !fault_push;
-
-  chw_fifo #(
-      .WIDTH($bits(fault_event_t)),
-      .DEPTH(QUEUE_DEPTH + 1)
-  ) u_fault_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(fault_push),
-      .o_push_ready(fault_push_ready),
-      .i_push_data (fault_in),
-      .o_pop_valid (fault_fifo_valid),
-      .i_pop_ready (wr_fault_pop),
-      .o_pop_data  (fault_head),
-      .o_count     (fault_level)
+  // Job, completion and fault queues
+  chw_ctrl_queue #(
+      .LEVEL_W(LEVEL_W)
+  ) u_queue (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_push            (wr_job_push),
+      .i_push_job        (job_new),
+      .o_push_refused    (push_refused),
+      .i_flush           (wr_ctrl && w_data_r[9] && wr_any_strb),
+      .i_cpl_pop         (wr_cpl_pop),
+      .i_fault_pop       (wr_fault_pop),
+      .o_job_valid       (o_job_valid),
+      .o_job             (o_job),
+      .i_job_ready       (i_job_ready),
+      .o_job_level       (job_level),
+      .o_busy            (busy),
+      .i_cpl_valid       (i_cpl_valid),
+      .i_cpl             (i_cpl),
+      .o_cpl_head_valid  (cpl_fifo_valid),
+      .o_cpl_head        (cpl_head),
+      .o_cpl_level       (cpl_level),
+      .i_fault_valid     (i_fault_valid),
+      .i_fault           (i_fault),
+      .i_selftest_fail   (i_selftest_fail),
+      .i_selftest_fault  (i_selftest_fault),
+      .o_fault_in_valid  (fault_in_valid),
+      .o_fault_dropped   (fault_dropped),
+      .o_fault_head_valid(fault_fifo_valid),
+      .o_fault_head      (fault_head),
+      .o_fault_level     (fault_level)
   );
 
   // Collect interrupt events
@@ -585,101 +512,40 @@ module chw_ctrl
     end
   end
 
-  // Counter increments
+  // Counters and measurements
   always_comb begin
     for (int i = 0; i < NUM_CNT; i++) begin
-      cnt_inc[i] = '0;
-    end
-    cnt_inc[CNT_ECC_CORR]      = CNT_INC_W'(i_ecc_count.corrected);
-    cnt_inc[CNT_ECC_UNCORR]    = CNT_INC_W'(i_ecc_count.uncorrectable);
-    cnt_inc[CNT_MISMATCH]      = i_fault_valid ? CNT_INC_W'(i_fault.extra) + 1'b1 : '0;
-    cnt_inc[CNT_VOTE_CORR]     = i_vote_corrected;
-    cnt_inc[CNT_REPLAY]        = CNT_INC_W'(i_replay);
-    cnt_inc[CNT_ESCALATE]      = CNT_INC_W'(i_escalate);
-    cnt_inc[CNT_UNCORR_TILE]   = CNT_INC_W'(i_uncorrectable_tile);
-    cnt_inc[CNT_SELFTEST_FAIL] = CNT_INC_W'(i_selftest_fail);
-    cnt_inc[CNT_QUEUE_REFUSED] = CNT_INC_W'(push_refused);
-    cnt_inc[CNT_FAULT_DROPPED] = CNT_INC_W'(fault_dropped);
-  end
-
-  // Saturating counters. A clearing write keeps the event of its own cycle.
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < NUM_CNT; i++) begin
-      if (!i_rst_n) begin
-        cnt_r[i] <= '0;
-      end else if (wr_cnt_clear && (aw_word_r == REG_CNT_FIRST + REG_W'(i))) begin
-        cnt_r[i] <= 32'(cnt_inc[i]);
-      end else begin
-        cnt_r[i] <= sat_add(cnt_r[i], cnt_inc[i]);
-      end
+      cnt_clear[i] = wr_cnt_clear && (aw_word_r == REG_CNT_FIRST + REG_W'(i));
     end
   end
 
-  // Add with saturation at the 32-bit maximum
-  function automatic logic [31:0] sat_add(input logic [31:0] value,
-                                          input logic [CNT_INC_W-1:0] inc);
-    logic [32:0] sum;
-    sum = {1'b0, value} + 33'(inc);
-    return sum[32] ? '1 : sum[31:0];
-  endfunction
-
-  // ECC address and error pulses
-  // The event address belongs to an out-of-range access where one meets a corrected word and no
-  // uncorrectable one, so ECC_ADDR keeps its value in that cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ecc_uncorr_r <= 1'b0;
-      ecc_addr_r   <= '0;
-      err_corr_r   <= 1'b0;
-      err_uncorr_r <= 1'b0;
-    end else begin
-      if (i_ecc_event.uncorrectable || (i_ecc_event.corrected && !i_ecc_event.range_error)) begin
-        ecc_uncorr_r <= i_ecc_event.uncorrectable;
-        ecc_addr_r   <= i_ecc_event.addr;
-      end
-      err_corr_r   <= i_ecc_event.corrected || (i_vote_corrected != '0);
-      err_uncorr_r <= i_ecc_event.uncorrectable || i_uncorrectable_tile || i_selftest_fail;
-    end
-  end
-
-  // Job busy and cycle measurements
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r         <= 1'b0;
-      job_timing_r   <= 1'b0;
-      job_cycles_r   <= '0;
-      perf_job_r     <= '0;
-      layer_timing_r <= 1'b0;
-      layer_cycles_r <= '0;
-      perf_layer_r   <= '0;
-    end else begin
-      if (job_pop) begin
-        busy_r <= 1'b1;
-      end else if (i_cpl_valid) begin
-        busy_r <= 1'b0;
-      end
-
-      if (i_job_start) begin
-        job_timing_r <= 1'b1;
-        job_cycles_r <= 32'd1;
-      end else if (i_cpl_valid) begin
-        job_timing_r <= 1'b0;
-        perf_job_r   <= job_timing_r ? job_cycles_r : '0;
-      end else if (job_timing_r && (job_cycles_r != '1)) begin
-        job_cycles_r <= job_cycles_r + 1'b1;
-      end
-
-      if (i_layer_start) begin
-        layer_timing_r <= 1'b1;
-        layer_cycles_r <= 32'd1;
-      end else if (i_layer_end && layer_timing_r) begin
-        layer_timing_r <= 1'b0;
-        perf_layer_r   <= layer_cycles_r;
-      end else if (layer_timing_r && (layer_cycles_r != '1)) begin
-        layer_cycles_r <= layer_cycles_r + 1'b1;
-      end
-    end
-  end
+  chw_ctrl_count u_count (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_ecc_event         (i_ecc_event),
+      .i_ecc_count         (i_ecc_count),
+      .i_fault_valid       (i_fault_valid),
+      .i_fault             (i_fault),
+      .i_vote_corrected    (i_vote_corrected),
+      .i_replay            (i_replay),
+      .i_escalate          (i_escalate),
+      .i_uncorrectable_tile(i_uncorrectable_tile),
+      .i_selftest_fail     (i_selftest_fail),
+      .i_push_refused      (push_refused),
+      .i_fault_dropped     (fault_dropped),
+      .i_clear             (cnt_clear),
+      .o_count             (cnt),
+      .o_ecc_uncorr        (ecc_uncorr),
+      .o_ecc_addr          (ecc_addr),
+      .o_err_corr          (err_corr),
+      .o_err_uncorr        (err_uncorr),
+      .i_job_start         (i_job_start),
+      .i_cpl_valid         (i_cpl_valid),
+      .i_layer_start       (i_layer_start),
+      .i_layer_end         (i_layer_end),
+      .o_perf_job          (perf_job),
+      .o_perf_layer        (perf_layer)
+  );
 
   // Radiation alert synchronizer
   chw_sync2 #(
@@ -712,7 +578,7 @@ module chw_ctrl
         rd_mux[2]     = i_spad_init_done;
         rd_mux[3]     = rad_alert_sync;
         rd_mux[5:4]   = i_eff_mode;
-        rd_mux[6]     = busy_r;
+        rd_mux[6]     = busy;
         rd_mux[11:8]  = job_level;
         rd_mux[15:12] = cpl_level;
         rd_mux[19:16] = fault_level;
@@ -751,12 +617,12 @@ module chw_ctrl
         end
       end
       REG_ECC_ADDR: begin
-        rd_mux[31]   = ecc_uncorr_r;
-        rd_mux[16:0] = ecc_addr_r;
+        rd_mux[31]   = ecc_uncorr;
+        rd_mux[16:0] = ecc_addr;
       end
       REG_AXI_ATTR: rd_mux[14:0] = axi_attr_r;
-      REG_PERF_JOB: rd_mux = perf_job_r;
-      REG_PERF_LAYER: rd_mux = perf_layer_r;
+      REG_PERF_JOB: rd_mux = perf_job;
+      REG_PERF_LAYER: rd_mux = perf_layer;
       REG_SELFTEST_CTRL: rd_mux[1] = safety_cfg_r.selftest_periodic;
       REG_SELFTEST_INTERVAL: rd_mux = safety_cfg_r.selftest_interval;
       REG_SELFTEST_STATUS: rd_mux[15:0] = i_selftest_status;
@@ -771,7 +637,7 @@ module chw_ctrl
         rd_mapped = 1'b0;
         for (int i = 0; i < NUM_CNT; i++) begin
           if (rd_word_r == REG_CNT_FIRST + REG_W'(i)) begin
-            rd_mux    = cnt_r[i];
+            rd_mux    = cnt[i];
             rd_mapped = 1'b1;
           end
         end
@@ -810,8 +676,8 @@ module chw_ctrl
 
   // Outputs
   assign o_irq               = i_rst_n && irq_r;
-  assign o_err_correctable   = i_rst_n && err_corr_r;
-  assign o_err_uncorrectable = i_rst_n && err_uncorr_r;
+  assign o_err_correctable   = i_rst_n && err_corr;
+  assign o_err_uncorrectable = i_rst_n && err_uncorr;
   assign o_rad_alert         = rad_alert_sync;
   assign o_enable            = ctrl_enable_r;
   assign o_stop              = ctrl_stop_r;
@@ -852,40 +718,11 @@ module chw_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rvalid_r || rd_pend_r) |-> !o_s_arready);
 
-  // Queue levels
-  a_job_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_level <= LEVEL_W'(QUEUE_DEPTH));
-  a_fault_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fault_level <= LEVEL_W'(QUEUE_DEPTH));
-  a_job_push_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_ok |-> job_push_ready);
-  a_fault_push_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fault_push |-> fault_push_ready);
-  a_cpl_push_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |-> cpl_push_ready);
-  a_cpl_never_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cpl_valid |-> (cpl_level < LEVEL_W'(QUEUE_DEPTH)) || cpl_pop);
-  a_cpl_only_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |-> busy_r);
-  a_job_one_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_pop |-> !busy_r || i_cpl_valid);
-
   // Interrupt follows status and enable by one cycle
   a_irq_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_irq == $past(
       |(irq_status_r & irq_enable_r)
   ));
-
-  // ECC counts agree with their flags
-  a_ecc_count_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_ecc_event.corrected == (i_ecc_count.corrected != '0))
-    && (i_ecc_event.uncorrectable == (i_ecc_count.uncorrectable != '0)));
-
-  // Self-test records never meet checker records
-  a_fault_sources_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fault_valid && i_selftest_fail));
 
   // Modes stay encodable
   a_modes_legal :

@@ -1226,11 +1226,11 @@ module tb;
 `ifndef VERILATOR
     // Saturate from just below the limit with counts above one
     @(negedge clk);
-    force dut.cnt_r[0] = 32'hFFFF_FFF0;
-    force dut.cnt_r[1] = 32'hFFFF_FFFE;
+    force dut.u_count.cnt_r[0] = 32'hFFFF_FFF0;
+    force dut.u_count.cnt_r[1] = 32'hFFFF_FFFE;
     @(negedge clk);
-    release dut.cnt_r[0];
-    release dut.cnt_r[1];
+    release dut.u_count.cnt_r[0];
+    release dut.u_count.cnt_r[1];
     m_cnt[0] = 32'hFFFF_FFF0;
     m_cnt[1] = 32'hFFFF_FFFE;
     for (int i = 0; i < 3; i++) begin
@@ -1697,9 +1697,9 @@ module tb;
 `ifndef VERILATOR
     // Start the counter two below its limit, since counting there takes 2^32 events
     @(negedge clk);
-    force dut.cnt_r[0] = 32'hFFFF_FFFD;
+    force dut.u_count.cnt_r[0] = 32'hFFFF_FFFD;
     @(negedge clk);
-    release dut.cnt_r[0];
+    release dut.u_count.cnt_r[0];
     m_cnt[0] = 32'hFFFF_FFFD;
     for (int i = 0; i < 4; i++) begin
       @(negedge clk);

@@ -1,0 +1,324 @@
+// Mode state machine
+
+module chw_cmd_mode
+  import chw_pkg::*;
+#(
+    parameter bit ENABLE_TRIPLE = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Mode sources
+    input mode_e        i_floor_mode,
+    input mode_e        i_alert_mode,
+    input logic  [31:0] i_alert_holdoff,
+    input logic         i_rad_alert,
+    input mode_e        i_policy_mode,
+    input logic         i_layer_replay,
+    input logic         i_escalate,
+    input mode_e        i_escalate_mode,
+
+    // Layer run state
+    input logic       i_start_layer,
+    input mode_e      i_start_min_mode,
+    // Only the minimum mode is read outside the assertions
+    /* verilator lint_off UNUSEDSIGNAL */
+    input layer_cfg_t i_layer_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       i_layer_busy,
+    input logic       i_layer_running,
+    input logic       i_layer_active,
+    input logic       i_layer_restart,
+    input logic       i_layer_leave,
+    input logic       i_restart_go,
+    input logic       i_job_run,
+    input logic       i_abort,
+    input logic       i_chain_empty,
+
+    // Tile issue control
+    output mode_state_e o_mode_state,
+    output mode_e       o_tile_mode,
+    output mode_e       o_eff_mode,
+    output logic        o_issue_hold,
+    output logic        o_flush,
+    output logic        o_replay_take
+);
+
+  // Registers
+  mode_state_e        mode_state_r;
+  mode_state_e        mode_state_nxt;
+  logic               hold_r;
+  logic               hold_nxt;
+  logic               flush_r;
+  logic               regroup_replay_r;
+  mode_e              tile_mode_r;
+  mode_e              fault_level_r;
+  logic        [31:0] alert_left_r;
+  mode_e              alert_level_r;
+  mode_e              eff_mode_r;
+
+  // Per-cycle decisions
+  mode_e              floor_mode;
+  mode_e              alert_mode;
+  mode_e              policy_mode;
+  mode_e              escalate_mode;
+  mode_e              escalate_level;
+  logic               alert_on;
+  mode_e              level_mode;
+  mode_e              layer_level;
+  mode_e              run_mode;
+  logic               mode_rise;
+  logic               drain_done;
+  logic               replay_take;
+
+  // Limit a mode to what the build has
+  function automatic mode_e build_mode(input mode_e mode);
+    if (mode >= MODE_TRIPLE) begin
+      return ENABLE_TRIPLE ? MODE_TRIPLE : MODE_DUAL;
+    end
+    return mode;
+  endfunction
+
+  assign floor_mode = build_mode(i_floor_mode);
+  assign alert_mode = build_mode(i_alert_mode);
+  assign escalate_mode = build_mode(i_escalate_mode);
+  assign policy_mode = build_mode(i_policy_mode);
+
+  // Collect the effective mode of the running layer
+  // An escalation joins in its own cycle, so that the state machine sees the rise at once.
+  assign escalate_level = (i_layer_active && i_escalate) ? escalate_mode : MODE_PERF;
+  assign level_mode = mode_max(
+      mode_max(floor_mode, alert_level_r), mode_max(i_layer_cfg.min_mode, policy_mode)
+  );
+  assign run_mode = mode_max(level_mode, mode_max(fault_level_r, escalate_level));
+  assign mode_rise = i_layer_running && (run_mode > tile_mode_r);
+
+  assign drain_done = (mode_state_r == MST_DRAIN) && i_chain_empty && !i_layer_leave && !i_abort;
+  assign replay_take = drain_done && i_layer_replay && i_job_run;
+
+  // Step the mode state machine
+  always_comb begin
+    mode_state_nxt = mode_state_r;
+    case (mode_state_r)
+      MST_RUN: begin
+        if (mode_rise) begin
+          mode_state_nxt = MST_QUIESCE;
+        end
+      end
+      MST_QUIESCE: mode_state_nxt = MST_DRAIN;
+      MST_DRAIN: begin
+        if (drain_done) begin
+          mode_state_nxt = MST_REGROUP;
+        end
+      end
+      MST_REGROUP: begin
+        if (!regroup_replay_r || i_restart_go) begin
+          mode_state_nxt = MST_RESUME;
+        end
+      end
+      MST_RESUME: mode_state_nxt = mode_rise ? MST_QUIESCE : MST_RUN;
+      default: mode_state_nxt = MST_RUN;
+    endcase
+
+    // Return to RUN once the layer leaves its run
+    if (i_layer_leave) begin
+      mode_state_nxt = MST_RUN;
+    end
+  end
+
+  // Hold tile issue from QUIESCE to REGROUP, and through RESUME where a further rise waits
+  always_comb begin
+    hold_nxt = 1'b0;
+    case (mode_state_nxt)
+      MST_QUIESCE, MST_DRAIN, MST_REGROUP: hold_nxt = 1'b1;
+      MST_RESUME: hold_nxt = mode_rise;
+      default: hold_nxt = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_state_r     <= MST_RUN;
+      hold_r           <= 1'b0;
+      flush_r          <= 1'b0;
+      regroup_replay_r <= 1'b0;
+    end else begin
+      mode_state_r <= mode_state_nxt;
+      hold_r       <= hold_nxt;
+      flush_r      <= drain_done;
+      if (drain_done) begin
+        regroup_replay_r <= replay_take;
+      end
+    end
+  end
+
+  // Tile mode and fault level of the running layer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tile_mode_r   <= MODE_PERF;
+      fault_level_r <= MODE_PERF;
+    end else if (i_start_layer) begin
+      tile_mode_r <= mode_max(
+          mode_max(floor_mode, alert_level_r), mode_max(i_start_min_mode, policy_mode)
+      );
+      fault_level_r <= MODE_PERF;
+    end else begin
+      fault_level_r <= mode_max(fault_level_r, escalate_level);
+
+      // Change the tile mode only on entering REGROUP and while a replay waits in it
+      if (drain_done || ((mode_state_r == MST_REGROUP) && i_layer_restart)) begin
+        tile_mode_r <= mode_max(tile_mode_r, run_mode);
+      end
+    end
+  end
+
+  // Show the minimum mode and fault level of the running layer in the effective mode
+  always_comb begin
+    layer_level = MODE_PERF;
+    if (i_layer_busy) begin
+      layer_level = mode_max(i_layer_cfg.min_mode, fault_level_r);
+    end
+  end
+
+  // Alert level holds for the hold-off after the alert falls
+  assign alert_on = i_rad_alert || (alert_left_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alert_left_r  <= '0;
+      alert_level_r <= MODE_PERF;
+      eff_mode_r    <= MODE_PERF;
+    end else begin
+      if (i_rad_alert) begin
+        alert_left_r <= i_alert_holdoff;
+      end else if (alert_left_r != '0) begin
+        alert_left_r <= alert_left_r - 1'b1;
+      end
+      alert_level_r <= alert_on ? alert_mode : MODE_PERF;
+      eff_mode_r <= mode_max(
+          mode_max(floor_mode, alert_level_r), mode_max(layer_level, policy_mode)
+      );
+    end
+  end
+
+  // Outputs
+  assign o_mode_state  = mode_state_r;
+  assign o_tile_mode   = tile_mode_r;
+  assign o_eff_mode    = eff_mode_r;
+  assign o_flush       = flush_r;
+  assign o_replay_take = replay_take;
+
+  // Stop issue in the cycle of an escalation, whose rewind arrives with it
+  assign o_issue_hold  = hold_r || (i_layer_active && i_escalate);
+
+`ifndef SYNTHESIS
+  // Bound DRAIN and a replaying REGROUP by the layer's tile length, with room for feed bubbles
+  // and the drain checker's abort window.
+  localparam int STATE_COUNT_W = 24;
+
+  logic [STATE_COUNT_W-1:0] state_cycles_r;
+  int                       state_bound;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (mode_state_nxt != mode_state_r)) begin
+      state_cycles_r <= '0;
+    end else if (state_cycles_r != '1) begin
+      state_cycles_r <= state_cycles_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    int k_len;
+    k_len = int'(i_layer_cfg.kh) * int'(i_layer_cfg.kw)
+          * (i_layer_cfg.int4 ? (int'(i_layer_cfg.c_in) + 1) / 2 : int'(i_layer_cfg.c_in));
+    state_bound = 8 * ((k_len > 32) ? k_len : 32) + 2048;
+  end
+
+  a_tile_mode_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_layer_active |-> o_tile_mode >= tile_mode_r);
+  a_tile_mode_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_layer_busy && !i_start_layer |=> tile_mode_r >= $past(
+      tile_mode_r
+  ));
+  a_quiesce_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_QUIESCE |=> mode_state_r != MST_QUIESCE);
+  a_resume_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_RESUME |=> mode_state_r != MST_RESUME);
+  a_regroup_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_REGROUP && !regroup_replay_r |=> mode_state_r != MST_REGROUP);
+  a_state_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r inside {MST_DRAIN, MST_REGROUP} |-> int'(state_cycles_r) < state_bound);
+  a_state_in_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r != MST_RUN |-> i_layer_busy);
+  a_hold_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP} |-> o_issue_hold);
+  a_hold_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_RUN && !i_escalate |-> !o_issue_hold);
+  a_flush_regroup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_flush |-> (mode_state_r == MST_REGROUP) && $past(
+      mode_state_r == MST_DRAIN
+  ));
+  a_flush_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> i_chain_empty);
+  a_tile_mode_regroup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_tile_mode != $past(
+      o_tile_mode
+  )) && !$past(
+      i_start_layer
+  ) |-> mode_state_r == MST_REGROUP);
+
+  // Cover every state and transition
+  c_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_RUN);
+  c_quiesce :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_QUIESCE);
+  c_drain :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_DRAIN);
+  c_regroup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_REGROUP);
+  c_resume :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_RESUME);
+  c_run_quiesce :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_RUN ##1 mode_state_r == MST_QUIESCE);
+  c_quiesce_drain :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_QUIESCE ##1 mode_state_r == MST_DRAIN);
+  c_quiesce_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_QUIESCE ##1 mode_state_r == MST_RUN);
+  c_drain_regroup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_DRAIN ##1 mode_state_r == MST_REGROUP);
+  c_drain_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_DRAIN ##1 mode_state_r == MST_RUN);
+  c_regroup_resume :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RESUME);
+  c_regroup_replay_resume :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_REGROUP && regroup_replay_r ##1 mode_state_r == MST_RESUME);
+  c_regroup_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RUN);
+  c_resume_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_RESUME ##1 mode_state_r == MST_RUN);
+  c_resume_quiesce :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_state_r == MST_RESUME ##1 mode_state_r == MST_QUIESCE);
+  c_escalate_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode_state_r == MST_RUN && o_issue_hold);
+`endif
+
+endmodule
