@@ -43,14 +43,22 @@ Architecture and redundancy domain:
 * An upset in a skew register while the lanes hold bubbles can raise a parity error on a bubble, which costs a replay that is not needed. No output is wrong.
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
-* With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the layer, escalations included.
+* With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
+
+Layer overlap:
+
+* The command processor starts a layer beside the one before it, but the tile sequencer, feeder, depthwise engine, drain checker and post-processing of this release hold one layer context only. ``chw_top`` ties ``i_issue_done`` low, so one compute layer runs at a time, and it turns ``o_layer_restart`` into an abort of the compute units and a new start once they are idle. The alert target at a layer end is therefore still missed (see "Missed targets"), and the overlap rules are tested only in the command processor's unit testbench, against its own model of the compute side.
+* A layer that starts while another is in flight never takes a lower tile mode than the one in use, so that a rewind into the older layer is never replayed in a lower mode. In a chain of layers that all overlap, a fall of the alert, floor or policy level is therefore taken only by the first layer that starts with nothing in flight, a layer with WAIT or the next job.
+* The command processor reads ``i_issue_done`` from the second cycle after a start or restart pulse. An engine whose issue-done level falls later than that would let a third layer start too early. The compute side's contract fixes this timing, but no assertion in the command processor can check it.
+* The completion record of a job aborted by poison, an out-of-range access or an uncorrectable tile names the oldest layer in flight, which need not be the layer whose tile failed.
+* Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.
 
 Mode changes:
 
 * After an escalation, DRAIN also waits for the tiles of the old epoch that the feeder still holds, although the drain checker drops them. This lengthens the recovery by up to the rest of one tile and one further tile.
 * The sequencer re-tiles only when it sees the new mode in REGROUP, so the first tile of the new mode is offered N/2 + 2 cycles (TRIPLE) or N + 2 cycles (DUAL) after the hold falls. The alert budget includes this time.
 * In a ``DWCONV`` layer DRAIN can wait for the rest of the streaming tile and two more tiles, because the depthwise engine queues two tiles to keep its throughput, so the alert target of one tile time plus 100 cycles is not guaranteed there (design review R18). ``top/dw_alert`` passes but does not measure this bound.
-* The bound that the command processor asserts for DRAIN and for a replaying REGROUP, 8 x max(K, 32) + 2,048 cycles, is a generous limit chosen to leave room for feed bubbles, not a proven worst case.
+* The bound that the command processor asserts for DRAIN, 8 x max(K, 32) + 2,048 cycles, is a generous limit chosen to leave room for feed bubbles, not a proven worst case. It uses the K of the newest layer, although DRAIN can wait for a tile of the older one.
 * Where a job aborts in DRAIN, the command processor pulses ``o_layer_abort`` in the first RUN cycle after it, one cycle later than the state table of the specification suggests. The job ends with the right status.
 * ``o_eff_mode`` and ``STATUS.EFF_MODE`` follow a rise one cycle after the state machine has seen it. The specification does not fix this timing.
 

@@ -97,14 +97,38 @@ The command processor is split into descriptor fetch (``chw_cmd_fetch``, with th
 
 The command processor reads descriptors through the DMA's read engine with a ``fetch_req_t`` of a 32-byte aligned address and a beat count. Every requested beat comes back in order, with ``last`` on the final one and ``error`` on beats whose response was not OKAY. Beats are not back-pressured, so the command processor requests only what it has room for.
 
+While a self-test pass holds ``i_job_block`` high and a job waits in the queue, the command processor reads the first descriptors of that job (up to its four descriptor slots) without taking it. The job is taken as usual once ``i_job_block`` falls, and it starts from the slots already filled, so the first layer starts without a descriptor read over the bus. Where the job at the head of the queue changes before the take (a queue flush and a new push), the descriptors read ahead are dropped once their beats have returned, and the new job is read. A read error while reading ahead also drops them, and the job then reads its descriptors again after the take, where the error aborts it in the usual way. ``PERF_JOB_CYCLES`` of a job read ahead counts from its take.
+
 A transfer is an ``xfer_t`` handed over with valid and ready. The DMA runs one transfer at a time and pulses ``o_xfer_done`` once per transfer with an ``xfer_result_t``. ``error`` reports a bus error with the address and response of the first failing burst. ``poison`` reports an uncorrectable scratchpad word read by a store, with the scratchpad byte address in ``addr``. While ``i_stop`` is high the DMA issues no new burst. ``o_idle`` is high when no burst is outstanding on the bus. A transfer paused by ``i_stop`` therefore reads as idle, so that the block can be reset after a stop. A fetch whose request was accepted still returns all its beats.
 
 Compute layers
 --------------
 
-The command processor holds the decoded ``layer_cfg_t`` stable from ``o_layer_start`` to ``i_layer_done``. The start pulse goes to the sequencer and to post-processing. Post-processing pulses ``o_layer_done`` when the last write of the layer's last tile has been granted by its scratchpad bank.
+Compute layers of a job take the layer contexts 0 and 1 in turn. The command processor pulses ``o_layer_start`` with ``o_layer_ctx`` and the decoded ``layer_cfg_t`` on ``o_layer_cfg``, which every unit copies into that context on the pulse. ``o_layer_cfg`` holds the newest layer's settings until the next start. Post-processing pulses ``i_layer_done`` with ``i_layer_done_ctx`` when the last write of the layer's last tile has been granted by its scratchpad bank. Layers are written in start order.
 
-``o_layer_abort`` stops tile issue. Tiles already issued run through the array and the drain checker. The compute units report idle once nothing of the layer is left in them.
+At most two compute layers are in flight: the retiring (older) one and the issuing (newest) one. A layer starts under the following rules, in descriptor order with the transfers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layers in flight
+     - Layer without WAIT
+     - Layer with WAIT
+   * - none
+     - starts
+     - starts once no transfer runs
+   * - one
+     - starts once ``i_issue_done`` is high, in the other context
+     - waits
+   * - two
+     - waits
+     - waits
+
+``i_issue_done`` is the issue-done level of the newest layer's engine. It is read from the second cycle after ``o_layer_start`` or ``o_layer_restart``, because before that it can still belong to the layer before. A layer start does not wait for ``i_compute_idle``, which is used only for the end of a job, after an abort and for ``STATUS.IDLE``. A transfer with WAIT starts once no transfer runs and no layer is in flight.
+
+A layer that starts while another one is in flight takes at least the tile mode in use, so a rewind into the older layer never regenerates a tile in a lower mode. Where its own levels ask for a higher mode, the start waits for the mode state machine: QUIESCE, DRAIN until the feeders are empty, and the start with the new tile mode in the cycle in which DRAIN ends, so that ``o_layer_start``, the new ``o_tile_mode`` and ``o_flush`` come together in the first cycle of REGROUP. No chain lane then changes its routing while it holds operands of the older layer. A tile mode fall is taken only by a layer that starts with nothing in flight.
+
+``o_layer_abort`` cancels both layers on a job abort. It stops tile issue, and tiles already issued run through the array and the drain checker. The command processor frees both contexts and waits until ``i_compute_idle`` is high before it completes the aborted job. The completion record of a compute abort names the oldest layer in flight.
 
 Tiles
 -----
@@ -233,9 +257,9 @@ A mismatch or a parity error starts the recovery described in "Mode changes". Th
 Mode changes
 ------------
 
-The command processor keeps the tile mode of the running layer in one register and drives it on ``o_tile_mode``. The effective mode is the highest of ``MIN_MODE``, the floor mode, the alert level, the escalation fault level and ``i_policy_mode``, the fault level that the safety unit derives from the recent mismatch rate. At the start of a layer the tile mode is set to the effective mode. While the layer runs, a rise of the effective mode above the tile mode is taken through the mode state machine below, and ``o_tile_mode`` changes only in its REGROUP state. The tile mode never falls inside a layer. A fall of the floor, alert or policy level, and the end of the escalation fault level, apply when the next layer starts.
+The command processor keeps the tile mode that the feeders were last given in one register and drives it on ``o_tile_mode``. The effective mode is the highest of the floor mode, the alert level, ``i_policy_mode`` (the fault level that the safety unit derives from the recent mismatch rate), and the ``MIN_MODE`` and escalation fault level of each layer in flight. At the start of a layer with nothing in flight the tile mode is set to the floor mode, alert level, policy mode and ``MIN_MODE`` of the new layer. While layers are in flight, a rise of the effective mode above the tile mode is taken through the mode state machine below, and ``o_tile_mode`` changes only in its REGROUP state. The tile mode never falls while a layer is in flight.
 
-The alert level is ``ALERT_MODE`` while the synchronized alert is high and for ``ALERT_HOLDOFF`` cycles after it falls. The escalation fault level is set by an escalation from the drain checker and lasts until the next layer starts, including across a layer replay. ``STATUS.EFF_MODE`` shows the effective mode with the fault level of the running layer.
+The alert level is ``ALERT_MODE`` while the synchronized alert is high and for ``ALERT_HOLDOFF`` cycles after it falls. Each layer context has its own escalation fault level. An escalation from the drain checker comes with ``i_escalate_ctx``, the context of the failing tile, and raises that context's level, which lasts until that layer is written, across a layer replay. A layer that started while the level was set keeps its tile mode after the level ends. ``STATUS.EFF_MODE`` shows the effective mode.
 
 Mode state machine
 ~~~~~~~~~~~~~~~~~~
@@ -294,7 +318,7 @@ An escalation after a second failure arrives with a rewind. The sequencer rewind
 
 The feeder takes a new tile only when no other tile waits in it and the tile being fed has at most ``FEED_LEAD`` (32) operands left, or when no tile is being fed. This keeps the fetch lanes busy across a tile boundary and bounds the work that DRAIN waits for: the rest of the tile being fed and at most one further tile.
 
-Each state is left within a bound. QUIESCE, REGROUP without a layer replay, and RESUME last one cycle. Without feed bubbles, DRAIN lasts at most the rest of the tile being fed, 32 operands and one further tile of max(K, 32) cycles, and 22 cycles for the operand register, the skew lines and the empty flag. Feed bubbles lengthen it. A REGROUP with a layer replay lasts until the compute units have dropped the aborted tiles. The assertions in ``chw_cmd_mode`` allow DRAIN and a replaying REGROUP 8 x max(K, 32) + 2,048 cycles each, to leave room for feed bubbles and the drain checker's abort window.
+Each state is left within a bound. QUIESCE, REGROUP and RESUME last one cycle. Without feed bubbles, DRAIN lasts at most the rest of the tile being fed, 32 operands and one further tile of max(K, 32) cycles, and 22 cycles for the operand register, the skew lines and the empty flag. Feed bubbles lengthen it. The assertions in ``chw_cmd_mode`` allow DRAIN 8 x max(K, 32) + 2,048 cycles of the newest layer, to leave room for feed bubbles.
 
 .. list-table:: Alert latency budget, from a rise of ``i_rad_alert`` at the top level
    :header-rows: 1
@@ -321,12 +345,14 @@ The worst latency that ``top/alert`` measures in ``make test`` is given in the R
 Layer replay
 ~~~~~~~~~~~~
 
-Where ``CTRL.LAYER_REPLAY`` is set in the cycle in which DRAIN ends, REGROUP restarts the layer instead of re-tiling it. It pulses ``o_layer_abort``, waits until the compute units report idle, and pulses ``o_layer_start`` again with the same configuration and the new tile mode. A further rise while REGROUP waits raises the tile mode of the restart. Post-processing clears its pooling state on start, and the drain checker adopts the epoch of the new tiles as they arrive. The restart raises no layer start event, so ``PERF_LAYER_CYCLES`` covers every execution of the layer. This applies to every rise, including an escalation after a second failure. Where the job aborts while REGROUP waits, the layer ends and the state returns to RUN.
+Where ``CTRL.LAYER_REPLAY`` is set in the cycle in which DRAIN ends, REGROUP restarts the issuing (newest) layer from its first tile in the new mode. It pulses ``o_layer_restart`` with ``o_restart_ctx`` in its first cycle, together with ``o_flush`` and the new ``o_tile_mode``, and goes to RESUME in the next cycle. Nothing is aborted: the retiring layer's tiles finish in their own mode, and the units drop the restarted layer's tiles by epoch and clear its pooling state only. The restart raises no layer start event, so ``PERF_LAYER_CYCLES`` covers every execution of the layer. This applies to every rise, including an escalation after a second failure, except where DRAIN ends with a layer start waiting for the new mode, which then starts instead. A restart that meets the ``i_layer_done`` of its own layer is dropped, since that layer has been written in full.
+
+The compute units of this release take neither a restart nor a second layer context. ``chw_top`` therefore turns a restart into ``o_layer_abort`` to the compute units and, once they report idle, a new start pulse with the held ``o_layer_cfg``, and it ties ``i_issue_done`` low, so one compute layer runs at a time.
 
 Meeting cases
 ~~~~~~~~~~~~~
 
-The outcome of every event that meets the state machine is given in the interface specification, section "Mode changes". In terms of the signals above, a further rise before DRAIN ends only raises the mode that REGROUP takes. A rise or an escalation seen in REGROUP keeps the hold high through RESUME and starts a new QUIESCE. A rewind in QUIESCE or DRAIN regenerates tiles in the old mode behind the hold, and REGROUP re-tiles them. A rewind in the REGROUP cycle meets the rise in the sequencer, which then regenerates from the rewind target in the new mode. A layer end returns the state to RUN in the next cycle without a REGROUP. The abort of a job does the same, so the state is RUN in the cycle in which ``o_layer_abort`` pulses, and DRAIN does not end in a cycle in which an abort cause is seen. ``i_job_block`` from the safety unit stops the command processor from taking a new job and has no effect on the running one. ``o_job_active`` is high from the cycle in which a job is taken up to the cycle in which its completion record is written, and it depends on ``i_job_block`` in the cycle of the take, so ``i_job_block`` must come from a register.
+The outcome of every event that meets the state machine is given in the interface specification, section "Mode changes". In terms of the signals above, a further rise before DRAIN ends only raises the mode that REGROUP takes. A rise or an escalation seen in REGROUP keeps the hold high through RESUME and starts a new QUIESCE. A rewind in QUIESCE or DRAIN regenerates tiles in the old mode behind the hold, and REGROUP re-tiles them. A rewind in the REGROUP cycle meets the rise in the sequencer, which then regenerates from the rewind target in the new mode. The end of the last layer in flight returns the state to RUN in the next cycle without a REGROUP. Where a layer waits to start in a higher mode and the layer in flight ends during DRAIN, the waiting layer starts in the next cycles with nothing in flight. The abort of a job does the same, so the state is RUN in the cycle in which ``o_layer_abort`` pulses, and DRAIN does not end in a cycle in which an abort cause is seen. ``i_job_block`` from the safety unit stops the command processor from taking a new job and has no effect on the running one. ``o_job_active`` is high from the cycle in which a job is taken up to the cycle in which its completion record is written, and it depends on ``i_job_block`` in the cycle of the take, so ``i_job_block`` must come from a register.
 
 Assertions and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -534,7 +560,7 @@ Hand-over of the array
 
 While ``o_st_active`` is high, ``chw_top`` feeds the array from the safety unit's chain lanes (``o_st_act``, ``o_st_wgt``) instead of the feeder's, and the drain checker's tag input from ``o_st_tag_valid`` and ``o_st_tag``. The checker's pixels, credits, retires, rewinds, fault events, replays, escalations, uncorrectable tiles and vote counts then go to the safety unit only, and the checker's pixel ready comes from it. The sequencers, the command processor, the control interface and post-processing see none of them. The checker's abort input is the layer abort ORed with the safety unit's ``o_st_abort``. ``o_st_active`` is a register of its own, because it steers every chain lane.
 
-A pass starts only while ``chw_cmd``'s ``o_job_active`` is low and the compute units report idle, so the feeder, the array and the checker hold nothing of a job. ``o_job_block`` goes to ``chw_cmd`` and is high from the start pulse of the control interface until the pass has ended.
+A pass starts only while ``chw_cmd``'s ``o_job_active`` is low and the compute units report idle, so the feeder, the array and the checker hold nothing of a job. ``o_job_block`` goes to ``chw_cmd`` and is high from the start pulse of the control interface until the pass has ended. The control interface drives ``o_job_queued`` high while its job queue holds a job, whether or not the completion queue lets the job be offered, for the safety unit's abandon rule.
 
 .. list-table:: Pass states
 

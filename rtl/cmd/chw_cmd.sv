@@ -73,12 +73,17 @@ module chw_cmd
     // Compute layers
     output layer_cfg_t o_layer_cfg,
     output logic       o_layer_start,
+    output logic       o_layer_ctx,
     output logic       o_layer_abort,
+    output logic       o_layer_restart,
+    output logic       o_restart_ctx,
     output mode_e      o_tile_mode,
     output logic       o_issue_hold,
     output logic       o_flush,
     input  logic       i_chain_empty,
+    input  logic       i_issue_done,
     input  logic       i_layer_done,
+    input  logic       i_layer_done_ctx,
     input  logic       i_compute_idle,
     input  logic       i_compute_poison,
     // Corrected reads are counted by the control interface
@@ -88,11 +93,13 @@ module chw_cmd
 
     // Recovery requests from the drain checker
     input logic  i_escalate,
+    input logic  i_escalate_ctx,
     input mode_e i_escalate_mode,
     input logic  i_uncorrectable
 );
 
   localparam int DESC_SHIFT = $clog2(DESC_BYTES);
+  localparam int CTX_NUM = 2;
 
   typedef enum logic [1:0] {
     JOB_IDLE,
@@ -101,83 +108,128 @@ module chw_cmd
     JOB_HALT
   } job_state_e;
 
-  // Layer run state. LAYER_RESTART aborts the compute units and starts the layer again when a
-  // mode change under CTRL.LAYER_REPLAY reaches REGROUP.
-  typedef enum logic [1:0] {
-    LAYER_IDLE,
-    LAYER_RUN,
-    LAYER_CANCEL,
-    LAYER_RESTART
-  } layer_state_e;
-
   // Job
-  job_state_e                          job_state_r;
-  logic         [        JOB_ID_W-1:0] job_id_r;
-  logic         [    DESC_COUNT_W-1:0] job_last_idx_r;
+  job_state_e                         job_state_r;
+  logic        [        JOB_ID_W-1:0] job_id_r;
+  logic        [    DESC_COUNT_W-1:0] job_last_idx_r;
+
+  // Descriptors read ahead for a queued job during a self-test pass
+  logic                               ahead_valid_r;
+  logic                               ahead_error_r;
+  job_t                               ahead_job_r;
 
   // Decoded head descriptor
-  logic                                dec_valid;
-  logic                                dec_is_layer;
-  logic                                dec_wait;
-  logic                                dec_error;
-  xfer_t                               dec_xfer;
-  layer_cfg_t                          dec_layer;
-  logic         [    DESC_COUNT_W-1:0] dec_idx;
-  logic         [      AXI_ADDR_W-1:0] dec_addr;
-  logic         [    DESC_COUNT_W-1:0] fill_idx;
-  logic         [      AXI_ADDR_W-1:0] fill_addr;
-  logic                                fetch_take;
-  logic                                first_fetch;
-  logic                                beats_idle;
+  logic                               dec_valid;
+  logic                               dec_is_layer;
+  logic                               dec_wait;
+  logic                               dec_error;
+  xfer_t                              dec_xfer;
+  layer_cfg_t                         dec_layer;
+  logic        [    DESC_COUNT_W-1:0] dec_idx;
+  logic        [      AXI_ADDR_W-1:0] dec_addr;
+  logic        [    DESC_COUNT_W-1:0] fill_idx;
+  logic        [      AXI_ADDR_W-1:0] fill_addr;
+  logic                               fetch_take;
+  logic                               first_fetch;
+  logic                               fetch_started;
+  logic                               fetch_idle;
+  logic                               beats_idle;
 
-  // Running transfer and layer
-  logic                                all_started_r;
-  logic         [    DESC_COUNT_W-1:0] last_idx_r;
-  logic                                xfer_valid_r;
-  xfer_t                               xfer_r;
-  logic                                xfer_busy_r;
-  logic         [    DESC_COUNT_W-1:0] xfer_idx_r;
-  layer_state_e                        layer_state_r;
-  layer_cfg_t                          layer_cfg_r;
-  logic                                layer_start_r;
-  logic                                layer_abort_r;
-  logic         [    DESC_COUNT_W-1:0] layer_idx_r;
-  logic                                layer_start_evt_r;
+  // Running transfer
+  logic                               all_started_r;
+  logic        [    DESC_COUNT_W-1:0] last_idx_r;
+  logic                               xfer_valid_r;
+  xfer_t                              xfer_r;
+  logic                               xfer_busy_r;
+  logic        [    DESC_COUNT_W-1:0] xfer_idx_r;
+
+  // Layer contexts. The newest context is the issuing layer, the other one, while busy, the
+  // retiring layer.
+  logic        [         CTX_NUM-1:0] ctx_busy_r;
+  logic        [    DESC_COUNT_W-1:0] ctx_idx_r         [CTX_NUM];
+  mode_e                              ctx_min_mode_r    [CTX_NUM];
+  logic                               newest_ctx_r;
+  logic                               oldest_ctx_r;
+  logic                               cancel_r;
+  layer_cfg_t                         layer_cfg_r;
+  logic                               layer_start_r;
+  logic                               layer_abort_r;
+  logic                               layer_start_evt_r;
+  logic                               issue_guard_r;
 
   // Abort record and completion
-  status_e                             abort_status_r;
-  logic         [    DESC_COUNT_W-1:0] abort_idx_r;
-  logic         [      AXI_ADDR_W-1:0] abort_addr_r;
-  logic         [SPAD_BYTE_ADDR_W-1:0] spad_fault_addr_r;
-  logic         [      AXI_ADDR_W-1:0] spad_fault_addr;
-  logic                                cpl_valid_r;
-  completion_t                         cpl_r;
-  logic                                idle_r;
+  status_e                            abort_status_r;
+  logic        [    DESC_COUNT_W-1:0] abort_idx_r;
+  logic        [      AXI_ADDR_W-1:0] abort_addr_r;
+  logic        [SPAD_BYTE_ADDR_W-1:0] spad_fault_addr_r;
+  logic        [      AXI_ADDR_W-1:0] spad_fault_addr;
+  logic                               cpl_valid_r;
+  completion_t                        cpl_r;
+  logic                               idle_r;
 
   // Per-cycle decisions
-  logic                                job_take;
-  logic                                can_start;
-  logic                                start_xfer;
-  logic                                start_layer;
-  logic                                layer_done_take;
-  logic                                xfer_fail;
-  logic                                abort_any;
-  status_e                             abort_status;
-  logic         [    DESC_COUNT_W-1:0] abort_idx;
-  logic         [      AXI_ADDR_W-1:0] abort_addr;
-  logic         [    DESC_COUNT_W-1:0] run_idx;
-  logic                                job_finished;
-  logic                                abort_drained;
-  logic                                layer_active;
-  logic                                layer_running;
-  logic                                layer_leave;
-  logic                                replay_take;
-  logic                                restart_go;
+  logic                               ahead_on;
+  logic                               ahead_keep;
+  logic                               ahead_start;
+  logic                               job_take;
+  logic                               job_load;
+  logic                               fetch_run;
+  logic                               head_ready;
+  logic                               start_xfer;
+  logic                               start_layer;
+  logic                               start_direct;
+  logic                               start_overlap;
+  logic                               overlap_ready;
+  logic                               change_req;
+  logic                               change_start;
+  logic                               restart;
+  logic                               restart_take;
+  mode_e                              start_mode;
+  mode_state_e                        mode_state;
+  mode_e                              tile_mode;
+  logic                               no_layer;
+  logic                               one_layer;
+  logic                               issue_done;
+  logic                               layer_leave;
+  logic                               layer_done_take;
+  logic                               xfer_fail;
+  logic                               abort_any;
+  status_e                            abort_status;
+  logic        [    DESC_COUNT_W-1:0] abort_idx;
+  logic        [      AXI_ADDR_W-1:0] abort_addr;
+  logic        [    DESC_COUNT_W-1:0] run_idx;
+  logic                               job_finished;
+  logic                               abort_drained;
 
-  // Take a job
+  // Read the first descriptors of the queued job while a self-test pass blocks its take
+  assign ahead_on = (job_state_r == JOB_IDLE) && i_job_valid && i_job_block && i_enable && !i_stop;
+  assign ahead_keep = ahead_valid_r && !ahead_error_r && (i_job == ahead_job_r);
+  assign ahead_start = ahead_on && !ahead_valid_r && fetch_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_valid_r <= 1'b0;
+      ahead_error_r <= 1'b0;
+      ahead_job_r   <= '0;
+    end else if (job_take || (ahead_valid_r && !ahead_keep && fetch_idle)) begin
+      ahead_valid_r <= 1'b0;
+      ahead_error_r <= 1'b0;
+    end else if (ahead_start) begin
+      ahead_valid_r <= 1'b1;
+      ahead_error_r <= 1'b0;
+      ahead_job_r   <= i_job;
+    end else if (ahead_valid_r && i_fetch_beat_valid && i_fetch_beat_error) begin
+      ahead_error_r <= 1'b1;
+    end
+  end
+
+  // Take a job, keeping the descriptors read ahead where they belong to it
   assign o_job_ready = (job_state_r == JOB_IDLE) && i_enable && i_spad_init_done && !i_stop
-                       && !i_job_block;
+                       && !i_job_block && (!ahead_valid_r || ahead_keep);
   assign job_take = o_job_ready && i_job_valid;
+  assign job_load = (job_take && !ahead_keep) || ahead_start;
+  assign fetch_run   = (job_state_r == JOB_RUN)
+                     || ((job_state_r == JOB_IDLE) && ahead_keep && i_enable && !i_stop);
 
   // Descriptor fetch and decode
   chw_cmd_fetch #(
@@ -188,10 +240,10 @@ module chw_cmd
   ) u_fetch (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_job_take        (job_take),
+      .i_job_load        (job_load),
       .i_job_addr        ({i_job.desc_addr[AXI_ADDR_W-1:DESC_SHIFT], DESC_SHIFT'(0)}),
       .i_job_count       (i_job.count),
-      .i_run             (job_state_r == JOB_RUN),
+      .i_run             (fetch_run),
       .i_stop            (i_stop),
       .i_abort           (abort_any),
       .o_fetch_valid     (o_fetch_valid),
@@ -202,6 +254,8 @@ module chw_cmd
       .i_fetch_beat_last (i_fetch_beat_last),
       .o_fetch_take      (fetch_take),
       .o_first_fetch     (first_fetch),
+      .o_fetch_started   (fetch_started),
+      .o_fetch_idle      (fetch_idle),
       .o_beats_idle      (beats_idle),
       .o_head_valid      (dec_valid),
       .o_head_is_layer   (dec_is_layer),
@@ -216,20 +270,30 @@ module chw_cmd
       .o_fill_addr       (fill_addr)
   );
 
-  // Start the head descriptor in job order. WAIT needs every earlier descriptor finished. A layer also
-  // waits for the compute units to report idle, so that no unit still holds the previous layer.
-  always_comb begin
-    if (dec_is_layer) begin
-      can_start = (layer_state_r == LAYER_IDLE) && i_compute_idle && (!dec_wait || !xfer_busy_r);
-    end else begin
-      can_start = !xfer_busy_r && (!dec_wait || (layer_state_r == LAYER_IDLE));
-    end
-  end
+  // Count the layers in flight
+  assign no_layer = (ctx_busy_r == '0);
+  assign one_layer = (ctx_busy_r[0] != ctx_busy_r[1]);
 
-  assign start_xfer  = (job_state_r == JOB_RUN) && !i_stop && !abort_any && dec_valid && !dec_error
-                       && can_start && !dec_is_layer;
-  assign start_layer = (job_state_r == JOB_RUN) && !i_stop && !abort_any && dec_valid && !dec_error
-                       && can_start && dec_is_layer;
+  // Read the issue-done level only from the second cycle after a start or restart, when it
+  // belongs to the newest layer
+  assign issue_done = i_issue_done && !layer_start_r && !restart && !issue_guard_r;
+
+  // Start the head descriptor in job order
+  // A transfer waits for the one before it, and with WAIT for every layer in flight. A layer with
+  // WAIT starts only with nothing in flight. Without WAIT it may start once the one layer in
+  // flight has issued its last tile. Where that start needs a tile mode other than the feeders'
+  // one, it waits for the end of DRAIN, so no chain lane changes routing while it holds operands.
+  assign head_ready = (job_state_r == JOB_RUN) && !i_stop && !abort_any && dec_valid && !dec_error
+                      && !cancel_r;
+  assign start_xfer = head_ready && !dec_is_layer && !xfer_busy_r && (!dec_wait || no_layer);
+
+  assign start_direct = head_ready && dec_is_layer && no_layer && (!dec_wait || !xfer_busy_r)
+                        && (mode_state == MST_RUN);
+  assign overlap_ready = head_ready && dec_is_layer && one_layer && !dec_wait && issue_done;
+  assign change_req = overlap_ready && (start_mode != tile_mode);
+  assign start_overlap = overlap_ready
+                       && (change_start || ((mode_state == MST_RUN) && !change_req));
+  assign start_layer = start_direct || start_overlap;
 
   // Transfer handover
   always_ff @(posedge i_clk) begin
@@ -258,20 +322,15 @@ module chw_cmd
     end
   end
 
-  // Layer run
-  assign layer_done_take = (layer_state_r == LAYER_RUN) && i_layer_done;
-  assign layer_active = (layer_state_r == LAYER_RUN) || (layer_state_r == LAYER_RESTART);
+  // Layer contexts
+  assign layer_done_take = i_layer_done && ctx_busy_r[i_layer_done_ctx];
 
-  assign layer_running = (layer_state_r == LAYER_RUN);
-
-  // Find where the layer leaves its run, on done or on a job abort
-  assign layer_leave = (layer_running && (i_layer_done || (job_state_r == JOB_ABORT)))
-                     || (layer_state_r == LAYER_IDLE) || (layer_state_r == LAYER_CANCEL);
-
-  assign restart_go = (layer_state_r == LAYER_RESTART) && !layer_abort_r && i_compute_idle
-                      && (job_state_r == JOB_RUN);
+  // Find where the last layer in flight leaves its run, on done or on a job abort
+  assign layer_leave = no_layer || cancel_r || (job_state_r == JOB_ABORT)
+                     || (one_layer && layer_done_take);
 
   // Mode state machine, tile mode and effective mode
+  // A mode rise is taken while any layer is in flight, since a rewind can re-enter either one.
   chw_cmd_mode #(
       .ENABLE_TRIPLE(ENABLE_TRIPLE)
   ) u_mode (
@@ -284,80 +343,93 @@ module chw_cmd
       .i_policy_mode   (i_policy_mode),
       .i_layer_replay  (i_layer_replay),
       .i_escalate      (i_escalate),
+      .i_escalate_ctx  (i_escalate_ctx),
       .i_escalate_mode (i_escalate_mode),
       .i_start_layer   (start_layer),
+      .i_start_ctx     (!newest_ctx_r),
       .i_start_min_mode(dec_layer.min_mode),
+      .i_change_req    (change_req),
       .i_layer_cfg     (layer_cfg_r),
-      .i_layer_busy    (layer_state_r != LAYER_IDLE),
-      .i_layer_running (layer_running),
-      .i_layer_active  (layer_active),
-      .i_layer_restart (layer_state_r == LAYER_RESTART),
+      .i_ctx_busy      (ctx_busy_r),
+      .i_ctx_min_mode  (ctx_min_mode_r),
+      .i_layer_done    (layer_done_take),
+      .i_layer_done_ctx(i_layer_done_ctx),
+      .i_layer_running (!no_layer && !cancel_r),
       .i_layer_leave   (layer_leave),
-      .i_restart_go    (restart_go),
       .i_job_run       (job_state_r == JOB_RUN),
       .i_abort         (abort_any),
       .i_chain_empty   (i_chain_empty),
-      .o_mode_state    (o_mode_state),
-      .o_tile_mode     (o_tile_mode),
+      .o_mode_state    (mode_state),
+      .o_tile_mode     (tile_mode),
+      .o_start_mode    (start_mode),
       .o_eff_mode      (o_eff_mode),
       .o_issue_hold    (o_issue_hold),
       .o_flush         (o_flush),
-      .o_replay_take   (replay_take)
+      .o_change_start  (change_start),
+      .o_restart       (restart)
   );
 
-  // Layer run, abort and restart
+  // Start, finish and cancel layers
+  // A job abort cancels both layers. The contexts free once the compute units report idle after
+  // the abort pulse.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      layer_state_r     <= LAYER_IDLE;
+      ctx_busy_r        <= '0;
+      newest_ctx_r      <= 1'b1;
+      oldest_ctx_r      <= 1'b0;
+      cancel_r          <= 1'b0;
       layer_start_r     <= 1'b0;
       layer_start_evt_r <= 1'b0;
       layer_abort_r     <= 1'b0;
+      issue_guard_r     <= 1'b0;
     end else begin
       layer_start_r     <= start_layer;
       layer_start_evt_r <= start_layer;
       layer_abort_r     <= 1'b0;
-      case (layer_state_r)
-        LAYER_IDLE: begin
-          if (start_layer) begin
-            layer_state_r <= LAYER_RUN;
-          end
+      issue_guard_r     <= layer_start_r || restart;
+
+      if (job_take) begin
+        newest_ctx_r <= 1'b1;
+      end else if (start_layer) begin
+        newest_ctx_r <= !newest_ctx_r;
+        if (no_layer || (one_layer && layer_done_take)) begin
+          oldest_ctx_r <= !newest_ctx_r;
         end
-        LAYER_RUN: begin
-          if (i_layer_done) begin
-            layer_state_r <= LAYER_IDLE;
-          end else if (job_state_r == JOB_ABORT) begin
-            layer_state_r <= LAYER_CANCEL;
-            layer_abort_r <= 1'b1;
-          end else if (replay_take) begin
-            layer_state_r <= LAYER_RESTART;
-            layer_abort_r <= 1'b1;
-          end
+      end
+      if (layer_done_take && !start_layer) begin
+        oldest_ctx_r <= !i_layer_done_ctx;
+      end
+
+      for (int c = 0; c < CTX_NUM; c++) begin
+        if (start_layer && (newest_ctx_r != 1'(c))) begin
+          ctx_busy_r[c] <= 1'b1;
+        end else if (layer_done_take && (i_layer_done_ctx == 1'(c))) begin
+          ctx_busy_r[c] <= 1'b0;
+        end else if ((job_state_r == JOB_ABORT) && !cancel_r) begin
+          ctx_busy_r[c] <= 1'b0;
         end
-        // Sample idle only after the units have seen the abort pulse
-        LAYER_CANCEL: begin
-          if (!layer_abort_r && i_compute_idle) begin
-            layer_state_r <= LAYER_IDLE;
-          end
-        end
-        // Start the same layer again from its first tile once the compute units are empty
-        LAYER_RESTART: begin
-          if (restart_go) begin
-            layer_state_r <= LAYER_RUN;
-            layer_start_r <= 1'b1;
-          end else if (!layer_abort_r && i_compute_idle) begin
-            layer_state_r <= LAYER_IDLE;
-          end
-        end
-        default: layer_state_r <= LAYER_IDLE;
-      endcase
+      end
+
+      if ((job_state_r == JOB_ABORT) && !cancel_r
+          && ((ctx_busy_r & ~(layer_done_take ? (CTX_NUM'(1) << i_layer_done_ctx) : '0)) != '0)) begin
+        cancel_r      <= 1'b1;
+        layer_abort_r <= 1'b1;
+      end else if (cancel_r && !layer_abort_r && i_compute_idle) begin
+        cancel_r <= 1'b0;
+      end
     end
   end
 
-  // Layer configuration holds from start to done and needs no reset
+  // Layer settings need no reset
   always_ff @(posedge i_clk) begin
     if (start_layer) begin
       layer_cfg_r <= dec_layer;
-      layer_idx_r <= dec_idx;
+    end
+    for (int c = 0; c < CTX_NUM; c++) begin
+      if (start_layer && (newest_ctx_r != 1'(c))) begin
+        ctx_idx_r[c]      <= dec_idx;
+        ctx_min_mode_r[c] <= dec_layer.min_mode;
+      end
     end
   end
 
@@ -376,8 +448,10 @@ module chw_cmd
                                                      : AXI_ADDR_W'(spad_fault_addr_r);
 
   // Abort causes, in priority order where several meet in one cycle
+  // A compute abort names the oldest layer in flight, the first descriptor not yet finished.
   assign xfer_fail = i_xfer_done && xfer_busy_r && (i_xfer_result.error || i_xfer_result.poison);
-  assign run_idx   = (layer_state_r != LAYER_IDLE) ? layer_idx_r : (xfer_busy_r ? xfer_idx_r : last_idx_r);
+  assign run_idx   = !no_layer ? ctx_idx_r[ctx_busy_r[oldest_ctx_r] ? oldest_ctx_r : !oldest_ctx_r]
+                   : (xfer_busy_r ? xfer_idx_r : last_idx_r);
 
   always_comb begin
     abort_any    = 1'b1;
@@ -396,7 +470,7 @@ module chw_cmd
       abort_status = STATUS_RANGE_ERROR;
       abort_idx    = run_idx;
       abort_addr   = AXI_ADDR_W'({i_ecc_event.addr, 3'b000});
-    end else if (i_uncorrectable && (layer_state_r != LAYER_IDLE)) begin
+    end else if (i_uncorrectable && !no_layer) begin
       abort_status = STATUS_MISMATCH;
       abort_idx    = run_idx;
       abort_addr   = '0;
@@ -415,10 +489,10 @@ module chw_cmd
   end
 
   // Job ends
-  assign job_finished  = (job_state_r == JOB_RUN) && all_started_r && !xfer_busy_r
-                         && (layer_state_r == LAYER_IDLE) && !abort_any;
-  assign abort_drained = (job_state_r == JOB_ABORT) && beats_idle && !o_fetch_valid
-                         && !xfer_busy_r && (layer_state_r == LAYER_IDLE) && i_dma_idle && i_compute_idle;
+  assign job_finished  = (job_state_r == JOB_RUN) && all_started_r && !xfer_busy_r && no_layer
+                         && i_compute_idle && !abort_any;
+  assign abort_drained = (job_state_r == JOB_ABORT) && beats_idle && !o_fetch_valid && !xfer_busy_r
+                         && no_layer && !cancel_r && i_dma_idle && i_compute_idle;
 
   // Job state, start bookkeeping and completion
   always_ff @(posedge i_clk) begin
@@ -489,25 +563,35 @@ module chw_cmd
     if (!i_rst_n) begin
       idle_r <= 1'b0;
     end else begin
-      idle_r <= i_dma_idle && i_compute_idle && beats_idle && (layer_state_r == LAYER_IDLE)
+      idle_r <= i_dma_idle && i_compute_idle && beats_idle && no_layer && !cancel_r
                 && !fetch_take && !(xfer_valid_r && i_xfer_ready);
     end
   end
+
+  // Drop a restart that meets the write of the layer's last tile, which has then finished in the
+  // old mode and must not run again
+  assign restart_take = restart && !(layer_done_take && (i_layer_done_ctx == newest_ctx_r));
 
   // Outputs
   assign o_cpl_valid = cpl_valid_r;
   assign o_cpl = cpl_r;
   assign o_idle = idle_r;
   assign o_halted = (job_state_r == JOB_HALT);
-  assign o_job_start = first_fetch;
+  assign o_mode_state = mode_state;
+  assign o_tile_mode = tile_mode;
+  assign o_job_start       = (first_fetch && ((job_state_r == JOB_RUN) || job_take))
+                           || (job_take && ahead_keep && fetch_started);
   assign o_layer_start_evt = layer_start_evt_r;
-  assign o_layer_end_evt = layer_done_take;
+  assign o_layer_end_evt = layer_done_take && (i_layer_done_ctx == newest_ctx_r);
   assign o_xfer_valid = xfer_valid_r;
   assign o_xfer = xfer_r;
   assign o_dma_stop = i_stop;
   assign o_layer_cfg = layer_cfg_r;
   assign o_layer_start = layer_start_r;
+  assign o_layer_ctx = newest_ctx_r;
   assign o_layer_abort = layer_abort_r;
+  assign o_layer_restart = restart_take;
+  assign o_restart_ctx = newest_ctx_r;
   assign o_job_active      = job_take || (job_state_r == JOB_RUN) || (job_state_r == JOB_ABORT)
                              || cpl_valid_r;
 
@@ -524,27 +608,43 @@ module chw_cmd
   a_one_xfer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_xfer |-> !xfer_busy_r);
 
-  // Layers
-  a_layer_cfg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (layer_state_r != LAYER_IDLE) && $past(
-      layer_state_r != LAYER_IDLE
-  ) |-> $stable(
-      o_layer_cfg
-  ));
-  a_restart_after_abort :
+  // Layers start into a free context, at most two in flight, contexts in turn
+  a_start_free_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_layer_start && !o_layer_start_evt |-> $past(
-      layer_state_r == LAYER_RESTART && i_compute_idle
+    start_layer |-> !ctx_busy_r[!newest_ctx_r]);
+  a_start_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_layer |-> no_layer || (one_layer && ctx_busy_r[newest_ctx_r] && issue_done && !dec_wait));
+  a_wait_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_layer && dec_wait |-> no_layer && !xfer_busy_r);
+  a_ctx_alternate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_layer_start |-> o_layer_ctx != $past(
+      newest_ctx_r
   ));
+  a_oldest_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    one_layer && !cancel_r |-> ctx_busy_r[oldest_ctx_r] && ctx_busy_r[newest_ctx_r]);
+  a_layer_cfg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_layer_start |-> $stable(o_layer_cfg));
+
+  // Layers finish in start order
   a_layer_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_layer_done |-> (layer_state_r != LAYER_IDLE) && !o_layer_start);
-  a_one_layer :
+    i_layer_done && !cancel_r && (job_state_r != JOB_ABORT)
+    |-> ctx_busy_r[i_layer_done_ctx] && (i_layer_done_ctx == oldest_ctx_r));
+  a_escalate_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_layer |-> (layer_state_r == LAYER_IDLE));
+    i_escalate && !no_layer && !cancel_r && (job_state_r == JOB_RUN) |-> ctx_busy_r[i_escalate_ctx]);
+
+  // A restart names the issuing layer and aborts nothing
+  a_restart_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_layer_restart |-> ctx_busy_r[o_restart_ctx] && !o_layer_abort && !o_layer_start);
   a_abort_in_layer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_layer_abort |-> (layer_state_r == LAYER_CANCEL) || (layer_state_r == LAYER_RESTART));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_layer_abort |-> cancel_r);
+  a_cancel_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel_r |-> no_layer);
 
   // Jobs
   a_job_count :
@@ -564,7 +664,22 @@ module chw_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_block |-> !job_take);
   a_idle_no_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (job_state_r == JOB_IDLE) |-> beats_idle && !o_fetch_valid);
+    (job_state_r == JOB_IDLE) && !ahead_valid_r |-> fetch_idle);
+  a_ahead_idle_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ahead_valid_r |-> (job_state_r == JOB_IDLE));
+  a_take_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take && !ahead_keep |-> fetch_idle);
+
+  // Cover overlapped starts, starts behind a mode change and read-ahead hits
+  c_overlap_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start_overlap && !change_start);
+  c_change_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start_overlap && change_start);
+  c_two_layers :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ctx_busy_r == '1);
+  c_ahead_take :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) job_take && ahead_keep);
 `endif
 
 endmodule

@@ -11,8 +11,8 @@ module chw_cmd_fetch
     input logic i_clk,
     input logic i_rst_n,
 
-    // Job, whose descriptor address is aligned to a descriptor
-    input logic                    i_job_take,
+    // Job to read, whose descriptor address is aligned to a descriptor
+    input logic                    i_job_load,
     input logic [  AXI_ADDR_W-1:0] i_job_addr,
     input logic [DESC_COUNT_W-1:0] i_job_count,
     input logic                    i_run,
@@ -28,6 +28,8 @@ module chw_cmd_fetch
     input  logic                        i_fetch_beat_last,
     output logic                        o_fetch_take,
     output logic                        o_first_fetch,
+    output logic                        o_fetch_started,
+    output logic                        o_fetch_idle,
     output logic                        o_beats_idle,
 
     // Oldest decoded descriptor
@@ -140,7 +142,7 @@ module chw_cmd_fetch
       fetch_started_r <= 1'b0;
       beats_out_r     <= '0;
     end else begin
-      if (i_job_take) begin
+      if (i_job_load) begin
         fetch_addr_r    <= i_job_addr;
         fetch_left_r    <= i_job_count;
         fetch_started_r <= 1'b0;
@@ -185,7 +187,7 @@ module chw_cmd_fetch
       fill_slot_r <= '0;
       fill_half_r <= 1'b0;
       fill_idx_r  <= '0;
-    end else if (i_job_take) begin
+    end else if (i_job_load) begin
       fill_slot_r <= '0;
       fill_half_r <= 1'b0;
       fill_idx_r  <= '0;
@@ -230,7 +232,7 @@ module chw_cmd_fetch
       dec_valid_r  <= 1'b0;
       next_idx_r   <= '0;
       next_addr_r  <= '0;
-    end else if (i_job_take) begin
+    end else if (i_job_load) begin
       slots_used_r <= '0;
       slot_full_r  <= '0;
       rd_slot_r    <= '0;
@@ -251,7 +253,7 @@ module chw_cmd_fetch
         dec_valid_r <= 1'b1;
         next_idx_r  <= next_idx_r + 1'b1;
         next_addr_r <= next_addr_r + AXI_ADDR_W'(DESC_BYTES);
-      end else if (i_head_take || !i_run) begin
+      end else if (i_head_take) begin
         dec_valid_r <= 1'b0;
       end
     end
@@ -275,6 +277,8 @@ module chw_cmd_fetch
   assign o_fetch         = fetch_req_r;
   assign o_fetch_take    = fetch_take;
   assign o_first_fetch   = fetch_take && !fetch_started_r;
+  assign o_fetch_started = fetch_started_r;
+  assign o_fetch_idle    = (beats_out_r == '0) && !fetch_valid_r;
   assign o_beats_idle    = (beats_out_r == '0);
   assign o_head_valid    = dec_valid_r;
   assign o_head_is_layer = dec_is_layer_r;

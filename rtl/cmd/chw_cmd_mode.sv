@@ -3,7 +3,8 @@
 module chw_cmd_mode
   import chw_pkg::*;
 #(
-    parameter bit ENABLE_TRIPLE = 1'b1
+    parameter  bit ENABLE_TRIPLE = 1'b1,
+    localparam int CTX_NUM       = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,32 +17,37 @@ module chw_cmd_mode
     input mode_e        i_policy_mode,
     input logic         i_layer_replay,
     input logic         i_escalate,
+    input logic         i_escalate_ctx,
     input mode_e        i_escalate_mode,
 
-    // Layer run state
-    input logic       i_start_layer,
-    input mode_e      i_start_min_mode,
-    // Only the minimum mode is read outside the assertions
+    // Layer contexts
+    input logic                     i_start_layer,
+    input logic                     i_start_ctx,
+    input mode_e                    i_start_min_mode,
+    input logic                     i_change_req,
+    // Only the kernel size is read, by the assertions
     /* verilator lint_off UNUSEDSIGNAL */
-    input layer_cfg_t i_layer_cfg,
+    input layer_cfg_t               i_layer_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       i_layer_busy,
-    input logic       i_layer_running,
-    input logic       i_layer_active,
-    input logic       i_layer_restart,
-    input logic       i_layer_leave,
-    input logic       i_restart_go,
-    input logic       i_job_run,
-    input logic       i_abort,
-    input logic       i_chain_empty,
+    input logic       [CTX_NUM-1:0] i_ctx_busy,
+    input mode_e                    i_ctx_min_mode  [CTX_NUM],
+    input logic                     i_layer_done,
+    input logic                     i_layer_done_ctx,
+    input logic                     i_layer_running,
+    input logic                     i_layer_leave,
+    input logic                     i_job_run,
+    input logic                     i_abort,
+    input logic                     i_chain_empty,
 
     // Tile issue control
     output mode_state_e o_mode_state,
     output mode_e       o_tile_mode,
+    output mode_e       o_start_mode,
     output mode_e       o_eff_mode,
     output logic        o_issue_hold,
     output logic        o_flush,
-    output logic        o_replay_take
+    output logic        o_change_start,
+    output logic        o_restart
 );
 
   // Registers
@@ -50,9 +56,9 @@ module chw_cmd_mode
   logic               hold_r;
   logic               hold_nxt;
   logic               flush_r;
-  logic               regroup_replay_r;
+  logic               restart_r;
   mode_e              tile_mode_r;
-  mode_e              fault_level_r;
+  mode_e              fault_level_r  [CTX_NUM];
   logic        [31:0] alert_left_r;
   mode_e              alert_level_r;
   mode_e              eff_mode_r;
@@ -64,9 +70,11 @@ module chw_cmd_mode
   mode_e              escalate_mode;
   mode_e              escalate_level;
   logic               alert_on;
-  mode_e              level_mode;
+  mode_e              base_mode;
+  mode_e              flight_mode;
   mode_e              layer_level;
   mode_e              run_mode;
+  mode_e              start_mode;
   logic               mode_rise;
   logic               drain_done;
   logic               replay_take;
@@ -79,29 +87,48 @@ module chw_cmd_mode
     return mode;
   endfunction
 
-  assign floor_mode = build_mode(i_floor_mode);
-  assign alert_mode = build_mode(i_alert_mode);
+  assign floor_mode    = build_mode(i_floor_mode);
+  assign alert_mode    = build_mode(i_alert_mode);
   assign escalate_mode = build_mode(i_escalate_mode);
-  assign policy_mode = build_mode(i_policy_mode);
+  assign policy_mode   = build_mode(i_policy_mode);
 
-  // Collect the effective mode of the running layer
+  // Collect the levels of the layers in flight
   // An escalation joins in its own cycle, so that the state machine sees the rise at once.
-  assign escalate_level = (i_layer_active && i_escalate) ? escalate_mode : MODE_PERF;
-  assign level_mode = mode_max(
-      mode_max(floor_mode, alert_level_r), mode_max(i_layer_cfg.min_mode, policy_mode)
-  );
-  assign run_mode = mode_max(level_mode, mode_max(fault_level_r, escalate_level));
+  assign escalate_level = (i_ctx_busy[i_escalate_ctx] && i_escalate) ? escalate_mode : MODE_PERF;
+  assign base_mode = mode_max(mode_max(floor_mode, alert_level_r), policy_mode);
+
+  always_comb begin
+    flight_mode = escalate_level;
+    layer_level = MODE_PERF;
+    for (int c = 0; c < CTX_NUM; c++) begin
+      if (i_ctx_busy[c]) begin
+        flight_mode = mode_max(flight_mode, mode_max(i_ctx_min_mode[c], fault_level_r[c]));
+        layer_level = mode_max(layer_level, mode_max(i_ctx_min_mode[c], fault_level_r[c]));
+      end
+    end
+  end
+
+  assign run_mode  = mode_max(base_mode, flight_mode);
   assign mode_rise = i_layer_running && (run_mode > tile_mode_r);
 
-  assign drain_done = (mode_state_r == MST_DRAIN) && i_chain_empty && !i_layer_leave && !i_abort;
-  assign replay_take = drain_done && i_layer_replay && i_job_run;
+  // Start a layer in the mode of its own levels, and never below the tile mode while another
+  // layer is in flight, so that a rewind into that layer never replays in a lower mode.
+  always_comb begin
+    start_mode = mode_max(base_mode, i_start_min_mode);
+    if (i_ctx_busy != '0) begin
+      start_mode = mode_max(start_mode, mode_max(tile_mode_r, flight_mode));
+    end
+  end
+
+  assign drain_done  = (mode_state_r == MST_DRAIN) && i_chain_empty && !i_layer_leave && !i_abort;
+  assign replay_take = drain_done && i_layer_replay && i_job_run && !i_change_req;
 
   // Step the mode state machine
   always_comb begin
     mode_state_nxt = mode_state_r;
     case (mode_state_r)
       MST_RUN: begin
-        if (mode_rise) begin
+        if (mode_rise || i_change_req) begin
           mode_state_nxt = MST_QUIESCE;
         end
       end
@@ -111,16 +138,12 @@ module chw_cmd_mode
           mode_state_nxt = MST_REGROUP;
         end
       end
-      MST_REGROUP: begin
-        if (!regroup_replay_r || i_restart_go) begin
-          mode_state_nxt = MST_RESUME;
-        end
-      end
+      MST_REGROUP: mode_state_nxt = MST_RESUME;
       MST_RESUME: mode_state_nxt = mode_rise ? MST_QUIESCE : MST_RUN;
       default: mode_state_nxt = MST_RUN;
     endcase
 
-    // Return to RUN once the layer leaves its run
+    // Return to RUN once the last layer in flight leaves its run
     if (i_layer_leave) begin
       mode_state_nxt = MST_RUN;
     end
@@ -138,45 +161,40 @@ module chw_cmd_mode
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_state_r     <= MST_RUN;
-      hold_r           <= 1'b0;
-      flush_r          <= 1'b0;
-      regroup_replay_r <= 1'b0;
+      mode_state_r <= MST_RUN;
+      hold_r       <= 1'b0;
+      flush_r      <= 1'b0;
+      restart_r    <= 1'b0;
     end else begin
       mode_state_r <= mode_state_nxt;
       hold_r       <= hold_nxt;
       flush_r      <= drain_done;
-      if (drain_done) begin
-        regroup_replay_r <= replay_take;
-      end
+      restart_r    <= replay_take;
     end
   end
 
-  // Tile mode and fault level of the running layer
+  // Tile mode, changed at a layer start and on entering REGROUP
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tile_mode_r   <= MODE_PERF;
-      fault_level_r <= MODE_PERF;
+      tile_mode_r <= MODE_PERF;
     end else if (i_start_layer) begin
-      tile_mode_r <= mode_max(
-          mode_max(floor_mode, alert_level_r), mode_max(i_start_min_mode, policy_mode)
-      );
-      fault_level_r <= MODE_PERF;
-    end else begin
-      fault_level_r <= mode_max(fault_level_r, escalate_level);
-
-      // Change the tile mode only on entering REGROUP and while a replay waits in it
-      if (drain_done || ((mode_state_r == MST_REGROUP) && i_layer_restart)) begin
-        tile_mode_r <= mode_max(tile_mode_r, run_mode);
-      end
+      tile_mode_r <= start_mode;
+    end else if (drain_done) begin
+      tile_mode_r <= mode_max(tile_mode_r, run_mode);
     end
   end
 
-  // Show the minimum mode and fault level of the running layer in the effective mode
-  always_comb begin
-    layer_level = MODE_PERF;
-    if (i_layer_busy) begin
-      layer_level = mode_max(i_layer_cfg.min_mode, fault_level_r);
+  // Escalation fault level of each context, from its escalation to the end of its layer
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CTX_NUM; c++) begin
+      if (!i_rst_n) begin
+        fault_level_r[c] <= MODE_PERF;
+      end else if ((i_start_layer && (i_start_ctx == 1'(c)))
+                   || (i_layer_done && (i_layer_done_ctx == 1'(c)))) begin
+        fault_level_r[c] <= MODE_PERF;
+      end else if (i_escalate && (i_escalate_ctx == 1'(c))) begin
+        fault_level_r[c] <= mode_max(fault_level_r[c], escalate_level);
+      end
     end
   end
 
@@ -195,25 +213,24 @@ module chw_cmd_mode
         alert_left_r <= alert_left_r - 1'b1;
       end
       alert_level_r <= alert_on ? alert_mode : MODE_PERF;
-      eff_mode_r <= mode_max(
-          mode_max(floor_mode, alert_level_r), mode_max(layer_level, policy_mode)
-      );
+      eff_mode_r    <= mode_max(base_mode, layer_level);
     end
   end
 
   // Outputs
-  assign o_mode_state  = mode_state_r;
-  assign o_tile_mode   = tile_mode_r;
-  assign o_eff_mode    = eff_mode_r;
-  assign o_flush       = flush_r;
-  assign o_replay_take = replay_take;
+  assign o_mode_state   = mode_state_r;
+  assign o_tile_mode    = tile_mode_r;
+  assign o_start_mode   = start_mode;
+  assign o_eff_mode     = eff_mode_r;
+  assign o_flush        = flush_r;
+  assign o_change_start = drain_done && i_change_req;
+  assign o_restart      = restart_r;
 
   // Stop issue in the cycle of an escalation, whose rewind arrives with it
-  assign o_issue_hold  = hold_r || (i_layer_active && i_escalate);
+  assign o_issue_hold   = hold_r || (i_escalate && (i_ctx_busy != '0));
 
 `ifndef SYNTHESIS
-  // Bound DRAIN and a replaying REGROUP by the layer's tile length, with room for feed bubbles
-  // and the drain checker's abort window.
+  // Bound DRAIN by the layer's tile length, with room for feed bubbles
   localparam int STATE_COUNT_W = 24;
 
   logic [STATE_COUNT_W-1:0] state_cycles_r;
@@ -234,13 +251,33 @@ module chw_cmd_mode
     state_bound = 8 * ((k_len > 32) ? k_len : 32) + 2048;
   end
 
-  a_tile_mode_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_layer_active |-> o_tile_mode >= tile_mode_r);
+  // Tile mode
   a_tile_mode_rises :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_layer_busy && !i_start_layer |=> tile_mode_r >= $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start_layer |=> tile_mode_r >= $past(
       tile_mode_r
   ));
+  a_tile_mode_regroup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_tile_mode != $past(
+      o_tile_mode
+  )) && !$past(
+      i_start_layer
+  ) |-> mode_state_r == MST_REGROUP);
+  a_start_no_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start_layer && (i_ctx_busy != '0) |-> start_mode >= tile_mode_r);
+  a_start_covers_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start_layer |-> start_mode >= flight_mode);
+
+  // An overlapped start that changes the tile mode waits for the end of DRAIN
+  a_start_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start_layer && (i_ctx_busy != '0) && (start_mode != tile_mode_r) |-> drain_done);
+  a_start_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start_layer && !drain_done |-> (mode_state_r == MST_RUN) && !mode_rise);
+
+  // States
   a_quiesce_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     mode_state_r == MST_QUIESCE |=> mode_state_r != MST_QUIESCE);
@@ -249,13 +286,13 @@ module chw_cmd_mode
     mode_state_r == MST_RESUME |=> mode_state_r != MST_RESUME);
   a_regroup_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_REGROUP && !regroup_replay_r |=> mode_state_r != MST_REGROUP);
+    mode_state_r == MST_REGROUP |=> mode_state_r != MST_REGROUP);
   a_state_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r inside {MST_DRAIN, MST_REGROUP} |-> int'(state_cycles_r) < state_bound);
+    mode_state_r == MST_DRAIN |-> int'(state_cycles_r) < state_bound);
   a_state_in_layer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r != MST_RUN |-> i_layer_busy);
+    mode_state_r != MST_RUN |-> i_ctx_busy != '0);
   a_hold_states :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     mode_state_r inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP} |-> o_issue_hold);
@@ -269,12 +306,22 @@ module chw_cmd_mode
   ));
   a_flush_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> i_chain_empty);
-  a_tile_mode_regroup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_tile_mode != $past(
-      o_tile_mode
-  )) && !$past(
-      i_start_layer
-  ) |-> mode_state_r == MST_REGROUP);
+
+  // A restart comes with the flush of REGROUP and never with a layer start
+  a_restart_regroup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart |-> o_flush);
+  a_restart_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart |-> !$past(i_start_layer));
+
+  // The fault level of a context ends with its layer
+  a_fault_idle_0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ctx_busy[0] && !$past(
+      i_ctx_busy[0]
+  ) |-> fault_level_r[0] == MODE_PERF);
+  a_fault_idle_1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ctx_busy[1] && !$past(
+      i_ctx_busy[1]
+  ) |-> fault_level_r[1] == MODE_PERF);
 
   // Cover every state and transition
   c_run :
@@ -305,9 +352,10 @@ module chw_cmd_mode
   c_regroup_resume :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RESUME);
-  c_regroup_replay_resume :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_REGROUP && regroup_replay_r ##1 mode_state_r == MST_RESUME);
+  c_regroup_restart :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_restart);
+  c_regroup_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_change_start);
   c_regroup_run :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RUN);

@@ -125,6 +125,16 @@ module chw_top
   layer_cfg_t                                                layer_cfg;
   logic                                                      layer_start;
   logic                                                      layer_abort;
+  logic                                                      cmd_layer_start;
+  logic                                                      cmd_layer_abort;
+  logic                                                      layer_ctx;
+  logic                                                      layer_restart;
+  logic                                                      restart_wait_r;
+  logic                                                      restart_go_r;
+  // The compute units restart a context by abort and start while one layer runs at a time
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                      restart_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   mode_e                                                     tile_mode;
   logic                                                      issue_hold;
   logic                                                      mode_flush;
@@ -381,20 +391,46 @@ module chw_top
       .o_dma_stop        (dma_stop),
       .i_dma_idle        (dma_idle),
       .o_layer_cfg       (layer_cfg),
-      .o_layer_start     (layer_start),
-      .o_layer_abort     (layer_abort),
+      .o_layer_start     (cmd_layer_start),
+      .o_layer_ctx       (layer_ctx),
+      .o_layer_abort     (cmd_layer_abort),
+      .o_layer_restart   (layer_restart),
+      .o_restart_ctx     (restart_ctx),
       .o_tile_mode       (tile_mode),
       .o_issue_hold      (issue_hold),
       .o_flush           (mode_flush),
       .i_chain_empty     (chain_empty),
+      .i_issue_done      (1'b0),
       .i_layer_done      (layer_done),
+      .i_layer_done_ctx  (layer_ctx),
       .i_compute_idle    (compute_idle),
       .i_compute_poison  (compute_poison),
       .i_ecc_event       (ecc_event),
       .i_escalate        (escalate),
+      .i_escalate_ctx    (layer_ctx),
       .i_escalate_mode   (escalate_mode),
       .i_uncorrectable   (uncorrectable)
   );
+
+  // Restart a layer by abort and start, with one compute layer in flight
+  // The compute units take no restart of their own yet, so a restart aborts them and, once they
+  // are idle, starts the layer again with the configuration that the command processor holds.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_wait_r <= 1'b0;
+      restart_go_r   <= 1'b0;
+    end else begin
+      restart_go_r <= restart_wait_r && compute_idle && !cmd_layer_abort;
+      if (layer_restart) begin
+        restart_wait_r <= 1'b1;
+      end else if (cmd_layer_abort || (restart_wait_r && compute_idle)) begin
+        restart_wait_r <= 1'b0;
+      end
+    end
+  end
+
+  assign layer_start = cmd_layer_start || restart_go_r;
+  assign layer_abort = cmd_layer_abort || layer_restart;
 
   // DMA
   chw_dma u_dma (

@@ -124,6 +124,12 @@ module tb;
   layer_cfg_t                    layer_cfg;
   logic                          layer_start;
   logic                          layer_abort;
+  logic                          layer_ctx;
+  logic                          layer_restart;
+  logic                          restart_ctx;
+  logic                          issue_done = 1'b0;
+  logic                          layer_done_ctx = 1'b0;
+  logic                          escalate_ctx = 1'b0;
   mode_e                         tile_mode;
   logic                          layer_done = 1'b0;
   logic                          compute_idle;
@@ -195,16 +201,22 @@ module tb;
       .i_dma_idle(dma_idle),
       .o_layer_cfg(layer_cfg),
       .o_layer_start(layer_start),
+      .o_layer_ctx(layer_ctx),
       .o_layer_abort(layer_abort),
+      .o_layer_restart(layer_restart),
+      .o_restart_ctx(restart_ctx),
       .o_tile_mode(tile_mode),
       .o_issue_hold(issue_hold),
       .o_flush(mode_flush),
       .i_chain_empty(chain_empty),
+      .i_issue_done(issue_done),
       .i_layer_done(layer_done),
+      .i_layer_done_ctx(layer_done_ctx),
       .i_compute_idle(compute_idle),
       .i_compute_poison(compute_poison),
       .i_ecc_event('{corrected: 1'b0, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: range_error, addr: '0}),
       .i_escalate(escalate),
+      .i_escalate_ctx(escalate_ctx),
       .i_escalate_mode(escalate_mode),
       .i_uncorrectable(uncorrectable)
   );
@@ -632,6 +644,7 @@ module tb;
   } fetch_rec_t;
 
   fetch_rec_t fetch_queue                [$];
+  int         first_reads = 0;
   int         reset_gen = 0;
   bit         first_fetch_pending = 1'b0;
   int         fetch_outstanding_beats;
@@ -649,8 +662,10 @@ module tb;
       check(r.beats % 2 == 0 && r.beats <= 16 && r.addr[5:0] == 0, "fetch request shape");
       check((r.addr & 40'hFFF) + 32 * r.beats <= 4096, "fetch request inside one 4 KiB page");
       fetch_queue.push_back(r);
-      check(job_start_evt == first_fetch_pending,
+      check(job_start_evt == (first_fetch_pending || (job_valid && job_ready)),
             "job start event with the job's first descriptor read");
+      if (job_valid && job_ready && job_in.desc_addr == r.addr) first_reads++;
+      else if (r.addr == job_in.desc_addr && job_valid && job_block) first_reads++;
       first_fetch_pending = 1'b0;
     end
   end
@@ -748,7 +763,17 @@ module tb;
 
   assign dma_idle = (fetch_queue.size() == 0) && (!xfer_busy_m || stop) && !beat_valid;
 
-  // Compute behaviour
+  // Compute behaviour: up to two layers in flight, oldest first. A layer issues its tiles for
+  // issue_left cycles and is written left cycles after its start, never before the layer ahead
+  // of it. The issue-done level of the newest layer is driven only while overlap_on is set.
+  typedef struct {
+    bit ctx;
+    int idx;
+    int left;
+    int issue_left;
+  } flight_t;
+
+  flight_t flight[$];
   bit layer_run_m = 1'b0;
   int layer_left;
   int layer_tail = 0;
@@ -761,14 +786,36 @@ module tb;
   mode_e force_escalate_mode = MODE_TRIPLE;
   longint escalate_cycle = -1;
   mode_e escalate_cycle_mode = MODE_TRIPLE;
+  bit overlap_on = 1'b0;
+  int issue_pct_min = 30;
+  int issue_pct_max = 90;
+  int escalate_older_pct = 50;
+
+  // Add a started layer to the flight
+  function automatic void flight_push(input bit ctx, input int idx);
+    flight_t f;
+    f.ctx = ctx;
+    f.idx = idx;
+    f.left = $urandom_range(layer_min_len, layer_max_len);
+    f.issue_left = (f.left * $urandom_range(issue_pct_min, issue_pct_max)) / 100;
+    flight.push_back(f);
+    layer_run_m = 1'b1;
+    if (flight.size() == 1) begin
+      layer_left = f.left;
+      layer_idx_m = idx;
+      inject_at = $urandom_range(1, f.left - 1);
+    end
+  endfunction
 
   always @(negedge clk) begin
     if (!rst_n) begin
+      flight.delete();
       layer_run_m = 1'b0;
       layer_tail = 0;
       layer_done = 1'b0;
       compute_poison = 1'b0;
       range_error = 1'b0;
+      issue_done = 1'b0;
     end else begin
       layer_done = 1'b0;
       compute_poison = 1'b0;
@@ -776,6 +823,12 @@ module tb;
       uncorrectable = 1'b0;
       escalate = 1'b0;
       if (layer_tail > 0) layer_tail--;
+      if (layer_run_m) begin
+        escalate_ctx = flight[0].ctx;
+        if (flight.size() == 2 && $urandom_range(0, 99) >= escalate_older_pct) begin
+          escalate_ctx = flight[1].ctx;
+        end
+      end
       if (layer_run_m && escalate_pct > 0 && $urandom_range(0, 99) < escalate_pct) begin
         escalate = 1'b1;
         escalate_mode = mode_e'($urandom_range(1, 2));
@@ -789,20 +842,32 @@ module tb;
         escalate = 1'b1;
         escalate_mode = escalate_cycle_mode;
       end
-      if (layer_run_m) begin
-        if (layer_left == 0) begin
-          layer_done  = 1'b1;
-          layer_run_m = 1'b0;
-          layer_tail  = $urandom_range(0, 4);
-        end else begin
-          layer_left--;
-          if (layer_left == inject_at && layer_idx_m == cur.inject_idx) begin
-            compute_poison = (cur.inject == INJ_COMPUTE_POISON);
-            range_error = (cur.inject == INJ_RANGE_LAYER);
-            uncorrectable = (cur.inject == INJ_UNCORRECTABLE);
-          end
-        end
+
+      // Step every layer in flight, and write the oldest one once its time is up
+      foreach (flight[k]) begin
+        if (flight[k].issue_left > 0) flight[k].issue_left--;
+        if (flight[k].left > 0) flight[k].left--;
       end
+      if (layer_run_m) begin
+        layer_left = flight[0].left;
+        if (flight[0].left == 0) begin
+          layer_done = 1'b1;
+          layer_done_ctx = flight[0].ctx;
+          void'(flight.pop_front());
+          layer_tail = $urandom_range(0, 4);
+          if (flight.size() > 0) begin
+            layer_left = flight[0].left;
+            layer_idx_m = flight[0].idx;
+            inject_at = (flight[0].left > 1) ? $urandom_range(1, flight[0].left - 1) : 0;
+          end
+        end else if (flight[0].left == inject_at && layer_idx_m == cur.inject_idx) begin
+          compute_poison = (cur.inject == INJ_COMPUTE_POISON);
+          range_error = (cur.inject == INJ_RANGE_LAYER);
+          uncorrectable = (cur.inject == INJ_UNCORRECTABLE);
+        end
+        layer_run_m = (flight.size() > 0);
+      end
+      issue_done = overlap_on && layer_run_m && (flight[$].issue_left == 0);
       if (xfer_busy_m && cur.inject == INJ_RANGE_XFER && xfer_idx_m == cur.inject_idx && !layer_run_m
           && layer_tail == 0 && xfer_left == 1) begin
         range_error = 1'b1;
@@ -878,19 +943,25 @@ module tb;
         xfer_busy_m = 1'b1;
         xfer_left   = $urandom_range(xfer_min_len, xfer_max_len);
       end
-      if (layer_start && replay_pending) begin
-        check(layer_cfg == last_layer_cfg, "layer replay restarts the same layer");
-        check(!layer_start_evt, "no layer start event on a replay");
-        check(tile_mode >= replay_mode, $sformatf(
-              "replay in mode %0d, at least %0d", tile_mode, replay_mode));
-        check(!layer_run_m && layer_tail == 0, "replay starts once compute is idle");
-        replay_pending = 1'b0;
+      if (layer_restart) begin
+        check(layer_replay, "a restart only with LAYER_REPLAY");
+        check(!layer_abort && !layer_start, "a restart aborts and starts nothing");
+        check(layer_run_m && restart_ctx == flight[$].ctx, "a restart names the newest layer");
+        check(tile_mode >= tile_mode_q && mode_state == MST_REGROUP && mode_flush, $sformatf(
+              "replay in REGROUP with the flush, in mode %0d, at least %0d", tile_mode, tile_mode_q));
         replays_seen++;
-        layer_run_m = 1'b1;
-        layer_left  = $urandom_range(layer_min_len, layer_max_len);
-        inject_at   = $urandom_range(1, layer_left - 1);
-      end else if (layer_start) begin
+        if (layer_run_m) begin
+          flight[$].left = $urandom_range(layer_min_len, layer_max_len);
+          flight[$].issue_left = (flight[$].left * $urandom_range(issue_pct_min, issue_pct_max)) / 100;
+          if (flight.size() == 1) begin
+            layer_left = flight[0].left;
+            inject_at  = $urandom_range(1, layer_left - 1);
+          end
+        end
+      end
+      if (layer_start) begin
         last_layer_cfg = layer_cfg;
+        check(layer_start_evt, "layer start event with every start");
         if (next_start >= cur_descs.size()) begin
           check(1'b0, "layer started beyond the job");
         end else begin
@@ -898,7 +969,21 @@ module tb;
           mode_e expected_mode;
           check(d.opcode == 3, $sformatf("descriptor %0d started as a layer", next_start));
           check(layer_cfg == expect_layer(d), $sformatf("layer %0d configuration", next_start));
-          check(!layer_run_m && layer_tail == 0, "one layer at a time");
+          check(layer_ctx == ((layers_in_job == 0) ? 1'b0 : !last_ctx_m), $sformatf(
+                "layer %0d in context %0d, contexts alternate from 0", next_start, layer_ctx));
+          if (layer_run_m) begin
+            check(flight.size() == 1, "at most two layers in flight");
+            check(overlap_on && issue_done_q, "a layer starts beside another only after its last issue");
+            check(!d.wait_flag, "a WAIT layer starts with nothing in flight");
+            check(tile_mode >= tile_mode_q, "no tile mode fall while a layer is in flight");
+            if (tile_mode != tile_mode_q) begin
+              check(mode_state == MST_REGROUP && mode_flush,
+                    "an overlapped start in a new mode comes after DRAIN with the flush");
+              overlap_change_starts++;
+            end else begin
+              overlap_starts++;
+            end
+          end
           if (d.wait_flag) begin
             check(!xfer_busy_m && !xfer_valid_q, "WAIT layer started after all earlier finished");
             wait_starts++;
@@ -906,7 +991,7 @@ module tb;
           check(!stop_q, "no layer started while stopped");
           expected_mode = mode_max(mode_max(build_mode(floor_mode), alert_level_m),
                                    mode_max(build_mode(d.min_mode), build_mode(policy_mode)));
-          if (alert_steady)
+          if (alert_steady && !layer_run_m)
             check(tile_mode == expected_mode, $sformatf(
                   "tile mode %0d expected %0d (replay %0d esc %0d rad %0d floor %0d min %0d)",
                   tile_mode,
@@ -917,35 +1002,41 @@ module tb;
                   floor_mode,
                   d.min_mode
                   ));
-          check(layer_start_evt, "layer start event with the start");
-          layer_idx_m = next_start;
+          if (alert_steady && layer_run_m)
+            check(tile_mode >= expected_mode, $sformatf(
+                  "overlapped tile mode %0d at least %0d", tile_mode, expected_mode));
+          flight_push(layer_ctx, next_start);
+          last_ctx_m = layer_ctx;
+          layers_in_job++;
           next_start++;
           layer_starts++;
         end
-        layer_run_m = 1'b1;
-        layer_left  = $urandom_range(layer_min_len, layer_max_len);
-        inject_at   = $urandom_range(1, layer_left - 1);
       end
       if (layer_abort) begin
         check(layer_run_m || layer_done, "abort only for a running layer");
-        if (cur.inject == INJ_NONE) begin
-          check(layer_replay, "a layer of a clean job aborts only for a replay");
-          replay_pending = 1'b1;
-          replay_mode    = tile_mode;
-        end
+        check(cur.inject != INJ_NONE, "a layer of a clean job is never aborted");
+        flight.delete();
         layer_run_m = 1'b0;
         layer_tail  = $urandom_range(1, 8);
       end
+      issue_done_q = issue_done;
+      tile_mode_q  = tile_mode;
       if (layer_run_m && xfer_busy_m) overlap_cycles++;
       if (layer_end_evt && !layer_done) check(1'b0, "layer end event only with done");
-      if (cur.inject == INJ_NONE && layer_end_evt != layer_done)
-        check(1'b0, "layer end event with done");
+      if (cur.inject == INJ_NONE && layer_end_evt != (layer_done && flight.size() == 0))
+        check(1'b0, "layer end event with the done of the newest layer");
       if (dma_stop != stop) check(1'b0, "DMA stop follows stop");
     end
   end
 
-  // Layer replay bookkeeping
+  // Layer replay and overlap bookkeeping
   bit         replay_pending = 1'b0;
+  bit         last_ctx_m = 1'b0;
+  int         layers_in_job = 0;
+  bit         issue_done_q = 1'b0;
+  mode_e      tile_mode_q = MODE_PERF;
+  int         overlap_starts = 0;
+  int         overlap_change_starts = 0;
   mode_e      replay_mode = MODE_PERF;
   layer_cfg_t last_layer_cfg;
   int         replays_seen = 0;
@@ -994,12 +1085,8 @@ module tb;
       mode_state_e next;
 
       // Take the events that the model cannot foresee
-      if (layer_start && state_ref == MST_REGROUP && replay_ref) begin
-        state_ref     = MST_RESUME;
-        hold_ref      = 1'b0;
-        layer_run_ref = 1'b1;
-      end else if (layer_start) begin
-        model_on      = cur_valid && (cur.inject == INJ_NONE);
+      if (layer_start) begin
+        model_on      = cur_valid && (cur.inject == INJ_NONE) && !overlap_on;
         state_ref     = MST_RUN;
         hold_ref      = 1'b0;
         flush_ref     = 1'b0;
@@ -1012,12 +1099,12 @@ module tb;
           fault_q2      = MODE_PERF;
         end
       end
-      if (layer_abort && !(state_ref == MST_REGROUP && replay_ref)) begin
+      if (layer_abort) begin
         state_ref     = MST_RUN;
         hold_ref      = 1'b0;
         layer_run_ref = 1'b0;
       end
-      active = layer_run_ref || (state_ref == MST_REGROUP && replay_ref);
+      active = layer_run_ref;
 
       // Compare the design with the model
       if (model_on) begin
@@ -1028,6 +1115,9 @@ module tb;
               hold_ref || (escalate && active)));
         check(mode_flush == flush_ref, $sformatf(
               "flush %0b in state %0d, expected %0b", mode_flush, mode_state, flush_ref));
+        check(layer_restart == (flush_ref && replay_ref && !layer_done), $sformatf(
+              "restart %0b in state %0d, expected %0b", layer_restart, mode_state,
+              flush_ref && replay_ref && !layer_done));
         check(tile_mode == tile_mode_m, $sformatf(
               "tile mode %0d in state %0d, expected %0d", tile_mode, mode_state, tile_mode_m));
         if (layer_run_ref)
@@ -1058,10 +1148,7 @@ module tb;
             tile_mode_m = mode_max(tile_mode_m, target);
           end
         end
-        MST_REGROUP: begin
-          if (!replay_ref) next = MST_RESUME;
-          else tile_mode_m = mode_max(tile_mode_m, target);
-        end
+        MST_REGROUP: next = MST_RESUME;
         MST_RESUME: next = rise ? MST_QUIESCE : MST_RUN;
         default: next = MST_RUN;
       endcase
@@ -1072,7 +1159,7 @@ module tb;
         tile_mode_m   = previous_tile_mode;
       end
       hold_ref = (next inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP})
-               || (next == MST_RESUME && state_ref == MST_REGROUP && !replay_ref && rise);
+               || (next == MST_RESUME && state_ref == MST_REGROUP && rise);
       state_ref = next;
 
       fault_q2 = fault_q1;
@@ -1149,8 +1236,9 @@ module tb;
       cur_descs.delete();
       for (int i = 0; i < cur.job.count; i++) cur_descs.push_back(desc_at[cur.job.desc_addr+64*i]);
       next_start = 0;
+      layers_in_job = 0;
       fetch_error_seen = 1'b0;
-      first_fetch_pending = 1'b1;
+      first_fetch_pending = !job_start_evt;
     end
   end
 
@@ -1929,7 +2017,7 @@ module tb;
         @(posedge clk);
       end
       @(posedge clk);
-      layer_left = 0;
+      flight[0].left = 0;
       @(negedge clk);
       #1;
       check(layer_done && mode_state == ((where == 0) ? MST_QUIESCE : MST_REGROUP), $sformatf(
@@ -1970,7 +2058,7 @@ module tb;
     join
     end_case();
 
-    // Layer replay: REGROUP aborts, waits and restarts the layer in the new mode
+    // Layer replay: REGROUP restarts the layer in the new mode and leaves in the next cycle
     layer_replay = 1'b1;
     fork
       long_layer();
@@ -1980,13 +2068,9 @@ module tb;
     policy_mode = MODE_DUAL;
     wait_state(MST_REGROUP, 100, at);
     check(mode_flush && tile_mode == MODE_DUAL, "replay REGROUP flushes and takes the mode");
+    check(layer_restart && !layer_abort && !layer_start, "REGROUP restarts the layer alone");
     @(negedge clk);
-    check(mode_state == MST_REGROUP && layer_abort == 1'b0, "REGROUP waits for the restart");
-    while (!layer_start) begin
-      @(negedge clk);
-      if (!layer_start) check(mode_state == MST_REGROUP && issue_hold, "hold while REGROUP waits");
-    end
-    check(mode_state == MST_RESUME && tile_mode == MODE_DUAL, "restart in RESUME in the new mode");
+    check(mode_state == MST_RESUME && tile_mode == MODE_DUAL, "RESUME after one cycle of REGROUP");
     check(eff_mode >= MODE_DUAL, "policy mode shows in the effective mode");
     wait fork;
     end_case();
@@ -2071,6 +2155,171 @@ module tb;
     end
   endtask
 
+  // Wait until two layers are in flight
+  task automatic wait_two_layers(input int limit, output bit seen);
+    int waited = 0;
+    seen = 1'b0;
+    while (waited < limit && !seen) begin
+      @(negedge clk);
+      seen = (flight.size() == 2);
+      waited++;
+    end
+  endtask
+
+  // Layers that start beside the layer before them
+  task automatic test_layer_overlap();
+    desc_t descs[$];
+    int    starts_before;
+    int    change_before;
+    int    replays_before;
+    bit    seen;
+    $display("test: overlapped layers, start rule, contexts, restarts, escalations and aborts");
+    overlap_on = 1'b1;
+    layer_min_len = 40;
+    layer_max_len = 160;
+
+    // Chains without WAIT overlap, and mode rises at an overlapped start pass through DRAIN
+    starts_before = overlap_starts;
+    change_before = overlap_change_starts;
+    for (int j = 0; j < 6; j++) begin
+      descs.delete();
+      for (int i = 0; i < 8; i++) begin
+        desc_t d = (i % 4 == 3) ? rand_xfer($urandom_range(0, 1)) : rand_conv();
+        d.wait_flag = 1'b0;
+        d.min_mode = (j < 2) ? 0 : $urandom_range(0, 2);
+        descs.push_back(d);
+      end
+      add_job(descs, INJ_NONE, 0, 1'b0);
+    end
+    run_jobs();
+    check(overlap_starts > starts_before, $sformatf(
+          "%0d overlapped starts in the same mode", overlap_starts - starts_before));
+    check(overlap_change_starts > change_before || !ENABLE_TRIPLE, $sformatf(
+          "%0d overlapped starts behind a mode rise", overlap_change_starts - change_before));
+
+    // Every layer with WAIT starts alone
+    starts_before = overlap_starts + overlap_change_starts;
+    plain_layers(6, descs);
+    foreach (descs[i]) descs[i].wait_flag = 1'b1;
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    run_jobs();
+    check(overlap_starts + overlap_change_starts == starts_before, "no overlap with WAIT");
+
+    // A restart under LAYER_REPLAY names the newest layer and aborts nothing
+    layer_replay = 1'b1;
+    replays_before = replays_seen;
+    issue_pct_min = 20;
+    issue_pct_max = 30;
+    layer_min_len = 400;
+    layer_max_len = 500;
+    plain_layers(4, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    fork
+      run_jobs();
+      begin
+        wait_two_layers(5000, seen);
+        check(seen, "two layers in flight");
+        floor_mode = MODE_DUAL;
+        while (replays_seen == replays_before && layer_run_m) @(negedge clk);
+        check(replays_seen == replays_before + 1, "one restart for the rise");
+        check(flight.size() == 2, "the older layer runs on beside the restarted one");
+        floor_mode = MODE_PERF;
+      end
+    join
+    layer_replay = 1'b0;
+
+    // An escalation of the older layer lasts until that layer is written
+    plain_layers(3, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    fork
+      run_jobs();
+      begin
+        bit older_ctx;
+        wait_two_layers(5000, seen);
+        check(seen, "two layers in flight");
+        older_ctx = flight[0].ctx;
+        escalate_older_pct = 100;
+        force_escalate_mode = MODE_DUAL;
+        force_escalate = 1'b1;
+        @(negedge clk);
+        escalate_older_pct = 50;
+        repeat (3) @(negedge clk);
+        check(eff_mode >= MODE_DUAL, "the older layer's fault level shows in the effective mode");
+        while (flight.size() == 2) @(negedge clk);
+        repeat (3) @(negedge clk);
+        check(flight.size() >= 1 && flight[0].ctx != older_ctx, "the newer layer runs on");
+        check(eff_mode == MODE_PERF, "the fault level ends with the older layer");
+        check(tile_mode == MODE_DUAL, "the newer layer keeps its tile mode");
+      end
+    join
+
+    // A job abort cancels both layers
+    for (int j = 0; j < 4; j++) begin
+      int at = $urandom_range(1, 4);
+      plain_layers(6, descs);
+      add_job(descs, (j % 2 == 0) ? INJ_COMPUTE_POISON : INJ_UNCORRECTABLE, at, 1'b0);
+    end
+    run_jobs();
+
+    // Random chains with escalations from either layer
+    escalate_pct = 1;
+    layer_min_len = 20;
+    layer_max_len = 200;
+    issue_pct_min = 10;
+    issue_pct_max = 100;
+    for (int rep = 0; rep < 2; rep++) begin
+      layer_replay = (rep == 1);
+      for (int j = 0; j < 4; j++) begin
+        rand_chain($urandom_range(4, 10), descs);
+        foreach (descs[i]) descs[i].wait_flag = ($urandom_range(0, 5) == 0);
+        add_job(descs, INJ_NONE, 0, 1'b0);
+      end
+      run_jobs();
+    end
+    escalate_pct = 0;
+    layer_replay = 1'b0;
+    issue_pct_min = 30;
+    issue_pct_max = 90;
+    overlap_on = 1'b0;
+    layer_min_len = 4;
+    layer_max_len = 80;
+    $display("test: %0d overlapped starts, %0d behind a mode rise", overlap_starts,
+             overlap_change_starts);
+  endtask
+
+  // Descriptors of a queued job are read while a self-test pass blocks its take
+  task automatic test_read_ahead();
+    desc_t descs[$];
+    int reads_before;
+    int events_before;
+    $display("test: descriptor read-ahead during a self-test pass");
+    for (int rep = 0; rep < 6; rep++) begin
+      rand_chain($urandom_range(1, 8), descs);
+      job_block = 1'b1;
+      reads_before = first_reads;
+      add_job(descs, INJ_NONE, 0, rep % 2 == 1);
+      events_before = job_start_events;
+      repeat ($urandom_range(40, 120)) @(negedge clk);
+      check(!cur_valid, "no job taken while blocked");
+      check(first_reads == reads_before + 1, "first descriptors read during the pass");
+      check(job_start_events == events_before, "no job start event before the take");
+      if (rep == 3) begin
+        // Replace the queued job, as a queue flush and a new push would
+        void'(plan_queue.pop_front());
+        rand_chain($urandom_range(1, 8), descs);
+        add_job(descs, INJ_NONE, 0, 1'b0);
+        reads_before = first_reads;
+        repeat ($urandom_range(0, 60)) @(negedge clk);
+        check(first_reads <= reads_before + 1, "the replaced job read at most once");
+      end
+      job_block = 1'b0;
+      run_jobs();
+      check(first_reads == reads_before + 1, $sformatf(
+            "first descriptors read once (%0d reads)", first_reads - reads_before));
+      check(job_start_events == events_before + 1, "one job start event for the job");
+    end
+  endtask
+
   task automatic test_reset_mid_job();
     desc_t descs[$];
     $display("test: reset in mid-job");
@@ -2125,6 +2374,8 @@ module tb;
     test_modes();
     test_live_modes();
     test_mode_machine();
+    test_layer_overlap();
+    test_read_ahead();
     test_reset_mid_job();
     test_random_traffic();
     $display("%0d passed, %0d failed", pass_count, fail_count);
