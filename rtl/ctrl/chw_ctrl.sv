@@ -50,6 +50,7 @@ module chw_ctrl
     output logic o_job_valid,
     output job_t o_job,
     input  logic i_job_ready,
+    output logic o_job_queued,
 
     // Completion queue
     input logic        i_cpl_valid,
@@ -107,55 +108,6 @@ module chw_ctrl
     input  logic                    i_selftest_fail,
     input  fault_event_t            i_selftest_fault
 );
-
-  // Register word offsets (byte offset / 4)
-  localparam int REG_W = AXIL_ADDR_W - 2;
-  localparam logic [REG_W-1:0] REG_ID = REG_W'('h000 >> 2);
-  localparam logic [REG_W-1:0] REG_CAPS = REG_W'('h004 >> 2);
-  localparam logic [REG_W-1:0] REG_CTRL = REG_W'('h008 >> 2);
-  localparam logic [REG_W-1:0] REG_STATUS = REG_W'('h00C >> 2);
-  localparam logic [REG_W-1:0] REG_IRQ_STATUS = REG_W'('h010 >> 2);
-  localparam logic [REG_W-1:0] REG_IRQ_ENABLE = REG_W'('h014 >> 2);
-  localparam logic [REG_W-1:0] REG_JOB_ADDR_LO = REG_W'('h020 >> 2);
-  localparam logic [REG_W-1:0] REG_JOB_ADDR_HI = REG_W'('h024 >> 2);
-  localparam logic [REG_W-1:0] REG_JOB_PUSH = REG_W'('h028 >> 2);
-  localparam logic [REG_W-1:0] REG_CPL_STATUS = REG_W'('h030 >> 2);
-  localparam logic [REG_W-1:0] REG_CPL_INDEX = REG_W'('h034 >> 2);
-  localparam logic [REG_W-1:0] REG_CPL_ADDR_LO = REG_W'('h038 >> 2);
-  localparam logic [REG_W-1:0] REG_CPL_ADDR_HI = REG_W'('h03C >> 2);
-  localparam logic [REG_W-1:0] REG_CPL_POP = REG_W'('h040 >> 2);
-  localparam logic [REG_W-1:0] REG_MODE_FLOOR = REG_W'('h050 >> 2);
-  localparam logic [REG_W-1:0] REG_ALERT_MODE = REG_W'('h054 >> 2);
-  localparam logic [REG_W-1:0] REG_ALERT_HOLDOFF = REG_W'('h058 >> 2);
-  localparam logic [REG_W-1:0] REG_FAULT_INFO = REG_W'('h060 >> 2);
-  localparam logic [REG_W-1:0] REG_FAULT_TILE = REG_W'('h064 >> 2);
-  localparam logic [REG_W-1:0] REG_FAULT_POP = REG_W'('h068 >> 2);
-  localparam logic [REG_W-1:0] REG_CNT_FIRST = REG_W'('h080 >> 2);
-  localparam logic [REG_W-1:0] REG_ECC_ADDR = REG_W'('h0B0 >> 2);
-  localparam logic [REG_W-1:0] REG_AXI_ATTR = REG_W'('h0C0 >> 2);
-  localparam logic [REG_W-1:0] REG_PERF_JOB = REG_W'('h0D0 >> 2);
-  localparam logic [REG_W-1:0] REG_PERF_LAYER = REG_W'('h0D4 >> 2);
-  localparam logic [REG_W-1:0] REG_SELFTEST_CTRL = REG_W'('h0E0 >> 2);
-  localparam logic [REG_W-1:0] REG_SELFTEST_INTERVAL = REG_W'('h0E4 >> 2);
-  localparam logic [REG_W-1:0] REG_SELFTEST_STATUS = REG_W'('h0E8 >> 2);
-  localparam logic [REG_W-1:0] REG_SELFTEST_SIG = REG_W'('h0EC >> 2);
-  localparam logic [REG_W-1:0] REG_SCRUB_INTERVAL = REG_W'('h0F0 >> 2);
-  localparam logic [REG_W-1:0] REG_SCRUB_INTERVAL_ALERT = REG_W'('h0F4 >> 2);
-  localparam logic [REG_W-1:0] REG_SCRUB_SWEEPS = REG_W'('h0F8 >> 2);
-  localparam logic [REG_W-1:0] REG_FAULT_WINDOW = REG_W'('h100 >> 2);
-  localparam logic [REG_W-1:0] REG_FAULT_THRESHOLD = REG_W'('h104 >> 2);
-
-  localparam logic [31:0] BLOCK_ID = 32'h4348_5731;
-  localparam logic [31:0] HOLDOFF_RESET = 32'h0001_0000;
-
-  // Interrupt bits
-  localparam int IRQ_JOB_DONE = 0;
-  localparam int IRQ_JOB_ABORT = 1;
-  localparam int IRQ_FAULT = 2;
-  localparam int IRQ_ECC_CORR = 3;
-  localparam int IRQ_ECC_UNCORR = 4;
-  localparam int IRQ_QUEUE_REFUSED = 5;
-  localparam int IRQ_W = 6;
 
   localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 2);
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -472,6 +424,7 @@ module chw_ctrl
       .o_job             (o_job),
       .i_job_ready       (i_job_ready),
       .o_job_level       (job_level),
+      .o_job_queued      (o_job_queued),
       .o_busy            (busy),
       .i_cpl_valid       (i_cpl_valid),
       .i_cpl             (i_cpl),

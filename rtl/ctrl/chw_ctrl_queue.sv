@@ -21,6 +21,7 @@ module chw_ctrl_queue
     output job_t               o_job,
     input  logic               i_job_ready,
     output logic [LEVEL_W-1:0] o_job_level,
+    output logic               o_job_queued,
     output logic               o_busy,
 
     // Completion queue
@@ -147,6 +148,7 @@ module chw_ctrl_queue
   // Outputs
   assign o_push_refused   = i_push && !push_ok;
   assign o_job_level      = job_level;
+  assign o_job_queued     = job_fifo_valid;
   assign o_busy           = busy_r;
   assign o_cpl_level      = cpl_level;
   assign o_fault_in_valid = fault_in_valid;
@@ -170,6 +172,8 @@ module chw_ctrl_queue
     i_cpl_valid |-> (cpl_level < LEVEL_W'(QUEUE_DEPTH)) || cpl_pop);
   a_cpl_only_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |-> busy_r);
+  a_job_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_queued == (job_level != '0));
   a_job_one_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_pop |-> !busy_r || i_cpl_valid);
 

@@ -79,6 +79,10 @@ module chw_top
   logic                                                      job_valid;
   job_t                                                      job;
   logic                                                      job_ready;
+  // Read by the safety unit, whose pass ends when a job is queued under the alert level
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                      job_queued;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                      cpl_valid;
   completion_t                                               cpl;
   logic                                                      ctl_enable;
@@ -302,6 +306,7 @@ module chw_top
       .o_job_valid         (job_valid),
       .o_job               (job),
       .i_job_ready         (job_ready),
+      .o_job_queued        (job_queued),
       .i_cpl_valid         (cpl_valid),
       .i_cpl               (cpl),
       .o_enable            (ctl_enable),

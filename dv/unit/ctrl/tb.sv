@@ -102,6 +102,7 @@ module tb;
   logic                                rad_alert_in = 1'b0;
   logic                                rad_alert;
   logic                                job_valid;
+  logic                                job_queued;
   job_t                                job;
   logic                                job_ready = 1'b0;
   logic                                cpl_valid = 1'b0;
@@ -186,6 +187,7 @@ module tb;
       .i_rad_alert         (rad_alert_in),
       .o_rad_alert         (rad_alert),
       .o_job_valid         (job_valid),
+      .o_job_queued        (job_queued),
       .o_job               (job),
       .i_job_ready         (job_ready),
       .i_cpl_valid         (cpl_valid),
@@ -618,6 +620,7 @@ module tb;
     @(negedge clk);
     job_ready = 1'b1;
     do @(posedge clk); while (!job_valid);
+    check(job_queued, "job queued while one is offered");
     expected = m_jobs.pop_front();
     check(job == expected, $sformatf(
           "job taken id %0d count %0d addr 0x%010h", job.id, job.count, job.desc_addr));
@@ -899,6 +902,7 @@ module tb;
     push_cpl(rec);
     while (m_cpls.size() > 0) wr(A_CPL_POP, 1);
     rd_check(A_STATUS);
+    check(!job_queued, "no job queued once the queue is drained");
     wr(A_IRQ_STATUS, 6'h3F);
   endtask
 
@@ -925,6 +929,7 @@ module tb;
     wr(A_JOB_PUSH, {8'd0, 8'h55, 16'd1});
     repeat (3) @(posedge clk);
     check(!job_valid, "job held while the completion queue is full");
+    check(job_queued, "the held job still shows as queued");
     rd_check(A_STATUS);
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       rd_check(A_CPL_STATUS);
