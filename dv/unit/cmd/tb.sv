@@ -907,6 +907,18 @@ module tb;
 
   assign chain_empty = !chain_busy && !drain_stall;
 
+  // Layer replay and overlap bookkeeping
+  bit         replay_pending = 1'b0;
+  bit         last_ctx_m = 1'b0;
+  int         layers_in_job = 0;
+  bit         issue_done_q = 1'b0;
+  mode_e      tile_mode_q = MODE_PERF;
+  int         overlap_starts = 0;
+  int         overlap_change_starts = 0;
+  mode_e      replay_mode = MODE_PERF;
+  layer_cfg_t last_layer_cfg;
+  int         replays_seen = 0;
+
   // Monitor of starts, order, WAIT and overlap
   int overlap_cycles;
   int wait_starts;
@@ -1028,18 +1040,6 @@ module tb;
       if (dma_stop != stop) check(1'b0, "DMA stop follows stop");
     end
   end
-
-  // Layer replay and overlap bookkeeping
-  bit         replay_pending = 1'b0;
-  bit         last_ctx_m = 1'b0;
-  int         layers_in_job = 0;
-  bit         issue_done_q = 1'b0;
-  mode_e      tile_mode_q = MODE_PERF;
-  int         overlap_starts = 0;
-  int         overlap_change_starts = 0;
-  mode_e      replay_mode = MODE_PERF;
-  layer_cfg_t last_layer_cfg;
-  int         replays_seen = 0;
 
   // Reference mode state machine, from the state table of the specification. It checks every
   // cycle of the layers of clean jobs. A layer start of a job with an injected fault turns it
@@ -2250,6 +2250,37 @@ module tb;
         check(flight.size() >= 1 && flight[0].ctx != older_ctx, "the newer layer runs on");
         check(eff_mode == MODE_PERF, "the fault level ends with the older layer");
         check(tile_mode == MODE_DUAL, "the newer layer keeps its tile mode");
+      end
+    join
+
+    // The layer in flight ends while the next one waits in DRAIN for its higher mode: the state
+    // returns to RUN and the waiting layer starts alone in its own mode, without a flush
+    issue_pct_min = 10;
+    issue_pct_max = 20;
+    layer_min_len = 600;
+    layer_max_len = 600;
+    plain_layers(2, descs);
+    descs[1].min_mode = 1;
+    descs[1].wait_flag = 1'b0;
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    fork
+      run_jobs();
+      begin
+        longint at;
+        int flushes;
+        wait_layers(1);
+        drain_stall = 1'b1;
+        flushes = flush_count;
+        wait_state(MST_DRAIN, 400, at);
+        check(flight.size() == 1 && issue_done, "the next layer waits in DRAIN for its mode");
+        flight[0].left = 0;
+        while (layer_run_m) @(negedge clk);
+        @(negedge clk);
+        check(mode_state == MST_RUN && !issue_hold, "RUN once the layer in flight has ended");
+        drain_stall = 1'b0;
+        while (!layer_start) @(negedge clk);
+        check(tile_mode == MODE_DUAL && !mode_flush && flush_count == flushes,
+              "the waiting layer starts alone in its mode without a regroup");
       end
     join
 
