@@ -133,6 +133,7 @@ module chw_top
   logic                                                      cmd_layer_abort;
   logic                                                      layer_ctx;
   logic                                                      layer_restart;
+  logic                                                      restart_abort_r;
   logic                                                      restart_wait_r;
   logic                                                      restart_go_r;
   // The compute units restart a context by abort and start while one layer runs at a time
@@ -420,13 +421,16 @@ module chw_top
   // Restart a layer by abort and start, with one compute layer in flight
   // The compute units take no restart of their own yet, so a restart aborts them and, once they
   // are idle, starts the layer again with the configuration that the command processor holds.
+  // The abort is registered because the restart depends on the layer done that it aborts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      restart_wait_r <= 1'b0;
-      restart_go_r   <= 1'b0;
+      restart_abort_r <= 1'b0;
+      restart_wait_r  <= 1'b0;
+      restart_go_r    <= 1'b0;
     end else begin
-      restart_go_r <= restart_wait_r && compute_idle && !cmd_layer_abort;
-      if (layer_restart) begin
+      restart_abort_r <= layer_restart;
+      restart_go_r    <= restart_wait_r && !restart_abort_r && compute_idle && !cmd_layer_abort;
+      if (restart_abort_r) begin
         restart_wait_r <= 1'b1;
       end else if (cmd_layer_abort || (restart_wait_r && compute_idle)) begin
         restart_wait_r <= 1'b0;
@@ -435,7 +439,7 @@ module chw_top
   end
 
   assign layer_start = cmd_layer_start || restart_go_r;
-  assign layer_abort = cmd_layer_abort || layer_restart;
+  assign layer_abort = cmd_layer_abort || restart_abort_r;
 
   // DMA
   chw_dma u_dma (
