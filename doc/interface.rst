@@ -693,8 +693,8 @@ The command processor changes the mode of a running layer through five states, w
      - When no operand of an issued tile is left in the feeders and skew lines, to REGROUP
    * - 3
      - REGROUP
-     - Takes the highest effective mode as the new tile mode, clears every skew register and chain lane, and re-tiles the rest of the layer from the first tile not yet issued. With ``CTRL.LAYER_REPLAY`` set it aborts the layer instead and starts it again from its first tile in the new mode.
-     - After one cycle, or with ``CTRL.LAYER_REPLAY`` once the layer has started again, to RESUME
+     - Takes the highest effective mode as the new tile mode, clears every skew register and chain lane, and re-tiles the rest of the layer from the first tile not yet issued. With ``CTRL.LAYER_REPLAY`` set it restarts the layer instead from its first tile in the new mode.
+     - After one cycle, to RESUME
    * - 4
      - RESUME
      - Lets tile issue start again. The first tile issued from here on is in the new mode.
