@@ -169,6 +169,7 @@ module chw_cmd
 
   // Per-cycle decisions
   logic                               ahead_on;
+  logic                               ahead_same;
   logic                               ahead_keep;
   logic                               ahead_start;
   logic                               job_take;
@@ -202,8 +203,11 @@ module chw_cmd
   logic                               abort_drained;
 
   // Read the first descriptors of the queued job while a self-test pass blocks its take
+  // A read error keeps the descriptors read ahead marked bad until the take, so that the job is
+  // not read again and again during the pass. It then reads them over the bus and aborts there.
   assign ahead_on = (job_state_r == JOB_IDLE) && i_job_valid && i_job_block && i_enable && !i_stop;
-  assign ahead_keep = ahead_valid_r && !ahead_error_r && (i_job == ahead_job_r);
+  assign ahead_same = ahead_valid_r && (i_job == ahead_job_r);
+  assign ahead_keep = ahead_same && !ahead_error_r;
   assign ahead_start = ahead_on && !ahead_valid_r && fetch_idle;
 
   always_ff @(posedge i_clk) begin
@@ -211,7 +215,7 @@ module chw_cmd
       ahead_valid_r <= 1'b0;
       ahead_error_r <= 1'b0;
       ahead_job_r   <= '0;
-    end else if (job_take || (ahead_valid_r && !ahead_keep && fetch_idle)) begin
+    end else if (job_take || (ahead_valid_r && !ahead_same && fetch_idle)) begin
       ahead_valid_r <= 1'b0;
       ahead_error_r <= 1'b0;
     end else if (ahead_start) begin
@@ -225,7 +229,7 @@ module chw_cmd
 
   // Take a job, keeping the descriptors read ahead where they belong to it
   assign o_job_ready = (job_state_r == JOB_IDLE) && i_enable && i_spad_init_done && !i_stop
-                       && !i_job_block && (!ahead_valid_r || ahead_keep);
+                       && !i_job_block && (ahead_keep || fetch_idle);
   assign job_take = o_job_ready && i_job_valid;
   assign job_load = (job_take && !ahead_keep) || ahead_start;
   assign fetch_run   = (job_state_r == JOB_RUN)

@@ -645,6 +645,7 @@ module tb;
 
   fetch_rec_t fetch_queue                [$];
   int         first_reads = 0;
+  bit         ahead_error = 1'b0;
   int         reset_gen = 0;
   bit         first_fetch_pending = 1'b0;
   int         fetch_outstanding_beats;
@@ -664,8 +665,9 @@ module tb;
       fetch_queue.push_back(r);
       check(job_start_evt == (first_fetch_pending || (job_valid && job_ready)),
             "job start event with the job's first descriptor read");
-      if (job_valid && job_ready && job_in.desc_addr == r.addr) first_reads++;
-      else if (r.addr == job_in.desc_addr && job_valid && job_block) first_reads++;
+      if ((cur_valid && r.addr == cur.job.desc_addr)
+          || (!cur_valid && job_valid && r.addr == job_in.desc_addr))
+        first_reads++;
       first_fetch_pending = 1'b0;
     end
   end
@@ -699,8 +701,9 @@ module tb;
           beat_valid = 1'b1;
           beat = memory.exists(addr) ? memory[addr] : {8{$urandom}};
           beat_last = (b == r.beats - 1);
-          beat_error = cur_valid && cur.inject == INJ_FETCH
-                       && desc_addr == cur.job.desc_addr + 64 * cur.inject_idx;
+          beat_error = (cur_valid && cur.inject == INJ_FETCH
+                        && desc_addr == cur.job.desc_addr + 64 * cur.inject_idx)
+                     || (ahead_error && !cur_valid && job_valid && desc_addr == job_in.desc_addr);
           if (beat_error && !fetch_error_seen) begin
             fetch_error_seen  = 1'b1;
             fetch_error_burst = r.addr;
@@ -2351,6 +2354,28 @@ module tb;
     end
   endtask
 
+  // A read error while reading ahead is not retried during the pass, and the job reads its
+  // descriptors again after the take, where the error aborts it
+  task automatic test_read_ahead_error();
+    desc_t descs[$];
+    int reads_before;
+    $display("test: read error while reading ahead");
+    for (int rep = 0; rep < 2; rep++) begin
+      rand_chain($urandom_range(1, 6), descs);
+      job_block = 1'b1;
+      ahead_error = 1'b1;
+      reads_before = first_reads;
+      add_job(descs, INJ_FETCH, 0, 1'b0);
+      repeat (300) @(negedge clk);
+      check(first_reads == reads_before + 1, $sformatf(
+            "one read ahead despite its error (%0d reads)", first_reads - reads_before));
+      ahead_error = 1'b0;
+      job_block = 1'b0;
+      run_jobs();
+      check(first_reads == reads_before + 2, "the job reads its first descriptors again");
+    end
+  endtask
+
   task automatic test_reset_mid_job();
     desc_t descs[$];
     $display("test: reset in mid-job");
@@ -2407,6 +2432,7 @@ module tb;
     test_mode_machine();
     test_layer_overlap();
     test_read_ahead();
+    test_read_ahead_error();
     test_reset_mid_job();
     test_random_traffic();
     $display("%0d passed, %0d failed", pass_count, fail_count);
