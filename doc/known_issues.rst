@@ -50,7 +50,7 @@ Layer overlap:
 * The command processor starts a layer beside the one before it, but the tile sequencer, feeder, depthwise engine, drain checker and post-processing of this release hold one layer context only. ``chw_top`` ties ``i_issue_done`` low, so one compute layer runs at a time, and it turns ``o_layer_restart`` into an abort of the compute units and a new start once they are idle. The alert target at a layer end is therefore still missed (see "Missed targets"), and the overlap rules are tested only in the command processor's unit testbench, against its own model of the compute side.
 * A layer that starts while another is in flight never takes a lower tile mode than the one in use, so that a rewind into the older layer is never replayed in a lower mode. In a chain of layers that all overlap, a fall of the alert, floor or policy level is therefore taken only by the first layer that starts with nothing in flight, a layer with WAIT or the next job.
 * The command processor reads ``i_issue_done`` from the second cycle after a start or restart pulse. An engine whose issue-done level falls later than that would let a third layer start too early. The compute side's contract fixes this timing, but no assertion in the command processor can check it.
-* The completion record of a job aborted by poison, an out-of-range access or an uncorrectable tile names the oldest layer in flight, which need not be the layer whose tile failed.
+* The completion record of a job aborted by poison or an out-of-range access during a compute layer names the oldest layer in flight, which need not be the layer whose read failed. An uncorrectable tile names its own layer.
 * Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.
 
 Mode changes:

@@ -128,7 +128,7 @@ At most two compute layers are in flight: the retiring (older) one and the issui
 
 A layer that starts while another one is in flight takes at least the tile mode in use, so a rewind into the older layer never regenerates a tile in a lower mode. Where its own levels ask for a higher mode, the start waits for the mode state machine: QUIESCE, DRAIN until the feeders are empty, and the start with the new tile mode in the cycle in which DRAIN ends, so that ``o_layer_start``, the new ``o_tile_mode`` and ``o_flush`` come together in the first cycle of REGROUP. No chain lane then changes its routing while it holds operands of the older layer. A tile mode fall is taken only by a layer that starts with nothing in flight.
 
-``o_layer_abort`` cancels both layers on a job abort. It stops tile issue, and tiles already issued run through the array and the drain checker. The command processor frees both contexts and waits until ``i_compute_idle`` is high before it completes the aborted job. The completion record of a compute abort names the oldest layer in flight.
+``o_layer_abort`` cancels both layers on a job abort. It stops tile issue, and tiles already issued run through the array and the drain checker. The command processor frees both contexts and waits until ``i_compute_idle`` is high before it completes the aborted job. The completion record of an uncorrectable tile names the layer of that tile, whose context comes on ``i_escalate_ctx`` with ``i_uncorrectable``. That of a poison or an out-of-range access names the oldest layer in flight.
 
 Tiles
 -----

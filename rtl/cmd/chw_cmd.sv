@@ -452,7 +452,8 @@ module chw_cmd
                                                      : AXI_ADDR_W'(spad_fault_addr_r);
 
   // Abort causes, in priority order where several meet in one cycle
-  // A compute abort names the oldest layer in flight, the first descriptor not yet finished.
+  // A poison or range abort names the oldest layer in flight, the first descriptor not yet
+  // finished. An uncorrectable tile names its own layer, whose context comes on i_escalate_ctx.
   assign xfer_fail = i_xfer_done && xfer_busy_r && (i_xfer_result.error || i_xfer_result.poison);
   assign run_idx   = !no_layer ? ctx_idx_r[ctx_busy_r[oldest_ctx_r] ? oldest_ctx_r : !oldest_ctx_r]
                    : (xfer_busy_r ? xfer_idx_r : last_idx_r);
@@ -476,7 +477,7 @@ module chw_cmd
       abort_addr   = AXI_ADDR_W'({i_ecc_event.addr, 3'b000});
     end else if (i_uncorrectable && !no_layer) begin
       abort_status = STATUS_MISMATCH;
-      abort_idx    = run_idx;
+      abort_idx    = ctx_busy_r[i_escalate_ctx] ? ctx_idx_r[i_escalate_ctx] : run_idx;
       abort_addr   = '0;
     end else if (i_fetch_beat_valid && i_fetch_beat_error) begin
       abort_status = STATUS_BUS_ERROR;

@@ -774,6 +774,8 @@ module tb;
     int idx;
     int left;
     int issue_left;
+    int inject_at;
+    bit injected;
   } flight_t;
 
   flight_t flight[$];
@@ -783,7 +785,6 @@ module tb;
   int layer_idx_m;
   int layer_min_len = 4;
   int layer_max_len = 80;
-  int inject_at;
   int escalate_pct = 0;
   bit force_escalate = 1'b0;
   mode_e force_escalate_mode = MODE_TRIPLE;
@@ -801,12 +802,13 @@ module tb;
     f.idx = idx;
     f.left = $urandom_range(layer_min_len, layer_max_len);
     f.issue_left = (f.left * $urandom_range(issue_pct_min, issue_pct_max)) / 100;
+    f.inject_at = $urandom_range(1, f.left - 1);
+    f.injected = 1'b0;
     flight.push_back(f);
     layer_run_m = 1'b1;
     if (flight.size() == 1) begin
       layer_left = f.left;
       layer_idx_m = idx;
-      inject_at = $urandom_range(1, f.left - 1);
     end
   endfunction
 
@@ -851,9 +853,24 @@ module tb;
         if (flight[k].issue_left > 0) flight[k].issue_left--;
         if (flight[k].left > 0) flight[k].left--;
       end
+      // A fault injected into a layer comes before its write. An uncorrectable tile may also come
+      // from the newer layer, with its own context.
       if (layer_run_m) begin
         layer_left = flight[0].left;
-        if (flight[0].left == 0) begin
+        if (cur.inject != INJ_NONE && flight[0].idx == cur.inject_idx && !flight[0].injected
+            && flight[0].left <= flight[0].inject_at) begin
+          compute_poison = (cur.inject == INJ_COMPUTE_POISON);
+          range_error = (cur.inject == INJ_RANGE_LAYER);
+          uncorrectable = (cur.inject == INJ_UNCORRECTABLE);
+          if (uncorrectable) escalate_ctx = flight[0].ctx;
+          flight[0].injected = 1'b1;
+        end else if (flight.size() == 2 && cur.inject == INJ_UNCORRECTABLE
+                     && flight[1].idx == cur.inject_idx && !flight[1].injected
+                     && flight[1].left <= flight[1].inject_at) begin
+          uncorrectable = 1'b1;
+          escalate_ctx = flight[1].ctx;
+          flight[1].injected = 1'b1;
+        end else if (flight[0].left == 0) begin
           layer_done = 1'b1;
           layer_done_ctx = flight[0].ctx;
           void'(flight.pop_front());
@@ -861,12 +878,7 @@ module tb;
           if (flight.size() > 0) begin
             layer_left = flight[0].left;
             layer_idx_m = flight[0].idx;
-            inject_at = (flight[0].left > 1) ? $urandom_range(1, flight[0].left - 1) : 0;
           end
-        end else if (flight[0].left == inject_at && layer_idx_m == cur.inject_idx) begin
-          compute_poison = (cur.inject == INJ_COMPUTE_POISON);
-          range_error = (cur.inject == INJ_RANGE_LAYER);
-          uncorrectable = (cur.inject == INJ_UNCORRECTABLE);
         end
         layer_run_m = (flight.size() > 0);
       end
@@ -968,10 +980,8 @@ module tb;
         if (layer_run_m) begin
           flight[$].left = $urandom_range(layer_min_len, layer_max_len);
           flight[$].issue_left = (flight[$].left * $urandom_range(issue_pct_min, issue_pct_max)) / 100;
-          if (flight.size() == 1) begin
-            layer_left = flight[0].left;
-            inject_at  = $urandom_range(1, layer_left - 1);
-          end
+          flight[$].inject_at = $urandom_range(1, flight[$].left - 1);
+          if (flight.size() == 1) layer_left = flight[0].left;
         end
       end
       if (layer_start) begin
