@@ -79,6 +79,10 @@ module chw_top
   logic                                                      job_valid;
   job_t                                                      job;
   logic                                                      job_ready;
+  // Read by the safety unit, whose pass ends when a job is queued under the alert level
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                      job_queued;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                      cpl_valid;
   completion_t                                               cpl;
   logic                                                      ctl_enable;
@@ -125,6 +129,17 @@ module chw_top
   layer_cfg_t                                                layer_cfg;
   logic                                                      layer_start;
   logic                                                      layer_abort;
+  logic                                                      cmd_layer_start;
+  logic                                                      cmd_layer_abort;
+  logic                                                      layer_ctx;
+  logic                                                      layer_restart;
+  logic                                                      restart_abort_r;
+  logic                                                      restart_wait_r;
+  logic                                                      restart_go_r;
+  // The compute units restart a context by abort and start while one layer runs at a time
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                      restart_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   mode_e                                                     tile_mode;
   logic                                                      issue_hold;
   logic                                                      mode_flush;
@@ -292,6 +307,7 @@ module chw_top
       .o_job_valid         (job_valid),
       .o_job               (job),
       .i_job_ready         (job_ready),
+      .o_job_queued        (job_queued),
       .i_cpl_valid         (cpl_valid),
       .i_cpl               (cpl),
       .o_enable            (ctl_enable),
@@ -381,20 +397,49 @@ module chw_top
       .o_dma_stop        (dma_stop),
       .i_dma_idle        (dma_idle),
       .o_layer_cfg       (layer_cfg),
-      .o_layer_start     (layer_start),
-      .o_layer_abort     (layer_abort),
+      .o_layer_start     (cmd_layer_start),
+      .o_layer_ctx       (layer_ctx),
+      .o_layer_abort     (cmd_layer_abort),
+      .o_layer_restart   (layer_restart),
+      .o_restart_ctx     (restart_ctx),
       .o_tile_mode       (tile_mode),
       .o_issue_hold      (issue_hold),
       .o_flush           (mode_flush),
       .i_chain_empty     (chain_empty),
+      .i_issue_done      (1'b0),
       .i_layer_done      (layer_done),
+      .i_layer_done_ctx  (layer_ctx),
       .i_compute_idle    (compute_idle),
       .i_compute_poison  (compute_poison),
       .i_ecc_event       (ecc_event),
       .i_escalate        (escalate),
+      .i_escalate_ctx    (layer_ctx),
       .i_escalate_mode   (escalate_mode),
       .i_uncorrectable   (uncorrectable)
   );
+
+  // Restart a layer by abort and start, with one compute layer in flight
+  // The compute units take no restart of their own yet, so a restart aborts them and, once they
+  // are idle, starts the layer again with the configuration that the command processor holds.
+  // The abort is registered because the restart depends on the layer done that it aborts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_abort_r <= 1'b0;
+      restart_wait_r  <= 1'b0;
+      restart_go_r    <= 1'b0;
+    end else begin
+      restart_abort_r <= layer_restart;
+      restart_go_r    <= restart_wait_r && !restart_abort_r && compute_idle && !cmd_layer_abort;
+      if (restart_abort_r) begin
+        restart_wait_r <= 1'b1;
+      end else if (cmd_layer_abort || (restart_wait_r && compute_idle)) begin
+        restart_wait_r <= 1'b0;
+      end
+    end
+  end
+
+  assign layer_start = cmd_layer_start || restart_go_r;
+  assign layer_abort = cmd_layer_abort || restart_abort_r;
 
   // DMA
   chw_dma u_dma (
