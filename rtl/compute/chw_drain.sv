@@ -7,11 +7,13 @@ module chw_drain
     parameter int N = ARRAY_DIM,
     parameter bit ENABLE_TRIPLE = 1'b1
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_abort,
-    input  logic [LAYER_ID_W-1:0] i_layer_id,
-    output logic                  o_idle,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_abort,
+    input  logic                       i_clear,
+    input  logic [1:0][LAYER_ID_W-1:0] i_layer_id,
+    input  logic [1:0][   EPOCH_W-1:0] i_epoch_floor,
+    output logic                       o_idle,
 
     // Drain lanes from the array
     input drain_lane_t [N-1:0][CHAIN_PAR-1:0] i_drain,
@@ -29,7 +31,9 @@ module chw_drain
     // Credit, retire and rewind to the sequencer
     output logic o_credit_return,
     output logic o_retire,
+    output logic o_retire_ctx,
     output logic o_rewind,
+    output logic o_rewind_ctx,
 
     // Mismatch events
     output logic         o_fault_valid,
@@ -38,6 +42,7 @@ module chw_drain
     // Recovery actions and counts
     output logic                     o_replay,
     output logic                     o_escalate,
+    output logic                     o_escalate_ctx,
     output mode_e                    o_escalate_mode,
     output logic                     o_uncorrectable,
     output logic  [VOTE_COUNT_W-1:0] o_vote_corrected
@@ -114,6 +119,10 @@ module chw_drain
   logic         [ CORRECTED_W-1:0]                           head_corrected;
   logic                                                      head_ready;
   logic                                                      head_older;
+  logic                                                      head_ctx;
+  logic         [     EPOCH_W-1:0]                           head_floor;
+  logic                                                      head_below_floor;
+  logic                                                      head_stale;
   logic                                                      head_redundant;
   miss_t                                                     head_miss;
   logic                                                      decide;
@@ -154,6 +163,7 @@ module chw_drain
   logic                                                      retire_r;
   logic                                                      rewind_r;
   logic                                                      escalate_r;
+  logic                                                      verdict_ctx_r;
   mode_e                                                     escalate_mode_r;
   logic                                                      uncorrectable_r;
   logic         [VOTE_COUNT_W-1:0]                           vote_corrected_r;
@@ -181,6 +191,7 @@ module chw_drain
   ) u_fill (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
       .i_drain      (i_drain),
       .i_fill_slot  (fill_ptr_r),
       .o_start      (start),
@@ -218,7 +229,7 @@ module chw_drain
   ) u_out (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_abort            (aborting),
+      .i_abort            (aborting || i_clear),
       .o_empty            (out_empty),
       .i_tile_valid       (read_tile_valid),
       .i_tile_slot        (read_ptr_r),
@@ -258,6 +269,8 @@ module chw_drain
   // Judge the oldest undecided tile
   // A tile of an epoch older than the one expected after a rewind was issued behind the failing
   // tile and is dropped. Any other epoch is adopted, which follows a layer replay on its own.
+  // A tile older than the floor of its layer context is dropped as well, which is how a restart
+  // of one layer drops only that layer's tiles.
   assign head_epoch = tag_r[decide_ptr_r].epoch;
   assign head_mode = tag_r[decide_ptr_r].mode;
   assign head_seq = tag_r[decide_ptr_r].seq;
@@ -267,15 +280,19 @@ module chw_drain
   assign head_older     = rewound_r && head_epoch != epoch_r
                        && (head_epoch - epoch_r) >= EPOCH_W'(1 << (EPOCH_W - 1));
   assign head_redundant = (head_mode != MODE_PERF);
+  assign head_ctx = tag_r[decide_ptr_r].ctx;
+  assign head_floor = i_epoch_floor[head_ctx];
+  assign head_below_floor = (head_epoch - head_floor) >= EPOCH_W'(1 << (EPOCH_W - 1));
+  assign head_stale = head_older || head_below_floor;
 
   // Judge the used outputs of a redundant head tile once its tag and all its flags are in
   // Outputs at or beyond the tag's pixel and channel counts take no part, so an upset there
   // causes no replay and no count. The tag can arrive after the results, so the mask is applied
   // here and not while the rows drain.
   assign judge_start = head_ready && head_redundant && filled_r[decide_ptr_r] && !head_parity
-                    && !aborting && !discard_r[decide_ptr_r] && !head_older && !judge_busy
-                    && !judged;
-  assign judge_clear = decide || aborting || sweep_r;
+                    && !aborting && !i_clear && !discard_r[decide_ptr_r] && !head_stale
+                    && !judge_busy && !judged;
+  assign judge_clear = decide || aborting || sweep_r || i_clear;
 
   chw_drain_judge #(
       .ENABLE_TRIPLE(ENABLE_TRIPLE)
@@ -299,8 +316,8 @@ module chw_drain
     commit   = 1'b0;
     drop     = 1'b0;
     mismatch = 1'b0;
-    if (head_ready) begin
-      if (aborting || discard_r[decide_ptr_r] || head_older) begin
+    if (head_ready && !i_clear) begin
+      if (aborting || discard_r[decide_ptr_r] || head_stale) begin
         decide = 1'b1;
         drop   = 1'b1;
       end else if (head_parity) begin
@@ -352,7 +369,7 @@ module chw_drain
     if (!i_rst_n) begin
       epoch_r   <= '0;
       rewound_r <= 1'b0;
-    end else if (i_abort) begin
+    end else if (i_abort || i_clear) begin
       rewound_r <= 1'b0;
     end else if (commit) begin
       epoch_r   <= head_epoch;
@@ -371,7 +388,7 @@ module chw_drain
       track_r      <= 1'b0;
       track_left_r <= '0;
       attempt_r    <= '0;
-    end else if (i_abort) begin
+    end else if (i_abort || i_clear) begin
       track_r      <= 1'b0;
       track_left_r <= '0;
       attempt_r    <= '0;
@@ -415,7 +432,7 @@ module chw_drain
   // results. Once the array has drained, the sweep frees such slots in ring order and lines up
   // the pointers again.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       flush_r <= '0;
       sweep_r <= 1'b0;
     end else if (i_abort) begin
@@ -433,13 +450,13 @@ module chw_drain
   assign sweep_slot = sweep_r && occupied[release_ptr_r];
 
   // Free the oldest slot once its results are all in and it is sent or dropped
-  assign release_slot = sweep_slot || has_tag_r[release_ptr_r] && filled_r[release_ptr_r] && read_done_r[release_ptr_r]
+  assign release_slot = !i_clear && (sweep_slot || has_tag_r[release_ptr_r] && filled_r[release_ptr_r] && read_done_r[release_ptr_r]
                      && ((state_r[release_ptr_r] == SLOT_DROP)
-                      || (state_r[release_ptr_r] == SLOT_COMMIT && sent_r[release_ptr_r]));
+                      || (state_r[release_ptr_r] == SLOT_COMMIT && sent_r[release_ptr_r])));
 
   // Update the slot table
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       has_tag_r   <= '0;
       started_r   <= '0;
       filled_r    <= '0;
@@ -514,7 +531,7 @@ module chw_drain
 
   // Step the ring pointers
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       tag_ptr_r     <= '0;
       fill_ptr_r    <= '0;
       decide_ptr_r  <= '0;
@@ -549,7 +566,7 @@ module chw_drain
   // A parity error has no mismatching output and reports row and column zero.
   always_comb begin
     fault_nxt.mode     = head_mode;
-    fault_nxt.layer_id = i_layer_id;
+    fault_nxt.layer_id = i_layer_id[head_ctx];
     fault_nxt.seq      = head_seq;
     fault_nxt.row      = head_parity ? '0 : head_miss.row;
     fault_nxt.col      = head_parity ? '0 : head_miss.col;
@@ -557,11 +574,12 @@ module chw_drain
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       credit_r         <= 1'b0;
       retire_r         <= 1'b0;
       rewind_r         <= 1'b0;
       escalate_r       <= 1'b0;
+      verdict_ctx_r    <= 1'b0;
       escalate_mode_r  <= MODE_PERF;
       uncorrectable_r  <= 1'b0;
       vote_corrected_r <= '0;
@@ -572,6 +590,7 @@ module chw_drain
       retire_r <= commit;
       rewind_r <= replay;
       escalate_r <= escalate;
+      verdict_ctx_r <= head_ctx;
       escalate_mode_r <= escalate_mode;
       uncorrectable_r <= uncorrectable;
       vote_corrected_r <= (commit && ENABLE_TRIPLE && head_mode == MODE_TRIPLE)
@@ -587,7 +606,10 @@ module chw_drain
 
   assign o_credit_return  = credit_r;
   assign o_retire         = retire_r;
+  assign o_retire_ctx     = verdict_ctx_r;
   assign o_rewind         = rewind_r;
+  assign o_rewind_ctx     = verdict_ctx_r;
+  assign o_escalate_ctx   = verdict_ctx_r;
   assign o_replay         = rewind_r;
   assign o_escalate       = escalate_r;
   assign o_escalate_mode  = escalate_mode_r;

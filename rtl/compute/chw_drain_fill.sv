@@ -12,6 +12,7 @@ module chw_drain_fill
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_clear,
 
     // Drain lanes from the array
     input drain_lane_t [N-1:0][CHAIN_PAR-1:0] i_drain,
@@ -80,7 +81,7 @@ module chw_drain_fill
 
   // Capture the drain lanes
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       lane_valid_r <= '0;
     end else begin
       for (int j = 0; j < N; j++) begin
@@ -107,7 +108,7 @@ module chw_drain_fill
 
   // Step the first column pair through its row strobes
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       busy_r  <= 1'b0;
       phase_r <= 1'b0;
       row_r   <= '0;
@@ -134,7 +135,7 @@ module chw_drain_fill
 
   // Delay the strobe by one cycle per column pair
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       strobe_r <= '0;
     end else begin
       for (int g = 1; g < GROUPS; g++) begin
@@ -211,7 +212,7 @@ module chw_drain_fill
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       aligned_r <= 1'b0;
     end else begin
       aligned_r <= strobe[GROUPS-1];
@@ -255,7 +256,7 @@ module chw_drain_fill
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       filled_r <= 1'b0;
     end else begin
       filled_r <= aligned_r && (aligned_row_r == ROW_W'(GROUPS - 1));
@@ -271,8 +272,20 @@ module chw_drain_fill
   assign o_flags       = flags_r;
 
 `ifndef SYNTHESIS
+  logic tile_lanes;
+  assign tile_lanes = (lane_valid_r[0][0] && lane_valid_r[1][0])
+                   || (lane_valid_r[0][0] && lane_valid_r[0][1])
+                   || (lane_valid_r[1][0] && lane_valid_r[0][1]);
+
   a_even_dim :
   assert property (@(posedge i_clk) (N % 2 == 0) && (N >= 4));
+
+  // Results of one tile leave the finding lanes only on row step cycles, so finding lanes live
+  // between two row steps belong to a tile that came less than N cycles after the one draining.
+  a_tile_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    busy_r && phase_r |-> !tile_lanes)
+  else $error("tile results less than N cycles after the previous tile");
 `endif
 
 endmodule

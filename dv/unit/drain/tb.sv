@@ -29,6 +29,7 @@ module tb;
     int               band_base;
     int               band_width;
     int               force_parity;
+    bit               ctx;
     logic [ACC_W-1:0] value[N][N];
   } position_t;
 
@@ -52,6 +53,7 @@ module tb;
     bit           uncorrectable;
     bit           escalate;
     mode_e        escalate_mode;
+    bit           ctx;
     int           attempt;
     fault_event_t fault;
   } event_t;
@@ -62,28 +64,33 @@ module tb;
     int index;
   } pixel_t;
 
-  logic                                       clk;
-  logic                                       rst_n;
-  logic                                       abort;
-  logic         [  LAYER_ID_W-1:0]            layer_id;
-  logic                                       idle;
-  drain_vec_t                                 drain;
-  logic                                       tag_valid;
-  tile_tag_t                                  tag;
-  logic                                       pix_valid;
-  pix_hdr_t                                   pix;
-  logic         [           N-1:0][ACC_W-1:0] pix_acc;
-  logic                                       pix_ready;
-  logic                                       credit_return;
-  logic                                       retire;
-  logic                                       rewind;
-  logic                                       fault_valid;
-  logic                                       replay;
-  logic                                       escalate;
-  mode_e                                      escalate_mode;
-  logic                                       uncorrectable;
-  logic         [VOTE_COUNT_W-1:0]            vote_corrected;
-  fault_event_t                               fault;
+  logic                                            clk;
+  logic                                            rst_n;
+  logic                                            abort;
+  logic                                            clear;
+  logic         [             1:0][LAYER_ID_W-1:0] layer_id;
+  logic         [             1:0][   EPOCH_W-1:0] epoch_floor;
+  logic                                            idle;
+  drain_vec_t                                      drain;
+  logic                                            tag_valid;
+  tile_tag_t                                       tag;
+  logic                                            pix_valid;
+  pix_hdr_t                                        pix;
+  logic         [           N-1:0][     ACC_W-1:0] pix_acc;
+  logic                                            pix_ready;
+  logic                                            credit_return;
+  logic                                            retire;
+  logic                                            retire_ctx;
+  logic                                            rewind;
+  logic                                            rewind_ctx;
+  logic                                            fault_valid;
+  logic                                            replay;
+  logic                                            escalate;
+  logic                                            escalate_ctx;
+  mode_e                                           escalate_mode;
+  logic                                            uncorrectable;
+  logic         [VOTE_COUNT_W-1:0]                 vote_corrected;
+  fault_event_t                                    fault;
 
   chw_drain #(
       .N            (N),
@@ -92,7 +99,9 @@ module tb;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_abort         (abort),
+      .i_clear         (clear),
       .i_layer_id      (layer_id),
+      .i_epoch_floor   (epoch_floor),
       .o_idle          (idle),
       .i_drain         (drain),
       .i_tag_valid     (tag_valid),
@@ -103,11 +112,14 @@ module tb;
       .i_pix_ready     (pix_ready),
       .o_credit_return (credit_return),
       .o_retire        (retire),
+      .o_retire_ctx    (retire_ctx),
       .o_rewind        (rewind),
+      .o_rewind_ctx    (rewind_ctx),
       .o_fault_valid   (fault_valid),
       .o_fault         (fault),
       .o_replay        (replay),
       .o_escalate      (escalate),
+      .o_escalate_ctx  (escalate_ctx),
       .o_escalate_mode (escalate_mode),
       .o_uncorrectable (uncorrectable),
       .o_vote_corrected(vote_corrected)
@@ -173,6 +185,11 @@ module tb;
   int                        stall_left;
   int                        rewinds_due;
   bit                        tag_first;
+  bit                        split_ctx;
+  bit                        floor_auto;
+  bit                        array_quiet;
+  int                        restart_at;
+  int                        restart_from;
 
   longint                    cycle;
   int                        passed;
@@ -240,6 +257,7 @@ module tb;
     p.band_base    = $urandom_range(0, (1 << CH_W) - 4 * N);
     p.band_width   = cols;
     p.force_parity = 0;
+    p.ctx          = 1'b0;
     for (int r = 0; r < N; r++) begin
       for (int c = 0; c < N; c++) begin
         p.value[r][c] = ACC_W'($urandom);
@@ -249,11 +267,15 @@ module tb;
   endfunction
 
   // Add a layer of positions in random or fixed modes
+  // With split_ctx the second half of the positions belongs to the next layer, in context 1
   task automatic add_layer(input int count, input int mode_pick);
     for (int n = 0; n < count; n++) begin
-      mode_e m;
+      mode_e     m;
+      position_t p;
       m = (mode_pick >= 0) ? mode_e'(mode_pick) : mode_e'($urandom_range(0, 2));
-      positions.push_back(make_position(m, $urandom_range(0, 3) == 0));
+      p = make_position(m, $urandom_range(0, 3) == 0);
+      p.ctx = split_ctx && (n >= count / 2);
+      positions.push_back(p);
     end
   endtask
 
@@ -295,19 +317,20 @@ module tb;
     int                    offset;
     bit                    suppress;
 
-    p                  = positions[issue_pos];
-    suppress           = 1'b0;
-    a.pos              = issue_pos;
-    a.tag              = '0;
-    a.tag.epoch        = seq_epoch;
-    a.tag.seq          = SEQ_W'(issue_pos);
-    a.tag.mode         = p.mode;
-    a.tag.band_base    = CH_W'(p.band_base);
-    a.tag.band_width   = 6'(p.band_width);
-    a.tag.pixel_base   = PIX_W'(p.pixel_base);
-    a.tag.pixels       = 6'(p.pixels);
-    a.tag.channels     = 6'(p.channels);
-    a.tag.layer_last   = (issue_pos == positions.size() - 1);
+    p = positions[issue_pos];
+    suppress = 1'b0;
+    a.pos = issue_pos;
+    a.tag = '0;
+    a.tag.epoch = seq_epoch;
+    a.tag.seq = SEQ_W'(issue_pos);
+    a.tag.mode = p.mode;
+    a.tag.band_base = CH_W'(p.band_base);
+    a.tag.band_width = 6'(p.band_width);
+    a.tag.pixel_base = PIX_W'(p.pixel_base);
+    a.tag.pixels = 6'(p.pixels);
+    a.tag.channels = 6'(p.channels);
+    a.tag.ctx = p.ctx;
+    a.tag.layer_last = (issue_pos == positions.size() - 1) || (positions[issue_pos+1].ctx != p.ctx);
     a.tag.parity_error = ($urandom_range(0, 99) < parity_rate);
     if (p.force_parity > 0) begin
       a.tag.parity_error = 1'b1;
@@ -450,7 +473,11 @@ module tb;
     tag_plan[last_tag_at] = a.tag;
 
     // Judge the tile as the checker must
-    if (model_window && a.tag.epoch != model_epoch && EPOCH_W'(a.tag.epoch - model_epoch) >= EPOCH_W'(1 << (EPOCH_W - 1))) begin
+    // The floor follows the sequencer's epoch of this cycle from the next cycle on, before any verdict
+    if (EPOCH_W'(a.tag.epoch - (floor_auto ? seq_epoch - EPOCH_W'((1 << (EPOCH_W - 1)) - 2)
+                                           : epoch_floor[p.ctx])) >= EPOCH_W'(1 << (EPOCH_W - 1))) begin
+      a.outcome = OUT_DROP;
+    end else if (model_window && a.tag.epoch != model_epoch && EPOCH_W'(a.tag.epoch - model_epoch) >= EPOCH_W'(1 << (EPOCH_W - 1))) begin
       a.outcome = OUT_DROP;
     end else begin
       int miss_rows;
@@ -554,8 +581,9 @@ module tb;
         expect_escalations++;
       end
       e.attempt        = attempts.size() - 1;
+      e.ctx            = p.ctx;
       e.fault.mode     = p.mode;
-      e.fault.layer_id = layer_id;
+      e.fault.layer_id = layer_id[p.ctx];
       e.fault.seq      = a.tag.seq;
       e.fault.row      = 5'(a.miss_row);
       e.fault.col      = 5'(a.miss_col);
@@ -580,7 +608,7 @@ module tb;
     longint next;
     next = cycle + 1;
     cycle <= next;
-    if (drain_plan.exists(next)) begin
+    if (drain_plan.exists(next) && !array_quiet) begin
       drain <= drain_plan[next];
       drain_plan.delete(next);
     end else begin
@@ -593,7 +621,7 @@ module tb;
       end
       drain <= idle_lanes;
     end
-    if (tag_plan.exists(next)) begin
+    if (tag_plan.exists(next) && !array_quiet) begin
       tag_valid <= 1'b1;
       tag       <= tag_plan[next];
       tag_plan.delete(next);
@@ -634,8 +662,45 @@ module tb;
         seq_epoch++;
       end
       issue();
+      if (issue_pos == restart_at) begin
+        restart_ctx1();
+      end
     end
   end
+
+  // Keep the floors nearly half the epoch range behind the sequencer, where they drop nothing
+  always @(posedge clk) begin
+    if (floor_auto) begin
+      epoch_floor <= {2{seq_epoch - EPOCH_W'((1 << (EPOCH_W - 1)) - 2)}};
+    end
+  end
+
+  // Restart the layer of context 1 from its first tile, as a layer replay does
+  // The tiles of context 1 issued so far have their tags still ahead, so the raised floor reaches
+  // the checker before any of them is judged, and all of them are dropped.
+  function automatic void restart_ctx1();
+    for (int n = 0; n < attempts.size(); n++) begin
+      if (positions[attempts[n].pos].ctx && attempts[n].outcome != OUT_DROP) begin
+        check(attempts[n].outcome == OUT_COMMIT && attempts[n].tag_at > cycle + 1,
+              "restart: context 1 tiles still unjudged");
+        attempts[n].outcome = OUT_DROP;
+        for (int e = events.size() - 1; e >= 0; e--) begin
+          if (events[e].attempt == n) begin
+            events.delete(e);
+          end
+        end
+        for (int x = pixels.size() - 1; x >= 0; x--) begin
+          if (pixels[x].attempt == n) begin
+            pixels.delete(x);
+          end
+        end
+      end
+    end
+    seq_epoch++;
+    epoch_floor[1] <= seq_epoch;
+    issue_pos  = restart_from;
+    restart_at = -1;
+  endfunction
 
   // Replace the positions from the retire point with the planned narrower tiles
   function automatic void apply_retile();
@@ -713,6 +778,17 @@ module tb;
               uncorrectable,
               e.rewind,
               e.uncorrectable
+              ));
+          check(
+              (!retire || retire_ctx == e.ctx) && (!rewind || rewind_ctx == e.ctx)
+                  && (!escalate || escalate_ctx == e.ctx),
+              $sformatf(
+              "seq %0d: context %0d %0d %0d, expected %0d",
+              attempts[e.attempt].tag.seq,
+              retire_ctx,
+              rewind_ctx,
+              escalate_ctx,
+              e.ctx
               ));
           check(escalate == e.escalate && (!e.escalate || escalate_mode == e.escalate_mode),
                 $sformatf(
@@ -905,7 +981,7 @@ module tb;
     string name;
     name = $sformatf("escalation sequence %s", mode.name());
     clear_models();
-    layer_id = LAYER_ID_W'($urandom);
+    layer_id = {LAYER_ID_W'($urandom), LAYER_ID_W'($urandom)};
     positions.push_back(place(mode, 0, 64, 3));
     add_layer(3, int'(mode));
     allow_uncorrectable = 1'b1;
@@ -937,7 +1013,7 @@ module tb;
     p0   = 64 * N;
     c0   = 128;
     clear_models();
-    layer_id = LAYER_ID_W'($urandom);
+    layer_id = {LAYER_ID_W'($urandom), LAYER_ID_W'($urandom)};
     positions.push_back(place(MODE_PERF, p0, c0, 1));
     positions.push_back(place(MODE_PERF, p0 + N, c0, 0));
     retile_first.delete();
@@ -967,10 +1043,52 @@ module tb;
     end
   endtask
 
+  // Clear the checker with the array in a draining tile or in a verdict, as a self-test abandon does
+  task automatic clear_pass(input int trigger);
+    string name;
+    int    guard;
+    bit    quiet;
+    name  = (trigger == 0) ? "clear in a draining tile" : "clear in a verdict";
+    guard = 0;
+    new_layer(40, int'(MODE_DUAL) + trigger);
+    while (!((trigger == 0) ? (dut.u_fill.busy_r && dut.has_tag_r != '0) : dut.judge_busy)
+           && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 20000, $sformatf("%s: trigger seen", name));
+    clear <= 1'b1;
+    issue_enable = 1'b0;
+    array_quiet  = 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    @(posedge clk);
+    check(
+        dut.occupied == '0 && dut.out_empty && !dut.judge_busy && !dut.judged
+          && !dut.u_fill.busy_r && dut.u_fill.strobe_r == '0 && !dut.u_fill.filled_r
+          && dut.tag_ptr_r == '0 && dut.fill_ptr_r == '0 && dut.decide_ptr_r == '0
+          && dut.read_ptr_r == '0 && dut.release_ptr_r == '0,
+        $sformatf("%s: slots, pointers and verdict empty one cycle after the clear", name));
+    quiet = 1'b1;
+    repeat (3 * N + 8) begin
+      quiet &= !pix_valid && !credit_return && !retire && !rewind && !fault_valid && !escalate
+            && !uncorrectable;
+      @(posedge clk);
+    end
+    check(quiet, $sformatf("%s: no pixel, credit or verdict after the clear", name));
+    array_quiet      = 1'b0;
+    corrected_base   = dut.votes_corrected_r;
+    corrected_expect = 0;
+    vote_port_base   = vote_port_total;
+    trk_valid        = 1'b0;
+    new_layer(20, -1);
+    run_layer($sformatf("after %s", name));
+  endtask
+
   // Start a new layer
   task automatic new_layer(input int count, input int mode_pick);
     clear_models();
-    layer_id = LAYER_ID_W'($urandom);
+    layer_id = {LAYER_ID_W'($urandom), LAYER_ID_W'($urandom)};
     add_layer(count, mode_pick);
     issue_enable = 1'b1;
   endtask
@@ -1008,7 +1126,14 @@ module tb;
     latency_check       = 1'b1;
     stall_left          = 0;
     tag_first           = 1'b0;
+    split_ctx           = 1'b0;
+    floor_auto          = 1'b1;
+    array_quiet         = 1'b0;
+    restart_at          = -1;
+    restart_from        = 0;
     abort               = 1'b0;
+    clear               = 1'b0;
+    epoch_floor         = '0;
     clear_models();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -1139,6 +1264,48 @@ module tb;
       run_layer($sformatf("after abort %0d", n));
     end
 
+    // Two layers at a boundary, in contexts 0 and 1, with faults and backpressure
+    split_ctx = 1'b1;
+    for (int rm = 0; rm < 4; rm += 3) begin
+      ready_mode = rm;
+      new_layer(40, -1);
+      run_layer($sformatf("two contexts, backpressure %0d", rm));
+    end
+
+    // Raise the floor of context 1 only, while tiles of context 0 of the same epoch are in flight
+    fault_rate   = 0;
+    parity_rate  = 0;
+    glitch_rate  = 0;
+    ready_mode   = 1;
+    floor_auto   = 1'b0;
+    epoch_floor  = {2{seq_epoch}};
+    restart_from = 8;
+    restart_at   = 9;
+    new_layer(16, int'(MODE_PERF));
+    run_layer("floor raise for context 1");
+    begin
+      int drops[2];
+      drops = '{0, 0};
+      foreach (attempts[n]) begin
+        if (attempts[n].outcome == OUT_DROP) begin
+          drops[positions[attempts[n].pos].ctx]++;
+        end
+      end
+      check(drops[0] == 0 && drops[1] == 1, $sformatf(
+            "floor raise: %0d tiles of context 0 and %0d of context 1 dropped", drops[0], drops[1]
+            ));
+    end
+    floor_auto = 1'b1;
+    split_ctx  = 1'b0;
+    repeat (2) @(posedge clk);
+
+    // Self-test abandon in a draining tile and in a verdict
+    fault_rate  = 40;
+    parity_rate = 8;
+    ready_mode  = 1;
+    clear_pass(0);
+    clear_pass(1);
+
     // Escalation sequence and attempt counter clearing
     fault_rate  = 0;
     parity_rate = 0;
@@ -1157,7 +1324,7 @@ module tb;
       int          held_pixels;
       ready_mode = 4;
       clear_models();
-      layer_id = LAYER_ID_W'($urandom);
+      layer_id = {LAYER_ID_W'($urandom), LAYER_ID_W'($urandom)};
       positions.push_back(make_position((n == 0) ? MODE_PERF : MODE_DUAL, 1'b1));
       held_pixels  = positions[0].pixels;
       issue_enable = 1'b1;

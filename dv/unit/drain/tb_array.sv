@@ -63,6 +63,9 @@ module tb;
       .o_drain(drain)
   );
 
+  // Sequencer epoch, which the floors trail by nearly half its range
+  logic [EPOCH_W-1:0] epoch;
+
   chw_drain #(
       .N            (N),
       .ENABLE_TRIPLE(1'b1)
@@ -70,7 +73,9 @@ module tb;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_abort         (1'b0),
-      .i_layer_id      (16'h00a5),
+      .i_clear         (1'b0),
+      .i_layer_id      ({2{16'h00a5}}),
+      .i_epoch_floor   ({2{epoch - EPOCH_W'((1 << (EPOCH_W - 1)) - 2)}}),
       .o_idle          (idle),
       .i_drain         (drain),
       .i_tag_valid     (tag_valid),
@@ -81,39 +86,41 @@ module tb;
       .i_pix_ready     (pix_ready),
       .o_credit_return (credit_return),
       .o_retire        (retire),
+      .o_retire_ctx    (),
       .o_rewind        (rewind),
+      .o_rewind_ctx    (),
       .o_fault_valid   (fault_valid),
       .o_fault         (fault),
       .o_replay        (replay),
       .o_escalate      (escalate),
+      .o_escalate_ctx  (),
       .o_escalate_mode (escalate_mode),
       .o_uncorrectable (uncorrectable),
       .o_vote_corrected(vote_corrected)
   );
 
   // Stimulus before skew and tags, keyed by cycle
-  act_vec_t                act_plan     [longint];
-  wgt_vec_t                wgt_plan     [longint];
-  tile_tag_t               tag_plan     [longint];
-  act_vec_t                act_hist     [HIST];
-  wgt_vec_t                wgt_hist     [HIST];
+  act_vec_t  act_plan     [longint];
+  wgt_vec_t  wgt_plan     [longint];
+  tile_tag_t tag_plan     [longint];
+  act_vec_t  act_hist     [HIST];
+  wgt_vec_t  wgt_hist     [HIST];
 
   // Layer and sequencer model
-  position_t               positions    [   $];
-  int                      issue_pos;
-  int                      retire_pos;
-  int                      credits;
-  logic      [EPOCH_W-1:0] epoch;
-  longint                  next_free;
-  int                      upset_pe;
-  longint                  upset_at;
-  int                      upsets_due   [   $];
-  int                      expect_pos   [   $];
-  int                      expect_index;
-  int                      rewinds;
-  longint                  cycle;
-  int                      passed;
-  int                      failed;
+  position_t positions    [   $];
+  int        issue_pos;
+  int        retire_pos;
+  int        credits;
+  longint    next_free;
+  int        upset_pe;
+  longint    upset_at;
+  int        upsets_due   [   $];
+  int        expect_pos   [   $];
+  int        expect_index;
+  int        rewinds;
+  longint    cycle;
+  int        passed;
+  int        failed;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
