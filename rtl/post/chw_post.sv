@@ -8,15 +8,21 @@ module chw_post
     input logic i_clk,
     input logic i_rst_n,
 
-    // Layer control, of which only the output and parameter fields are read
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Layer control, valid in the start cycle only
     input  layer_cfg_t i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       i_start,
+    input  logic       i_start_ctx,
     input  logic       i_abort,
     output logic       o_layer_done,
+    output logic       o_layer_done_ctx,
     output logic       o_idle,
     output logic       o_poison,
+
+    // Tiles written and pooled rows still to write, per context
+    output logic                             o_tile_written,
+    output logic                             o_tile_written_ctx,
+    output logic [1:0]                       o_pool_pending_valid,
+    output logic [1:0][SPAD_BYTE_ADDR_W-1:0] o_pool_pending_lo,
 
     // Checked pixels from the drain checker
     input  logic                        i_pix_valid,
@@ -35,7 +41,8 @@ module chw_post
     input  logic      [SPAD_POST_RD_LANES-1:0] i_rd_req_ready,
     input  logic      [SPAD_POST_RD_LANES-1:0] i_rd_rsp_valid,
     input  spad_rsp_t [SPAD_POST_RD_LANES-1:0] i_rd_rsp,
-    input  logic                               i_wr_lanes_empty
+    input  logic                               i_wr_lanes_empty,
+    input  logic      [SPAD_POST_WR_LANES-1:0] i_wr_grant
 );
 
   localparam int POS_W = (N > 1) ? $clog2(N) : 1;
@@ -66,43 +73,99 @@ module chw_post
   typedef enum logic [1:0] {
     PH_OUT_STEP = 2'd0,
     PH_HEADER   = 2'd1,
-    PH_RES_STEP = 2'd2
+    PH_RES_STEP = 2'd2,
+    PH_LOAD     = 2'd3
   } phase_e;
 
-  state_e             state_r;
-  phase_e             phase_r;
-  logic               mul_started_r;
-  logic               last_seen_r;
-  logic               poison_r;
+  localparam int RECORD_DEPTH = 8;
+  localparam int ROWS_W = DIM_W + 1;
+  localparam int WORD_CNT_W = 5;
+
+  // Tile whose last pixel has entered, until its writes are granted
+  typedef struct packed {
+    logic              ctx;
+    logic              layer_last;
+    logic              last_band;
+    logic [ROWS_W-1:0] rows_done;
+  } tile_record_t;
+
+  localparam int RECORD_W = $bits(tile_record_t);
+  localparam int MARK_W = WR_LANES * WORD_CNT_W;
+
+  state_e                    state_r;
+  phase_e                    phase_r;
+  logic                      mul_started_r;
+  logic                      last_seen_r;
+  logic                      poison_r;
+
+  // Context registers, of which only the output and parameter fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  layer_cfg_t [         1:0] ctx_cfg_r;
+  layer_cfg_t                cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [         1:0] fresh_r;
+  logic       [         1:0] open_r;
+  logic                      active_ctx_r;
+  logic                      want_switch;
+  logic                      switch_ok;
+  logic                      switch_ctx;
+  logic                      record_room;
+  logic                      resync_r;
+  logic       [WR_LANES-1:0] writer_push;
+
+  // Load a context on its layer start
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      ctx_cfg_r[i_start_ctx] <= i_cfg;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '0;
+    end else begin
+      if (switch_ctx) begin
+        fresh_r[i_pix.tag.ctx] <= 1'b0;
+      end
+      if (i_start) begin
+        fresh_r[i_start_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  // Read the settings of the context that owns the pipeline
+  // The pipeline holds pixels of one context at a time, so every stage reads the same settings.
+  assign cfg = ctx_cfg_r[active_ctx_r];
 
   // Layer constants
-  logic               int4_r;
-  logic               int32_r;
-  logic               pool_en_r;
-  logic               average_r;
-  logic               res_en_r;
-  logic               pool3_r;
-  logic               pool_stride2_r;
-  logic   [      7:0] out_zp_r;
-  logic   [DIM_W-1:0] out_w_m1_r;
-  logic   [   AW-1:0] row_step_r;
-  logic   [   AW-1:0] res_row_step_r;
-  logic   [   AW-1:0] pitch_sum_r;
-  logic   [   AW-1:0] pool_origin_r;
-  logic   [      7:0] clamp_lo_r;
-  logic   [      7:0] clamp_hi_r;
+  logic             int4_r;
+  logic             int32_r;
+  logic             pool_en_r;
+  logic             average_r;
+  logic             res_en_r;
+  logic             pool3_r;
+  logic             pool_stride2_r;
+  logic [      7:0] out_zp_r;
+  logic [DIM_W-1:0] out_w_m1_r;
+  logic [   AW-1:0] row_step_r;
+  logic [   AW-1:0] res_row_step_r;
+  logic [   AW-1:0] pitch_sum_r;
+  logic [   AW-1:0] pool_origin_r;
+  logic [      7:0] clamp_lo_r;
+  logic [      7:0] clamp_hi_r;
 
-  // Register the format and option bits, which fan out to every lane. The configuration is
-  // held from the start pulse, and no pixel enters before the setup steps have ended.
+  // Register the format and option bits, which fan out to every lane
+  // The active context changes only with the pipeline empty, and no pixel enters before the setup
+  // steps have ended.
   always_ff @(posedge i_clk) begin
-    int4_r         <= (i_cfg.out_fmt == FMT_INT4);
-    int32_r        <= (i_cfg.out_fmt == FMT_INT32);
-    pool_en_r      <= (i_cfg.pool != POOL_NONE);
-    average_r      <= (i_cfg.pool == POOL_AVG);
-    res_en_r       <= i_cfg.res_en;
-    pool3_r        <= i_cfg.pool3;
-    pool_stride2_r <= i_cfg.pool_stride2;
-    out_zp_r       <= i_cfg.out_zp;
+    int4_r         <= (cfg.out_fmt == FMT_INT4);
+    int32_r        <= (cfg.out_fmt == FMT_INT32);
+    pool_en_r      <= (cfg.pool != POOL_NONE);
+    average_r      <= (cfg.pool == POOL_AVG);
+    res_en_r       <= cfg.res_en;
+    pool3_r        <= cfg.pool3;
+    pool_stride2_r <= cfg.pool_stride2;
+    out_zp_r       <= cfg.out_zp;
   end
 
   // Fold the clamp bounds and the format range into one pair
@@ -114,8 +177,8 @@ module chw_post
   always_comb begin
     fmt_lo   = int4_r ? -8'sd8 : -8'sd128;
     fmt_hi   = int4_r ? 8'sd7 : 8'sd127;
-    lo_fold  = ($signed(i_cfg.clamp_lo) > fmt_lo) ? $signed(i_cfg.clamp_lo) : fmt_lo;
-    hi_floor = ($signed(i_cfg.clamp_hi) > fmt_lo) ? $signed(i_cfg.clamp_hi) : fmt_lo;
+    lo_fold  = ($signed(cfg.clamp_lo) > fmt_lo) ? $signed(cfg.clamp_lo) : fmt_lo;
+    hi_floor = ($signed(cfg.clamp_hi) > fmt_lo) ? $signed(cfg.clamp_hi) : fmt_lo;
     hi_fold  = (hi_floor < fmt_hi) ? hi_floor : fmt_hi;
     if (lo_fold > hi_fold) begin
       lo_fold = hi_fold;
@@ -123,9 +186,9 @@ module chw_post
   end
 
   always_ff @(posedge i_clk) begin
-    out_w_m1_r    <= i_cfg.out_w - 1'b1;
-    pitch_sum_r   <= i_cfg.out_row_pitch + AW'(i_cfg.out_pitch);
-    pool_origin_r <= i_cfg.out_base + (pool3_r ? {pitch_sum_r[AW-2:0], 1'b0} : pitch_sum_r);
+    out_w_m1_r    <= cfg.out_w - 1'b1;
+    pitch_sum_r   <= cfg.out_row_pitch + AW'(cfg.out_pitch);
+    pool_origin_r <= cfg.out_base + (pool3_r ? {pitch_sum_r[AW-2:0], 1'b0} : pitch_sum_r);
     clamp_lo_r    <= lo_fold;
     clamp_hi_r    <= hi_fold;
   end
@@ -188,6 +251,7 @@ module chw_post
   logic      [RES_WORDS-1:0]            res_words_r    [  RES_STAGE+1];
   logic      [    COL_W-1:0]            col_r          [WRITE_STAGE+1];
   logic                                 write_r        [       STAGES];
+  logic                                 tlast_r        [       STAGES];
   logic      [      WAW-1:0]            word_r         [       STAGES];
   logic      [    DIM_W-1:0]            oy_s0;
   logic      [    DIM_W-1:0]            ox_s0;
@@ -235,7 +299,8 @@ module chw_post
   assign head_offset = POS_W'(tag.band_base);
   assign head_block = tag.band_base - CH_W'(head_offset);
 
-  assign o_pix_ready = (state_r == ST_RUN) && adv && (hit != '0) && !i_abort;
+  assign o_pix_ready = (state_r == ST_RUN) && adv && (hit != '0) && !i_abort && !want_switch
+                    && record_room;
   assign accept = i_pix_valid && o_pix_ready;
 
   // Parameter slot control
@@ -255,11 +320,11 @@ module chw_post
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_abort      (i_abort),
-      .i_start      (i_start),
+      .i_start      (switch_ctx),
       .i_run        (state_r == ST_RUN),
       .i_last_seen  (last_seen_r),
-      .i_c_out      (i_cfg.c_out),
-      .i_pix_valid  (i_pix_valid),
+      .i_c_out      (cfg.c_out),
+      .i_pix_valid  (i_pix_valid && !want_switch),
       .i_band_base  (tag.band_base),
       .i_accept     (accept),
       .o_hit        (hit),
@@ -273,6 +338,35 @@ module chw_post
       .o_load_block (load_block_r)
   );
 
+  // Switch the pipeline to the head pixel's context once the other context's pixels have left
+  // A layer started into the active context also needs a switch, to run its setup steps. So does
+  // a restarted layer's first tile, because its first pixel can read the line buffer column that
+  // the last pixel ahead of it writes in the same cycle.
+  logic head_first_tile;
+  logic since_switch_r;
+  assign head_first_tile = first && (tag.pixel_base == '0) && (tag.band_base == '0);
+  assign want_switch = i_pix_valid && ((state_r == ST_IDLE) || (tag.ctx != active_ctx_r)
+                                    || fresh_r[tag.ctx] || (head_first_tile && since_switch_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || switch_ctx) begin
+      since_switch_r <= 1'b0;
+    end else if (accept) begin
+      since_switch_r <= 1'b1;
+    end
+  end
+  assign switch_ok = (state_r != ST_SETUP) && (valid_r == '0) && !mul_busy && !mul_started_r
+                  && !load_busy && !load_r && !resync_r;
+  assign switch_ctx = want_switch && switch_ok && !i_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_ctx_r <= 1'b0;
+    end else if (switch_ctx) begin
+      active_ctx_r <= tag.ctx;
+    end
+  end
+
   // Layer state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -280,23 +374,25 @@ module chw_post
       phase_r       <= PH_OUT_STEP;
       mul_started_r <= 1'b0;
       last_seen_r   <= 1'b0;
+    end else if (switch_ctx) begin
+      state_r       <= ST_SETUP;
+      phase_r       <= PH_LOAD;
+      mul_started_r <= 1'b0;
+      last_seen_r   <= 1'b0;
     end else begin
       case (state_r)
-        ST_IDLE: begin
-          if (i_start) begin
-            state_r       <= ST_SETUP;
-            phase_r       <= PH_OUT_STEP;
-            mul_started_r <= 1'b1;
-            last_seen_r   <= 1'b0;
-          end
-        end
+        ST_IDLE: ;
         ST_SETUP: begin
           case (phase_r)
+            PH_LOAD: begin
+              phase_r       <= PH_OUT_STEP;
+              mul_started_r <= 1'b1;
+            end
             PH_OUT_STEP: begin
               if (mul_done) begin
                 mul_started_r <= 1'b0;
-                phase_r       <= i_cfg.res_en ? PH_HEADER : PH_OUT_STEP;
-                state_r       <= i_cfg.res_en ? ST_SETUP : ST_RUN;
+                phase_r       <= cfg.res_en ? PH_HEADER : PH_OUT_STEP;
+                state_r       <= cfg.res_en ? ST_SETUP : ST_RUN;
               end
             end
             PH_HEADER: begin
@@ -322,9 +418,6 @@ module chw_post
           end else if (valid_r[0] && jump_s0 && !mul_busy) begin
             mul_started_r <= 1'b1;
           end
-          if (o_layer_done) begin
-            state_r <= ST_IDLE;
-          end
         end
       endcase
     end
@@ -334,14 +427,14 @@ module chw_post
   // sub-band that restarts at an earlier pixel, since no stepped position is left for it.
   always_comb begin
     mul_start = 1'b0;
-    mul_init  = i_cfg.out_row_pitch;
+    mul_init  = cfg.out_row_pitch;
     mul_a0    = out_w_m1_r;
-    mul_b0    = -AW'(i_cfg.out_pitch);
+    mul_b0    = -AW'(cfg.out_pitch);
     mul_a1    = '0;
     mul_b1    = '0;
-    if ((state_r == ST_IDLE) && i_start && !i_abort) begin
+    if ((state_r == ST_SETUP) && (phase_r == PH_LOAD) && !i_abort) begin
       mul_start = 1'b1;
-      mul_a0    = i_cfg.out_w - 1'b1;
+      mul_a0    = cfg.out_w - 1'b1;
     end else if ((state_r == ST_SETUP) && (phase_r == PH_HEADER) && header_valid) begin
       mul_start = 1'b1;
       mul_init  = res_row_pitch;
@@ -356,7 +449,7 @@ module chw_post
     end
   end
 
-  assign header_load = (state_r == ST_IDLE) && i_start && i_cfg.res_en && !i_abort;
+  assign header_load = (state_r == ST_SETUP) && (phase_r == PH_LOAD) && cfg.res_en && !i_abort;
 
   always_ff @(posedge i_clk) begin
     if ((state_r == ST_SETUP) && mul_done) begin
@@ -398,7 +491,7 @@ module chw_post
       end else begin
         step_ox_r   <= cur_ox + 1'b1;
         step_oy_r   <= cur_oy;
-        step_addr_r <= cur_addr + AW'(i_cfg.out_pitch);
+        step_addr_r <= cur_addr + AW'(cfg.out_pitch);
         res_next_r  <= cur_res + AW'(res_pitch);
       end
     end else if ((state_r == ST_RUN) && mul_done) begin
@@ -508,14 +601,17 @@ module chw_post
           res_words_r[0][p/8] <= 1'b1;
         end
       end
+      tlast_r[0] <= i_pix.tile_last;
       write_r[1] <= !pool_en_r || fire_s0;
       word_r[1] <= WAW'((addr_s0 + block_offset_s0) >> 3);
       pool_diff_s1 <= addr_s0 - pool_origin_r;
       pool_offset_s1 <= block_offset_s0;
-      pool_addr_s2 <= i_cfg.out_base + (pool_stride2_r ? {1'b0, pool_diff_s1[AW-1:1]} : pool_diff_s1);
+      pool_addr_s2 <= cfg.out_base + (pool_stride2_r ? {1'b0, pool_diff_s1[AW-1:1]} : pool_diff_s1);
       pool_offset_s2 <= pool_offset_s1;
+      tlast_r[1] <= tlast_r[0];
       for (int k = 2; k < STAGES; k++) begin
         write_r[k] <= write_r[k-1];
+        tlast_r[k] <= tlast_r[k-1];
         if (k == WORD_STAGE) begin
           word_r[k] <= pool_en_r ? WAW'((pool_addr_s2 + pool_offset_s2) >> 3) : word_r[k-1];
         end else begin
@@ -543,9 +639,9 @@ module chw_post
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_abort         (i_abort),
-      .i_start         (i_start),
-      .i_param_word    (i_cfg.param_base[AW-1:3]),
-      .i_c_out         (i_cfg.c_out),
+      .i_start         (switch_ctx),
+      .i_param_word    (cfg.param_base[AW-1:3]),
+      .i_c_out         (cfg.c_out),
       .i_header_load   (header_load),
       .o_header_valid  (header_valid),
       .o_res_mult      (res_mult),
@@ -709,28 +805,227 @@ module chw_post
       .o_wr_req_valid(o_wr_req_valid),
       .o_wr_req      (o_wr_req),
       .i_wr_req_ready(i_wr_req_ready),
-      .o_busy        (writer_busy)
+      .o_busy        (writer_busy),
+      .o_push        (writer_push)
   );
+
+  // Tile records
+  tile_record_t                                              record_in;
+  tile_record_t                                              record_head;
+  logic                                                      record_push;
+  logic                                                      record_pop;
+  logic                                                      record_valid;
+  logic         [$clog2(RECORD_DEPTH+1)-1:0]                 record_count;
+  logic         [$clog2(RECORD_DEPTH+1)-1:0]                 mark_count;
+  logic                                                      exit_tile;
+  logic                                                      mark_valid;
+  logic                                                      mark_room;
+  logic         [              WR_LANES-1:0][WORD_CNT_W-1:0] mark_in;
+  logic         [              WR_LANES-1:0][WORD_CNT_W-1:0] mark_head;
+  logic         [              WR_LANES-1:0][WORD_CNT_W-1:0] push_count_r;
+  logic         [              WR_LANES-1:0][WORD_CNT_W-1:0] grant_count_r;
+  logic         [              WR_LANES-1:0]                 lane_granted;
+  logic                                                      tile_written_r;
+  logic                                                      layer_done_r;
+  logic                                                      written_ctx_r;
+
+  // Record each tile as its last pixel enters
+  assign record_push = accept && i_pix.tile_last;
+  assign record_in.ctx = tag.ctx;
+  assign record_in.layer_last = tag.layer_last;
+  assign record_in.last_band   = ({1'b0, tag.band_base} + (CH_W + 1)'(tag.band_width))
+                              >= {1'b0, cfg.c_out};
+  assign record_in.rows_done = ROWS_W'(cur_oy) + ROWS_W'(ox_last);
+
+  chw_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(RECORD_DEPTH)
+  ) u_records (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_abort),
+      .i_push_valid(record_push),
+      .o_push_ready(record_room),
+      .i_push_data (record_in),
+      .o_pop_valid (record_valid),
+      .i_pop_ready (record_pop),
+      .o_pop_data  (record_head),
+      .o_count     (record_count)
+  );
+
+  // Count the words pushed into the writer and granted by the scratchpad, per lane
+  // Both stay in order on a lane, so a tile is written once every lane has granted as many words
+  // as had been pushed when its last pixel left the pipeline. After an abort the writer drops
+  // words it has not presented, so the push counts take the grant counts until it is empty.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_count_r  <= '0;
+      grant_count_r <= '0;
+      resync_r      <= 1'b0;
+    end else begin
+      for (int l = 0; l < WR_LANES; l++) begin
+        grant_count_r[l] <= grant_count_r[l] + WORD_CNT_W'(i_wr_grant[l]);
+        if (i_abort || resync_r) begin
+          push_count_r[l] <= grant_count_r[l] + WORD_CNT_W'(i_wr_grant[l]);
+        end else begin
+          push_count_r[l] <= push_count_r[l] + WORD_CNT_W'(writer_push[l]);
+        end
+      end
+      if (i_abort) begin
+        resync_r <= 1'b1;
+      end else if (!writer_busy && i_wr_lanes_empty) begin
+        resync_r <= 1'b0;
+      end
+    end
+  end
+
+  // Mark each tile with the push counts after its last pixel, which leaves the pipeline into the
+  // writer in the cycle of its last push
+  assign exit_tile = adv && (int32_r ? (valid_r[1] && tlast_r[1])
+                                     : (valid_r[LAST] && tlast_r[LAST]));
+
+  always_comb begin
+    for (int l = 0; l < WR_LANES; l++) begin
+      mark_in[l] = push_count_r[l] + WORD_CNT_W'(writer_push[l]);
+    end
+  end
+
+  chw_fifo #(
+      .WIDTH(MARK_W),
+      .DEPTH(RECORD_DEPTH)
+  ) u_marks (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_abort),
+      .i_push_valid(exit_tile),
+      .o_push_ready(mark_room),
+      .i_push_data (mark_in),
+      .o_pop_valid (mark_valid),
+      .i_pop_ready (record_pop),
+      .o_pop_data  (mark_head),
+      .o_count     (mark_count)
+  );
+
+  // Compare within half the count range, which exceeds the words a lane can hold in flight
+  always_comb begin
+    for (int l = 0; l < WR_LANES; l++) begin
+      lane_granted[l] = !((grant_count_r[l] - mark_head[l]) >= WORD_CNT_W'(1 << (WORD_CNT_W - 1)));
+    end
+  end
+
+  assign record_pop = mark_valid && (&lane_granted) && !i_abort;
+
+  // Report written tiles and layers in tile order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      tile_written_r <= 1'b0;
+      layer_done_r   <= 1'b0;
+      written_ctx_r  <= 1'b0;
+    end else begin
+      tile_written_r <= record_pop;
+      layer_done_r   <= record_pop && record_head.layer_last;
+      written_ctx_r  <= record_head.ctx;
+    end
+  end
+
+  assign o_tile_written     = tile_written_r;
+  assign o_tile_written_ctx = written_ctx_r;
+  assign o_layer_done       = layer_done_r;
+  assign o_layer_done_ctx   = written_ctx_r;
+
+  // Keep each context open from its start to its last written tile
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      open_r <= '0;
+    end else begin
+      if (record_pop && record_head.layer_last) begin
+        open_r[record_head.ctx] <= 1'b0;
+      end
+      if (i_start) begin
+        open_r[i_start_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  // Step the first pooled row not yet written, per context
+  // A tile outside the last channel band leaves every pooled row open in its later bands, so the
+  // pending rows start again at row 0. In the last band, each written tile completes the output
+  // rows before its last pixel, and each completed window row completes a pooled row.
+  logic [1:0][    AW-1:0] pend_lo_r;
+  logic [1:0][ROWS_W-1:0] pend_fire_r;
+  logic [1:0][ROWS_W-1:0] pend_rows_r;
+  logic [1:0]             pooled_r;
+  logic                   first_tile;
+  assign first_tile = accept && head_first_tile;
+
+  for (genvar c = 0; c < 2; c++) begin : g_pending
+    logic [ROWS_W-1:0] window;
+    logic [ROWS_W-1:0] stride;
+    assign window = ctx_cfg_r[c].pool3 ? ROWS_W'(3) : ROWS_W'(2);
+    assign stride = ctx_cfg_r[c].pool_stride2 ? ROWS_W'(2) : ROWS_W'(1);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pooled_r[c] <= 1'b0;
+      end else if (i_start && (i_start_ctx == 1'(c))) begin
+        pooled_r[c] <= (i_cfg.pool != POOL_NONE);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_start && (i_start_ctx == 1'(c))) begin
+        pend_lo_r[c]   <= i_cfg.out_base;
+        pend_fire_r[c] <= i_cfg.pool3 ? ROWS_W'(3) : ROWS_W'(2);
+        pend_rows_r[c] <= '0;
+      end else if ((first_tile && (tag.ctx == 1'(c)))
+                || (record_pop && (record_head.ctx == 1'(c)) && !record_head.last_band)) begin
+        pend_lo_r[c]   <= ctx_cfg_r[c].out_base;
+        pend_fire_r[c] <= window;
+        pend_rows_r[c] <= '0;
+      end else begin
+        if (record_pop && (record_head.ctx == 1'(c))) begin
+          pend_rows_r[c] <= record_head.rows_done;
+        end
+        if (pend_fire_r[c] <= pend_rows_r[c]) begin
+          pend_lo_r[c]   <= pend_lo_r[c] + ctx_cfg_r[c].out_row_pitch;
+          pend_fire_r[c] <= pend_fire_r[c] + stride;
+        end
+      end
+    end
+  end
+
+  assign o_pool_pending_valid = open_r & pooled_r;
+  assign o_pool_pending_lo    = pend_lo_r;
 
   // Completion
   logic drained;
-  assign drained      = (valid_r == '0) && !writer_busy && !reader_busy && i_wr_lanes_empty;
-  assign o_layer_done = (state_r == ST_RUN) && last_seen_r && drained && !i_abort;
-  assign o_idle       = (state_r == ST_IDLE) && drained && !mul_busy;
+  assign drained = (valid_r == '0) && !writer_busy && !reader_busy && i_wr_lanes_empty;
+  assign o_idle = (state_r != ST_SETUP) && drained && !mul_busy && !record_valid && !tile_written_r;
 
-  // Hold poison until the next layer or abort
+  // Hold poison until the next layer's first pixel or an abort
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort || i_start) begin
+    if (!i_rst_n || i_abort) begin
       poison_r <= 1'b0;
     end else if (reader_poison) begin
       poison_r <= 1'b1;
+    end else if (switch_ctx) begin
+      poison_r <= 1'b0;
     end
   end
   assign o_poison = poison_r;
 
 `ifndef SYNTHESIS
-  a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+  a_start_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !open_r[i_start_ctx])
+  else $error("layer started into a context still in flight");
+  a_pixel_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> open_r[tag.ctx]);
+  a_mark_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_tile |-> mark_room);
+  a_mark_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_count <= record_count);
+  a_written_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_pop |-> open_r[record_head.ctx]);
   a_pix_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
     i_rst_n && !i_abort && i_pix_valid && !o_pix_ready |=> i_pix_valid);
@@ -742,7 +1037,7 @@ module chw_post
     accept |-> (32'(head_offset) % ROT_STEP) == 0 && 32'(head_offset) + 32'(tag.channels) <= N);
   a_columns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && pool_en_r |-> 32'(i_cfg.out_w) <= MAX_COLS);
+    accept && pool_en_r |-> 32'(cfg.out_w) <= MAX_COLS);
   a_residual_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_addr_s0[2:0] == 3'd0);
   a_done_once :

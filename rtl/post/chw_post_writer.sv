@@ -31,7 +31,8 @@ module chw_post_writer
     output spad_req_t [LANES-1:0] o_wr_req,
     input  logic      [LANES-1:0] i_wr_req_ready,
 
-    output logic o_busy
+    output logic             o_busy,
+    output logic [LANES-1:0] o_push
 );
 
   localparam int FIFO_DEPTH = 4;
@@ -194,6 +195,7 @@ module chw_post_writer
   assign o_wr_req_valid = out_valid_r;
   assign o_wr_req       = out_r;
   assign o_busy         = (fifo_valid != '0) || (out_valid_r != '0);
+  assign o_push         = push;
 
 `ifndef SYNTHESIS
   for (genvar j = 0; j < LANES; j++) begin : g_assert

@@ -56,6 +56,9 @@ module chw_spad
     output logic o_dma_lanes_empty,
     output logic o_pwr_lanes_empty,
 
+    // Grants of the post-processing write lanes
+    output logic [SPAD_POST_WR_LANES-1:0] o_pwr_grant,
+
     // Error events
     output ecc_event_t o_ecc_event,
     output ecc_count_t o_ecc_count
@@ -430,6 +433,7 @@ module chw_spad
   assign o_dw_rsp        = rsp_r[DW_BASE+:SPAD_DW_LANES];
   assign o_dma_lanes_empty = !(|head_valid[DMA_BASE+:SPAD_DMA_LANES]);
   assign o_pwr_lanes_empty = !(|head_valid[PWR_BASE+:SPAD_POST_WR_LANES]);
+  assign o_pwr_grant       = head_pop[PWR_BASE+:SPAD_POST_WR_LANES];
   assign o_ecc_event     = event_r;
   assign o_ecc_count     = count_r;
 

@@ -143,6 +143,17 @@ module chw_top
   logic                                                      drain_idle;
   logic                                                      post_idle;
   logic                                                      post_poison;
+  // Context and written-tile outputs have no reader while every layer runs in context 0
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                      retire_ctx;
+  logic                                                      rewind_ctx;
+  logic                                                      escalate_ctx;
+  logic                                                      layer_done_ctx;
+  logic                                                      tile_written;
+  logic                                                      tile_written_ctx;
+  logic         [                   1:0]                     pool_pending_valid;
+  logic         [                   1:0][SPAD_BYTE_ADDR_W-1:0] pool_pending_lo;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                      seq_start;
   // Read only by the depthwise engine, which a build can leave out
   /* verilator lint_off UNUSEDSIGNAL */
@@ -215,6 +226,7 @@ module chw_top
   logic                                                      st_abort;
   logic                                                      st_pix_ready;
   logic                                                      drain_abort;
+  logic         [                   1:0][       EPOCH_W-1:0] epoch_floor_r;
   logic         [                  31:0]                     scrub_interval;
 
   // Scratchpad lanes
@@ -247,6 +259,7 @@ module chw_top
   spad_rsp_t    [SPAD_POST_RD_LANES-1:0]                     prd_rsp;
   logic                                                      dma_lanes_empty;
   logic                                                      pwr_lanes_empty;
+  logic         [SPAD_POST_WR_LANES-1:0]                     pwr_grant;
   logic         [     SPAD_DW_LANES-1:0]                     dw_req_valid;
   spad_req_t    [     SPAD_DW_LANES-1:0]                     dw_req;
   // Read only by the depthwise engine, which a build can leave out
@@ -494,6 +507,7 @@ module chw_top
       .o_dw_rsp       (dw_rsp),
       .o_dma_lanes_empty(dma_lanes_empty),
       .o_pwr_lanes_empty(pwr_lanes_empty),
+      .o_pwr_grant      (pwr_grant),
       .o_ecc_event    (ecc_event),
       .o_ecc_count    (ecc_count),
       .i_scrub_interval(scrub_interval),
@@ -675,7 +689,9 @@ module chw_top
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_abort         (drain_abort),
-      .i_layer_id      (layer_cfg.layer_id),
+      .i_clear         (1'b0),
+      .i_layer_id      ({2{layer_cfg.layer_id}}),
+      .i_epoch_floor   (epoch_floor_r),
       .o_idle          (drain_idle),
       .i_drain         (check_drain),
       .i_tag_valid     (check_tag_valid),
@@ -686,11 +702,14 @@ module chw_top
       .i_pix_ready     (drain_pix_ready),
       .o_credit_return (drain_credit_return),
       .o_retire        (drain_retire),
+      .o_retire_ctx    (retire_ctx),
       .o_rewind        (drain_rewind),
+      .o_rewind_ctx    (rewind_ctx),
       .o_fault_valid   (drain_fault_valid),
       .o_fault         (fault),
       .o_replay        (drain_replay),
       .o_escalate      (drain_escalate),
+      .o_escalate_ctx  (escalate_ctx),
       .o_escalate_mode (escalate_mode),
       .o_uncorrectable (drain_uncorrectable),
       .o_vote_corrected(drain_vote_corrected)
@@ -698,6 +717,17 @@ module chw_top
 
   // Keep the checker's results of a self-test away from the job path
   assign drain_abort     = layer_abort || st_abort;
+
+  // Trail the newest tag of each context by the widest span that stays comparable
+  // The checker's own epoch rule drops the tiles behind a rewind, so these floors drop nothing
+  // that it keeps, including self-test tiles, whose epoch counts tiles.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_floor_r <= '0;
+    end else if (check_tag_valid) begin
+      epoch_floor_r[check_tag.ctx] <= check_tag.epoch - EPOCH_W'((1 << (EPOCH_W - 1)) - 1);
+    end
+  end
   assign pix_valid       = drain_pix_valid && !st_active;
   assign drain_pix_ready = st_active ? st_pix_ready : post_pix_ready;
   assign credit_return   = drain_credit_return && !st_active;
@@ -713,27 +743,34 @@ module chw_top
   chw_post #(
       .N(N)
   ) u_post (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cfg         (layer_cfg),
-      .i_start       (layer_start),
-      .i_abort       (layer_abort),
-      .o_layer_done  (layer_done),
-      .o_idle        (post_idle),
-      .o_poison      (post_poison),
-      .i_pix_valid   (pix_valid),
-      .i_pix         (pix),
-      .i_pix_acc     (pix_acc),
-      .o_pix_ready   (post_pix_ready),
-      .o_wr_req_valid(pwr_req_valid),
-      .o_wr_req      (pwr_req),
-      .i_wr_req_ready(pwr_req_ready),
-      .o_rd_req_valid(prd_req_valid),
-      .o_rd_req      (prd_req),
-      .i_rd_req_ready(prd_req_ready),
-      .i_rd_rsp_valid(prd_rsp_valid),
-      .i_rd_rsp      (prd_rsp),
-      .i_wr_lanes_empty(pwr_lanes_empty)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_cfg                (layer_cfg),
+      .i_start              (layer_start),
+      .i_start_ctx          (1'b0),
+      .i_abort              (layer_abort),
+      .o_layer_done         (layer_done),
+      .o_layer_done_ctx     (layer_done_ctx),
+      .o_tile_written       (tile_written),
+      .o_tile_written_ctx   (tile_written_ctx),
+      .o_pool_pending_valid (pool_pending_valid),
+      .o_pool_pending_lo    (pool_pending_lo),
+      .o_idle               (post_idle),
+      .o_poison             (post_poison),
+      .i_pix_valid          (pix_valid),
+      .i_pix                (pix),
+      .i_pix_acc            (pix_acc),
+      .o_pix_ready          (post_pix_ready),
+      .o_wr_req_valid       (pwr_req_valid),
+      .o_wr_req             (pwr_req),
+      .i_wr_req_ready       (pwr_req_ready),
+      .o_rd_req_valid       (prd_req_valid),
+      .o_rd_req             (prd_req),
+      .i_rd_req_ready       (prd_req_ready),
+      .i_rd_rsp_valid       (prd_rsp_valid),
+      .i_rd_rsp             (prd_rsp),
+      .i_wr_lanes_empty     (pwr_lanes_empty),
+      .i_wr_grant           (pwr_grant)
   );
 
   assign chain_empty    = feed_chain_empty && dw_chain_empty;

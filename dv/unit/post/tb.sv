@@ -22,6 +22,12 @@ module tb;
   // Device under test
   layer_cfg_t                           cfg;
   logic                                 start;
+  logic                                 start_ctx;
+  logic                                 layer_done_ctx;
+  logic                                 tile_written;
+  logic                                 tile_written_ctx;
+  logic       [         1:0]            pool_pending_valid;
+  logic       [         1:0][SPAD_BYTE_ADDR_W-1:0] pool_pending_lo;
   logic                                 abort;
   logic                                 layer_done;
   logic                                 idle;
@@ -38,6 +44,8 @@ module tb;
   logic       [RD_LANES-1:0]            rd_ready;
   logic       [RD_LANES-1:0]            rsp_valid;
   spad_rsp_t  [RD_LANES-1:0]            rsp;
+  logic                                 wr_lanes_empty;
+  logic       [WR_LANES-1:0]            wr_grant;
 
   chw_post #(
       .N(N)
@@ -46,8 +54,14 @@ module tb;
       .i_rst_n       (rst_n),
       .i_cfg         (cfg),
       .i_start       (start),
+      .i_start_ctx   (start_ctx),
       .i_abort       (abort),
       .o_layer_done  (layer_done),
+      .o_layer_done_ctx(layer_done_ctx),
+      .o_tile_written(tile_written),
+      .o_tile_written_ctx(tile_written_ctx),
+      .o_pool_pending_valid(pool_pending_valid),
+      .o_pool_pending_lo(pool_pending_lo),
       .o_idle        (idle),
       .o_poison      (poison),
       .i_pix_valid   (pix_valid),
@@ -62,7 +76,8 @@ module tb;
       .i_rd_req_ready(rd_ready),
       .i_rd_rsp_valid(rsp_valid),
       .i_rd_rsp      (rsp),
-      .i_wr_lanes_empty(1'b1)
+      .i_wr_lanes_empty(wr_lanes_empty),
+      .i_wr_grant    (wr_grant)
   );
 
   // Checks
@@ -90,6 +105,8 @@ module tb;
   longint       rsp_due       [  RD_LANES] [$];
   spad_rsp_t    rsp_data      [  RD_LANES] [$];
   int           wr_block;
+  int           grant_pct;
+  spad_req_t    wr_queue      [  WR_LANES] [$];
 
   function automatic logic [63:0] read_word(input int word);
     logic [63:0] w;
@@ -115,9 +132,14 @@ module tb;
         rsp_due[l].delete();
         rsp_data[l].delete();
       end
+      for (int l = 0; l < WR_LANES; l++) begin
+        wr_queue[l].delete();
+      end
       rsp_valid <= '0;
       rd_ready  <= '0;
       wr_ready  <= '0;
+      wr_grant  <= '0;
+      wr_lanes_empty <= 1'b1;
     end else begin
       // Accept reads and return them SPAD_RD_LATENCY cycles later
       for (int l = 0; l < RD_LANES; l++) begin
@@ -152,23 +174,113 @@ module tb;
         wr_block <= 10 + $urandom_range(50);
       end
 
-      // Record writes byte by byte
-      for (int l = 0; l < WR_LANES; l++) begin
-        if (wr_valid[l] && wr_ready[l]) begin
-          int w;
-          w = int'(wr_req[l].addr);
-          check(wr_req[l].write, "write lane carries a read");
-          check(wr_req[l].mask != 0, "write with an empty mask");
-          check(w < SPAD_WORDS, $sformatf("write beyond the scratchpad, word 0x%0h", w));
-          for (int b = 0; b < 8; b++) begin
-            if (wr_req[l].mask[b]) begin
-              int a;
-              a = w * 8 + b;
-              record_write(a, wr_req[l].wdata[8*b+:8]);
+      // Hold writes in a two-entry lane buffer, and record them byte by byte when granted
+      begin
+        bit empty;
+        empty = 1'b1;
+        for (int l = 0; l < WR_LANES; l++) begin
+          bit grant;
+          grant = (wr_queue[l].size() > 0) && ($urandom_range(99) < grant_pct);
+          if (grant) begin
+            spad_req_t q;
+            int w;
+            q = wr_queue[l].pop_front();
+            w = int'(q.addr);
+            for (int b = 0; b < 8; b++) begin
+              if (q.mask[b]) begin
+                record_write(w * 8 + b, q.wdata[8*b+:8]);
+              end
+            end
+          end
+          wr_grant[l] <= grant;
+          if (wr_valid[l] && wr_ready[l]) begin
+            int w;
+            w = int'(wr_req[l].addr);
+            check(wr_req[l].write, "write lane carries a read");
+            check(wr_req[l].mask != 0, "write with an empty mask");
+            check(w < SPAD_WORDS, $sformatf("write beyond the scratchpad, word 0x%0h", w));
+            wr_queue[l].push_back(wr_req[l]);
+          end
+          empty &= (wr_queue[l].size() == 0);
+          wr_ready[l] <= ($urandom_range(99) < wr_ready_pct) && (wr_block == 0)
+                      && (wr_queue[l].size() < 2);
+        end
+        wr_lanes_empty <= empty;
+      end
+    end
+  end
+
+  // Tiles expected to be reported written, in order, and the bytes each one writes
+  typedef struct {
+    bit ctx;
+    bit layer_last;
+    int bytes[$];
+  } tile_exp_t;
+
+  tile_exp_t tile_exp       [$];
+  bit        written_check;
+  int        written_seen;
+  int        done_seen      [2];
+
+  always @(posedge clk) begin
+    if (rst_n && written_check) begin
+      if (tile_written) begin
+        if (tile_exp.size() == 0) begin
+          check(1'b0, "tile written with none expected");
+        end else begin
+          tile_exp_t t;
+          int unwritten;
+          t = tile_exp.pop_front();
+          unwritten = 0;
+          foreach (t.bytes[n]) begin
+            unwritten += !write_count.exists(t.bytes[n]);
+          end
+          check(tile_written_ctx == t.ctx, $sformatf(
+                "tile %0d written in context %0d, expected %0d", written_seen, tile_written_ctx, t.ctx));
+          check(unwritten == 0, $sformatf(
+                "tile %0d reported written with %0d of its %0d bytes not yet granted",
+                written_seen, unwritten, t.bytes.size()));
+          check(layer_done == t.layer_last && (!layer_done || layer_done_ctx == t.ctx), $sformatf(
+                "layer done %0d in context %0d with tile %0d, expected %0d in context %0d",
+                layer_done, layer_done_ctx, written_seen, t.layer_last, t.ctx));
+          written_seen++;
+        end
+      end else begin
+        check(!layer_done, "layer done without its last tile written");
+      end
+      if (layer_done) begin
+        done_seen[layer_done_ctx]++;
+      end
+    end
+  end
+
+  // Pooled bytes of each context, in address order, and the first one not yet granted
+  int     pend_addr   [2][$];
+  int     pend_next   [2];
+  bit     pend_check  [2];
+  bit     pend_want   [2];
+  longint pend_lo_max [2];
+  int     pend_base   [2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < 2; c++) begin
+        if (pend_check[c]) begin
+          while (pend_next[c] < pend_addr[c].size()
+                 && write_count.exists(pend_addr[c][pend_next[c]])) begin
+            pend_next[c]++;
+          end
+          if (pend_next[c] < pend_addr[c].size()) begin
+            check(pool_pending_valid[c], $sformatf(
+                  "context %0d: pooled bytes left and no pending address", c));
+            check(int'(pool_pending_lo[c]) <= pend_addr[c][pend_next[c]], $sformatf(
+                  "context %0d: pending address 0x%0h above unwritten pooled byte 0x%0h",
+                  c, pool_pending_lo[c], pend_addr[c][pend_next[c]]));
+            if (pool_pending_valid[c] && pool_pending_lo[c] > pend_lo_max[c]) begin
+              pend_lo_max[c] = pool_pending_lo[c];
             end
           end
         end
-        wr_ready[l] <= ($urandom_range(99) < wr_ready_pct) && (wr_block == 0);
       end
     end
   end
@@ -241,12 +353,16 @@ module tb;
     int pixels;
   } tile_t;
 
-  int           acc_of     [  MAX_PIXELS] [MAX_CHANNELS];
+  int           acc_of     [2][MAX_PIXELS] [MAX_CHANNELS];
+  int           cur;
   int           bias_of    [MAX_CHANNELS];
   int           mult_of    [MAX_CHANNELS];
   int           shift_of   [MAX_CHANNELS];
   int           final_of   [  MAX_PIXELS] [MAX_CHANNELS];
   byte unsigned expect_byte[int];
+  int           byte_owner [int];
+  bit           rewritten  [int];
+  int           owner_of   [  MAX_PIXELS] [MAX_CHANNELS];
   string        expect_what[int];
   tile_t        tiles      [           $];
 
@@ -313,7 +429,9 @@ module tb;
 
   // Place one output value of channel c at a pixel address
   function automatic void expect_value(input layer_t l, input int addr, input int c,
-                                       input longint v);
+                                       input longint v, input int p);
+    int owner;
+    owner = owner_of[p][c];
     case (l.fmt)
       FMT_INT32:
       expect_what[addr+4*c] = $sformatf("pixel at 0x%0h channel %0d value %0d", addr, c, v);
@@ -324,10 +442,13 @@ module tb;
     if (l.fmt == FMT_INT32) begin
       for (int b = 0; b < 4; b++) begin
         expect_byte[addr+4*c+b] = byte'(v >> (8 * b));
+        byte_owner[addr+4*c+b]  = owner;
       end
     end else if (l.fmt == FMT_INT8) begin
       expect_byte[addr+c] = byte'(v);
+      byte_owner[addr+c]  = owner;
     end else begin
+      byte_owner[addr+c/2] = owner;
       byte unsigned old;
       old = expect_byte.exists(addr + c / 2) ? expect_byte[addr+c/2] : 8'h00;
       if (c % 2 == 0) begin
@@ -344,6 +465,14 @@ module tb;
     int k;
     int st;
     expect_byte.delete();
+    byte_owner.delete();
+    foreach (tiles[i]) begin
+      for (int p = tiles[i].pixel_base; p < tiles[i].pixel_base + tiles[i].pixels; p++) begin
+        for (int c = tiles[i].band_base; c < tiles[i].band_base + tiles[i].channels; c++) begin
+          owner_of[p][c] = i;
+        end
+      end
+    end
     for (int p = 0; p < l.oh * l.ow; p++) begin
       int oy;
       int ox;
@@ -352,14 +481,14 @@ module tb;
       for (int c = 0; c < l.c_out; c++) begin
         int resid;
         resid = int'($signed(mem[l.res_base+oy*l.res_row_pitch+ox*l.res_pitch+c]));
-        final_of[p][c] = int'(requantize(l, acc_of[p][c], c, resid));
+        final_of[p][c] = int'(requantize(l, acc_of[cur][p][c], c, resid));
       end
     end
     if (l.pool == POOL_NONE) begin
       for (int p = 0; p < l.oh * l.ow; p++) begin
         for (int c = 0; c < l.c_out; c++) begin
           expect_value(l, l.out_base + (p / l.ow) * l.out_row_pitch + (p % l.ow) * l.out_pitch, c,
-                       longint'(final_of[p][c]));
+                       longint'(final_of[p][c]), p);
         end
       end
       return;
@@ -384,7 +513,8 @@ module tb;
             end
           end
           expect_value(l, l.out_base + py * l.out_row_pitch + px * l.out_pitch, c,
-                       (l.pool == POOL_MAX) ? longint'(best) : longint'(round_div(sum, k * k)));
+                       (l.pool == POOL_MAX) ? longint'(best) : longint'(round_div(sum, k * k)),
+                       (py * st + k - 1) * l.ow + px * st + k - 1);
         end
       end
     end
@@ -438,6 +568,32 @@ module tb;
     endcase
   endfunction
 
+  // Expect the written tiles of a layer in order, and its pooled bytes for the pending address
+  function automatic void expect_tiles(input layer_t l, input bit ctx);
+    int first;
+    first = tile_exp.size();
+    foreach (tiles[i]) begin
+      tile_exp_t t;
+      t.ctx        = ctx;
+      t.layer_last = (i == tiles.size() - 1);
+      tile_exp.push_back(t);
+    end
+    foreach (byte_owner[a]) begin
+      tile_exp[first+byte_owner[a]].bytes.push_back(a);
+    end
+    pend_addr[ctx].delete();
+    pend_next[ctx]   = 0;
+    pend_lo_max[ctx] = 0;
+    pend_base[ctx]   = l.out_base;
+    pend_check[ctx]  = 1'b0;
+    pend_want[ctx]   = (l.pool != POOL_NONE);
+    if (l.pool != POOL_NONE) begin
+      foreach (expect_byte[a]) begin
+        pend_addr[ctx].push_back(a);
+      end
+    end
+  endfunction
+
   // Fill the parameter table, residual tensor and accumulators of a layer
   task automatic prepare(input layer_t l, input int kind);
     int base;
@@ -486,11 +642,11 @@ module tb;
     end
     for (int p = 0; p < l.oh * l.ow; p++) begin
       for (int c = 0; c < l.c_out; c++) begin
-        acc_of[p][c] = pick_acc(kind);
+        acc_of[cur][p][c] = pick_acc(kind);
         if (kind == 1) begin
-          acc_of[p][c] = $signed($urandom_range(64)) - 32;
+          acc_of[cur][p][c] = $signed($urandom_range(64)) - 32;
         end else if (kind == 2) begin
-          acc_of[p][c] = -32'sh7fffffff - 1 + $urandom_range(1000);
+          acc_of[cur][p][c] = -32'sh7fffffff - 1 + $urandom_range(1000);
         end
       end
     end
@@ -565,6 +721,15 @@ module tb;
     return c;
   endfunction
 
+  // Fill a configuration with random bits, so that a read outside the start cycle shows
+  function automatic layer_cfg_t scramble();
+    layer_cfg_t c;
+    for (int b = 0; b < $bits(layer_cfg_t); b++) begin
+      c[b] = 1'($urandom());
+    end
+    return c;
+  endfunction
+
   // Send one tile pixel by pixel
   task automatic send_tile(input layer_t l, input tile_t t, input bit last, input int stop_after,
                            output bit stopped);
@@ -587,6 +752,7 @@ module tb;
     tag.pixels       = 6'(t.pixels);
     tag.channels     = 6'(t.channels);
     tag.layer_last   = last;
+    tag.ctx          = 1'(cur);
     for (int r = 0; r < t.pixels; r++) begin
       int p;
       p = t.pixel_base + r;
@@ -605,7 +771,7 @@ module tb;
       pix.index     <= 5'(r);
       pix.tile_last <= (r == t.pixels - 1);
       for (int ch = 0; ch < N; ch++) begin
-        pix_acc[ch] <= (ch < t.channels) ? acc_of[p][t.band_base+ch] : $urandom();
+        pix_acc[ch] <= (ch < t.channels) ? acc_of[cur][p][t.band_base+ch] : $urandom();
       end
       do begin
         @(posedge clk);
@@ -633,7 +799,7 @@ module tb;
         if (missing < 4) $display("  missing byte 0x%0h", a);
         missing++;
       end else begin
-        if (write_count[a] != 1) begin
+        if (write_count[a] != (rewritten.exists(a) ? 2 : 1)) begin
           if (twice < 4)
             $display("  byte 0x%0h written %0d times (%s)", a, write_count[a], expect_what[a]);
           twice++;
@@ -670,9 +836,15 @@ module tb;
     int stop_after;
     longint t0;
     int done_pulses;
+    cur = 0;
     prepare(l, kind);
     make_tiles(l);
     build_expected(l);
+    tile_exp.delete();
+    written_seen = 0;
+    done_seen    = '{0, 0};
+    expect_tiles(l, 1'b0);
+    written_check = (cut == 0 || cut == 3);
     write_count.delete();
     write_value.delete();
     poisoned.delete();
@@ -689,8 +861,11 @@ module tb;
     @(posedge clk);
     check(idle, $sformatf("%s: idle before start", l.name));
     start <= 1'b1;
+    start_ctx <= 1'b0;
     @(posedge clk);
     start <= 1'b0;
+    cfg   <= scramble();
+    pend_check[0] <= pend_want[0] && (cut == 0);
     t0 = cycle;
     stop_after = (cut == 0 || cut == 3) ? -1 :
         1 + $urandom_range(l.oh * l.ow * ((l.c_out + 31) / 32) - 1);
@@ -725,6 +900,12 @@ module tb;
       check(idle, $sformatf("%s: idle after done", l.name));
       check(!poison, $sformatf("%s: no poison", l.name));
       check_writes(l);
+      check_written(l.name);
+      if (pend_check[0] && l.c_out <= l.first_width && l.split_tile == 0
+          && l.oh >= (l.pool3 ? 3 : 2) + 2 * (l.pool_s2 ? 2 : 1)) begin
+        check(pend_lo_max[0] > longint'(l.out_base), $sformatf(
+              "%s: pending pooled address advanced within the layer", l.name));
+      end
       if (l.min_rate > 0) begin
         int rate;
         rate = int'((longint'(accepted) * 100) / (last_accept - first_accept + 1));
@@ -746,11 +927,12 @@ module tb;
       @(posedge clk);
       start <= 1'b0;
       @(posedge clk);
-      check(!poison, $sformatf("%s: poison cleared by the next start", l.name));
+      check(poison, $sformatf("%s: poison held past the next start", l.name));
       abort <= 1'b1;
       @(posedge clk);
       abort <= 1'b0;
       wait_idle(l.name);
+      check(!poison, $sformatf("%s: poison cleared by the abort", l.name));
       poisoned.delete();
       $display("layer %s: poisoned read, %0d passed, %0d failed", l.name, passed, failed);
     end else if (cut == 1) begin
@@ -774,9 +956,137 @@ module tb;
     end
   endtask
 
+  // Check that every tile was reported written once, in order, and each layer done once
+  task automatic check_written(input string name);
+    check(tile_exp.size() == 0, $sformatf("%s: %0d tiles never reported written", name,
+                                          tile_exp.size()));
+    check(!pool_pending_valid[0] && !pool_pending_valid[1], $sformatf(
+          "%s: no pooled rows pending after the last layer", name));
+    tile_exp.delete();
+    pend_check = '{0, 0};
+  endtask
+
+  // Run two layers back to back in contexts 0 and 1, starting the second while the first streams
+  // With restart set, the second layer restarts from its first tile after a few tiles, as a layer
+  // replay does, so those tiles' outputs are written twice with the same values.
+  task automatic run_pair(input layer_t a, input layer_t b, input string name, input bit restart);
+    tile_t        tiles_a   [$];
+    tile_t        tiles_b   [$];
+    byte unsigned saved     [int];
+    string        saved_what[int];
+    int           start_b_after;
+    bit           stopped;
+    longint       t0;
+    int           guard;
+    int           restart_tiles;
+    b.out_base   += 32'h20000;
+    b.param_base += 32'h02000;
+    b.res_base   += 32'h08000;
+    tile_exp.delete();
+    written_seen = 0;
+    done_seen    = '{0, 0};
+    cur = 0;
+    prepare(a, 0);
+    make_tiles(a);
+    build_expected(a);
+    expect_tiles(a, 1'b0);
+    tiles_a    = tiles;
+    saved      = expect_byte;
+    saved_what = expect_what;
+    cur = 1;
+    prepare(b, 0);
+    make_tiles(b);
+    build_expected(b);
+    expect_tiles(b, 1'b1);
+    tiles_b = tiles;
+    rewritten.delete();
+    restart_tiles = restart ? $urandom_range(1, (tiles_b.size() > 3) ? 3 : tiles_b.size()) : 0;
+    foreach (byte_owner[x]) begin
+      if (byte_owner[x] < restart_tiles) begin
+        rewritten[x] = 1'b1;
+      end
+    end
+    begin
+      tile_exp_t copies[$];
+      int        base;
+      base = tile_exp.size() - tiles_b.size();
+      for (int i = 0; i < restart_tiles; i++) begin
+        copies.push_back(tile_exp[base+i]);
+        copies[i].layer_last = 1'b0;
+      end
+      for (int i = restart_tiles - 1; i >= 0; i--) begin
+        tile_exp.insert(base, copies[i]);
+      end
+    end
+    foreach (saved[x]) begin
+      expect_byte[x] = saved[x];
+      expect_what[x] = saved_what[x];
+    end
+    write_count.delete();
+    write_value.delete();
+    poisoned.delete();
+    written_check = 1'b1;
+    start_b_after = $urandom_range(0, tiles_a.size() - 1);
+
+    // Start the first layer with its settings valid in the start cycle only
+    cfg       <= to_cfg(a);
+    start_ctx <= 1'b0;
+    @(posedge clk);
+    check(idle, $sformatf("%s: idle before start", name));
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    cfg   <= scramble();
+    pend_check[0] <= pend_want[0];
+    t0 = cycle;
+
+    // Send both layers in order and start the second after a random tile of the first
+    cur = 0;
+    foreach (tiles_a[i]) begin
+      send_tile(a, tiles_a[i], i == tiles_a.size() - 1, -1, stopped);
+      if (i == start_b_after) begin
+        pix_valid <= 1'b0;
+        cfg       <= to_cfg(b);
+        start_ctx <= 1'b1;
+        start     <= 1'b1;
+        @(posedge clk);
+        start     <= 1'b0;
+        cfg       <= scramble();
+        pend_check[1] <= pend_want[1];
+      end
+    end
+    cur = 1;
+    for (int i = 0; i < restart_tiles; i++) begin
+      send_tile(b, tiles_b[i], 1'b0, -1, stopped);
+    end
+    foreach (tiles_b[i]) begin
+      send_tile(b, tiles_b[i], i == tiles_b.size() - 1, -1, stopped);
+    end
+    pix_valid <= 1'b0;
+
+    // Wait for both layers to be written
+    guard = 0;
+    while (done_seen[1] == 0 && guard < LAYER_WATCHDOG) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (20) @(posedge clk);
+    check(done_seen[0] == 1 && done_seen[1] == 1, $sformatf(
+          "%s: layers done %0d and %0d times", name, done_seen[0], done_seen[1]));
+    check(idle && !poison, $sformatf("%s: idle after both layers", name));
+    a.name = name;
+    check_writes(a);
+    check_written(name);
+    rewritten.delete();
+    $display("%s: %0d and %0d tiles, fmt %0d and %0d, pool %0d and %0d, res %0d and %0d, second started after tile %0d, %0d tiles repeated, %0d cycles, %0d passed, %0d failed",
+             name, tiles_a.size(), tiles_b.size(), a.fmt, b.fmt, a.pool, b.pool, a.res_en, b.res_en,
+             start_b_after, restart_tiles, cycle - t0, passed, failed);
+  endtask
+
   task automatic wait_idle(input string name);
     int n;
     n = 0;
+    @(posedge clk);
     while (!idle && n < 1000) begin
       @(posedge clk);
       n++;
@@ -876,7 +1186,14 @@ module tb;
     cycle = 0;
     rst_n = 1'b0;
     start = 1'b0;
+    start_ctx = 1'b0;
     abort = 1'b0;
+    cur = 0;
+    grant_pct = 100;
+    written_check = 1'b0;
+    written_seen = 0;
+    done_seen = '{0, 0};
+    pend_check = '{0, 0};
     pix_valid = 1'b0;
     pix = '0;
     pix_acc = '0;
@@ -1026,6 +1343,51 @@ module tb;
     l.min_rate = 24;
     run_layer(finish_layer(l), 0, 0);
 
+    // Two layers at a boundary with different settings: pooling on one, residual or INT32 on the other
+    for (int i = 0; i < 12; i++) begin
+      layer_t a;
+      layer_t b;
+      rd_ready_pct  = (i < 4) ? 100 : 40 + $urandom_range(60);
+      wr_ready_pct  = (i < 4) ? 100 : 40 + $urandom_range(60);
+      pix_valid_pct = (i < 4) ? 100 : 50 + $urandom_range(50);
+      grant_pct     = (i < 4) ? 100 : 30 + $urandom_range(70);
+      a = random_layer($sformatf("pair %0d first", i));
+      b = random_layer($sformatf("pair %0d second", i));
+      a.pool = pool_e'(1 + $urandom_range(1));
+      a.fmt = ($urandom_range(1) == 0) ? FMT_INT8 : FMT_INT4;
+      if (i % 2 == 0) begin
+        b.fmt = FMT_INT32;
+      end else begin
+        b.fmt = FMT_INT8;
+        b.res_en = 1'b1;
+        b.pool = POOL_NONE;
+      end
+      if (i >= 8) begin
+        layer_t t;
+        t = a;
+        a = b;
+        b = t;
+      end
+      run_pair(finish_layer(a), finish_layer(b), $sformatf("pair %0d", i), 1'b0);
+    end
+    grant_pct = 100;
+
+    // The second layer pooled and restarted from its first tile while the first is written
+    for (int i = 0; i < 4; i++) begin
+      layer_t a;
+      layer_t b;
+      a = random_layer($sformatf("restart %0d first", i));
+      b = random_layer($sformatf("restart %0d second", i));
+      a.pool = pool_e'(1 + $urandom_range(1));
+      b.pool = pool_e'(1 + $urandom_range(1));
+      b.fmt = FMT_INT8;
+      b.first_width = 32;
+      b.c_out = 1 + $urandom_range(31);
+      b.split_tile = 0;
+      b.oh = 6 + $urandom_range(4);
+      run_pair(finish_layer(a), finish_layer(b), $sformatf("restart %0d", i), 1'b1);
+    end
+
     // Abort and reset in mid-layer, each followed by a full layer
     rd_ready_pct  = 70;
     wr_ready_pct  = 70;
@@ -1066,6 +1428,7 @@ module tb;
       rd_ready_pct = 20 + $urandom_range(80);
       wr_ready_pct = 20 + $urandom_range(80);
       pix_valid_pct = 30 + $urandom_range(70);
+      grant_pct = 30 + $urandom_range(70);
       l = random_layer($sformatf("random %0d", i));
       run_layer(l, ($urandom_range(3) == 0) ? 1 : 0, 0);
     end
