@@ -44,6 +44,8 @@ Architecture and redundancy domain:
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the layer, escalations included.
+* Post-processing holds the pixels of one layer context at a time. At each change of context, and at the first tile of a restarted layer, it lets its pipeline empty and repeats its setup steps (row steps, and the residual header for a residual layer) before it takes the next pixel. This costs the 19-stage pipeline and the setup once per layer and has not been measured at the top level. Meanwhile the drain checker holds the next layer's tiles, so with all credits out the array waits too.
+* The pooled pending address of post-processing is conservative. It returns to ``OUT_BASE`` for every written tile outside the last channel band, and it steps one pooled row per cycle behind the written tiles, so a chained layer can wait on pooled rows that are already written.
 
 Mode changes:
 
@@ -88,5 +90,10 @@ Verification:
 * The scratchpad unit testbench takes the cycle and row of each scrub grant from the design, to place the scrub in its own model of the words. It checks every sweep for its words, its length and the wait of each scrub access, but not the order in which a bank takes queued words and sweep steps.
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
 * The only run of ``make fault_campaign`` ended as failed on a check of the environment, not of the design: twice in about 1,300 jobs the environment read ``CPL_STATUS`` without ``VALID`` while ``o_irq`` was high. The check then took any raised interrupt as a job interrupt. It now reads ``IRQ_STATUS`` and reads ``CPL_STATUS`` again before it fails, and the campaign has not been run again since.
+* The drain checker's capture stage asserts that no tile arrives between two row steps of the tile it drains. A tile that arrives less than N cycles after the previous one, on a row step cycle, shows only where it makes two column pairs of one hold buffer RAM write together.
+* ``unit/drain`` raises a context's epoch floor only while the tiles it drops have not reached the checker, because its model judges every tile when it is issued. A floor raise while a tile of that context waits for its verdict is not tested in the unit.
+* Until the layer control block drives them, ``chw_top`` feeds the drain checker's floors from the newest tag of each context, half the epoch range behind it, which drops nothing that the checker's own epoch rule keeps, and starts every layer of post-processing in context 0. The context, written-tile and pending outputs have no reader there, and no top-level test checks them.
+* Self-test tags carry an epoch that counts the tiles of the pass and so takes every value. A floor for context 0 that stays fixed during a pass would drop some self-test tiles, so the floors must follow the self-test tags while a pass runs.
+* ``unit/post`` models the scratchpad's write lane buffers with two entries and random grants. The grant port of the scratchpad (``o_pwr_grant``) is not checked against its own lane buffers by the scratchpad unit test.
 * ``make formal`` proves that no tile is fed in two modes on the feeder alone, at N = 4, with its fetch lanes, read lanes and layer constants free. The mode state machine, the PE array and the drain checker's grouping of copies are outside that proof.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.

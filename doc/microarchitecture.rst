@@ -58,7 +58,7 @@ A write with ``mask`` = 0xFF stores the word. A write with another non-zero mask
 
 Each bank serves one access per cycle, granted round robin among the lanes whose oldest buffered request targets it. The oldest buffered request of a lane waits at most until every other lane has been granted once by its bank, and a partial write holds the bank for four cycles. A scrub access is granted only in a cycle in which no lane requests the bank, unless the scrub has waited past its bound (see "Scrub"), in which case the bank takes no lane request until the scrub is granted. No lane accepts a request before the init sweep has ended.
 
-A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_dma_lanes_empty`` and ``o_pwr_lanes_empty`` are high when no request of the DMA lanes or of the post-processing write lanes waits in its lane buffers. The DMA finishes a transfer, and post-processing a layer, only once its own lanes are empty, so that every later request sees their writes.
+A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_dma_lanes_empty`` and ``o_pwr_lanes_empty`` are high when no request of the DMA lanes or of the post-processing write lanes waits in its lane buffers. The DMA finishes a transfer, and post-processing a layer, only once its own lanes are empty, so that every later request sees their writes. ``o_pwr_grant`` has one bit per post-processing write lane, high in the cycle in which the bank grants the lane's oldest buffered write. Post-processing counts these grants to find when every write of a tile has taken effect.
 
 ``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access in any bank, with one word address: the lowest bank's uncorrectable lane read, else the lowest bank's uncorrectable scrub read, else the lowest out-of-range access, else the lowest corrected word. ``lane_uncorrectable`` is set where a lane read (not the scrub) found the uncorrectable word, and the command processor takes the abort address of a poison read only from such an event, so a scrub that finds another poisoned word in the same window cannot replace it. ``o_ecc_count`` carries, in the same cycle, the number of banks that found a corrected and an uncorrectable word, which the control interface adds to its counters.
 
@@ -100,7 +100,7 @@ A transfer is an ``xfer_t`` handed over with valid and ready. The DMA runs one t
 Compute layers
 --------------
 
-The command processor holds the decoded ``layer_cfg_t`` stable from ``o_layer_start`` to ``i_layer_done``. The start pulse goes to the sequencer and to post-processing. Post-processing pulses ``o_layer_done`` when the last write of the layer's last tile has been granted by its scratchpad bank.
+The command processor holds the decoded ``layer_cfg_t`` stable from ``o_layer_start`` to ``i_layer_done``. The start pulse goes to the sequencer and to post-processing, which copies the configuration into a context register in that cycle (see "Post-processing"). Post-processing pulses ``o_layer_done`` when the last write of the layer's last tile has been granted by its scratchpad bank.
 
 ``o_layer_abort`` stops tile issue. Tiles already issued run through the array and the drain checker. The compute units report idle once nothing of the layer is left in them.
 
@@ -132,7 +132,9 @@ The feeder pushes a ``tile_tag_t`` to the drain checker once per tile, after the
 Pixels to post-processing
 -------------------------
 
-The drain checker sends one output pixel per handshake: a ``pix_hdr_t`` with the tag, the tile row ``index`` and ``tile_last`` on the tile's final pixel, and one accumulator per channel lane of the band. Pixels of a tile come in increasing row order, only rows below ``tag.pixels``, and tiles in issue order. Lanes at or above ``tag.channels`` are don't care.
+The drain checker sends one output pixel per handshake: a ``pix_hdr_t`` with the tag, the tile row ``index`` and ``tile_last`` on the tile's final pixel, and one accumulator per channel lane of the band. Pixels of a tile come in increasing row order, only rows below ``tag.pixels``, and tiles in issue order. Lanes at or above ``tag.channels`` are don't care. Where two layers are in flight, every tile of the older layer comes before any tile of the newer one, and ``tag.ctx`` names the layer context of each pixel. A restarted layer sends its tiles again from its first tile, whose ``pixel_base`` and ``band_base`` are both zero.
+
+``o_pix_ready`` of post-processing depends on the head pixel's tag in the same cycle, as it must find the pixel's parameter slot and context. The drain checker holds a pixel and its accumulators stable until it is taken.
 
 Re-tiling and rewind
 --------------------
@@ -211,7 +213,7 @@ The hold buffer is N/4 two-port RAMs (``chw_ram_1r1w``), each holding the eight 
 
    * - Case
      - Action
-   * - Epoch older than expected after a rewind, or tile held or arriving during an abort
+   * - Epoch older than expected after a rewind, epoch older than the floor of the tile's context, or tile held or arriving during an abort
      - Drop the tile, no event
    * - ``parity_error`` set, any mode
      - Mismatch, fault record with row, column and count zero
@@ -224,9 +226,65 @@ The hold buffer is N/4 two-port RAMs (``chw_ram_1r1w``), each holding the eight 
 
 A mismatch sets the expected epoch to the tile's epoch plus one. Until a tile of that epoch or a later one arrives, tiles of an earlier epoch are dropped. At any other time the checker adopts the epoch of the tile it judges, so an epoch bump by a layer replay needs no signal. ``o_retire`` and ``o_rewind`` never pulse in the same cycle.
 
+Each layer context also has an epoch floor, ``i_epoch_floor[ctx]``, from the layer control block. A tile whose epoch is older than the floor of its ``tag.ctx`` is dropped as in the first row of the table. Epochs compare modulo 2^``EPOCH_W``: epoch e is older than floor f when (e - f) mod 2^``EPOCH_W`` is at least 2^(``EPOCH_W`` - 1), so the floor must stay less than half the range behind every tile in flight. A rewind raises both floors and a layer restart raises only the restarting context's floor, so a restart drops the restarting layer's tiles and keeps those of the other layer, whatever their epoch rule says. The floors do not change the expected epoch.
+
+``o_retire_ctx``, ``o_rewind_ctx`` and ``o_escalate_ctx`` come from one register and carry the judged tile's ``tag.ctx``. They are valid in the cycle of ``o_retire``, ``o_rewind`` and ``o_escalate``. The fault record takes its layer id from ``i_layer_id[tag.ctx]``.
+
 A tile's credit returns once its results have all drained and it has been dropped, or once post-processing has accepted its last pixel. For a tile with few pixels the credit can wait for the end of the drain. ``i_abort`` can be a single-cycle pulse or a level. While it is high and for 3N + 8 cycles after it falls, every tile held or received is dropped with its credit, pixels already in the output registers are withdrawn, and no verdict is reported. This covers every result still inside the array when the feeder flushes. After that time a sweep frees each slot still occupied, one per cycle with a credit. Such a slot holds results whose tag the feeder flushed, or a tag whose results never came. The sweep then lines up the slot pointers again. A tile that the feeder flushes before either its tag or its results reach the checker gets no credit from the checker. ``o_idle`` is high when no tile is held, draining or awaiting its tag or results, and no abort or sweep is in progress.
 
 A mismatch or a parity error starts the recovery described in "Mode changes". The hold buffer error counts are kept inside the checker and have no port yet.
+
+``i_clear`` empties the checker when a self-test pass is abandoned. In the cycle after it every slot, ring pointer, pending verdict, attempt count, row strobe, output stage and verdict register is clear, and an abort window or sweep in progress has ended. Nothing that the checker held produces a credit, retire, rewind or fault event, so ``i_clear`` is only used while the self-test owns the array and the checker. The array must be cleared in the same cycle, because results still on the drain lanes after ``i_clear`` would start a new tile. The hold buffer keeps its words, which later tiles overwrite. ``i_clear`` does not move the expected epoch.
+
+Tiles from the array and the depthwise engine, of either layer, share the spacing rule above: the results of two tiles reach the checker at least N cycles apart. The capture stage asserts that no two of the three tile-finding lanes are live between two row steps of a draining tile, and the hold buffer asserts that no two column pairs of one RAM write in the same cycle. Between them they catch a tile that follows the previous one by less than N cycles.
+
+Post-processing
+---------------
+
+Post-processing takes one pixel per cycle into a pipeline of 19 stages and 32 lanes (bias, requantization, residual add, clamp, pooling) and hands the results to four write lanes. It holds two layer contexts. ``i_start`` with ``i_start_ctx`` copies ``i_cfg`` into that context's register, and ``i_cfg`` is not read in any other cycle. A layer must not be started into a context whose previous layer has not been reported done, and the unit asserts this.
+
+.. list-table:: Layer context ports of ``chw_post``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_start``, ``i_start_ctx``, ``i_cfg``
+     - in
+     - Layer start, its context and its configuration, valid in the start cycle only
+   * - ``o_tile_written``, ``o_tile_written_ctx``
+     - out
+     - One pulse per tile, in tile order, once every write of the tile is granted
+   * - ``o_layer_done``, ``o_layer_done_ctx``
+     - out
+     - Pulse with the written pulse of a tile that has ``tag.layer_last``
+   * - ``o_pool_pending_valid[ctx]``, ``o_pool_pending_lo[ctx]``
+     - out
+     - A pooled layer is open in the context, and the byte address of its first pooled output row not yet written
+   * - ``i_wr_grant``
+     - in
+     - One bit per write lane, high in the cycle the scratchpad grants that lane's oldest buffered write
+
+Contexts
+~~~~~~~~
+
+The pipeline holds the pixels of one context at a time, and every stage reads the settings of that active context. A head pixel whose ``tag.ctx`` differs from the active context, or whose context was started since the pipeline last switched to it, waits until the pipeline, the row-step multiplier and the parameter loader are empty. The pipeline then switches: it forgets its parameter slots, computes the output row step and, for a residual layer, reads the residual header and computes the residual row step, and then takes the pixel. A switch therefore costs the pipeline depth plus the setup steps once per layer. The first tile of a restarted layer, which arrives behind other pixels of the same context, takes a switch too, because its first pixel could otherwise read the line buffer column that the pixel ahead of it writes in the same cycle.
+
+Pooling needs no clearing at a layer start. A window is computed only where the output position is at least the window size minus one in both directions, and all its rows and columns come from pixels of the same execution of the layer, which arrive before it in raster order. A layer that starts behind another therefore leaves the other's open rows alone, and a restarted layer reads only what it has written again. Lanes outside a tile's band are never written, as before, so a split band keeps the other lanes' rows.
+
+``o_poison`` is held until the next switch of the pipeline or an abort.
+
+Written tiles
+~~~~~~~~~~~~~
+
+A tile is written once the scratchpad has granted every write that its pixels caused, pooled rows included. Post-processing counts, per write lane, the words pushed into its writer and the grants on ``i_wr_grant``. A lane keeps its words in order from the writer through the scratchpad's lane buffer. When a tile's last pixel leaves the pipeline, the push counts are recorded as the tile's mark, and the tile is written once every lane's grant count has reached its mark. ``o_tile_written`` then pulses, two cycles after the last grant at the earliest, one tile per cycle in tile order. Up to 8 tiles can be between their last pixel's entry and their written pulse, and a ninth tile's pixels wait. The counts are 5 bits and compare within half their range, which is more than the 7 words that a lane can hold between its push and its grant.
+
+An abort clears the records. The writer then drops the words it has not presented, so the push counts follow the grant counts until the writer and the scratchpad's lane buffers are empty, and no pixel is taken before. No written or done pulse follows an abort.
+
+Pooled rows pending
+~~~~~~~~~~~~~~~~~~~
+
+``o_pool_pending_lo[ctx]`` is the byte address of the first pooled output row whose bytes are not all written, and ``o_pool_pending_valid[ctx]`` is high from the start of a pooled layer in that context until its done pulse. Every pending pooled byte lies at or above the address. It is ``OUT_BASE`` at the start and whenever the layer's first tile enters again. While a tile of a band other than the last is written, later bands still have to write every pooled row, so the address returns to ``OUT_BASE``. In the last band (``band_base + band_width`` at least ``C_OUT``), a written tile completes every output row before its last pixel, and its own row when that pixel ends it. Each completed row that ends a pooling window completes one pooled row, and the address steps by ``OUT_ROW_PITCH`` for it, one row per cycle. The address can trail the writes but never passes an unwritten pooled byte.
 
 Mode changes
 ------------
