@@ -254,8 +254,9 @@ module chw_drain
   );
 
   // Track the row steps written of the tile in flight
+  // A clear lines every pointer up at slot 0, so the count of the cut tile must not stay with it
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       rows_slot_r  <= '0;
       rows_count_r <= '0;
     end else if (rows_valid) begin

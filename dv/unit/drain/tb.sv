@@ -190,6 +190,7 @@ module tb;
   bit                        array_quiet;
   int                        restart_at;
   int                        restart_from;
+  int                        restart_ctx0_pending;
 
   longint                    cycle;
   int                        passed;
@@ -696,6 +697,10 @@ module tb;
         end
       end
     end
+    restart_ctx0_pending = 0;
+    foreach (events[e]) begin
+      restart_ctx0_pending += !events[e].ctx;
+    end
     seq_epoch++;
     epoch_floor[1] <= seq_epoch;
     issue_pos  = restart_from;
@@ -1051,7 +1056,7 @@ module tb;
     name  = (trigger == 0) ? "clear in a draining tile" : "clear in a verdict";
     guard = 0;
     new_layer(40, int'(MODE_DUAL) + trigger);
-    while (!((trigger == 0) ? (dut.u_fill.busy_r && dut.has_tag_r != '0) : dut.judge_busy)
+    while (!((trigger == 0) ? (dut.u_fill.busy_r && dut.u_fill.row_r == (G > 2 ? G / 2 - 1 : 0)) : dut.judge_busy)
            && guard < 20000) begin
       @(posedge clk);
       guard++;
@@ -1066,6 +1071,7 @@ module tb;
     check(
         dut.occupied == '0 && dut.out_empty && !dut.judge_busy && !dut.judged
           && !dut.u_fill.busy_r && dut.u_fill.strobe_r == '0 && !dut.u_fill.filled_r
+          && dut.rows_count_r == '0
           && dut.tag_ptr_r == '0 && dut.fill_ptr_r == '0 && dut.decide_ptr_r == '0
           && dut.read_ptr_r == '0 && dut.release_ptr_r == '0,
         $sformatf("%s: slots, pointers and verdict empty one cycle after the clear", name));
@@ -1276,12 +1282,12 @@ module tb;
     fault_rate   = 0;
     parity_rate  = 0;
     glitch_rate  = 0;
-    ready_mode   = 1;
+    ready_mode   = 0;
     floor_auto   = 1'b0;
     epoch_floor  = {2{seq_epoch}};
     restart_from = 8;
     restart_at   = 9;
-    new_layer(16, int'(MODE_PERF));
+    new_layer(16, int'(MODE_DUAL));
     run_layer("floor raise for context 1");
     begin
       int drops[2];
@@ -1293,6 +1299,10 @@ module tb;
       end
       check(drops[0] == 0 && drops[1] == 1, $sformatf(
             "floor raise: %0d tiles of context 0 and %0d of context 1 dropped", drops[0], drops[1]
+            ));
+      check(restart_ctx0_pending > 0, $sformatf(
+            "floor raise: %0d tiles of context 0 of the same epoch awaited their verdict",
+            restart_ctx0_pending
             ));
     end
     floor_auto = 1'b1;
