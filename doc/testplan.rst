@@ -231,6 +231,17 @@ The unit testbenches of the command processor, the tile sequencer and the feeder
 
 The tests ``smoke``, ``err_load`` and ``reset_mid`` also run on the reduced build, as ``min/smoke``, ``min/err_load`` and ``min/reset_mid`` in ``dv/tests.list``.
 
+Drain checker and post-processing unit tests
+--------------------------------------------
+
+``unit/drain`` (and ``drain_n4``, ``drain_n32``, ``drain_init``, ``drain_macros``) drives the checker with a model of the array's drain law and of the sequencer, and judges every tile as the checker must when it issues it. Besides the single-layer phases it runs these cases for layer overlap:
+
+* Two layers in contexts 0 and 1 back to back, with faults, parity errors and backpressure. Every retire, rewind and escalation must carry the tile's context, and every fault record the layer id of that context.
+* A raise of context 1's epoch floor while tiles of context 0 of the same epoch await their verdict, as a layer restart does. Only the context 1 tile in flight is dropped, and its layer is issued again from its first tile.
+* ``i_clear`` in the middle of a tile's drain and in the middle of a verdict. One cycle later every slot, pointer, row strobe and verdict stage must be empty, no pixel, credit, retire, rewind or fault may follow, and a new layer must then run normally.
+
+``unit/post`` (and ``post_s4``, ``post_init``, ``post_macros``) models the scratchpad's write lanes as buffers of two words with random grants and records a byte when it is granted. For every layer it checks that ``o_tile_written`` pulses once per tile, in order and with the tile's context, only once every byte that the tile's pixels produce is granted, and that ``o_layer_done`` comes with the last tile. For pooled layers it checks in every cycle that ``o_pool_pending_lo`` is at or below the first pooled byte not yet granted. Pairs of layers in contexts 0 and 1 run back to back, the second started at a random tile of the first with its configuration valid in the start cycle only, with pooling on one and a residual add or INT32 output on the other, and a pooled second layer restarted from its first tile after up to three tiles.
+
 Formal proofs
 -------------
 
