@@ -11,15 +11,27 @@ module chw_dw
     input logic i_rst_n,
 
     // Layer control
-    input  layer_cfg_t i_cfg,
-    input  logic       i_start,
-    input  logic       i_abort,
-    input  mode_e      i_mode,
-    input  logic       i_issue_hold,
-    input  logic       i_flush,
-    output logic       o_chain_empty,
-    output logic       o_idle,
-    output logic       o_poison,
+    input  layer_cfg_t         i_cfg,
+    input  logic               i_start,
+    input  logic               i_start_ctx,
+    input  logic               i_abort,
+    input  mode_e              i_mode,
+    input  logic               i_issue_hold,
+    input  logic               i_flush,
+    input  logic               i_may_issue,
+    input  logic               i_release,
+    input  logic               i_restart,
+    input  logic [EPOCH_W-1:0] i_epoch,
+    output logic               o_issue_done,
+    output logic               o_cancel,
+    output logic               o_chain_empty,
+    output logic               o_idle,
+    output logic               o_poison,
+
+    // Issue credits from the shared pool
+    input  logic                i_credit_ok,
+    output logic                o_credit_take,
+    output logic [DW_CREDIT_W-1:0] o_credit_cancel,
 
     // Scratchpad lanes
     output logic      [SPAD_DW_LANES-1:0] o_req_valid,
@@ -33,8 +45,7 @@ module chw_dw
     output logic                               o_tag_valid,
     output tile_tag_t                          o_tag,
 
-    // Credits and retire from the drain checker
-    input logic i_credit_return,
+    // Retire and rewind of the engine's own tiles from the drain checker
     input logic i_retire,
     input logic i_rewind
 );
@@ -52,6 +63,14 @@ module chw_dw
   dw_tile_t                                   tile;
   logic                                       tile_ready;
   logic                                       seq_idle;
+  logic                                       seq_rise;
+
+  // Tiles dropped before they stream
+  logic        [DW_QUEUE_W-1:0]               queued;
+  logic                                       hold_r;
+  logic                                       rise_seen;
+  logic                                       cancel;
+  logic                                       drop;
 
   // Fetch to stream
   logic                                       entry_valid;
@@ -76,15 +95,33 @@ module chw_dw
   logic        [           1:0][  LB_W-1:0]   lb_rdata;
 
   // Lanes
-  dw_ctl_t                                    ctl;
+  dw_ctl_t     [DW_CTL_COPIES-1:0]            ctl;
   logic        [     N-1:0][71:0]             lane_wgt;
   dw_pair_t    [     N-1:0][DW_TAPS-1:0]      tap;
   logic        [     N-1:0]                   fill;
+  logic        [     N-1:0]                   fill_dual;
   drain_lane_t [     N-1:0][CHAIN_PAR-1:0]    drain_nxt;
   drain_lane_t [     N-1:0][CHAIN_PAR-1:0]    drain_r;
   logic        [   DRAIN_W-1:0]               drain_count_r;
 
   assign seq_mode = (!ENABLE_TRIPLE && i_mode == MODE_TRIPLE) ? MODE_DUAL : i_mode;
+
+  // Cancel the tiles that wait fetched or are being fetched when a mode rise is seen, either as
+  // the first cycle of the issue hold (QUIESCE) or as a rise of the tile mode. A rewind or a
+  // restart drops them as well. The streaming tile always finishes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= i_issue_hold;
+    end
+  end
+
+  assign rise_seen       = (i_issue_hold && !hold_r) || seq_rise;
+  assign drop            = (rise_seen || i_rewind || i_restart) && (queued != '0) && !i_abort;
+  assign cancel          = drop && !i_rewind && !i_restart;
+  assign o_cancel        = cancel;
+  assign o_credit_cancel = drop ? DW_CREDIT_W'(queued) : '0;
 
   // Tile sequencer
   chw_dw_seq #(
@@ -94,14 +131,23 @@ module chw_dw
       .i_rst_n        (i_rst_n),
       .i_cfg          (i_cfg),
       .i_start        (i_start),
+      .i_start_ctx    (i_start_ctx),
       .i_abort        (i_abort),
       .i_mode         (seq_mode),
       .i_issue_hold   (i_issue_hold),
+      .i_may_issue    (i_may_issue),
+      .i_restart      (i_restart),
+      .i_epoch        (i_epoch),
       .o_idle         (seq_idle),
+      .o_issue_done   (o_issue_done),
+      .o_rise         (seq_rise),
+      .i_credit_ok    (i_credit_ok),
+      .o_credit_take  (o_credit_take),
+      .i_drop         (drop),
+      .i_drop_count   (queued),
       .o_tile_valid   (tile_valid),
       .o_tile         (tile),
       .i_tile_ready   (tile_ready),
-      .i_credit_return(i_credit_return),
       .i_retire       (i_retire),
       .i_rewind       (i_rewind)
   );
@@ -114,8 +160,10 @@ module chw_dw
       .i_rst_n       (i_rst_n),
       .i_cfg         (i_cfg),
       .i_start       (i_start),
+      .i_start_ctx   (i_start_ctx),
       .i_abort       (i_abort),
       .i_flush       (i_flush),
+      .i_drop        (drop),
       .o_empty       (fetch_empty),
       .o_idle        (fetch_idle),
       .o_poison      (o_poison),
@@ -124,6 +172,7 @@ module chw_dw
       .o_tile_ready  (tile_ready),
       .o_entry_valid (entry_valid),
       .o_entry       (entry),
+      .o_queued      (queued),
       .i_entry_pop   (entry_pop),
       .i_stream_slots(stream_slots),
       .i_stream_pass (stream_pass),
@@ -166,7 +215,10 @@ module chw_dw
       .i_rst_n      (i_rst_n),
       .i_cfg        (i_cfg),
       .i_start      (i_start),
+      .i_start_ctx  (i_start_ctx),
       .i_abort      (i_abort),
+      .i_release    (i_release),
+      .i_drop       (drop),
       .o_busy       (stream_busy),
       .i_entry_valid(entry_valid),
       .i_entry      (entry),
@@ -185,7 +237,7 @@ module chw_dw
   // Route the staged weights to the lane copies of the mode
   always_comb begin
     for (int l = 0; l < N; l++) begin
-      case (ctl.mode)
+      case (ctl[dw_ctl_copy(l, N)].mode)
         MODE_PERF: lane_wgt[l] = stage_wgt[l];
         MODE_DUAL: lane_wgt[l] = stage_wgt[l%(N/2)];
         default:   lane_wgt[l] = stage_wgt[l%(N/4)];
@@ -212,12 +264,13 @@ module chw_dw
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_flush(i_flush || i_abort),
-        .i_ctl  (ctl),
-        .i_even (even),
-        .i_odd  (odd),
-        .i_wgt  (lane_wgt[l]),
-        .o_tap  (tap[l]),
-        .o_fill (fill[l])
+        .i_ctl      (ctl[dw_ctl_copy(l, N)]),
+        .i_even     (even),
+        .i_odd      (odd),
+        .i_wgt      (lane_wgt[l]),
+        .o_tap      (tap[l]),
+        .o_fill     (fill[l]),
+        .o_fill_dual(fill_dual[l])
     );
   end
 
@@ -246,9 +299,11 @@ module chw_dw
           drain_nxt[j][0].data  |= tap[j/2+N/4][MODE_TRIPLE].d0;
         end
       end else begin
+        // Take the three copies' valid bits from lanes of three control copies. Lane j / 2 of
+        // the second quarter has its DUAL tap at the drain cycle of column j.
         drain_nxt[j][0].valid |= fill[j];
         if (j % 2 == 0) begin
-          drain_nxt[j][1].valid |= fill[j];
+          drain_nxt[j][1].valid |= fill_dual[j/2];
         end
       end
     end
@@ -275,7 +330,8 @@ module chw_dw
     end
   end
 
-  assign o_chain_empty = fetch_empty && !stream_busy;
+  // Report the chain empty once the last result of the streamed tiles has left the drain lanes
+  assign o_chain_empty = fetch_empty && !stream_busy && (drain_count_r == '0);
   assign o_idle = seq_idle && fetch_idle && !stream_busy && (drain_count_r == '0);
 
 `ifndef SYNTHESIS
@@ -291,9 +347,15 @@ module chw_dw
       lb_we[b] && lb_re[b] |-> lb_raddr[b] != lb_waddr);
   end
 
-  // Start only when idle
-  a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
+  // Cancelled credits never exceed the tiles that wait
+  a_cancel_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_credit_cancel <= DW_CREDIT_W'(DW_QUEUE));
+
+  // A tile is taken only with a credit and in issue order
+  a_take_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_credit_take |-> i_credit_ok && i_may_issue);
 `endif
 
 endmodule

@@ -12,8 +12,10 @@ module chw_dw_fetch
     // Layer control
     input  layer_cfg_t i_cfg,
     input  logic       i_start,
+    input  logic       i_start_ctx,
     input  logic       i_abort,
     input  logic       i_flush,
+    input  logic       i_drop,
     output logic       o_empty,
     output logic       o_idle,
     output logic       o_poison,
@@ -26,6 +28,7 @@ module chw_dw_fetch
     // Fetched tiles to the stream
     output logic      o_entry_valid,
     output dw_entry_t o_entry,
+    output logic [DW_QUEUE_W-1:0] o_queued,
     input  logic      i_entry_pop,
     input  logic [DW_SLOTS-1:0] i_stream_slots,
     input  logic [1:0]          i_stream_pass,
@@ -52,7 +55,8 @@ module chw_dw_fetch
   localparam int LANES = SPAD_DW_LANES;
   localparam int ADDR_W = SPAD_BYTE_ADDR_W;
   localparam int LANE_W = N * 8;
-  localparam int QUEUE = 2;
+  localparam int QUEUE = DW_QUEUE;
+  localparam int CTXS = 2;
   localparam int INFO_DEPTH = DW_OUTSTANDING + 4;
   localparam int OUT_W = $clog2(DW_OUTSTANDING + 1);
   localparam int PEND_W = 5;
@@ -83,14 +87,16 @@ module chw_dw_fetch
     logic [PAIR_W-1:0]    pair;
   } beat_t;
 
-  // Layer constants
-  logic signed [DW_POS_W-1:0] in_h_r;
-  logic signed [DW_POS_W-1:0] in_w_r;
-  logic                       stride2_r;
-  logic        [  ADDR_W-1:0] pitch_r;
-  logic        [  ADDR_W-1:0] pitch3_r;
-  logic        [  ADDR_W-1:0] row_pitch_r;
-  logic        [  ADDR_W-1:0] wgt_pitch2_r;
+  // Layer constants of each context, and those of the arriving tile
+  logic signed [DW_POS_W-1:0] in_h_r       [CTXS];
+  logic signed [DW_POS_W-1:0] in_w_r       [CTXS];
+  logic        [    CTXS-1:0] stride2_r;
+  logic        [  ADDR_W-1:0] pitch_r      [CTXS];
+  logic        [  ADDR_W-1:0] pitch3_r     [CTXS];
+  logic        [  ADDR_W-1:0] row_pitch_r  [CTXS];
+  logic        [  ADDR_W-1:0] wgt_pitch2_r [CTXS];
+  logic                       tile_ctx;
+  logic                       tile_stride2;
 
   // Accept decision
   logic                       same_block;
@@ -113,6 +119,7 @@ module chw_dw_fetch
 
   // Previous tile and line buffer state
   logic                       prev_valid_r;
+  logic                       prev_ctx_r;
   logic        [    CH_W-1:0] prev_base_r;
   mode_e                      prev_mode_r;
   logic        [   DIM_W-1:0] prev_oy_r;
@@ -124,10 +131,12 @@ module chw_dw_fetch
   logic                       pass_ok_r;
   logic                       pass_ok;
   logic                       lb_ok_r;
+  logic                       lb_ctx_r;
   logic        [    CH_W-1:0] lb_base_r;
   mode_e                      lb_mode_r;
   logic signed [DW_POS_W-1:0] lb_y0_r;
   logic                       wgt_ok_r;
+  logic                       wgt_ctx_r;
   logic        [    CH_W-1:0] wgt_base_r;
   logic        [         5:0] wgt_channels_r;
 
@@ -151,6 +160,9 @@ module chw_dw_fetch
   logic                       f_pair_odd_r;
   logic                       f_has_act_r;
   logic        [  ADDR_W-1:0] f_col_addr_r;
+  logic        [  ADDR_W-1:0] f_pitch_r;
+  logic        [  ADDR_W-1:0] f_row_pitch_r;
+  logic        [  ADDR_W-1:0] f_wgt_pitch2_r;
   logic        [DW_COL_W-1:0] f_col_r;
   logic        [DW_COL_W-1:0] f_col_last_r;
   logic        [         1:0] f_row_r;
@@ -223,38 +235,43 @@ module chw_dw_fetch
     return slots;
   endfunction
 
-  assign clear = i_abort || i_start;
+  // Drop the tiles not streamed on abort, on a cancel, rewind or restart
+  assign clear = i_abort || i_drop;
 
   // Capture layer constants at start
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      in_h_r       <= DW_POS_W'(i_cfg.in_h);
-      in_w_r       <= DW_POS_W'(i_cfg.in_w);
-      stride2_r    <= i_cfg.stride2;
-      pitch_r      <= ADDR_W'(i_cfg.in_pitch);
-      pitch3_r     <= ADDR_W'(i_cfg.in_pitch) + ADDR_W'({i_cfg.in_pitch, 1'b0});
-      row_pitch_r  <= i_cfg.in_row_pitch;
-      wgt_pitch2_r <= i_cfg.wgt_pitch << 1;
+      in_h_r[i_start_ctx]       <= DW_POS_W'(i_cfg.in_h);
+      in_w_r[i_start_ctx]       <= DW_POS_W'(i_cfg.in_w);
+      stride2_r[i_start_ctx]    <= i_cfg.stride2;
+      pitch_r[i_start_ctx]      <= ADDR_W'(i_cfg.in_pitch);
+      pitch3_r[i_start_ctx]     <= ADDR_W'(i_cfg.in_pitch) + ADDR_W'({i_cfg.in_pitch, 1'b0});
+      row_pitch_r[i_start_ctx]  <= i_cfg.in_row_pitch;
+      wgt_pitch2_r[i_start_ctx] <= i_cfg.wgt_pitch << 1;
     end
   end
 
+  assign tile_ctx     = i_tile.tag.ctx;
+  assign tile_stride2 = stride2_r[tile_ctx];
+
   // Decide how a tile is fetched
   always_comb begin
-    same_block = prev_valid_r && (i_tile.tag.band_base == prev_base_r) && (i_tile.tag.mode == prev_mode_r);
+    same_block = prev_valid_r && (tile_ctx == prev_ctx_r) && (i_tile.tag.band_base == prev_base_r)
+        && (i_tile.tag.mode == prev_mode_r);
     cont = same_block && !i_tile.cold && !prev_row_end_r && (i_tile.tag.pos.oy == prev_oy_r)
         && (i_tile.tag.pos.ox == prev_ox_end_r);
-    warm = !i_tile.cold && (i_tile.tag.pos.ox == '0) && lb_ok_r && (i_tile.tag.band_base == lb_base_r)
-        && (i_tile.tag.mode == lb_mode_r)
-        && (i_tile.y0 == lb_y0_r + (stride2_r ? DW_POS_W'(2) : DW_POS_W'(1)));
-    row_in = rows_inside(i_tile.y0, in_h_r);
+    warm = !i_tile.cold && (i_tile.tag.pos.ox == '0) && lb_ok_r && (tile_ctx == lb_ctx_r)
+        && (i_tile.tag.band_base == lb_base_r) && (i_tile.tag.mode == lb_mode_r)
+        && (i_tile.y0 == lb_y0_r + (tile_stride2 ? DW_POS_W'(2) : DW_POS_W'(1)));
+    row_in = rows_inside(i_tile.y0, in_h_r[tile_ctx]);
     if (cont) begin
       fetch_rows = pass_rows_r;
     end else if (warm) begin
-      fetch_rows = (stride2_r ? 3'b110 : 3'b100) & row_in;
+      fetch_rows = (tile_stride2 ? 3'b110 : 3'b100) & row_in;
     end else begin
       fetch_rows = row_in;
     end
-    span_end = i_tile.xs + (DW_POS_W'(i_tile.tag.pixels - 1'b1) << stride2_r) + DW_POS_W'(2);
+    span_end = i_tile.xs + (DW_POS_W'(i_tile.tag.pixels - 1'b1) << tile_stride2) + DW_POS_W'(2);
     if (cont) begin
       col_first = prev_span_end_r + 1'b1;
     end else if (i_tile.xs < 0) begin
@@ -262,7 +279,7 @@ module chw_dw_fetch
     end else begin
       col_first = i_tile.xs;
     end
-    col_last   = (span_end < in_w_r) ? span_end : in_w_r - 1'b1;
+    col_last   = (span_end < in_w_r[tile_ctx]) ? span_end : in_w_r[tile_ctx] - 1'b1;
     col_offset = 2'(col_first - i_tile.xs);
     has_beats  = (col_first <= col_last) && (fetch_rows != '0);
     read_slots = row_slots(DW_SLOT_W'(i_tile.y0), row_in);
@@ -275,7 +292,8 @@ module chw_dw_fetch
         conflict = 1'b1;
       end
     end
-    need_wgt = !wgt_ok_r || (wgt_base_r != i_tile.tag.band_base) || (wgt_channels_r != i_tile.tag.channels);
+    need_wgt = !wgt_ok_r || (wgt_ctx_r != tile_ctx) || (wgt_base_r != i_tile.tag.band_base)
+        || (wgt_channels_r != i_tile.tag.channels);
     words = 3'((i_tile.tag.channels + 6'd7) >> 3);
     pass_ok = cont ? pass_ok_r : (i_tile.tag.pos.ox == '0);
   end
@@ -286,9 +304,10 @@ module chw_dw_fetch
       && (!need_wgt || (queue_count_r == '0)) && !clear;
   assign accept = i_tile_valid && o_tile_ready;
 
-  // Track the previous tile, the line buffer rows and the staged weights
+  // Track the previous tile, the line buffer rows and the staged weights, and trust none of them
+  // for the first tile of a new layer
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear || i_flush) begin
+    if (!i_rst_n || clear || i_flush || i_start) begin
       prev_valid_r <= 1'b0;
       lb_ok_r      <= 1'b0;
       wgt_ok_r     <= 1'b0;
@@ -315,6 +334,7 @@ module chw_dw_fetch
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
+      prev_ctx_r      <= tile_ctx;
       prev_base_r     <= i_tile.tag.band_base;
       prev_mode_r     <= i_tile.tag.mode;
       prev_oy_r       <= i_tile.tag.pos.oy;
@@ -322,9 +342,11 @@ module chw_dw_fetch
       prev_row_end_r  <= i_tile.row_end;
       prev_span_end_r <= span_end;
       pass_rows_r     <= fetch_rows;
+      wgt_ctx_r       <= tile_ctx;
       wgt_base_r      <= i_tile.tag.band_base;
       wgt_channels_r  <= i_tile.tag.channels;
       if (i_tile.row_end && pass_ok) begin
+        lb_ctx_r  <= tile_ctx;
         lb_base_r <= i_tile.tag.band_base;
         lb_mode_r <= i_tile.tag.mode;
         lb_y0_r   <= i_tile.y0;
@@ -370,6 +392,7 @@ module chw_dw_fetch
 
   assign o_entry_valid = (queue_count_r != '0) && (ready_count_r != '0);
   assign o_entry       = queue_r[0];
+  assign o_queued      = queue_count_r;
 
   // Walk the rows of one column
   always_comb begin
@@ -385,8 +408,8 @@ module chw_dw_fetch
     end
     case (f_row_r)
       2'd0:    f_row_addr = f_col_addr_r;
-      2'd1:    f_row_addr = f_col_addr_r + row_pitch_r;
-      default: f_row_addr = f_col_addr_r + (row_pitch_r << 1);
+      2'd1:    f_row_addr = f_col_addr_r + f_row_pitch_r;
+      default: f_row_addr = f_col_addr_r + (f_row_pitch_r << 1);
     endcase
   end
 
@@ -406,8 +429,8 @@ module chw_dw_fetch
         beat_lanes = (f_pair_r == f_pair_last_r && f_pair_odd_r) ? 4'b0011 : 4'b1111;
         beat_addr[0] = f_wgt_addr_r[ADDR_W-1:3];
         beat_addr[1] = f_wgt_addr_r[ADDR_W-1:3] + 1'b1;
-        beat_addr[2] = f_wgt_addr_r[ADDR_W-1:3] + wgt_pitch2_r[ADDR_W-1:4];
-        beat_addr[3] = f_wgt_addr_r[ADDR_W-1:3] + wgt_pitch2_r[ADDR_W-1:4] + 1'b1;
+        beat_addr[2] = f_wgt_addr_r[ADDR_W-1:3] + f_wgt_pitch2_r[ADDR_W-1:4];
+        beat_addr[3] = f_wgt_addr_r[ADDR_W-1:3] + f_wgt_pitch2_r[ADDR_W-1:4] + 1'b1;
       end
       FETCH_ACT: begin
         beat.kind = BEAT_ACT;
@@ -472,16 +495,19 @@ module chw_dw_fetch
       f_rows_r      <= fetch_rows;
       f_row_r       <= fetch_rows[0] ? 2'd0 : (fetch_rows[1] ? 2'd1 : 2'd2);
       f_slot0_r     <= DW_SLOT_W'(i_tile.y0);
+      f_pitch_r      <= pitch_r[tile_ctx];
+      f_row_pitch_r  <= row_pitch_r[tile_ctx];
+      f_wgt_pitch2_r <= wgt_pitch2_r[tile_ctx];
       case (col_offset)
         2'd0:    f_col_addr_r <= i_tile.act_addr;
-        2'd1:    f_col_addr_r <= i_tile.act_addr + pitch_r;
-        2'd2:    f_col_addr_r <= i_tile.act_addr + (pitch_r << 1);
-        default: f_col_addr_r <= i_tile.act_addr + pitch3_r;
+        2'd1:    f_col_addr_r <= i_tile.act_addr + pitch_r[tile_ctx];
+        2'd2:    f_col_addr_r <= i_tile.act_addr + (pitch_r[tile_ctx] << 1);
+        default: f_col_addr_r <= i_tile.act_addr + pitch3_r[tile_ctx];
       endcase
     end else if (beat_push) begin
       if (state_r == FETCH_WGT) begin
         f_pair_r     <= f_pair_r + 1'b1;
-        f_wgt_addr_r <= f_wgt_addr_r + wgt_pitch2_r;
+        f_wgt_addr_r <= f_wgt_addr_r + f_wgt_pitch2_r;
       end
       if (state_r == FETCH_ACT) begin
         if (f_row_more) begin
@@ -489,7 +515,7 @@ module chw_dw_fetch
         end else begin
           f_row_r      <= f_row_first;
           f_col_r      <= f_col_r + 1'b1;
-          f_col_addr_r <= f_col_addr_r + pitch_r;
+          f_col_addr_r <= f_col_addr_r + f_pitch_r;
         end
       end
     end

@@ -17,9 +17,10 @@ module chw_dw_lane
     input logic [DW_SLOTS-1:0][7:0]  i_odd,
     input logic [71:0]               i_wgt,
 
-    // Results at the drain taps of the three modes, and the TRIPLE timing at the PERF tap
+    // Results at the drain taps of the three modes, and the TRIPLE timing at the PERF and DUAL taps
     output dw_pair_t [DW_TAPS-1:0] o_tap,
-    output logic                   o_fill
+    output logic                   o_fill,
+    output logic                   o_fill_dual
 );
 
   localparam int TAP_PERF = LANE / 2;
@@ -247,6 +248,8 @@ module chw_dw_lane
   assign o_tap[MODE_TRIPLE] = tap_pixels(line_r[TAP_TRIPLE], MODE_TRIPLE);
   assign o_fill = (line_r[TAP_PERF].mode0 == MODE_TRIPLE && line_r[TAP_PERF].pair.v0)
       || (line_r[TAP_PERF].mode1 == MODE_TRIPLE && line_r[TAP_PERF].pair.v1);
+  assign o_fill_dual = (line_r[TAP_DUAL].mode0 == MODE_TRIPLE && line_r[TAP_DUAL].pair.v0)
+      || (line_r[TAP_DUAL].mode1 == MODE_TRIPLE && line_r[TAP_DUAL].pair.v1);
 
 `ifndef SYNTHESIS
   // Pixels of a pair come one cycle apart

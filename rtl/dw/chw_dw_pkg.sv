@@ -18,6 +18,21 @@ package chw_dw_pkg;
   // Scratchpad beats in flight
   localparam int DW_OUTSTANDING = 16;
 
+  // Issue credit count
+  localparam int DW_CREDIT_W = $clog2(HOLD_SLOTS + 1);
+
+  // Tiles that wait fetched or are being fetched
+  localparam int DW_QUEUE = 2;
+  localparam int DW_QUEUE_W = $clog2(DW_QUEUE + 1);
+
+  // Copies of the lane control, one per lane quarter and lane parity
+  localparam int DW_CTL_COPIES = 8;
+
+  // Return the lane control copy that drives a lane
+  function automatic int dw_ctl_copy(input int lane, input int lanes);
+    return (lane / (lanes / 4)) * 2 + (lane % 2);
+  endfunction
+
   // Walker at the first pixel of a tile
   typedef struct packed {
     logic [PIX_W-1:0]               pixel;

@@ -10,20 +10,33 @@ module chw_dw_seq
     input logic i_rst_n,
 
     // Layer control
-    input  layer_cfg_t i_cfg,
-    input  logic       i_start,
-    input  logic       i_abort,
-    input  mode_e      i_mode,
-    input  logic       i_issue_hold,
-    output logic       o_idle,
+    input  layer_cfg_t         i_cfg,
+    input  logic               i_start,
+    input  logic               i_start_ctx,
+    input  logic               i_abort,
+    input  mode_e              i_mode,
+    input  logic               i_issue_hold,
+    input  logic               i_may_issue,
+    input  logic               i_restart,
+    input  logic [EPOCH_W-1:0] i_epoch,
+    output logic               o_idle,
+    output logic               o_issue_done,
+    output logic               o_rise,
+
+    // Issue credits
+    input  logic i_credit_ok,
+    output logic o_credit_take,
+
+    // Tiles dropped from the fetch unit before they stream
+    input logic                  i_drop,
+    input logic [DW_QUEUE_W-1:0] i_drop_count,
 
     // Tile commands to the fetch unit
     output logic     o_tile_valid,
     output dw_tile_t o_tile,
     input  logic     i_tile_ready,
 
-    // Credits and retire from the drain checker
-    input logic i_credit_return,
+    // Retire and rewind of the engine's own tiles
     input logic i_retire,
     input logic i_rewind
 );
@@ -34,44 +47,60 @@ module chw_dw_seq
   localparam int GROUP_CH = N / GROUPS;
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int TAG_CNT_W = 6;
-  localparam int CREDIT_W = $clog2(HOLD_SLOTS + 1);
   localparam int SLOT_W = (HOLD_SLOTS > 1) ? $clog2(HOLD_SLOTS) : 1;
+  localparam int CTXS = 2;
 
   // Band cursor with one restart walker per channel group
   typedef struct packed {
+    logic                         ctx;
     logic [CH_W-1:0]              base;
     logic [ADDR_W-1:0]            wgt_addr;
     logic [GROUPS-1:0]            live;
     dw_walk_t [GROUPS-1:0]        pos;
   } cursor_t;
 
-  // Layer constants
-  mode_e                        mode_r;
-  logic                         stride2_r;
-  logic        [    CH_W-1:0]   channels_r;
-  logic        [   DIM_W-1:0]   out_w_r;
-  logic        [   DIM_W-1:0]   out_h_m1_r;
-  logic signed [DW_POS_W-1:0]   x_origin_r;
-  logic signed [DW_POS_W-1:0]   y_origin_r;
-  logic        [  ADDR_W-1:0]   in_run_full_r;
-  logic        [  ADDR_W-1:0]   in_run_half_r;
-  logic        [  ADDR_W-1:0]   out_run_full_r;
-  logic        [  ADDR_W-1:0]   out_run_half_r;
-  logic        [  ADDR_W-1:0]   in_row_step_r;
-  logic        [  ADDR_W-1:0]   left_offset_r;
-  logic        [  ADDR_W-1:0]   top_offset_r;
-  logic        [  ADDR_W-1:0]   row_first_r;
-  logic        [  ADDR_W-1:0]   in_row_origin_r;
-  logic        [  ADDR_W-1:0]   wgt_band_step_r;
-  logic        [  ADDR_W-1:0]   wgt_group_step_r [GROUPS];
+  // Layer constants of each context
+  typedef struct packed {
+    logic                         stride2;
+    logic [CH_W-1:0]              channels;
+    logic [DIM_W-1:0]             out_w;
+    logic [DIM_W-1:0]             out_h_m1;
+    logic signed [DW_POS_W-1:0]   x_origin;
+    logic signed [DW_POS_W-1:0]   y_origin;
+    logic [ADDR_W-1:0]            in_base;
+    logic [ADDR_W-1:0]            in_run_full;
+    logic [ADDR_W-1:0]            in_run_half;
+    logic [ADDR_W-1:0]            out_run_full;
+    logic [ADDR_W-1:0]            out_run_half;
+    logic [ADDR_W-1:0]            in_row_step;
+    logic [ADDR_W-1:0]            left_offset;
+    logic [ADDR_W-1:0]            top_offset;
+    logic [ADDR_W-1:0]            out_base;
+    logic [ADDR_W-1:0]            out_row_pitch;
+    logic [ADDR_W-1:0]            wgt_base;
+    logic [ADDR_W-1:0]            wgt_band_step;
+    logic [GROUPS-1:0][ADDR_W-1:0] wgt_group_step;
+  } layer_t;
 
-  // Control state
-  logic                         active_r;
-  logic                         active_nxt;
+  // Context registers
+  layer_t                       layer_r          [CTXS];
+  layer_t                       lc;
+  logic        [  ADDR_W-1:0]   row_first_r      [CTXS];
+  logic        [  ADDR_W-1:0]   in_row_origin_r  [CTXS];
+  mode_e       [    CTXS-1:0]   mode_r;
+  mode_e                        mode;
+
+  // Layer state of each context
+  logic        [    CTXS-1:0]   live_r;
+  logic        [    CTXS-1:0]   live_nxt;
+  logic        [    CTXS-1:0]   ready_r;
+  logic        [    CTXS-1:0]   pending_r;
+  logic        [    CTXS-1:0]   pending_nxt;
+  logic        [    CTXS-1:0]   issue_done_r;
+  logic        [    CTXS-1:0]   issue_done_nxt;
+  logic                         newest_r;
   logic        [           1:0] setup_r;
-  logic        [           1:0] setup_nxt;
-  logic                         issue_done_r;
-  logic                         issue_done_nxt;
+  logic                         setup_ctx_r;
   logic                         cold_r;
   logic                         cold_nxt;
 
@@ -79,7 +108,10 @@ module chw_dw_seq
   cursor_t                      cur_r;
   cursor_t                      cur_nxt;
   cursor_t                      band_next;
+  cursor_t                      origin;
   dw_walk_t                     walk_origin;
+  logic                         origin_ctx;
+  logic                         switch_ctx;
   logic        [ GROUP_W-1:0]   first_group;
   logic        [  GROUPS-1:0]   block;
   dw_walk_t                     walk;
@@ -105,12 +137,8 @@ module chw_dw_seq
   dw_walk_t                     out_next_r;
   logic                         take;
 
-  // Tag counters and credits
-  logic        [ EPOCH_W-1:0]   epoch_r;
-  logic        [   SEQ_W-1:0]   seq_r;
-  logic        [CREDIT_W-1:0]   credit_r;
-  logic        [CREDIT_W-1:0]   credit_nxt;
-  logic                         credit_ok_r;
+  // Tile numbers of each context
+  logic        [   SEQ_W-1:0]   seq_r            [CTXS];
 
   // History of issued tiles not yet retired
   cursor_t                      hist_r           [HOLD_SLOTS];
@@ -118,23 +146,44 @@ module chw_dw_seq
   logic        [  SLOT_W-1:0]   hist_rd_nxt;
   logic        [  SLOT_W-1:0]   hist_wr_r;
   logic        [  SLOT_W-1:0]   hist_wr_nxt;
-  logic        [CREDIT_W-1:0]   hist_count_r;
-  logic        [CREDIT_W-1:0]   hist_count_nxt;
+  logic        [DW_CREDIT_W-1:0]   hist_count_r;
+  logic        [DW_CREDIT_W-1:0]   hist_count_nxt;
+  logic        [DW_CREDIT_W-1:0]   ctx_entries      [CTXS];
+  logic        [DW_CREDIT_W-1:0]   keep_entries;
   logic                         hist_pop;
   logic                         hist_push;
   logic        [  SLOT_W-1:0]   hist_second;
   cursor_t                      rewind_target;
+  cursor_t                      drop_target;
   logic                         rewind_load;
 
   // Events
   logic                         start;
   logic                         abort;
   logic                         rewind;
+  logic                         restart;
+  logic                         drop;
   logic                         rise;
 
   // Advance a history pointer with wrap at HOLD_SLOTS
   function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
     return (slot == SLOT_W'(HOLD_SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  // Move a history pointer by a count, forward or back, with wrap at HOLD_SLOTS
+  function automatic logic [SLOT_W-1:0] slot_ahead(input logic [SLOT_W-1:0] slot,
+                                                   input logic [DW_CREDIT_W-1:0] count);
+    logic [DW_CREDIT_W:0] sum;
+    sum = (DW_CREDIT_W + 1)'(slot) + (DW_CREDIT_W + 1)'(count);
+    return (sum >= (DW_CREDIT_W + 1)'(HOLD_SLOTS)) ? SLOT_W'(sum - (DW_CREDIT_W + 1)'(HOLD_SLOTS))
+                                                : SLOT_W'(sum);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_back(input logic [SLOT_W-1:0] slot,
+                                                  input logic [DW_CREDIT_W-1:0] count);
+    return ((DW_CREDIT_W + 1)'(slot) >= (DW_CREDIT_W + 1)'(count))
+        ? SLOT_W'((DW_CREDIT_W + 1)'(slot) - (DW_CREDIT_W + 1)'(count))
+        : SLOT_W'((DW_CREDIT_W + 1)'(slot) + (DW_CREDIT_W + 1)'(HOLD_SLOTS) - (DW_CREDIT_W + 1)'(count));
   endfunction
 
   // Mark the channel groups that hold channels of the layer from a band base
@@ -147,66 +196,118 @@ module chw_dw_seq
     return live;
   endfunction
 
-  assign start  = i_start && !active_r;
-  assign abort  = i_abort && active_r;
-  assign rewind = i_rewind && active_r && !i_abort;
-  assign rise   = active_r && !i_abort && (i_mode > mode_r);
-  assign take   = o_tile_valid && i_tile_ready;
+  assign start   = i_start;
+  assign abort   = i_abort && (live_r != '0);
+  assign rewind  = i_rewind && (live_r != '0) && !i_abort;
+  assign restart = i_restart && live_r[newest_r] && !i_abort;
+  assign drop    = i_drop && (i_drop_count != '0) && !i_abort;
+  assign take    = o_tile_valid && i_tile_ready;
+  assign lc      = layer_r[cur_r.ctx];
+  assign mode    = mode_r[cur_r.ctx];
+  assign rise    = live_r[cur_r.ctx] && !i_abort && (i_mode > mode);
+  assign o_rise  = rise;
 
-  // Follow mode rises inside the layer and take the mode afresh at start
+  // Take the mode at start and follow rises in every context in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_r <= MODE_PERF;
-    end else if (start || rise) begin
-      mode_r <= i_mode;
+      for (int c = 0; c < CTXS; c++) begin
+        mode_r[c] <= MODE_PERF;
+      end
+    end else begin
+      for (int c = 0; c < CTXS; c++) begin
+        if (start && i_start_ctx == 1'(c)) begin
+          mode_r[c] <= i_mode;
+        end else if (live_r[c] && i_mode > mode_r[c]) begin
+          mode_r[c] <= i_mode;
+        end
+      end
     end
   end
 
   // Capture layer constants at start
   always_ff @(posedge i_clk) begin
     if (start) begin
-      stride2_r <= i_cfg.stride2;
-      channels_r <= i_cfg.c_out;
-      out_w_r <= i_cfg.out_w;
-      out_h_m1_r <= i_cfg.out_h - 1'b1;
-      x_origin_r <= -DW_POS_W'(i_cfg.pad_left);
-      y_origin_r <= -DW_POS_W'(i_cfg.pad_top);
-      in_run_full_r <= ADDR_W'(i_cfg.in_pitch) << (LOG_N + 32'(i_cfg.stride2));
-      in_run_half_r <= ADDR_W'(i_cfg.in_pitch) << (LOG_N - 1 + 32'(i_cfg.stride2));
-      out_run_full_r <= ADDR_W'(i_cfg.out_pitch) << LOG_N;
-      out_run_half_r <= ADDR_W'(i_cfg.out_pitch) << (LOG_N - 1);
-      in_row_step_r <= i_cfg.stride2 ? i_cfg.in_row_pitch << 1 : i_cfg.in_row_pitch;
-      left_offset_r  <= (i_cfg.pad_left[1] ? ADDR_W'({i_cfg.in_pitch, 1'b0}) : '0)
-                      + (i_cfg.pad_left[0] ? ADDR_W'(i_cfg.in_pitch) : '0);
-      top_offset_r   <= (i_cfg.pad_top[1] ? i_cfg.in_row_pitch << 1 : '0)
-                      + (i_cfg.pad_top[0] ? i_cfg.in_row_pitch : '0);
-      wgt_band_step_r <= i_cfg.wgt_pitch << LOG_N;
-      wgt_group_step_r[0] <= '0;
-      wgt_group_step_r[1] <= i_cfg.wgt_pitch << (LOG_N - 2);
-      wgt_group_step_r[2] <= i_cfg.wgt_pitch << (LOG_N - 1);
-      wgt_group_step_r[3] <= (i_cfg.wgt_pitch << (LOG_N - 1)) + (i_cfg.wgt_pitch << (LOG_N - 2));
+      layer_r[i_start_ctx].stride2 <= i_cfg.stride2;
+      layer_r[i_start_ctx].channels <= i_cfg.c_out;
+      layer_r[i_start_ctx].out_w <= i_cfg.out_w;
+      layer_r[i_start_ctx].out_h_m1 <= i_cfg.out_h - 1'b1;
+      layer_r[i_start_ctx].x_origin <= -DW_POS_W'(i_cfg.pad_left);
+      layer_r[i_start_ctx].y_origin <= -DW_POS_W'(i_cfg.pad_top);
+      layer_r[i_start_ctx].in_base <= i_cfg.in_base;
+      layer_r[i_start_ctx].in_run_full <= ADDR_W'(i_cfg.in_pitch) << (LOG_N + 32'(i_cfg.stride2));
+      layer_r[i_start_ctx].in_run_half <= ADDR_W'(i_cfg.in_pitch) << (LOG_N - 1 + 32'(i_cfg.stride2));
+      layer_r[i_start_ctx].out_run_full <= ADDR_W'(i_cfg.out_pitch) << LOG_N;
+      layer_r[i_start_ctx].out_run_half <= ADDR_W'(i_cfg.out_pitch) << (LOG_N - 1);
+      layer_r[i_start_ctx].in_row_step <= i_cfg.stride2 ? i_cfg.in_row_pitch << 1 : i_cfg.in_row_pitch;
+      layer_r[i_start_ctx].left_offset <= (i_cfg.pad_left[1] ? ADDR_W'({i_cfg.in_pitch, 1'b0}) : '0)
+          + (i_cfg.pad_left[0] ? ADDR_W'(i_cfg.in_pitch) : '0);
+      layer_r[i_start_ctx].top_offset <= (i_cfg.pad_top[1] ? i_cfg.in_row_pitch << 1 : '0)
+          + (i_cfg.pad_top[0] ? i_cfg.in_row_pitch : '0);
+      layer_r[i_start_ctx].out_base <= i_cfg.out_base;
+      layer_r[i_start_ctx].out_row_pitch <= i_cfg.out_row_pitch;
+      layer_r[i_start_ctx].wgt_base <= i_cfg.wgt_base;
+      layer_r[i_start_ctx].wgt_band_step <= i_cfg.wgt_pitch << LOG_N;
+      layer_r[i_start_ctx].wgt_group_step[0] <= '0;
+      layer_r[i_start_ctx].wgt_group_step[1] <= i_cfg.wgt_pitch << (LOG_N - 2);
+      layer_r[i_start_ctx].wgt_group_step[2] <= i_cfg.wgt_pitch << (LOG_N - 1);
+      layer_r[i_start_ctx].wgt_group_step[3] <= (i_cfg.wgt_pitch << (LOG_N - 1))
+          + (i_cfg.wgt_pitch << (LOG_N - 2));
     end
   end
 
-  // Derive the row start offsets during setup
+  // Derive the row start offsets of the starting context during setup
   always_ff @(posedge i_clk) begin
     if (setup_r == 2'd1) begin
-      in_row_origin_r <= i_cfg.in_base - top_offset_r;
-      row_first_r     <= in_row_step_r - left_offset_r;
+      in_row_origin_r[setup_ctx_r] <= layer_r[setup_ctx_r].in_base - layer_r[setup_ctx_r].top_offset;
+      row_first_r[setup_ctx_r] <= layer_r[setup_ctx_r].in_row_step - layer_r[setup_ctx_r].left_offset;
     end
+  end
+
+  // Pick the context whose first tile is loaded next, the older one first
+  always_comb begin
+    origin_ctx = newest_r;
+    if (pending_r[!newest_r] && ready_r[!newest_r]) begin
+      origin_ctx = !newest_r;
+    end
+    switch_ctx = (cur_r.live == '0) && pending_r[origin_ctx] && ready_r[origin_ctx];
   end
 
   // Walker at the first pixel of a band
+  function automatic dw_walk_t band_walk(input logic [DIM_W-1:0] out_w,
+                                         input logic [DIM_W-1:0] out_h_m1,
+                                         input logic signed [DW_POS_W-1:0] y_origin,
+                                         input logic signed [DW_POS_W-1:0] x_origin,
+                                         input logic [ADDR_W-1:0] left_offset,
+                                         input logic [ADDR_W-1:0] out_base,
+                                         input logic [ADDR_W-1:0] row_origin);
+    dw_walk_t walk_start;
+    walk_start              = '0;
+    walk_start.cols_left    = out_w;
+    walk_start.row_last     = (out_h_m1 == '0);
+    walk_start.y0           = y_origin;
+    walk_start.xs           = x_origin;
+    walk_start.in_row_addr  = row_origin;
+    walk_start.in_addr      = row_origin - left_offset;
+    walk_start.out_row_addr = out_base;
+    walk_start.out_addr     = out_base;
+    return walk_start;
+  endfunction
+
+  assign walk_origin = band_walk(layer_r[origin_ctx].out_w, layer_r[origin_ctx].out_h_m1,
+                                 layer_r[origin_ctx].y_origin, layer_r[origin_ctx].x_origin,
+                                 layer_r[origin_ctx].left_offset, layer_r[origin_ctx].out_base,
+                                 in_row_origin_r[origin_ctx]);
+
+  // Cursor at the layer's first tile
   always_comb begin
-    walk_origin              = '0;
-    walk_origin.cols_left    = out_w_r;
-    walk_origin.row_last     = (out_h_m1_r == '0);
-    walk_origin.y0           = y_origin_r;
-    walk_origin.xs           = x_origin_r;
-    walk_origin.in_row_addr  = in_row_origin_r;
-    walk_origin.in_addr      = in_row_origin_r - left_offset_r;
-    walk_origin.out_row_addr = i_cfg.out_base;
-    walk_origin.out_addr     = i_cfg.out_base;
+    origin          = '0;
+    origin.ctx      = origin_ctx;
+    origin.base     = '0;
+    origin.wgt_addr = layer_r[origin_ctx].wgt_base;
+    origin.live     = live_groups('0, layer_r[origin_ctx].channels);
+    for (int g = 0; g < GROUPS; g++) begin
+      origin.pos[g] = walk_origin;
+    end
   end
 
   // Pick the lowest live group and the block of groups the mode covers
@@ -217,7 +318,7 @@ module chw_dw_seq
         first_group = GROUP_W'(g);
       end
     end
-    case (mode_r)
+    case (mode)
       MODE_PERF: band_groups = TAG_CNT_W'(GROUPS);
       MODE_DUAL: band_groups = TAG_CNT_W'(GROUPS / 2);
       default:   band_groups = TAG_CNT_W'(1);
@@ -234,24 +335,25 @@ module chw_dw_seq
   // Form the next tile from the issue cursor
   always_comb begin
     walk          = cur_r.pos[first_group];
-    run_max       = (mode_r == MODE_TRIPLE) ? TAG_CNT_W'(N / 2) : TAG_CNT_W'(N);
+    run_max       = (mode == MODE_TRIPLE) ? TAG_CNT_W'(N / 2) : TAG_CNT_W'(N);
     run           = ({2'b0, walk.cols_left} < (DIM_W + 2)'(run_max)) ? TAG_CNT_W'(walk.cols_left) : run_max;
     tile_base     = cur_r.base + CH_W'(first_group) * CH_W'(GROUP_CH);
-    tile_left     = channels_r - tile_base;
+    tile_left     = lc.channels - tile_base;
     tile_channels = (tile_left < CH_W'(band_groups) * CH_W'(GROUP_CH))
         ? TAG_CNT_W'(tile_left) : band_groups * TAG_CNT_W'(GROUP_CH);
     row_end       = ({2'b0, walk.cols_left} <= (DIM_W + 2)'(run_max));
     block_end     = row_end && walk.row_last;
     layer_last    = block_end && ((cur_r.live & ~block) == '0)
-        && ({1'b0, cur_r.base} + (CH_W + 1)'(N) >= {1'b0, channels_r});
+        && ({1'b0, cur_r.base} + (CH_W + 1)'(N) >= {1'b0, lc.channels});
 
     tile                  = '0;
+    tile.tag.ctx          = cur_r.ctx;
     tile.tag.pos.oy       = walk.oy;
     tile.tag.pos.ox       = walk.ox;
     tile.tag.pos.out_addr = walk.out_addr;
     tile.tag.epoch        = '0;
     tile.tag.seq          = '0;
-    tile.tag.mode         = mode_r;
+    tile.tag.mode         = mode;
     tile.tag.band_base    = tile_base;
     tile.tag.band_width   = band_groups * TAG_CNT_W'(GROUP_CH);
     tile.tag.pixel_base   = walk.pixel;
@@ -263,7 +365,7 @@ module chw_dw_seq
     tile.y0               = walk.y0;
     tile.xs               = walk.xs;
     tile.act_addr         = walk.in_addr + ADDR_W'(tile_base);
-    tile.wgt_addr         = cur_r.wgt_addr + wgt_group_step_r[first_group];
+    tile.wgt_addr         = cur_r.wgt_addr + lc.wgt_group_step[first_group];
   end
 
   // Step the walker past the tile
@@ -273,20 +375,20 @@ module chw_dw_seq
     if (row_end) begin
       walk_next.oy           = walk.oy + 1'b1;
       walk_next.ox           = '0;
-      walk_next.cols_left    = out_w_r;
-      walk_next.row_last     = (walk.oy + 1'b1 == out_h_m1_r);
-      walk_next.y0           = walk.y0 + (stride2_r ? DW_POS_W'(2) : DW_POS_W'(1));
-      walk_next.xs           = x_origin_r;
-      walk_next.in_row_addr  = walk.in_row_addr + in_row_step_r;
-      walk_next.in_addr      = walk.in_row_addr + row_first_r;
-      walk_next.out_row_addr = walk.out_row_addr + i_cfg.out_row_pitch;
-      walk_next.out_addr     = walk.out_row_addr + i_cfg.out_row_pitch;
+      walk_next.cols_left    = lc.out_w;
+      walk_next.row_last     = (walk.oy + 1'b1 == lc.out_h_m1);
+      walk_next.y0           = walk.y0 + (lc.stride2 ? DW_POS_W'(2) : DW_POS_W'(1));
+      walk_next.xs           = lc.x_origin;
+      walk_next.in_row_addr  = walk.in_row_addr + lc.in_row_step;
+      walk_next.in_addr      = walk.in_row_addr + row_first_r[cur_r.ctx];
+      walk_next.out_row_addr = walk.out_row_addr + lc.out_row_pitch;
+      walk_next.out_addr     = walk.out_row_addr + lc.out_row_pitch;
     end else begin
       walk_next.ox        = walk.ox + DIM_W'(run_max);
       walk_next.cols_left = walk.cols_left - DIM_W'(run_max);
-      walk_next.xs        = walk.xs + (DW_POS_W'(run_max) << stride2_r);
-      walk_next.in_addr   = walk.in_addr + ((mode_r == MODE_TRIPLE) ? in_run_half_r : in_run_full_r);
-      walk_next.out_addr  = walk.out_addr + ((mode_r == MODE_TRIPLE) ? out_run_half_r : out_run_full_r);
+      walk_next.xs        = walk.xs + (DW_POS_W'(run_max) << lc.stride2);
+      walk_next.in_addr   = walk.in_addr + ((mode == MODE_TRIPLE) ? lc.in_run_half : lc.in_run_full);
+      walk_next.out_addr  = walk.out_addr + ((mode == MODE_TRIPLE) ? lc.out_run_half : lc.out_run_full);
     end
   end
 
@@ -294,27 +396,45 @@ module chw_dw_seq
   always_comb begin
     band_next          = cur_r;
     band_next.base     = cur_r.base + CH_W'(N);
-    band_next.wgt_addr = cur_r.wgt_addr + wgt_band_step_r;
-    band_next.live     = live_groups(cur_r.base + CH_W'(N), channels_r);
+    band_next.wgt_addr = cur_r.wgt_addr + lc.wgt_band_step;
+    band_next.live     = live_groups(cur_r.base + CH_W'(N), lc.channels);
     for (int g = 0; g < GROUPS; g++) begin
-      band_next.pos[g] = walk_origin;
+      band_next.pos[g] = band_walk(lc.out_w, lc.out_h_m1, lc.y_origin, lc.x_origin, lc.left_offset,
+                                   lc.out_base, in_row_origin_r[cur_r.ctx]);
     end
   end
 
-  // Find the rewind target, the oldest tile left after this cycle's retire
+  // Count the unretired tiles of each context, which sit in issue order from the read pointer
+  always_comb begin
+    for (int c = 0; c < CTXS; c++) begin
+      ctx_entries[c] = '0;
+    end
+    for (int i = 0; i < HOLD_SLOTS; i++) begin
+      if (DW_CREDIT_W'(i) < hist_count_r) begin
+        ctx_entries[hist_r[slot_ahead(hist_rd_r, DW_CREDIT_W'(i))].ctx] += 1'b1;
+      end
+    end
+  end
+
+  // Find the rewind target, the oldest tile left after this cycle's retire, and the oldest dropped tile
   assign hist_pop      = i_retire && (hist_count_r != '0);
   assign hist_second   = next_slot(hist_rd_r);
   assign rewind_target = i_retire ? hist_r[hist_second] : hist_r[hist_rd_r];
-  assign rewind_load   = rewind && (hist_count_r > CREDIT_W'(hist_pop));
-  assign hist_push     = take && !rewind && !abort;
+  assign rewind_load   = rewind && (hist_count_r > DW_CREDIT_W'(hist_pop));
+  assign drop_target   = hist_r[slot_back(hist_wr_r, DW_CREDIT_W'(i_drop_count))];
+  assign hist_push     = take && !rewind && !abort && !restart && !drop;
 
-  assign has_work      = active_r && (setup_r == 2'd0) && (cur_r.live != '0);
-  assign compute       = has_work && !out_full_r && !rise && !rewind_load;
+  // A restart keeps only the tiles of the older context, which come first
+  assign keep_entries  = ctx_entries[!newest_r]
+      - DW_CREDIT_W'(hist_pop && (hist_r[hist_rd_r].ctx != newest_r));
 
-  // Sequence the layer
+  assign has_work      = live_r[cur_r.ctx] && (cur_r.live != '0);
+  assign compute       = has_work && !out_full_r && !rise && !rewind_load && !drop && !restart;
+
+  // Sequence the layers
   always_comb begin
-    active_nxt     = active_r;
-    setup_nxt      = setup_r;
+    live_nxt       = live_r;
+    pending_nxt    = pending_r;
     issue_done_nxt = issue_done_r;
     cold_nxt       = cold_r;
     cur_nxt        = cur_r;
@@ -342,7 +462,7 @@ module chw_dw_seq
         end
       end
       if (out_r.tag.layer_last) begin
-        issue_done_nxt = 1'b1;
+        issue_done_nxt[cur_r.ctx] = 1'b1;
       end
     end
     if (hist_pop) begin
@@ -351,48 +471,79 @@ module chw_dw_seq
     if (hist_push) begin
       hist_wr_nxt = next_slot(hist_wr_r);
     end
-    hist_count_nxt = hist_count_r + CREDIT_W'(hist_push) - CREDIT_W'(hist_pop);
+    hist_count_nxt = hist_count_r + DW_CREDIT_W'(hist_push) - DW_CREDIT_W'(hist_pop);
 
     // Form the next tile again in the current mode after a rise
     if (rise) begin
       out_full_nxt = 1'b0;
     end
 
-    // Regenerate from the oldest tile not retired
-    if (rewind_load) begin
-      cur_nxt        = rewind_target;
-      out_full_nxt   = 1'b0;
-      cold_nxt       = 1'b1;
-      issue_done_nxt = 1'b0;
-      hist_rd_nxt    = '0;
-      hist_wr_nxt    = '0;
-      hist_count_nxt = '0;
-    end
-
-    // Walk the setup steps, then start at band 0 pixel 0
-    if (setup_r != 2'd0) begin
-      setup_nxt = setup_r + 1'b1;
-    end
-    if (setup_r == 2'd2) begin
-      setup_nxt        = 2'd0;
-      cur_nxt.base     = '0;
-      cur_nxt.wgt_addr = i_cfg.wgt_base;
-      cur_nxt.live     = live_groups('0, channels_r);
-      for (int g = 0; g < GROUPS; g++) begin
-        cur_nxt.pos[g] = walk_origin;
+    // Issue the dropped tiles again from the oldest of them, and the newer layer after it
+    if (drop) begin
+      cur_nxt                   = drop_target;
+      out_full_nxt              = 1'b0;
+      cold_nxt                  = 1'b1;
+      issue_done_nxt[drop_target.ctx] = 1'b0;
+      hist_wr_nxt               = slot_back(hist_wr_r, DW_CREDIT_W'(i_drop_count));
+      hist_count_nxt            = hist_count_r - DW_CREDIT_W'(hist_pop) - DW_CREDIT_W'(i_drop_count);
+      if (drop_target.ctx != newest_r) begin
+        pending_nxt[newest_r]    = live_r[newest_r];
+        issue_done_nxt[newest_r] = 1'b0;
       end
     end
 
-    // Leave the layer once every tile has retired
-    if (issue_done_nxt && (hist_count_nxt == '0)) begin
-      active_nxt = 1'b0;
+    // Regenerate from the oldest tile not retired
+    if (rewind_load) begin
+      cur_nxt                           = rewind_target;
+      out_full_nxt                      = 1'b0;
+      cold_nxt                          = 1'b1;
+      issue_done_nxt[rewind_target.ctx] = 1'b0;
+      hist_rd_nxt                       = '0;
+      hist_wr_nxt                       = '0;
+      hist_count_nxt                    = '0;
+      if (rewind_target.ctx != newest_r) begin
+        pending_nxt[newest_r]    = live_r[newest_r];
+        issue_done_nxt[newest_r] = 1'b0;
+      end
     end
 
-    // Drop everything not yet taken on abort
+    // Restart the newest layer from its first tile, keeping the older layer's tiles
+    if (restart) begin
+      pending_nxt[newest_r]    = 1'b1;
+      issue_done_nxt[newest_r] = 1'b0;
+      out_full_nxt             = 1'b0;
+      cold_nxt                 = 1'b1;
+      if (cur_nxt.ctx == newest_r) begin
+        cur_nxt.live = '0;
+      end
+      if (!rewind_load) begin
+        hist_count_nxt = (drop && drop_target.ctx != newest_r)
+            ? hist_count_r - DW_CREDIT_W'(hist_pop) - DW_CREDIT_W'(i_drop_count) : keep_entries;
+        hist_wr_nxt    = slot_ahead(hist_rd_nxt, hist_count_nxt);
+      end
+    end
+
+    // Load the first tile of a started or restarted layer once the cursor is free
+    if (switch_ctx && !take && !drop && !rewind_load && !restart) begin
+      cur_nxt                  = origin;
+      cold_nxt                 = 1'b1;
+      out_full_nxt             = 1'b0;
+      pending_nxt[origin_ctx]  = 1'b0;
+    end
+
+    // Leave a layer once every tile of it has retired
+    for (int c = 0; c < CTXS; c++) begin
+      if (issue_done_r[c] && !pending_r[c] && (ctx_entries[c] == '0)
+          && !(cur_r.ctx == 1'(c) && cur_r.live != '0)) begin
+        live_nxt[c] = 1'b0;
+      end
+    end
+
+    // Drop everything on abort
     if (abort) begin
-      active_nxt     = 1'b0;
-      setup_nxt      = 2'd0;
-      issue_done_nxt = 1'b1;
+      live_nxt       = '0;
+      pending_nxt    = '0;
+      issue_done_nxt = '1;
       out_full_nxt   = 1'b0;
       cur_nxt.live   = '0;
       hist_rd_nxt    = '0;
@@ -400,64 +551,62 @@ module chw_dw_seq
       hist_count_nxt = '0;
     end
 
-    // Open a new layer
+    // Open a new layer in its context
     if (start) begin
-      active_nxt     = 1'b1;
-      setup_nxt      = 2'd1;
-      issue_done_nxt = 1'b0;
-      cold_nxt       = 1'b1;
-      out_full_nxt   = 1'b0;
-      cur_nxt.live   = '0;
-      hist_rd_nxt    = '0;
-      hist_wr_nxt    = '0;
-      hist_count_nxt = '0;
+      live_nxt[i_start_ctx]       = 1'b1;
+      pending_nxt[i_start_ctx]    = 1'b1;
+      issue_done_nxt[i_start_ctx] = 1'b0;
     end
   end
-
-  // Count credits
-  assign credit_nxt = credit_r - CREDIT_W'(take) + CREDIT_W'(i_credit_return);
 
   // Control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r     <= 1'b0;
+      live_r       <= '0;
+      ready_r      <= '0;
+      pending_r    <= '0;
+      issue_done_r <= '0;
+      newest_r     <= 1'b0;
       setup_r      <= 2'd0;
-      issue_done_r <= 1'b0;
+      setup_ctx_r  <= 1'b0;
       cold_r       <= 1'b1;
       out_full_r   <= 1'b0;
+      cur_r.ctx    <= 1'b0;
       cur_r.live   <= '0;
       hist_rd_r    <= '0;
       hist_wr_r    <= '0;
       hist_count_r <= '0;
-      epoch_r      <= '0;
-      seq_r        <= '0;
-      credit_r     <= CREDIT_W'(HOLD_SLOTS);
-      credit_ok_r  <= 1'b1;
+      for (int c = 0; c < CTXS; c++) begin
+        seq_r[c] <= '0;
+      end
     end else begin
-      active_r     <= active_nxt;
-      setup_r      <= setup_nxt;
+      live_r       <= live_nxt;
+      pending_r    <= pending_nxt;
       issue_done_r <= issue_done_nxt;
       cold_r       <= cold_nxt;
       out_full_r   <= out_full_nxt;
+      cur_r.ctx    <= cur_nxt.ctx;
       cur_r.live   <= cur_nxt.live;
       hist_rd_r    <= hist_rd_nxt;
       hist_wr_r    <= hist_wr_nxt;
       hist_count_r <= hist_count_nxt;
-      // Refill the credits at each layer start, when every unit downstream is idle
-      if (start) begin
-        credit_r    <= CREDIT_W'(HOLD_SLOTS);
-        credit_ok_r <= 1'b1;
-      end else begin
-        credit_r    <= credit_nxt;
-        credit_ok_r <= (credit_nxt != '0);
+
+      // Walk the setup steps of a starting context
+      if (setup_r != 2'd0) begin
+        setup_r <= (setup_r == 2'd2) ? 2'd0 : setup_r + 1'b1;
       end
-      if (rewind) begin
-        epoch_r <= epoch_r + 1'b1;
+      if (setup_r == 2'd2) begin
+        ready_r[setup_ctx_r] <= 1'b1;
+      end
+      if (take) begin
+        seq_r[cur_r.ctx] <= seq_r[cur_r.ctx] + 1'b1;
       end
       if (start) begin
-        seq_r <= '0;
-      end else if (take) begin
-        seq_r <= seq_r + 1'b1;
+        newest_r             <= i_start_ctx;
+        setup_r              <= 2'd1;
+        setup_ctx_r          <= i_start_ctx;
+        ready_r[i_start_ctx] <= 1'b0;
+        seq_r[i_start_ctx]   <= '0;
       end
     end
   end
@@ -486,16 +635,19 @@ module chw_dw_seq
     end
   end
 
-  // Drive the tile command
-  assign o_tile_valid = out_full_r && credit_ok_r && !i_issue_hold && active_r;
+  // Offer the tile with a credit, in issue order, and never in a cycle that moves the cursor
+  assign o_tile_valid  = out_full_r && i_credit_ok && i_may_issue && !i_issue_hold && live_r[cur_r.ctx]
+      && !i_abort && !i_rewind && !i_restart && !i_drop;
+  assign o_credit_take = take;
 
   always_comb begin
     o_tile           = out_r;
-    o_tile.tag.epoch = epoch_r;
-    o_tile.tag.seq   = seq_r;
+    o_tile.tag.epoch = i_epoch;
+    o_tile.tag.seq   = seq_r[cur_r.ctx];
   end
 
-  assign o_idle = !active_r;
+  assign o_idle       = (live_r == '0);
+  assign o_issue_done = issue_done_r[newest_r];
 
   // Fields the sequencer does not use
   logic unused_cfg;
@@ -505,41 +657,40 @@ module chw_dw_seq
                         i_cfg.clamp_lo, i_cfg.clamp_hi, i_cfg.out_fmt, i_cfg.pool, i_cfg.pool3,
                         i_cfg.pool_stride2, i_cfg.res_en, i_cfg.out_h};
 
+  // Constants of the cursor's context read only at setup and at the first tile
+  logic unused_layer;
+  assign unused_layer = ^{lc.in_base, lc.top_offset, lc.wgt_base};
+
 `ifndef SYNTHESIS
-  // Credits never exceed the pool
-  a_credit_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(HOLD_SLOTS));
-
-  // Credit flag follows the count
-  a_credit_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_ok_r == (credit_r != '0));
-
-  // Issue only with a credit
-  a_take_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> credit_r != '0);
-
-  // Command holds until taken, unless dropped by abort, rewind or a rise
+  // Command holds until taken, unless dropped by an event that moves the cursor
   a_tile_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tile_valid && !i_tile_ready && !i_abort && !i_rewind && !rise && !i_issue_hold
-        |=> out_full_r && $stable(o_tile));
+    o_tile_valid && !i_tile_ready && !i_abort && !i_rewind && !i_restart && !i_drop && !rise
+        && !i_issue_hold && i_credit_ok && i_may_issue
+        |=> out_full_r && $stable(o_tile.tag.pixel_base) && $stable(o_tile.tag.band_base)
+            && $stable(o_tile.tag.mode));
 
   // History never overflows, because each entry holds a credit
   a_hist_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hist_count_r <= CREDIT_W'(HOLD_SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hist_count_r <= DW_CREDIT_W'(HOLD_SLOTS));
 
-  // Retire only tiles that were issued in this layer
+  // Retire only tiles that were issued
   a_retire_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_retire && active_r && !i_abort |-> hist_count_r != '0);
+    i_retire && !i_abort |-> hist_count_r != '0);
 
   // Rewind names a tile still waiting to retire
   a_rewind_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rewind |-> rewind_load);
 
-  // Start only when idle
-  a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !active_r);
+  // Only tiles in the history are dropped, and never one that retires
+  a_drop_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop |-> DW_CREDIT_W'(i_drop_count) + DW_CREDIT_W'(hist_pop) <= hist_count_r);
+
+  // Start only into a free context
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !live_r[i_start_ctx]);
 
   // Tile geometry stays inside the mode's tile
   a_tile_size :
@@ -548,10 +699,11 @@ module chw_dw_seq
         && (o_tile.tag.channels <= o_tile.tag.band_width));
 
   // Mode never falls inside a layer
-  a_mode_rise_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r && !start |=> mode_r >= $past(
-      mode_r
-  ));
+  for (genvar c = 0; c < CTXS; c++) begin : g_mode_check
+    a_mode_rise_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_r[c] && !(start && i_start_ctx == 1'(c)) |=> mode_r[c] >= $past(mode_r[c]));
+  end
 `endif
 
 endmodule

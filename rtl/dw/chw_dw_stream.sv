@@ -12,7 +12,10 @@ module chw_dw_stream
     // Layer control
     input  layer_cfg_t i_cfg,
     input  logic       i_start,
+    input  logic       i_start_ctx,
     input  logic       i_abort,
+    input  logic       i_release,
+    input  logic       i_drop,
     output logic       o_busy,
 
     // Fetched tiles
@@ -28,8 +31,8 @@ module chw_dw_stream
     output logic [1:0]                   o_next_re,
     output logic [1:0][DW_LB_ADDR_W-1:0] o_next_raddr,
 
-    // Lane control, aligned with the read data
-    output dw_ctl_t o_ctl,
+    // Lane control copies, aligned with the read data
+    output dw_ctl_t [DW_CTL_COPIES-1:0] o_ctl,
 
     // Tile tags to the drain checker
     output logic      o_tag_valid,
@@ -37,11 +40,16 @@ module chw_dw_stream
 );
 
   localparam int STEP_W = $clog2(N + 1);
+  localparam int CTXS = 2;
+  localparam int CTL_W = $bits(dw_ctl_t);
 
-  // Layer constants
-  logic signed [DW_POS_W-1:0] in_w_r;
-  logic                       stride2_r;
-  logic        [         7:0] pad_value_r;
+  // Layer constants of each context, and those of the tile being streamed
+  logic signed [DW_POS_W-1:0] in_w_r      [CTXS];
+  logic        [    CTXS-1:0] stride2_r;
+  logic        [         7:0] pad_value_r [CTXS];
+  logic signed [DW_POS_W-1:0] in_w;
+  logic                       stride2;
+  logic                       entry_stride2;
 
   // Tile being streamed
   logic                       active_r;
@@ -66,9 +74,8 @@ module chw_dw_stream
   logic        [         1:0][DW_LB_ADDR_W-1:0] lb_raddr;
   logic        [         1:0] lb_re_r;
   logic        [         1:0][DW_LB_ADDR_W-1:0] lb_raddr_r;
-  dw_ctl_t                    ctl_read_r;
-  dw_ctl_t                    ctl_r;
   dw_ctl_t                    ctl;
+  dw_ctl_t     [DW_CTL_COPIES-1:0] ctl_read;
   logic        [         2:0] tail_r;
   logic                       tag_valid_r;
   tile_tag_t                  tag_r;
@@ -76,11 +83,15 @@ module chw_dw_stream
   // Capture layer constants at start
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      in_w_r      <= DW_POS_W'(i_cfg.in_w);
-      stride2_r   <= i_cfg.stride2;
-      pad_value_r <= i_cfg.pad_value;
+      in_w_r[i_start_ctx]      <= DW_POS_W'(i_cfg.in_w);
+      stride2_r[i_start_ctx]   <= i_cfg.stride2;
+      pad_value_r[i_start_ctx] <= i_cfg.pad_value;
     end
   end
+
+  assign in_w          = in_w_r[tile_r.tag.ctx];
+  assign stride2       = stride2_r[tile_r.tag.ctx];
+  assign entry_stride2 = stride2_r[i_entry.tag.ctx];
 
   // Decode the step of this cycle
   assign last_step = (tile_r.tag.mode == MODE_TRIPLE) ? STEP_W'(N / 2) : STEP_W'(N);
@@ -88,14 +99,14 @@ module chw_dw_stream
   // A TRIPLE tile ends one cycle after its last step, so that the next tile keeps the two-cycle step
   assign finish    = (tile_r.tag.mode == MODE_TRIPLE) ? active_r && (step_r == last_step + 1'b1)
                                                       : tick && (step_r == last_step);
-  assign load      = i_entry_valid && (!active_r || finish) && !i_abort;
+  assign load      = i_entry_valid && (!active_r || finish) && i_release && !i_drop && !i_abort;
   assign pixel     = step_r - 1'b1;
   assign produce   = (step_r != '0);
   assign clear     = produce && (pixel >= tile_r.tag.pixels);
-  assign two       = stride2_r ? produce : !produce;
+  assign two       = stride2 ? produce : !produce;
   assign col_b     = col_r + 1'b1;
-  assign pad_a     = (col_r < 0) || (col_r >= in_w_r);
-  assign pad_b     = (col_b < 0) || (col_b >= in_w_r);
+  assign pad_a     = (col_r < 0) || (col_r >= in_w);
+  assign pad_b     = (col_b < 0) || (col_b >= in_w);
 
   // Read the new columns of this step
   always_comb begin
@@ -142,7 +153,7 @@ module chw_dw_stream
     ctl.pad_a     = pad_a;
     ctl.pad_b     = pad_b;
     ctl.pad_row   = ~tile_r.row_in;
-    ctl.pad_value = pad_value_r;
+    ctl.pad_value = pad_value_r[tile_r.tag.ctx];
     ctl.produce   = tick && produce;
     ctl.clear     = clear;
     ctl.odd       = pixel[0];
@@ -178,7 +189,7 @@ module chw_dw_stream
       tile_r <= i_entry;
       if (!i_entry.cont) begin
         col_r <= i_entry.xs;
-      end else if (stride2_r) begin
+      end else if (entry_stride2) begin
         col_r <= i_entry.xs + DW_POS_W'(1);
       end else begin
         col_r <= i_entry.xs + DW_POS_W'(2);
@@ -188,15 +199,36 @@ module chw_dw_stream
     end
   end
 
-  // Delay the lane control to the read data, one stage at the RAM port and one in the RAM
+  // Delay the lane control to the read data, one stage at the RAM port and one in the RAM.
+  // Each copy group of lanes takes its own two stages from the fork, so that one upset of a
+  // produce, mode or step bit reaches one copy of an output only.
+  for (genvar k = 0; k < DW_CTL_COPIES; k++) begin : g_ctl_copy
+    chw_keep_reg #(
+        .WIDTH(CTL_W)
+    ) u_ctl_read (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (i_abort ? '0 : ctl),
+        .o_q    (ctl_read[k])
+    );
+
+    chw_keep_reg #(
+        .WIDTH(CTL_W)
+    ) u_ctl_lane (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (i_abort ? '0 : ctl_read[k]),
+        .o_q    (o_ctl[k])
+    );
+  end
+
+  // Count the steps still ahead of the lanes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      ctl_read_r <= '0;
-      ctl_r      <= '0;
-      tail_r     <= '0;
+      tail_r <= '0;
     end else begin
-      ctl_read_r <= ctl;
-      ctl_r      <= ctl_read_r;
       if (tick) begin
         tail_r <= 3'd5;
       end else if (tail_r != '0) begin
@@ -205,7 +237,6 @@ module chw_dw_stream
     end
   end
 
-  assign o_ctl       = ctl_r;
   assign o_entry_pop = load;
   assign o_slots     = active_r ? tile_r.read_slots : '0;
   assign o_pass      = tile_r.pass;

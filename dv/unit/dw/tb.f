@@ -1,6 +1,7 @@
 rtl/pkg/chw_pkg.sv
 rtl/common/chw_fifo.sv
 rtl/common/chw_ram_1r1w.sv
+rtl/common/chw_keep_reg.sv
 rtl/dw/chw_dw_pkg.sv
 rtl/dw/chw_dw_seq.sv
 rtl/dw/chw_dw_fetch.sv

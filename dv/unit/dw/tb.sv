@@ -42,9 +42,18 @@ module tb;
   drain_vec_t   drain;
   logic         tag_valid;
   tile_tag_t    tag;
-  logic         credit_return;
   logic         retire;
   logic         rewind;
+  logic         start_ctx;
+  logic         may_issue;
+  logic         release_ok;
+  logic         restart;
+  logic [EPOCH_W-1:0] epoch;
+  logic         issue_done;
+  logic         cancel;
+  logic         credit_ok;
+  logic         credit_take;
+  logic [DW_CREDIT_W-1:0] credit_cancel;
 
   chw_dw #(
       .N            (N),
@@ -54,10 +63,20 @@ module tb;
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
       .i_start        (start),
+      .i_start_ctx    (start_ctx),
       .i_abort        (abort),
       .i_mode         (mode),
       .i_issue_hold   (issue_hold),
       .i_flush        (flush),
+      .i_may_issue    (may_issue),
+      .i_release      (release_ok),
+      .i_restart      (restart),
+      .i_epoch        (epoch),
+      .o_issue_done   (issue_done),
+      .o_cancel       (cancel),
+      .i_credit_ok    (credit_ok),
+      .o_credit_take  (credit_take),
+      .o_credit_cancel(credit_cancel),
       .o_chain_empty  (chain_empty),
       .o_idle         (idle),
       .o_poison       (poison),
@@ -69,7 +88,6 @@ module tb;
       .o_drain        (drain),
       .o_tag_valid    (tag_valid),
       .o_tag          (tag),
-      .i_credit_return(credit_return),
       .i_retire       (retire),
       .i_rewind       (rewind)
   );
@@ -89,7 +107,15 @@ module tb;
   int          written   [int];
   tile_tag_t   tags      [$];
   open_tile_t  open      [$];
-  int          expect_epoch;
+  int          epoch_floor;
+  bit          rewind_wait;
+  int          credit_count;
+  logic        credit_back;
+  bit          refill;
+  int          cancels_done;
+  int          cancelled_credits;
+  int          out_base_ctx [2];
+  bit          ctx_next;
   int          rewind_pct;
   int          rewinds_done;
   int          regroups_done;
@@ -256,13 +282,15 @@ module tb;
   task automatic judge(tile_tag_t tt);
     tiles_checked++;
     pending_credit++;
-    if (int'(tt.epoch) != expect_epoch) begin
+    // Drop a tile older than the floor, or any tile while a rewind waits for its epoch
+    if (rewind_wait || epoch_floor < 0
+        || ((int'(tt.epoch) - epoch_floor) & ((1 << EPOCH_W) - 1)) >= (1 << (EPOCH_W - 1))) begin
       return;
     end
     if ($urandom_range(99) < rewind_pct) begin
       pending_rewind++;
       rewinds_done++;
-      expect_epoch = (expect_epoch + 1) % (1 << EPOCH_W);
+      rewind_wait = 1'b1;
       return;
     end
     pending_retire++;
@@ -273,13 +301,14 @@ module tb;
       $error("tile seq %0d: pixel base %0d does not match (%0d, %0d)", tt.seq, tt.pixel_base, tt.pos.oy, tt.pos.ox);
       errors++;
     end
-    if (int'(tt.pos.out_addr) != ((out_base + int'(tt.pos.oy) * out_row_pitch + int'(tt.pos.ox) * out_pitch) & 32'hFFFFF)) begin
+    if (int'(tt.pos.out_addr) != ((out_base_ctx[tt.ctx] + int'(tt.pos.oy) * out_row_pitch + int'(tt.pos.ox) * out_pitch) & 32'hFFFFF)) begin
       $error("tile seq %0d: output address %0h wrong", tt.seq, tt.pos.out_addr);
       errors++;
     end
     for (int r = 0; r < int'(tt.pixels); r++) begin
       for (int c = 0; c < int'(tt.channels); c++) begin
-        int key = ((int'(tt.pos.oy) * layer.out_w + int'(tt.pos.ox) + r) << 12) + int'(tt.band_base) + c;
+        int key = (int'(tt.ctx) << 28) + ((int'(tt.pos.oy) * layer.out_w + int'(tt.pos.ox) + r) << 12)
+            + int'(tt.band_base) + c;
         if (int'(tt.pos.ox) + r >= layer.out_w || int'(tt.band_base) + c >= layer.ch) begin
           $error("tile seq %0d: output (%0d, %0d) outside the layer", tt.seq, int'(tt.pixel_base) + r,
                  int'(tt.band_base) + c);
@@ -343,15 +372,49 @@ module tb;
     end
   end
 
-  // Send credits, retires and rewinds one per cycle, never a retire and a rewind together
+  // Layer control: one credit pool, and the epoch, bumped by every rewind, restart and cancel.
+  // A rewind or a restart raises the floor below which tiles are dropped to the new epoch.
   always @(posedge clk) begin
-    credit_return <= 1'b0;
+    int bumps;
+    if (!rst_n) begin
+      epoch        <= '0;
+      credit_count <= HOLD_SLOTS;
+      credit_back  <= 1'b0;
+    end else begin
+      bumps = int'(rewind) + int'(restart) + int'(cancel);
+      epoch <= EPOCH_W'(int'(epoch) + bumps);
+      if (rewind || restart) begin
+        epoch_floor = (int'(epoch) + bumps) % (1 << EPOCH_W);
+        rewind_wait = 1'b0;
+      end
+      if (cancel) begin
+        cancels_done++;
+      end
+      cancelled_credits += int'(credit_cancel);
+      credit_back  <= (pending_credit > 0);
+      if (pending_credit > 0) begin
+        pending_credit--;
+      end
+      credit_count <= credit_count - int'(credit_take) + int'(credit_cancel) + int'(credit_back);
+      // Refill the pool at the end of an abort, when the engine is idle
+      if (refill) begin
+        credit_count <= HOLD_SLOTS;
+        credit_back  <= 1'b0;
+        refill = 1'b0;
+      end
+      if (credit_count < 0 || credit_count > HOLD_SLOTS) begin
+        $error("cycle %0d: credit pool at %0d", cycle, credit_count);
+        errors++;
+      end
+    end
+  end
+
+  assign credit_ok = (credit_count > 0);
+
+  // Send credits back, retires and rewinds one per cycle, never a retire and a rewind together
+  always @(posedge clk) begin
     retire        <= 1'b0;
     rewind        <= 1'b0;
-    if (pending_credit > 0) begin
-      credit_return <= 1'b1;
-      pending_credit--;
-    end
     if (pending_retire > 0) begin
       retire <= 1'b1;
       pending_retire--;
@@ -359,6 +422,14 @@ module tb;
       rewind <= 1'b1;
       pending_rewind--;
     end
+  end
+
+  // Hold issue and release low now and then, as the layer control does for an older layer
+  int gate_pct;
+
+  always @(posedge clk) begin
+    may_issue  <= ($urandom_range(99) >= gate_pct);
+    release_ok <= ($urandom_range(99) >= gate_pct) || !chain_empty;
   end
 
   // Fill the scratchpad with a layer's tensors
@@ -406,10 +477,14 @@ module tb;
 
   // Run one layer, with mode rises at the given cycles after start
   task automatic run_layer(string name, layer_t l, int rise_dual, int rise_triple, int rew_pct, int ready,
-                           int regroup_at = 0);
+                           int regroup_at = 0, bit overlap = 1'b0, int restart_at = 0);
     int errors_before = errors;
     int missing = 0;
     int twice = 0;
+    int layers;
+    int restarts_done = 0;
+    bit second_started;
+    bit ctx_of [2];
     longint t0;
     setup_layer(l);
     written.delete();
@@ -417,16 +492,25 @@ module tb;
     ready_pct = ready;
     rewinds_done = 0;
     regroups_done = 0;
+    cancels_done = 0;
+    cancelled_credits = 0;
     tiles_retired = 0;
     first_req = -1;
     mode = l.mode;
-    $display("%s: %0dx%0d in, %0dx%0d out, %0d channels, stride %0d, pads %0d %0d %0d %0d, mode %0d",
-             name, l.in_h, l.in_w, layer.out_h, layer.out_w, l.ch, l.stride, l.pt, l.pb, l.pl, l.pr, l.mode);
+    layers = overlap ? 2 : 1;
+    second_started = !overlap;
+    $display("%s: %0dx%0d in, %0dx%0d out, %0d channels, stride %0d, pads %0d %0d %0d %0d, mode %0d, %0d layer%s",
+             name, l.in_h, l.in_w, layer.out_h, layer.out_w, l.ch, l.stride, l.pt, l.pb, l.pl, l.pr, l.mode,
+             layers, overlap ? "s overlapped" : "");
     @(posedge clk);
-    start <= 1'b1;
+    start     <= 1'b1;
+    start_ctx <= ctx_next;
+    ctx_of[0] = ctx_next;
+    out_base_ctx[ctx_next] = out_base;
     t0 = cycle;
     @(posedge clk);
     start <= 1'b0;
+    ctx_next = !ctx_next;
     fork
       begin
         if (rise_dual > 0) begin
@@ -452,22 +536,57 @@ module tb;
         issue_hold <= 1'b0;
         regroups_done++;
       end
+      // Start the same layer again into the other context once the first has issued its last tile
+      if (overlap) begin
+        do @(posedge clk); while (!issue_done);
+        repeat ($urandom_range(0, 20)) @(posedge clk);
+        cfg.out_base <= 20'(out_base + 32'h40000);
+        out_base_ctx[ctx_next] = out_base + 32'h40000;
+        start     <= 1'b1;
+        start_ctx <= ctx_next;
+        ctx_of[1] = ctx_next;
+        @(posedge clk);
+        start <= 1'b0;
+        ctx_next = !ctx_next;
+        second_started = 1'b1;
+      end
+      // Restart the newest layer from its first tile in REGROUP, one mode up, once every tile
+      // streamed before it has been judged
+      if (restart_at > 0) begin
+        repeat (restart_at) @(posedge clk);
+        issue_hold <= 1'b1;
+        do @(posedge clk); while (!chain_empty || open.size() != 0 || pending_retire != 0 || pending_rewind != 0);
+        if (dut.u_seq.live_r[dut.u_seq.newest_r]) begin
+          restart <= 1'b1;
+          if (mode != MODE_TRIPLE) mode <= mode_e'(mode + 1);
+          foreach (written[k]) if ((k >> 28) == int'(dut.u_seq.newest_r)) written.delete(k);
+          @(posedge clk);
+          restart <= 1'b0;
+          restarts_done++;
+        end
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+        issue_hold <= 1'b0;
+      end
     join_none
-    do @(posedge clk); while (!idle && cycle - t0 < 60000);
+    do @(posedge clk); while (!(idle && second_started) && cycle - t0 < 90000);
     disable fork;
     issue_hold <= 1'b0;
     flush <= 1'b0;
+    restart <= 1'b0;
+    start <= 1'b0;
     repeat (4) @(posedge clk);
     if (!idle) begin
       $error("%s: engine not idle after %0d cycles", name, cycle - t0);
       errors++;
     end
     // Every output written exactly once
-    for (int p = 0; p < layer.out_h * layer.out_w; p++) begin
-      for (int c = 0; c < l.ch; c++) begin
-        int key = (p << 12) + c;
-        if (!written.exists(key)) missing++;
-        else if (written[key] != 1) twice++;
+    for (int k = 0; k < layers; k++) begin
+      for (int p = 0; p < layer.out_h * layer.out_w; p++) begin
+        for (int c = 0; c < l.ch; c++) begin
+          int key = (int'(ctx_of[k]) << 28) + (p << 12) + c;
+          if (!written.exists(key)) missing++;
+          else if (written[key] != 1) twice++;
+        end
       end
     end
     if (missing != 0 || twice != 0) begin
@@ -480,6 +599,12 @@ module tb;
       tags.delete();
       open.delete();
     end
+    if (credit_count != HOLD_SLOTS) begin
+      $error("%s: %0d credits in the pool after the layer", name, credit_count);
+      errors++;
+    end
+    if (restart_at > 0) $display("%s: %0d restarts", name, restarts_done);
+    $display("%s: %0d cancels returned %0d credits", name, cancels_done, cancelled_credits);
     $display("%s: %0d tiles retired, %0d rewinds, %0d regroups, %0d cycles, %0d errors", name, tiles_retired,
              rewinds_done, regroups_done, last_retire - t0, errors - errors_before);
     if (errors == errors_before) passed++;
@@ -498,9 +623,12 @@ module tb;
     $display("poison_abort: poisoned word %0h, abort after the flag", poison_word);
     @(posedge clk);
     start <= 1'b1;
+    start_ctx <= ctx_next;
+    out_base_ctx[ctx_next] = out_base;
     t0 = cycle;
     @(posedge clk);
     start <= 1'b0;
+    ctx_next = !ctx_next;
     do @(posedge clk); while (!poison && cycle - t0 < 20000);
     if (!poison) begin
       $error("poison_abort: no poison flag");
@@ -512,7 +640,7 @@ module tb;
     @(posedge clk);
     abort <= 1'b0;
     // Results still in the lanes drain out and are dropped, as the drain checker does after an abort
-    expect_epoch = -1;
+    epoch_floor = -1;
     do @(posedge clk); while (!idle && cycle - t0 < 40000);
     repeat (N + N / 2 + 2) @(posedge clk);
     if (!idle || poison) begin
@@ -521,7 +649,10 @@ module tb;
     end
     aborting = 1'b0;
     poison_word = -1;
-    expect_epoch = int'(dut.u_seq.epoch_r);
+    epoch_floor = int'(epoch);
+    pending_credit = 0;
+    refill = 1'b1;
+    @(posedge clk);
     $display("poison_abort: %0d errors", errors - errors_before);
     if (errors == errors_before) passed++;
     else failed++;
@@ -579,7 +710,15 @@ module tb;
     errors = 0;
     passed = 0;
     failed = 0;
-    expect_epoch = 0;
+    epoch_floor = 0;
+    rewind_wait = 1'b0;
+    ctx_next = 1'b0;
+    start_ctx = 1'b0;
+    restart = 1'b0;
+    may_issue = 1'b1;
+    release_ok = 1'b1;
+    credit_count = HOLD_SLOTS;
+    gate_pct = 0;
     pending_credit = 0;
     pending_retire = 0;
     pending_rewind = 0;
@@ -619,6 +758,14 @@ module tb;
     run_layer("regroup_perf_to_dual", make(9, 48, 64, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 0, 90, 500);
     run_layer("regroup_dual_to_triple", make(8, 33, 40, 2, 0, 1, 1, 0, MODE_DUAL), 0, 0, 5, 80, 300);
 
+    // Two layers in flight, with rewinds into the older one, and a restart of the newer one
+    run_layer("overlap", make(6, 40, 48, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 0, 90, 0, 1'b1);
+    run_layer("overlap_rewind", make(5, 36, 40, 2, 1, 1, 1, 1, MODE_DUAL), 0, 0, 20, 80, 0, 1'b1);
+    run_layer("restart", make(8, 40, 40, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 0, 90, 0, 1'b0, 400);
+    gate_pct = 10;
+    run_layer("overlap_restart_gated", make(6, 40, 36, 1, 1, 1, 1, 1, MODE_PERF), 0, 0, 5, 90, 0, 1'b1, 900);
+    gate_pct = 0;
+
     // Mode upsets of each pixel of a pair in DUAL, from DUAL to the unused encoding
     run_vote_upset("upset_even_mode", ENTRY_W - 1, 0, 0);
     run_vote_upset("upset_odd_mode", ENTRY_W - 3, 0, 1);
@@ -637,9 +784,12 @@ module tb;
       if (l.in_w + l.pl + l.pr < 3) l.pr = 3 - l.in_w - l.pl;
       if (l.pb > 3) begin l.pt = 3 - l.in_h; l.pb = 0; end
       if (l.pr > 3) begin l.pl = 3 - l.in_w; l.pr = 0; end
+      gate_pct = $urandom_range(1) * 10;
       run_layer($sformatf("random_%0d", i), l, $urandom_range(1) * $urandom_range(1, 2000),
                 $urandom_range(1) * $urandom_range(1, 2000), $urandom_range(1) * 8, $urandom_range(50, 100),
-                $urandom_range(1) * $urandom_range(1, 1500));
+                $urandom_range(1) * $urandom_range(1, 1500), $urandom_range(1),
+                $urandom_range(3) == 0 ? $urandom_range(1, 2000) : 0);
+      gate_pct = 0;
     end
 
     // Resident 56x56, 64-channel, stride-1 layer in PERF
