@@ -506,6 +506,32 @@ module chw_top
 
   // Depthwise engine
   if (ENABLE_DEPTHWISE) begin : g_dw
+    logic                dw_credit_take;
+    logic [chw_dw_pkg::DW_CREDIT_W-1:0] dw_credit_cancel;
+    logic [chw_dw_pkg::DW_CREDIT_W-1:0] dw_credit_r;
+    logic [ EPOCH_W-1:0] dw_epoch_r;
+    logic                dw_issue_done;
+    logic                dw_cancel;
+
+    // Keep the engine's credits and epoch here while one compute layer runs at a time. The
+    // credits refill at each depthwise layer start, when every unit downstream is idle.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        dw_credit_r <= chw_dw_pkg::DW_CREDIT_W'(HOLD_SLOTS);
+        dw_epoch_r  <= '0;
+      end else begin
+        if (dw_start) begin
+          dw_credit_r <= chw_dw_pkg::DW_CREDIT_W'(HOLD_SLOTS);
+        end else begin
+          dw_credit_r <= dw_credit_r - chw_dw_pkg::DW_CREDIT_W'(dw_credit_take) + dw_credit_cancel
+              + chw_dw_pkg::DW_CREDIT_W'(credit_return && layer_cfg.depthwise);
+        end
+        if (rewind && layer_cfg.depthwise) begin
+          dw_epoch_r <= dw_epoch_r + 1'b1;
+        end
+      end
+    end
+
     chw_dw #(
         .N            (N),
         .ENABLE_TRIPLE(ENABLE_TRIPLE)
@@ -514,10 +540,20 @@ module chw_top
         .i_rst_n        (i_rst_n),
         .i_cfg          (layer_cfg),
         .i_start        (dw_start),
+        .i_start_ctx    (1'b0),
         .i_abort        (layer_abort),
         .i_mode         (tile_mode),
         .i_issue_hold   (issue_hold),
         .i_flush        (mode_flush),
+        .i_may_issue    (1'b1),
+        .i_release      (1'b1),
+        .i_restart      (1'b0),
+        .i_epoch        (dw_epoch_r),
+        .o_issue_done   (dw_issue_done),
+        .o_cancel       (dw_cancel),
+        .i_credit_ok    (dw_credit_r != '0),
+        .o_credit_take  (dw_credit_take),
+        .o_credit_cancel(dw_credit_cancel),
         .o_chain_empty  (dw_chain_empty),
         .o_idle         (dw_idle),
         .o_poison       (dw_poison),
@@ -529,10 +565,13 @@ module chw_top
         .o_drain        (dw_drain),
         .o_tag_valid    (dw_tag_valid),
         .o_tag          (dw_tag),
-        .i_credit_return(credit_return && layer_cfg.depthwise),
         .i_retire       (retire && layer_cfg.depthwise),
         .i_rewind       (rewind && layer_cfg.depthwise)
     );
+
+    // Signals for the layer control of overlapped layers
+    logic unused_dw;
+    assign unused_dw = ^{dw_issue_done, dw_cancel};
   end else begin : g_no_dw
     assign dw_req_valid   = '0;
     assign dw_req         = '0;
