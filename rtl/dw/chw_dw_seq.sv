@@ -674,10 +674,11 @@ module chw_dw_seq
   a_hist_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hist_count_r <= DW_CREDIT_W'(HOLD_SLOTS));
 
-  // Retire only tiles that were issued
+  // Retire only tiles that were issued. The checker can still retire a tile of a restarted
+  // layer in the cycle after the restart, before its epoch floor rises, and that retire is ignored.
   a_retire_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_retire && !i_abort |-> hist_count_r != '0);
+    i_retire && !i_abort && !$past(restart) |-> hist_count_r != '0);
 
   // Rewind names a tile still waiting to retire
   a_rewind_target :

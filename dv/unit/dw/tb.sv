@@ -53,7 +53,7 @@ module tb;
   logic         cancel;
   logic         credit_ok;
   logic         credit_take;
-  logic [DW_CREDIT_W-1:0] credit_cancel;
+  logic [chw_dw_pkg::DW_CREDIT_W-1:0] credit_cancel;
 
   chw_dw #(
       .N            (N),
