@@ -100,8 +100,8 @@ The architecture was reviewed before design and once more during it, by reviewer
    * - R18
      - The interface says that DRAIN waits for the tile being fed and at most one further tile. The depthwise engine holds a streaming tile and a queue of two more, fetched or being fetched. In a DUAL ``DWCONV`` layer inside a row pass, the stream starts tile A in cycle c while tile B waits fetched, the fetch unit takes tile C in cycle c + 1, and the rise is seen in that cycle. DRAIN then waits for three tiles of 32 steps, about 96 cycles and the lane pipeline, where the alert budget allows the rest of one tile and one further tile.
      - low
-     - The interface gives a separate DRAIN bound for ``DWCONV`` layers in "Mode changes", and states that the alert budget is not guaranteed there. Holding the engine to one waiting tile lowered the 56x56 layer of ``unit/dw`` from 83.7% to 68.7% of peak, so the intake is unchanged.
-     - None yet. ``top/dw_alert`` runs the depthwise side of the mode state machine but does not measure this bound.
+     - In the first cycle of QUIESCE the engine cancels the tiles that have not started to stream, returns their credits and issues them again in the new mode, so DRAIN waits for the streaming tile only. The interface gives the DRAIN bound of a ``DWCONV`` layer in "Mode changes". The intake of two waiting tiles is kept, because holding the engine to one lowered the 56x56 layer of ``unit/dw`` from 83.7% to 68.7% of peak.
+     - ``top/dw_alert`` (alert while tiles wait fetched, from PERF and DUAL at stride 1 and 2, first TRIPLE tile issued against one tile time plus 100 cycles), and the cancels of ``unit/dw``
    * - R19
      - The scrub's longest sweep, 6,144 x max(I, 42) cycles, does not hold for I below 43. A step starts in cycle S, a corrected read queues a word of the bank in S, and the queued access is requested in S + 2 and granted in S + 21 after its longest wait of 19 cycles. The step's own access is requested in S + 23 and granted in S + 42, its pending bit clears in S + 43, and the next step cannot start before S + 43. Where every step meets this, a sweep at I = 16 takes 6,144 x 43 = 264,192 cycles, against the stated 258,048.
      - low
@@ -115,8 +115,8 @@ The architecture was reviewed before design and once more during it, by reviewer
    * - R21
      - In PERF and DUAL the depthwise engine drives two of the three drain lanes that the drain checker votes on to find a tile, (0, 0) and (0, 1), from one MAC lane, lane 0, whose even and odd pixels travel as one pair with one mode field through its delay line. One flipped bit of that mode field while the pair of pixels 0 and 1 of a tile is in the delay line (``g_dw.u_dw.g_lane[0].u_lane.line_r``) removes both from the PERF or DUAL tap, so only lane (1, 0) is live and the vote finds no tile. The checker then pairs the tile's tag with the next tile's results, which are written to the wrong pixels in DUAL as in PERF, because the copies still agree.
      - medium
-     - Each pixel of a delay line pair has its own valid and mode bits, from the hold register for the even pixel and the result register for the odd one.
-     - ``unit/dw`` (``upset_even_mode`` and ``upset_odd_mode`` flip either pixel's mode in lane 0's delay line in DUAL and expect the tile found with one result missing)
+     - Each pixel of a delay line pair has its own valid and mode bits, from the hold register for the even pixel and the result register for the odd one. The stream's step control has one copy per lane quarter and lane parity from the fork on, so lanes 0 and 1 and the copies of one output never share a control register.
+     - ``unit/dw`` (``upset_even_mode`` and ``upset_odd_mode`` flip either pixel's mode in lane 0's delay line in DUAL and expect the tile found with one result missing), and ``top/dw_stream_flip``
    * - R22
      - With layer overlap, a ``CONV`` layer and a ``DWCONV`` layer in flight at once send results into the one drain checker out of order or in the same cycles. ``CONV`` A with K = 576 issues its last tile, ``DWCONV`` B starts, and B's first tile reaches the checker about 170 cycles later while A's last tile arrives about 650 cycles later. The reverse order (``DWCONV`` then a 1x1 ``CONV`` with K = 64) overlaps too. Results are paired with the wrong tag or lost, or the checker waits for ever.
      - high

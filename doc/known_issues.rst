@@ -36,9 +36,7 @@ Weaknesses
 Architecture and redundancy domain:
 
 * The drain checker's own control state (slot table, pointers, attempt counter) is outside the redundancy domain, and so are address generation, sequencing and post-processing.
-* The depthwise engine checks no byte parity after the fork into lane copies, and its tags never carry ``parity_error``. Its line buffer, window and weight routing, sequencing and stream control are shared between copies up to the line buffer write, so a shared control upset is not detected.
-* The depthwise engine's stream control register feeds every MAC lane. An upset of its produce or mode bits on a tile's first pixel removes that pixel from drain lanes (0, 0) and (1, 0) together, so it can still hide the tile from the drain checker (design review R21, fixed for the lanes and their delay lines only).
-* In TRIPLE the drain lanes of the geometry's channels 8 to 15 of a depthwise tile take their valid bit from one lane each, so an upset there is compared against copies that share it.
+* The depthwise engine checks no byte parity after the fork into lane copies, and its tags never carry ``parity_error``. Its fetch unit, line buffer addresses, weight staging register, sequencer and the stream's own step, tile and column registers are shared between copies, so an upset there spoils every copy alike and is not detected. Each copy has its own step control from the fork on.
 * The drain checker tracks the failed attempts of one tile position at a time. A failure outside that position, before all of it has retired, restarts the count, so a later failure there counts from one again.
 * An upset in a skew register while the lanes hold bubbles can raise a parity error on a bubble, which costs a replay that is not needed. No output is wrong.
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
@@ -49,7 +47,7 @@ Mode changes:
 
 * After an escalation, DRAIN also waits for the tiles of the old epoch that the feeder still holds, although the drain checker drops them. This lengthens the recovery by up to the rest of one tile and one further tile.
 * The sequencer re-tiles only when it sees the new mode in REGROUP, so the first tile of the new mode is offered N/2 + 2 cycles (TRIPLE) or N + 2 cycles (DUAL) after the hold falls. The alert budget includes this time.
-* In a ``DWCONV`` layer DRAIN can wait for the rest of the streaming tile and two more tiles, because the depthwise engine queues two tiles to keep its throughput, so the alert target of one tile time plus 100 cycles is not guaranteed there (design review R18). ``top/dw_alert`` passes but does not measure this bound.
+* In a ``DWCONV`` layer the tiles that the depthwise engine cancels on a mode rise are fetched again, so the first tile in the new mode starts to stream only after a fetch of all three input rows. The alert bound counts tile issue, which comes before that fetch.
 * The bound that the command processor asserts for DRAIN and for a replaying REGROUP, 8 x max(K, 32) + 2,048 cycles, is a generous limit chosen to leave room for feed bubbles, not a proven worst case.
 * Where a job aborts in DRAIN, the command processor pulses ``o_layer_abort`` in the first RUN cycle after it, one cycle later than the state table of the specification suggests. The job ends with the right status.
 * ``o_eff_mode`` and ``STATUS.EFF_MODE`` follow a rise one cycle after the state machine has seen it. The specification does not fix this timing.
@@ -87,6 +85,9 @@ Verification:
 * The mode, self-test and scrub tests find the scratchpad banks by the shape of their RAM wrappers and the feeder's registers by an instance path that contains ``feed``.
 * The scratchpad unit testbench takes the cycle and row of each scrub grant from the design, to place the scrub in its own model of the words. It checks every sweep for its words, its length and the wait of each scrub access, but not the order in which a bank takes queued words and sweep steps.
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
+* ``dw_stream_flip`` turns off the depthwise assertions that the start lanes agree and that the pixels of a pair come one cycle apart, because an upset of one control copy breaks both on purpose. It flips one bit per job at a random cycle, and a flip in a cycle without a step has no effect.
+* The overlapped cases of ``unit/dw`` run the same layer into both contexts with another output base, so a mix-up of the two contexts' input constants is seen only through the output addresses. Two different layers in flight are left to the top-level tests of layer overlap.
+* ``syn/check_copies.py`` checks the depthwise step control copies on a synthesized netlist, and it has been run only on a hand-made netlist excerpt, not on the output of ``make synth``.
 * The only run of ``make fault_campaign`` ended as failed on a check of the environment, not of the design: twice in about 1,300 jobs the environment read ``CPL_STATUS`` without ``VALID`` while ``o_irq`` was high. The check then took any raised interrupt as a job interrupt. It now reads ``IRQ_STATUS`` and reads ``CPL_STATUS`` again before it fails, and the campaign has not been run again since.
 * ``make formal`` proves that no tile is fed in two modes on the feeder alone, at N = 4, with its fetch lanes, read lanes and layer constants free. The mode state machine, the PE array and the drain checker's grouping of copies are outside that proof.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.

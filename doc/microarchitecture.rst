@@ -439,16 +439,12 @@ A flipped hop register passes its wrong byte or flag on to every later PE of its
 Depthwise engine
 ----------------
 
-The depthwise engine ``chw_dw`` computes ``DWCONV`` layers. It has its own tile sequencer (``chw_dw_seq``), a fetch unit on the engine's four scratchpad lanes (``chw_dw_fetch``), a line buffer, a window stream (``chw_dw_stream``) and 32 MAC lanes (``chw_dw_lane``). Its results and tags enter the drain checker in place of the array's, so compare, vote, hold, replay, escalation and post-processing work as for a convolution. While a depthwise layer runs, the drain checker's credit, retire and rewind pulses go to the engine and not to the array's sequencer.
+The depthwise engine ``chw_dw`` computes ``DWCONV`` layers. It has its own tile sequencer (``chw_dw_seq``), a fetch unit on the engine's four scratchpad lanes (``chw_dw_fetch``), a line buffer, a window stream (``chw_dw_stream``) and 32 MAC lanes (``chw_dw_lane``). Its results and tags enter the drain checker in place of the array's, so compare, vote, hold, replay, escalation and post-processing work as for a convolution. The drain checker's retire and rewind pulses of the engine's own tiles come to ``i_retire`` and ``i_rewind``.
 
 Lanes and tiles
 ~~~~~~~~~~~~~~~
 
 A depthwise tile is a run of up to R output pixels of one output row for W channels.
-Safety unit
------------
-
-The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate level and sets the scrub interval. Its registers are held in the control interface, which also writes the fault record of a failed pass and raises ``MODE_FLOOR``. It has four parts.
 
 .. list-table::
    :header-rows: 1
@@ -470,32 +466,62 @@ The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate 
      - m, m + 8, m + 16
      - (2m, 0), (2m + 1, 0), (2m, 1)
 
-Lane copy k of a channel drives the drain lane of copy k. In TRIPLE, lanes 24 to 31 are idle, and the drain lanes of the geometry's channels 8 to 15 carry zero with ``valid`` high, so that every lane of the mode's geometry is live. Rows at or beyond ``tag.pixels`` carry zero with ``valid`` high in every mode.
+Lane copy k of a channel drives the drain lane of copy k. In TRIPLE, lanes 24 to 31 are idle, and the drain lanes of the geometry's channels 8 to 15 carry zero with ``valid`` high, so that every lane of the mode's geometry is live. The three copies of geometry channel c (8 to 15) take their valid bits from three lanes of three control copies: (2c, 0) from lane 2c, (2c + 1, 0) from lane 2c + 1, and (2c, 1) from the DUAL delay line tap of lane c, which has the same delay. Rows at or beyond ``tag.pixels`` carry zero with ``valid`` high in every mode.
 
-The sequencer walks bands of 32 channels (outer loop) and, inside a band, output pixels in raster order. Each band is four groups of 8 channels, and each group keeps its own restart walker (output position, input and output addresses). A tile takes the lowest group that has pixels left and as many groups as the mode's width covers, from that group's walker. A mode rise therefore needs no split step: the next tile is formed from the issue cursor in the new mode, and the groups not covered keep their restart walkers. A second rise inside a split band leaves the pending groups where they were, so no pixel is skipped or repeated. The issue cursor of every issued tile is kept in a history of ``HOLD_SLOTS`` entries, and ``i_rewind`` reloads the oldest one that has not retired and increments the epoch, as in the array's sequencer. Tiles formed from a rewound cursor are marked cold, so that the fetch unit does not trust the line buffer.
+The sequencer walks bands of 32 channels (outer loop) and, inside a band, output pixels in raster order. Each band is four groups of 8 channels, and each group keeps its own restart walker (output position, input and output addresses). A tile takes the lowest group that has pixels left and as many groups as the mode's width covers, from that group's walker. A mode rise therefore needs no split step: the next tile is formed from the issue cursor in the new mode, and the groups not covered keep their restart walkers. A second rise inside a split band leaves the pending groups where they were, so no pixel is skipped or repeated. Tiles formed from a rewound or cancelled cursor are marked cold, so that the fetch unit does not trust the line buffer.
+
+Layer contexts and issue
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine holds two layer contexts. ``i_start`` copies the fields of ``i_cfg`` that the sequencer, the fetch unit and the stream need into the registers of context ``i_start_ctx``, and every later step reads them by the ``ctx`` field of its tile's tag. The sequencer issues every tile of the older layer before the first tile of the newer one. A layer's first tile is formed from its context once the older layer's cursor has issued its last tile, and two cycles after its start, when the row offsets of the context are ready.
+
+A tile is issued when the fetch unit takes it. Issue needs ``i_credit_ok`` and ``i_may_issue`` high and ``i_issue_hold`` low, and it pulses ``o_credit_take``. The tag carries ``i_epoch`` of that cycle and a sequence number that counts from zero in each context. The issue cursor of every issued tile is kept with its context in a history of ``HOLD_SLOTS`` entries, oldest first. ``o_issue_done`` is high once the newest layer has issued its last tile, and a layer's context is free once its last tile has retired.
+
+.. list-table:: Events that move the issue cursor
+   :header-rows: 1
+
+   * - Event
+     - Cursor
+     - Tiles taken back
+   * - ``i_rewind``
+     - The oldest tile not retired, and the newer layer from its first tile where that tile belongs to the older layer
+     - Every tile that waits fetched or is being fetched, with their credits on ``o_credit_cancel``
+   * - ``i_restart``
+     - The newest layer's first tile, after any tile of the older layer still to issue
+     - As for a rewind. The history keeps only the older layer's tiles.
+   * - Mode rise (first cycle of ``i_issue_hold``, or ``i_mode`` above the tile mode)
+     - The oldest tile taken back, and the newer layer from its first tile where that tile belongs to the older layer
+     - Every tile that waits fetched or is being fetched, with their credits on ``o_credit_cancel`` and a pulse on ``o_cancel``
+   * - ``i_abort``
+     - None. Both contexts are freed.
+     - Every tile, with no credit returned
+
+A tile taken back never reaches the drain checker, and the streaming tile always finishes. In the cycle of such an event the fetch unit takes no tile and the stream starts none. The mode of each context starts at ``i_mode`` and rises with it, so tiles issued again after a cancel use the new mode.
 
 Line buffer and fetch
 ~~~~~~~~~~~~~~~~~~~~~
 
 The line buffer holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. A word holds one column of all four slots, and the write mask selects the slot of the row being written. Even and odd columns sit in two ``chw_ram_1r1w`` instances of 128 words of 1,024 bits, so that a stride-2 step reads two columns in one cycle. Each lane copy has its own bytes in every word.
 
-The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the band changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
+The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
 
-Up to two fetched tiles wait for the stream, so a mode change in a ``DWCONV`` layer drains up to three tiles, as the interface specification states in "Mode changes". The fetch of the next tile must overlap the stream to keep the engine's throughput, so the engine does not use the feeder's intake rule. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits.
+Up to two tiles wait fetched or are being fetched. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits. Where tiles are taken back, the fetch unit empties its queue and beat order in one cycle and drops the responses of reads still in flight, as after an abort.
 
 Stream, lanes and drain format
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The stream starts a tile once its fetch is complete and runs one step per cycle (every other cycle in TRIPLE). Step 0 loads the first columns and the weights, and each further step shifts one column (stride 1) or two columns (stride 2) into every lane's window and produces one pixel. Every tile runs 32 pixel steps (16 in TRIPLE), and steps beyond ``tag.pixels`` produce zero. A tile that continues the previous tile of its output row in the same band and mode skips step 0, because the window already holds its first columns and the lanes hold its weights. Tiles therefore leave 32 cycles apart inside a row and 33 cycles apart at a row start. An abort clears the stream control and the lane registers ahead of the delay lines.
+The stream starts a tile once its fetch is complete and ``i_release`` is high, and runs one step per cycle (every other cycle in TRIPLE). Step 0 loads the first columns and the weights, and each further step shifts one column (stride 1) or two columns (stride 2) into every lane's window and produces one pixel. Every tile runs 32 pixel steps (16 in TRIPLE), and steps beyond ``tag.pixels`` produce zero. A tile that continues the previous tile of its output row in the same band and mode skips step 0, because the window already holds its first columns and the lanes hold its weights. Tiles therefore leave 32 cycles apart inside a row and 33 cycles apart at a row start. An abort clears the stream control and the lane registers ahead of the delay lines.
+
+The stream's step control forks into eight copies, one for each lane quarter and lane parity, and each copy has its own two register stages (``chw_keep_reg``) to the lanes. The copies of one output (lanes m, m + 16 in DUAL and m, m + 8, m + 16 in TRIPLE) sit in different quarters, and lanes 0 and 1, which drive two of the three drain lanes that find a tile, differ in parity. One upset of a produce, mode, step or address bit therefore reaches one copy of an output, and one of the three start lanes.
 
 Each lane registers its window, multiplies the nine taps, adds the three products of each kernel row and then the three row sums. An even pixel waits one cycle for its odd neighbour, and the pair enters a delay line in which each pixel keeps its own valid and mode bits. In PERF and DUAL the two pixels of lane 0 drive two of the three drain lanes that find a tile, so one upset in the delay line reaches at most one of them. The delay line's tap for each mode gives the drain cycle D + 2 * floor(r/2) + floor(c/2) of the array's drain law. D is 10 cycles after the tile's first step. The tag is sent to the drain checker two cycles after the first step.
 
-``o_chain_empty`` is high when no tile is being fetched or waits and the stream has no step in the lanes ahead of the accumulators. ``i_issue_hold`` holds the sequencer's tile valid low, and ``i_flush`` clears the window and product registers and the line buffer and weight state.
+``o_chain_empty`` is high when no tile is being fetched or waits, the stream has no step in the lanes, and the last result of the streamed tiles has left the drain lanes (40 cycles after the last step leaves the lane pipeline). ``i_issue_hold`` holds tile issue, and ``i_flush`` clears the window and product registers and the line buffer and weight state.
 
 Fault injection points
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Paths are relative to ``chw_top``, for lane l from 0 to 31.
+Paths are relative to ``chw_top``, for lane l from 0 to 31 and control copy k from 0 to 7. Lane l takes control copy 2 * floor(l / 8) + (l mod 2). The control copies are ``chw_keep_reg`` instances, and their state is the register ``q_r`` inside.
 
 .. list-table::
    :header-rows: 1
@@ -515,8 +541,23 @@ Paths are relative to ``chw_top``, for lane l from 0 to 31.
    * - Result
      - ``g_dw.u_dw.g_lane[l].u_lane.acc_r``
      - 32
+   * - Step control at the RAM port, one ``dw_ctl_t``
+     - ``g_dw.u_dw.u_stream.g_ctl_copy[k].u_ctl_read.q_r``
+     - 29
+   * - Step control at the lanes, one ``dw_ctl_t``
+     - ``g_dw.u_dw.u_stream.g_ctl_copy[k].u_ctl_lane.q_r``
+     - 29
 
-A flipped window or weight bit spoils the outputs of one lane copy until the register is reloaded, and a flipped product or result bit spoils one output of one copy.
+A flipped window or weight bit spoils the outputs of one lane copy until the register is reloaded, and a flipped product or result bit spoils one output of one copy. A flipped control bit spoils the step of the four lanes of its copy in that cycle, and a flipped step, clear or weight load bit leaves their windows or weights wrong until the next tile that loads them.
+
+Safety unit
+-----------
+
+The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate level and sets the scrub interval. Its registers are held in the control interface, which also writes the fault record of a failed pass and raises ``MODE_FLOOR``. It has four parts.
+
+.. list-table::
+   :header-rows: 1
+
    * - Module
      - Job
    * - ``chw_safety``

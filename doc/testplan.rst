@@ -203,13 +203,15 @@ The unit testbenches of the command processor, the tile sequencer and the feeder
    * - ``dw_network``
      - One job that loads every operand, runs a 3x3 convolution, two depthwise layers (stride 1 and 2), a 1x1 convolution and a depthwise layer with max pooling, each reading the output of the one before, and stores the last output. It runs with ``MODE_FLOOR`` at PERF, DUAL and TRIPLE.
    * - ``dw_alert``
-     - A depthwise layer of 44 channels from PERF and from DUAL with the alert raised after five tiles. The execution must hold tiles of its first mode and of TRIPLE. Then the alert is aimed from a clean run at the last drain cycle of a stride-2 layer, and retried with a corrected aim until it lands, and the next layer must start in TRIPLE.
+     - A depthwise layer of 44 channels from PERF and from DUAL with the alert raised after five tiles. The execution must hold tiles of its first mode and of TRIPLE. Then a 64-channel layer from PERF and from DUAL, at stride 1 and 2, takes the alert in a cycle in which the engine holds a fetched tile that does not stream yet. The first tile issued in TRIPLE must follow the alert within 132 cycles (a tile time of 32 plus 100), and at least one of the four runs must cancel tiles. Then the alert is aimed from a clean run at the last drain cycle of a stride-2 layer, and retried with a corrected aim until it lands, and the next layer must start in TRIPLE.
    * - ``dw_escalate``
      - Depthwise layers of 40 to 46 channels raised to TRIPLE by the alert at three points in mid-layer, from PERF and from DUAL, where the DUAL band is 16 channels wide and must continue as 8-channel TRIPLE sub-bands. Every TRIPLE tile must be at most 16 pixels by 8 channels, and the results must equal the model.
    * - ``dw_replay``
      - A DUAL depthwise layer with INT32 outputs. An accumulator flip in one lane fails a tile, and a second flip in the same lane, made once a tile of the next epoch appears, fails the replay. The layer must end with two replays, one escalation, two DUAL fault records, no uncorrectable tile and the model's results. The test retries up to six times until the replay is hit.
    * - ``dw_fault_inject``
      - The four lane registers of the depthwise engine flipped as ``fault_inject`` flips PE registers, 6 per class and mode by default (``+injections=N``), with the same checks and the PERF vulnerability printed per class. TRIPLE flips go to lanes 0 to 23.
+   * - ``dw_stream_flip``
+     - One bit of one of the 16 step control registers of the depthwise stream (two stages of eight copies) flipped at a random cycle of a DUAL and a TRIPLE layer, 24 jobs per mode by default (``+injections=N``). A DUAL flip with an effect must be detected and replayed, a TRIPLE flip must be voted without a mismatch or replay, no flip may escalate or be uncorrectable, and memory must equal the model.
    * - ``dw_ecc_double``
      - A double-bit error planted in the depthwise weights in every bank must abort a DUAL and a TRIPLE depthwise layer with ``POISON`` and a scratchpad address in the corrupted row. The layer then runs again after a reload.
    * - ``dw_padded_s2_narrow``

@@ -8,6 +8,9 @@ from collections import Counter
 # Operand hop bits of one PE: activation byte, weight byte and four control flags
 PE_HOP_BITS = 20
 
+# Lane control copies of the depthwise stream, one per lane quarter and parity
+CTL_COPIES = 8
+
 
 def main():
     if len(sys.argv) != 3:
@@ -19,9 +22,11 @@ def main():
     pe_hop = re.compile(r"u_array\.g_row\[(\d+)\]\.g_col\[(\d+)\]\.u_pe\.u_(act|wgt|ctrl)_hop\.")
     chain = re.compile(r"u_feed\.g_chain_row\[(\d+)\]\.g_chain_par\[(\d+)\]\.u_(act|wgt)_chain\.")
     dw_lane = re.compile(r"g_lane\[(\d+)\]\.u_lane\.(win|wgt|prod|acc)_r")
+    dw_ctl = re.compile(r"u_stream\.g_ctl_copy\[(\d+)\]\.u_ctl_(read|lane)\.")
     pe_counts = Counter()
     chain_counts = Counter()
     dw_counts = Counter()
+    ctl_counts = Counter()
     flops = 0
     with open(netlist) as handle:
         for line in handle:
@@ -39,6 +44,9 @@ def main():
             copy = dw_lane.search(name)
             if copy:
                 dw_counts[(copy.group(2), int(copy.group(1)))] += 1
+            control = dw_ctl.search(name)
+            if control:
+                ctl_counts[(control.group(2), int(control.group(1)))] += 1
     print(f"check_copies: {flops} flip-flops read from {netlist}")
     if flops == 0:
         sys.exit("check_copies: FAIL, no flip-flop found")
@@ -69,7 +77,21 @@ def main():
                 if first == 0 or dw_counts[(kind, index)] != first:
                     print(f"check_copies: depthwise lane {index} has {dw_counts[(kind, index)]} {kind} flip-flops, lane 0 has {first}")
                     failures += 1
-    checked = size * size + 2 * size + checked_dw
+    # Every lane control copy of the depthwise stream keeps both of its stages
+    checked_ctl = 0
+    if dw_counts:
+        copies = 1 + max(index for _, index in ctl_counts) if ctl_counts else 0
+        if copies != CTL_COPIES:
+            print(f"check_copies: {copies} depthwise lane control copies found, expected {CTL_COPIES}")
+            failures += 1
+        for kind in ("read", "lane"):
+            first = ctl_counts[(kind, 0)]
+            for index in range(CTL_COPIES):
+                checked_ctl += 1
+                if first == 0 or ctl_counts[(kind, index)] != first:
+                    print(f"check_copies: depthwise control copy {index} has {ctl_counts[(kind, index)]} {kind} flip-flops, copy 0 has {first}")
+                    failures += 1
+    checked = size * size + 2 * size + checked_dw + checked_ctl
     print(f"check_copies: {checked - failures} of {checked} register groups kept apart")
     if failures:
         sys.exit("check_copies: FAIL")
