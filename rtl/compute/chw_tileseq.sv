@@ -34,7 +34,6 @@ module chw_tileseq
   localparam int LOG_N = $clog2(N);
   localparam int ROW_W = (N > 1) ? LOG_N : 1;
   localparam int TAG_CNT_W = 6;
-  localparam int CREDIT_W = $clog2(HOLD_SLOTS + 1);
   localparam int SLOT_W = (HOLD_SLOTS > 1) ? $clog2(HOLD_SLOTS) : 1;
 
   // Walker state at one output pixel

@@ -31,7 +31,8 @@ module chw_dw
     // Issue credits from the shared pool
     input  logic                i_credit_ok,
     output logic                o_credit_take,
-    output logic [DW_CREDIT_W-1:0] o_credit_cancel,
+    output logic                o_credit_take_ctx,
+    output logic [CREDIT_W-1:0] o_credit_cancel,
 
     // Scratchpad lanes
     output logic      [SPAD_DW_LANES-1:0] o_req_valid,
@@ -121,7 +122,7 @@ module chw_dw
   assign drop            = (rise_seen || i_rewind || i_restart) && (queued != '0) && !i_abort;
   assign cancel          = drop && !i_rewind && !i_restart;
   assign o_cancel        = cancel;
-  assign o_credit_cancel = drop ? DW_CREDIT_W'(queued) : '0;
+  assign o_credit_cancel = drop ? CREDIT_W'(queued) : '0;
 
   // Tile sequencer
   chw_dw_seq #(
@@ -143,6 +144,7 @@ module chw_dw
       .o_rise         (seq_rise),
       .i_credit_ok    (i_credit_ok),
       .o_credit_take  (o_credit_take),
+      .o_credit_take_ctx(o_credit_take_ctx),
       .i_drop         (drop),
       .i_drop_count   (queued),
       .o_tile_valid   (tile_valid),
@@ -350,7 +352,7 @@ module chw_dw
   // Cancelled credits never exceed the tiles that wait
   a_cancel_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_credit_cancel <= DW_CREDIT_W'(DW_QUEUE));
+    o_credit_cancel <= CREDIT_W'(DW_QUEUE));
 
   // A tile is taken only with a credit and in issue order
   a_take_credit :

@@ -18,9 +18,6 @@ package chw_dw_pkg;
   // Scratchpad beats in flight
   localparam int DW_OUTSTANDING = 16;
 
-  // Issue credit count
-  localparam int DW_CREDIT_W = $clog2(HOLD_SLOTS + 1);
-
   // Tiles that wait fetched or are being fetched
   localparam int DW_QUEUE = 2;
   localparam int DW_QUEUE_W = $clog2(DW_QUEUE + 1);

@@ -26,6 +26,7 @@ module chw_dw_seq
     // Issue credits
     input  logic i_credit_ok,
     output logic o_credit_take,
+    output logic o_credit_take_ctx,
 
     // Tiles dropped from the fetch unit before they stream
     input logic                  i_drop,
@@ -146,10 +147,10 @@ module chw_dw_seq
   logic        [  SLOT_W-1:0]   hist_rd_nxt;
   logic        [  SLOT_W-1:0]   hist_wr_r;
   logic        [  SLOT_W-1:0]   hist_wr_nxt;
-  logic        [DW_CREDIT_W-1:0]   hist_count_r;
-  logic        [DW_CREDIT_W-1:0]   hist_count_nxt;
-  logic        [DW_CREDIT_W-1:0]   ctx_entries      [CTXS];
-  logic        [DW_CREDIT_W-1:0]   keep_entries;
+  logic        [CREDIT_W-1:0]   hist_count_r;
+  logic        [CREDIT_W-1:0]   hist_count_nxt;
+  logic        [CREDIT_W-1:0]   ctx_entries      [CTXS];
+  logic        [CREDIT_W-1:0]   keep_entries;
   logic                         hist_pop;
   logic                         hist_push;
   logic        [  SLOT_W-1:0]   hist_second;
@@ -172,18 +173,18 @@ module chw_dw_seq
 
   // Move a history pointer by a count, forward or back, with wrap at HOLD_SLOTS
   function automatic logic [SLOT_W-1:0] slot_ahead(input logic [SLOT_W-1:0] slot,
-                                                   input logic [DW_CREDIT_W-1:0] count);
-    logic [DW_CREDIT_W:0] sum;
-    sum = (DW_CREDIT_W + 1)'(slot) + (DW_CREDIT_W + 1)'(count);
-    return (sum >= (DW_CREDIT_W + 1)'(HOLD_SLOTS)) ? SLOT_W'(sum - (DW_CREDIT_W + 1)'(HOLD_SLOTS))
+                                                   input logic [CREDIT_W-1:0] count);
+    logic [CREDIT_W:0] sum;
+    sum = (CREDIT_W + 1)'(slot) + (CREDIT_W + 1)'(count);
+    return (sum >= (CREDIT_W + 1)'(HOLD_SLOTS)) ? SLOT_W'(sum - (CREDIT_W + 1)'(HOLD_SLOTS))
                                                 : SLOT_W'(sum);
   endfunction
 
   function automatic logic [SLOT_W-1:0] slot_back(input logic [SLOT_W-1:0] slot,
-                                                  input logic [DW_CREDIT_W-1:0] count);
-    return ((DW_CREDIT_W + 1)'(slot) >= (DW_CREDIT_W + 1)'(count))
-        ? SLOT_W'((DW_CREDIT_W + 1)'(slot) - (DW_CREDIT_W + 1)'(count))
-        : SLOT_W'((DW_CREDIT_W + 1)'(slot) + (DW_CREDIT_W + 1)'(HOLD_SLOTS) - (DW_CREDIT_W + 1)'(count));
+                                                  input logic [CREDIT_W-1:0] count);
+    return ((CREDIT_W + 1)'(slot) >= (CREDIT_W + 1)'(count))
+        ? SLOT_W'((CREDIT_W + 1)'(slot) - (CREDIT_W + 1)'(count))
+        : SLOT_W'((CREDIT_W + 1)'(slot) + (CREDIT_W + 1)'(HOLD_SLOTS) - (CREDIT_W + 1)'(count));
   endfunction
 
   // Mark the channel groups that hold channels of the layer from a band base
@@ -410,8 +411,8 @@ module chw_dw_seq
       ctx_entries[c] = '0;
     end
     for (int i = 0; i < HOLD_SLOTS; i++) begin
-      if (DW_CREDIT_W'(i) < hist_count_r) begin
-        ctx_entries[hist_r[slot_ahead(hist_rd_r, DW_CREDIT_W'(i))].ctx] += 1'b1;
+      if (CREDIT_W'(i) < hist_count_r) begin
+        ctx_entries[hist_r[slot_ahead(hist_rd_r, CREDIT_W'(i))].ctx] += 1'b1;
       end
     end
   end
@@ -420,13 +421,13 @@ module chw_dw_seq
   assign hist_pop      = i_retire && (hist_count_r != '0);
   assign hist_second   = next_slot(hist_rd_r);
   assign rewind_target = i_retire ? hist_r[hist_second] : hist_r[hist_rd_r];
-  assign rewind_load   = rewind && (hist_count_r > DW_CREDIT_W'(hist_pop));
-  assign drop_target   = hist_r[slot_back(hist_wr_r, DW_CREDIT_W'(i_drop_count))];
+  assign rewind_load   = rewind && (hist_count_r > CREDIT_W'(hist_pop));
+  assign drop_target   = hist_r[slot_back(hist_wr_r, CREDIT_W'(i_drop_count))];
   assign hist_push     = take && !rewind && !abort && !restart && !drop;
 
   // A restart keeps only the tiles of the older context, which come first
   assign keep_entries  = ctx_entries[!newest_r]
-      - DW_CREDIT_W'(hist_pop && (hist_r[hist_rd_r].ctx != newest_r));
+      - CREDIT_W'(hist_pop && (hist_r[hist_rd_r].ctx != newest_r));
 
   assign has_work      = live_r[cur_r.ctx] && (cur_r.live != '0);
   assign compute       = has_work && !out_full_r && !rise && !rewind_load && !drop && !restart;
@@ -471,7 +472,7 @@ module chw_dw_seq
     if (hist_push) begin
       hist_wr_nxt = next_slot(hist_wr_r);
     end
-    hist_count_nxt = hist_count_r + DW_CREDIT_W'(hist_push) - DW_CREDIT_W'(hist_pop);
+    hist_count_nxt = hist_count_r + CREDIT_W'(hist_push) - CREDIT_W'(hist_pop);
 
     // Form the next tile again in the current mode after a rise
     if (rise) begin
@@ -484,8 +485,8 @@ module chw_dw_seq
       out_full_nxt              = 1'b0;
       cold_nxt                  = 1'b1;
       issue_done_nxt[drop_target.ctx] = 1'b0;
-      hist_wr_nxt               = slot_back(hist_wr_r, DW_CREDIT_W'(i_drop_count));
-      hist_count_nxt            = hist_count_r - DW_CREDIT_W'(hist_pop) - DW_CREDIT_W'(i_drop_count);
+      hist_wr_nxt               = slot_back(hist_wr_r, CREDIT_W'(i_drop_count));
+      hist_count_nxt            = hist_count_r - CREDIT_W'(hist_pop) - CREDIT_W'(i_drop_count);
       if (drop_target.ctx != newest_r) begin
         pending_nxt[newest_r]    = live_r[newest_r];
         issue_done_nxt[newest_r] = 1'b0;
@@ -518,7 +519,7 @@ module chw_dw_seq
       end
       if (!rewind_load) begin
         hist_count_nxt = (drop && drop_target.ctx != newest_r)
-            ? hist_count_r - DW_CREDIT_W'(hist_pop) - DW_CREDIT_W'(i_drop_count) : keep_entries;
+            ? hist_count_r - CREDIT_W'(hist_pop) - CREDIT_W'(i_drop_count) : keep_entries;
         hist_wr_nxt    = slot_ahead(hist_rd_nxt, hist_count_nxt);
       end
     end
@@ -638,7 +639,8 @@ module chw_dw_seq
   // Offer the tile with a credit, in issue order, and never in a cycle that moves the cursor
   assign o_tile_valid  = out_full_r && i_credit_ok && i_may_issue && !i_issue_hold && live_r[cur_r.ctx]
       && !i_abort && !i_rewind && !i_restart && !i_drop;
-  assign o_credit_take = take;
+  assign o_credit_take     = take;
+  assign o_credit_take_ctx = cur_r.ctx;
 
   always_comb begin
     o_tile           = out_r;
@@ -672,7 +674,7 @@ module chw_dw_seq
 
   // History never overflows, because each entry holds a credit
   a_hist_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hist_count_r <= DW_CREDIT_W'(HOLD_SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hist_count_r <= CREDIT_W'(HOLD_SLOTS));
 
   // Retire only tiles that were issued. The checker can still retire a tile of a restarted
   // layer in the cycle after the restart, before its epoch floor rises, and that retire is ignored.
@@ -687,7 +689,7 @@ module chw_dw_seq
   // Only tiles in the history are dropped, and never one that retires
   a_drop_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    drop |-> DW_CREDIT_W'(i_drop_count) + DW_CREDIT_W'(hist_pop) <= hist_count_r);
+    drop |-> CREDIT_W'(i_drop_count) + CREDIT_W'(hist_pop) <= hist_count_r);
 
   // Start only into a free context
   a_start_free :

@@ -7,6 +7,7 @@ package chw_pkg;
   localparam int ACC_W = 32;
   localparam int CHAIN_PAR = 2;
   localparam int HOLD_SLOTS = 4;
+  localparam int CREDIT_W = $clog2(HOLD_SLOTS + 1);
   localparam int VOTE_COUNT_W = $clog2(ARRAY_DIM * ARRAY_DIM / 4 + 1);
 
   // Bus widths

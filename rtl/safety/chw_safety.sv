@@ -63,7 +63,6 @@ module chw_safety
   localparam int SUBPASSES = ENABLE_TRIPLE ? ST_SUBPASSES : ST_SUBPASSES / 2;
   localparam int TILES = SUBPASSES * ST_TILES_PER_SUBPASS;
   localparam int CYCLE_W = $clog2(ST_PASS_LIMIT + 1);
-  localparam int CREDIT_W = $clog2(HOLD_SLOTS + 1);
   localparam int FLUSH_WAIT = 4;
   localparam logic [LAYER_ID_W-1:0] SELFTEST_LAYER_ID = '1;
 

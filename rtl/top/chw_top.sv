@@ -507,24 +507,25 @@ module chw_top
   // Depthwise engine
   if (ENABLE_DEPTHWISE) begin : g_dw
     logic                dw_credit_take;
-    logic [chw_dw_pkg::DW_CREDIT_W-1:0] dw_credit_cancel;
-    logic [chw_dw_pkg::DW_CREDIT_W-1:0] dw_credit_r;
+    logic [CREDIT_W-1:0] dw_credit_cancel;
+    logic [CREDIT_W-1:0] dw_credit_r;
     logic [ EPOCH_W-1:0] dw_epoch_r;
     logic                dw_issue_done;
     logic                dw_cancel;
+    logic                dw_credit_take_ctx;
 
     // Keep the engine's credits and epoch here while one compute layer runs at a time. The
     // credits refill at each depthwise layer start, when every unit downstream is idle.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        dw_credit_r <= chw_dw_pkg::DW_CREDIT_W'(HOLD_SLOTS);
+        dw_credit_r <= CREDIT_W'(HOLD_SLOTS);
         dw_epoch_r  <= '0;
       end else begin
         if (dw_start) begin
-          dw_credit_r <= chw_dw_pkg::DW_CREDIT_W'(HOLD_SLOTS);
+          dw_credit_r <= CREDIT_W'(HOLD_SLOTS);
         end else begin
-          dw_credit_r <= dw_credit_r - chw_dw_pkg::DW_CREDIT_W'(dw_credit_take) + dw_credit_cancel
-              + chw_dw_pkg::DW_CREDIT_W'(credit_return && layer_cfg.depthwise);
+          dw_credit_r <= dw_credit_r - CREDIT_W'(dw_credit_take) + dw_credit_cancel
+              + CREDIT_W'(credit_return && layer_cfg.depthwise);
         end
         if (rewind && layer_cfg.depthwise) begin
           dw_epoch_r <= dw_epoch_r + 1'b1;
@@ -553,6 +554,7 @@ module chw_top
         .o_cancel       (dw_cancel),
         .i_credit_ok    (dw_credit_r != '0),
         .o_credit_take  (dw_credit_take),
+        .o_credit_take_ctx(dw_credit_take_ctx),
         .o_credit_cancel(dw_credit_cancel),
         .o_chain_empty  (dw_chain_empty),
         .o_idle         (dw_idle),
@@ -571,7 +573,7 @@ module chw_top
 
     // Signals for the layer control of overlapped layers
     logic unused_dw;
-    assign unused_dw = ^{dw_issue_done, dw_cancel};
+    assign unused_dw = ^{dw_issue_done, dw_cancel, dw_credit_take_ctx};
   end else begin : g_no_dw
     assign dw_req_valid   = '0;
     assign dw_req         = '0;

@@ -53,7 +53,8 @@ module tb;
   logic         cancel;
   logic         credit_ok;
   logic         credit_take;
-  logic [chw_dw_pkg::DW_CREDIT_W-1:0] credit_cancel;
+  logic         credit_take_ctx;
+  logic [CREDIT_W-1:0] credit_cancel;
 
   chw_dw #(
       .N            (N),
@@ -76,6 +77,7 @@ module tb;
       .o_cancel       (cancel),
       .i_credit_ok    (credit_ok),
       .o_credit_take  (credit_take),
+      .o_credit_take_ctx(credit_take_ctx),
       .o_credit_cancel(credit_cancel),
       .o_chain_empty  (chain_empty),
       .o_idle         (idle),
@@ -318,6 +320,15 @@ module tb;
       end
     end
   endtask
+
+  // A credit is taken with the context of the tile that takes it
+  always @(posedge clk) begin
+    if (rst_n && credit_take && credit_take_ctx !== dut.tile.tag.ctx) begin
+      $error("cycle %0d: credit taken for context %0d by a tile of context %0d", cycle, credit_take_ctx,
+             dut.tile.tag.ctx);
+      errors++;
+    end
+  end
 
   // No tile leaves the sequencer while issue is held
   always @(posedge clk) begin
