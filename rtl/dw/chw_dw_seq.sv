@@ -481,12 +481,12 @@ module chw_dw_seq
 
     // Issue the dropped tiles again from the oldest of them, and the newer layer after it
     if (drop) begin
-      cur_nxt                   = drop_target;
-      out_full_nxt              = 1'b0;
-      cold_nxt                  = 1'b1;
+      cur_nxt                         = drop_target;
+      out_full_nxt                    = 1'b0;
+      cold_nxt                        = 1'b1;
       issue_done_nxt[drop_target.ctx] = 1'b0;
-      hist_wr_nxt               = slot_back(hist_wr_r, CREDIT_W'(i_drop_count));
-      hist_count_nxt            = hist_count_r - CREDIT_W'(hist_pop) - CREDIT_W'(i_drop_count);
+      hist_wr_nxt                     = slot_back(hist_wr_r, CREDIT_W'(i_drop_count));
+      hist_count_nxt                  = hist_count_r - CREDIT_W'(hist_pop) - CREDIT_W'(i_drop_count);
       if (drop_target.ctx != newest_r) begin
         pending_nxt[newest_r]    = live_r[newest_r];
         issue_done_nxt[newest_r] = 1'b0;
@@ -526,10 +526,10 @@ module chw_dw_seq
 
     // Load the first tile of a started or restarted layer once the cursor is free
     if (switch_ctx && !take && !drop && !rewind_load && !restart) begin
-      cur_nxt                  = origin;
-      cold_nxt                 = 1'b1;
-      out_full_nxt             = 1'b0;
-      pending_nxt[origin_ctx]  = 1'b0;
+      cur_nxt                 = origin;
+      cold_nxt                = 1'b1;
+      out_full_nxt            = 1'b0;
+      pending_nxt[origin_ctx] = 1'b0;
     end
 
     // Leave a layer once every tile of it has retired

@@ -535,9 +535,17 @@ module tb;
       end
       // Quiesce, drain, flush and regroup one level up, as the mode state machine does
       if (regroup_at > 0) begin
+        longint hold_cycle;
         repeat (regroup_at) @(posedge clk);
         issue_hold <= 1'b1;
+        hold_cycle = cycle;
         do @(posedge clk); while (!chain_empty);
+        // Drain waits for the streaming tile only
+        $display("%s: chain empty %0d cycles after the hold", name, cycle - hold_cycle);
+        if (cycle - hold_cycle > 80) begin
+          $error("%s: chain empty %0d cycles after the hold, bound 80", name, cycle - hold_cycle);
+          errors++;
+        end
         repeat ($urandom_range(0, 3)) @(posedge clk);
         flush <= 1'b1;
         if (mode != MODE_TRIPLE) mode <= mode_e'(mode + 1);
