@@ -47,7 +47,6 @@ module chw_tileseq
   localparam int LOG_N = $clog2(N);
   localparam int ROW_W = (N > 1) ? LOG_N : 1;
   localparam int TAG_CNT_W = 6;
-  localparam int COUNT_W = $clog2(HOLD_SLOTS + 1);
   localparam int SLOT_W = (HOLD_SLOTS > 1) ? $clog2(HOLD_SLOTS) : 1;
   localparam int EXT_W = ADDR_W + 3;
 
@@ -182,10 +181,10 @@ module chw_tileseq
   logic      [   SLOT_W-1:0]              hist_rd_nxt;
   logic      [   SLOT_W-1:0]              hist_wr_r;
   logic      [   SLOT_W-1:0]              hist_wr_nxt;
-  logic      [  COUNT_W-1:0]              hist_count_r;
-  logic      [  COUNT_W-1:0]              hist_count_nxt;
-  logic      [          1:0][COUNT_W-1:0] ctx_count_r;
-  logic      [          1:0][COUNT_W-1:0] ctx_count_nxt;
+  logic      [  CREDIT_W-1:0]              hist_count_r;
+  logic      [  CREDIT_W-1:0]              hist_count_nxt;
+  logic      [          1:0][CREDIT_W-1:0] ctx_count_r;
+  logic      [          1:0][CREDIT_W-1:0] ctx_count_nxt;
   logic                                   hist_pop;
   logic                                   hist_push;
   logic      [   SLOT_W-1:0]              hist_second;
@@ -217,10 +216,10 @@ module chw_tileseq
 
   // Move a history pointer back by a count, with wrap at HOLD_SLOTS
   function automatic logic [SLOT_W-1:0] back_slots(input logic [SLOT_W-1:0] slot,
-                                                   input logic [COUNT_W-1:0] count);
-    logic [COUNT_W:0] wrapped;
-    wrapped = (COUNT_W + 1)'(slot) + (COUNT_W + 1)'(HOLD_SLOTS) - (COUNT_W + 1)'(count);
-    return (wrapped >= (COUNT_W + 1)'(HOLD_SLOTS)) ? SLOT_W'(wrapped - (COUNT_W + 1)'(HOLD_SLOTS))
+                                                   input logic [CREDIT_W-1:0] count);
+    logic [CREDIT_W:0] wrapped;
+    wrapped = (CREDIT_W + 1)'(slot) + (CREDIT_W + 1)'(HOLD_SLOTS) - (CREDIT_W + 1)'(count);
+    return (wrapped >= (CREDIT_W + 1)'(HOLD_SLOTS)) ? SLOT_W'(wrapped - (CREDIT_W + 1)'(HOLD_SLOTS))
                                                     : SLOT_W'(wrapped);
   endfunction
 
@@ -403,7 +402,7 @@ module chw_tileseq
   assign hist_pop      = i_retire && (hist_count_r != '0);
   assign hist_second   = next_slot(hist_rd_r);
   assign rewind_target = i_retire ? hist_r[hist_second] : hist_r[hist_rd_r];
-  assign rewind_load   = rewind && (hist_count_r > COUNT_W'(hist_pop));
+  assign rewind_load   = rewind && (hist_count_r > CREDIT_W'(hist_pop));
   assign hist_push     = take && !rewind && !abort;
 
   // Find the first tile not yet taken, where a mode rise or a restart regenerates from
@@ -503,7 +502,7 @@ module chw_tileseq
       hist_wr_nxt = next_slot(hist_wr_r);
       ctx_count_nxt[out_start_r.ctx] = ctx_count_nxt[out_start_r.ctx] + 1'b1;
     end
-    hist_count_nxt = hist_count_r + COUNT_W'(hist_push) - COUNT_W'(hist_pop);
+    hist_count_nxt = hist_count_r + CREDIT_W'(hist_push) - CREDIT_W'(hist_pop);
 
     // Regenerate from the rewind target, the issue cursor or a first tile
     if (reload || drop) begin
@@ -765,11 +764,11 @@ module chw_tileseq
 
   // History never overflows, because each entry holds a credit
   a_hist_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hist_count_r <= COUNT_W'(HOLD_SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hist_count_r <= CREDIT_W'(HOLD_SLOTS));
 
   a_hist_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hist_push |-> (hist_count_r != COUNT_W'(HOLD_SLOTS)) || hist_pop);
+    hist_push |-> (hist_count_r != CREDIT_W'(HOLD_SLOTS)) || hist_pop);
 
   a_hist_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
