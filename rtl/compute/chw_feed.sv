@@ -12,7 +12,10 @@ module chw_feed
 
     // Layer control
     input  layer_cfg_t i_cfg,
+    input  logic       i_start,
+    input  logic       i_start_ctx,
     input  logic       i_abort,
+    input  logic       i_release,
     input  logic       i_flush,
     output logic       o_idle,
     output logic       o_chain_empty,
@@ -60,112 +63,126 @@ module chw_feed
     logic [N-1:0] wgt_mask;
   } feed_tile_t;
 
-  // Layer constants
-  feed_layer_t                                                  layer;
-  logic        [                   N-1:0][SPAD_WORD_ADDR_W-1:0] wgt_offset;
-  logic                                                         layer_ready;
+  // Layer constants of both contexts, and of the tile being fed
+  feed_layer_t [1:0] layers;
+  logic [1:0][N-1:0][SPAD_WORD_ADDR_W-1:0] wgt_offset;
+  logic [1:0] layer_ready;
+  // The feed control reads only the counts, the pad and the format of the tile being fed
+  /* verilator lint_off UNUSEDSIGNAL */
+  feed_layer_t layer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic wgt_next_ctx_r;
+  pbyte_t act_pad;
 
   // Tile intake
-  logic                                                         tile_ready_r;
-  logic                                                         accept;
-  feed_tile_t                                                   accept_tile;
-  logic                                                         queue_push_ready;
-  logic                                                         queue_valid;
-  feed_tile_t                                                   queue_head;
-  logic        [$clog2(TILE_QUEUE+1)-1:0]                       queue_count;
-  logic                                                         all_next_free;
-  logic        [    SPAD_WORD_ADDR_W-1:0]                       wgt_base_r;
+  logic tile_ready_r;
+  logic accept;
+  feed_tile_t accept_tile;
+  logic queue_push_ready;
+  logic queue_valid;
+  feed_tile_t queue_head;
+  logic [$clog2(TILE_QUEUE+1)-1:0] queue_count;
+  logic all_next_free;
+  logic [SPAD_WORD_ADDR_W-1:0] wgt_base_r;
 
   // Fetch lanes
-  logic        [                   N-1:0]                       act_next_free;
-  logic        [                   N-1:0]                       act_req_valid;
-  logic        [                   N-1:0][SPAD_WORD_ADDR_W-1:0] act_req_addr;
-  logic        [                   N-1:0][          SLOT_W-1:0] act_req_slot;
-  logic        [                   N-1:0]                       act_grant;
-  logic        [                   N-1:0]                       act_fill;
-  logic        [                   N-1:0]                       act_has;
-  pbyte_t      [                   N-1:0]                       act_byte;
-  logic        [                   N-1:0]                       act_pop;
-  logic        [                   N-1:0]                       act_idle;
-  logic        [                   N-1:0]                       wgt_next_free;
-  logic        [                   N-1:0]                       wgt_req_valid;
-  logic        [                   N-1:0][SPAD_WORD_ADDR_W-1:0] wgt_req_addr;
-  logic        [                   N-1:0][          SLOT_W-1:0] wgt_req_slot;
-  logic        [                   N-1:0]                       wgt_grant;
-  logic        [                   N-1:0]                       wgt_fill;
-  logic        [                   N-1:0]                       wgt_has;
-  pbyte_t      [                   N-1:0]                       wgt_byte;
-  logic        [                   N-1:0]                       wgt_pop;
-  logic        [                   N-1:0]                       wgt_idle;
+  logic [N-1:0] act_next_free;
+  logic [N-1:0] act_req_valid;
+  logic [N-1:0][SPAD_WORD_ADDR_W-1:0] act_req_addr;
+  logic [N-1:0][SLOT_W-1:0] act_req_slot;
+  logic [N-1:0] act_grant;
+  logic [N-1:0] act_fill;
+  logic [N-1:0] act_has;
+  pbyte_t [N-1:0] act_byte;
+  logic [N-1:0] act_pop;
+  logic [N-1:0] act_idle;
+  logic [N-1:0] wgt_next_free;
+  logic [N-1:0] wgt_req_valid;
+  logic [N-1:0][SPAD_WORD_ADDR_W-1:0] wgt_req_addr;
+  logic [N-1:0][SLOT_W-1:0] wgt_req_slot;
+  logic [N-1:0] wgt_grant;
+  logic [N-1:0] wgt_fill;
+  logic [N-1:0] wgt_has;
+  pbyte_t [N-1:0] wgt_byte;
+  logic [N-1:0] wgt_pop;
+  logic [N-1:0] wgt_idle;
 
   // Read lanes
-  logic        [          READ_LANES-1:0][          SLOT_W-1:0] act_fill_slot;
-  logic        [          READ_LANES-1:0][     SPAD_DATA_W-1:0] act_fill_data;
-  logic        [          READ_LANES-1:0][                 7:0] act_fill_parity;
-  logic        [          READ_LANES-1:0]                       act_port_poison;
-  logic        [          READ_LANES-1:0]                       act_port_idle;
-  logic        [          READ_LANES-1:0][          SLOT_W-1:0] wgt_fill_slot;
-  logic        [          READ_LANES-1:0][     SPAD_DATA_W-1:0] wgt_fill_data;
-  logic        [          READ_LANES-1:0][                 7:0] wgt_fill_parity;
-  logic        [          READ_LANES-1:0]                       wgt_port_poison;
-  logic        [          READ_LANES-1:0]                       wgt_port_idle;
+  logic [READ_LANES-1:0][SLOT_W-1:0] act_fill_slot;
+  logic [READ_LANES-1:0][SPAD_DATA_W-1:0] act_fill_data;
+  logic [READ_LANES-1:0][7:0] act_fill_parity;
+  logic [READ_LANES-1:0] act_port_poison;
+  logic [READ_LANES-1:0] act_port_idle;
+  logic [READ_LANES-1:0][SLOT_W-1:0] wgt_fill_slot;
+  logic [READ_LANES-1:0][SPAD_DATA_W-1:0] wgt_fill_data;
+  logic [READ_LANES-1:0][7:0] wgt_fill_parity;
+  logic [READ_LANES-1:0] wgt_port_poison;
+  logic [READ_LANES-1:0] wgt_port_idle;
 
   // Feed control
-  logic                                                         cur_valid_r;
-  feed_tile_t                                                   cur_r;
-  logic        [              KDIM_W-1:0]                       feed_kh_r;
-  logic        [              KDIM_W-1:0]                       feed_kw_r;
-  logic        [                CH_W-1:0]                       feed_byte_r;
-  logic        [                     2:0]                       wgt_sel_r;
-  logic                                                         first_r;
-  logic        [              SPAN_W-1:0]                       holdoff_r;
-  logic        [              SPAN_W-1:0]                       span_r;
-  logic                                                         pos_end;
-  logic                                                         operand_last;
-  logic                                                         go;
-  logic                                                         act_word_end;
-  logic                                                         wgt_word_end;
-  logic                                                         mask_high;
-  logic                                                         tile_end;
-  logic                                                         load_cur;
-  logic        [               OPS_W-1:0]                       ops_left_r;
-  logic                                                         intake_open;
+  logic cur_valid_r;
+  feed_tile_t cur_r;
+  logic [KDIM_W-1:0] feed_kh_r;
+  logic [KDIM_W-1:0] feed_kw_r;
+  logic [CH_W-1:0] feed_byte_r;
+  logic [2:0] wgt_sel_r;
+  logic first_r;
+  logic [SPAN_W-1:0] holdoff_r;
+  logic [SPAN_W-1:0] span_r;
+  logic pos_end;
+  logic operand_last;
+  logic go;
+  logic act_word_end;
+  logic wgt_word_end;
+  logic mask_high;
+  logic tile_end;
+  logic load_cur;
+  logic [OPS_W-1:0] ops_left_r;
+  logic intake_open;
 
   // Operand stage
-  logic                                                         op_valid_r;
-  logic                                                         op_first_r;
-  logic                                                         op_last_r;
-  mode_e                                                        op_mode_r;
-  pbyte_t      [                   N-1:0]                       op_act_r;
-  pbyte_t      [                   N-1:0]                       op_wgt_r;
+  logic op_valid_r;
+  logic op_first_r;
+  logic op_last_r;
+  logic op_int4_r;
+  mode_e op_mode_r;
+  pbyte_t [N-1:0] op_act_r;
+  pbyte_t [N-1:0] op_wgt_r;
 
   // Chain lanes
-  act_chain_t  [                   N-1:0][       CHAIN_PAR-1:0] chain_act_in;
-  pbyte_t      [                   N-1:0][       CHAIN_PAR-1:0] chain_wgt_in;
-  act_chain_t  [                   N-1:0][       CHAIN_PAR-1:0] chain_act_out;
-  pbyte_t      [                   N-1:0][       CHAIN_PAR-1:0] chain_wgt_out;
-  logic        [                   N-1:0][       CHAIN_PAR-1:0] act_parity_error;
-  logic        [                   N-1:0][       CHAIN_PAR-1:0] wgt_parity_error;
+  act_chain_t [N-1:0][CHAIN_PAR-1:0] chain_act_in;
+  pbyte_t [N-1:0][CHAIN_PAR-1:0] chain_wgt_in;
+  act_chain_t [N-1:0][CHAIN_PAR-1:0] chain_act_out;
+  pbyte_t [N-1:0][CHAIN_PAR-1:0] chain_wgt_out;
+  logic [N-1:0][CHAIN_PAR-1:0] act_parity_error;
+  logic [N-1:0][CHAIN_PAR-1:0] wgt_parity_error;
 
   // Tag return and status
-  logic                                                         tag_push;
-  logic                                                         tag_idle;
-  logic                                                         poison_r;
-  logic                                                         idle_r;
-  logic                                                         idle_now;
+  logic tag_push;
+  logic tag_idle;
+  logic poison_r;
+  logic idle_r;
+  logic idle_now;
 
-  // Layer constants
-  chw_feed_layer #(
-      .N          (N),
-      .ENABLE_INT4(ENABLE_INT4)
-  ) u_layer (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (i_cfg),
-      .o_layer     (layer),
-      .o_wgt_offset(wgt_offset),
-      .o_ready     (layer_ready)
-  );
+  // Layer constants, one set per context
+  for (genvar c = 0; c < 2; c++) begin : g_layer
+    chw_feed_layer #(
+        .N          (N),
+        .ENABLE_INT4(ENABLE_INT4)
+    ) u_layer (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_start     (i_start && (i_start_ctx == 1'(c))),
+        .i_cfg       (i_cfg),
+        .o_layer     (layers[c]),
+        .o_wgt_offset(wgt_offset[c]),
+        .o_ready     (layer_ready[c])
+    );
+  end
+
+  // Read the constants of the tile being fed
+  assign layer         = layers[cur_r.tag.ctx];
+  assign act_pad       = mask_high ? layer.pad_masked : layer.pad;
 
   // Accept a tile when every lane has taken the previous one
   assign all_next_free = (&act_next_free) && (&wgt_next_free);
@@ -175,21 +192,24 @@ module chw_feed
   // Take a tile only near the end of the one being fed, with no other tile waiting
   // This bounds the old-mode work that a mode change must drain to the rest of one tile and one
   // further tile, while the lanes still fetch ahead across the tile boundary.
-  assign intake_open = (queue_count == '0) && (!cur_valid_r || (ops_left_r < OPS_W'(FEED_LEAD)));
+  assign intake_open   = (queue_count == '0) && (!cur_valid_r || (ops_left_r < OPS_W'(FEED_LEAD)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tile_ready_r <= 1'b0;
     end else begin
-      tile_ready_r <= layer_ready && all_next_free && queue_push_ready && intake_open && !accept
-                      && !i_abort;
+      // Both contexts must hold their constants, because the next tile's context is not known yet.
+      // A layer's constants are ready within 20 cycles of its start, long before its first tile.
+      tile_ready_r <= (&layer_ready) && !i_start && all_next_free && queue_push_ready && intake_open
+                      && !accept && !i_abort;
     end
   end
 
-  // Hold the band's weight address until every weight lane has taken the tile
+  // Hold the band's weight address and context until every weight lane has taken the tile
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      wgt_base_r <= i_tile.wgt_addr[SPAD_BYTE_ADDR_W-1:3];
+      wgt_base_r     <= i_tile.wgt_addr[SPAD_BYTE_ADDR_W-1:3];
+      wgt_next_ctx_r <= i_tile.tag.ctx;
     end
   end
 
@@ -229,8 +249,9 @@ module chw_feed
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_clear      (i_abort),
-        .i_layer      (layer),
+        .i_layer      (layers),
         .i_load       (accept),
+        .i_load_ctx   (i_tile.tag.ctx),
         .i_load_active(accept_tile.act_mask[r]),
         .i_load_base  (i_tile_rows[r]),
         .o_next_free  (act_next_free[r]),
@@ -245,6 +266,7 @@ module chw_feed
         .i_active     (cur_r.act_mask[r]),
         .i_byte_sel   (feed_byte_r[2:0]),
         .i_mask_high  (mask_high),
+        .i_pad        (act_pad),
         .i_pop        (act_pop[r]),
         .o_has        (act_has[r]),
         .o_byte       (act_byte[r]),
@@ -260,11 +282,11 @@ module chw_feed
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_clear      (i_abort),
-        .i_kwords_m1  (layer.kwords_m1),
+        .i_kwords_m1  (layers[wgt_next_ctx_r].kwords_m1),
         .i_load       (accept),
         .i_load_active(accept_tile.wgt_mask[c]),
         .i_next_base  (wgt_base_r),
-        .i_offset     (wgt_offset[c]),
+        .i_offset     (wgt_offset[wgt_next_ctx_r][c]),
         .o_next_free  (wgt_next_free[c]),
         .o_req_valid  (wgt_req_valid[c]),
         .o_req_addr   (wgt_req_addr[c]),
@@ -375,7 +397,8 @@ module chw_feed
   // Feed one operand index when every active lane holds its byte
   assign pos_end = (feed_byte_r == layer.cbytes_m1);
   assign operand_last = pos_end && (feed_kw_r == layer.kw_m1) && (feed_kh_r == layer.kh_m1);
-  assign go = cur_valid_r && (holdoff_r == '0) && (&act_has) && (&wgt_has);
+  // Feed only while released, so that an older depthwise layer's results enter the checker first
+  assign go = cur_valid_r && i_release && (holdoff_r == '0) && (&act_has) && (&wgt_has);
   assign act_word_end = (feed_byte_r[2:0] == 3'd7) || pos_end;
   assign wgt_word_end = (wgt_sel_r == 3'd7) || operand_last;
   assign mask_high = layer.odd4 && pos_end;
@@ -447,7 +470,7 @@ module chw_feed
     if (!i_rst_n) begin
       ops_left_r <= '0;
     end else if (load_cur) begin
-      ops_left_r <= layer.ops_m1;
+      ops_left_r <= layers[queue_head.tag.ctx].ops_m1;
     end else if (go && (ops_left_r != '0)) begin
       ops_left_r <= ops_left_r - 1'b1;
     end
@@ -465,6 +488,7 @@ module chw_feed
   always_ff @(posedge i_clk) begin
     op_first_r <= first_r;
     op_last_r  <= operand_last;
+    op_int4_r  <= layer.int4;
     op_mode_r  <= cur_r.tag.mode;
     op_act_r   <= act_byte;
     op_wgt_r   <= wgt_byte;
@@ -477,7 +501,7 @@ module chw_feed
       .i_valid(op_valid_r),
       .i_first(op_first_r),
       .i_last (op_last_r),
-      .i_int4 (layer.int4),
+      .i_int4 (op_int4_r),
       .i_mode (op_mode_r),
       .i_act  (op_act_r),
       .i_wgt  (op_wgt_r),
@@ -567,8 +591,9 @@ module chw_feed
 
 `ifndef SYNTHESIS
   a_accept_layer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> (layer_ready && i_cfg.kh != 0 && i_cfg.kw != 0 && i_cfg.c_in != 0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> layer_ready[i_tile.tag.ctx]);
+  a_release_whole_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(i_release) |-> !cur_valid_r);
   a_accept_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept |-> (queue_push_ready && all_next_free));

@@ -7,16 +7,17 @@ module chw_feed_act_lane
     parameter  int DEPTH  = FETCH_DEPTH,
     localparam int SLOT_W = $clog2(DEPTH)
 ) (
-    input logic        i_clk,
-    input logic        i_rst_n,
-    input logic        i_clear,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_clear,
     // The reduction length and byte counts belong to the feed control
     /* verilator lint_off UNUSEDSIGNAL */
-    input feed_layer_t i_layer,
+    input feed_layer_t [1:0] i_layer,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Next tile
     input  logic      i_load,
+    input  logic      i_load_ctx,
     input  logic      i_load_active,
     input  row_base_t i_load_base,
     output logic      o_next_free,
@@ -37,6 +38,7 @@ module chw_feed_act_lane
     input  logic         i_active,
     input  logic   [2:0] i_byte_sel,
     input  logic         i_mask_high,
+    input  pbyte_t       i_pad,
     input  logic         i_pop,
     output logic         o_has,
     output pbyte_t       o_byte,
@@ -53,73 +55,80 @@ module chw_feed_act_lane
   } request_t;
 
   // Next tile register
-  logic                                  next_valid_r;
-  logic                                  next_active_r;
-  row_base_t                             next_base_r;
+  logic                               next_valid_r;
+  logic                               next_active_r;
+  logic                               next_ctx_r;
+  logic                               walk_ctx_r;
+  // The lane reads only the walk counts, the image size and the pitches
+  /* verilator lint_off UNUSEDSIGNAL */
+  feed_layer_t                        walk_layer;
+  feed_layer_t                        next_layer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  row_base_t                          next_base_r;
 
   // Walk state of the current tile
-  logic        [   SPAD_WORD_ADDR_W-1:0] pitch_r;
-  logic        [   SPAD_WORD_ADDR_W-1:0] row_pitch_r;
-  logic                                  busy_r;
-  logic        [   SPAD_WORD_ADDR_W-1:0] row_addr_r;
-  logic        [   SPAD_WORD_ADDR_W-1:0] pos_addr_r;
-  logic        [   SPAD_WORD_ADDR_W-1:0] word_addr_r;
-  logic        [             KDIM_W-1:0] kh_r;
-  logic        [             KDIM_W-1:0] kw_r;
-  logic        [              WPP_W-1:0] word_r;
-  logic signed [              POS_W-1:0] y_r;
-  logic signed [              POS_W-1:0] x_r;
-  logic signed [              POS_W-1:0] x0_r;
-  logic                                  y_in_r;
-  logic                                  in_image_r;
-  logic                                  x0_in_r;
+  logic        [SPAD_WORD_ADDR_W-1:0] pitch_r;
+  logic        [SPAD_WORD_ADDR_W-1:0] row_pitch_r;
+  logic                               busy_r;
+  logic        [SPAD_WORD_ADDR_W-1:0] row_addr_r;
+  logic        [SPAD_WORD_ADDR_W-1:0] pos_addr_r;
+  logic        [SPAD_WORD_ADDR_W-1:0] word_addr_r;
+  logic        [          KDIM_W-1:0] kh_r;
+  logic        [          KDIM_W-1:0] kw_r;
+  logic        [           WPP_W-1:0] word_r;
+  logic signed [           POS_W-1:0] y_r;
+  logic signed [           POS_W-1:0] x_r;
+  logic signed [           POS_W-1:0] x0_r;
+  logic                               y_in_r;
+  logic                               in_image_r;
+  logic                               x0_in_r;
 
-  logic                                  pad_pos;
-  logic                                  space;
-  logic                                  step;
-  logic                                  last_word_r;
-  logic                                  last_kw_r;
-  logic                                  last_kh_r;
-  logic                                  word_wrap;
-  logic                                  kw_wrap;
-  logic                                  kh_wrap;
-  logic                                  tile_done;
-  logic                                  take_next;
-  logic                                  walk_load;
-  logic                                  walk_en;
-  logic signed [              POS_W-1:0] x_inc;
-  logic signed [              POS_W-1:0] y_inc;
-  logic        [   SPAD_WORD_ADDR_W-1:0] pos_step;
-  logic        [   SPAD_WORD_ADDR_W-1:0] row_step;
-  logic        [   SPAD_WORD_ADDR_W-1:0] row_addr_step;
-  logic        [   SPAD_WORD_ADDR_W-1:0] pos_addr_step;
-  logic        [   SPAD_WORD_ADDR_W-1:0] word_addr_step;
-  logic        [             KDIM_W-1:0] kh_step;
-  logic        [             KDIM_W-1:0] kw_step;
-  logic        [              WPP_W-1:0] word_step;
-  logic                                  last_word_step;
-  logic                                  last_kw_step;
-  logic                                  last_kh_step;
-  logic signed [              POS_W-1:0] y_step;
-  logic signed [              POS_W-1:0] x_step;
-  logic                                  y_in_step;
-  logic                                  in_image_step;
-  logic                                  buf_empty;
-  logic                                  req_room_r;
-  logic                                  req_room_nxt;
-  logic                                  busy_nxt;
-  logic                                  step_r;
-  logic                                  step_nxt;
-  logic                                  space_next;
-  logic                                  in_image_nxt;
-  logic                                  in_image_load;
-  logic                                  queue_ready;
-  logic                                  req_push;
-  logic                                  req_pop;
-  logic        [             SLOT_W-1:0] alloc_slot;
-  request_t                              push_request;
-  request_t                              head_request;
-  logic        [        REQ_COUNT_W-1:0] req_count;
+  logic                               pad_pos;
+  logic                               space;
+  logic                               step;
+  logic                               last_word_r;
+  logic                               last_kw_r;
+  logic                               last_kh_r;
+  logic                               word_wrap;
+  logic                               kw_wrap;
+  logic                               kh_wrap;
+  logic                               tile_done;
+  logic                               take_next;
+  logic                               walk_load;
+  logic                               walk_en;
+  logic signed [           POS_W-1:0] x_inc;
+  logic signed [           POS_W-1:0] y_inc;
+  logic        [SPAD_WORD_ADDR_W-1:0] pos_step;
+  logic        [SPAD_WORD_ADDR_W-1:0] row_step;
+  logic        [SPAD_WORD_ADDR_W-1:0] row_addr_step;
+  logic        [SPAD_WORD_ADDR_W-1:0] pos_addr_step;
+  logic        [SPAD_WORD_ADDR_W-1:0] word_addr_step;
+  logic        [          KDIM_W-1:0] kh_step;
+  logic        [          KDIM_W-1:0] kw_step;
+  logic        [           WPP_W-1:0] word_step;
+  logic                               last_word_step;
+  logic                               last_kw_step;
+  logic                               last_kh_step;
+  logic signed [           POS_W-1:0] y_step;
+  logic signed [           POS_W-1:0] x_step;
+  logic                               y_in_step;
+  logic                               in_image_step;
+  logic                               buf_empty;
+  logic                               req_room_r;
+  logic                               req_room_nxt;
+  logic                               busy_nxt;
+  logic                               step_r;
+  logic                               step_nxt;
+  logic                               space_next;
+  logic                               in_image_nxt;
+  logic                               in_image_load;
+  logic                               queue_ready;
+  logic                               req_push;
+  logic                               req_pop;
+  logic        [          SLOT_W-1:0] alloc_slot;
+  request_t                           push_request;
+  request_t                           head_request;
+  logic        [     REQ_COUNT_W-1:0] req_count;
 
   // Test a coordinate against [0, limit)
   function automatic logic inside_image(input logic signed [POS_W-1:0] v,
@@ -129,9 +138,11 @@ module chw_feed_act_lane
 
   // Step through words, then kw, then kh. The last-index flags are registered so that no
   // compare sits between a step and the walk registers.
-  assign word_wrap   = (i_layer.wpp_m1 == '0);
-  assign kw_wrap     = (i_layer.kw_m1 == '0);
-  assign kh_wrap     = (i_layer.kh_m1 == '0);
+  assign walk_layer  = i_layer[walk_ctx_r];
+  assign next_layer  = i_layer[next_ctx_r];
+  assign word_wrap   = (next_layer.wpp_m1 == '0);
+  assign kw_wrap     = (next_layer.kw_m1 == '0);
+  assign kh_wrap     = (next_layer.kh_m1 == '0);
   assign pad_pos     = !in_image_r;
   assign step        = step_r;
   assign tile_done   = step && last_word_r && last_kw_r && last_kh_r;
@@ -142,11 +153,17 @@ module chw_feed_act_lane
   assign row_step    = row_addr_r + row_pitch_r;
   assign o_next_free = !next_valid_r;
 
-  // Copy the pitches per lane to keep their fan-out off the address adders. The layer
-  // constants settle several cycles before the first tile is accepted.
+  // Copy the pitches of the walked layer per lane to keep their fan-out off the address adders.
+  // The layer constants settle several cycles before the layer's first tile is accepted.
   always_ff @(posedge i_clk) begin
-    pitch_r     <= i_layer.pitch_w;
-    row_pitch_r <= i_layer.row_pitch_w;
+    if (walk_en && walk_load) begin
+      pitch_r     <= next_layer.pitch_w;
+      row_pitch_r <= next_layer.row_pitch_w;
+      walk_ctx_r  <= next_ctx_r;
+    end else begin
+      pitch_r     <= walk_layer.pitch_w;
+      row_pitch_r <= walk_layer.row_pitch_w;
+    end
   end
 
   // Next tile handover
@@ -163,6 +180,7 @@ module chw_feed_act_lane
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       next_active_r <= i_load_active;
+      next_ctx_r    <= i_load_ctx;
       next_base_r   <= i_load_base;
     end
   end
@@ -200,7 +218,7 @@ module chw_feed_act_lane
     kh_step        = kh_r;
     kw_step        = kw_r;
     word_step      = word_r + 1'b1;
-    last_word_step = (word_r + 1'b1 == i_layer.wpp_m1);
+    last_word_step = (word_r + 1'b1 == walk_layer.wpp_m1);
     last_kw_step   = last_kw_r;
     last_kh_step   = last_kh_r;
     y_step         = y_r;
@@ -211,9 +229,9 @@ module chw_feed_act_lane
       word_step      = '0;
       last_word_step = word_wrap;
       kw_step        = kw_r + 1'b1;
-      last_kw_step   = (kw_r + 1'b1 == i_layer.kw_m1);
+      last_kw_step   = (kw_r + 1'b1 == walk_layer.kw_m1);
       x_step         = x_inc;
-      in_image_step  = y_in_r && inside_image(x_inc, i_layer.in_w);
+      in_image_step  = y_in_r && inside_image(x_inc, walk_layer.in_w);
       pos_addr_step  = pos_step;
       word_addr_step = pos_step;
     end else if (last_word_r) begin
@@ -222,11 +240,11 @@ module chw_feed_act_lane
       kw_step        = '0;
       last_kw_step   = kw_wrap;
       kh_step        = kh_r + 1'b1;
-      last_kh_step   = (kh_r + 1'b1 == i_layer.kh_m1);
+      last_kh_step   = (kh_r + 1'b1 == walk_layer.kh_m1);
       x_step         = x0_r;
-      in_image_step  = x0_in_r && inside_image(y_inc, i_layer.in_h);
+      in_image_step  = x0_in_r && inside_image(y_inc, walk_layer.in_h);
       y_step         = y_inc;
-      y_in_step      = inside_image(y_inc, i_layer.in_h);
+      y_in_step      = inside_image(y_inc, walk_layer.in_h);
       row_addr_step  = row_step;
       pos_addr_step  = row_step;
       word_addr_step = row_step;
@@ -238,11 +256,11 @@ module chw_feed_act_lane
   // the next tile's start whether or not one is waiting. The select then comes from registers
   // alone, and the late step decision drives only the enable.
   assign walk_load = !busy_r || (last_word_r && last_kw_r && last_kh_r);
-  assign walk_en   = busy_r ? step : next_valid_r;
+  assign walk_en = busy_r ? step : next_valid_r;
   assign in_image_load = inside_image(
-      next_base_r.y, i_layer.in_h
+      next_base_r.y, next_layer.in_h
   ) && inside_image(
-      next_base_r.x, i_layer.in_w
+      next_base_r.x, next_layer.in_w
   );
 
   always_comb begin
@@ -267,8 +285,8 @@ module chw_feed_act_lane
         y_r <= next_base_r.y;
         x_r <= next_base_r.x;
         x0_r <= next_base_r.x;
-        y_in_r <= inside_image(next_base_r.y, i_layer.in_h);
-        x0_in_r <= inside_image(next_base_r.x, i_layer.in_w);
+        y_in_r <= inside_image(next_base_r.y, next_layer.in_h);
+        x0_in_r <= inside_image(next_base_r.x, next_layer.in_w);
         in_image_r <= in_image_load;
       end else begin
         row_addr_r  <= row_addr_step;
@@ -307,7 +325,7 @@ module chw_feed_act_lane
       .i_active     (i_active),
       .i_byte_sel   (i_byte_sel),
       .i_mask_high  (i_mask_high),
-      .i_pad        (i_mask_high ? i_layer.pad_masked : i_layer.pad),
+      .i_pad        (i_pad),
       .i_pop        (i_pop),
       .o_has        (o_has),
       .o_byte       (o_byte),

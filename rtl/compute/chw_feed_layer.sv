@@ -9,6 +9,7 @@ module chw_feed_layer
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
+    input  logic                                      i_start,
     // Only the input and weight geometry fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  layer_cfg_t                                i_cfg,
@@ -51,7 +52,6 @@ module chw_feed_layer
   logic        [            CH_W-1:0]                                             cbytes_r;
   logic        [             K_W-1:0]                                             row_bytes_r;
   logic        [             K_W-1:0]                                             k_bytes_r;
-  logic                                                                           changed;
   feed_layer_t                                                                    layer_r;
   logic        [SPAD_WORD_ADDR_W-1:0]                                             pitch_w;
   logic        [               N-1:0][           PAIRS-1:0][SPAD_WORD_ADDR_W-1:0] pair_r;
@@ -71,15 +71,13 @@ module chw_feed_layer
     cfg_now.wgt_pitch    = i_cfg.wgt_pitch;
   end
 
-  assign changed = (cfg_now != snap_r);
-
-  // Recompute after any change of the descriptor fields
+  // Recompute from the descriptor fields taken at the layer start
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snap_r  <= '0;
       state_r <= S_START;
       count_r <= '0;
-    end else if (changed) begin
+    end else if (i_start) begin
       snap_r  <= cfg_now;
       state_r <= S_START;
       count_r <= '0;
@@ -172,13 +170,13 @@ module chw_feed_layer
 
   assign o_layer      = layer_r;
   assign o_wgt_offset = offset_r;
-  assign o_ready      = (state_r == S_READY) && !changed;
+  assign o_ready      = (state_r == S_READY) && !i_start;
 
 `ifndef SYNTHESIS
-  a_change_drops_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) changed |=> !o_ready);
+  a_start_drops_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> !o_ready);
   a_ready_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |=> (o_ready || changed));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |=> (o_ready || i_start));
 `endif
 
 endmodule

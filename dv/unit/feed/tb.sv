@@ -20,12 +20,16 @@ module tb;
     logic      [7:0] act          []  [];
     logic      [7:0] wgt          []  [];
     bit              parity_error;
+    bit              int4;
   endclass
 
   logic                                                       clk;
   logic                                                       rst_n;
   layer_cfg_t                                                 cfg;
   logic                                                       abort;
+  logic                                                       start;
+  logic                                                       start_ctx;
+  logic                                                       release_feed;
   logic                                                       flush;
   logic                                                       idle;
   logic                                                       chain_empty;
@@ -68,7 +72,10 @@ module tb;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
+      .i_start        (start),
+      .i_start_ctx    (start_ctx),
       .i_abort        (abort),
+      .i_release      (release_feed),
       .i_flush        (flush),
       .o_idle         (idle),
       .o_chain_empty  (chain_empty),
@@ -199,9 +206,11 @@ module tb;
     t.cmd.tag.pos.ox = DIM_W'(pixel_base % int'(cfg.out_w));
     t.cmd.tag.pos.out_addr = SPAD_BYTE_ADDR_W'($urandom());
     t.cmd.tag.layer_last = 1'b0;
+    t.cmd.tag.ctx = start_ctx;
     t.cmd.tag.parity_error = 1'b0;
     t.cmd.wgt_addr = SPAD_BYTE_ADDR_W'(int'(cfg.wgt_base) + band_base * int'(cfg.wgt_pitch));
     t.k = int'(cfg.kh) * int'(cfg.kw) * cbytes();
+    t.int4 = cfg.int4;
     t.parity_error = 1'b0;
     for (int r = 0; r < N; r++) begin
       int p;
@@ -354,7 +363,7 @@ module tb;
           expect_act.ctrl.valid = 1'b1;
           expect_act.ctrl.first = (operand == 0);
           expect_act.ctrl.last  = (operand == t.k - 1);
-          expect_act.ctrl.int4  = cfg.int4;
+          expect_act.ctrl.int4  = t.int4;
           expect_act.data       = (source < t.rows_active) ? t.act[source][operand] : 8'h00;
         end
         check(a[i][p] == expect_act, $sformatf(
@@ -442,6 +451,12 @@ module tb;
     cfg.c_out        = CH_W'(c_out);
     cfg.wgt_base     = SPAD_BYTE_ADDR_W'(8 * $urandom_range(20000, 100000));
     cfg.wgt_pitch    = SPAD_BYTE_ADDR_W'(8 * (((k * k * cb) + 7) / 8 + $urandom_range(3)));
+
+    // Start the layer in the other context, as the command processor does in turn
+    start_ctx        = !start_ctx;
+    start            = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
   endtask
 
   // Wait until the feeder is idle and every tile has come back
@@ -649,6 +664,50 @@ module tb;
     expect_cut = 1'b0;
   endfunction
 
+  // Two layers back to back: the newer layer's tiles are fetched while the older layer's last tile
+  // is fed, each with its own context's constants
+  task automatic overlap_test();
+    tile_c older[$];
+    tile_c newer[$];
+    $display("overlap: two layer contexts back to back");
+    for (int round = 0; round < 6; round++) begin
+      older.delete();
+      newer.delete();
+      set_layer(1 + 2 * (round % 4), 8 + 8 * round, round[0], round[1], 7, 8, N);
+      older.push_back(make_tile(MODE_PERF, 0, 0, 0));
+      older.push_back(make_tile(mode_e'(round % 3), 1, 0, 1));
+      set_layer(7 - 2 * (round % 4), 3 + 16 * round, !round[0], !round[1], 8, 7, N);
+      newer.push_back(make_tile(mode_e'(round % 3), 0, 0, 0));
+      newer.push_back(make_tile(MODE_PERF, 2, 0, 1));
+      u_spad.ready_mode    = round % 3;
+      u_spad.ready_percent = 50 + $urandom_range(40);
+      gap_max              = 0;
+      foreach (older[i]) issue_tile(older[i]);
+      foreach (newer[i]) issue_tile(newer[i]);
+      wait_drained(50000);
+    end
+  endtask
+
+  // Hold the first operand until released, as for a layer behind a depthwise layer
+  task automatic release_test();
+    int fed;
+    $display("release: no operand enters the chain lanes before the release");
+    set_layer(3, 16, 1'b0, 1'b0, 6, 6, N);
+    release_feed = 1'b0;
+    fork
+      run_layer(0, 2);
+    join_none
+    fed = 0;
+    repeat (300) begin
+      @(posedge clk);
+      if (act_out[0][0].ctrl.valid) fed++;
+    end
+    check(fed == 0 && !chain_empty, "tile held at its first operand while not released");
+    release_feed = 1'b1;
+    wait fork;
+    wait_drained(50000);
+  endtask
+
   // Flush clears the skew lines in one cycle
   task automatic flush_test();
     $display("flush: clear skew lines in mid-tile");
@@ -695,7 +754,8 @@ module tb;
       for (int i = 0; i < N; i++) begin
         for (int p = 0; p < CHAIN_PAR; p++) begin
           if (act_out[i][p].ctrl.valid) begin
-            check(1'b0, $sformatf("valid operand on lane (%0d,%0d) while the chain is empty", i, p));
+            check(1'b0, $sformatf("valid operand on lane (%0d,%0d) while the chain is empty", i, p
+                  ));
           end
         end
       end
@@ -743,7 +803,8 @@ module tb;
       while (!chain_empty) @(posedge clk);
       check(longint'(cycle) - last_valid <= 4, $sformatf(
             "chain empty %0d cycles after the last operand left the skew lines",
-            longint'(cycle) - last_valid));
+            longint'(cycle) - last_valid
+            ));
       check(streaming.size() == 0, "every operand left before chain empty");
       repeat ($urandom_range(0, 3)) @(posedge clk);
       @(negedge clk);
@@ -809,6 +870,12 @@ module tb;
     last_end   = -1000;
     last_start = -1000;
     checking <= 1'b1;
+
+    // A reset forgets the layer, so it starts again before its first tile is offered
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
     issue_tile(make_tile(MODE_DUAL, 0, 0, 400));
     run_layer(1, 3);
     wait_drained(50000);
@@ -822,42 +889,46 @@ module tb;
       perf_busy = 2;
     end
     foreach (pitches[pi]) begin
-      longint start;
+      longint begin_cycle;
       longint span;
       longint feed_span;
       longint unsigned stalls_before;
       int unsigned reads_before;
       @(negedge clk);
-      cfg                 = '0;
-      cfg.c_in            = 64;
-      cfg.kh              = 3;
-      cfg.kw              = 3;
-      cfg.pad_top         = 1;
-      cfg.pad_bottom      = 1;
-      cfg.pad_left        = 1;
-      cfg.pad_right       = 1;
-      cfg.in_h            = 28;
-      cfg.in_w            = 28;
-      cfg.out_h           = 28;
-      cfg.out_w           = 28;
-      cfg.c_out           = 64;
-      cfg.in_pitch        = 16'(8 * pitches[pi]);
-      cfg.in_row_pitch    = SPAD_BYTE_ADDR_W'(28 * 8 * pitches[pi]);
-      cfg.in_base         = SPAD_BYTE_ADDR_W'(8 * $urandom_range(1000));
-      cfg.wgt_base        = SPAD_BYTE_ADDR_W'(8 * (30000 + $urandom_range(1000)));
-      cfg.wgt_pitch       = 576;
+      cfg              = '0;
+      cfg.c_in         = 64;
+      cfg.kh           = 3;
+      cfg.kw           = 3;
+      cfg.pad_top      = 1;
+      cfg.pad_bottom   = 1;
+      cfg.pad_left     = 1;
+      cfg.pad_right    = 1;
+      cfg.in_h         = 28;
+      cfg.in_w         = 28;
+      cfg.out_h        = 28;
+      cfg.out_w        = 28;
+      cfg.c_out        = 64;
+      cfg.in_pitch     = 16'(8 * pitches[pi]);
+      cfg.in_row_pitch = SPAD_BYTE_ADDR_W'(28 * 8 * pitches[pi]);
+      cfg.in_base      = SPAD_BYTE_ADDR_W'(8 * $urandom_range(1000));
+      cfg.wgt_base     = SPAD_BYTE_ADDR_W'(8 * (30000 + $urandom_range(1000)));
+      cfg.wgt_pitch    = 576;
+      start_ctx        = !start_ctx;
+      start            = 1'b1;
+      @(negedge clk);
+      start               = 1'b0;
       u_spad.ready_mode   = 2;
       u_spad.busy_percent = perf_busy;
       gap_max             = 0;
       valid_cycles        = 0;
       first_valid         = -1;
       repeat (20) @(posedge clk);
-      start = longint'(cycle);
+      begin_cycle   = longint'(cycle);
       stalls_before = u_spad.stalls;
-      reads_before = u_spad.handshakes;
+      reads_before  = u_spad.handshakes;
       run_layer(0, 1000);
       wait_drained(200000);
-      span      = longint'(cycle) - start;
+      span      = longint'(cycle) - begin_cycle;
       feed_span = last_valid - first_valid + 1;
       $display(
           "perf: pitch %0d words, bank load %0d%%: %0d operands in %0d feed cycles, bubbles %0.2f%%, %0d cycles end to end, %0d reads, %0d lane-cycles refused",
@@ -871,13 +942,16 @@ module tb;
   endtask
 
   initial begin
-    rst_n      = 1'b0;
-    abort      = 1'b0;
-    flush      = 1'b0;
-    tile_valid = 1'b0;
-    tile       = '0;
-    tile_rows  = '0;
-    cfg        = '0;
+    rst_n        = 1'b0;
+    abort        = 1'b0;
+    start        = 1'b0;
+    start_ctx    = 1'b0;
+    release_feed = 1'b1;
+    flush        = 1'b0;
+    tile_valid   = 1'b0;
+    tile         = '0;
+    tile_rows    = '0;
+    cfg          = '0;
     for (int h = 0; h < HIST; h++) begin
       hist_act[h] = '0;
       hist_wgt[h] = '0;
@@ -889,6 +963,8 @@ module tb;
     checking <= 1'b1;
     if (!PERF_ONLY) begin
       functional_sweep();
+      overlap_test();
+      release_test();
       parity_test();
       poison_abort_test();
       abort_restart_test();
