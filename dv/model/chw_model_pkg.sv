@@ -582,6 +582,33 @@ package chw_model_pkg;
       return {21'd0, has_dw, has_int4, has_triple, 8'd32};
     endfunction
 
+    // Return the replays, escalations and uncorrectable tiles that a number of failed attempts
+    // at one tile position of a given mode cost
+    function void failure_outcome(int mode, int failures, output int replays,
+                                  output int escalations, output int uncorrectable);
+      uncorrectable = failures >= 3 ? 1 : 0;
+      replays = failures >= 3 ? 2 : failures;
+      escalations = failures >= 2 && mode < 2 && (has_triple || mode == 0) ? 1 : 0;
+    endfunction
+
+    // Return the mode of each failed attempt at one tile position
+    function void attempt_modes(int mode, int failures, ref int modes[$]);
+      modes.delete();
+      for (int f = 0; f < failures; f++)
+      modes.push_back(f >= 2 && mode < 2 && (has_triple || mode == 0) ? mode + 1 : mode);
+    endfunction
+
+    // Return the layer ids of a job's fault records in the order they are queued. Tiles retire
+    // in issue order and every tile of the retiring layer comes before any tile of the issuing
+    // one, so the failures are taken in the order of their layers' descriptors, and in tile
+    // order within a layer.
+    function void fault_order(bit [15:0] layer_ids[$], int failing_layer[$],
+                              ref bit [15:0] ids[$]);
+      ids.delete();
+      foreach (layer_ids[k]) foreach (failing_layer[f]) if (failing_layer[f] == k)
+        ids.push_back(layer_ids[k]);
+    endfunction
+
     // Clear the scratchpad, as the init sweep does
     function void reset_spad();
       foreach (spad[i]) spad[i] = 0;

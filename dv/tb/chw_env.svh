@@ -203,16 +203,12 @@ class chw_env;
 
   // Leave the monitored writes of an aborted job unchecked
   function void monitor_job_aborted(chw_job j);
-    foreach (chw_tb_mon_pkg::expected[i])
-    if (chw_tb_mon_pkg::expected[i].job == j.id) chw_tb_mon_pkg::expected[i].job_aborted = 1;
-    if (chw_tb_mon_pkg::current != null && chw_tb_mon_pkg::current.job == j.id)
-      chw_tb_mon_pkg::current.job_aborted = 1;
+    chw_tb_mon_pkg::job_aborted(j.id);
   endfunction
 
   // Report the invariant monitors' findings as checks
   function void close_monitors();
-    chw_tb_mon_pkg::finish_execution(0);
-    chw_tb_mon_pkg::current = null;
+    chw_tb_mon_pkg::close_all();
     foreach (chw_tb_mon_pkg::errors[i]) chw_log::check(0, chw_tb_mon_pkg::errors[i]);
     chw_log::check(chw_tb_mon_pkg::errors.size() == 0, "invariant monitors");
     chw_log::note($sformatf(
@@ -225,6 +221,12 @@ class chw_env;
                   chw_tb_mon_pkg::tiles_by_mode[0],
                   chw_tb_mon_pkg::tiles_by_mode[1],
                   chw_tb_mon_pkg::tiles_by_mode[2]
+                  ));
+    chw_log::note($sformatf(
+                  "monitors: %0d layers started with another in flight, at most %0d in flight, %0d rewinds into an older layer",
+                  chw_tb_mon_pkg::overlap_starts,
+                  chw_tb_mon_pkg::most_in_flight,
+                  chw_tb_mon_pkg::reentries
                   ));
   endfunction
 

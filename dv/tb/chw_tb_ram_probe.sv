@@ -100,12 +100,49 @@ package chw_tb_mon_pkg;
     byte unsigned value[int];
   endclass
 
+  // One execution of a layer, from its start to its done pulse or abort
+  class chw_exec;
+    chw_layer_image image;
+    bit [15:0] layer_id;
+    bit [19:0] out_base;
+    int number;
+    int ctx = -1;
+    bit done;
+    bit aborted;
+    int restarts;
+    bit rewound_behind;
+    int written[int];
+    tile_tag_t tiles[$];
+    longint unsigned start_cycle;
+    longint unsigned done_cycle;
+    int highest_mode;
+    int seq_mode[int];
+    int position_mode[longint];
+    int last_epoch = -1;
+
+    function string name();
+      return image == null ? $sformatf("layer 0x%04h", layer_id) : image.name;
+    endfunction
+
+    // Forget the tiles of an execution that starts again
+    function void clear_tiles();
+      tiles.delete();
+      seq_mode.delete();
+      position_mode.delete();
+      highest_mode = 0;
+      last_epoch = -1;
+    endfunction
+  endclass
+
   chw_layer_image expected[$];
-  chw_layer_image current;
-  int written[int];
-  bit current_aborted;
+  chw_exec open[$];
+  chw_exec newest;
+  chw_exec closed_last;
   bit measuring;
   longint unsigned cycle;
+
+  // Set by the command processor probe where the design has the layer overlap ports
+  bit overlap_ports;
 
   // Totals
   int executions;
@@ -115,26 +152,36 @@ package chw_tb_mon_pkg;
   int measured_wrong_bytes;
   bit measured_wrong_words[int];
   int unpredicted_layers;
-  bit previous_written[int];
   int rewritten;
   string errors[$];
+
+  // Overlap totals
+  int overlap_starts;
+  longint unsigned overlap_start_cycle;
+  int layers_done;
+  longint unsigned last_done_cycle;
+  int most_in_flight;
+  int reentries;
+  int abort_in_flight;
+
+  // Tiles taken by the feeder and tile starts at PE (0, 0) since reset, in order
+  tile_tag_t array_tiles[$];
+  int pe_starts;
 
   // Tile totals
   int tiles;
   int tiles_by_mode[3];
   longint unsigned first_triple_after;
   longint unsigned first_triple_cycle;
-  int seq_mode[int];
-  int position_mode[longint];
-  int last_epoch;
 
-  // Tiles and timing of the running execution
+  // Tiles and timing of the newest execution
   tile_tag_t history[$];
   longint unsigned history_cycle[$];
-  int highest_mode;
   longint unsigned start_cycle;
   longint unsigned last_drain_cycle;
   longint unsigned layer_last_drain_cycle;
+  longint unsigned drain_ends[$];
+  bit drain_r;
   int pe_firsts;
   bit alert_r;
   longint unsigned alert_rise_cycle;
@@ -154,151 +201,266 @@ package chw_tb_mon_pkg;
     errors.push_back(msg);
   endfunction
 
-  // Close the running execution and check it
-  function automatic void finish_execution(bit restarted);
+  // Return the layers started and neither done nor aborted
+  function automatic int in_flight();
+    int n;
+    n = 0;
+    foreach (open[i]) if (!open[i].done && !open[i].aborted) n++;
+    return n;
+  endfunction
+
+  // Return the oldest layer in flight, or null
+  function automatic chw_exec oldest();
+    foreach (open[i]) if (!open[i].done && !open[i].aborted) return open[i];
+    return null;
+  endfunction
+
+  // Check an execution and drop it. A restarted execution may write each byte once per run.
+  function automatic void close(chw_exec e, bit complete);
     int missing;
     int twice;
-    if (current == null) return;
-    if (current.job_aborted) begin
-      current = null;
-      return;
-    end
+    int i;
+    for (i = 0; i < open.size(); i++) if (open[i] == e) break;
+    if (i < open.size()) open.delete(i);
+    if (e == newest) newest = null;
+    closed_last = e;
+    if (e.image == null || e.image.job_aborted) return;
     missing = 0;
     twice   = 0;
-    foreach (written[a]) if (written[a] > 1) twice++;
-    if (!restarted) foreach (current.value[a]) if (!written.exists(a)) missing++;
+    foreach (e.written[a]) begin
+      if (e.written[a] > 1 + e.restarts) twice++;
+      if (e.restarts > 0 && e.written[a] > 1) rewritten++;
+    end
+    if (complete) foreach (e.image.value[a]) if (!e.written.exists(a)) missing++;
     if (twice != 0)
-      fail($sformatf(
-           "%s: %0d output bytes written more than once in one execution", current.name, twice));
-    if (missing != 0) fail($sformatf("%s: %0d output bytes never written", current.name, missing));
+      fail($sformatf("%s: %0d output bytes written more than once in one execution", e.name(),
+                     twice));
+    if (missing != 0) fail($sformatf("%s: %0d output bytes never written", e.name(), missing));
     checked_executions++;
-    previous_written.delete();
-    if (restarted) foreach (written[a]) previous_written[a] = 1;
-    written.delete();
   endfunction
 
   function automatic void on_reset();
-    current = null;
-    previous_written.delete();
+    open.delete();
+    newest = null;
+    closed_last = null;
     expected.delete();
-    written.delete();
-    seq_mode.delete();
-    position_mode.delete();
+    array_tiles.delete();
+    pe_starts = 0;
+  endfunction
+
+  // Start the tiles of the newest execution afresh
+  function automatic void restart_newest_view();
+    executions++;
+    history.delete();
+    history_cycle.delete();
+    start_cycle = cycle;
+    pe_firsts = 0;
+    layer_last_drain_cycle = last_drain_cycle;
   endfunction
 
   function automatic void on_start(bit [15:0] layer_id, bit [19:0] out_base);
-    bit restart;
-    restart = current != null && current_aborted && current.layer_id == layer_id &&
-        current.out_base == out_base;
-    executions++;
-    if (restart) restarts++;
-    finish_execution(restart);
-    layer_last_drain_cycle = last_drain_cycle;
-    history.delete();
-    history_cycle.delete();
-    highest_mode = 0;
-    start_cycle = cycle;
-    pe_firsts = 0;
-    written.delete();
-    seq_mode.delete();
-    position_mode.delete();
-    last_epoch = -1;
-    current_aborted = 0;
-    if (restart) return;
-    current = null;
+    chw_exec e;
+    chw_exec keep[$];
+
+    // A start of the same layer after an abort restarts it
+    if (newest != null && newest.aborted && newest.layer_id == layer_id &&
+        newest.out_base == out_base) begin
+      restarts++;
+      newest.restarts++;
+      newest.aborted = 0;
+      newest.clear_tiles();
+      restart_newest_view();
+      return;
+    end
+
+    // Drop aborted executions, and without overlap close the previous layer here
+    keep = open;
+    foreach (keep[i])
+    if (keep[i].aborted) close(keep[i], 0);
+    else if (!overlap_ports) close(keep[i], 1);
+    if (in_flight() >= 2)
+      fail($sformatf("layer 0x%04h started while %0d layers were in flight", layer_id, in_flight()));
+    if (in_flight() >= 1) begin
+      overlap_starts++;
+      overlap_start_cycle = cycle;
+    end
+
+    e = new();
+    e.layer_id = layer_id;
+    e.out_base = out_base;
+    e.number = executions;
+    e.start_cycle = cycle;
     while (expected.size() != 0) begin
       chw_layer_image i;
       i = expected.pop_front();
       if (i.layer_id == layer_id && i.out_base == out_base) begin
-        current = i;
+        e.image = i;
         break;
       end
     end
-    if (current == null) unpredicted_layers++;
+    if (e.image == null) unpredicted_layers++;
+    open.push_back(e);
+    newest = e;
+    if (in_flight() > most_in_flight) most_in_flight = in_flight();
+    restart_newest_view();
   endfunction
 
+  // A job abort ends every layer in flight
   function automatic void on_abort();
-    current_aborted = 1;
+    if (in_flight() != 0) abort_in_flight = in_flight();
+    foreach (open[i]) open[i].aborted = 1;
+  endfunction
+
+  // A layer restart by CTRL.LAYER_REPLAY without an abort
+  function automatic void on_restart(int ctx);
+    chw_exec e;
+    e = null;
+    foreach (open[i]) if (!open[i].done && !open[i].aborted && open[i].ctx == ctx) e = open[i];
+    if (e == null) e = newest;
+    if (e == null) begin
+      fail($sformatf("layer restart of context %0d with no layer in flight", ctx));
+      return;
+    end
+    if (e != newest) fail($sformatf("%s: restarted while a younger layer was in flight", e.name()));
+    restarts++;
+    e.restarts++;
+    e.clear_tiles();
+    if (e == newest) restart_newest_view();
+  endfunction
+
+  // The last write of a layer was granted: layers end in the order they started
+  function automatic void on_done(int ctx);
+    chw_exec e;
+    if (!overlap_ports) return;
+    e = oldest();
+    layers_done++;
+    last_done_cycle = cycle;
+    if (e == null) begin
+      fail($sformatf("layer done of context %0d with no layer in flight", ctx));
+      return;
+    end
+    if (e.ctx >= 0 && e.ctx != ctx)
+      fail($sformatf("layer done of context %0d while the oldest layer in flight, %s, has context %0d",
+                     ctx, e.name(), e.ctx));
+    e.done = 1;
+    e.done_cycle = cycle;
+    close(e, 1);
+  endfunction
+
+  // Leave the writes of an aborted job unchecked
+  function automatic void job_aborted(int job);
+    foreach (expected[i]) if (expected[i].job == job) expected[i].job_aborted = 1;
+    foreach (open[i]) if (open[i].image != null && open[i].image.job == job)
+      open[i].image.job_aborted = 1;
+  endfunction
+
+  // Close every execution at the end of a test
+  function automatic void close_all();
+    chw_exec keep[$];
+    keep = open;
+    foreach (keep[i]) close(keep[i], !keep[i].aborted);
   endfunction
 
   function automatic void on_write(int addr, byte unsigned data);
-    if (current == null || current.job_aborted) return;
-    if (!current.value.exists(addr)) begin
-      fail($sformatf("%s: write to 0x%05h outside the output image", current.name, addr));
+    chw_exec e;
+    e = null;
+    foreach (open[i])
+    if (open[i].image != null && open[i].image.value.exists(addr)) begin
+      e = open[i];
+      break;
+    end
+    if (e == null) begin
+      foreach (open[i]) if (open[i].image == null || open[i].image.job_aborted) return;
+      if (open.size() != 0) begin
+        fail($sformatf("%s: write to 0x%05h outside the output image", open[$].name(), addr));
+        return;
+      end
+      if (closed_last != null && closed_last.image != null && !closed_last.image.job_aborted &&
+          closed_last.image.value.exists(addr) && overlap_ports)
+        fail($sformatf("%s: write to 0x%05h after the layer was done", closed_last.name(), addr));
       return;
     end
-    written[addr] = written.exists(addr) ? written[addr] + 1 : 1;
-    if (previous_written.exists(addr) && written[addr] == 1) rewritten++;
-    if (current.value[addr] == data) return;
+    if (e.image.job_aborted) return;
+    e.written[addr] = e.written.exists(addr) ? e.written[addr] + 1 : 1;
+    if (e.image.value[addr] == data) return;
     if (measuring) begin
       measured_wrong_bytes++;
       measured_wrong_words[addr/4] = 1;
       return;
     end
     wrong_bytes++;
-    fail($sformatf(
-         "%s: output byte 0x%05h written as 0x%02h, model 0x%02h",
-         current.name,
-         addr,
-         data,
-         current.value[addr]
-         ));
+    fail($sformatf("%s: output byte 0x%05h written as 0x%02h, model 0x%02h", e.name(), addr, data,
+                   e.image.value[addr]));
+  endfunction
+
+  // Return the execution that a tile belongs to, by its layer context
+  function automatic chw_exec tile_owner(tile_tag_t tag);
+    foreach (open[i])
+    if (!open[i].done && !open[i].aborted && open[i].ctx == int'(tag.ctx)) return open[i];
+    for (int i = open.size() - 1; i >= 0; i--)
+    if (!open[i].done && !open[i].aborted && open[i].ctx < 0) return open[i];
+    return newest;
   endfunction
 
   function automatic void on_tile(tile_tag_t tag);
+    chw_exec e;
     int key;
     tiles++;
     tiles_by_mode[int'(tag.mode)%3]++;
-    history.push_back(tag);
-    history_cycle.push_back(cycle);
-
-    // Check that the mode never falls inside an execution
-    if (int'(tag.mode) < highest_mode)
-      fail($sformatf(
-           "tile %0d of layer execution %0d issued in mode %0d after a tile in mode %0d",
-           tag.seq,
-           executions,
-           tag.mode,
-           highest_mode
-           ));
-    if (int'(tag.mode) > highest_mode) highest_mode = int'(tag.mode);
     if (tag.mode == MODE_TRIPLE && first_triple_cycle == 0 && cycle >= first_triple_after)
       first_triple_cycle = cycle;
+    e = tile_owner(tag);
+    if (e == null) return;
+    if (e.ctx < 0) e.ctx = int'(tag.ctx);
+    if (e == newest) begin
+      history.push_back(tag);
+      history_cycle.push_back(cycle);
+    end
+
+    // A tile of the retiring layer after a tile of the issuing one is a rewind into the retiring
+    // layer, and the issuing layer must then start again from its first tile
+    if (e != newest && newest != null && newest.tiles.size() != 0) begin
+      reentries++;
+      newest.rewound_behind = 1;
+    end
+    if (e == newest && e.rewound_behind) begin
+      if (tag.pixel_base != 0 || tag.band_base != 0)
+        fail($sformatf("%s: after a rewind into the older layer the tiles go on at pixel %0d channel %0d instead of the first tile",
+                       e.name(), tag.pixel_base, tag.band_base));
+      e.rewound_behind = 0;
+    end
+    e.tiles.push_back(tag);
+
+    // Check that the mode never falls inside an execution
+    if (int'(tag.mode) < e.highest_mode)
+      fail($sformatf("%s: tile %0d of execution %0d issued in mode %0d after a tile in mode %0d",
+                     e.name(), tag.seq, e.number, tag.mode, e.highest_mode));
+    if (int'(tag.mode) > e.highest_mode) e.highest_mode = int'(tag.mode);
 
     // Forget an epoch number when it comes round again
-    if (int'(tag.epoch) != last_epoch) begin
-      foreach (seq_mode[k]) if (k / 65536 == int'(tag.epoch)) seq_mode.delete(k);
-      foreach (position_mode[k])
-      if (k / (longint'(1) << 36) == int'(tag.epoch)) position_mode.delete(k);
-      last_epoch = int'(tag.epoch);
+    if (int'(tag.epoch) != e.last_epoch) begin
+      foreach (e.seq_mode[k]) if (k / 65536 == int'(tag.epoch)) e.seq_mode.delete(k);
+      foreach (e.position_mode[k])
+      if (k / (longint'(1) << 36) == int'(tag.epoch)) e.position_mode.delete(k);
+      e.last_epoch = int'(tag.epoch);
     end
     key = int'(tag.epoch) * 65536 + int'(tag.seq);
-    if (seq_mode.exists(key) && seq_mode[key] != int'(tag.mode))
-      fail($sformatf(
-           "tile %0d of epoch %0d issued in mode %0d and in mode %0d",
-           tag.seq,
-           tag.epoch,
-           seq_mode[key],
-           tag.mode
-           ));
-    seq_mode[key] = int'(tag.mode);
+    if (e.seq_mode.exists(key) && e.seq_mode[key] != int'(tag.mode))
+      fail($sformatf("tile %0d of epoch %0d issued in mode %0d and in mode %0d", tag.seq,
+                     tag.epoch, e.seq_mode[key], tag.mode));
+    e.seq_mode[key] = int'(tag.mode);
     for (int p = 0; p < int'(tag.pixels); p++)
     for (int c = 0; c < int'(tag.channels); c++) begin
       longint k;
       k = (longint'(tag.epoch) << 36) | (longint'(int'(tag.pixel_base) + p) << 12) |
           longint'(int'(tag.band_base) + c);
-      if (position_mode.exists(k) && position_mode[k] != int'(tag.mode)) begin
-        fail($sformatf(
-             "output pixel %0d channel %0d in epoch %0d covered in modes %0d and %0d",
-             int'(tag.pixel_base) + p,
-             int'(tag.band_base) + c,
-             tag.epoch,
-             position_mode[k],
-             tag.mode
-             ));
+      if (e.position_mode.exists(k) && e.position_mode[k] != int'(tag.mode)) begin
+        fail($sformatf("output pixel %0d channel %0d in epoch %0d covered in modes %0d and %0d",
+                       int'(tag.pixel_base) + p, int'(tag.band_base) + c, tag.epoch,
+                       e.position_mode[k], tag.mode));
         return;
       end
-      position_mode[k] = int'(tag.mode);
+      e.position_mode[k] = int'(tag.mode);
     end
   endfunction
 endpackage
@@ -436,9 +598,17 @@ module chw_tb_top_probe
         for (int b = 0; b < SPAD_DATA_W / 8; b++)
         if (i_write[l].mask[b])
           on_write(int'(i_write[l].addr) * (SPAD_DATA_W / 8) + b, i_write[l].wdata[8*b+:8]);
-      if (i_tile_valid === 1'b1 && i_tile_ready === 1'b1) on_tile(i_tile.tag);
+      if (i_tile_valid === 1'b1 && i_tile_ready === 1'b1) begin
+        on_tile(i_tile.tag);
+        array_tiles.push_back(i_tile.tag);
+      end
       if (i_drain_valid === 1'b1) last_drain_cycle = cycle;
-      if (i_first_flags === 1'b1 && first_flags_r !== 1'b1) pe_firsts++;
+      else if (drain_r) drain_ends.push_back(cycle - 1);
+      drain_r = i_drain_valid === 1'b1;
+      if (i_first_flags === 1'b1 && first_flags_r !== 1'b1) begin
+        pe_firsts++;
+        pe_starts++;
+      end
       if (i_alert === 1'b1 && alert_r !== 1'b1) begin
         alert_rise_cycle = cycle;
         alert_rises++;
@@ -561,15 +731,31 @@ package chw_tb_mode_pkg;
 endpackage
 
 module chw_tb_cmd_probe (
-    input logic        i_clk,
-    input logic        i_rst_n,
-    input logic  [2:0] i_state,
-    input logic        i_flush,
-    input logic        i_abort,
-    input logic        i_job_active,
-    input logic  [1:0] i_eff_mode
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [2:0] i_state,
+    input logic       i_flush,
+    input logic       i_abort,
+    input logic       i_job_active,
+    input logic [1:0] i_eff_mode,
+    input logic       i_layer_done,
+    input logic       i_layer_done_ctx,
+    input logic       i_restart,
+    input logic       i_restart_ctx
 );
   import chw_tb_mode_pkg::*;
+
+  // Follow layer ends and restarts where the design overlaps layers
+`ifdef CHW_TB_OVERLAP
+  initial chw_tb_mon_pkg::overlap_ports = 1;
+`endif
+  always @(posedge i_clk) begin
+    #0;
+    if (i_rst_n === 1'b1) begin
+      if (i_layer_done === 1'b1) chw_tb_mon_pkg::on_done(int'(i_layer_done_ctx));
+      if (i_restart === 1'b1) chw_tb_mon_pkg::on_restart(int'(i_restart_ctx));
+    end
+  end
 
   // Follow the state as it changes, for tests that act in a state
   always @(i_state) live_state = int'(i_state);
@@ -622,7 +808,17 @@ bind chw_cmd chw_tb_cmd_probe u_tb_cmd_probe (
     .i_flush     (o_flush),
     .i_abort     (o_layer_abort),
     .i_job_active(o_job_active),
-    .i_eff_mode  (o_eff_mode)
+    .i_eff_mode  (o_eff_mode),
+`ifdef CHW_TB_OVERLAP
+    .i_layer_done_ctx(i_layer_done_ctx),
+    .i_restart       (o_layer_restart),
+    .i_restart_ctx   (o_restart_ctx),
+`else
+    .i_layer_done_ctx(1'b0),
+    .i_restart       (1'b0),
+    .i_restart_ctx   (1'b0),
+`endif
+    .i_layer_done(i_layer_done)
 );
 
 module chw_tb_drain_probe (
