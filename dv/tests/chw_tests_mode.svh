@@ -960,94 +960,6 @@ class test_mode_skew_flush extends chw_mode_test;
   endtask
 endclass
 
-// Alerts where tile issue waits on something other than the feeder: the end of a layer with the
-// next layer of the job behind it, post-processing that paces the tiles, and a self-test pass
-class test_mode_alert_boundary extends chw_mode_test;
-  function new(chw_env env);
-    super.new(env, "mode_alert_boundary");
-  endfunction
-
-  // Run two copies of a resident layer in one job and raise the alert a few cycles after the
-  // first copy hands over a given number of tiles
-  task run_case(chw_layer_cfg l, int after, int delay, string tag);
-    chw_job j;
-    bit ok;
-    int executions_before;
-    int latency;
-    int budget;
-    j = new();
-    j.name = tag;
-    j.add_layer(l, 1);
-    j.add_layer(l, 1);
-    executions_before = chw_tb_mon_pkg::executions;
-    env.submit(j);
-    wait_first_tile(executions_before, ok);
-    if (!ok) return;
-
-    // Wait for that tile of the first copy
-    while (chw_tb_mon_pkg::history.size() < after &&
-           chw_tb_mon_pkg::executions == executions_before + 1)
-    tick();
-    env.cycles(delay);
-    env.sys.rad_alert <= 1'b1;
-    env.collect(j);
-    latency = int'(chw_tb_mon_pkg::first_triple_cycle - chw_tb_mon_pkg::alert_rise_cycle);
-    budget = tile_time(l) + 100;
-    chw_log::note($sformatf("%s: %0d executions, alert to first TRIPLE tile %0d cycles, budget %0d",
-                            tag, chw_tb_mon_pkg::executions - executions_before, latency, budget));
-    chw_log::check(chw_tb_mon_pkg::first_triple_cycle != 0 && latency <= budget, $sformatf(
-                   "%s: alert to first TRIPLE tile %0d cycles, budget %0d", tag, latency, budget));
-    alert_off();
-  endtask
-
-  task run();
-    bit alive;
-    chw_layer_cfg l;
-    up(alive);
-    if (!alive) return;
-    env.axil.wr(REG_ALERT_MODE, 32'd2);
-    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
-
-    // A 1x1 layer with K = 32, so that a tile time is 32 cycles
-    l = plain_layer(1, 1, 0, 16, 16, 32, 32);
-    env.run_layer(l, "mode_alert_boundary load");
-    run_case(l, tiles_in(l, 0), 1, "mode_alert_boundary INT8");
-
-    // The same layer with raw INT32 output, where post-processing paces the tiles
-    l = plain_layer(1, 1, 0, 16, 16, 32, 32, 0, 2);
-    env.run_layer(l, "mode_alert_boundary INT32 load");
-    run_case(l, tiles_in(l, 0), 1, "mode_alert_boundary INT32");
-
-    // The INT32 layer with the alert in mid-layer, where every tile waits for a credit
-    for (int d = 0; d < 4; d++)
-    run_case(l, 5, d, $sformatf("mode_alert_boundary INT32 mid-layer delay %0d", d));
-
-    // An alert during a self-test pass with a job pushed behind it
-    l = plain_layer(1, 1, 0, 16, 16, 32, 32);
-    env.run_layer(l, "mode_alert_boundary self-test load");
-    pass_case(l, "mode_alert_boundary self-test");
-  endtask
-
-  // Request a self-test pass, push a job and raise the alert
-  task pass_case(chw_layer_cfg l, string tag);
-    chw_job j;
-    int latency;
-    int budget;
-    env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
-    env.cycles(10);
-    submit_layer(l, tag, j);
-    env.sys.rad_alert <= 1'b1;
-    env.collect(j);
-    latency = int'(chw_tb_mon_pkg::first_triple_cycle - chw_tb_mon_pkg::alert_rise_cycle);
-    budget = tile_time(l) + 100;
-    chw_log::note($sformatf("%s: alert to first TRIPLE tile %0d cycles, budget %0d", tag, latency,
-                            budget));
-    chw_log::check(chw_tb_mon_pkg::first_triple_cycle != 0 && latency <= budget, $sformatf(
-                   "%s: alert to first TRIPLE tile %0d cycles, budget %0d", tag, latency, budget));
-    alert_off();
-  endtask
-endclass
-
 // Return the mode state machine test of a name
 function automatic chw_test create_mode(string name, chw_env env);
   test_mode_walk t_walk;
@@ -1058,7 +970,6 @@ function automatic chw_test create_mode(string name, chw_env env);
   test_mode_reset t_reset;
   test_mode_last_drain t_last_drain;
   test_mode_skew_flush t_skew_flush;
-  test_mode_alert_boundary t_alert_boundary;
   case (name)
     "mode_walk": begin
       t_walk = new(env);
@@ -1091,10 +1002,6 @@ function automatic chw_test create_mode(string name, chw_env env);
     "mode_skew_flush": begin
       t_skew_flush = new(env);
       return t_skew_flush;
-    end
-    "mode_alert_boundary": begin
-      t_alert_boundary = new(env);
-      return t_alert_boundary;
     end
     default: return create_dw_min(name, env);
   endcase

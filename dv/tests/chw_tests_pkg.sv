@@ -2402,6 +2402,7 @@ package chw_tests_pkg;
   `include "chw_tests_fault.svh"
   `include "chw_tests_dw.svh"
   `include "chw_tests_mode.svh"
+  `include "chw_tests_overlap.svh"
   `include "chw_tests_safety.svh"
 
   // Return the test of a name
@@ -2550,7 +2551,12 @@ package chw_tests_pkg;
         t_selftest_smoke = new(env);
         return t_selftest_smoke;
       end
-      default: return create_safety(name, env);
+      default: begin
+        chw_test t;
+        t = create_overlap(name, env);
+        if (t != null) return t;
+        return create_safety(name, env);
+      end
     endcase
   endfunction
 
