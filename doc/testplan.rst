@@ -16,7 +16,7 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
      - Job
    * - Reference model
      - ``dv/model/chw_model_pkg.sv``
-     - Scratchpad and memory images, 3-D strided ``LOAD`` and ``STORE``, convolution in INT8 and INT4, depthwise convolution, post-processing, pooling, output placement, descriptor validation and the build options
+     - Scratchpad and memory images, 3-D strided ``LOAD`` and ``STORE``, convolution in INT8 and INT4, depthwise convolution, post-processing, pooling, output placement, descriptor validation, the build options, and the replays, escalations and fault records of failed attempts, with their order across two layers in flight
    * - AXI4 memory model
      - ``dv/tb/chw_axi_mem.svh``
      - Random latency and backpressure on every channel, SLVERR and DECERR injection by address range, protocol checks
@@ -33,7 +33,7 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
      - ``dv/tb/chw_tb_ram_probe.sv``
      - The only file that names a design module or an internal signal. It binds into the RAM wrapper to plant double-bit errors, into every PE to flip register bits, and into ``chw_top`` for the invariant monitors.
    * - Tests
-     - ``dv/tests/chw_tests_pkg.sv`` with ``chw_tests_dw.svh``, ``chw_tests_min.svh`` and ``chw_tests_fault.svh``
+     - ``dv/tests/chw_tests_pkg.sv`` with ``chw_tests_dw.svh``, ``chw_tests_min.svh``, ``chw_tests_fault.svh``, ``chw_tests_mode.svh``, ``chw_tests_safety.svh`` and ``chw_tests_overlap.svh``
      - One class per test
    * - Fault campaign
      - ``dv/bin/fault_campaign``
@@ -51,9 +51,13 @@ Invariant monitors
 
 Two monitors are bound into ``chw_top`` and run in every top-level test. Their findings are reported as checks when the test ends, so any test that breaks an invariant fails.
 
-The output monitor watches the post-processing write lanes of the scratchpad (``i_pwr_req_valid``, ``i_pwr_req`` and ``o_pwr_req_ready`` of ``u_spad``). When the environment predicts a compute layer, it hands the model's output bytes of that layer to the monitor. Every start of the tile sequencer (``u_tileseq.i_start``) begins an execution. A start with the same layer id and output base right after an abort of the sequencer is a restart by ``CTRL.LAYER_REPLAY``, and it begins a new execution of the same layer. Within one execution every write must land on an output byte of the layer, carry the model's value and be the only write of that byte. When an execution ends without an abort, every output byte must have been written. An execution ended by a restart is checked for values and single writes only. Writes of a job that completes with any status other than OK are ignored.
+The output monitor watches the post-processing write lanes of the scratchpad (``i_pwr_req_valid``, ``i_pwr_req`` and ``o_pwr_req_ready`` of ``u_spad``). When the environment predicts a compute layer, it hands the model's output bytes of that layer to the monitor. Every start of the tile sequencer (``u_tileseq.i_start``) begins an execution. Up to two executions are open at once, because a layer starts while the one before it is still being written. An execution ends when the command processor's ``i_layer_done`` pulses, and these pulses must come in the order in which the layers started (``i_layer_done_ctx`` must name the oldest layer in flight). A start while two layers are in flight fails. Each write is counted for the oldest open execution whose output image holds the byte. Within one execution every write must land on an output byte of the layer, carry the model's value and be the only write of that byte. When an execution ends without an abort, every output byte must have been written, and no write of its bytes may follow its done pulse. A job abort ends every open execution, and the writes of a job that completes with any status other than OK are ignored.
 
-The tile monitor watches the tile commands at the sequencer output (``o_tile_valid``, ``o_tile`` and ``i_tile_ready`` of ``u_tileseq``). For a depthwise layer the monitors follow ``g_dw.u_dw`` instead: its ``i_start`` and ``i_abort`` begin and end an execution, each ``o_tag_valid`` adds the tag ``o_tag`` as a tile, and its drain lanes give the last drain cycle. These bindings are compiled with ``+define+CHW_TB_DW``, which ``dv/tb/tb.f`` sets once the design contains the depthwise engine. Within one execution and epoch, a tile sequence number must keep one mode, and every output pixel and channel must be covered by tiles of one mode. The mode of the tiles must never fall within an execution. The monitor also keeps the tiles of the running execution, the cycle of the last valid drain lane at the array output, tile starts at PE (0, 0) and the cycle of each rise of ``i_rad_alert``, which the fault and alert tests use for timing.
+A restart by ``CTRL.LAYER_REPLAY`` is seen as a pulse of the command processor's ``o_layer_restart`` with ``o_restart_ctx``, which must name the newest layer in flight, or, in a design without layer overlap, as a start with the same layer id and output base right after an abort of the sequencer. A restarted execution stays open, and each of its bytes may then be written once per run of the layer, so a restarted layer is checked for values, for at most one write per run and for every byte written, but not for a single write in its last run.
+
+The ports that follow the end, the context and the restart of a layer are bound only with ``+define+CHW_TB_OVERLAP``, which ``dv/tb/tb.f`` sets once the design has them. Without it an execution ends at the next start, as in a design that runs one layer at a time.
+
+The tile monitor watches the tile commands at the sequencer output (``o_tile_valid``, ``o_tile`` and ``i_tile_ready`` of ``u_tileseq``). For a depthwise layer the monitors follow ``g_dw.u_dw`` instead: its ``i_start`` and ``i_abort`` begin and end an execution, each ``o_tag_valid`` adds the tag ``o_tag`` as a tile, and its drain lanes give the last drain cycle. These bindings are compiled with ``+define+CHW_TB_DW``, which ``dv/tb/tb.f`` sets once the design contains the depthwise engine. Within one execution and epoch, a tile sequence number must keep one mode, and every output pixel and channel must be covered by tiles of one mode. The mode of the tiles must never fall within an execution. The monitor also keeps the tiles of the running execution, the cycle of the last valid drain lane at the array output, tile starts at PE (0, 0) and the cycle of each rise of ``i_rad_alert``, which the fault and alert tests use for timing. Each tile belongs to the open execution of its tag's layer context (``ctx``). A newly started layer takes the context of its first tile. Where a tile of the retiring layer follows a tile of the issuing layer (a rewind into the retiring layer), the next tile of the issuing layer must be its first tile, at pixel 0 and channel 0. The monitor also keeps every tile taken by the feeder and every tile start at PE (0, 0) since reset, in order, the last cycle of every burst of drain lanes, the count of layers started while another was in flight, and the number of layers in flight at the last abort.
 
 Fault injection
 ---------------
@@ -168,7 +172,21 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``mode_skew_flush``
      - Three walks in which a data bit of every chain and skew register of the feeder is flipped in REGROUP, before the flush. In RESUME every one of these registers must be clear, no counter may move, and the results must equal the model.
    * - ``mode_alert_boundary``
-     - The alert where tile issue waits on something other than the feeder. A job runs two copies of a resident 1x1 layer with K = 32, and the alert rises one cycle after the first copy's last tile, with INT8 and with INT32 output. With INT32 output the alert also rises 0 to 3 cycles after the fifth tile, where every tile waits for a credit. Last, the alert rises as a job is pushed 10 cycles after ``SELFTEST_CTRL.START``. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles.
+     - The alert where tile issue waits on something other than the feeder, each case printing its figure and bound. Two 1x1 layers with K = 32 run in one job, the second without ``WAIT``, and the alert rises one cycle after the second layer starts (the first layer's last tile issued), with INT8 and with INT32 output in the first layer. In a layer with INT32 output, paced by post-processing, the alert rises 0 to 3 cycles after the sixth tile, and the bound is the steady issue interval, measured from the third to the sixth tile, plus 100 cycles. A ``DWCONV`` layer of 44 channels has the alert after its fifth tile, with tiles queued. Chained ``CONV`` to ``DWCONV`` and ``DWCONV`` to ``CONV`` pairs have the alert at the boundary. With ``CTRL.LAYER_REPLAY`` set, the alert rises while a layer with 2x2 max pooling retires and the next has issued a tile, which must restart alone. Last, the alert is aimed from a clean run at the last drain cycle of the first of two layers, found as the end of its last burst of valid drain lanes, and retried with the distance seen until it lands. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles, where a depthwise tile time is 33 cycles, and the results must equal the model.
+   * - ``overlap_chain``
+     - Pairs of layers in one job where the second reads the first's outputs without ``WAIT``: ``CONV`` to ``CONV``, ``CONV`` to ``DWCONV``, ``DWCONV`` to ``CONV``, ``DWCONV`` to ``DWCONV``, and INT4 outputs read as INT4 operands. Every output of both layers is stored and compared with the model, and every boundary without ``WAIT`` must start the second layer while the first is in flight. A last pair has a first layer of one pixel block (32 pixels, two bands), so that the second layer's first tile reads the first layer's last tile and must wait for it. The alert rises as the second layer starts, and its figure is printed and checked against the bound.
+   * - ``overlap_random``
+     - Random networks of three to five ``CONV`` and ``DWCONV`` layers in one job, 6 by default (``+networks=N``). Most layers read the output of the layer before, a fifth of them have ``WAIT``, and random layers use stride 2, pooling, clamps, INT4 outputs read as INT4 operands, INT32 outputs as the last layer, residual add from memory, and residual blocks in which a same-size layer adds the output that it reads. Every layer's output is stored and compared with the model, and every boundary without ``WAIT`` must overlap.
+   * - ``overlap_network``
+     - One network of seven small layers (``CONV``, ``DWCONV``, stride 2, INT32 last) run as a job of layers alone, once with ``WAIT`` on every layer and once without, with the operands loaded and the outputs stored by jobs of their own. It prints ``PERF_JOB_CYCLES`` of both runs and the cycles saved, checks the results, and requires the run without ``WAIT`` to take fewer cycles.
+   * - ``overlap_faults``
+     - Two independent DUAL layers, the first with 288-cycle tiles and the second without ``WAIT``. Half a tile after the second layer starts, an accumulator bit of PE (0, 0) is flipped, which hits a tile of the first (retiring) layer. With one flip the tile is replayed, with a second flip in its replay it escalates, and with all four PEs of quad (0, 0) flipped in the TRIPLE replay it is uncorrectable and the job ends with ``MISMATCH`` and the first layer's index. The fault records, their layer ids and modes, and ``CNT_REPLAY``, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` must equal the model's expectation, and both layers' outputs must equal the model where the job ends OK. Then the job is aborted while both layers are in flight by a double-bit error in the second layer's weights (``POISON``, index 1, an address in the corrupted row), by SLVERR on a ``STORE`` beside the layers (``BUS_ERROR``) and by a ``LOAD`` of zero bytes beside them (``DESC_ERROR``). Each abort must meet two layers in flight, and the next job must run normally. Last, a reset while both layers are in flight, an ``ID`` read in the first cycle after it, empty queues, and a job afterwards.
+   * - ``overlap_conv_dw``, ``overlap_dw_conv``
+     - A chained pair across the two engines, ``CONV`` then ``DWCONV`` or the reverse, run clean, then with the alert 0, 40 and 80 cycles after the second layer starts, and as three chained layers from PERF, DUAL and TRIPLE. The results must equal the model, and the alert figure must meet one tile time of the second layer plus 100 cycles.
+   * - ``overlap_paced``
+     - A 1x1 layer with INT32 output, paced by post-processing, followed by an independent 3x3 layer without ``WAIT``. The pair runs clean, with the alert 0 to 2 cycles after the paced layer's sixth tile (bound: its steady issue interval plus 100 cycles) and with the alert as the second layer starts. The results must equal the model.
+   * - ``overlap_layer_replay``
+     - ``CTRL.LAYER_REPLAY`` set, a 3x3 layer with 2x2 max pooling (stride 1 and 2) retiring and a 1x1 layer issuing, and the mode raised by the alert or by ``MODE_FLOOR`` once the second layer has issued one to four tiles. Only the issuing layer may restart, from pixel 0 and channel 0 with every tile in the new mode, the retiring layer must be written once, and the results must equal the model. The alert figure is printed.
    * - ``selftest_clean``
      - One pass: ``SELFTEST_STATUS`` zero after reset, then ``DONE`` without ``FAIL`` and one pass counted, ``SELFTEST_SIG`` equal to the XOR of the six constants of ``chw_selftest_sig_pkg``, the pass at most 4,096 cycles (printed), ``STATUS.SELFTEST_BUSY`` during it, and no counter, fault record or error pulse from it. A job afterwards runs in PERF.
    * - ``selftest_jobs``
@@ -321,6 +339,12 @@ The depthwise tests assume that the engine's ``o_tag_valid`` is high for one cyc
 ``fault_inject`` cannot tell whether a DUAL flip corrupted a copy. It relies instead on the output monitor: a corrupted copy that escaped the compare would be written with a wrong value and fail the test. The shape of PERF corruption (one output for a product or accumulator, a column for a weight hop, a row for an activation hop) is printed, not checked. The growth of ``CNT_MISMATCH`` per flip is printed and not compared with the number of corrupted outputs.
 
 ``replay_escalate`` finds the tile that reaches the array by counting tile starts at PE (0, 0). It assumes that the feeder feeds every tile it has taken, in order.
+
+The output monitor tells the writes of two layers in flight apart by address, so the overlap tests never give two overlapped layers output tensors that share a byte. A restarted layer is checked for at most one write per run, not for a single write in its last run, because a tile of the first run that post-processing has already taken can still be written after the restart.
+
+``overlap_faults`` aims its first flip by timing: half a tile after the second layer starts, PE (0, 0) is taken to hold the first layer's last tile, which the feeder took at most 32 operands before. It then finds the replays by their position in the feeder's tile order, assuming like ``replay_escalate`` that the feeder feeds every tile it has taken, in order. Where the aim misses, the check of the fault records' layer ids fails.
+
+The overlap tests require that every boundary without ``WAIT`` starts the next layer while the previous one is in flight. They therefore fail on a design that runs one layer at a time, with every output check passing.
 
 The requirement that the copies of one output never share a register is not checked by a monitor. It is exercised only through the DUAL and TRIPLE flips of ``fault_inject``.
 
