@@ -273,6 +273,7 @@ class test_overlap_random extends chw_overlap_test;
       l.pool3 = $urandom_range(0, 3) == 0;
       l.pool_stride2 = $urandom_range(0, 1);
     end
+    if ($urandom_range(0, 3) == 0) l.min_mode = 2'($urandom_range(1, 2));
     if ($urandom_range(0, 3) == 0) begin
       l.clamp_lo = 0;
       l.clamp_hi = $urandom_range(0, 1) ? 8'sd6 : 8'sd127;
@@ -317,6 +318,7 @@ class test_overlap_random extends chw_overlap_test;
         if (chain && !l.depthwise && p.out_fmt == 0 && p.pool == 0 && l.out_fmt != 2 &&
             $urandom_range(0, 2) == 0) begin
           l = plain_layer(3, 3, 0, p.out_h, p.out_w, p.c_out, p.c_out, 0, l.out_fmt, 1, 1, 1, 1);
+          l.min_mode = 2'($urandom_range(0, 2));
           l.res_en = 1;
           res_from[k] = k - 1;
         end else if (!l.depthwise && l.out_fmt != 2 && $urandom_range(0, 4) == 0) l.res_en = 1;
@@ -692,6 +694,16 @@ class test_overlap_faults extends chw_overlap_test;
     end
     env.forget_job(j);
     env.axi.clear_errors();
+
+    // The block halts with no job running and nothing left computing
+    begin
+      bit [31:0] v;
+      env.cycles(200);
+      env.status(v);
+      chw_log::check(v[1] === 1'b1 && v[6] === 1'b0 && v[0] === 1'b1, $sformatf(
+                     "%s: STATUS 0x%08h after the abort, expected HALTED and IDLE without BUSY",
+                     tag, v));
+    end
     chw_log::note($sformatf("%s: %0d layers in flight at the abort", tag,
                             chw_tb_mon_pkg::abort_in_flight));
     chw_log::check(chw_tb_mon_pkg::abort_in_flight == 2, $sformatf(
