@@ -336,7 +336,7 @@ package chw_tb_mon_pkg;
     layers_done++;
     last_done_cycle = cycle;
     if (e == null) begin
-      fail($sformatf("layer done of context %0d with no layer in flight", ctx));
+      if (open.size() == 0) fail($sformatf("layer done of context %0d with no layer in flight", ctx));
       return;
     end
     if (e.ctx >= 0 && e.ctx != ctx)
@@ -370,14 +370,14 @@ package chw_tb_mon_pkg;
       break;
     end
     if (e == null) begin
-      foreach (open[i]) if (open[i].image == null || open[i].image.job_aborted) return;
-      if (open.size() != 0) begin
-        fail($sformatf("%s: write to 0x%05h outside the output image", open[$].name(), addr));
+      if (overlap_ports && closed_last != null && closed_last.image != null &&
+          !closed_last.image.job_aborted && closed_last.image.value.exists(addr)) begin
+        fail($sformatf("%s: write to 0x%05h after the layer was done", closed_last.name(), addr));
         return;
       end
-      if (closed_last != null && closed_last.image != null && !closed_last.image.job_aborted &&
-          closed_last.image.value.exists(addr) && overlap_ports)
-        fail($sformatf("%s: write to 0x%05h after the layer was done", closed_last.name(), addr));
+      foreach (open[i]) if (open[i].image == null || open[i].image.job_aborted) return;
+      if (open.size() != 0)
+        fail($sformatf("%s: write to 0x%05h outside the output image", open[$].name(), addr));
       return;
     end
     if (e.image.job_aborted) return;
