@@ -323,6 +323,10 @@ The covergroups are in class ``chw_cov``.
      - ``cp_phase`` (mid-layer, last drain cycle, before a layer start, hold-off)
    * - ``cg_rise``
      - ``cp_rise`` (alert, ``MODE_FLOOR`` and escalation without restart, alert and ``MODE_FLOOR`` with ``LAYER_REPLAY``)
+   * - ``cg_overlap``
+     - ``cp_boundary`` (``CONV`` or ``DWCONV`` on each side of a boundary without ``WAIT``), ``cp_chained`` (the later layer reads the earlier one's output), ``x_boundary_chained``
+   * - ``cg_window``
+     - ``cp_event`` (mismatch, escalation, uncorrectable tile, ``LAYER_REPLAY`` restart, poison, bus error, descriptor error, reset and alert, each met with two layers in flight)
 
 Known limits
 ------------

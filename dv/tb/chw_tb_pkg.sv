@@ -190,6 +190,9 @@ package chw_tb_pkg;
     int flip_outcome;
     int alert_phase;
     int rise_kind;
+    int boundary;
+    bit chained;
+    int window_event;
 
     covergroup cg_layer;
       cp_kernel_h: coverpoint kh {bins k[] = {[1 : 7]};}
@@ -263,7 +266,31 @@ package chw_tb_pkg;
       }
     endgroup
 
+    covergroup cg_overlap;
+      cp_boundary: coverpoint boundary {
+        bins conv_conv = {0}; bins conv_dw = {1}; bins dw_conv = {2}; bins dw_dw = {3};
+      }
+      cp_chained: coverpoint chained;
+      x_boundary_chained: cross cp_boundary, cp_chained;
+    endgroup
+
+    covergroup cg_window;
+      cp_event: coverpoint window_event {
+        bins mismatch = {0};
+        bins escalation = {1};
+        bins uncorrectable = {2};
+        bins restart = {3};
+        bins poison = {4};
+        bins bus_error = {5};
+        bins desc_error = {6};
+        bins reset = {7};
+        bins alert = {8};
+      }
+    endgroup
+
     function new();
+      cg_overlap = new();
+      cg_window = new();
       cg_layer  = new();
       cg_xfer   = new();
       cg_status = new();
@@ -283,6 +310,19 @@ package chw_tb_pkg;
     function void sample_alert(int phase);
       alert_phase = phase;
       cg_alert.sample();
+    endfunction
+
+    // Sample a boundary between two compute layers without WAIT
+    function void sample_boundary(bit from_dw, bit to_dw, bit reads_previous);
+      boundary = 2 * from_dw + to_dw;
+      chained = reads_previous;
+      cg_overlap.sample();
+    endfunction
+
+    // Sample an event met while two layers were in flight
+    function void sample_window(int kind);
+      window_event = kind;
+      cg_window.sample();
     endfunction
 
     function void sample_rise(int kind);

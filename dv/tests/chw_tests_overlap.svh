@@ -81,6 +81,7 @@ class chw_overlap_test extends chw_mode_test;
     end
     foreach (ls[k]) begin
       ls[k].layer_id = 16'($urandom);
+      if (k > 0 && !waits[k]) env.cov.sample_boundary(ls[k-1].depthwise, ls[k].depthwise, chained[k]);
       j.add_layer(ls[k], k == 0 ? 1'b1 : waits[k]);
       chw_log::note($sformatf("%s layer %0d%s: %s", tag, k, k > 0 && !waits[k] ? " (no WAIT)" : "",
                               ls[k].describe()));
@@ -232,7 +233,7 @@ class test_overlap_chain extends chw_overlap_test;
     wait_overlap(starts, ok);
     if (ok) begin
       env.sys.rad_alert <= 1'b1;
-      env.cov.sample_alert(1);
+      if (chw_tb_mon_pkg::in_flight() == 2) env.cov.sample_window(8);
     end
     env.collect(j);
     env.check_memory(tag);
@@ -536,6 +537,7 @@ class test_overlap_faults extends chw_overlap_test;
     env.cycles(tt / 2);
     target = chw_tb_mon_pkg::pe_starts - 1;
     flip(0, 0, chw_tb_pe_pkg::FLIP_ACC, 12, ok);
+    env.cov.sample_window(failures - 1);
     chw_log::note($sformatf("%s: flip 1 in feeder tile %0d, context %0d, %0d layers in flight",
                             tag, target, chw_tb_mon_pkg::array_tiles[target].ctx,
                             chw_tb_mon_pkg::in_flight()));
@@ -704,6 +706,7 @@ class test_overlap_faults extends chw_overlap_test;
                      "%s: STATUS 0x%08h after the abort, expected HALTED and IDLE without BUSY",
                      tag, v));
     end
+    if (chw_tb_mon_pkg::abort_in_flight == 2) env.cov.sample_window(4 + kind);
     chw_log::note($sformatf("%s: %0d layers in flight at the abort", tag,
                             chw_tb_mon_pkg::abort_in_flight));
     chw_log::check(chw_tb_mon_pkg::abort_in_flight == 2, $sformatf(
@@ -726,6 +729,7 @@ class test_overlap_faults extends chw_overlap_test;
     env.cycles($urandom_range(20, 200));
     chw_log::note($sformatf("%s: reset with %0d layers in flight", tag,
                             chw_tb_mon_pkg::in_flight()));
+    if (chw_tb_mon_pkg::in_flight() == 2) env.cov.sample_window(7);
     env.sys.rst_n <= 1'b0;
     env.cycles($urandom_range(1, 8));
     env.sys.rst_n <= 1'b1;
@@ -789,7 +793,7 @@ class test_overlap_engines extends chw_overlap_test;
     if (ok) begin
       env.cycles(delay);
       env.sys.rad_alert <= 1'b1;
-      env.cov.sample_alert(1);
+      if (chw_tb_mon_pkg::in_flight() == 2) env.cov.sample_window(8);
     end
     env.collect(j);
     env.check_memory(tag);
@@ -910,6 +914,7 @@ class test_overlap_layer_replay extends chw_overlap_test;
     if (rise == 0) env.sys.rad_alert <= 1'b1;
     else env.axil.wr(REG_MODE_FLOOR, 32'd1);
     env.cov.sample_rise(rise == 0 ? 3 : 4);
+    if (chw_tb_mon_pkg::in_flight() == 2) env.cov.sample_window(3);
     env.collect(j);
     env.check_memory(tag);
     latency = alert_latency();
@@ -978,7 +983,7 @@ class test_mode_alert_boundary extends chw_overlap_test;
     if (ok) begin
       env.cycles(delay);
       env.sys.rad_alert <= 1'b1;
-      env.cov.sample_alert(1);
+      if (chw_tb_mon_pkg::in_flight() == 2) env.cov.sample_window(8);
     end
     env.collect(j);
     env.check_memory(tag);
