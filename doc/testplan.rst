@@ -51,7 +51,7 @@ Invariant monitors
 
 Two monitors are bound into ``chw_top`` and run in every top-level test. Their findings are reported as checks when the test ends, so any test that breaks an invariant fails.
 
-The output monitor watches the post-processing write lanes of the scratchpad (``i_pwr_req_valid``, ``i_pwr_req`` and ``o_pwr_req_ready`` of ``u_spad``). When the environment predicts a compute layer, it hands the model's output bytes of that layer to the monitor. Every start of the tile sequencer (``u_tileseq.i_start``) begins an execution. Up to two executions are open at once, because a layer starts while the one before it is still being written. An execution ends when the command processor's ``i_layer_done`` pulses, and these pulses must come in the order in which the layers started (``i_layer_done_ctx`` must name the oldest layer in flight). A start while two layers are in flight fails. Each write is counted for the oldest open execution whose output image holds the byte. Within one execution every write must land on an output byte of the layer, carry the model's value and be the only write of that byte. When an execution ends without an abort, every output byte must have been written, and no write of its bytes may follow its done pulse. A job abort ends every open execution, and the writes of a job that completes with any status other than OK are ignored.
+The output monitor watches the post-processing write lanes of the scratchpad (``i_pwr_req_valid``, ``i_pwr_req`` and ``o_pwr_req_ready`` of ``u_spad``). When the environment predicts a compute layer, it hands the model's output bytes of that layer to the monitor. Every start of the tile sequencer (``u_tileseq.i_start``) begins an execution. Up to two executions are open at once, because a layer starts while the one before it is still being written. An execution ends when the command processor's ``i_layer_done`` pulses, and these pulses must come in the order in which the layers started (``i_layer_done_ctx`` must name the oldest layer in flight). A start while two layers are in flight fails, and so does a start while a layer of another job is in flight. Each write is counted for the oldest open execution whose output image holds the byte. Within one execution every write must land on an output byte of the layer, carry the model's value and be the only write of that byte. When an execution ends without an abort, every output byte must have been written, and no write of its bytes may follow its done pulse. A job abort ends every open execution, and the writes of a job that completes with any status other than OK are ignored.
 
 A restart by ``CTRL.LAYER_REPLAY`` is seen as a pulse of the command processor's ``o_layer_restart`` with ``o_restart_ctx``, which must name the newest layer in flight, or, in a design without layer overlap, as a start with the same layer id and output base right after an abort of the sequencer. A restarted execution stays open, and each of its bytes may then be written once per run of the layer, so a restarted layer is checked for values, for at most one write per run and for every byte written, but not for a single write in its last run.
 
@@ -176,7 +176,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``overlap_chain``
      - Pairs of layers in one job where the second reads the first's outputs without ``WAIT``: ``CONV`` to ``CONV``, ``CONV`` to ``DWCONV``, ``DWCONV`` to ``CONV``, ``DWCONV`` to ``DWCONV``, and INT4 outputs read as INT4 operands. Every output of both layers is stored and compared with the model, and every boundary without ``WAIT`` must start the second layer while the first is in flight. A last pair has a first layer of one pixel block (32 pixels, two bands), so that the second layer's first tile reads the first layer's last tile and must wait for it. The alert rises as the second layer starts, and its figure is printed and checked against the bound.
    * - ``overlap_random``
-     - Random networks of three to five ``CONV`` and ``DWCONV`` layers in one job, 6 by default (``+networks=N``). Most layers read the output of the layer before, a fifth of them have ``WAIT``, and random layers use stride 2, pooling, clamps, INT4 outputs read as INT4 operands, INT32 outputs as the last layer, residual add from memory, and residual blocks in which a same-size layer adds the output that it reads. A quarter of the layers, and the residual blocks at random, have ``MIN_MODE`` DUAL or TRIPLE, so that neighbouring layers start in different tile modes. Every layer's output is stored and compared with the model, and every boundary without ``WAIT`` must overlap.
+     - Random networks of three to five ``CONV`` and ``DWCONV`` layers in one job, 6 by default (``+networks=N``). Most layers read the output of the layer before, a fifth of them have ``WAIT``, and random layers use stride 2, pooling, clamps, INT4 outputs read as INT4 operands, INT32 outputs as the last layer, residual add from memory, and residual blocks in which a same-size layer adds the output that it reads. A quarter of the layers, and the residual blocks at random, have ``MIN_MODE`` DUAL or TRIPLE, so that neighbouring layers start in different tile modes. Every layer's output is stored and compared with the model, and every boundary without ``WAIT`` must overlap. Every other network is split after its first layer into two jobs pushed back to back, whose completion records must come in push order and whose layers must never be in flight together.
    * - ``overlap_network``
      - One network of seven small layers (``CONV``, ``DWCONV``, stride 2, INT32 last) run as a job of layers alone, once with ``WAIT`` on every layer and once without, with the operands loaded and the outputs stored by jobs of their own. It prints ``PERF_JOB_CYCLES`` of both runs and the cycles saved, checks the results, and requires the run without ``WAIT`` to take fewer cycles.
    * - ``overlap_faults``

@@ -299,6 +299,13 @@ package chw_tb_mon_pkg;
       end
     end
     if (e.image == null) unpredicted_layers++;
+
+    // Layers of different jobs never overlap
+    foreach (open[i])
+    if (!open[i].done && !open[i].aborted && open[i].image != null && e.image != null &&
+        open[i].image.job != e.image.job)
+      fail($sformatf("%s: started while %s of another job was in flight", e.name(),
+                     open[i].name()));
     open.push_back(e);
     newest = e;
     if (in_flight() > most_in_flight) most_in_flight = in_flight();

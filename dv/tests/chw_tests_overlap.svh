@@ -331,7 +331,30 @@ class test_overlap_random extends chw_overlap_test;
         chw_job j;
         place_network(ls, chained, res_from);
         j = network_job(ls, chained, res_from, waits, tag);
-        run_checked(j, tag);
+
+        // Every other network runs as two jobs pushed back to back, whose layers must not
+        // overlap and whose records come in push order
+        if (i % 2 == 0) run_checked(j, tag);
+        else begin
+          chw_job first;
+          chw_job second;
+          int split;
+          first = new();
+          second = new();
+          first.name = {tag, " first job"};
+          second.name = {tag, " second job"};
+          split = 0;
+          foreach (j.descs[k]) if (j.descs[k].layer == ls[1]) split = k;
+          foreach (j.descs[k])
+          if (k < split) first.descs.push_back(j.descs[k]);
+          else second.descs.push_back(j.descs[k]);
+          second.descs[0].wait_flag = 1;
+          env.submit(first);
+          env.submit(second);
+          env.collect(first);
+          env.collect(second);
+          env.check_memory(tag);
+        end
       end
     end
   endtask
