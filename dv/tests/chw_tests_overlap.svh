@@ -824,6 +824,54 @@ class test_overlap_engines extends chw_overlap_test;
     alert_off();
   endtask
 
+  // Fail a tile of the retiring depthwise layer by an accumulator flip in lane 0 just after the
+  // convolution starts, retried with later flips until a replay is counted
+  task dw_fault_case();
+    bit hit;
+    hit = 0;
+    for (int n = 0; n < 5 && !hit && !env.axil.dead; n++) begin
+      chw_layer_cfg a;
+      chw_layer_cfg b;
+      chw_job j;
+      bit ok;
+      bit found;
+      int prior[5];
+      int later[5];
+      int faults;
+      int fault_modes[$];
+      bit [31:0] fault_tiles[$];
+      string tag;
+      tag = $sformatf("%s depthwise mismatch try %0d", name, n);
+      make(a, b);
+      a.min_mode = 2'd1;
+      j = pair_job(a, b, 1, tag);
+      pop_faults(faults, fault_modes, fault_tiles);
+      fault_modes.delete();
+      fault_tiles.delete();
+      read_counters(prior);
+      env.submit(j);
+      wait_overlap(chw_tb_mon_pkg::overlap_starts, ok);
+      if (ok) begin
+        env.cycles(4 + 8 * n);
+        @(negedge env.sys.clk);
+        chw_tb_dw_pkg::flip(0, chw_tb_dw_pkg::DW_FLIP_ACC, 9, found);
+      end
+      env.collect(j);
+      env.check_memory(tag);
+      read_counters(later);
+      pop_faults(faults, fault_modes, fault_tiles);
+      hit = later[2] != prior[2];
+      chw_log::note($sformatf("%s: %0d replays, %0d fault records, %0d rewinds into the older layer",
+                              tag, later[2] - prior[2], faults, chw_tb_mon_pkg::reentries));
+      if (!hit) continue;
+      env.cov.sample_window(0);
+      chw_log::check(faults == 1 && fault_tiles[0][31:16] == a.layer_id, $sformatf(
+                     "%s: %0d fault records, the first naming layer 0x%04h, expected one naming the depthwise layer 0x%04h",
+                     tag, faults, faults > 0 ? fault_tiles[0][31:16] : 16'd0, a.layer_id));
+    end
+    chw_log::check(hit, $sformatf("%s: no flip in the window failed a depthwise tile", name));
+  endtask
+
   task run();
     bit alive;
     chw_layer_cfg a;
@@ -834,6 +882,7 @@ class test_overlap_engines extends chw_overlap_test;
     env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
     make(a, b);
     run_checked(pair_job(a, b, 1, {name, " clean"}), {name, " clean"});
+    if (dw_first) dw_fault_case();
     for (int d = 0; d < 3 && !env.axil.dead; d++)
     alert_case(d * 40, $sformatf("%s alert %0d cycles after the boundary", name, d * 40));
 
