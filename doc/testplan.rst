@@ -176,7 +176,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``overlap_chain``
      - Pairs of layers in one job where the second reads the first's outputs without ``WAIT``: ``CONV`` to ``CONV``, ``CONV`` to ``DWCONV``, ``DWCONV`` to ``CONV``, ``DWCONV`` to ``DWCONV``, and INT4 outputs read as INT4 operands. Every output of both layers is stored and compared with the model, and every boundary without ``WAIT`` must start the second layer while the first is in flight. A last pair has a first layer of one pixel block (32 pixels, two bands), so that the second layer's first tile reads the first layer's last tile and must wait for it. The alert rises as the second layer starts, and its figure is printed and checked against the bound.
    * - ``overlap_random``
-     - Random networks of three to five ``CONV`` and ``DWCONV`` layers in one job, 6 by default (``+networks=N``). Most layers read the output of the layer before, a fifth of them have ``WAIT``, and random layers use stride 2, pooling, clamps, INT4 outputs read as INT4 operands, INT32 outputs as the last layer, residual add from memory, and residual blocks in which a same-size layer adds the output that it reads. A quarter of the layers, and the residual blocks at random, have ``MIN_MODE`` DUAL or TRIPLE, so that neighbouring layers start in different tile modes. Every layer's output is stored and compared with the model, and every boundary without ``WAIT`` must overlap. Every other network is split after its first layer into two jobs pushed back to back, whose completion records must come in push order and whose layers must never be in flight together.
+     - Random networks of three to five ``CONV`` and ``DWCONV`` layers in one job, 6 by default (``+networks=N``). Most layers read the output of the layer before, a fifth of them have ``WAIT``, and random layers use stride 2, pooling, clamps, INT4 outputs read as INT4 operands, INT32 outputs as the last layer, residual add from memory, and residual blocks in which a same-size layer adds the output that it reads. A quarter of the layers, and the residual blocks at random, have ``MIN_MODE`` DUAL or TRIPLE, so that neighbouring layers start in different tile modes. Every layer's output is stored and compared with the model, and every boundary without ``WAIT`` between layers of the same ``MIN_MODE`` must overlap (where the mode changes, the mode change sequence runs first, and the earlier layer may finish before the later one starts). Every other network is split after its first layer into two jobs pushed back to back, whose completion records must come in push order and whose layers must never be in flight together.
    * - ``overlap_network``
      - One network of seven small layers (``CONV``, ``DWCONV``, stride 2, INT32 last) run as a job of layers alone, once with ``WAIT`` on every layer and once without, with the operands loaded and the outputs stored by jobs of their own. It prints ``PERF_JOB_CYCLES`` of both runs and the cycles saved, checks the results, and requires the run without ``WAIT`` to take fewer cycles.
    * - ``overlap_faults``

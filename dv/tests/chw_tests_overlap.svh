@@ -146,29 +146,36 @@ class chw_overlap_test extends chw_mode_test;
                 (last - first));
   endfunction
 
-  // Count the job's compute layers that start without WAIT after another compute layer
-  function int boundaries(chw_job j);
-    bit seen;
+  // Count the job's compute layers that start without WAIT after another compute layer, all of
+  // them or only those with the same MIN_MODE as the layer before
+  function int boundaries(chw_job j, bit same_mode);
+    chw_layer_cfg previous;
     boundaries = 0;
-    seen = 0;
+    previous = null;
     foreach (j.descs[k]) begin
       if (j.descs[k].layer == null) continue;
-      if (seen && !j.descs[k].wait_flag) boundaries++;
-      seen = 1;
+      if (previous != null && !j.descs[k].wait_flag &&
+          (!same_mode || previous.min_mode == j.descs[k].layer.min_mode))
+        boundaries++;
+      previous = j.descs[k].layer;
     end
   endfunction
 
-  // Run a job and check its results and that each boundary without WAIT overlapped
+  // Run a job and check its results and that each boundary without WAIT overlapped. Where the
+  // tile mode changes at a boundary, the mode change sequence runs first and can let the earlier
+  // layer finish, so such boundaries are counted but not required to overlap.
   task run_checked(chw_job j, string tag);
     int starts;
+    int overlapped;
     starts = chw_tb_mon_pkg::overlap_starts;
     env.run_job(j);
     env.check_memory(tag);
-    chw_log::note($sformatf("%s: %0d of %0d layer boundaries started overlapped", tag,
-                            chw_tb_mon_pkg::overlap_starts - starts, boundaries(j)));
-    chw_log::check(chw_tb_mon_pkg::overlap_starts - starts == boundaries(j), $sformatf(
-                   "%s: %0d layers started while the layer before was in flight, expected %0d",
-                   tag, chw_tb_mon_pkg::overlap_starts - starts, boundaries(j)));
+    overlapped = chw_tb_mon_pkg::overlap_starts - starts;
+    chw_log::note($sformatf("%s: %0d of %0d layer boundaries started overlapped", tag, overlapped,
+                            boundaries(j, 0)));
+    chw_log::check(overlapped >= boundaries(j, 1) && overlapped <= boundaries(j, 0), $sformatf(
+                   "%s: %0d layers started while the layer before was in flight, expected %0d to %0d",
+                   tag, overlapped, boundaries(j, 1), boundaries(j, 0)));
   endtask
 endclass
 
@@ -928,7 +935,7 @@ class test_overlap_paced extends chw_overlap_test;
       string tag;
       tag = $sformatf("overlap_paced case %0d", c);
 
-      // The paced layer reads the same input as a chained pair would, the next one its input
+      // A paced 1x1 layer and an independent 3x3 layer behind it
       a = plain_layer(1, 1, 0, 16, 16, 32, 64, 0, 2);
       b = plain_layer(3, 3, 0, 16, 16, 32, 32, 0, 0, 1, 1, 1, 1);
       j = pair_job(a, b, 0, tag);
