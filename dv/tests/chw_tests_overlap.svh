@@ -631,6 +631,69 @@ class test_overlap_faults extends chw_overlap_test;
     if (failures < 3) store_pair(tag);
   endtask
 
+  // Fail a tile of each layer: the retiring layer's record must come first
+  task two_layer_case();
+    chw_job j;
+    bit ok;
+    int prior[5];
+    int later[5];
+    int faults;
+    int fault_modes[$];
+    bit [31:0] fault_tiles[$];
+    int target;
+    int index;
+    string tag;
+    tag = "overlap_faults one failure in each layer";
+    load_pair(tag, j);
+    pop_faults(faults, fault_modes, fault_tiles);
+    fault_modes.delete();
+    fault_tiles.delete();
+    read_counters(prior);
+    env.submit(j);
+    wait_overlap(chw_tb_mon_pkg::overlap_starts, ok);
+    if (!ok) begin
+      env.collect(j);
+      return;
+    end
+    env.cycles(tile_time(a) / 2);
+    target = chw_tb_mon_pkg::pe_starts - 1;
+    flip(0, 0, chw_tb_pe_pkg::FLIP_ACC, 12, ok);
+
+    // Then the first tile of the issuing layer taken after the replay of the retiring one
+    next_replay(target, index);
+    if (index >= 0) begin
+      int n;
+      n = 0;
+      while (n < 200000 && !env.axil.dead) begin
+        for (int i = index + 1; i < chw_tb_mon_pkg::array_tiles.size(); i++)
+        if (chw_tb_mon_pkg::array_tiles[i].ctx != chw_tb_mon_pkg::array_tiles[target].ctx) begin
+          index = i;
+          n = 200000;
+          break;
+        end
+        if (n < 200000) tick();
+        n++;
+      end
+      flip_index(index, 11, tile_time(b));
+    end
+    env.collect(j);
+    read_counters(later);
+    pop_faults(faults, fault_modes, fault_tiles);
+    begin
+      bit [15:0] ids[$];
+      env.model.fault_order('{a.layer_id, b.layer_id}, '{1, 0}, ids);
+      chw_log::check(faults == 2 && fault_tiles[0][31:16] == ids[0] &&
+                     fault_tiles[1][31:16] == ids[1], $sformatf(
+                     "%s: %0d fault records naming 0x%04h then 0x%04h, expected 0x%04h then 0x%04h",
+                     tag, faults, faults > 0 ? fault_tiles[0][31:16] : 16'd0,
+                     faults > 1 ? fault_tiles[1][31:16] : 16'd0, ids[0], ids[1]));
+    end
+    chw_log::check(later[2] - prior[2] == 2 && later[3] == prior[3], $sformatf(
+                   "%s: CNT_REPLAY grew by %0d and CNT_ESCALATE by %0d, expected 2 and 0", tag,
+                   later[2] - prior[2], later[3] - prior[3]));
+    store_pair(tag);
+  endtask
+
   // Abort the job by an error while both layers are in flight
   task abort_case(int kind);
     chw_job j;
@@ -785,6 +848,7 @@ class test_overlap_faults extends chw_overlap_test;
     up(alive);
     if (!alive) return;
     for (int f = 1; f <= 3 && !env.axil.dead; f++) mismatch_case(f);
+    if (!env.axil.dead) two_layer_case();
     if (!env.axil.dead) env.run_layer(plain_layer(1, 1, 0, 8, 8, 16, 16), "overlap_faults clean");
     for (int k = 0; k < 3 && !env.axil.dead; k++) abort_case(k);
     if (!env.axil.dead) reset_case();
