@@ -756,9 +756,16 @@ module chw_tb_cmd_probe (
 `ifdef CHW_TB_OVERLAP
   initial chw_tb_mon_pkg::overlap_ports = 1;
 `endif
+  bit unbound_reported;
   always @(posedge i_clk) begin
     #0;
     if (i_rst_n === 1'b1) begin
+      // A port name that the design lacks is bound as an undriven net
+      if (chw_tb_mon_pkg::overlap_ports && !unbound_reported &&
+          (i_layer_done_ctx === 1'bz || i_restart === 1'bz || i_restart_ctx === 1'bz)) begin
+        chw_tb_mon_pkg::fail("the command processor lacks i_layer_done_ctx, o_layer_restart or o_restart_ctx");
+        unbound_reported = 1;
+      end
       if (i_layer_done === 1'b1) chw_tb_mon_pkg::on_done(int'(i_layer_done_ctx));
       if (i_restart === 1'b1) chw_tb_mon_pkg::on_restart(int'(i_restart_ctx));
     end
