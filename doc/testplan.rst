@@ -331,10 +331,7 @@ The covergroups are in class ``chw_cov``.
 Known limits
 ------------
 
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine and self-test have no test yet. The scrub is tested in the scratchpad unit testbench only.
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine and scrub have no test yet.
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine has no test yet.
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. Scrub and self-test have no test yet.
+The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``.
 
 The fault tests flip the operand hops, product and accumulator only. The operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is approximate. Operands reach PE (i, j) floor(i/2) + floor(j/2) cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design. In the runs so far some flips counted as outside were still detected, so the count is a hint only.
 
