@@ -2,6 +2,7 @@
 +incdir+dv/tb
 +incdir+dv/tests
 +define+CHW_TB_DW
++define+CHW_TB_OVERLAP
 dv/model/chw_model_pkg.sv
 dv/tb/chw_tb_if.sv
 dv/tb/chw_tb_ram_probe.sv

@@ -3,22 +3,22 @@
 module chw_layer_ctl
   import chw_pkg::*;
 #(
-    parameter  int N      = ARRAY_DIM,
-    localparam int POOL_W = $clog2(HOLD_SLOTS + 1)
+    parameter int N = ARRAY_DIM
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Command processor
-    input  logic       i_job_start,
-    input  logic       i_layer_start,
-    input  logic       i_layer_ctx,
-    input  layer_cfg_t i_layer_cfg,
-    input  logic       i_layer_abort,
-    input  logic       i_layer_restart,
-    input  logic       i_restart_ctx,
-    input  logic       i_compute_idle,
-    output logic       o_issue_done,
+    input  logic                             i_job_start,
+    input  logic                             i_layer_start,
+    input  logic                             i_layer_ctx,
+    input  layer_cfg_t                       i_layer_cfg,
+    input  logic                             i_layer_abort,
+    input  logic                             i_layer_restart,
+    input  logic                             i_restart_ctx,
+    input  logic                             i_compute_idle,
+    output logic                             o_issue_done,
+    output logic       [1:0][LAYER_ID_W-1:0] o_layer_id,
 
     // Tile sequencer and feeder
     output logic                        o_seq_credit_ok,
@@ -40,18 +40,18 @@ module chw_layer_ctl
     output logic                        o_feed_release,
 
     // Depthwise engine
-    output logic              o_dw_credit_ok,
-    output logic              o_dw_may_issue,
-    input  logic              i_dw_credit_take,
-    input  logic              i_dw_take_ctx,
-    input  logic [POOL_W-1:0] i_dw_credit_cancel,
-    input  logic              i_dw_cancel,
-    input  logic              i_dw_issue_done,
-    output logic              o_dw_retire,
-    output logic              o_dw_rewind,
-    output logic              o_dw_restart,
-    input  logic              i_dw_quiet,
-    output logic              o_dw_release,
+    output logic                o_dw_credit_ok,
+    output logic                o_dw_may_issue,
+    input  logic                i_dw_credit_take,
+    input  logic                i_dw_take_ctx,
+    input  logic [CREDIT_W-1:0] i_dw_credit_cancel,
+    input  logic                i_dw_cancel,
+    input  logic                i_dw_issue_done,
+    output logic                o_dw_retire,
+    output logic                o_dw_rewind,
+    output logic                o_dw_restart,
+    input  logic                i_dw_quiet,
+    output logic                o_dw_release,
 
     // Drain checker
     input  logic                                 i_credit_return,
@@ -92,74 +92,75 @@ module chw_layer_ctl
   } record_t;
 
   // Layers in flight
-  logic    [        1:0]              active_r;
-  logic    [        1:0]              active_nxt;
-  logic    [        1:0]              depthwise_r;
-  logic    [        1:0]              pooled_r;
-  logic    [        1:0]              residual_r;
-  logic                               newest_r;
-  logic                               start_seen_r;
-  logic                               both;
-  logic                               split;
-  logic                               young;
-  logic                               old;
-  logic    [        1:0]              issue_done;
-  logic                               issuing;
+  logic    [         1:0]                 active_r;
+  logic    [         1:0]                 active_nxt;
+  logic    [         1:0]                 depthwise_r;
+  logic    [         1:0]                 pooled_r;
+  logic    [         1:0]                 residual_r;
+  logic                                   newest_r;
+  logic                                   start_seen_r;
+  logic    [         1:0][LAYER_ID_W-1:0] layer_id_r;
+  logic                                   both;
+  logic                                   split;
+  logic                                   young;
+  logic                                   old;
+  logic    [         1:0]                 issue_done;
+  logic                                   issuing;
 
   // Spans and start check
-  logic    [        1:0]              span_done;
-  logic    [        1:0][ ADDR_W-1:0] out_lo;
-  logic    [        1:0][ ADDR_W-1:0] out_hi;
-  logic    [        1:0][ ADDR_W-1:0] in_lo;
-  logic    [        1:0][ ADDR_W-1:0] in_hi;
-  logic    [        1:0][ ADDR_W-1:0] wgt_lo;
-  logic    [        1:0][ ADDR_W-1:0] wgt_hi;
-  logic    [        1:0][ ADDR_W-1:0] param_lo;
-  logic    [        1:0][ ADDR_W-1:0] param_hi;
-  logic    [        1:0]              start_meet_r;
-  logic                               spans_ready_r;
-  logic                               dw_read_wait;
+  logic    [         1:0]                 span_done;
+  logic    [         1:0][    ADDR_W-1:0] out_lo;
+  logic    [         1:0][    ADDR_W-1:0] out_hi;
+  logic    [         1:0][    ADDR_W-1:0] in_lo;
+  logic    [         1:0][    ADDR_W-1:0] in_hi;
+  logic    [         1:0][    ADDR_W-1:0] wgt_lo;
+  logic    [         1:0][    ADDR_W-1:0] wgt_hi;
+  logic    [         1:0][    ADDR_W-1:0] param_lo;
+  logic    [         1:0][    ADDR_W-1:0] param_hi;
+  logic    [         1:0]                 start_meet_r;
+  logic                                   spans_ready_r;
+  logic                                   dw_read_wait;
 
   // Write records
-  record_t                            rec_r            [RECORDS];
-  logic    [  PTR_W-1:0]              rd_r;
-  logic    [  PTR_W-1:0]              rd_nxt;
-  logic    [  PTR_W-1:0]              ret_r;
-  logic    [  PTR_W-1:0]              ret_nxt;
-  logic    [  PTR_W-1:0]              wr_r;
-  logic    [  PTR_W-1:0]              wr_nxt;
-  logic    [        1:0][  PTR_W-1:0] unret_r;
-  logic    [        1:0][  PTR_W-1:0] unret_nxt;
-  logic    [  PTR_W-1:0]              drop;
-  logic    [  PTR_W-1:0]              drop_young;
-  logic                               push;
-  record_t                            push_record;
-  logic    [  PTR_W-1:0]              rec_count;
-  logic    [RECORDS-1:0]              rec_meet;
-  logic                               pool_meet;
-  logic    [ ADDR_W-1:0]              pend_lo;
-  logic                               read_ok_r;
+  record_t                                rec_r            [RECORDS];
+  logic    [   PTR_W-1:0]                 rd_r;
+  logic    [   PTR_W-1:0]                 rd_nxt;
+  logic    [   PTR_W-1:0]                 ret_r;
+  logic    [   PTR_W-1:0]                 ret_nxt;
+  logic    [   PTR_W-1:0]                 wr_r;
+  logic    [   PTR_W-1:0]                 wr_nxt;
+  logic    [         1:0][     PTR_W-1:0] unret_r;
+  logic    [         1:0][     PTR_W-1:0] unret_nxt;
+  logic    [   PTR_W-1:0]                 drop;
+  logic    [   PTR_W-1:0]                 drop_young;
+  logic                                   push;
+  record_t                                push_record;
+  logic    [   PTR_W-1:0]                 rec_count;
+  logic    [ RECORDS-1:0]                 rec_meet;
+  logic                                   pool_meet;
+  logic    [  ADDR_W-1:0]                 pend_lo;
+  logic                                   read_ok_r;
 
   // Credits
-  logic    [ POOL_W-1:0]              credit_r;
-  logic    [ POOL_W-1:0]              credit_nxt;
-  logic                               credit_ok_r;
-  logic                               refill_r;
+  logic    [CREDIT_W-1:0]                 credit_r;
+  logic    [CREDIT_W-1:0]                 credit_nxt;
+  logic                                   credit_ok_r;
+  logic                                   refill_r;
 
   // Epochs
-  logic    [EPOCH_W-1:0]              epoch_r;
-  logic    [EPOCH_W-1:0]              epoch_nxt;
-  logic    [        1:0][EPOCH_W-1:0] floor_r;
-  logic    [        1:0]              floor_raise;
-  logic                               rewind_old_cross;
-  logic                               cancel_old_cross;
+  logic    [ EPOCH_W-1:0]                 epoch_r;
+  logic    [ EPOCH_W-1:0]                 epoch_nxt;
+  logic    [         1:0][   EPOCH_W-1:0] floor_r;
+  logic    [         1:0]                 floor_raise;
+  logic                                   rewind_old_cross;
+  logic                                   cancel_old_cross;
 
   // Checker input
-  logic    [        1:0]              entered_r;
-  logic                               sel_dw_r;
-  logic                               want_dw;
-  logic    [  GAP_W-1:0]              quiet_r;
-  logic                               quiet;
+  logic    [         1:0]                 entered_r;
+  logic                                   sel_dw_r;
+  logic                                   want_dw;
+  logic    [   GAP_W-1:0]                 quiet_r;
+  logic                                   quiet;
 
   // Test two byte spans for a common byte
   function automatic logic meets(input logic [ADDR_W-1:0] a_lo, input logic [ADDR_W-1:0] a_hi,
@@ -227,6 +228,7 @@ module chw_layer_ctl
     if (!i_rst_n) begin
       active_r     <= '0;
       depthwise_r  <= '0;
+      layer_id_r   <= '0;
       pooled_r     <= '0;
       residual_r   <= '0;
       newest_r     <= 1'b0;
@@ -235,6 +237,7 @@ module chw_layer_ctl
       active_r     <= active_nxt;
       start_seen_r <= i_layer_start;
       if (i_layer_start) begin
+        layer_id_r[i_layer_ctx]  <= i_layer_cfg.layer_id;
         depthwise_r[i_layer_ctx] <= i_layer_cfg.depthwise;
         pooled_r[i_layer_ctx]    <= (i_layer_cfg.pool != POOL_NONE);
         residual_r[i_layer_ctx]  <= i_layer_cfg.res_en;
@@ -307,6 +310,7 @@ module chw_layer_ctl
     end
   end
 
+  assign o_layer_id    = layer_id_r;
   assign o_epoch       = epoch_r;
   assign o_epoch_floor = floor_r;
 
@@ -413,17 +417,17 @@ module chw_layer_ctl
   assign o_seq_read_ok = read_ok_r;
 
   // Count the shared credits, refilled only while the compute units are idle
-  assign credit_nxt = credit_r - POOL_W'(i_seq_credit_take) - POOL_W'(i_dw_credit_take)
-                    + POOL_W'(i_credit_return) + i_dw_credit_cancel;
+  assign credit_nxt = credit_r - CREDIT_W'(i_seq_credit_take) - CREDIT_W'(i_dw_credit_take)
+                    + CREDIT_W'(i_credit_return) + i_dw_credit_cancel;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credit_r    <= POOL_W'(HOLD_SLOTS);
+      credit_r    <= CREDIT_W'(HOLD_SLOTS);
       credit_ok_r <= 1'b0;
       refill_r    <= 1'b0;
     end else begin
       if (refill_r && i_compute_idle) begin
-        credit_r <= POOL_W'(HOLD_SLOTS);
+        credit_r <= CREDIT_W'(HOLD_SLOTS);
         refill_r <= 1'b0;
       end else begin
         credit_r <= credit_nxt;
@@ -485,7 +489,7 @@ module chw_layer_ctl
 `ifndef SYNTHESIS
   // Tiles in flight never exceed the hold buffer slots
   a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= POOL_W'(HOLD_SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(HOLD_SLOTS));
   a_take_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_seq_credit_take || i_dw_credit_take) |-> credit_r != '0);
@@ -493,7 +497,7 @@ module chw_layer_ctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_seq_credit_take && i_dw_credit_take));
   a_return_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_credit_return |-> (credit_r != POOL_W'(HOLD_SLOTS)) || push);
+    i_credit_return |-> (credit_r != CREDIT_W'(HOLD_SLOTS)) || push);
   a_refill_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     refill_r && i_compute_idle |-> !push && !i_credit_return);

@@ -76,212 +76,236 @@ module chw_top
 );
 
   // Control and command signals
-  logic                                                      job_valid;
-  job_t                                                      job;
-  logic                                                      job_ready;
+  logic                                                                 job_valid;
+  job_t                                                                 job;
+  logic                                                                 job_ready;
   // Read by the safety unit, whose pass ends when a job is queued under the alert level
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                      job_queued;
+  logic                                                                 job_queued;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                      cpl_valid;
-  completion_t                                               cpl;
-  logic                                                      ctl_enable;
-  logic                                                      ctl_stop;
-  logic                                                      ctl_resume;
-  logic                                                      ctl_flush;
-  logic                                                      cmd_idle;
-  logic                                                      cmd_halted;
-  mode_e                                                     floor_mode;
-  mode_e                                                     alert_mode;
-  logic         [                  31:0]                     alert_holdoff;
-  logic                                                      layer_replay;
-  logic                                                      rad_alert_sync;
-  mode_e                                                     eff_mode;
-  mode_state_e                                               mode_state;
-  logic                                                      job_active;
-  logic                                                      job_block;
-  mode_e                                                     policy_mode;
-  logic         [                   3:0]                     arcache;
-  logic         [                   3:0]                     awcache;
-  logic         [                   2:0]                     arprot;
-  logic         [                   2:0]                     awprot;
-  logic                                                      job_start_evt;
-  logic                                                      layer_start_evt;
-  logic                                                      layer_end_evt;
+  logic                                                                 cpl_valid;
+  completion_t                                                          cpl;
+  logic                                                                 ctl_enable;
+  logic                                                                 ctl_stop;
+  logic                                                                 ctl_resume;
+  logic                                                                 ctl_flush;
+  logic                                                                 cmd_idle;
+  logic                                                                 cmd_halted;
+  mode_e                                                                floor_mode;
+  mode_e                                                                alert_mode;
+  logic             [                  31:0]                            alert_holdoff;
+  logic                                                                 layer_replay;
+  logic                                                                 rad_alert_sync;
+  mode_e                                                                eff_mode;
+  mode_state_e                                                          mode_state;
+  logic                                                                 job_active;
+  logic                                                                 job_block;
+  mode_e                                                                policy_mode;
+  logic             [                   3:0]                            arcache;
+  logic             [                   3:0]                            awcache;
+  logic             [                   2:0]                            arprot;
+  logic             [                   2:0]                            awprot;
+  logic                                                                 job_start_evt;
+  logic                                                                 layer_start_evt;
+  logic                                                                 layer_end_evt;
 
   // DMA signals
-  logic                                                      fetch_valid;
-  fetch_req_t                                                fetch;
-  logic                                                      fetch_ready;
-  logic                                                      fetch_beat_valid;
-  logic         [        AXI_DATA_W-1:0]                     fetch_beat;
-  logic                                                      fetch_beat_last;
-  logic                                                      fetch_beat_error;
-  logic                                                      xfer_valid;
-  xfer_t                                                     xfer;
-  logic                                                      xfer_ready;
-  logic                                                      xfer_done;
-  xfer_result_t                                              xfer_result;
-  logic                                                      dma_stop;
-  logic                                                      dma_idle;
+  logic                                                                 fetch_valid;
+  fetch_req_t                                                           fetch;
+  logic                                                                 fetch_ready;
+  logic                                                                 fetch_beat_valid;
+  logic             [        AXI_DATA_W-1:0]                            fetch_beat;
+  logic                                                                 fetch_beat_last;
+  logic                                                                 fetch_beat_error;
+  logic                                                                 xfer_valid;
+  xfer_t                                                                xfer;
+  logic                                                                 xfer_ready;
+  logic                                                                 xfer_done;
+  xfer_result_t                                                         xfer_result;
+  logic                                                                 dma_stop;
+  logic                                                                 dma_idle;
 
   // Compute layer signals
-  layer_cfg_t                                                layer_cfg;
-  logic                                                      layer_start;
-  logic                                                      layer_abort;
-  logic                                                      cmd_layer_start;
-  logic                                                      cmd_layer_abort;
-  logic                                                      layer_ctx;
-  logic                                                      layer_restart;
-  logic                                                      restart_abort_r;
-  logic                                                      restart_wait_r;
-  logic                                                      restart_go_r;
-  // The compute units restart a context by abort and start while one layer runs at a time
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                      restart_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  mode_e                                                     tile_mode;
-  logic                                                      issue_hold;
-  logic                                                      mode_flush;
-  logic                                                      chain_empty;
-  logic                                                      feed_chain_empty;
-  logic                                                      layer_done;
-  logic                                                      compute_idle;
-  logic                                                      compute_poison;
-  logic                                                      seq_idle;
+  layer_cfg_t                                                           layer_cfg;
+  logic                                                                 layer_start;
+  logic                                                                 layer_abort;
+  logic                                                                 cmd_layer_start;
+  logic                                                                 cmd_layer_abort;
+  logic                                                                 layer_ctx;
+  logic                                                                 layer_restart;
+  logic                                                                 restart_ctx;
+  mode_e                                                                tile_mode;
+  logic                                                                 issue_hold;
+  logic                                                                 mode_flush;
+  logic                                                                 chain_empty;
+  logic                                                                 feed_chain_empty;
+  logic                                                                 layer_done;
+  logic                                                                 compute_idle;
+  logic                                                                 compute_poison;
+  logic                                                                 seq_idle;
   // Issue done has no reader, because the depthwise engine takes whole layers
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                      seq_issue_done;
+  logic             [                   1:0]                            seq_issue_done;
+  logic                                                                 issue_done;
+  logic             [                   1:0][      LAYER_ID_W-1:0]      layer_id;
+  logic                                                                 seq_credit_ok;
+  logic                                                                 seq_may_issue;
+  logic                                                                 seq_credit_take;
+  logic             [  SPAD_BYTE_ADDR_W-1:0]                            seq_write_lo;
+  logic             [  SPAD_BYTE_ADDR_W-1:0]                            seq_write_hi;
+  logic             [  SPAD_BYTE_ADDR_W-1:0]                            seq_read_lo;
+  logic             [  SPAD_BYTE_ADDR_W-1:0]                            seq_read_hi;
+  logic                                                                 seq_read_ok;
+  logic                                                                 seq_retire;
+  logic                                                                 seq_rewind;
+  logic                                                                 seq_restart;
+  logic                                                                 seq_restart_ctx;
+  logic                                                                 feed_release;
+  logic                                                                 dw_credit_ok;
+  logic                                                                 dw_may_issue;
+  logic                                                                 dw_credit_take;
+  logic                                                                 dw_credit_take_ctx;
+  logic             [          CREDIT_W-1:0]                            dw_credit_cancel;
+  logic                                                                 dw_cancel;
+  logic                                                                 dw_issue_done;
+  logic                                                                 dw_retire;
+  logic                                                                 dw_rewind;
+  logic                                                                 dw_restart;
+  logic                                                                 dw_release;
+  logic             [           EPOCH_W-1:0]                            epoch;
+  logic             [                   1:0][         EPOCH_W-1:0]      layer_floor;
+  logic             [                   1:0][         EPOCH_W-1:0]      epoch_floor;
+  logic             [           EPOCH_W-1:0]                            st_floor_r;
+  logic                                                                 check_dw;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                      feed_idle;
-  logic                                                      feed_poison;
-  logic                                                      drain_idle;
-  logic                                                      post_idle;
-  logic                                                      post_poison;
+  logic                                                                 feed_idle;
+  logic                                                                 feed_poison;
+  logic                                                                 drain_idle;
+  logic                                                                 post_idle;
+  logic                                                                 post_poison;
   // Context and written-tile outputs have no reader while every layer runs in context 0
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                      retire_ctx;
-  logic                                                      rewind_ctx;
-  logic                                                      escalate_ctx;
-  logic                                                      layer_done_ctx;
-  logic                                                      tile_written;
-  logic                                                      tile_written_ctx;
-  logic         [                   1:0]                     pool_pending_valid;
-  logic         [                   1:0][SPAD_BYTE_ADDR_W-1:0] pool_pending_lo;
+  logic                                                                 retire_ctx;
+  logic                                                                 rewind_ctx;
+  logic                                                                 escalate_ctx;
+  logic                                                                 layer_done_ctx;
+  logic                                                                 tile_written;
+  logic                                                                 tile_written_ctx;
+  logic             [                   1:0]                            pool_pending_valid;
+  logic             [                   1:0][SPAD_BYTE_ADDR_W-1:0]      pool_pending_lo;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                      seq_start;
+  logic                                                                 seq_start;
   // Read only by the depthwise engine, which a build can leave out
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                      dw_start;
+  logic                                                                 dw_start;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                      dw_idle;
-  logic                                                      dw_poison;
-  logic                                                      dw_chain_empty;
-  drain_lane_t  [                 N-1:0][CHAIN_PAR-1:0]      dw_drain;
-  logic                                                      dw_tag_valid;
-  tile_tag_t                                                 dw_tag;
-  drain_lane_t  [                 N-1:0][CHAIN_PAR-1:0]      check_drain;
-  logic                                                      check_tag_valid;
-  tile_tag_t                                                 check_tag;
+  logic                                                                 dw_idle;
+  logic                                                                 dw_poison;
+  logic                                                                 dw_chain_empty;
+  drain_lane_t      [                 N-1:0][       CHAIN_PAR-1:0]      dw_drain;
+  logic                                                                 dw_tag_valid;
+  tile_tag_t                                                            dw_tag;
+  drain_lane_t      [                 N-1:0][       CHAIN_PAR-1:0]      check_drain;
+  logic                                                                 check_tag_valid;
+  tile_tag_t                                                            check_tag;
 
   // Tiles, chains and pixels
-  logic                                                      tile_valid;
-  tile_cmd_t                                                 tile;
-  row_base_t    [                 N-1:0]                     tile_rows;
-  logic                                                      tile_ready;
-  logic                                                      credit_return;
-  logic                                                      retire;
-  logic                                                      rewind;
-  act_lane_t    [                 N-1:0][CHAIN_PAR-1:0]      act_lanes;
-  logic         [                 N-1:0][CHAIN_PAR-1:0][7:0] wgt_lanes;
-  drain_lane_t  [                 N-1:0][CHAIN_PAR-1:0]      drain_lanes;
-  logic                                                      tag_valid;
-  tile_tag_t                                                 tag;
-  logic                                                      pix_valid;
-  pix_hdr_t                                                  pix;
-  logic         [                 N-1:0][    ACC_W-1:0]      pix_acc;
-  logic                                                      drain_pix_valid;
-  logic                                                      drain_pix_ready;
-  logic                                                      post_pix_ready;
-  logic                                                      drain_credit_return;
-  logic                                                      drain_retire;
-  logic                                                      drain_rewind;
-  logic                                                      drain_fault_valid;
-  logic                                                      drain_replay;
-  logic                                                      drain_escalate;
-  logic                                                      drain_uncorrectable;
-  logic         [      VOTE_COUNT_W-1:0]                     drain_vote_corrected;
-  act_lane_t    [                 N-1:0][CHAIN_PAR-1:0]      feed_act_lanes;
-  logic         [                 N-1:0][CHAIN_PAR-1:0][7:0] feed_wgt_lanes;
-  logic                                                      feed_tag_valid;
-  tile_tag_t                                                 feed_tag;
-  logic                                                      fault_valid;
-  fault_event_t                                              fault;
-  logic                                                      replay;
-  logic                                                      escalate;
-  mode_e                                                     escalate_mode;
-  logic                                                      uncorrectable;
-  logic         [      VOTE_COUNT_W-1:0]                     vote_corrected;
+  logic                                                                 tile_valid;
+  tile_cmd_t                                                            tile;
+  row_base_t        [                 N-1:0]                            tile_rows;
+  logic                                                                 tile_ready;
+  logic                                                                 credit_return;
+  logic                                                                 retire;
+  logic                                                                 rewind;
+  act_lane_t        [                 N-1:0][       CHAIN_PAR-1:0]      act_lanes;
+  logic             [                 N-1:0][       CHAIN_PAR-1:0][7:0] wgt_lanes;
+  drain_lane_t      [                 N-1:0][       CHAIN_PAR-1:0]      drain_lanes;
+  logic                                                                 tag_valid;
+  tile_tag_t                                                            tag;
+  logic                                                                 pix_valid;
+  pix_hdr_t                                                             pix;
+  logic             [                 N-1:0][           ACC_W-1:0]      pix_acc;
+  logic                                                                 drain_pix_valid;
+  logic                                                                 drain_pix_ready;
+  logic                                                                 post_pix_ready;
+  logic                                                                 drain_credit_return;
+  logic                                                                 drain_retire;
+  logic                                                                 drain_rewind;
+  logic                                                                 drain_fault_valid;
+  logic                                                                 drain_replay;
+  logic                                                                 drain_escalate;
+  logic                                                                 drain_uncorrectable;
+  logic             [      VOTE_COUNT_W-1:0]                            drain_vote_corrected;
+  act_lane_t        [                 N-1:0][       CHAIN_PAR-1:0]      feed_act_lanes;
+  logic             [                 N-1:0][       CHAIN_PAR-1:0][7:0] feed_wgt_lanes;
+  logic                                                                 feed_tag_valid;
+  tile_tag_t                                                            feed_tag;
+  logic                                                                 fault_valid;
+  fault_event_t                                                         fault;
+  logic                                                                 replay;
+  logic                                                                 escalate;
+  mode_e                                                                escalate_mode;
+  logic                                                                 uncorrectable;
+  logic             [      VOTE_COUNT_W-1:0]                            vote_corrected;
 
   // Safety unit
-  safety_cfg_t                                               safety_cfg;
-  logic                                                      selftest_start;
-  logic                                                      rate_restart;
-  selftest_status_t                                          selftest_status;
-  logic         [                  31:0]                     selftest_sig;
-  logic                                                      selftest_busy;
-  logic         [                  31:0]                     scrub_sweeps;
-  logic                                                      selftest_fail;
-  fault_event_t                                              selftest_fault;
-  logic                                                      st_active;
-  act_lane_t    [                 N-1:0][CHAIN_PAR-1:0]      st_act;
-  logic         [                 N-1:0][CHAIN_PAR-1:0][7:0] st_wgt;
-  logic                                                      st_tag_valid;
-  tile_tag_t                                                 st_tag;
-  logic                                                      st_abort;
-  logic                                                      st_pix_ready;
-  logic                                                      drain_abort;
-  logic         [                   1:0][       EPOCH_W-1:0] epoch_floor_r;
-  logic         [                  31:0]                     scrub_interval;
+  safety_cfg_t                                                          safety_cfg;
+  logic                                                                 selftest_start;
+  logic                                                                 rate_restart;
+  selftest_status_t                                                     selftest_status;
+  logic             [                  31:0]                            selftest_sig;
+  logic                                                                 selftest_busy;
+  logic             [                  31:0]                            scrub_sweeps;
+  logic                                                                 selftest_fail;
+  fault_event_t                                                         selftest_fault;
+  logic                                                                 st_active;
+  act_lane_t        [                 N-1:0][       CHAIN_PAR-1:0]      st_act;
+  logic             [                 N-1:0][       CHAIN_PAR-1:0][7:0] st_wgt;
+  logic                                                                 st_tag_valid;
+  tile_tag_t                                                            st_tag;
+  logic                                                                 st_abort;
+  logic                                                                 st_pix_ready;
+  logic                                                                 drain_abort;
+  logic             [                  31:0]                            scrub_interval;
 
   // Scratchpad lanes
-  logic                                                      spad_init_done;
-  ecc_event_t                                                ecc_event;
-  ecc_count_t                                                ecc_count;
-  logic                                                      scrub_sweep;
-  logic         [    SPAD_DMA_LANES-1:0]                     dma_req_valid;
-  spad_req_t    [    SPAD_DMA_LANES-1:0]                     dma_req;
-  logic         [    SPAD_DMA_LANES-1:0]                     dma_req_ready;
-  logic         [    SPAD_DMA_LANES-1:0]                     dma_rsp_valid;
-  spad_rsp_t    [    SPAD_DMA_LANES-1:0]                     dma_rsp;
-  logic         [    SPAD_ACT_LANES-1:0]                     act_req_valid;
-  spad_req_t    [    SPAD_ACT_LANES-1:0]                     act_req;
-  logic         [    SPAD_ACT_LANES-1:0]                     act_req_ready;
-  logic         [    SPAD_ACT_LANES-1:0]                     act_rsp_valid;
-  spad_rsp_t    [    SPAD_ACT_LANES-1:0]                     act_rsp;
-  logic         [    SPAD_WGT_LANES-1:0]                     wgt_req_valid;
-  spad_req_t    [    SPAD_WGT_LANES-1:0]                     wgt_req;
-  logic         [    SPAD_WGT_LANES-1:0]                     wgt_req_ready;
-  logic         [    SPAD_WGT_LANES-1:0]                     wgt_rsp_valid;
-  spad_rsp_t    [    SPAD_WGT_LANES-1:0]                     wgt_rsp;
-  logic         [SPAD_POST_WR_LANES-1:0]                     pwr_req_valid;
-  spad_req_t    [SPAD_POST_WR_LANES-1:0]                     pwr_req;
-  logic         [SPAD_POST_WR_LANES-1:0]                     pwr_req_ready;
-  logic         [SPAD_POST_RD_LANES-1:0]                     prd_req_valid;
-  spad_req_t    [SPAD_POST_RD_LANES-1:0]                     prd_req;
-  logic         [SPAD_POST_RD_LANES-1:0]                     prd_req_ready;
-  logic         [SPAD_POST_RD_LANES-1:0]                     prd_rsp_valid;
-  spad_rsp_t    [SPAD_POST_RD_LANES-1:0]                     prd_rsp;
-  logic                                                      dma_lanes_empty;
-  logic                                                      pwr_lanes_empty;
-  logic         [SPAD_POST_WR_LANES-1:0]                     pwr_grant;
-  logic         [     SPAD_DW_LANES-1:0]                     dw_req_valid;
-  spad_req_t    [     SPAD_DW_LANES-1:0]                     dw_req;
+  logic                                                                 spad_init_done;
+  ecc_event_t                                                           ecc_event;
+  ecc_count_t                                                           ecc_count;
+  logic                                                                 scrub_sweep;
+  logic             [    SPAD_DMA_LANES-1:0]                            dma_req_valid;
+  spad_req_t        [    SPAD_DMA_LANES-1:0]                            dma_req;
+  logic             [    SPAD_DMA_LANES-1:0]                            dma_req_ready;
+  logic             [    SPAD_DMA_LANES-1:0]                            dma_rsp_valid;
+  spad_rsp_t        [    SPAD_DMA_LANES-1:0]                            dma_rsp;
+  logic             [    SPAD_ACT_LANES-1:0]                            act_req_valid;
+  spad_req_t        [    SPAD_ACT_LANES-1:0]                            act_req;
+  logic             [    SPAD_ACT_LANES-1:0]                            act_req_ready;
+  logic             [    SPAD_ACT_LANES-1:0]                            act_rsp_valid;
+  spad_rsp_t        [    SPAD_ACT_LANES-1:0]                            act_rsp;
+  logic             [    SPAD_WGT_LANES-1:0]                            wgt_req_valid;
+  spad_req_t        [    SPAD_WGT_LANES-1:0]                            wgt_req;
+  logic             [    SPAD_WGT_LANES-1:0]                            wgt_req_ready;
+  logic             [    SPAD_WGT_LANES-1:0]                            wgt_rsp_valid;
+  spad_rsp_t        [    SPAD_WGT_LANES-1:0]                            wgt_rsp;
+  logic             [SPAD_POST_WR_LANES-1:0]                            pwr_req_valid;
+  spad_req_t        [SPAD_POST_WR_LANES-1:0]                            pwr_req;
+  logic             [SPAD_POST_WR_LANES-1:0]                            pwr_req_ready;
+  logic             [SPAD_POST_RD_LANES-1:0]                            prd_req_valid;
+  spad_req_t        [SPAD_POST_RD_LANES-1:0]                            prd_req;
+  logic             [SPAD_POST_RD_LANES-1:0]                            prd_req_ready;
+  logic             [SPAD_POST_RD_LANES-1:0]                            prd_rsp_valid;
+  spad_rsp_t        [SPAD_POST_RD_LANES-1:0]                            prd_rsp;
+  logic                                                                 dma_lanes_empty;
+  logic                                                                 pwr_lanes_empty;
+  logic             [SPAD_POST_WR_LANES-1:0]                            pwr_grant;
+  logic             [     SPAD_DW_LANES-1:0]                            dw_req_valid;
+  spad_req_t        [     SPAD_DW_LANES-1:0]                            dw_req;
   // Read only by the depthwise engine, which a build can leave out
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [     SPAD_DW_LANES-1:0]                     dw_req_ready;
-  logic         [     SPAD_DW_LANES-1:0]                     dw_rsp_valid;
-  spad_rsp_t    [     SPAD_DW_LANES-1:0]                     dw_rsp;
+  logic             [     SPAD_DW_LANES-1:0]                            dw_req_ready;
+  logic             [     SPAD_DW_LANES-1:0]                            dw_rsp_valid;
+  spad_rsp_t        [     SPAD_DW_LANES-1:0]                            dw_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Control interface
@@ -419,40 +443,21 @@ module chw_top
       .o_issue_hold      (issue_hold),
       .o_flush           (mode_flush),
       .i_chain_empty     (chain_empty),
-      .i_issue_done      (1'b0),
+      .i_issue_done      (issue_done),
       .i_layer_done      (layer_done),
-      .i_layer_done_ctx  (layer_ctx),
+      .i_layer_done_ctx  (layer_done_ctx),
       .i_compute_idle    (compute_idle),
       .i_compute_poison  (compute_poison),
       .i_ecc_event       (ecc_event),
       .i_escalate        (escalate),
-      .i_escalate_ctx    (layer_ctx),
+      .i_escalate_ctx    (escalate_ctx),
       .i_escalate_mode   (escalate_mode),
       .i_uncorrectable   (uncorrectable)
   );
 
-  // Restart a layer by abort and start, with one compute layer in flight
-  // The compute units take no restart of their own yet, so a restart aborts them and, once they
-  // are idle, starts the layer again with the configuration that the command processor holds.
-  // The abort is registered because the restart depends on the layer done that it aborts.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      restart_abort_r <= 1'b0;
-      restart_wait_r  <= 1'b0;
-      restart_go_r    <= 1'b0;
-    end else begin
-      restart_abort_r <= layer_restart;
-      restart_go_r    <= restart_wait_r && !restart_abort_r && compute_idle && !cmd_layer_abort;
-      if (restart_abort_r) begin
-        restart_wait_r <= 1'b1;
-      end else if (cmd_layer_abort || (restart_wait_r && compute_idle)) begin
-        restart_wait_r <= 1'b0;
-      end
-    end
-  end
-
-  assign layer_start = cmd_layer_start || restart_go_r;
-  assign layer_abort = cmd_layer_abort || restart_abort_r;
+  // Restarts go to the layer control, which restarts only the newest layer
+  assign layer_start = cmd_layer_start;
+  assign layer_abort = cmd_layer_abort;
 
   // DMA
   chw_dma u_dma (
@@ -519,44 +524,44 @@ module chw_top
 
   // Scratchpad
   chw_spad u_spad (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .o_init_done    (spad_init_done),
-      .i_dma_req_valid(dma_req_valid),
-      .i_dma_req      (dma_req),
-      .o_dma_req_ready(dma_req_ready),
-      .o_dma_rsp_valid(dma_rsp_valid),
-      .o_dma_rsp      (dma_rsp),
-      .i_act_req_valid(act_req_valid),
-      .i_act_req      (act_req),
-      .o_act_req_ready(act_req_ready),
-      .o_act_rsp_valid(act_rsp_valid),
-      .o_act_rsp      (act_rsp),
-      .i_wgt_req_valid(wgt_req_valid),
-      .i_wgt_req      (wgt_req),
-      .o_wgt_req_ready(wgt_req_ready),
-      .o_wgt_rsp_valid(wgt_rsp_valid),
-      .o_wgt_rsp      (wgt_rsp),
-      .i_pwr_req_valid(pwr_req_valid),
-      .i_pwr_req      (pwr_req),
-      .o_pwr_req_ready(pwr_req_ready),
-      .i_prd_req_valid(prd_req_valid),
-      .i_prd_req      (prd_req),
-      .o_prd_req_ready(prd_req_ready),
-      .o_prd_rsp_valid(prd_rsp_valid),
-      .o_prd_rsp      (prd_rsp),
-      .i_dw_req_valid (dw_req_valid),
-      .i_dw_req       (dw_req),
-      .o_dw_req_ready (dw_req_ready),
-      .o_dw_rsp_valid (dw_rsp_valid),
-      .o_dw_rsp       (dw_rsp),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_init_done      (spad_init_done),
+      .i_dma_req_valid  (dma_req_valid),
+      .i_dma_req        (dma_req),
+      .o_dma_req_ready  (dma_req_ready),
+      .o_dma_rsp_valid  (dma_rsp_valid),
+      .o_dma_rsp        (dma_rsp),
+      .i_act_req_valid  (act_req_valid),
+      .i_act_req        (act_req),
+      .o_act_req_ready  (act_req_ready),
+      .o_act_rsp_valid  (act_rsp_valid),
+      .o_act_rsp        (act_rsp),
+      .i_wgt_req_valid  (wgt_req_valid),
+      .i_wgt_req        (wgt_req),
+      .o_wgt_req_ready  (wgt_req_ready),
+      .o_wgt_rsp_valid  (wgt_rsp_valid),
+      .o_wgt_rsp        (wgt_rsp),
+      .i_pwr_req_valid  (pwr_req_valid),
+      .i_pwr_req        (pwr_req),
+      .o_pwr_req_ready  (pwr_req_ready),
+      .i_prd_req_valid  (prd_req_valid),
+      .i_prd_req        (prd_req),
+      .o_prd_req_ready  (prd_req_ready),
+      .o_prd_rsp_valid  (prd_rsp_valid),
+      .o_prd_rsp        (prd_rsp),
+      .i_dw_req_valid   (dw_req_valid),
+      .i_dw_req         (dw_req),
+      .o_dw_req_ready   (dw_req_ready),
+      .o_dw_rsp_valid   (dw_rsp_valid),
+      .o_dw_rsp         (dw_rsp),
       .o_dma_lanes_empty(dma_lanes_empty),
       .o_pwr_lanes_empty(pwr_lanes_empty),
       .o_pwr_grant      (pwr_grant),
-      .o_ecc_event    (ecc_event),
-      .o_ecc_count    (ecc_count),
-      .i_scrub_interval(scrub_interval),
-      .o_scrub_sweep   (scrub_sweep)
+      .o_ecc_event      (ecc_event),
+      .o_ecc_count      (ecc_count),
+      .i_scrub_interval (scrub_interval),
+      .o_scrub_sweep    (scrub_sweep)
   );
 
   // Start the engine that the layer's opcode names
@@ -565,110 +570,158 @@ module chw_top
 
   // Depthwise engine
   if (ENABLE_DEPTHWISE) begin : g_dw
-    logic                dw_credit_take;
-    logic [CREDIT_W-1:0] dw_credit_cancel;
-    logic [CREDIT_W-1:0] dw_credit_r;
-    logic [ EPOCH_W-1:0] dw_epoch_r;
-    logic                dw_issue_done;
-    logic                dw_cancel;
-    logic                dw_credit_take_ctx;
-
-    // Keep the engine's credits and epoch here while one compute layer runs at a time. The
-    // credits refill at each depthwise layer start, when every unit downstream is idle.
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        dw_credit_r <= CREDIT_W'(HOLD_SLOTS);
-        dw_epoch_r  <= '0;
-      end else begin
-        if (dw_start) begin
-          dw_credit_r <= CREDIT_W'(HOLD_SLOTS);
-        end else begin
-          dw_credit_r <= dw_credit_r - CREDIT_W'(dw_credit_take) + dw_credit_cancel
-              + CREDIT_W'(credit_return && layer_cfg.depthwise);
-        end
-        if (rewind && layer_cfg.depthwise) begin
-          dw_epoch_r <= dw_epoch_r + 1'b1;
-        end
-      end
-    end
-
     chw_dw #(
         .N            (N),
         .ENABLE_TRIPLE(ENABLE_TRIPLE)
     ) u_dw (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_cfg          (layer_cfg),
-        .i_start        (dw_start),
-        .i_start_ctx    (1'b0),
-        .i_abort        (layer_abort),
-        .i_mode         (tile_mode),
-        .i_issue_hold   (issue_hold),
-        .i_flush        (mode_flush),
-        .i_may_issue    (1'b1),
-        .i_release      (1'b1),
-        .i_restart      (1'b0),
-        .i_epoch        (dw_epoch_r),
-        .o_issue_done   (dw_issue_done),
-        .o_cancel       (dw_cancel),
-        .i_credit_ok    (dw_credit_r != '0),
-        .o_credit_take  (dw_credit_take),
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_cfg            (layer_cfg),
+        .i_start          (dw_start),
+        .i_start_ctx      (layer_ctx),
+        .i_abort          (layer_abort),
+        .i_mode           (tile_mode),
+        .i_issue_hold     (issue_hold),
+        .i_flush          (mode_flush),
+        .i_may_issue      (dw_may_issue),
+        .i_release        (dw_release),
+        .i_restart        (dw_restart),
+        .i_epoch          (epoch),
+        .o_issue_done     (dw_issue_done),
+        .o_cancel         (dw_cancel),
+        .i_credit_ok      (dw_credit_ok),
+        .o_credit_take    (dw_credit_take),
         .o_credit_take_ctx(dw_credit_take_ctx),
-        .o_credit_cancel(dw_credit_cancel),
-        .o_chain_empty  (dw_chain_empty),
-        .o_idle         (dw_idle),
-        .o_poison       (dw_poison),
-        .o_req_valid    (dw_req_valid),
-        .o_req          (dw_req),
-        .i_req_ready    (dw_req_ready),
-        .i_rsp_valid    (dw_rsp_valid),
-        .i_rsp          (dw_rsp),
-        .o_drain        (dw_drain),
-        .o_tag_valid    (dw_tag_valid),
-        .o_tag          (dw_tag),
-        .i_retire       (retire && layer_cfg.depthwise),
-        .i_rewind       (rewind && layer_cfg.depthwise)
+        .o_credit_cancel  (dw_credit_cancel),
+        .o_chain_empty    (dw_chain_empty),
+        .o_idle           (dw_idle),
+        .o_poison         (dw_poison),
+        .o_req_valid      (dw_req_valid),
+        .o_req            (dw_req),
+        .i_req_ready      (dw_req_ready),
+        .i_rsp_valid      (dw_rsp_valid),
+        .i_rsp            (dw_rsp),
+        .o_drain          (dw_drain),
+        .o_tag_valid      (dw_tag_valid),
+        .o_tag            (dw_tag),
+        .i_retire         (dw_retire),
+        .i_rewind         (dw_rewind)
     );
-
-    // Signals for the layer control of overlapped layers
-    logic unused_dw;
-    assign unused_dw = ^{dw_issue_done, dw_cancel, dw_credit_take_ctx};
   end else begin : g_no_dw
-    assign dw_req_valid   = '0;
-    assign dw_req         = '0;
-    assign dw_chain_empty = 1'b1;
-    assign dw_idle        = 1'b1;
-    assign dw_poison      = 1'b0;
-    assign dw_drain       = '0;
-    assign dw_tag_valid   = 1'b0;
-    assign dw_tag         = '0;
+    assign dw_credit_take     = 1'b0;
+    assign dw_credit_take_ctx = 1'b0;
+    assign dw_credit_cancel   = '0;
+    assign dw_cancel          = 1'b0;
+    assign dw_issue_done      = 1'b1;
+    assign dw_req_valid       = '0;
+    assign dw_req             = '0;
+    assign dw_chain_empty     = 1'b1;
+    assign dw_idle            = 1'b1;
+    assign dw_poison          = 1'b0;
+    assign dw_drain           = '0;
+    assign dw_tag_valid       = 1'b0;
+    assign dw_tag             = '0;
   end
 
-  // Feed the drain checker from the engine of the running layer
-  assign check_drain     = (layer_cfg.depthwise && !st_active) ? dw_drain : drain_lanes;
-  assign feed_tag_valid  = layer_cfg.depthwise ? dw_tag_valid : tag_valid;
-  assign feed_tag        = layer_cfg.depthwise ? dw_tag : tag;
+  // Feed the drain checker from the engine that layer control selects
+  assign check_drain    = (check_dw && !st_active) ? dw_drain : drain_lanes;
+  assign feed_tag_valid = check_dw ? dw_tag_valid : tag_valid;
+  assign feed_tag       = check_dw ? dw_tag : tag;
+
+  // Layer control
+  chw_layer_ctl #(
+      .N(N)
+  ) u_layer_ctl (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_job_start         (job_start_evt),
+      .i_layer_start       (layer_start),
+      .i_layer_ctx         (layer_ctx),
+      .i_layer_cfg         (layer_cfg),
+      .i_layer_abort       (layer_abort),
+      .i_layer_restart     (layer_restart),
+      .i_restart_ctx       (restart_ctx),
+      .i_compute_idle      (compute_idle),
+      .o_issue_done        (issue_done),
+      .o_layer_id          (layer_id),
+      .o_seq_credit_ok     (seq_credit_ok),
+      .o_seq_may_issue     (seq_may_issue),
+      .i_seq_credit_take   (seq_credit_take),
+      .i_seq_take_ctx      (tile.tag.ctx),
+      .i_seq_write_lo      (seq_write_lo),
+      .i_seq_write_hi      (seq_write_hi),
+      .i_seq_issue_done    (seq_issue_done),
+      .i_seq_read_ctx      (tile.tag.ctx),
+      .i_seq_read_lo       (seq_read_lo),
+      .i_seq_read_hi       (seq_read_hi),
+      .o_seq_read_ok       (seq_read_ok),
+      .o_seq_retire        (seq_retire),
+      .o_seq_rewind        (seq_rewind),
+      .o_seq_restart       (seq_restart),
+      .o_seq_restart_ctx   (seq_restart_ctx),
+      .i_feed_quiet        (feed_chain_empty),
+      .o_feed_release      (feed_release),
+      .o_dw_credit_ok      (dw_credit_ok),
+      .o_dw_may_issue      (dw_may_issue),
+      .i_dw_credit_take    (dw_credit_take),
+      .i_dw_take_ctx       (dw_credit_take_ctx),
+      .i_dw_credit_cancel  (dw_credit_cancel),
+      .i_dw_cancel         (dw_cancel),
+      .i_dw_issue_done     (dw_issue_done),
+      .o_dw_retire         (dw_retire),
+      .o_dw_rewind         (dw_rewind),
+      .o_dw_restart        (dw_restart),
+      .i_dw_quiet          (dw_chain_empty),
+      .o_dw_release        (dw_release),
+      .i_credit_return     (credit_return),
+      .i_retire            (retire),
+      .i_retire_ctx        (retire_ctx),
+      .i_rewind            (rewind),
+      .i_rewind_ctx        (rewind_ctx),
+      .i_check_tag_valid   (check_tag_valid && !st_active),
+      .i_check_tag         (check_tag),
+      .o_epoch             (epoch),
+      .o_epoch_floor       (layer_floor),
+      .o_check_dw          (check_dw),
+      .i_tile_written      (tile_written),
+      .i_tile_written_ctx  (tile_written_ctx),
+      .i_layer_done        (layer_done),
+      .i_layer_done_ctx    (layer_done_ctx),
+      .i_pool_pending_valid(pool_pending_valid),
+      .i_pool_pending_lo   (pool_pending_lo)
+  );
 
   // Tile sequencer
   chw_tileseq #(
       .N(N)
   ) u_tileseq (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_cfg          (layer_cfg),
-      .i_start        (seq_start),
-      .i_abort        (layer_abort),
-      .i_mode         (tile_mode),
-      .i_issue_hold   (issue_hold),
-      .o_issue_done   (seq_issue_done),
-      .o_idle         (seq_idle),
-      .o_tile_valid   (tile_valid),
-      .o_tile         (tile),
-      .o_tile_rows    (tile_rows),
-      .i_tile_ready   (tile_ready),
-      .i_credit_return(credit_return && !layer_cfg.depthwise),
-      .i_retire       (retire && !layer_cfg.depthwise),
-      .i_rewind       (rewind && !layer_cfg.depthwise)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (layer_cfg),
+      .i_start      (seq_start),
+      .i_start_ctx  (layer_ctx),
+      .i_abort      (layer_abort),
+      .i_restart    (seq_restart),
+      .i_restart_ctx(seq_restart_ctx),
+      .i_mode       (tile_mode),
+      .i_issue_hold (issue_hold),
+      .i_may_issue  (seq_may_issue),
+      .i_epoch      (epoch),
+      .o_issue_done (seq_issue_done),
+      .o_idle       (seq_idle),
+      .o_tile_valid (tile_valid),
+      .o_tile       (tile),
+      .o_tile_rows  (tile_rows),
+      .i_tile_ready (tile_ready),
+      .i_credit_ok  (seq_credit_ok),
+      .o_credit_take(seq_credit_take),
+      .o_write_lo   (seq_write_lo),
+      .o_write_hi   (seq_write_hi),
+      .o_read_lo    (seq_read_lo),
+      .o_read_hi    (seq_read_hi),
+      .i_read_ok    (seq_read_ok),
+      .i_retire     (seq_retire),
+      .i_rewind     (seq_rewind)
   );
 
   // Feeders and skew
@@ -679,7 +732,10 @@ module chw_top
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (layer_cfg),
+      .i_start        (seq_start),
+      .i_start_ctx    (layer_ctx),
       .i_abort        (layer_abort),
+      .i_release      (feed_release),
       .i_flush        (mode_flush),
       .o_idle         (feed_idle),
       .o_chain_empty  (feed_chain_empty),
@@ -776,8 +832,8 @@ module chw_top
       .i_rst_n         (i_rst_n),
       .i_abort         (drain_abort),
       .i_clear         (1'b0),
-      .i_layer_id      ({2{layer_cfg.layer_id}}),
-      .i_epoch_floor   (epoch_floor_r),
+      .i_layer_id      (layer_id),
+      .i_epoch_floor   (epoch_floor),
       .o_idle          (drain_idle),
       .i_drain         (check_drain),
       .i_tag_valid     (check_tag_valid),
@@ -802,18 +858,19 @@ module chw_top
   );
 
   // Keep the checker's results of a self-test away from the job path
-  assign drain_abort     = layer_abort || st_abort;
+  assign drain_abort = layer_abort || st_abort;
 
-  // Trail the newest tag of each context by the widest span that stays comparable
-  // The checker's own epoch rule drops the tiles behind a rewind, so these floors drop nothing
-  // that it keeps, including self-test tiles, whose epoch counts tiles.
+  // Let the floors trail the self-test tags while a pass runs, because their epoch counts the
+  // pass's tiles from zero. A floor half the epoch range behind the newest tag drops none of them.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      epoch_floor_r <= '0;
-    end else if (check_tag_valid) begin
-      epoch_floor_r[check_tag.ctx] <= check_tag.epoch - EPOCH_W'((1 << (EPOCH_W - 1)) - 1);
+    if (!i_rst_n || !st_active) begin
+      st_floor_r <= -EPOCH_W'((1 << (EPOCH_W - 1)) - 1);
+    end else if (st_tag_valid) begin
+      st_floor_r <= st_tag.epoch - EPOCH_W'((1 << (EPOCH_W - 1)) - 1);
     end
   end
+
+  assign epoch_floor     = st_active ? {2{st_floor_r}} : layer_floor;
   assign pix_valid       = drain_pix_valid && !st_active;
   assign drain_pix_ready = st_active ? st_pix_ready : post_pix_ready;
   assign credit_return   = drain_credit_return && !st_active;
@@ -829,34 +886,34 @@ module chw_top
   chw_post #(
       .N(N)
   ) u_post (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_cfg                (layer_cfg),
-      .i_start              (layer_start),
-      .i_start_ctx          (1'b0),
-      .i_abort              (layer_abort),
-      .o_layer_done         (layer_done),
-      .o_layer_done_ctx     (layer_done_ctx),
-      .o_tile_written       (tile_written),
-      .o_tile_written_ctx   (tile_written_ctx),
-      .o_pool_pending_valid (pool_pending_valid),
-      .o_pool_pending_lo    (pool_pending_lo),
-      .o_idle               (post_idle),
-      .o_poison             (post_poison),
-      .i_pix_valid          (pix_valid),
-      .i_pix                (pix),
-      .i_pix_acc            (pix_acc),
-      .o_pix_ready          (post_pix_ready),
-      .o_wr_req_valid       (pwr_req_valid),
-      .o_wr_req             (pwr_req),
-      .i_wr_req_ready       (pwr_req_ready),
-      .o_rd_req_valid       (prd_req_valid),
-      .o_rd_req             (prd_req),
-      .i_rd_req_ready       (prd_req_ready),
-      .i_rd_rsp_valid       (prd_rsp_valid),
-      .i_rd_rsp             (prd_rsp),
-      .i_wr_lanes_empty     (pwr_lanes_empty),
-      .i_wr_grant           (pwr_grant)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cfg               (layer_cfg),
+      .i_start             (layer_start),
+      .i_start_ctx         (layer_ctx),
+      .i_abort             (layer_abort),
+      .o_layer_done        (layer_done),
+      .o_layer_done_ctx    (layer_done_ctx),
+      .o_tile_written      (tile_written),
+      .o_tile_written_ctx  (tile_written_ctx),
+      .o_pool_pending_valid(pool_pending_valid),
+      .o_pool_pending_lo   (pool_pending_lo),
+      .o_idle              (post_idle),
+      .o_poison            (post_poison),
+      .i_pix_valid         (pix_valid),
+      .i_pix               (pix),
+      .i_pix_acc           (pix_acc),
+      .o_pix_ready         (post_pix_ready),
+      .o_wr_req_valid      (pwr_req_valid),
+      .o_wr_req            (pwr_req),
+      .i_wr_req_ready      (pwr_req_ready),
+      .o_rd_req_valid      (prd_req_valid),
+      .o_rd_req            (prd_req),
+      .i_rd_req_ready      (prd_req_ready),
+      .i_rd_rsp_valid      (prd_rsp_valid),
+      .i_rd_rsp            (prd_rsp),
+      .i_wr_lanes_empty    (pwr_lanes_empty),
+      .i_wr_grant          (pwr_grant)
   );
 
   assign chain_empty    = feed_chain_empty && dw_chain_empty;
