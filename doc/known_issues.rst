@@ -45,7 +45,13 @@ Architecture and redundancy domain:
 
 Layer overlap:
 
-* The command processor starts a layer beside the one before it, but the tile sequencer, feeder, depthwise engine, drain checker and post-processing of this release hold one layer context only. ``chw_top`` ties ``i_issue_done`` low, so one compute layer runs at a time, and it turns ``o_layer_restart`` into an abort of the compute units and a new start once they are idle. The alert target at a layer end is therefore still missed (see "Missed targets"), and the overlap rules are tested only in the command processor's unit testbench, against its own model of the compute side.
+* A ``DWCONV`` layer that starts behind another layer gives no read span per tile, so layer control compares its whole input tensor with the older layer's whole output tensor and holds it until the older layer has been written wherever the two meet. A depthwise layer that reads its predecessor's output therefore never overlaps it.
+* The tiles of a ``DWCONV`` layer are recorded with the layer's whole output span, so a later layer that reads any of its output waits until every depthwise tile has been written.
+* A layer with a residual input waits until the older layer has been written, because the residual address is read from the parameter table and is not known to layer control.
+* A layer whose padded row bases wrap below scratchpad address zero (an input within its top and left padding offsets of address 0) reads the whole address space in the read-after-write check, so it always waits for the older layer.
+* Each change of the drain checker's input between the array and the depthwise engine waits until the engine it leaves has been empty for 2N + 8 cycles (72 at full size). The figure is a margin taken from the drain timing, not a measured bound.
+* The feeder accepts a tile only while both contexts hold their constants, so a tile of the older layer offered within about 20 cycles of a newer layer's start waits for the newer layer's constants.
+* The feeder gates every operand with ``i_release``, not only a layer's first one. The input select never switches while an engine holds a tile, so this costs no cycle, but no assertion checks that at the top level.
 * A layer that starts while another is in flight never takes a lower tile mode than the one in use, so that a rewind into the older layer is never replayed in a lower mode. In a chain of layers that all overlap, a fall of the alert, floor or policy level is therefore taken only by the first layer that starts with nothing in flight, a layer with WAIT or the next job.
 * The command processor reads ``i_issue_done`` from the second cycle after a start or restart pulse. An engine whose issue-done level falls later than that would let a third layer start too early. The compute side's contract fixes this timing, but no assertion in the command processor can check it.
 * The completion record of a job aborted by poison or an out-of-range access during a compute layer names the oldest layer in flight, which need not be the layer whose read failed. An uncorrectable tile names its own layer.
@@ -104,8 +110,8 @@ Verification:
 * The only run of ``make fault_campaign`` ended as failed on a check of the environment, not of the design: twice in about 1,300 jobs the environment read ``CPL_STATUS`` without ``VALID`` while ``o_irq`` was high. The check then took any raised interrupt as a job interrupt. It now reads ``IRQ_STATUS`` and reads ``CPL_STATUS`` again before it fails, and the campaign has not been run again since.
 * The drain checker's capture stage asserts that no tile arrives between two row steps of the tile it drains. A tile that arrives less than N cycles after the previous one, on a row step cycle, shows only where it makes two column pairs of one hold buffer RAM write together.
 * ``unit/drain`` raises a context's epoch floor only while the tiles it drops have not reached the checker, because its model judges every tile when it is issued. A floor raise while a tile of that context waits for its verdict is not tested in the unit.
-* Until the layer control block drives them, ``chw_top`` feeds the drain checker's floors from the newest tag of each context, half the epoch range behind it, which drops nothing that the checker's own epoch rule keeps, and starts every layer of post-processing in context 0. The context, written-tile and pending outputs have no reader there, and no top-level test checks them.
-* Self-test tags carry an epoch that counts the tiles of the pass and so takes every value. A floor for context 0 that stays fixed during a pass would drop some self-test tiles, so the floors must follow the self-test tags while a pass runs.
+* Self-test tags carry an epoch that counts the tiles of the pass and so takes every value. While a pass runs, ``chw_top`` therefore drives both floors half the epoch range behind the newest self-test tag instead of the floors of layer control.
+* The overlap cases of ``unit/tileseq`` run chains of layers in PERF only. Mode rises with two layers in the sequencer are exercised only by the top-level tests.
 * ``unit/post`` models the scratchpad's write lane buffers with two entries and random grants. The grant port of the scratchpad (``o_pwr_grant``) is not checked against its own lane buffers by the scratchpad unit test.
 * ``make formal`` proves that no tile is fed in two modes on the feeder alone, at N = 4, with its fetch lanes, read lanes and layer constants free. The mode state machine, the PE array and the drain checker's grouping of copies are outside that proof.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.

@@ -137,10 +137,16 @@ A tile is R pixels by W channels, with (R, W) of (32, 32) in PERF, (32, 16) in D
 
 Row r of a tile is output pixel p = ``pixel_base + r``, at (oy, ox). Its row base holds y = oy * s - ``PAD_TOP``, x = ox * s - ``PAD_LEFT`` and addr = ``IN_BASE + y * IN_ROW_PITCH + x * IN_PITCH`` modulo 2^20. The sequencer computes these by stepping, without a divider or a general multiplier. Rows at or beyond ``tag.pixels`` are not used. ``wgt_addr`` is the weight vector address of the band's first channel. The tag's ``pos`` holds the output position and output address of row 0.
 
+The sequencer holds the constants of two layer contexts, loaded from ``i_cfg`` in the cycle of ``i_start`` into the context that ``i_start_ctx`` names, and never reads ``i_cfg`` afterwards. Three setup cycles follow the start, in which the padding offsets are taken from the input base. One generator walks the tiles of one context at a time and reads that context's constants. Every tile carries its context in ``tag.ctx``, its mode in ``tag.mode`` and the epoch on ``i_epoch`` in the cycle it is taken. Sequence numbers count per context from each start.
+
+Beside each tile the sequencer drives the byte spans that layer control needs for its read-after-write check. ``o_read_lo`` and ``o_read_hi`` span every activation byte the tile can read: from its lowest row base to its highest row base plus (KH - 1) x ``IN_ROW_PITCH`` + (KW - 1) x ``IN_PITCH`` + ``C_IN`` - 1. ``o_write_lo`` and ``o_write_hi`` span its output pixels from the lowest output address to the highest plus the pixel's bytes in the output format. A span that passes the top of the address space, or a layer whose padded row bases wrap below address zero, reads the whole space. Both spans are registered with the tile in the output register.
+
 Issue credits
 ~~~~~~~~~~~~~
 
-The sequencer holds ``HOLD_SLOTS`` credits after reset and spends one for each tile it issues. The drain checker returns exactly one credit per tile that reaches it, when post-processing has accepted the tile's last pixel or when the checker discards the tile. The sequencer refills its credits at each layer start. A layer starts only when every unit downstream is idle, so every credit is home by then, and the refill restores the credits of tiles that an abort dropped in the feeder before they made a tag.
+One pool of ``HOLD_SLOTS`` credits in layer control (``chw_layer_ctl``) serves the tile sequencer and the depthwise engine. An engine takes a credit in the cycle in which it issues a tile (``o_credit_take``, for the sequencer the cycle in which the feeder takes the tile) and may take one only while its ``i_credit_ok`` is high. The drain checker returns exactly one credit per tile that reaches it, when post-processing has accepted the tile's last pixel or when the checker discards the tile, and the depthwise engine returns the credits of the tiles it cancels on ``o_credit_cancel``. Layer control grants credits to one engine at a time, that of the oldest layer with tiles left to issue, so the two never take in the same cycle.
+
+The pool is refilled to ``HOLD_SLOTS`` only once the compute units are idle after a job start or an abort, never at a layer start, because the older layer can hold credits when the next one starts. The refill restores the credits of tiles that an abort dropped in the feeder before they made a tag. Tiles in flight therefore never exceed the hold buffer slots, which layer control asserts.
 
 Chain lanes and skew
 --------------------
@@ -154,6 +160,8 @@ Mode routing in the feeder: in PERF, activation fetch lane i drives both lanes o
 ``i_flush`` clears every chain lane register and skew register and the parity alignment behind them. It is sent only in REGROUP, when the lanes hold bubbles alone, so that no upset bit planted in a skew register before the regroup can reach a PE afterwards. ``o_chain_empty`` is registered and is high when the feeder holds no tile, its fetch lanes and read lanes hold no word, and the last operand fed has left the longest skew line. It is low from the cycle after a tile is taken.
 
 The feeder pushes a ``tile_tag_t`` to the drain checker once per tile, after the tile's last operand has passed the lane parity checks, with ``parity_error`` set where any lane found one.
+
+The feeder keeps the derived constants of both layer contexts (``chw_feed_layer``, one per context), computed in about KW + KH + 4 cycles after ``i_start`` from the ``i_cfg`` of that cycle. Each activation fetch lane reads the constants of the context of the tile it walks and loads those of the next tile's context when it moves on, so the next layer's first tile is fetched while the older layer's last tile is fed. The feed control and the weight lanes read the context of the tile being fed and of the tile waiting, in the same way. ``o_tile_ready`` stays low from a start until both contexts hold their constants, which takes far less than the sequencer needs for its first tile. An operand enters the chain lanes only while ``i_release`` is high.
 
 Pixels to post-processing
 -------------------------
@@ -179,9 +187,14 @@ The sequencer keeps two cursors. The issue cursor is the first tile that the fee
    * - ``i_rewind``
      - Retire cursor
      - The epoch increments, every tile not yet taken and the history are dropped, and tiles are generated again in the current mode. Sequence numbers continue.
+   * - ``i_restart``
+     - First tile of the ``i_restart_ctx`` layer
+     - The layer's history entries are dropped and its tiles are generated again from the first tile. A tile of the older layer that is not yet taken is generated again first.
    * - ``i_abort``
      - None
-     - Tiles not yet taken are dropped and the layer ends.
+     - Tiles not yet taken are dropped and both layers end.
+
+Each history entry carries the context of its tile. A rewind re-enters the context of the retire cursor's entry. Where that is the older of two layers in the sequencer, the newer layer is generated again from its first tile once the older one has been generated to its end, because its tiles behind the failing one are dropped by epoch. A restart names the newest layer, whose entries are the youngest in the history, so it moves the history's write pointer back by that layer's entries. Where a restart and a rewind into the same layer meet, the restart wins. A mode rise applies to every layer in flight, re-tiles from the issue cursor, and regenerates the newer layer from its first tile where the issue cursor is still in the older one.
 
 While ``i_issue_hold`` is high, ``o_tile_valid`` is low, and generation, rises and rewinds go on behind it. In the hold, the rise and the rewind, ``o_tile_valid`` can fall without a handshake. A tile taken in the cycle of a rewind carries the old epoch, so the drain checker discards it. Where ``i_retire`` and ``i_rewind`` arrive in the same cycle, the retire is applied first and the rewind goes to the next oldest tile. A rewind needs at least one tile that has been taken and not retired. Mode falls are ignored inside a layer.
 
@@ -197,7 +210,50 @@ For example, take the 3x3, 64-to-64-channel layer with 28x28 outputs in PERF, wi
 End of a layer
 ~~~~~~~~~~~~~~
 
-``o_issue_done`` rises when the feeder takes the layer's last tile, or after an abort, and stays high until the next start. A rewind after the last tile was taken lowers it again until the regenerated last tile is taken. ``o_idle`` stays low until the layer's last tile has been taken and every issued tile has retired, or until an abort, because a rewind can arrive until then. ``i_retire`` and ``i_rewind`` are ignored while the sequencer is idle, so the tiles of an aborted layer can drain normally. The next layer must not start before the previous layer's tiles have all retired or been discarded.
+``o_issue_done`` has one bit per context. A bit rises when the feeder takes the layer's last tile, or after an abort, and stays high until the next start in that context. A rewind into the layer, a rewind into the older layer and a restart lower it again until the regenerated last tile is taken. A context stays in use until its last tile has been taken and every tile of it has retired, and ``o_idle`` is high when neither context is in use. ``i_retire`` and ``i_rewind`` are ignored while the sequencer is idle, so the tiles of an aborted layer can drain normally. A layer must not start into a context that is still in use.
+
+Layer overlap
+-------------
+
+Two compute layers can be in flight: the retiring (older) layer, whose last tiles are still in the feeder, array, depthwise engine, drain checker or post-processing, and the issuing (newest) layer. ``chw_layer_ctl`` in the top holds what the units need to share between them: for each context whether a layer is in flight, its engine, its layer id and its whole-layer byte spans, the one credit pool, the shared epoch with one floor per context, the checker's input select and the read-after-write check. It takes ``o_layer_start``, ``o_layer_ctx``, ``o_layer_cfg``, ``o_layer_restart`` and ``o_layer_abort`` from the command processor and gives it ``i_issue_done``, the issue-done level of the newest layer's engine.
+
+Tiles enter the drain checker in issue order across the two layers, and every tile of the older layer is issued before any tile of the newer one. Within one engine the engine keeps this order itself. Across the engines the following signals keep it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - High while
+   * - ``i_may_issue`` of an engine
+     - no older layer on the other engine has tiles left to issue. For a depthwise newer layer, also while its whole-layer reads are clear of the older layer's output (see below).
+   * - ``i_credit_ok`` of an engine
+     - the pool holds a credit, the write records have room, and the engine is the one that issues (the older layer's engine until it has issued its last tile, then the newer one's)
+   * - ``i_release`` of an engine
+     - the drain checker's input select is on that engine
+   * - ``o_check_dw`` (input select)
+     - on the depthwise engine. It switches to the engine of the oldest layer whose last tile has not yet entered the checker, once the engine it leaves has had its ``o_chain_empty`` high for 2N + 8 cycles.
+
+The feeder feeds an operand only with ``i_release`` high, and the depthwise engine starts a tile's stream only with it. The select switches only when the engine it leaves is empty, so release never falls inside a tile. The 2N + 8 cycles cover the last drain results of the engine it leaves and the checker's spacing of N cycles between tiles. A layer's last tile counts as entered when its tag, with ``layer_last`` set and an epoch not older than its context's floor, reaches the checker. A floor raise of the context clears that again.
+
+The epoch increments on every rewind, every restart and every depthwise cancel, and engines stamp their tiles with ``o_epoch``. The drain checker drops a tile whose epoch is older than the floor of its context, modulo 2^EPOCH_W, with at most 2^(EPOCH_W - 1) increments outstanding. A rewind raises both floors to the new epoch, a restart raises the floor of its own context, and a depthwise cancel raises the floor of the newer layer where the cancelling depthwise layer is the older one and the newer one runs on the array. A layer start sets its context's floor to the current epoch. While a self-test pass runs, the top drives both floors half the epoch range behind the newest self-test tag, because self-test tags count their tiles in the epoch field.
+
+``o_retire`` and ``o_rewind`` of the drain checker go to the engine of the tile's context. A rewind into the older layer restarts the newer layer where it runs on the other engine (``i_restart``), and the sequencer handles a newer layer of its own as described in "Re-tiling and rewind". ``o_layer_restart`` of the command processor goes to the engine of ``o_restart_ctx``, and a depthwise cancel restarts a newer layer on the array.
+
+Read-after-write check
+~~~~~~~~~~~~~~~~~~~~~~
+
+Layer control keeps a write record of each issued tile, in issue order: its context and the byte span it will write. The sequencer gives the span of its own tiles. A depthwise tile is recorded with its layer's whole output span, and a tile of a pooled layer with an empty span, since the pooled outputs are covered below. A record is retired by ``o_retire`` and freed by post-processing's ``o_tile_written``, one per retired tile in tile order. A rewind drops every record not yet retired, and a restart or cancel drops those of the tiles it cancels, youngest first. The records have room for 2 x ``HOLD_SLOTS`` tiles, and no credit is granted without room.
+
+The whole-layer spans of each context are computed after its start by shift-and-add multipliers over 12 cycles: the output tensor from ``OUT_BASE`` to the last pixel's address plus its bytes, the input tensor from ``IN_BASE``, the weights from ``WGT_BASE`` over ``C_OUT`` x ``WGT_PITCH`` bytes and the parameter table over 32 + 16 x ``C_OUT`` bytes. A span past the top of the address space is clamped to it.
+
+A tile of the newer layer is offered only while ``i_read_ok`` is high. Layer control registers ``i_read_ok`` from the tile in the sequencer's output register and clears it where any of these meets a pending write of the older layer:
+
+* the tile's read span and the span of any record of the older layer not yet freed;
+* for a pooled older layer, the tile's read span and the span from ``o_pool_pending_lo`` (or ``OUT_BASE`` while ``o_pool_pending_valid`` is low) to the end of its output tensor;
+* the newer layer's weight or parameter span and the older layer's output span, or a newer layer with a residual input, whose address is read from the parameter table and so is not known to layer control;
+* any case in which the spans of either layer are still being computed.
+
+The older layer's pending writes only shrink while the newer one issues, so a result computed a cycle before the offer is safe. The sequencer offers no tile in the cycle after it loads its output register, which gives the check its cycle. A depthwise newer layer offers no span per tile, so its whole input span is compared with the older layer's output span and its ``i_may_issue`` stays low until the older layer is written. Every check ends with ``i_layer_done`` of the older layer.
 
 Drain timing
 ------------
@@ -405,7 +461,7 @@ Layer replay
 
 Where ``CTRL.LAYER_REPLAY`` is set in the cycle in which DRAIN ends, REGROUP restarts the issuing (newest) layer from its first tile in the new mode. It pulses ``o_layer_restart`` with ``o_restart_ctx`` in its first cycle, together with ``o_flush`` and the new ``o_tile_mode``, and goes to RESUME in the next cycle. Nothing is aborted: the retiring layer's tiles finish in their own mode, and the units drop the restarted layer's tiles by epoch and clear its pooling state only. The restart raises no layer start event, so ``PERF_LAYER_CYCLES`` covers every execution of the layer. This applies to every rise, including an escalation after a second failure, except where DRAIN ends with a layer start waiting for the new mode, which then starts instead. A restart that meets the ``i_layer_done`` of its own layer is dropped, since that layer has been written in full.
 
-The compute units of this release take neither a restart nor a second layer context. ``chw_top`` therefore turns a restart into ``o_layer_abort`` to the compute units and, once they report idle, a new start pulse with the held ``o_layer_cfg``, and it ties ``i_issue_done`` low, so one compute layer runs at a time.
+Layer control sends the restart to the engine of ``o_restart_ctx`` (see "Layer overlap").
 
 Meeting cases
 ~~~~~~~~~~~~~
