@@ -237,6 +237,8 @@ The feeder feeds an operand only with ``i_release`` high, and the depthwise engi
 
 The epoch increments on every rewind, every restart and every depthwise cancel, and engines stamp their tiles with ``o_epoch``. The drain checker drops a tile whose epoch is older than the floor of its context, modulo 2^EPOCH_W, with at most 2^(EPOCH_W - 1) increments outstanding. A rewind raises both floors to the new epoch, a restart raises the floor of its own context, and a depthwise cancel raises the floor of the newer layer where the cancelling depthwise layer is the older one and the newer one runs on the array. A layer start sets its context's floor to the current epoch. While a self-test pass runs, the top drives both floors half the epoch range behind the newest self-test tag, because self-test tags count their tiles in the epoch field.
 
+A mode change takes effect on the engine of the newest layer. The top gives the command processor that engine's ``o_chain_empty`` as ``i_chain_empty`` and sends ``o_flush`` to that engine only, so DRAIN never waits for the older layer's tiles on the other engine, which finish in their own mode. Where both layers run on one engine, DRAIN waits for both, as they share the chain lanes.
+
 ``o_retire`` and ``o_rewind`` of the drain checker go to the engine of the tile's context. A rewind into the older layer restarts the newer layer where it runs on the other engine (``i_restart``), and the sequencer handles a newer layer of its own as described in "Re-tiling and rewind". ``o_layer_restart`` of the command processor goes to the engine of ``o_restart_ctx``, and a depthwise cancel restarts a newer layer on the array.
 
 Read-after-write check

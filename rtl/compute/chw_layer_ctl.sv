@@ -67,6 +67,7 @@ module chw_layer_ctl
     output logic      [EPOCH_W-1:0]              o_epoch,
     output logic      [        1:0][EPOCH_W-1:0] o_epoch_floor,
     output logic                                 o_check_dw,
+    output logic                                 o_issuing_dw,
 
     // Post-processing
     input logic                             i_tile_written,
@@ -483,6 +484,7 @@ module chw_layer_ctl
   end
 
   assign o_check_dw     = sel_dw_r;
+  assign o_issuing_dw   = depthwise_r[newest_r];
   assign o_feed_release = !sel_dw_r;
   assign o_dw_release   = sel_dw_r;
 

@@ -138,6 +138,8 @@ module chw_top
   logic                                                                 issue_hold;
   logic                                                                 mode_flush;
   logic                                                                 chain_empty;
+  logic                                                                 issuing_dw;
+  logic                                                                 feed_flush;
   logic                                                                 feed_chain_empty;
   logic                                                                 layer_done;
   logic                                                                 compute_idle;
@@ -582,7 +584,7 @@ module chw_top
         .i_abort          (layer_abort),
         .i_mode           (tile_mode),
         .i_issue_hold     (issue_hold),
-        .i_flush          (mode_flush),
+        .i_flush          (mode_flush && issuing_dw),
         .i_may_issue      (dw_may_issue),
         .i_release        (dw_release),
         .i_restart        (dw_restart),
@@ -683,6 +685,7 @@ module chw_top
       .o_epoch             (epoch),
       .o_epoch_floor       (layer_floor),
       .o_check_dw          (check_dw),
+      .o_issuing_dw        (issuing_dw),
       .i_tile_written      (tile_written),
       .i_tile_written_ctx  (tile_written_ctx),
       .i_layer_done        (layer_done),
@@ -736,7 +739,7 @@ module chw_top
       .i_start_ctx    (layer_ctx),
       .i_abort        (layer_abort),
       .i_release      (feed_release),
-      .i_flush        (mode_flush),
+      .i_flush        (feed_flush),
       .o_idle         (feed_idle),
       .o_chain_empty  (feed_chain_empty),
       .o_poison       (feed_poison),
@@ -916,7 +919,10 @@ module chw_top
       .i_wr_grant          (pwr_grant)
   );
 
-  assign chain_empty    = feed_chain_empty && dw_chain_empty;
+  // Drain and flush only the engine of the newest layer, which takes the new mode. The other
+  // engine can still hold the older layer's tiles, which finish in their own mode.
+  assign chain_empty    = issuing_dw ? dw_chain_empty : feed_chain_empty;
+  assign feed_flush     = mode_flush && !issuing_dw;
 
   assign compute_idle   = seq_idle && feed_idle && drain_idle && post_idle && dw_idle;
   assign compute_poison = feed_poison || post_poison || dw_poison;
@@ -927,7 +933,7 @@ module chw_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     mode_state inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP} |-> !(tile_valid && tile_ready));
   a_flush_feed_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_flush |-> feed_chain_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) feed_flush |-> feed_chain_empty);
 `endif
 
 endmodule
