@@ -12,7 +12,7 @@ Failing tests
 Missed targets
 --------------
 
-* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which starts only once every tile of the first has been written, so the first TRIPLE tile comes 199 cycles later with INT8 output and 603 cycles later with INT32 output. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), a tile takes longer than max(K, 32) cycles and the alert takes 148 to 152 cycles. An alert during a self-test pass with a job waiting takes 3,376 cycles, because the pass runs to its end before the job starts. No design change short of overlapping layers keeps the bound at a layer end.
+* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which now starts beside it, so the first TRIPLE tile comes 94 cycles later with INT8 output, but 146 cycles later with INT32 output, where the older layer holds every credit. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), the alert takes 147 to 153 cycles, within the paced budgets of 207 to 216. A ``DWCONV`` layer that reads the output of the ``CONV`` layer before it waits until that layer has been written, so an alert at that boundary takes 661 to 738 cycles (``top/overlap_conv_dw``). An alert during a self-test pass with a job waiting takes 3,376 cycles, because the pass runs to its end before the job starts. No design change short of overlapping layers keeps the bound at a layer end.
 * Stuck-at coverage of the self-test on the PE netlist is 83.0% for the worst of eight sampled PEs and 84.1% on average (``make stuck_at``, 400 faults drawn at random from 9,562, within 3.6% at 95% confidence), against a target of at least 95%, after a second pattern set that feeds the odd tiles of every sub-pass as INT4 tiles (the first reached 81.0% and 82.1%). The voter netlist meets the target at 100% of its 1,088 faults. Of the 62 sampled faults that no PE detects, 14 sit on the clock tree (418 of the 9,562 faults), which the fault simulation neither injects nor models. Most of the others sit on the accumulator's hold path and on the select of the drain load: the pass feeds zero operands whenever ``valid`` is low and never leaves a gap inside a tile, so a stuck accumulator enable adds zero. A tile of 32 operands sums to at most 2^19 in magnitude, so accumulator bits 20 to 31 only ever hold copies of the sign. Operands with ``valid`` low but non-zero data inside some tiles would expose the first group at the cost of a longer pass.
 
 Not built yet
