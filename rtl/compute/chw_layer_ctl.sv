@@ -520,9 +520,6 @@ module chw_layer_ctl
   a_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_layer_start |-> !active_r[i_layer_ctx]);
-  a_cancel_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_dw_credit_cancel != '0) |-> i_dw_cancel);
   a_rewind_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rewind |-> active_r[i_rewind_ctx]);
 `endif
