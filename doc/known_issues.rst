@@ -6,12 +6,13 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-* ``test top/mode_alert_boundary``: the first TRIPLE tile comes later than one tile time plus 100 cycles after the alert in the three cases of "Missed targets" below (design review R15 to R17). Every output and mode check of the test passes.
+* ``test top/mode_alert_boundary``: with layer overlap the first TRIPLE tile comes 94 cycles after an alert just after a layer's last tile with INT8 output (budget 132) and 147 to 153 cycles under INT32 pacing (budgets 207 to 216), but 146 cycles after an alert just after the last tile of an INT32 layer, against a budget of 132 that counts the next layer's K = 32. The older layer then holds every credit, and the first tile of the next layer waits for one to return at the INT32 writeback rate. Its ``CONV to DWCONV`` case takes 450 cycles against 133, for the reason given for ``top/overlap_conv_dw`` below. Its last-drain-cycle case aims the alert from a first run of the same job, and in five tries the last drain cycle moved by one or two cycles between runs (618 against 619 and 620), so no alert landed in it. The DWCONV mid-layer case (124 against 133) and the paced cases pass.
+* ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133. The depthwise layer reads the convolution's output, and without a read span per depthwise tile layer control holds the whole depthwise layer until the convolution has been written (see "Layer overlap" below). Every output matches the model.
 
 Missed targets
 --------------
 
-* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which starts only once every tile of the first has been written, so the first TRIPLE tile comes 199 cycles later with INT8 output and 603 cycles later with INT32 output. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), a tile takes longer than max(K, 32) cycles and the alert takes 148 to 152 cycles. An alert during a self-test pass with a job waiting takes 3,376 cycles, because the pass runs to its end before the job starts. No design change short of overlapping layers keeps the bound at a layer end.
+* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which now starts beside it, so the first TRIPLE tile comes 94 cycles later with INT8 output, but 146 cycles later with INT32 output, where the older layer holds every credit. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), the alert takes 147 to 153 cycles, within the paced budgets of 207 to 216. A ``DWCONV`` layer that reads the output of the ``CONV`` layer before it waits until that layer has been written, so an alert at that boundary takes 661 to 738 cycles (``top/overlap_conv_dw``). An alert during a self-test pass with a job waiting takes 3,376 cycles, because the pass runs to its end before the job starts. No design change short of overlapping layers keeps the bound at a layer end.
 * Stuck-at coverage of the self-test on the PE netlist is 83.0% for the worst of eight sampled PEs and 84.1% on average (``make stuck_at``, 400 faults drawn at random from 9,562, within 3.6% at 95% confidence), against a target of at least 95%, after a second pattern set that feeds the odd tiles of every sub-pass as INT4 tiles (the first reached 81.0% and 82.1%). The voter netlist meets the target at 100% of its 1,088 faults. Of the 62 sampled faults that no PE detects, 14 sit on the clock tree (418 of the 9,562 faults), which the fault simulation neither injects nor models. Most of the others sit on the accumulator's hold path and on the select of the drain load: the pass feeds zero operands whenever ``valid`` is low and never leaves a gap inside a tile, so a stuck accumulator enable adds zero. A tile of 32 operands sums to at most 2^19 in magnitude, so accumulator bits 20 to 31 only ever hold copies of the sign. Operands with ``valid`` low but non-zero data inside some tiles would expose the first group at the cost of a longer pass.
 
 Not built yet
@@ -36,20 +37,37 @@ Weaknesses
 Architecture and redundancy domain:
 
 * The drain checker's own control state (slot table, pointers, attempt counter) is outside the redundancy domain, and so are address generation, sequencing and post-processing.
-* The depthwise engine checks no byte parity after the fork into lane copies, and its tags never carry ``parity_error``. Its line buffer, window and weight routing, sequencing and stream control are shared between copies up to the line buffer write, so a shared control upset is not detected.
-* The depthwise engine's stream control register feeds every MAC lane. An upset of its produce or mode bits on a tile's first pixel removes that pixel from drain lanes (0, 0) and (1, 0) together, so it can still hide the tile from the drain checker (design review R21, fixed for the lanes and their delay lines only).
-* In TRIPLE the drain lanes of the geometry's channels 8 to 15 of a depthwise tile take their valid bit from one lane each, so an upset there is compared against copies that share it.
+* The depthwise engine checks no byte parity after the fork into lane copies, and its tags never carry ``parity_error``. Its fetch unit, line buffer addresses, weight staging register, sequencer and the stream's own step, tile and column registers are shared between copies, so an upset there spoils every copy alike and is not detected. Each copy has its own step control from the fork on.
 * The drain checker tracks the failed attempts of one tile position at a time. A failure outside that position, before all of it has retired, restarts the count, so a later failure there counts from one again.
 * An upset in a skew register while the lanes hold bubbles can raise a parity error on a bubble, which costs a replay that is not needed. No output is wrong.
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
+* With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
+
+Layer overlap:
+
+* A ``DWCONV`` layer that starts behind another layer gives no read span per tile, so layer control compares its whole input tensor with the older layer's whole output tensor and holds it until the older layer has been written wherever the two meet. A depthwise layer that reads its predecessor's output therefore never overlaps it.
+* The tiles of a ``DWCONV`` layer are recorded with the layer's whole output span, so a later layer that reads any of its output waits until every depthwise tile has been written.
+* A layer with a residual input waits until the older layer has been written, because the residual address is read from the parameter table and is not known to layer control.
+* A layer whose padded row bases wrap below scratchpad address zero (an input within its top and left padding offsets of address 0) reads the whole address space in the read-after-write check, so it always waits for the older layer.
+* Each change of the drain checker's input between the array and the depthwise engine waits until the engine it leaves has been empty for 2N + 8 cycles (72 at full size). The figure is a margin taken from the drain timing, not a measured bound.
+* The feeder accepts a tile only while both contexts hold their constants, so a tile of the older layer offered within about 20 cycles of a newer layer's start waits for the newer layer's constants.
+* The feeder gates every operand with ``i_release``, not only a layer's first one. The input select never switches while an engine holds a tile, so this costs no cycle, but no assertion checks that at the top level.
+* A layer that starts while another is in flight never takes a lower tile mode than the one in use, so that a rewind into the older layer is never replayed in a lower mode. In a chain of layers that all overlap, a fall of the alert, floor or policy level is therefore taken only by the first layer that starts with nothing in flight, a layer with WAIT or the next job.
+* The command processor reads ``i_issue_done`` from the second cycle after a start or restart pulse. An engine whose issue-done level falls later than that would let a third layer start too early. The compute side's contract fixes this timing, but no assertion in the command processor can check it.
+* The completion record of a job aborted by poison or an out-of-range access during a compute layer names the oldest layer in flight, which need not be the layer whose read failed. An uncorrectable tile names its own layer.
+* Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the layer, escalations included.
+* Post-processing holds the pixels of one layer context at a time. At each change of context, and at the first tile of a restarted layer, it lets its pipeline empty and repeats its setup steps (row steps, and the residual header for a residual layer) before it takes the next pixel. This costs the 19-stage pipeline and the setup once per layer and has not been measured at the top level. Meanwhile the drain checker holds the next layer's tiles, so with all credits out the array waits too.
+* The pooled pending address of post-processing is conservative. It returns to ``OUT_BASE`` for every written tile outside the last channel band, and it steps one pooled row per cycle behind the written tiles, so a chained layer can wait on pooled rows that are already written.
 
 Mode changes:
 
 * After an escalation, DRAIN also waits for the tiles of the old epoch that the feeder still holds, although the drain checker drops them. This lengthens the recovery by up to the rest of one tile and one further tile.
 * The sequencer re-tiles only when it sees the new mode in REGROUP, so the first tile of the new mode is offered N/2 + 2 cycles (TRIPLE) or N + 2 cycles (DUAL) after the hold falls. The alert budget includes this time.
 * In a ``DWCONV`` layer DRAIN can wait for the rest of the streaming tile and two more tiles, because the depthwise engine queues two tiles to keep its throughput, so the alert target of one tile time plus 100 cycles is not guaranteed there (design review R18). ``top/dw_alert`` passes but does not measure this bound.
+* The bound that the command processor asserts for DRAIN, 8 x max(K, 32) + 2,048 cycles, is a generous limit chosen to leave room for feed bubbles, not a proven worst case. It uses the K of the newest layer, although DRAIN can wait for a tile of the older one.
+* In a ``DWCONV`` layer the tiles that the depthwise engine cancels on a mode rise are fetched again, so the first tile in the new mode starts to stream only after a fetch of all three input rows. The alert bound counts tile issue, which comes before that fetch.
 * The bound that the command processor asserts for DRAIN and for a replaying REGROUP, 8 x max(K, 32) + 2,048 cycles, is a generous limit chosen to leave room for feed bubbles, not a proven worst case.
 * Where a job aborts in DRAIN, the command processor pulses ``o_layer_abort`` in the first RUN cycle after it, one cycle later than the state table of the specification suggests. The job ends with the right status.
 * ``o_eff_mode`` and ``STATUS.EFF_MODE`` follow a rise one cycle after the state machine has seen it. The specification does not fix this timing.
@@ -87,6 +105,14 @@ Verification:
 * The mode, self-test and scrub tests find the scratchpad banks by the shape of their RAM wrappers and the feeder's registers by an instance path that contains ``feed``.
 * The scratchpad unit testbench takes the cycle and row of each scrub grant from the design, to place the scrub in its own model of the words. It checks every sweep for its words, its length and the wait of each scrub access, but not the order in which a bank takes queued words and sweep steps.
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
+* ``dw_stream_flip`` turns off the depthwise assertions that the start lanes agree and that the pixels of a pair come one cycle apart, because an upset of one control copy breaks both on purpose. It flips one bit per job at a random cycle, and a flip in a cycle without a step has no effect.
+* The overlapped cases of ``unit/dw`` run the same layer into both contexts with another output base, so a mix-up of the two contexts' input constants is seen only through the output addresses. Two different layers in flight are left to the top-level tests of layer overlap.
+* ``syn/check_copies.py`` checks the depthwise step control copies on a synthesized netlist, and it has been run only on a hand-made netlist excerpt, not on the output of ``make synth``.
 * The only run of ``make fault_campaign`` ended as failed on a check of the environment, not of the design: twice in about 1,300 jobs the environment read ``CPL_STATUS`` without ``VALID`` while ``o_irq`` was high. The check then took any raised interrupt as a job interrupt. It now reads ``IRQ_STATUS`` and reads ``CPL_STATUS`` again before it fails, and the campaign has not been run again since.
+* The drain checker's capture stage asserts that no tile arrives between two row steps of the tile it drains. A tile that arrives less than N cycles after the previous one, on a row step cycle, shows only where it makes two column pairs of one hold buffer RAM write together.
+* ``unit/drain`` raises a context's epoch floor only while the tiles it drops have not reached the checker, because its model judges every tile when it is issued. A floor raise while a tile of that context waits for its verdict is not tested in the unit.
+* Self-test tags carry an epoch that counts the tiles of the pass and so takes every value. While a pass runs, ``chw_top`` therefore drives both floors half the epoch range behind the newest self-test tag instead of the floors of layer control.
+* The overlap cases of ``unit/tileseq`` run chains of layers in PERF only. Mode rises with two layers in the sequencer are exercised only by the top-level tests.
+* ``unit/post`` models the scratchpad's write lane buffers with two entries and random grants. The grant port of the scratchpad (``o_pwr_grant``) is not checked against its own lane buffers by the scratchpad unit test.
 * ``make formal`` proves that no tile is fed in two modes on the feeder alone, at N = 4, with its fetch lanes, read lanes and layer constants free. The mode state machine, the PE array and the drain checker's grouping of copies are outside that proof.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.

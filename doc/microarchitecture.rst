@@ -12,10 +12,10 @@ The main path runs from the DMA into the scratchpad, then through the tile seque
      - Module
      - Job
    * - Control interface
-     - ``chw_ctrl``
+     - ``chw_ctrl``, ``chw_ctrl_queue``, ``chw_ctrl_count``
      - AXI4-Lite slave, registers, job and completion queues, interrupts, fault records, counters, alert synchronizer
    * - Command processor
-     - ``chw_cmd``
+     - ``chw_cmd``, ``chw_cmd_fetch``, ``chw_cmd_decode``, ``chw_cmd_mode``
      - Descriptor fetch and validation, job and layer sequencing, mode state machine, abort
    * - DMA
      - ``chw_dma``
@@ -58,7 +58,7 @@ A write with ``mask`` = 0xFF stores the word. A write with another non-zero mask
 
 Each bank serves one access per cycle, granted round robin among the lanes whose oldest buffered request targets it. The oldest buffered request of a lane waits at most until every other lane has been granted once by its bank, and a partial write holds the bank for four cycles. A scrub access is granted only in a cycle in which no lane requests the bank, unless the scrub has waited past its bound (see "Scrub"), in which case the bank takes no lane request until the scrub is granted. No lane accepts a request before the init sweep has ended.
 
-A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_dma_lanes_empty`` and ``o_pwr_lanes_empty`` are high when no request of the DMA lanes or of the post-processing write lanes waits in its lane buffers. The DMA finishes a transfer, and post-processing a layer, only once its own lanes are empty, so that every later request sees their writes.
+A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_dma_lanes_empty`` and ``o_pwr_lanes_empty`` are high when no request of the DMA lanes or of the post-processing write lanes waits in its lane buffers. The DMA finishes a transfer, and post-processing a layer, only once its own lanes are empty, so that every later request sees their writes. ``o_pwr_grant`` has one bit per post-processing write lane, high in the cycle in which the bank grants the lane's oldest buffered write. Post-processing counts these grants to find when every write of a tile has taken effect.
 
 ``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access in any bank, with one word address: the lowest bank's uncorrectable lane read, else the lowest bank's uncorrectable scrub read, else the lowest out-of-range access, else the lowest corrected word. ``lane_uncorrectable`` is set where a lane read (not the scrub) found the uncorrectable word, and the command processor takes the abort address of a poison read only from such an event, so a scrub that finds another poisoned word in the same window cannot replace it. ``o_ecc_count`` carries, in the same cycle, the number of banks that found a corrected and an uncorrectable word, which the control interface adds to its counters.
 
@@ -93,16 +93,42 @@ A reset clears the timer, the pending bits, the queues and the requests, and set
 Command processor and DMA
 -------------------------
 
+The command processor is split into descriptor fetch (``chw_cmd_fetch``, with the decoder ``chw_cmd_decode``), the mode state machine with the tile and effective modes (``chw_cmd_mode``), and the job, transfer and layer sequencing with the abort record (``chw_cmd``). The control interface is split the same way into the AXI4-Lite slave with the register file (``chw_ctrl``), the job, completion and fault record queues (``chw_ctrl_queue``), and the event counters with the cycle measurements (``chw_ctrl_count``).
+
 The command processor reads descriptors through the DMA's read engine with a ``fetch_req_t`` of a 32-byte aligned address and a beat count. Every requested beat comes back in order, with ``last`` on the final one and ``error`` on beats whose response was not OKAY. Beats are not back-pressured, so the command processor requests only what it has room for.
+
+While a self-test pass holds ``i_job_block`` high and a job waits in the queue, the command processor reads the first descriptors of that job (up to its four descriptor slots) without taking it. The job is taken as usual once ``i_job_block`` falls, and it starts from the slots already filled, so the first layer starts without a descriptor read over the bus. Where the job at the head of the queue changes before the take (a queue flush and a new push), the descriptors read ahead are dropped once their beats have returned, and the new job is read. A read error while reading ahead also drops them, and the job then reads its descriptors again after the take, where the error aborts it in the usual way. ``PERF_JOB_CYCLES`` of a job read ahead counts from its take.
 
 A transfer is an ``xfer_t`` handed over with valid and ready. The DMA runs one transfer at a time and pulses ``o_xfer_done`` once per transfer with an ``xfer_result_t``. ``error`` reports a bus error with the address and response of the first failing burst. ``poison`` reports an uncorrectable scratchpad word read by a store, with the scratchpad byte address in ``addr``. While ``i_stop`` is high the DMA issues no new burst. ``o_idle`` is high when no burst is outstanding on the bus. A transfer paused by ``i_stop`` therefore reads as idle, so that the block can be reset after a stop. A fetch whose request was accepted still returns all its beats.
 
 Compute layers
 --------------
 
-The command processor holds the decoded ``layer_cfg_t`` stable from ``o_layer_start`` to ``i_layer_done``. The start pulse goes to the sequencer and to post-processing. Post-processing pulses ``o_layer_done`` when the last write of the layer's last tile has been granted by its scratchpad bank.
+Compute layers of a job take the layer contexts 0 and 1 in turn. The command processor pulses ``o_layer_start`` with ``o_layer_ctx`` and the decoded ``layer_cfg_t`` on ``o_layer_cfg``, which every unit copies into that context on the pulse. ``o_layer_cfg`` holds the newest layer's settings until the next start. Post-processing pulses ``i_layer_done`` with ``i_layer_done_ctx`` when the last write of the layer's last tile has been granted by its scratchpad bank. Layers are written in start order.
 
-``o_layer_abort`` stops tile issue. Tiles already issued run through the array and the drain checker. The compute units report idle once nothing of the layer is left in them.
+At most two compute layers are in flight: the retiring (older) one and the issuing (newest) one. A layer starts under the following rules, in descriptor order with the transfers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layers in flight
+     - Layer without WAIT
+     - Layer with WAIT
+   * - none
+     - starts
+     - starts once no transfer runs
+   * - one
+     - starts once ``i_issue_done`` is high, in the other context
+     - waits
+   * - two
+     - waits
+     - waits
+
+``i_issue_done`` is the issue-done level of the newest layer's engine. It is read from the second cycle after ``o_layer_start`` or ``o_layer_restart``, because before that it can still belong to the layer before. A layer start does not wait for ``i_compute_idle``, which is used only for the end of a job, after an abort and for ``STATUS.IDLE``. A transfer with WAIT starts once no transfer runs and no layer is in flight.
+
+A layer that starts while another one is in flight takes at least the tile mode in use, so a rewind into the older layer never regenerates a tile in a lower mode. Where its own levels ask for a higher mode, the start waits for the mode state machine: QUIESCE, DRAIN until the feeders are empty, and the start with the new tile mode in the cycle in which DRAIN ends, so that ``o_layer_start``, the new ``o_tile_mode`` and ``o_flush`` come together in the first cycle of REGROUP. No chain lane then changes its routing while it holds operands of the older layer. A tile mode fall is taken only by a layer that starts with nothing in flight.
+
+``o_layer_abort`` cancels both layers on a job abort. It stops tile issue, and tiles already issued run through the array and the drain checker. The command processor frees both contexts and waits until ``i_compute_idle`` is high before it completes the aborted job. The completion record of an uncorrectable tile names the layer of that tile, whose context comes on ``i_escalate_ctx`` with ``i_uncorrectable``. That of a poison or an out-of-range access names the oldest layer in flight.
 
 Tiles
 -----
@@ -111,10 +137,16 @@ A tile is R pixels by W channels, with (R, W) of (32, 32) in PERF, (32, 16) in D
 
 Row r of a tile is output pixel p = ``pixel_base + r``, at (oy, ox). Its row base holds y = oy * s - ``PAD_TOP``, x = ox * s - ``PAD_LEFT`` and addr = ``IN_BASE + y * IN_ROW_PITCH + x * IN_PITCH`` modulo 2^20. The sequencer computes these by stepping, without a divider or a general multiplier. Rows at or beyond ``tag.pixels`` are not used. ``wgt_addr`` is the weight vector address of the band's first channel. The tag's ``pos`` holds the output position and output address of row 0.
 
+The sequencer holds the constants of two layer contexts, loaded from ``i_cfg`` in the cycle of ``i_start`` into the context that ``i_start_ctx`` names, and never reads ``i_cfg`` afterwards. Three setup cycles follow the start, in which the padding offsets are taken from the input base. One generator walks the tiles of one context at a time and reads that context's constants. Every tile carries its context in ``tag.ctx``, its mode in ``tag.mode`` and the epoch on ``i_epoch`` in the cycle it is taken. Sequence numbers count per context from each start.
+
+Beside each tile the sequencer drives the byte spans that layer control needs for its read-after-write check. ``o_read_lo`` and ``o_read_hi`` span every activation byte the tile can read: from its lowest row base to its highest row base plus (KH - 1) x ``IN_ROW_PITCH`` + (KW - 1) x ``IN_PITCH`` + ``C_IN`` - 1. ``o_write_lo`` and ``o_write_hi`` span its output pixels from the lowest output address to the highest plus the pixel's bytes in the output format. A span that passes the top of the address space, or a layer whose padded row bases wrap below address zero, reads the whole space. Both spans are registered with the tile in the output register.
+
 Issue credits
 ~~~~~~~~~~~~~
 
-The sequencer holds ``HOLD_SLOTS`` credits after reset and spends one for each tile it issues. The drain checker returns exactly one credit per tile that reaches it, when post-processing has accepted the tile's last pixel or when the checker discards the tile. The sequencer refills its credits at each layer start. A layer starts only when every unit downstream is idle, so every credit is home by then, and the refill restores the credits of tiles that an abort dropped in the feeder before they made a tag.
+One pool of ``HOLD_SLOTS`` credits in layer control (``chw_layer_ctl``) serves the tile sequencer and the depthwise engine. An engine takes a credit in the cycle in which it issues a tile (``o_credit_take``, for the sequencer the cycle in which the feeder takes the tile) and may take one only while its ``i_credit_ok`` is high. The drain checker returns exactly one credit per tile that reaches it, when post-processing has accepted the tile's last pixel or when the checker discards the tile, and the depthwise engine returns the credits of the tiles it cancels on ``o_credit_cancel``. Layer control grants credits to one engine at a time, that of the oldest layer with tiles left to issue, so the two never take in the same cycle.
+
+The pool is refilled to ``HOLD_SLOTS`` only once the compute units are idle after a job start or an abort, never at a layer start, because the older layer can hold credits when the next one starts. The refill restores the credits of tiles that an abort dropped in the feeder before they made a tag. Tiles in flight therefore never exceed the hold buffer slots, which layer control asserts.
 
 Chain lanes and skew
 --------------------
@@ -129,10 +161,14 @@ Mode routing in the feeder: in PERF, activation fetch lane i drives both lanes o
 
 The feeder pushes a ``tile_tag_t`` to the drain checker once per tile, after the tile's last operand has passed the lane parity checks, with ``parity_error`` set where any lane found one.
 
+The feeder keeps the derived constants of both layer contexts (``chw_feed_layer``, one per context), computed in about KW + KH + 4 cycles after ``i_start`` from the ``i_cfg`` of that cycle. Each activation fetch lane reads the constants of the context of the tile it walks and loads those of the next tile's context when it moves on, so the next layer's first tile is fetched while the older layer's last tile is fed. The feed control and the weight lanes read the context of the tile being fed and of the tile waiting, in the same way. ``o_tile_ready`` stays low from a start until both contexts hold their constants, which takes far less than the sequencer needs for its first tile. An operand enters the chain lanes only while ``i_release`` is high.
+
 Pixels to post-processing
 -------------------------
 
-The drain checker sends one output pixel per handshake: a ``pix_hdr_t`` with the tag, the tile row ``index`` and ``tile_last`` on the tile's final pixel, and one accumulator per channel lane of the band. Pixels of a tile come in increasing row order, only rows below ``tag.pixels``, and tiles in issue order. Lanes at or above ``tag.channels`` are don't care.
+The drain checker sends one output pixel per handshake: a ``pix_hdr_t`` with the tag, the tile row ``index`` and ``tile_last`` on the tile's final pixel, and one accumulator per channel lane of the band. Pixels of a tile come in increasing row order, only rows below ``tag.pixels``, and tiles in issue order. Lanes at or above ``tag.channels`` are don't care. Where two layers are in flight, every tile of the older layer comes before any tile of the newer one, and ``tag.ctx`` names the layer context of each pixel. A restarted layer sends its tiles again from its first tile, whose ``pixel_base`` and ``band_base`` are both zero.
+
+``o_pix_ready`` of post-processing depends on the head pixel's tag in the same cycle, as it must find the pixel's parameter slot and context. The drain checker holds a pixel and its accumulators stable until it is taken.
 
 Re-tiling and rewind
 --------------------
@@ -151,9 +187,14 @@ The sequencer keeps two cursors. The issue cursor is the first tile that the fee
    * - ``i_rewind``
      - Retire cursor
      - The epoch increments, every tile not yet taken and the history are dropped, and tiles are generated again in the current mode. Sequence numbers continue.
+   * - ``i_restart``
+     - First tile of the ``i_restart_ctx`` layer
+     - The layer's history entries are dropped and its tiles are generated again from the first tile. A tile of the older layer that is not yet taken is generated again first.
    * - ``i_abort``
      - None
-     - Tiles not yet taken are dropped and the layer ends.
+     - Tiles not yet taken are dropped and both layers end.
+
+Each history entry carries the context of its tile. A rewind re-enters the context of the retire cursor's entry. Where that is the older of two layers in the sequencer, the newer layer is generated again from its first tile once the older one has been generated to its end, because its tiles behind the failing one are dropped by epoch. A restart names the newest layer, whose entries are the youngest in the history, so it moves the history's write pointer back by that layer's entries. Where a restart and a rewind into the same layer meet, the restart wins. A mode rise applies to every layer in flight, re-tiles from the issue cursor, and regenerates the newer layer from its first tile where the issue cursor is still in the older one.
 
 While ``i_issue_hold`` is high, ``o_tile_valid`` is low, and generation, rises and rewinds go on behind it. In the hold, the rise and the rewind, ``o_tile_valid`` can fall without a handshake. A tile taken in the cycle of a rewind carries the old epoch, so the drain checker discards it. Where ``i_retire`` and ``i_rewind`` arrive in the same cycle, the retire is applied first and the rewind goes to the next oldest tile. A rewind needs at least one tile that has been taken and not retired. Mode falls are ignored inside a layer.
 
@@ -169,7 +210,52 @@ For example, take the 3x3, 64-to-64-channel layer with 28x28 outputs in PERF, wi
 End of a layer
 ~~~~~~~~~~~~~~
 
-``o_issue_done`` rises when the feeder takes the layer's last tile, or after an abort, and stays high until the next start. A rewind after the last tile was taken lowers it again until the regenerated last tile is taken. ``o_idle`` stays low until the layer's last tile has been taken and every issued tile has retired, or until an abort, because a rewind can arrive until then. ``i_retire`` and ``i_rewind`` are ignored while the sequencer is idle, so the tiles of an aborted layer can drain normally. The next layer must not start before the previous layer's tiles have all retired or been discarded.
+``o_issue_done`` has one bit per context. A bit rises when the feeder takes the layer's last tile, or after an abort, and stays high until the next start in that context. A rewind into the layer, a rewind into the older layer and a restart lower it again until the regenerated last tile is taken. A context stays in use until its last tile has been taken and every tile of it has retired, and ``o_idle`` is high when neither context is in use. ``i_retire`` and ``i_rewind`` are ignored while the sequencer is idle, so the tiles of an aborted layer can drain normally. A layer must not start into a context that is still in use.
+
+Layer overlap
+-------------
+
+Two compute layers can be in flight: the retiring (older) layer, whose last tiles are still in the feeder, array, depthwise engine, drain checker or post-processing, and the issuing (newest) layer. ``chw_layer_ctl`` in the top holds what the units need to share between them: for each context whether a layer is in flight, its engine, its layer id and its whole-layer byte spans, the one credit pool, the shared epoch with one floor per context, the checker's input select and the read-after-write check. It takes ``o_layer_start``, ``o_layer_ctx``, ``o_layer_cfg``, ``o_layer_restart`` and ``o_layer_abort`` from the command processor and gives it ``i_issue_done``, the issue-done level of the newest layer's engine.
+
+Tiles enter the drain checker in issue order across the two layers, and every tile of the older layer is issued before any tile of the newer one. Within one engine the engine keeps this order itself. Across the engines the following signals keep it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - High while
+   * - ``i_may_issue`` of an engine
+     - no older layer on the other engine has tiles left to issue. For a depthwise newer layer, also while its whole-layer reads are clear of the older layer's output (see below).
+   * - ``i_credit_ok`` of an engine
+     - the pool holds a credit, the write records have room, and the engine is the one that issues (the older layer's engine until it has issued its last tile, then the newer one's)
+   * - ``i_release`` of an engine
+     - the drain checker's input select is on that engine
+   * - ``o_check_dw`` (input select)
+     - on the depthwise engine. It switches to the engine of the oldest layer whose last tile has not yet entered the checker, once the engine it leaves has had its ``o_chain_empty`` high for 2N + 8 cycles.
+
+The feeder feeds an operand only with ``i_release`` high, and the depthwise engine starts a tile's stream only with it. The select switches only when the engine it leaves is empty, so release never falls inside a tile. The 2N + 8 cycles cover the last drain results of the engine it leaves and the checker's spacing of N cycles between tiles. A layer's last tile counts as entered when its tag, with ``layer_last`` set and an epoch not older than its context's floor, reaches the checker. A floor raise of the context clears that again.
+
+The epoch increments on every rewind, every restart and every depthwise cancel, and engines stamp their tiles with ``o_epoch``. The drain checker drops a tile whose epoch is older than the floor of its context, modulo 2^EPOCH_W, with at most 2^(EPOCH_W - 1) increments outstanding. A rewind raises both floors to the new epoch, a restart raises the floor of its own context, and a depthwise cancel raises the floor of the newer layer where the cancelling depthwise layer is the older one and the newer one runs on the array. A layer start sets its context's floor to the current epoch. While a self-test pass runs, the top drives both floors half the epoch range behind the newest self-test tag, because self-test tags count their tiles in the epoch field.
+
+A mode change takes effect on the engine of the newest layer. The top gives the command processor that engine's ``o_chain_empty`` as ``i_chain_empty`` and sends ``o_flush`` to that engine only, so DRAIN never waits for the older layer's tiles on the other engine, which finish in their own mode. Where both layers run on one engine, DRAIN waits for both, as they share the chain lanes.
+
+``o_retire`` and ``o_rewind`` of the drain checker go to the engine of the tile's context. A rewind into the older layer restarts the newer layer where it runs on the other engine (``i_restart``), and the sequencer handles a newer layer of its own as described in "Re-tiling and rewind". ``o_layer_restart`` of the command processor goes to the engine of ``o_restart_ctx``, and a depthwise cancel restarts a newer layer on the array.
+
+Read-after-write check
+~~~~~~~~~~~~~~~~~~~~~~
+
+Layer control keeps a write record of each issued tile, in issue order: its context and the byte span it will write. The sequencer gives the span of its own tiles. A depthwise tile is recorded with its layer's whole output span, and a tile of a pooled layer with an empty span, since the pooled outputs are covered below. A record is retired by ``o_retire`` and freed by post-processing's ``o_tile_written``, one per retired tile in tile order. A rewind drops every record not yet retired, and a restart or cancel drops those of the tiles it cancels, youngest first. The records have room for 2 x ``HOLD_SLOTS`` tiles, and no credit is granted without room.
+
+The whole-layer spans of each context are computed after its start by shift-and-add multipliers over 12 cycles: the output tensor from ``OUT_BASE`` to the last pixel's address plus its bytes, the input tensor from ``IN_BASE``, the weights from ``WGT_BASE`` over ``C_OUT`` x ``WGT_PITCH`` bytes and the parameter table over 32 + 16 x ``C_OUT`` bytes. A span past the top of the address space is clamped to it.
+
+A tile of the newer layer is offered only while ``i_read_ok`` is high. Layer control registers ``i_read_ok`` from the tile in the sequencer's output register and clears it where any of these meets a pending write of the older layer:
+
+* the tile's read span and the span of any record of the older layer not yet freed;
+* for a pooled older layer, the tile's read span and the span from ``o_pool_pending_lo`` (or ``OUT_BASE`` while ``o_pool_pending_valid`` is low) to the end of its output tensor;
+* the newer layer's weight or parameter span and the older layer's output span, or a newer layer with a residual input, whose address is read from the parameter table and so is not known to layer control;
+* any case in which the spans of either layer are still being computed.
+
+The older layer's pending writes only shrink while the newer one issues, so a result computed a cycle before the offer is safe. The sequencer offers no tile in the cycle after it loads its output register, which gives the check its cycle. A depthwise newer layer offers no span per tile, so its whole input span is compared with the older layer's output span and its ``i_may_issue`` stays low until the older layer is written. Every check ends with ``i_layer_done`` of the older layer.
 
 Drain timing
 ------------
@@ -211,7 +297,7 @@ The hold buffer is N/4 two-port RAMs (``chw_ram_1r1w``), each holding the eight 
 
    * - Case
      - Action
-   * - Epoch older than expected after a rewind, or tile held or arriving during an abort
+   * - Epoch older than expected after a rewind, epoch older than the floor of the tile's context, or tile held or arriving during an abort
      - Drop the tile, no event
    * - ``parity_error`` set, any mode
      - Mismatch, fault record with row, column and count zero
@@ -224,27 +310,83 @@ The hold buffer is N/4 two-port RAMs (``chw_ram_1r1w``), each holding the eight 
 
 A mismatch sets the expected epoch to the tile's epoch plus one. Until a tile of that epoch or a later one arrives, tiles of an earlier epoch are dropped. At any other time the checker adopts the epoch of the tile it judges, so an epoch bump by a layer replay needs no signal. ``o_retire`` and ``o_rewind`` never pulse in the same cycle.
 
+Each layer context also has an epoch floor, ``i_epoch_floor[ctx]``, from the layer control block. A tile whose epoch is older than the floor of its ``tag.ctx`` is dropped as in the first row of the table. Epochs compare modulo 2^``EPOCH_W``: epoch e is older than floor f when (e - f) mod 2^``EPOCH_W`` is at least 2^(``EPOCH_W`` - 1), so the floor must stay less than half the range behind every tile in flight. A rewind raises both floors and a layer restart raises only the restarting context's floor, so a restart drops the restarting layer's tiles and keeps those of the other layer, whatever their epoch rule says. The floors do not change the expected epoch.
+
+``o_retire_ctx``, ``o_rewind_ctx`` and ``o_escalate_ctx`` come from one register and carry the judged tile's ``tag.ctx``. They are valid in the cycle of ``o_retire``, ``o_rewind`` and ``o_escalate``. The fault record takes its layer id from ``i_layer_id[tag.ctx]``.
+
 A tile's credit returns once its results have all drained and it has been dropped, or once post-processing has accepted its last pixel. For a tile with few pixels the credit can wait for the end of the drain. ``i_abort`` can be a single-cycle pulse or a level. While it is high and for 3N + 8 cycles after it falls, every tile held or received is dropped with its credit, pixels already in the output registers are withdrawn, and no verdict is reported. This covers every result still inside the array when the feeder flushes. After that time a sweep frees each slot still occupied, one per cycle with a credit. Such a slot holds results whose tag the feeder flushed, or a tag whose results never came. The sweep then lines up the slot pointers again. A tile that the feeder flushes before either its tag or its results reach the checker gets no credit from the checker. ``o_idle`` is high when no tile is held, draining or awaiting its tag or results, and no abort or sweep is in progress.
 
 A mismatch or a parity error starts the recovery described in "Mode changes". The hold buffer error counts are kept inside the checker and have no port yet.
 
+``i_clear`` empties the checker when a self-test pass is abandoned. In the cycle after it every slot, ring pointer, pending verdict, attempt count, row strobe, output stage and verdict register is clear, and an abort window or sweep in progress has ended. Nothing that the checker held produces a credit, retire, rewind or fault event, so ``i_clear`` is only used while the self-test owns the array and the checker. The array must be cleared in the same cycle, because results still on the drain lanes after ``i_clear`` would start a new tile. The hold buffer keeps its words, which later tiles overwrite. ``i_clear`` does not move the expected epoch.
+
+Tiles from the array and the depthwise engine, of either layer, share the spacing rule above: the results of two tiles reach the checker at least N cycles apart. The capture stage asserts that no two of the three tile-finding lanes are live between two row steps of a draining tile, and the hold buffer asserts that no two column pairs of one RAM write in the same cycle. Between them they catch a tile that follows the previous one by less than N cycles.
+
+Post-processing
+---------------
+
+Post-processing takes one pixel per cycle into a pipeline of 19 stages and 32 lanes (bias, requantization, residual add, clamp, pooling) and hands the results to four write lanes. It holds two layer contexts. ``i_start`` with ``i_start_ctx`` copies ``i_cfg`` into that context's register, and ``i_cfg`` is not read in any other cycle. A layer must not be started into a context whose previous layer has not been reported done, and the unit asserts this.
+
+.. list-table:: Layer context ports of ``chw_post``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_start``, ``i_start_ctx``, ``i_cfg``
+     - in
+     - Layer start, its context and its configuration, valid in the start cycle only
+   * - ``o_tile_written``, ``o_tile_written_ctx``
+     - out
+     - One pulse per tile, in tile order, once every write of the tile is granted
+   * - ``o_layer_done``, ``o_layer_done_ctx``
+     - out
+     - Pulse with the written pulse of a tile that has ``tag.layer_last``
+   * - ``o_pool_pending_valid[ctx]``, ``o_pool_pending_lo[ctx]``
+     - out
+     - A pooled layer is open in the context, and the byte address of its first pooled output row not yet written
+   * - ``i_wr_grant``
+     - in
+     - One bit per write lane, high in the cycle the scratchpad grants that lane's oldest buffered write
+
+Contexts
+~~~~~~~~
+
+The pipeline holds the pixels of one context at a time, and every stage reads the settings of that active context. A head pixel whose ``tag.ctx`` differs from the active context, or whose context was started since the pipeline last switched to it, waits until the pipeline, the row-step multiplier and the parameter loader are empty. The pipeline then switches: it forgets its parameter slots, computes the output row step and, for a residual layer, reads the residual header and computes the residual row step, and then takes the pixel. A switch therefore costs the pipeline depth plus the setup steps once per layer. The first tile of a restarted layer, which arrives behind other pixels of the same context, takes a switch too, because its first pixel could otherwise read the line buffer column that the pixel ahead of it writes in the same cycle.
+
+Pooling needs no clearing at a layer start. A window is computed only where the output position is at least the window size minus one in both directions, and all its rows and columns come from pixels of the same execution of the layer, which arrive before it in raster order. A layer that starts behind another therefore leaves the other's open rows alone, and a restarted layer reads only what it has written again. Lanes outside a tile's band are never written, as before, so a split band keeps the other lanes' rows.
+
+``o_poison`` is held until the next switch of the pipeline or an abort.
+
+Written tiles
+~~~~~~~~~~~~~
+
+A tile is written once the scratchpad has granted every write that its pixels caused, pooled rows included. Post-processing counts, per write lane, the words pushed into its writer and the grants on ``i_wr_grant``. A lane keeps its words in order from the writer through the scratchpad's lane buffer. When a tile's last pixel leaves the pipeline, the push counts are recorded as the tile's mark, and the tile is written once every lane's grant count has reached its mark. ``o_tile_written`` then pulses, two cycles after the last grant at the earliest, one tile per cycle in tile order. Up to 8 tiles can be between their last pixel's entry and their written pulse, and a ninth tile's pixels wait. The counts are 5 bits and compare within half their range, which is more than the 7 words that a lane can hold between its push and its grant.
+
+An abort clears the records. The writer then drops the words it has not presented, so the push counts follow the grant counts until the writer and the scratchpad's lane buffers are empty, and no pixel is taken before. No written or done pulse follows an abort.
+
+Pooled rows pending
+~~~~~~~~~~~~~~~~~~~
+
+``o_pool_pending_lo[ctx]`` is the byte address of the first pooled output row whose bytes are not all written, and ``o_pool_pending_valid[ctx]`` is high from the start of a pooled layer in that context until its done pulse. Every pending pooled byte lies at or above the address. It is ``OUT_BASE`` at the start and whenever the layer's first tile enters again. While a tile of a band other than the last is written, later bands still have to write every pooled row, so the address returns to ``OUT_BASE``. In the last band (``band_base + band_width`` at least ``C_OUT``), a written tile completes every output row before its last pixel, and its own row when that pixel ends it. Each completed row that ends a pooling window completes one pooled row, and the address steps by ``OUT_ROW_PITCH`` for it, one row per cycle. The address can trail the writes but never passes an unwritten pooled byte.
+
 Mode changes
 ------------
 
-The command processor keeps the tile mode of the running layer in one register and drives it on ``o_tile_mode``. The effective mode is the highest of ``MIN_MODE``, the floor mode, the alert level, the escalation fault level and ``i_policy_mode``, the fault level that the safety unit derives from the recent mismatch rate. At the start of a layer the tile mode is set to the effective mode. While the layer runs, a rise of the effective mode above the tile mode is taken through the mode state machine below, and ``o_tile_mode`` changes only in its REGROUP state. The tile mode never falls inside a layer. A fall of the floor, alert or policy level, and the end of the escalation fault level, apply when the next layer starts.
+The command processor keeps the tile mode that the feeders were last given in one register and drives it on ``o_tile_mode``. The effective mode is the highest of the floor mode, the alert level, ``i_policy_mode`` (the fault level that the safety unit derives from the recent mismatch rate), and the ``MIN_MODE`` and escalation fault level of each layer in flight. At the start of a layer with nothing in flight the tile mode is set to the floor mode, alert level, policy mode and ``MIN_MODE`` of the new layer. While layers are in flight, a rise of the effective mode above the tile mode is taken through the mode state machine below, and ``o_tile_mode`` changes only in its REGROUP state. The tile mode never falls while a layer is in flight.
 
-The alert level is ``ALERT_MODE`` while the synchronized alert is high and for ``ALERT_HOLDOFF`` cycles after it falls. The escalation fault level is set by an escalation from the drain checker and lasts until the next layer starts, including across a layer replay. ``STATUS.EFF_MODE`` shows the effective mode with the fault level of the running layer.
+The alert level is ``ALERT_MODE`` while the synchronized alert is high and for ``ALERT_HOLDOFF`` cycles after it falls. Each layer context has its own escalation fault level. An escalation from the drain checker comes with ``i_escalate_ctx``, the context of the failing tile, and raises that context's level, which lasts until that layer is written, across a layer replay. A layer that started while the level was set keeps its tile mode after the level ends. ``STATUS.EFF_MODE`` shows the effective mode.
 
 Mode state machine
 ~~~~~~~~~~~~~~~~~~
 
-The state machine sits in ``chw_cmd`` and is shown on ``o_mode_state`` (``mode_state_e``), which the control interface reads into ``STATUS.MODE_STATE``. It acts on the compute engines through three signals.
+The state machine sits in ``chw_cmd_mode`` and is shown on ``o_mode_state`` (``mode_state_e``), which the control interface reads into ``STATUS.MODE_STATE``. It acts on the compute engines through three signals.
 
 .. list-table::
    :header-rows: 1
 
    * - Signal
-     - Direction at ``chw_cmd``
+     - Direction at ``chw_cmd_mode``
      - Meaning
    * - ``o_issue_hold``
      - out, level
@@ -292,7 +434,7 @@ An escalation after a second failure arrives with a rewind. The sequencer rewind
 
 The feeder takes a new tile only when no other tile waits in it and the tile being fed has at most ``FEED_LEAD`` (32) operands left, or when no tile is being fed. This keeps the fetch lanes busy across a tile boundary and bounds the work that DRAIN waits for: the rest of the tile being fed and at most one further tile.
 
-Each state is left within a bound. QUIESCE, REGROUP without a layer replay, and RESUME last one cycle. Without feed bubbles, DRAIN lasts at most the rest of the tile being fed, 32 operands and one further tile of max(K, 32) cycles, and 22 cycles for the operand register, the skew lines and the empty flag. Feed bubbles lengthen it. A REGROUP with a layer replay lasts until the compute units have dropped the aborted tiles. The assertions in ``chw_cmd`` allow DRAIN and a replaying REGROUP 8 x max(K, 32) + 2,048 cycles each, to leave room for feed bubbles and the drain checker's abort window.
+Each state is left within a bound. QUIESCE, REGROUP and RESUME last one cycle. Without feed bubbles, DRAIN lasts at most the rest of the tile being fed, 32 operands and one further tile of max(K, 32) cycles, and 22 cycles for the operand register, the skew lines and the empty flag. Feed bubbles lengthen it. The assertions in ``chw_cmd_mode`` allow DRAIN 8 x max(K, 32) + 2,048 cycles of the newest layer, to leave room for feed bubbles.
 
 .. list-table:: Alert latency budget, from a rise of ``i_rad_alert`` at the top level
    :header-rows: 1
@@ -319,17 +461,19 @@ The worst latency that ``top/alert`` measures in ``make test`` is given in the R
 Layer replay
 ~~~~~~~~~~~~
 
-Where ``CTRL.LAYER_REPLAY`` is set in the cycle in which DRAIN ends, REGROUP restarts the layer instead of re-tiling it. It pulses ``o_layer_abort``, waits until the compute units report idle, and pulses ``o_layer_start`` again with the same configuration and the new tile mode. A further rise while REGROUP waits raises the tile mode of the restart. Post-processing clears its pooling state on start, and the drain checker adopts the epoch of the new tiles as they arrive. The restart raises no layer start event, so ``PERF_LAYER_CYCLES`` covers every execution of the layer. This applies to every rise, including an escalation after a second failure. Where the job aborts while REGROUP waits, the layer ends and the state returns to RUN.
+Where ``CTRL.LAYER_REPLAY`` is set in the cycle in which DRAIN ends, REGROUP restarts the issuing (newest) layer from its first tile in the new mode. It pulses ``o_layer_restart`` with ``o_restart_ctx`` in its first cycle, together with ``o_flush`` and the new ``o_tile_mode``, and goes to RESUME in the next cycle. Nothing is aborted: the retiring layer's tiles finish in their own mode, and the units drop the restarted layer's tiles by epoch and clear its pooling state only. The restart raises no layer start event, so ``PERF_LAYER_CYCLES`` covers every execution of the layer. This applies to every rise, including an escalation after a second failure, except where DRAIN ends with a layer start waiting for the new mode, which then starts instead. A restart that meets the ``i_layer_done`` of its own layer is dropped, since that layer has been written in full.
+
+Layer control sends the restart to the engine of ``o_restart_ctx`` (see "Layer overlap").
 
 Meeting cases
 ~~~~~~~~~~~~~
 
-The outcome of every event that meets the state machine is given in the interface specification, section "Mode changes". In terms of the signals above, a further rise before DRAIN ends only raises the mode that REGROUP takes. A rise or an escalation seen in REGROUP keeps the hold high through RESUME and starts a new QUIESCE. A rewind in QUIESCE or DRAIN regenerates tiles in the old mode behind the hold, and REGROUP re-tiles them. A rewind in the REGROUP cycle meets the rise in the sequencer, which then regenerates from the rewind target in the new mode. A layer end returns the state to RUN in the next cycle without a REGROUP. The abort of a job does the same, so the state is RUN in the cycle in which ``o_layer_abort`` pulses, and DRAIN does not end in a cycle in which an abort cause is seen. ``i_job_block`` from the safety unit stops the command processor from taking a new job and has no effect on the running one. ``o_job_active`` is high from the cycle in which a job is taken up to the cycle in which its completion record is written, and it depends on ``i_job_block`` in the cycle of the take, so ``i_job_block`` must come from a register.
+The outcome of every event that meets the state machine is given in the interface specification, section "Mode changes". In terms of the signals above, a further rise before DRAIN ends only raises the mode that REGROUP takes. A rise or an escalation seen in REGROUP keeps the hold high through RESUME and starts a new QUIESCE. A rewind in QUIESCE or DRAIN regenerates tiles in the old mode behind the hold, and REGROUP re-tiles them. A rewind in the REGROUP cycle meets the rise in the sequencer, which then regenerates from the rewind target in the new mode. The end of the last layer in flight returns the state to RUN in the next cycle without a REGROUP. Where a layer waits to start in a higher mode and the layer in flight ends during DRAIN, the waiting layer starts in the next cycles with nothing in flight. The abort of a job does the same, so the state is RUN in the cycle in which ``o_layer_abort`` pulses, and DRAIN does not end in a cycle in which an abort cause is seen. ``i_job_block`` from the safety unit stops the command processor from taking a new job and has no effect on the running one. ``o_job_active`` is high from the cycle in which a job is taken up to the cycle in which its completion record is written, and it depends on ``i_job_block`` in the cycle of the take, so ``i_job_block`` must come from a register.
 
 Assertions and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``chw_cmd`` asserts that each state is left within its bound, that ``o_tile_mode`` changes inside a layer only in REGROUP, that ``i_chain_empty`` is high in REGROUP, and that the hold is high from QUIESCE to the end of REGROUP. The feeder asserts that a flush finds only bubbles in its chain lanes and skew lines, and ``chw_top`` asserts that the sequencer hands over no tile from QUIESCE to the end of REGROUP. ``chw_cmd`` has a cover point for each state and each transition.
+``chw_cmd_mode`` asserts that each state is left within its bound, that ``o_tile_mode`` changes inside a layer only in REGROUP, that ``i_chain_empty`` is high in REGROUP, and that the hold is high from QUIESCE to the end of REGROUP. The feeder asserts that a flush finds only bubbles in its chain lanes and skew lines, and ``chw_top`` asserts that the sequencer hands over no tile from QUIESCE to the end of REGROUP. ``chw_cmd_mode`` has a cover point for each state and each transition.
 
 Recovery from mismatches
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -439,16 +583,12 @@ A flipped hop register passes its wrong byte or flag on to every later PE of its
 Depthwise engine
 ----------------
 
-The depthwise engine ``chw_dw`` computes ``DWCONV`` layers. It has its own tile sequencer (``chw_dw_seq``), a fetch unit on the engine's four scratchpad lanes (``chw_dw_fetch``), a line buffer, a window stream (``chw_dw_stream``) and 32 MAC lanes (``chw_dw_lane``). Its results and tags enter the drain checker in place of the array's, so compare, vote, hold, replay, escalation and post-processing work as for a convolution. While a depthwise layer runs, the drain checker's credit, retire and rewind pulses go to the engine and not to the array's sequencer.
+The depthwise engine ``chw_dw`` computes ``DWCONV`` layers. It has its own tile sequencer (``chw_dw_seq``), a fetch unit on the engine's four scratchpad lanes (``chw_dw_fetch``), a line buffer, a window stream (``chw_dw_stream``) and 32 MAC lanes (``chw_dw_lane``). Its results and tags enter the drain checker in place of the array's, so compare, vote, hold, replay, escalation and post-processing work as for a convolution. The drain checker's retire and rewind pulses of the engine's own tiles come to ``i_retire`` and ``i_rewind``.
 
 Lanes and tiles
 ~~~~~~~~~~~~~~~
 
 A depthwise tile is a run of up to R output pixels of one output row for W channels.
-Safety unit
------------
-
-The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate level and sets the scrub interval. Its registers are held in the control interface, which also writes the fault record of a failed pass and raises ``MODE_FLOOR``. It has four parts.
 
 .. list-table::
    :header-rows: 1
@@ -470,32 +610,62 @@ The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate 
      - m, m + 8, m + 16
      - (2m, 0), (2m + 1, 0), (2m, 1)
 
-Lane copy k of a channel drives the drain lane of copy k. In TRIPLE, lanes 24 to 31 are idle, and the drain lanes of the geometry's channels 8 to 15 carry zero with ``valid`` high, so that every lane of the mode's geometry is live. Rows at or beyond ``tag.pixels`` carry zero with ``valid`` high in every mode.
+Lane copy k of a channel drives the drain lane of copy k. In TRIPLE, lanes 24 to 31 are idle, and the drain lanes of the geometry's channels 8 to 15 carry zero with ``valid`` high, so that every lane of the mode's geometry is live. The three copies of geometry channel c (8 to 15) take their valid bits from three lanes of three control copies: (2c, 0) from lane 2c, (2c + 1, 0) from lane 2c + 1, and (2c, 1) from the DUAL delay line tap of lane c, which has the same delay. Rows at or beyond ``tag.pixels`` carry zero with ``valid`` high in every mode.
 
-The sequencer walks bands of 32 channels (outer loop) and, inside a band, output pixels in raster order. Each band is four groups of 8 channels, and each group keeps its own restart walker (output position, input and output addresses). A tile takes the lowest group that has pixels left and as many groups as the mode's width covers, from that group's walker. A mode rise therefore needs no split step: the next tile is formed from the issue cursor in the new mode, and the groups not covered keep their restart walkers. A second rise inside a split band leaves the pending groups where they were, so no pixel is skipped or repeated. The issue cursor of every issued tile is kept in a history of ``HOLD_SLOTS`` entries, and ``i_rewind`` reloads the oldest one that has not retired and increments the epoch, as in the array's sequencer. Tiles formed from a rewound cursor are marked cold, so that the fetch unit does not trust the line buffer.
+The sequencer walks bands of 32 channels (outer loop) and, inside a band, output pixels in raster order. Each band is four groups of 8 channels, and each group keeps its own restart walker (output position, input and output addresses). A tile takes the lowest group that has pixels left and as many groups as the mode's width covers, from that group's walker. A mode rise therefore needs no split step: the next tile is formed from the issue cursor in the new mode, and the groups not covered keep their restart walkers. A second rise inside a split band leaves the pending groups where they were, so no pixel is skipped or repeated. Tiles formed from a rewound or cancelled cursor are marked cold, so that the fetch unit does not trust the line buffer.
+
+Layer contexts and issue
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine holds two layer contexts. ``i_start`` copies the fields of ``i_cfg`` that the sequencer, the fetch unit and the stream need into the registers of context ``i_start_ctx``, and every later step reads them by the ``ctx`` field of its tile's tag. The sequencer issues every tile of the older layer before the first tile of the newer one. A layer's first tile is formed from its context once the older layer's cursor has issued its last tile, and two cycles after its start, when the row offsets of the context are ready.
+
+A tile is issued when the fetch unit takes it. Issue needs ``i_credit_ok`` and ``i_may_issue`` high and ``i_issue_hold`` low, and it pulses ``o_credit_take``. The tag carries ``i_epoch`` of that cycle and a sequence number that counts from zero in each context. The issue cursor of every issued tile is kept with its context in a history of ``HOLD_SLOTS`` entries, oldest first. ``o_issue_done`` is high once the newest layer has issued its last tile, and a layer's context is free once its last tile has retired.
+
+.. list-table:: Events that move the issue cursor
+   :header-rows: 1
+
+   * - Event
+     - Cursor
+     - Tiles taken back
+   * - ``i_rewind``
+     - The oldest tile not retired, and the newer layer from its first tile where that tile belongs to the older layer
+     - Every tile that waits fetched or is being fetched, with their credits on ``o_credit_cancel``
+   * - ``i_restart``
+     - The newest layer's first tile, after any tile of the older layer still to issue
+     - As for a rewind. The history keeps only the older layer's tiles.
+   * - Mode rise (first cycle of ``i_issue_hold``, or ``i_mode`` above the tile mode)
+     - The oldest tile taken back, and the newer layer from its first tile where that tile belongs to the older layer
+     - Every tile that waits fetched or is being fetched, with their credits on ``o_credit_cancel`` and a pulse on ``o_cancel``
+   * - ``i_abort``
+     - None. Both contexts are freed.
+     - Every tile, with no credit returned
+
+A tile taken back never reaches the drain checker, and the streaming tile always finishes. In the cycle of such an event the fetch unit takes no tile and the stream starts none. The mode of each context starts at ``i_mode`` and rises with it, so tiles issued again after a cancel use the new mode.
 
 Line buffer and fetch
 ~~~~~~~~~~~~~~~~~~~~~
 
 The line buffer holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. A word holds one column of all four slots, and the write mask selects the slot of the row being written. Even and odd columns sit in two ``chw_ram_1r1w`` instances of 128 words of 1,024 bits, so that a stride-2 step reads two columns in one cycle. Each lane copy has its own bytes in every word.
 
-The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the band changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
+The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
 
-Up to two fetched tiles wait for the stream, so a mode change in a ``DWCONV`` layer drains up to three tiles, as the interface specification states in "Mode changes". The fetch of the next tile must overlap the stream to keep the engine's throughput, so the engine does not use the feeder's intake rule. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits.
+Up to two tiles wait fetched or are being fetched. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits. Where tiles are taken back, the fetch unit empties its queue and beat order in one cycle and drops the responses of reads still in flight, as after an abort.
 
 Stream, lanes and drain format
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The stream starts a tile once its fetch is complete and runs one step per cycle (every other cycle in TRIPLE). Step 0 loads the first columns and the weights, and each further step shifts one column (stride 1) or two columns (stride 2) into every lane's window and produces one pixel. Every tile runs 32 pixel steps (16 in TRIPLE), and steps beyond ``tag.pixels`` produce zero. A tile that continues the previous tile of its output row in the same band and mode skips step 0, because the window already holds its first columns and the lanes hold its weights. Tiles therefore leave 32 cycles apart inside a row and 33 cycles apart at a row start. An abort clears the stream control and the lane registers ahead of the delay lines.
+The stream starts a tile once its fetch is complete and ``i_release`` is high, and runs one step per cycle (every other cycle in TRIPLE). Step 0 loads the first columns and the weights, and each further step shifts one column (stride 1) or two columns (stride 2) into every lane's window and produces one pixel. Every tile runs 32 pixel steps (16 in TRIPLE), and steps beyond ``tag.pixels`` produce zero. A tile that continues the previous tile of its output row in the same band and mode skips step 0, because the window already holds its first columns and the lanes hold its weights. Tiles therefore leave 32 cycles apart inside a row and 33 cycles apart at a row start. An abort clears the stream control and the lane registers ahead of the delay lines.
+
+The stream's step control forks into eight copies, one for each lane quarter and lane parity, and each copy has its own two register stages (``chw_keep_reg``) to the lanes. The copies of one output (lanes m, m + 16 in DUAL and m, m + 8, m + 16 in TRIPLE) sit in different quarters, and lanes 0 and 1, which drive two of the three drain lanes that find a tile, differ in parity. One upset of a produce, mode, step or address bit therefore reaches one copy of an output, and one of the three start lanes.
 
 Each lane registers its window, multiplies the nine taps, adds the three products of each kernel row and then the three row sums. An even pixel waits one cycle for its odd neighbour, and the pair enters a delay line in which each pixel keeps its own valid and mode bits. In PERF and DUAL the two pixels of lane 0 drive two of the three drain lanes that find a tile, so one upset in the delay line reaches at most one of them. The delay line's tap for each mode gives the drain cycle D + 2 * floor(r/2) + floor(c/2) of the array's drain law. D is 10 cycles after the tile's first step. The tag is sent to the drain checker two cycles after the first step.
 
-``o_chain_empty`` is high when no tile is being fetched or waits and the stream has no step in the lanes ahead of the accumulators. ``i_issue_hold`` holds the sequencer's tile valid low, and ``i_flush`` clears the window and product registers and the line buffer and weight state.
+``o_chain_empty`` is high when no tile is being fetched or waits, the stream has no step in the lanes, and the last result of the streamed tiles has left the drain lanes (40 cycles after the last step leaves the lane pipeline). ``i_issue_hold`` holds tile issue, and ``i_flush`` clears the window and product registers and the line buffer and weight state.
 
 Fault injection points
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Paths are relative to ``chw_top``, for lane l from 0 to 31.
+Paths are relative to ``chw_top``, for lane l from 0 to 31 and control copy k from 0 to 7. Lane l takes control copy 2 * floor(l / 8) + (l mod 2). The control copies are ``chw_keep_reg`` instances, and their state is the register ``q_r`` inside.
 
 .. list-table::
    :header-rows: 1
@@ -515,8 +685,23 @@ Paths are relative to ``chw_top``, for lane l from 0 to 31.
    * - Result
      - ``g_dw.u_dw.g_lane[l].u_lane.acc_r``
      - 32
+   * - Step control at the RAM port, one ``dw_ctl_t``
+     - ``g_dw.u_dw.u_stream.g_ctl_copy[k].u_ctl_read.q_r``
+     - 29
+   * - Step control at the lanes, one ``dw_ctl_t``
+     - ``g_dw.u_dw.u_stream.g_ctl_copy[k].u_ctl_lane.q_r``
+     - 29
 
-A flipped window or weight bit spoils the outputs of one lane copy until the register is reloaded, and a flipped product or result bit spoils one output of one copy.
+A flipped window or weight bit spoils the outputs of one lane copy until the register is reloaded, and a flipped product or result bit spoils one output of one copy. A flipped control bit spoils the step of the four lanes of its copy in that cycle, and a flipped step, clear or weight load bit leaves their windows or weights wrong until the next tile that loads them.
+
+Safety unit
+-----------
+
+The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate level and sets the scrub interval. Its registers are held in the control interface, which also writes the fault record of a failed pass and raises ``MODE_FLOOR``. It has four parts.
+
+.. list-table::
+   :header-rows: 1
+
    * - Module
      - Job
    * - ``chw_safety``
@@ -532,7 +717,7 @@ Hand-over of the array
 
 While ``o_st_active`` is high, ``chw_top`` feeds the array from the safety unit's chain lanes (``o_st_act``, ``o_st_wgt``) instead of the feeder's, and the drain checker's tag input from ``o_st_tag_valid`` and ``o_st_tag``. The checker's pixels, credits, retires, rewinds, fault events, replays, escalations, uncorrectable tiles and vote counts then go to the safety unit only, and the checker's pixel ready comes from it. The sequencers, the command processor, the control interface and post-processing see none of them. The checker's abort input is the layer abort ORed with the safety unit's ``o_st_abort``. ``o_st_active`` is a register of its own, because it steers every chain lane.
 
-A pass starts only while ``chw_cmd``'s ``o_job_active`` is low and the compute units report idle, so the feeder, the array and the checker hold nothing of a job. ``o_job_block`` goes to ``chw_cmd`` and is high from the start pulse of the control interface until the pass has ended.
+A pass starts only while ``chw_cmd``'s ``o_job_active`` is low and the compute units report idle, so the feeder, the array and the checker hold nothing of a job. ``o_job_block`` goes to ``chw_cmd`` and is high from the start pulse of the control interface until the pass has ended. The control interface drives ``o_job_queued`` high while its job queue holds a job, whether or not the completion queue lets the job be offered, for the safety unit's abandon rule.
 
 .. list-table:: Pass states
 

@@ -16,7 +16,7 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
      - Job
    * - Reference model
      - ``dv/model/chw_model_pkg.sv``
-     - Scratchpad and memory images, 3-D strided ``LOAD`` and ``STORE``, convolution in INT8 and INT4, depthwise convolution, post-processing, pooling, output placement, descriptor validation and the build options
+     - Scratchpad and memory images, 3-D strided ``LOAD`` and ``STORE``, convolution in INT8 and INT4, depthwise convolution, post-processing, pooling, output placement, descriptor validation, the build options, and the replays, escalations and fault records of failed attempts, with their order across two layers in flight
    * - AXI4 memory model
      - ``dv/tb/chw_axi_mem.svh``
      - Random latency and backpressure on every channel, SLVERR and DECERR injection by address range, protocol checks
@@ -33,7 +33,7 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
      - ``dv/tb/chw_tb_ram_probe.sv``
      - The only file that names a design module or an internal signal. It binds into the RAM wrapper to plant double-bit errors, into every PE to flip register bits, and into ``chw_top`` for the invariant monitors.
    * - Tests
-     - ``dv/tests/chw_tests_pkg.sv`` with ``chw_tests_dw.svh``, ``chw_tests_min.svh`` and ``chw_tests_fault.svh``
+     - ``dv/tests/chw_tests_pkg.sv`` with ``chw_tests_dw.svh``, ``chw_tests_min.svh``, ``chw_tests_fault.svh``, ``chw_tests_mode.svh``, ``chw_tests_safety.svh`` and ``chw_tests_overlap.svh``
      - One class per test
    * - Fault campaign
      - ``dv/bin/fault_campaign``
@@ -51,9 +51,13 @@ Invariant monitors
 
 Two monitors are bound into ``chw_top`` and run in every top-level test. Their findings are reported as checks when the test ends, so any test that breaks an invariant fails.
 
-The output monitor watches the post-processing write lanes of the scratchpad (``i_pwr_req_valid``, ``i_pwr_req`` and ``o_pwr_req_ready`` of ``u_spad``). When the environment predicts a compute layer, it hands the model's output bytes of that layer to the monitor. Every start of the tile sequencer (``u_tileseq.i_start``) begins an execution. A start with the same layer id and output base right after an abort of the sequencer is a restart by ``CTRL.LAYER_REPLAY``, and it begins a new execution of the same layer. Within one execution every write must land on an output byte of the layer, carry the model's value and be the only write of that byte. When an execution ends without an abort, every output byte must have been written. An execution ended by a restart is checked for values and single writes only. Writes of a job that completes with any status other than OK are ignored.
+The output monitor watches the post-processing write lanes of the scratchpad (``i_pwr_req_valid``, ``i_pwr_req`` and ``o_pwr_req_ready`` of ``u_spad``). When the environment predicts a compute layer, it hands the model's output bytes of that layer to the monitor. Every start of the tile sequencer (``u_tileseq.i_start``) begins an execution. Up to two executions are open at once, because a layer starts while the one before it is still being written. An execution ends when the command processor's ``i_layer_done`` pulses, and these pulses must come in the order in which the layers started (``i_layer_done_ctx`` must name the oldest layer in flight). A start while two layers are in flight fails, and so does a start while a layer of another job is in flight. Each write is counted for the oldest open execution whose output image holds the byte. Within one execution every write must land on an output byte of the layer, carry the model's value and be the only write of that byte. When an execution ends without an abort, every output byte must have been written, and no write of its bytes may follow its done pulse. A job abort ends every open execution, and the writes of a job that completes with any status other than OK are ignored.
 
-The tile monitor watches the tile commands at the sequencer output (``o_tile_valid``, ``o_tile`` and ``i_tile_ready`` of ``u_tileseq``). For a depthwise layer the monitors follow ``g_dw.u_dw`` instead: its ``i_start`` and ``i_abort`` begin and end an execution, each ``o_tag_valid`` adds the tag ``o_tag`` as a tile, and its drain lanes give the last drain cycle. These bindings are compiled with ``+define+CHW_TB_DW``, which ``dv/tb/tb.f`` sets once the design contains the depthwise engine. Within one execution and epoch, a tile sequence number must keep one mode, and every output pixel and channel must be covered by tiles of one mode. The mode of the tiles must never fall within an execution. The monitor also keeps the tiles of the running execution, the cycle of the last valid drain lane at the array output, tile starts at PE (0, 0) and the cycle of each rise of ``i_rad_alert``, which the fault and alert tests use for timing.
+A restart by ``CTRL.LAYER_REPLAY`` is seen as a pulse of the command processor's ``o_layer_restart`` with ``o_restart_ctx``, which must name the newest layer in flight, or, in a design without layer overlap, as a start with the same layer id and output base right after an abort of the sequencer. A restarted execution stays open, and each of its bytes may then be written once per run of the layer, so a restarted layer is checked for values, for at most one write per run and for every byte written, but not for a single write in its last run.
+
+The ports that follow the end, the context and the restart of a layer are bound only with ``+define+CHW_TB_OVERLAP``, which ``dv/tb/tb.f`` sets once the design has them. Without it an execution ends at the next start, as in a design that runs one layer at a time.
+
+The tile monitor watches the tile commands at the sequencer output (``o_tile_valid``, ``o_tile`` and ``i_tile_ready`` of ``u_tileseq``). For a depthwise layer the monitors follow ``g_dw.u_dw`` instead: its ``i_start`` and ``i_abort`` begin and end an execution, each ``o_tag_valid`` adds the tag ``o_tag`` as a tile, and its drain lanes give the last drain cycle. These bindings are compiled with ``+define+CHW_TB_DW``, which ``dv/tb/tb.f`` sets once the design contains the depthwise engine. Within one execution and epoch, a tile sequence number must keep one mode, and every output pixel and channel must be covered by tiles of one mode. The mode of the tiles must never fall within an execution. The monitor also keeps the tiles of the running execution, the cycle of the last valid drain lane at the array output, tile starts at PE (0, 0) and the cycle of each rise of ``i_rad_alert``, which the fault and alert tests use for timing. Each tile belongs to the open execution of its tag's layer context (``ctx``). A newly started layer takes the context of its first tile. Where a tile of the retiring layer follows a tile of the issuing layer (a rewind into the retiring layer), the next tile of the issuing layer must be its first tile, at pixel 0 and channel 0. The monitor also keeps every tile taken by the feeder and every tile start at PE (0, 0) since reset, in order, the last cycle of every burst of drain lanes, the count of layers started while another was in flight, and the number of layers in flight at the last abort.
 
 Fault injection
 ---------------
@@ -168,7 +172,21 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``mode_skew_flush``
      - Three walks in which a data bit of every chain and skew register of the feeder is flipped in REGROUP, before the flush. In RESUME every one of these registers must be clear, no counter may move, and the results must equal the model.
    * - ``mode_alert_boundary``
-     - The alert where tile issue waits on something other than the feeder. A job runs two copies of a resident 1x1 layer with K = 32, and the alert rises one cycle after the first copy's last tile, with INT8 and with INT32 output. With INT32 output the alert also rises 0 to 3 cycles after the fifth tile, where every tile waits for a credit. Last, the alert rises as a job is pushed 10 cycles after ``SELFTEST_CTRL.START``. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles.
+     - The alert where tile issue waits on something other than the feeder, each case printing its figure and bound. Two 1x1 layers with K = 32 run in one job, the second without ``WAIT``, and the alert rises one cycle after the second layer starts (the first layer's last tile issued), with INT8 and with INT32 output in the first layer. In a layer with INT32 output, paced by post-processing, the alert rises 0 to 3 cycles after the sixth tile, and the bound is the steady issue interval, measured from the third to the sixth tile, plus 100 cycles. A ``DWCONV`` layer of 44 channels has the alert after its fifth tile, with tiles queued. Chained ``CONV`` to ``DWCONV`` and ``DWCONV`` to ``CONV`` pairs have the alert at the boundary. With ``CTRL.LAYER_REPLAY`` set, the alert rises while a layer with 2x2 max pooling retires and the next has issued a tile, which must restart alone. Last, the alert is aimed from a clean run at the last drain cycle of the first of two layers, found as the end of its last burst of valid drain lanes, and retried with the distance seen until it lands. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles, where a depthwise tile time is 33 cycles, and the results must equal the model.
+   * - ``overlap_chain``
+     - Pairs of layers in one job where the second reads the first's outputs without ``WAIT``: ``CONV`` to ``CONV``, ``CONV`` to ``DWCONV``, ``DWCONV`` to ``CONV``, ``DWCONV`` to ``DWCONV``, and INT4 outputs read as INT4 operands. Every output of both layers is stored and compared with the model, and every boundary without ``WAIT`` must start the second layer while the first is in flight. A last pair has a first layer of one pixel block (32 pixels, two bands), so that the second layer's first tile reads the first layer's last tile and must wait for it. The alert rises as the second layer starts, and its figure is printed and checked against the bound.
+   * - ``overlap_random``
+     - Random networks of three to five ``CONV`` and ``DWCONV`` layers in one job, 6 by default (``+networks=N``). Most layers read the output of the layer before, a fifth of them have ``WAIT``, and random layers use stride 2, pooling, clamps, INT4 outputs read as INT4 operands, INT32 outputs as the last layer, residual add from memory, and residual blocks in which a same-size layer adds the output that it reads. A quarter of the layers, and the residual blocks at random, have ``MIN_MODE`` DUAL or TRIPLE, so that neighbouring layers start in different tile modes. Every layer's output is stored and compared with the model, and every boundary without ``WAIT`` between layers of the same ``MIN_MODE`` must overlap (where the mode changes, the mode change sequence runs first, and the earlier layer may finish before the later one starts). Every other network is split after its first layer into two jobs pushed back to back, whose completion records must come in push order and whose layers must never be in flight together.
+   * - ``overlap_network``
+     - One network of seven small layers (``CONV``, ``DWCONV``, stride 2, INT32 last) run as a job of layers alone, once with ``WAIT`` on every layer and once without, with the operands loaded and the outputs stored by jobs of their own. It prints ``PERF_JOB_CYCLES`` of both runs and the cycles saved, checks the results, and requires the run without ``WAIT`` to take fewer cycles.
+   * - ``overlap_faults``
+     - Two independent DUAL layers, the first with 288-cycle tiles and the second without ``WAIT``. Half a tile after the second layer starts, an accumulator bit of PE (0, 0) is flipped, which hits a tile of the first (retiring) layer. With one flip the tile is replayed, with a second flip in its replay it escalates, and with all four PEs of quad (0, 0) flipped in the TRIPLE replay it is uncorrectable and the job ends with ``MISMATCH`` and the first layer's index. The fault records, their layer ids and modes, and ``CNT_REPLAY``, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` must equal the model's expectation, and both layers' outputs must equal the model where the job ends OK. A further run fails one tile of each layer, the second in the issuing layer's first tile taken after the replay, and the two fault records must come in the model's order, the retiring layer's first, with two replays and no escalation. Then the job is aborted while both layers are in flight by a double-bit error in the second layer's weights (``POISON``, index 1, an address in the corrupted row), by SLVERR on a ``STORE`` beside the layers (``BUS_ERROR``) and by a ``LOAD`` of zero bytes beside them (``DESC_ERROR``). Each abort must meet two layers in flight, and the next job must run normally. Last, a reset while both layers are in flight, an ``ID`` read in the first cycle after it, empty queues, and a job afterwards.
+   * - ``overlap_conv_dw``, ``overlap_dw_conv``
+     - A chained pair across the two engines, ``CONV`` then ``DWCONV`` or the reverse, run clean, then with the alert 0, 40 and 80 cycles after the second layer starts, and as three chained layers from PERF, DUAL and TRIPLE. The results must equal the model, and the alert figure must meet one tile time of the second layer plus 100 cycles. ``overlap_dw_conv`` also flips an accumulator bit of depthwise lane 0 in a DUAL depthwise layer just after the convolution behind it starts, retried with later flips up to five times until a replay is counted, and the one fault record must name the depthwise layer.
+   * - ``overlap_paced``
+     - A 1x1 layer with INT32 output, paced by post-processing, followed by an independent 3x3 layer without ``WAIT``. The pair runs clean, with the alert 0 to 2 cycles after the paced layer's sixth tile (bound: its steady issue interval plus 100 cycles) and with the alert as the second layer starts. The results must equal the model.
+   * - ``overlap_layer_replay``
+     - ``CTRL.LAYER_REPLAY`` set, a 3x3 layer with 2x2 max pooling (stride 1 and 2) retiring and a 1x1 layer issuing, and the mode raised by the alert or by ``MODE_FLOOR`` once the second layer has issued one to four tiles. Only the issuing layer may restart, from pixel 0 and channel 0 with every tile in the new mode, the retiring layer must be written once, and the results must equal the model. The alert figure is printed.
    * - ``selftest_clean``
      - One pass: ``SELFTEST_STATUS`` zero after reset, then ``DONE`` without ``FAIL`` and one pass counted, ``SELFTEST_SIG`` equal to the XOR of the six constants of ``chw_selftest_sig_pkg``, the pass at most 4,096 cycles (printed), ``STATUS.SELFTEST_BUSY`` during it, and no counter, fault record or error pulse from it. A job afterwards runs in PERF.
    * - ``selftest_jobs``
@@ -195,7 +213,7 @@ The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a 
 Mode state machine in the unit tests
 ------------------------------------
 
-The unit testbenches of the command processor, the tile sequencer and the feeder test the mode state machine from the specification. ``unit/cmd`` keeps a cycle-by-cycle model of the state table and compares ``o_mode_state``, ``o_issue_hold``, ``o_flush`` and ``o_tile_mode`` with it in every cycle of every layer of a job without injected faults, with a model of the feeders' chain that empties a random time after the hold rises. Directed cases cover each event of the meeting table: a further rise in DRAIN, REGROUP and RESUME, an escalation in each state, the layer ending in QUIESCE, DRAIN and REGROUP, a job abort in DRAIN, a layer replay, a rise with no layer, a reset in each state, ``i_policy_mode`` and ``i_job_block``. It counts every transition of the table and fails if one is never seen. ``unit/tileseq`` raises the hold at random, rewinds while it is high and raises the mode in the last held cycle, and checks that nothing is offered while held, that every output is covered once, and that the first TRIPLE tile is offered within N/2 + 3 cycles of the hold falling. ``unit/feed`` runs each mode change (PERF to DUAL, DUAL to TRIPLE, PERF to TRIPLE) with a flush once ``o_chain_empty`` is high and bit flips planted in skew registers just before it, checks that no flip reaches the chain outputs and that the new tiles are fed exactly, shows that the same flip does reach the outputs without the flush, and checks that a tile is taken only within 32 operands of the end of the tile ahead.
+The unit testbenches of the command processor, the tile sequencer and the feeder test the mode state machine from the specification. ``unit/cmd`` keeps a cycle-by-cycle model of the state table and compares ``o_mode_state``, ``o_issue_hold``, ``o_flush`` and ``o_tile_mode`` with it in every cycle of every layer of a job without injected faults, with a model of the feeders' chain that empties a random time after the hold rises. Directed cases cover each event of the meeting table: a further rise in DRAIN, REGROUP and RESUME, an escalation in each state, the layer ending in QUIESCE, DRAIN and REGROUP, a job abort in DRAIN, a layer replay, a rise with no layer, a reset in each state, ``i_policy_mode`` and ``i_job_block``. It counts every transition of the table and fails if one is never seen. Its model of the compute side keeps up to two layers in flight, each with its own issue time and write time, and drives ``i_issue_done`` for the newest layer. Against it the testbench checks that a layer starts beside another only after that one's last issue and never with WAIT, that contexts alternate from 0 in each job, that an overlapped start in a higher mode comes in REGROUP with the flush, that the tile mode never falls while a layer is in flight, that a restart names the newest layer and aborts nothing, that an escalation of the older layer lasts until that layer is written, that a job abort cancels both layers, and that a layer in flight ending while the next one waits in DRAIN returns the state to RUN and lets the next one start without a regroup. Directed cases of descriptor read-ahead check that a job queued during a self-test pass has its first descriptor read once, before its take, also where the queued job is replaced, and that a read error while reading ahead is not retried during the pass. ``unit/tileseq`` raises the hold at random, rewinds while it is high and raises the mode in the last held cycle, and checks that nothing is offered while held, that every output is covered once, and that the first TRIPLE tile is offered within N/2 + 3 cycles of the hold falling. It also runs chains of six layers in PERF with two layers in flight, the descriptor inverted outside its start cycle, random withdrawal of ``i_may_issue`` and ``i_read_ok``, rewinds into either layer and restarts of the newest one. Its model expects every tile of the older layer before any of the newer, the newer layer again from its first tile after a rewind into the older one, every output of each layer retired once, and read and write spans that cover every byte the tile reads and writes. ``unit/feed`` runs each mode change (PERF to DUAL, DUAL to TRIPLE, PERF to TRIPLE) with a flush once ``o_chain_empty`` is high and bit flips planted in skew registers just before it, checks that no flip reaches the chain outputs and that the new tiles are fed exactly, shows that the same flip does reach the outputs without the flush, and checks that a tile is taken only within 32 operands of the end of the tile ahead. It starts every layer in the other context, feeds pairs of layers back to back with different kernels, channel counts, formats and strides, so that the newer layer's first tile is fetched while the older one's last tile is fed, and checks that no operand enters the chain lanes while ``i_release`` is low.
    * - ``fault_campaign``
      - The flips of ``fault_inject`` in larger numbers, on a 3x3 layer of 8x8 outputs and 32 output channels with INT32 outputs and a reduction length of 144, with 16 INT8 input channels (``+format=int8``) or 31 INT4 input channels (``+format=int4``). ``+modes=MASK`` picks PERF (1), DUAL (2) and TRIPLE (4), ``+perf_flips=N`` and ``+redundant_flips=N`` set the flips per class. Each flip hits a random bit of a random PE at a random cycle of its own layer execution. PERF counts the flips that wrote at least one wrong output. DUAL requires a replay and a fault record for every flip that counted a mismatch, no escalation, and no wrong byte written. TRIPLE requires no mismatch, no replay and no wrong byte. Every mode ends with a store and a memory comparison. The test prints one tally line per mode and class, and the PERF vulnerability with its 95% Wilson score interval.
    * - ``dw_random``
@@ -203,13 +221,15 @@ The unit testbenches of the command processor, the tile sequencer and the feeder
    * - ``dw_network``
      - One job that loads every operand, runs a 3x3 convolution, two depthwise layers (stride 1 and 2), a 1x1 convolution and a depthwise layer with max pooling, each reading the output of the one before, and stores the last output. It runs with ``MODE_FLOOR`` at PERF, DUAL and TRIPLE.
    * - ``dw_alert``
-     - A depthwise layer of 44 channels from PERF and from DUAL with the alert raised after five tiles. The execution must hold tiles of its first mode and of TRIPLE. Then the alert is aimed from a clean run at the last drain cycle of a stride-2 layer, and retried with a corrected aim until it lands, and the next layer must start in TRIPLE.
+     - A depthwise layer of 44 channels from PERF and from DUAL with the alert raised after five tiles. The execution must hold tiles of its first mode and of TRIPLE. Then a 64-channel layer from PERF and from DUAL, at stride 1 and 2, takes the alert in a cycle in which the engine holds a fetched tile that does not stream yet. The first tile issued in TRIPLE must follow the alert within 132 cycles (a tile time of 32 plus 100), and at least one of the four runs must cancel tiles. Then the alert is aimed from a clean run at the last drain cycle of a stride-2 layer, and retried with a corrected aim until it lands, and the next layer must start in TRIPLE.
    * - ``dw_escalate``
      - Depthwise layers of 40 to 46 channels raised to TRIPLE by the alert at three points in mid-layer, from PERF and from DUAL, where the DUAL band is 16 channels wide and must continue as 8-channel TRIPLE sub-bands. Every TRIPLE tile must be at most 16 pixels by 8 channels, and the results must equal the model.
    * - ``dw_replay``
      - A DUAL depthwise layer with INT32 outputs. An accumulator flip in one lane fails a tile, and a second flip in the same lane, made once a tile of the next epoch appears, fails the replay. The layer must end with two replays, one escalation, two DUAL fault records, no uncorrectable tile and the model's results. The test retries up to six times until the replay is hit.
    * - ``dw_fault_inject``
      - The four lane registers of the depthwise engine flipped as ``fault_inject`` flips PE registers, 6 per class and mode by default (``+injections=N``), with the same checks and the PERF vulnerability printed per class. TRIPLE flips go to lanes 0 to 23.
+   * - ``dw_stream_flip``
+     - One bit of one of the 16 step control registers of the depthwise stream (two stages of eight copies) flipped at a random cycle of a DUAL and a TRIPLE layer, 24 jobs per mode by default (``+injections=N``). A DUAL flip with an effect must be detected and replayed, a TRIPLE flip must be voted without a mismatch or replay, no flip may escalate or be uncorrectable, and memory must equal the model.
    * - ``dw_ecc_double``
      - A double-bit error planted in the depthwise weights in every bank must abort a DUAL and a TRIPLE depthwise layer with ``POISON`` and a scratchpad address in the corrupted row. The layer then runs again after a reload.
    * - ``dw_padded_s2_narrow``
@@ -230,6 +250,17 @@ The unit testbenches of the command processor, the tile sequencer and the feeder
      - On the reduced build, INT8 layers with the INT4 output format, with odd and even channel counts, in PERF and DUAL
 
 The tests ``smoke``, ``err_load`` and ``reset_mid`` also run on the reduced build, as ``min/smoke``, ``min/err_load`` and ``min/reset_mid`` in ``dv/tests.list``.
+
+Drain checker and post-processing unit tests
+--------------------------------------------
+
+``unit/drain`` (and ``drain_n4``, ``drain_n32``, ``drain_init``, ``drain_macros``) drives the checker with a model of the array's drain law and of the sequencer, and judges every tile as the checker must when it issues it. Besides the single-layer phases it runs these cases for layer overlap:
+
+* Two layers in contexts 0 and 1 back to back, with faults, parity errors and backpressure. Every retire, rewind and escalation must carry the tile's context, and every fault record the layer id of that context.
+* A raise of context 1's epoch floor while tiles of context 0 of the same epoch await their verdict, as a layer restart does. Only the context 1 tile in flight is dropped, and its layer is issued again from its first tile.
+* ``i_clear`` in the middle of a tile's drain and in the middle of a verdict. One cycle later every slot, pointer, row strobe and verdict stage must be empty, no pixel, credit, retire, rewind or fault may follow, and a new layer must then run normally.
+
+``unit/post`` (and ``post_s4``, ``post_init``, ``post_macros``) models the scratchpad's write lanes as buffers of two words with random grants and records a byte when it is granted. For every layer it checks that ``o_tile_written`` pulses once per tile, in order and with the tile's context, only once every byte that the tile's pixels produce is granted, and that ``o_layer_done`` comes with the last tile. For pooled layers it checks in every cycle that ``o_pool_pending_lo`` is at or below the first pooled byte not yet granted. Pairs of layers in contexts 0 and 1 run back to back, the second started at a random tile of the first with its configuration valid in the start cycle only, with pooling on one and a residual add or INT32 output on the other, and a pooled second layer restarted from its first tile after up to three tiles.
 
 Formal proofs
 -------------
@@ -305,14 +336,15 @@ The covergroups are in class ``chw_cov``.
      - ``cp_phase`` (mid-layer, last drain cycle, before a layer start, hold-off)
    * - ``cg_rise``
      - ``cp_rise`` (alert, ``MODE_FLOOR`` and escalation without restart, alert and ``MODE_FLOOR`` with ``LAYER_REPLAY``)
+   * - ``cg_overlap``
+     - ``cp_boundary`` (``CONV`` or ``DWCONV`` on each side of a boundary without ``WAIT``), ``cp_chained`` (the later layer reads the earlier one's output), ``x_boundary_chained``
+   * - ``cg_window``
+     - ``cp_event`` (mismatch, escalation, uncorrectable tile, ``LAYER_REPLAY`` restart, poison, bus error, descriptor error, reset and alert, each met with two layers in flight)
 
 Known limits
 ------------
 
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine and self-test have no test yet. The scrub is tested in the scratchpad unit testbench only.
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine and scrub have no test yet.
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. The depthwise engine has no test yet.
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``. Scrub and self-test have no test yet.
+The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``.
 
 The fault tests flip the operand hops, product and accumulator only. The operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is approximate. Operands reach PE (i, j) floor(i/2) + floor(j/2) cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design. In the runs so far some flips counted as outside were still detected, so the count is a hint only.
 
@@ -321,6 +353,12 @@ The depthwise tests assume that the engine's ``o_tag_valid`` is high for one cyc
 ``fault_inject`` cannot tell whether a DUAL flip corrupted a copy. It relies instead on the output monitor: a corrupted copy that escaped the compare would be written with a wrong value and fail the test. The shape of PERF corruption (one output for a product or accumulator, a column for a weight hop, a row for an activation hop) is printed, not checked. The growth of ``CNT_MISMATCH`` per flip is printed and not compared with the number of corrupted outputs.
 
 ``replay_escalate`` finds the tile that reaches the array by counting tile starts at PE (0, 0). It assumes that the feeder feeds every tile it has taken, in order.
+
+The output monitor tells the writes of two layers in flight apart by address, so the overlap tests never give two overlapped layers output tensors that share a byte. A restarted layer is checked for at most one write per run, not for a single write in its last run, because a tile of the first run that post-processing has already taken can still be written after the restart.
+
+``overlap_faults`` aims its first flip by timing: half a tile after the second layer starts, PE (0, 0) is taken to hold the first layer's last tile, which the feeder took at most 32 operands before. It then finds the replays by their position in the feeder's tile order, assuming like ``replay_escalate`` that the feeder feeds every tile it has taken, in order. Where the aim misses, the check of the fault records' layer ids fails.
+
+The overlap tests require that every boundary without ``WAIT`` starts the next layer while the previous one is in flight. They therefore fail on a design that runs one layer at a time, with every output check passing.
 
 The requirement that the copies of one output never share a register is not checked by a monitor. It is exercised only through the DUAL and TRIPLE flips of ``fault_inject``.
 
