@@ -357,7 +357,7 @@ The outcome of every event that meets the state machine is given in the interfac
 Assertions and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``chw_cmd_mode`` asserts that each state is left within its bound, that ``o_tile_mode`` changes inside a layer only in REGROUP, that ``i_chain_empty`` is high in REGROUP, and that the hold is high from QUIESCE to the end of REGROUP. The feeder asserts that a flush finds only bubbles in its chain lanes and skew lines, and ``chw_top`` asserts that the sequencer hands over no tile from QUIESCE to the end of REGROUP. ``chw_cmd_mode`` has a cover point for each state and each transition.
+``chw_cmd_mode`` asserts that each state is left within its bound, that ``o_tile_mode`` changes inside a layer only in REGROUP, that ``i_chain_empty`` is high in REGROUP, and that the hold is high from QUIESCE to the end of REGROUP. The feeder asserts that a flush finds only bubbles in its chain lanes and skew lines, and ``chw_top`` asserts that the sequencer hands over no tile from QUIESCE to the end of REGROUP. ``chw_cmd_mode`` has a cover point for each state and each transition. For layer overlap, ``chw_cmd`` asserts that a layer starts only into a free context and under the start rule above, that contexts alternate, that ``i_layer_done`` names the oldest layer in flight, and that a restart names a busy newest context and comes with no abort or start. ``chw_cmd_mode`` asserts that an overlapped start that changes the tile mode comes only at the end of DRAIN, that the tile mode never falls while a layer is in flight, and that a restart comes only with the flush of REGROUP.
 
 Recovery from mismatches
 ~~~~~~~~~~~~~~~~~~~~~~~~
