@@ -424,13 +424,23 @@ module chw_cmd
     end
   end
 
-  // Layer settings need no reset
+  // Layer settings
+  // Reset them, so that a unit that compares o_layer_cfg with its own copy never sees an unknown
+  // value after reset.
   always_ff @(posedge i_clk) begin
-    if (start_layer) begin
+    if (!i_rst_n) begin
+      layer_cfg_r <= '0;
+    end else if (start_layer) begin
       layer_cfg_r <= dec_layer;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int c = 0; c < CTX_NUM; c++) begin
-      if (start_layer && (newest_ctx_r != 1'(c))) begin
+      if (!i_rst_n) begin
+        ctx_idx_r[c]      <= '0;
+        ctx_min_mode_r[c] <= MODE_PERF;
+      end else if (start_layer && (newest_ctx_r != 1'(c))) begin
         ctx_idx_r[c]      <= dec_idx;
         ctx_min_mode_r[c] <= dec_layer.min_mode;
       end
