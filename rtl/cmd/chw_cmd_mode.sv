@@ -185,12 +185,13 @@ module chw_cmd_mode
   end
 
   // Escalation fault level of each context, from its escalation to the end of its layer
+  // Clear it also while the context is free, which covers the layers that a job abort cancels.
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < CTX_NUM; c++) begin
       if (!i_rst_n) begin
         fault_level_r[c] <= MODE_PERF;
       end else if ((i_start_layer && (i_start_ctx == 1'(c)))
-                   || (i_layer_done && (i_layer_done_ctx == 1'(c)))) begin
+                   || (i_layer_done && (i_layer_done_ctx == 1'(c))) || !i_ctx_busy[c]) begin
         fault_level_r[c] <= MODE_PERF;
       end else if (i_escalate && (i_escalate_ctx == 1'(c))) begin
         fault_level_r[c] <= mode_max(fault_level_r[c], escalate_level);

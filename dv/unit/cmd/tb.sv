@@ -2297,13 +2297,17 @@ module tb;
       end
     join
 
-    // A job abort cancels both layers
-    for (int j = 0; j < 4; j++) begin
+    // A job abort cancels both layers, also after escalations, whose fault levels it ends
+    escalate_pct = 2;
+    for (int j = 0; j < 6; j++) begin
       int at = $urandom_range(1, 4);
       plain_layers(6, descs);
       add_job(descs, (j % 2 == 0) ? INJ_COMPUTE_POISON : INJ_UNCORRECTABLE, at, 1'b0);
     end
     run_jobs();
+    escalate_pct = 0;
+    repeat (5) @(negedge clk);
+    check(eff_mode == MODE_PERF, "no fault level left after the aborts");
 
     // Random chains with escalations from either layer
     escalate_pct = 1;
