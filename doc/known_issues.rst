@@ -45,6 +45,10 @@ Architecture and redundancy domain:
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
 
+Control interface:
+
+* The AXI4-Lite ready and valid outputs, ``o_irq`` and the error pulses are gated with ``i_rst_n`` through one gate, so that they are low from the first cycle of a reset. This makes a path from the reset input to these outputs that needs its own timing budget, apart from the reset tree of the flip-flops.
+
 Layer overlap:
 
 * The command processor starts a layer beside the one before it, but the tile sequencer, feeder, depthwise engine, drain checker and post-processing of this release hold one layer context only. ``chw_top`` ties ``i_issue_done`` low, so one compute layer runs at a time, and it turns ``o_layer_restart`` into an abort of the compute units and a new start once they are idle. The alert target at a layer end is therefore still missed (see "Missed targets"), and the overlap rules are tested only in the command processor's unit testbench, against its own model of the compute side.
