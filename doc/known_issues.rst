@@ -44,6 +44,10 @@ Architecture and redundancy domain:
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
 
+Control interface:
+
+* The AXI4-Lite ready and valid outputs, ``o_irq`` and the error pulses are gated with ``i_rst_n`` through one gate, so that they are low from the first cycle of a reset. This makes a path from the reset input to these outputs that needs its own timing budget, apart from the reset tree of the flip-flops.
+
 Layer overlap:
 
 * A ``DWCONV`` layer that starts behind another layer gives no read span per tile, so layer control compares its whole input tensor with the older layer's whole output tensor and holds it until the older layer has been written wherever the two meet. A depthwise layer that reads its predecessor's output therefore never overlaps it.
