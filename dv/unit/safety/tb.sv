@@ -130,6 +130,16 @@ module tb;
       .o_drain(drain_lanes)
   );
 
+  // Trail the newest self-test tag's epoch by nearly half its range, where the floors drop nothing
+  logic [EPOCH_W-1:0] floor_epoch;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_epoch <= '0;
+    end else if (st_tag_valid) begin
+      floor_epoch <= st_tag.epoch - EPOCH_W'((1 << (EPOCH_W - 1)) - 1);
+    end
+  end
+
   chw_drain #(
       .N            (N),
       .ENABLE_TRIPLE(ENABLE_TRIPLE)
@@ -137,7 +147,9 @@ module tb;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_abort         (st_abort),
-      .i_layer_id      (16'h1234),
+      .i_clear         (1'b0),
+      .i_layer_id      ({2{16'h1234}}),
+      .i_epoch_floor   ({2{floor_epoch}}),
       .o_idle          (drain_idle),
       .i_drain         (drain_lanes),
       .i_tag_valid     (st_tag_valid),
@@ -148,11 +160,14 @@ module tb;
       .i_pix_ready     (pix_ready),
       .o_credit_return (credit_return),
       .o_retire        (retire),
+      .o_retire_ctx    (),
       .o_rewind        (rewind),
+      .o_rewind_ctx    (),
       .o_fault_valid   (fault_valid),
       .o_fault         (fault),
       .o_replay        (replay),
       .o_escalate      (escalate),
+      .o_escalate_ctx  (),
       .o_escalate_mode (escalate_mode),
       .o_uncorrectable (uncorrectable),
       .o_vote_corrected(vote_corrected)
