@@ -85,7 +85,7 @@ Verification:
 * The mode, self-test and scrub tests find the scratchpad banks by the shape of their RAM wrappers and the feeder's registers by an instance path that contains ``feed``.
 * The scratchpad unit testbench takes the cycle and row of each scrub grant from the design, to place the scrub in its own model of the words. It checks every sweep for its words, its length and the wait of each scrub access, but not the order in which a bank takes queued words and sweep steps.
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
-* ``dw_stream_flip`` turns off the depthwise assertions that the start lanes agree and that the pixels of a pair come one cycle apart, because an upset of one control copy breaks both on purpose. It flips one bit per job at a random cycle, and a flip in a cycle without a step has no effect.
+* ``dw_stream_flip`` turns off the depthwise assertions that the start lanes agree and that the pixels of a pair come one cycle apart, because an upset of one control copy breaks both on purpose. It flips one bit per job in a random cycle in which the stream runs a tile, and flips of fields that the step does not use, such as the pad value away from the padding, count as flips without an effect.
 * The overlapped cases of ``unit/dw`` run the same layer into both contexts with another output base, so a mix-up of the two contexts' input constants is seen only through the output addresses. Two different layers in flight are left to the top-level tests of layer overlap.
 * ``syn/check_copies.py`` checks the depthwise step control copies on a synthesized netlist, and it has been run only on a hand-made netlist excerpt, not on the output of ``make synth``.
 * The only run of ``make fault_campaign`` ended as failed on a check of the environment, not of the design: twice in about 1,300 jobs the environment read ``CPL_STATUS`` without ``VALID`` while ``o_irq`` was high. The check then took any raised interrupt as a job interrupt. It now reads ``IRQ_STATUS`` and reads ``CPL_STATUS`` again before it fails, and the campaign has not been run again since.

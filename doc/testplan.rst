@@ -211,7 +211,7 @@ The unit testbenches of the command processor, the tile sequencer and the feeder
    * - ``dw_fault_inject``
      - The four lane registers of the depthwise engine flipped as ``fault_inject`` flips PE registers, 6 per class and mode by default (``+injections=N``), with the same checks and the PERF vulnerability printed per class. TRIPLE flips go to lanes 0 to 23.
    * - ``dw_stream_flip``
-     - One bit of one of the 16 step control registers of the depthwise stream (two stages of eight copies) flipped at a random cycle of a DUAL and a TRIPLE layer, 24 jobs per mode by default (``+injections=N``). A DUAL flip with an effect must be detected and replayed, a TRIPLE flip must be voted without a mismatch or replay, no flip may escalate or be uncorrectable, and memory must equal the model.
+     - One bit of one of the 16 step control registers of the depthwise stream (two stages of eight copies) flipped in a random cycle in which the stream runs a tile, in a DUAL and a TRIPLE layer, 24 jobs per mode by default (``+injections=N``). A DUAL flip with an effect must be detected and replayed, a TRIPLE flip must be voted without a mismatch or replay, no flip may escalate or be uncorrectable, and memory must equal the model.
    * - ``dw_ecc_double``
      - A double-bit error planted in the depthwise weights in every bank must abort a DUAL and a TRIPLE depthwise layer with ``POISON`` and a scratchpad address in the corrupted row. The layer then runs again after a reload.
    * - ``dw_padded_s2_narrow``

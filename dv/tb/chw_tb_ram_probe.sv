@@ -878,6 +878,16 @@ package chw_tb_dw_pkg;
   localparam int LANES = 32;
   localparam int WIDTH[4] = '{72, 72, 144, 32};
 
+  // Tiles that wait fetched, mode-rise cancels, and the first TRIPLE tile issued after a mark
+  int queued;
+  bit streaming;
+  int cancels;
+  longint unsigned triple_issue_after;
+  longint unsigned triple_issue_cycle;
+
+  // Set by a test that flips the lane control copies, whose upsets break the lane invariants
+  bit ctl_flips;
+
   int req_lane;
   dw_flip_kind_e req_kind;
   int req_bit;
@@ -915,11 +925,28 @@ module chw_tb_dw_probe
       if (g_dw.u_dw.i_abort === 1'b1) on_abort();
       if (g_dw.u_dw.o_tag_valid === 1'b1) on_tile(g_dw.u_dw.o_tag);
       if (|drain_valid_bits(g_dw.u_dw.o_drain)) last_drain_cycle = cycle;
+      queued = int'(g_dw.u_dw.queued);
+      streaming = g_dw.u_dw.u_stream.active_r === 1'b1;
+      if (g_dw.u_dw.o_cancel === 1'b1) cancels++;
+      if (g_dw.u_dw.o_credit_take === 1'b1 && g_dw.u_dw.u_seq.o_tile.tag.mode == MODE_TRIPLE
+          && triple_issue_after != 0 && triple_issue_cycle == 0 && cycle >= triple_issue_after)
+        triple_issue_cycle = cycle;
     end
+  end
+
+  // Stop checking the invariants that a lane control upset breaks on purpose
+  initial begin
+    wait (ctl_flips);
+    $assertoff(0, g_dw.u_dw.a_start_lanes);
   end
 
   // Deposit a flipped value into the register of one lane, as the PE probe does
   for (genvar l = 0; l < LANES; l++) begin : g_lane
+    initial begin
+      wait (ctl_flips);
+      $assertoff(0, g_dw.u_dw.g_lane[l].u_lane.a_pair_order);
+    end
+
     initial begin
       logic [ 71:0] value72;
       logic [143:0] value144;

@@ -66,6 +66,13 @@
       foreach (chw_tb_mon_pkg::history[i]) count[int'(chw_tb_mon_pkg::history[i].mode)%3]++;
     endfunction
 
+    // Return whether a path holds a key
+    function bit path_has(string path, string key);
+      for (int i = 0; i + key.len() <= path.len(); i++)
+      if (path.substr(i, i + key.len() - 1) == key) return 1;
+      return 0;
+    endfunction
+
     // Raise the alert once the running execution has taken some tiles
     task alert_after_tiles(int executions_before, int tiles, int high_cycles);
       wait (chw_tb_mon_pkg::executions != executions_before &&
@@ -251,6 +258,52 @@
                        ));
         env.cov.sample_alert(0);
         store_and_check(l, $sformatf("dw_alert %s mid-layer", mode_name[m]));
+      end
+
+      // Alert while tiles wait fetched, measured to the first TRIPLE tile issued, against one tile
+      // time (the steady issue interval of 32 cycles) plus 100
+      begin
+        int cancelled_runs;
+        int worst;
+        cancelled_runs = 0;
+        worst = 0;
+        for (int m = 0; m < 2 && !env.axil.dead; m++) begin
+          for (int s2 = 0; s2 < 2 && !env.axil.dead; s2++) begin
+            int cancels_before;
+            int latency;
+            bit ok;
+            string tag;
+            tag = $sformatf("dw_alert queued %s stride %0d", mode_name[m], s2 + 1);
+            l = dw_layer(s2, 12, 64, 64);
+            l.min_mode = 2'(m);
+            env.run_layer(l, {tag, " load"});
+            executions_before = chw_tb_mon_pkg::executions;
+            cancels_before = chw_tb_dw_pkg::cancels;
+            submit_layer(l, tag, j);
+            wait_first_tile(executions_before, ok);
+            if (!ok) break;
+            env.cycles($urandom_range(40, 400));
+            while (chw_tb_dw_pkg::queued == 0) env.cycles(1);
+            chw_tb_dw_pkg::triple_issue_cycle = 0;
+            chw_tb_dw_pkg::triple_issue_after = chw_tb_mon_pkg::cycle;
+            env.sys.rad_alert <= 1'b1;
+            env.cycles(300);
+            env.sys.rad_alert <= 1'b0;
+            env.collect(j);
+            latency = int'(chw_tb_dw_pkg::triple_issue_cycle - chw_tb_mon_pkg::alert_rise_cycle);
+            if (chw_tb_dw_pkg::cancels != cancels_before) cancelled_runs++;
+            if (latency > worst) worst = latency;
+            $display("  %s: %0d tiles cancelled, first TRIPLE tile issued %0d cycles after the alert",
+                     tag, chw_tb_dw_pkg::cancels - cancels_before, latency);
+            chw_log::check(chw_tb_dw_pkg::triple_issue_cycle != 0 && latency <= 32 + 100,
+                           $sformatf("%s: alert to first TRIPLE tile %0d cycles, budget %0d", tag,
+                                     latency, 32 + 100));
+            store_and_check(l, tag);
+          end
+        end
+        chw_log::check(cancelled_runs > 0, "dw_alert: no alert met a fetched tile to cancel");
+        $display("dw_alert: alert to first TRIPLE tile with tiles queued, worst %0d cycles, budget 132",
+                 worst);
       end
 
       // Find the last drain cycle of a clean run, then aim the alert at it
@@ -521,6 +574,99 @@
     endtask
   endclass
 
+  // Bit flips in the lane control copies of the depthwise stream, in DUAL and TRIPLE
+  class test_dw_stream_flip extends chw_dw_test;
+    function new(chw_env env);
+      super.new(env, "dw_stream_flip");
+    endfunction
+
+    task run();
+      bit alive;
+      int per_mode;
+      int copies[$];
+      int injected[3];
+      int effect[3];
+      up(alive);
+      if (!alive) return;
+      if (!$value$plusargs("injections=%d", per_mode)) per_mode = 24;
+
+      // Find the two control registers of every copy
+      foreach (chw_tb_keep_pkg::paths[i]) begin
+        if (path_has(chw_tb_keep_pkg::paths[i], "u_stream.g_ctl_copy[")) copies.push_back(i);
+      end
+      chw_log::check(copies.size() == 2 * chw_dw_pkg::DW_CTL_COPIES, $sformatf(
+                     "dw_stream_flip: %0d lane control registers found, expected %0d",
+                     copies.size(), 2 * chw_dw_pkg::DW_CTL_COPIES));
+      if (copies.size() == 0) return;
+      chw_tb_dw_pkg::ctl_flips = 1'b1;
+
+      for (int m = 1; m < 3 && !env.axil.dead; m++) begin
+        chw_layer_cfg l;
+        int span;
+        l = dw_layer(m == 1, 8, 40, 32, 2);
+        l.min_mode = 2'(m);
+        span = dw_tiles(l, m) * 32;
+        env.run_layer(l, $sformatf("dw_stream_flip %s load", mode_name[m]));
+        for (int k = 0; k < per_mode && !env.axil.dead; k++) begin
+          chw_job j;
+          int prior[5];
+          int later[5];
+          int faults;
+          int fault_modes[$];
+          bit [31:0] fault_tiles[$];
+          int executions_before;
+          int reg_index;
+          int bit_index;
+          bit ok;
+          bit hit;
+          reg_index = copies[$urandom_range(0, copies.size() - 1)];
+          bit_index = $urandom_range(0, chw_tb_keep_pkg::widths[reg_index] - 1);
+          read_counters(prior);
+          executions_before = chw_tb_mon_pkg::executions;
+          submit_layer(l, $sformatf("dw_stream_flip %s %0d", mode_name[m], k), j);
+          wait_first_tile(executions_before, ok);
+          if (!ok) break;
+          env.cycles($urandom_range(4, span));
+          for (int w = 0; w < span && !chw_tb_dw_pkg::streaming; w++) env.cycles(1);
+          @(negedge env.sys.clk);
+          chw_tb_keep_pkg::flip_index.delete();
+          chw_tb_keep_pkg::flip_bits.delete();
+          chw_tb_keep_pkg::flip_index.push_back(reg_index);
+          chw_tb_keep_pkg::flip_bits.push_back(bit_index);
+          ->chw_tb_keep_pkg::kick;
+          #1;
+          chw_tb_keep_pkg::flip_index.delete();
+          env.collect(j);
+          read_counters(later);
+          pop_faults(faults, fault_modes, fault_tiles);
+          injected[m]++;
+          if (m == 1) begin
+            hit = later[0] != prior[0] || later[2] != prior[2];
+            chw_log::check(!hit || (later[2] > prior[2] && faults > 0), $sformatf(
+                           "dw_stream_flip DUAL %s bit %0d: mismatches +%0d, replays +%0d, records %0d",
+                           chw_tb_keep_pkg::paths[reg_index], bit_index, later[0] - prior[0],
+                           later[2] - prior[2], faults));
+            chw_log::check(later[3] == prior[3] && later[4] == prior[4], $sformatf(
+                           "dw_stream_flip DUAL %s bit %0d: one flip escalated or was uncorrectable",
+                           chw_tb_keep_pkg::paths[reg_index], bit_index));
+          end else begin
+            hit = later[1] != prior[1];
+            chw_log::check(later[0] == prior[0] && later[2] == prior[2] && later[4] == prior[4],
+                           $sformatf("dw_stream_flip TRIPLE %s bit %0d: mismatches +%0d, replays +%0d",
+                                     chw_tb_keep_pkg::paths[reg_index], bit_index,
+                                     later[0] - prior[0], later[2] - prior[2]));
+          end
+          if (hit) effect[m]++;
+          $display("  dw_stream_flip %s %s bit %0d: %s", mode_name[m],
+                   chw_tb_keep_pkg::paths[reg_index], bit_index, hit ? "effect" : "no effect");
+        end
+        store_and_check(l, $sformatf("dw_stream_flip %s", mode_name[m]));
+      end
+      $display("dw_stream_flip results: DUAL %0d flips, %0d detected and replayed; TRIPLE %0d flips, %0d voted",
+               injected[1], effect[1], injected[2], effect[2]);
+    endtask
+  endclass
+
   // A double-bit error in depthwise weights aborts the job with POISON
   class test_dw_ecc_double extends chw_dw_test;
     function new(chw_env env);
@@ -735,6 +881,7 @@
     test_dw_escalate t_dw_escalate;
     test_dw_replay t_dw_replay;
     test_dw_fault_inject t_dw_fault_inject;
+    test_dw_stream_flip t_dw_stream_flip;
     test_dw_ecc_double t_dw_ecc_double;
     test_dw_padded_s2_narrow t_dw_padded_s2_narrow;
     test_dw_perf t_dw_perf;
@@ -769,6 +916,10 @@
       "dw_fault_inject": begin
         t_dw_fault_inject = new(env);
         return t_dw_fault_inject;
+      end
+      "dw_stream_flip": begin
+        t_dw_stream_flip = new(env);
+        return t_dw_stream_flip;
       end
       "dw_ecc_double": begin
         t_dw_ecc_double = new(env);
