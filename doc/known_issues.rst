@@ -72,6 +72,7 @@ Scratchpad and memories:
 Performance and timing:
 
 * The whole design meets 600 MHz before placement with no endpoint under a tenth of the period (``make synth``, worst slack +221 ps). Synthesized alone, the feeder keeps about 40 paths between registers under it (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). These paths keep more than 167 ps in the whole design, so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
+* The depthwise engine has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its slack figure dates from before them. The tile issue now also waits on the cancel, rewind and restart inputs in the same cycle.
 * The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count, so a 56-pixel row takes 65 cycles. Stride 2 is limited by the fetch of two new input rows per output row.
 
 Verification:
