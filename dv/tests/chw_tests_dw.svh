@@ -293,7 +293,7 @@
             latency = int'(chw_tb_dw_pkg::triple_issue_cycle - chw_tb_mon_pkg::alert_rise_cycle);
             if (chw_tb_dw_pkg::cancels != cancels_before) cancelled_runs++;
             if (latency > worst) worst = latency;
-            $display("  %s: %0d tiles cancelled, first TRIPLE tile issued %0d cycles after the alert",
+            $display("  %s: %0d cancels, first TRIPLE tile issued %0d cycles after the alert",
                      tag, chw_tb_dw_pkg::cancels - cancels_before, latency);
             chw_log::check(chw_tb_dw_pkg::triple_issue_cycle != 0 && latency <= 32 + 100,
                            $sformatf("%s: alert to first TRIPLE tile %0d cycles, budget %0d", tag,
