@@ -8,6 +8,8 @@ module chw_fv_copies
 ) (
     input logic                                    i_clk,
     input logic                                    i_rst_n,
+    input logic                                    i_clear,
+    input logic                                    i_test,
     input act_lane_t   [N-1:0][CHAIN_PAR-1:0]      i_act_shared,
     input act_lane_t   [N-1:0][CHAIN_PAR-1:0]      i_act_other,
     input logic        [N-1:0][CHAIN_PAR-1:0][7:0] i_wgt_shared,
@@ -39,6 +41,8 @@ module chw_fv_copies
   ) u_ref (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_test (i_test),
       .i_act  (i_act_shared),
       .i_wgt  (i_wgt_shared),
       .o_drain(drain_ref)
@@ -49,6 +53,8 @@ module chw_fv_copies
   ) u_mixed (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_test (i_test),
       .i_act  (act_mixed),
       .i_wgt  (wgt_mixed),
       .o_drain(drain_mixed)

@@ -20,6 +20,8 @@ module tb;
   logic        [N-1:0][CHAIN_PAR-1:0][7:0] wgt_shared;
   logic        [N-1:0][CHAIN_PAR-1:0][7:0] wgt_other;
   operand_ctrl_t                           ctrl;
+  logic                                    clear;
+  logic                                    test;
   int                                      phase;
   int                                      failures = 0;
 
@@ -31,6 +33,8 @@ module tb;
   ) u_harness (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
+      .i_clear     (clear),
+      .i_test      (test),
       .i_act_shared(act_shared),
       .i_act_other (act_other),
       .i_wgt_shared(wgt_shared),
@@ -52,6 +56,8 @@ module tb;
     act_other = '0;
     wgt_shared = '0;
     wgt_other = '0;
+    clear = 1'b0;
+    test = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     $display("copies: class %0d, %0d cycles of random operands", CLASS, RUN_CYCLES);
@@ -62,6 +68,8 @@ module tb;
       ctrl.last  = (phase == TILE_CYCLES - 1);
       ctrl.int4  = 1'($urandom_range(0, 1));
       phase = (phase + 1) % TILE_CYCLES;
+      clear <= ($urandom_range(0, 199) == 0);
+      test  <= (cycle / 1000) % 2 == 1;
       for (int i = 0; i < N; i++) begin
         for (int p = 0; p < CHAIN_PAR; p++) begin
           act_shared[i][p] <= '{ctrl: ctrl, data: 8'($urandom)};

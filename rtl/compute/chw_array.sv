@@ -8,6 +8,8 @@ module chw_array
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
+    input  logic                                    i_clear,
+    input  logic                                    i_test,
     input  act_lane_t   [N-1:0][CHAIN_PAR-1:0]      i_act,
     input  logic        [N-1:0][CHAIN_PAR-1:0][7:0] i_wgt,
     output drain_lane_t [N-1:0][CHAIN_PAR-1:0]      o_drain
@@ -50,6 +52,8 @@ module chw_array
       ) u_pe (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
+          .i_clear(i_clear),
+          .i_test (i_test),
           .i_act  (act_in),
           .o_act  (act_tap[i][j]),
           .i_wgt  (wgt_in),

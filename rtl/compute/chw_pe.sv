@@ -8,6 +8,10 @@ module chw_pe
     input logic i_clk,
     input logic i_rst_n,
 
+    // Self-test controls
+    input logic i_clear,
+    input logic i_test,
+
     // Activation chain
     input  act_lane_t i_act,
     output act_lane_t o_act,
@@ -36,6 +40,7 @@ module chw_pe
   logic                       prod_last_r;
 
   // Accumulate stage
+  logic          [ ACC_W-1:0] base;
   logic          [ ACC_W-1:0] sum;
   logic          [ ACC_W-1:0] acc_r;
   logic                       drain_valid_r;
@@ -43,14 +48,15 @@ module chw_pe
 
   // Register operands and flags
   // Copies of one output on different chains carry the same bytes and flags, so each hop is a
-  // register that synthesis keeps apart. The operand bytes need no reset.
+  // register that synthesis keeps apart. The operand bytes need no reset. A clear drops the
+  // flags in flight, so that no operand of an abandoned self-test reaches a later tile.
   chw_keep_reg #(
       .WIDTH($bits(operand_ctrl_t))
   ) u_ctrl_hop (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (1'b1),
-      .i_d    (i_act.ctrl),
+      .i_d    (i_clear ? '0 : i_act.ctrl),
       .o_q    (ctrl_r)
   );
 
@@ -89,7 +95,7 @@ module chw_pe
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       prod_valid_r <= 1'b0;
       prod_first_r <= 1'b0;
       prod_last_r  <= 1'b0;
@@ -104,11 +110,24 @@ module chw_pe
     prod_r <= prod_nxt;
   end
 
+  // Start a tile from zero, or in a self-test from the preload
+  // The self-test preloads the upper half with the byte-swapped first product, so that a short
+  // tile drives accumulator bits 16 to 31 both ways. Outside a pass i_test is low.
+  always_comb begin
+    base = acc_r;
+    if (prod_first_r) begin
+      base = '0;
+      base[ACC_W-1:ACC_W-PROD_W] = i_test ? {prod_r[7:0], prod_r[15:8]} : '0;
+    end
+  end
+
   // Accumulate valid products
-  assign sum = (prod_first_r ? '0 : acc_r) + ACC_W'(prod_r);
+  assign sum = base + ACC_W'(prod_r);
 
   always_ff @(posedge i_clk) begin
-    if (prod_valid_r) begin
+    if (i_clear) begin
+      acc_r <= '0;
+    end else if (prod_valid_r) begin
       acc_r <= sum;
     end
   end
@@ -117,7 +136,7 @@ module chw_pe
   // The shadow is this PE's stage of the drain chain. Last operands of consecutive tiles are at
   // least N cycles apart, so a load never lands on a result in transit.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       drain_valid_r <= 1'b0;
     end else if (prod_valid_r && prod_last_r) begin
       drain_valid_r <= 1'b1;
@@ -127,7 +146,9 @@ module chw_pe
   end
 
   always_ff @(posedge i_clk) begin
-    if (prod_valid_r && prod_last_r) begin
+    if (i_clear) begin
+      drain_data_r <= '0;
+    end else if (prod_valid_r && prod_last_r) begin
       drain_data_r <= sum;
     end else begin
       drain_data_r <= i_drain.data;
@@ -142,6 +163,14 @@ module chw_pe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (prod_valid_r && prod_last_r) |-> !i_drain.valid)
   else $error("shadow load overwrote a draining result");
+  a_preload_only_in_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_test && prod_first_r |-> base == '0)
+  else $error("accumulator preloaded outside a self-test");
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |=> !ctrl_r.valid && !prod_valid_r && !drain_valid_r && acc_r == '0
+                && drain_data_r == '0)
+  else $error("clear left state in the PE");
 `endif
 
 endmodule

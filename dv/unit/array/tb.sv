@@ -36,6 +36,8 @@ module tb;
 
   logic                            clk;
   logic                            rst_n;
+  logic                            clear;
+  logic                            test;
   act_lane_t   [N-1:0][P-1:0]      act;
   logic        [N-1:0][P-1:0][7:0] wgt;
   drain_lane_t [N-1:0][P-1:0]      drain;
@@ -46,6 +48,8 @@ module tb;
   ) dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_clear(clear),
+      .i_test (test),
       .i_act  (act),
       .i_wgt  (wgt),
       .o_drain(drain)
@@ -137,6 +141,7 @@ module tb;
     logic          [      7:0] wgt_fetch   [N];
     operand_ctrl_t             ctrl;
     logic          [ACC_W-1:0] sum         [N] [N];
+    logic          [     15:0] first       [N] [N];
     bit                        active      [N] [N];
     int                        length;
     int                        bubble_left;
@@ -181,6 +186,7 @@ module tb;
         for (int i = 0; i < N; i++) begin
           for (int j = 0; j < N; j++) begin
             if (a[i][j%2].ctrl.valid) begin
+              if (fed == 0) first[i][j] = 16'(product(a[i][j%2].data, w[j][i%2], t.int4));
               sum[i][j] += product(a[i][j%2].data, w[j][i%2], t.int4);
               active[i][j] = 1'b1;
             end
@@ -205,6 +211,8 @@ module tb;
           e.tile  = tile_count;
           e.row   = i;
           e.value = sum[i][j];
+          // With the self-test level high a tile starts from its first product, bytes swapped
+          if (test) e.value += {first[i][j][7:0], first[i][j][15:8], 16'h0000};
           e.cycle = last_cycle + DRAIN_LATENCY + j / 2 + 2 * (i / 2);
           lane_expect[j][i%2].push_back(e);
         end
@@ -409,6 +417,8 @@ module tb;
     modes      = '{MODE_PERF, MODE_DUAL, MODE_TRIPLE};
     act        = '0;
     wgt        = '0;
+    clear      = 1'b0;
+    test       = 1'b0;
     flush_expectations();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -483,6 +493,56 @@ module tb;
       check_copies(t);
     end
     $display("reset in mid-traffic: %0d passed, %0d failed", passed, failed);
+
+    // Self-test preload, then the same tiles with the level low again
+    for (int level = 1; level >= 0; level--) begin
+      test = 1'(level);
+      first_tile = tile_count;
+      start_run();
+      for (int t = 0; t < 6; t++) begin
+        add_tile(make_tile(modes[t%3], 1'(t / 3), $urandom_range(1, 60), $urandom_range(0, 8),
+                           1'b0));
+      end
+      wait_drained();
+      for (int unsigned t = first_tile; t < tile_count; t++) begin
+        check_copies(t);
+      end
+      $display("self-test level %0d: %0d passed, %0d failed", level, passed, failed);
+    end
+
+    // Clear in the middle of tiles, then expect nothing until new tiles
+    start_run();
+    for (int t = 0; t < 3; t++) begin
+      add_tile(make_tile(MODE_PERF, 1'b0, 40, 3, 1'b0));
+    end
+    repeat (60 + $urandom_range(0, 30)) @(posedge clk);
+    // Results on the drain lanes in the clear's own cycle are still expected
+    clear <= 1'b1;
+    act_stream.delete();
+    wgt_stream.delete();
+    when_stream.delete();
+    for (int h = 0; h < HIST; h++) begin
+      act_hist[h] = '0;
+      wgt_hist[h] = '0;
+    end
+    $display("clear at cycle %0d", cycle);
+    @(posedge clk);
+    #1;
+    flush_expectations();
+    @(posedge clk);
+    clear <= 1'b0;
+    repeat (3 * N) @(posedge clk);
+    check(1'b1, "no result after the clear");
+    first_tile = tile_count;
+    start_run();
+    for (int t = 0; t < 6; t++) begin
+      add_tile(make_tile(modes[t%3], 1'(t / 3), $urandom_range(1, 40), $urandom_range(0, 8), 1'b0));
+    end
+    wait_drained();
+    for (int unsigned t = first_tile; t < tile_count; t++) begin
+      check_copies(t);
+    end
+    $display("clear in mid-traffic: %0d passed, %0d failed", passed, failed);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -58,6 +58,8 @@ module tb;
   ) u_array (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_clear(1'b0),
+      .i_test (1'b0),
       .i_act  (act),
       .i_wgt  (wgt),
       .o_drain(drain)
