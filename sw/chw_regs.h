@@ -134,6 +134,7 @@
 #define CHW_SELFTEST_RUNNING   (1u << 2)
 #define CHW_SELFTEST_TIMEOUT   (1u << 3)
 #define CHW_SELFTEST_SUBPASS(v) (((v) >> 4) & 0x7u)
+#define CHW_SELFTEST_ABANDONED (1u << 7)
 #define CHW_SELFTEST_PASSES(v) (((v) >> 8) & 0xFFu)
 
 /* Fault record layer id of a failed self-test */

@@ -136,8 +136,15 @@ def pe_results(tile, sub, states_a, states_b, with_int4):
                 result[i, j] = (0, 0)
                 continue
             w = wgt[j, i % 2]
-            result[i, j] = (1, signed32(sum(product(x, y, int4) for x, y in zip(a, w))) & MASK)
+            products = [product(x, y, int4) for x, y in zip(a, w)]
+            result[i, j] = (1, (preload(products[0]) + sum(products)) & MASK)
     return result
+
+
+def preload(first):
+    """Accumulator start of a self-test tile: the first product's two bytes swapped, shifted up."""
+    low = first & 0xFFFF
+    return (((low & 0xFF) << 8) | (low >> 8)) << 16
 
 
 def vote(x, y, z):

@@ -17,6 +17,7 @@ module chw_safety
     input  logic                    i_selftest_start,
     input  logic                    i_rate_restart,
     input  logic                    i_rad_alert,
+    input  logic             [31:0] i_alert_holdoff,
     output selftest_status_t        o_selftest_status,
     output logic             [31:0] o_selftest_sig,
     output logic                    o_selftest_busy,
@@ -27,6 +28,7 @@ module chw_safety
     output fault_event_t o_selftest_fault,
 
     // Command processor
+    input  logic  i_job_queued,
     input  logic  i_job_active,
     input  logic  i_compute_idle,
     output logic  o_job_block,
@@ -38,6 +40,8 @@ module chw_safety
 
     // Self-test lanes into the array and tags into the drain checker
     output logic                                  o_st_active,
+    output logic                                  o_st_clear,
+    output logic                                  o_st_test,
     output act_lane_t [N-1:0][CHAIN_PAR-1:0]      o_st_act,
     output logic      [N-1:0][CHAIN_PAR-1:0][7:0] o_st_wgt,
     output logic                                  o_st_tag_valid,
@@ -63,7 +67,7 @@ module chw_safety
   localparam int SUBPASSES = ENABLE_TRIPLE ? ST_SUBPASSES : ST_SUBPASSES / 2;
   localparam int TILES = SUBPASSES * ST_TILES_PER_SUBPASS;
   localparam int CYCLE_W = $clog2(ST_PASS_LIMIT + 1);
-  localparam int CREDIT_W = $clog2(HOLD_SLOTS + 1);
+  localparam int ST_CREDIT_W = $clog2(HOLD_SLOTS + 1);
   localparam int FLUSH_WAIT = 4;
   localparam logic [LAYER_ID_W-1:0] SELFTEST_LAYER_ID = '1;
 
@@ -73,16 +77,25 @@ module chw_safety
     PASS_FEED      = 3'd2,
     PASS_FINISH    = 3'd3,
     PASS_FLUSH_OUT = 3'd4,
-    PASS_REPORT    = 3'd5
+    PASS_REPORT    = 3'd5,
+    PASS_ABANDON   = 3'd6
   } pass_state_e;
 
   // Pass control
   pass_state_e                                    state_r;
   logic                                           pending_r;
+  logic                                           again_r;
+  logic             [            31:0]            alert_left_r;
+  logic                                           alert_on;
+  logic                                           level_r;
+  logic                                           pass_running;
+  logic                                           abandon;
+  logic                                           clear_r;
+  logic                                           abandon_done;
   logic             [            31:0]            timer_r;
   logic             [     CYCLE_W-1:0]            cycles_r;
   logic             [             2:0]            wait_r;
-  logic             [    CREDIT_W-1:0]            credits_r;
+  logic             [ ST_CREDIT_W-1:0]            credits_r;
   logic                                           timeout_r;
   logic                                           active_r;
   logic                                           abort_nxt;
@@ -115,22 +128,49 @@ module chw_safety
   logic             [            31:0]            scrub_interval_r;
   logic             [            31:0]            sweeps_r;
 
-  // Request a pass by a write or by the periodic timer
-  // A request blocks new jobs at once. The pass itself starts once the running job has written
-  // its completion and the compute units are empty.
+  // Follow the alert level as the command processor forms it
+  // The level stays high for the hold-off after the synchronized alert falls.
+  assign alert_on = i_rad_alert || (alert_left_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alert_left_r <= '0;
+      level_r      <= 1'b0;
+    end else begin
+      if (i_rad_alert) begin
+        alert_left_r <= i_alert_holdoff;
+      end else if (alert_left_r != '0) begin
+        alert_left_r <= alert_left_r - 1'b1;
+      end
+      level_r <= alert_on;
+    end
+  end
+
+  // Request a pass by a write, by the periodic timer or again after an abandon
+  // With the alert level low a request blocks new jobs at once, and the pass starts once the
+  // running job has written its completion and the compute units are empty. With the level high
+  // a request blocks nothing and the pass starts only with no job queued.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= 1'b0;
+      again_r   <= 1'b0;
       timer_r   <= '0;
     end else begin
       if (pass_start) begin
         pending_r <= 1'b0;
       end else if (state_r == PASS_IDLE && !pending_r) begin
-        pending_r <= i_selftest_start
-                  || (i_cfg.selftest_periodic && (timer_r >= i_cfg.selftest_interval));
+        pending_r <= (i_selftest_start && !again_r) || (again_r && !level_r)
+                  || (i_cfg.selftest_periodic && !again_r
+                      && (timer_r >= i_cfg.selftest_interval));
       end
 
-      if (!i_cfg.selftest_periodic || state_r != PASS_IDLE || pending_r) begin
+      if (abandon) begin
+        again_r <= 1'b1;
+      end else if (pass_start) begin
+        again_r <= 1'b0;
+      end
+
+      if (!i_cfg.selftest_periodic || state_r != PASS_IDLE || pending_r || again_r) begin
         timer_r <= '0;
       end else if (timer_r != '1) begin
         timer_r <= timer_r + 1'b1;
@@ -141,10 +181,17 @@ module chw_safety
   // Step through the pass
   assign timed_out = (cycles_r >= CYCLE_W'(ST_TIMEOUT));
   assign flush_done = (wait_r == 3'(FLUSH_WAIT)) && i_drain_idle;
-  assign tiles_done = gen_done && (credits_r == CREDIT_W'(HOLD_SLOTS))
+  assign tiles_done = gen_done && (credits_r == ST_CREDIT_W'(HOLD_SLOTS))
                    && (verdicts == ST_TILE_W'(TILES)) && i_drain_idle && !misr_busy;
 
-  assign pass_start = (state_r == PASS_IDLE) && pending_r && !i_job_active && i_compute_idle;
+  assign pass_start = (state_r == PASS_IDLE) && pending_r && !i_job_active && i_compute_idle
+                   && !(level_r && i_job_queued);
+
+  // Abandon on a rise of the alert level, or on a queued job while the level is high
+  assign pass_running = (state_r == PASS_FLUSH_IN) || (state_r == PASS_FEED)
+                     || (state_r == PASS_FINISH) || (state_r == PASS_FLUSH_OUT);
+  assign abandon = pass_running && ((alert_on && !level_r) || (level_r && i_job_queued));
+  assign abandon_done = (wait_r == 3'(ST_ABANDON_WAIT)) && i_drain_idle && !clear_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -157,7 +204,7 @@ module chw_safety
       // Keep the hand-over of the array in a register of its own, since it steers every lane
       if (pass_start) begin
         active_r <= 1'b1;
-      end else if (state_r == PASS_REPORT) begin
+      end else if (state_r == PASS_REPORT || (state_r == PASS_ABANDON && abandon_done)) begin
         active_r <= 1'b0;
       end
 
@@ -167,53 +214,75 @@ module chw_safety
         cycles_r <= cycles_r + 1'b1;
       end
 
-      if (abort_nxt) begin
+      if (abort_nxt || abandon) begin
         wait_r <= '0;
       end else if (wait_r != 3'(FLUSH_WAIT)) begin
         wait_r <= wait_r + 1'b1;
       end
 
-      case (state_r)
-        PASS_IDLE: begin
-          if (pass_start) begin
-            state_r   <= PASS_FLUSH_IN;
-            timeout_r <= 1'b0;
+      if (abandon) begin
+        state_r <= PASS_ABANDON;
+      end else begin
+        case (state_r)
+          PASS_IDLE: begin
+            if (pass_start) begin
+              state_r   <= PASS_FLUSH_IN;
+              timeout_r <= 1'b0;
+            end
           end
-        end
-        PASS_FLUSH_IN: begin
-          if (timed_out) begin
-            state_r   <= PASS_FLUSH_OUT;
-            timeout_r <= 1'b1;
-          end else if (flush_done) begin
-            state_r <= PASS_FEED;
+          PASS_FLUSH_IN: begin
+            if (timed_out) begin
+              state_r   <= PASS_FLUSH_OUT;
+              timeout_r <= 1'b1;
+            end else if (flush_done) begin
+              state_r <= PASS_FEED;
+            end
           end
-        end
-        PASS_FEED, PASS_FINISH: begin
-          if (timed_out) begin
-            state_r   <= PASS_FLUSH_OUT;
-            timeout_r <= 1'b1;
-          end else if (state_r == PASS_FEED && gen_done) begin
-            state_r <= PASS_FINISH;
-          end else if (state_r == PASS_FINISH && tiles_done) begin
-            state_r <= PASS_FLUSH_OUT;
+          PASS_FEED, PASS_FINISH: begin
+            if (timed_out) begin
+              state_r   <= PASS_FLUSH_OUT;
+              timeout_r <= 1'b1;
+            end else if (state_r == PASS_FEED && gen_done) begin
+              state_r <= PASS_FINISH;
+            end else if (state_r == PASS_FINISH && tiles_done) begin
+              state_r <= PASS_FLUSH_OUT;
+            end
           end
-        end
-        PASS_FLUSH_OUT: begin
-          if (flush_done) begin
-            state_r <= PASS_REPORT;
+          PASS_FLUSH_OUT: begin
+            if (flush_done) begin
+              state_r <= PASS_REPORT;
+            end
           end
-        end
-        default: state_r <= PASS_IDLE;
-      endcase
+          PASS_ABANDON: begin
+            if (abandon_done) begin
+              state_r <= PASS_IDLE;
+            end
+          end
+          default: state_r <= PASS_IDLE;
+        endcase
+      end
     end
   end
 
+  // Clear the array, the checker and the generator in the cycle after an abandon
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= abandon;
+    end
+  end
+
+  assign o_st_clear = clear_r;
+  assign o_st_test = active_r;
+
   // Pulse the checker's abort in the first cycle of either flush
   // The pulse leaves a register, since the checker's abort fans out into its whole slot table.
-  assign abort_nxt = pass_start
-                  || ((state_r == PASS_FLUSH_IN || state_r == PASS_FEED || state_r == PASS_FINISH)
-                      && timed_out)
-                  || (state_r == PASS_FINISH && tiles_done);
+  assign abort_nxt = !abandon
+                  && (pass_start
+                      || ((state_r == PASS_FLUSH_IN || state_r == PASS_FEED
+                           || state_r == PASS_FINISH) && timed_out)
+                      || (state_r == PASS_FINISH && tiles_done));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -224,16 +293,16 @@ module chw_safety
   end
 
   assign o_st_abort = abort_r;
-  assign clear = pass_start;
+  assign clear = pass_start || clear_r;
 
   // Spend a credit per tile and take back the checker's returns
   assign go = (state_r == PASS_FEED) && (credits_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
-      credits_r <= CREDIT_W'(HOLD_SLOTS);
+      credits_r <= ST_CREDIT_W'(HOLD_SLOTS);
     end else if (state_r == PASS_FEED || state_r == PASS_FINISH) begin
-      credits_r <= credits_r - CREDIT_W'(tile_start) + CREDIT_W'(i_credit_return);
+      credits_r <= credits_r - ST_CREDIT_W'(tile_start) + ST_CREDIT_W'(i_credit_return);
     end
   end
 
@@ -313,7 +382,14 @@ module chw_safety
     end else begin
       fail_r           <= 1'b0;
       status_r.running <= (state_r != PASS_IDLE) && (state_r != PASS_REPORT);
+      if (state_r == PASS_ABANDON && abandon_done) begin
+        status_r.abandoned    <= 1'b1;
+        status_r.fail         <= 1'b0;
+        status_r.timeout      <= 1'b0;
+        status_r.fail_subpass <= '0;
+      end
       if (state_r == PASS_REPORT) begin
+        status_r.abandoned <= 1'b0;
         status_r.done    <= 1'b1;
         status_r.fail    <= pass_fail;
         status_r.timeout <= timeout_r;
@@ -337,13 +413,13 @@ module chw_safety
   end
 
   assign o_selftest_status = status_r;
-  assign o_selftest_sig    = sig_r;
-  assign o_selftest_busy   = pending_r || (state_r != PASS_IDLE);
-  assign o_selftest_fail   = fail_r;
-  assign o_selftest_fault  = fault_r;
-  assign o_job_block       = i_selftest_start || pending_r || (state_r != PASS_IDLE);
-  assign o_st_active       = active_r;
-  assign o_pix_ready       = 1'b1;
+  assign o_selftest_sig = sig_r;
+  assign o_selftest_busy = pending_r || again_r || (state_r != PASS_IDLE);
+  assign o_selftest_fail = fail_r;
+  assign o_selftest_fault = fault_r;
+  assign o_job_block = (!level_r && (i_selftest_start || pending_r)) || (state_r != PASS_IDLE);
+  assign o_st_active = active_r;
+  assign o_pix_ready = 1'b1;
 
   // Fault level from the mismatch rate of jobs
   chw_safety_rate #(
@@ -385,7 +461,7 @@ module chw_safety
   a_block_in_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_active |-> o_job_block);
   a_credits_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(HOLD_SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= ST_CREDIT_W'(HOLD_SLOTS));
   a_tile_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_start |-> credits_r != '0);
   a_tag_only_in_pass :
@@ -393,6 +469,19 @@ module chw_safety
   a_flush_sees_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == PASS_FLUSH_IN || state_r == PASS_FLUSH_OUT) && flush_done |-> !abort_r);
+  a_alert_request_never_blocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    level_r && state_r == PASS_IDLE |-> !o_job_block)
+  else $error("a self-test request blocked jobs under the alert level");
+  a_queued_job_abandons :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    level_r && i_job_queued && pass_running |=> state_r == PASS_ABANDON)
+  else $error("a queued job under the alert level did not abandon the pass");
+  a_no_start_with_queued_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pass_start |-> !(level_r && i_job_queued));
+  a_abandon_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abandon |=> clear_r);
   a_active_matches_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r == (state_r != PASS_IDLE));
   a_fail_reports_once :

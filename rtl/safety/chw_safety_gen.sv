@@ -29,11 +29,12 @@ module chw_safety_gen
 
   localparam int SKEW = N / 2;
   localparam int TILES = ENABLE_TRIPLE ? ST_TILES : ST_TILES / 2;
-  localparam int OP_W = $clog2(ST_OPERANDS);
+  localparam int SLOT_W = $clog2(ST_SLOTS);
 
   // Operand counters and generators
   logic        [   ST_TILE_W-1:0]                     tile_r;
-  logic        [        OP_W-1:0]                     op_r;
+  logic        [      SLOT_W-1:0]                     slot_r;
+  logic                                               hold;
   logic                                               in_tile_r;
   logic        [       SIG_W-1:0]                     act_state_r;
   logic        [       SIG_W-1:0]                     wgt_state_r;
@@ -62,10 +63,12 @@ module chw_safety_gen
     endcase
   endfunction
 
-  // Walk tiles and operands
-  // A tile starts only with i_go, which carries the issue credit, and then runs its operands
-  // back to back so that its last operand is never delayed.
+  // Walk tiles and operand slots
+  // A tile starts only with i_go, which carries the issue credit, and then runs its slots back to
+  // back so that its last operand is never delayed. The hold slot in the middle of every tile
+  // carries the next operand's bytes with valid low, which a PE must not accumulate.
   assign feed = !i_stop && (in_tile_r || (i_go && (tile_r < ST_TILE_W'(TILES))));
+  assign hold = (slot_r == SLOT_W'(ST_HOLD_AT));
   assign subpass = tile_r[6:4];
   assign local_tile = tile_r[3:0];
   assign odd_copy = third_of(local_tile);
@@ -73,31 +76,36 @@ module chw_safety_gen
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       tile_r      <= '0;
-      op_r        <= '0;
+      slot_r      <= '0;
       in_tile_r   <= 1'b0;
       act_state_r <= GEN_SEED_ACT;
       wgt_state_r <= GEN_SEED_WGT;
     end else if (feed) begin
-      act_state_r <= sig_step(act_state_r, '0);
-      wgt_state_r <= sig_step(wgt_state_r, '0);
-      op_r        <= op_r + 1'b1;
-      in_tile_r   <= (op_r != OP_W'(ST_OPERANDS - 1));
-      if (op_r == OP_W'(ST_OPERANDS - 1)) begin
+      if (!hold) begin
+        act_state_r <= sig_step(act_state_r, '0);
+        wgt_state_r <= sig_step(wgt_state_r, '0);
+      end
+      in_tile_r <= (slot_r != SLOT_W'(ST_SLOTS - 1));
+      if (slot_r == SLOT_W'(ST_SLOTS - 1)) begin
+        slot_r <= '0;
         tile_r <= tile_r + 1'b1;
+      end else begin
+        slot_r <= slot_r + 1'b1;
       end
     end else if (i_stop) begin
       in_tile_r <= 1'b0;
     end
   end
 
-  assign o_tile_start = feed && (op_r == '0);
+  assign o_tile_start = feed && (slot_r == '0);
   assign o_done = (tile_r == ST_TILE_W'(TILES)) && !in_tile_r;
 
   // Describe the operand entering unskewed
   always_comb begin
-    operand.valid = feed;
-    operand.first = feed && (op_r == '0);
-    operand.last = feed && (op_r == OP_W'(ST_OPERANDS - 1));
+    operand.live = feed;
+    operand.valid = feed && !hold;
+    operand.first = feed && (hold || slot_r == '0);
+    operand.last = feed && (hold || slot_r == SLOT_W'(ST_SLOTS - 1));
     operand.int4 = ENABLE_INT4 && feed && tile_r[0];
     operand.mode = subpass_mode(subpass);
     operand.data_index = '0;
@@ -133,6 +141,7 @@ module chw_safety_gen
   for (genvar i = 0; i < N; i++) begin : g_act_row
     for (genvar p = 0; p < CHAIN_PAR; p++) begin : g_par
       operand_ctrl_t                      flags;
+      logic                               live;
       mode_e                              mode;
       logic          [ST_COPIES-1:0][1:0] data_index;
       logic          [    SIG_W-1:0]      state;
@@ -147,6 +156,7 @@ module chw_safety_gen
               last: hist[i/2].last,
               int4: hist[i/2].int4
           };
+      assign live = hist[i/2].live;
       assign mode = hist[i/2].mode;
       assign data_index = hist[i/2].data_index;
       assign state = hist[i/2].act_state;
@@ -183,7 +193,7 @@ module chw_safety_gen
       end
 
       always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
+        if (!i_rst_n || i_clear) begin
           act_r[i][p].ctrl <= '0;
         end else begin
           act_r[i][p].ctrl <= idle ? '0 : flags;
@@ -191,7 +201,7 @@ module chw_safety_gen
       end
 
       always_ff @(posedge i_clk) begin
-        act_r[i][p].data <= (flags.valid && !idle) ? byte_value : '0;
+        act_r[i][p].data <= (live && !idle) ? byte_value : '0;
       end
     end
   end
@@ -199,7 +209,7 @@ module chw_safety_gen
   // Drive the weight lanes
   for (genvar j = 0; j < N; j++) begin : g_wgt_col
     for (genvar p = 0; p < CHAIN_PAR; p++) begin : g_par
-      logic                       valid;
+      logic                       live;
       mode_e                      mode;
       logic  [ST_COPIES-1:0][1:0] data_index;
       logic  [    SIG_W-1:0]      state;
@@ -208,7 +218,7 @@ module chw_safety_gen
       logic  [          1:0]      index;
       logic  [          7:0]      byte_value;
 
-      assign valid      = hist[j/2].valid;
+      assign live       = hist[j/2].live;
       assign mode       = hist[j/2].mode;
       assign data_index = hist[j/2].data_index;
       assign state      = hist[j/2].wgt_state;
@@ -243,7 +253,7 @@ module chw_safety_gen
       end
 
       always_ff @(posedge i_clk) begin
-        wgt_r[j][p] <= (valid && !idle) ? byte_value : '0;
+        wgt_r[j][p] <= (live && !idle) ? byte_value : '0;
       end
     end
   end
@@ -256,12 +266,12 @@ module chw_safety_gen
     if (!i_rst_n) begin
       tag_valid_r <= 1'b0;
     end else begin
-      tag_valid_r <= operand.first;
+      tag_valid_r <= operand.valid && operand.first;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (operand.first) begin
+    if (operand.valid && operand.first) begin
       tag_r            <= '0;
       tag_r.epoch      <= tile_r[EPOCH_W-1:0];
       tag_r.seq        <= SEQ_W'(tile_r);
@@ -281,7 +291,8 @@ module chw_safety_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     in_tile_r && !i_stop |-> feed);
   a_tag_with_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tile_start |-> operand.first);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tile_start |-> operand.valid && operand.first);
   a_tiles_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_r <= ST_TILE_W'(TILES));
   a_triple_built :

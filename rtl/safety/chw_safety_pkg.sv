@@ -9,6 +9,8 @@ package chw_safety_pkg;
   localparam int ST_TILES_PER_SUBPASS = 16;
   localparam int ST_TILES = ST_SUBPASSES * ST_TILES_PER_SUBPASS;
   localparam int ST_OPERANDS = 32;
+  localparam int ST_HOLD_AT = 16;
+  localparam int ST_SLOTS = ST_OPERANDS + 1;
   localparam int ST_TILE_W = $clog2(ST_TILES + 1);
   localparam int ST_SUBPASS_W = 3;
   localparam int ST_COPIES = 3;
@@ -22,6 +24,9 @@ package chw_safety_pkg;
   localparam logic [SIG_W-1:0] GEN_SEED_WGT = 32'h8B6D_0E93;
   localparam logic [SIG_W-1:0] MISR_SEED = 32'hFFFF_FFFF;
   localparam int COPY_SHIFT = 11;
+
+  // Self-test status encoding
+  localparam int ST_ABANDON_WAIT = 4;
 
   // Register reset values
   localparam logic [31:0] SELFTEST_INTERVAL_RESET = 32'h0010_0000;
@@ -43,7 +48,7 @@ package chw_safety_pkg;
   // Self-test outcome shown in SELFTEST_STATUS
   typedef struct packed {
     logic [7:0]              passes;
-    logic                    reserved;
+    logic                    abandoned;
     logic [ST_SUBPASS_W-1:0] fail_subpass;
     logic                    timeout;
     logic                    running;
@@ -53,6 +58,7 @@ package chw_safety_pkg;
 
   // One unskewed operand of the pass, kept for the skew of later rows and columns
   typedef struct packed {
+    logic                      live;
     logic                      valid;
     logic                      first;
     logic                      last;

@@ -5,20 +5,20 @@ package chw_selftest_sig_pkg;
 
   parameter logic [5:0][31:0] SELFTEST_SIGNATURE = {
       32'hd5bccc96,
-      32'hc4b41647,
-      32'hfbca5018,
-      32'h466d98e0,
-      32'h01a0640d,
-      32'h97f5c8e5
+      32'hd54ecaae,
+      32'h2854360d,
+      32'h666d98e0,
+      32'h05587dcb,
+      32'h062b0352
   };
 
   parameter logic [5:0][31:0] SELFTEST_SIGNATURE_INT8 = {
       32'hd5bccc96,
-      32'h4c645790,
-      32'hcdda475e,
+      32'h79431fe2,
+      32'hd18b2445,
       32'h666d98e0,
-      32'h960982a1,
-      32'hab68c492
+      32'hd10afd60,
+      32'hbed0494a
   };
 
 endpackage

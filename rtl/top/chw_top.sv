@@ -208,6 +208,8 @@ module chw_top
   logic                                                      selftest_fail;
   fault_event_t                                              selftest_fault;
   logic                                                      st_active;
+  logic                                                      st_clear;
+  logic                                                      st_test;
   act_lane_t    [                 N-1:0][CHAIN_PAR-1:0]      st_act;
   logic         [                 N-1:0][CHAIN_PAR-1:0][7:0] st_wgt;
   logic                                                      st_tag_valid;
@@ -616,12 +618,14 @@ module chw_top
       .i_selftest_start (selftest_start),
       .i_rate_restart   (rate_restart),
       .i_rad_alert      (rad_alert_sync),
+      .i_alert_holdoff  (alert_holdoff),
       .o_selftest_status(selftest_status),
       .o_selftest_sig   (selftest_sig),
       .o_selftest_busy  (selftest_busy),
       .o_scrub_sweeps   (scrub_sweeps),
       .o_selftest_fail  (selftest_fail),
       .o_selftest_fault (selftest_fault),
+      .i_job_queued     (job_valid),
       .i_job_active     (job_active),
       .i_compute_idle   (compute_idle),
       .o_job_block      (job_block),
@@ -629,6 +633,8 @@ module chw_top
       .o_scrub_interval (scrub_interval),
       .i_scrub_sweep    (scrub_sweep),
       .o_st_active      (st_active),
+      .o_st_clear       (st_clear),
+      .o_st_test        (st_test),
       .o_st_act         (st_act),
       .o_st_wgt         (st_wgt),
       .o_st_tag_valid   (st_tag_valid),
@@ -662,6 +668,8 @@ module chw_top
   ) u_array (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(st_clear),
+      .i_test (st_test),
       .i_act  (act_lanes),
       .i_wgt  (wgt_lanes),
       .o_drain(drain_lanes)
@@ -697,7 +705,8 @@ module chw_top
   );
 
   // Keep the checker's results of a self-test away from the job path
-  assign drain_abort     = layer_abort || st_abort;
+  // Empty the checker on an abandon through its abort until it has a clear of its own
+  assign drain_abort     = layer_abort || st_abort || st_clear;
   assign pix_valid       = drain_pix_valid && !st_active;
   assign drain_pix_ready = st_active ? st_pix_ready : post_pix_ready;
   assign credit_return   = drain_credit_return && !st_active;

@@ -27,6 +27,7 @@ module tb;
   logic                                                st_start = 1'b0;
   logic                                                rate_restart = 1'b0;
   logic                                                rad_alert = 1'b0;
+  logic             [            31:0]                 alert_holdoff = 32'd0;
   selftest_status_t                                    status;
   logic             [            31:0]                 sig;
   logic                                                busy;
@@ -36,6 +37,7 @@ module tb;
 
   // Command processor side
   logic                                                job_active = 1'b0;
+  logic                                                job_queued = 1'b0;
   logic                                                job_block;
   mode_e                                               policy_mode;
   logic             [            31:0]                 scrub_interval;
@@ -43,6 +45,8 @@ module tb;
 
   // Array and checker
   logic                                                st_active;
+  logic                                                st_clear;
+  logic                                                st_test;
   act_lane_t        [           N-1:0][    P-1:0]      st_act;
   logic             [           N-1:0][    P-1:0][7:0] st_wgt;
   logic                                                st_tag_valid;
@@ -84,12 +88,14 @@ module tb;
       .i_selftest_start (st_start),
       .i_rate_restart   (rate_restart),
       .i_rad_alert      (rad_alert),
+      .i_alert_holdoff  (alert_holdoff),
       .o_selftest_status(status),
       .o_selftest_sig   (sig),
       .o_selftest_busy  (busy),
       .o_scrub_sweeps   (sweeps),
       .o_selftest_fail  (st_fail),
       .o_selftest_fault (st_fault),
+      .i_job_queued     (job_queued),
       .i_job_active     (job_active),
       .i_compute_idle   (drain_idle),
       .o_job_block      (job_block),
@@ -97,6 +103,8 @@ module tb;
       .o_scrub_interval (scrub_interval),
       .i_scrub_sweep    (scrub_sweep),
       .o_st_active      (st_active),
+      .o_st_clear       (st_clear),
+      .o_st_test        (st_test),
       .o_st_act         (st_act),
       .o_st_wgt         (st_wgt),
       .o_st_tag_valid   (st_tag_valid),
@@ -125,6 +133,8 @@ module tb;
   ) u_array (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_clear(st_clear),
+      .i_test (st_test),
       .i_act  (st_act),
       .i_wgt  (st_wgt),
       .o_drain(drain_lanes)
@@ -136,7 +146,7 @@ module tb;
   ) u_drain (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_abort         (st_abort),
+      .i_abort         (st_abort || st_clear),
       .i_layer_id      (16'h1234),
       .o_idle          (drain_idle),
       .i_drain         (drain_lanes),
@@ -280,14 +290,17 @@ module tb;
         logic [7:0] a;
         logic [7:0] w;
         int sum = 0;
+        logic [15:0] first;
         act_lane(32 * t, i, j % 2, a_idle, a);
         live[i][j] = !a_idle;
         for (int n = 0; n < 32; n++) begin
           act_lane(32 * t + n, i, j % 2, a_idle, a);
           wgt_lane(32 * t + n, j, i % 2, w_idle, w);
           sum += product(a, w, int4_tile(t));
+          if (n == 0) first = 16'(product(a, w, int4_tile(t)));
         end
-        acc[i][j] = sum;
+        // The pass starts each tile from the first product's bytes swapped into the upper half
+        acc[i][j] = {first[7:0], first[15:8], 16'h0000} + 32'(sum);
       end
     end
   endfunction
@@ -386,6 +399,8 @@ module tb;
 
   // Lane monitor: row 0 defines the operand order, every other lane follows its skew
   int    row0_op[longint];
+  int    row0_hold[longint];
+  int    holds_seen;
   int    next_op;
   bit    lane_checking = 1'b0;
   int    lane_errors;
@@ -418,6 +433,16 @@ module tb;
           if (st_tag != e) tag_errors++;
         end
         next_op++;
+      end else if (st_act[0][0].ctrl.first || st_act[0][0].ctrl.last) begin
+        // A hold slot shows the next operand's bytes with valid low, in the middle of a tile
+        row0_op[cycle] = -1;
+        row0_hold[cycle] = next_op;
+        holds_seen++;
+        if (next_op % 32 != 16 || !st_act[0][0].ctrl.first || !st_act[0][0].ctrl.last
+            || st_act[0][0].ctrl.int4 != int4_tile(next_op / 32)) begin
+          lane_errors++;
+        end
+        if (st_tag_valid) tag_errors++;
       end else begin
         row0_op[cycle] = -1;
         if (st_tag_valid) tag_errors++;
@@ -426,9 +451,17 @@ module tb;
         for (int p = 0; p < P; p++) begin
           automatic longint at = cycle - i / 2;
           automatic int g = row0_op.exists(at) ? row0_op[at] : -1;
+          automatic int h = row0_hold.exists(at) ? row0_hold[at] : -1;
           automatic bit idle;
           automatic logic [7:0] value;
-          if (g < 0) begin
+          if (h >= 0) begin
+            act_lane(h, i, p, idle, value);
+            if (st_act[i][p].data != value || st_act[i][p].ctrl.valid
+                || st_act[i][p].ctrl.first != !idle || st_act[i][p].ctrl.last != !idle
+                || st_act[i][p].ctrl.int4 != (!idle && int4_tile(h / 32))) begin
+              lane_errors++;
+            end
+          end else if (g < 0) begin
             if (st_act[i][p] != '0) lane_errors++;
           end else begin
             act_lane(g, i, p, idle, value);
@@ -441,7 +474,11 @@ module tb;
           end
           at = cycle - i / 2;
           g  = row0_op.exists(at) ? row0_op[at] : -1;
-          if (g < 0) begin
+          h  = row0_hold.exists(at) ? row0_hold[at] : -1;
+          if (h >= 0) begin
+            wgt_lane(h, i, p, idle, value);
+            if (st_wgt[i][p] != value) lane_errors++;
+          end else if (g < 0) begin
             if (st_wgt[i][p] != '0) lane_errors++;
           end else begin
             wgt_lane(g, i, p, idle, value);
@@ -478,9 +515,10 @@ module tb;
   endtask
 
   // Start a pass, wait for its end and note whether it reported a failure
-  task automatic start_and_wait(output longint length, output bit report_fail);
+  task automatic start_and_wait(output longint length, output bit report_fail,
+                                input bit pulse = 1'b1);
     longint start_at;
-    pulse_start();
+    if (pulse) pulse_start();
     while (!st_active) @(posedge clk);
     start_at = cycle;
     report_fail = 1'b0;
@@ -496,19 +534,22 @@ module tb;
   endtask
 
   // Run one pass from a start pulse and check it against the model
-  task automatic run_pass(input string name, output longint length);
+  task automatic run_pass(input string name, output longint length, input bit pulse = 1'b1);
     bit report_fail;
     lane_errors = 0;
     tag_errors = 0;
     tags_seen = 0;
     next_op = 0;
+    holds_seen = 0;
     row0_op.delete();
+    row0_hold.delete();
     lane_checking = 1'b1;
-    start_and_wait(length, report_fail);
+    start_and_wait(length, report_fail, pulse);
     lane_checking = 1'b0;
     $display("%s: pass of %0d cycles, %0d operands, %0d tags", name, length, next_op, tags_seen);
     check(length <= 4096, $sformatf("%s: pass within 4,096 cycles (%0d)", name, length));
     check(next_op == OPERANDS, $sformatf("%s: every operand fed (%0d)", name, next_op));
+    check(holds_seen == TILES, $sformatf("%s: one hold slot per tile (%0d)", name, holds_seen));
     check(lane_errors == 0, $sformatf(
           "%s: chain lanes match the specification (%0d errors)", name, lane_errors));
     check(tag_errors == 0 && tags_seen == TILES, $sformatf(
@@ -535,7 +576,8 @@ module tb;
         end
       end
       check(sig == total, $sformatf("%s: SELFTEST_SIG 0x%08h expected 0x%08h", name, sig, total));
-      check(status.done && !status.running && !status.timeout, $sformatf("%s: status done", name));
+      check(status.done && !status.running && !status.timeout && !status.abandoned, $sformatf(
+            "%s: status done", name));
       check(status.fail == wrong && report_fail == wrong, $sformatf(
             "%s: outcome against the package constants (fail %0d, expected %0d)",
             name,
@@ -656,6 +698,173 @@ module tb;
     run_pass("pass after reset", length);
   endtask
 
+  // Abandon a running pass and check the clear, the status and the hand-back
+  task automatic abandon_and_check(input string name, input selftest_status_t prior,
+                                   input longint cause_at);
+    longint clear_at = -1;
+    longint idle_at = -1;
+    bit report_fail = 1'b0;
+    if (st_clear) clear_at = cycle;
+    while (st_active) begin
+      @(posedge clk);
+      #1;
+      if (st_clear && clear_at < 0) clear_at = cycle;
+      if (drain_idle && clear_at >= 0 && idle_at < 0 && cycle > clear_at + 1) idle_at = cycle;
+      if (st_fail) report_fail = 1'b1;
+    end
+    $display("%s: clear %0d cycles after the cause, array handed back %0d cycles after it (%0d after the checker went idle)",
+             name, clear_at - cause_at, cycle - cause_at, cycle - idle_at);
+    check(clear_at >= 0 && clear_at - cause_at <= 2, $sformatf(
+          "%s: array and checker cleared within 2 cycles (%0d)", name, clear_at - cause_at));
+    check(idle_at >= 0 && cycle - idle_at <= 4, $sformatf(
+          "%s: array handed back once the checker is empty (%0d)", name, cycle - idle_at));
+    check(u_array.g_row[0].g_col[0].u_pe.acc_r == '0
+          && u_array.g_row[31].g_col[31].u_pe.drain_data_r == '0, $sformatf(
+          "%s: accumulators and drain registers cleared", name));
+    repeat (2) @(posedge clk);
+    #1;
+    check(!report_fail && !st_fail, $sformatf("%s: no failure reported", name));
+    check(status.abandoned && !status.fail && !status.timeout && !status.running
+          && status.done == prior.done && status.passes == prior.passes, $sformatf(
+          "%s: status shows the pass abandoned (0x%04h)", name, status));
+  endtask
+
+  task automatic test_abandon_alert();
+    selftest_status_t prior;
+    longint cause_at;
+    longint length;
+    int started;
+    $display("test: an alert rise abandons a pass, which runs again after the alert level falls");
+    @(negedge clk);
+    alert_holdoff = 32'd300;
+    pulse_start();
+    while (!st_active) @(posedge clk);
+    repeat (1200) @(posedge clk);
+    prior = status;
+    @(negedge clk);
+    rad_alert = 1'b1;
+    @(posedge clk);
+    #1;
+    cause_at = cycle;
+    abandon_and_check("alert rise", prior, cause_at);
+    started = 0;
+    repeat (500) begin
+      @(posedge clk);
+      #1;
+      if (st_active) started++;
+      if (job_block) started++;
+    end
+    check(started == 0, "no pass and no job block while the alert level is high");
+    @(negedge clk);
+    rad_alert = 1'b0;
+    repeat (290) begin
+      @(posedge clk);
+      #1;
+      if (st_active || job_block) started++;
+    end
+    check(started == 0, "pass withheld through the hold-off");
+    run_pass("pass after the alert level fell", length, 1'b0);
+    @(negedge clk);
+    alert_holdoff = 32'd0;
+  endtask
+
+  task automatic test_abandon_queued();
+    selftest_status_t prior;
+    longint cause_at;
+    longint length;
+    int errors;
+    $display("test: under the alert level a request never blocks jobs and a queued job abandons the pass");
+    @(negedge clk);
+    rad_alert = 1'b1;
+    job_queued = 1'b1;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    st_start = 1'b1;
+    #1;
+    check(!job_block, "start request under the alert level does not block jobs");
+    @(negedge clk);
+    st_start = 1'b0;
+    errors = 0;
+    repeat (200) begin
+      @(posedge clk);
+      #1;
+      if (st_active || job_block) errors++;
+    end
+    check(errors == 0 && busy, "no pass while a job is queued, request kept");
+
+    // A running job holds the pass back too
+    @(negedge clk);
+    job_queued = 1'b0;
+    job_active = 1'b1;
+    repeat (100) begin
+      @(posedge clk);
+      #1;
+      if (st_active || job_block) errors++;
+    end
+    check(errors == 0, "no pass while a job runs");
+    @(negedge clk);
+    job_active = 1'b0;
+    while (!st_active) @(posedge clk);
+
+    // A job queued in the first cycle of the pass abandons it
+    prior = status;
+    @(negedge clk);
+    job_queued = 1'b1;
+    @(posedge clk);
+    #1;
+    cause_at = cycle;
+    abandon_and_check("job queued at the start", prior, cause_at);
+    @(negedge clk);
+    job_queued = 1'b0;
+    errors = 0;
+    repeat (300) begin
+      @(posedge clk);
+      #1;
+      if (st_active || job_block) errors++;
+    end
+    check(errors == 0, "abandoned pass waits for the alert level to fall");
+
+    // Fall, rise again and queue a job in the middle of the next pass
+    @(negedge clk);
+    rad_alert = 1'b0;
+    while (!st_active) @(posedge clk);
+    prior = status;
+    @(negedge clk);
+    rad_alert = 1'b1;
+    @(posedge clk);
+    #1;
+    abandon_and_check("alert rise in the repeated pass", prior, cycle);
+    @(negedge clk);
+    rad_alert = 1'b0;
+    while (!st_active) @(posedge clk);
+    repeat (SUBPASSES * 330) @(posedge clk);
+    prior = status;
+    @(negedge clk);
+    rad_alert = 1'b1;
+    @(posedge clk);
+    #1;
+    abandon_and_check("alert rise late in the pass", prior, cycle);
+    @(negedge clk);
+    rad_alert = 1'b0;
+    while (!st_active) @(posedge clk);
+    repeat (700) @(posedge clk);
+    @(negedge clk);
+    rad_alert = 1'b1;
+    prior = status;
+    @(posedge clk);
+    #1;
+    abandon_and_check("alert rise early in the pass", prior, cycle);
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    job_queued = 1'b1;
+    @(negedge clk);
+    job_queued = 1'b0;
+    check(!st_active, "queued job after the abandon finds no pass");
+    @(negedge clk);
+    rad_alert = 1'b0;
+    run_pass("pass after the second alert", length, 1'b0);
+  endtask
+
   // Fault level from the mismatch rate, against a model of the rule
   task automatic test_rate();
     mode_e expected;
@@ -774,6 +983,8 @@ module tb;
     test_periodic();
     test_timeout();
     test_reset_mid_pass();
+    test_abandon_alert();
+    test_abandon_queued();
     test_rate();
     test_scrub();
     $display("%0d passed, %0d failed", passed, failed);
