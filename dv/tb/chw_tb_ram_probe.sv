@@ -517,6 +517,10 @@ package chw_tb_mode_pkg;
   int st_longest;
   int st_job_overlap;
   bit job_active;
+  int st_clears;
+  longint unsigned st_clear_cycle;
+  longint unsigned st_queue_cycle;
+  bit st_queued;
 
   function automatic void fail(string msg);
     if (errors.size() < 32) $display("[%0t] mode monitor: %s", $time, msg);
@@ -693,7 +697,9 @@ bind chw_tileseq chw_tb_seq_probe u_tb_seq_probe (
 module chw_tb_safety_probe (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_st_active
+    input logic i_st_active,
+    input logic i_st_clear,
+    input logic i_job_queued
 );
   import chw_tb_mode_pkg::*;
 
@@ -712,14 +718,22 @@ module chw_tb_safety_probe (
       end
       if (i_st_active === 1'b1 && job_active) st_job_overlap++;
       st_active = i_st_active === 1'b1;
+      if (i_st_clear === 1'b1) begin
+        st_clears++;
+        st_clear_cycle = chw_tb_mon_pkg::cycle;
+      end
+      if (i_job_queued === 1'b1 && !st_queued) st_queue_cycle = chw_tb_mon_pkg::cycle;
+      st_queued = i_job_queued === 1'b1;
     end
   end
 endmodule
 
 bind chw_safety chw_tb_safety_probe u_tb_safety_probe (
     .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_st_active(o_st_active)
+    .i_rst_n     (i_rst_n),
+    .i_st_active (o_st_active),
+    .i_st_clear  (o_st_clear),
+    .i_job_queued(i_job_queued)
 );
 
 // Scrub sweeps seen at the scratchpad

@@ -896,6 +896,273 @@ class test_scrub_sweep extends chw_scrub_test;
   endtask
 endclass
 
+// Base of the abandon tests: alert helpers and the abandoned status
+class chw_abandon_test extends chw_guard_test;
+  function new(chw_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Wait until the self-test takes the array, or give up
+  task wait_pass_start(string tag, output bit ok);
+    int n;
+    n = 0;
+    while (!chw_tb_mode_pkg::st_active && n < 200000) begin
+      env.cycles(1);
+      n++;
+    end
+    ok = chw_tb_mode_pkg::st_active;
+    chw_log::check(ok, $sformatf("%s: no self-test pass started within %0d cycles", tag, n));
+  endtask
+
+  // Wait until the self-test hands the array back
+  task wait_pass_end(string tag);
+    int n;
+    n = 0;
+    while (chw_tb_mode_pkg::st_active && n < 200000) begin
+      env.cycles(1);
+      n++;
+    end
+    chw_log::check(!chw_tb_mode_pkg::st_active, $sformatf(
+                   "%s: the self-test kept the array for %0d cycles", tag, n));
+  endtask
+
+  // Check that the last pass reads as abandoned, neither passed nor failed
+  task check_abandoned(string tag, int passes_before);
+    bit [31:0] st;
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+    chw_log::note($sformatf("%s: SELFTEST_STATUS 0x%08h", tag, st));
+    chw_log::check(st[7] == 1'b1 && st[1] == 1'b0 && st[2] == 1'b0 && st[3] == 1'b0, $sformatf(
+                   "%s: SELFTEST_STATUS 0x%08h, expected ABANDONED without FAIL, RUNNING or TIMEOUT",
+                   tag, st));
+    chw_log::check(int'(st[15:8]) == passes_before, $sformatf(
+                   "%s: SELFTEST_STATUS counts %0d passes, expected %0d", tag, st[15:8],
+                   passes_before));
+  endtask
+endclass
+
+// An alert during a pass with a job queued: the pass is abandoned and the job's first TRIPLE tile
+// comes within one tile time plus 100 cycles
+class test_selftest_abandon extends chw_abandon_test;
+  function new(chw_env env);
+    super.new(env, "selftest_abandon");
+  endfunction
+
+  task run();
+    bit alive;
+    bit ok;
+    bit [31:0] st;
+    chw_layer_cfg l;
+    int prior[5];
+    int later[5];
+    int passes;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+
+    // A 3x3 layer with three input channels, so K = 27 and a tile time is 32 cycles
+    l = plain_layer(3, 3, 0, 10, 10, 3, 32, 0, 0, 1, 1, 1, 1);
+    env.run_layer(l, "selftest_abandon load");
+    pass("selftest_abandon first pass", st);
+    check_clean("selftest_abandon first pass", st, 0);
+    passes = 1;
+
+    for (int i = 0; i < 3; i++) begin
+      chw_job j;
+      string tag;
+      int latency;
+      int budget;
+      int handback;
+      tag = $sformatf("selftest_abandon case %0d", i);
+      read_counters(prior);
+      count_pulses();
+      env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+      wait_pass_start(tag, ok);
+      if (!ok) return;
+      env.cycles(200 + 1000 * i);
+      submit_layer(l, tag, j);
+      env.cycles(i);
+      env.sys.rad_alert <= 1'b1;
+      env.collect(j);
+      counting = 0;
+      latency = int'(chw_tb_mon_pkg::first_triple_cycle - chw_tb_mon_pkg::alert_rise_cycle);
+      handback = int'(chw_tb_mode_pkg::st_fall_cycle - chw_tb_mon_pkg::alert_rise_cycle);
+      budget = tile_time(l) + 100;
+      chw_log::note($sformatf(
+                    "%s: alert to array handed back %0d cycles, to first TRIPLE tile %0d cycles, budget %0d",
+                    tag, handback, latency, budget));
+      chw_log::check(chw_tb_mon_pkg::first_triple_cycle != 0 && latency <= budget, $sformatf(
+                     "%s: alert to first TRIPLE tile %0d cycles, budget %0d", tag, latency, budget));
+      chw_log::check(handback <= 16 + 3, $sformatf(
+                     "%s: array handed back %0d cycles after the alert, limit 16 after its synchronizer",
+                     tag, handback));
+      check_abandoned(tag, passes);
+      read_counters(later);
+      chw_log::check(later == prior && uncorrectable_pulses == 0, $sformatf(
+                     "%s: counters moved from %p to %p or %0d uncorrectable pulses on an abandon",
+                     tag, prior, later, uncorrectable_pulses));
+
+      // The pass is requested again once the alert level falls
+      alert_off();
+      wait_pass(chw_tb_mode_pkg::st_passes, tag, st);
+      check_clean($sformatf("%s pass after the alert", tag), st, passes);
+      passes++;
+    end
+    chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
+                   "selftest_abandon: a pass and a job were active together for %0d cycles",
+                   chw_tb_mode_pkg::st_job_overlap));
+    store_and_check(l, "selftest_abandon");
+  endtask
+endclass
+
+// Periodic passes under a long alert with jobs arriving: no request blocks a job
+class test_selftest_alert_periodic extends chw_abandon_test;
+  function new(chw_env env);
+    super.new(env, "selftest_alert_periodic");
+  endfunction
+
+  task run();
+    bit alive;
+    bit ok;
+    bit [31:0] st;
+    chw_layer_cfg l;
+    int clears;
+    int passes;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd64);
+    l = plain_layer(3, 3, 0, 10, 10, 8, 32, 0, 0, 1, 1, 1, 1);
+    env.run_layer(l, "selftest_alert_periodic load");
+    env.axil.wr(REG_SELFTEST_INTERVAL, 32'd600);
+    env.axil.wr(REG_SELFTEST_CTRL, 32'h2);
+    env.sys.rad_alert <= 1'b1;
+    env.cycles(8);
+
+    // Jobs arrive at random times during the alert, some of them during a pass
+    clears = chw_tb_mode_pkg::st_clears;
+    for (int i = 0; i < 6; i++) begin
+      chw_job j;
+      string tag;
+      longint unsigned pushed;
+      tag = $sformatf("selftest_alert_periodic job %0d", i);
+      if (i % 2 == 0) begin
+        wait_pass_start(tag, ok);
+        if (!ok) return;
+        env.cycles($urandom_range(10, 1500));
+      end else begin
+        env.cycles($urandom_range(0, 800));
+      end
+      pushed = chw_tb_mon_pkg::cycle;
+      submit_layer(l, tag, j);
+      env.collect(j);
+      chw_log::note($sformatf("%s: first tile %0d cycles after the push began", tag,
+                              int'(chw_tb_mon_pkg::start_cycle - pushed)));
+      chw_log::check(last_mode() == 2, $sformatf("%s: ran in mode %0d under the alert", tag,
+                                                 last_mode()));
+      // Re-arm the periodic request, which an abandon holds until the alert level falls
+      if (i % 2 == 1) begin
+        alert_off();
+        env.cycles(80);
+        env.sys.rad_alert <= 1'b1;
+        env.cycles(8);
+      end
+    end
+    chw_log::note($sformatf("selftest_alert_periodic: %0d passes abandoned during the alert",
+                            chw_tb_mode_pkg::st_clears - clears));
+    chw_log::check(chw_tb_mode_pkg::st_clears - clears >= 3, $sformatf(
+                   "selftest_alert_periodic: only %0d passes abandoned by arriving jobs",
+                   chw_tb_mode_pkg::st_clears - clears));
+    chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
+                   "selftest_alert_periodic: a pass and a job were active together for %0d cycles",
+                   chw_tb_mode_pkg::st_job_overlap));
+
+    // After the alert a periodic pass runs to its end
+    alert_off();
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+    passes = int'(st[15:8]);
+    wait_pass(chw_tb_mode_pkg::st_passes, "selftest_alert_periodic after the alert", st);
+    wait_pass_end("selftest_alert_periodic after the alert");
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+    chw_log::check(st[7] == 1'b0 && st[1] == 1'b0 && int'(st[15:8]) == passes + 1, $sformatf(
+                   "selftest_alert_periodic: SELFTEST_STATUS 0x%08h after the alert", st));
+    env.axil.wr(REG_SELFTEST_CTRL, 32'h0);
+    wait_pass_end("selftest_alert_periodic stop");
+    store_and_check(l, "selftest_alert_periodic");
+  endtask
+endclass
+
+// A job pushed around the start cycle of a pass under the alert level
+class test_selftest_push_start extends chw_abandon_test;
+  function new(chw_env env);
+    super.new(env, "selftest_push_start");
+  endfunction
+
+  task run();
+    bit alive;
+    bit [31:0] st;
+    chw_layer_cfg l;
+    int hits;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    l = plain_layer(1, 1, 0, 8, 8, 32, 32);
+    env.run_layer(l, "selftest_push_start load");
+    env.sys.rad_alert <= 1'b1;
+    env.cycles(8);
+
+    // Sweep the push against the request, so that one push lands in the start cycle
+    hits = 0;
+    for (int d = 0; d < 12; d++) begin
+      chw_job j;
+      string tag;
+      int offset;
+      int clears;
+      tag = $sformatf("selftest_push_start delay %0d", d);
+      clears = chw_tb_mode_pkg::st_clears;
+      fork
+        env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+        begin
+          env.cycles(d);
+          submit_layer(l, tag, j);
+        end
+      join
+      env.collect(j);
+      offset = int'(chw_tb_mode_pkg::st_queue_cycle) - int'(chw_tb_mode_pkg::st_rise_cycle);
+      if (chw_tb_mode_pkg::st_clears != clears) begin
+        chw_log::note($sformatf("%s: job queued %0d cycles after the pass took the array, abandoned %0d cycles later",
+                                tag, offset, int'(chw_tb_mode_pkg::st_clear_cycle -
+                                                  chw_tb_mode_pkg::st_queue_cycle)));
+        chw_log::check(chw_tb_mode_pkg::st_clear_cycle - chw_tb_mode_pkg::st_queue_cycle <= 2,
+                       $sformatf("%s: abandon %0d cycles after the job was queued", tag,
+                                 int'(chw_tb_mode_pkg::st_clear_cycle -
+                                      chw_tb_mode_pkg::st_queue_cycle)));
+        if (offset <= 1) hits++;
+        check_abandoned(tag, int'(st[15:8]));
+        // Let the abandoned pass run after a short fall of the alert
+        alert_off();
+        wait_pass(chw_tb_mode_pkg::st_passes, tag, st);
+        wait_pass_end(tag);
+        env.sys.rad_alert <= 1'b1;
+        env.cycles(8);
+      end else begin
+        chw_log::note($sformatf("%s: job queued before the pass, which ran after it", tag));
+        wait_pass_end(tag);
+      end
+      env.axil.rd(REG_SELFTEST_STATUS, st);
+      chw_log::check(st[1] == 1'b0, $sformatf("%s: SELFTEST_STATUS 0x%08h shows a failure", tag,
+                                             st));
+    end
+    chw_log::check(hits > 0, "selftest_push_start: no push landed in or next to a pass's start cycle");
+    chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
+                   "selftest_push_start: a pass and a job were active together for %0d cycles",
+                   chw_tb_mode_pkg::st_job_overlap));
+    alert_off();
+    store_and_check(l, "selftest_push_start");
+  endtask
+endclass
+
 // Return the mode, self-test or scrub test of a name
 function automatic chw_test create_safety(string name, chw_env env);
   test_selftest_clean t_clean;
@@ -903,6 +1170,9 @@ function automatic chw_test create_safety(string name, chw_env env);
   test_selftest_reset t_reset;
   test_selftest_stuck t_stuck;
   test_selftest_periodic t_periodic;
+  test_selftest_abandon t_abandon;
+  test_selftest_alert_periodic t_alert_periodic;
+  test_selftest_push_start t_push_start;
   test_fault_rate t_rate;
   test_scrub_correct t_correct;
   test_scrub_double t_double;
@@ -928,6 +1198,18 @@ function automatic chw_test create_safety(string name, chw_env env);
     "selftest_periodic": begin
       t_periodic = new(env);
       return t_periodic;
+    end
+    "selftest_abandon": begin
+      t_abandon = new(env);
+      return t_abandon;
+    end
+    "selftest_alert_periodic": begin
+      t_alert_periodic = new(env);
+      return t_alert_periodic;
+    end
+    "selftest_push_start": begin
+      t_push_start = new(env);
+      return t_push_start;
     end
     "fault_rate": begin
       t_rate = new(env);
