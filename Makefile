@@ -80,9 +80,11 @@ synth:
 STUCK_PYTHON    ?= python3.13
 STUCK_VENV      := $(BUILD_DIR)/venv-stuck
 STUCK_PKGS      := kyupy==0.0.6 numba==0.68.1 numpy==2.5.5
-STUCK_PE_SAMPLE ?= 400
+STUCK_PE_SAMPLE ?= 0
+STUCK_WORKERS   ?= 4
 STUCK_DIR       := $(BUILD_DIR)/stuck
-STUCK_RUN       := NUMBA_CACHE_DIR=$(STUCK_DIR)/numba $(STUCK_VENV)/bin/python dv/stuck/stuck_at.py
+STUCK_RUN       := NUMBA_CACHE_DIR=$(STUCK_DIR)/numba $(STUCK_VENV)/bin/python dv/stuck/stuck_at.py \
+                   --workers $(STUCK_WORKERS)
 
 $(STUCK_VENV)/bin/python:
 	$(STUCK_PYTHON) -m venv $(STUCK_VENV)

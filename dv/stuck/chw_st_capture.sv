@@ -4,10 +4,12 @@ module chw_st_capture;
   import chw_pkg::*;
 
   localparam int PES = 8;
-  localparam int ROW[PES] = '{0, 0, 1, 1, 14, 17, 30, 31};
-  localparam int COL[PES] = '{0, 1, 0, 1, 15, 2, 30, 31};
+  localparam int ROW[PES] = '{0, 0, 31, 31, 14, 14, 15, 15};
+  localparam int COL[PES] = '{0, 31, 0, 31, 16, 17, 16, 17};
   localparam int VOTERS = ARRAY_DIM / 2;
 
+  logic        [   PES-1:0]               clear;
+  logic        [   PES-1:0]               test;
   act_lane_t   [   PES-1:0]               act;
   logic        [   PES-1:0][       7:0]   wgt;
   drain_lane_t [   PES-1:0]               drain;
@@ -23,6 +25,8 @@ module chw_st_capture;
 
   // Tap the inputs of the sampled PEs
   for (genvar k = 0; k < PES; k++) begin : g_tap
+    assign clear[k] = tb.u_array.g_row[ROW[k]].g_col[COL[k]].u_pe.i_clear;
+    assign test[k]  = tb.u_array.g_row[ROW[k]].g_col[COL[k]].u_pe.i_test;
     assign act[k]   = tb.u_array.g_row[ROW[k]].g_col[COL[k]].u_pe.i_act;
     assign wgt[k]   = tb.u_array.g_row[ROW[k]].g_col[COL[k]].u_pe.i_wgt;
     assign drain[k] = tb.u_array.g_row[ROW[k]].g_col[COL[k]].u_pe.i_drain;
@@ -47,7 +51,7 @@ module chw_st_capture;
     if ($value$plusargs("capture_pe=%s", path)) begin
       pe_handle = $fopen(path, "w");
       $fdisplay(pe_handle, "# PE inputs in every cycle of the first self-test pass");
-      $fdisplay(pe_handle, "# ports i_rst_n:1 i_act:12 i_wgt:8 i_drain:33");
+      $fdisplay(pe_handle, "# ports i_rst_n:1 i_clear:1 i_test:1 i_act:12 i_wgt:8 i_drain:33");
       $fwrite(pe_handle, "# instances");
       for (int k = 0; k < PES; k++) $fwrite(pe_handle, " pe_%0d_%0d", ROW[k], COL[k]);
       $fdisplay(pe_handle, "");
@@ -69,8 +73,8 @@ module chw_st_capture;
     if (!done) begin
       if (pe_handle != 0) begin
         for (int k = 0; k < PES; k++) begin
-          $fwrite(pe_handle, "%s%0d %03h %02h %09h", (k == 0) ? "" : " ", tb.rst_n, act[k],
-                  wgt[k], drain[k]);
+          $fwrite(pe_handle, "%s%0d %0d %0d %03h %02h %09h", (k == 0) ? "" : " ", tb.rst_n,
+                  clear[k], test[k], act[k], wgt[k], drain[k]);
         end
         $fdisplay(pe_handle, "");
       end

@@ -6,9 +6,10 @@ import os
 import sys
 
 import numpy as np
-from kyupy import logic, verilog
+from kyupy import verilog
 import numba
-from kyupy.logic_sim import LogicSim2V, c_prop_2v_cpu
+from kyupy import sim as ksim
+from kyupy.logic_sim import LogicSim2V
 from kyupy.techlib import TechLib
 
 # ASAP7 cells used by the netlist, written with the simulator's primitives
@@ -25,6 +26,7 @@ AO33x2_ASAP7_75t_R input(A1,A2,A3,B1,B2,B3) output(Y) t=AND3(A1,A2,A3) u=AND3(B1
 AO331x{1,2}_ASAP7_75t_R input(A1,A2,A3,B1,B2,B3,C) output(Y) t=AND3(A1,A2,A3) u=AND3(B1,B2,B3) Y=OR3(t,u,C) ;
 AO332x{1,2}_ASAP7_75t_R input(A1,A2,A3,B1,B2,B3,C1,C2) output(Y) t=AND3(A1,A2,A3) u=AND3(B1,B2,B3) Y=AO211(C1,C2,t,u) ;
 AOI21x1_ASAP7_75t_R input(A1,A2,B) output(Y) Y=AOI21(A1,A2,B) ;
+AOI211x1_ASAP7_75t_R input(A1,A2,B,C) output(Y) Y=AOI211(A1,A2,B,C) ;
 AOI22x1_ASAP7_75t_R input(A1,A2,B1,B2) output(Y) Y=AOI22(A1,A2,B1,B2) ;
 DFFHQNx{1,2,3}_ASAP7_75t_R input(D,CLK) output(QN) q=DFF(D,CLK) QN=INV1(q) ;
 FAx1_ASAP7_75t_R input(A,B,CI) output(CON,SN) p=XOR2(A,B) SN=XNOR2(p,CI) g=AND2(p,CI) c=AO21(A,B,g) CON=INV1(c) ;
@@ -79,44 +81,159 @@ def read_vectors(path):
     return ports, names, np.array(words, dtype=np.uint64)
 
 
+# Operator codes of the simulator's cell primitives
+BUF1, INV1 = ksim.BUF1, ksim.INV1
+AND2, AND3, AND4 = ksim.AND2, ksim.AND3, ksim.AND4
+NAND2, NAND3, NAND4 = ksim.NAND2, ksim.NAND3, ksim.NAND4
+OR2, OR3, OR4 = ksim.OR2, ksim.OR3, ksim.OR4
+NOR2, NOR3, NOR4 = ksim.NOR2, ksim.NOR3, ksim.NOR4
+XOR2, XOR3, XOR4 = ksim.XOR2, ksim.XOR3, ksim.XOR4
+XNOR2, XNOR3, XNOR4 = ksim.XNOR2, ksim.XNOR3, ksim.XNOR4
+AO21, OA21, AO22, OA22 = ksim.AO21, ksim.OA21, ksim.AO22, ksim.OA22
+AOI21, OAI21, AOI22, OAI22 = ksim.AOI21, ksim.OAI21, ksim.AOI22, ksim.OAI22
+AO211, OA211, AOI211, OAI211 = ksim.AO211, ksim.OA211, ksim.AOI211, ksim.OAI211
+MUX21 = ksim.MUX21
+
+# Faults per batch: each fault takes one byte of the 64-bit words, one bit per instance
+BATCH = 64
+REPLICATE = np.uint64(0x0101010101010101)
+
+
 @numba.njit(cache=True)
-def run_pass(ops, c_locs, c, stimulus, pi_locs, ppi_locs, ppo_locs, po_locs, good, fault_line,
-             fault_model, mask, full):
-    """Simulate every vector with one fault and return the instances whose outputs differ."""
-    c[...] = 0
-    seen = np.zeros(c.shape[-1], dtype=np.uint8)
+def propagate(ops, c_locs, c, line_fault, and_mask, or_mask):
+    """Evaluate every cell once over 64-bit words and force the faulty lines of the batch."""
+    words = c.shape[1]
+    for r in range(ops.shape[0]):
+        op = ops[r, 0]
+        o0 = c_locs[ops[r, 1]]
+        i0 = c_locs[ops[r, 2]]
+        i1 = c_locs[ops[r, 3]]
+        i2 = c_locs[ops[r, 4]]
+        i3 = c_locs[ops[r, 5]]
+        for w in range(words):
+            a = c[i0, w]
+            b = c[i1, w]
+            d = c[i2, w]
+            e = c[i3, w]
+            if op == BUF1:
+                v = a
+            elif op == INV1:
+                v = ~a
+            elif op == AND2:
+                v = a & b
+            elif op == AND3:
+                v = a & b & d
+            elif op == AND4:
+                v = a & b & d & e
+            elif op == NAND2:
+                v = ~(a & b)
+            elif op == NAND3:
+                v = ~(a & b & d)
+            elif op == NAND4:
+                v = ~(a & b & d & e)
+            elif op == OR2:
+                v = a | b
+            elif op == OR3:
+                v = a | b | d
+            elif op == OR4:
+                v = a | b | d | e
+            elif op == NOR2:
+                v = ~(a | b)
+            elif op == NOR3:
+                v = ~(a | b | d)
+            elif op == NOR4:
+                v = ~(a | b | d | e)
+            elif op == XOR2:
+                v = a ^ b
+            elif op == XOR3:
+                v = a ^ b ^ d
+            elif op == XOR4:
+                v = a ^ b ^ d ^ e
+            elif op == XNOR2:
+                v = ~(a ^ b)
+            elif op == XNOR3:
+                v = ~(a ^ b ^ d)
+            elif op == XNOR4:
+                v = ~(a ^ b ^ d ^ e)
+            elif op == AO21:
+                v = (a & b) | d
+            elif op == OA21:
+                v = (a | b) & d
+            elif op == AO22:
+                v = (a & b) | (d & e)
+            elif op == OA22:
+                v = (a | b) & (d | e)
+            elif op == AOI21:
+                v = ~((a & b) | d)
+            elif op == OAI21:
+                v = ~((a | b) & d)
+            elif op == AOI22:
+                v = ~((a & b) | (d & e))
+            elif op == OAI22:
+                v = ~((a | b) & (d | e))
+            elif op == AO211:
+                v = (a & b) | d | e
+            elif op == OA211:
+                v = (a | b) & d & e
+            elif op == AOI211:
+                v = ~((a & b) | d | e)
+            elif op == OAI211:
+                v = ~((a | b) & d & e)
+            elif op == MUX21:
+                v = (a & ~d) | (b & d)
+            else:
+                raise ValueError("unknown cell operator")
+            c[o0, w] = v
+        k = line_fault[ops[r, 1]]
+        if k >= 0:
+            for w in range(words):
+                c[o0, w] = (c[o0, w] & and_mask[k, w]) | or_mask[k, w]
+
+
+@numba.njit(cache=True)
+def run_batch(ops, c_locs, c, stimulus, good, pi_locs, ppi_locs, ppo_locs, po_locs, line_fault,
+              and_mask, or_mask, full):
+    """Simulate every vector from an all-zero state and return the output bits that differed."""
+    words = c.shape[1]
+    c[:, :] = 0
+    seen = np.zeros(words, dtype=np.uint64)
+    state = np.empty((ppo_locs.shape[0], words), dtype=np.uint64)
     for t in range(stimulus.shape[0]):
         for r in range(pi_locs.shape[0]):
-            c[pi_locs[r]] = stimulus[t, r]
-        c_prop_2v_cpu(ops, c_locs, c, fault_line, mask, fault_model)
+            for w in range(words):
+                c[pi_locs[r], w] = stimulus[t, r]
+        propagate(ops, c_locs, c, line_fault, and_mask, or_mask)
         for r in range(po_locs.shape[0]):
-            seen |= c[po_locs[r], 0] ^ good[t, r]
+            for w in range(words):
+                seen[w] |= c[po_locs[r], w] ^ good[t, r]
         done = True
-        for b in range(seen.shape[0]):
-            if (seen[b] & full[b]) != full[b]:
+        for w in range(words):
+            if (seen[w] & full) != full:
                 done = False
         if done:
             break
-        state = np.empty((ppo_locs.shape[0], c.shape[-1]), dtype=np.uint8)
         for r in range(ppo_locs.shape[0]):
-            state[r] = c[ppo_locs[r], 0]
+            for w in range(words):
+                state[r, w] = c[ppo_locs[r], w]
         for r in range(ppi_locs.shape[0]):
-            c[ppi_locs[r], 0] = state[r]
+            for w in range(words):
+                c[ppi_locs[r], w] = state[r, w]
     return seen
 
 
 @numba.njit(cache=True)
-def good_pass(ops, c_locs, c, stimulus, pi_locs, ppi_locs, ppo_locs, po_locs, mask):
-    """Simulate every vector without a fault and return the outputs of each."""
-    c[...] = 0
-    good = np.zeros((stimulus.shape[0], po_locs.shape[0], c.shape[-1]), dtype=np.uint8)
+def good_run(ops, c_locs, c, stimulus, pi_locs, ppi_locs, ppo_locs, po_locs, line_fault,
+             and_mask, or_mask):
+    """Simulate every vector without a fault and return every output word."""
+    c[:, :] = 0
+    good = np.zeros((stimulus.shape[0], po_locs.shape[0]), dtype=np.uint64)
+    state = np.empty(ppo_locs.shape[0], dtype=np.uint64)
     for t in range(stimulus.shape[0]):
         for r in range(pi_locs.shape[0]):
-            c[pi_locs[r]] = stimulus[t, r]
-        c_prop_2v_cpu(ops, c_locs, c, -1, mask, 2)
+            c[pi_locs[r], 0] = stimulus[t, r]
+        propagate(ops, c_locs, c, line_fault, and_mask, or_mask)
         for r in range(po_locs.shape[0]):
             good[t, r] = c[po_locs[r], 0]
-        state = np.empty((ppo_locs.shape[0], c.shape[-1]), dtype=np.uint8)
         for r in range(ppo_locs.shape[0]):
             state[r] = c[ppo_locs[r], 0]
         for r in range(ppi_locs.shape[0]):
@@ -174,28 +291,26 @@ def main():
     if len(ppi_locs) != len(ppo_locs):
         sys.exit("stuck-at: flip-flop inputs and outputs do not pair up")
 
-    # Build the input values of every vector in the simulator's bit-parallel format
-    nbytes = sim.c.shape[-1]
-    stimulus = np.zeros((vectors, len(pi_rows), 1, nbytes), dtype=np.uint8)
+    # Build the input byte of every instance, copied into every byte of a 64-bit word
+    if count > 8:
+        sys.exit("stuck-at: at most 8 instances fit one byte of a batch")
+    stimulus = np.zeros((vectors, len(pi_rows)), dtype=np.uint64)
     for t in range(vectors):
-        mv = np.zeros((len(pi_rows), count), dtype=np.uint8)
+        column = np.zeros(len(pi_rows), dtype=np.uint64)
         for k in range(count):
             bits = []
             for (name, width), value in zip(ports, words[t, len(ports) * k:len(ports) * (k + 1)]):
                 bits += bits_of(value, width)
-            mv[:, k] = np.array(bits, dtype=np.uint8) * logic.ONE
-        stimulus[t] = logic.mv_to_bp(mv)[:, :1, :]
-
-    full = np.zeros(nbytes, dtype=np.uint8)
-    for k in range(count):
-        full[k // 8] |= 1 << (k % 8)
-    mask = np.full(nbytes, 255, dtype=np.uint8)
-    good = good_pass(sim.ops, sim.c_locs, sim.c, stimulus, pi_locs, ppi_locs, ppo_locs, po_locs,
-                     mask)
-
-    # Compile the faulty run once here, so that the workers inherit it
-    run_pass(sim.ops, sim.c_locs, sim.c, stimulus[:1], pi_locs, ppi_locs, ppo_locs, po_locs, good,
-             -1, 0, mask, full)
+            column |= np.array(bits, dtype=np.uint64) << np.uint64(k)
+        stimulus[t] = column * REPLICATE
+    full = np.uint64((1 << count) - 1) * REPLICATE
+    ops = np.ascontiguousarray(sim.ops[:, :6]).astype(np.int64)
+    c_locs = np.asarray(sim.c_locs, dtype=np.int64)
+    locations = sim.c.shape[0]
+    no_fault = np.full(len(circuit.lines) + 1, -1, dtype=np.int64)
+    one = np.zeros((1, 1), dtype=np.uint64)
+    good = good_run(ops, c_locs, np.zeros((locations, 1), dtype=np.uint64), stimulus, pi_locs,
+                    ppi_locs, ppo_locs, po_locs, no_fault, one, one)
 
     fault_list = [(line.index, model) for line in circuit.lines for model in (0, 1)]
     total = len(fault_list)
@@ -207,43 +322,81 @@ def main():
           + (f", seed {args.seed}" if faults < total else ""), flush=True)
 
     # Find the clock tree, whose faults the simulator neither injects nor models
-    clock = set()
+    # A stuck clock line stops every flip-flop behind it, which then holds its value. Such a fault
+    # counts as detected only where both stuck-at faults of each of those flip-flops' outputs are.
+    clock = {}
     for line in circuit.lines:
         if line.driver.name == "i_clk" or line.driver.name.startswith("i_clk~"):
-            clock.add(line.index)
-    clock_faults = sum(1 for line, _ in fault_list if line in clock)
+            flops = []
+            todo = [line.reader]
+            while todo:
+                node = todo.pop()
+                if node.kind == "DFF":
+                    flops.append(node.outs[0].index)
+                else:
+                    todo += [out.reader for out in node.outs if out is not None]
+            clock[line.index] = flops
+    clock_faults = [(line, model) for line, model in fault_list if line in clock]
+    needed = {(flop, model) for line, _ in clock_faults for flop in clock[line] for model in (0, 1)}
+    simulated = sorted({fault for fault in fault_list if fault[0] not in clock} | needed)
 
-    def simulate(chunk):
-        """Return the detections per instance and the faults no instance detects."""
-        found = np.zeros(count, dtype=np.int64)
-        missed = []
-        for line, model in chunk:
-            if line in clock:
-                missed.append((line, model))
-                continue
-            seen = run_pass(sim.ops, sim.c_locs, sim.c, stimulus, pi_locs, ppi_locs, ppo_locs,
-                            po_locs, good, line, model, mask, full)
-            hits = 0
-            for k in range(count):
-                hit = (int(seen[k // 8]) >> (k % 8)) & 1
-                found[k] += hit
-                hits += hit
-            if hits == 0:
-                missed.append((line, model))
-        return found, missed
+    def simulate(batch):
+        """Return the instances that detect each fault of a batch, as a bit mask."""
+        words = (len(batch) + 7) // 8
+        line_fault = np.full(len(circuit.lines) + 1, -1, dtype=np.int64)
+        rows = {}
+        for line, _ in batch:
+            rows.setdefault(line, len(rows))
+        and_mask = np.full((len(rows), words), ~np.uint64(0), dtype=np.uint64)
+        or_mask = np.zeros((len(rows), words), dtype=np.uint64)
+        for slot, (line, model) in enumerate(batch):
+            line_fault[line] = rows[line]
+            byte = np.uint64(0xFF) << np.uint64(8 * (slot % 8))
+            if model == 0:
+                and_mask[rows[line], slot // 8] &= ~byte
+            else:
+                or_mask[rows[line], slot // 8] |= byte
+        seen = run_batch(ops, c_locs, np.zeros((locations, words), dtype=np.uint64), stimulus,
+                         good, pi_locs, ppi_locs, ppo_locs, po_locs, line_fault, and_mask,
+                         or_mask, full)
+        masks = []
+        for slot, fault in enumerate(batch):
+            masks.append((fault, int(seen[slot // 8] >> np.uint64(8 * (slot % 8))) & 0xFF))
+        return masks
+
+    # Compile the faulty run once here, so that the workers inherit it
+    run_batch(ops, c_locs, np.zeros((locations, 1), dtype=np.uint64), stimulus[:1], good, pi_locs,
+              ppi_locs, ppo_locs, po_locs, no_fault, one, one, full)
 
     # Share the lines out over worker processes, which inherit the simulator by fork
     global WORKER
     WORKER = simulate
-    parts = args.workers * 8
-    chunks = [fault_list[i::parts] for i in range(parts)]
+    chunks = [simulated[i:i + BATCH] for i in range(0, len(simulated), BATCH)]
+    hits = {}
+    with multiprocessing.get_context("fork").Pool(args.workers) as pool:
+        for done, masks in enumerate(pool.imap_unordered(run_chunk, chunks), start=1):
+            hits.update(masks)
+            print(f"stuck-at: {done} of {len(chunks)} parts of the fault list simulated", flush=True)
+
+    # Count each fault of the list, a clock fault through the flip-flops behind it
+    all_bits = (1 << count) - 1
     detected = np.zeros(count, dtype=np.int64)
     undetected = []
-    with multiprocessing.get_context("fork").Pool(args.workers) as pool:
-        for done, (found, missed) in enumerate(pool.imap_unordered(run_chunk, chunks), start=1):
-            detected += found
-            undetected += missed
-            print(f"stuck-at: {done} of {len(chunks)} parts of the fault list simulated", flush=True)
+    clock_detected = np.zeros(count, dtype=np.int64)
+    for line, model in fault_list:
+        if line in clock:
+            bits = all_bits if clock[line] else 0
+            for flop in clock[line]:
+                bits &= hits[(flop, 0)] & hits[(flop, 1)]
+        else:
+            bits = hits[(line, model)]
+        for k in range(count):
+            found = (bits >> k) & 1
+            detected[k] += found
+            if line in clock:
+                clock_detected[k] += found
+        if bits == 0:
+            undetected.append((line, model))
 
     if args.undetected:
         with open(args.undetected, "w") as handle:
@@ -266,12 +419,10 @@ def main():
     print(f"stuck-at: {os.path.basename(args.netlist)} mean {mean:.2f}%, worst {worst:.2f}% "
           f"(+/- {margin:.2f}% at 95% confidence), {faults} of {total} faults, "
           f"target {args.target:.1f}%")
-    # Report the share of the faults off the clock tree too, which is not the measured figure
     if clock_faults:
-        rest = faults - clock_faults
-        print(f"stuck-at: {clock_faults} of the {faults} faults sit on the clock tree and count as "
-              f"undetected; over the other {rest}, mean {100.0 * detected.mean() / rest:.2f}%, "
-              f"worst {100.0 * detected.min() / rest:.2f}%")
+        print(f"stuck-at: {len(clock_faults)} of the {faults} faults sit on the clock tree; "
+              f"detected through the flip-flops behind them, worst {clock_detected.min()}, "
+              f"mean {clock_detected.mean():.1f}")
     return 0 if worst >= args.target else 1
 
 
