@@ -25,6 +25,10 @@ A_SEED = 0x1C3A5F27
 B_SEED = 0x8B6D0E93
 MISR_SEED = 0xFFFFFFFF
 
+# Last operand of tile t: activation and weight bytes by t mod 8
+CORNER_ACT = (0x80, 0x88, 0x80, 0x87, 0x7F, 0x78, 0x7F, 0x77)
+CORNER_WGT = (0x80, 0x88, 0x7F, 0x78, 0x80, 0x87, 0x7F, 0x77)
+
 PERF, DUAL, TRIPLE = 0, 1, 2
 MODE_NAME = ("PERF", "DUAL", "TRIPLE")
 SUB_MODE = (PERF, DUAL, DUAL, TRIPLE, TRIPLE, TRIPLE)
@@ -115,7 +119,8 @@ def pe_results(tile, sub, states_a, states_b, with_int4):
                 continue
             x, copy = lane
             k = data_index(sub, tile, copy)
-            act[i, p] = [rotr_byte(s, x + 11 * k) for s in a_states]
+            act[i, p] = [rotr_byte(s, x + 11 * k) for s in a_states[:-1]] + \
+                [signed8(CORNER_ACT[tile % 8])]
     wgt = {}
     for j in range(N):
         for p in range(2):
@@ -125,7 +130,8 @@ def pe_results(tile, sub, states_a, states_b, with_int4):
                 continue
             y, copy = lane
             k = data_index(sub, tile, copy)
-            wgt[j, p] = [rotr_byte(s, y + 11 * k) for s in b_states]
+            wgt[j, p] = [rotr_byte(s, y + 11 * k) for s in b_states[:-1]] + \
+                [signed8(CORNER_WGT[tile % 8])]
 
     # Accumulate act(i, j mod 2) x wgt(j, i mod 2) where the activation lane is live
     result = {}
@@ -137,7 +143,8 @@ def pe_results(tile, sub, states_a, states_b, with_int4):
                 continue
             w = wgt[j, i % 2]
             products = [product(x, y, int4) for x, y in zip(a, w)]
-            result[i, j] = (1, (preload(products[0]) + sum(products)) & MASK)
+            start = preload(products[0]) if sub > 0 else 0
+            result[i, j] = (1, (start + sum(products)) & MASK)
     return result
 
 

@@ -1098,10 +1098,65 @@ class test_selftest_push_start extends chw_abandon_test;
     super.new(env, "selftest_push_start");
   endfunction
 
+  // Run job A with a pass requested behind it, and push job B a given number of cycles after
+  // A's push began; returns the cycle in which B was queued less the pass's first cycle
+  task round(chw_layer_cfg l, int push_at, string tag, output int offset, output bit abandoned);
+    chw_job a;
+    chw_job b;
+    bit [1:0] resp;
+    bit [31:0] st;
+    longint unsigned began;
+    int clears;
+    int passes;
+    clears = chw_tb_mode_pkg::st_clears;
+    passes = chw_tb_mode_pkg::st_passes;
+    began = chw_tb_mon_pkg::cycle;
+    submit_layer(l, {tag, " A"}, a);
+    env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+    b = new();
+    b.name = {tag, " B"};
+    b.add_layer(l, 1);
+    env.place(b);
+    env.predict(b);
+    while (chw_tb_mon_pkg::cycle < began + longint'(push_at)) env.cycles(1);
+    env.push(b, resp);
+    b.pushed = resp == 2'b00;
+    env.collect(a);
+    env.collect(b);
+    wait_pass(passes, tag, st);
+    abandoned = chw_tb_mode_pkg::st_clears != clears;
+    offset = int'(chw_tb_mode_pkg::st_queue_cycle) - int'(chw_tb_mode_pkg::st_rise_cycle);
+    if (abandoned) begin
+      chw_log::note($sformatf("%s: B queued %0d cycles after the pass took the array, abandoned %0d cycles later",
+                              tag, offset, int'(chw_tb_mode_pkg::st_clear_cycle -
+                                                chw_tb_mode_pkg::st_queue_cycle)));
+      chw_log::check(chw_tb_mode_pkg::st_clear_cycle - chw_tb_mode_pkg::st_queue_cycle <= 2,
+                     $sformatf("%s: abandon %0d cycles after the job was queued", tag, int'(
+                               chw_tb_mode_pkg::st_clear_cycle - chw_tb_mode_pkg::st_queue_cycle)));
+      check_abandoned(tag, int'(st[15:8]));
+      // The abandoned pass runs after a short fall of the alert
+      alert_off();
+      wait_pass(chw_tb_mode_pkg::st_passes, tag, st);
+      wait_pass_end(tag);
+      env.sys.rad_alert <= 1'b1;
+      env.cycles(8);
+    end else begin
+      chw_log::note($sformatf("%s: B queued %0d cycles after the pass took the array, no abandon",
+                              tag, offset));
+      chw_log::check(offset < 0, $sformatf(
+                     "%s: a pass kept the array with a job queued %0d cycles into it", tag, offset));
+      wait_pass_end(tag);
+    end
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+    chw_log::check(st[1] == 1'b0, $sformatf("%s: SELFTEST_STATUS 0x%08h shows a failure", tag, st));
+  endtask
+
   task run();
     bit alive;
-    bit [31:0] st;
+    bit abandoned;
     chw_layer_cfg l;
+    int offset;
+    int start_at;
     int hits;
     up(alive);
     if (!alive) return;
@@ -1112,49 +1167,19 @@ class test_selftest_push_start extends chw_abandon_test;
     env.sys.rad_alert <= 1'b1;
     env.cycles(8);
 
-    // Sweep the push against the request, so that one push lands in the start cycle
+    // Find when the pass starts behind job A, with B pushed long after it
+    round(l, 2000, "selftest_push_start calibration", offset, abandoned);
+    start_at = 2000 - offset;
+    chw_log::note($sformatf("selftest_push_start: a push begun %0d cycles after A's is queued in the pass's first cycle",
+                            start_at));
+
+    // Sweep B's push across the start cycle
     hits = 0;
-    for (int d = 0; d < 12; d++) begin
-      chw_job j;
-      string tag;
-      int offset;
-      int clears;
-      tag = $sformatf("selftest_push_start delay %0d", d);
-      clears = chw_tb_mode_pkg::st_clears;
-      fork
-        env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
-        begin
-          env.cycles(d);
-          submit_layer(l, tag, j);
-        end
-      join
-      env.collect(j);
-      offset = int'(chw_tb_mode_pkg::st_queue_cycle) - int'(chw_tb_mode_pkg::st_rise_cycle);
-      if (chw_tb_mode_pkg::st_clears != clears) begin
-        chw_log::note($sformatf("%s: job queued %0d cycles after the pass took the array, abandoned %0d cycles later",
-                                tag, offset, int'(chw_tb_mode_pkg::st_clear_cycle -
-                                                  chw_tb_mode_pkg::st_queue_cycle)));
-        chw_log::check(chw_tb_mode_pkg::st_clear_cycle - chw_tb_mode_pkg::st_queue_cycle <= 2,
-                       $sformatf("%s: abandon %0d cycles after the job was queued", tag,
-                                 int'(chw_tb_mode_pkg::st_clear_cycle -
-                                      chw_tb_mode_pkg::st_queue_cycle)));
-        if (offset <= 1) hits++;
-        check_abandoned(tag, int'(st[15:8]));
-        // Let the abandoned pass run after a short fall of the alert
-        alert_off();
-        wait_pass(chw_tb_mode_pkg::st_passes, tag, st);
-        wait_pass_end(tag);
-        env.sys.rad_alert <= 1'b1;
-        env.cycles(8);
-      end else begin
-        chw_log::note($sformatf("%s: job queued before the pass, which ran after it", tag));
-        wait_pass_end(tag);
-      end
-      env.axil.rd(REG_SELFTEST_STATUS, st);
-      chw_log::check(st[1] == 1'b0, $sformatf("%s: SELFTEST_STATUS 0x%08h shows a failure", tag,
-                                             st));
+    for (int k = -6; k <= 6; k++) begin
+      round(l, start_at + k, $sformatf("selftest_push_start shift %0d", k), offset, abandoned);
+      if (offset == 0 && abandoned) hits++;
     end
-    chw_log::check(hits > 0, "selftest_push_start: no push landed in or next to a pass's start cycle");
+    chw_log::check(hits > 0, "selftest_push_start: no push was queued in a pass's first cycle");
     chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
                    "selftest_push_start: a pass and a job were active together for %0d cycles",
                    chw_tb_mode_pkg::st_job_overlap));

@@ -94,6 +94,9 @@ module chw_pe
     prod_nxt = (ENABLE_INT4 && ctrl_r.int4) ? prod_int4 : prod_int8;
   end
 
+  // Empty the product stage and the shadow on a clear
+  // Only the flags and valid bits are cleared. Every tile starts from its first operand and a
+  // drained value counts only with its valid bit, so the data left behind is never read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       prod_valid_r <= 1'b0;
@@ -125,9 +128,7 @@ module chw_pe
   assign sum = base + ACC_W'(prod_r);
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) begin
-      acc_r <= '0;
-    end else if (prod_valid_r) begin
+    if (prod_valid_r) begin
       acc_r <= sum;
     end
   end
@@ -146,9 +147,7 @@ module chw_pe
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) begin
-      drain_data_r <= '0;
-    end else if (prod_valid_r && prod_last_r) begin
+    if (prod_valid_r && prod_last_r) begin
       drain_data_r <= sum;
     end else begin
       drain_data_r <= i_drain.data;
@@ -168,8 +167,7 @@ module chw_pe
   else $error("accumulator preloaded outside a self-test");
   a_clear_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_clear |=> !ctrl_r.valid && !prod_valid_r && !drain_valid_r && acc_r == '0
-                && drain_data_r == '0)
+    i_clear |=> ctrl_r == '0 && !prod_valid_r && !prod_first_r && !prod_last_r && !drain_valid_r)
   else $error("clear left state in the PE");
 `endif
 

@@ -105,6 +105,7 @@ module chw_safety
   logic                                           go;
   logic                                           tile_start;
   logic                                           gen_done;
+  logic                                           gen_test;
   logic                                           timed_out;
   logic                                           flush_done;
   logic                                           tiles_done;
@@ -274,7 +275,7 @@ module chw_safety
   end
 
   assign o_st_clear = clear_r;
-  assign o_st_test = active_r;
+  assign o_st_test = active_r && gen_test;
 
   // Pulse the checker's abort in the first cycle of either flush
   // The pulse leaves a register, since the checker's abort fans out into its whole slot table.
@@ -319,6 +320,7 @@ module chw_safety
       .i_stop      (state_r != PASS_FEED),
       .o_tile_start(tile_start),
       .o_done      (gen_done),
+      .o_test      (gen_test),
       .o_act       (o_st_act),
       .o_wgt       (o_st_wgt),
       .o_tag_valid (o_st_tag_valid),

@@ -17,6 +17,7 @@ module chw_safety_gen
     input  logic i_stop,
     output logic o_tile_start,
     output logic o_done,
+    output logic o_test,
 
     // Chain lanes into the array
     output act_lane_t [N-1:0][CHAIN_PAR-1:0]      o_act,
@@ -52,6 +53,7 @@ module chw_safety_gen
   act_lane_t   [           N-1:0][CHAIN_PAR-1:0]      act_r;
   logic        [           N-1:0][CHAIN_PAR-1:0][7:0] wgt_r;
   logic                                               tag_valid_r;
+  logic                                               test_r;
   tile_tag_t                                          tag_r;
 
   // Pick the copy of sub-pass 4 that gets different data
@@ -107,6 +109,7 @@ module chw_safety_gen
     operand.first = feed && (hold || slot_r == '0);
     operand.last = feed && (hold || slot_r == SLOT_W'(ST_SLOTS - 1));
     operand.int4 = ENABLE_INT4 && feed && tile_r[0];
+    operand.tile_low = tile_r[2:0];
     operand.mode = subpass_mode(subpass);
     operand.data_index = '0;
     if (subpass == 3'd2 || subpass == 3'd5) begin
@@ -176,12 +179,14 @@ module chw_safety_gen
         index = data_index[copy];
       end
 
-      // Select the byte of the lane's pixel for the copy's data index
+      // Select the byte of the lane's pixel for the copy's data index, or the tile's corner byte
       localparam int PIXEL_PERF = i;
       localparam int PIXEL_TRIPLE = i / 2;
 
       always_comb begin
-        if (mode == MODE_TRIPLE) begin
+        if (flags.valid && flags.last) begin
+          byte_value = corner_act(hist[i/2].tile_low);
+        end else if (mode == MODE_TRIPLE) begin
           byte_value = (index == 2'd2) ?
               rot_byte(state, PIXEL_TRIPLE + 2 * COPY_SHIFT) : (index == 2'd1) ?
               rot_byte(state, PIXEL_TRIPLE + COPY_SHIFT) : rot_byte(state, PIXEL_TRIPLE);
@@ -238,12 +243,14 @@ module chw_safety_gen
         index = data_index[copy];
       end
 
-      // Select the byte of the lane's channel for the copy's data index
+      // Select the byte of the lane's channel for the copy's data index, or the tile's corner byte
       localparam int CHANNEL_PERF = j;
       localparam int CHANNEL_PAIR = j / 2;
 
       always_comb begin
-        if (mode == MODE_PERF) begin
+        if (hist[j/2].valid && hist[j/2].last) begin
+          byte_value = corner_wgt(hist[j/2].tile_low);
+        end else if (mode == MODE_PERF) begin
           byte_value = rot_byte(state, CHANNEL_PERF);
         end else begin
           byte_value = (index == 2'd2) ?
@@ -260,6 +267,20 @@ module chw_safety_gen
 
   assign o_act = act_r;
   assign o_wgt = wgt_r;
+
+  // Raise the preload level with the first tile of sub-pass 1
+  // The first products of sub-pass 0 see the level low, so a preload stuck on shows. The level
+  // changes at least one cycle after the last first product of tile 15 has been summed, since
+  // the tiles are at least 33 cycles apart and the skew is 30.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      test_r <= 1'b0;
+    end else if (operand.valid && operand.first && tile_r >= ST_TILE_W'(ST_TILES_PER_SUBPASS)) begin
+      test_r <= 1'b1;
+    end
+  end
+
+  assign o_test = test_r;
 
   // Tag each tile as its first operand enters row 0
   always_ff @(posedge i_clk) begin

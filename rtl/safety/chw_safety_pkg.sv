@@ -63,6 +63,7 @@ package chw_safety_pkg;
     logic                      first;
     logic                      last;
     logic                      int4;
+    logic [2:0]                tile_low;
     mode_e                     mode;
     logic [ST_COPIES-1:0][1:0] data_index;
     logic [SIG_W-1:0]          act_state;
@@ -80,6 +81,29 @@ package chw_safety_pkg;
     logic [2*SIG_W-1:0] doubled;
     doubled = {state, state};
     return doubled[shift%SIG_W+:8];
+  endfunction
+
+  // Corner operand pair of a tile's last operand, INT8 pairs for even and INT4 pairs for odd tiles
+  function automatic logic [7:0] corner_act(input logic [2:0] index);
+    case (index)
+      3'd0, 3'd2: return 8'h80;
+      3'd1: return 8'h88;
+      3'd3: return 8'h87;
+      3'd4, 3'd6: return 8'h7F;
+      3'd5: return 8'h78;
+      default: return 8'h77;
+    endcase
+  endfunction
+
+  function automatic logic [7:0] corner_wgt(input logic [2:0] index);
+    case (index)
+      3'd0, 3'd4: return 8'h80;
+      3'd1: return 8'h88;
+      3'd3: return 8'h78;
+      3'd2, 3'd6: return 8'h7F;
+      3'd5: return 8'h87;
+      default: return 8'h77;
+    endcase
   endfunction
 
   // Mode of a sub-pass

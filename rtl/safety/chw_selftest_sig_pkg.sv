@@ -5,20 +5,20 @@ package chw_selftest_sig_pkg;
 
   parameter logic [5:0][31:0] SELFTEST_SIGNATURE = {
       32'hd5bccc96,
-      32'hd54ecaae,
-      32'h2854360d,
+      32'hda004f19,
+      32'h208a96f2,
       32'h666d98e0,
-      32'h05587dcb,
-      32'h062b0352
+      32'hd482cf6a,
+      32'ha24141c1
   };
 
   parameter logic [5:0][31:0] SELFTEST_SIGNATURE_INT8 = {
       32'hd5bccc96,
-      32'h79431fe2,
-      32'hd18b2445,
+      32'h8fa889b9,
+      32'h3645db1f,
       32'h666d98e0,
-      32'hd10afd60,
-      32'hbed0494a
+      32'h307fc800,
+      32'h46f41c97
   };
 
 endpackage

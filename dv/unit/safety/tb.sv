@@ -209,6 +209,10 @@ module tb;
     return MODE_TRIPLE;
   endfunction
 
+  // Last operand of every tile, by the tile number modulo 8
+  logic [7:0] corner_act[8] = '{8'h80, 8'h88, 8'h80, 8'h87, 8'h7F, 8'h78, 8'h7F, 8'h77};
+  logic [7:0] corner_wgt[8] = '{8'h80, 8'h88, 8'h7F, 8'h78, 8'h80, 8'h87, 8'h7F, 8'h77};
+
   // Odd tiles are INT4 tiles where the INT4 path is built
   function automatic bit int4_tile(input int t);
     return ENABLE_INT4 && (t % 2 == 1);
@@ -253,6 +257,7 @@ module tb;
       end
     endcase
     value = idle ? 8'd0 : window(gen_act[g], x + 11 * data_index(t, copy));
+    if (!idle && g % 32 == 31) value = corner_act[t%8];
   endfunction
 
   function automatic void wgt_lane(input int g, input int j, input int p, output bit idle,
@@ -278,6 +283,7 @@ module tb;
       end
     endcase
     value = idle ? 8'd0 : window(gen_wgt[g], y + 11 * data_index(t, copy));
+    if (!idle && g % 32 == 31) value = corner_wgt[t%8];
   endfunction
 
   // Compute the accumulators of every PE for one tile
@@ -299,8 +305,10 @@ module tb;
           sum += product(a, w, int4_tile(t));
           if (n == 0) first = 16'(product(a, w, int4_tile(t)));
         end
-        // The pass starts each tile from the first product's bytes swapped into the upper half
-        acc[i][j] = {first[7:0], first[15:8], 16'h0000} + 32'(sum);
+        // From sub-pass 1 on, the pass starts each tile from the first product's bytes swapped
+        // into the upper half
+        acc[i][j] = 32'(sum);
+        if (t >= 16) acc[i][j] += {first[7:0], first[15:8], 16'h0000};
       end
     end
   endfunction
@@ -718,9 +726,12 @@ module tb;
           "%s: array and checker cleared within 2 cycles (%0d)", name, clear_at - cause_at));
     check(idle_at >= 0 && cycle - idle_at <= 4, $sformatf(
           "%s: array handed back once the checker is empty (%0d)", name, cycle - idle_at));
-    check(u_array.g_row[0].g_col[0].u_pe.acc_r == '0
-          && u_array.g_row[31].g_col[31].u_pe.drain_data_r == '0, $sformatf(
-          "%s: accumulators and drain registers cleared", name));
+    check(u_array.g_row[0].g_col[0].u_pe.ctrl_r == '0
+          && !u_array.g_row[0].g_col[0].u_pe.drain_valid_r
+          && u_array.g_row[15].g_col[16].u_pe.ctrl_r == '0
+          && !u_array.g_row[15].g_col[16].u_pe.prod_valid_r
+          && !u_array.g_row[31].g_col[31].u_pe.drain_valid_r, $sformatf(
+          "%s: operand flags and drain valid bits of the PEs cleared", name));
     repeat (2) @(posedge clk);
     #1;
     check(!report_fail && !st_fail, $sformatf("%s: no failure reported", name));
