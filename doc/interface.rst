@@ -276,7 +276,7 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``SELFTEST_STATUS``
      - RO
      - 0
-     - [0] ``DONE`` (a pass has ended since reset); [1] ``FAIL`` (the last pass failed); [2] ``RUNNING``; [3] ``TIMEOUT`` (the last pass ended by time-out); [6:4] ``FAIL_SUBPASS`` (first failing sub-pass of the last pass, 0 when it passed); [15:8] passes ended, saturating at 255
+     - [0] ``DONE`` (a pass has ended since reset); [1] ``FAIL`` (the last pass failed); [2] ``RUNNING``; [3] ``TIMEOUT`` (the last pass ended by time-out); [6:4] ``FAIL_SUBPASS`` (first failing sub-pass of the last pass, 0 when it passed); [7] ``ABANDONED`` (the last pass was abandoned, see "Array self-test"); [15:8] passes ended, abandoned passes not counted, saturating at 255
    * - 0x0EC
      - ``SELFTEST_SIG``
      - RO
@@ -766,9 +766,16 @@ Array self-test
 
 The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode and, where the INT4 path is built, in both operand formats, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. It compacts the checked results into one signature per sub-pass and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles. The microarchitecture document gives the patterns and signatures in its section "Array self-test".
 
-Write 1 to ``SELFTEST_CTRL.START`` to request a pass. With ``SELFTEST_CTRL.PERIODIC`` set, a pass is also requested ``SELFTEST_INTERVAL`` cycles after the previous pass ended, or after ``PERIODIC`` was set where no pass has ended since. A requested pass starts once no job is running and the compute units are empty. From the cycle after the write of ``START`` until the pass has ended, the command processor takes no job from the queue, so jobs pushed in the meantime wait in the queue. A job taken in or before the cycle of the write runs first, and the pass starts after its completion record. A write of ``START`` while a pass is requested or running has no effect. Passes run whether ``CTRL.ENABLE`` is set or not, and also while the block is halted.
+Write 1 to ``SELFTEST_CTRL.START`` to request a pass. With ``SELFTEST_CTRL.PERIODIC`` set, a pass is also requested ``SELFTEST_INTERVAL`` cycles after the previous pass ended, or after ``PERIODIC`` was set where no pass has ended since. A write of ``START`` while a pass is requested or running has no effect. Passes run whether ``CTRL.ENABLE`` is set or not, and also while the block is halted.
 
-``STATUS.SELFTEST_BUSY`` is 1 from the request to the end of the pass. ``SELFTEST_STATUS`` and ``SELFTEST_SIG`` are updated when a pass ends.
+How a request meets jobs depends on the alert level, which is high while the synchronized alert is high and for ``ALERT_HOLDOFF`` cycles after it falls (``STATUS.RAD_ALERT`` shows the synchronized alert only).
+
+* With the alert level low, a requested pass starts once no job is running and the compute units are empty. From the cycle after the write of ``START``, or after the periodic request, until the pass has ended, the command processor takes no job from the queue, so jobs pushed in the meantime wait in the queue. A job taken in or before the cycle of the request runs first, and the pass starts after its completion record.
+* With the alert level high, a request never holds a job back. A requested pass starts only in a cycle in which no job is queued, no job is running and the compute units are empty.
+
+A running pass is abandoned when the alert level rises, and, while the alert level is high, in every cycle in which a job is queued, the first cycle of the pass included. An abandon empties the PE array (operand flags, accumulators and shadow and drain registers, as the table below says) and the drain checker in the cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
+
+``STATUS.SELFTEST_BUSY`` is 1 from the request to the end of the pass, and from an abandon until the pass that replaces it has ended. ``SELFTEST_STATUS`` and ``SELFTEST_SIG`` are updated when a pass ends, and ``SELFTEST_STATUS`` also when a pass is abandoned.
 
 A pass fails when any sub-pass signature differs from its constant, or when the pass has not finished its tiles 3,968 cycles after it started (``SELFTEST_STATUS.TIMEOUT``). A failed pass:
 
@@ -805,6 +812,20 @@ Jobs continue after a failed pass, in the raised floor mode, until you write ``M
      - All different
 
 A build without TRIPLE runs sub-passes 0 to 2 only.
+
+The PE array carries two controls for the self-test that only the safety unit drives, and that are low outside a pass:
+
+.. list-table:: Array test controls
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``i_test`` (``chw_array``, ``chw_pe``)
+     - High from the first tile of sub-pass 1 to the end of a pass. Each PE then starts a tile from a preload instead of zero: with p the first product of the tile as a 16-bit two's complement value, the accumulator starts at {p[7:0], p[15:8], 16'h0000} before p is added. This drives accumulator bits 16 to 31 both ways within a 32-operand tile. With ``i_test`` low, as in sub-pass 0 and outside a pass, a tile starts from zero.
+   * - ``i_clear`` (``chw_array``, ``chw_pe``)
+     - A one-cycle pulse on an abandon. It clears, in every PE, the operand flags in flight, the product stage flags and the valid bit of the shadow and drain register, so no operand or result of the pass reaches a later tile. The accumulator and shadow data are left as they are, because every tile starts from its first operand and a drained value counts only with its valid bit.
+
+``chw_pe`` asserts that a tile starts from zero while ``i_test`` is low and that a clear leaves every PE empty. The array testbench runs the same random tiles with ``i_test`` high and low against its model, and a clear in mid-traffic followed by new tiles.
 
 Fault-rate level
 ~~~~~~~~~~~~~~~~
@@ -849,10 +870,18 @@ Where requests meet
      - The burst completes, and no new burst is issued until ``STOP`` is cleared
    * - ``CTRL.FLUSH`` while a job runs
      - The running job continues. Queued jobs are removed.
-   * - ``SELFTEST_CTRL.START`` written in the cycle in which a job is taken
+   * - ``SELFTEST_CTRL.START`` written in the cycle in which a job is taken, alert level low
      - The job runs first, and the pass starts after its completion record. No job is taken from the next cycle until the pass has ended.
-   * - ``SELFTEST_CTRL.START`` while a pass is requested or running
+   * - ``SELFTEST_CTRL.START`` while a pass is requested or running, or while an abandoned pass waits for the alert level to fall
      - No effect
+   * - A self-test request while the alert level is high and a job is queued or running
+     - The jobs run. The pass starts in the first cycle with no job queued or running and idle compute units.
+   * - A rise of the alert level while a pass runs, in any of its cycles
+     - The pass is abandoned, the array is handed back within 16 cycles, and the pass runs again after the alert level has fallen
+   * - A job pushed in the start cycle of a pass, or queued in any later cycle of it, while the alert level is high
+     - The pass is abandoned and the job is taken once the array is handed back, within 16 cycles
+   * - A job pushed during a pass while the alert level is low
+     - The job waits for the end of the pass, unless the alert level rises first
    * - Failed self-test and a write of ``MODE_FLOOR`` in one cycle
      - ``MODE_FLOOR`` becomes TRIPLE
    * - Mismatched tile in the last cycle of a fault-rate window

@@ -121,7 +121,7 @@ Chain lanes and skew
 
 The feeder drives 2N activation chain lanes (``o_act[i][p]``, row i, parity p) and 2N weight chain lanes (``o_wgt[j][p]``, column j, parity p). Activation chain (i, p) passes the PEs (i, j) with j mod 2 = p, and weight chain (j, p) passes the PEs (i, j) with i mod 2 = p, one PE per cycle. Both activation lanes of row i are delayed by floor(i/2) cycles and both weight lanes of column j by floor(j/2), so PE (i, j) sees operand n at cycle n + floor(i/2) + floor(j/2) after it enters unskewed. Each chain lane has its own byte register and skew line (``chw_keep_reg``), including lanes that carry the same byte, so that synthesis cannot merge the copies.
 
-The control flags (``valid``, ``first``, ``last``, ``int4``) travel on the activation lanes with their data. A bubble has ``valid`` low on every lane in the same cycle. A PE accumulates only valid operands, starts its sum on ``first``, and on ``last`` moves the finished sum into its shadow register.
+The control flags (``valid``, ``first``, ``last``, ``int4``) travel on the activation lanes with their data. A bubble has ``valid`` low on every lane in the same cycle. A PE accumulates only valid operands, starts its sum on ``first``, and on ``last`` moves the finished sum into its shadow register. During a self-test pass ``i_test`` makes the sum start from the pass's preload instead of zero, and ``i_clear`` empties every PE in one cycle when a pass is abandoned ("Array self-test" in ``interface.rst``). Both are array-wide controls outside the redundancy domain.
 
 Mode routing in the feeder: in PERF, activation fetch lane i drives both lanes of row i and weight fetch lane j drives both lanes of column j. In DUAL, weight fetch lane c drives both lanes of columns 2c and 2c+1. In TRIPLE, activation fetch lane r drives both lanes of rows 2r and 2r+1 and weight fetch lane c drives columns 2c and 2c+1. Idle lanes carry zero with ``valid`` low.
 
@@ -530,9 +530,11 @@ A flipped window or weight bit spoils the outputs of one lane copy until the reg
 
 Hand-over of the array
 
-While ``o_st_active`` is high, ``chw_top`` feeds the array from the safety unit's chain lanes (``o_st_act``, ``o_st_wgt``) instead of the feeder's, and the drain checker's tag input from ``o_st_tag_valid`` and ``o_st_tag``. The checker's pixels, credits, retires, rewinds, fault events, replays, escalations, uncorrectable tiles and vote counts then go to the safety unit only, and the checker's pixel ready comes from it. The sequencers, the command processor, the control interface and post-processing see none of them. The checker's abort input is the layer abort ORed with the safety unit's ``o_st_abort``. ``o_st_active`` is a register of its own, because it steers every chain lane.
+While ``o_st_active`` is high, ``chw_top`` feeds the array from the safety unit's chain lanes (``o_st_act``, ``o_st_wgt``) instead of the feeder's, and the drain checker's tag input from ``o_st_tag_valid`` and ``o_st_tag``. The checker's pixels, credits, retires, rewinds, fault events, replays, escalations, uncorrectable tiles and vote counts then go to the safety unit only, and the checker's pixel ready comes from it. The sequencers, the command processor, the control interface and post-processing see none of them. The checker's abort input is the layer abort ORed with the safety unit's ``o_st_abort``. ``o_st_active`` is a register of its own, because it steers every chain lane. ``o_st_test`` is the same register and drives the array's ``i_test``, which enables the accumulator preload of the pass.
 
-A pass starts only while ``chw_cmd``'s ``o_job_active`` is low and the compute units report idle, so the feeder, the array and the checker hold nothing of a job. ``o_job_block`` goes to ``chw_cmd`` and is high from the start pulse of the control interface until the pass has ended.
+A pass starts only while ``chw_cmd``'s ``o_job_active`` is low and the compute units report idle, so the feeder, the array and the checker hold nothing of a job. With the alert level low, ``o_job_block`` goes to ``chw_cmd`` and is high from the start pulse of the control interface until the pass has ended. With it high, a request leaves ``o_job_block`` low, and a pass starts only where ``i_job_queued`` is low as well. The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as ``chw_cmd``, so both see it rise and fall in the same cycle.
+
+A rise of the alert level, or ``i_job_queued`` with the level high, in any running state takes the pass to ``PASS_ABANDON``. In the next cycle the registered ``o_st_clear`` clears every PE (``i_clear``), the generator's lanes and history, and the drain checker. The checker takes it on its own clear input where it has one, and otherwise on its abort input, whose window is 3N + 8 cycles. The pass leaves ``PASS_ABANDON`` four cycles later, once the checker reports idle, and hands the array back. The request stays set in ``again_r`` until the alert level is low.
 
 .. list-table:: Pass states
 
@@ -557,8 +559,11 @@ A pass starts only while ``chw_cmd``'s ``o_job_active`` is low and the compute u
    * - ``PASS_REPORT``
      - Compare the signatures, update the status, pulse the failure report
      - ``PASS_IDLE``
+   * - ``PASS_ABANDON``
+     - Entered from any of the four running states on an abandon. Clear the array, the generator and the checker in the first cycle, then wait four cycles and for the checker to report idle, and mark the status abandoned
+     - ``PASS_IDLE``
 
-From ``PASS_FLUSH_IN``, ``PASS_FEED`` and ``PASS_FINISH`` the pass goes to ``PASS_FLUSH_OUT`` by time-out 3,968 cycles after it started. The flush then takes 3N + 8 cycles of the checker and a few more, so a pass never exceeds 4,096 cycles, which an assertion checks. The unit testbench measures 3,347 cycles for a clean pass and 4,078 for a pass ended by time-out.
+From ``PASS_FLUSH_IN``, ``PASS_FEED`` and ``PASS_FINISH`` the pass goes to ``PASS_FLUSH_OUT`` by time-out 3,968 cycles after it started. The flush then takes 3N + 8 cycles of the checker and a few more, so a pass never exceeds 4,096 cycles, which an assertion checks. The unit testbench measures 3,445 cycles for a clean pass and 4,078 for a pass ended by time-out.
 
 Pattern and signature hardware
 
@@ -619,7 +624,7 @@ In a build without TRIPLE, a pass runs sub-passes 0 to 2 (tiles 0 to 47) only.
 Tiles and tags
 ~~~~~~~~~~~~~~
 
-Every tile has a reduction length of K = 32 operands, numbered n = 0 to 31. The tag of tile t holds the fields below. The safety unit presents the tag to the drain checker in the cycle in which the tile's first operand is on the activation lanes of row 0.
+Every tile has a reduction length of K = 32 operands, numbered n = 0 to 31, fed in 33 slots (see "Flags and timing"). The tag of tile t holds the fields below. The safety unit presents the tag to the drain checker in the cycle in which the tile's first operand is on the activation lanes of row 0.
 
 .. list-table:: Tag of tile t
    :header-rows: 1
@@ -701,9 +706,44 @@ For operand g of tile t, an activation lane of pixel x and copy k carries a(x, D
 Flags and timing
 ~~~~~~~~~~~~~~~~
 
-Every activation lane that is not idle carries ``valid`` = 1, ``first`` = 1 for n = 0 only, ``last`` = 1 for n = 31 only and ``int4`` = t mod 2 with each operand of tile t, so the odd-numbered tiles of every sub-pass are INT4 tiles. In a build without the INT4 path, every tile carries ``int4`` = 0. Idle activation lanes carry every flag low. The skew is the array's own: where tile t's operand n enters unskewed in cycle c_t + n, the activation lanes of row i carry it in cycle c_t + n + floor(i/2) and the weight lanes of column j in cycle c_t + n + floor(j/2). In every other cycle a lane carries zero with every flag low.
+A tile occupies 33 slots, numbered m = 0 to 32. Slots 0 to 15 carry operands n = 0 to 15, slot 16 is the hold slot, and slots 17 to 32 carry operands n = 16 to 31. Every activation lane that is not idle carries ``valid`` = 1, ``first`` = 1 for n = 0 only, ``last`` = 1 for n = 31 only and ``int4`` = t mod 2 with each operand of tile t, so the odd-numbered tiles of every sub-pass are INT4 tiles. The last operand, n = 31, is a corner pair in place of the generator bytes: every lane that is not idle carries activation byte A_c and weight byte W_c of the table below, with c = t mod 8, so the even (INT8) tiles reach -128 x -128, both mixed-sign extremes and 127 x 127, and the odd (INT4) tiles the same nibble corners. In a build without the INT4 path, every tile carries ``int4`` = 0. In the hold slot every lane carries the bytes of operand n = 16, and every activation lane that is not idle carries ``valid`` = 0, ``first`` = 1, ``last`` = 1 and the tile's ``int4``. A PE must neither accumulate this product nor load its shadow, so a stuck accumulator enable or shadow load shows. Idle activation lanes carry every flag low and idle lanes carry zero in every slot. The skew is the array's own: where slot m of tile t enters unskewed in cycle c_t + m, the activation lanes of row i carry it in cycle c_t + m + floor(i/2) and the weight lanes of column j in cycle c_t + m + floor(j/2). In every other cycle a lane carries zero with every flag low.
 
-The operands of one tile enter in 32 consecutive cycles. A tile starts only while the safety unit holds an issue credit. It holds ``HOLD_SLOTS`` credits at the start of the pass, spends one per tile and regains one per credit returned by the checker. Tiles are otherwise fed back to back, so c_(t+1) >= c_t + 32, and any gap between them is bubble cycles. The PE at (i, j) therefore accumulates, for tile t, the sum over n of the product of act(i, j mod 2) and wgt(j, i mod 2) of operand 32t + n, as a signed 32-bit value. With ``int4`` = 0 the product of bytes a and w is the signed INT8 product a x w. With ``int4`` = 1 it is a[3:0] x w[3:0] + a[7:4] x w[7:4], each nibble being a signed 4-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports them as "Drain timing" describes. The checker's pixel ready is held high during a pass.
+.. list-table:: Corner pair of the last operand
+   :header-rows: 1
+
+   * - c = t mod 8
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - A_c
+     - 0x80
+     - 0x88
+     - 0x80
+     - 0x87
+     - 0x7F
+     - 0x78
+     - 0x7F
+     - 0x77
+   * - W_c
+     - 0x80
+     - 0x88
+     - 0x7F
+     - 0x78
+     - 0x80
+     - 0x87
+     - 0x7F
+     - 0x77
+
+The 33 slots of one tile enter in consecutive cycles, and the generators step on the 32 operand slots only. A tile starts only while the safety unit holds an issue credit. It holds ``HOLD_SLOTS`` credits at the start of the pass, spends one per tile and regains one per credit returned by the checker. Tiles are otherwise fed back to back, so c_(t+1) >= c_t + 33, and any gap between them is bubble cycles. With p_n the product of act(i, j mod 2) and wgt(j, i mod 2) of operand 32t + n, the PE at (i, j) therefore ends tile t with the signed 32-bit value
+
+  acc = {p_0[7:0], p_0[15:8], 16'h0000} + p_0 + p_1 + ... + p_31 (modulo 2^32),
+
+where p_0 is taken as a 16-bit two's complement value in the first term. The first term is the preload of the pass (``i_test``, "Array self-test" in ``interface.rst``). It is zero in sub-pass 0 (t < 16), whose tiles start from zero, so that a preload stuck on shows too. The safety unit raises ``i_test`` one cycle after the first operand of tile 16 leaves the generator, which is after the last first product of tile 15 has been summed, because tiles are at least 33 cycles apart and the skew is 30 cycles. With ``int4`` = 0 the product of bytes a and w is the signed INT8 product a x w. With ``int4`` = 1 it is a[3:0] x w[3:0] + a[7:4] x w[7:4], each nibble being a signed 4-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports them as "Drain timing" describes. The checker's pixel ready is held high during a pass.
 
 Signature registers
 ~~~~~~~~~~~~~~~~~~~

@@ -179,6 +179,12 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - A stuck-at-1 on bit 9 of the accumulator of PE (2, 3), and a stuck-at-0 on bit 4 of drain lane (5, 0) into the checker, held through a pass and the next job. The pass must fail (``DONE`` and ``FAIL``), pulse ``o_err_uncorrectable``, count one ``CNT_SELFTEST_FAIL``, set ``IRQ_STATUS.FAULT``, queue one fault record of layer 0xFFFF and raise ``MODE_FLOOR`` to TRIPLE. The next job must run in TRIPLE and still match the model. With the fault removed and the floor cleared, a pass must be clean again.
    * - ``selftest_periodic``
      - ``SELFTEST_CTRL.PERIODIC`` with an interval of 3,000 cycles: idle passes must start 3,000 to 3,016 cycles after the previous pass ended, passes must run between jobs and never meet one, and clearing ``PERIODIC`` stops them.
+   * - ``selftest_abandon``
+     - Three passes, each with a job of a 3x3 layer with three input channels (K = 27) pushed 200, 1,200 and 2,200 cycles into it and the alert raised 0 to 2 cycles after the push. The pass must be abandoned (``SELFTEST_STATUS.ABANDONED`` without ``FAIL``, no pass counted, no counter or error pulse), the array handed back within 16 cycles after the alert's synchronizer, and the job's first TRIPLE tile must follow the alert within one tile time plus 100 cycles (132 cycles, printed). After the alert falls the pass must run again and be clean.
+   * - ``selftest_alert_periodic``
+     - ``PERIODIC`` with an interval of 600 cycles and ``ALERT_HOLDOFF`` 64 under an alert that stays high apart from short falls. Six jobs arrive, three of them during a pass. Every job must run in TRIPLE and match the model, at least three passes must be abandoned by arriving jobs, no pass and job may be active in the same cycle, and after the alert a periodic pass must run to its end without ``ABANDONED``.
+   * - ``selftest_push_start``
+     - Under the alert, a pass request and a job push started together with the push 0 to 11 cycles later, so that pushes land before, in and after the start cycle of a pass. Where the pass takes the array first it must be abandoned within 2 cycles of the job being queued, and at least one push must be queued in or next to the start cycle. Where the job comes first the pass runs after it. No pass and job may be active in the same cycle, and no pass may fail.
    * - ``fault_rate``
      - A DUAL layer with ``FAULT_THRESHOLD[15:8]`` at 2 and accumulator flips in two tiles at different positions. The second mismatch must raise the layer to TRIPLE in mid-layer without an escalation, with two replays and the model's results. After quiet windows the next layer must start in DUAL again, and with both thresholds at zero three mismatches must leave the mode alone.
    * - ``scrub_correct``
@@ -338,6 +344,8 @@ Safety unit testbench
 * That the patterns make exactly the tiles of sub-passes 2 and 5 mismatch and have every output of sub-pass 4 corrected by the vote.
 * The pass length against 4,096 cycles, for a clean pass and for a pass ended by time-out when the checker's credits are withheld.
 * A start request while a job runs, the job block through the whole pass, a periodic pass after its interval, and a reset in mid-pass followed by a clean pass.
+* One hold slot per tile, carrying the next operand's bytes with ``valid`` low and ``first`` and ``last`` high on every live lane.
+* Abandons by a rise of the alert early, in the middle of and late in a pass and by a job queued in the first cycle of a pass under the alert level: the clear within 2 cycles of the cause, the hand-back once the checker is empty, cleared accumulators and drain registers, no failure report, the abandoned status, no pass and no job block while the alert level or its hold-off lasts, and a clean pass once it has fallen. Under the alert level a start request must not block jobs, and no pass may start while a job is queued or running.
 * The fault-rate level over 3,000 cycles of random mismatch events against a model of the window and threshold rule, and a zero window.
 * The scrub interval with and without the alert, and the sweep count.
 
@@ -346,9 +354,11 @@ It runs in the default build, in the build without TRIPLE, in the build without 
 Stuck-at coverage of the self-test
 ----------------------------------
 
-``make stuck_at`` runs outside CI. It synthesizes ``chw_pe`` and ``chw_drain_vote`` alone into flat netlists of ASAP7 cells and runs the safety unit testbench with a bind probe (``dv/stuck/chw_st_capture.sv``). The probe writes the inputs of eight PEs in every cycle up to the end of the first pass, and the inputs of all 16 voters in every cycle of that pass in which the vote enters a pixel sent to the signature. It then simulates stuck-at faults on each netlist with kyupy (``dv/stuck/stuck_at.py``). The eight PEs are (0, 0), (0, 1), (1, 0), (1, 1), (14, 15), (17, 2), (30, 30) and (31, 31), so that both chain parities, the idle PE of a TRIPLE quad and the far ends of the drain chains are among them.
+``make stuck_at`` runs outside CI. It synthesizes ``chw_pe`` and ``chw_drain_vote`` alone into flat netlists of ASAP7 cells and runs the safety unit testbench with a bind probe (``dv/stuck/chw_st_capture.sv``). The probe writes the inputs of eight PEs in every cycle up to the end of the first pass, and the inputs of all 16 voters in every cycle of that pass in which the vote enters a pixel sent to the signature. It then simulates stuck-at faults on each netlist with kyupy (``dv/stuck/stuck_at.py``). The eight PEs are the four corners (0, 0), (0, 31), (31, 0) and (31, 31) and the interior quad (14, 16), (14, 17), (15, 16) and (15, 17), one PE of each copy class in each group. The corners of row 31 sit at the far ends of the drain chains, and (15, 17) is the idle PE of a TRIPLE quad.
 
-Each cell is written as simulator primitives, a fault sits on any line of that description, including fanout branches and lines inside a complex cell, and both stuck-at values are simulated. The netlist is simulated cycle by cycle over the whole pass, from reset, with the flip-flops fed back. A fault counts as detected for a PE where any output of that PE (its activation, weight and drain chain outputs) differs from the fault-free netlist in any cycle, and for a voter where its vote differs in any captured cycle. This takes an output difference as detection by the pass and does not follow it through the neighbouring PEs and the drain checker into the signature. For the PE, the target runs a fixed random sample of 400 of the faults (``STUCK_PE_SAMPLE``), because the full list of 9,562 faults takes several hours on the machine at hand, and it prints the coverage of each PE with the sampling error of the worst one. For the voter it runs every fault. Faults on the clock pins of the flip-flops stay in the list and are never detected, because the simulator models a flip-flop without its clock.
+Each cell is written as simulator primitives, a fault sits on any line of that description, including fanout branches and lines inside a complex cell, and both stuck-at values are simulated. The netlist is simulated cycle by cycle over the whole pass, from an all-zero state through reset, with the flip-flops fed back. A fault counts as detected for a PE where any output of that PE (its activation, weight and drain chain outputs) differs from the fault-free netlist in any cycle, and for a voter where its vote differs in any captured cycle. This takes an output difference as detection by the pass and does not follow it through the neighbouring PEs and the drain checker into the signature. Every fault of both netlists is simulated (``STUCK_PE_SAMPLE`` = 0, the default), with ``STUCK_WORKERS`` processes, and the target prints the coverage of each PE and voter and the worst and mean figure with their fault counts.
+
+The simulator models a flip-flop without its clock, so a stuck-at fault on a clock line cannot be injected. A clock line stuck at either value stops every flip-flop behind it, which then keeps its value. Such a fault is counted as detected for a PE only where both stuck-at faults on the output of every flip-flop behind that line are detected for it, and as undetected otherwise.
 
 Cases for parts not built yet
 -----------------------------
