@@ -8,16 +8,19 @@ Failing tests
 
 * ``test top/mode_alert_boundary``: the first TRIPLE tile comes later than one tile time plus 100 cycles after the alert in the three cases of "Missed targets" below (design review R15 to R17). Every output and mode check of the test passes.
 
+* ``test top/selftest_abandon``: the self-test abandon empties the drain checker through its abort input, whose window is 3N + 8 cycles, because the checker has no clear input yet. The array is therefore handed back 112 cycles after the alert instead of within 16, and the job's first TRIPLE tile follows the alert after 154 to 174 cycles against a budget of 132. The abandon itself, the status, the re-run after the alert and the job's results pass. ``unit/safety`` measures 108 to 109 cycles from the cause to the hand-back, of which the checker's abort takes all but 5.
+
 Missed targets
 --------------
 
-* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which starts only once every tile of the first has been written, so the first TRIPLE tile comes 199 cycles later with INT8 output and 603 cycles later with INT32 output. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), a tile takes longer than max(K, 32) cycles and the alert takes 148 to 152 cycles. An alert during a self-test pass with a job waiting takes 3,376 cycles, because the pass runs to its end before the job starts. No design change short of overlapping layers keeps the bound at a layer end.
+* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which starts only once every tile of the first has been written, so the first TRIPLE tile comes 199 cycles later with INT8 output and 603 cycles later with INT32 output. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), a tile takes longer than max(K, 32) cycles and the alert takes 148 to 152 cycles. An alert during a self-test pass with a job waiting now abandons the pass, and ``top/selftest_abandon`` measures that case. No design change short of overlapping layers keeps the bound at a layer end.
 * Stuck-at coverage of the self-test on the PE netlist is 83.0% for the worst of eight sampled PEs and 84.1% on average (``make stuck_at``, 400 faults drawn at random from 9,562, within 3.6% at 95% confidence), against a target of at least 95%, after a second pattern set that feeds the odd tiles of every sub-pass as INT4 tiles (the first reached 81.0% and 82.1%). The voter netlist meets the target at 100% of its 1,088 faults. Of the 62 sampled faults that no PE detects, 14 sit on the clock tree (418 of the 9,562 faults), which the fault simulation neither injects nor models. Most of the others sit on the accumulator's hold path and on the select of the drain load: the pass feeds zero operands whenever ``valid`` is low and never leaves a gap inside a tile, so a stuck accumulator enable adds zero. A tile of 32 operands sums to at most 2^19 in magnitude, so accumulator bits 20 to 31 only ever hold copies of the sign. Operands with ``valid`` low but non-zero data inside some tiles would expose the first group at the cost of a longer pass.
 
 Not built yet
 -------------
 
 * The ``coverage`` make target (line and branch coverage of the RTL in Verilator, with the test plan's cover points). The top-level testbench has not been built in Verilator.
+* The drain checker's clear input for the self-test abandon. Until it is connected, ``chw_top`` ORs the safety unit's ``o_st_clear`` into the checker's abort input, so the abandon waits for the abort window (see ``top/selftest_abandon`` above).
 * ``make pnr``, the equivalence check of the netlists, gate-level simulation, and the check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
 
 Waived mutants
@@ -57,9 +60,13 @@ Mode changes:
 Safety unit and scrub:
 
 * The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
-* A self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time.
+* With the alert level low, a self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time outside an alert.
+* The safety unit's ``o_st_active`` register steers the chain-lane multiplexers and drives the array's ``i_test`` preload. An upset of it during a job preloads the accumulators of every copy alike, which the compare and the vote cannot see. ``i_clear`` is shared by every PE in the same way.
+* The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as the command processor, in a counter of its own. The two copies are not compared.
+* The self-test hold slot drives ``first`` and ``last`` with ``valid`` low on the chain lanes. The PE ignores the flags of an operand without ``valid``, but no other unit may read these lanes during a pass.
 * The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
-* ``make stuck_at`` starts each netlist from an all-zero state, so a reset input stuck high goes unseen. It counts a PE fault as detected where any output of the PE differs, also in cycles whose drain valid bit is low, which the drain checker ignores, so its PE figure can be above what the signatures catch.
+* ``make stuck_at`` starts each netlist from an all-zero state, so a reset input stuck high goes unseen. It counts a PE fault as detected where any output of the PE differs, also in cycles whose drain valid bit is low, which the drain checker ignores, so its PE figure can be above what the signatures catch. A stuck clock line is counted through the flip-flops behind it (detected only where both stuck-at faults of every such flip-flop's output are), which assumes that a flip-flop without a clock edge keeps its value.
+* ``i_test`` is high for the whole pass, so a stuck-at-1 on it in a PE is not detected by the pass.
 * A third bit flip in a poisoned scratchpad word can make it read as a correctable word (16 of the 72 possible flips), which is beyond what SECDED covers.
 
 Scratchpad and memories:
