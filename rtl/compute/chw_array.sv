@@ -48,7 +48,8 @@ module chw_array
       end
 
       chw_pe #(
-          .ENABLE_INT4(ENABLE_INT4)
+          .ENABLE_INT4(ENABLE_INT4),
+          .DRAIN_TAIL (i + CHAIN_PAR >= N)
       ) u_pe (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),

@@ -3,7 +3,8 @@
 module chw_pe
   import chw_pkg::*;
 #(
-    parameter bit ENABLE_INT4 = 1'b1
+    parameter bit ENABLE_INT4 = 1'b1,
+    parameter bit DRAIN_TAIL  = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,7 +22,10 @@ module chw_pe
     output logic [7:0] o_wgt,
 
     // Drain chain, in from the PE two rows down and out towards rows 0 and 1
+    // The last PE of a chain takes no drain input.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  drain_lane_t i_drain,
+    /* verilator lint_on UNUSEDSIGNAL */
     output drain_lane_t o_drain
 );
 
@@ -45,6 +49,7 @@ module chw_pe
   logic          [ ACC_W-1:0] acc_r;
   logic                       drain_valid_r;
   logic          [ ACC_W-1:0] drain_data_r;
+  drain_lane_t                drain_in;
 
   // Register operands and flags
   // Copies of one output on different chains carry the same bytes and flags, so each hop is a
@@ -133,6 +138,9 @@ module chw_pe
     end
   end
 
+  // Shift in zero at the far end of a drain chain
+  assign drain_in = DRAIN_TAIL ? '0 : i_drain;
+
   // Load the finished sum into the shadow, otherwise shift the drain chain
   // The shadow is this PE's stage of the drain chain. Last operands of consecutive tiles are at
   // least N cycles apart, so a load never lands on a result in transit.
@@ -142,7 +150,7 @@ module chw_pe
     end else if (prod_valid_r && prod_last_r) begin
       drain_valid_r <= 1'b1;
     end else begin
-      drain_valid_r <= i_drain.valid;
+      drain_valid_r <= drain_in.valid;
     end
   end
 
@@ -150,7 +158,7 @@ module chw_pe
     if (prod_valid_r && prod_last_r) begin
       drain_data_r <= sum;
     end else begin
-      drain_data_r <= i_drain.data;
+      drain_data_r <= drain_in.data;
     end
   end
 
@@ -160,7 +168,7 @@ module chw_pe
 `ifndef SYNTHESIS
   a_drain_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (prod_valid_r && prod_last_r) |-> !i_drain.valid)
+    (prod_valid_r && prod_last_r) |-> !drain_in.valid)
   else $error("shadow load overwrote a draining result");
   a_preload_only_in_test :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_test && prod_first_r |-> base == '0)
