@@ -93,12 +93,16 @@ $(STUCK_VENV)/bin/python:
 stuck_at: $(STUCK_VENV)/bin/python
 	@mkdir -p $(STUCK_DIR)
 	$(call SYNTH_SMALL,chw_pe,dv/stuck/pe.f,$(STUCK_DIR)/chw_pe.v)
+	$(call SYNTH_SMALL,chw_st_pe_tail,dv/stuck/pe_tail.f,$(STUCK_DIR)/chw_pe_tail.v)
 	$(call SYNTH_SMALL,chw_drain_vote,dv/stuck/vote.f,$(STUCK_DIR)/chw_drain_vote.v)
 	tools/sim dv/stuck/capture.f 1 +capture_pe=$(STUCK_DIR)/pe_vectors.txt \
+	  +capture_tail=$(STUCK_DIR)/pe_tail_vectors.txt \
 	  +capture_vote=$(STUCK_DIR)/vote_vectors.txt > $(STUCK_DIR)/capture.log
 	@status=0; \
 	$(STUCK_RUN) $(STUCK_DIR)/chw_pe.v $(STUCK_DIR)/pe_vectors.txt --sample $(STUCK_PE_SAMPLE) \
 	  --seed 1 --undetected $(STUCK_DIR)/pe_undetected.txt || status=1; \
+	$(STUCK_RUN) $(STUCK_DIR)/chw_pe_tail.v $(STUCK_DIR)/pe_tail_vectors.txt --sample $(STUCK_PE_SAMPLE) \
+	  --seed 1 --undetected $(STUCK_DIR)/pe_tail_undetected.txt || status=1; \
 	$(STUCK_RUN) $(STUCK_DIR)/chw_drain_vote.v $(STUCK_DIR)/vote_vectors.txt \
 	  --undetected $(STUCK_DIR)/vote_undetected.txt || status=1; \
 	exit $$status

@@ -3,9 +3,12 @@
 module chw_st_capture;
   import chw_pkg::*;
 
-  localparam int PES = 8;
-  localparam int ROW[PES] = '{0, 0, 31, 31, 14, 14, 15, 15};
-  localparam int COL[PES] = '{0, 31, 0, 31, 16, 17, 16, 17};
+  localparam int PES = 6;
+  localparam int ROW[PES] = '{0, 0, 14, 14, 15, 15};
+  localparam int COL[PES] = '{0, 31, 16, 17, 16, 17};
+  localparam int TAILS = 2;
+  localparam int TAIL_ROW[TAILS] = '{31, 31};
+  localparam int TAIL_COL[TAILS] = '{0, 31};
   localparam int VOTERS = ARRAY_DIM / 2;
 
   logic        [   PES-1:0]               clear;
@@ -13,6 +16,11 @@ module chw_st_capture;
   act_lane_t   [   PES-1:0]               act;
   logic        [   PES-1:0][       7:0]   wgt;
   drain_lane_t [   PES-1:0]               drain;
+  logic        [ TAILS-1:0]               tail_clear;
+  logic        [ TAILS-1:0]               tail_test;
+  act_lane_t   [ TAILS-1:0]               tail_act;
+  logic        [ TAILS-1:0][       7:0]   tail_wgt;
+  int                                     tail_handle;
   logic        [VOTERS-1:0][ACC_W-1:0]    copy_a;
   logic        [VOTERS-1:0][ACC_W-1:0]    copy_b;
   logic        [VOTERS-1:0][ACC_W-1:0]    copy_c;
@@ -32,6 +40,14 @@ module chw_st_capture;
     assign drain[k] = tb.u_array.g_row[ROW[k]].g_col[COL[k]].u_pe.i_drain;
   end
 
+  // Tap the inputs of the sampled tail PEs, which take no drain input
+  for (genvar k = 0; k < TAILS; k++) begin : g_tail_tap
+    assign tail_clear[k] = tb.u_array.g_row[TAIL_ROW[k]].g_col[TAIL_COL[k]].u_pe.i_clear;
+    assign tail_test[k]  = tb.u_array.g_row[TAIL_ROW[k]].g_col[TAIL_COL[k]].u_pe.i_test;
+    assign tail_act[k]   = tb.u_array.g_row[TAIL_ROW[k]].g_col[TAIL_COL[k]].u_pe.i_act;
+    assign tail_wgt[k]   = tb.u_array.g_row[TAIL_ROW[k]].g_col[TAIL_COL[k]].u_pe.i_wgt;
+  end
+
   // Tap the inputs of every voter
   for (genvar m = 0; m < VOTERS; m++) begin : g_vote_tap
     assign copy_a[m] = tb.u_drain.u_out.g_vote[m].g_voter.u_vote.i_copy_a;
@@ -45,6 +61,7 @@ module chw_st_capture;
 
   initial begin
     pe_handle   = 0;
+    tail_handle = 0;
     vote_handle = 0;
     votes       = 0;
     done        = 1'b0;
@@ -56,6 +73,15 @@ module chw_st_capture;
       for (int k = 0; k < PES; k++) $fwrite(pe_handle, " pe_%0d_%0d", ROW[k], COL[k]);
       $fdisplay(pe_handle, "");
       $display("capture: PE inputs to %s", path);
+    end
+    if ($value$plusargs("capture_tail=%s", path)) begin
+      tail_handle = $fopen(path, "w");
+      $fdisplay(tail_handle, "# Drain chain tail PE inputs in every cycle of the first self-test pass");
+      $fdisplay(tail_handle, "# ports i_rst_n:1 i_clear:1 i_test:1 i_act:12 i_wgt:8");
+      $fwrite(tail_handle, "# instances");
+      for (int k = 0; k < TAILS; k++) $fwrite(tail_handle, " pe_%0d_%0d", TAIL_ROW[k], TAIL_COL[k]);
+      $fdisplay(tail_handle, "");
+      $display("capture: tail PE inputs to %s", path);
     end
     if ($value$plusargs("capture_vote=%s", path)) begin
       vote_handle = $fopen(path, "w");
@@ -79,6 +105,14 @@ module chw_st_capture;
         $fdisplay(pe_handle, "");
       end
 
+      if (tail_handle != 0) begin
+        for (int k = 0; k < TAILS; k++) begin
+          $fwrite(tail_handle, "%s%0d %0d %0d %03h %02h", (k == 0) ? "" : " ", tb.rst_n,
+                  tail_clear[k], tail_test[k], tail_act[k], tail_wgt[k]);
+        end
+        $fdisplay(tail_handle, "");
+      end
+
       if (vote_handle != 0 && vote_taken) begin
         votes++;
         for (int m = 0; m < VOTERS; m++) begin
@@ -91,6 +125,7 @@ module chw_st_capture;
       if (tb.dut.status_r.passes != 0) begin
         done = 1'b1;
         if (pe_handle != 0) $fclose(pe_handle);
+        if (tail_handle != 0) $fclose(tail_handle);
         if (vote_handle != 0) $fclose(vote_handle);
         $display("capture: closed after the first pass, %0d voted pixels", votes);
       end

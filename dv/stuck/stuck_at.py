@@ -94,9 +94,8 @@ AOI21, OAI21, AOI22, OAI22 = ksim.AOI21, ksim.OAI21, ksim.AOI22, ksim.OAI22
 AO211, OA211, AOI211, OAI211 = ksim.AO211, ksim.OA211, ksim.AOI211, ksim.OAI211
 MUX21 = ksim.MUX21
 
-# Faults per batch: each fault takes one byte of the 64-bit words, one bit per instance
+# Faults per batch: each fault takes a slot of 8 to 64 bits of the words, one bit per instance
 BATCH = 64
-REPLICATE = np.uint64(0x0101010101010101)
 
 
 @numba.njit(cache=True)
@@ -291,9 +290,15 @@ def main():
     if len(ppi_locs) != len(ppo_locs):
         sys.exit("stuck-at: flip-flop inputs and outputs do not pair up")
 
-    # Build the input byte of every instance, copied into every byte of a 64-bit word
-    if count > 8:
-        sys.exit("stuck-at: at most 8 instances fit one byte of a batch")
+    # Build the input bits of every instance, copied into every slot of a 64-bit word
+    slot_bits = 8
+    while slot_bits < count:
+        slot_bits *= 2
+    if slot_bits > 64:
+        sys.exit("stuck-at: at most 64 instances fit one slot")
+    slots = 64 // slot_bits
+    replicate = np.uint64(sum(1 << (slot_bits * k) for k in range(slots)))
+    slot_mask = (1 << slot_bits) - 1
     stimulus = np.zeros((vectors, len(pi_rows)), dtype=np.uint64)
     for t in range(vectors):
         column = np.zeros(len(pi_rows), dtype=np.uint64)
@@ -302,8 +307,8 @@ def main():
             for (name, width), value in zip(ports, words[t, len(ports) * k:len(ports) * (k + 1)]):
                 bits += bits_of(value, width)
             column |= np.array(bits, dtype=np.uint64) << np.uint64(k)
-        stimulus[t] = column * REPLICATE
-    full = np.uint64((1 << count) - 1) * REPLICATE
+        stimulus[t] = column * replicate
+    full = np.uint64((1 << count) - 1) * replicate
     ops = np.ascontiguousarray(sim.ops[:, :6]).astype(np.int64)
     c_locs = np.asarray(sim.c_locs, dtype=np.int64)
     locations = sim.c.shape[0]
@@ -336,13 +341,45 @@ def main():
                 else:
                     todo += [out.reader for out in node.outs if out is not None]
             clock[line.index] = flops
+    # Find the redundant faults of gates that take one net on two inputs
+    # Synthesis ties pins together, for example an AO32 cell used as an AO22. A stuck value that
+    # does not control the gate, on a branch that only feeds one of the tied pins, leaves the
+    # gate's function unchanged, so no pattern can detect it.
+    def stem(line):
+        while line.driver.kind == "__fork__" and line.driver.ins and line.driver.ins[0] is not None:
+            line = line.driver.ins[0]
+        return line.index
+
+    redundant = set()
+    for node in circuit.nodes:
+        kind = node.kind.rstrip("0123456789")
+        if kind not in ("AND", "NAND", "OR", "NOR"):
+            continue
+        model = 1 if kind in ("AND", "NAND") else 0
+        pins = [line for line in node.ins if line is not None]
+        stems = [stem(line) for line in pins]
+        for pin, source in zip(pins, stems):
+            if stems.count(source) < 2:
+                continue
+            line = pin
+            while True:
+                redundant.add((line.index, model))
+                driver = line.driver
+                fanout = [out for out in driver.outs if out is not None]
+                if driver.kind != "__fork__" or len(fanout) != 1 or not driver.ins:
+                    break
+                line = driver.ins[0]
+    redundant &= set(fault_list)
+    print(f"stuck-at: {len(redundant)} faults are redundant on gates with tied inputs", flush=True)
+
     clock_faults = [(line, model) for line, model in fault_list if line in clock]
     needed = {(flop, model) for line, _ in clock_faults for flop in clock[line] for model in (0, 1)}
-    simulated = sorted({fault for fault in fault_list if fault[0] not in clock} | needed)
+    simulated = sorted({fault for fault in fault_list
+                        if fault[0] not in clock and fault not in redundant} | needed)
 
     def simulate(batch):
         """Return the instances that detect each fault of a batch, as a bit mask."""
-        words = (len(batch) + 7) // 8
+        words = (len(batch) + slots - 1) // slots
         line_fault = np.full(len(circuit.lines) + 1, -1, dtype=np.int64)
         rows = {}
         for line, _ in batch:
@@ -351,17 +388,18 @@ def main():
         or_mask = np.zeros((len(rows), words), dtype=np.uint64)
         for slot, (line, model) in enumerate(batch):
             line_fault[line] = rows[line]
-            byte = np.uint64(0xFF) << np.uint64(8 * (slot % 8))
+            field = np.uint64(slot_mask) << np.uint64(slot_bits * (slot % slots))
             if model == 0:
-                and_mask[rows[line], slot // 8] &= ~byte
+                and_mask[rows[line], slot // slots] &= ~field
             else:
-                or_mask[rows[line], slot // 8] |= byte
+                or_mask[rows[line], slot // slots] |= field
         seen = run_batch(ops, c_locs, np.zeros((locations, words), dtype=np.uint64), stimulus,
                          good, pi_locs, ppi_locs, ppo_locs, po_locs, line_fault, and_mask,
                          or_mask, full)
         masks = []
         for slot, fault in enumerate(batch):
-            masks.append((fault, int(seen[slot // 8] >> np.uint64(8 * (slot % 8))) & 0xFF))
+            masks.append((fault, int(seen[slot // slots] >> np.uint64(slot_bits * (slot % slots)))
+                           & slot_mask))
         return masks
 
     # Compile the faulty run once here, so that the workers inherit it
@@ -388,6 +426,8 @@ def main():
             bits = all_bits if clock[line] else 0
             for flop in clock[line]:
                 bits &= hits[(flop, 0)] & hits[(flop, 1)]
+        elif (line, model) in redundant and (line, model) not in hits:
+            bits = 0
         else:
             bits = hits[(line, model)]
         for k in range(count):
@@ -403,22 +443,31 @@ def main():
             for line, model in sorted(undetected):
                 item = circuit.lines[line]
                 handle.write(f"{item.driver.name} {item.driver.kind} -> {item.reader.name} "
-                             f"{item.reader.kind} stuck-at-{model}\n")
+                             f"{item.reader.kind} stuck-at-{model}"
+                             + (" redundant\n" if (line, model) in redundant else "\n"))
         print(f"stuck-at: {len(undetected)} faults that no instance detects written to {args.undetected}")
 
-    print("stuck-at: coverage per instance: detected of faults")
+    # Fault coverage counts every fault, test coverage leaves the redundant faults out
+    testable = faults - len(redundant)
+    print(f"stuck-at: coverage per instance: detected of {faults} faults, and of the {testable} "
+          f"that are not redundant")
     for k in range(count):
-        print(f"  {names[k]}: {detected[k]} of {faults}, {100.0 * detected[k] / faults:.2f}%")
-    worst = 100.0 * detected.min() / faults
-    mean = 100.0 * detected.mean() / faults
+        print(f"  {names[k]}: {detected[k]}, fault coverage {100.0 * detected[k] / faults:.2f}%, "
+              f"test coverage {100.0 * detected[k] / testable:.2f}%")
+    worst_fault = 100.0 * detected.min() / faults
+    mean_fault = 100.0 * detected.mean() / faults
+    worst = 100.0 * detected.min() / testable
+    mean = 100.0 * detected.mean() / testable
     # Normal approximation of the sampling error of the worst instance's coverage
     margin = 0.0
     if faults < total:
         share = worst / 100.0
         margin = 196.0 * np.sqrt(share * (1.0 - share) / faults * (1.0 - faults / total))
-    print(f"stuck-at: {os.path.basename(args.netlist)} mean {mean:.2f}%, worst {worst:.2f}% "
-          f"(+/- {margin:.2f}% at 95% confidence), {faults} of {total} faults, "
-          f"target {args.target:.1f}%")
+    print(f"stuck-at: {os.path.basename(args.netlist)} fault coverage mean {mean_fault:.2f}%, "
+          f"worst {worst_fault:.2f}%, {faults} of {total} faults")
+    print(f"stuck-at: {os.path.basename(args.netlist)} test coverage mean {mean:.2f}%, "
+          f"worst {worst:.2f}% (+/- {margin:.2f}% at 95% confidence), {testable} faults "
+          f"without the {len(redundant)} redundant ones, target {args.target:.1f}%")
     if clock_faults:
         print(f"stuck-at: {len(clock_faults)} of the {faults} faults sit on the clock tree; "
               f"detected through the flip-flops behind them, worst {clock_detected.min()}, "
