@@ -174,7 +174,7 @@ End of a layer
 Drain timing
 ------------
 
-Every PE has its own shadow register, which is also its stage of the drain chain. On a valid operand with ``last`` the PE loads the finished sum into the shadow and sets its valid bit. In every other cycle the shadow takes the value of the next PE down the chain (row i + 2), and the PE at the far end takes zero with valid low. The chain therefore moves one place towards rows 0 and 1 per cycle, and drain lane (j, p) is the shadow of PE (p, j).
+Every PE has its own shadow register, which is also its stage of the drain chain. On a valid operand with ``last`` the PE loads the finished sum into the shadow and sets its valid bit. In every other cycle the shadow takes the value of the next PE down the chain (row i + 2), and the PE at the far end takes zero with valid low. The array builds the PEs of rows N - 2 and N - 1 with ``DRAIN_TAIL`` set, which drops their drain input, so the constant input leaves no untestable logic in them. The chain therefore moves one place towards rows 0 and 1 per cycle, and drain lane (j, p) is the shadow of PE (p, j).
 
 The result of PE (i, j) appears on drain lane (j, i mod 2) exactly 3 + floor(j/2) + 2 * floor(i/2) cycles after the cycle in which the tile's last operand is on the activation lanes of row 0 at the array input. The 3 cycles are the operand, product and accumulate registers. Because each PE finishes one cycle after the PE above it on the chain and its result needs one more cycle per place, the results of one chain leave on every other cycle, in row order, over N - 1 cycles. The copies of an output in DUAL and TRIPLE have the same floor(i/2) and floor(j/2), so they leave in the same cycle on different lanes.
 

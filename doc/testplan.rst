@@ -354,7 +354,7 @@ It runs in the default build, in the build without TRIPLE, in the build without 
 Stuck-at coverage of the self-test
 ----------------------------------
 
-``make stuck_at`` runs outside CI. It synthesizes ``chw_pe`` and ``chw_drain_vote`` alone into flat netlists of ASAP7 cells and runs the safety unit testbench with a bind probe (``dv/stuck/chw_st_capture.sv``). The probe writes the inputs of eight PEs in every cycle up to the end of the first pass, and the inputs of all 16 voters in every cycle of that pass in which the vote enters a pixel sent to the signature. It then simulates stuck-at faults on each netlist with kyupy (``dv/stuck/stuck_at.py``). The eight PEs are the four corners (0, 0), (0, 31), (31, 0) and (31, 31) and the interior quad (14, 16), (14, 17), (15, 16) and (15, 17), one PE of each copy class in each group. The corners of row 31 sit at the far ends of the drain chains, and (15, 17) is the idle PE of a TRIPLE quad.
+``make stuck_at`` runs outside CI. It synthesizes ``chw_pe``, the drain chain tail PE (``chw_pe`` with ``DRAIN_TAIL`` set, through the wrapper ``dv/stuck/chw_st_pe_tail.sv``) and ``chw_drain_vote`` alone into flat netlists of ASAP7 cells and runs the safety unit testbench with a bind probe (``dv/stuck/chw_st_capture.sv``). The probe writes the inputs of eight PEs in every cycle up to the end of the first pass, and the inputs of all 16 voters in every cycle of that pass in which the vote enters a pixel sent to the signature. It then simulates stuck-at faults on each netlist with kyupy (``dv/stuck/stuck_at.py``). The eight PEs are the four corners and the interior quad (14, 16), (14, 17), (15, 16) and (15, 17), one PE of each copy class in each group. The corners (0, 0) and (0, 31) and the quad run on the ``chw_pe`` netlist. The corners (31, 0) and (31, 31) sit at the far ends of their drain chains, where the array builds the PE without a drain input, and run on the tail netlist. (15, 17) is the idle PE of a TRIPLE quad.
 
 Each cell is written as simulator primitives, a fault sits on any line of that description, including fanout branches and lines inside a complex cell, and both stuck-at values are simulated. The netlist is simulated cycle by cycle over the whole pass, from an all-zero state through reset, with the flip-flops fed back. A fault counts as detected for a PE where any output of that PE (its activation, weight and drain chain outputs) differs from the fault-free netlist in any cycle, and for a voter where its vote differs in any captured cycle. This takes an output difference as detection by the pass and does not follow it through the neighbouring PEs and the drain checker into the signature. Every fault of both netlists is simulated (``STUCK_PE_SAMPLE`` = 0, the default), with ``STUCK_WORKERS`` processes, and the target prints the coverage of each PE and voter and the worst and mean figure with their fault counts.
 
