@@ -14,7 +14,8 @@ Missed targets
 --------------
 
 * The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which starts only once every tile of the first has been written, so the first TRIPLE tile comes 199 cycles later with INT8 output and 603 cycles later with INT32 output. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), a tile takes longer than max(K, 32) cycles and the alert takes 148 to 152 cycles. An alert during a self-test pass with a job waiting now abandons the pass, and ``top/selftest_abandon`` measures that case. No design change short of overlapping layers keeps the bound at a layer end.
-* Stuck-at coverage of the self-test on the PE netlist is 83.0% for the worst of eight sampled PEs and 84.1% on average (``make stuck_at``, 400 faults drawn at random from 9,562, within 3.6% at 95% confidence), against a target of at least 95%, after a second pattern set that feeds the odd tiles of every sub-pass as INT4 tiles (the first reached 81.0% and 82.1%). The voter netlist meets the target at 100% of its 1,088 faults. Of the 62 sampled faults that no PE detects, 14 sit on the clock tree (418 of the 9,562 faults), which the fault simulation neither injects nor models. Most of the others sit on the accumulator's hold path and on the select of the drain load: the pass feeds zero operands whenever ``valid`` is low and never leaves a gap inside a tile, so a stuck accumulator enable adds zero. A tile of 32 operands sums to at most 2^19 in magnitude, so accumulator bits 20 to 31 only ever hold copies of the sign. Operands with ``valid`` low but non-zero data inside some tiles would expose the first group at the cost of a longer pass.
+* The stuck-at fault coverage of the self-test on the PE netlist, over every fault, is 94.09% for the worst PE and 94.36% on average (``make stuck_at``, every one of the 9,892 faults of ``chw_pe`` on six PEs), below the 95% target. The test coverage, without the 428 faults that tied cell inputs make redundant, is 98.34% worst and 98.63% on average, and the drain chain tail netlist reaches 96.10% fault coverage and 99.18% test coverage on the corners of row 31 (9,274 faults, 288 redundant). The target is met on the test coverage only. The redundant faults come from synthesis, which builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 119 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. About 25 sit on the clear and reset of the operand flags, since a pass never clears its own array. This was the second reworked pattern set: the first (hold slot, preload, clear of every register) reached 92.95% fault coverage for the worst PE.
+* The self-test preload adds a gate in front of the upper half of the accumulator adder. Synthesized alone, the PE's estimated slack at the slow corner fell from +50 ps to 0 ps, and the tail PE's is -7 ps, within the 3% by which the estimate departs from a layout. ``make synth`` of the whole design has not been run since, so the effect on the whole design's +221 ps is not known.
 
 Not built yet
 -------------

@@ -360,6 +360,8 @@ Each cell is written as simulator primitives, a fault sits on any line of that d
 
 The simulator models a flip-flop without its clock, so a stuck-at fault on a clock line cannot be injected. A clock line stuck at either value stops every flip-flop behind it, which then keeps its value. Such a fault is counted as detected for a PE only where both stuck-at faults on the output of every flip-flop behind that line are detected for it, and as undetected otherwise.
 
+Synthesis sometimes ties two inputs of a cell to one net, for example an AO32 cell used as an AO22. On an AND-type gate with tied inputs a stuck-at-1, and on an OR-type gate a stuck-at-0, on a branch that feeds only one of the tied pins leaves the gate's function unchanged, so no pattern can detect it. The script finds these redundant faults from the netlist's structure and does not simulate them. It prints two figures for each netlist: the fault coverage, over every fault with the redundant ones counted as undetected, and the test coverage, over the faults that are not redundant. It fails unless the worst test coverage reaches 95%.
+
 Cases for parts not built yet
 -----------------------------
 
