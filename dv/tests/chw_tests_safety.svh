@@ -1099,20 +1099,25 @@ class test_selftest_push_start extends chw_abandon_test;
   endfunction
 
   // Run job A with a pass requested behind it, and push job B a given number of cycles after
-  // A's push began; returns the cycle in which B was queued less the pass's first cycle
+  // A's first tile, from where A's timing is fixed; returns the cycle in which B was queued less
+  // the pass's first cycle
   task round(chw_layer_cfg l, int push_at, string tag, output int offset, output bit abandoned);
     chw_job a;
     chw_job b;
     bit [1:0] resp;
     bit [31:0] st;
+    bit ok;
     longint unsigned began;
     int clears;
     int passes;
+    int executions;
     clears = chw_tb_mode_pkg::st_clears;
     passes = chw_tb_mode_pkg::st_passes;
-    began = chw_tb_mon_pkg::cycle;
+    executions = chw_tb_mon_pkg::executions;
     submit_layer(l, {tag, " A"}, a);
     env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+    wait_first_tile(executions, ok);
+    began = chw_tb_mon_pkg::cycle;
     b = new();
     b.name = {tag, " B"};
     b.add_layer(l, 1);
@@ -1168,14 +1173,14 @@ class test_selftest_push_start extends chw_abandon_test;
     env.cycles(8);
 
     // Find when the pass starts behind job A, with B pushed long after it
-    round(l, 2000, "selftest_push_start calibration", offset, abandoned);
-    start_at = 2000 - offset;
-    chw_log::note($sformatf("selftest_push_start: a push begun %0d cycles after A's is queued in the pass's first cycle",
+    round(l, 1000, "selftest_push_start calibration", offset, abandoned);
+    start_at = 1000 - offset;
+    chw_log::note($sformatf("selftest_push_start: a push begun %0d cycles after A's first tile is queued in the pass's first cycle",
                             start_at));
 
     // Sweep B's push across the start cycle
     hits = 0;
-    for (int k = -6; k <= 6; k++) begin
+    for (int k = -2; k <= 2; k++) begin
       round(l, start_at + k, $sformatf("selftest_push_start shift %0d", k), offset, abandoned);
       if (offset == 0 && abandoned) hits++;
     end
