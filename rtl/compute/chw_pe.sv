@@ -3,10 +3,15 @@
 module chw_pe
   import chw_pkg::*;
 #(
-    parameter bit ENABLE_INT4 = 1'b1
+    parameter bit ENABLE_INT4 = 1'b1,
+    parameter bit DRAIN_TAIL  = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    // Self-test controls
+    input logic i_clear,
+    input logic i_test,
 
     // Activation chain
     input  act_lane_t i_act,
@@ -17,7 +22,10 @@ module chw_pe
     output logic [7:0] o_wgt,
 
     // Drain chain, in from the PE two rows down and out towards rows 0 and 1
+    // The last PE of a chain takes no drain input.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  drain_lane_t i_drain,
+    /* verilator lint_on UNUSEDSIGNAL */
     output drain_lane_t o_drain
 );
 
@@ -36,21 +44,24 @@ module chw_pe
   logic                       prod_last_r;
 
   // Accumulate stage
+  logic          [ ACC_W-1:0] base;
   logic          [ ACC_W-1:0] sum;
   logic          [ ACC_W-1:0] acc_r;
   logic                       drain_valid_r;
   logic          [ ACC_W-1:0] drain_data_r;
+  drain_lane_t                drain_in;
 
   // Register operands and flags
   // Copies of one output on different chains carry the same bytes and flags, so each hop is a
-  // register that synthesis keeps apart. The operand bytes need no reset.
+  // register that synthesis keeps apart. The operand bytes need no reset. A clear drops the
+  // flags in flight, so that no operand of an abandoned self-test reaches a later tile.
   chw_keep_reg #(
       .WIDTH($bits(operand_ctrl_t))
   ) u_ctrl_hop (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (1'b1),
-      .i_d    (i_act.ctrl),
+      .i_d    (i_clear ? '0 : i_act.ctrl),
       .o_q    (ctrl_r)
   );
 
@@ -88,8 +99,11 @@ module chw_pe
     prod_nxt = (ENABLE_INT4 && ctrl_r.int4) ? prod_int4 : prod_int8;
   end
 
+  // Empty the product stage and the shadow on a clear
+  // Only the flags and valid bits are cleared. Every tile starts from its first operand and a
+  // drained value counts only with its valid bit, so the data left behind is never read.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       prod_valid_r <= 1'b0;
       prod_first_r <= 1'b0;
       prod_last_r  <= 1'b0;
@@ -104,8 +118,19 @@ module chw_pe
     prod_r <= prod_nxt;
   end
 
+  // Start a tile from zero, or in a self-test from the preload
+  // The self-test preloads the upper half with the byte-swapped first product, so that a short
+  // tile drives accumulator bits 16 to 31 both ways. Outside a pass i_test is low.
+  always_comb begin
+    base = acc_r;
+    if (prod_first_r) begin
+      base = '0;
+      base[ACC_W-1:ACC_W-PROD_W] = i_test ? {prod_r[7:0], prod_r[15:8]} : '0;
+    end
+  end
+
   // Accumulate valid products
-  assign sum = (prod_first_r ? '0 : acc_r) + ACC_W'(prod_r);
+  assign sum = base + ACC_W'(prod_r);
 
   always_ff @(posedge i_clk) begin
     if (prod_valid_r) begin
@@ -113,16 +138,19 @@ module chw_pe
     end
   end
 
+  // Shift in zero at the far end of a drain chain
+  assign drain_in = DRAIN_TAIL ? '0 : i_drain;
+
   // Load the finished sum into the shadow, otherwise shift the drain chain
   // The shadow is this PE's stage of the drain chain. Last operands of consecutive tiles are at
   // least N cycles apart, so a load never lands on a result in transit.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       drain_valid_r <= 1'b0;
     end else if (prod_valid_r && prod_last_r) begin
       drain_valid_r <= 1'b1;
     end else begin
-      drain_valid_r <= i_drain.valid;
+      drain_valid_r <= drain_in.valid;
     end
   end
 
@@ -130,7 +158,7 @@ module chw_pe
     if (prod_valid_r && prod_last_r) begin
       drain_data_r <= sum;
     end else begin
-      drain_data_r <= i_drain.data;
+      drain_data_r <= drain_in.data;
     end
   end
 
@@ -140,8 +168,15 @@ module chw_pe
 `ifndef SYNTHESIS
   a_drain_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (prod_valid_r && prod_last_r) |-> !i_drain.valid)
+    (prod_valid_r && prod_last_r) |-> !drain_in.valid)
   else $error("shadow load overwrote a draining result");
+  a_preload_only_in_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_test && prod_first_r |-> base == '0)
+  else $error("accumulator preloaded outside a self-test");
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |=> ctrl_r == '0 && !prod_valid_r && !prod_first_r && !prod_last_r && !drain_valid_r)
+  else $error("clear left state in the PE");
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ module chw_safety_gen
     input  logic i_stop,
     output logic o_tile_start,
     output logic o_done,
+    output logic o_test,
 
     // Chain lanes into the array
     output act_lane_t [N-1:0][CHAIN_PAR-1:0]      o_act,
@@ -29,11 +30,12 @@ module chw_safety_gen
 
   localparam int SKEW = N / 2;
   localparam int TILES = ENABLE_TRIPLE ? ST_TILES : ST_TILES / 2;
-  localparam int OP_W = $clog2(ST_OPERANDS);
+  localparam int SLOT_W = $clog2(ST_SLOTS);
 
   // Operand counters and generators
   logic        [   ST_TILE_W-1:0]                     tile_r;
-  logic        [        OP_W-1:0]                     op_r;
+  logic        [      SLOT_W-1:0]                     slot_r;
+  logic                                               hold;
   logic                                               in_tile_r;
   logic        [       SIG_W-1:0]                     act_state_r;
   logic        [       SIG_W-1:0]                     wgt_state_r;
@@ -51,6 +53,7 @@ module chw_safety_gen
   act_lane_t   [           N-1:0][CHAIN_PAR-1:0]      act_r;
   logic        [           N-1:0][CHAIN_PAR-1:0][7:0] wgt_r;
   logic                                               tag_valid_r;
+  logic                                               test_r;
   tile_tag_t                                          tag_r;
 
   // Pick the copy of sub-pass 4 that gets different data
@@ -62,10 +65,12 @@ module chw_safety_gen
     endcase
   endfunction
 
-  // Walk tiles and operands
-  // A tile starts only with i_go, which carries the issue credit, and then runs its operands
-  // back to back so that its last operand is never delayed.
+  // Walk tiles and operand slots
+  // A tile starts only with i_go, which carries the issue credit, and then runs its slots back to
+  // back so that its last operand is never delayed. The hold slot in the middle of every tile
+  // carries the next operand's bytes with valid low, which a PE must not accumulate.
   assign feed = !i_stop && (in_tile_r || (i_go && (tile_r < ST_TILE_W'(TILES))));
+  assign hold = (slot_r == SLOT_W'(ST_HOLD_AT));
   assign subpass = tile_r[6:4];
   assign local_tile = tile_r[3:0];
   assign odd_copy = third_of(local_tile);
@@ -73,32 +78,38 @@ module chw_safety_gen
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       tile_r      <= '0;
-      op_r        <= '0;
+      slot_r      <= '0;
       in_tile_r   <= 1'b0;
       act_state_r <= GEN_SEED_ACT;
       wgt_state_r <= GEN_SEED_WGT;
     end else if (feed) begin
-      act_state_r <= sig_step(act_state_r, '0);
-      wgt_state_r <= sig_step(wgt_state_r, '0);
-      op_r        <= op_r + 1'b1;
-      in_tile_r   <= (op_r != OP_W'(ST_OPERANDS - 1));
-      if (op_r == OP_W'(ST_OPERANDS - 1)) begin
+      if (!hold) begin
+        act_state_r <= sig_step(act_state_r, '0);
+        wgt_state_r <= sig_step(wgt_state_r, '0);
+      end
+      in_tile_r <= (slot_r != SLOT_W'(ST_SLOTS - 1));
+      if (slot_r == SLOT_W'(ST_SLOTS - 1)) begin
+        slot_r <= '0;
         tile_r <= tile_r + 1'b1;
+      end else begin
+        slot_r <= slot_r + 1'b1;
       end
     end else if (i_stop) begin
       in_tile_r <= 1'b0;
     end
   end
 
-  assign o_tile_start = feed && (op_r == '0);
+  assign o_tile_start = feed && (slot_r == '0);
   assign o_done = (tile_r == ST_TILE_W'(TILES)) && !in_tile_r;
 
   // Describe the operand entering unskewed
   always_comb begin
-    operand.valid = feed;
-    operand.first = feed && (op_r == '0);
-    operand.last = feed && (op_r == OP_W'(ST_OPERANDS - 1));
+    operand.live = feed;
+    operand.valid = feed && !hold;
+    operand.first = feed && (hold || slot_r == '0);
+    operand.last = feed && (hold || slot_r == SLOT_W'(ST_SLOTS - 1));
     operand.int4 = ENABLE_INT4 && feed && tile_r[0];
+    operand.tile_low = tile_r[2:0];
     operand.mode = subpass_mode(subpass);
     operand.data_index = '0;
     if (subpass == 3'd2 || subpass == 3'd5) begin
@@ -133,6 +144,7 @@ module chw_safety_gen
   for (genvar i = 0; i < N; i++) begin : g_act_row
     for (genvar p = 0; p < CHAIN_PAR; p++) begin : g_par
       operand_ctrl_t                      flags;
+      logic                               live;
       mode_e                              mode;
       logic          [ST_COPIES-1:0][1:0] data_index;
       logic          [    SIG_W-1:0]      state;
@@ -147,6 +159,7 @@ module chw_safety_gen
               last: hist[i/2].last,
               int4: hist[i/2].int4
           };
+      assign live = hist[i/2].live;
       assign mode = hist[i/2].mode;
       assign data_index = hist[i/2].data_index;
       assign state = hist[i/2].act_state;
@@ -166,12 +179,14 @@ module chw_safety_gen
         index = data_index[copy];
       end
 
-      // Select the byte of the lane's pixel for the copy's data index
+      // Select the byte of the lane's pixel for the copy's data index, or the tile's corner byte
       localparam int PIXEL_PERF = i;
       localparam int PIXEL_TRIPLE = i / 2;
 
       always_comb begin
-        if (mode == MODE_TRIPLE) begin
+        if (flags.valid && flags.last) begin
+          byte_value = corner_act(hist[i/2].tile_low);
+        end else if (mode == MODE_TRIPLE) begin
           byte_value = (index == 2'd2) ?
               rot_byte(state, PIXEL_TRIPLE + 2 * COPY_SHIFT) : (index == 2'd1) ?
               rot_byte(state, PIXEL_TRIPLE + COPY_SHIFT) : rot_byte(state, PIXEL_TRIPLE);
@@ -183,7 +198,7 @@ module chw_safety_gen
       end
 
       always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
+        if (!i_rst_n || i_clear) begin
           act_r[i][p].ctrl <= '0;
         end else begin
           act_r[i][p].ctrl <= idle ? '0 : flags;
@@ -191,7 +206,7 @@ module chw_safety_gen
       end
 
       always_ff @(posedge i_clk) begin
-        act_r[i][p].data <= (flags.valid && !idle) ? byte_value : '0;
+        act_r[i][p].data <= (live && !idle) ? byte_value : '0;
       end
     end
   end
@@ -199,7 +214,7 @@ module chw_safety_gen
   // Drive the weight lanes
   for (genvar j = 0; j < N; j++) begin : g_wgt_col
     for (genvar p = 0; p < CHAIN_PAR; p++) begin : g_par
-      logic                       valid;
+      logic                       live;
       mode_e                      mode;
       logic  [ST_COPIES-1:0][1:0] data_index;
       logic  [    SIG_W-1:0]      state;
@@ -208,7 +223,7 @@ module chw_safety_gen
       logic  [          1:0]      index;
       logic  [          7:0]      byte_value;
 
-      assign valid      = hist[j/2].valid;
+      assign live       = hist[j/2].live;
       assign mode       = hist[j/2].mode;
       assign data_index = hist[j/2].data_index;
       assign state      = hist[j/2].wgt_state;
@@ -228,12 +243,14 @@ module chw_safety_gen
         index = data_index[copy];
       end
 
-      // Select the byte of the lane's channel for the copy's data index
+      // Select the byte of the lane's channel for the copy's data index, or the tile's corner byte
       localparam int CHANNEL_PERF = j;
       localparam int CHANNEL_PAIR = j / 2;
 
       always_comb begin
-        if (mode == MODE_PERF) begin
+        if (hist[j/2].valid && hist[j/2].last) begin
+          byte_value = corner_wgt(hist[j/2].tile_low);
+        end else if (mode == MODE_PERF) begin
           byte_value = rot_byte(state, CHANNEL_PERF);
         end else begin
           byte_value = (index == 2'd2) ?
@@ -243,7 +260,7 @@ module chw_safety_gen
       end
 
       always_ff @(posedge i_clk) begin
-        wgt_r[j][p] <= (valid && !idle) ? byte_value : '0;
+        wgt_r[j][p] <= (live && !idle) ? byte_value : '0;
       end
     end
   end
@@ -251,17 +268,31 @@ module chw_safety_gen
   assign o_act = act_r;
   assign o_wgt = wgt_r;
 
+  // Raise the preload level with the first tile of sub-pass 1
+  // The first products of sub-pass 0 see the level low, so a preload stuck on shows. The level
+  // changes at least one cycle after the last first product of tile 15 has been summed, since
+  // the tiles are at least 33 cycles apart and the skew is 30.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      test_r <= 1'b0;
+    end else if (operand.valid && operand.first && tile_r >= ST_TILE_W'(ST_TILES_PER_SUBPASS)) begin
+      test_r <= 1'b1;
+    end
+  end
+
+  assign o_test = test_r;
+
   // Tag each tile as its first operand enters row 0
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_valid_r <= 1'b0;
     end else begin
-      tag_valid_r <= operand.first;
+      tag_valid_r <= operand.valid && operand.first;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (operand.first) begin
+    if (operand.valid && operand.first) begin
       tag_r            <= '0;
       tag_r.epoch      <= tile_r[EPOCH_W-1:0];
       tag_r.seq        <= SEQ_W'(tile_r);
@@ -281,7 +312,8 @@ module chw_safety_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     in_tile_r && !i_stop |-> feed);
   a_tag_with_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tile_start |-> operand.first);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tile_start |-> operand.valid && operand.first);
   a_tiles_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_r <= ST_TILE_W'(TILES));
   a_triple_built :

@@ -9,6 +9,8 @@ package chw_safety_pkg;
   localparam int ST_TILES_PER_SUBPASS = 16;
   localparam int ST_TILES = ST_SUBPASSES * ST_TILES_PER_SUBPASS;
   localparam int ST_OPERANDS = 32;
+  localparam int ST_HOLD_AT = 16;
+  localparam int ST_SLOTS = ST_OPERANDS + 1;
   localparam int ST_TILE_W = $clog2(ST_TILES + 1);
   localparam int ST_SUBPASS_W = 3;
   localparam int ST_COPIES = 3;
@@ -22,6 +24,9 @@ package chw_safety_pkg;
   localparam logic [SIG_W-1:0] GEN_SEED_WGT = 32'h8B6D_0E93;
   localparam logic [SIG_W-1:0] MISR_SEED = 32'hFFFF_FFFF;
   localparam int COPY_SHIFT = 11;
+
+  // Self-test status encoding
+  localparam int ST_ABANDON_WAIT = 4;
 
   // Register reset values
   localparam logic [31:0] SELFTEST_INTERVAL_RESET = 32'h0010_0000;
@@ -43,7 +48,7 @@ package chw_safety_pkg;
   // Self-test outcome shown in SELFTEST_STATUS
   typedef struct packed {
     logic [7:0]              passes;
-    logic                    reserved;
+    logic                    abandoned;
     logic [ST_SUBPASS_W-1:0] fail_subpass;
     logic                    timeout;
     logic                    running;
@@ -53,10 +58,12 @@ package chw_safety_pkg;
 
   // One unskewed operand of the pass, kept for the skew of later rows and columns
   typedef struct packed {
+    logic                      live;
     logic                      valid;
     logic                      first;
     logic                      last;
     logic                      int4;
+    logic [2:0]                tile_low;
     mode_e                     mode;
     logic [ST_COPIES-1:0][1:0] data_index;
     logic [SIG_W-1:0]          act_state;
@@ -74,6 +81,29 @@ package chw_safety_pkg;
     logic [2*SIG_W-1:0] doubled;
     doubled = {state, state};
     return doubled[shift%SIG_W+:8];
+  endfunction
+
+  // Corner operand pair of a tile's last operand, INT8 pairs for even and INT4 pairs for odd tiles
+  function automatic logic [7:0] corner_act(input logic [2:0] index);
+    case (index)
+      3'd0, 3'd2: return 8'h80;
+      3'd1: return 8'h88;
+      3'd3: return 8'h87;
+      3'd4, 3'd6: return 8'h7F;
+      3'd5: return 8'h78;
+      default: return 8'h77;
+    endcase
+  endfunction
+
+  function automatic logic [7:0] corner_wgt(input logic [2:0] index);
+    case (index)
+      3'd0, 3'd4: return 8'h80;
+      3'd1: return 8'h88;
+      3'd3: return 8'h78;
+      3'd2, 3'd6: return 8'h7F;
+      3'd5: return 8'h87;
+      default: return 8'h77;
+    endcase
   endfunction
 
   // Mode of a sub-pass

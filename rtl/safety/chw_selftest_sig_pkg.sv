@@ -5,20 +5,20 @@ package chw_selftest_sig_pkg;
 
   parameter logic [5:0][31:0] SELFTEST_SIGNATURE = {
       32'hd5bccc96,
-      32'hc4b41647,
-      32'hfbca5018,
-      32'h466d98e0,
-      32'h01a0640d,
-      32'h97f5c8e5
+      32'hda004f19,
+      32'h208a96f2,
+      32'h666d98e0,
+      32'hd482cf6a,
+      32'ha24141c1
   };
 
   parameter logic [5:0][31:0] SELFTEST_SIGNATURE_INT8 = {
       32'hd5bccc96,
-      32'h4c645790,
-      32'hcdda475e,
+      32'h8fa889b9,
+      32'h3645db1f,
       32'h666d98e0,
-      32'h960982a1,
-      32'hab68c492
+      32'h307fc800,
+      32'h46f41c97
   };
 
 endpackage

@@ -79,10 +79,7 @@ module chw_top
   logic                                                                 job_valid;
   job_t                                                                 job;
   logic                                                                 job_ready;
-  // Read by the safety unit, whose pass ends when a job is queued under the alert level
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                                 job_queued;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                 cpl_valid;
   completion_t                                                          cpl;
   logic                                                                 ctl_enable;
@@ -261,6 +258,8 @@ module chw_top
   logic                                                                 selftest_fail;
   fault_event_t                                                         selftest_fault;
   logic                                                                 st_active;
+  logic                                                                 st_clear;
+  logic                                                                 st_test;
   act_lane_t        [                 N-1:0][       CHAIN_PAR-1:0]      st_act;
   logic             [                 N-1:0][       CHAIN_PAR-1:0][7:0] st_wgt;
   logic                                                                 st_tag_valid;
@@ -775,12 +774,14 @@ module chw_top
       .i_selftest_start (selftest_start),
       .i_rate_restart   (rate_restart),
       .i_rad_alert      (rad_alert_sync),
+      .i_alert_holdoff  (alert_holdoff),
       .o_selftest_status(selftest_status),
       .o_selftest_sig   (selftest_sig),
       .o_selftest_busy  (selftest_busy),
       .o_scrub_sweeps   (scrub_sweeps),
       .o_selftest_fail  (selftest_fail),
       .o_selftest_fault (selftest_fault),
+      .i_job_queued     (job_queued),
       .i_job_active     (job_active),
       .i_compute_idle   (compute_idle),
       .o_job_block      (job_block),
@@ -788,6 +789,8 @@ module chw_top
       .o_scrub_interval (scrub_interval),
       .i_scrub_sweep    (scrub_sweep),
       .o_st_active      (st_active),
+      .o_st_clear       (st_clear),
+      .o_st_test        (st_test),
       .o_st_act         (st_act),
       .o_st_wgt         (st_wgt),
       .o_st_tag_valid   (st_tag_valid),
@@ -821,6 +824,8 @@ module chw_top
   ) u_array (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(st_clear),
+      .i_test (st_test),
       .i_act  (act_lanes),
       .i_wgt  (wgt_lanes),
       .o_drain(drain_lanes)
@@ -834,7 +839,7 @@ module chw_top
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_abort         (drain_abort),
-      .i_clear         (1'b0),
+      .i_clear         (st_clear),
       .i_layer_id      (layer_id),
       .i_epoch_floor   (epoch_floor),
       .o_idle          (drain_idle),
