@@ -707,6 +707,13 @@ class test_overlap_faults extends chw_overlap_test;
     make_pair();
     a.min_mode = 2'd0;
     b.min_mode = 2'd0;
+
+    // The second layer reads its weights only once the first layer's last tile has been fed, so
+    // raw INT32 output keeps the first layer in flight while post-processing writes it
+    if (kind == 0) begin
+      a.out_fmt = 2'd2;
+      a.choose_params();
+    end
     begin
       chw_layer_cfg ls[$];
       bit ch[$];
