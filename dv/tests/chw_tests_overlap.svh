@@ -1178,7 +1178,7 @@ class test_mode_alert_boundary extends chw_overlap_test;
                               tag, offset));
     end
     landed = 0;
-    for (int n = 0; n < 5 && !landed && !env.axil.dead; n++) begin
+    for (int n = 0; n < 8 && !landed && !env.axil.dead; n++) begin
       longint unsigned start;
       int seen;
       j = pair_job(a, b, 0, $sformatf("%s try %0d", tag, n));
@@ -1192,11 +1192,11 @@ class test_mode_alert_boundary extends chw_overlap_test;
       landed = seen == int'(chw_tb_mon_pkg::alert_rise_cycle - start);
       chw_log::note($sformatf("%s: alert %0d cycles after the start, last drain cycle at %0d",
                               j.name, int'(chw_tb_mon_pkg::alert_rise_cycle - start), seen));
-      if (landed) begin
-        env.cov.sample_alert(1);
-        check_alert(j.name, tile_time(b) + 100);
-      end
-      offset = seen;
+      if (landed) env.cov.sample_alert(1);
+      check_alert(j.name, tile_time(b) + 100);
+
+      // The alert moves the drain by a few cycles, so step half way towards the drain seen
+      offset = (offset + seen + (seen > offset ? 1 : 0)) / 2;
       alert_off();
     end
     chw_log::check(landed, $sformatf("%s: no alert landed in the last drain cycle", tag));
