@@ -1124,11 +1124,25 @@ class test_mode_alert_boundary extends chw_overlap_test;
 
   // Run two layers without WAIT and raise the alert a few cycles after the first layer's last
   // tile is issued
-  task boundary_case(chw_layer_cfg a, chw_layer_cfg b, bit chained, int delay, string tag);
+  task boundary_case(chw_layer_cfg a, chw_layer_cfg b, bit chained, int delay, string tag,
+                     bit paced = 0);
     chw_job j;
     bit ok;
+    int budget;
     j = pair_job(a, b, chained, tag);
+    budget = layer_tile_time(b);
     env.submit(j);
+
+    // Behind a paced layer the issuing layer waits for the credits that the paced layer holds,
+    // so the tile time in force is the paced layer's steady issue interval
+    if (paced) begin
+      int interval;
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+      while (ok && chw_tb_mon_pkg::history.size() < 6) tick();
+      interval = issue_interval(2, 5);
+      chw_log::note($sformatf("%s: steady issue interval %0d cycles", tag, interval));
+      if (interval > budget) budget = interval;
+    end
     wait_overlap(chw_tb_mon_pkg::overlap_starts, ok);
     if (ok) begin
       env.cycles(delay);
@@ -1137,7 +1151,7 @@ class test_mode_alert_boundary extends chw_overlap_test;
     end
     env.collect(j);
     env.check_memory(tag);
-    check_alert(tag, layer_tile_time(b) + 100);
+    check_alert(tag, budget + 100);
     alert_off();
   endtask
 
@@ -1216,7 +1230,7 @@ class test_mode_alert_boundary extends chw_overlap_test;
       a = plain_layer(1, 1, 0, 16, 16, 32, 32, 0, fmt);
       b = plain_layer(1, 1, 0, 16, 16, 32, 32);
       boundary_case(a, b, 0, 1, $sformatf("mode_alert_boundary after the last tile, %s",
-                                         fmt == 0 ? "INT8" : "INT32"));
+                                         fmt == 0 ? "INT8" : "INT32"), fmt == 2);
     end
 
     // In a paced layer, with the bound from its steady issue interval
