@@ -707,6 +707,13 @@ class test_overlap_faults extends chw_overlap_test;
     make_pair();
     a.min_mode = 2'd0;
     b.min_mode = 2'd0;
+
+    // The second layer reads its weights only once the first layer's last tile has been fed, so
+    // raw INT32 output keeps the first layer in flight while post-processing writes it
+    if (kind == 0) begin
+      a.out_fmt = 2'd2;
+      a.choose_params();
+    end
     begin
       chw_layer_cfg ls[$];
       bit ch[$];
@@ -1117,11 +1124,25 @@ class test_mode_alert_boundary extends chw_overlap_test;
 
   // Run two layers without WAIT and raise the alert a few cycles after the first layer's last
   // tile is issued
-  task boundary_case(chw_layer_cfg a, chw_layer_cfg b, bit chained, int delay, string tag);
+  task boundary_case(chw_layer_cfg a, chw_layer_cfg b, bit chained, int delay, string tag,
+                     bit paced = 0);
     chw_job j;
     bit ok;
+    int budget;
     j = pair_job(a, b, chained, tag);
+    budget = layer_tile_time(b);
     env.submit(j);
+
+    // Behind a paced layer the issuing layer waits for the credits that the paced layer holds,
+    // so the tile time in force is the paced layer's steady issue interval
+    if (paced) begin
+      int interval;
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+      while (ok && chw_tb_mon_pkg::history.size() < 6) tick();
+      interval = issue_interval(2, 5);
+      chw_log::note($sformatf("%s: steady issue interval %0d cycles", tag, interval));
+      if (interval > budget) budget = interval;
+    end
     wait_overlap(chw_tb_mon_pkg::overlap_starts, ok);
     if (ok) begin
       env.cycles(delay);
@@ -1130,7 +1151,7 @@ class test_mode_alert_boundary extends chw_overlap_test;
     end
     env.collect(j);
     env.check_memory(tag);
-    check_alert(tag, layer_tile_time(b) + 100);
+    check_alert(tag, budget + 100);
     alert_off();
   endtask
 
@@ -1171,7 +1192,7 @@ class test_mode_alert_boundary extends chw_overlap_test;
                               tag, offset));
     end
     landed = 0;
-    for (int n = 0; n < 5 && !landed && !env.axil.dead; n++) begin
+    for (int n = 0; n < 8 && !landed && !env.axil.dead; n++) begin
       longint unsigned start;
       int seen;
       j = pair_job(a, b, 0, $sformatf("%s try %0d", tag, n));
@@ -1185,11 +1206,11 @@ class test_mode_alert_boundary extends chw_overlap_test;
       landed = seen == int'(chw_tb_mon_pkg::alert_rise_cycle - start);
       chw_log::note($sformatf("%s: alert %0d cycles after the start, last drain cycle at %0d",
                               j.name, int'(chw_tb_mon_pkg::alert_rise_cycle - start), seen));
-      if (landed) begin
-        env.cov.sample_alert(1);
-        check_alert(j.name, tile_time(b) + 100);
-      end
-      offset = seen;
+      if (landed) env.cov.sample_alert(1);
+      check_alert(j.name, tile_time(b) + 100);
+
+      // The alert moves the drain by a few cycles, so step half way towards the drain seen
+      offset = (offset + seen + (seen > offset ? 1 : 0)) / 2;
       alert_off();
     end
     chw_log::check(landed, $sformatf("%s: no alert landed in the last drain cycle", tag));
@@ -1209,7 +1230,7 @@ class test_mode_alert_boundary extends chw_overlap_test;
       a = plain_layer(1, 1, 0, 16, 16, 32, 32, 0, fmt);
       b = plain_layer(1, 1, 0, 16, 16, 32, 32);
       boundary_case(a, b, 0, 1, $sformatf("mode_alert_boundary after the last tile, %s",
-                                         fmt == 0 ? "INT8" : "INT32"));
+                                         fmt == 0 ? "INT8" : "INT32"), fmt == 2);
     end
 
     // In a paced layer, with the bound from its steady issue interval
