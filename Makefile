@@ -12,7 +12,7 @@ SELFTEST_SIG := rtl/safety/chw_selftest_sig_pkg.sv
 
 export BUILD_DIR
 
-.PHONY: all lint test cases elab formal mutants fault_campaign synth selftest_sig stuck_at clean
+.PHONY: all lint test cases elab coverage formal mutants fault_campaign synth selftest_sig stuck_at clean
 
 all: lint test elab
 
@@ -51,6 +51,12 @@ elab:
 	  $(call ELAB_CHECK,$(TOP),$$f) || exit 1; \
 	done
 	@echo "elab: clean"
+
+# Line, branch and cover-point coverage of the test list in Verilator
+COVERAGE_JOBS ?= $(shell nproc)
+
+coverage: cases
+	@dv/coverage/run --jobs $(COVERAGE_JOBS)
 
 # Prove the properties of dv/formal at small sizes
 formal:

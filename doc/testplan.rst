@@ -281,10 +281,64 @@ These proofs leave out the following:
 * The depthwise engine, which routes its own copies.
 * Array sizes other than N = 4. The simulation tests run the checker at N = 4, 8 and 32.
 
+Code coverage
+-------------
+
+``make coverage`` runs every test of ``dv/tests.list`` in Verilator and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. It then runs the tests ``nproc`` at a time (``--jobs`` sets another number), each with its seed given as ``+verilator+seed`` and ``+seed``. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, and ``dv/coverage/run --report-only`` reports again from the files there.
+
+A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (tests listed in ``doc/known_issues.rst`` excepted), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. The points that no test reaches are written to ``build/coverage/missed.txt``.
+
+Every exclusion is one line of ``dv/coverage/exclusions``, with the file, the text of the excluded source line and the reason. A rule covers every line of the file with that text, so it follows the line when code above it moves.
+
 Cover points
 ------------
 
-The covergroups are in class ``chw_cov``.
+The cover points of the design are cover properties in bind modules under ``dv/coverage``, bound into the modules below. Each is counted over every instance and every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bound into
+     - Cover points
+     - Condition
+   * - ``chw_cmd``
+     - ``c_mst_run_quiesce``, ``c_mst_quiesce_drain``, ``c_mst_quiesce_run``, ``c_mst_drain_regroup``, ``c_mst_drain_regroup_layer_replay``, ``c_mst_drain_run``, ``c_mst_regroup_resume``, ``c_mst_regroup_run``, ``c_mst_resume_run``, ``c_mst_resume_quiesce``
+     - A transition of the mode state machine from one cycle to the next, with the move into REGROUP taken with and without ``LAYER_REPLAY``, and the return to RUN when the layer ends in QUIESCE, DRAIN or REGROUP
+   * - ``chw_cmd``
+     - ``c_job_ok``, ``c_abort_bus_error``, ``c_abort_poison``, ``c_abort_desc_error``, ``c_abort_mismatch``, ``c_abort_selftest``, ``c_abort_range_error``
+     - A completion record with that status
+   * - ``chw_cmd``
+     - ``c_int4_odd_channels``
+     - A convolution layer starts with INT4 operands and an odd ``C_IN``
+   * - ``chw_cmd``
+     - ``c_pool_max_2x2``, ``c_pool_max_3x3``, ``c_pool_avg_2x2``, ``c_pool_avg_3x3``, ``c_out_int8``, ``c_out_int4``, ``c_out_int32``
+     - A layer starts with that pooling kind or output format
+   * - ``chw_drain``
+     - ``c_tile_perf``, ``c_tile_dual``, ``c_tile_triple``
+     - A tile tag in that mode reaches the checker
+   * - ``chw_drain``
+     - ``c_replay``, ``c_replay_mismatch``, ``c_escalate_dual``, ``c_escalate_triple``, ``c_replay_uncorrectable``, ``c_vote_corrected``
+     - A replay, a mismatch on the replay (the escalation), an escalation to DUAL or TRIPLE, a third mismatch, a vote that outvoted a copy
+   * - ``chw_safety``
+     - ``c_selftest_pass``, ``c_selftest_fail_signature``, ``c_selftest_fail_timeout``
+     - A self-test pass ends passed, failed on its signature, or failed by its time-out
+   * - ``chw_spad_bank``
+     - ``c_scrub_clean``, ``c_scrub_corrected``, ``c_scrub_uncorrectable``
+     - A scrub read reaches the write-back stage with no error, a corrected error or a double-bit error
+   * - ``chw_top``
+     - ``c_padded_s2_last_tile_dual``, ``c_padded_s2_last_tile_triple``, ``c_dw_padded_s2_last_tile_dual``, ``c_dw_padded_s2_last_tile_triple``
+     - The last tile of a padded stride-2 convolution or depthwise layer issued in DUAL or TRIPLE
+   * - ``chw_top``
+     - ``c_alert_last_drain``
+     - ``i_rad_alert`` rises in a cycle with a valid drain lane into the checker, and the next cycle has none
+   * - ``chw_top``
+     - ``c_weight_double_error``
+     - A weight feeder read returns a poisoned word
+   * - ``chw_top``
+     - ``c_two_layers_in_flight``
+     - A compute layer starts while the compute units still hold tiles of the layer before
+
+The stimulus covergroups are in class ``chw_cov`` of the testbench.
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,9 @@
+`verilator_config
+
+// Count coverage of the design and the cover points only
+coverage_off -file "dv/tb/*"
+coverage_off -file "dv/tests/*"
+coverage_off -file "dv/model/*"
+coverage_off -file "dv/models/*"
+coverage_off -file "dv/unit/*"
+coverage_off -file "dv/formal/*"
