@@ -51,8 +51,7 @@ module chw_cov_cmd
 
   // Job outcomes and abort causes
   c_job_ok :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cpl_valid && i_cpl.status == STATUS_OK);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid && i_cpl.status == STATUS_OK);
   c_abort_bus_error :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cpl_valid && i_cpl.status == STATUS_BUS_ERROR);

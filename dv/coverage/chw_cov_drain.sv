@@ -3,15 +3,15 @@
 module chw_cov_drain
   import chw_pkg::*;
 (
-    input logic                    i_clk,
-    input logic                    i_rst_n,
-    input logic                    i_tag_valid,
-    input tile_tag_t               i_tag,
-    input logic                    i_replay,
-    input logic                    i_escalate,
-    input mode_e                   i_escalate_mode,
-    input logic                    i_uncorrectable,
-    input logic [VOTE_COUNT_W-1:0] i_vote_corrected
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic                         i_tag_valid,
+    input tile_tag_t                    i_tag,
+    input logic                         i_replay,
+    input logic                         i_escalate,
+    input mode_e                        i_escalate_mode,
+    input logic                         i_uncorrectable,
+    input logic      [VOTE_COUNT_W-1:0] i_vote_corrected
 );
 
   // Tiles checked in each mode

@@ -12,8 +12,9 @@ module chw_cov_safety
 
   // Pass outcomes, in the cycle the status takes them
   c_selftest_pass :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    $changed(i_status.passes) && i_status.done && !i_status.fail);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      i_status.passes
+  ) && i_status.done && !i_status.fail);
   c_selftest_fail_signature :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fail && !i_status.timeout);
   c_selftest_fail_timeout :

@@ -5,20 +5,20 @@ module chw_cov_top
 #(
     parameter int N = ARRAY_DIM
 ) (
-    input logic                                  i_clk,
-    input logic                                  i_rst_n,
-    input logic                                  i_rad_alert,
-    input layer_cfg_t                            i_layer_cfg,
-    input logic                                  i_layer_start,
-    input logic                                  i_compute_idle,
-    input logic                                  i_tile_valid,
-    input logic                                  i_tile_ready,
-    input tile_cmd_t                             i_tile,
-    input logic                                  i_dw_tag_valid,
-    input tile_tag_t                             i_dw_tag,
-    input drain_lane_t [N-1:0][CHAIN_PAR-1:0]    i_drain,
-    input logic        [SPAD_WGT_LANES-1:0]      i_wgt_rsp_valid,
-    input spad_rsp_t   [SPAD_WGT_LANES-1:0]      i_wgt_rsp
+    input logic                                            i_clk,
+    input logic                                            i_rst_n,
+    input logic                                            i_rad_alert,
+    input layer_cfg_t                                      i_layer_cfg,
+    input logic                                            i_layer_start,
+    input logic                                            i_compute_idle,
+    input logic                                            i_tile_valid,
+    input logic                                            i_tile_ready,
+    input tile_cmd_t                                       i_tile,
+    input logic                                            i_dw_tag_valid,
+    input tile_tag_t                                       i_dw_tag,
+    input drain_lane_t [             N-1:0][CHAIN_PAR-1:0] i_drain,
+    input logic        [SPAD_WGT_LANES-1:0]                i_wgt_rsp_valid,
+    input spad_rsp_t   [SPAD_WGT_LANES-1:0]                i_wgt_rsp
 );
 
   logic drain_any;
@@ -58,8 +58,9 @@ module chw_cov_top
 
   // Alert rising in the last drain cycle of a tile
   c_alert_last_drain :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(i_rad_alert) && drain_any ##1 !drain_any);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_rad_alert
+  ) && drain_any ##1 !drain_any);
 
   // Double-bit error in weights, which every copy shares
   c_weight_double_error :
