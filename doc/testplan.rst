@@ -338,6 +338,8 @@ The cover points of the design are cover properties in bind modules under ``dv/c
      - ``c_two_layers_in_flight``
      - A compute layer starts while the compute units still hold tiles of the layer before
 
+The report also lists the hits of the cover properties written in the RTL (for example the mode state cover points of ``chw_cmd``), for information. They do not gate the target.
+
 The stimulus covergroups are in class ``chw_cov`` of the testbench.
 
 .. list-table::
