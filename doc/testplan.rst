@@ -284,7 +284,7 @@ These proofs leave out the following:
 Code coverage
 -------------
 
-``make coverage`` runs every test of ``dv/tests.list`` in Verilator and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. It then runs the tests ``nproc`` at a time (``--jobs`` sets another number), each with its seed given as ``+verilator+seed`` and ``+seed``. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, and ``dv/coverage/run --report-only`` reports again from the files there.
+``make coverage`` runs every test of ``dv/tests.list`` in Verilator and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. It then runs the tests ``nproc`` at a time (``--jobs`` sets another number), each with its seed given as ``+verilator+seed`` and ``+seed``. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``dv/coverage/run --report-only`` reports again from the coverage files there.
 
 A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (tests listed in ``doc/known_issues.rst`` excepted), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. The points that no test reaches are written to ``build/coverage/missed.txt``.
 
