@@ -7,17 +7,19 @@ Failing tests
 -------------
 
 * ``test top/mode_alert_boundary``: the first TRIPLE tile comes later than one tile time plus 100 cycles after the alert in the three cases of "Missed targets" below (design review R15 to R17). Every output and mode check of the test passes.
+* In Verilator only (``make coverage``), ``unit/ctrl`` fails: the run stops at its cycle watchdog, in the error pulse test with the coverage build and in the safety register test in a build without coverage, each time inside a ``fork`` that waits on a register access. It passes in the simulator. The cause has not been found.
 
 Missed targets
 --------------
 
 * The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which starts only once every tile of the first has been written, so the first TRIPLE tile comes 199 cycles later with INT8 output and 603 cycles later with INT32 output. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), a tile takes longer than max(K, 32) cycles and the alert takes 148 to 152 cycles. An alert during a self-test pass with a job waiting takes 3,376 cycles, because the pass runs to its end before the job starts. No design change short of overlapping layers keeps the bound at a layer end.
 * Stuck-at coverage of the self-test on the PE netlist is 83.0% for the worst of eight sampled PEs and 84.1% on average (``make stuck_at``, 400 faults drawn at random from 9,562, within 3.6% at 95% confidence), against a target of at least 95%, after a second pattern set that feeds the odd tiles of every sub-pass as INT4 tiles (the first reached 81.0% and 82.1%). The voter netlist meets the target at 100% of its 1,088 faults. Of the 62 sampled faults that no PE detects, 14 sit on the clock tree (418 of the 9,562 faults), which the fault simulation neither injects nor models. Most of the others sit on the accumulator's hold path and on the select of the drain load: the pass feeds zero operands whenever ``valid`` is low and never leaves a gap inside a tile, so a stuck accumulator enable adds zero. A tile of 32 operands sums to at most 2^19 in magnitude, so accumulator bits 20 to 31 only ever hold copies of the sign. Operands with ``valid`` low but non-zero data inside some tiles would expose the first group at the cost of a longer pass.
+* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes, which did not finish on the shared machine in the time at hand, so no top-level test has run in Verilator. The figures measured so far come from the unit testbenches alone and are listed under "Verification" below.
+* The cover point ``c_two_layers_in_flight`` (a compute layer starting while the compute units still hold tiles of the layer before) cannot be hit until layer overlap is merged, and ``make coverage`` fails on it until then.
 
 Not built yet
 -------------
 
-* The ``coverage`` make target (line and branch coverage of the RTL in Verilator, with the test plan's cover points). The top-level testbench has not been built in Verilator.
 * ``make pnr``, the equivalence check of the netlists, gate-level simulation, and the check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
 
 Waived mutants
@@ -90,3 +92,5 @@ Verification:
 * The only run of ``make fault_campaign`` ended as failed on a check of the environment, not of the design: twice in about 1,300 jobs the environment read ``CPL_STATUS`` without ``VALID`` while ``o_irq`` was high. The check then took any raised interrupt as a job interrupt. It now reads ``IRQ_STATUS`` and reads ``CPL_STATUS`` again before it fails, and the campaign has not been run again since.
 * ``make formal`` proves that no tile is fed in two modes on the feeder alone, at N = 4, with its fetch lanes, read lanes and layer constants free. The mode state machine, the PE array and the drain checker's grouping of copies are outside that proof.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.
+* ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
+* The cover points of ``dv/coverage`` count hits from every test, so a point reached only in a unit testbench (for example a scrub outcome in ``unit/spad``) was checked against that unit's model, not the top-level model. ``c_replay_mismatch`` counts the escalation pulse of the drain checker, which the second mismatch of a tile raises, and ``c_weight_double_error`` counts a poisoned read of a weight lane, not the abort that must follow it.
