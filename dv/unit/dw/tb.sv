@@ -110,6 +110,8 @@ module tb;
   int          upset_j;
   int          upset_p;
   int          upset_misses;
+  // Kept outside the task, because Verilator reads a forced value outside the task's lifetime
+  logic [ENTRY_W-1:0] upset_value;
 
   // Read one byte of the scratchpad image
   function automatic int mem_byte(int addr);
@@ -530,7 +532,6 @@ module tb;
   // Flip one mode bit of the first pair of pixels in lane 0's delay line, then expect the tile found
   // by the other two start lanes and exactly one result missing, on lane (j, p)
   task automatic run_vote_upset(string name, int flip_bit, int j, int p);
-    logic [ENTRY_W-1:0] value;
     int errors_before = errors;
     int passed_before = passed;
     upset_j = j;
@@ -540,9 +541,9 @@ module tb;
     fork
       begin
         do @(negedge clk); while (!(dut.g_lane[0].u_lane.line_r[0].pair.v0 && dut.g_lane[0].u_lane.line_r[0].pair.v1));
-        value = dut.g_lane[0].u_lane.line_r[0] ^ (ENTRY_W'(1) << flip_bit);
+        upset_value = dut.g_lane[0].u_lane.line_r[0] ^ (ENTRY_W'(1) << flip_bit);
         $display("%s: mode bit %0d of lane 0's first pair flipped at cycle %0d", name, flip_bit, cycle);
-        force dut.g_lane[0].u_lane.line_r[0] = value;
+        force dut.g_lane[0].u_lane.line_r[0] = upset_value;
         release dut.g_lane[0].u_lane.line_r[0];
       end
     join_none
