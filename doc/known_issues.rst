@@ -10,6 +10,8 @@ Failing tests
 * ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133. The depthwise layer reads the convolution's output, and without a read span per depthwise tile layer control holds the whole depthwise layer until the convolution has been written (see "Layer overlap" below). Every output matches the model.
 
 * ``test top/selftest_abandon``: the self-test abandon empties the drain checker through its abort input, whose window is 3N + 8 cycles, because the checker has no clear input yet. The array is therefore handed back 112 cycles after the alert instead of within 16, and the job's first TRIPLE tile follows the alert after 154 to 174 cycles against a budget of 132. The abandon itself, the status, the re-run after the alert and the job's results pass. ``unit/safety`` measures 108 to 109 cycles from the cause to the hand-back, of which the checker's abort takes all but 5.
+* ``test top/mode_alert_boundary``: the first TRIPLE tile comes later than one tile time plus 100 cycles after the alert in the three cases of "Missed targets" below (design review R15 to R17). Every output and mode check of the test passes.
+* In Verilator only (``make coverage``), ``unit/ctrl`` fails: the run stops at its cycle watchdog, in the error pulse test with the coverage build and in the safety register test in a build without coverage, each time inside a ``fork`` that waits on a register access. It passes in the simulator. The cause has not been found.
 
 Missed targets
 --------------
@@ -19,6 +21,8 @@ Missed targets
 * The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which starts only once every tile of the first has been written, so the first TRIPLE tile comes 199 cycles later with INT8 output and 603 cycles later with INT32 output. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), a tile takes longer than max(K, 32) cycles and the alert takes 148 to 152 cycles. An alert during a self-test pass with a job waiting now abandons the pass, and ``top/selftest_abandon`` measures that case. No design change short of overlapping layers keeps the bound at a layer end.
 * The stuck-at fault coverage of the self-test on the PE netlist, over every fault, is 94.09% for the worst PE and 94.36% on average (``make stuck_at``, every one of the 9,892 faults of ``chw_pe`` on six PEs), below the 95% target. The test coverage, without the 428 faults that tied cell inputs make redundant, is 98.34% worst and 98.63% on average, and the drain chain tail netlist reaches 96.10% fault coverage and 99.18% test coverage on the corners of row 31 (9,274 faults, 288 redundant). The target is met on the test coverage only. The redundant faults come from synthesis, which builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 119 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. About 25 sit on the clear and reset of the operand flags, since a pass never clears its own array. This was the second reworked pattern set: the first (hold slot, preload, clear of every register) reached 92.95% fault coverage for the worst PE.
 * The self-test preload adds a gate in front of the upper half of the accumulator adder. Synthesized alone, the PE's estimated slack at the slow corner fell from +50 ps to 0 ps, and the tail PE's is -7 ps, within the 3% by which the estimate departs from a layout. ``make synth`` of the whole design has not been run since, so the effect on the whole design's +221 ps is not known.
+* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes, which did not finish on the shared machine in the time at hand, so no top-level test has run in Verilator. The figures measured so far come from the unit testbenches alone and are listed under "Verification" below.
+* The cover point ``c_two_layers_in_flight`` (a compute layer starting while the compute units still hold tiles of the layer before) cannot be hit until layer overlap is merged, and ``make coverage`` fails on it until then.
 
 Not built yet
 -------------
@@ -133,3 +137,5 @@ Verification:
 * ``unit/post`` models the scratchpad's write lane buffers with two entries and random grants. The grant port of the scratchpad (``o_pwr_grant``) is not checked against its own lane buffers by the scratchpad unit test.
 * ``make formal`` proves that no tile is fed in two modes on the feeder alone, at N = 4, with its fetch lanes, read lanes and layer constants free. The mode state machine, the PE array and the drain checker's grouping of copies are outside that proof.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.
+* ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
+* The cover points of ``dv/coverage`` count hits from every test, so a point reached only in a unit testbench (for example a scrub outcome in ``unit/spad``) was checked against that unit's model, not the top-level model. ``c_replay_mismatch`` counts the escalation pulse of the drain checker, which the second mismatch of a tile raises, and ``c_weight_double_error`` counts a poisoned read of a weight lane, not the abort that must follow it.
