@@ -49,8 +49,14 @@ foreach param $params {
   lappend parameter_args -parameter $param
 }
 read_rtl -top $top -define CHW_ASAP7_MACROS=1 {*}$parameter_args $sources
+# The constraints leave the unbuffered reset to layout
+set before_placement 1
 read_sdc $sdc
-set_thread_count 8
+if {[info exists ::env(NUM_CORES)]} {
+  set_thread_count $::env(NUM_CORES)
+} else {
+  set_thread_count 8
+}
 synthesize -effort medium -goal speed
 
 write_verilog $outdir/$top.v
