@@ -29,7 +29,8 @@ def main():
             if not match:
                 continue
             flops += 1
-            name = match.group(1)
+            # Drop the escapes that layout writes before the brackets of flattened names
+            name = match.group(1).replace("\\", "")
             hop = pe_hop.search(name)
             if hop:
                 pe_counts[(int(hop.group(1)), int(hop.group(2)))] += 1

@@ -14,5 +14,7 @@ set_output_delay -min 50 -clock clk [all_outputs]
 # The radiation alert is asynchronous and enters through a two-flop synchronizer
 set_false_path -from [get_ports i_rad_alert]
 
-# The reset is not buffered before placement, so its fan-out is timed only in layout
-set_false_path -from [get_ports i_rst_n]
+# Time the reset in layout only, because synthesis sees its fan-out unbuffered
+if {[info exists before_placement]} {
+  set_false_path -from [get_ports i_rst_n]
+}

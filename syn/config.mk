@@ -1,0 +1,32 @@
+# Layout configuration of Chindwin-NPU for the OpenROAD flow on ASAP7
+#
+# The Makefile's pnr target sets PNR_NETLIST to the synthesized netlist of one build and
+# SYN_DIR to this folder.
+
+export PLATFORM    = asap7
+export DESIGN_NAME = chw_top
+
+export VERILOG_FILES       = $(PNR_NETLIST)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(SYN_DIR)/chw_top.sdc
+
+include $(SYN_DIR)/macros.mk
+
+# Slow and fast corners
+export CORNER        = WC
+export CORNERS       = WC BC
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.55
+
+# Timing repair
+export HOLD_SLACK_MARGIN  = 20
+export SETUP_SLACK_MARGIN = 0
+
+# Sign-off figures for syn/check_pnr.py
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
