@@ -1,6 +1,8 @@
-# Synthesis for layout at the ASAP7 slow corner: synth_pnr.tcl FILELIST SDC OUTDIR
-lassign $argv filelist sdc outdir
-set top chw_top
+# Synthesis for layout at the ASAP7 slow corner: synth_pnr.tcl FILELIST SDC OUTDIR [TOP]
+lassign $argv filelist sdc outdir top
+if {$top eq ""} {
+  set top chw_top
+}
 file mkdir $outdir
 
 set libdir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
