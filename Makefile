@@ -76,50 +76,61 @@ synth:
 	  echo "synth: copy check skipped, it needs the whole design"; \
 	fi
 
-# Place and route reduced builds, then check timing, routing, equivalence and copies
-PNR_SIZES  ?= 4
+# Place and route reduced builds (module:N), then check timing, routing, equivalence and copies
+PNR_BUILDS ?= chw_array:4 chw_top:4
 PNR_CORES  ?= 4
 PNR_DIR    := $(BUILD_DIR)/pnr
-PNR_STAGE  := results/asap7/chw_top/base
-PNR_REPORT := reports/asap7/chw_top/base
 
 pnr:
 	@status=0; \
-	for n in $(PNR_SIZES); do \
-	  dir=$$(realpath -m $(PNR_DIR)/n$$n); \
-	  echo "pnr: N = $$n in $$dir"; \
-	  mkdir -p $$dir/flow/$(PNR_STAGE) || exit 1; \
-	  if [ ! -f $$dir/synth/chw_top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl -newer $$dir/synth/chw_top.v)" ]; then \
+	for build in $(PNR_BUILDS); do \
+	  top=$${build%%:*}; n=$${build##*:}; \
+	  dir=$$(realpath -m $(PNR_DIR)/$${top}_n$$n); \
+	  stage=$$dir/flow/results/asap7/$$top/base; \
+	  echo "pnr: $$top at N = $$n in $$dir"; \
+	  mkdir -p $$stage || exit 1; \
+	  if [ ! -f $$dir/synth/$$top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl -newer $$dir/synth/$$top.v)" ]; then \
 	    printf -- '-f rtl/chw.f\n-GN=%s\n' $$n > $$dir/chw.f; \
 	    echo "pnr: synthesis, log in $$dir/synth.log"; \
-	    NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth) > $$dir/synth.log 2>&1 || \
-	      { echo "pnr: FAIL, synthesis of N = $$n"; exit 1; }; \
+	    NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,$$top) > $$dir/synth.log 2>&1 || \
+	      { echo "pnr: FAIL, synthesis of $$top at N = $$n"; exit 1; }; \
 	  else \
 	    echo "pnr: synthesized netlist up to date"; \
 	  fi; \
-	  cp -p $$dir/synth/chw_top.v $$dir/flow/$(PNR_STAGE)/1_2_yosys.v; \
-	  cp -p syn/chw_top.sdc $$dir/flow/$(PNR_STAGE)/1_2_yosys.sdc; \
+	  cp -p $$dir/synth/$$top.v $$stage/1_2_yosys.v; \
+	  cp -p syn/chw_top.sdc $$stage/1_2_yosys.sdc; \
 	  echo "pnr: layout, log in $$dir/flow.log"; \
-	  $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/synth/chw_top.v,NUM_CORES=$(PNR_CORES) \
-	    -o $$dir/flow/$(PNR_STAGE)/1_2_yosys.v -o $$dir/flow/$(PNR_STAGE)/1_2_yosys.sdc finish) > $$dir/flow.log 2>&1 || \
-	    { echo "pnr: FAIL, layout of N = $$n"; status=1; continue; }; \
-	  python3 syn/check_pnr.py $$dir/flow/$(PNR_REPORT) || status=1; \
-	  NUM_CORES=$(PNR_CORES) $(call EQUIV,$$dir/synth/ref.v,$$dir/flow/$(PNR_STAGE)/6_final.v,$$dir/synth/stages,$$dir/equiv) || status=1; \
-	  python3 syn/check_copies.py $$dir/flow/$(PNR_STAGE)/6_final.v $$n || status=1; \
+	  $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/synth/$$top.v,PNR_TOP=$$top NUM_CORES=$(PNR_CORES) \
+	    -o $$stage/1_2_yosys.v -o $$stage/1_2_yosys.sdc finish) > $$dir/flow.log 2>&1 || \
+	    { echo "pnr: FAIL, layout of $$top at N = $$n"; status=1; continue; }; \
+	  python3 syn/check_pnr.py $$dir/flow/reports/asap7/$$top/base || status=1; \
+	  NUM_CORES=$(PNR_CORES) $(call EQUIV,$$dir/synth/ref.v,$$stage/6_final.v,$$dir/synth/stages,$$dir/equiv,$$top) || status=1; \
+	  case $$top in \
+	    chw_top) python3 syn/check_copies.py $$stage/6_final.v $$n || status=1 ;; \
+	    chw_array) python3 syn/check_copies.py $$stage/6_final.v $$n --array-only || status=1 ;; \
+	    *) echo "pnr: no copy check for $$top, whose registers the check does not name" ;; \
+	  esac; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; exit 1; fi; \
 	echo "pnr: PASS"
 
-# Run the smoke test on the synthesized netlist of the N = 4 build, from unknown values
+# Run the smoke test on the synthesized netlist of the N = 4 build, from unknown values and from
+# a random two-state start
+GLS_MAX_CYCLES ?= 40000
+
 gls:
-	@dir=$$(realpath -m $(PNR_DIR)/n4); \
+	@dir=$$(realpath -m $(PNR_DIR)/chw_top_n4); \
 	if [ ! -f $$dir/synth/chw_top.v ]; then \
 	  mkdir -p $$dir; printf -- '-f rtl/chw.f\n-GN=4\n' > $$dir/chw.f; \
 	  echo "gls: synthesis of N = 4, log in $$dir/synth.log"; \
-	  NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth) > $$dir/synth.log 2>&1 || \
+	  NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,chw_top) > $$dir/synth.log 2>&1 || \
 	    { echo "gls: FAIL, synthesis"; exit 1; }; \
 	fi; \
-	dv/gls/run $$dir/synth/chw_top.v $(BUILD_DIR)/gls smoke 1
+	status=0; \
+	dv/gls/run $$dir/synth/chw_top.v $(BUILD_DIR)/gls/unknown smoke 1 +max_cycles=$(GLS_MAX_CYCLES) || status=1; \
+	dv/gls/run --random-init 1 $$dir/synth/chw_top.v $(BUILD_DIR)/gls/random smoke 1 +max_cycles=$(GLS_MAX_CYCLES) || status=1; \
+	if [ $$status -ne 0 ]; then echo "gls: FAIL"; exit 1; fi; \
+	echo "gls: PASS"
 
 # Stuck-at coverage of the self-test on the synthesized PE and voter netlists, outside CI
 STUCK_PYTHON    ?= python3.13

@@ -10,13 +10,14 @@ PE_HOP_BITS = 20
 
 
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: check_copies.py NETLIST N")
+    if len(sys.argv) not in (3, 4) or (len(sys.argv) == 4 and sys.argv[3] != "--array-only"):
+        sys.exit("usage: check_copies.py NETLIST N [--array-only]")
     netlist, size = sys.argv[1], int(sys.argv[2])
+    array_only = len(sys.argv) == 4
 
     # Count flip-flops by the register group they belong to
     flop = re.compile(r"^\s*\S*DFF\S*\s+\\?(\S+)")
-    pe_hop = re.compile(r"u_array\.g_row\[(\d+)\]\.g_col\[(\d+)\]\.u_pe\.u_(act|wgt|ctrl)_hop\.")
+    pe_hop = re.compile(r"(?:u_array\.|^)g_row\[(\d+)\]\.g_col\[(\d+)\]\.u_pe\.u_(act|wgt|ctrl)_hop\.")
     chain = re.compile(r"u_feed\.g_chain_row\[(\d+)\]\.g_chain_par\[(\d+)\]\.u_(act|wgt)_chain\.")
     dw_lane = re.compile(r"g_lane\[(\d+)\]\.u_lane\.(win|wgt|prod|acc)_r")
     pe_counts = Counter()
@@ -52,8 +53,13 @@ def main():
                 print(f"check_copies: PE ({row}, {col}) has {pe_counts[(row, col)]} hop flip-flops, expected {PE_HOP_BITS}")
                 failures += 1
 
+    # A netlist of the array alone holds no feeder chains or depthwise lanes
+    if array_only:
+        print("check_copies: array netlist, feeder chains and depthwise lanes are not in it")
+    checked = size * size
+
     # Both chain lanes of a row or column keep the same registers
-    for kind in ("act", "wgt"):
+    for kind in ("act", "wgt") if not array_only else ():
         for index in range(size):
             even = chain_counts[(kind, index, 0)]
             odd = chain_counts[(kind, index, 1)]
@@ -62,7 +68,7 @@ def main():
                 failures += 1
     # Every depthwise lane keeps its own window, weight, product and result registers
     checked_dw = 0
-    if dw_counts:
+    if dw_counts and not array_only:
         for kind in ("win", "wgt", "prod", "acc"):
             first = dw_counts[(kind, 0)]
             for index in range(size):
@@ -70,7 +76,8 @@ def main():
                 if first == 0 or dw_counts[(kind, index)] != first:
                     print(f"check_copies: depthwise lane {index} has {dw_counts[(kind, index)]} {kind} flip-flops, lane 0 has {first}")
                     failures += 1
-    checked = size * size + 2 * size + checked_dw
+    if not array_only:
+        checked += 2 * size + checked_dw
     print(f"check_copies: {checked - failures} of {checked} register groups kept apart")
     if failures:
         sys.exit("check_copies: FAIL")

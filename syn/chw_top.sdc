@@ -12,7 +12,10 @@ set_output_delay -max 500 -clock clk [all_outputs]
 set_output_delay -min 50 -clock clk [all_outputs]
 
 # The radiation alert is asynchronous and enters through a two-flop synchronizer
-set_false_path -from [get_ports i_rad_alert]
+set alert_port [get_ports -quiet i_rad_alert]
+if {[llength $alert_port] > 0} {
+  set_false_path -from $alert_port
+}
 
 # Time the reset in layout only, because synthesis sees its fan-out unbuffered
 if {[info exists before_placement]} {

@@ -1,10 +1,10 @@
 # Layout configuration of Chindwin-NPU for the OpenROAD flow on ASAP7
 #
-# The Makefile's pnr target sets PNR_NETLIST to the synthesized netlist of one build and
-# SYN_DIR to this folder.
+# The Makefile's pnr target sets PNR_TOP to the module laid out, PNR_NETLIST to the synthesized
+# netlist of one build and SYN_DIR to this folder.
 
 export PLATFORM    = asap7
-export DESIGN_NAME = chw_top
+export DESIGN_NAME = $(PNR_TOP)
 
 export VERILOG_FILES       = $(PNR_NETLIST)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
