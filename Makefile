@@ -77,7 +77,7 @@ synth:
 	fi
 
 # Place and route reduced builds (module:N), then check timing, routing, equivalence and copies
-PNR_BUILDS ?= chw_array:4 chw_top:4
+PNR_BUILDS ?= chw_array:4 chw_drain:4 chw_feed:4 chw_top:4
 PNR_CORES  ?= 4
 PNR_DIR    := $(BUILD_DIR)/pnr
 
@@ -116,7 +116,7 @@ pnr:
 
 # Run the smoke test on the synthesized netlist of the N = 4 build, from unknown values and from
 # a random two-state start
-GLS_MAX_CYCLES ?= 40000
+GLS_MAX_CYCLES ?= 20000
 
 gls:
 	@dir=$$(realpath -m $(PNR_DIR)/chw_top_n4); \

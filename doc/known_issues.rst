@@ -8,6 +8,8 @@ Failing tests
 
 * ``test top/mode_alert_boundary``: the first TRIPLE tile comes later than one tile time plus 100 cycles after the alert in the three cases of "Missed targets" below (design review R15 to R17). Every output and mode check of the test passes.
 
+* The smoke test on the synthesized netlist of the N = 4 build, started from unknown register values (``make gls``), never feeds a tile and ends at the cycle watchdog. ``o_err_correctable`` turns unknown 6,481 cycles after reset. The chain was traced back in a dump of the netlist: ``layer_cfg_r`` in ``chw_cmd`` has no reset, and ``chw_feed_layer`` compares it with its own reset snapshot in every cycle. From reset the comparison is unknown, so the snapshot and the layer state machine turn unknown and cannot recover in a gate simulation, where an unknown compared with anything stays unknown. The feeder's layer constants, ``tile_ready_r``, its queue counters and then the drain checker's verdict follow. Simulation of the RTL does not show it, because an ``if`` on an unknown condition takes its ``else`` branch. Read from the RTL, silicon would recompute from whatever the register holds and again at the first layer start, and tiles wait for the recomputation, so no wrong result is expected, but the block then relies on an initial value. Resetting ``layer_cfg_r``, or loading the snapshot only at a layer start, would remove it. Every control output is known in the first cycle after reset.
+
 Missed targets
 --------------
 
@@ -18,7 +20,8 @@ Not built yet
 -------------
 
 * The ``coverage`` make target (line and branch coverage of the RTL in Verilator, with the test plan's cover points). The top-level testbench has not been built in Verilator.
-* ``make pnr``, the equivalence check of the netlists, gate-level simulation, and the check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
+* A routed top level. ``make pnr`` has placed the top level at N = 4, but its clock tree step ran out of the memory of the shared machine (5.2 GB for that step alone), so the routed checks and the equivalence proof of the routed netlist have run on units alone at N = 4 (``chw_array``, ``chw_drain``, ``chw_feed``), and the copy check of a routed netlist on the PE array alone. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer: it took 9.1 GB, left out the inner stages after passing its share of memory, and ended without a proof after 37 minutes when its working folder was moved. The full-size design has not been laid out.
+* A measured run time of ``make synth`` on the whole design. Both runs on the shared machine stopped in the mapping step, the first by the out-of-memory handler after 18 min 36 s at 4.9 GB.
 
 Waived mutants
 --------------
@@ -73,6 +76,11 @@ Scratchpad and memories:
 
 Performance and timing:
 
+* After placement, the top level at N = 4 misses 600 MHz by 388 ps at the slow corner (``make pnr``, ``chw_top:4``, total negative slack -7,758 ps). The worst path, the one that the flow's report prints, runs from ``i_rst_n`` to ``o_axi_arvalid``. The AXI4-Lite ready and valid outputs, ``o_irq`` and the error outputs (``chw_ctrl``) and the AXI valid outputs (``chw_dma_rd``, ``chw_dma_wr``) are gated with the reset combinationally, so each such path has both 500 ps port budgets against it, and its gates sit at the end of the buffer tree that carries the reset to about 95,000 flip-flops. The other failing endpoints have not been listed. Driving these outputs from registers alone, or a separate budget for reset-to-output paths in the specification, would remove it. No timing exception has been added for it.
+* The layout runs at reduced sizes only. The scratchpad, DMA and command processor are laid out at full size inside the N = 4 top level, but the array, feeders and drain checker are timed after placement only at N = 4, and the full-size design only before placement.
+* The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
+* The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
+* The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
 * The whole design meets 600 MHz before placement with no endpoint under a tenth of the period (``make synth``, worst slack +221 ps). Synthesized alone, the feeder keeps about 40 paths between registers under it (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). These paths keep more than 167 ps in the whole design, so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
 * The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count, so a 56-pixel row takes 65 cycles. Stride 2 is limited by the fetch of two new input rows per output row.
 
