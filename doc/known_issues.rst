@@ -20,7 +20,7 @@ Not built yet
 -------------
 
 * The ``coverage`` make target (line and branch coverage of the RTL in Verilator, with the test plan's cover points). The top-level testbench has not been built in Verilator.
-* A routed top level. ``make pnr`` has placed the top level at N = 4, but its clock tree step ran out of the memory of the shared machine (5.2 GB for that step alone), so the routed checks and the equivalence proof of the routed netlist have run on units alone at N = 4 (``chw_array``, ``chw_drain``, ``chw_feed``), and the copy check of a routed netlist on the PE array alone. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer: it took 9.1 GB, left out the inner stages after passing its share of memory, and ended without a proof after 37 minutes when its working folder was moved. The full-size design has not been laid out.
+* A routed top level. ``make pnr`` has placed the top level at N = 4, but its clock tree step ran out of the memory of the shared machine (5.2 GB for that step alone), so the routed checks and the equivalence proof of the routed netlist have run on units alone at N = 4 (``chw_array`` and ``chw_drain`` pass, ``chw_feed`` misses hold as listed above), and the copy check of a routed netlist on the PE array alone. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer: it took 9.1 GB, left out the inner stages after passing its share of memory, and ended without a proof after 37 minutes when its working folder was moved. The full-size design has not been laid out.
 * A measured run time of ``make synth`` on the whole design. Both runs on the shared machine stopped in the mapping step, the first by the out-of-memory handler after 18 min 36 s at 4.9 GB.
 
 Waived mutants
@@ -76,6 +76,7 @@ Scratchpad and memories:
 
 Performance and timing:
 
+* The feeders laid out alone at N = 4 (``make pnr``, ``chw_feed:4``) miss hold at the fast corner after two attempts. With a hold repair margin of 20 ps the routed layout had -38.9 ps at BC and -27.5 ps at WC (from ``i_flush`` into the tag queue's count), and with 60 ps, the setting now in ``syn/config.mk``, it has -9.6 ps at BC (a weight-lane request queue register into a weight-port queue register) and +37.0 ps at WC, with setup +27.1 ps at WC. Every net is routed, the router left no DRC violation, and the routed netlist is proved equal to its RTL. The PE array and drain checker figures come from runs with the 20 ps margin.
 * After placement, the top level at N = 4 misses 600 MHz by 388 ps at the slow corner (``make pnr``, ``chw_top:4``, total negative slack -7,758 ps). The worst path, the one that the flow's report prints, runs from ``i_rst_n`` to ``o_axi_arvalid``. The AXI4-Lite ready and valid outputs, ``o_irq`` and the error outputs (``chw_ctrl``) and the AXI valid outputs (``chw_dma_rd``, ``chw_dma_wr``) are gated with the reset combinationally, so each such path has both 500 ps port budgets against it, and its gates sit at the end of the buffer tree that carries the reset to about 95,000 flip-flops. The other failing endpoints have not been listed. Driving these outputs from registers alone, or a separate budget for reset-to-output paths in the specification, would remove it. No timing exception has been added for it.
 * The layout runs at reduced sizes only. The scratchpad, DMA and command processor are laid out at full size inside the N = 4 top level, but the array, feeders and drain checker are timed after placement only at N = 4, and the full-size design only before placement.
 * The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
