@@ -11,6 +11,12 @@ set_input_delay -min 50 -clock clk $data_inputs
 set_output_delay -max 500 -clock clk [all_outputs]
 set_output_delay -min 50 -clock clk [all_outputs]
 
+# Give the reset a tighter maximum budget than other inputs. It comes from the SoC's reset
+# synchronizer flip-flop on this clock, and it gates the AXI ready and valid, interrupt and error
+# outputs combinationally, so that they are low in every cycle of reset, which with the general
+# budget leaves too little time for its buffer tree.
+set_input_delay -max 100 -clock clk [get_ports i_rst_n]
+
 # The radiation alert is asynchronous and enters through a two-flop synchronizer
 set alert_port [get_ports -quiet i_rad_alert]
 if {[llength $alert_port] > 0} {
