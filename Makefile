@@ -120,7 +120,7 @@ GLS_MAX_CYCLES ?= 20000
 
 gls:
 	@dir=$$(realpath -m $(PNR_DIR)/chw_top_n4); \
-	if [ ! -f $$dir/synth/chw_top.v ]; then \
+	if [ ! -f $$dir/synth/chw_top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl -newer $$dir/synth/chw_top.v)" ]; then \
 	  mkdir -p $$dir; printf -- '-f rtl/chw.f\n-GN=4\n' > $$dir/chw.f; \
 	  echo "gls: synthesis of N = 4, log in $$dir/synth.log"; \
 	  NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,chw_top) > $$dir/synth.log 2>&1 || \
