@@ -56,10 +56,13 @@ def main():
     if not drc.is_file():
         failures.append(f"{drc} is missing")
     else:
-        violations = sum(1 for line in drc.read_text().splitlines() if line.startswith("violation type"))
+        lines = [line for line in drc.read_text().splitlines() if line.strip()]
+        violations = sum(1 for line in lines if line.startswith("violation type"))
         print(f"check_pnr: router DRC violations {violations}")
         if violations:
             failures.append(f"{violations} router DRC violations in {drc.name}")
+        elif lines:
+            failures.append(f"{drc.name} is not empty but names no violation type")
 
     for failure in failures:
         print(f"check_pnr: {failure}")
