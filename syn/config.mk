@@ -25,7 +25,7 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
 # Timing repair
-export HOLD_SLACK_MARGIN  = 60
+export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 
 # Sign-off figures for syn/check_pnr.py
