@@ -76,7 +76,7 @@ Scratchpad and memories:
 
 Performance and timing:
 
-* The feeders laid out alone at N = 4 (``make pnr``, ``chw_feed:4``) miss hold at the fast corner after two attempts. With a hold repair margin of 20 ps the routed layout had -38.9 ps at BC and -27.5 ps at WC (from ``i_flush`` into the tag queue's count), and with 60 ps it had -9.6 ps at BC (a weight-lane request queue register into a weight-port queue register) and +37.0 ps at WC, with setup +27.1 ps at WC. Every net is routed in both, the router left no DRC violation, and both routed netlists are proved equal to their RTL. With the 60 ps margin the PE array missed hold at BC by 7.8 ps where it had passed with 20 ps, so ``syn/config.mk`` keeps 20 ps, the setting of every figure in the README.
+* The feeders laid out alone at N = 4 (``make pnr``, ``chw_feed:4``) miss hold at the fast corner after two attempts. With a hold repair margin of 20 ps the routed layout had -38.9 ps at BC and -27.5 ps at WC (from ``i_flush`` into the tag queue's count), and with 60 ps it had -9.6 ps at BC (a weight-lane request queue register into a weight-port queue register) and +37.0 ps at WC, with setup +27.1 ps at WC. Every net is routed in both, the router left no DRC violation, and both routed netlists are proved equal to their RTL. With the 60 ps margin the PE array missed hold at BC by 7.8 ps where it had passed with 20 ps, so ``syn/config.mk`` keeps 20 ps, the setting of the PE array, drain checker and first feeder figures.
 * After placement, the top level at N = 4 misses 600 MHz by 388 ps at the slow corner (``make pnr``, ``chw_top:4``, total negative slack -7,758 ps). The worst path, the one that the flow's report prints, runs from ``i_rst_n`` to ``o_axi_arvalid``. The AXI4-Lite ready and valid outputs, ``o_irq`` and the error outputs (``chw_ctrl``) and the AXI valid outputs (``chw_dma_rd``, ``chw_dma_wr``) are gated with the reset combinationally, so each such path has both 500 ps port budgets against it, and its gates sit at the end of the buffer tree that carries the reset to about 95,000 flip-flops. The other failing endpoints have not been listed. The specification requires these outputs low in every cycle of reset, so the gating stays, and ``syn/chw_top.sdc`` now gives ``i_rst_n`` a maximum input delay of 100 ps, as the output of the SoC's reset synchronizer flip-flop. By the path delay after placement (about 1,005 ps from the port to ``o_axi_arvalid``), that leaves about +12 ps against the 1,117 ps that the clock, its uncertainty and the output budget allow, but the top level has not been laid out again with it. No other exception has been added.
 * The layout runs at reduced sizes only. The scratchpad, DMA and command processor are laid out at full size inside the N = 4 top level, but the array, feeders and drain checker are timed after placement only at N = 4, and the full-size design only before placement.
 * The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
