@@ -13,6 +13,8 @@ Failing tests
 * ``test top/mode_alert_boundary``: the first TRIPLE tile comes later than one tile time plus 100 cycles after the alert in the three cases of "Missed targets" below (design review R15 to R17). Every output and mode check of the test passes.
 * In Verilator only (``make coverage``), ``unit/ctrl`` fails: the run stops at its cycle watchdog, in the error pulse test with the coverage build and in the safety register test in a build without coverage, each time inside a ``fork`` that waits on a register access. It passes in the simulator. The cause has not been found.
 
+* The smoke test on the synthesized netlist of the N = 4 build, started from unknown register values (``make gls``), never feeds a tile and ends at the cycle watchdog. ``o_err_correctable`` turns unknown 6,481 cycles after reset. The chain was traced back in a dump of the netlist: ``layer_cfg_r`` in ``chw_cmd`` has no reset, and ``chw_feed_layer`` compares it with its own reset snapshot in every cycle. From reset the comparison is unknown, so the snapshot and the layer state machine turn unknown and cannot recover in a gate simulation, where an unknown compared with anything stays unknown. The feeder's layer constants, ``tile_ready_r``, its queue counters and then the drain checker's verdict follow. Simulation of the RTL does not show it, because an ``if`` on an unknown condition takes its ``else`` branch. Read from the RTL, silicon would recompute from whatever the register holds and again at the first layer start, and tiles wait for the recomputation, so no wrong result is expected, but the block then relies on an initial value. Resetting ``layer_cfg_r``, or loading the snapshot only at a layer start, would remove it. Every control output is known in the first cycle after reset.
+
 Missed targets
 --------------
 
@@ -30,6 +32,8 @@ Not built yet
 * The ``coverage`` make target (line and branch coverage of the RTL in Verilator, with the test plan's cover points). The top-level testbench has not been built in Verilator.
 * The drain checker's clear input for the self-test abandon. Until it is connected, ``chw_top`` ORs the safety unit's ``o_st_clear`` into the checker's abort input, so the abandon waits for the abort window (see ``top/selftest_abandon`` above).
 * ``make pnr``, the equivalence check of the netlists, gate-level simulation, and the check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
+* A routed top level. ``make pnr`` has placed the top level at N = 4, but its clock tree step ran out of the memory of the shared machine (5.2 GB for that step alone), so the routed checks and the equivalence proof of the routed netlist have run on units alone at N = 4 (``chw_array`` and ``chw_drain`` pass, ``chw_feed`` misses hold as listed above), and the copy check of a routed netlist on the PE array alone. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer: it took 9.1 GB, left out the inner stages after passing its share of memory, and ended without a proof after 37 minutes when its working folder was moved. The full-size design has not been laid out.
+* A measured run time of ``make synth`` on the whole design. Both runs on the shared machine stopped in the mapping step, the first by the out-of-memory handler after 18 min 36 s at 4.9 GB.
 
 Waived mutants
 --------------
@@ -109,6 +113,12 @@ Scratchpad and memories:
 
 Performance and timing:
 
+* The feeders laid out alone at N = 4 (``make pnr``, ``chw_feed:4``) miss hold at the fast corner after two attempts. With a hold repair margin of 20 ps the routed layout had -38.9 ps at BC and -27.5 ps at WC (from ``i_flush`` into the tag queue's count), and with 60 ps it had -9.6 ps at BC (a weight-lane request queue register into a weight-port queue register) and +37.0 ps at WC, with setup +27.1 ps at WC. Every net is routed in both, the router left no DRC violation, and both routed netlists are proved equal to their RTL. With the 60 ps margin the PE array missed hold at BC by 7.8 ps where it had passed with 20 ps, so ``syn/config.mk`` keeps 20 ps, the setting of the PE array, drain checker and first feeder figures.
+* After placement, the top level at N = 4 misses 600 MHz by 388 ps at the slow corner (``make pnr``, ``chw_top:4``, total negative slack -7,758 ps). The worst path, the one that the flow's report prints, runs from ``i_rst_n`` to ``o_axi_arvalid``. The AXI4-Lite ready and valid outputs, ``o_irq`` and the error outputs (``chw_ctrl``) and the AXI valid outputs (``chw_dma_rd``, ``chw_dma_wr``) are gated with the reset combinationally, so each such path has both 500 ps port budgets against it, and its gates sit at the end of the buffer tree that carries the reset to about 95,000 flip-flops. The other failing endpoints have not been listed. The specification requires these outputs low in every cycle of reset, so the gating stays, and ``syn/chw_top.sdc`` now gives ``i_rst_n`` a maximum input delay of 100 ps, as the output of the SoC's reset synchronizer flip-flop. By the path delay after placement (about 1,005 ps from the port to ``o_axi_arvalid``), that leaves about +12 ps against the 1,117 ps that the clock, its uncertainty and the output budget allow, but the top level has not been laid out again with it. No other exception has been added.
+* The layout runs at reduced sizes only. The scratchpad, DMA and command processor are laid out at full size inside the N = 4 top level, but the array, feeders and drain checker are timed after placement only at N = 4, and the full-size design only before placement.
+* The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
+* The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
+* The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
 * The whole design meets 600 MHz before placement with no endpoint under a tenth of the period (``make synth``, worst slack +221 ps). Synthesized alone, the feeder keeps about 40 paths between registers under it (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). These paths keep more than 167 ps in the whole design, so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
 * The figures above were measured before post-processing took two layer contexts and the drain checker its floors and clear. Post-processing's pixel ready now also depends on the head pixel's context and on a compare of its first pixel with zero, and the checker's verdict on a floor compare. ``make synth`` has not been run since.
 * The depthwise engine has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its slack figure dates from before them. The tile issue now also waits on the cancel, rewind and restart inputs in the same cycle.

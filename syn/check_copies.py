@@ -13,13 +13,14 @@ CTL_COPIES = 8
 
 
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: check_copies.py NETLIST N")
+    if len(sys.argv) not in (3, 4) or (len(sys.argv) == 4 and sys.argv[3] != "--array-only"):
+        sys.exit("usage: check_copies.py NETLIST N [--array-only]")
     netlist, size = sys.argv[1], int(sys.argv[2])
+    array_only = len(sys.argv) == 4
 
     # Count flip-flops by the register group they belong to
     flop = re.compile(r"^\s*\S*DFF\S*\s+\\?(\S+)")
-    pe_hop = re.compile(r"u_array\.g_row\[(\d+)\]\.g_col\[(\d+)\]\.u_pe\.u_(act|wgt|ctrl)_hop\.")
+    pe_hop = re.compile(r"(?:u_array\.|^)g_row\[(\d+)\]\.g_col\[(\d+)\]\.u_pe\.u_(act|wgt|ctrl)_hop\.")
     chain = re.compile(r"u_feed\.g_chain_row\[(\d+)\]\.g_chain_par\[(\d+)\]\.u_(act|wgt)_chain\.")
     dw_lane = re.compile(r"g_lane\[(\d+)\]\.u_lane\.(win|wgt|prod|acc)_r")
     dw_ctl = re.compile(r"u_stream\.g_ctl_copy\[(\d+)\]\.u_ctl_(read|lane)\.")
@@ -34,7 +35,8 @@ def main():
             if not match:
                 continue
             flops += 1
-            name = match.group(1)
+            # Drop the escapes that layout writes before the brackets of flattened names
+            name = match.group(1).replace("\\", "")
             hop = pe_hop.search(name)
             if hop:
                 pe_counts[(int(hop.group(1)), int(hop.group(2)))] += 1
@@ -59,8 +61,13 @@ def main():
                 print(f"check_copies: PE ({row}, {col}) has {pe_counts[(row, col)]} hop flip-flops, expected {PE_HOP_BITS}")
                 failures += 1
 
+    # A netlist of the array alone holds no feeder chains or depthwise lanes
+    if array_only:
+        print("check_copies: array netlist, feeder chains and depthwise lanes are not in it")
+    checked = size * size
+
     # Both chain lanes of a row or column keep the same registers
-    for kind in ("act", "wgt"):
+    for kind in ("act", "wgt") if not array_only else ():
         for index in range(size):
             even = chain_counts[(kind, index, 0)]
             odd = chain_counts[(kind, index, 1)]
@@ -69,7 +76,7 @@ def main():
                 failures += 1
     # Every depthwise lane keeps its own window, weight, product and result registers
     checked_dw = 0
-    if dw_counts:
+    if dw_counts and not array_only:
         for kind in ("win", "wgt", "prod", "acc"):
             first = dw_counts[(kind, 0)]
             for index in range(size):
@@ -79,7 +86,7 @@ def main():
                     failures += 1
     # Every lane control copy of the depthwise stream keeps both of its stages
     checked_ctl = 0
-    if dw_counts:
+    if dw_counts and not array_only:
         copies = 1 + max(index for _, index in ctl_counts) if ctl_counts else 0
         if copies != CTL_COPIES:
             print(f"check_copies: {copies} depthwise lane control copies found, expected {CTL_COPIES}")
@@ -91,7 +98,8 @@ def main():
                 if first == 0 or ctl_counts[(kind, index)] != first:
                     print(f"check_copies: depthwise control copy {index} has {ctl_counts[(kind, index)]} {kind} flip-flops, copy 0 has {first}")
                     failures += 1
-    checked = size * size + 2 * size + checked_dw + checked_ctl
+    if not array_only:
+        checked += 2 * size + checked_dw + checked_ctl
     print(f"check_copies: {checked - failures} of {checked} register groups kept apart")
     if failures:
         sys.exit("check_copies: FAIL")
