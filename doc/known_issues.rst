@@ -113,5 +113,5 @@ Verification:
 * Self-test tags carry an epoch that counts the tiles of the pass and so takes every value. While a pass runs, ``chw_top`` therefore drives both floors half the epoch range behind the newest self-test tag instead of the floors of layer control.
 * The overlap cases of ``unit/tileseq`` run chains of layers in PERF only. Mode rises with two layers in the sequencer are exercised only by the top-level tests.
 * ``unit/post`` models the scratchpad's write lane buffers with two entries and random grants. The grant port of the scratchpad (``o_pwr_grant``) is not checked against its own lane buffers by the scratchpad unit test.
-* ``make formal`` proves that no tile is fed in two modes on the feeder alone, at N = 4, with its fetch lanes, read lanes and layer constants free. The mode state machine, the PE array and the drain checker's grouping of copies are outside that proof.
+* ``make formal`` proves that no tile is fed in two modes on the feeder and the mode state machine, at N = 4, with the feeder's fetch lanes, read lanes and layer constants free. The PE array and the drain checker's grouping of copies are outside that proof, so the requirement's slice from the feeder to the drain checker is not yet proved. The proof also assumes that ``o_chain_empty`` stays high from the end of DRAIN to the flush, which only the simulation assertion in ``chw_top`` checks.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.

@@ -10,8 +10,28 @@ module chw_fv_modes_feed
 
     // Layer control
     input layer_cfg_t i_cfg,
+    input logic       i_start,
+    input logic       i_start_ctx,
     input logic       i_abort,
-    input logic       i_flush,
+
+    // Mode sources and command processor state
+    input mode_e                  i_floor_mode,
+    input mode_e                  i_alert_mode,
+    input logic                   i_rad_alert,
+    input mode_e                  i_policy_mode,
+    input logic                   i_layer_replay,
+    input logic                   i_escalate,
+    input logic                   i_escalate_ctx,
+    input mode_e                  i_escalate_mode,
+    input mode_e                  i_start_min_mode,
+    input logic                   i_change_req,
+    input logic       [1:0]       i_ctx_busy,
+    input mode_e                  i_ctx_min_mode [2],
+    input logic                   i_layer_done,
+    input logic                   i_layer_done_ctx,
+    input logic                   i_layer_running,
+    input logic                   i_layer_leave,
+    input logic                   i_job_run,
 
     // Tile stream
     input logic              i_tile_valid,
@@ -28,11 +48,50 @@ module chw_fv_modes_feed
 );
 
   logic                                    chain_empty;
+  logic                                    flush;
+  logic                                    issue_hold;
   logic                                    tile_ready;
   logic                                    tag_valid;
   tile_tag_t                               tag;
   act_lane_t [N-1:0][CHAIN_PAR-1:0]        act;
   logic      [SEQ_W-1:0]                   next_seq_r;
+
+  // Drive the flush and the issue hold from the mode state machine
+  chw_cmd_mode u_mode (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_floor_mode    (i_floor_mode),
+      .i_alert_mode    (i_alert_mode),
+      .i_alert_holdoff (32'd3),
+      .i_rad_alert     (i_rad_alert),
+      .i_policy_mode   (i_policy_mode),
+      .i_layer_replay  (i_layer_replay),
+      .i_escalate      (i_escalate),
+      .i_escalate_ctx  (i_escalate_ctx),
+      .i_escalate_mode (i_escalate_mode),
+      .i_start_layer   (i_start),
+      .i_start_ctx     (i_start_ctx),
+      .i_start_min_mode(i_start_min_mode),
+      .i_change_req    (i_change_req),
+      .i_layer_cfg     (i_cfg),
+      .i_ctx_busy      (i_ctx_busy),
+      .i_ctx_min_mode  (i_ctx_min_mode),
+      .i_layer_done    (i_layer_done),
+      .i_layer_done_ctx(i_layer_done_ctx),
+      .i_layer_running (i_layer_running),
+      .i_layer_leave   (i_layer_leave),
+      .i_job_run       (i_job_run),
+      .i_abort         (i_abort),
+      .i_chain_empty   (chain_empty),
+      .o_mode_state    (),
+      .o_tile_mode     (),
+      .o_start_mode    (),
+      .o_eff_mode      (),
+      .o_issue_hold    (issue_hold),
+      .o_flush         (flush),
+      .o_change_start  (),
+      .o_restart       ()
+  );
 
   chw_feed #(
       .N(N)
@@ -40,8 +99,11 @@ module chw_fv_modes_feed
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (i_cfg),
+      .i_start        (i_start),
+      .i_start_ctx    (i_start_ctx),
       .i_abort        (i_abort),
-      .i_flush        (i_flush),
+      .i_release      (1'b1),
+      .i_flush        (flush),
       .o_idle         (),
       .o_chain_empty  (chain_empty),
       .o_poison       (),
@@ -71,7 +133,7 @@ module chw_fv_modes_feed
   ) u_check (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_flush    (i_flush),
+      .i_flush    (flush),
       .i_cur_seq  (u_feed.cur_r.tag.seq),
       .i_op_valid (u_feed.op_valid_r),
       .i_op_mode  (u_feed.op_mode_r),
@@ -103,16 +165,19 @@ module chw_fv_modes_feed
     end
   end
 
-  // Start in reset, flush only with empty chain lanes as the mode state machine does
+  // Start in reset, and offer tiles only while the mode state machine lets them issue
   always @(posedge i_clk) begin
     started_r <= 1'b1;
     if (!started_r) begin
       assume (!i_rst_n);
     end
-    if (i_flush) begin
+    // Keep the chain lanes empty from the end of DRAIN to the flush a cycle later.
+    // The lanes' idle flags are cut free here, so the empty flag could otherwise fall in between.
+    if (flush) begin
       assume (chain_empty);
     end
     if (i_tile_valid) begin
+      assume (!issue_hold);
       assume (i_tile.tag.mode != 2'd3);
       assume (i_tile.tag.seq == next_seq_r);
     end

@@ -11,6 +11,7 @@ module tb;
   logic                                         clk = 1'b0;
   logic                                         rst_n;
   layer_cfg_t                                   cfg;
+  logic                                         start;
   logic                                         abort;
   logic                                         flush;
   logic                                         idle;
@@ -43,7 +44,10 @@ module tb;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
+      .i_start        (start),
+      .i_start_ctx    (1'b0),
       .i_abort        (abort),
+      .i_release      (1'b1),
       .i_flush        (flush),
       .o_idle         (idle),
       .o_chain_empty  (chain_empty),
@@ -131,6 +135,9 @@ module tb;
     cfg.in_base      = SPAD_BYTE_ADDR_W'(8 * $urandom_range(1000));
     cfg.wgt_base     = SPAD_BYTE_ADDR_W'(8 * $urandom_range(2000, 4000));
     cfg.wgt_pitch    = SPAD_BYTE_ADDR_W'(8 * ((k * k * c_in + 7) / 8));
+    start            = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
     repeat (20) @(posedge clk);
   endtask
 
@@ -167,6 +174,7 @@ module tb;
   initial begin
     rst_n      = 1'b0;
     cfg        = '0;
+    start      = 1'b0;
     abort      = 1'b0;
     flush      = 1'b0;
     tile_valid = 1'b0;
