@@ -265,7 +265,7 @@ Drain checker and post-processing unit tests
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run``, which proves every task of every ``dv/formal/*.sby`` file with SymbiYosys. The target fails unless every task ends in PASS. A failed, undecided or crashed task fails it, and so does a task that runs longer than ``FORMAL_TIMEOUT`` seconds (1,800 by default). Each property is also written as concurrent assertions and run in the simulator by the ``formal/...`` tests of ``dv/tests.list``.
+``make formal`` runs ``dv/formal/run``, which proves every task of every ``dv/formal/*.sby`` file with SymbiYosys, ``FORMAL_JOBS`` tasks at a time (4 by default). The target fails unless every task ends in PASS. A failed, undecided or crashed task fails it, and so does a task that runs longer than ``FORMAL_TIMEOUT`` seconds (1,800 by default). Each property is also written as concurrent assertions and run in the simulator by the ``formal/...`` tests of ``dv/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -280,22 +280,22 @@ Formal proofs
      - The copies of one output never share a register
      - Two ``chw_array`` instances at N = 4
      - Unbounded, abc pdr
-     - 52 to 113 s per task
+     - 201 to 296 s per task
      - ``formal/copies_c0`` to ``formal/copies_c3``
    * - ``modes`` ``feed``
      - No tile computes in two modes
      - ``chw_feed`` and ``chw_cmd_mode`` at N = 4, with the feeder's fetch lanes, read lanes and layer constants cut free
      - Unbounded, abc pdr
-     - 60 s
+     - 93 s
      - ``formal/modes``, ``formal/modes_n8``, ``formal/modes_n32``
    * - ``modes`` ``reach``
      - A TRIPLE tile can follow a PERF tile to its tag under the proof's assumptions
      - As ``modes`` ``feed``
-     - Cover, bounded at 60 cycles
-     - 66 s
+     - Cover, bounded at 60 cycles, reached at step 42
+     - 151 s
      - None
 
-The run times are wall-clock times of one ``make formal`` run on a two-core machine, about 8 minutes in all.
+The run times are wall-clock times of one ``make formal`` run with four tasks at a time on a shared, heavily loaded eight-core machine, 356 s in all. Run one after another, the same tasks took 806 s.
 
 ``copies`` feeds a second array the lanes of one class of PEs (row parity, column parity) and other bytes everywhere else, and proves that the drain lanes of that class match the first array. The copies of one output sit in different classes in DUAL and TRIPLE.
 
