@@ -299,7 +299,7 @@ The run times are wall-clock times of one ``make formal`` run with four tasks at
 
 ``copies`` feeds a second array the lanes of one class of PEs (row parity, column parity) and other bytes everywhere else, and proves that the drain lanes of that class match the first array. The copies of one output sit in different classes in DUAL and TRIPLE.
 
-``modes`` checks the feeder with ``chw_fv_modes``, which follows the routing mode and tile number of every operand from the router along a line as deep as each chain lane's skew. The checker requires three things. Every chain lane at the array input carries one tile number in one routing mode from a first flag to its last flag. The lanes of one skew depth carry the same flags in the same cycle, except lane (odd, 1), which carries nothing in TRIPLE. Every tag returned to the drain checker names the oldest tile whose last operand has left the longest skew line, with the mode its operands were routed in. The harness ``chw_fv_modes_feed`` reads the router stage by hierarchical reference. The flush of the feeder and the issue hold come from the mode state machine ``chw_cmd_mode``, whose ``i_chain_empty`` is the feeder's ``o_chain_empty``, so the flushes follow its rise, hold, DRAIN and REGROUP. The harness offers a tile only while ``o_issue_hold`` is low, as ``chw_tileseq`` does. It assumes a reset in the first cycle, valid modes, tile numbers that count up by one per tile handed over, and a high ``o_chain_empty`` in the cycle of the flush. That last assumption is needed because the fetch lanes' idle flags are cut free, so the empty flag of the slice may fall in the cycle between the end of DRAIN and the flush. In the full design ``chw_top`` asserts that it does not, in simulation. The tile stream and its modes and contexts, the layer starts, the abort and the scratchpad inputs are free. The mode sources of ``chw_cmd_mode`` are free too (floor, alert, policy and escalation modes, the layer replay, the change request, the busy contexts and their minimum modes, the layer done, running and leave flags and the job state), because they come from descriptors, registers, the alert pin and the drain checker, and the proof should hold for any value of theirs. The alert hold-off is tied to 3 cycles, which loses nothing because the alert input itself is free. ``i_release`` is tied high, since the feeder is the only engine in the slice. Because the fetch lanes, read lanes and layer constants are cut free, the proof holds for any behaviour of theirs, including tiles of any length. A copy of the feeder that routes the last operands of a tile by the mode of the tile waiting behind it fails the proof at step 9, and a copy that returns the tag of the waiting tile fails it at step 12. Both copies fail ``formal/modes`` as well.
+``modes`` checks the feeder with ``chw_fv_modes``, which follows the routing mode and tile number of every operand from the router along a line as deep as each chain lane's skew. The checker requires three things. Every chain lane at the array input carries one tile number in one routing mode from a first flag to its last flag. The lanes of one skew depth carry the same flags in the same cycle, except lane (odd, 1), which carries nothing in TRIPLE. Every tag returned to the drain checker names the oldest tile whose last operand has left the longest skew line, with the mode its operands were routed in. The harness ``chw_fv_modes_feed`` reads the router stage by hierarchical reference. The flush of the feeder and the issue hold come from the mode state machine ``chw_cmd_mode``, whose ``i_chain_empty`` is the feeder's ``o_chain_empty``, so the flushes follow its rise, hold, DRAIN and REGROUP. The harness offers a tile only while ``o_issue_hold`` is low, as ``chw_tileseq`` does. It assumes a reset in the first cycle, valid modes, tile numbers that count up by one per tile handed over, and a high ``o_chain_empty`` in the cycle of the flush. That last assumption is needed because the fetch lanes' idle flags are cut free, so the empty flag of the slice may fall in the cycle between the end of DRAIN and the flush. In the full design ``chw_top`` asserts that it does not, in simulation. The tile stream and its modes and contexts, the layer starts, the abort and the scratchpad inputs are free. The mode sources of ``chw_cmd_mode`` are free too (floor, alert, policy and escalation modes, the layer replay, the change request, the busy contexts and their minimum modes, the layer done, running and leave flags and the job state), because they come from descriptors, registers, the alert pin and the drain checker, and the proof should hold for any value of theirs. The alert hold-off is tied to 3 cycles, which loses nothing because the alert input itself is free. ``i_release`` is tied high, since the feeder is the only engine in the slice. Because the fetch lanes, read lanes and layer constants are cut free, the proof holds for any behaviour of theirs, including tiles of any length. With the flush rule assumed instead of driven by ``chw_cmd_mode``, a copy of the feeder that routes the last operands of a tile by the mode of the tile waiting behind it failed the proof at step 9, and a copy that returns the tag of the waiting tile failed it at step 12. Both copies fail ``formal/modes`` as well. These copies have not been run against the present harness.
 
 The simulation tests run the same checker on the feeder with the scratchpad model of the feeder testbench, 24 layers of random tiles in random modes, a flush after ``o_chain_empty`` before about a quarter of the tiles and at the end of every layer, and an abort in a third of the layers.
 
