@@ -15,7 +15,7 @@ Missed targets
 
 * The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which starts only once every tile of the first has been written, so the first TRIPLE tile comes 199 cycles later with INT8 output and 603 cycles later with INT32 output. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), a tile takes longer than max(K, 32) cycles and the alert takes 148 to 152 cycles. An alert during a self-test pass with a job waiting takes 3,376 cycles, because the pass runs to its end before the job starts. No design change short of overlapping layers keeps the bound at a layer end.
 * Stuck-at coverage of the self-test on the PE netlist is 83.0% for the worst of eight sampled PEs and 84.1% on average (``make stuck_at``, 400 faults drawn at random from 9,562, within 3.6% at 95% confidence), against a target of at least 95%, after a second pattern set that feeds the odd tiles of every sub-pass as INT4 tiles (the first reached 81.0% and 82.1%). The voter netlist meets the target at 100% of its 1,088 faults. Of the 62 sampled faults that no PE detects, 14 sit on the clock tree (418 of the 9,562 faults), which the fault simulation neither injects nor models. Most of the others sit on the accumulator's hold path and on the select of the drain load: the pass feeds zero operands whenever ``valid`` is low and never leaves a gap inside a tile, so a stuck accumulator enable adds zero. A tile of 32 operands sums to at most 2^19 in magnitude, so accumulator bits 20 to 31 only ever hold copies of the sign. Operands with ``valid`` low but non-zero data inside some tiles would expose the first group at the cost of a longer pass.
-* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes, which did not finish on the shared machine in the time at hand, so no top-level test has run in Verilator. Only the unit testbenches of the command processor, DMA, tile sequencer, PE array, drain checker, feeder, post-processing and safety unit have run in Verilator so far, and in those units they cover 96.8% (safety unit) to 100% of the lines and 92.5% (safety unit) to 100% of the branches. The control unit, scratchpad and depthwise engine have no figure. Of the 47 cover points, 12 have not been hit: ``c_abort_selftest``, ``c_alert_last_drain``, the four padded stride-2 last tiles, the three scrub outcomes, ``c_selftest_fail_signature``, ``c_two_layers_in_flight`` and ``c_weight_double_error``, most of which only top-level tests reach. On the shared machine the unit builds took 3 to 16 minutes each, and ``unit/feed_init`` ran past the 1,800-second limit given to it.
+* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes, which did not finish on the shared machine in the time at hand, so no top-level test has run in Verilator. Only the unit testbenches of the command processor, DMA, tile sequencer, PE array, drain checker, feeder, post-processing and safety unit have run in Verilator so far, and in those units they cover 96.8% (safety unit) to 100% of the lines and 92.5% (safety unit) to 100% of the branches. The control unit, scratchpad and depthwise engine have no figure. Of the 47 cover points, 12 have not been hit: ``c_abort_selftest``, ``c_alert_last_drain``, the four padded stride-2 last tiles, the three scrub outcomes, ``c_selftest_fail_signature``, ``c_two_layers_in_flight`` and ``c_weight_double_error``, most of which only top-level tests reach. On the shared machine the unit builds took 3 to 16 minutes each, and ``unit/feed_init``, ``unit/spad`` and ``unit/spad_init`` ran past the 1,800-second limit given to them, so the scratchpad has no figure.
 * The cover point ``c_two_layers_in_flight`` (a compute layer starting while the compute units still hold tiles of the layer before) cannot be hit until layer overlap is merged, and ``make coverage`` fails on it until then.
 
 Not built yet
