@@ -12,6 +12,7 @@ Failing tests
 * ``test top/selftest_abandon``: the self-test abandon empties the drain checker through its abort input, whose window is 3N + 8 cycles, because the checker has no clear input yet. The array is therefore handed back 112 cycles after the alert instead of within 16, and the job's first TRIPLE tile follows the alert after 154 to 174 cycles against a budget of 132. The abandon itself, the status, the re-run after the alert and the job's results pass. ``unit/safety`` measures 108 to 109 cycles from the cause to the hand-back, of which the checker's abort takes all but 5.
 * ``test top/mode_alert_boundary``: the first TRIPLE tile comes later than one tile time plus 100 cycles after the alert in the three cases of "Missed targets" below (design review R15 to R17). Every output and mode check of the test passes.
 * In Verilator only (``make coverage``), ``unit/ctrl`` fails: the run stops at its cycle watchdog, in the error pulse test with the coverage build and in the safety register test in a build without coverage, each time inside a ``fork`` that waits on a register access. It passes in the simulator. The cause has not been found.
+* In Verilator only (``make coverage``), ``unit/dw`` fails at its first result check (drain lane (0, 0) of the first PERF tile reads 0 where the testbench expects -18,772, cycle 76). It passes in the simulator. The cause, a difference of the model or a sampling race in the testbench, has not been found.
 
 * The smoke test on the synthesized netlist of the N = 4 build, started from unknown register values (``make gls``), never feeds a tile and ends at the cycle watchdog. ``o_err_correctable`` turns unknown 6,481 cycles after reset. The chain was traced back in a dump of the netlist: ``layer_cfg_r`` in ``chw_cmd`` has no reset, and ``chw_feed_layer`` compares it with its own reset snapshot in every cycle. From reset the comparison is unknown, so the snapshot and the layer state machine turn unknown and cannot recover in a gate simulation, where an unknown compared with anything stays unknown. The feeder's layer constants, ``tile_ready_r``, its queue counters and then the drain checker's verdict follow. Simulation of the RTL does not show it, because an ``if`` on an unknown condition takes its ``else`` branch. Read from the RTL, silicon would recompute from whatever the register holds and again at the first layer start, and tiles wait for the recomputation, so no wrong result is expected, but the block then relies on an initial value. Resetting ``layer_cfg_r``, or loading the snapshot only at a layer start, would remove it. Every control output is known in the first cycle after reset.
 
@@ -24,6 +25,7 @@ Missed targets
 * The stuck-at fault coverage of the self-test on the PE netlist, over every fault, is 94.09% for the worst PE and 94.36% on average (``make stuck_at``, every one of the 9,892 faults of ``chw_pe`` on six PEs), below the 95% target. The test coverage, without the 428 faults that tied cell inputs make redundant, is 98.34% worst and 98.63% on average, and the drain chain tail netlist reaches 96.10% fault coverage and 99.18% test coverage on the corners of row 31 (9,274 faults, 288 redundant). The target is met on the test coverage only. The redundant faults come from synthesis, which builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 119 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. About 25 sit on the clear and reset of the operand flags, since a pass never clears its own array. This was the second reworked pattern set: the first (hold slot, preload, clear of every register) reached 92.95% fault coverage for the worst PE.
 * The self-test preload adds a gate in front of the upper half of the accumulator adder. Synthesized alone, the PE's estimated slack at the slow corner fell from +50 ps to 0 ps, and the tail PE's is -7 ps, within the 3% by which the estimate departs from a layout. ``make synth`` of the whole design has not been run since, so the effect on the whole design's +221 ps is not known.
 * Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes, which did not finish on the shared machine in the time at hand, so no top-level test has run in Verilator. The figures measured so far come from the unit testbenches alone and are listed under "Verification" below.
+* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes, which did not finish on the shared machine in the time at hand, so no top-level test has run in Verilator. Only the unit testbenches of the command processor, DMA, tile sequencer, PE array, drain checker, feeder, post-processing and safety unit have run in Verilator so far, and in those units they cover 96.8% (safety unit) to 100% of the lines and 92.5% (safety unit) to 100% of the branches. The control unit, scratchpad and depthwise engine have no figure. Of the 47 cover points, 12 have not been hit: ``c_abort_selftest``, ``c_alert_last_drain``, the four padded stride-2 last tiles, the three scrub outcomes, ``c_selftest_fail_signature``, ``c_two_layers_in_flight`` and ``c_weight_double_error``, most of which only top-level tests reach. On the shared machine the unit builds took 3 to 16 minutes each, and ``unit/feed_init``, ``unit/spad`` and ``unit/spad_init`` ran past the 1,800-second limit given to them, so the scratchpad has no figure.
 * The cover point ``c_two_layers_in_flight`` (a compute layer starting while the compute units still hold tiles of the layer before) cannot be hit until layer overlap is merged, and ``make coverage`` fails on it until then.
 
 Not built yet
