@@ -130,7 +130,7 @@ Verification:
 
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
-* ``selftest_push_start`` aims the push of a job at a pass's first cycle by a cycle count from the first tile of the job ahead. The end of that job still moves by several cycles from round to round (with seed 1 the job was queued 0, 2 and 5 cycles into the pass, and twice before it), so one round of five lands in the first cycle. ``unit/safety`` queues a job in the first cycle of a pass directly, and an assertion in ``chw_safety`` checks that every cycle with a queued job under the alert level abandons a running pass.
+* ``selftest_push_start`` aims the push of a job at a pass's first cycle by a cycle count from the first tile of the job ahead. The end of that job still moves by several cycles from round to round (up to 8 cycles, and where the push comes first the pass waits for the job), so the test aims up to ten rounds, each corrected by the last miss, and fails where none lands in the first cycle. ``unit/safety`` queues a job in the first cycle of a pass directly, and an assertion in ``chw_safety`` checks that every cycle with a queued job under the alert level abandons a running pass.
 * The mode tests aim events at single-cycle states by cycle counts measured in an earlier run. Where the design's timing moves, a test can miss a state and then fails with a message that names the state it never met.
 * ``mode_skew_flush`` flips data bits of the feeder's chain and skew registers only. A flipped flag in a chain register at the array's input reaches a PE in the REGROUP cycle itself, before the flush acts, and the feeder asserts that a flush finds bubbles only.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
