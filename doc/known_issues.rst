@@ -7,6 +7,7 @@ Failing tests
 -------------
 
 * ``test top/mode_alert_boundary``: with layer overlap the first TRIPLE tile comes 94 cycles after an alert just after a layer's last tile with INT8 output (budget 132) and 147 to 153 cycles under INT32 pacing (budgets 207 to 216), but 146 cycles after an alert just after the last tile of an INT32 layer, against a budget of 132 that counts the next layer's K = 32. The older layer then holds every credit, and the first tile of the next layer waits for one to return at the INT32 writeback rate. Its ``CONV to DWCONV`` case takes 450 cycles against 133, for the reason given for ``top/overlap_conv_dw`` below. Its last-drain-cycle case aims the alert from a first run of the same job, and in five tries the last drain cycle moved by one or two cycles between runs (618 against 619 and 620), so no alert landed in it. The DWCONV mid-layer case (124 against 133) and the paced cases pass.
+* ``test top/replay_escalate``: every check of the test passes, but the command processor's assertion ``a_fault_idle_0`` (the fault level of context 0 ends with its layer) fails repeatedly with layer control in the top. The cause has not been found.
 * ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133. The depthwise layer reads the convolution's output, and without a read span per depthwise tile layer control holds the whole depthwise layer until the convolution has been written (see "Layer overlap" below). Every output matches the model.
 
 Missed targets
