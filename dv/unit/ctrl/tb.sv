@@ -1509,7 +1509,7 @@ module tb;
     // Status inputs
     st_status_in = '{
         passes: 8'd3,
-        reserved: 1'b0,
+        abandoned: 1'b1,
         fail_subpass: 3'd4,
         timeout: 1'b1,
         running: 1'b1,
