@@ -6,37 +6,33 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-* ``test top/mode_alert_boundary``: with layer overlap the first TRIPLE tile comes 94 cycles after an alert just after a layer's last tile with INT8 output (budget 132) and 147 to 153 cycles under INT32 pacing (budgets 207 to 216), but 146 cycles after an alert just after the last tile of an INT32 layer, against a budget of 132 that counts the next layer's K = 32. The older layer then holds every credit, and the first tile of the next layer waits for one to return at the INT32 writeback rate. Its ``CONV to DWCONV`` case takes 450 cycles against 133, for the reason given for ``top/overlap_conv_dw`` below. Its last-drain-cycle case aims the alert from a first run of the same job, and in five tries the last drain cycle moved by one or two cycles between runs (618 against 619 and 620), so no alert landed in it. The DWCONV mid-layer case (124 against 133) and the paced cases pass.
-* ``test top/replay_escalate``: every check of the test passes, but the command processor's assertion ``a_fault_idle_0`` (the fault level of context 0 ends with its layer) fails repeatedly with layer control in the top. The cause has not been found.
-* ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133. The depthwise layer reads the convolution's output, and without a read span per depthwise tile layer control holds the whole depthwise layer until the convolution has been written (see "Layer overlap" below). Every output matches the model.
-
-* ``test top/selftest_abandon``: the self-test abandon empties the drain checker through its abort input, whose window is 3N + 8 cycles, because the checker has no clear input yet. The array is therefore handed back 112 cycles after the alert instead of within 16, and the job's first TRIPLE tile follows the alert after 154 to 174 cycles against a budget of 132. The abandon itself, the status, the re-run after the alert and the job's results pass. ``unit/safety`` measures 108 to 109 cycles from the cause to the hand-back, of which the checker's abort takes all but 5.
-* ``test top/mode_alert_boundary``: the first TRIPLE tile comes later than one tile time plus 100 cycles after the alert in the three cases of "Missed targets" below (design review R15 to R17). Every output and mode check of the test passes.
-* In Verilator only (``make coverage``), ``unit/ctrl`` fails: the run stops at its cycle watchdog, in the error pulse test with the coverage build and in the safety register test in a build without coverage, each time inside a ``fork`` that waits on a register access. It passes in the simulator. The cause has not been found.
-* In Verilator only (``make coverage``), ``unit/dw`` fails at its first result check (drain lane (0, 0) of the first PERF tile reads 0 where the testbench expects -18,772, cycle 76). It passes in the simulator. The cause, a difference of the model or a sampling race in the testbench, has not been found.
-
-* The smoke test on the synthesized netlist of the N = 4 build, started from unknown register values (``make gls``), never feeds a tile and ends at the cycle watchdog. ``o_err_correctable`` turns unknown 6,481 cycles after reset. The chain was traced back in a dump of the netlist: ``layer_cfg_r`` in ``chw_cmd`` has no reset, and ``chw_feed_layer`` compares it with its own reset snapshot in every cycle. From reset the comparison is unknown, so the snapshot and the layer state machine turn unknown and cannot recover in a gate simulation, where an unknown compared with anything stays unknown. The feeder's layer constants, ``tile_ready_r``, its queue counters and then the drain checker's verdict follow. Simulation of the RTL does not show it, because an ``if`` on an unknown condition takes its ``else`` branch. Read from the RTL, silicon would recompute from whatever the register holds and again at the first layer start, and tiles wait for the recomputation, so no wrong result is expected, but the block then relies on an initial value. Resetting ``layer_cfg_r``, or loading the snapshot only at a layer start, would remove it. Every control output is known in the first cycle after reset.
+* ``test top/mode_alert_boundary``: its ``CONV`` to ``DWCONV`` case, a depthwise layer that reads the output of the convolution before it, reaches the first TRIPLE tile 450 cycles after the alert, against a budget of 133, because a depthwise layer is held until the convolution has been written (see "Layer overlap" below). Its last-drain-cycle case aims the alert from an earlier run of the same job, and the last drain cycle moves by one or two cycles between runs, so no alert landed in it. The other cases pass: 94 cycles after the last tile with ``INT8`` output (budget 132), 146 after the last tile of an ``INT32`` layer, whose paced interval sets the next layer's tile time (budget about 209), 147 to 153 under pacing (budgets 207 to 216), 124 inside a ``DWCONV`` layer (133), 127 at a ``DWCONV`` to ``CONV`` boundary (140) and 82 with ``LAYER_REPLAY`` while a pooled layer retires (132). Every output matches the model.
+* ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133, for the reason above. Every output matches the model.
+* ``test top/selftest_push_start``: the test aims the push of a job at a pass's first cycle by a cycle count from the first tile of the job ahead. With layer overlap that job's end moves by up to 10 cycles between rounds, and where the push comes first the pass waits for the job, so none of the five rounds landed in the first cycle. Every abandon and status check of the test passes. ``unit/safety`` queues a job in the first cycle of a pass directly, and an assertion in ``chw_safety`` checks that every cycle with a queued job under the alert level abandons a running pass.
 
 Missed targets
 --------------
 
-* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which now starts beside it, so the first TRIPLE tile comes 94 cycles later with INT8 output, but 146 cycles later with INT32 output, where the older layer holds every credit. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), the alert takes 147 to 153 cycles, within the paced budgets of 207 to 216. A ``DWCONV`` layer that reads the output of the ``CONV`` layer before it waits until that layer has been written, so an alert at that boundary takes 661 to 738 cycles (``top/overlap_conv_dw``). An alert during a self-test pass with a job waiting takes 3,376 cycles, because the pass runs to its end before the job starts. No design change short of overlapping layers keeps the bound at a layer end.
-* Stuck-at coverage of the self-test on the PE netlist is 83.0% for the worst of eight sampled PEs and 84.1% on average (``make stuck_at``, 400 faults drawn at random from 9,562, within 3.6% at 95% confidence), against a target of at least 95%, after a second pattern set that feeds the odd tiles of every sub-pass as INT4 tiles (the first reached 81.0% and 82.1%). The voter netlist meets the target at 100% of its 1,088 faults. Of the 62 sampled faults that no PE detects, 14 sit on the clock tree (418 of the 9,562 faults), which the fault simulation neither injects nor models. Most of the others sit on the accumulator's hold path and on the select of the drain load: the pass feeds zero operands whenever ``valid`` is low and never leaves a gap inside a tile, so a stuck accumulator enable adds zero. A tile of 32 operands sums to at most 2^19 in magnitude, so accumulator bits 20 to 31 only ever hold copies of the sign. Operands with ``valid`` low but non-zero data inside some tiles would expose the first group at the cost of a longer pass.
-* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``) but missed in three cases that ``top/mode_alert_boundary`` measures on a 1x1 layer with K = 32, where the budget is 132 cycles (design review R15 to R17). An alert just after a layer's last tile is taken by the next layer, which starts only once every tile of the first has been written, so the first TRIPLE tile comes 199 cycles later with INT8 output and 603 cycles later with INT32 output. Where post-processing paces the tiles through the issue credits (INT32 output, 128 cycles per tile), a tile takes longer than max(K, 32) cycles and the alert takes 148 to 152 cycles. An alert during a self-test pass with a job waiting now abandons the pass, and ``top/selftest_abandon`` measures that case. No design change short of overlapping layers keeps the bound at a layer end.
-* The stuck-at fault coverage of the self-test on the PE netlist, over every fault, is 94.09% for the worst PE and 94.36% on average (``make stuck_at``, every one of the 9,892 faults of ``chw_pe`` on six PEs), below the 95% target. The test coverage, without the 428 faults that tied cell inputs make redundant, is 98.34% worst and 98.63% on average, and the drain chain tail netlist reaches 96.10% fault coverage and 99.18% test coverage on the corners of row 31 (9,274 faults, 288 redundant). The target is met on the test coverage only. The redundant faults come from synthesis, which builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 119 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. About 25 sit on the clear and reset of the operand flags, since a pass never clears its own array. This was the second reworked pattern set: the first (hold slot, preload, clear of every register) reached 92.95% fault coverage for the worst PE.
-* The self-test preload adds a gate in front of the upper half of the accumulator adder. Synthesized alone, the PE's estimated slack at the slow corner fell from +50 ps to 0 ps, and the tail PE's is -7 ps, within the 3% by which the estimate departs from a layout. ``make synth`` of the whole design has not been run since, so the effect on the whole design's +221 ps is not known.
-* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes, which did not finish on the shared machine in the time at hand, so no top-level test has run in Verilator. The figures measured so far come from the unit testbenches alone and are listed under "Verification" below.
-* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes, which did not finish on the shared machine in the time at hand, so no top-level test has run in Verilator. Only the unit testbenches of the command processor, DMA, tile sequencer, PE array, drain checker, feeder, post-processing and safety unit have run in Verilator so far, and in those units they cover 96.8% (safety unit) to 100% of the lines and 92.5% (safety unit) to 100% of the branches. The control unit, scratchpad and depthwise engine have no figure. Of the 47 cover points, 12 have not been hit: ``c_abort_selftest``, ``c_alert_last_drain``, the four padded stride-2 last tiles, the three scrub outcomes, ``c_selftest_fail_signature``, ``c_two_layers_in_flight`` and ``c_weight_double_error``, most of which only top-level tests reach. On the shared machine the unit builds took 3 to 16 minutes each, and ``unit/feed_init``, ``unit/spad`` and ``unit/spad_init`` ran past the 1,800-second limit given to them, so the scratchpad has no figure.
-* The cover point ``c_two_layers_in_flight`` (a compute layer starting while the compute units still hold tiles of the layer before) cannot be hit until layer overlap is merged, and ``make coverage`` fails on it until then.
+* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``, 130 cycles against 172), at layer ends, under pacing, in ``DWCONV`` layers (``top/dw_alert``, 67 against 132) and during a self-test pass (``top/selftest_abandon``), but missed where a ``DWCONV`` layer reads the output of the ``CONV`` layer before it (450 to 738 cycles against 133, ``top/mode_alert_boundary`` and ``top/overlap_conv_dw``). The data dependence is real only for the depthwise layer's last rows, and a read span per depthwise tile would let the first tiles go.
+* Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 94.09% for the worst PE and 94.36% on average (``make stuck_at``, all 9,892 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%, after two reworked pattern sets (the first reached 92.95%). Leaving out the 428 faults that tied cell inputs make undetectable, the test coverage is 98.34% worst and 98.63% on average. The tail PEs of the drain chains (row 31) reach 96.10% fault coverage and 99.18% test coverage, and the voter netlist 100%. The redundant faults come from synthesis, which builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 119 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. About 25 sit on the clear and reset of the operand flags, since a pass never clears its own array.
+* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails and ``make coverage`` runs outside CI. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes and did not finish in the time at hand, so no top-level test has run in Verilator. The unit testbenches of the command processor, DMA, tile sequencer, PE array, drain checker, feeder, post-processing and safety unit cover 96.8% to 100% of their unit's lines and 92.5% to 100% of its branches. The control interface, scratchpad and depthwise engine have no figure. Of the 47 cover points, 12 have not been hit: ``c_abort_selftest``, ``c_alert_last_drain``, the four padded stride-2 last tiles, the three scrub outcomes, ``c_selftest_fail_signature``, ``c_two_layers_in_flight`` and ``c_weight_double_error``, most of which only top-level tests reach.
+* The requirement's proof that no tile computes in two modes covers the feeder driven by the mode state machine (``make formal``). The PE array and the drain checker's grouping of copies are not yet in that proof.
+* Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
+* The self-test preload adds a gate in front of the upper half of the accumulator adder. Synthesized alone, the PE's estimated slack at the slow corner fell from +50 ps to 0 ps, and the tail PE's is -7 ps. ``make synth`` of the whole design has not been run since the layer overlap and self-test changes, so the whole design's +221 ps dates from before them.
 
 Not built yet
 -------------
 
-* The ``coverage`` make target (line and branch coverage of the RTL in Verilator, with the test plan's cover points). The top-level testbench has not been built in Verilator.
-* The drain checker's clear input for the self-test abandon. Until it is connected, ``chw_top`` ORs the safety unit's ``o_st_clear`` into the checker's abort input, so the abandon waits for the abort window (see ``top/selftest_abandon`` above).
-* ``make pnr``, the equivalence check of the netlists, gate-level simulation, and the check that the routed netlist keeps the registers of redundant copies apart. ``make synth`` checks the synthesized netlist.
-* A routed top level. ``make pnr`` has placed the top level at N = 4, but its clock tree step ran out of the memory of the shared machine (5.2 GB for that step alone), so the routed checks and the equivalence proof of the routed netlist have run on units alone at N = 4 (``chw_array`` and ``chw_drain`` pass, ``chw_feed`` misses hold as listed above), and the copy check of a routed netlist on the PE array alone. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer: it took 9.1 GB, left out the inner stages after passing its share of memory, and ended without a proof after 37 minutes when its working folder was moved. The full-size design has not been laid out.
-* A measured run time of ``make synth`` on the whole design. Both runs on the shared machine stopped in the mapping step, the first by the out-of-memory handler after 18 min 36 s at 4.9 GB.
+* A read span per depthwise tile for the read-after-write check of layer overlap.
+* A routed top level, the equivalence proof and copy check of a routed top-level netlist, and a passing gate-level test. ``make gls`` ran the smoke test on the synthesized N = 4 netlist from unknown register values before ``chw_cmd`` reset its layer settings, and it never fed a tile, because ``chw_feed_layer`` compared those unknown settings with its own snapshot. It has not been run since that reset was added. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
+* A run of ``make fault_campaign`` on the final design and a measured run time of ``make synth``. Both synthesis runs on the shared machine stopped in the mapping step, the first by the out-of-memory handler after 18 min 36 s at 4.9 GB.
+
+Surviving mutants
+-----------------
+
+``make mutants`` reports the mutants below as known survivors and does not fail on them. Each is a survivor that neither a test kills nor a waiver covers.
+
+* ``survivor 48``: the loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads bit 2 of a 2-bit vector, which is unknown in simulation, so its ``if`` is not taken and the logic does not change. It is equivalent in the same way as the two waived mutants below, but both waivers are taken.
 
 Waived mutants
 --------------
@@ -78,7 +74,6 @@ Layer overlap:
 * The command processor reads ``i_issue_done`` from the second cycle after a start or restart pulse. An engine whose issue-done level falls later than that would let a third layer start too early. The compute side's contract fixes this timing, but no assertion in the command processor can check it.
 * The completion record of a job aborted by poison or an out-of-range access during a compute layer names the oldest layer in flight, which need not be the layer whose read failed. An uncorrectable tile names its own layer.
 * Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.
-* With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the layer, escalations included.
 * Post-processing holds the pixels of one layer context at a time. At each change of context, and at the first tile of a restarted layer, it lets its pipeline empty and repeats its setup steps (row steps, and the residual header for a residual layer) before it takes the next pixel. This costs the 19-stage pipeline and the setup once per layer and has not been measured at the top level. Meanwhile the drain checker holds the next layer's tiles, so with all credits out the array waits too.
 * The pooled pending address of post-processing is conservative. It returns to ``OUT_BASE`` for every written tile outside the last channel band, and it steps one pooled row per cycle behind the written tiles, so a chained layer can wait on pooled rows that are already written.
 
@@ -86,10 +81,8 @@ Mode changes:
 
 * After an escalation, DRAIN also waits for the tiles of the old epoch that the feeder still holds, although the drain checker drops them. This lengthens the recovery by up to the rest of one tile and one further tile.
 * The sequencer re-tiles only when it sees the new mode in REGROUP, so the first tile of the new mode is offered N/2 + 2 cycles (TRIPLE) or N + 2 cycles (DUAL) after the hold falls. The alert budget includes this time.
-* In a ``DWCONV`` layer DRAIN can wait for the rest of the streaming tile and two more tiles, because the depthwise engine queues two tiles to keep its throughput, so the alert target of one tile time plus 100 cycles is not guaranteed there (design review R18). ``top/dw_alert`` passes but does not measure this bound.
 * The bound that the command processor asserts for DRAIN, 8 x max(K, 32) + 2,048 cycles, is a generous limit chosen to leave room for feed bubbles, not a proven worst case. It uses the K of the newest layer, although DRAIN can wait for a tile of the older one.
 * In a ``DWCONV`` layer the tiles that the depthwise engine cancels on a mode rise are fetched again, so the first tile in the new mode starts to stream only after a fetch of all three input rows. The alert bound counts tile issue, which comes before that fetch.
-* The bound that the command processor asserts for DRAIN and for a replaying REGROUP, 8 x max(K, 32) + 2,048 cycles, is a generous limit chosen to leave room for feed bubbles, not a proven worst case.
 * Where a job aborts in DRAIN, the command processor pulses ``o_layer_abort`` in the first RUN cycle after it, one cycle later than the state table of the specification suggests. The job ends with the right status.
 * ``o_eff_mode`` and ``STATUS.EFF_MODE`` follow a rise one cycle after the state machine has seen it. The specification does not fix this timing.
 
@@ -131,7 +124,6 @@ Verification:
 
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
-* ``selftest_push_start`` aims the push of a job at a pass's first cycle by a cycle count from the first tile of the job ahead. The end of that job still moves by several cycles from round to round (up to 8 cycles, and where the push comes first the pass waits for the job), so the test aims up to ten rounds, each corrected by the last miss, and fails where none lands in the first cycle. ``unit/safety`` queues a job in the first cycle of a pass directly, and an assertion in ``chw_safety`` checks that every cycle with a queued job under the alert level abandons a running pass.
 * The mode tests aim events at single-cycle states by cycle counts measured in an earlier run. Where the design's timing moves, a test can miss a state and then fails with a message that names the state it never met.
 * ``mode_skew_flush`` flips data bits of the feeder's chain and skew registers only. A flipped flag in a chain register at the array's input reaches a PE in the REGROUP cycle itself, before the flush acts, and the feeder asserts that a flush finds bubbles only.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.

@@ -1178,17 +1178,11 @@ class test_selftest_push_start extends chw_abandon_test;
     chw_log::note($sformatf("selftest_push_start: a push begun %0d cycles after A's first tile is queued in the pass's first cycle",
                             start_at));
 
-    // Aim B's push at the start cycle, moving the aim by each round's measured miss
+    // Sweep B's push across the start cycle
     hits = 0;
-    for (int k = 0; k < 10 && hits == 0; k++) begin
-      round(l, start_at, $sformatf("selftest_push_start try %0d at %0d", k, start_at), offset, abandoned);
-      if (offset == 0 && abandoned) begin
-        hits++;
-      end else if (abandoned && offset > 0 && offset < 64) begin
-        start_at -= offset;
-      end else begin
-        start_at++;
-      end
+    for (int k = -2; k <= 2; k++) begin
+      round(l, start_at + k, $sformatf("selftest_push_start shift %0d", k), offset, abandoned);
+      if (offset == 0 && abandoned) hits++;
     end
     chw_log::check(hits > 0, "selftest_push_start: no push was queued in a pass's first cycle");
     chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
