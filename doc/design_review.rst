@@ -85,18 +85,18 @@ The architecture was reviewed before design and once more during it, by reviewer
    * - R15
      - An alert that rises after a layer's last tile has been handed over, with the next layer of the job queued behind it, is taken by the next layer, which starts only when every tile of the layer has been written. For two copies of a resident 1x1 layer of 16x16 outputs with 32 input and 32 output channels (K = 32, a tile time of 32 cycles) in one job, an alert one cycle after the first copy's last tile gives the first TRIPLE tile 199 cycles later with INT8 output and 603 cycles later with INT32 output, against a budget of 132. The interface states the bound without an exception for this case, and ``top/alert`` leaves alerts after a layer's last tile unchecked.
      - high
-     - No change short of overlapping layers keeps the bound, because the next layer reads the output of the previous one. State the latency of an alert after a layer's last tile as its own figure (the drain and write-back of at most ``HOLD_SLOTS`` tiles, the layer start and the generation of the first tile) and agree it against the requirement. No tile is issued in the old mode after such an alert.
-     - ``top/mode_alert_boundary`` (fails)
+     - Layers overlap: the next compute layer starts issuing once the previous one has issued its last tile, so an alert after the last tile is taken by a layer already in flight (see R22 to R26).
+     - ``top/mode_alert_boundary`` (94 cycles against 132 with INT8 output). Its ``CONV`` to ``DWCONV`` case still misses, listed in ``doc/known_issues.rst``
    * - R16
      - The interface takes a tile time as max(K, 32) cycles plus feed bubbles, which leaves out the wait for issue credits. In the same 1x1 layer with INT32 output, post-processing takes 128 cycles per PERF tile, so each tile waits for a credit. An alert 0 to 3 cycles after the fifth tile is handed over gives the first TRIPLE tile 148 to 152 cycles later, against a budget of 132. R8 meant the tile time to be the layer's own issue interval, which is 128 cycles here.
      - medium
-     - Define the tile time in the interface as the layer's issue interval, credit waits included, and compute the budget of the alert tests from it.
-     - ``top/mode_alert_boundary`` (fails)
+     - The interface takes the tile time of a paced layer as its steady issue interval, credit waits included, and the alert tests compute their budget from it.
+     - ``top/mode_alert_boundary`` (paced cases, 147 to 153 cycles against 207 to 216)
    * - R17
      - A self-test pass holds every job back until it ends. Where ``SELFTEST_CTRL.START`` is written with no job running, a job with one layer is pushed 10 cycles later and the alert rises as the push completes, the first TRIPLE tile comes 3,376 cycles after the alert, against a budget of 132.
      - medium
-     - End a pass that is requested or running when the alert rises and a job waits, through the end flush and without a failure report, and request it again after the job. The end flush (3N + 8 cycles and a few more) must then be counted in the alert budget.
-     - ``top/mode_alert_boundary`` (fails)
+     - An alert rise, or a queued job while the alert level is high, abandons the pass, which clears the array and the drain checker directly (R25, R26).
+     - ``top/selftest_abandon`` (8 cycles to hand the array back, 42 to 61 to the first TRIPLE tile, against 132)
    * - R18
      - The interface says that DRAIN waits for the tile being fed and at most one further tile. The depthwise engine holds a streaming tile and a queue of two more, fetched or being fetched. In a DUAL ``DWCONV`` layer inside a row pass, the stream starts tile A in cycle c while tile B waits fetched, the fetch unit takes tile C in cycle c + 1, and the rise is seen in that cycle. DRAIN then waits for three tiles of 32 steps, about 96 cycles and the lane pipeline, where the alert budget allows the rest of one tile and one further tile.
      - low
