@@ -42,6 +42,8 @@ Waived mutants
 * ``mutant 32``: the mutated loop over the banks of the scrub engine runs one step past the last bank, where every read and write falls outside its array and is dropped, so the logic does not change. ``dv/mutants/m32.eqy`` proves the mutant equal to the design.
 * ``mutant 36``: the mutated loop over the channel groups of the depthwise sequencer runs one pass past the last group, which indexes a fifth group that does not exist, so its read finds no block and its write is dropped. ``dv/mutants/m36.eqy`` proves the mutant equal to the design.
 
+Mutant 29 no longer applies either. Its line in ``chw_pe`` was rewritten when the PE gained the self-test preload and clear, so ``make mutants`` reports it as gone.
+
 Mutant 1 no longer applies. Its line, the reset of the write address valid register of the DMA write engine, moved into the skid buffer module that both DMA address channels share, so ``make mutants`` reports it as gone. Mutant 34 is drawn from that module and runs against the same test.
 
 Weaknesses
