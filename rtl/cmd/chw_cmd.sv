@@ -641,7 +641,8 @@ module chw_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     one_layer && !cancel_r |-> ctx_busy_r[oldest_ctx_r] && ctx_busy_r[newest_ctx_r]);
   a_layer_cfg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_layer_start |-> $stable(o_layer_cfg));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_layer_start && $past(i_rst_n) |-> $stable(o_layer_cfg));
 
   // Layers finish in start order
   a_layer_done_expected :
