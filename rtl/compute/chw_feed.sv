@@ -129,6 +129,8 @@ module chw_feed
   logic first_r;
   logic [SPAN_W-1:0] holdoff_r;
   logic [SPAN_W-1:0] span_r;
+  logic [SPAN_W-1:0] since_last_r;
+  logic              last_ok_r;
   logic pos_end;
   logic operand_last;
   logic go;
@@ -398,7 +400,8 @@ module chw_feed
   assign pos_end = (feed_byte_r == layer.cbytes_m1);
   assign operand_last = pos_end && (feed_kw_r == layer.kw_m1) && (feed_kh_r == layer.kh_m1);
   // Feed only while released, so that an older depthwise layer's results enter the checker first
-  assign go = cur_valid_r && i_release && (holdoff_r == '0) && (&act_has) && (&wgt_has);
+  assign go = cur_valid_r && i_release && (holdoff_r == '0) && (&act_has) && (&wgt_has)
+      && (last_ok_r || !operand_last);
   assign act_word_end = (feed_byte_r[2:0] == 3'd7) || pos_end;
   assign wgt_word_end = (wgt_sel_r == 3'd7) || operand_last;
   assign mask_high = layer.odd4 && pos_end;
@@ -456,6 +459,22 @@ module chw_feed
       holdoff_r <= (span_r >= SPAN_W'(MIN_TILE - 1)) ? '0 : SPAN_W'(MIN_TILE - 1) - span_r;
     end else if (holdoff_r != '0) begin
       holdoff_r <= holdoff_r - 1'b1;
+    end
+  end
+
+  // Hold a tile's last operand until MIN_TILE cycles after the previous tile's last operand. The
+  // holdoff above spaces tile starts, which is not enough where a layer with a shorter reduction
+  // follows a longer one without a gap.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_last_r <= SPAN_W'(MIN_TILE);
+      last_ok_r    <= 1'b1;
+    end else if (tile_end) begin
+      since_last_r <= '0;
+      last_ok_r    <= 1'b0;
+    end else if (since_last_r != SPAN_W'(MIN_TILE)) begin
+      since_last_r <= since_last_r + 1'b1;
+      last_ok_r    <= (since_last_r >= SPAN_W'(MIN_TILE - 2));
     end
   end
 
@@ -606,6 +625,8 @@ module chw_feed
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queue_count) <= 1);
   a_ops_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_end |-> ops_left_r == '0);
+  a_last_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_end |=> !tile_end [* MIN_TILE - 1]);
   a_empty_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> !o_chain_empty);
 `endif
