@@ -821,11 +821,11 @@ The PE array carries two controls for the self-test that only the safety unit dr
    * - Signal
      - Meaning
    * - ``i_test`` (``chw_array``, ``chw_pe``)
-     - High from the first tile of sub-pass 1 to the end of a pass. Each PE then starts a tile from a preload instead of zero: with p the first product of the tile as a 16-bit two's complement value, the accumulator starts at {p[7:0], p[15:8], 16'h0000} before p is added. This drives accumulator bits 16 to 31 both ways within a 32-operand tile. With ``i_test`` low, as in sub-pass 0 and outside a pass, a tile starts from zero.
+     - High from the first tile of sub-pass 1 to the end of a pass. Each PE then folds the first product of a tile into the upper half of its first sum: with p the first product as a 16-bit two's complement value and s its sign extension to 32 bits, the first sum is s XOR {p[7:0], p[15:8], 16'h0000} instead of s. This drives accumulator bits 16 to 31 both ways within a 32-operand tile. With ``i_test`` low, as in sub-pass 0 and outside a pass, a tile starts from zero.
    * - ``i_clear`` (``chw_array``, ``chw_pe``)
      - A one-cycle pulse on an abandon. It clears, in every PE, the operand flags in flight, the product stage flags and the valid bit of the shadow and drain register, so no operand or result of the pass reaches a later tile. The accumulator and shadow data are left as they are, because every tile starts from its first operand and a drained value counts only with its valid bit.
 
-``chw_pe`` asserts that a tile starts from zero while ``i_test`` is low and that a clear leaves every PE empty. The array testbench runs the same random tiles with ``i_test`` high and low against its model, and a clear in mid-traffic followed by new tiles.
+``chw_pe`` asserts that a tile's first sum is its first product while ``i_test`` is low and that a clear leaves every PE empty. The array testbench runs the same random tiles with ``i_test`` high and low against its model, and a clear in mid-traffic followed by new tiles.
 
 Fault-rate level
 ~~~~~~~~~~~~~~~~

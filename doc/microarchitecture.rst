@@ -153,7 +153,7 @@ Chain lanes and skew
 
 The feeder drives 2N activation chain lanes (``o_act[i][p]``, row i, parity p) and 2N weight chain lanes (``o_wgt[j][p]``, column j, parity p). Activation chain (i, p) passes the PEs (i, j) with j mod 2 = p, and weight chain (j, p) passes the PEs (i, j) with i mod 2 = p, one PE per cycle. Both activation lanes of row i are delayed by floor(i/2) cycles and both weight lanes of column j by floor(j/2), so PE (i, j) sees operand n at cycle n + floor(i/2) + floor(j/2) after it enters unskewed. Each chain lane has its own byte register and skew line (``chw_keep_reg``), including lanes that carry the same byte, so that synthesis cannot merge the copies.
 
-The control flags (``valid``, ``first``, ``last``, ``int4``) travel on the activation lanes with their data. A bubble has ``valid`` low on every lane in the same cycle. A PE accumulates only valid operands, starts its sum on ``first``, and on ``last`` moves the finished sum into its shadow register. During a self-test pass ``i_test`` makes the sum start from the pass's preload instead of zero, and ``i_clear`` empties every PE in one cycle when a pass is abandoned ("Array self-test" in ``interface.rst``). Both are array-wide controls outside the redundancy domain.
+The control flags (``valid``, ``first``, ``last``, ``int4``) travel on the activation lanes with their data. A bubble has ``valid`` low on every lane in the same cycle. A PE accumulates only valid operands, starts its sum on ``first``, and on ``last`` moves the finished sum into its shadow register. During a self-test pass ``i_test`` folds the byte-swapped first product into the upper half of the first sum, and ``i_clear`` empties every PE in one cycle when a pass is abandoned ("Array self-test" in ``interface.rst``). Both are array-wide controls outside the redundancy domain.
 
 Mode routing in the feeder: in PERF, activation fetch lane i drives both lanes of row i and weight fetch lane j drives both lanes of column j. In DUAL, weight fetch lane c drives both lanes of columns 2c and 2c+1. In TRIPLE, activation fetch lane r drives both lanes of rows 2r and 2r+1 and weight fetch lane c drives columns 2c and 2c+1. Idle lanes carry zero with ``valid`` low.
 
@@ -926,9 +926,9 @@ A tile occupies 33 slots, numbered m = 0 to 32. Slots 0 to 15 carry operands n =
 
 The 33 slots of one tile enter in consecutive cycles, and the generators step on the 32 operand slots only. A tile starts only while the safety unit holds an issue credit. It holds ``HOLD_SLOTS`` credits at the start of the pass, spends one per tile and regains one per credit returned by the checker. Tiles are otherwise fed back to back, so c_(t+1) >= c_t + 33, and any gap between them is bubble cycles. With p_n the product of act(i, j mod 2) and wgt(j, i mod 2) of operand 32t + n, the PE at (i, j) therefore ends tile t with the signed 32-bit value
 
-  acc = {p_0[7:0], p_0[15:8], 16'h0000} + p_0 + p_1 + ... + p_31 (modulo 2^32),
+  acc = (p_0 XOR {p_0[7:0], p_0[15:8], 16'h0000}) + p_1 + ... + p_31 (modulo 2^32),
 
-where p_0 is taken as a 16-bit two's complement value in the first term. The first term is the preload of the pass (``i_test``, "Array self-test" in ``interface.rst``). It is zero in sub-pass 0 (t < 16), whose tiles start from zero, so that a preload stuck on shows too. The safety unit raises ``i_test`` one cycle after the first operand of tile 16 leaves the generator, which is after the last first product of tile 15 has been summed, because tiles are at least 33 cycles apart and the skew is 30 cycles. With ``int4`` = 0 the product of bytes a and w is the signed INT8 product a x w. With ``int4`` = 1 it is a[3:0] x w[3:0] + a[7:4] x w[7:4], each nibble being a signed 4-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports them as "Drain timing" describes. The checker's pixel ready is held high during a pass.
+where each p_n is sign-extended to 32 bits and p_0 is taken as a 16-bit two's complement value inside the braces. The exclusive or is the preload of the pass (``i_test``, "Array self-test" in ``interface.rst``). It is absent in sub-pass 0 (t < 16), whose tiles start from p_0 alone, so that a preload stuck on shows too. The safety unit raises ``i_test`` one cycle after the first operand of tile 16 leaves the generator, which is after the last first product of tile 15 has been summed, because tiles are at least 33 cycles apart and the skew is 30 cycles. With ``int4`` = 0 the product of bytes a and w is the signed INT8 product a x w. With ``int4`` = 1 it is a[3:0] x w[3:0] + a[7:4] x w[7:4], each nibble being a signed 4-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports them as "Drain timing" describes. The checker's pixel ready is held high during a pass.
 
 Signature registers
 ~~~~~~~~~~~~~~~~~~~

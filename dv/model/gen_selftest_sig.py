@@ -149,9 +149,12 @@ def pe_results(tile, sub, states_a, states_b, with_int4):
 
 
 def preload(first):
-    """Accumulator start of a self-test tile: the first product's two bytes swapped, shifted up."""
+    """Accumulator start of a self-test tile, such that the first sum is the first product with
+    its two bytes swapped into the upper half by exclusive or."""
+    word = first & MASK
     low = first & 0xFFFF
-    return (((low & 0xFF) << 8) | (low >> 8)) << 16
+    swapped = (((low & 0xFF) << 8) | (low >> 8)) << 16
+    return ((word ^ swapped) - word) & MASK
 
 
 def vote(x, y, z):

@@ -44,7 +44,8 @@ module chw_pe
   logic                       prod_last_r;
 
   // Accumulate stage
-  logic          [ ACC_W-1:0] base;
+  logic          [ ACC_W-1:0] sum_acc;
+  logic          [ ACC_W-1:0] sum_first;
   logic          [ ACC_W-1:0] sum;
   logic          [ ACC_W-1:0] acc_r;
   logic                       drain_valid_r;
@@ -118,20 +119,22 @@ module chw_pe
     prod_r <= prod_nxt;
   end
 
-  // Start a tile from zero, or in a self-test from the preload
-  // The self-test preloads the upper half with the byte-swapped first product, so that a short
-  // tile drives accumulator bits 16 to 31 both ways. Outside a pass i_test is low.
+  // Add the product to the accumulator, or start a tile from the product alone
+  // The first-flag select follows the adder, so that the flag's fan-out stays off the carry
+  // path. In a self-test the upper half of a tile's first sum also takes the byte-swapped
+  // product by exclusive or, so that a short tile drives accumulator bits 16 to 31 both ways.
+  // Outside a pass i_test is low.
+  assign sum_acc = acc_r + ACC_W'(prod_r);
+
   always_comb begin
-    base = acc_r;
-    if (prod_first_r) begin
-      base = '0;
-      base[ACC_W-1:ACC_W-PROD_W] = i_test ? {prod_r[7:0], prod_r[15:8]} : '0;
-    end
+    sum_first = ACC_W'(prod_r);
+    sum_first[ACC_W-1:ACC_W-PROD_W] = sum_first[ACC_W-1:ACC_W-PROD_W]
+        ^ ({prod_r[7:0], prod_r[15:8]} & {PROD_W{i_test}});
   end
 
-  // Accumulate valid products
-  assign sum = base + ACC_W'(prod_r);
+  assign sum = prod_first_r ? sum_first : sum_acc;
 
+  // Accumulate valid products
   always_ff @(posedge i_clk) begin
     if (prod_valid_r) begin
       acc_r <= sum;
@@ -171,7 +174,8 @@ module chw_pe
     (prod_valid_r && prod_last_r) |-> !drain_in.valid)
   else $error("shadow load overwrote a draining result");
   a_preload_only_in_test :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_test && prod_first_r |-> base == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_test && prod_first_r |-> sum == ACC_W'(prod_r))
   else $error("accumulator preloaded outside a self-test");
   a_clear_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,19 +5,19 @@ package chw_selftest_sig_pkg;
 
   parameter logic [5:0][31:0] SELFTEST_SIGNATURE = {
       32'hd5bccc96,
-      32'hda004f19,
-      32'h208a96f2,
+      32'he70733ce,
+      32'h6d963fd9,
       32'h666d98e0,
-      32'hd482cf6a,
+      32'h7220cf74,
       32'ha24141c1
   };
 
   parameter logic [5:0][31:0] SELFTEST_SIGNATURE_INT8 = {
       32'hd5bccc96,
-      32'h8fa889b9,
-      32'h3645db1f,
+      32'hdc6cbb8f,
+      32'hcb3f8c69,
       32'h666d98e0,
-      32'h307fc800,
+      32'h7ce52ed5,
       32'h46f41c97
   };
 

@@ -211,8 +211,12 @@ module tb;
           e.tile  = tile_count;
           e.row   = i;
           e.value = sum[i][j];
-          // With the self-test level high a tile starts from its first product, bytes swapped
-          if (test) e.value += {first[i][j][7:0], first[i][j][15:8], 16'h0000};
+          // With the self-test level high the first sum's upper half takes the swapped bytes
+          if (test) begin
+            e.value += ({{16{first[i][j][15]}}, first[i][j]}
+                ^ {first[i][j][7:0], first[i][j][15:8], 16'h0000})
+                - {{16{first[i][j][15]}}, first[i][j]};
+          end
           e.cycle = last_cycle + DRAIN_LATENCY + j / 2 + 2 * (i / 2);
           lane_expect[j][i%2].push_back(e);
         end

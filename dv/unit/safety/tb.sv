@@ -320,10 +320,13 @@ module tb;
           sum += product(a, w, int4_tile(t));
           if (n == 0) first = 16'(product(a, w, int4_tile(t)));
         end
-        // From sub-pass 1 on, the pass starts each tile from the first product's bytes swapped
-        // into the upper half
+        // From sub-pass 1 on, the first sum's upper half takes the first product's bytes
+        // swapped, by exclusive or
         acc[i][j] = 32'(sum);
-        if (t >= 16) acc[i][j] += {first[7:0], first[15:8], 16'h0000};
+        if (t >= 16) begin
+          acc[i][j] += ({{16{first[15]}}, first} ^ {first[7:0], first[15:8], 16'h0000})
+              - {{16{first[15]}}, first};
+        end
       end
     end
   endfunction
