@@ -49,6 +49,7 @@ OAI22x1_ASAP7_75t_R input(A1,A2,B1,B2) output(Y) Y=OAI22(A1,A2,B1,B2) ;
 OR2x{2,4,6}_ASAP7_75t_R input(A,B) output(Y) Y=OR2(A,B) ;
 OR3x{1,2,4}_ASAP7_75t_R input(A,B,C) output(Y) Y=OR3(A,B,C) ;
 OR4x{1,2}_ASAP7_75t_R input(A,B,C,D) output(Y) Y=OR4(A,B,C,D) ;
+OR5x{1,2}_ASAP7_75t_R input(A,B,C,D,E) output(Y) t=OR4(A,B,C,D) Y=OR2(t,E) ;
 XNOR2x{1,2}_ASAP7_75t_R input(A,B) output(Y) Y=XNOR2(A,B) ;
 XOR2x{1,2}_ASAP7_75t_R input(A,B) output(Y) Y=XOR2(A,B) ;
 TIEHIx1_ASAP7_75t_R output(H) H=__const1__() ;
