@@ -49,6 +49,7 @@ module chw_tileseq
   localparam int TAG_CNT_W = 6;
   localparam int SLOT_W = (HOLD_SLOTS > 1) ? $clog2(HOLD_SLOTS) : 1;
   localparam int EXT_W = ADDR_W + 3;
+  localparam int OFFSET_W = ADDR_W + 2;
 
   // Walker state at one output pixel
   typedef struct packed {
@@ -59,6 +60,8 @@ module chw_tileseq
     logic signed [POS_W-1:0] x;
     logic [ADDR_W-1:0]       in_row_addr;
     logic [ADDR_W-1:0]       in_addr;
+    logic                    in_row_wrap;
+    logic                    in_wrap;
     logic [ADDR_W-1:0]       out_row_addr;
     logic [ADDR_W-1:0]       out_addr;
     logic                    col_last;
@@ -89,6 +92,7 @@ module chw_tileseq
     logic signed [POS_W-1:0] y_origin;
     logic [ADDR_W-1:0]       in_col_step;
     logic [ADDR_W-1:0]       in_row_step;
+    logic                    in_row_step_wrap;
     logic [ADDR_W-1:0]       out_col_step;
     logic [ADDR_W-1:0]       out_row_step;
     logic [ADDR_W-1:0]       out_origin;
@@ -97,7 +101,7 @@ module chw_tileseq
     logic                    out_w_one;
     logic                    out_h_one;
     logic [ADDR_W-1:0]       in_base;
-    logic [ADDR_W-1:0]       top_offset;
+    logic [OFFSET_W-1:0]     top_offset;
     logic [ADDR_W-1:0]       left_offset;
     logic [ADDR_W-1:0]       in_partial;
     logic [ADDR_W-1:0]       in_origin;
@@ -136,6 +140,8 @@ module chw_tileseq
   logic      [    ROW_W-1:0]              row_nxt;
   logic      [    ROW_W-1:0]              row_end_r;
   walker_t                                walk_step;
+  logic      [     ADDR_W:0]              in_row_sum;
+  logic      [     ADDR_W:0]              in_col_sum;
   logic      [TAG_CNT_W-1:0]              gen_width;
   logic                                   gen_last;
   logic                                   gen_en;
@@ -155,6 +161,7 @@ module chw_tileseq
   logic      [   ADDR_W-1:0]              stage_read_last_r;
   logic      [   ADDR_W-1:0]              stage_write_first_r;
   logic      [   ADDR_W-1:0]              stage_write_last_r;
+  logic                                   stage_read_wrap_r;
   logic                                   stage_full_r;
   logic                                   stage_full_nxt;
   row_base_t [        N-1:0]              out_rows_r;
@@ -173,6 +180,8 @@ module chw_tileseq
   logic                                   take;
   logic      [TAG_CNT_W-1:0]              out_width;
   logic      [      EXT_W:0]              read_end;
+  logic      [   ADDR_W-1:0]              stage_in_base;
+  logic      [   ADDR_W-1:0]              read_start;
   logic      [     ADDR_W:0]              write_end;
 
   // History of issued tiles not yet retired
@@ -318,6 +327,7 @@ module chw_tileseq
         layer_r[c].in_col_step <= i_cfg.stride2 ? ADDR_W'({i_cfg.in_pitch, 1'b0})
                                                 : ADDR_W'(i_cfg.in_pitch);
         layer_r[c].in_row_step <= i_cfg.stride2 ? i_cfg.in_row_pitch << 1 : i_cfg.in_row_pitch;
+        layer_r[c].in_row_step_wrap <= i_cfg.stride2 && i_cfg.in_row_pitch[ADDR_W-1];
         layer_r[c].out_col_step <= ADDR_W'(i_cfg.out_pitch);
         layer_r[c].out_row_step <= i_cfg.out_row_pitch;
         layer_r[c].out_origin <= i_cfg.out_base;
@@ -326,8 +336,8 @@ module chw_tileseq
         layer_r[c].out_w_one <= (i_cfg.out_w == DIM_W'(1));
         layer_r[c].out_h_one <= (i_cfg.out_h == DIM_W'(1));
         layer_r[c].in_base <= i_cfg.in_base;
-        layer_r[c].top_offset <= (i_cfg.pad_top[1] ? i_cfg.in_row_pitch << 1 : '0)
-                               + (i_cfg.pad_top[0] ? i_cfg.in_row_pitch : '0);
+        layer_r[c].top_offset <= (i_cfg.pad_top[1] ? OFFSET_W'(i_cfg.in_row_pitch) << 1 : '0)
+                               + (i_cfg.pad_top[0] ? OFFSET_W'(i_cfg.in_row_pitch) : '0);
         layer_r[c].left_offset <= (i_cfg.pad_left[1] ? ADDR_W'({i_cfg.in_pitch, 1'b0}) : '0)
                                 + (i_cfg.pad_left[0] ? ADDR_W'(i_cfg.in_pitch) : '0);
         // Bytes below a row base that its kernel window can read
@@ -346,8 +356,8 @@ module chw_tileseq
 
       // Subtract the padding offsets from the input base over two setup cycles
       if (setup_r[c] == 2'd1) begin
-        {layer_r[c].partial_borrow, layer_r[c].in_partial} <= {1'b0, layer_r[c].in_base}
-            - {1'b0, layer_r[c].top_offset};
+        layer_r[c].partial_borrow <= (OFFSET_W'(layer_r[c].in_base) < layer_r[c].top_offset);
+        layer_r[c].in_partial <= layer_r[c].in_base - layer_r[c].top_offset[ADDR_W-1:0];
         layer_r[c].read_extent <= (EXT_W + 1)'(layer_r[c].row_extent)
             + (EXT_W + 1)'(layer_r[c].col_extent);
       end
@@ -362,7 +372,11 @@ module chw_tileseq
   // Read the constants of the generator's context
   assign cur = layer_r[gen_r.ctx];
 
-  // Step the walker to the next pixel in raster order
+  // Step the walker to the next pixel in raster order, noting a carry past the top of the address
+  // space in the input addresses
+  assign in_row_sum = {1'b0, gen_r.walk.in_row_addr} + {1'b0, cur.in_row_step};
+  assign in_col_sum = {1'b0, gen_r.walk.in_addr} + {1'b0, cur.in_col_step};
+
   always_comb begin
     walk_step       = gen_r.walk;
     walk_step.pixel = gen_r.walk.pixel + 1'b1;
@@ -371,8 +385,10 @@ module chw_tileseq
       walk_step.oy           = gen_r.walk.oy + 1'b1;
       walk_step.x            = cur.x_origin;
       walk_step.y            = gen_r.walk.y + cur.stride;
-      walk_step.in_row_addr  = gen_r.walk.in_row_addr + cur.in_row_step;
-      walk_step.in_addr      = gen_r.walk.in_row_addr + cur.in_row_step;
+      walk_step.in_row_addr  = in_row_sum[ADDR_W-1:0];
+      walk_step.in_addr      = in_row_sum[ADDR_W-1:0];
+      walk_step.in_row_wrap  = gen_r.walk.in_row_wrap || in_row_sum[ADDR_W] || cur.in_row_step_wrap;
+      walk_step.in_wrap      = walk_step.in_row_wrap;
       walk_step.out_row_addr = gen_r.walk.out_row_addr + cur.out_row_step;
       walk_step.out_addr     = gen_r.walk.out_row_addr + cur.out_row_step;
       walk_step.col_last     = cur.out_w_one;
@@ -380,7 +396,8 @@ module chw_tileseq
     end else begin
       walk_step.ox       = gen_r.walk.ox + 1'b1;
       walk_step.x        = gen_r.walk.x + cur.stride;
-      walk_step.in_addr  = gen_r.walk.in_addr + cur.in_col_step;
+      walk_step.in_addr  = in_col_sum[ADDR_W-1:0];
+      walk_step.in_wrap  = gen_r.walk.in_wrap || in_col_sum[ADDR_W];
       walk_step.out_addr = gen_r.walk.out_addr + cur.out_col_step;
       walk_step.col_last = (gen_r.walk.ox == cur.out_w_m2);
     end
@@ -655,6 +672,7 @@ module chw_tileseq
       if ((row_r == '0) || (gen_r.walk.in_addr > stage_read_last_r)) begin
         stage_read_last_r <= gen_r.walk.in_addr;
       end
+      stage_read_wrap_r <= gen_r.walk.in_wrap || ((row_r != '0) && stage_read_wrap_r);
       if ((row_r == '0) || (gen_r.walk.out_addr < stage_write_first_r)) begin
         stage_write_first_r <= gen_r.walk.out_addr;
       end
@@ -669,6 +687,13 @@ module chw_tileseq
   assign read_end  = (EXT_W + 1)'(stage_read_last_r) + layer_r[stage_start_r.ctx].read_extent;
   assign write_end = {1'b0, stage_write_last_r} + {1'b0, layer_r[stage_start_r.ctx].write_extent};
 
+  // Start the read span no lower than the input base. Padded positions are never read, and a row
+  // base below the input base belongs to a padded position where no row of the tile has wrapped
+  // past the top of the address space.
+  assign stage_in_base = layer_r[stage_start_r.ctx].in_base;
+  assign read_start = (!stage_read_wrap_r && (stage_read_first_r < stage_in_base))
+      ? stage_in_base : stage_read_first_r;
+
   always_ff @(posedge i_clk) begin
     if (load_out) begin
       out_rows_r       <= stage_rows_r;
@@ -681,7 +706,7 @@ module chw_tileseq
         out_read_lo_r <= '0;
         out_read_hi_r <= '1;
       end else begin
-        out_read_lo_r <= stage_read_first_r;
+        out_read_lo_r <= read_start;
         out_read_hi_r <= read_end[ADDR_W-1:0];
       end
       out_write_lo_r <= stage_write_first_r;

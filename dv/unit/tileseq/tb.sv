@@ -435,6 +435,8 @@ module tb;
   int         ov_rewinds_old;
   int         ov_restarts;
   int         ov_read_waits;
+  int         tight_spans;
+  int         padded_spans;
 
   // Tile of the overlap test in flight
   typedef struct {
@@ -470,6 +472,10 @@ module tb;
     longint hi;
     longint cbytes;
     longint out_bytes;
+    longint origin;
+    longint base_lo;
+    longint base_hi;
+    longint extent;
     lo = ADDR_MASK;
     hi = 0;
     cbytes = longint'(ov_cfg[x].c_in);
@@ -492,6 +498,31 @@ module tb;
     if (hi >= lo && hi <= ADDR_MASK) begin
       check(longint'(read_lo) <= lo && longint'(read_hi) >= hi, $sformatf(
             "read span %05h..%05h covers %05h..%05h", read_lo, read_hi, lo, hi));
+    end
+
+    // Expect the exact span where no row base wraps: from the higher of the lowest row base and
+    // IN_BASE to the highest row base plus the kernel extent
+    origin = longint'(ov_cfg[x].in_base) - longint'(ov_cfg[x].pad_top) * ov_cfg[x].in_row_pitch
+        - longint'(ov_cfg[x].pad_left) * ov_cfg[x].in_pitch;
+    base_lo = ADDR_MASK + 1;
+    base_hi = -1;
+    for (int r = 0; r < int'(e.cmd.tag.pixels); r++) begin
+      longint b;
+      b = longint'(ov_cfg[x].in_base) + longint'($signed(e.rows[r].y)) * ov_cfg[x].in_row_pitch
+          + longint'($signed(e.rows[r].x)) * ov_cfg[x].in_pitch;
+      if (b < base_lo) base_lo = b;
+      if (b > base_hi) base_hi = b;
+    end
+    extent = (longint'(ov_cfg[x].kh) - 1) * ov_cfg[x].in_row_pitch
+        + (longint'(ov_cfg[x].kw) - 1) * ov_cfg[x].in_pitch + cbytes - 1;
+    if (origin >= 0 && base_hi + extent <= ADDR_MASK) begin
+      longint want_lo;
+      want_lo = (base_lo < longint'(ov_cfg[x].in_base)) ? longint'(ov_cfg[x].in_base) : base_lo;
+      tight_spans++;
+      if (base_lo < longint'(ov_cfg[x].in_base)) padded_spans++;
+      check(longint'(read_lo) == want_lo && longint'(read_hi) == base_hi + extent, $sformatf(
+            "read span %05h..%05h, expected %05h..%05h", read_lo, read_hi, want_lo,
+            base_hi + extent));
     end
     out_bytes = longint'(ov_cfg[x].c_out);
     lo = longint'(e.cmd.tag.pos.out_addr);
@@ -1448,6 +1479,8 @@ module tb;
     ov_rewinds_old = 0;
     ov_restarts = 0;
     ov_read_waits = 0;
+    tight_spans = 0;
+    padded_spans = 0;
     for (int i = 0; i < 12; i++) begin
       rand_knobs();
       ready_percent = 70;
@@ -1463,6 +1496,9 @@ module tb;
              ov_rewinds_old, ov_restarts);
     check(ov_layers_done == 72 && ov_rewinds_old > 0 && ov_restarts > 0,
           "every overlapped layer closed, with rewinds across the boundary and restarts");
+    $display("read spans: %0d checked exactly, %0d of them with a row base below IN_BASE",
+             tight_spans, padded_spans);
+    check(padded_spans > 0, "a padded tile's read span was checked against IN_BASE");
 
     $display(
         "scenarios: %0d splits on a rise, %0d rises inside a split band, %0d splits on a rewind,",
