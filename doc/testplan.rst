@@ -184,7 +184,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``overlap_conv_dw``, ``overlap_dw_conv``
      - A chained pair across the two engines, ``CONV`` then ``DWCONV`` or the reverse, run clean, then with the alert 0, 40 and 80 cycles after the second layer starts, and as three chained layers from PERF, DUAL and TRIPLE. The results must equal the model, and the alert figure must meet one tile time of the second layer plus 100 cycles. ``overlap_dw_conv`` also flips an accumulator bit of depthwise lane 0 in a DUAL depthwise layer just after the convolution behind it starts, retried with later flips up to five times until a replay is counted, and the one fault record must name the depthwise layer.
    * - ``overlap_paced``
-     - A 1x1 layer with INT32 output, paced by post-processing, followed by an independent 3x3 layer without ``WAIT``. The pair runs clean, with the alert 0 to 2 cycles after the paced layer's sixth tile (bound: its steady issue interval plus 100 cycles) and with the alert as the second layer starts. The results must equal the model.
+     - A 1x1 layer with INT32 output, paced by post-processing, followed by an independent 3x3 layer without ``WAIT``. The pair runs clean, with the alert 0 to 2 cycles after the paced layer's sixth tile (bound: its steady issue interval plus 100 cycles) with the alert as the second layer starts, and with the alert just after the second layer's first tile has taken a credit, so that DRAIN feeds that 288-cycle tile while the paced layer holds the other credits (bound: the second layer's tile time plus 100 cycles in both). The second layer's input is placed just above the first layer's output, so its padded first tiles must not wait for the first layer's writes. The results must equal the model.
    * - ``overlap_layer_replay``
      - ``CTRL.LAYER_REPLAY`` set, a 3x3 layer with 2x2 max pooling (stride 1 and 2) retiring and a 1x1 layer issuing, and the mode raised by the alert or by ``MODE_FLOOR`` once the second layer has issued one to four tiles. Only the issuing layer may restart, from pixel 0 and channel 0 with every tile in the new mode, the retiring layer must be written once, and the results must equal the model. The alert figure is printed.
    * - ``selftest_clean``

@@ -997,7 +997,7 @@ class test_overlap_paced extends chw_overlap_test;
     if (!alive) return;
     env.axil.wr(REG_ALERT_MODE, 32'd2);
     env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
-    for (int c = 0; c < 4 && !env.axil.dead; c++) begin
+    for (int c = 0; c < 5 && !env.axil.dead; c++) begin
       chw_layer_cfg a;
       chw_layer_cfg b;
       chw_job j;
@@ -1028,7 +1028,17 @@ class test_overlap_paced extends chw_overlap_test;
         chw_log::note($sformatf("%s: steady issue interval %0d cycles", tag, interval));
         check_alert(tag, (interval > tile_time(a) ? interval : tile_time(a)) + 100);
       end else begin
+        // Alert as the second layer starts, or once its first tile has taken a credit, so that
+        // DRAIN feeds that tile while the paced layer still holds the other credits
         wait_overlap(chw_tb_mon_pkg::overlap_starts, ok);
+        if (c == 4) begin
+          for (int n = 0; n < 100000 && ok && chw_tb_mon_pkg::history.size() == 0; n++) tick();
+          ok = chw_tb_mon_pkg::history.size() != 0;
+          chw_log::check(ok, $sformatf("%s: the second layer issued no tile", tag));
+          if (ok)
+            chw_log::note($sformatf("%s: alert %0d cycles after the second layer's first tile",
+                                    tag, chw_tb_mon_pkg::cycle - chw_tb_mon_pkg::history_cycle[0]));
+        end
         env.sys.rad_alert <= 1'b1;
         env.collect(j);
         env.check_memory(tag);
