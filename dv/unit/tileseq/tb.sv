@@ -437,6 +437,7 @@ module tb;
   int         ov_read_waits;
   int         tight_spans;
   int         padded_spans;
+  int         wrapped_spans;
 
   // Tile of the overlap test in flight
   typedef struct {
@@ -476,8 +477,10 @@ module tb;
     longint base_lo;
     longint base_hi;
     longint extent;
+    int     outside;
     lo = ADDR_MASK;
     hi = 0;
+    outside = 0;
     cbytes = longint'(ov_cfg[x].c_in);
     for (int r = 0; r < int'(e.cmd.tag.pixels); r++) begin
       for (int ky = 0; ky < int'(ov_cfg[x].kh); ky++) begin
@@ -491,6 +494,13 @@ module tb;
             a = longint'(ov_cfg[x].in_base) + y * ov_cfg[x].in_row_pitch + xx * ov_cfg[x].in_pitch;
             if (a < lo) lo = a;
             if (a + cbytes - 1 > hi) hi = a + cbytes - 1;
+            // Hold every read to the span also where its address wraps modulo 2^20
+            a = a % (ADDR_MASK + 1);
+            if (a + cbytes - 1 > ADDR_MASK) begin
+              if (read_lo != '0 || read_hi != '1) outside++;
+            end else if (longint'(read_lo) > a || longint'(read_hi) < a + cbytes - 1) begin
+              outside++;
+            end
           end
         end
       end
@@ -499,6 +509,9 @@ module tb;
       check(longint'(read_lo) <= lo && longint'(read_hi) >= hi, $sformatf(
             "read span %05h..%05h covers %05h..%05h", read_lo, read_hi, lo, hi));
     end
+    if (hi > ADDR_MASK) wrapped_spans++;
+    check(outside == 0, $sformatf("read span %05h..%05h misses %0d reads of the tile", read_lo,
+                                  read_hi, outside));
 
     // Expect the exact span where no row base wraps: from the higher of the lowest row base and
     // IN_BASE to the highest row base plus the kernel extent
@@ -1481,6 +1494,7 @@ module tb;
     ov_read_waits = 0;
     tight_spans = 0;
     padded_spans = 0;
+    wrapped_spans = 0;
     for (int i = 0; i < 12; i++) begin
       rand_knobs();
       ready_percent = 70;
@@ -1496,8 +1510,9 @@ module tb;
              ov_rewinds_old, ov_restarts);
     check(ov_layers_done == 72 && ov_rewinds_old > 0 && ov_restarts > 0,
           "every overlapped layer closed, with rewinds across the boundary and restarts");
-    $display("read spans: %0d checked exactly, %0d of them with a row base below IN_BASE",
+    $display("read spans: %0d checked exactly, %0d of them with a row base below IN_BASE,",
              tight_spans, padded_spans);
+    $display("  %0d with reads past the top of the address space", wrapped_spans);
     check(padded_spans > 0, "a padded tile's read span was checked against IN_BASE");
 
     $display(
