@@ -6,7 +6,7 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-* ``test top/mode_alert_boundary``: its ``CONV`` to ``DWCONV`` case, a depthwise layer that reads the output of the convolution before it, reaches the first TRIPLE tile 450 cycles after the alert, against a budget of 133, because a depthwise layer is held until the convolution has been written (see "Layer overlap" below). Its last-drain-cycle case aims the alert from an earlier run of the same job, and the last drain cycle moves by one or two cycles between runs, so no alert landed in it. The other cases pass: 94 cycles after the last tile with ``INT8`` output (budget 132), 146 after the last tile of an ``INT32`` layer, whose paced interval sets the next layer's tile time (budget about 209), 147 to 153 under pacing (budgets 207 to 216), 124 inside a ``DWCONV`` layer (133), 127 at a ``DWCONV`` to ``CONV`` boundary (140) and 82 with ``LAYER_REPLAY`` while a pooled layer retires (132). Every output matches the model.
+* ``test top/mode_alert_boundary``: its ``CONV`` to ``DWCONV`` case, a depthwise layer that reads the output of the convolution before it, reaches the first TRIPLE tile 450 cycles after the alert, against a budget of 133, because a depthwise layer is held until the convolution has been written (see "Layer overlap" below). Its last-drain-cycle case aims the alert from an earlier run of the same job, and the last drain cycle moves by one or two cycles between runs, so no alert landed in it. The other cases pass: 94 cycles after the last tile with ``INT8`` output (budget 132), 146 after the last tile of an ``INT32`` layer, whose paced interval sets the next layer's tile time (budget about 209), 147 to 153 under pacing (budgets 207 to 216), 124 inside a ``DWCONV`` layer (133), 78 at a ``DWCONV`` to ``CONV`` boundary (140) and 82 with ``LAYER_REPLAY`` while a pooled layer retires (132). Every output matches the model.
 * ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133, for the reason above. Every output matches the model.
 * ``test top/overlap_random_s2``: a hang. With seed 2, a job of a 3x3 ``CONV`` layer followed without ``WAIT`` by a ``DWCONV`` layer and a second ``DWCONV`` layer (stride 2, ``MIN_MODE`` TRIPLE, so the second depthwise layer starts behind the first with a mode change) never writes its completion record within 400,000 cycles, and the next job then finds the block stuck. The cause has not been found. The same test with seed 1 and every other overlap test pass. Two depthwise layers in flight with a mode change at their boundary are therefore not safe in this release.
 * ``test top/overlap_faults``: its poisoned-weights case aims the read of a poisoned weight word at the window in which two layers are in flight, by timing from an earlier layer, and the abort met only one layer in flight. Every other case of the test (mismatch and replay of a retiring-layer tile, escalation, a third mismatch, ``LAYER_REPLAY``, a bus error, a job abort and a reset, each with two layers in flight) passes, with every output written once with the model's value or the job aborted cleanly.
@@ -15,7 +15,7 @@ Failing tests
 Missed targets
 --------------
 
-* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``, 130 cycles against 172), at layer ends, under pacing, in ``DWCONV`` layers (``top/dw_alert``, 67 against 132) and during a self-test pass (``top/selftest_abandon``), and at the start of a layer behind a layer paced by ``INT32`` output (``top/overlap_paced``, 153 cycles against 388 with the alert as the layer starts, 362 against 388 with the alert just after its first tile took a credit), but missed where a ``DWCONV`` layer reads the output of the ``CONV`` layer before it (450 to 738 cycles against 133, ``top/mode_alert_boundary`` and ``top/overlap_conv_dw``). The data dependence is real only for the depthwise layer's last rows, and a read span per depthwise tile would let the first tiles go.
+* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``, 136 cycles against 172), at layer ends, under pacing, in ``DWCONV`` layers (``top/dw_alert``, 67 against 132) and during a self-test pass (``top/selftest_abandon``), and at the start of a layer behind a layer paced by ``INT32`` output (``top/overlap_paced``, 153 cycles against 388 with the alert as the layer starts, 362 against 388 with the alert just after its first tile took a credit), but missed where a ``DWCONV`` layer reads the output of the ``CONV`` layer before it (450 to 738 cycles against 133, ``top/mode_alert_boundary`` and ``top/overlap_conv_dw``). The data dependence is real only for the depthwise layer's last rows, and a read span per depthwise tile would let the first tiles go.
 * Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 94.09% for the worst PE and 94.36% on average (``make stuck_at``, all 9,892 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%, after two reworked pattern sets (the first reached 92.95%). Leaving out the 428 faults that tied cell inputs make undetectable, the test coverage is 98.34% worst and 98.63% on average. The tail PEs of the drain chains (row 31) reach 96.10% fault coverage and 99.18% test coverage, and the voter netlist 100%. The redundant faults come from synthesis, which builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 119 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. About 25 sit on the clear and reset of the operand flags, since a pass never clears its own array.
 * Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails and ``make coverage`` runs outside CI. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes and did not finish in the time at hand, so no top-level test has run in Verilator. The unit testbenches of the command processor, DMA, tile sequencer, PE array, drain checker, feeder, post-processing and safety unit cover 96.8% to 100% of their unit's lines and 92.5% to 100% of its branches. The control interface, scratchpad and depthwise engine have no figure. Of the 47 cover points, 12 have not been hit: ``c_abort_selftest``, ``c_alert_last_drain``, the four padded stride-2 last tiles, the three scrub outcomes, ``c_selftest_fail_signature``, ``c_two_layers_in_flight`` and ``c_weight_double_error``, most of which only top-level tests reach.
 * The requirement's proof that no tile computes in two modes covers the feeder driven by the mode state machine (``make formal``). The PE array and the drain checker's grouping of copies are not yet in that proof.
