@@ -141,7 +141,7 @@ The sequencer holds the constants of two layer contexts, loaded from ``i_cfg`` i
 
 Beside each tile the sequencer drives the byte spans that layer control needs for its read-after-write check. ``o_read_lo`` and ``o_read_hi`` span every activation byte the tile can read: from the higher of its lowest row base and ``IN_BASE`` to its highest row base plus (KH - 1) x ``IN_ROW_PITCH`` + (KW - 1) x ``IN_PITCH`` + ``C_IN`` - 1. ``o_write_lo`` and ``o_write_hi`` span its output pixels from the lowest output address to the highest plus the pixel's bytes in the output format. A span that passes the top of the address space, or a layer whose padded row bases wrap below address zero, reads the whole space. Both spans are registered with the tile in the output register.
 
-The row base of a padded position lies below ``IN_BASE``, but a padded position reads no byte, and every position inside the input lies at or above ``IN_BASE``. Starting the span there matters because tensors are usually placed one after the other: a padded layer whose input follows the older layer's output would otherwise hold its first row of tiles until the older layer has been written, and with it the first tile after a mode change. The start holds only where the row addresses have not wrapped. The walker therefore notes a carry past the top of the address space in its row and pixel input addresses (a row step of ``2 x IN_ROW_PITCH`` at or above 2^20 counts as one), and a tile with such a row keeps its lowest row base as the start.
+The row base of a padded position can lie below ``IN_BASE``, but a padded position reads no byte, and every position inside the input lies at or above ``IN_BASE``. Starting the span there matters because tensors are usually placed one after the other: a padded layer whose input follows the older layer's output would otherwise hold its first row of tiles until the older layer has been written, and with it the first tile after a mode change. The start holds only where the row addresses have not wrapped. The walker therefore notes a carry past the top of the address space in its row and pixel input addresses (a row step of ``2 x IN_ROW_PITCH`` at or above 2^20 counts as one), and a tile with such a row keeps its lowest row base as the start.
 
 Issue credits
 ~~~~~~~~~~~~~
@@ -150,7 +150,7 @@ One pool of ``HOLD_SLOTS`` credits in layer control (``chw_layer_ctl``) serves t
 
 The pool is refilled to ``HOLD_SLOTS`` only once the compute units are idle after a job start or an abort, never at a layer start, because the older layer can hold credits when the next one starts. The refill restores the credits of tiles that an abort dropped in the feeder before they made a tag. Tiles in flight therefore never exceed the hold buffer slots, which layer control asserts.
 
-A mode rise at the start of a layer behind a layer paced by post-processing (``INT32`` output) meets the credits that the older layer still holds. Where the new layer's first tile has already taken the credit that came back first, DRAIN feeds that tile to its end, and the older layer returns further credits meanwhile. The first tile of the new mode therefore finds a credit when RESUME comes, unless the older layer's interval between returns is longer than the DRAIN, and then it waits less than one such interval, which the alert budget counts as the tile time. The pool keeps no credit in reserve for a mode change, since that would leave every layer three hold buffer slots, and the feeder does not give back a tile it has taken, which would need a second regeneration path. Neither would shorten the bound that the interface states.
+A mode rise at the start of a layer behind a layer paced by post-processing (``INT32`` output) meets the credits that the older layer still holds. Where the new layer's first tile has already taken the credit that came back first, DRAIN feeds that tile to its end, and the older layer returns further credits meanwhile. The first tile of the new mode therefore finds a credit when RESUME comes, unless the older layer's interval between returns is longer than the DRAIN, and then it waits less than one such interval, which the alert budget counts as the tile time. The pool keeps no credit in reserve for a mode change, since that would leave every layer three hold buffer slots, and the feeder does not give back a tile it has taken, which would need a second regeneration path. Neither is needed for the bound that the interface states.
 
 Chain lanes and skew
 --------------------
