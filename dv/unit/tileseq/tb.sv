@@ -435,6 +435,9 @@ module tb;
   int         ov_rewinds_old;
   int         ov_restarts;
   int         ov_read_waits;
+  int         tight_spans;
+  int         padded_spans;
+  int         wrapped_spans;
 
   // Tile of the overlap test in flight
   typedef struct {
@@ -470,8 +473,14 @@ module tb;
     longint hi;
     longint cbytes;
     longint out_bytes;
+    longint origin;
+    longint base_lo;
+    longint base_hi;
+    longint extent;
+    int     outside;
     lo = ADDR_MASK;
     hi = 0;
+    outside = 0;
     cbytes = longint'(ov_cfg[x].c_in);
     for (int r = 0; r < int'(e.cmd.tag.pixels); r++) begin
       for (int ky = 0; ky < int'(ov_cfg[x].kh); ky++) begin
@@ -485,6 +494,13 @@ module tb;
             a = longint'(ov_cfg[x].in_base) + y * ov_cfg[x].in_row_pitch + xx * ov_cfg[x].in_pitch;
             if (a < lo) lo = a;
             if (a + cbytes - 1 > hi) hi = a + cbytes - 1;
+            // Hold every read to the span also where its address wraps modulo 2^20
+            a = a % (ADDR_MASK + 1);
+            if (a + cbytes - 1 > ADDR_MASK) begin
+              if (read_lo != '0 || read_hi != '1) outside++;
+            end else if (longint'(read_lo) > a || longint'(read_hi) < a + cbytes - 1) begin
+              outside++;
+            end
           end
         end
       end
@@ -492,6 +508,34 @@ module tb;
     if (hi >= lo && hi <= ADDR_MASK) begin
       check(longint'(read_lo) <= lo && longint'(read_hi) >= hi, $sformatf(
             "read span %05h..%05h covers %05h..%05h", read_lo, read_hi, lo, hi));
+    end
+    if (hi > ADDR_MASK) wrapped_spans++;
+    check(outside == 0, $sformatf("read span %05h..%05h misses %0d reads of the tile", read_lo,
+                                  read_hi, outside));
+
+    // Expect the exact span where no row base wraps: from the higher of the lowest row base and
+    // IN_BASE to the highest row base plus the kernel extent
+    origin = longint'(ov_cfg[x].in_base) - longint'(ov_cfg[x].pad_top) * ov_cfg[x].in_row_pitch
+        - longint'(ov_cfg[x].pad_left) * ov_cfg[x].in_pitch;
+    base_lo = ADDR_MASK + 1;
+    base_hi = -1;
+    for (int r = 0; r < int'(e.cmd.tag.pixels); r++) begin
+      longint b;
+      b = longint'(ov_cfg[x].in_base) + longint'($signed(e.rows[r].y)) * ov_cfg[x].in_row_pitch
+          + longint'($signed(e.rows[r].x)) * ov_cfg[x].in_pitch;
+      if (b < base_lo) base_lo = b;
+      if (b > base_hi) base_hi = b;
+    end
+    extent = (longint'(ov_cfg[x].kh) - 1) * ov_cfg[x].in_row_pitch
+        + (longint'(ov_cfg[x].kw) - 1) * ov_cfg[x].in_pitch + cbytes - 1;
+    if (origin >= 0 && base_hi + extent <= ADDR_MASK) begin
+      longint want_lo;
+      want_lo = (base_lo < longint'(ov_cfg[x].in_base)) ? longint'(ov_cfg[x].in_base) : base_lo;
+      tight_spans++;
+      if (base_lo < longint'(ov_cfg[x].in_base)) padded_spans++;
+      check(longint'(read_lo) == want_lo && longint'(read_hi) == base_hi + extent, $sformatf(
+            "read span %05h..%05h, expected %05h..%05h", read_lo, read_hi, want_lo,
+            base_hi + extent));
     end
     out_bytes = longint'(ov_cfg[x].c_out);
     lo = longint'(e.cmd.tag.pos.out_addr);
@@ -1448,6 +1492,9 @@ module tb;
     ov_rewinds_old = 0;
     ov_restarts = 0;
     ov_read_waits = 0;
+    tight_spans = 0;
+    padded_spans = 0;
+    wrapped_spans = 0;
     for (int i = 0; i < 12; i++) begin
       rand_knobs();
       ready_percent = 70;
@@ -1463,6 +1510,10 @@ module tb;
              ov_rewinds_old, ov_restarts);
     check(ov_layers_done == 72 && ov_rewinds_old > 0 && ov_restarts > 0,
           "every overlapped layer closed, with rewinds across the boundary and restarts");
+    $display("read spans: %0d checked exactly, %0d of them with a row base below IN_BASE,",
+             tight_spans, padded_spans);
+    $display("  %0d with reads past the top of the address space", wrapped_spans);
+    check(padded_spans > 0, "a padded tile's read span was checked against IN_BASE");
 
     $display(
         "scenarios: %0d splits on a rise, %0d rises inside a split band, %0d splits on a rewind,",
