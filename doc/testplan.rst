@@ -438,6 +438,8 @@ Safety unit testbench
 * Every sub-pass signature and ``SELFTEST_SIG`` against the model, and the pass outcome against the package constants.
 * That the patterns make exactly the tiles of sub-passes 2 and 5 mismatch and have every output of sub-pass 4 corrected by the vote.
 * The pass length against 4,096 cycles, for a clean pass and for a pass ended by time-out when the checker's credits are withheld.
+* A pass whose last tag never reaches the checker, so that the tile's results wait there until the time-out. The pass must end within 4,096 cycles as a time-out failure of the last sub-pass, with its fault record, leave the checker empty and be followed by a clean pass. The checker's abort at the time-out is the only thing that empties it.
+* A pass whose first mismatching tile (tile 32) is moved onto the pixel base of the last mismatching tile of the pass before. The abort at each end of a pass must clear that tile's failed attempt, so the moved tile is a first attempt, and the pass must show one replay per mismatching tile, no escalation and the model's signatures.
 * A start request while a job runs, the job block through the whole pass, a periodic pass after its interval, and a reset in mid-pass followed by a clean pass.
 * One hold slot per tile, carrying the next operand's bytes with ``valid`` low and ``first`` and ``last`` high on every live lane.
 * Abandons by a rise of the alert early, in the middle of and late in a pass and by a job queued in the first cycle of a pass under the alert level: the clear within 2 cycles of the cause, the hand-back once the checker is empty, cleared accumulators and drain registers, no failure report, the abandoned status, no pass and no job block while the alert level or its hold-off lasts, and a clean pass once it has fallen. Under the alert level a start request must not block jobs, and no pass may start while a job is queued or running.

@@ -73,6 +73,11 @@ module tb;
   logic                                                hold_credits = 1'b0;
   logic                                                tb_fault = 1'b0;
   logic                                                fault_to_unit;
+  int                                                  drop_tag_seq = -1;
+  int                                                  move_tag_seq = -1;
+  logic             [       PIX_W-1:0]                 move_tag_base = '0;
+  logic                                                checker_tag_valid;
+  tile_tag_t                                           checker_tag;
 
   always #5 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -127,6 +132,14 @@ module tb;
 
   assign fault_to_unit = st_active ? fault_valid : tb_fault;
 
+  // Lose one tag, or move one tile to another pixel base, on the way into the checker
+  always_comb begin
+    checker_tag_valid = st_tag_valid;
+    checker_tag = st_tag;
+    if (st_tag_valid && int'(st_tag.seq) == drop_tag_seq) checker_tag_valid = 1'b0;
+    if (st_tag_valid && int'(st_tag.seq) == move_tag_seq) checker_tag.pixel_base = move_tag_base;
+  end
+
   chw_array #(
       .N          (N),
       .ENABLE_INT4(ENABLE_INT4)
@@ -162,8 +175,8 @@ module tb;
       .i_epoch_floor   ({2{floor_epoch}}),
       .o_idle          (drain_idle),
       .i_drain         (drain_lanes),
-      .i_tag_valid     (st_tag_valid),
-      .i_tag           (st_tag),
+      .i_tag_valid     (checker_tag_valid),
+      .i_tag           (checker_tag),
       .o_pix_valid     (pix_valid),
       .o_pix           (pix),
       .o_pix_acc       (pix_acc),
@@ -512,6 +525,17 @@ module tb;
     end
   end
 
+  // Count the checker's replays and escalations
+  int escalates_seen;
+  int replays_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && st_active) begin
+      if (escalate) escalates_seen++;
+      if (replay) replays_seen++;
+    end
+  end
+
   // Reset and register defaults
   task automatic apply_reset();
     @(negedge clk);
@@ -706,6 +730,72 @@ module tb;
           "time-out fault record");
     repeat (20) @(posedge clk);
     check(drain_idle, "checker idle after the time-out flush");
+  endtask
+
+  // Lose the last tile's tag, so that its results wait in the checker until the time-out
+  task automatic test_timeout_lost_tag();
+    longint start_at;
+    longint length = -1;
+    bit report_fail = 1'b0;
+    $display("test: a pass whose last tag is lost ends by time-out and leaves the checker empty");
+    drop_tag_seq = TILES - 1;
+    pulse_start();
+    while (!st_active) @(posedge clk);
+    start_at = cycle;
+
+    // Wait a little past the pass bound, so that a pass stuck in its end flush fails here
+    repeat (4200) begin
+      @(posedge clk);
+      if (st_fail) report_fail = 1'b1;
+      if (!st_active) begin
+        length = cycle - start_at;
+        break;
+      end
+    end
+    drop_tag_seq = -1;
+    repeat (2) begin
+      @(posedge clk);
+      if (st_fail) report_fail = 1'b1;
+    end
+    #1;
+    $display("lost-tag pass of %0d cycles, status 0x%04h", length, status);
+    check(length >= 0 && length <= 4096, $sformatf(
+          "lost tag: pass ended within 4,096 cycles (%0d)", length));
+    check(status.done && status.fail && status.timeout && !status.running && report_fail,
+          "lost tag: time-out reported as a failure");
+    check(status.fail_subpass == 3'(SUBPASSES - 1), $sformatf(
+          "lost tag: sub-pass of the tile without a verdict (%0d)", status.fail_subpass));
+    check(st_fault.layer_id == 16'hFFFF && st_fault.seq == 16'(16 * (SUBPASSES - 1))
+          && st_fault.mode == mode_of_tile(16 * (SUBPASSES - 1)), "lost tag: fault record");
+    check(drain_idle && !st_active, "lost tag: checker empty and array handed back");
+
+    // Recover a unit stuck in its flush, so that the later tests still run
+    if (st_active || !drain_idle) begin
+      $display("lost-tag pass did not end, resetting the unit");
+      apply_reset();
+    end
+    run_pass("pass after the lost tag", length);
+  endtask
+
+  // Move the first failing tile of a pass onto the position of the previous pass's last failure
+  // A failure count left over from the previous pass would make it a second attempt and escalate it.
+  task automatic test_fresh_count();
+    longint length;
+    int failing = 0;
+    $display("test: the first failure of a pass counts from one at the last failure of the pass before");
+    for (int s = 0; s < SUBPASSES; s++) failing += exp_faults[s];
+    move_tag_seq = 32;
+    move_tag_base = PIX_W'(64 * (TILES - 1));
+    escalates_seen = 0;
+    replays_seen = 0;
+    run_pass("pass with a moved first failure", length);
+    move_tag_seq = -1;
+    check(escalates_seen == 0 && replays_seen == failing, $sformatf(
+          "moved failure: %0d replays and %0d escalations, expected %0d and 0",
+          replays_seen,
+          escalates_seen,
+          failing
+          ));
   endtask
 
   task automatic test_reset_mid_pass();
@@ -1008,6 +1098,8 @@ module tb;
     test_job_block();
     test_periodic();
     test_timeout();
+    test_timeout_lost_tag();
+    test_fresh_count();
     test_reset_mid_pass();
     test_abandon_alert();
     test_abandon_queued();
