@@ -35,7 +35,7 @@ Surviving mutants
 
 ``make mutants`` reports the mutants below as known survivors and does not fail on them. Each is a survivor that neither a test kills nor a waiver covers.
 
-* ``survivor 48``: the loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads bit 2 of a 2-bit vector, which is unknown in simulation, so its ``if`` is not taken and the logic does not change. It is equivalent in the same way as the two waived mutants below, but both waivers are taken.
+* ``survivor 48``: the loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads ``i_ctx_busy[2]``, past the end of a 2-bit vector. A four-state run reads it as unknown, so its ``if`` is not taken and nothing unknown reaches the loop's results. A two-state run reads it as 0 (Verilator) or, in the simulator's random-start runs, as ``i_ctx_busy[0]`` with the minimum mode and fault level of context 0, and taking the higher of a mode and itself leaves the mode unchanged. The loop's results (the flight mode and the layer level) are therefore equal in every cycle under each reading, so neither a check of their values nor a check for unknown bits can tell the mutant apart, and no test can kill it. ``dv/mutants/m48.eqy`` proves the mutant equal to the design. ``make mutants`` does not run that proof, since both waivers are taken.
 
 Waived mutants
 --------------
