@@ -1216,3 +1216,58 @@ bind chw_top chw_tb_dw_probe u_tb_dw_probe (
     .i_rst_n(i_rst_n)
 );
 `endif
+
+// Events that tests aim at: poisoned weight reads and the synchronized alert
+package chw_tb_aim_pkg;
+  int wgt_poison_reads;
+  longint unsigned wgt_poison_cycle;
+  int wgt_poison_in_flight;
+  longint unsigned alert_sync_cycle;
+  int alert_sync_rises;
+endpackage
+
+module chw_tb_aim_probe
+  import chw_pkg::*;
+(
+    input logic                                 i_clk,
+    input logic                                 i_rst_n,
+    input logic      [SPAD_WGT_LANES-1:0]       i_wgt_rsp_valid,
+    input spad_rsp_t [SPAD_WGT_LANES-1:0]       i_wgt_rsp,
+    input logic                                 i_alert_sync
+);
+  import chw_tb_aim_pkg::*;
+  bit alert_r;
+  bit poison;
+
+  // Note the first poisoned weight read with the layers in flight, and each rise of the
+  // synchronized alert, after the output monitor has counted the cycle
+  always @(posedge i_clk) begin
+    #0;
+    if (i_rst_n !== 1'b1) alert_r = 0;
+    else begin
+      poison = 0;
+      for (int l = 0; l < SPAD_WGT_LANES; l++)
+      if (i_wgt_rsp_valid[l] === 1'b1 && i_wgt_rsp[l].poison === 1'b1) poison = 1;
+      if (poison) begin
+        if (wgt_poison_reads == 0) begin
+          wgt_poison_cycle = chw_tb_mon_pkg::cycle;
+          wgt_poison_in_flight = chw_tb_mon_pkg::in_flight();
+        end
+        wgt_poison_reads++;
+      end
+      if (i_alert_sync === 1'b1 && !alert_r) begin
+        alert_sync_cycle = chw_tb_mon_pkg::cycle;
+        alert_sync_rises++;
+      end
+      alert_r = i_alert_sync === 1'b1;
+    end
+  end
+endmodule
+
+bind chw_top chw_tb_aim_probe u_tb_aim_probe (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_wgt_rsp_valid(u_spad.o_wgt_rsp_valid),
+    .i_wgt_rsp      (u_spad.o_wgt_rsp),
+    .i_alert_sync   (u_cmd.i_rad_alert)
+);

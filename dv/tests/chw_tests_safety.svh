@@ -1098,16 +1098,27 @@ class test_selftest_push_start extends chw_abandon_test;
     super.new(env, "selftest_push_start");
   endfunction
 
-  // Run job A with a pass requested behind it, and push job B a given number of cycles after
-  // A's first tile, from where A's timing is fixed; returns the cycle in which B was queued less
-  // the pass's first cycle
-  task round(chw_layer_cfg l, int push_at, string tag, output int offset, output bit abandoned);
+  // Return the cycle in which the tile with an index of the running execution starts at PE (0, 0)
+  task wait_pe_start(int index, output longint unsigned at);
+    int n;
+    at = 0;
+    for (n = 0; n < 200000 && chw_tb_mon_pkg::pe_firsts <= index && !env.axil.dead; n++) tick();
+    if (chw_tb_mon_pkg::pe_firsts > index) at = chw_tb_mon_pkg::cycle;
+  endtask
+
+  // Run job A with a pass requested behind it and push job B a number of cycles after A's last
+  // tile has started at PE (0, 0). From there to the end of A nothing waits on the bus or on the
+  // scrub, and the push is one write without random delays, so every step is a fixed number of
+  // cycles. Returns B's queue cycle less the pass's first cycle, and the two steps.
+  task round(chw_layer_cfg l, int push_at, string tag, output int offset, output bit abandoned,
+             output int pass_after, output int queue_after);
     chw_job a;
     chw_job b;
     bit [1:0] resp;
     bit [31:0] st;
     bit ok;
-    longint unsigned began;
+    longint unsigned last_start;
+    longint unsigned pushed;
     int clears;
     int passes;
     int executions;
@@ -1117,20 +1128,32 @@ class test_selftest_push_start extends chw_abandon_test;
     submit_layer(l, {tag, " A"}, a);
     env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
     wait_first_tile(executions, ok);
-    began = chw_tb_mon_pkg::cycle;
+    if (!ok) return;
+
+    // Write B's address ahead, so that only the push itself is timed
     b = new();
     b.name = {tag, " B"};
     b.add_layer(l, 1);
     env.place(b);
     env.predict(b);
-    while (chw_tb_mon_pkg::cycle < began + longint'(push_at)) env.cycles(1);
-    env.push(b, resp);
+    env.axil.wr(REG_JOB_ADDR_LO, b.addr[31:0]);
+    env.axil.wr(REG_JOB_ADDR_HI, {24'd0, b.addr[39:32]});
+    wait_pe_start(tiles_in(l, 2) - 1, last_start);
+    chw_log::check(last_start != 0, $sformatf("%s: A's last tile never started", tag));
+    while (chw_tb_mon_pkg::cycle < last_start + longint'(push_at)) tick();
+    pushed = chw_tb_mon_pkg::cycle;
+    env.axil.write(REG_JOB_PUSH, {8'd0, b.id, 16'(b.descs.size())}, resp);
     b.pushed = resp == 2'b00;
     env.collect(a);
     env.collect(b);
     wait_pass(passes, tag, st);
     abandoned = chw_tb_mode_pkg::st_clears != clears;
     offset = int'(chw_tb_mode_pkg::st_queue_cycle) - int'(chw_tb_mode_pkg::st_rise_cycle);
+    pass_after = int'(chw_tb_mode_pkg::st_rise_cycle - last_start);
+    queue_after = int'(chw_tb_mode_pkg::st_queue_cycle - pushed);
+    chw_log::note($sformatf(
+                  "%s: pass took the array %0d cycles after A's last tile started, B queued %0d cycles after its push began",
+                  tag, pass_after, queue_after));
     if (abandoned) begin
       chw_log::note($sformatf("%s: B queued %0d cycles after the pass took the array, abandoned %0d cycles later",
                               tag, offset, int'(chw_tb_mode_pkg::st_clear_cycle -
@@ -1159,32 +1182,51 @@ class test_selftest_push_start extends chw_abandon_test;
   task run();
     bit alive;
     bit abandoned;
+    bit landed;
     chw_layer_cfg l;
     int offset;
-    int start_at;
-    int hits;
+    int pass_after;
+    int queue_after;
+    int push_at;
     up(alive);
     if (!alive) return;
     env.axil.wr(REG_ALERT_MODE, 32'd2);
     env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    env.axil.aw_delay_max = 0;
+    env.axil.w_delay_max = 0;
     l = plain_layer(1, 1, 0, 8, 8, 32, 32);
     env.run_layer(l, "selftest_push_start load");
     env.sys.rad_alert <= 1'b1;
     env.cycles(8);
 
-    // Find when the pass starts behind job A, with B pushed long after it
-    round(l, 1000, "selftest_push_start calibration", offset, abandoned);
-    start_at = 1000 - offset;
-    chw_log::note($sformatf("selftest_push_start: a push begun %0d cycles after A's first tile is queued in the pass's first cycle",
-                            start_at));
+    // Measure both steps with B pushed long after the pass has started
+    round(l, 1000, "selftest_push_start steps", offset, abandoned, pass_after, queue_after);
 
-    // Sweep B's push across the start cycle
-    hits = 0;
-    for (int k = -2; k <= 2; k++) begin
-      round(l, start_at + k, $sformatf("selftest_push_start shift %0d", k), offset, abandoned);
-      if (offset == 0 && abandoned) hits++;
+    // Aim B's queue cycle at the pass's first cycle, and one cycle to either side of it
+    push_at = pass_after - queue_after;
+    landed = 0;
+    for (int k = 0; k < 3 && !env.axil.dead; k++) begin
+      int shift;
+      string tag;
+      shift = k == 0 ? 0 : (k == 1 ? -1 : 1);
+      tag = $sformatf("selftest_push_start shift %0d", shift);
+      if (push_at + shift < 0) continue;
+      round(l, push_at + shift, tag, offset, abandoned, pass_after, queue_after);
+
+      // A job queued in the cycle before keeps the pass from starting, so it runs behind B
+      if (shift < 0) begin
+        chw_log::check(!abandoned, $sformatf("%s: the pass started with B already queued", tag));
+      end else begin
+        chw_log::check(offset == shift && abandoned, $sformatf(
+                       "%s: B queued %0d cycles after the pass's first cycle (aimed at %0d), abandon %0d",
+                       tag, offset, shift, abandoned));
+      end
+      if (shift == 0) begin
+        landed = offset == 0 && abandoned;
+        chw_log::note($sformatf("%s: the aim %s", tag, landed ? "landed" : "missed"));
+      end
     end
-    chw_log::check(hits > 0, "selftest_push_start: no push was queued in a pass's first cycle");
+    chw_log::check(landed, "selftest_push_start: no push was queued in a pass's first cycle");
     chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
                    "selftest_push_start: a pass and a job were active together for %0d cycles",
                    chw_tb_mode_pkg::st_job_overlap));
