@@ -1167,53 +1167,84 @@ class test_mode_alert_boundary extends chw_overlap_test;
     return 0;
   endfunction
 
-  // Raise the alert in the last drain cycle of the first layer, aimed from a clean run and
-  // corrected by the distance seen in each try
-  task last_drain_case(string tag);
+  // Return the cycle of the first result of the tile with an index since a cycle, watching the
+  // array's drain lanes; 0 where it never drained
+  task wait_drain_start(longint unsigned since, int index, output longint unsigned first);
+    int bursts;
+    int n;
+    bit was;
+    bit now;
+    bursts = 0;
+    was = 0;
+    first = 0;
+    for (n = 0; n < 400000 && !env.axil.dead; n++) begin
+      tick();
+      now = chw_tb_mon_pkg::cycle > since &&
+          chw_tb_mon_pkg::last_drain_cycle == chw_tb_mon_pkg::cycle;
+      if (now && !was) begin
+        if (bursts == index) begin
+          first = chw_tb_mon_pkg::cycle;
+          return;
+        end
+        bursts++;
+      end
+      was = now;
+    end
+  endtask
+
+  // Raise the alert so that it meets the last drain cycle of the first layer's last tile, either
+  // at the pin or as the synchronized alert level that the mode state machine acts on
+  task last_drain_case(string tag, bit at_level, output bit landed);
     chw_layer_cfg a;
     chw_layer_cfg b;
     chw_job j;
     bit ok;
-    bit landed;
-    int offset;
     int last;
+    int lead;
+    longint unsigned start;
+    longint unsigned first;
+    longint unsigned aim;
+    longint unsigned seen;
+    longint unsigned level_seen;
     a = plain_layer(1, 1, 0, 16, 16, 64, 32);
     b = plain_layer(1, 1, 0, 16, 16, 64, 32);
     last = tiles_in(a, 0) - 1;
-    j = pair_job(a, b, 0, {tag, " clean"});
+    landed = 0;
+
+    // The pin reaches the mode state machine's alert level after the two synchronizer stages
+    // and the level register
+    lead = at_level ? 3 : 0;
+    chw_tb_mode_pkg::clear_counts();
+    j = pair_job(a, b, 0, tag);
     env.submit(j);
     wait_first_tile(chw_tb_mon_pkg::executions, ok);
-    begin
-      longint unsigned start;
-      start = chw_tb_mon_pkg::start_cycle;
-      env.collect(j);
-      offset = int'(drain_end(start, last) - start);
-      chw_log::note($sformatf("%s: last drain cycle of the first layer %0d cycles after its start",
-                              tag, offset));
-    end
-    landed = 0;
-    for (int n = 0; n < 8 && !landed && !env.axil.dead; n++) begin
-      longint unsigned start;
-      int seen;
-      j = pair_job(a, b, 0, $sformatf("%s try %0d", tag, n));
-      env.submit(j);
-      wait_first_tile(chw_tb_mon_pkg::executions, ok);
-      start = chw_tb_mon_pkg::start_cycle;
-      alert_at(start + longint'(offset));
-      env.collect(j);
-      env.check_memory(j.name);
-      seen = int'(drain_end(start, last) - start);
-      landed = seen == int'(chw_tb_mon_pkg::alert_rise_cycle - start);
-      chw_log::note($sformatf("%s: alert %0d cycles after the start, last drain cycle at %0d",
-                              j.name, int'(chw_tb_mon_pkg::alert_rise_cycle - start), seen));
-      if (landed) env.cov.sample_alert(1);
-      check_alert(j.name, tile_time(b) + 100);
+    if (!ok) return;
+    start = chw_tb_mon_pkg::start_cycle;
 
-      // The alert moves the drain by a few cycles, so step half way towards the drain seen
-      offset = (offset + seen + (seen > offset ? 1 : 0)) / 2;
-      alert_off();
-    end
-    chw_log::check(landed, $sformatf("%s: no alert landed in the last drain cycle", tag));
+    // The last result of a PERF tile leaves 3 * (N/2 - 1) cycles after its first (PE (31, 31)
+    // against PE (0, 0) in the drain timing)
+    wait_drain_start(start, last, first);
+    chw_log::check(first != 0, $sformatf("%s: the last tile of the first layer never drained", tag));
+    if (first == 0) return;
+    aim = first + longint'(3 * (chw_pkg::ARRAY_DIM / 2 - 1));
+    alert_at(aim - longint'(lead));
+    env.collect(j);
+    env.check_memory(tag);
+    seen = drain_end(start, last);
+    level_seen = chw_tb_mode_pkg::first_quiesce - 1;
+    chw_log::note($sformatf(
+                  "%s: last drain cycle %0d cycles after the start (aimed %0d), pin %0d, synchronized alert %0d, level seen %0d",
+                  tag, int'(seen - start), int'(aim - start),
+                  int'(chw_tb_mon_pkg::alert_rise_cycle - start),
+                  int'(chw_tb_aim_pkg::alert_sync_cycle - start), int'(level_seen - start)));
+    if (at_level) landed = chw_tb_mode_pkg::first_quiesce != 0 && level_seen == seen;
+    else landed = chw_tb_mon_pkg::alert_rise_cycle == seen;
+    chw_log::note($sformatf("%s: the aim %s", tag, landed ? "landed" : "missed"));
+    chw_log::check(landed, $sformatf("%s: the alert%s missed the last drain cycle", tag,
+                                     at_level ? " level" : ""));
+    if (landed) env.cov.sample_alert(1);
+    check_alert(tag, tile_time(b) + 100);
+    alert_off();
   endtask
 
   task run();
@@ -1302,8 +1333,12 @@ class test_mode_alert_boundary extends chw_overlap_test;
       env.axil.wr(REG_CTRL, CTRL_ENABLE);
     end
 
-    // The alert in the last drain cycle of a layer
-    last_drain_case("mode_alert_boundary last drain cycle");
+    // The alert in the last drain cycle of a layer, at the pin and as the alert level
+    begin
+      bit landed;
+      last_drain_case("mode_alert_boundary last drain cycle, pin", 0, landed);
+      last_drain_case("mode_alert_boundary last drain cycle, level", 1, landed);
+    end
   endtask
 endclass
 
