@@ -439,6 +439,7 @@ Safety unit testbench
 * That the patterns make exactly the tiles of sub-passes 2 and 5 mismatch and have every output of sub-pass 4 corrected by the vote.
 * The pass length against 4,096 cycles, for a clean pass and for a pass ended by time-out when the checker's credits are withheld.
 * A pass whose last tag never reaches the checker, so that the tile's results wait there until the time-out. The pass must end within 4,096 cycles as a time-out failure of the last sub-pass, with its fault record, leave the checker empty and be followed by a clean pass. The checker's abort at the time-out is the only thing that empties it.
+* A pass in which one data bit of drain lane (0, 0) is flipped on its way into the checker for one cycle of sub-pass 0, where a PERF tile has no copy to compare. Only the signature of sub-pass 0 may move, and the pass must fail without a time-out, with ``FAIL_SUBPASS`` 0, one failure pulse and a fault record of layer 0xFFFF in PERF, and be followed by a clean pass.
 * A pass whose first mismatching tile (tile 32) is moved onto the pixel base of the last mismatching tile of the pass before. The abort at each end of a pass must clear that tile's failed attempt, so the moved tile is a first attempt, and the pass must show one replay per mismatching tile, no escalation and the model's signatures.
 * A start request while a job runs, the job block through the whole pass, a periodic pass after its interval, and a reset in mid-pass followed by a clean pass.
 * One hold slot per tile, carrying the next operand's bytes with ``valid`` low and ``first`` and ``last`` high on every live lane.

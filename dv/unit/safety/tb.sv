@@ -78,6 +78,8 @@ module tb;
   logic             [       PIX_W-1:0]                 move_tag_base = '0;
   logic                                                checker_tag_valid;
   tile_tag_t                                           checker_tag;
+  logic                                                flip_drain = 1'b0;
+  drain_lane_t      [           N-1:0][    P-1:0]      checker_drain;
 
   always #5 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -132,6 +134,12 @@ module tb;
 
   assign fault_to_unit = st_active ? fault_valid : tb_fault;
 
+  // Flip bit 5 of drain lane (0, 0) on its way into the checker
+  always_comb begin
+    checker_drain = drain_lanes;
+    checker_drain[0][0].data[5] = drain_lanes[0][0].data[5] ^ flip_drain;
+  end
+
   // Lose one tag, or move one tile to another pixel base, on the way into the checker
   always_comb begin
     checker_tag_valid = st_tag_valid;
@@ -174,7 +182,7 @@ module tb;
       .i_layer_id      ({2{16'h1234}}),
       .i_epoch_floor   ({2{floor_epoch}}),
       .o_idle          (drain_idle),
-      .i_drain         (drain_lanes),
+      .i_drain         (checker_drain),
       .i_tag_valid     (checker_tag_valid),
       .i_tag           (checker_tag),
       .o_pix_valid     (pix_valid),
@@ -798,6 +806,38 @@ module tb;
           ));
   endtask
 
+  // Flip one result bit into the checker in sub-pass 0, where a PERF tile has no copy to compare
+  // it with, so that only the pixel signature can show it
+  task automatic test_signature_fail();
+    longint length;
+    bit report_fail;
+    int moved;
+    $display("test: a result bit flipped in sub-pass 0 fails the pass by its signature");
+    fork
+      begin
+        while (!st_active) @(posedge clk);
+        do @(negedge clk); while (!drain_lanes[0][0].valid);
+        flip_drain = 1'b1;
+        @(negedge clk);
+        flip_drain = 1'b0;
+      end
+    join_none
+    start_and_wait(length, report_fail);
+    moved = 0;
+    for (int s = 1; s < SUBPASSES; s++) if (dut.u_misr.o_sig[s] != exp_sig[s]) moved++;
+    $display("signature failure pass of %0d cycles, status 0x%04h", length, status);
+    check(status.done && status.fail && !status.timeout && !status.running && report_fail,
+          "signature failure reported without a time-out");
+    check(status.fail_subpass == 3'd0, $sformatf(
+          "signature failure: failing sub-pass %0d, expected 0", status.fail_subpass));
+    check(dut.u_misr.o_sig[0] != exp_sig[0] && moved == 0,
+          "signature failure: only the signature of sub-pass 0 moved");
+    check(st_fault.layer_id == 16'hFFFF && st_fault.seq == 16'd0 && st_fault.mode == MODE_PERF
+          && st_fault.row == 0 && st_fault.col == 0 && st_fault.extra == 0,
+          "signature failure: fault record");
+    run_pass("pass after the signature failure", length);
+  endtask
+
   task automatic test_reset_mid_pass();
     longint length;
     $display("test: reset in mid-pass, then a clean pass");
@@ -1100,6 +1140,7 @@ module tb;
     test_timeout();
     test_timeout_lost_tag();
     test_fresh_count();
+    test_signature_fail();
     test_reset_mid_pass();
     test_abandon_alert();
     test_abandon_queued();
