@@ -10,7 +10,7 @@ Failing tests
 * ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133, for the reason above. Every output matches the model.
 * ``test top/overlap_paced``: an alert in the cycle in which a 3x3 layer (K = 288) starts behind a 1x1 layer with ``INT32`` output reaches the first TRIPLE tile after 562 cycles, against a budget of 388. The new layer's first PERF tile has taken a credit and is fed to its end in DRAIN, and its first TRIPLE tile then waits for a credit that the older layer returns only as post-processing writes its ``INT32`` tiles, about 109 cycles apart with four tiles queued. Alerts while the paced layer issues take 149 and 150 cycles (budgets 207 and 209). Every output matches the model.
 * ``test top/overlap_random_s2``: a hang. With seed 2, a job of a 3x3 ``CONV`` layer followed without ``WAIT`` by a ``DWCONV`` layer and a second ``DWCONV`` layer (stride 2, ``MIN_MODE`` TRIPLE, so the second depthwise layer starts behind the first with a mode change) never writes its completion record within 400,000 cycles, and the next job then finds the block stuck. The cause has not been found. The same test with seed 1 and every other overlap test pass. Two depthwise layers in flight with a mode change at their boundary are therefore not safe in this release.
-* ``test top/overlap_faults``: its poisoned-weights case aims the read of a poisoned weight word at the window in which two layers are in flight, by timing from an earlier layer, and the abort met only one layer in flight. Every other case of the test (mismatch and replay of a retiring-layer tile, escalation, a third mismatch, ``LAYER_REPLAY``, a bus error, a job abort and a reset, each with two layers in flight) passes, with every output written once with the model's value or the job aborted cleanly.
+* ``test top/overlap_faults``: in its poisoned-weights case the poisoned weight word is read with two layers in flight and the job ends with ``POISON`` and an address in the poisoned row, but ``CPL_INDEX`` reads 0, the older layer, where the interface specification gives the descriptor that ended the job, the newer layer (1), whose weight read found the poison. The command processor names the oldest layer in flight for a poison abort (see "Layer overlap" below). Every other case of the test (mismatch and replay of a retiring-layer tile, escalation, a third mismatch, ``LAYER_REPLAY``, a bus error, a job abort and a reset, each with two layers in flight) passes, with every output written once with the model's value or the job aborted cleanly.
 
 Missed targets
 --------------

@@ -725,6 +725,10 @@ class test_overlap_faults extends chw_overlap_test;
       rf = '{-1, -1};
       w = '{1'b1, 1'b0};
       place_network(ls, ch, rf);
+
+      // Move the second layer's input away from the first layer's output, so that the padded
+      // read span of its first tile does not reach the first layer's last rows and hold it back
+      if (kind == 0) b.in_base = alloc(b.in_h * b.in_row_pitch);
       all = network_job(ls, ch, rf, w, tag);
       loads = new();
       loads.name = {tag, " loads"};
@@ -735,10 +739,12 @@ class test_overlap_faults extends chw_overlap_test;
       else if (!all.descs[k].xfer.store) loads.descs.push_back(all.descs[k]);
     end
 
-    // Plant a double-bit error in one row of the second layer's weights in every bank
+    // Plant a double-bit error in every bank of the row that holds the first weights of the
+    // second layer's channel 1. The feeder reads that word for the first operand of the second
+    // layer's first tile, while the first layer's last tile is still being drained and written.
     if (kind == 0) begin
       find(72, 6144, banks);
-      row = (b.wgt_base + 20'd255) / 128;
+      row = int'(b.wgt_base + b.wgt_pitch) / 128;
       foreach (banks[i]) banks[i].arm(row, 128'h3);
     end
     env.run_job(loads);
@@ -783,6 +789,7 @@ class test_overlap_faults extends chw_overlap_test;
       end
     endcase
     chw_tb_mon_pkg::abort_in_flight = 0;
+    chw_tb_aim_pkg::wgt_poison_reads = 0;
     begin
       bit [1:0] resp;
       bit [31:0] st;
@@ -805,6 +812,17 @@ class test_overlap_faults extends chw_overlap_test;
       chw_log::check(v[1] === 1'b1 && v[6] === 1'b0 && v[0] === 1'b1, $sformatf(
                      "%s: STATUS 0x%08h after the abort, expected HALTED and IDLE without BUSY",
                      tag, v));
+    end
+    if (kind == 0) begin
+      bit landed;
+      landed = chw_tb_aim_pkg::wgt_poison_reads != 0 && chw_tb_aim_pkg::wgt_poison_in_flight == 2;
+      chw_log::note($sformatf("%s: first poisoned weight read with %0d layers in flight, the aim %s",
+                              tag, chw_tb_aim_pkg::wgt_poison_in_flight,
+                              landed ? "landed" : "missed"));
+      chw_log::check(chw_tb_aim_pkg::wgt_poison_reads != 0, $sformatf(
+                     "%s: no poisoned weight word was read", tag));
+      chw_log::check(landed, $sformatf("%s: the poisoned weight word was read with %0d layers in flight, expected 2",
+                                       tag, chw_tb_aim_pkg::wgt_poison_in_flight));
     end
     if (chw_tb_mon_pkg::abort_in_flight == 2) env.cov.sample_window(4 + kind);
     chw_log::note($sformatf("%s: %0d layers in flight at the abort", tag,
