@@ -128,7 +128,7 @@ Verification:
 
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
-* The mode tests aim events at single-cycle states by cycle counts measured in an earlier run. Where the design's timing moves, a test can miss a state and then fails with a message that names the state it never met.
+* ``mode_rise_rise`` and ``mode_last_tile`` aim events at single-cycle states by cycle counts measured in an earlier run of the same job. Where the design's timing moves between runs, such a test can miss a state, and it then fails with a message that names the state it never met. ``mode_alert_last_drain``, ``mode_alert_boundary``, ``selftest_push_start`` and ``overlap_faults`` aim instead from an event that they watch in the same run (the first result of a tile on the drain lanes, a tile start at PE (0, 0), the placement of a poisoned word), and check the landing through a probe.
 * ``mode_skew_flush`` flips data bits of the feeder's chain and skew registers only. A flipped flag in a chain register at the array's input reaches a PE in the REGROUP cycle itself, before the flush acts, and the feeder asserts that a flush finds bubbles only.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
 * ``fault_rate`` raises DUAL tiles to TRIPLE only. PERF tiles mismatch only on a parity error, which no test can plant at the top level.

@@ -168,7 +168,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``mode_reset``
      - A reset in RUN, QUIESCE, DRAIN, REGROUP and RESUME, each entered from an alert in mid-layer, with ``ID`` read in the first cycle after the reset, ``STATUS`` showing RUN and empty queues, and a full job in PERF afterwards.
    * - ``mode_alert_last_drain``
-     - The alert in the last drain cycle of the second and of the third tile of a layer with 288-cycle tiles, aimed from a clean run. The first TRIPLE tile must follow within one tile time plus 100 cycles, with one full walk.
+     - The alert in the last drain cycle of the second and of the third tile of a layer with 288-cycle tiles. The test watches the array's drain lanes for the tile's first result and raises ``i_rad_alert`` 3(N/2 - 1) cycles later, when the drain timing puts the tile's last result on the lanes, and checks the aim against the end of that tile's burst of drain lanes. The alert must land in both tiles, and the first TRIPLE tile must follow within one tile time plus 100 cycles, with one full walk.
    * - ``mode_skew_flush``
      - Three walks in which a data bit of every chain and skew register of the feeder is flipped in REGROUP, before the flush. In RESUME every one of these registers must be clear, no counter may move, and the results must equal the model.
    * - ``mode_alert_boundary``

@@ -178,6 +178,43 @@ class chw_mode_test extends chw_safety_test;
     env.cycles(8);
   endtask
 
+  // Return the last drain cycle of the tile with an index since a cycle, from the drain bursts
+  function longint unsigned drain_end(longint unsigned since, int index);
+    int n;
+    n = 0;
+    foreach (chw_tb_mon_pkg::drain_ends[i]) begin
+      if (chw_tb_mon_pkg::drain_ends[i] < since) continue;
+      if (n == index) return chw_tb_mon_pkg::drain_ends[i];
+      n++;
+    end
+    return 0;
+  endfunction
+
+  // Return the cycle of the first result of the tile with an index since a cycle, watching the
+  // array's drain lanes; 0 where it never drained
+  task wait_drain_start(longint unsigned since, int index, output longint unsigned first);
+    int bursts;
+    int n;
+    bit was;
+    bit now;
+    bursts = 0;
+    was = 0;
+    first = 0;
+    for (n = 0; n < 400000 && !env.axil.dead; n++) begin
+      tick();
+      now = chw_tb_mon_pkg::cycle > since &&
+          chw_tb_mon_pkg::last_drain_cycle == chw_tb_mon_pkg::cycle;
+      if (now && !was) begin
+        if (bursts == index) begin
+          first = chw_tb_mon_pkg::cycle;
+          return;
+        end
+        bursts++;
+      end
+      was = now;
+    end
+  endtask
+
   // A resident layer with 288-cycle tiles
   function chw_layer_cfg long_layer(int c_out = 48, int fmt = 0);
     return plain_layer(3, 3, 0, 14, 14, 32, c_out, 0, fmt, 1, 1, 1, 1);
@@ -770,27 +807,9 @@ endclass
 
 // An alert in the last drain cycle of a tile in mid-layer
 class test_mode_last_drain extends chw_mode_test;
-  bit running;
-  int ends[$];
-
   function new(chw_env env);
     super.new(env, "mode_alert_last_drain");
   endfunction
-
-  // Collect the cycles, from the start, in which a tile's drain ended
-  task drain_ends();
-    longint unsigned seen;
-    ends.delete();
-    seen = 0;
-    while (running) begin
-      tick();
-      if (chw_tb_mon_pkg::last_drain_cycle + 1 == chw_tb_mon_pkg::cycle &&
-          chw_tb_mon_pkg::last_drain_cycle != seen) begin
-        seen = chw_tb_mon_pkg::last_drain_cycle;
-        ends.push_back(int'(seen - chw_tb_mon_pkg::start_cycle));
-      end
-    end
-  endtask
 
   task run();
     bit alive;
@@ -804,51 +823,41 @@ class test_mode_last_drain extends chw_mode_test;
     l = long_layer();
     env.run_layer(l, "mode_alert_last_drain load");
 
-    // Measure the drain ends of a clean run, with no alert
-    running = 1;
-    fork
-      drain_ends();
-    join_none
-    submit_layer(l, "mode_alert_last_drain clean", j);
-    env.collect(j);
-    running = 0;
-    env.cycles(2);
-    chw_log::note($sformatf("mode_alert_last_drain: %0d drain ends in a clean run", ends.size()));
-    chw_log::check(ends.size() >= 4, "mode_alert_last_drain: fewer than four tile drains seen");
-    if (ends.size() < 4) return;
-
-    // Aim the alert at the last drain cycle of the second and the third tile
+    // Aim the alert at the last drain cycle of the second and the third tile, which leaves
+    // 3 * (N/2 - 1) cycles after the tile's first result by the drain timing
     for (int k = 1; k <= 2; k++) begin
-      int aim;
-      aim = ends[k];
-      for (int n = 0; n < 4; n++) begin
-        bit ok;
-        int miss;
-        int latency;
-        string tag;
-        tag = $sformatf("mode_alert_last_drain tile %0d try %0d", k, n);
-        chw_tb_mode_pkg::clear_counts();
-        submit_layer(l, tag, j);
-        wait_first_tile(chw_tb_mon_pkg::executions, ok);
-        alert_at(chw_tb_mon_pkg::start_cycle + longint'(aim));
-        tick();
-        env.collect(j);
-        miss = int'(chw_tb_mon_pkg::alert_rise_cycle - chw_tb_mon_pkg::start_cycle) - ends[k];
-        latency = int'(chw_tb_mon_pkg::first_triple_cycle - chw_tb_mon_pkg::alert_rise_cycle);
-        chw_log::note($sformatf(
-                      "%s: alert %0d cycles after the drain end, first TRIPLE tile %0d cycles later",
-                      tag, miss, latency));
-        chw_log::check(chw_tb_mon_pkg::first_triple_cycle != 0 && latency <= tile_time(l) + 100,
-                       $sformatf("%s: alert to first TRIPLE tile %0d cycles, budget %0d", tag,
-                                 latency, tile_time(l) + 100));
-        check_walks(tag, 1);
-        alert_off();
-        if (miss == 0) begin
-          hits++;
-          env.cov.sample_alert(1);
-          break;
-        end
-        aim -= miss;
+      bit ok;
+      bit landed;
+      int latency;
+      string tag;
+      longint unsigned start;
+      longint unsigned first;
+      longint unsigned seen;
+      tag = $sformatf("mode_alert_last_drain tile %0d", k);
+      chw_tb_mode_pkg::clear_counts();
+      submit_layer(l, tag, j);
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+      start = chw_tb_mon_pkg::start_cycle;
+      wait_drain_start(start, k, first);
+      chw_log::check(first != 0, $sformatf("%s: the tile never drained", tag));
+      if (first != 0) alert_at(first + longint'(3 * (chw_pkg::ARRAY_DIM / 2 - 1)));
+      tick();
+      env.collect(j);
+      seen = drain_end(start, k);
+      landed = first != 0 && chw_tb_mon_pkg::alert_rise_cycle == seen;
+      latency = int'(chw_tb_mon_pkg::first_triple_cycle - chw_tb_mon_pkg::alert_rise_cycle);
+      chw_log::note($sformatf(
+                    "%s: alert %0d cycles after the start, last drain cycle at %0d, the aim %s, first TRIPLE tile %0d cycles later",
+                    tag, int'(chw_tb_mon_pkg::alert_rise_cycle - start), int'(seen - start),
+                    landed ? "landed" : "missed", latency));
+      chw_log::check(chw_tb_mon_pkg::first_triple_cycle != 0 && latency <= tile_time(l) + 100,
+                     $sformatf("%s: alert to first TRIPLE tile %0d cycles, budget %0d", tag,
+                               latency, tile_time(l) + 100));
+      check_walks(tag, 1);
+      alert_off();
+      if (landed) begin
+        hits++;
+        env.cov.sample_alert(1);
       end
     end
     chw_log::check(hits == 2, $sformatf(

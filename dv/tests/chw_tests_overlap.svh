@@ -1173,43 +1173,6 @@ class test_mode_alert_boundary extends chw_overlap_test;
     alert_off();
   endtask
 
-  // Return the last drain cycle of the tile with an index since a cycle, from the drain bursts
-  function longint unsigned drain_end(longint unsigned since, int index);
-    int n;
-    n = 0;
-    foreach (chw_tb_mon_pkg::drain_ends[i]) begin
-      if (chw_tb_mon_pkg::drain_ends[i] < since) continue;
-      if (n == index) return chw_tb_mon_pkg::drain_ends[i];
-      n++;
-    end
-    return 0;
-  endfunction
-
-  // Return the cycle of the first result of the tile with an index since a cycle, watching the
-  // array's drain lanes; 0 where it never drained
-  task wait_drain_start(longint unsigned since, int index, output longint unsigned first);
-    int bursts;
-    int n;
-    bit was;
-    bit now;
-    bursts = 0;
-    was = 0;
-    first = 0;
-    for (n = 0; n < 400000 && !env.axil.dead; n++) begin
-      tick();
-      now = chw_tb_mon_pkg::cycle > since &&
-          chw_tb_mon_pkg::last_drain_cycle == chw_tb_mon_pkg::cycle;
-      if (now && !was) begin
-        if (bursts == index) begin
-          first = chw_tb_mon_pkg::cycle;
-          return;
-        end
-        bursts++;
-      end
-      was = now;
-    end
-  endtask
-
   // Raise the alert so that it meets the last drain cycle of the first layer's last tile, either
   // at the pin or as the synchronized alert level that the mode state machine acts on
   task last_drain_case(string tag, bit at_level, output bit landed);
