@@ -142,6 +142,8 @@ Tests
      - Self-test passes through the registers alone: one on an idle block with ``STATUS.SELFTEST_BUSY`` during it, a job after it, a job pushed while a pass runs and a pass requested while a job runs. Each pass must end without failure or time-out and with ``SELFTEST_SIG`` equal to the XOR of the reference model's sub-pass constants, the jobs must complete with the model's results, and no fault record, ``CNT_SELFTEST_FAIL`` or raised ``MODE_FLOOR`` may remain.
    * - ``padded_s2_narrow``
      - A padded 3x3 stride-2 layer of 12x11 outputs (132 pixels) with 40 or 24 output channels, so that the last TRIPLE tile is partial in pixels and channels. It runs from PERF and from DUAL with an alert in mid-layer, and in TRIPLE throughout. The last tile must be TRIPLE and partial, and results must equal the model.
+   * - ``padded_s2_dual``
+     - The same padded 3x3 stride-2 layer with 40 output channels, and a padded 3x3 stride-2 ``DWCONV`` layer of 5x21 outputs and 20 channels, each run in DUAL throughout (``MIN_MODE`` DUAL) and from PERF with an alert (``ALERT_MODE`` DUAL) in mid-layer. The last tile must be a DUAL tile with ``layer_last`` that is partial in pixels or channels (4 pixels by 8 channels, and 21 pixels by 4 channels), and the results must equal the model.
 
 Mode change, self-test and scrub tests
 --------------------------------------

@@ -1323,6 +1323,73 @@ class test_mode_alert_boundary extends chw_overlap_test;
   endtask
 endclass
 
+// Padded stride-2 layers whose last tile is a partial DUAL tile
+class test_padded_s2_dual extends chw_overlap_test;
+  function new(chw_env env);
+    super.new(env, "padded_s2_dual");
+  endfunction
+
+  // Run one layer in DUAL throughout, or from PERF with an alert that raises it to DUAL in
+  // mid-layer, and check its last tile and its results
+  task run_case(chw_layer_cfg l, bit alert, string tag);
+    chw_job j;
+    chw_pkg::tile_tag_t last;
+    bit ok;
+    int dual;
+    int pixels;
+    int channels;
+    l.min_mode = alert ? 2'd0 : 2'd1;
+    j = env.layer_job(l, tag);
+    env.submit(j);
+    if (alert) begin
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+      env.cycles($urandom_range(layer_tile_time(l) / 2, 2 * layer_tile_time(l)));
+      env.sys.rad_alert <= 1'b1;
+    end
+    env.collect(j);
+    env.check_memory(tag);
+    alert_off();
+
+    // A DUAL tile holds 32 pixels by 16 channels in both engines
+    pixels = 32;
+    channels = 16;
+    dual = 0;
+    foreach (chw_tb_mon_pkg::history[i])
+    if (chw_tb_mon_pkg::history[i].mode == chw_pkg::MODE_DUAL) dual++;
+    chw_log::check(chw_tb_mon_pkg::history.size() != 0, $sformatf("%s: no tile seen", tag));
+    if (chw_tb_mon_pkg::history.size() == 0) return;
+    last = chw_tb_mon_pkg::history[$];
+    chw_log::note($sformatf("%s: %0d tiles, %0d in DUAL, last tile %0d pixels by %0d channels",
+                            tag, chw_tb_mon_pkg::history.size(), dual, last.pixels,
+                            last.channels));
+    chw_log::check(last.mode == chw_pkg::MODE_DUAL && last.layer_last &&
+                   (int'(last.pixels) < pixels || int'(last.channels) < channels), $sformatf(
+                   "%s: last tile mode %0d with %0d pixels and %0d channels, expected a partial DUAL tile",
+                   tag, last.mode, last.pixels, last.channels));
+    if (alert)
+      chw_log::check(dual < chw_tb_mon_pkg::history.size(), $sformatf(
+                     "%s: the alert came after the last PERF tile", tag));
+  endtask
+
+  task run();
+    bit alive;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd1);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+
+    // 12x11 outputs (132 pixels) and 40 channels leave 4 pixels by 8 channels in the last tile
+    run_case(plain_layer(3, 3, 1, 23, 21, 24, 40, 0, 0, 1, 1, 1, 1), 0, "padded_s2_dual CONV");
+    run_case(plain_layer(3, 3, 1, 23, 21, 24, 40, 0, 0, 1, 1, 1, 1), 1,
+             "padded_s2_dual CONV from PERF");
+
+    // 5x21 outputs and 20 channels leave 21 pixels by 4 channels in the last depthwise tile
+    run_case(dw_layer(1, 9, 42, 20), 0, "padded_s2_dual DWCONV");
+    run_case(dw_layer(1, 9, 42, 20), 1, "padded_s2_dual DWCONV from PERF");
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+  endtask
+endclass
+
 // Return the overlap test of a name, or null
 function automatic chw_test create_overlap(string name, chw_env env);
   test_overlap_chain t_chain;
@@ -1333,6 +1400,7 @@ function automatic chw_test create_overlap(string name, chw_env env);
   test_overlap_paced t_paced;
   test_overlap_layer_replay t_layer_replay;
   test_mode_alert_boundary t_alert_boundary;
+  test_padded_s2_dual t_padded_s2_dual;
   case (name)
     "overlap_chain": begin
       t_chain = new(env);
@@ -1369,6 +1437,10 @@ function automatic chw_test create_overlap(string name, chw_env env);
     "mode_alert_boundary": begin
       t_alert_boundary = new(env);
       return t_alert_boundary;
+    end
+    "padded_s2_dual": begin
+      t_padded_s2_dual = new(env);
+      return t_padded_s2_dual;
     end
     default: return null;
   endcase
