@@ -1392,6 +1392,7 @@ endclass
 
 // Return the overlap test of a name, or null
 function automatic chw_test create_overlap(string name, chw_env env);
+  test_padded_s2_dual t_padded_s2_dual;
   test_overlap_chain t_chain;
   test_overlap_random t_random;
   test_overlap_network t_network;
@@ -1400,8 +1401,11 @@ function automatic chw_test create_overlap(string name, chw_env env);
   test_overlap_paced t_paced;
   test_overlap_layer_replay t_layer_replay;
   test_mode_alert_boundary t_alert_boundary;
-  test_padded_s2_dual t_padded_s2_dual;
   case (name)
+    "padded_s2_dual": begin
+      t_padded_s2_dual = new(env);
+      return t_padded_s2_dual;
+    end
     "overlap_chain": begin
       t_chain = new(env);
       return t_chain;
@@ -1437,10 +1441,6 @@ function automatic chw_test create_overlap(string name, chw_env env);
     "mode_alert_boundary": begin
       t_alert_boundary = new(env);
       return t_alert_boundary;
-    end
-    "padded_s2_dual": begin
-      t_padded_s2_dual = new(env);
-      return t_padded_s2_dual;
     end
     default: return null;
   endcase
