@@ -6,11 +6,10 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-* ``test top/mode_alert_boundary``: its ``CONV`` to ``DWCONV`` case, a depthwise layer that reads the output of the convolution before it, reaches the first TRIPLE tile 450 cycles after the alert, against a budget of 133, because a depthwise layer is held until the convolution has been written (see "Layer overlap" below). Its last-drain-cycle case aims the alert from an earlier run of the same job, and the last drain cycle moves by one or two cycles between runs, so no alert landed in it. The other cases pass: 94 cycles after the last tile with ``INT8`` output (budget 132), 146 after the last tile of an ``INT32`` layer, whose paced interval sets the next layer's tile time (budget about 209), 147 to 153 under pacing (budgets 207 to 216), 124 inside a ``DWCONV`` layer (133), 78 at a ``DWCONV`` to ``CONV`` boundary (140) and 82 with ``LAYER_REPLAY`` while a pooled layer retires (132). Every output matches the model.
+* ``test top/mode_alert_boundary``: its ``CONV`` to ``DWCONV`` case, a depthwise layer that reads the output of the convolution before it, reaches the first TRIPLE tile 450 cycles after the alert, against a budget of 133, because a depthwise layer is held until the convolution has been written (see "Layer overlap" below). The other cases pass: 94 cycles after the last tile with ``INT8`` output (budget 132), 146 after the last tile of an ``INT32`` layer, whose paced interval sets the next layer's tile time (budget about 209), 147 to 153 under pacing (budgets 207 to 216), 124 inside a ``DWCONV`` layer (133), 78 at a ``DWCONV`` to ``CONV`` boundary (140) and 82 with ``LAYER_REPLAY`` while a pooled layer retires (132). The alert lands in the last drain cycle of a layer both at the pin and as the alert level (119 and 122 cycles, budget 164). Every output matches the model.
 * ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133, for the reason above. Every output matches the model.
 * ``test top/overlap_random_s2``: a hang. With seed 2, a job of a 3x3 ``CONV`` layer followed without ``WAIT`` by a ``DWCONV`` layer and a second ``DWCONV`` layer (stride 2, ``MIN_MODE`` TRIPLE, so the second depthwise layer starts behind the first with a mode change) never writes its completion record within 400,000 cycles, and the next job then finds the block stuck. The cause has not been found. The same test with seed 1 and every other overlap test pass. Two depthwise layers in flight with a mode change at their boundary are therefore not safe in this release.
-* ``test top/overlap_faults``: its poisoned-weights case aims the read of a poisoned weight word at the window in which two layers are in flight, by timing from an earlier layer, and the abort met only one layer in flight. Every other case of the test (mismatch and replay of a retiring-layer tile, escalation, a third mismatch, ``LAYER_REPLAY``, a bus error, a job abort and a reset, each with two layers in flight) passes, with every output written once with the model's value or the job aborted cleanly.
-* ``test top/selftest_push_start``: the test aims the push of a job at a pass's first cycle by a cycle count from the first tile of the job ahead. With layer overlap that job's end moves by up to 10 cycles between rounds, and where the push comes first the pass waits for the job, so none of the five rounds landed in the first cycle. Every abandon and status check of the test passes. ``unit/safety`` queues a job in the first cycle of a pass directly, and an assertion in ``chw_safety`` checks that every cycle with a queued job under the alert level abandons a running pass.
+* ``test top/overlap_faults``: in its poisoned-weights case the poisoned weight word is read with two layers in flight and the job ends with ``POISON`` and an address in the poisoned row, but ``CPL_INDEX`` reads 0, the older layer, where the interface specification gives the descriptor that ended the job, the newer layer (1), whose weight read found the poison. The command processor names the oldest layer in flight for a poison abort (see "Layer overlap" below). Every other case of the test (mismatch and replay of a retiring-layer tile, escalation, a third mismatch, ``LAYER_REPLAY``, a bus error, a job abort and a reset, each with two layers in flight) passes, with every output written once with the model's value or the job aborted cleanly.
 
 Missed targets
 --------------
@@ -34,7 +33,7 @@ Surviving mutants
 
 ``make mutants`` reports the mutants below as known survivors and does not fail on them. Each is a survivor that neither a test kills nor a waiver covers.
 
-* ``survivor 48``: the loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads bit 2 of a 2-bit vector, which is unknown in simulation, so its ``if`` is not taken and the logic does not change. It is equivalent in the same way as the two waived mutants below, but both waivers are taken.
+* ``survivor 48``: the loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads ``i_ctx_busy[2]``, past the end of a 2-bit vector. A four-state run reads it as unknown, so its ``if`` is not taken and nothing unknown reaches the loop's results. A two-state run reads it as 0 (Verilator) or, in the simulator's random-start runs, as ``i_ctx_busy[0]`` with the minimum mode and fault level of context 0, and taking the higher of a mode and itself leaves the mode unchanged. The loop's results (the flight mode and the layer level) are therefore equal in every cycle under each reading, so neither a check of their values nor a check for unknown bits can tell the mutant apart, and no test can kill it. ``dv/mutants/m48.eqy`` proves the mutant equal to the design. ``make mutants`` does not run that proof, since both waivers are taken.
 
 Waived mutants
 --------------
@@ -129,7 +128,7 @@ Verification:
 
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
-* The mode tests aim events at single-cycle states by cycle counts measured in an earlier run. Where the design's timing moves, a test can miss a state and then fails with a message that names the state it never met.
+* ``mode_rise_rise`` and ``mode_last_tile`` aim events at single-cycle states by cycle counts measured in an earlier run of the same job. Where the design's timing moves between runs, such a test can miss a state, and it then fails with a message that names the state it never met. ``mode_alert_last_drain``, ``mode_alert_boundary``, ``selftest_push_start`` and ``overlap_faults`` aim instead from an event that they watch in the same run (the first result of a tile on the drain lanes, a tile start at PE (0, 0), the placement of a poisoned word), and check the landing through a probe.
 * ``mode_skew_flush`` flips data bits of the feeder's chain and skew registers only. A flipped flag in a chain register at the array's input reaches a PE in the REGROUP cycle itself, before the flush acts, and the feeder asserts that a flush finds bubbles only.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
 * ``fault_rate`` raises DUAL tiles to TRIPLE only. PERF tiles mismatch only on a parity error, which no test can plant at the top level.

@@ -142,6 +142,8 @@ Tests
      - Self-test passes through the registers alone: one on an idle block with ``STATUS.SELFTEST_BUSY`` during it, a job after it, a job pushed while a pass runs and a pass requested while a job runs. Each pass must end without failure or time-out and with ``SELFTEST_SIG`` equal to the XOR of the reference model's sub-pass constants, the jobs must complete with the model's results, and no fault record, ``CNT_SELFTEST_FAIL`` or raised ``MODE_FLOOR`` may remain.
    * - ``padded_s2_narrow``
      - A padded 3x3 stride-2 layer of 12x11 outputs (132 pixels) with 40 or 24 output channels, so that the last TRIPLE tile is partial in pixels and channels. It runs from PERF and from DUAL with an alert in mid-layer, and in TRIPLE throughout. The last tile must be TRIPLE and partial, and results must equal the model.
+   * - ``padded_s2_dual``
+     - The same padded 3x3 stride-2 layer with 40 output channels, and a padded 3x3 stride-2 ``DWCONV`` layer of 5x21 outputs and 20 channels, each run in DUAL throughout (``MIN_MODE`` DUAL) and from PERF with an alert (``ALERT_MODE`` DUAL) in mid-layer. The last tile must be a DUAL tile with ``layer_last`` that is partial in pixels or channels (4 pixels by 8 channels, and 21 pixels by 4 channels), and the results must equal the model.
 
 Mode change, self-test and scrub tests
 --------------------------------------
@@ -168,11 +170,11 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``mode_reset``
      - A reset in RUN, QUIESCE, DRAIN, REGROUP and RESUME, each entered from an alert in mid-layer, with ``ID`` read in the first cycle after the reset, ``STATUS`` showing RUN and empty queues, and a full job in PERF afterwards.
    * - ``mode_alert_last_drain``
-     - The alert in the last drain cycle of the second and of the third tile of a layer with 288-cycle tiles, aimed from a clean run. The first TRIPLE tile must follow within one tile time plus 100 cycles, with one full walk.
+     - The alert in the last drain cycle of the second and of the third tile of a layer with 288-cycle tiles. The test watches the array's drain lanes for the tile's first result and raises ``i_rad_alert`` 3(N/2 - 1) cycles later, when the drain timing puts the tile's last result on the lanes, and checks the aim against the end of that tile's burst of drain lanes. The alert must land in both tiles, and the first TRIPLE tile must follow within one tile time plus 100 cycles, with one full walk.
    * - ``mode_skew_flush``
      - Three walks in which a data bit of every chain and skew register of the feeder is flipped in REGROUP, before the flush. In RESUME every one of these registers must be clear, no counter may move, and the results must equal the model.
    * - ``mode_alert_boundary``
-     - The alert where tile issue waits on something other than the feeder, each case printing its figure and bound. Two 1x1 layers with K = 32 run in one job, the second without ``WAIT``, and the alert rises one cycle after the second layer starts (the first layer's last tile issued), with INT8 and with INT32 output in the first layer. Behind the INT32 layer the second layer waits for the credits that the first still holds, so its bound is the first layer's steady issue interval, measured from its third to its sixth tile, plus 100 cycles. In a layer with INT32 output, paced by post-processing, the alert rises 0 to 3 cycles after the sixth tile, and the bound is the steady issue interval, measured from the third to the sixth tile, plus 100 cycles. A ``DWCONV`` layer of 44 channels has the alert after its fifth tile, with tiles queued. Chained ``CONV`` to ``DWCONV`` and ``DWCONV`` to ``CONV`` pairs have the alert at the boundary. With ``CTRL.LAYER_REPLAY`` set, the alert rises while a layer with 2x2 max pooling retires and the next has issued a tile, which must restart alone. Last, the alert is aimed from a clean run at the last drain cycle of the first of two layers, found as the end of its last burst of valid drain lanes, and retried up to eight times, half way towards the drain seen, until it lands, with every try's figure checked. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles, where a depthwise tile time is 33 cycles, and the results must equal the model.
+     - The alert where tile issue waits on something other than the feeder, each case printing its figure and bound. Two 1x1 layers with K = 32 run in one job, the second without ``WAIT``, and the alert rises one cycle after the second layer starts (the first layer's last tile issued), with INT8 and with INT32 output in the first layer. Behind the INT32 layer the second layer waits for the credits that the first still holds, so its bound is the first layer's steady issue interval, measured from its third to its sixth tile, plus 100 cycles. In a layer with INT32 output, paced by post-processing, the alert rises 0 to 3 cycles after the sixth tile, and the bound is the steady issue interval, measured from the third to the sixth tile, plus 100 cycles. A ``DWCONV`` layer of 44 channels has the alert after its fifth tile, with tiles queued. Chained ``CONV`` to ``DWCONV`` and ``DWCONV`` to ``CONV`` pairs have the alert at the boundary. With ``CTRL.LAYER_REPLAY`` set, the alert rises while a layer with 2x2 max pooling retires and the next has issued a tile, which must restart alone. Last, two runs aim the alert at the last drain cycle of the first of two 1x1 layers with K = 64, whose tiles drain in separate bursts. The test watches the array's drain lanes for the first result of the first layer's last tile, and takes the last result 3(N/2 - 1) cycles later, from the drain timing. One run raises ``i_rad_alert`` in that cycle. The other raises it 3 cycles earlier, so that the alert level behind the two synchronizer stages and its register rises in that cycle, which the mode state machine shows by entering QUIESCE in the next one. Each run checks its aim against the end of the burst of drain lanes that the tile then shows, reports whether it landed and fails if it did not. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles, where a depthwise tile time is 33 cycles, and the results must equal the model.
    * - ``overlap_chain``
      - Pairs of layers in one job where the second reads the first's outputs without ``WAIT``: ``CONV`` to ``CONV``, ``CONV`` to ``DWCONV``, ``DWCONV`` to ``CONV``, ``DWCONV`` to ``DWCONV``, and INT4 outputs read as INT4 operands. Every output of both layers is stored and compared with the model, and every boundary without ``WAIT`` must start the second layer while the first is in flight. A last pair has a first layer of one pixel block (32 pixels, two bands), so that the second layer's first tile reads the first layer's last tile and must wait for it. The alert rises as the second layer starts, and its figure is printed and checked against the bound.
    * - ``overlap_random``
@@ -180,7 +182,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``overlap_network``
      - One network of seven small layers (``CONV``, ``DWCONV``, stride 2, INT32 last) run as a job of layers alone, once with ``WAIT`` on every layer and once without, with the operands loaded and the outputs stored by jobs of their own. It prints ``PERF_JOB_CYCLES`` of both runs and the cycles saved, checks the results, and requires the run without ``WAIT`` to take fewer cycles.
    * - ``overlap_faults``
-     - Two independent DUAL layers, the first with 288-cycle tiles and the second without ``WAIT``. Half a tile after the second layer starts, an accumulator bit of PE (0, 0) is flipped, which hits a tile of the first (retiring) layer. With one flip the tile is replayed, with a second flip in its replay it escalates, and with all four PEs of quad (0, 0) flipped in the TRIPLE replay it is uncorrectable and the job ends with ``MISMATCH`` and the first layer's index. The fault records, their layer ids and modes, and ``CNT_REPLAY``, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` must equal the model's expectation, and both layers' outputs must equal the model where the job ends OK. A further run fails one tile of each layer, the second in the issuing layer's first tile taken after the replay, and the two fault records must come in the model's order, the retiring layer's first, with two replays and no escalation. Then the job is aborted while both layers are in flight by a double-bit error in the second layer's weights (``POISON``, index 1, an address in the corrupted row, with INT32 output in the first layer so that post-processing keeps it in flight when the second layer's weights are read), by SLVERR on a ``STORE`` beside the layers (``BUS_ERROR``) and by a ``LOAD`` of zero bytes beside them (``DESC_ERROR``). Each abort must meet two layers in flight, and the next job must run normally. Last, a reset while both layers are in flight, an ``ID`` read in the first cycle after it, empty queues, and a job afterwards.
+     - Two independent DUAL layers, the first with 288-cycle tiles and the second without ``WAIT``. Half a tile after the second layer starts, an accumulator bit of PE (0, 0) is flipped, which hits a tile of the first (retiring) layer. With one flip the tile is replayed, with a second flip in its replay it escalates, and with all four PEs of quad (0, 0) flipped in the TRIPLE replay it is uncorrectable and the job ends with ``MISMATCH`` and the first layer's index. The fault records, their layer ids and modes, and ``CNT_REPLAY``, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` must equal the model's expectation, and both layers' outputs must equal the model where the job ends OK. A further run fails one tile of each layer, the second in the issuing layer's first tile taken after the replay, and the two fault records must come in the model's order, the retiring layer's first, with two replays and no escalation. Then the job is aborted while both layers are in flight by a double-bit error in the second layer's weights (``POISON``, index 1, an address in the corrupted row). The error is planted in the row that holds the first weights of the second layer's channel 1, which the feeder reads for the first operand of the second layer's first tile, the first layer has INT32 output so that post-processing keeps it in flight meanwhile, and the second layer's input is placed away from the first layer's output so that its padded read span does not hold its first tile back. A probe of the scratchpad's weight responses must see the first poisoned read with two layers in flight, and the test reports whether it did. The job is also aborted by SLVERR on a ``STORE`` beside the layers (``BUS_ERROR``) and by a ``LOAD`` of zero bytes beside them (``DESC_ERROR``). Each abort must meet two layers in flight, and the next job must run normally. Last, a reset while both layers are in flight, an ``ID`` read in the first cycle after it, empty queues, and a job afterwards.
    * - ``overlap_conv_dw``, ``overlap_dw_conv``
      - A chained pair across the two engines, ``CONV`` then ``DWCONV`` or the reverse, run clean, then with the alert 0, 40 and 80 cycles after the second layer starts, and as three chained layers from PERF, DUAL and TRIPLE. The results must equal the model, and the alert figure must meet one tile time of the second layer plus 100 cycles. ``overlap_dw_conv`` also flips an accumulator bit of depthwise lane 0 in a DUAL depthwise layer just after the convolution behind it starts, retried with later flips up to five times until a replay is counted, and the one fault record must name the depthwise layer.
    * - ``overlap_paced``
@@ -202,7 +204,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``selftest_alert_periodic``
      - ``PERIODIC`` with an interval of 600 cycles and ``ALERT_HOLDOFF`` 64 under an alert that stays high apart from short falls. Six jobs arrive, three of them during a pass. Every job must run in TRIPLE and match the model, at least three passes must be abandoned by arriving jobs, no pass and job may be active in the same cycle, and after the alert a periodic pass must run to its end without ``ABANDONED``.
    * - ``selftest_push_start``
-     - Under the alert, job A is pushed, a pass is requested behind it, and job B is pushed a set number of cycles after A's first tile, from where A's timing and so the pass's start are fixed. A first round with a late push finds the push time that lands B in the pass's first cycle, and five rounds then push 2 cycles before to 2 cycles after it. Where the pass takes the array first it must be abandoned within 2 cycles of B being queued, and B must be queued in the pass's first cycle at least once. Where B comes first the pass runs after it. No pass and job may be active in the same cycle, and no pass may fail.
+     - Under the alert, job A is pushed, a pass is requested behind it, and job B's address is written. B's push is then one write without random delays, begun a set number of cycles after A's last tile starts at PE (0, 0). From there nothing in A waits on the bus or the scrub, so the pass takes the array a fixed number of cycles later. A first round with a late push measures both steps, and three rounds then aim B's queue cycle at the pass's first cycle and at one cycle to either side of it. B queued in the pass's first cycle or one cycle later must abandon the pass within 2 cycles, and B queued in the cycle before must keep the pass from starting, so that it runs after B. The test reports whether B landed in the pass's first cycle and fails if it did not. No pass and job may be active in the same cycle, and no pass may fail.
    * - ``fault_rate``
      - A DUAL layer with ``FAULT_THRESHOLD[15:8]`` at 2 and accumulator flips in two tiles at different positions. The second mismatch must raise the layer to TRIPLE in mid-layer without an escalation, with two replays and the model's results. After quiet windows the next layer must start in DUAL again, and with both thresholds at zero three mismatches must leave the mode alone.
    * - ``scrub_correct``
@@ -438,6 +440,9 @@ Safety unit testbench
 * Every sub-pass signature and ``SELFTEST_SIG`` against the model, and the pass outcome against the package constants.
 * That the patterns make exactly the tiles of sub-passes 2 and 5 mismatch and have every output of sub-pass 4 corrected by the vote.
 * The pass length against 4,096 cycles, for a clean pass and for a pass ended by time-out when the checker's credits are withheld.
+* A pass whose last tag never reaches the checker, so that the tile's results wait there until the time-out. The pass must end within 4,096 cycles as a time-out failure of the last sub-pass, with its fault record, leave the checker empty and be followed by a clean pass. The checker's abort at the time-out is the only thing that empties it.
+* A pass in which one data bit of drain lane (0, 0) is flipped on its way into the checker for one cycle of sub-pass 0, where a PERF tile has no copy to compare. Only the signature of sub-pass 0 may move, and the pass must fail without a time-out, with ``FAIL_SUBPASS`` 0, one failure pulse and a fault record of layer 0xFFFF in PERF, and be followed by a clean pass.
+* A pass whose first mismatching tile (tile 32) is moved onto the pixel base of the last mismatching tile of the pass before. The abort at each end of a pass must clear that tile's failed attempt, so the moved tile is a first attempt, and the pass must show one replay per mismatching tile, no escalation and the model's signatures.
 * A start request while a job runs, the job block through the whole pass, a periodic pass after its interval, and a reset in mid-pass followed by a clean pass.
 * One hold slot per tile, carrying the next operand's bytes with ``valid`` low and ``first`` and ``last`` high on every live lane.
 * Abandons by a rise of the alert early, in the middle of and late in a pass and by a job queued in the first cycle of a pass under the alert level: the clear within 2 cycles of the cause, the hand-back once the checker is empty, cleared accumulators and drain registers, no failure report, the abandoned status, no pass and no job block while the alert level or its hold-off lasts, and a clean pass once it has fallen. Under the alert level a start request must not block jobs, and no pass may start while a job is queued or running.

@@ -725,6 +725,10 @@ class test_overlap_faults extends chw_overlap_test;
       rf = '{-1, -1};
       w = '{1'b1, 1'b0};
       place_network(ls, ch, rf);
+
+      // Move the second layer's input away from the first layer's output, so that the padded
+      // read span of its first tile does not reach the first layer's last rows and hold it back
+      if (kind == 0) b.in_base = alloc(b.in_h * b.in_row_pitch);
       all = network_job(ls, ch, rf, w, tag);
       loads = new();
       loads.name = {tag, " loads"};
@@ -735,10 +739,12 @@ class test_overlap_faults extends chw_overlap_test;
       else if (!all.descs[k].xfer.store) loads.descs.push_back(all.descs[k]);
     end
 
-    // Plant a double-bit error in one row of the second layer's weights in every bank
+    // Plant a double-bit error in every bank of the row that holds the first weights of the
+    // second layer's channel 1. The feeder reads that word for the first operand of the second
+    // layer's first tile, while the first layer's last tile is still being drained and written.
     if (kind == 0) begin
       find(72, 6144, banks);
-      row = (b.wgt_base + 20'd255) / 128;
+      row = int'(b.wgt_base + b.wgt_pitch) / 128;
       foreach (banks[i]) banks[i].arm(row, 128'h3);
     end
     env.run_job(loads);
@@ -783,6 +789,7 @@ class test_overlap_faults extends chw_overlap_test;
       end
     endcase
     chw_tb_mon_pkg::abort_in_flight = 0;
+    chw_tb_aim_pkg::wgt_poison_reads = 0;
     begin
       bit [1:0] resp;
       bit [31:0] st;
@@ -805,6 +812,17 @@ class test_overlap_faults extends chw_overlap_test;
       chw_log::check(v[1] === 1'b1 && v[6] === 1'b0 && v[0] === 1'b1, $sformatf(
                      "%s: STATUS 0x%08h after the abort, expected HALTED and IDLE without BUSY",
                      tag, v));
+    end
+    if (kind == 0) begin
+      bit landed;
+      landed = chw_tb_aim_pkg::wgt_poison_reads != 0 && chw_tb_aim_pkg::wgt_poison_in_flight == 2;
+      chw_log::note($sformatf("%s: first poisoned weight read with %0d layers in flight, the aim %s",
+                              tag, chw_tb_aim_pkg::wgt_poison_in_flight,
+                              landed ? "landed" : "missed"));
+      chw_log::check(chw_tb_aim_pkg::wgt_poison_reads != 0, $sformatf(
+                     "%s: no poisoned weight word was read", tag));
+      chw_log::check(landed, $sformatf("%s: the poisoned weight word was read with %0d layers in flight, expected 2",
+                                       tag, chw_tb_aim_pkg::wgt_poison_in_flight));
     end
     if (chw_tb_mon_pkg::abort_in_flight == 2) env.cov.sample_window(4 + kind);
     chw_log::note($sformatf("%s: %0d layers in flight at the abort", tag,
@@ -1165,65 +1183,59 @@ class test_mode_alert_boundary extends chw_overlap_test;
     alert_off();
   endtask
 
-  // Return the last drain cycle of the tile with an index since a cycle, from the drain bursts
-  function longint unsigned drain_end(longint unsigned since, int index);
-    int n;
-    n = 0;
-    foreach (chw_tb_mon_pkg::drain_ends[i]) begin
-      if (chw_tb_mon_pkg::drain_ends[i] < since) continue;
-      if (n == index) return chw_tb_mon_pkg::drain_ends[i];
-      n++;
-    end
-    return 0;
-  endfunction
-
-  // Raise the alert in the last drain cycle of the first layer, aimed from a clean run and
-  // corrected by the distance seen in each try
-  task last_drain_case(string tag);
+  // Raise the alert so that it meets the last drain cycle of the first layer's last tile, either
+  // at the pin or as the synchronized alert level that the mode state machine acts on
+  task last_drain_case(string tag, bit at_level, output bit landed);
     chw_layer_cfg a;
     chw_layer_cfg b;
     chw_job j;
     bit ok;
-    bit landed;
-    int offset;
     int last;
+    int lead;
+    longint unsigned start;
+    longint unsigned first;
+    longint unsigned aim;
+    longint unsigned seen;
+    longint unsigned level_seen;
     a = plain_layer(1, 1, 0, 16, 16, 64, 32);
     b = plain_layer(1, 1, 0, 16, 16, 64, 32);
     last = tiles_in(a, 0) - 1;
-    j = pair_job(a, b, 0, {tag, " clean"});
+    landed = 0;
+
+    // The pin reaches the mode state machine's alert level after the two synchronizer stages
+    // and the level register
+    lead = at_level ? 3 : 0;
+    chw_tb_mode_pkg::clear_counts();
+    j = pair_job(a, b, 0, tag);
     env.submit(j);
     wait_first_tile(chw_tb_mon_pkg::executions, ok);
-    begin
-      longint unsigned start;
-      start = chw_tb_mon_pkg::start_cycle;
-      env.collect(j);
-      offset = int'(drain_end(start, last) - start);
-      chw_log::note($sformatf("%s: last drain cycle of the first layer %0d cycles after its start",
-                              tag, offset));
-    end
-    landed = 0;
-    for (int n = 0; n < 8 && !landed && !env.axil.dead; n++) begin
-      longint unsigned start;
-      int seen;
-      j = pair_job(a, b, 0, $sformatf("%s try %0d", tag, n));
-      env.submit(j);
-      wait_first_tile(chw_tb_mon_pkg::executions, ok);
-      start = chw_tb_mon_pkg::start_cycle;
-      alert_at(start + longint'(offset));
-      env.collect(j);
-      env.check_memory(j.name);
-      seen = int'(drain_end(start, last) - start);
-      landed = seen == int'(chw_tb_mon_pkg::alert_rise_cycle - start);
-      chw_log::note($sformatf("%s: alert %0d cycles after the start, last drain cycle at %0d",
-                              j.name, int'(chw_tb_mon_pkg::alert_rise_cycle - start), seen));
-      if (landed) env.cov.sample_alert(1);
-      check_alert(j.name, tile_time(b) + 100);
+    if (!ok) return;
+    start = chw_tb_mon_pkg::start_cycle;
 
-      // The alert moves the drain by a few cycles, so step half way towards the drain seen
-      offset = (offset + seen + (seen > offset ? 1 : 0)) / 2;
-      alert_off();
-    end
-    chw_log::check(landed, $sformatf("%s: no alert landed in the last drain cycle", tag));
+    // The last result of a PERF tile leaves 3 * (N/2 - 1) cycles after its first (PE (31, 31)
+    // against PE (0, 0) in the drain timing)
+    wait_drain_start(start, last, first);
+    chw_log::check(first != 0, $sformatf("%s: the last tile of the first layer never drained", tag));
+    if (first == 0) return;
+    aim = first + longint'(3 * (chw_pkg::ARRAY_DIM / 2 - 1));
+    alert_at(aim - longint'(lead));
+    env.collect(j);
+    env.check_memory(tag);
+    seen = drain_end(start, last);
+    level_seen = chw_tb_mode_pkg::first_quiesce - 1;
+    chw_log::note($sformatf(
+                  "%s: last drain cycle %0d cycles after the start (aimed %0d), pin %0d, synchronized alert %0d, level seen %0d",
+                  tag, int'(seen - start), int'(aim - start),
+                  int'(chw_tb_mon_pkg::alert_rise_cycle - start),
+                  int'(chw_tb_aim_pkg::alert_sync_cycle - start), int'(level_seen - start)));
+    if (at_level) landed = chw_tb_mode_pkg::first_quiesce != 0 && level_seen == seen;
+    else landed = chw_tb_mon_pkg::alert_rise_cycle == seen;
+    chw_log::note($sformatf("%s: the aim %s", tag, landed ? "landed" : "missed"));
+    chw_log::check(landed, $sformatf("%s: the alert%s missed the last drain cycle", tag,
+                                     at_level ? " level" : ""));
+    if (landed) env.cov.sample_alert(1);
+    check_alert(tag, tile_time(b) + 100);
+    alert_off();
   endtask
 
   task run();
@@ -1312,13 +1324,85 @@ class test_mode_alert_boundary extends chw_overlap_test;
       env.axil.wr(REG_CTRL, CTRL_ENABLE);
     end
 
-    // The alert in the last drain cycle of a layer
-    last_drain_case("mode_alert_boundary last drain cycle");
+    // The alert in the last drain cycle of a layer, at the pin and as the alert level
+    begin
+      bit landed;
+      last_drain_case("mode_alert_boundary last drain cycle, pin", 0, landed);
+      last_drain_case("mode_alert_boundary last drain cycle, level", 1, landed);
+    end
+  endtask
+endclass
+
+// Padded stride-2 layers whose last tile is a partial DUAL tile
+class test_padded_s2_dual extends chw_overlap_test;
+  function new(chw_env env);
+    super.new(env, "padded_s2_dual");
+  endfunction
+
+  // Run one layer in DUAL throughout, or from PERF with an alert that raises it to DUAL in
+  // mid-layer, and check its last tile and its results
+  task run_case(chw_layer_cfg l, bit alert, string tag);
+    chw_job j;
+    chw_pkg::tile_tag_t last;
+    bit ok;
+    int dual;
+    int pixels;
+    int channels;
+    l.min_mode = alert ? 2'd0 : 2'd1;
+    j = env.layer_job(l, tag);
+    env.submit(j);
+    if (alert) begin
+      wait_first_tile(chw_tb_mon_pkg::executions, ok);
+      env.cycles($urandom_range(layer_tile_time(l) / 2, 2 * layer_tile_time(l)));
+      env.sys.rad_alert <= 1'b1;
+    end
+    env.collect(j);
+    env.check_memory(tag);
+    alert_off();
+
+    // A DUAL tile holds 32 pixels by 16 channels in both engines
+    pixels = 32;
+    channels = 16;
+    dual = 0;
+    foreach (chw_tb_mon_pkg::history[i])
+    if (chw_tb_mon_pkg::history[i].mode == chw_pkg::MODE_DUAL) dual++;
+    chw_log::check(chw_tb_mon_pkg::history.size() != 0, $sformatf("%s: no tile seen", tag));
+    if (chw_tb_mon_pkg::history.size() == 0) return;
+    last = chw_tb_mon_pkg::history[$];
+    chw_log::note($sformatf("%s: %0d tiles, %0d in DUAL, last tile %0d pixels by %0d channels",
+                            tag, chw_tb_mon_pkg::history.size(), dual, last.pixels,
+                            last.channels));
+    chw_log::check(last.mode == chw_pkg::MODE_DUAL && last.layer_last &&
+                   (int'(last.pixels) < pixels || int'(last.channels) < channels), $sformatf(
+                   "%s: last tile mode %0d with %0d pixels and %0d channels, expected a partial DUAL tile",
+                   tag, last.mode, last.pixels, last.channels));
+    if (alert)
+      chw_log::check(dual < chw_tb_mon_pkg::history.size(), $sformatf(
+                     "%s: the alert came after the last PERF tile", tag));
+  endtask
+
+  task run();
+    bit alive;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd1);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+
+    // 12x11 outputs (132 pixels) and 40 channels leave 4 pixels by 8 channels in the last tile
+    run_case(plain_layer(3, 3, 1, 23, 21, 24, 40, 0, 0, 1, 1, 1, 1), 0, "padded_s2_dual CONV");
+    run_case(plain_layer(3, 3, 1, 23, 21, 24, 40, 0, 0, 1, 1, 1, 1), 1,
+             "padded_s2_dual CONV from PERF");
+
+    // 5x21 outputs and 20 channels leave 21 pixels by 4 channels in the last depthwise tile
+    run_case(dw_layer(1, 9, 42, 20), 0, "padded_s2_dual DWCONV");
+    run_case(dw_layer(1, 9, 42, 20), 1, "padded_s2_dual DWCONV from PERF");
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
   endtask
 endclass
 
 // Return the overlap test of a name, or null
 function automatic chw_test create_overlap(string name, chw_env env);
+  test_padded_s2_dual t_padded_s2_dual;
   test_overlap_chain t_chain;
   test_overlap_random t_random;
   test_overlap_network t_network;
@@ -1328,6 +1412,10 @@ function automatic chw_test create_overlap(string name, chw_env env);
   test_overlap_layer_replay t_layer_replay;
   test_mode_alert_boundary t_alert_boundary;
   case (name)
+    "padded_s2_dual": begin
+      t_padded_s2_dual = new(env);
+      return t_padded_s2_dual;
+    end
     "overlap_chain": begin
       t_chain = new(env);
       return t_chain;
