@@ -2,6 +2,7 @@
 
 module chw_fv_modes
   import chw_pkg::*;
+  import chw_fv_pkg::*;
 #(
     parameter int N = 4
 ) (
@@ -10,14 +11,21 @@ module chw_fv_modes
     input logic i_flush,
 
     // Tile being fed and the operand at the router
-    input logic [SEQ_W-1:0] i_cur_seq,
-    input logic             i_op_valid,
-    input mode_e            i_op_mode,
+    input logic  [SEQ_W-1:0] i_cur_seq,
+    input logic              i_op_valid,
+    input mode_e             i_op_mode,
 
     // Chain lanes at the array input and the returned tag
     input act_lane_t [N-1:0][CHAIN_PAR-1:0] i_act,
     input logic                             i_tag_valid,
-    input tile_tag_t                        i_tag
+    input tile_tag_t                        i_tag,
+
+    // Weight bytes leaving the router
+    input logic [N-1:0][CHAIN_PAR-1:0][7:0] i_wgt_route,
+
+    // Tile and mode of each chain lane's operand and its weight byte, for the array checker
+    output fv_ghost_t [N-1:0][CHAIN_PAR-1:0]      o_lane,
+    output logic      [N-1:0][CHAIN_PAR-1:0][7:0] o_wgt
 );
 
   localparam int SKEW_MAX = (N - 1) / 2;
@@ -39,18 +47,18 @@ module chw_fv_modes
     logic [SEQ_W-1:0] seq;
   } lane_tile_t;
 
-  logic       [SEQ_W-1:0]                   op_seq_r;
-  shadow_t    [ SKEW_MAX:0]                 line_r;
-  lane_tile_t [      N-1:0][CHAIN_PAR-1:0]  lane_r;
-  shadow_t    [DONE_DEPTH-1:0]              done_r;
-  logic       [COUNT_W-1:0]                 done_count_r;
-  logic                                     done_push;
-  logic                                     done_pop;
-  shadow_t                                  done_entry;
-  logic       [      N-1:0][CHAIN_PAR-1:0]  flags_ok;
-  logic       [      N-1:0][CHAIN_PAR-1:0]  tile_ok;
-  logic                                     tag_ok;
-  logic                                     lanes_ok;
+  logic       [     SEQ_W-1:0]                op_seq_r;
+  shadow_t    [    SKEW_MAX:0]                line_r;
+  lane_tile_t [         N-1:0][CHAIN_PAR-1:0] lane_r;
+  shadow_t    [DONE_DEPTH-1:0]                done_r;
+  logic       [   COUNT_W-1:0]                done_count_r;
+  logic                                       done_push;
+  logic                                       done_pop;
+  shadow_t                                    done_entry;
+  logic       [         N-1:0][CHAIN_PAR-1:0] flags_ok;
+  logic       [         N-1:0][CHAIN_PAR-1:0] tile_ok;
+  logic                                       tag_ok;
+  logic                                       lanes_ok;
 
   // Take the tile number of the operand in the router stage
   always_ff @(posedge i_clk) begin
@@ -84,6 +92,23 @@ module chw_fv_modes
       assign ctrl    = i_act[i][p].ctrl;
       assign lead    = i_act[2*DEPTH][0].ctrl;
       assign carries = shadow.valid && !(TRIPLE_IDLE && (shadow.mode == MODE_TRIPLE));
+      assign o_lane[i][p] = '{valid: carries, mode: shadow.mode, id: shadow.seq[FV_ID_W-1:0]};
+
+      // Delay the routed weight byte as far as its chain lane's skew, cleared like the lane
+      logic [DEPTH:0][7:0] wgt_line_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || i_flush) begin
+          wgt_line_r <= '0;
+        end else begin
+          wgt_line_r[0] <= i_wgt_route[i][p];
+          for (int d = 1; d <= DEPTH; d++) begin
+            wgt_line_r[d] <= wgt_line_r[d-1];
+          end
+        end
+      end
+
+      assign o_wgt[i][p] = wgt_line_r[DEPTH];
 
       // Match the flags of the lead lane of the same skew depth, or carry nothing
       assign flags_ok[i][p] = carries ? (ctrl == lead) && ctrl.valid : (ctrl == '0);

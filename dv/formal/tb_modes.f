@@ -1,5 +1,6 @@
 rtl/pkg/chw_pkg.sv
 rtl/compute/chw_feed_pkg.sv
+dv/formal/chw_fv_pkg.sv
 rtl/common/chw_keep_reg.sv
 rtl/common/chw_fifo.sv
 rtl/compute/chw_feed_layer.sv

@@ -96,7 +96,10 @@ module tb;
       .i_op_mode  (u_feed.op_mode_r),
       .i_act      (act_out),
       .i_tag_valid(tag_valid),
-      .i_tag      (tag)
+      .i_tag      (tag),
+      .i_wgt_route('0),
+      .o_lane     (),
+      .o_wgt      ()
   );
 
   // Count failed checks, tags and tile starts
