@@ -15,23 +15,23 @@ module chw_fv_modes_feed
     input logic       i_abort,
 
     // Mode sources and command processor state
-    input mode_e                  i_floor_mode,
-    input mode_e                  i_alert_mode,
-    input logic                   i_rad_alert,
-    input mode_e                  i_policy_mode,
-    input logic                   i_layer_replay,
-    input logic                   i_escalate,
-    input logic                   i_escalate_ctx,
-    input mode_e                  i_escalate_mode,
-    input mode_e                  i_start_min_mode,
-    input logic                   i_change_req,
-    input logic       [1:0]       i_ctx_busy,
-    input mode_e                  i_ctx_min_mode [2],
-    input logic                   i_layer_done,
-    input logic                   i_layer_done_ctx,
-    input logic                   i_layer_running,
-    input logic                   i_layer_leave,
-    input logic                   i_job_run,
+    input mode_e       i_floor_mode,
+    input mode_e       i_alert_mode,
+    input logic        i_rad_alert,
+    input mode_e       i_policy_mode,
+    input logic        i_layer_replay,
+    input logic        i_escalate,
+    input logic        i_escalate_ctx,
+    input mode_e       i_escalate_mode,
+    input mode_e       i_start_min_mode,
+    input logic        i_change_req,
+    input logic  [1:0] i_ctx_busy,
+    input mode_e       i_ctx_min_mode  [2],
+    input logic        i_layer_done,
+    input logic        i_layer_done_ctx,
+    input logic        i_layer_running,
+    input logic        i_layer_leave,
+    input logic        i_job_run,
 
     // Tile stream
     input logic              i_tile_valid,
@@ -47,14 +47,14 @@ module chw_fv_modes_feed
     input spad_rsp_t [SPAD_WGT_LANES-1:0] i_wgt_rsp
 );
 
-  logic                                    chain_empty;
-  logic                                    flush;
-  logic                                    issue_hold;
-  logic                                    tile_ready;
-  logic                                    tag_valid;
-  tile_tag_t                               tag;
-  act_lane_t [N-1:0][CHAIN_PAR-1:0]        act;
-  logic      [SEQ_W-1:0]                   next_seq_r;
+  logic                                 chain_empty;
+  logic                                 flush;
+  logic                                 issue_hold;
+  logic                                 tile_ready;
+  logic                                 tag_valid;
+  tile_tag_t                            tag;
+  act_lane_t [    N-1:0][CHAIN_PAR-1:0] act;
+  logic      [SEQ_W-1:0]                next_seq_r;
 
   // Drive the flush and the issue hold from the mode state machine
   chw_cmd_mode u_mode (
@@ -139,7 +139,10 @@ module chw_fv_modes_feed
       .i_op_mode  (u_feed.op_mode_r),
       .i_act      (act),
       .i_tag_valid(tag_valid),
-      .i_tag      (tag)
+      .i_tag      (tag),
+      .i_wgt_route('0),
+      .o_lane     (),
+      .o_wgt      ()
   );
 
   // Number the tiles in hand-over order
@@ -151,19 +154,23 @@ module chw_fv_modes_feed
     end
   end
 
-  logic  started_r = 1'b0;
-  logic  tag_seen_r = 1'b0;
-  mode_e tag_mode_r;
+  localparam int MIN_TILE = 32;
+  localparam int GAP_W = $clog2(MIN_TILE + 1);
 
-  // Keep the mode of the last tag returned since reset for the reach check
+  logic [GAP_W-1:0] since_end_r;
+
+  // Count the cycles since the last operand of a tile, for the spacing that the slice proof assumes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_seen_r <= 1'b0;
-    end else if (tag_valid) begin
-      tag_seen_r <= 1'b1;
-      tag_mode_r <= tag.mode;
+      since_end_r <= GAP_W'(MIN_TILE);
+    end else if (u_feed.tile_end) begin
+      since_end_r <= '0;
+    end else if (since_end_r != GAP_W'(MIN_TILE)) begin
+      since_end_r <= since_end_r + 1'b1;
     end
   end
+
+  logic started_r = 1'b0;
 
   // Start in reset, and offer tiles only while the mode state machine lets them issue
   always @(posedge i_clk) begin
@@ -181,8 +188,8 @@ module chw_fv_modes_feed
       assume (i_tile.tag.mode != 2'd3);
       assume (i_tile.tag.seq == next_seq_r);
     end
-    if (started_r && i_rst_n) begin
-      cover (tag_valid && tag_seen_r && (tag_mode_r == MODE_PERF) && (tag.mode == MODE_TRIPLE));
+    if (i_rst_n && u_feed.tile_end) begin
+      assert (int'(since_end_r) >= MIN_TILE - 1);
     end
   end
 

@@ -12,6 +12,9 @@ module chw_fv_modes_top
     input logic i_clk,
     input logic i_rst_n,
 
+    // Bit flips deposited by the testbench into PE or chain lane registers
+    input logic i_disturbed,
+
     // Array input lanes and drain checker input lanes with their selects
     input logic                               i_st_active,
     input act_lane_t   [N-1:0][CHAIN_PAR-1:0] i_act,
@@ -38,6 +41,20 @@ module chw_fv_modes_top
   logic                                           accept;
   mode_e                                          issued_r      [2**KEY_W];
   logic                                           tag_issued_ok;
+  logic                                           disturbed_r;
+  logic                                           check_rst_n;
+
+  // Stop following tiles until the next reset once the testbench has flipped a register bit
+  // A deposited flip changes operand bytes or flags on purpose, which the checkers would report.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      disturbed_r <= 1'b0;
+    end else if (i_disturbed) begin
+      disturbed_r <= 1'b1;
+    end
+  end
+
+  assign check_rst_n = i_rst_n && !disturbed_r && !i_disturbed;
 
   // Name a tile by its context, epoch and tile number
   function automatic logic [KEY_W-1:0] key_of(input tile_tag_t tag);
@@ -49,7 +66,7 @@ module chw_fv_modes_top
       .N(N)
   ) u_check_feed (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (check_rst_n),
       .i_flush    (u_feed.i_flush),
       .i_cur_seq  (u_feed.cur_r.tag.seq),
       .i_op_valid (u_feed.op_valid_r),
@@ -99,7 +116,7 @@ module chw_fv_modes_top
       .N(N)
   ) u_check_array (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (check_rst_n),
       .i_clear      (u_array.i_clear),
       .i_lane       (lane_tile),
       .i_act_byte   (lane_act),
@@ -124,7 +141,7 @@ module chw_fv_modes_top
       .N(N)
   ) u_check_drain (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (check_rst_n),
       .i_clear       (u_drain.i_clear),
       .i_lane        (drain_tile),
       .i_lane_valid  (u_drain.u_fill.lane_valid_r),
@@ -169,7 +186,7 @@ module chw_fv_modes_top
   )]);
 
   a_tag_issued_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_issued_ok)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n) tag_issued_ok)
   else $error("a tile tag left the feeder with a mode other than its issue mode");
 
 endmodule
@@ -179,6 +196,7 @@ bind chw_top chw_fv_modes_top #(
 ) u_fv_modes (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
+    .i_disturbed  (chw_tb_pe_pkg::req_done || (chw_tb_keep_pkg::flips_done != 0)),
     .i_st_active  (st_active),
     .i_act        (act_lanes),
     .i_check_dw   (check_dw),

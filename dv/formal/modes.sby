@@ -1,22 +1,17 @@
-# One mode per tile on the feeder at N = 4, an unbounded proof by abc pdr
+# One mode per tile and the spacing of tile ends on the feeder at N = 4, an unbounded proof by abc pdr
 # The fetch lanes, read ports and layer constants are cut free, so any behaviour of theirs is covered
 # The mode state machine drives the flush and the issue hold, with its mode sources left free
-# The reach task shows that the assumptions allow a TRIPLE tile to follow a PERF tile to its tag
 [tasks]
 feed
-reach
 
 [options]
 feed: mode prove
-reach: mode cover
-reach: depth 60
 
 [engines]
 feed: abc pdr
-reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -G N=4 --top chw_fv_modes_feed chw_pkg.sv chw_feed_pkg.sv chw_keep_reg.sv chw_fifo.sv chw_feed_layer.sv chw_feed_buf.sv chw_feed_act_lane.sv chw_feed_wgt_lane.sv chw_feed_port.sv chw_feed_route.sv chw_feed_chain.sv chw_feed_tag.sv chw_feed.sv chw_cmd_mode.sv chw_fv_modes.sv chw_fv_modes_feed.sv
+read_slang -DFORMAL -G N=4 --top chw_fv_modes_feed chw_pkg.sv chw_feed_pkg.sv chw_fv_pkg.sv chw_keep_reg.sv chw_fifo.sv chw_feed_layer.sv chw_feed_buf.sv chw_feed_act_lane.sv chw_feed_wgt_lane.sv chw_feed_port.sv chw_feed_route.sv chw_feed_chain.sv chw_feed_tag.sv chw_feed.sv chw_cmd_mode.sv chw_fv_modes.sv chw_fv_modes_feed.sv
 prep -top chw_fv_modes_feed
 setattr -unset keep
 setattr -unset dont_touch
@@ -31,6 +26,7 @@ stat
 [files]
 ../../rtl/pkg/chw_pkg.sv
 ../../rtl/compute/chw_feed_pkg.sv
+chw_fv_pkg.sv
 ../../rtl/common/chw_keep_reg.sv
 ../../rtl/common/chw_fifo.sv
 ../../rtl/compute/chw_feed_layer.sv

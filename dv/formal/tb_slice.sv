@@ -36,9 +36,10 @@ module tb;
   longint unsigned                        cycle = 0;
   int unsigned                            bad_cycles = 0;
   int unsigned                            tags = 0;
-  int unsigned                            tags_by_mode   [3] = '{0, 0, 0};
-  int unsigned                            retired_by_mode[3] = '{0, 0, 0};
+  int unsigned                            tags_by_mode       [3] = '{0, 0, 0};
+  int unsigned                            retired_by_mode    [3] = '{0, 0, 0};
   int unsigned                            pixels_out = 0;
+  int unsigned                            ready_percent = 70;
   int                                     seq = 0;
 
   always #1 clk = ~clk;
@@ -93,9 +94,9 @@ module tb;
       .o_rsp      (rsp)
   );
 
-  // Stall the pixel output at random
+  // Stall the pixel output at random, at a rate chosen per layer
   always @(negedge clk) begin
-    pix_ready <= ($urandom_range(0, 99) < 70);
+    pix_ready <= ($urandom_range(0, 99) < ready_percent);
   end
 
   // Count failed checks, tags, retired tiles and pixels
@@ -198,6 +199,7 @@ module tb;
       tiles = $urandom_range(3, 8);
       set_layer(k, $urandom_range(1, 12), 1'($urandom_range(0, 1)));
       u_spad.extra_max = $urandom_range(0, 3);
+      ready_percent    = ($urandom_range(0, 2) == 0) ? 4 : 70;
       mode = mode_e'($urandom_range(0, 2));
       $display("slice: layer %0d, %0dx%0d kernel, %0d tiles", layer, k, k, tiles);
       for (int t = 0; t < tiles; t++) begin
