@@ -271,7 +271,7 @@ Drain checker and post-processing unit tests
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run``, which proves every task of every ``dv/formal/*.sby`` file with SymbiYosys, ``FORMAL_JOBS`` tasks at a time (4 by default). The target fails unless every task ends in PASS. A failed, undecided or crashed task fails it, and so does a task that runs longer than ``FORMAL_TIMEOUT`` seconds (1,800 by default). Each property is also written as concurrent assertions and run in the simulator by the ``formal/...`` tests of ``dv/tests.list``.
+``make formal`` runs ``dv/formal/run``, which proves every task of every ``dv/formal/*.sby`` file with SymbiYosys, ``FORMAL_JOBS`` tasks at a time (4 by default). The target fails unless every task ends in PASS. A failed, undecided or crashed task fails it, and so does a task that runs longer than ``FORMAL_TIMEOUT`` seconds (1,800 by default). Each property is also written as concurrent assertions and run in the simulator, by the ``formal/...`` tests of ``dv/tests.list`` and, for the mode properties, by every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -289,35 +289,77 @@ Formal proofs
      - 201 to 296 s per task
      - ``formal/copies_c0`` to ``formal/copies_c3``
    * - ``modes`` ``feed``
-     - No tile computes in two modes
+     - No tile is fed in two modes, and the last operands of two tiles leave the feeder at least 32 cycles apart
      - ``chw_feed`` and ``chw_cmd_mode`` at N = 4, with the feeder's fetch lanes, read lanes and layer constants cut free
      - Unbounded, abc pdr
-     - 93 s
+     - 680 s (229 s of processor time)
      - ``formal/modes``, ``formal/modes_n8``, ``formal/modes_n32``
-   * - ``modes`` ``reach``
-     - A TRIPLE tile can follow a PERF tile to its tag under the proof's assumptions
-     - As ``modes`` ``feed``
-     - Cover, bounded at 60 cycles, reached at step 42
-     - 151 s
+   * - ``slice`` ``prove``
+     - No tile computes in two modes from the router through the PE array
+     - ``chw_feed``, ``chw_array``, ``chw_drain`` and ``chw_cmd_mode`` at N = 4, cut free as listed below
+     - Unbounded, abc pdr
+     - 208 s (74 s of processor time)
+     - ``formal/slice``, ``formal/slice_n8``, ``formal/slice_n32`` and every top-level test
+   * - ``slice`` ``bounded``
+     - As ``slice`` ``prove``, every tag carries its tile's issue mode, and the drain checker compares, votes and reads the copies of one tile in that tile's mode
+     - As ``slice`` ``prove``
+     - Bounded at 40 cycles, abc bmc3
+     - 1,033 s (241 s of processor time)
+     - As ``slice`` ``prove``
+   * - ``slice`` ``reach``
+     - A TRIPLE tile can retire after a PERF tile under the proof's assumptions
+     - As ``slice`` ``prove``
+     - Cover, bounded at 40 cycles, reached at step 32
+     - 151 s (50 s of processor time)
      - None
 
-The run times are wall-clock times of one ``make formal`` run with four tasks at a time on a shared, heavily loaded eight-core machine, 356 s in all. Run one after another, the same tasks took 806 s.
+The run times are wall-clock times on a shared, heavily loaded eight-core machine, with each task run alone. The ``copies`` times are those of an earlier ``make formal`` run with four tasks at a time.
 
 ``copies`` feeds a second array the lanes of one class of PEs (row parity, column parity) and other bytes everywhere else, and proves that the drain lanes of that class match the first array. The copies of one output sit in different classes in DUAL and TRIPLE.
 
-``modes`` checks the feeder with ``chw_fv_modes``, which follows the routing mode and tile number of every operand from the router along a line as deep as each chain lane's skew. The checker requires three things. Every chain lane at the array input carries one tile number in one routing mode from a first flag to its last flag. The lanes of one skew depth carry the same flags in the same cycle, except lane (odd, 1), which carries nothing in TRIPLE. Every tag returned to the drain checker names the oldest tile whose last operand has left the longest skew line, with the mode its operands were routed in. The harness ``chw_fv_modes_feed`` reads the router stage by hierarchical reference. The flush of the feeder and the issue hold come from the mode state machine ``chw_cmd_mode``, whose ``i_chain_empty`` is the feeder's ``o_chain_empty``, so the flushes follow its rise, hold, DRAIN and REGROUP. The harness offers a tile only while ``o_issue_hold`` is low, as ``chw_tileseq`` does. It assumes a reset in the first cycle, valid modes, tile numbers that count up by one per tile handed over, and a high ``o_chain_empty`` in the cycle of the flush. That last assumption is needed because the fetch lanes' idle flags are cut free, so the empty flag of the slice may fall in the cycle between the end of DRAIN and the flush. In the full design ``chw_top`` asserts that it does not, in simulation. The tile stream and its modes and contexts, the layer starts, the abort and the scratchpad inputs are free. The mode sources of ``chw_cmd_mode`` are free too (floor, alert, policy and escalation modes, the layer replay, the change request, the busy contexts and their minimum modes, the layer done, running and leave flags and the job state), because they come from descriptors, registers, the alert pin and the drain checker, and the proof should hold for any value of theirs. The alert hold-off is tied to 3 cycles, which loses nothing because the alert input itself is free. ``i_release`` is tied high, since the feeder is the only engine in the slice. Because the fetch lanes, read lanes and layer constants are cut free, the proof holds for any behaviour of theirs, including tiles of any length. With the flush rule assumed instead of driven by ``chw_cmd_mode``, a copy of the feeder that routes the last operands of a tile by the mode of the tile waiting behind it failed the proof at step 9, and a copy that returns the tag of the waiting tile failed it at step 12. Both copies fail ``formal/modes`` as well. These copies have not been run against the present harness.
+``modes`` checks the feeder with ``chw_fv_modes``, which follows the routing mode and tile number of every operand from the router along a line as deep as each chain lane's skew. The checker requires three things. Every chain lane at the array input carries one tile number in one routing mode from a first flag to its last flag. The lanes of one skew depth carry the same flags in the same cycle, except lane (odd, 1), which carries nothing in TRIPLE. Every tag returned to the drain checker names the oldest tile whose last operand has left the longest skew line, with the mode its operands were routed in. The harness ``chw_fv_modes_feed`` reads the router stage by hierarchical reference, and it also asserts that the last operands of two tiles leave the feeder at least ``MIN_TILE`` (32) cycles apart, which the ``slice`` tasks assume in a weaker form. The flush of the feeder and the issue hold come from the mode state machine ``chw_cmd_mode``, whose ``i_chain_empty`` is the feeder's ``o_chain_empty``, so the flushes follow its rise, hold, DRAIN and REGROUP. The harness offers a tile only while ``o_issue_hold`` is low, as ``chw_tileseq`` does. It assumes a reset in the first cycle, valid modes, tile numbers that count up by one per tile handed over, and a high ``o_chain_empty`` in the cycle of the flush. That last assumption is needed because the fetch lanes' idle flags are cut free, so the empty flag of the slice may fall in the cycle between the end of DRAIN and the flush. In the full design ``chw_top`` asserts that it does not, in simulation. The tile stream and its modes and contexts, the layer starts, the abort and the scratchpad inputs are free. The mode sources of ``chw_cmd_mode`` are free too (floor, alert, policy and escalation modes, the layer replay, the change request, the busy contexts and their minimum modes, the layer done, running and leave flags and the job state), because they come from descriptors, registers, the alert pin and the drain checker, and the proof should hold for any value of theirs. The alert hold-off is tied to 3 cycles, which loses nothing because the alert input itself is free. ``i_release`` is tied high, since the feeder is the only engine in the slice.
 
-The simulation tests run the same checker on the feeder with the scratchpad model of the feeder testbench, 24 layers of random tiles in random modes, a flush after ``o_chain_empty`` before about a quarter of the tiles and at the end of every layer, and an abort in a third of the layers.
+``slice`` continues the same tiles through ``chw_array`` and ``chw_drain``. The harness ``chw_fv_modes_slice`` drives ``chw_fv_slice``, which holds the feeder, the array and the drain checker as ``chw_top`` connects them, with the mode state machine, the issue hold and the flush as in ``modes``. ``chw_fv_modes_array`` follows each operand's tile and mode along the activation, weight and drain chains of the array, and ``chw_fv_modes_drain`` follows each drained result through the drain checker's capture, row steps, compare flags, slots and readout. Both read the flags of every PE and the drain checker's strobes, slot pointers and readout stages by hierarchical reference. A tile is named by the low three bits of its tile number, which tell apart every tile between hand-over and release, because the drain checker's four credits bound them. The assertions are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Requirement
+   * - ``a_pe_operand_pair``
+     - A PE's operand flags are valid exactly when an operand of a tile reaches it. Its activation and weight belong to the same tile and mode, and their bytes are those that left the router for that PE in the cycle of the flags.
+   * - ``a_pe_one_tile_mode``
+     - Every product that a PE accumulates after a first flag belongs to the tile and mode of that first flag, until its last flag.
+   * - ``a_pe_drain_follows``
+     - A PE's shadow holds a result exactly where a finished tile is expected on its drain chain.
+   * - ``a_fill_capture``, ``a_fill_start_tile``
+     - The drain checker captures results exactly where the array drains them, and starts a slot on a result of PE (0, 0).
+   * - ``a_compare_one_tile``
+     - Each row step of a column pair compares and votes results of the slot's tile alone: all four copies, or in TRIPLE three of them with PE (odd, odd) idle.
+   * - ``a_flags_one_tile``
+     - The compare flags gathered into a slot come from row steps of that slot's tile.
+   * - ``a_judge_tile_mode``
+     - A slot is judged with the tag and mode of the tile whose results it holds.
+   * - ``a_read_tile_mode``, ``a_vote_tile_mode``
+     - Every row step is read only after the slot's tile has written it, and its copies are selected or voted by that tile's mode.
+   * - ``a_tag_issued_mode``
+     - Every tag reaches the drain checker with the mode its tile was handed over in.
+
+The harness assumes what ``modes`` assumes, and in addition that a tile is offered only while a credit is free, with a credit per drain checker slot returned by ``o_credit_return``, and that after an abort no tile is offered until the slice is idle, as the command processor starts no layer before the compute units are idle. The lane parity checks are cut free, and so is the drain checker's compare verdict (``head_miss`` and ``head_corrected``), which only the operand and result bytes decide, so every tile may pass, fail or show a parity error. The fetch lanes' bytes are free, and so are the feeder's operand counter and its spacing counters. In their place the harness assumes that the last operands of two tiles leave the feeder at least ``2N + 4`` (12) cycles apart, fewer than the 32 that ``modes`` proves, so that two tiles fit in a shorter proof. The drain checker's epoch floors, layer numbers and pixel output ready are free.
+
+``slice`` ``prove`` proves the feeder's and the array's assertions without a bound. The drain checker's assertions and ``a_tag_issued_mode`` did not converge within 24 minutes with abc pdr, so ``slice`` ``bounded`` checks them to a depth of 40 cycles with abc bmc3. It leaves out the assertions that ``slice`` ``prove`` proves, which made each step about three times slower. At N = 4 and with the 12-cycle spacing, one tile with one operand takes about 21 cycles from its hand-over to its last pixel, and a TRIPLE tile can be judged 32 cycles after reset behind a PERF tile that has retired (``slice`` ``reach``). A depth of 40 therefore holds the whole life of a tile handed over in the first 15 cycles, from hand-over through the array, its compare or vote and its judgment to the read of its last row step, and a change from PERF to TRIPLE between two tiles, up to the readout of the TRIPLE tile. Three tiles can be in flight within it, so the slots, pointers and readout of the drain checker are used in turn.
+
+The simulation tests run ``chw_fv_slice`` with the scratchpad model of the feeder testbench, 24 layers of random tiles in random modes, a flush after ``o_chain_empty`` before about a quarter of the tiles and at the end of every layer, an abort in a third of the layers and random stalls of the pixel output, at N = 4, 8 and 32. Every top-level test also runs the checkers of ``chw_fv_modes_top``, which ``dv/tb/tb.f`` and ``dv/tb/tb_min.f`` bind into ``chw_top``. There the self-test's operands and the depthwise engine's results are marked as coming from outside the slice. They must stay apart from the slice's tiles, but their modes are not checked. The top-level checkers stop until the next reset once the testbench flips a bit in a PE or chain lane register, because such a flip changes bytes or flags on purpose. A copy of the feeder with one more skew stage on the weight chains, a copy of the readout that takes the mode of its request stage into the vote, and a copy of the drain checker that writes each tag into the slot after its own each fail ``formal/slice``. So does a copy whose judge takes the mode of the slot being read instead of the slot being judged, once a third of the layers stall the pixel output long enough that a tile is judged while an older tile of another mode is still read, and ``slice`` ``bounded`` finds that copy at step 29.
 
 These proofs leave out the following:
 
-* The tile sequencer and the rest of the command processor. The proof takes any tile stream that respects the issue hold, so a tile may carry any mode rather than ``o_tile_mode``.
-* The checker input select of ``chw_layer_ctl``, whose release is tied high.
-* The PE array and the drain checker's grouping of copies. The proof ends at the array input and at the returned tag.
-* The bytes on the chain lanes. The mode of an operand is the mode given to the router, so a wrong routing table inside ``chw_feed_route`` is found by the feeder's unit tests, not by the proof.
+* The tile sequencer and the rest of the command processor. The proof takes any tile stream that respects the issue hold and the credits, so a tile may carry any mode rather than ``o_tile_mode``.
+* The checker input select of ``chw_layer_ctl``, whose release is tied high, and the self-test and depthwise inputs of the array and the drain checker.
+* The routing table inside ``chw_feed_route``. The mode of an operand is the mode given to the router, and the bytes are checked against the router's output, so a wrong routing table is found by the feeder's unit tests, not by the proof.
+* The compare and vote results themselves, which depend on bytes. The proof shows which copies are compared and voted, not that the comparison is right.
 * The fetch lanes, read lanes and layer constants, which are free in the proof.
-* The depthwise engine, which routes its own copies.
-* Array sizes other than N = 4. The simulation tests run the checker at N = 4, 8 and 32.
+* The drain checker's grouping beyond 40 cycles from reset.
+* Array sizes other than N = 4. The simulation tests run the checkers at N = 4, 8 and 32.
 
 Code coverage
 -------------

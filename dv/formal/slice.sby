@@ -35,6 +35,8 @@ cutpoint w:u_slice.u_feed.act_byte w:u_slice.u_feed.wgt_byte
 cutpoint w:u_slice.u_drain.head_miss w:u_slice.u_drain.head_corrected
 prove: select -set grouping t:$check a:src=chw_fv_modes_drain.sv* %i t:$check a:src=chw_fv_slice.sv* %i %u
 prove: chformal -assert -remove @grouping
+bounded: select -set lanes t:$check a:src=chw_fv_modes.sv* %i t:$check a:src=chw_fv_modes_array.sv* %i %u
+bounded: chformal -assert -remove @lanes
 opt -full
 opt_clean
 memory_map
