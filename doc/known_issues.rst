@@ -19,7 +19,7 @@ Missed targets
 * The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``, 130 cycles against 172), at layer ends, under pacing, in ``DWCONV`` layers (``top/dw_alert``, 67 against 132) and during a self-test pass (``top/selftest_abandon``), but missed where a ``DWCONV`` layer reads the output of the ``CONV`` layer before it (450 to 738 cycles against 133, ``top/mode_alert_boundary`` and ``top/overlap_conv_dw``), and where the alert meets the start of a layer behind a layer paced by ``INT32`` output (562 cycles against 388, ``top/overlap_paced``), because the first TRIPLE tile waits both for the new layer's PERF tile in DRAIN and for a credit that the paced writeback returns. The data dependence is real only for the depthwise layer's last rows, and a read span per depthwise tile would let the first tiles go.
 * Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 94.09% for the worst PE and 94.36% on average (``make stuck_at``, all 9,892 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%, after two reworked pattern sets (the first reached 92.95%). Leaving out the 428 faults that tied cell inputs make undetectable, the test coverage is 98.34% worst and 98.63% on average. The tail PEs of the drain chains (row 31) reach 96.10% fault coverage and 99.18% test coverage, and the voter netlist 100%. The redundant faults come from synthesis, which builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 119 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. About 25 sit on the clear and reset of the operand flags, since a pass never clears its own array.
 * Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails and ``make coverage`` runs outside CI. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes and did not finish in the time at hand, so no top-level test has run in Verilator. The unit testbenches of the command processor, DMA, tile sequencer, PE array, drain checker, feeder, post-processing and safety unit cover 96.8% to 100% of their unit's lines and 92.5% to 100% of its branches. The control interface, scratchpad and depthwise engine have no figure. Of the 47 cover points, 12 have not been hit: ``c_abort_selftest``, ``c_alert_last_drain``, the four padded stride-2 last tiles, the three scrub outcomes, ``c_selftest_fail_signature``, ``c_two_layers_in_flight`` and ``c_weight_double_error``, most of which only top-level tests reach.
-* The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes.
+* The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
 * The self-test preload adds a gate in front of the upper half of the accumulator adder. Synthesized alone, the PE's estimated slack at the slow corner fell from +50 ps to 0 ps, and the tail PE's is -7 ps. ``make synth`` of the whole design has not been run since the layer overlap and self-test changes, so the whole design's +221 ps dates from before them.
 

@@ -286,34 +286,34 @@ Formal proofs
      - The copies of one output never share a register
      - Two ``chw_array`` instances at N = 4
      - Unbounded, abc pdr
-     - 201 to 296 s per task
+     - 117 to 311 s per task
      - ``formal/copies_c0`` to ``formal/copies_c3``
    * - ``modes`` ``feed``
      - No tile is fed in two modes, and the last operands of two tiles leave the feeder at least 32 cycles apart
      - ``chw_feed`` and ``chw_cmd_mode`` at N = 4, with the feeder's fetch lanes, read lanes and layer constants cut free
      - Unbounded, abc pdr
-     - 680 s (229 s of processor time)
+     - 409 s
      - ``formal/modes``, ``formal/modes_n8``, ``formal/modes_n32``
    * - ``slice`` ``prove``
      - No tile computes in two modes from the router through the PE array
      - ``chw_feed``, ``chw_array``, ``chw_drain`` and ``chw_cmd_mode`` at N = 4, cut free as listed below
      - Unbounded, abc pdr
-     - 208 s (74 s of processor time)
+     - 294 s
      - ``formal/slice``, ``formal/slice_n8``, ``formal/slice_n32`` and every top-level test
    * - ``slice`` ``bounded``
      - As ``slice`` ``prove``, every tag carries its tile's issue mode, and the drain checker compares, votes and reads the copies of one tile in that tile's mode
      - As ``slice`` ``prove``
      - Bounded at 40 cycles, abc bmc3
-     - 1,033 s (241 s of processor time)
+     - 481 s
      - As ``slice`` ``prove``
    * - ``slice`` ``reach``
      - A TRIPLE tile can retire after a PERF tile under the proof's assumptions
      - As ``slice`` ``prove``
      - Cover, bounded at 40 cycles, reached at step 32
-     - 151 s (50 s of processor time)
+     - 123 s
      - None
 
-The run times are wall-clock times on a shared, heavily loaded eight-core machine, with each task run alone. The ``copies`` times are those of an earlier ``make formal`` run with four tasks at a time.
+The run times are wall-clock times of one ``make formal`` run with four tasks at a time on a shared, heavily loaded eight-core machine, 618 s in all, which is more than the 8 minutes that CI allows. The tasks used 677 s of processor time together, and ``slice`` ``bounded`` alone used 241 s when it ran by itself.
 
 ``copies`` feeds a second array the lanes of one class of PEs (row parity, column parity) and other bytes everywhere else, and proves that the drain lanes of that class match the first array. The copies of one output sit in different classes in DUAL and TRIPLE.
 
