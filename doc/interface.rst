@@ -720,7 +720,7 @@ The command processor changes the mode of a running layer through five states, w
 
 The tiles of the old mode that are already in the array finish, are checked in their own mode and are written. DRAIN waits for the tile being fed when the rise is taken, and for at most one further tile that the feeder took within the last 32 operands of it. Both are fed in the old mode. ``MODE_FLOOR``, ``ALERT_MODE`` and a rise of the alert all take this path. From a rise of ``i_rad_alert`` to the first tile issued in TRIPLE takes at most one tile time plus 100 cycles, where a tile time is the layer's own tile length, max(K, 32) cycles plus its feed bubbles. Where post-processing paces tile issue (``INT32`` output), a tile time is the layer's steady issue interval. This includes a layer whose first tiles wait for issue credits that a paced layer before it still holds, whose tile time is then that paced interval. The bound holds while a job runs or waits: inside a layer, between layers, and during a self-test pass. An alert that rises after a layer's last tile has been issued is taken by the next layer, which starts overlapped with it in the new mode.
 
-In a ``DWCONV`` layer a tile is issued when it takes its issue credit, before its operands are fetched, and up to two issued tiles can wait fetched or be fetched while a third streams. In the first cycle of QUIESCE the depthwise engine cancels the tiles that have not started to stream. They never reach the drain checker, and they are issued again after RESUME in the new mode. DRAIN therefore waits only for the streaming tile: the rest of its stream steps (at most 34 cycles), 5 cycles through the lane pipeline and 40 cycles until its last result has left the engine, at most 80 cycles in all. The bound of one tile time plus 100 cycles from the alert to the first tile issued in TRIPLE holds for a ``DWCONV`` layer, where a tile time is the engine's steady issue interval of 32 cycles.
+In a ``DWCONV`` layer a tile is issued when it takes its issue credit, before its operands are fetched, and up to two issued tiles can wait fetched or be fetched while a third streams. In the first cycle of QUIESCE the depthwise engine cancels the tiles that have not started to stream. They never reach the drain checker, and they are issued again after RESUME in the new mode. DRAIN therefore waits only for the streaming tile: the rest of its stream steps (at most 34 cycles), 5 cycles through the lane pipeline and 40 cycles until its last result has left the engine, at most 80 cycles in all. The bound of one tile time plus 100 cycles from the alert to the first tile issued in TRIPLE holds for a ``DWCONV`` layer, where a tile time is the engine's steady issue interval of 32 cycles. The tiles cancelled in QUIESCE can be the last tiles of a ``DWCONV`` layer behind which a layer waits to start in a higher mode. REGROUP then still takes the waiting layer's mode, the cancelled tiles are issued again in that mode, and the waiting layer starts in RUN once they have been issued.
 
 An escalation after a second failed attempt stops tile issue in the cycle in which the failure is reported, together with the replay. The replay of the failing tile and every tile after it are then issued in the escalated mode only, after the mode change sequence. No tile of the failing position is issued in the old mode after the escalation.
 

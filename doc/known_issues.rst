@@ -9,7 +9,6 @@ Failing tests
 * ``test top/mode_alert_boundary``: its ``CONV`` to ``DWCONV`` case, a depthwise layer that reads the output of the convolution before it, reaches the first TRIPLE tile 450 cycles after the alert, against a budget of 133, because a depthwise layer is held until the convolution has been written (see "Layer overlap" below). Its last-drain-cycle case aims the alert from an earlier run of the same job, and the last drain cycle moves by one or two cycles between runs, so no alert landed in it. The other cases pass: 94 cycles after the last tile with ``INT8`` output (budget 132), 146 after the last tile of an ``INT32`` layer, whose paced interval sets the next layer's tile time (budget about 209), 147 to 153 under pacing (budgets 207 to 216), 124 inside a ``DWCONV`` layer (133), 127 at a ``DWCONV`` to ``CONV`` boundary (140) and 82 with ``LAYER_REPLAY`` while a pooled layer retires (132). Every output matches the model.
 * ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133, for the reason above. Every output matches the model.
 * ``test top/overlap_paced``: an alert in the cycle in which a 3x3 layer (K = 288) starts behind a 1x1 layer with ``INT32`` output reaches the first TRIPLE tile after 562 cycles, against a budget of 388. The new layer's first PERF tile has taken a credit and is fed to its end in DRAIN, and its first TRIPLE tile then waits for a credit that the older layer returns only as post-processing writes its ``INT32`` tiles, about 109 cycles apart with four tiles queued. Alerts while the paced layer issues take 149 and 150 cycles (budgets 207 and 209). Every output matches the model.
-* ``test top/overlap_random_s2``: a hang. With seed 2, a job of a 3x3 ``CONV`` layer followed without ``WAIT`` by a ``DWCONV`` layer and a second ``DWCONV`` layer (stride 2, ``MIN_MODE`` TRIPLE, so the second depthwise layer starts behind the first with a mode change) never writes its completion record within 400,000 cycles, and the next job then finds the block stuck. The cause has not been found. The same test with seed 1 and every other overlap test pass. Two depthwise layers in flight with a mode change at their boundary are therefore not safe in this release.
 * ``test top/overlap_faults``: its poisoned-weights case aims the read of a poisoned weight word at the window in which two layers are in flight, by timing from an earlier layer, and the abort met only one layer in flight. Every other case of the test (mismatch and replay of a retiring-layer tile, escalation, a third mismatch, ``LAYER_REPLAY``, a bus error, a job abort and a reset, each with two layers in flight) passes, with every output written once with the model's value or the job aborted cleanly.
 * ``test top/selftest_push_start``: the test aims the push of a job at a pass's first cycle by a cycle count from the first tile of the job ahead. With layer overlap that job's end moves by up to 10 cycles between rounds, and where the push comes first the pass waits for the job, so none of the five rounds landed in the first cycle. Every abandon and status check of the test passes. ``unit/safety`` queues a job in the first cycle of a pass directly, and an assertion in ``chw_safety`` checks that every cycle with a queued job under the alert level abandons a running pass.
 
@@ -76,6 +75,7 @@ Layer overlap:
 * The feeder accepts a tile only while both contexts hold their constants, so a tile of the older layer offered within about 20 cycles of a newer layer's start waits for the newer layer's constants.
 * The feeder gates every operand with ``i_release``, not only a layer's first one. The input select never switches while an engine holds a tile, so this costs no cycle, but no assertion checks that at the top level.
 * A layer that starts while another is in flight never takes a lower tile mode than the one in use, so that a rewind into the older layer is never replayed in a lower mode. In a chain of layers that all overlap, a fall of the alert, floor or policy level is therefore taken only by the first layer that starts with nothing in flight, a layer with WAIT or the next job.
+* Where a layer that asks for a higher tile mode waits to start behind a ``DWCONV`` layer, the depthwise engine cancels that layer's queued last tiles in QUIESCE, and they are computed again in the higher mode. In TRIPLE two PERF tiles of 32 pixels by 32 channels become up to 16 tiles of 16 pixels by 8 channels.
 * The command processor reads ``i_issue_done`` from the second cycle after a start or restart pulse. An engine whose issue-done level falls later than that would let a third layer start too early. The compute side's contract fixes this timing, but no assertion in the command processor can check it.
 * The completion record of a job aborted by poison or an out-of-range access during a compute layer names the oldest layer in flight, which need not be the layer whose read failed. An uncorrectable tile names its own layer.
 * Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.

@@ -187,6 +187,8 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - A 1x1 layer with INT32 output, paced by post-processing, followed by an independent 3x3 layer without ``WAIT``. The pair runs clean, with the alert 0 to 2 cycles after the paced layer's sixth tile (bound: its steady issue interval plus 100 cycles) and with the alert as the second layer starts. The results must equal the model.
    * - ``overlap_layer_replay``
      - ``CTRL.LAYER_REPLAY`` set, a 3x3 layer with 2x2 max pooling (stride 1 and 2) retiring and a 1x1 layer issuing, and the mode raised by the alert or by ``MODE_FLOOR`` once the second layer has issued one to four tiles. Only the issuing layer may restart, from pixel 0 and channel 0 with every tile in the new mode, the retiring layer must be written once, and the results must equal the model. The alert figure is printed.
+   * - ``overlap_mode_rise``
+     - A ``DWCONV`` layer followed without ``WAIT`` by a layer whose ``MIN_MODE`` is above the tile mode in use, so that the engine cancels the first layer's queued last tiles in the mode change that the start waits for: ``DWCONV`` to ``DWCONV`` at stride 1 and 2, reading the first layer's output or an input of its own, with ``MIN_MODE`` DUAL and TRIPLE, then ``DWCONV`` to ``CONV`` in TRIPLE, and a ``CONV``, a ``DWCONV`` with INT4 output and an independent stride-2 ``DWCONV`` in TRIPLE. Every job must complete, tiles must run in the raised mode, and the results must equal the model.
    * - ``selftest_clean``
      - One pass: ``SELFTEST_STATUS`` zero after reset, then ``DONE`` without ``FAIL`` and one pass counted, ``SELFTEST_SIG`` equal to the XOR of the six constants of ``chw_selftest_sig_pkg``, the pass at most 4,096 cycles (printed), ``STATUS.SELFTEST_BUSY`` during it, and no counter, fault record or error pulse from it. A job afterwards runs in PERF.
    * - ``selftest_jobs``

@@ -985,6 +985,71 @@ class test_overlap_engines extends chw_overlap_test;
   endtask
 endclass
 
+// Boundaries after a depthwise layer where the next layer asks for a higher tile mode. The
+// engine cancels the older layer's queued tiles in QUIESCE, so the mode change must still be taken
+// while the start waits for them to be issued again.
+class test_overlap_mode_rise extends chw_overlap_test;
+  function new(chw_env env);
+    super.new(env, "overlap_mode_rise");
+  endfunction
+
+  // Run a job and check that the tiles of the raised mode ran
+  task rise_case(chw_layer_cfg ls[$], bit chained[$], int mode, string tag);
+    int res_from[$];
+    bit waits[$];
+    int earlier;
+    foreach (ls[k]) begin
+      res_from.push_back(-1);
+      waits.push_back(k == 0);
+    end
+    ls[ls.size()-1].min_mode = 2'(mode);
+    place_network(ls, chained, res_from);
+    earlier = chw_tb_mon_pkg::tiles_by_mode[mode];
+    run_checked(network_job(ls, chained, res_from, waits, tag), tag);
+    chw_log::check(chw_tb_mon_pkg::tiles_by_mode[mode] > earlier, $sformatf(
+                   "%s: no tile ran in mode %0d", tag, mode));
+  endtask
+
+  task run();
+    bit alive;
+    string mode_name[3] = '{"PERF", "DUAL", "TRIPLE"};
+    up(alive);
+    if (!alive) return;
+
+    // DWCONV to DWCONV at both strides, reading the older layer's output or its own input
+    for (int s2 = 0; s2 < 2 && !env.axil.dead; s2++)
+    for (int chain = 0; chain < 2 && !env.axil.dead; chain++)
+    for (int m = 1; m < 3 && !env.axil.dead; m++) begin
+      chw_layer_cfg a;
+      chw_layer_cfg b;
+      a = dw_layer(0, 10, 12, 24);
+      if (chain) b = dw_layer(s2, a.final_h(), a.final_w(), a.c_out);
+      else b = dw_layer(s2, 9, 14, 20);
+      rise_case('{a, b}, '{1'b0, 1'(chain)}, m, $sformatf(
+                "overlap_mode_rise DWCONV to DWCONV stride %0d %s %s", s2 + 1,
+                chain ? "chained" : "apart", mode_name[m]));
+    end
+
+    // DWCONV to CONV, where the array takes the new mode
+    begin
+      chw_layer_cfg a;
+      a = dw_layer(0, 10, 12, 24);
+      rise_case('{a, plain_layer(1, 1, 0, 10, 12, 24, 32)}, '{1'b0, 1'b1}, 2,
+                "overlap_mode_rise DWCONV to CONV TRIPLE");
+    end
+
+    // CONV, DWCONV with INT4 output, then a DWCONV of its own input at stride 2 in TRIPLE
+    begin
+      chw_layer_cfg a;
+      chw_layer_cfg b;
+      a = plain_layer(3, 3, 0, 12, 8, 6, 15, 0, 0, 1, 1, 1, 1);
+      b = dw_layer(0, 12, 8, 15, 1);
+      rise_case('{a, b, dw_layer(1, 9, 4, 5, 1)}, '{1'b0, 1'b1, 1'b0}, 2,
+                "overlap_mode_rise CONV DWCONV DWCONV");
+    end
+  endtask
+endclass
+
 // A paced layer with raw INT32 output followed by a chained layer
 class test_overlap_paced extends chw_overlap_test;
   function new(chw_env env);
@@ -1317,6 +1382,7 @@ function automatic chw_test create_overlap(string name, chw_env env);
   test_overlap_paced t_paced;
   test_overlap_layer_replay t_layer_replay;
   test_mode_alert_boundary t_alert_boundary;
+  test_overlap_mode_rise t_mode_rise;
   case (name)
     "overlap_chain": begin
       t_chain = new(env);
@@ -1353,6 +1419,10 @@ function automatic chw_test create_overlap(string name, chw_env env);
     "mode_alert_boundary": begin
       t_alert_boundary = new(env);
       return t_alert_boundary;
+    end
+    "overlap_mode_rise": begin
+      t_mode_rise = new(env);
+      return t_mode_rise;
     end
     default: return null;
   endcase

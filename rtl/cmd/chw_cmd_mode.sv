@@ -58,6 +58,7 @@ module chw_cmd_mode
   logic               flush_r;
   logic               restart_r;
   mode_e              tile_mode_r;
+  mode_e              change_mode_r;
   mode_e              fault_level_r  [CTX_NUM];
   logic        [31:0] alert_left_r;
   mode_e              alert_level_r;
@@ -173,6 +174,18 @@ module chw_cmd_mode
     end
   end
 
+  // Keep the mode that a waiting layer start asked for until the sequence ends. A depthwise
+  // engine cancels its queued tiles in QUIESCE, and where these were the older layer's last tiles
+  // the start request falls until they are issued again. REGROUP must still take the start's mode,
+  // or the tiles come back in the old mode and the start asks for the same change forever.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (mode_state_nxt == MST_RUN)) begin
+      change_mode_r <= MODE_PERF;
+    end else if (i_change_req) begin
+      change_mode_r <= mode_max(change_mode_r, start_mode);
+    end
+  end
+
   // Tile mode, changed at a layer start and on entering REGROUP
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -180,7 +193,7 @@ module chw_cmd_mode
     end else if (i_start_layer) begin
       tile_mode_r <= start_mode;
     end else if (drain_done) begin
-      tile_mode_r <= mode_max(tile_mode_r, run_mode);
+      tile_mode_r <= mode_max(tile_mode_r, mode_max(run_mode, change_mode_r));
     end
   end
 
@@ -274,6 +287,10 @@ module chw_cmd_mode
   a_start_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start_layer && (i_ctx_busy != '0) && (start_mode != tile_mode_r) |-> drain_done);
+  // A sequence entered for a layer start ends with that start or with the mode it asked for
+  a_change_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (mode_state_r == MST_REGROUP) && !$past(i_start_layer) |-> tile_mode_r >= change_mode_r);
   a_start_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start_layer && !drain_done |-> (mode_state_r == MST_RUN) && !mode_rise);
