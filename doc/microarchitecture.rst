@@ -225,7 +225,7 @@ Tiles enter the drain checker in issue order across the two layers, and every ti
    * - Signal
      - High while
    * - ``i_may_issue`` of an engine
-     - no older layer on the other engine has tiles left to issue. For a depthwise newer layer, also while its whole-layer reads are clear of the older layer's output (see below).
+     - no older layer on the other engine has tiles left to issue
    * - ``i_credit_ok`` of an engine
      - the pool holds a credit, the write records have room, and the engine is the one that issues (the older layer's engine until it has issued its last tile, then the newer one's)
    * - ``i_release`` of an engine
@@ -244,18 +244,18 @@ A mode change takes effect on the engine of the newest layer. The top gives the 
 Read-after-write check
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Layer control keeps a write record of each issued tile, in issue order: its context and the byte span it will write. The sequencer gives the span of its own tiles. A depthwise tile is recorded with its layer's whole output span, and a tile of a pooled layer with an empty span, since the pooled outputs are covered below. A record is retired by ``o_retire`` and freed by post-processing's ``o_tile_written``, one per retired tile in tile order. A rewind drops every record not yet retired, and a restart or cancel drops those of the tiles it cancels, youngest first. The records have room for 2 x ``HOLD_SLOTS`` tiles, and no credit is granted without room.
+Layer control keeps a write record of each issued tile, in issue order: its context and the byte span it will write. The tile sequencer and the depthwise engine give the spans of their own tiles, and a tile of a pooled layer is recorded with an empty span, since the pooled outputs are covered below. A record is retired by ``o_retire`` and freed by post-processing's ``o_tile_written``, one per retired tile in tile order. A rewind drops every record not yet retired, and a restart or cancel drops those of the tiles it cancels, youngest first. The records have room for 2 x ``HOLD_SLOTS`` tiles, and no credit is granted without room.
 
-The whole-layer spans of each context are computed after its start by shift-and-add multipliers over 12 cycles: the output tensor from ``OUT_BASE`` to the last pixel's address plus its bytes, the input tensor from ``IN_BASE``, the weights from ``WGT_BASE`` over ``C_OUT`` x ``WGT_PITCH`` bytes and the parameter table over 32 + 16 x ``C_OUT`` bytes. A span past the top of the address space is clamped to it.
+The whole-layer spans of each context are computed after its start by shift-and-add multipliers over 12 cycles: the output tensor from ``OUT_BASE`` to the last pixel's address plus its bytes, the weights from ``WGT_BASE`` over ``C_OUT`` x ``WGT_PITCH`` bytes and the parameter table over 32 + 16 x ``C_OUT`` bytes. A span past the top of the address space is clamped to it.
 
-A tile of the newer layer is offered only while ``i_read_ok`` is high. Layer control registers ``i_read_ok`` from the tile in the sequencer's output register and clears it where any of these meets a pending write of the older layer:
+A tile of the newer layer is offered only while its engine's ``i_read_ok`` is high. Layer control registers one ``i_read_ok`` for each engine from the tile in that engine's output register, with its own comparators on every record, and clears it where any of these meets a pending write of the older layer:
 
 * the tile's read span and the span of any record of the older layer not yet freed;
 * for a pooled older layer, the tile's read span and the span from ``o_pool_pending_lo`` (or ``OUT_BASE`` while ``o_pool_pending_valid`` is low) to the end of its output tensor;
 * the newer layer's weight or parameter span and the older layer's output span, or a newer layer with a residual input, whose address is read from the parameter table and so is not known to layer control;
 * any case in which the spans of either layer are still being computed.
 
-The older layer's pending writes only shrink while the newer one issues, so a result computed a cycle before the offer is safe. The sequencer offers no tile in the cycle after it loads its output register, which gives the check its cycle. A depthwise newer layer offers no span per tile, so its whole input span is compared with the older layer's output span and its ``i_may_issue`` stays low until the older layer is written. Every check ends with ``i_layer_done`` of the older layer.
+The older layer's pending writes only shrink while the newer one issues, so a result computed a cycle before the offer is safe. The sequencer offers no tile in the cycle after it loads its output register, which gives the check its cycle. The depthwise engine registers its spans one cycle after the load, and offers no tile in the two cycles after it. Every check ends with ``i_layer_done`` of the older layer. Assertions in layer control check that no tile of the newer layer is taken while its read span meets a pending write record of the older layer.
 
 Drain timing
 ------------
@@ -619,7 +619,7 @@ Layer contexts and issue
 
 The engine holds two layer contexts. ``i_start`` copies the fields of ``i_cfg`` that the sequencer, the fetch unit and the stream need into the registers of context ``i_start_ctx``, and every later step reads them by the ``ctx`` field of its tile's tag. The sequencer issues every tile of the older layer before the first tile of the newer one. A layer's first tile is formed from its context once the older layer's cursor has issued its last tile, and two cycles after its start, when the row offsets of the context are ready.
 
-A tile is issued when the fetch unit takes it. Issue needs ``i_credit_ok`` and ``i_may_issue`` high and ``i_issue_hold`` low, and it pulses ``o_credit_take``. The tag carries ``i_epoch`` of that cycle and a sequence number that counts from zero in each context. The issue cursor of every issued tile is kept with its context in a history of ``HOLD_SLOTS`` entries, oldest first. ``o_issue_done`` is high once the newest layer has issued its last tile, and a layer's context is free once its last tile has retired.
+A tile is issued when the fetch unit takes it. Issue needs ``i_credit_ok``, ``i_may_issue`` and ``i_read_ok`` high and ``i_issue_hold`` low, and it pulses ``o_credit_take``. The tag carries ``i_epoch`` of that cycle and a sequence number that counts from zero in each context. The issue cursor of every issued tile is kept with its context in a history of ``HOLD_SLOTS`` entries, oldest first. ``o_issue_done`` is high once the newest layer has issued its last tile, and a layer's context is free once its last tile has retired.
 
 .. list-table:: Events that move the issue cursor
    :header-rows: 1
@@ -641,6 +641,23 @@ A tile is issued when the fetch unit takes it. Issue needs ``i_credit_ok`` and `
      - Every tile, with no credit returned
 
 A tile taken back never reaches the drain checker, and the streaming tile always finishes. In the cycle of such an event the fetch unit takes no tile and the stream starts none. The mode of each context starts at ``i_mode`` and rises with it, so tiles issued again after a cancel use the new mode.
+
+For the read-after-write check of layer overlap, the sequencer drives the byte spans of the tile in its output register, registered one cycle after the tile is loaded. Both spans are computed from the tile's first window position and the mode's run R (32 pixels, or 16 in TRIPLE), so a shorter tile at the end of a row gets the spans of a full run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Span
+     - From
+     - To
+   * - ``o_read_lo``, ``o_read_hi``
+     - the address of the tile's first window position (y0, xs), padding positions included, plus its first channel
+     - 2 x ``IN_ROW_PITCH`` + ((R - 1) x stride + 2) x ``IN_PITCH`` bytes further, plus 8 bytes for each channel word of the tile, less one byte
+   * - ``o_write_lo``, ``o_write_hi``
+     - the output address of the tile's first pixel
+     - the last byte of the pixel R - 1 pixels further, (R - 1) x ``OUT_PITCH`` plus the pixel's bytes in the output format, less one byte
+
+A layer whose padded origin (``IN_BASE`` less the top and left padding offsets) lies below address zero, and a read span that passes the top of the address space, read the whole space. A write span past the top ends there. The extents are derived at the layer start, and the origin check in the first setup cycle.
 
 Line buffer and fetch
 ~~~~~~~~~~~~~~~~~~~~~

@@ -45,6 +45,11 @@ module chw_layer_ctl
     input  logic                i_dw_credit_take,
     input  logic                i_dw_take_ctx,
     input  logic [CREDIT_W-1:0] i_dw_credit_cancel,
+    input  logic [SPAD_BYTE_ADDR_W-1:0] i_dw_write_lo,
+    input  logic [SPAD_BYTE_ADDR_W-1:0] i_dw_write_hi,
+    input  logic [SPAD_BYTE_ADDR_W-1:0] i_dw_read_lo,
+    input  logic [SPAD_BYTE_ADDR_W-1:0] i_dw_read_hi,
+    output logic                        o_dw_read_ok,
     input  logic                i_dw_cancel,
     input  logic                i_dw_issue_done,
     output logic                o_dw_retire,
@@ -112,15 +117,12 @@ module chw_layer_ctl
   logic    [         1:0]                 span_done;
   logic    [         1:0][    ADDR_W-1:0] out_lo;
   logic    [         1:0][    ADDR_W-1:0] out_hi;
-  logic    [         1:0][    ADDR_W-1:0] in_lo;
-  logic    [         1:0][    ADDR_W-1:0] in_hi;
   logic    [         1:0][    ADDR_W-1:0] wgt_lo;
   logic    [         1:0][    ADDR_W-1:0] wgt_hi;
   logic    [         1:0][    ADDR_W-1:0] param_lo;
   logic    [         1:0][    ADDR_W-1:0] param_hi;
   logic    [         1:0]                 start_meet_r;
   logic                                   spans_ready_r;
-  logic                                   dw_read_wait;
 
   // Write records
   record_t                                rec_r            [RECORDS];
@@ -138,9 +140,12 @@ module chw_layer_ctl
   record_t                                push_record;
   logic    [   PTR_W-1:0]                 rec_count;
   logic    [ RECORDS-1:0]                 rec_meet;
+  logic    [ RECORDS-1:0]                 dw_rec_meet;
   logic                                   pool_meet;
+  logic                                   dw_pool_meet;
   logic    [  ADDR_W-1:0]                 pend_lo;
   logic                                   read_ok_r;
+  logic                                   dw_read_ok_r;
 
   // Credits
   logic    [CREDIT_W-1:0]                 credit_r;
@@ -195,8 +200,6 @@ module chw_layer_ctl
         .o_done    (span_done[c]),
         .o_out_lo  (out_lo[c]),
         .o_out_hi  (out_hi[c]),
-        .o_in_lo   (in_lo[c]),
-        .o_in_hi   (in_hi[c]),
         .o_wgt_lo  (wgt_lo[c]),
         .o_wgt_hi  (wgt_hi[c]),
         .o_param_lo(param_lo[c]),
@@ -206,8 +209,7 @@ module chw_layer_ctl
     // Compare the layer's whole-layer reads with the other layer's output
     always_ff @(posedge i_clk) begin
       start_meet_r[c] <= residual_r[c] || meets(wgt_lo[c], wgt_hi[c], out_lo[1-c], out_hi[1-c]) ||
-          meets(param_lo[c], param_hi[c], out_lo[1-c], out_hi[1-c]) ||
-          (depthwise_r[c] && meets(in_lo[c], in_hi[c], out_lo[1-c], out_hi[1-c]));
+          meets(param_lo[c], param_hi[c], out_lo[1-c], out_hi[1-c]);
     end
   end
 
@@ -259,10 +261,9 @@ module chw_layer_ctl
 
   // Give issue to the older layer's engine until it has issued its last tile
   assign issuing = issue_done[old] ? young : old;
-  assign dw_read_wait = both && depthwise_r[young] && (!spans_ready_r || start_meet_r[young]);
 
   assign o_seq_may_issue = !(split && depthwise_r[old] && !i_dw_issue_done);
-  assign o_dw_may_issue = !(split && !depthwise_r[old] && !i_seq_issue_done[old]) && !dw_read_wait;
+  assign o_dw_may_issue = !(split && !depthwise_r[old] && !i_seq_issue_done[old]);
   assign o_seq_credit_ok = credit_ok_r && o_seq_may_issue && !(split && depthwise_r[issuing]);
   assign o_dw_credit_ok = credit_ok_r && o_dw_may_issue && !(split && !depthwise_r[issuing]);
   assign o_issue_done = issue_done[newest_r] && !start_seen_r;
@@ -324,8 +325,8 @@ module chw_layer_ctl
       push_record.lo = i_seq_write_lo;
       push_record.hi = i_seq_write_hi;
     end else begin
-      push_record.lo = out_lo[i_dw_take_ctx];
-      push_record.hi = out_hi[i_dw_take_ctx];
+      push_record.lo = i_dw_write_lo;
+      push_record.hi = i_dw_write_hi;
     end
     // Pooled outputs are covered by the pending pooled span instead
     if (pooled_r[push_record.ctx]) begin
@@ -393,29 +394,36 @@ module chw_layer_ctl
 
   assign rec_count = wr_r - rd_r;
 
-  // Compare the next tile's reads with the retiring layer's pending writes
+  // Compare the next tile of each engine with the retiring layer's pending writes
   always_comb begin
     for (int i = 0; i < RECORDS; i++) begin
       logic [REC_W-1:0] offset;
+      logic             pending;
       offset = REC_W'(i) - rd_r[REC_W-1:0];
-      rec_meet[i] = (PTR_W'(offset) < rec_count) && (rec_r[i].ctx == old) &&
-          meets(i_seq_read_lo, i_seq_read_hi, rec_r[i].lo, rec_r[i].hi);
+      pending = (PTR_W'(offset) < rec_count) && (rec_r[i].ctx == old);
+      rec_meet[i] = pending && meets(i_seq_read_lo, i_seq_read_hi, rec_r[i].lo, rec_r[i].hi);
+      dw_rec_meet[i] = pending && meets(i_dw_read_lo, i_dw_read_hi, rec_r[i].lo, rec_r[i].hi);
     end
   end
 
   assign pend_lo   = i_pool_pending_valid[old] ? i_pool_pending_lo[old] : out_lo[old];
   assign pool_meet = pooled_r[old] && meets(i_seq_read_lo, i_seq_read_hi, pend_lo, out_hi[old]);
+  assign dw_pool_meet = pooled_r[old] && meets(i_dw_read_lo, i_dw_read_hi, pend_lo, out_hi[old]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_ok_r <= 1'b0;
+      read_ok_r    <= 1'b0;
+      dw_read_ok_r <= 1'b0;
     end else begin
       read_ok_r <= !(both && (i_seq_read_ctx == young)
                      && (!spans_ready_r || start_meet_r[young] || (|rec_meet) || pool_meet));
+      dw_read_ok_r <= !(both && (i_dw_take_ctx == young)
+                        && (!spans_ready_r || start_meet_r[young] || (|dw_rec_meet) || dw_pool_meet));
     end
   end
 
   assign o_seq_read_ok = read_ok_r;
+  assign o_dw_read_ok  = dw_read_ok_r;
 
   // Count the shared credits, refilled only while the compute units are idle
   assign credit_nxt = credit_r - CREDIT_W'(i_seq_credit_take) - CREDIT_W'(i_dw_credit_take)
@@ -515,6 +523,16 @@ module chw_layer_ctl
     i_tile_written |-> (rd_r != ret_r) && (rec_r[rd_r[REC_W-1:0]].ctx == i_tile_written_ctx));
   a_no_retire_rewind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_retire && i_rewind));
+
+  // A tile of the issuing layer never reads a byte of a pending write record of the retiring
+  // layer. The pooled span is left out, because it widens again to the whole output tensor when
+  // post-processing closes the layer, before its last write is granted.
+  a_seq_read_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_layer_abort)
+    i_seq_credit_take && both && (i_seq_take_ctx == young) |-> !(|rec_meet));
+  a_dw_read_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_layer_abort)
+    i_dw_credit_take && both && (i_dw_take_ctx == young) |-> !(|dw_rec_meet));
 
   // Layers start only into a free context, and at most two are in flight
   a_start_free :

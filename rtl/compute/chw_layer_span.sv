@@ -17,8 +17,6 @@ module chw_layer_span
     output logic                        o_done,
     output logic [SPAD_BYTE_ADDR_W-1:0] o_out_lo,
     output logic [SPAD_BYTE_ADDR_W-1:0] o_out_hi,
-    output logic [SPAD_BYTE_ADDR_W-1:0] o_in_lo,
-    output logic [SPAD_BYTE_ADDR_W-1:0] o_in_hi,
     output logic [SPAD_BYTE_ADDR_W-1:0] o_wgt_lo,
     output logic [SPAD_BYTE_ADDR_W-1:0] o_wgt_hi,
     output logic [SPAD_BYTE_ADDR_W-1:0] o_param_lo,
@@ -30,7 +28,7 @@ module chw_layer_span
   localparam int SUM_W = PROD_W + 2;
   localparam int STEPS = CH_W;
   localparam int STEP_W = $clog2(STEPS + 1);
-  localparam int PRODUCTS = 5;
+  localparam int PRODUCTS = 3;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -39,12 +37,10 @@ module chw_layer_span
     S_DONE
   } state_e;
 
-  // Products: output rows, output columns, input rows, input columns, weight vectors
+  // Products: output rows, output columns, weight vectors
   localparam int P_OUT_ROWS = 0;
   localparam int P_OUT_COLS = 1;
-  localparam int P_IN_ROWS = 2;
-  localparam int P_IN_COLS = 3;
-  localparam int P_WGT = 4;
+  localparam int P_WGT = 2;
 
   state_e                            state_r;
   logic   [  STEP_W-1:0]             step_r;
@@ -54,16 +50,12 @@ module chw_layer_span
 
   // Fields kept for the sums
   logic   [  ADDR_W-1:0]             out_base_r;
-  logic   [  ADDR_W-1:0]             in_base_r;
   logic   [  ADDR_W-1:0]             wgt_base_r;
   logic   [  ADDR_W-1:0]             param_base_r;
   logic   [    CH_W+2:0]             pix_bytes_r;
-  logic   [    CH_W-1:0]             in_bytes_r;
   logic   [    CH_W+4:0]             param_bytes_r;
   logic   [   SUM_W-1:0]             out_part_r;
-  logic   [   SUM_W-1:0]             in_part_r;
   logic   [   SUM_W-1:0]             out_end_r;
-  logic   [   SUM_W-1:0]             in_end_r;
   logic   [   SUM_W-1:0]             wgt_end_r;
   logic   [   SUM_W-1:0]             param_end_r;
 
@@ -101,10 +93,6 @@ module chw_layer_span
       mplier_r[P_OUT_ROWS] <= CH_W'(i_cfg.out_h - 1'b1);
       mcand_r[P_OUT_COLS]  <= PROD_W'(i_cfg.out_pitch);
       mplier_r[P_OUT_COLS] <= CH_W'(i_cfg.out_w - 1'b1);
-      mcand_r[P_IN_ROWS]   <= PROD_W'(i_cfg.in_row_pitch);
-      mplier_r[P_IN_ROWS]  <= CH_W'(i_cfg.in_h - 1'b1);
-      mcand_r[P_IN_COLS]   <= PROD_W'(i_cfg.in_pitch);
-      mplier_r[P_IN_COLS]  <= CH_W'(i_cfg.in_w - 1'b1);
       mcand_r[P_WGT]       <= PROD_W'(i_cfg.wgt_pitch);
       mplier_r[P_WGT]      <= i_cfg.c_out;
       acc_r                <= '0;
@@ -123,10 +111,8 @@ module chw_layer_span
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       out_base_r    <= i_cfg.out_base;
-      in_base_r     <= i_cfg.in_base;
       wgt_base_r    <= i_cfg.wgt_base;
       param_base_r  <= i_cfg.param_base;
-      in_bytes_r    <= i_cfg.c_in;
       param_bytes_r <= (CH_W + 5)'(PARAM_HEADER_BYTES) + ((CH_W + 5)'(i_cfg.c_out) << 4);
       case (i_cfg.out_fmt)
         FMT_INT32: pix_bytes_r <= (CH_W + 3)'(i_cfg.c_out) << 2;
@@ -140,11 +126,9 @@ module chw_layer_span
   always_ff @(posedge i_clk) begin
     if ((state_r == S_MULTIPLY) && (step_r == STEP_W'(1))) begin
       out_part_r <= SUM_W'(out_base_r) + SUM_W'(pix_bytes_r) - 1'b1;
-      in_part_r  <= SUM_W'(in_base_r) + SUM_W'(in_bytes_r) - 1'b1;
     end
     if (state_r == S_SUM) begin
       out_end_r   <= out_part_r + SUM_W'(acc_r[P_OUT_ROWS]) + SUM_W'(acc_r[P_OUT_COLS]);
-      in_end_r    <= in_part_r + SUM_W'(acc_r[P_IN_ROWS]) + SUM_W'(acc_r[P_IN_COLS]);
       wgt_end_r   <= SUM_W'(wgt_base_r) + SUM_W'(acc_r[P_WGT]) - 1'b1;
       param_end_r <= SUM_W'(param_base_r) + SUM_W'(param_bytes_r) - 1'b1;
     end
@@ -153,8 +137,6 @@ module chw_layer_span
   assign o_done     = (state_r == S_DONE);
   assign o_out_lo   = out_base_r;
   assign o_out_hi   = clamp(out_end_r);
-  assign o_in_lo    = in_base_r;
-  assign o_in_hi    = clamp(in_end_r);
   assign o_wgt_lo   = wgt_base_r;
   assign o_wgt_hi   = clamp(wgt_end_r);
   assign o_param_lo = param_base_r;

@@ -34,6 +34,13 @@ module chw_dw
     output logic                o_credit_take_ctx,
     output logic [CREDIT_W-1:0] o_credit_cancel,
 
+    // Byte spans of the offered tile for the read-after-write check
+    output logic [SPAD_BYTE_ADDR_W-1:0] o_read_lo,
+    output logic [SPAD_BYTE_ADDR_W-1:0] o_read_hi,
+    output logic [SPAD_BYTE_ADDR_W-1:0] o_write_lo,
+    output logic [SPAD_BYTE_ADDR_W-1:0] o_write_hi,
+    input  logic                        i_read_ok,
+
     // Scratchpad lanes
     output logic      [SPAD_DW_LANES-1:0] o_req_valid,
     output spad_req_t [SPAD_DW_LANES-1:0] o_req,
@@ -150,6 +157,11 @@ module chw_dw
       .o_tile_valid   (tile_valid),
       .o_tile         (tile),
       .i_tile_ready   (tile_ready),
+      .o_read_lo      (o_read_lo),
+      .o_read_hi      (o_read_hi),
+      .o_write_lo     (o_write_lo),
+      .o_write_hi     (o_write_hi),
+      .i_read_ok      (i_read_ok),
       .i_retire       (i_retire),
       .i_rewind       (i_rewind)
   );

@@ -37,6 +37,13 @@ module chw_dw_seq
     output dw_tile_t o_tile,
     input  logic     i_tile_ready,
 
+    // Byte spans of the offered tile for the read-after-write check
+    output logic [SPAD_BYTE_ADDR_W-1:0] o_read_lo,
+    output logic [SPAD_BYTE_ADDR_W-1:0] o_read_hi,
+    output logic [SPAD_BYTE_ADDR_W-1:0] o_write_lo,
+    output logic [SPAD_BYTE_ADDR_W-1:0] o_write_hi,
+    input  logic                        i_read_ok,
+
     // Retire and rewind of the engine's own tiles
     input logic i_retire,
     input logic i_rewind
@@ -50,6 +57,7 @@ module chw_dw_seq
   localparam int TAG_CNT_W = 6;
   localparam int SLOT_W = (HOLD_SLOTS > 1) ? $clog2(HOLD_SLOTS) : 1;
   localparam int CTXS = 2;
+  localparam int EXT_W = ADDR_W + 3;
 
   // Band cursor with one restart walker per channel group
   typedef struct packed {
@@ -90,6 +98,12 @@ module chw_dw_seq
   logic        [  ADDR_W-1:0]   in_row_origin_r  [CTXS];
   mode_e       [    CTXS-1:0]   mode_r;
   mode_e                        mode;
+
+  // Span extents of each context, for full and half tile runs
+  logic        [   EXT_W-1:0]   read_extent_r    [CTXS][2];
+  logic        [   EXT_W-1:0]   write_extent_r   [CTXS][2];
+  logic        [    CTXS-1:0]   origin_wrap_r;
+  logic        [   EXT_W-1:0]   pixel_bytes;
 
   // Layer state of each context
   logic        [    CTXS-1:0]   live_r;
@@ -136,7 +150,17 @@ module chw_dw_seq
   logic        [  GROUPS-1:0]   out_block_r;
   logic                         out_block_end_r;
   dw_walk_t                     out_next_r;
+  logic        [           1:0] out_fresh_r;
   logic                         take;
+
+  // Spans of the tile in the output register
+  logic                         span_half;
+  logic        [   EXT_W-1:0]   read_end;
+  logic        [   EXT_W-1:0]   write_end;
+  logic        [  ADDR_W-1:0]   read_lo_r;
+  logic        [  ADDR_W-1:0]   read_hi_r;
+  logic        [  ADDR_W-1:0]   write_lo_r;
+  logic        [  ADDR_W-1:0]   write_hi_r;
 
   // Tile numbers of each context
   logic        [   SEQ_W-1:0]   seq_r            [CTXS];
@@ -256,10 +280,36 @@ module chw_dw_seq
     end
   end
 
+  // Derive the span extents at start. A read reaches two rows below the tile's first window row
+  // and (R - 1) x stride + 2 columns right of its first column, where R is the mode's run, and a
+  // write reaches the last byte of the pixel R - 1 pixels after the first. Shorter tiles are
+  // covered by the same extents, which only widens their spans.
+  always_comb begin
+    case (i_cfg.out_fmt)
+      FMT_INT32: pixel_bytes = EXT_W'(i_cfg.c_out) << 2;
+      FMT_INT4:  pixel_bytes = EXT_W'(i_cfg.c_out[CH_W-1:1]) + EXT_W'(i_cfg.c_out[0]);
+      default:   pixel_bytes = EXT_W'(i_cfg.c_out);
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      for (int half = 0; half < 2; half++) begin
+        read_extent_r[i_start_ctx][half] <= (EXT_W'(i_cfg.in_row_pitch) << 1)
+            + (EXT_W'(i_cfg.in_pitch) << (LOG_N - half + 32'(i_cfg.stride2)))
+            + (i_cfg.stride2 ? '0 : EXT_W'(i_cfg.in_pitch));
+        write_extent_r[i_start_ctx][half] <= (EXT_W'(i_cfg.out_pitch) << (LOG_N - half))
+            - EXT_W'(i_cfg.out_pitch) + pixel_bytes;
+      end
+    end
+  end
+
   // Derive the row start offsets of the starting context during setup
   always_ff @(posedge i_clk) begin
     if (setup_r == 2'd1) begin
       in_row_origin_r[setup_ctx_r] <= layer_r[setup_ctx_r].in_base - layer_r[setup_ctx_r].top_offset;
+      origin_wrap_r[setup_ctx_r] <= {1'b0, layer_r[setup_ctx_r].in_base}
+          < {1'b0, layer_r[setup_ctx_r].top_offset} + {1'b0, layer_r[setup_ctx_r].left_offset};
       row_first_r[setup_ctx_r] <= layer_r[setup_ctx_r].in_row_step - layer_r[setup_ctx_r].left_offset;
     end
   end
@@ -572,6 +622,7 @@ module chw_dw_seq
       setup_ctx_r  <= 1'b0;
       cold_r       <= 1'b1;
       out_full_r   <= 1'b0;
+      out_fresh_r  <= '0;
       cur_r.ctx    <= 1'b0;
       cur_r.live   <= '0;
       hist_rd_r    <= '0;
@@ -586,6 +637,7 @@ module chw_dw_seq
       issue_done_r <= issue_done_nxt;
       cold_r       <= cold_nxt;
       out_full_r   <= out_full_nxt;
+      out_fresh_r  <= {out_fresh_r[0], compute};
       cur_r.ctx    <= cur_nxt.ctx;
       cur_r.live   <= cur_nxt.live;
       hist_rd_r    <= hist_rd_nxt;
@@ -629,6 +681,26 @@ module chw_dw_seq
     end
   end
 
+  // Form the spans of the held tile one cycle after it is loaded. A layer whose padded origin
+  // lies below address zero, or a span past the top of the address space, reads everywhere.
+  assign span_half = (out_r.tag.mode == MODE_TRIPLE);
+  assign read_end  = EXT_W'(out_r.act_addr) + read_extent_r[out_r.tag.ctx][span_half]
+      + EXT_W'({(out_r.tag.channels + 6'd7) >> 3, 3'b000}) - 1'b1;
+  assign write_end = EXT_W'(out_r.tag.pos.out_addr) + write_extent_r[out_r.tag.ctx][span_half]
+      - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (origin_wrap_r[out_r.tag.ctx] || (read_end[EXT_W-1:ADDR_W] != '0)) begin
+      read_lo_r <= '0;
+      read_hi_r <= '1;
+    end else begin
+      read_lo_r <= out_r.act_addr;
+      read_hi_r <= read_end[ADDR_W-1:0];
+    end
+    write_lo_r <= out_r.tag.pos.out_addr;
+    write_hi_r <= (write_end[EXT_W-1:ADDR_W] != '0) ? '1 : write_end[ADDR_W-1:0];
+  end
+
   // Record the cursor of each issued tile
   always_ff @(posedge i_clk) begin
     if (hist_push) begin
@@ -636,9 +708,10 @@ module chw_dw_seq
     end
   end
 
-  // Offer the tile with a credit, in issue order, and never in a cycle that moves the cursor
-  assign o_tile_valid  = out_full_r && i_credit_ok && i_may_issue && !i_issue_hold && live_r[cur_r.ctx]
-      && !i_abort && !i_rewind && !i_restart && !i_drop;
+  // Offer the tile with a credit, in issue order, and never in a cycle that moves the cursor. The
+  // two cycles after a load let the spans and then the read-after-write check settle.
+  assign o_tile_valid  = out_full_r && (out_fresh_r == '0) && i_credit_ok && i_may_issue && i_read_ok
+      && !i_issue_hold && live_r[cur_r.ctx] && !i_abort && !i_rewind && !i_restart && !i_drop;
   assign o_credit_take     = take;
   assign o_credit_take_ctx = cur_r.ctx;
 
@@ -650,13 +723,17 @@ module chw_dw_seq
 
   assign o_idle       = (live_r == '0);
   assign o_issue_done = issue_done_r[newest_r];
+  assign o_read_lo    = read_lo_r;
+  assign o_read_hi    = read_hi_r;
+  assign o_write_lo   = write_lo_r;
+  assign o_write_hi   = write_hi_r;
 
   // Fields the sequencer does not use
   logic unused_cfg;
   assign unused_cfg = ^{i_cfg.depthwise, i_cfg.int4, i_cfg.min_mode, i_cfg.layer_id, i_cfg.in_h,
                         i_cfg.in_w, i_cfg.c_in, i_cfg.kh, i_cfg.kw, i_cfg.pad_bottom,
                         i_cfg.pad_right, i_cfg.pad_value, i_cfg.param_base, i_cfg.out_zp,
-                        i_cfg.clamp_lo, i_cfg.clamp_hi, i_cfg.out_fmt, i_cfg.pool, i_cfg.pool3,
+                        i_cfg.clamp_lo, i_cfg.clamp_hi, i_cfg.pool, i_cfg.pool3,
                         i_cfg.pool_stride2, i_cfg.res_en, i_cfg.out_h};
 
   // Constants of the cursor's context read only at setup and at the first tile

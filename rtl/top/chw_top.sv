@@ -166,6 +166,11 @@ module chw_top
   logic                                                                 dw_credit_take_ctx;
   logic             [          CREDIT_W-1:0]                            dw_credit_cancel;
   logic                                                                 dw_cancel;
+  logic             [  SPAD_BYTE_ADDR_W-1:0]                            dw_read_lo;
+  logic             [  SPAD_BYTE_ADDR_W-1:0]                            dw_read_hi;
+  logic             [  SPAD_BYTE_ADDR_W-1:0]                            dw_write_lo;
+  logic             [  SPAD_BYTE_ADDR_W-1:0]                            dw_write_hi;
+  logic                                                                 dw_read_ok;
   logic                                                                 dw_issue_done;
   logic                                                                 dw_retire;
   logic                                                                 dw_rewind;
@@ -594,6 +599,11 @@ module chw_top
         .o_credit_take    (dw_credit_take),
         .o_credit_take_ctx(dw_credit_take_ctx),
         .o_credit_cancel  (dw_credit_cancel),
+        .o_read_lo        (dw_read_lo),
+        .o_read_hi        (dw_read_hi),
+        .o_write_lo       (dw_write_lo),
+        .o_write_hi       (dw_write_hi),
+        .i_read_ok        (dw_read_ok),
         .o_chain_empty    (dw_chain_empty),
         .o_idle           (dw_idle),
         .o_poison         (dw_poison),
@@ -612,6 +622,10 @@ module chw_top
     assign dw_credit_take     = 1'b0;
     assign dw_credit_take_ctx = 1'b0;
     assign dw_credit_cancel   = '0;
+    assign dw_read_lo         = '0;
+    assign dw_read_hi         = '0;
+    assign dw_write_lo        = '0;
+    assign dw_write_hi        = '0;
     assign dw_cancel          = 1'b0;
     assign dw_issue_done      = 1'b1;
     assign dw_req_valid       = '0;
@@ -667,6 +681,11 @@ module chw_top
       .i_dw_credit_take    (dw_credit_take),
       .i_dw_take_ctx       (dw_credit_take_ctx),
       .i_dw_credit_cancel  (dw_credit_cancel),
+      .i_dw_write_lo       (dw_write_lo),
+      .i_dw_write_hi       (dw_write_hi),
+      .i_dw_read_lo        (dw_read_lo),
+      .i_dw_read_hi        (dw_read_hi),
+      .o_dw_read_ok        (dw_read_ok),
       .i_dw_cancel         (dw_cancel),
       .i_dw_issue_done     (dw_issue_done),
       .o_dw_retire         (dw_retire),

@@ -55,6 +55,11 @@ module tb;
   logic         credit_take;
   logic         credit_take_ctx;
   logic [CREDIT_W-1:0] credit_cancel;
+  logic [SPAD_BYTE_ADDR_W-1:0] read_lo;
+  logic [SPAD_BYTE_ADDR_W-1:0] read_hi;
+  logic [SPAD_BYTE_ADDR_W-1:0] write_lo;
+  logic [SPAD_BYTE_ADDR_W-1:0] write_hi;
+  logic         read_ok;
 
   chw_dw #(
       .N            (N),
@@ -79,6 +84,11 @@ module tb;
       .o_credit_take  (credit_take),
       .o_credit_take_ctx(credit_take_ctx),
       .o_credit_cancel(credit_cancel),
+      .o_read_lo      (read_lo),
+      .o_read_hi      (read_hi),
+      .o_write_lo     (write_lo),
+      .o_write_hi     (write_hi),
+      .i_read_ok      (read_ok),
       .o_chain_empty  (chain_empty),
       .o_idle         (idle),
       .o_poison       (poison),
@@ -122,6 +132,8 @@ module tb;
   int          rewinds_done;
   int          regroups_done;
   int          tiles_checked;
+  int          spans_checked;
+  int          spans_whole;
   int          tiles_retired;
   int          errors;
   int          passed;
@@ -332,6 +344,47 @@ module tb;
     end
   end
 
+  // Check the spans of each issued tile against the bytes its window reads and its outputs take.
+  // The tile is named by the tag at the sequencer's output; the bytes come from the layer geometry.
+  always @(posedge clk) begin
+    if (rst_n && credit_take) begin
+      tile_tag_t tt;
+      int y_lo, y_hi, x_lo, x_hi, words, need_lo, need_hi, out_lo, out_hi;
+      tt = dut.tile.tag;
+      if (!read_ok) begin
+        $error("cycle %0d: tile issued while the read check holds it", cycle);
+        errors++;
+      end
+      y_lo = int'(tt.pos.oy) * layer.stride - layer.pt;
+      y_hi = y_lo + 2;
+      x_lo = int'(tt.pos.ox) * layer.stride - layer.pl;
+      x_hi = (int'(tt.pos.ox) + int'(tt.pixels) - 1) * layer.stride - layer.pl + 2;
+      if (y_lo < 0) y_lo = 0;
+      if (y_hi > layer.in_h - 1) y_hi = layer.in_h - 1;
+      if (x_lo < 0) x_lo = 0;
+      if (x_hi > layer.in_w - 1) x_hi = layer.in_w - 1;
+      words = (int'(tt.channels) + 7) / 8;
+      need_lo = in_base + y_lo * in_row_pitch + x_lo * in_pitch + int'(tt.band_base);
+      need_hi = in_base + y_hi * in_row_pitch + x_hi * in_pitch + int'(tt.band_base) + 8 * words - 1;
+      out_lo = out_base_ctx[tt.ctx] + int'(tt.pos.oy) * out_row_pitch + int'(tt.pos.ox) * out_pitch
+          + int'(tt.band_base);
+      out_hi = out_lo + (int'(tt.pixels) - 1) * out_pitch + int'(tt.channels) - 1;
+      if (read_lo == '0 && read_hi == '1) spans_whole++;
+      if (y_lo <= y_hi && x_lo <= x_hi
+          && (int'(read_lo) > need_lo || int'(read_hi) < need_hi)) begin
+        $error("cycle %0d: read span 0x%05h..0x%05h misses bytes 0x%05h..0x%05h of tile %0d/%0d", cycle,
+               read_lo, read_hi, need_lo, need_hi, tt.pos.oy, tt.pos.ox);
+        errors++;
+      end
+      if (int'(write_lo) > out_lo || int'(write_hi) < out_hi) begin
+        $error("cycle %0d: write span 0x%05h..0x%05h misses bytes 0x%05h..0x%05h of tile %0d/%0d", cycle,
+               write_lo, write_hi, out_lo, out_hi, tt.pos.oy, tt.pos.ox);
+        errors++;
+      end
+      spans_checked++;
+    end
+  end
+
   // No tile leaves the sequencer while issue is held
   always @(posedge clk) begin
     if (rst_n && issue_hold && dut.tile_valid) begin
@@ -442,6 +495,7 @@ module tb;
 
   always @(posedge clk) begin
     may_issue  <= ($urandom_range(99) >= gate_pct);
+    read_ok    <= ($urandom_range(99) >= gate_pct);
     release_ok <= ($urandom_range(99) >= gate_pct) || !chain_empty;
   end
 
@@ -736,6 +790,9 @@ module tb;
     start_ctx = 1'b0;
     restart = 1'b0;
     may_issue = 1'b1;
+    read_ok = 1'b1;
+    spans_checked = 0;
+    spans_whole = 0;
     release_ok = 1'b1;
     credit_count = HOLD_SLOTS;
     gate_pct = 0;
@@ -821,6 +878,11 @@ module tb;
                last_retire - first_req, share);
     end
 
+    $display("tile spans: %0d checked, %0d widened to the whole address space", spans_checked, spans_whole);
+    if (spans_checked == 0) begin
+      $error("unit/dw: no tile span checked");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("unit/dw failed");
     $finish;
