@@ -172,7 +172,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``mode_skew_flush``
      - Three walks in which a data bit of every chain and skew register of the feeder is flipped in REGROUP, before the flush. In RESUME every one of these registers must be clear, no counter may move, and the results must equal the model.
    * - ``mode_alert_boundary``
-     - The alert where tile issue waits on something other than the feeder, each case printing its figure and bound. Two 1x1 layers with K = 32 run in one job, the second without ``WAIT``, and the alert rises one cycle after the second layer starts (the first layer's last tile issued), with INT8 and with INT32 output in the first layer. Behind the INT32 layer the second layer waits for the credits that the first still holds, so its bound is the first layer's steady issue interval, measured from its third to its sixth tile, plus 100 cycles. In a layer with INT32 output, paced by post-processing, the alert rises 0 to 3 cycles after the sixth tile, and the bound is the steady issue interval, measured from the third to the sixth tile, plus 100 cycles. A ``DWCONV`` layer of 44 channels has the alert after its fifth tile, with tiles queued. Chained ``CONV`` to ``DWCONV`` and ``DWCONV`` to ``CONV`` pairs have the alert at the boundary. With ``CTRL.LAYER_REPLAY`` set, the alert rises while a layer with 2x2 max pooling retires and the next has issued a tile, which must restart alone. Last, the alert is aimed from a clean run at the last drain cycle of the first of two layers, found as the end of its last burst of valid drain lanes, and retried up to eight times, half way towards the drain seen, until it lands, with every try's figure checked. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles, where a depthwise tile time is 33 cycles, and the results must equal the model.
+     - The alert where tile issue waits on something other than the feeder, each case printing its figure and bound. Two 1x1 layers with K = 32 run in one job, the second without ``WAIT``, and the alert rises one cycle after the second layer starts (the first layer's last tile issued), with INT8 and with INT32 output in the first layer. Behind the INT32 layer the second layer waits for the credits that the first still holds, so its bound is the first layer's steady issue interval, measured from its third to its sixth tile, plus 100 cycles. In a layer with INT32 output, paced by post-processing, the alert rises 0 to 3 cycles after the sixth tile, and the bound is the steady issue interval, measured from the third to the sixth tile, plus 100 cycles. A ``DWCONV`` layer of 44 channels has the alert after its fifth tile, with tiles queued. Chained ``CONV`` to ``DWCONV`` and ``DWCONV`` to ``CONV`` pairs have the alert at the boundary. With ``CTRL.LAYER_REPLAY`` set, the alert rises while a layer with 2x2 max pooling retires and the next has issued a tile, which must restart alone. Last, the alert is aimed from a clean run at the last drain cycle of the first of two layers, found as the end of its last burst of valid drain lanes, and retried up to eight times, half way towards the drain seen, until it lands, with every try's figure checked. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles, where a depthwise tile time is 33 cycles, and the results must equal the model. An array tile counts when the feeder takes it and a depthwise tile when it takes its issue credit. Where that depthwise tile reaches the drain checker later, that figure is printed as well.
    * - ``overlap_chain``
      - Pairs of layers in one job where the second reads the first's outputs without ``WAIT``: ``CONV`` to ``CONV``, ``CONV`` to ``DWCONV``, ``DWCONV`` to ``CONV``, ``DWCONV`` to ``DWCONV``, and INT4 outputs read as INT4 operands. Every output of both layers is stored and compared with the model, and every boundary without ``WAIT`` must start the second layer while the first is in flight. A last pair has a first layer of one pixel block (32 pixels, two bands), so that the second layer's first tile reads the first layer's last tile and must wait for it. The alert rises as the second layer starts, and its figure is printed and checked against the bound.
    * - ``overlap_random``
@@ -182,7 +182,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``overlap_faults``
      - Two independent DUAL layers, the first with 288-cycle tiles and the second without ``WAIT``. Half a tile after the second layer starts, an accumulator bit of PE (0, 0) is flipped, which hits a tile of the first (retiring) layer. With one flip the tile is replayed, with a second flip in its replay it escalates, and with all four PEs of quad (0, 0) flipped in the TRIPLE replay it is uncorrectable and the job ends with ``MISMATCH`` and the first layer's index. The fault records, their layer ids and modes, and ``CNT_REPLAY``, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` must equal the model's expectation, and both layers' outputs must equal the model where the job ends OK. A further run fails one tile of each layer, the second in the issuing layer's first tile taken after the replay, and the two fault records must come in the model's order, the retiring layer's first, with two replays and no escalation. Then the job is aborted while both layers are in flight by a double-bit error in the second layer's weights (``POISON``, index 1, an address in the corrupted row, with INT32 output in the first layer so that post-processing keeps it in flight when the second layer's weights are read), by SLVERR on a ``STORE`` beside the layers (``BUS_ERROR``) and by a ``LOAD`` of zero bytes beside them (``DESC_ERROR``). Each abort must meet two layers in flight, and the next job must run normally. Last, a reset while both layers are in flight, an ``ID`` read in the first cycle after it, empty queues, and a job afterwards.
    * - ``overlap_conv_dw``, ``overlap_dw_conv``
-     - A chained pair across the two engines, ``CONV`` then ``DWCONV`` or the reverse, run clean, then with the alert 0, 40 and 80 cycles after the second layer starts, and as three chained layers from PERF, DUAL and TRIPLE. The results must equal the model, and the alert figure must meet one tile time of the second layer plus 100 cycles. ``overlap_dw_conv`` also flips an accumulator bit of depthwise lane 0 in a DUAL depthwise layer just after the convolution behind it starts, retried with later flips up to five times until a replay is counted, and the one fault record must name the depthwise layer.
+     - A chained pair across the two engines, ``CONV`` then ``DWCONV`` or the reverse, run clean, then with the alert 0, 40 and 80 cycles after the second layer starts, and as three chained layers from PERF, DUAL and TRIPLE. The results must equal the model, and the alert figure, which counts a depthwise tile at its credit take as in ``mode_alert_boundary``, must meet one tile time of the second layer plus 100 cycles. ``overlap_dw_conv`` also flips an accumulator bit of depthwise lane 0 in a DUAL depthwise layer just after the convolution behind it starts, retried with later flips up to five times until a replay is counted, and the one fault record must name the depthwise layer.
    * - ``overlap_paced``
      - A 1x1 layer with INT32 output, paced by post-processing, followed by an independent 3x3 layer without ``WAIT``. The pair runs clean, with the alert 0 to 2 cycles after the paced layer's sixth tile (bound: its steady issue interval plus 100 cycles) and with the alert as the second layer starts. The results must equal the model.
    * - ``overlap_layer_replay``

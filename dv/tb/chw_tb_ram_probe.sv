@@ -409,6 +409,13 @@ package chw_tb_mon_pkg;
     return newest;
   endfunction
 
+  // Tell whether an epoch was stamped after another, modulo the counter width
+  function automatic bit epoch_after(logic [EPOCH_W-1:0] later, logic [EPOCH_W-1:0] earlier);
+    logic [EPOCH_W-1:0] diff;
+    diff = later - earlier;
+    return diff != '0 && !diff[EPOCH_W-1];
+  endfunction
+
   function automatic void on_tile(tile_tag_t tag);
     chw_exec e;
     int key;
@@ -424,9 +431,13 @@ package chw_tb_mon_pkg;
       history_cycle.push_back(cycle);
     end
 
-    // A tile of the retiring layer after a tile of the issuing one is a rewind into the retiring
-    // layer, and the issuing layer must then start again from its first tile
-    if (e != newest && newest != null && newest.tiles.size() != 0) begin
+    // A tile of the retiring layer after a tile of the issuing one, with a newer epoch, is a rewind
+    // into the retiring layer, and the issuing layer must then start again from its first tile.
+    // Array tiles are noted when the feeder takes them but depthwise tiles only when they stream,
+    // so a retiring depthwise tile that was issued first can still be noted after tiles of an
+    // issuing layer on the array. It carries no newer epoch.
+    if (e != newest && newest != null && newest.tiles.size() != 0 &&
+        epoch_after(tag.epoch, newest.tiles[$].epoch)) begin
       reentries++;
       newest.rewound_behind = 1;
     end

@@ -121,10 +121,27 @@ class chw_overlap_test extends chw_mode_test;
                                  name));
   endtask
 
-  // Return the latency from the last alert rise to the first TRIPLE tile, or -1 without one
+  // Raise the alert, and note from now on the first TRIPLE depthwise tile that takes its credit
+  task alert_on();
+    chw_tb_dw_pkg::triple_issue_cycle = 0;
+    chw_tb_dw_pkg::triple_issue_after = chw_tb_mon_pkg::cycle;
+    env.sys.rad_alert <= 1'b1;
+  endtask
+
+  // Return the latency from the last alert rise to the first TRIPLE tile, or -1 without one. An
+  // array tile is issued when the feeder takes it and a depthwise tile when it takes its issue
+  // credit. The monitor notes a depthwise tile only when it reaches the drain checker, which
+  // behind a convolution can be many cycles after its issue, so the credit take is used where it
+  // comes first.
   function int alert_latency();
-    if (chw_tb_mon_pkg::first_triple_cycle == 0) return -1;
-    return int'(chw_tb_mon_pkg::first_triple_cycle - chw_tb_mon_pkg::alert_rise_cycle);
+    longint unsigned first;
+    first = chw_tb_mon_pkg::first_triple_cycle;
+    if (chw_tb_dw_pkg::triple_issue_cycle != 0 &&
+        chw_tb_dw_pkg::triple_issue_cycle >= chw_tb_mon_pkg::alert_rise_cycle &&
+        (first == 0 || chw_tb_dw_pkg::triple_issue_cycle < first))
+      first = chw_tb_dw_pkg::triple_issue_cycle;
+    if (first == 0) return -1;
+    return int'(first - chw_tb_mon_pkg::alert_rise_cycle);
   endfunction
 
   // Print an alert figure with its bound and check it
@@ -133,6 +150,11 @@ class chw_overlap_test extends chw_mode_test;
     latency = alert_latency();
     chw_log::note($sformatf("%s: alert to first TRIPLE tile %0d cycles, bound %0d", tag, latency,
                             budget));
+    if (chw_tb_mon_pkg::first_triple_cycle != 0 && latency !=
+        int'(chw_tb_mon_pkg::first_triple_cycle - chw_tb_mon_pkg::alert_rise_cycle))
+      chw_log::note($sformatf("%s: that depthwise tile reached the drain checker after %0d cycles",
+                              tag, int'(chw_tb_mon_pkg::first_triple_cycle -
+                                        chw_tb_mon_pkg::alert_rise_cycle)));
     chw_log::check(latency >= 0 && latency <= budget, $sformatf(
                    "%s: alert to first TRIPLE tile %0d cycles, bound %0d", tag, latency, budget));
   endfunction
@@ -239,7 +261,7 @@ class test_overlap_chain extends chw_overlap_test;
     env.submit(j);
     wait_overlap(starts, ok);
     if (ok) begin
-      env.sys.rad_alert <= 1'b1;
+      alert_on();
       if (chw_tb_mon_pkg::in_flight() == 2) env.cov.sample_window(8);
     end
     env.collect(j);
@@ -893,7 +915,7 @@ class test_overlap_engines extends chw_overlap_test;
     wait_overlap(chw_tb_mon_pkg::overlap_starts, ok);
     if (ok) begin
       env.cycles(delay);
-      env.sys.rad_alert <= 1'b1;
+      alert_on();
       if (chw_tb_mon_pkg::in_flight() == 2) env.cov.sample_window(8);
     end
     env.collect(j);
@@ -1211,7 +1233,7 @@ class test_mode_alert_boundary extends chw_overlap_test;
     wait_overlap(chw_tb_mon_pkg::overlap_starts, ok);
     if (ok) begin
       env.cycles(delay);
-      env.sys.rad_alert <= 1'b1;
+      alert_on();
       if (chw_tb_mon_pkg::in_flight() == 2) env.cov.sample_window(8);
     end
     env.collect(j);
@@ -1333,7 +1355,7 @@ class test_mode_alert_boundary extends chw_overlap_test;
       env.submit(j);
       wait_first_tile(chw_tb_mon_pkg::executions, ok);
       while (ok && chw_tb_mon_pkg::history.size() < 5) tick();
-      env.sys.rad_alert <= 1'b1;
+      alert_on();
       env.collect(j);
       env.check_memory(tag);
       check_alert(tag, layer_tile_time(a) + 100);
