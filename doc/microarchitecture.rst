@@ -225,7 +225,7 @@ Tiles enter the drain checker in issue order across the two layers, and every ti
    * - Signal
      - High while
    * - ``i_may_issue`` of an engine
-     - no older layer on the other engine has tiles left to issue
+     - no older layer on the other engine has tiles left to issue. For the tile sequencer behind a depthwise layer, also once the checker's input select has left the depthwise engine, so that the feeder never holds a tile that waits for its release while a mode change waits for the feeder in DRAIN.
    * - ``i_credit_ok`` of an engine
      - the pool holds a credit, the write records have room, and the engine is the one that issues (the older layer's engine until it has issued its last tile, then the newer one's)
    * - ``i_release`` of an engine
@@ -416,7 +416,7 @@ The state machine sits in ``chw_cmd_mode`` and is shown on ``o_mode_state`` (``m
    * - DRAIN
      - high
      - From QUIESCE
-     - To REGROUP in the cycle after ``i_chain_empty`` is seen high. The effective mode of that cycle becomes the new tile mode.
+     - To REGROUP in the cycle after ``i_chain_empty`` is seen high. The effective mode of that cycle becomes the new tile mode, or the mode that a layer start asked for since QUIESCE where that is higher, because a depthwise cancel in QUIESCE can take the start's request away until the cancelled tiles are issued again.
    * - REGROUP
      - high
      - From DRAIN, with ``o_tile_mode`` already showing the new mode and ``o_flush`` high in its first cycle

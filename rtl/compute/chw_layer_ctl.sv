@@ -262,7 +262,10 @@ module chw_layer_ctl
   // Give issue to the older layer's engine until it has issued its last tile
   assign issuing = issue_done[old] ? young : old;
 
-  assign o_seq_may_issue = !(split && depthwise_r[old] && !i_dw_issue_done);
+  // Behind a depthwise layer the array takes no tile until the checker input has left the engine.
+  // A tile taken earlier would wait in the feeder for its release, and a mode change would then
+  // wait in DRAIN for a feeder that cannot drain while the depthwise tiles it cancelled are held.
+  assign o_seq_may_issue = !(split && depthwise_r[old] && (!i_dw_issue_done || sel_dw_r));
   assign o_dw_may_issue = !(split && !depthwise_r[old] && !i_seq_issue_done[old]);
   assign o_seq_credit_ok = credit_ok_r && o_seq_may_issue && !(split && depthwise_r[issuing]);
   assign o_dw_credit_ok = credit_ok_r && o_dw_may_issue && !(split && !depthwise_r[issuing]);
@@ -533,6 +536,11 @@ module chw_layer_ctl
   a_dw_read_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_layer_abort)
     i_dw_credit_take && both && (i_dw_take_ctx == young) |-> !(|dw_rec_meet));
+
+  // The feeder holds no tile while the checker input is on the depthwise engine behind it
+  a_feed_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_seq_credit_take && split && depthwise_r[old] |-> !sel_dw_r);
 
   // Layers start only into a free context, and at most two are in flight
   a_start_free :
