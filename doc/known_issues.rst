@@ -6,7 +6,7 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-* ``test top/mode_alert_boundary``: its last-drain-cycle case aims the alert from an earlier run of the same job, and the last drain cycle moves by one or two cycles between runs, so no alert landed in it. The other cases pass: 94 cycles after the last tile with ``INT8`` output (budget 132), 146 after the last tile of an ``INT32`` layer, whose paced interval sets the next layer's tile time (budget about 209), 147 to 153 under pacing (budgets 207 to 216), 81 inside a ``DWCONV`` layer (133), 14 at a ``CONV`` to ``DWCONV`` boundary where the depthwise layer reads the convolution's output (133), 127 at a ``DWCONV`` to ``CONV`` boundary (140) and 82 with ``LAYER_REPLAY`` while a pooled layer retires (132). Every output matches the model.
+* ``test top/mode_alert_boundary``: its last-drain-cycle case aims the alert from an earlier run of the same job, and the last drain cycle moves by one or two cycles between runs, so no alert landed in it. The other cases pass: 94 cycles after the last tile with ``INT8`` output (budget 132), 146 after the last tile of an ``INT32`` layer, whose paced interval sets the next layer's tile time (budget about 209), 147 to 153 under pacing (budgets 207 to 216), 81 inside a ``DWCONV`` layer (133), 14 at a ``CONV`` to ``DWCONV`` boundary where the depthwise layer reads the convolution's output (133), 11 at a ``DWCONV`` to ``CONV`` boundary (140) and 82 with ``LAYER_REPLAY`` while a pooled layer retires (132). Every output matches the model.
 * ``test top/overlap_paced``: an alert in the cycle in which a 3x3 layer (K = 288) starts behind a 1x1 layer with ``INT32`` output reaches the first TRIPLE tile after 562 cycles, against a budget of 388. The new layer's first PERF tile has taken a credit and is fed to its end in DRAIN, and its first TRIPLE tile then waits for a credit that the older layer returns only as post-processing writes its ``INT32`` tiles, about 109 cycles apart with four tiles queued. Alerts while the paced layer issues take 149 and 150 cycles (budgets 207 and 209). Every output matches the model.
 * ``test top/overlap_faults``: its poisoned-weights case aims the read of a poisoned weight word at the window in which two layers are in flight, by timing from an earlier layer, and the abort met only one layer in flight. Every other case of the test (mismatch and replay of a retiring-layer tile, escalation, a third mismatch, ``LAYER_REPLAY``, a bus error, a job abort and a reset, each with two layers in flight) passes, with every output written once with the model's value or the job aborted cleanly.
 * ``test top/selftest_push_start``: the test aims the push of a job at a pass's first cycle by a cycle count from the first tile of the job ahead. With layer overlap that job's end moves by up to 10 cycles between rounds, and where the push comes first the pass waits for the job, so none of the five rounds landed in the first cycle. Every abandon and status check of the test passes. ``unit/safety`` queues a job in the first cycle of a pass directly, and an assertion in ``chw_safety`` checks that every cycle with a queued job under the alert level abandons a running pass.
