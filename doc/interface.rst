@@ -358,7 +358,7 @@ Layer overlap
 
 A compute layer (``CONV`` or ``DWCONV``) starts issuing tiles as soon as the previous compute layer of the same job has issued its last tile, so the array and the depthwise engine stay busy across the boundary. At most two compute layers are in flight: the retiring layer, whose last tiles are still being computed, checked or written, and the issuing layer. A third compute layer starts only once the retiring layer has been written completely. Layers of different jobs never overlap, because a job's completion record is written only after every one of its layers has been written.
 
-A layer may read the outputs of the previous layer without ``WAIT``. Before a tile of the issuing layer is issued, the block compares the scratchpad bytes that the tile reads with the bytes that the retiring layer has still to write, and holds the tile until those writes are done. Weights, the parameter table and the residual input of the issuing layer are compared with the whole output tensor of the retiring layer when the issuing layer starts. Where they meet, the issuing layer waits until the retiring layer has been written. The comparison is conservative, so a tile can wait where no byte is shared, but a tile never reads a byte before the retiring layer has written it. Because tiles walk channel bands in the outer loop, the first tiles of a layer that reads its predecessor's outputs usually read rows that were written long before and do not wait. A layer whose predecessor has fewer pixel blocks than tiles in flight waits for part of it.
+A layer may read the outputs of the previous layer without ``WAIT``. Before a tile of the issuing layer is issued, the block compares the scratchpad bytes that the tile reads with the bytes that the retiring layer has still to write, and holds the tile until those writes are done. Weights, the parameter table and the residual input of the issuing layer are compared with the whole output tensor of the retiring layer when the issuing layer starts. Where they meet, the issuing layer waits until the retiring layer has been written. The comparison is conservative, so a tile can wait where no byte is shared, but a tile never reads a byte before the retiring layer has written it. A ``DWCONV`` tile is compared by the input rows and columns of its 3x3 windows, padding positions included, and its pending writes are its own output pixels, so a depthwise layer and the layer after it overlap like two convolutions. Because tiles walk channel bands in the outer loop, the first tiles of a layer that reads its predecessor's outputs usually read rows that were written long before and do not wait. A layer whose predecessor has fewer pixel blocks than tiles in flight waits for part of it.
 
 A layer must not overwrite the inputs, weights or parameters of the layer before it while that layer can still read them. Set ``WAIT`` on such a layer. ``WAIT`` keeps its meaning for every descriptor: the layer starts only after every earlier descriptor of the job has finished, so it never overlaps the previous layer.
 
@@ -720,7 +720,7 @@ The command processor changes the mode of a running layer through five states, w
 
 The tiles of the old mode that are already in the array finish, are checked in their own mode and are written. DRAIN waits for the tile being fed when the rise is taken, and for at most one further tile that the feeder took within the last 32 operands of it. Both are fed in the old mode. ``MODE_FLOOR``, ``ALERT_MODE`` and a rise of the alert all take this path. From a rise of ``i_rad_alert`` to the first tile issued in TRIPLE takes at most one tile time plus 100 cycles, where a tile time is the layer's own tile length, max(K, 32) cycles plus its feed bubbles. Where post-processing paces tile issue (``INT32`` output), a tile time is the layer's steady issue interval. This includes a layer whose first tiles wait for issue credits that a paced layer before it still holds, whose tile time is then that paced interval. The bound holds while a job runs or waits: inside a layer, between layers, and during a self-test pass. An alert that rises after a layer's last tile has been issued is taken by the next layer, which starts overlapped with it in the new mode.
 
-In a ``DWCONV`` layer a tile is issued when it takes its issue credit, before its operands are fetched, and up to two issued tiles can wait fetched or be fetched while a third streams. In the first cycle of QUIESCE the depthwise engine cancels the tiles that have not started to stream. They never reach the drain checker, and they are issued again after RESUME in the new mode. DRAIN therefore waits only for the streaming tile: the rest of its stream steps (at most 34 cycles), 5 cycles through the lane pipeline and 40 cycles until its last result has left the engine, at most 80 cycles in all. The bound of one tile time plus 100 cycles from the alert to the first tile issued in TRIPLE holds for a ``DWCONV`` layer, where a tile time is the engine's steady issue interval of 32 cycles.
+In a ``DWCONV`` layer a tile is issued when it takes its issue credit, before its operands are fetched, and up to two issued tiles can wait fetched or be fetched while a third streams. In the first cycle of QUIESCE the depthwise engine cancels the tiles that have not started to stream. They never reach the drain checker, and they are issued again after RESUME in the new mode. DRAIN therefore waits only for the streaming tile: the rest of its stream steps (at most 34 cycles), 5 cycles through the lane pipeline and 40 cycles until its last result has left the engine, at most 80 cycles in all. The bound of one tile time plus 100 cycles from the alert to the first tile issued in TRIPLE holds for a ``DWCONV`` layer, where a tile time is the engine's steady issue interval of 32 cycles. The tiles cancelled in QUIESCE can be the last tiles of a ``DWCONV`` layer behind which a layer waits to start in a higher mode. REGROUP then still takes the waiting layer's mode, the cancelled tiles are issued again in that mode, and the waiting layer starts in RUN once they have been issued.
 
 An escalation after a second failed attempt stops tile issue in the cycle in which the failure is reported, together with the replay. The replay of the failing tile and every tile after it are then issued in the escalated mode only, after the mode change sequence. No tile of the failing position is issued in the old mode after the escalation.
 

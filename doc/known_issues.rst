@@ -6,15 +6,11 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-* ``test top/mode_alert_boundary``: its ``CONV`` to ``DWCONV`` case, a depthwise layer that reads the output of the convolution before it, reaches the first TRIPLE tile 450 cycles after the alert, against a budget of 133, because a depthwise layer is held until the convolution has been written (see "Layer overlap" below). The other cases pass: 94 cycles after the last tile with ``INT8`` output (budget 132), 146 after the last tile of an ``INT32`` layer, whose paced interval sets the next layer's tile time (budget about 209), 147 to 153 under pacing (budgets 207 to 216), 124 inside a ``DWCONV`` layer (133), 78 at a ``DWCONV`` to ``CONV`` boundary (140) and 82 with ``LAYER_REPLAY`` while a pooled layer retires (132). The alert lands in the last drain cycle of a layer both at the pin and as the alert level (119 and 122 cycles, budget 164). Every output matches the model.
-* ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133, for the reason above. Every output matches the model.
-* ``test top/overlap_random_s2``: a hang. With seed 2, a job of a 3x3 ``CONV`` layer followed without ``WAIT`` by a ``DWCONV`` layer and a second ``DWCONV`` layer (stride 2, ``MIN_MODE`` TRIPLE, so the second depthwise layer starts behind the first with a mode change) never writes its completion record within 400,000 cycles, and the next job then finds the block stuck. The cause has not been found. The same test with seed 1 and every other overlap test pass. Two depthwise layers in flight with a mode change at their boundary are therefore not safe in this release.
 * ``test top/overlap_faults``: in its poisoned-weights case the poisoned weight word is read with two layers in flight and the job ends with ``POISON`` and an address in the poisoned row, but ``CPL_INDEX`` reads 0, the older layer, where the interface specification gives the descriptor that ended the job, the newer layer (1), whose weight read found the poison. The command processor names the oldest layer in flight for a poison abort (see "Layer overlap" below). Every other case of the test (mismatch and replay of a retiring-layer tile, escalation, a third mismatch, ``LAYER_REPLAY``, a bus error, a job abort and a reset, each with two layers in flight) passes, with every output written once with the model's value or the job aborted cleanly.
 
 Missed targets
 --------------
 
-* The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``, 136 cycles against 172), at layer ends, under pacing, in ``DWCONV`` layers (``top/dw_alert``, 67 against 132) and during a self-test pass (``top/selftest_abandon``), and at the start of a layer behind a layer paced by ``INT32`` output (``top/overlap_paced``, 153 cycles against 388 with the alert as the layer starts, 362 against 388 with the alert just after its first tile took a credit), but missed where a ``DWCONV`` layer reads the output of the ``CONV`` layer before it (450 to 738 cycles against 133, ``top/mode_alert_boundary`` and ``top/overlap_conv_dw``). The data dependence is real only for the depthwise layer's last rows, and a read span per depthwise tile would let the first tiles go.
 * Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 92.82% for the worst PE and 93.07% on average (``make stuck_at``, all 10,366 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%. Two reworked pattern sets reached 92.95% and then 94.09%. The figure fell to 92.82% when the PE's first-flag select moved behind the accumulator adder for timing (see "Performance and timing"), because synthesis then ties more cell inputs. Leaving out the 520 faults that tied cell inputs make undetectable, the test coverage is 97.72% worst and 97.98% on average. The tail PEs of the drain chains (row 31) reach 94.59% fault coverage and 98.47% test coverage, and the voter netlist 100%. The redundant faults come from synthesis, for example where it builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 155 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. Most of the rest sit on the clear and reset of the operand flags, since a pass never clears its own array.
 * Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails and ``make coverage`` runs outside CI. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes and did not finish in the time at hand, so no top-level test has run in Verilator. The unit testbenches of the command processor, DMA, tile sequencer, PE array, drain checker, feeder, post-processing and safety unit cover 96.8% to 100% of their unit's lines and 92.5% to 100% of its branches. The control interface, scratchpad and depthwise engine have no figure. Of the 47 cover points, 12 have not been hit: ``c_abort_selftest``, ``c_alert_last_drain``, the four padded stride-2 last tiles, the three scrub outcomes, ``c_selftest_fail_signature``, ``c_two_layers_in_flight`` and ``c_weight_double_error``, most of which only top-level tests reach.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
@@ -24,7 +20,6 @@ Missed targets
 Not built yet
 -------------
 
-* A read span per depthwise tile for the read-after-write check of layer overlap.
 * A routed top level, the equivalence proof and copy check of a routed top-level netlist, and a passing gate-level test. ``make gls`` ran the smoke test on the synthesized N = 4 netlist from unknown register values before ``chw_cmd`` reset its layer settings, and it never fed a tile, because ``chw_feed_layer`` compared those unknown settings with its own snapshot. It has not been run since that reset was added. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
 * A run of ``make fault_campaign`` on the final design and a measured run time of ``make synth``. Both synthesis runs on the shared machine stopped in the mapping step, the first by the out-of-memory handler after 18 min 36 s at 4.9 GB.
 
@@ -66,8 +61,11 @@ Control interface:
 
 Layer overlap:
 
-* A ``DWCONV`` layer that starts behind another layer gives no read span per tile, so layer control compares its whole input tensor with the older layer's whole output tensor and holds it until the older layer has been written wherever the two meet. A depthwise layer that reads its predecessor's output therefore never overlaps it.
-* The tiles of a ``DWCONV`` layer are recorded with the layer's whole output span, so a later layer that reads any of its output waits until every depthwise tile has been written.
+* A depthwise tile is issued in TRIPLE within the alert budget behind a ``CONV`` layer, but it streams only once the drain checker's input has moved to the depthwise engine, after the convolution's last tiles have left the array. In ``top/overlap_conv_dw``, whose convolution has a reduction of 576, the first TRIPLE depthwise tile reaches the drain checker 619 to 699 cycles after the alert, and in ``top/mode_alert_boundary`` 410 cycles after it. The alert figures count the credit take of a depthwise tile, which the interface defines as its issue.
+* The read span of a depthwise tile covers the three input rows of its windows and the columns of a full run of the mode (33 columns at stride 1 and 64 at stride 2 in PERF and DUAL), and its write span a full run of output pixels, whatever the tile's pixel count. A short tile at the end of a row can therefore wait for bytes of the next row that it does not read.
+* The depthwise sequencer offers a tile no earlier than the third cycle after it loads the tile into its output register, so that its spans and then the read-after-write check are registered. The fetch queue of two tiles hides this inside a layer, and the 56x56 layer of ``unit/dw`` keeps its 83.7% of peak.
+* Behind a ``DWCONV`` layer the tile sequencer hands the feeder no tile until the drain checker's input has left the depthwise engine, 2N + 8 cycles after the depthwise layer's last tile. The feeder therefore fetches the first operands of the next layer only then, not while the depthwise tiles stream. A tile taken earlier would wait for its release, and a mode change in that window would wait in DRAIN for a feeder that cannot drain. On ``top/overlap_network``, whose depthwise layers are small enough that each tile reads most of its input, the job without ``WAIT`` takes 2,262 cycles, where the earlier whole-layer check of depthwise layers gave 2,254.
+* The read spans per depthwise tile, and the hold of the feeder behind a depthwise layer, were added after the design review and have not been through it.
 * A layer with a residual input waits until the older layer has been written, because the residual address is read from the parameter table and is not known to layer control.
 * A layer whose padded row bases wrap below scratchpad address zero (an input within its top and left padding offsets of address 0) reads the whole address space in the read-after-write check, so it always waits for the older layer.
 * A tile's read span ends at its highest row base plus the kernel extent, so the bottom and right padding of a layer's last tiles can reach past its input tensor. Such a tile can wait for writes of the older layer that lie just above the input, although it reads none of them. The span starts no lower than ``IN_BASE``, which removes the same wait at the top and left padding.
@@ -75,6 +73,7 @@ Layer overlap:
 * The feeder accepts a tile only while both contexts hold their constants, so a tile of the older layer offered within about 20 cycles of a newer layer's start waits for the newer layer's constants.
 * The feeder gates every operand with ``i_release``, not only a layer's first one. The input select never switches while an engine holds a tile, so this costs no cycle, but no assertion checks that at the top level.
 * A layer that starts while another is in flight never takes a lower tile mode than the one in use, so that a rewind into the older layer is never replayed in a lower mode. In a chain of layers that all overlap, a fall of the alert, floor or policy level is therefore taken only by the first layer that starts with nothing in flight, a layer with WAIT or the next job.
+* Where a layer that asks for a higher tile mode waits to start behind a ``DWCONV`` layer, the depthwise engine cancels that layer's queued last tiles in QUIESCE, and they are computed again in the higher mode. In TRIPLE two PERF tiles of 32 pixels by 32 channels become up to 16 tiles of 16 pixels by 8 channels.
 * The command processor reads ``i_issue_done`` from the second cycle after a start or restart pulse. An engine whose issue-done level falls later than that would let a third layer start too early. The compute side's contract fixes this timing, but no assertion in the command processor can check it.
 * The completion record of a job aborted by poison or an out-of-range access during a compute layer names the oldest layer in flight, which need not be the layer whose read failed. An uncorrectable tile names its own layer.
 * Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.

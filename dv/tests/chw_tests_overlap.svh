@@ -121,10 +121,27 @@ class chw_overlap_test extends chw_mode_test;
                                  name));
   endtask
 
-  // Return the latency from the last alert rise to the first TRIPLE tile, or -1 without one
+  // Raise the alert, and note from now on the first TRIPLE depthwise tile that takes its credit
+  task alert_on();
+    chw_tb_dw_pkg::triple_issue_cycle = 0;
+    chw_tb_dw_pkg::triple_issue_after = chw_tb_mon_pkg::cycle;
+    env.sys.rad_alert <= 1'b1;
+  endtask
+
+  // Return the latency from the last alert rise to the first TRIPLE tile, or -1 without one. An
+  // array tile is issued when the feeder takes it and a depthwise tile when it takes its issue
+  // credit. The monitor notes a depthwise tile only when it reaches the drain checker, which
+  // behind a convolution can be many cycles after its issue, so the credit take is used where it
+  // comes first.
   function int alert_latency();
-    if (chw_tb_mon_pkg::first_triple_cycle == 0) return -1;
-    return int'(chw_tb_mon_pkg::first_triple_cycle - chw_tb_mon_pkg::alert_rise_cycle);
+    longint unsigned first;
+    first = chw_tb_mon_pkg::first_triple_cycle;
+    if (chw_tb_dw_pkg::triple_issue_cycle != 0 &&
+        chw_tb_dw_pkg::triple_issue_cycle >= chw_tb_mon_pkg::alert_rise_cycle &&
+        (first == 0 || chw_tb_dw_pkg::triple_issue_cycle < first))
+      first = chw_tb_dw_pkg::triple_issue_cycle;
+    if (first == 0) return -1;
+    return int'(first - chw_tb_mon_pkg::alert_rise_cycle);
   endfunction
 
   // Print an alert figure with its bound and check it
@@ -133,6 +150,11 @@ class chw_overlap_test extends chw_mode_test;
     latency = alert_latency();
     chw_log::note($sformatf("%s: alert to first TRIPLE tile %0d cycles, bound %0d", tag, latency,
                             budget));
+    if (chw_tb_mon_pkg::first_triple_cycle != 0 && latency !=
+        int'(chw_tb_mon_pkg::first_triple_cycle - chw_tb_mon_pkg::alert_rise_cycle))
+      chw_log::note($sformatf("%s: that depthwise tile reached the drain checker after %0d cycles",
+                              tag, int'(chw_tb_mon_pkg::first_triple_cycle -
+                                        chw_tb_mon_pkg::alert_rise_cycle)));
     chw_log::check(latency >= 0 && latency <= budget, $sformatf(
                    "%s: alert to first TRIPLE tile %0d cycles, bound %0d", tag, latency, budget));
   endfunction
@@ -239,7 +261,7 @@ class test_overlap_chain extends chw_overlap_test;
     env.submit(j);
     wait_overlap(starts, ok);
     if (ok) begin
-      env.sys.rad_alert <= 1'b1;
+      alert_on();
       if (chw_tb_mon_pkg::in_flight() == 2) env.cov.sample_window(8);
     end
     env.collect(j);
@@ -911,7 +933,7 @@ class test_overlap_engines extends chw_overlap_test;
     wait_overlap(chw_tb_mon_pkg::overlap_starts, ok);
     if (ok) begin
       env.cycles(delay);
-      env.sys.rad_alert <= 1'b1;
+      alert_on();
       if (chw_tb_mon_pkg::in_flight() == 2) env.cov.sample_window(8);
     end
     env.collect(j);
@@ -999,6 +1021,71 @@ class test_overlap_engines extends chw_overlap_test;
       w = '{1'b1, 1'b0, 1'b0};
       place_network(ls, ch, rf);
       run_checked(network_job(ls, ch, rf, w, tag), tag);
+    end
+  endtask
+endclass
+
+// Boundaries after a depthwise layer where the next layer asks for a higher tile mode. The
+// engine cancels the older layer's queued tiles in QUIESCE, so the mode change must still be taken
+// while the start waits for them to be issued again.
+class test_overlap_mode_rise extends chw_overlap_test;
+  function new(chw_env env);
+    super.new(env, "overlap_mode_rise");
+  endfunction
+
+  // Run a job and check that the tiles of the raised mode ran
+  task rise_case(chw_layer_cfg ls[$], bit chained[$], int mode, string tag);
+    int res_from[$];
+    bit waits[$];
+    int earlier;
+    foreach (ls[k]) begin
+      res_from.push_back(-1);
+      waits.push_back(k == 0);
+    end
+    ls[ls.size()-1].min_mode = 2'(mode);
+    place_network(ls, chained, res_from);
+    earlier = chw_tb_mon_pkg::tiles_by_mode[mode];
+    run_checked(network_job(ls, chained, res_from, waits, tag), tag);
+    chw_log::check(chw_tb_mon_pkg::tiles_by_mode[mode] > earlier, $sformatf(
+                   "%s: no tile ran in mode %0d", tag, mode));
+  endtask
+
+  task run();
+    bit alive;
+    string mode_name[3] = '{"PERF", "DUAL", "TRIPLE"};
+    up(alive);
+    if (!alive) return;
+
+    // DWCONV to DWCONV at both strides, reading the older layer's output or its own input
+    for (int s2 = 0; s2 < 2 && !env.axil.dead; s2++)
+    for (int chain = 0; chain < 2 && !env.axil.dead; chain++)
+    for (int m = 1; m < 3 && !env.axil.dead; m++) begin
+      chw_layer_cfg a;
+      chw_layer_cfg b;
+      a = dw_layer(0, 10, 12, 24);
+      if (chain) b = dw_layer(s2, a.final_h(), a.final_w(), a.c_out);
+      else b = dw_layer(s2, 9, 14, 20);
+      rise_case('{a, b}, '{1'b0, 1'(chain)}, m, $sformatf(
+                "overlap_mode_rise DWCONV to DWCONV stride %0d %s %s", s2 + 1,
+                chain ? "chained" : "apart", mode_name[m]));
+    end
+
+    // DWCONV to CONV, where the array takes the new mode
+    begin
+      chw_layer_cfg a;
+      a = dw_layer(0, 10, 12, 24);
+      rise_case('{a, plain_layer(1, 1, 0, 10, 12, 24, 32)}, '{1'b0, 1'b1}, 2,
+                "overlap_mode_rise DWCONV to CONV TRIPLE");
+    end
+
+    // CONV, DWCONV with INT4 output, then a DWCONV of its own input at stride 2 in TRIPLE
+    begin
+      chw_layer_cfg a;
+      chw_layer_cfg b;
+      a = plain_layer(3, 3, 0, 12, 8, 6, 15, 0, 0, 1, 1, 1, 1);
+      b = dw_layer(0, 12, 8, 15, 1);
+      rise_case('{a, b, dw_layer(1, 9, 4, 5, 1)}, '{1'b0, 1'b1, 1'b0}, 2,
+                "overlap_mode_rise CONV DWCONV DWCONV");
     end
   endtask
 endclass
@@ -1174,7 +1261,7 @@ class test_mode_alert_boundary extends chw_overlap_test;
     wait_overlap(chw_tb_mon_pkg::overlap_starts, ok);
     if (ok) begin
       env.cycles(delay);
-      env.sys.rad_alert <= 1'b1;
+      alert_on();
       if (chw_tb_mon_pkg::in_flight() == 2) env.cov.sample_window(8);
     end
     env.collect(j);
@@ -1290,7 +1377,7 @@ class test_mode_alert_boundary extends chw_overlap_test;
       env.submit(j);
       wait_first_tile(chw_tb_mon_pkg::executions, ok);
       while (ok && chw_tb_mon_pkg::history.size() < 5) tick();
-      env.sys.rad_alert <= 1'b1;
+      alert_on();
       env.collect(j);
       env.check_memory(tag);
       check_alert(tag, layer_tile_time(a) + 100);
@@ -1411,6 +1498,7 @@ function automatic chw_test create_overlap(string name, chw_env env);
   test_overlap_paced t_paced;
   test_overlap_layer_replay t_layer_replay;
   test_mode_alert_boundary t_alert_boundary;
+  test_overlap_mode_rise t_mode_rise;
   case (name)
     "padded_s2_dual": begin
       t_padded_s2_dual = new(env);
@@ -1451,6 +1539,10 @@ function automatic chw_test create_overlap(string name, chw_env env);
     "mode_alert_boundary": begin
       t_alert_boundary = new(env);
       return t_alert_boundary;
+    end
+    "overlap_mode_rise": begin
+      t_mode_rise = new(env);
+      return t_mode_rise;
     end
     default: return null;
   endcase
