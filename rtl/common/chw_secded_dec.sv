@@ -11,6 +11,8 @@ module chw_secded_dec #(
   output logic               o_uncorrectable
 );
 
+  localparam chw_secded_pkg::column_table_t COLUMN = chw_secded_pkg::column_table(CHECK_W);
+
   logic [CHECK_W-1:0] syndrome;
   logic [DATA_W-1:0]  flip;
   logic               check_hit;
@@ -20,7 +22,7 @@ module chw_secded_dec #(
     syndrome = i_check;
     for (int bit_idx = 0; bit_idx < DATA_W; bit_idx++) begin
       if (i_data[bit_idx]) begin
-        syndrome ^= CHECK_W'(chw_secded_pkg::column(CHECK_W, bit_idx));
+        syndrome ^= COLUMN[bit_idx][CHECK_W-1:0];
       end
     end
   end
@@ -29,7 +31,7 @@ module chw_secded_dec #(
   always_comb begin
     flip = '0;
     for (int bit_idx = 0; bit_idx < DATA_W; bit_idx++) begin
-      flip[bit_idx] = (syndrome == CHECK_W'(chw_secded_pkg::column(CHECK_W, bit_idx)));
+      flip[bit_idx] = (syndrome == COLUMN[bit_idx][CHECK_W-1:0]);
     end
     check_hit = ($countones(syndrome) == 1);
   end
@@ -37,5 +39,10 @@ module chw_secded_dec #(
   assign o_data          = i_data ^ flip;
   assign o_corrected     = (|flip) || check_hit;
   assign o_uncorrectable = (syndrome != '0) && !(|flip) && !check_hit;
+
+`ifndef SYNTHESIS
+  a_table_width :
+  assert final (DATA_W <= chw_secded_pkg::MAX_DATA_W);
+`endif
 
 endmodule

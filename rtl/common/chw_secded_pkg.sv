@@ -30,4 +30,26 @@ package chw_secded_pkg;
     return '0;
   endfunction
 
+  // Widest data word that the column table holds
+  localparam int MAX_DATA_W = 64;
+
+  typedef logic [MAX_DATA_W-1:0][15:0] column_table_t;
+
+  // Return the columns of data bits 0 to MAX_DATA_W-1, in the order of column()
+  // Encoders and decoders read this table as a constant. Calling column() inside their bit loops
+  // leaves a simulator that does not fold it with the whole search in every evaluation.
+  function automatic column_table_t column_table(input int r);
+    int found;
+    column_table = '0;
+    found = 0;
+    for (int weight = 3; weight <= r; weight += 2) begin
+      for (int v = 0; v < (1 << r); v++) begin
+        if ($countones(v) == weight && found < MAX_DATA_W) begin
+          column_table[found] = 16'(v);
+          found++;
+        end
+      end
+    end
+  endfunction
+
 endpackage
