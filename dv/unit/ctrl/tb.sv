@@ -507,6 +507,10 @@ module tb;
         w_delay  = $urandom_range(0, 3);
       end
     endcase
+
+    // Start in the low half of the clock. A valid raised in the time step of a rising edge races
+    // the design's registers, and Verilator lets them sample it in that same edge.
+    if (clk) @(negedge clk);
     fork
       begin
         repeat (aw_delay) @(negedge clk);

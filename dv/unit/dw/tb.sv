@@ -194,7 +194,8 @@ module tb;
       taken    = rst_n && req_valid[l] && req_ready[l];
       word_rsp = '0;
       if (taken) begin
-        int word = int'(req[l].addr);
+        int word;
+        word = int'(req[l].addr);
         if (first_req < 0) first_req = cycle;
         word_rsp.rdata  = mem.exists(word) ? mem[word] : 64'd0;
         word_rsp.poison = (word == poison_word);
@@ -723,8 +724,9 @@ module tb;
   endfunction
 
   initial begin
-    int random_layers = 12;
+    int random_layers;
     layer_t l;
+    random_layers = 12;
     void'($value$plusargs("layers=%d", random_layers));
     cycle = 0;
     errors = 0;
@@ -796,8 +798,10 @@ module tb;
 
     // Random layers
     for (int i = 0; i < random_layers; i++) begin
-      int s = $urandom_range(1, 2);
-      mode_e m = mode_e'($urandom_range(2));
+      int s;
+      mode_e m;
+      s = $urandom_range(1, 2);
+      m = mode_e'($urandom_range(2));
       l = make($urandom_range(1, 12), $urandom_range(1, 80), $urandom_range(1, 70), s, $urandom_range(3),
                $urandom_range(3), $urandom_range(3), $urandom_range(3), m);
       if (l.in_h + l.pt + l.pb < 3) l.pb = 3 - l.in_h - l.pt;
