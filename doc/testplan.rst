@@ -62,7 +62,7 @@ The tile monitor watches the tile commands at the sequencer output (``o_tile_val
 Fault injection
 ---------------
 
-A probe bound into every PE flips one bit of one register on request: the activation byte hop, the weight byte hop, the product or the accumulator, at the paths given in the microarchitecture's fault injection points. A flip forces the register to its current value with one bit inverted and releases it at once, so the register holds the flipped value until its next clocked update. The flip is made at a falling clock edge, and the probe also returns the PE's operand valid flag at that moment. A flip into a PE whose valid flag is low is counted as idle. A flip into a PE that lies beyond the valid pixels or channels of the tile then starting at PE (0, 0) is counted as outside. For this count, rows hold pixels and columns hold channels, with TRIPLE taking a pixel per row pair and DUAL and TRIPLE a channel per column pair.
+A probe bound into every PE flips one bit of one register on request: the activation byte hop, the weight byte hop, the product or the accumulator, at the paths given in the microarchitecture's fault injection points. A flip deposits the register's current value with one bit inverted, which the register holds until its next clocked update, as a single event upset does. The simulator deposits by a force released at once. Verilator writes the variable directly, because a force of a register in a module with 1,024 instances makes Verilator add code to every read of it in each instance, and the probes wait on their request events in ``always`` blocks rather than in loops of ``initial`` blocks, which Verilator would compile as one coroutine per instance. The flip is made at a falling clock edge, and the probe also returns the PE's operand valid flag at that moment. A flip into a PE whose valid flag is low is counted as idle. A flip into a PE that lies beyond the valid pixels or channels of the tile then starting at PE (0, 0) is counted as outside. For this count, rows hold pixels and columns hold channels, with TRIPLE taking a pixel per row pair and DUAL and TRIPLE a channel per column pair.
 
 A second probe, bound into ``chw_top`` with the depthwise monitor, flips one bit of the window, weight, product or accumulator register of one of the 32 depthwise lanes, at ``g_dw.u_dw.g_lane[l].u_lane.win_r``, ``wgt_r``, ``prod_r`` and ``acc_r`` (72, 72, 144 and 32 bits).
 
@@ -322,11 +322,11 @@ These proofs leave out the following:
 Code coverage
 -------------
 
-``make coverage`` runs every test of ``dv/tests.list`` in Verilator and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. It then runs the tests ``nproc`` at a time (``--jobs`` sets another number), each with its seed given as ``+verilator+seed`` and ``+seed``. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``dv/coverage/run --report-only`` reports again from the coverage files there.
+``make coverage`` runs every test of ``dv/tests.list`` in Verilator and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. It builds three testbenches at a time (``--build-jobs`` sets another number), the two top-level testbenches first, each compiled by ``make -j`` with as many jobs as tests run at once. The C++ is compiled at ``-O0`` (``COVERAGE_OPT_TOP`` and ``COVERAGE_OPT_UNIT`` set the level of the top-level and unit testbenches). Each test starts as soon as its testbench is built, ``nproc`` at a time (``--jobs`` sets another number), the longest ready test first by the run times that the previous run left in ``build/coverage/times.txt``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, and ``+verilator+error+limit`` high enough that a failed check does not stop the run, as it does not in the simulator. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``dv/coverage/run --report-only`` reports again from the coverage files there.
 
 A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (tests listed in ``doc/known_issues.rst`` excepted), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. The points that no test reaches are written to ``build/coverage/missed.txt``.
 
-Every exclusion is one line of ``dv/coverage/exclusions``, with the file, the text of the excluded source line and the reason. A rule covers every line of the file with that text, so it follows the line when code above it moves.
+Every exclusion is one line of ``dv/coverage/exclusions``, with the file, the text of the excluded source line and the reason. A rule covers every line of the file with that text, so it follows the line when code above it moves. A rule on one of the cover-point files of ``dv/coverage`` names the label line of a cover point, which is then reported with its hits but may stay at zero.
 
 Cover points
 ------------

@@ -1,5 +1,18 @@
 // Scratchpad RAM fault probe
 
+// Deposit a value into a design register, where it stays until the register's next update.
+// For Verilator the variable is written directly, because a force of a register in a module with
+// many instances adds per-instance code to every read of it.
+`ifdef VERILATOR
+`define CHW_TB_DEPOSIT(target, value) target = value;
+`else
+`define CHW_TB_DEPOSIT(target, value) \
+  begin \
+    force target = value; \
+    release target; \
+  end
+`endif
+
 package chw_tb_probe_pkg;
 
   class chw_ram_probe;
@@ -529,40 +542,36 @@ module chw_tb_pe_probe (
   logic [15:0] value16;
   logic [7:0] value8;
 
-  // Deposit the flipped value. Forcing a copy and releasing it at once leaves
-  // the register holding the flipped value until its next clocked update.
+  // Register this instance
   initial begin
     row = index_after($sformatf("%m"), "g_row[");
     col = index_after($sformatf("%m"), "g_col[");
     probes_found++;
-    forever begin
-      @(kick);
-      if (row == req_row && col == req_col) begin
-        req_operand_valid = chw_pe.u_ctrl_hop.q_r[3];
-        case (req_kind)
-          FLIP_ACT: begin
-            value8 = chw_pe.u_act_hop.q_r ^ (8'd1 << req_bit);
-            force chw_pe.u_act_hop.q_r = value8;
-            release chw_pe.u_act_hop.q_r;
-          end
-          FLIP_WGT: begin
-            value8 = chw_pe.u_wgt_hop.q_r ^ (8'd1 << req_bit);
-            force chw_pe.u_wgt_hop.q_r = value8;
-            release chw_pe.u_wgt_hop.q_r;
-          end
-          FLIP_PROD: begin
-            value16 = chw_pe.prod_r ^ (16'd1 << req_bit);
-            force chw_pe.prod_r = value16;
-            release chw_pe.prod_r;
-          end
-          default: begin
-            value32 = chw_pe.acc_r ^ (32'd1 << req_bit);
-            force chw_pe.acc_r = value32;
-            release chw_pe.acc_r;
-          end
-        endcase
-        req_done = 1;
-      end
+  end
+
+  // Deposit the flipped value, which the register holds until its next clocked update
+  always @(kick) begin
+    if (row == req_row && col == req_col) begin
+      req_operand_valid = chw_pe.u_ctrl_hop.q_r[3];
+      case (req_kind)
+        FLIP_ACT: begin
+          value8 = chw_pe.u_act_hop.q_r ^ (8'd1 << req_bit);
+          `CHW_TB_DEPOSIT(chw_pe.u_act_hop.q_r, value8)
+        end
+        FLIP_WGT: begin
+          value8 = chw_pe.u_wgt_hop.q_r ^ (8'd1 << req_bit);
+          `CHW_TB_DEPOSIT(chw_pe.u_wgt_hop.q_r, value8)
+        end
+        FLIP_PROD: begin
+          value16 = chw_pe.prod_r ^ (16'd1 << req_bit);
+          `CHW_TB_DEPOSIT(chw_pe.prod_r, value16)
+        end
+        default: begin
+          value32 = chw_pe.acc_r ^ (32'd1 << req_bit);
+          `CHW_TB_DEPOSIT(chw_pe.acc_r, value32)
+        end
+      endcase
+      req_done = 1;
     end
   end
 endmodule
@@ -764,8 +773,10 @@ module chw_tb_cmd_probe (
   always @(posedge i_clk) begin
     #0;
     if (i_rst_n === 1'b1) begin
+`ifndef VERILATOR
       // A port name that the design lacks is bound as an undriven net. A two-state run reads the
-      // constant z as 0, so a floating net is told by z that is not also 0.
+      // constant z as 0, so a floating net is told by z that is not also 0. Verilator refuses both
+      // the comparison with z and the missing name, so it stops at the build instead.
       if (chw_tb_mon_pkg::overlap_ports && !unbound_reported &&
           ((i_layer_done_ctx === 1'bz && i_layer_done_ctx !== 1'b0) ||
            (i_restart === 1'bz && i_restart !== 1'b0) ||
@@ -773,6 +784,7 @@ module chw_tb_cmd_probe (
         chw_tb_mon_pkg::fail("the command processor lacks i_layer_done_ctx, o_layer_restart or o_restart_ctx");
         unbound_reported = 1;
       end
+`endif
       if (i_layer_done === 1'b1) chw_tb_mon_pkg::on_done(int'(i_layer_done_ctx));
       if (i_restart === 1'b1) chw_tb_mon_pkg::on_restart(int'(i_restart_ctx));
     end
@@ -998,18 +1010,17 @@ module chw_tb_pe_stuck (
   int col;
   logic [31:0] value;
 
-  // Deposit the stuck bit after every rising edge, so that every edge samples it
   initial begin
     row = chw_tb_pe_pkg::index_after($sformatf("%m"), "g_row[");
     col = chw_tb_pe_pkg::index_after($sformatf("%m"), "g_col[");
-    forever begin
-      @(negedge i_clk);
-      if (row == pe_row && col == pe_col) begin
-        value = chw_pe.acc_r;
-        value[pe_bit] = pe_value;
-        force chw_pe.acc_r = value;
-        release chw_pe.acc_r;
-      end
+  end
+
+  // Deposit the stuck bit after every rising edge, so that every edge samples it
+  always @(negedge i_clk) begin
+    if (row == pe_row && col == pe_col) begin
+      value = chw_pe.acc_r;
+      value[pe_bit] = pe_value;
+      `CHW_TB_DEPOSIT(chw_pe.acc_r, value)
     end
   end
 endmodule
@@ -1066,27 +1077,26 @@ module chw_tb_keep_probe #(
   int index;
   logic [WIDTH-1:0] value;
 
-  // Register this instance, then deposit the requested flips into its state
+  // Register this instance
   initial begin
     index = paths.size();
     paths.push_back($sformatf("%m"));
     widths.push_back(WIDTH);
-    fork
-      forever begin
-        @(sample);
-        if (chw_keep_reg.q_r !== '0) nonzero[index] = 1;
-      end
-    join_none
-    forever begin
-      @(kick);
-      foreach (flip_index[k]) begin
-        if (flip_index[k] != index) continue;
-        value = chw_keep_reg.q_r;
-        value[flip_bits[k]%WIDTH] = !value[flip_bits[k]%WIDTH];
-        force chw_keep_reg.q_r = value;
-        release chw_keep_reg.q_r;
-        flips_done++;
-      end
+  end
+
+  // Note whether the register holds anything
+  always @(sample) begin
+    if (chw_keep_reg.q_r !== '0) nonzero[index] = 1;
+  end
+
+  // Deposit the requested flips into its state
+  always @(kick) begin
+    foreach (flip_index[k]) begin
+      if (flip_index[k] != index) continue;
+      value = chw_keep_reg.q_r;
+      value[flip_bits[k]%WIDTH] = !value[flip_bits[k]%WIDTH];
+      `CHW_TB_DEPOSIT(chw_keep_reg.q_r, value)
+      flips_done++;
     end
   end
 endmodule

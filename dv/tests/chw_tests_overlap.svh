@@ -866,8 +866,13 @@ endclass
 class test_overlap_engines extends chw_overlap_test;
   bit dw_first;
 
+  // Verilator drops the temporary of a conditional string argument to super.new
+  static function string order_name(bit dw_first);
+    return dw_first ? "overlap_dw_conv" : "overlap_conv_dw";
+  endfunction
+
   function new(chw_env env, bit dw_first);
-    super.new(env, dw_first ? "overlap_dw_conv" : "overlap_conv_dw");
+    super.new(env, order_name(dw_first));
     this.dw_first = dw_first;
   endfunction
 
