@@ -866,7 +866,7 @@ endclass
 class test_overlap_engines extends chw_overlap_test;
   bit dw_first;
 
-  // Verilator drops the temporary of a conditional string argument to super.new
+  // A conditional string argument to super.new loses its temporary in Verilator
   static function string order_name(bit dw_first);
     return dw_first ? "overlap_dw_conv" : "overlap_conv_dw";
   endfunction
