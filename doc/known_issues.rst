@@ -18,7 +18,7 @@ Missed targets
 
 * The alert target, at most one tile time plus 100 cycles from ``i_rad_alert`` to the first TRIPLE tile, is met inside a layer (``top/alert``, 130 cycles against 172), at layer ends, under pacing, in ``DWCONV`` layers (``top/dw_alert``, 67 against 132) and during a self-test pass (``top/selftest_abandon``), but missed where a ``DWCONV`` layer reads the output of the ``CONV`` layer before it (450 to 738 cycles against 133, ``top/mode_alert_boundary`` and ``top/overlap_conv_dw``), and where the alert meets the start of a layer behind a layer paced by ``INT32`` output (562 cycles against 388, ``top/overlap_paced``), because the first TRIPLE tile waits both for the new layer's PERF tile in DRAIN and for a credit that the paced writeback returns. The data dependence is real only for the depthwise layer's last rows, and a read span per depthwise tile would let the first tiles go.
 * Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 94.09% for the worst PE and 94.36% on average (``make stuck_at``, all 9,892 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%, after two reworked pattern sets (the first reached 92.95%). Leaving out the 428 faults that tied cell inputs make undetectable, the test coverage is 98.34% worst and 98.63% on average. The tail PEs of the drain chains (row 31) reach 96.10% fault coverage and 99.18% test coverage, and the voter netlist 100%. The redundant faults come from synthesis, which builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 119 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. About 25 sit on the clear and reset of the operand flags, since a pass never clears its own array.
-* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured over the whole test list, so the target fails and ``make coverage`` runs outside CI. Both top-level testbenches now compile in Verilator. The default one passes ``top/smoke`` and ``top/replay_escalate``, the second with its three PE flips detected, replayed and escalated as in the simulator, and the reduced one passes ``min/smoke`` (43 CPU seconds). Verilator writes the default testbench as 134 MB of C++ in 504 files in 103 CPU seconds, and ``top/smoke`` (about 7,000 cycles) took 54 CPU seconds at ``-O0``, because every one of the 1,024 PEs runs its own code and its own assertions. ``unit/spad`` ran in 262 CPU seconds at ``-O0`` and 59 at ``-O1``, so the compile level is the main lever on the run time of the top-level tests. The longest unit tests in Verilator at ``-O0`` are ``unit/feed_init`` (351 CPU seconds), ``unit/spad_init`` (284) and ``unit/spad`` (262). The wall time of ``make coverage`` on the whole list is not known. Over ``unit/ctrl``, ``unit/spad``, ``unit/spad_init``, ``unit/feed_init``, ``unit/dw``, ``top/smoke``, ``top/replay_escalate`` and ``min/smoke`` alone, the default build reaches 92.2% of its lines and 86.7% of its branches, and the reduced build 90.7% and 84.6% (``top/replay_escalate`` took 131 CPU seconds for about 15,000 cycles). These eight tests hit 20 of the 46 cover points that are not waived. The control interface (99.7% of lines, 97.9% of branches), the scratchpad (100%, 98.8%) and the depthwise engine (99.1%, 97.9%) now have figures from their own unit tests. ``c_abort_selftest`` is waived in ``dv/coverage/exclusions``, since no completion carries status 5 in this release. The cover points have not been counted over the whole list.
+* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured over the whole test list, so the target fails and ``make coverage`` runs outside CI. Both top-level testbenches now compile in Verilator. The default one passes ``top/smoke`` and ``top/replay_escalate``, the second with its three PE flips detected, replayed and escalated as in the simulator, and the reduced one passes ``min/smoke`` (43 CPU seconds). Verilator writes the default testbench as 134 MB of C++ in 504 files in 103 CPU seconds, and ``top/smoke`` (about 7,000 cycles) took 54 CPU seconds at ``-O0``, because every one of the 1,024 PEs runs its own code and its own assertions. ``unit/spad`` ran in 262 CPU seconds at ``-O0`` and 59 at ``-O1``, so the compile level is the main lever on the run time of the top-level tests. The longest unit tests in Verilator at ``-O0`` are ``unit/feed_init`` (351 CPU seconds), ``unit/spad_init`` (284) and ``unit/spad`` (262). The wall time of ``make coverage`` on the whole list is not known. Over ``unit/ctrl``, ``unit/spad``, ``unit/spad_init``, ``unit/feed_init``, ``unit/dw``, ``top/smoke``, ``top/replay_escalate`` and ``min/smoke`` alone, the default build reaches 92.2% of its lines and 86.7% of its branches, and the reduced build 90.7% and 84.6% (``top/replay_escalate`` took 131 CPU seconds for about 15,000 cycles). These eight tests hit 19 of the 46 cover points that are not waived. The control interface (99.7% of lines, 97.9% of branches), the scratchpad (100%, 98.8%) and the depthwise engine (99.1%, 97.9%) now have figures from their own unit tests. ``c_abort_selftest`` is waived in ``dv/coverage/exclusions``, since no completion carries status 5 in this release. The cover points have not been counted over the whole list.
 * The requirement's proof that no tile computes in two modes covers the feeder driven by the mode state machine (``make formal``). The PE array and the drain checker's grouping of copies are not yet in that proof.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
 * The self-test preload adds a gate in front of the upper half of the accumulator adder. Synthesized alone, the PE's estimated slack at the slow corner fell from +50 ps to 0 ps, and the tail PE's is -7 ps. ``make synth`` of the whole design has not been run since the layer overlap and self-test changes, so the whole design's +221 ps dates from before them.
