@@ -12,7 +12,7 @@ Missed targets
 --------------
 
 * Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 92.82% for the worst PE and 93.07% on average (``make stuck_at``, all 10,366 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%. Two reworked pattern sets reached 92.95% and then 94.09%. The figure fell to 92.82% when the PE's first-flag select moved behind the accumulator adder for timing (see "Performance and timing"), because synthesis then ties more cell inputs. Leaving out the 520 faults that tied cell inputs make undetectable, the test coverage is 97.72% worst and 97.98% on average. The tail PEs of the drain chains (row 31) reach 94.59% fault coverage and 98.47% test coverage, and the voter netlist 100%. The redundant faults come from synthesis, for example where it builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 155 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. Most of the rest sit on the clear and reset of the operand flags, since a pass never clears its own array.
-* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails and ``make coverage`` runs outside CI. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes and did not finish in the time at hand, so no top-level test has run in Verilator. The unit testbenches of the command processor, DMA, tile sequencer, PE array, drain checker, feeder, post-processing and safety unit cover 96.8% to 100% of their unit's lines and 92.5% to 100% of its branches. The control interface, scratchpad and depthwise engine have no figure. Of the 47 cover points, 12 have not been hit: ``c_abort_selftest``, ``c_alert_last_drain``, the four padded stride-2 last tiles, the three scrub outcomes, ``c_selftest_fail_signature``, ``c_two_layers_in_flight`` and ``c_weight_double_error``, most of which only top-level tests reach.
+* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured over the whole test list, so the target fails and ``make coverage`` runs outside CI. Both top-level testbenches now compile in Verilator. The default one passes ``top/smoke`` and ``top/replay_escalate``, the second with its three PE flips detected, replayed and escalated as in the simulator, and the reduced one passes ``min/smoke`` (43 CPU seconds). Verilator writes the default testbench as 134 MB of C++ in 504 files in 103 CPU seconds, and ``top/smoke`` (about 7,000 cycles) took 54 CPU seconds at ``-O0``, because every one of the 1,024 PEs runs its own code and its own assertions. ``unit/spad`` ran in 262 CPU seconds at ``-O0`` and 59 at ``-O1``, so the compile level is the main lever on the run time of the top-level tests. The longest unit tests in Verilator at ``-O0`` are ``unit/feed_init`` (351 CPU seconds), ``unit/spad_init`` (284) and ``unit/spad`` (262). The wall time of ``make coverage`` on the whole list is not known. Over ``unit/ctrl``, ``unit/spad``, ``unit/spad_init``, ``unit/feed_init``, ``unit/dw``, ``top/smoke``, ``top/replay_escalate`` and ``min/smoke`` alone, the default build reaches 92.2% of its lines and 86.7% of its branches, and the reduced build 90.7% and 84.6% (``top/replay_escalate`` took 131 CPU seconds for about 15,000 cycles). These eight tests hit 19 of the 46 cover points that are not waived. The control interface (99.7% of lines, 97.9% of branches), the scratchpad (100%, 98.8%) and the depthwise engine (99.1%, 97.9%) now have figures from their own unit tests. ``c_abort_selftest`` is waived in ``dv/coverage/exclusions``, since no completion carries status 5 in this release. The cover points have not been counted over the whole list.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
 * The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path runs from the product register to the accumulator, and the estimate of the layout meets the clock. ``make synth`` of the whole design ran before this change, with +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first flag. It has not been run again since.
@@ -148,4 +148,6 @@ Verification:
 * The mode checkers bound into ``chw_top`` stop until the next reset once a test flips a bit in a PE or chain lane register, so the fault injection tests check the mode of no tile after their first flip. The self-test's operands and the depthwise engine's results are followed only as coming from outside the slice, so their modes are not checked there. The top-level check that a tag carries its tile's issue mode names a tile by its context, epoch and the low three bits of its tile number, so two tiles in flight with the same name would be confused.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.
 * ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
+* Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Both leave the flipped value until the register's next clocked update. The simulator runs of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush`` pass with the deposits written this way. In Verilator only ``top/replay_escalate`` has run of these, and it draws other random layers there, so the two ways have not been compared on the same flips.
+* ``unit/ctrl`` skips its two counter saturation cases in Verilator, because they force the counters inside ``chw_ctrl_count``, so the saturating arms of the counters reach the coverage count only through other tests.
 * The cover points of ``dv/coverage`` count hits from every test, so a point reached only in a unit testbench (for example a scrub outcome in ``unit/spad``) was checked against that unit's model, not the top-level model. ``c_replay_mismatch`` counts the escalation pulse of the drain checker, which the second mismatch of a tile raises, and ``c_weight_double_error`` counts a poisoned read of a weight lane, not the abort that must follow it.
