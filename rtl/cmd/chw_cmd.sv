@@ -71,24 +71,25 @@ module chw_cmd
     input  logic         i_dma_idle,
 
     // Compute layers
-    output layer_cfg_t o_layer_cfg,
-    output logic       o_layer_start,
-    output logic       o_layer_ctx,
-    output logic       o_layer_abort,
-    output logic       o_layer_restart,
-    output logic       o_restart_ctx,
-    output mode_e      o_tile_mode,
-    output logic       o_issue_hold,
-    output logic       o_flush,
-    input  logic       i_chain_empty,
-    input  logic       i_issue_done,
-    input  logic       i_layer_done,
-    input  logic       i_layer_done_ctx,
-    input  logic       i_compute_idle,
-    input  logic       i_compute_poison,
+    output layer_cfg_t       o_layer_cfg,
+    output logic             o_layer_start,
+    output logic             o_layer_ctx,
+    output logic             o_layer_abort,
+    output logic             o_layer_restart,
+    output logic             o_restart_ctx,
+    output mode_e            o_tile_mode,
+    output logic             o_issue_hold,
+    output logic             o_flush,
+    input  logic             i_chain_empty,
+    input  logic             i_issue_done,
+    input  logic             i_layer_done,
+    input  logic             i_layer_done_ctx,
+    input  logic             i_compute_idle,
+    input  logic             i_compute_poison,
+    input  logic       [1:0] i_poison_ctx,
     // Corrected reads are counted by the control interface
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ecc_event_t i_ecc_event,
+    input  ecc_event_t       i_ecc_event,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Recovery requests from the drain checker
@@ -199,6 +200,9 @@ module chw_cmd
   logic        [    DESC_COUNT_W-1:0] abort_idx;
   logic        [      AXI_ADDR_W-1:0] abort_addr;
   logic        [    DESC_COUNT_W-1:0] run_idx;
+  logic        [         CTX_NUM-1:0] poison_busy;
+  logic                               poison_ctx;
+  logic        [    DESC_COUNT_W-1:0] poison_idx;
   logic                               job_finished;
   logic                               abort_drained;
 
@@ -462,11 +466,16 @@ module chw_cmd
                                                      : AXI_ADDR_W'(spad_fault_addr_r);
 
   // Abort causes, in priority order where several meet in one cycle
-  // A poison or range abort names the oldest layer in flight, the first descriptor not yet
-  // finished. An uncorrectable tile names its own layer, whose context comes on i_escalate_ctx.
+  // Poison names the layer whose read found the word, and the older one where both layers found
+  // one. A range abort names the oldest layer in flight, the first descriptor not yet finished,
+  // because the scratchpad's event carries no context. An uncorrectable tile names its own
+  // layer, whose context comes on i_escalate_ctx.
   assign xfer_fail = i_xfer_done && xfer_busy_r && (i_xfer_result.error || i_xfer_result.poison);
-  assign run_idx   = !no_layer ? ctx_idx_r[ctx_busy_r[oldest_ctx_r] ? oldest_ctx_r : !oldest_ctx_r]
-                   : (xfer_busy_r ? xfer_idx_r : last_idx_r);
+  assign run_idx     = !no_layer ? ctx_idx_r[ctx_busy_r[oldest_ctx_r] ? oldest_ctx_r : !oldest_ctx_r]
+                     : (xfer_busy_r ? xfer_idx_r : last_idx_r);
+  assign poison_busy = i_poison_ctx & ctx_busy_r;
+  assign poison_ctx = poison_busy[oldest_ctx_r] ? oldest_ctx_r : !oldest_ctx_r;
+  assign poison_idx = (poison_busy != '0) ? ctx_idx_r[poison_ctx] : run_idx;
 
   always_comb begin
     abort_any    = 1'b1;
@@ -479,7 +488,7 @@ module chw_cmd
       abort_addr   = i_xfer_result.addr;
     end else if (i_compute_poison) begin
       abort_status = STATUS_POISON;
-      abort_idx    = run_idx;
+      abort_idx    = poison_idx;
       abort_addr   = spad_fault_addr;
     end else if (i_ecc_event.range_error) begin
       abort_status = STATUS_RANGE_ERROR;
@@ -641,8 +650,11 @@ module chw_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     one_layer && !cancel_r |-> ctx_busy_r[oldest_ctx_r] && ctx_busy_r[newest_ctx_r]);
   a_layer_cfg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_layer_start && $past(i_rst_n) |-> $stable(o_layer_cfg));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_layer_start && $past(
+      i_rst_n
+  ) |-> $stable(
+      o_layer_cfg
+  ));
 
   // Layers finish in start order
   a_layer_done_expected :
@@ -652,6 +664,10 @@ module chw_cmd
   a_escalate_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_escalate && !no_layer && !cancel_r && (job_state_r == JOB_RUN) |-> ctx_busy_r[i_escalate_ctx]);
+  a_poison_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_compute_poison && !cancel_r && (job_state_r == JOB_RUN)
+    |-> (i_poison_ctx != '0) && ((i_poison_ctx & ~ctx_busy_r) == '0));
 
   // A restart names the issuing layer and aborts nothing
   a_restart_newest :

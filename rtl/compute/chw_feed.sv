@@ -11,15 +11,16 @@ module chw_feed
     input logic i_rst_n,
 
     // Layer control
-    input  layer_cfg_t i_cfg,
-    input  logic       i_start,
-    input  logic       i_start_ctx,
-    input  logic       i_abort,
-    input  logic       i_release,
-    input  logic       i_flush,
-    output logic       o_idle,
-    output logic       o_chain_empty,
-    output logic       o_poison,
+    input  layer_cfg_t       i_cfg,
+    input  logic             i_start,
+    input  logic             i_start_ctx,
+    input  logic             i_abort,
+    input  logic             i_release,
+    input  logic             i_flush,
+    output logic             o_idle,
+    output logic             o_chain_empty,
+    output logic             o_poison,
+    output logic       [1:0] o_poison_ctx,
 
     // Tile commands from the sequencer
     input  logic              i_tile_valid,
@@ -90,6 +91,7 @@ module chw_feed
   logic [N-1:0] act_req_valid;
   logic [N-1:0][SPAD_WORD_ADDR_W-1:0] act_req_addr;
   logic [N-1:0][SLOT_W-1:0] act_req_slot;
+  logic [N-1:0] act_req_ctx;
   logic [N-1:0] act_grant;
   logic [N-1:0] act_fill;
   logic [N-1:0] act_has;
@@ -100,6 +102,7 @@ module chw_feed
   logic [N-1:0] wgt_req_valid;
   logic [N-1:0][SPAD_WORD_ADDR_W-1:0] wgt_req_addr;
   logic [N-1:0][SLOT_W-1:0] wgt_req_slot;
+  logic [N-1:0] wgt_req_ctx;
   logic [N-1:0] wgt_grant;
   logic [N-1:0] wgt_fill;
   logic [N-1:0] wgt_has;
@@ -112,11 +115,13 @@ module chw_feed
   logic [READ_LANES-1:0][SPAD_DATA_W-1:0] act_fill_data;
   logic [READ_LANES-1:0][7:0] act_fill_parity;
   logic [READ_LANES-1:0] act_port_poison;
+  logic [READ_LANES-1:0] act_port_poison_ctx;
   logic [READ_LANES-1:0] act_port_idle;
   logic [READ_LANES-1:0][SLOT_W-1:0] wgt_fill_slot;
   logic [READ_LANES-1:0][SPAD_DATA_W-1:0] wgt_fill_data;
   logic [READ_LANES-1:0][7:0] wgt_fill_parity;
   logic [READ_LANES-1:0] wgt_port_poison;
+  logic [READ_LANES-1:0] wgt_port_poison_ctx;
   logic [READ_LANES-1:0] wgt_port_idle;
 
   // Feed control
@@ -130,7 +135,7 @@ module chw_feed
   logic [SPAN_W-1:0] holdoff_r;
   logic [SPAN_W-1:0] span_r;
   logic [SPAN_W-1:0] since_last_r;
-  logic              last_ok_r;
+  logic last_ok_r;
   logic pos_end;
   logic operand_last;
   logic go;
@@ -163,6 +168,8 @@ module chw_feed
   logic tag_push;
   logic tag_idle;
   logic poison_r;
+  logic [1:0] poison_ctx_r;
+  logic [1:0] poison_found;
   logic idle_r;
   logic idle_now;
 
@@ -260,6 +267,7 @@ module chw_feed
         .o_req_valid  (act_req_valid[r]),
         .o_req_addr   (act_req_addr[r]),
         .o_req_slot   (act_req_slot[r]),
+        .o_req_ctx    (act_req_ctx[r]),
         .i_grant      (act_grant[r]),
         .i_fill       (act_fill[r]),
         .i_fill_slot  (act_fill_slot[r%READ_LANES]),
@@ -289,10 +297,12 @@ module chw_feed
         .i_load_active(accept_tile.wgt_mask[c]),
         .i_next_base  (wgt_base_r),
         .i_offset     (wgt_offset[wgt_next_ctx_r][c]),
+        .i_next_ctx   (wgt_next_ctx_r),
         .o_next_free  (wgt_next_free[c]),
         .o_req_valid  (wgt_req_valid[c]),
         .o_req_addr   (wgt_req_addr[c]),
         .o_req_slot   (wgt_req_slot[c]),
+        .o_req_ctx    (wgt_req_ctx[c]),
         .i_grant      (wgt_grant[c]),
         .i_fill       (wgt_fill[c]),
         .i_fill_slot  (wgt_fill_slot[c%READ_LANES]),
@@ -313,9 +323,11 @@ module chw_feed
     logic [PORT_LANES-1:0]                       act_valid;
     logic [PORT_LANES-1:0][SPAD_WORD_ADDR_W-1:0] act_addr;
     logic [PORT_LANES-1:0][          SLOT_W-1:0] act_slot;
+    logic [PORT_LANES-1:0]                       act_ctx;
     logic [PORT_LANES-1:0]                       wgt_valid;
     logic [PORT_LANES-1:0][SPAD_WORD_ADDR_W-1:0] wgt_addr;
     logic [PORT_LANES-1:0][          SLOT_W-1:0] wgt_slot;
+    logic [PORT_LANES-1:0]                       wgt_ctx;
 
     // Members past N exist only in builds below eight fetch lanes per feeder
     /* verilator lint_off UNUSEDSIGNAL */
@@ -330,9 +342,11 @@ module chw_feed
         assign act_valid[k] = act_req_valid[p+READ_LANES*k];
         assign act_addr[k] = act_req_addr[p+READ_LANES*k];
         assign act_slot[k] = act_req_slot[p+READ_LANES*k];
+        assign act_ctx[k] = act_req_ctx[p+READ_LANES*k];
         assign wgt_valid[k] = wgt_req_valid[p+READ_LANES*k];
         assign wgt_addr[k] = wgt_req_addr[p+READ_LANES*k];
         assign wgt_slot[k] = wgt_req_slot[p+READ_LANES*k];
+        assign wgt_ctx[k] = wgt_req_ctx[p+READ_LANES*k];
         assign act_grant[p+READ_LANES*k] = act_grant_port[k];
         assign act_fill[p+READ_LANES*k] = act_fill_port[k];
         assign wgt_grant[p+READ_LANES*k] = wgt_grant_port[k];
@@ -341,9 +355,11 @@ module chw_feed
         assign act_valid[k] = 1'b0;
         assign act_addr[k]  = '0;
         assign act_slot[k]  = '0;
+        assign act_ctx[k]   = 1'b0;
         assign wgt_valid[k] = 1'b0;
         assign wgt_addr[k]  = '0;
         assign wgt_slot[k]  = '0;
+        assign wgt_ctx[k]   = 1'b0;
       end
     end
 
@@ -357,6 +373,7 @@ module chw_feed
         .i_lane_valid (act_valid),
         .i_lane_addr  (act_addr),
         .i_lane_slot  (act_slot),
+        .i_lane_ctx   (act_ctx),
         .o_grant      (act_grant_port),
         .o_req_valid  (o_act_req_valid[p]),
         .o_req        (o_act_req[p]),
@@ -368,6 +385,7 @@ module chw_feed
         .o_fill_data  (act_fill_data[p]),
         .o_fill_parity(act_fill_parity[p]),
         .o_poison     (act_port_poison[p]),
+        .o_poison_ctx (act_port_poison_ctx[p]),
         .o_idle       (act_port_idle[p])
     );
 
@@ -381,6 +399,7 @@ module chw_feed
         .i_lane_valid (wgt_valid),
         .i_lane_addr  (wgt_addr),
         .i_lane_slot  (wgt_slot),
+        .i_lane_ctx   (wgt_ctx),
         .o_grant      (wgt_grant_port),
         .o_req_valid  (o_wgt_req_valid[p]),
         .o_req        (o_wgt_req[p]),
@@ -392,6 +411,7 @@ module chw_feed
         .o_fill_data  (wgt_fill_data[p]),
         .o_fill_parity(wgt_fill_parity[p]),
         .o_poison     (wgt_port_poison[p]),
+        .o_poison_ctx (wgt_port_poison_ctx[p]),
         .o_idle       (wgt_port_idle[p])
     );
   end
@@ -581,16 +601,32 @@ module chw_feed
       .o_idle            (tag_idle)
   );
 
-  // Hold poison until the layer is aborted
+  // Collect the contexts of this cycle's poisoned reads
+  always_comb begin
+    poison_found = '0;
+    for (int p = 0; p < READ_LANES; p++) begin
+      if (act_port_poison[p]) begin
+        poison_found[act_port_poison_ctx[p]] = 1'b1;
+      end
+      if (wgt_port_poison[p]) begin
+        poison_found[wgt_port_poison_ctx[p]] = 1'b1;
+      end
+    end
+  end
+
+  // Hold poison and its contexts until the layer is aborted
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      poison_r <= 1'b0;
-    end else if ((|act_port_poison) || (|wgt_port_poison)) begin
-      poison_r <= 1'b1;
+      poison_r     <= 1'b0;
+      poison_ctx_r <= '0;
+    end else if (poison_found != '0) begin
+      poison_r     <= 1'b1;
+      poison_ctx_r <= poison_ctx_r | poison_found;
     end
   end
 
   assign o_poison = poison_r;
+  assign o_poison_ctx = poison_ctx_r;
 
   // Report idle once no tile or operand is left
   assign idle_now = !cur_valid_r && !queue_valid && (&act_idle) && (&wgt_idle)

@@ -26,6 +26,7 @@ module chw_feed_act_lane
     output logic                        o_req_valid,
     output logic [SPAD_WORD_ADDR_W-1:0] o_req_addr,
     output logic [          SLOT_W-1:0] o_req_slot,
+    output logic                        o_req_ctx,
     input  logic                        i_grant,
 
     // Read data
@@ -52,6 +53,7 @@ module chw_feed_act_lane
   typedef struct packed {
     logic [SPAD_WORD_ADDR_W-1:0] addr;
     logic [SLOT_W-1:0]           slot;
+    logic                        ctx;
   } request_t;
 
   // Next tile register
@@ -373,10 +375,12 @@ module chw_feed_act_lane
   always_comb begin
     push_request.addr = word_addr_r;
     push_request.slot = alloc_slot;
+    push_request.ctx  = walk_ctx_r;
   end
 
   assign o_req_addr = head_request.addr;
   assign o_req_slot = head_request.slot;
+  assign o_req_ctx = head_request.ctx;
 
   assign o_idle = !busy_r && !next_valid_r && buf_empty && (req_count == '0);
 

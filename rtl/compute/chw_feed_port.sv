@@ -15,6 +15,7 @@ module chw_feed_port
     input  logic [LANES-1:0]                       i_lane_valid,
     input  logic [LANES-1:0][SPAD_WORD_ADDR_W-1:0] i_lane_addr,
     input  logic [LANES-1:0][          SLOT_W-1:0] i_lane_slot,
+    input  logic [LANES-1:0]                       i_lane_ctx,
     output logic [LANES-1:0]                       o_grant,
 
     // Scratchpad lane
@@ -30,6 +31,7 @@ module chw_feed_port
     output logic [SPAD_DATA_W-1:0] o_fill_data,
     output logic [            7:0] o_fill_parity,
     output logic                   o_poison,
+    output logic                   o_poison_ctx,
     output logic                   o_idle
 );
 
@@ -44,12 +46,14 @@ module chw_feed_port
     logic [SPAD_WORD_ADDR_W-1:0] addr;
     logic [LANE_W-1:0]           lane;
     logic [SLOT_W-1:0]           slot;
+    logic                        ctx;
   } request_t;
 
   // Destination of a read until its response returns
   typedef struct packed {
     logic [LANE_W-1:0] lane;
     logic [SLOT_W-1:0] slot;
+    logic              ctx;
   } flight_t;
 
   logic     [        LANES-1:0] mask_r;
@@ -95,6 +99,7 @@ module chw_feed_port
         push_request.addr = push_request.addr | i_lane_addr[k];
         push_request.lane = push_request.lane | LANE_W'(k);
         push_request.slot = push_request.slot | i_lane_slot[k];
+        push_request.ctx  = push_request.ctx | i_lane_ctx[k];
       end
     end
   end
@@ -130,6 +135,7 @@ module chw_feed_port
   // Track each accepted read until its response, which returns in request order
   assign flight_in.lane = head.lane;
   assign flight_in.slot = head.slot;
+  assign flight_in.ctx  = head.ctx;
 
   chw_fifo #(
       .WIDTH($bits(flight_t)),
@@ -164,6 +170,7 @@ module chw_feed_port
   assign o_fill_data   = i_rsp.rdata;
   assign o_fill_parity = i_rsp.parity;
   assign o_poison      = live && i_rsp.poison;
+  assign o_poison_ctx  = retire.ctx;
 
   always_comb begin
     o_fill = '0;

@@ -17,12 +17,14 @@ module chw_feed_wgt_lane
     input  logic                        i_load_active,
     input  logic [SPAD_WORD_ADDR_W-1:0] i_next_base,
     input  logic [SPAD_WORD_ADDR_W-1:0] i_offset,
+    input  logic                        i_next_ctx,
     output logic                        o_next_free,
 
     // Read request to the arbiter
     output logic                        o_req_valid,
     output logic [SPAD_WORD_ADDR_W-1:0] o_req_addr,
     output logic [          SLOT_W-1:0] o_req_slot,
+    output logic                        o_req_ctx,
     input  logic                        i_grant,
 
     // Read data
@@ -47,6 +49,7 @@ module chw_feed_wgt_lane
   typedef struct packed {
     logic [SPAD_WORD_ADDR_W-1:0] addr;
     logic [SLOT_W-1:0]           slot;
+    logic                        ctx;
   } request_t;
 
   logic                               next_valid_r;
@@ -54,6 +57,7 @@ module chw_feed_wgt_lane
   logic                               busy_r;
   logic     [   SPAD_WORD_ADDR_W-1:0] addr_r;
   logic     [           KWORDS_W-1:0] left_r;
+  logic                               ctx_r;
   logic                               space;
   // The next free-slot flag serves the activation lanes' early step decision
   /* verilator lint_off UNUSEDSIGNAL */
@@ -107,6 +111,7 @@ module chw_feed_wgt_lane
     if (take_next) begin
       addr_r <= i_next_base + i_offset;
       left_r <= i_kwords_m1;
+      ctx_r  <= i_next_ctx;
     end else if (step) begin
       addr_r <= addr_r + 1'b1;
       left_r <= left_r - 1'b1;
@@ -159,10 +164,12 @@ module chw_feed_wgt_lane
   always_comb begin
     push_request.addr = addr_r;
     push_request.slot = alloc_slot;
+    push_request.ctx  = ctx_r;
   end
 
   assign o_req_addr = head_request.addr;
   assign o_req_slot = head_request.slot;
+  assign o_req_ctx = head_request.ctx;
 
   assign o_idle = !busy_r && !next_valid_r && buf_empty && (req_count == '0);
 

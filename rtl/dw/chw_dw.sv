@@ -27,6 +27,7 @@ module chw_dw
     output logic               o_chain_empty,
     output logic               o_idle,
     output logic               o_poison,
+    output logic [1:0]         o_poison_ctx,
 
     // Issue credits from the shared pool
     input  logic                i_credit_ok,
@@ -169,6 +170,7 @@ module chw_dw
       .o_empty       (fetch_empty),
       .o_idle        (fetch_idle),
       .o_poison      (o_poison),
+      .o_poison_ctx  (o_poison_ctx),
       .i_tile_valid  (tile_valid),
       .i_tile        (tile),
       .o_tile_ready  (tile_ready),

@@ -19,6 +19,7 @@ module chw_dw_fetch
     output logic       o_empty,
     output logic       o_idle,
     output logic       o_poison,
+    output logic [1:0] o_poison_ctx,
 
     // Tiles from the sequencer
     input  logic     i_tile_valid,
@@ -85,6 +86,7 @@ module chw_dw_fetch
     mode_e                mode;
     logic [2:0]           words;
     logic [PAIR_W-1:0]    pair;
+    logic                 ctx;
   } beat_t;
 
   // Layer constants of each context, and those of the arriving tile
@@ -153,6 +155,7 @@ module chw_dw_fetch
   logic        [LANES-1:0]    beat_lanes;
   logic        [LANES-1:0][SPAD_WORD_ADDR_W-1:0] beat_addr;
   mode_e                      f_mode_r;
+  logic                       f_ctx_r;
   logic        [         2:0] f_words_r;
   logic        [  ADDR_W-1:0] f_wgt_addr_r;
   logic        [  PAIR_W-1:0] f_pair_r;
@@ -209,6 +212,8 @@ module chw_dw_fetch
   logic        [DW_SLOTS*LANE_W-1:0] lb_wdata_r;
   logic        [N-1:0][71:0]  wgt_r;
   logic                       poison_r;
+  logic        [1:0]          poison_ctx_r;
+  logic                       poison_found;
 
   // Return the input row mask of a tile
   function automatic logic [2:0] rows_inside(input logic signed [DW_POS_W-1:0] y0,
@@ -421,6 +426,7 @@ module chw_dw_fetch
     beat.col   = f_col_r;
     beat.slot  = f_slot0_r + f_row_r;
     beat.pair  = f_pair_r;
+    beat.ctx   = f_ctx_r;
     beat_lanes = '0;
     beat_addr  = '0;
     case (state_r)
@@ -484,6 +490,7 @@ module chw_dw_fetch
   always_ff @(posedge i_clk) begin
     if (accept) begin
       f_mode_r      <= i_tile.tag.mode;
+      f_ctx_r       <= tile_ctx;
       f_words_r     <= words;
       f_wgt_addr_r  <= i_tile.wgt_addr;
       f_pair_r      <= '0;
@@ -702,20 +709,29 @@ module chw_dw_fetch
 
   assign o_wgt = wgt_r;
 
-  // Hold poison until the layer is aborted or a new one starts
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
-      poison_r <= 1'b0;
-    end else if (info_pop) begin
-      for (int l = 0; l < LANES; l++) begin
-        if (info.lanes[l] && rsp_data[l][RSP_W-1]) begin
-          poison_r <= 1'b1;
-        end
+  // Find a poisoned word in the beat being consumed
+  always_comb begin
+    poison_found = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      if (info_pop && info.lanes[l] && rsp_data[l][RSP_W-1]) begin
+        poison_found = 1'b1;
       end
     end
   end
 
-  assign o_poison = poison_r;
+  // Hold poison and the context of its beat until the layer is aborted or dropped
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      poison_r     <= 1'b0;
+      poison_ctx_r <= '0;
+    end else if (poison_found) begin
+      poison_r     <= 1'b1;
+      poison_ctx_r <= poison_ctx_r | (2'b01 << info.ctx);
+    end
+  end
+
+  assign o_poison     = poison_r;
+  assign o_poison_ctx = poison_ctx_r;
 
   assign o_empty = (state_r == FETCH_IDLE) && (queue_count_r == '0) && !info_valid && !queue_valid
       && (outstanding_r == '0) && (lb_we_r == '0);

@@ -9,14 +9,15 @@ module chw_post
     input logic i_rst_n,
 
     // Layer control, valid in the start cycle only
-    input  layer_cfg_t i_cfg,
-    input  logic       i_start,
-    input  logic       i_start_ctx,
-    input  logic       i_abort,
-    output logic       o_layer_done,
-    output logic       o_layer_done_ctx,
-    output logic       o_idle,
-    output logic       o_poison,
+    input  layer_cfg_t       i_cfg,
+    input  logic             i_start,
+    input  logic             i_start_ctx,
+    input  logic             i_abort,
+    output logic             o_layer_done,
+    output logic             o_layer_done_ctx,
+    output logic             o_idle,
+    output logic             o_poison,
+    output logic       [1:0] o_poison_ctx,
 
     // Tiles written and pooled rows still to write, per context
     output logic                             o_tile_written,
@@ -97,6 +98,8 @@ module chw_post
   logic                      mul_started_r;
   logic                      last_seen_r;
   logic                      poison_r;
+  logic       [         1:0] poison_ctx_r;
+  logic                      read_ctx_r;
 
   // Context registers, of which only the output and parameter fields are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1002,17 +1005,32 @@ module chw_post
   assign drained = (valid_r == '0) && !writer_busy && !reader_busy && i_wr_lanes_empty;
   assign o_idle = (state_r != ST_SETUP) && drained && !mul_busy && !record_valid && !tile_written_r;
 
-  // Hold poison until the next layer's first pixel or an abort
+  // Delay the active context to the reader's poison flag
+  // The reader flags a response one cycle after it arrives, and a switch in that cycle has already
+  // moved the active context on.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      poison_r <= 1'b0;
-    end else if (reader_poison) begin
-      poison_r <= 1'b1;
-    end else if (switch_ctx) begin
-      poison_r <= 1'b0;
+    if (!i_rst_n) begin
+      read_ctx_r <= 1'b0;
+    end else begin
+      read_ctx_r <= active_ctx_r;
     end
   end
-  assign o_poison = poison_r;
+
+  // Hold poison and its context until the next layer's first pixel or an abort
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      poison_r     <= 1'b0;
+      poison_ctx_r <= '0;
+    end else if (reader_poison) begin
+      poison_r     <= 1'b1;
+      poison_ctx_r <= poison_ctx_r | (2'b01 << read_ctx_r);
+    end else if (switch_ctx) begin
+      poison_r     <= 1'b0;
+      poison_ctx_r <= '0;
+    end
+  end
+  assign o_poison     = poison_r;
+  assign o_poison_ctx = poison_ctx_r;
 
 `ifndef SYNTHESIS
   a_start_closed :

@@ -141,6 +141,7 @@ module chw_top
   logic                                                                 layer_done;
   logic                                                                 compute_idle;
   logic                                                                 compute_poison;
+  logic             [                   1:0]                            poison_ctx;
   logic                                                                 seq_idle;
   // Issue done has no reader, because the depthwise engine takes whole layers
   /* verilator lint_off UNUSEDSIGNAL */
@@ -179,9 +180,11 @@ module chw_top
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                 feed_idle;
   logic                                                                 feed_poison;
+  logic             [                   1:0]                            feed_poison_ctx;
   logic                                                                 drain_idle;
   logic                                                                 post_idle;
   logic                                                                 post_poison;
+  logic             [                   1:0]                            post_poison_ctx;
   // Context and written-tile outputs have no reader while every layer runs in context 0
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                                 retire_ctx;
@@ -200,6 +203,7 @@ module chw_top
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                 dw_idle;
   logic                                                                 dw_poison;
+  logic             [                   1:0]                            dw_poison_ctx;
   logic                                                                 dw_chain_empty;
   drain_lane_t      [                 N-1:0][       CHAIN_PAR-1:0]      dw_drain;
   logic                                                                 dw_tag_valid;
@@ -449,6 +453,7 @@ module chw_top
       .i_layer_done_ctx  (layer_done_ctx),
       .i_compute_idle    (compute_idle),
       .i_compute_poison  (compute_poison),
+      .i_poison_ctx      (poison_ctx),
       .i_ecc_event       (ecc_event),
       .i_escalate        (escalate),
       .i_escalate_ctx    (escalate_ctx),
@@ -597,6 +602,7 @@ module chw_top
         .o_chain_empty    (dw_chain_empty),
         .o_idle           (dw_idle),
         .o_poison         (dw_poison),
+        .o_poison_ctx     (dw_poison_ctx),
         .o_req_valid      (dw_req_valid),
         .o_req            (dw_req),
         .i_req_ready      (dw_req_ready),
@@ -619,6 +625,7 @@ module chw_top
     assign dw_chain_empty     = 1'b1;
     assign dw_idle            = 1'b1;
     assign dw_poison          = 1'b0;
+    assign dw_poison_ctx      = '0;
     assign dw_drain           = '0;
     assign dw_tag_valid       = 1'b0;
     assign dw_tag             = '0;
@@ -742,6 +749,7 @@ module chw_top
       .o_idle         (feed_idle),
       .o_chain_empty  (feed_chain_empty),
       .o_poison       (feed_poison),
+      .o_poison_ctx   (feed_poison_ctx),
       .i_tile_valid   (tile_valid),
       .i_tile         (tile),
       .i_tile_rows    (tile_rows),
@@ -908,6 +916,7 @@ module chw_top
       .o_pool_pending_lo   (pool_pending_lo),
       .o_idle              (post_idle),
       .o_poison            (post_poison),
+      .o_poison_ctx        (post_poison_ctx),
       .i_pix_valid         (pix_valid),
       .i_pix               (pix),
       .i_pix_acc           (pix_acc),
@@ -931,6 +940,7 @@ module chw_top
 
   assign compute_idle   = seq_idle && feed_idle && drain_idle && post_idle && dw_idle;
   assign compute_poison = feed_poison || post_poison || dw_poison;
+  assign poison_ctx     = feed_poison_ctx | post_poison_ctx | dw_poison_ctx;
 
 `ifndef SYNTHESIS
   // Issue nothing from QUIESCE to REGROUP, and flush only empty skew lines

@@ -134,6 +134,7 @@ module tb;
   logic                          layer_done = 1'b0;
   logic                          compute_idle;
   logic                          compute_poison = 1'b0;
+  logic [1:0]                    compute_poison_ctx = '0;
   logic                          range_error = 1'b0;
   logic                          escalate = 1'b0;
   mode_e                         escalate_mode = MODE_PERF;
@@ -214,6 +215,7 @@ module tb;
       .i_layer_done_ctx(layer_done_ctx),
       .i_compute_idle(compute_idle),
       .i_compute_poison(compute_poison),
+      .i_poison_ctx(compute_poison_ctx),
       .i_ecc_event('{corrected: 1'b0, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: range_error, addr: '0}),
       .i_escalate(escalate),
       .i_escalate_ctx(escalate_ctx),
@@ -819,11 +821,13 @@ module tb;
       layer_tail = 0;
       layer_done = 1'b0;
       compute_poison = 1'b0;
+      compute_poison_ctx = '0;
       range_error = 1'b0;
       issue_done = 1'b0;
     end else begin
       layer_done = 1'b0;
       compute_poison = 1'b0;
+      compute_poison_ctx = '0;
       range_error = 1'b0;
       uncorrectable = 1'b0;
       escalate = 1'b0;
@@ -853,8 +857,8 @@ module tb;
         if (flight[k].issue_left > 0) flight[k].issue_left--;
         if (flight[k].left > 0) flight[k].left--;
       end
-      // A fault injected into a layer comes before its write. An uncorrectable tile may also come
-      // from the newer layer, with its own context.
+      // A fault injected into a layer comes before its write. An uncorrectable tile or a poisoned
+      // read may also come from the newer layer, with its own context.
       if (layer_run_m) begin
         layer_left = flight[0].left;
         if (cur.inject != INJ_NONE && flight[0].idx == cur.inject_idx && !flight[0].injected
@@ -863,12 +867,16 @@ module tb;
           range_error = (cur.inject == INJ_RANGE_LAYER);
           uncorrectable = (cur.inject == INJ_UNCORRECTABLE);
           if (uncorrectable) escalate_ctx = flight[0].ctx;
+          if (compute_poison) compute_poison_ctx[flight[0].ctx] = 1'b1;
           flight[0].injected = 1'b1;
-        end else if (flight.size() == 2 && cur.inject == INJ_UNCORRECTABLE
+        end else if (flight.size() == 2
+                     && (cur.inject == INJ_UNCORRECTABLE || cur.inject == INJ_COMPUTE_POISON)
                      && flight[1].idx == cur.inject_idx && !flight[1].injected
                      && flight[1].left <= flight[1].inject_at) begin
-          uncorrectable = 1'b1;
-          escalate_ctx = flight[1].ctx;
+          uncorrectable = (cur.inject == INJ_UNCORRECTABLE);
+          compute_poison = (cur.inject == INJ_COMPUTE_POISON);
+          if (uncorrectable) escalate_ctx = flight[1].ctx;
+          if (compute_poison) compute_poison_ctx[flight[1].ctx] = 1'b1;
           flight[1].injected = 1'b1;
         end else if (flight[0].left == 0) begin
           layer_done = 1'b1;
