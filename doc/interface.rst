@@ -367,6 +367,7 @@ Every tile of the retiring layer is issued, checked and written before any tile 
 * A mismatch in a tile of the retiring layer replays that tile and every tile issued after it, the issuing layer's tiles included, which are computed again from its first tile.
 * An escalation raises the mode of the failing tile's layer. The fault level lasts until that layer has been written. A layer that started while it was set keeps the tile mode it started with or was raised to.
 * A third failed attempt aborts the job with ``MISMATCH``, and ``CPL_INDEX`` gives the descriptor index of the failing tile's layer. Any other abort (bus error, poison, descriptor error, range error) cancels both layers.
+* A ``POISON`` abort by a compute layer gives in ``CPL_INDEX`` the descriptor index of the layer whose read found the uncorrectable word. Where reads of both layers are found poisoned in the same cycle, it gives the older layer. A ``RANGE_ERROR`` abort during a compute layer gives the oldest layer in flight.
 * With ``CTRL.LAYER_REPLAY`` set, a mode rise restarts the issuing layer from its first tile in the new mode. The retiring layer is not restarted and finishes in its own mode.
 
 A layer's outputs are complete when the completion record of its job is written. Where the issuing layer starts with a different tile mode from the retiring layer's last tile, the mode change sequence of "Mode changes" runs between them, so each tile is still computed in one mode.

@@ -77,7 +77,7 @@ Layer overlap:
 * The feeder gates every operand with ``i_release``, not only a layer's first one. The input select never switches while an engine holds a tile, so this costs no cycle, but no assertion checks that at the top level.
 * A layer that starts while another is in flight never takes a lower tile mode than the one in use, so that a rewind into the older layer is never replayed in a lower mode. In a chain of layers that all overlap, a fall of the alert, floor or policy level is therefore taken only by the first layer that starts with nothing in flight, a layer with WAIT or the next job.
 * The command processor reads ``i_issue_done`` from the second cycle after a start or restart pulse. An engine whose issue-done level falls later than that would let a third layer start too early. The compute side's contract fixes this timing, but no assertion in the command processor can check it.
-* The completion record of a job aborted by poison or an out-of-range access during a compute layer names the oldest layer in flight, which need not be the layer whose read failed. An uncorrectable tile names its own layer.
+* The completion record of a job aborted by an out-of-range access during a compute layer names the oldest layer in flight, which need not be the layer whose access failed. The scratchpad's range event carries no context, and it reaches the command processor before the poisoned response of an out-of-range read reaches the compute unit's report.
 * Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.
 * Post-processing holds the pixels of one layer context at a time. At each change of context, and at the first tile of a restarted layer, it lets its pipeline empty and repeats its setup steps (row steps, and the residual header for a residual layer) before it takes the next pixel. This costs the 19-stage pipeline and the setup once per layer and has not been measured at the top level. Meanwhile the drain checker holds the next layer's tiles, so with all credits out the array waits too.
 * The pooled pending address of post-processing is conservative. It returns to ``OUT_BASE`` for every written tile outside the last channel band, and it steps one pooled row per cycle behind the written tiles, so a chained layer can wait on pooled rows that are already written.

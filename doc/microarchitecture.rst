@@ -128,7 +128,9 @@ At most two compute layers are in flight: the retiring (older) one and the issui
 
 A layer that starts while another one is in flight takes at least the tile mode in use, so a rewind into the older layer never regenerates a tile in a lower mode. Where its own levels ask for a higher mode, the start waits for the mode state machine: QUIESCE, DRAIN until the feeders are empty, and the start with the new tile mode in the cycle in which DRAIN ends, so that ``o_layer_start``, the new ``o_tile_mode`` and ``o_flush`` come together in the first cycle of REGROUP. No chain lane then changes its routing while it holds operands of the older layer. A tile mode fall is taken only by a layer that starts with nothing in flight.
 
-``o_layer_abort`` cancels both layers on a job abort. It stops tile issue, and tiles already issued run through the array and the drain checker. The command processor frees both contexts and waits until ``i_compute_idle`` is high before it completes the aborted job. The completion record of an uncorrectable tile names the layer of that tile, whose context comes on ``i_escalate_ctx`` with ``i_uncorrectable``. That of a poison or an out-of-range access names the oldest layer in flight.
+``o_layer_abort`` cancels both layers on a job abort. It stops tile issue, and tiles already issued run through the array and the drain checker. The command processor frees both contexts and waits until ``i_compute_idle`` is high before it completes the aborted job. The completion record of an uncorrectable tile names the layer of that tile, whose context comes on ``i_escalate_ctx`` with ``i_uncorrectable``.
+
+A poison abort names the layer whose read found the word. Each compute unit raises ``o_poison_ctx``, one bit per context, with ``o_poison`` and holds both until the abort. The feeder carries the context of every read from its fetch lane through the read lane's request queue and response tracking, post-processing takes the context that was active in the cycle the response arrived, and the depthwise fetch keeps the context in the beat record of each read. ``chw_top`` ORs the three into ``i_poison_ctx``, and the command processor names the older busy context among those flagged. An out-of-range access names the oldest layer in flight, because the scratchpad's ``range_error`` carries no context and reaches the command processor before the poisoned response of the read reaches any compute unit's report.
 
 Tiles
 -----
@@ -356,7 +358,7 @@ The pipeline holds the pixels of one context at a time, and every stage reads th
 
 Pooling needs no clearing at a layer start. A window is computed only where the output position is at least the window size minus one in both directions, and all its rows and columns come from pixels of the same execution of the layer, which arrive before it in raster order. A layer that starts behind another therefore leaves the other's open rows alone, and a restarted layer reads only what it has written again. Lanes outside a tile's band are never written, as before, so a split band keeps the other lanes' rows.
 
-``o_poison`` is held until the next switch of the pipeline or an abort.
+``o_poison`` is held until the next switch of the pipeline or an abort. ``o_poison_ctx`` is held with it and marks the context that was active when the poisoned residual or parameter word arrived.
 
 Written tiles
 ~~~~~~~~~~~~~
@@ -473,7 +475,7 @@ The outcome of every event that meets the state machine is given in the interfac
 Assertions and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``chw_cmd_mode`` asserts that each state is left within its bound, that ``o_tile_mode`` changes inside a layer only in REGROUP, that ``i_chain_empty`` is high in REGROUP, and that the hold is high from QUIESCE to the end of REGROUP. The feeder asserts that a flush finds only bubbles in its chain lanes and skew lines, and ``chw_top`` asserts that the sequencer hands over no tile from QUIESCE to the end of REGROUP. ``chw_cmd_mode`` has a cover point for each state and each transition. For layer overlap, ``chw_cmd`` asserts that a layer starts only into a free context and under the start rule above, that contexts alternate, that ``i_layer_done`` names the oldest layer in flight, and that a restart names a busy newest context and comes with no abort or start. ``chw_cmd_mode`` asserts that an overlapped start that changes the tile mode comes only at the end of DRAIN, that the tile mode never falls while a layer is in flight, and that a restart comes only with the flush of REGROUP.
+``chw_cmd_mode`` asserts that each state is left within its bound, that ``o_tile_mode`` changes inside a layer only in REGROUP, that ``i_chain_empty`` is high in REGROUP, and that the hold is high from QUIESCE to the end of REGROUP. The feeder asserts that a flush finds only bubbles in its chain lanes and skew lines, and ``chw_top`` asserts that the sequencer hands over no tile from QUIESCE to the end of REGROUP. ``chw_cmd_mode`` has a cover point for each state and each transition. For layer overlap, ``chw_cmd`` asserts that a layer starts only into a free context and under the start rule above, that contexts alternate, that ``i_layer_done`` names the oldest layer in flight, that a poison report flags only busy contexts, and that a restart names a busy newest context and comes with no abort or start. ``chw_cmd_mode`` asserts that an overlapped start that changes the tile mode comes only at the end of DRAIN, that the tile mode never falls while a layer is in flight, and that a restart comes only with the flush of REGROUP.
 
 Recovery from mismatches
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -34,6 +34,7 @@ module tb;
   logic                                                       idle;
   logic                                                       chain_empty;
   logic                                                       poison;
+  logic [1:0]                                                 poison_ctx;
   logic                                                       tile_valid;
   tile_cmd_t                                                  tile;
   row_base_t       [               N-1:0]                     tile_rows;
@@ -80,6 +81,7 @@ module tb;
       .o_idle         (idle),
       .o_chain_empty  (chain_empty),
       .o_poison       (poison),
+      .o_poison_ctx   (poison_ctx),
       .i_tile_valid   (tile_valid),
       .i_tile         (tile),
       .i_tile_rows    (tile_rows),
@@ -593,6 +595,8 @@ module tb;
       wait_cycles++;
     end
     check(poison, "o_poison after a poisoned response");
+    check(poison_ctx == (2'b01 << start_ctx), $sformatf(
+          "o_poison_ctx %b names the layer's context %0d", poison_ctx, start_ctx));
     repeat ($urandom_range(30)) @(posedge clk);
     check(poison, "o_poison holds until abort");
     disable fork;
@@ -602,7 +606,7 @@ module tb;
     abort <= 1'b0;
     expect_cut = 1'b1;
     @(posedge clk);
-    check(!poison, "o_poison clears on abort");
+    check(!poison && poison_ctx == '0, "o_poison and o_poison_ctx clear on abort");
     wait_cycles = 0;
     while (!idle && wait_cycles < 200) begin
       @(posedge clk);

@@ -32,6 +32,7 @@ module tb;
   logic                                 layer_done;
   logic                                 idle;
   logic                                 poison;
+  logic [1:0]                           poison_ctx;
   logic                                 pix_valid;
   pix_hdr_t                             pix;
   logic       [       N-1:0][ACC_W-1:0] pix_acc;
@@ -64,6 +65,7 @@ module tb;
       .o_pool_pending_lo(pool_pending_lo),
       .o_idle        (idle),
       .o_poison      (poison),
+      .o_poison_ctx  (poison_ctx),
       .i_pix_valid   (pix_valid),
       .i_pix         (pix),
       .i_pix_acc     (pix_acc),
@@ -922,6 +924,8 @@ module tb;
       repeat (20) @(posedge clk);
       check(done_pulses == 1, $sformatf("%s: one done pulse, saw %0d", l.name, done_pulses));
       check(poison, $sformatf("%s: poison reported", l.name));
+      check(poison_ctx == 2'b01, $sformatf("%s: poison names context 0, saw %b", l.name,
+                                           poison_ctx));
       start <= 1'b1;
       cfg.c_out <= '0;
       @(posedge clk);
