@@ -10,7 +10,6 @@ Failing tests
 * ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133, for the reason above. Every output matches the model.
 * ``test top/overlap_paced``: an alert in the cycle in which a 3x3 layer (K = 288) starts behind a 1x1 layer with ``INT32`` output reaches the first TRIPLE tile after 562 cycles, against a budget of 388. The new layer's first PERF tile has taken a credit and is fed to its end in DRAIN, and its first TRIPLE tile then waits for a credit that the older layer returns only as post-processing writes its ``INT32`` tiles, about 109 cycles apart with four tiles queued. Alerts while the paced layer issues take 149 and 150 cycles (budgets 207 and 209). Every output matches the model.
 * ``test top/overlap_random_s2``: a hang. With seed 2, a job of a 3x3 ``CONV`` layer followed without ``WAIT`` by a ``DWCONV`` layer and a second ``DWCONV`` layer (stride 2, ``MIN_MODE`` TRIPLE, so the second depthwise layer starts behind the first with a mode change) never writes its completion record within 400,000 cycles, and the next job then finds the block stuck. The cause has not been found. The same test with seed 1 and every other overlap test pass. Two depthwise layers in flight with a mode change at their boundary are therefore not safe in this release.
-* ``test top/overlap_faults``: in its poisoned-weights case the poisoned weight word is read with two layers in flight and the job ends with ``POISON`` and an address in the poisoned row, but ``CPL_INDEX`` reads 0, the older layer, where the interface specification gives the descriptor that ended the job, the newer layer (1), whose weight read found the poison. The command processor names the oldest layer in flight for a poison abort (see "Layer overlap" below). Every other case of the test (mismatch and replay of a retiring-layer tile, escalation, a third mismatch, ``LAYER_REPLAY``, a bus error, a job abort and a reset, each with two layers in flight) passes, with every output written once with the model's value or the job aborted cleanly.
 
 Missed targets
 --------------
@@ -77,6 +76,7 @@ Layer overlap:
 * A layer that starts while another is in flight never takes a lower tile mode than the one in use, so that a rewind into the older layer is never replayed in a lower mode. In a chain of layers that all overlap, a fall of the alert, floor or policy level is therefore taken only by the first layer that starts with nothing in flight, a layer with WAIT or the next job.
 * The command processor reads ``i_issue_done`` from the second cycle after a start or restart pulse. An engine whose issue-done level falls later than that would let a third layer start too early. The compute side's contract fixes this timing, but no assertion in the command processor can check it.
 * The completion record of a job aborted by an out-of-range access during a compute layer names the oldest layer in flight, which need not be the layer whose access failed. The scratchpad's range event carries no context, and it reaches the command processor before the poisoned response of an out-of-range read reaches the compute unit's report.
+* Only a poisoned weight read of the feeder is tested with two layers in flight (``overlap_faults``). A poisoned read by the depthwise engine is run with one layer in flight (``dw_ecc_double``, where the command processor asserts that the report flags only busy contexts), and the context of a poisoned residual or parameter read in post-processing is checked in its unit test only. Post-processing names the context that was active one cycle before its reader flags the response, which is the reading layer only because the reader drops every response of a read issued before a switch.
 * Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.
 * Post-processing holds the pixels of one layer context at a time. At each change of context, and at the first tile of a restarted layer, it lets its pipeline empty and repeats its setup steps (row steps, and the residual header for a residual layer) before it takes the next pixel. This costs the 19-stage pipeline and the setup once per layer and has not been measured at the top level. Meanwhile the drain checker holds the next layer's tiles, so with all credits out the array waits too.
 * The pooled pending address of post-processing is conservative. It returns to ``OUT_BASE`` for every written tile outside the last channel band, and it steps one pooled row per cycle behind the written tiles, so a chained layer can wait on pooled rows that are already written.
