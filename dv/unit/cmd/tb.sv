@@ -796,6 +796,7 @@ module tb;
   int issue_pct_min = 30;
   int issue_pct_max = 90;
   int escalate_older_pct = 50;
+  int newer_poison_count = 0;
 
   // Add a started layer to the flight
   function automatic void flight_push(input bit ctx, input int idx);
@@ -876,7 +877,10 @@ module tb;
           uncorrectable = (cur.inject == INJ_UNCORRECTABLE);
           compute_poison = (cur.inject == INJ_COMPUTE_POISON);
           if (uncorrectable) escalate_ctx = flight[1].ctx;
-          if (compute_poison) compute_poison_ctx[flight[1].ctx] = 1'b1;
+          if (compute_poison) begin
+            compute_poison_ctx[flight[1].ctx] = 1'b1;
+            newer_poison_count++;
+          end
           flight[1].injected = 1'b1;
         end else if (flight[0].left == 0) begin
           layer_done = 1'b1;
@@ -2313,6 +2317,8 @@ module tb;
       add_job(descs, (j % 2 == 0) ? INJ_COMPUTE_POISON : INJ_UNCORRECTABLE, at, 1'b0);
     end
     run_jobs();
+    $display("overlap: %0d poisoned reads of the newer layer in flight", newer_poison_count);
+    check(newer_poison_count > 0, "a poisoned read of the newer layer in flight");
     escalate_pct = 0;
     repeat (5) @(negedge clk);
     check(eff_mode == MODE_PERF, "no fault level left after the aborts");
