@@ -6,10 +6,6 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-* ``test top/mode_alert_boundary``: its ``CONV`` to ``DWCONV`` case, a depthwise layer that reads the output of the convolution before it, reaches the first TRIPLE tile 450 cycles after the alert, against a budget of 133, because a depthwise layer is held until the convolution has been written (see "Layer overlap" below). The other cases pass: 94 cycles after the last tile with ``INT8`` output (budget 132), 146 after the last tile of an ``INT32`` layer, whose paced interval sets the next layer's tile time (budget about 209), 147 to 153 under pacing (budgets 207 to 216), 124 inside a ``DWCONV`` layer (133), 127 at a ``DWCONV`` to ``CONV`` boundary (140) and 82 with ``LAYER_REPLAY`` while a pooled layer retires (132). The alert lands in the last drain cycle of a layer both at the pin and as the alert level (119 and 122 cycles, budget 164). Every output matches the model.
-* ``test top/overlap_conv_dw``: an alert 0, 40 and 80 cycles after a ``CONV`` to ``DWCONV`` boundary reaches the first TRIPLE depthwise tile after 738, 696 and 661 cycles, against a budget of 133, for the reason above. Every output matches the model.
-* ``test top/overlap_paced``: an alert in the cycle in which a 3x3 layer (K = 288) starts behind a 1x1 layer with ``INT32`` output reaches the first TRIPLE tile after 562 cycles, against a budget of 388. The new layer's first PERF tile has taken a credit and is fed to its end in DRAIN, and its first TRIPLE tile then waits for a credit that the older layer returns only as post-processing writes its ``INT32`` tiles, about 109 cycles apart with four tiles queued. Alerts while the paced layer issues take 149 and 150 cycles (budgets 207 and 209). Every output matches the model.
-* ``test top/overlap_random_s2``: a hang. With seed 2, a job of a 3x3 ``CONV`` layer followed without ``WAIT`` by a ``DWCONV`` layer and a second ``DWCONV`` layer (stride 2, ``MIN_MODE`` TRIPLE, so the second depthwise layer starts behind the first with a mode change) never writes its completion record within 400,000 cycles, and the next job then finds the block stuck. The cause has not been found. The same test with seed 1 and every other overlap test pass. Two depthwise layers in flight with a mode change at their boundary are therefore not safe in this release.
 
 Missed targets
 --------------
