@@ -41,6 +41,8 @@ Mutant 29 no longer applies either. Its line in ``chw_pe`` was rewritten when th
 
 Mutant 1 no longer applies. Its line, the reset of the write address valid register of the DMA write engine, moved into the skid buffer module that both DMA address channels share, so ``make mutants`` reports it as gone. Mutant 34 is drawn from that module and runs against the same test.
 
+Mutant 38 no longer applies. Its line, the refill of the depthwise sequencer's own issue credit, went when the sequencer began to take its credits from the pool that it shares with the tile sequencer, so ``make mutants`` reports it as gone.
+
 Weaknesses
 ----------
 
