@@ -69,11 +69,11 @@ A second probe, bound into ``chw_top`` with the depthwise monitor, flips one bit
 Running
 -------
 
-Every test is selected with ``+test=NAME``. The seed is the simulator's ``--seed`` or ``+seed=N``. ``+max_cycles=N`` sets the cycle watchdog (20,000,000 by default). A test prints its progress and ends with one line ``N passed, M failed``. Any failed check also raises ``$error``, so the run exits non-zero.
+Every test is selected with ``+test=NAME``. The seed is the simulator's ``--seed`` or ``+seed=N``. ``+max_cycles=N`` sets the cycle watchdog (2,000,000 by default). Tests in ``dv/tests.list`` that are known to run long or to hang carry a tighter limit of their own. A test prints its progress and ends with one line ``N passed, M failed``. Any failed check also raises ``$error``, so the run exits non-zero.
 
 The ONNX cases are generated into ``build/dv/cases`` by ``dv/onnx/gen_cases.py`` before ``onnx_cases`` or ``onnx_model`` runs. Convolution cases are listed in ``cases.lst`` and depthwise cases, made with ``group`` equal to the channel count, in ``cases_dw.lst``. ``+cases=DIR`` points the testbench elsewhere.
 
-``make fault_campaign`` runs the large fault campaign outside CI. It starts six shards of the ``fault_campaign`` test on ``dv/tb/tb.f`` with fixed seeds, one per mode and operand format, ``CAMPAIGN_JOBS`` at a time (6 by default), and writes their logs to ``build/fault_campaign``. The PERF shards make 100 flips per class each, which gives 200 per class, and the DUAL and TRIPLE shards 26, which gives 52 per class and mode. The script combines the flip lines of the logs. It fails when a shard fails, ends without its summary line, or leaves a class short of flips, and it prints the PERF vulnerability of each class with its 95% Wilson score interval, for both operand formats together and for each alone. ``dv/bin/fault_campaign --combine`` combines the logs already there without running anything, for example after a run was stopped.
+``make fault_campaign`` runs the large fault campaign outside CI. It starts 20 shards of the ``fault_campaign`` and ``dw_fault_campaign`` tests on ``dv/tb/tb.f`` with fixed seeds, ``CAMPAIGN_JOBS`` at a time (``TEST_JOBS`` or one per core by default), the DUAL and TRIPLE shards first, and writes their logs to ``build/fault_campaign``. The PE array gets 200 PERF flips per class and 52 per class in DUAL and in TRIPLE, half of them with INT8 and half with INT4 operands. The depthwise lanes, which take INT8 only, get the same numbers. The script combines the flip lines of the logs. It fails when a shard fails, ends without its summary line, or leaves a class short of 200 PERF flips or 50 DUAL or TRIPLE flips, and it prints, with 95% Wilson score intervals, the PERF vulnerability of each class (for both operand formats together and for each alone), the share of DUAL flips that were detected and replayed, the share of TRIPLE flips that were outvoted, and, when no shard found a wrong output, the upper bound on the share of DUAL or TRIPLE flips that escape. ``dv/bin/fault_campaign --combine`` combines the logs already there without running anything, for example after a run was stopped.
 
 Tests
 -----
@@ -102,7 +102,7 @@ Tests
    * - ``raw_int32``
      - INT32 outputs and a residual layer with K = 32 while a concurrent ``LOAD`` competes for the scratchpad banks
    * - ``perf_target``
-     - The target layer (3x3, stride 1, 64 to 64 channels, 28x28 outputs, INT8) resident in the scratchpad. ``PERF_JOB_CYCLES`` of a job holding only the layer must be at most 33,205 cycles (85% of the 28,224 peak MAC cycles), and the testbench's own count from the first descriptor read to ``o_irq`` must agree within 16 cycles. Runs with four base alignments of inputs and weights and six pixel pitches from 64 to 648 bytes, and checks the outputs each time.
+     - The target layer (3x3, stride 1, 64 to 64 channels, 28x28 outputs, INT8) resident in the scratchpad. ``PERF_JOB_CYCLES`` of a job holding only the layer must be at most 33,205 cycles (85% of the 28,224 peak MAC cycles), and the testbench's own count from the first descriptor read to ``o_irq`` must agree within 16 cycles. Runs with four base alignments of inputs and weights and six pixel pitches from 64 to 648 bytes, nine placements in all, and checks the outputs each time. ``+perf_first=N`` and ``+perf_runs=M`` run placements N to N + M - 1 alone, so that ``dv/tests.list`` runs the nine as three tests of three (``top/perf_target``, ``top/perf_target_p3`` and ``top/perf_target_p6``) side by side.
    * - ``err_desc_read``
      - SLVERR and DECERR on the read of the first and of a later descriptor of a job, then recovery with ``CTRL.RESUME``
    * - ``err_load``
@@ -221,7 +221,7 @@ Mode state machine in the unit tests
 
 The unit testbenches of the command processor, the tile sequencer and the feeder test the mode state machine from the specification. ``unit/cmd`` keeps a cycle-by-cycle model of the state table and compares ``o_mode_state``, ``o_issue_hold``, ``o_flush`` and ``o_tile_mode`` with it in every cycle of every layer of a job without injected faults, with a model of the feeders' chain that empties a random time after the hold rises. Directed cases cover each event of the meeting table: a further rise in DRAIN, REGROUP and RESUME, an escalation in each state, the layer ending in QUIESCE, DRAIN and REGROUP, a job abort in DRAIN, a layer replay, a rise with no layer, a reset in each state, ``i_policy_mode`` and ``i_job_block``. It counts every transition of the table and fails if one is never seen. Its model of the compute side keeps up to two layers in flight, each with its own issue time and write time, and drives ``i_issue_done`` for the newest layer. Against it the testbench checks that a layer starts beside another only after that one's last issue and never with WAIT, that contexts alternate from 0 in each job, that an overlapped start in a higher mode comes in REGROUP with the flush, that the tile mode never falls while a layer is in flight, that a restart names the newest layer and aborts nothing, that an escalation of the older layer lasts until that layer is written, that a job abort cancels both layers, and that a layer in flight ending while the next one waits in DRAIN returns the state to RUN and lets the next one start without a regroup. Directed cases of descriptor read-ahead check that a job queued during a self-test pass has its first descriptor read once, before its take, also where the queued job is replaced, and that a read error while reading ahead is not retried during the pass. ``unit/tileseq`` raises the hold at random, rewinds while it is high and raises the mode in the last held cycle, and checks that nothing is offered while held, that every output is covered once, and that the first TRIPLE tile is offered within N/2 + 3 cycles of the hold falling. It also runs chains of six layers in PERF with two layers in flight, the descriptor inverted outside its start cycle, random withdrawal of ``i_may_issue`` and ``i_read_ok``, rewinds into either layer and restarts of the newest one. Its model expects every tile of the older layer before any of the newer, the newer layer again from its first tile after a rewind into the older one, every output of each layer retired once, and read and write spans that cover every byte the tile reads and writes. ``unit/feed`` runs each mode change (PERF to DUAL, DUAL to TRIPLE, PERF to TRIPLE) with a flush once ``o_chain_empty`` is high and bit flips planted in skew registers just before it, checks that no flip reaches the chain outputs and that the new tiles are fed exactly, shows that the same flip does reach the outputs without the flush, and checks that a tile is taken only within 32 operands of the end of the tile ahead. It starts every layer in the other context, feeds pairs of layers back to back with different kernels, channel counts, formats and strides, so that the newer layer's first tile is fetched while the older one's last tile is fed, and checks that no operand enters the chain lanes while ``i_release`` is low.
    * - ``fault_campaign``
-     - The flips of ``fault_inject`` in larger numbers, on a 3x3 layer of 8x8 outputs and 32 output channels with INT32 outputs and a reduction length of 144, with 16 INT8 input channels (``+format=int8``) or 31 INT4 input channels (``+format=int4``). ``+modes=MASK`` picks PERF (1), DUAL (2) and TRIPLE (4), ``+perf_flips=N`` and ``+redundant_flips=N`` set the flips per class. Each flip hits a random bit of a random PE at a random cycle of its own layer execution. PERF counts the flips that wrote at least one wrong output. DUAL requires a replay and a fault record for every flip that counted a mismatch, no escalation, and no wrong byte written. TRIPLE requires no mismatch, no replay and no wrong byte. Every mode ends with a store and a memory comparison. The test prints one tally line per mode and class, and the PERF vulnerability with its 95% Wilson score interval.
+     - The flips of ``fault_inject`` in larger numbers, on a 3x3 layer of 32 output channels with INT32 outputs and a reduction length of 144, with 16 INT8 input channels (``+format=int8``) or 31 INT4 input channels (``+format=int4``). The layer has 8x8 outputs in PERF, 4x8 in DUAL and 4x4 in TRIPLE, two full tiles in each mode, so that every PE holds operands and a flip may land on either side of the tile boundary. ``+modes=MASK`` picks PERF (1), DUAL (2) and TRIPLE (4), ``+perf_flips=N`` and ``+redundant_flips=N`` set the flips per class. Each flip hits a random bit of a random PE at a random cycle of its own layer execution. PERF counts the flips that wrote at least one wrong output. DUAL requires a replay and a fault record for every flip that counted a mismatch, no escalation, and no wrong byte written. TRIPLE requires no mismatch, no replay and no wrong byte. Every mode ends with a store and a memory comparison. The test prints one tally line per mode and class, and the PERF vulnerability with its 95% Wilson score interval.
    * - ``dw_random``
      - Random depthwise layers, 15 by default, in PERF, DUAL and TRIPLE in turn: stride 1 and 2, padding of 0 or 1 on each side, output widths up to 45, channel counts from 1 to 75 that are not multiples of 8, every output format, pooling, residual add and clamps. Every mode must have run tiles.
    * - ``dw_network``
@@ -233,7 +233,9 @@ The unit testbenches of the command processor, the tile sequencer and the feeder
    * - ``dw_replay``
      - A DUAL depthwise layer with INT32 outputs. An accumulator flip in one lane fails a tile, and a second flip in the same lane, made once a tile of the next epoch appears, fails the replay. The layer must end with two replays, one escalation, two DUAL fault records, no uncorrectable tile and the model's results. The test retries up to six times until the replay is hit.
    * - ``dw_fault_inject``
-     - The four lane registers of the depthwise engine flipped as ``fault_inject`` flips PE registers, 6 per class and mode by default (``+injections=N``), with the same checks and the PERF vulnerability printed per class. TRIPLE flips go to lanes 0 to 23.
+     - The four lane registers of the depthwise engine flipped as ``fault_inject`` flips PE registers, on a layer of 8x40 inputs and 32 channels, 6 per class and mode by default (``+injections=N``), with the same checks and the PERF vulnerability printed per class with its 95% Wilson score interval. TRIPLE flips go to lanes 0 to 23. ``+modes``, ``+perf_flips`` and ``+redundant_flips`` work as in ``fault_campaign``.
+   * - ``dw_fault_campaign``
+     - The flips of ``dw_fault_inject`` in campaign numbers (200 per class in PERF and 50 per class in DUAL and TRIPLE by default), on a layer of 2x32 inputs with 32, 16 or 8 channels in PERF, DUAL or TRIPLE, which fills every lane of the mode with one tile column.
    * - ``dw_stream_flip``
      - One bit of one of the 16 step control registers of the depthwise stream (two stages of eight copies) flipped in a random cycle in which the stream runs a tile, in a DUAL and a TRIPLE layer, 24 jobs per mode by default (``+injections=N``). A DUAL flip with an effect must be detected and replayed, a TRIPLE flip must be voted without a mismatch or replay, no flip may escalate or be uncorrectable, and memory must equal the model.
    * - ``dw_ecc_double``

@@ -48,6 +48,14 @@ module tb;
     end
   end
 
+  // Cycle watchdog
+  initial begin
+    repeat (RUN_CYCLES + 1000) @(posedge clk);
+    $error("copies: watchdog, still running after %0d cycles", RUN_CYCLES + 1000);
+    $display("0 passed, 1 failed");
+    $finish;
+  end
+
   // Drive tiles with common flags and random bytes
   initial begin
     rst_n = 1'b0;

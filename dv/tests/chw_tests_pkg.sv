@@ -496,9 +496,18 @@ package chw_tests_pkg;
       int wgt_off[4] = '{0, 24, 8, 56};
       int pitch[6] = '{64, 72, 128, 256, 512, 648};
       int runs;
+      int placement;
+      int first;
+      int count;
       up(alive);
       if (!alive) return;
       env.axi.profile("fast");
+
+      // Take a share of the nine placements, so that the sweep can run as several tests
+      if (!$value$plusargs("perf_first=%d", first)) first = 0;
+      if (!$value$plusargs("perf_runs=%d", count)) count = 9;
+      chw_log::note($sformatf("perf_target: placements %0d to %0d of 0 to 8", first,
+                              first + count - 1));
 
       // Stage the operands once
       l = plain_layer(3, 3, 0, 28, 28, 64, 64, 0, 0, 1, 1, 1, 1);
@@ -514,6 +523,7 @@ package chw_tests_pkg;
       env.mem_write(par_m, par_b);
 
       runs = 0;
+      placement = -1;
       for (int p = 0; p < 6; p++)
         for (int a = 0; a < 4; a++) begin
           chw_job ld;
@@ -524,6 +534,8 @@ package chw_tests_pkg;
           longint unsigned tb_cycles;
           if (env.axil.dead) return;
           if (p > 0 && a > 0) continue;
+          placement++;
+          if (placement < first || placement >= first + count) continue;
 
           // Place the layer
           l.in_pitch = 16'(pitch[p]);
@@ -602,6 +614,7 @@ package chw_tests_pkg;
           env.run_job(st);
           env.check_memory(st.name);
         end
+      chw_log::check(runs > 0, "perf_target: no placement in the range asked for");
     endtask
   endclass
 

@@ -6,6 +6,7 @@ module tb;
   localparam int N = ARRAY_DIM;
   localparam int LANES = SPAD_DW_LANES;
   localparam int LATENCY = SPAD_RD_LATENCY;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
 
   typedef drain_lane_t [N-1:0][CHAIN_PAR-1:0] drain_vec_t;
 
@@ -345,6 +346,14 @@ module tb;
     if (errors > 40) begin
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "unit/dw: stopped after %0d errors", errors);
+    end
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "unit/dw: watchdog, still running after %0d cycles", cycle);
     end
   end
 
