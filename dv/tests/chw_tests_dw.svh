@@ -474,24 +474,39 @@
       super.new(env, "dw_fault_inject");
     endfunction
 
+    int default_flips[2] = '{6, 6};
+
+    // Return the layer that takes the flips of one mode
+    virtual function chw_layer_cfg flip_layer(int mode);
+      return dw_layer(0, 8, 40, 32, 2);
+    endfunction
+
     task run();
       bit alive;
-      int per_class;
+      int mode_mask;
+      int flips_of[3];
       string kind_name[4] = '{"window", "weight", "product", "accumulator"};
       int injected[3][4];
       int effect[3][4];
+      int wrong_sum[3][4];
       up(alive);
       if (!alive || !lanes_bound()) return;
-      if (!$value$plusargs("injections=%d", per_class)) per_class = 6;
+      if ($value$plusargs("injections=%d", flips_of[0]))
+        default_flips = '{flips_of[0], flips_of[0]};
+      if (!$value$plusargs("modes=%d", mode_mask)) mode_mask = 7;
+      if (!$value$plusargs("perf_flips=%d", flips_of[0])) flips_of[0] = default_flips[0];
+      if (!$value$plusargs("redundant_flips=%d", flips_of[1])) flips_of[1] = default_flips[1];
+      flips_of[2] = flips_of[1];
       for (int m = 0; m < 3 && !env.axil.dead; m++) begin
         chw_layer_cfg l;
         int span;
-        l = dw_layer(0, 8, 40, 32, 2);
+        if (!mode_mask[m]) continue;
+        l = flip_layer(m);
         l.min_mode = 2'(m);
         span = dw_tiles(l, m) * 32;
         env.run_layer(l, $sformatf("dw_fault_inject %s load", mode_name[m]));
         chw_tb_mon_pkg::measuring = m == 0;
-        for (int k = 0; k < 4 * per_class && !env.axil.dead; k++) begin
+        for (int k = 0; k < 4 * flips_of[m] && !env.axil.dead; k++) begin
           chw_job j;
           int prior[5];
           int later[5];
@@ -502,6 +517,8 @@
           int lane;
           int kind;
           int bit_index;
+          int delay;
+          int wrong;
           bit ok;
           bit hit;
           kind = k % 4;
@@ -513,14 +530,20 @@
           submit_layer(l, $sformatf("dw_fault_inject %s %0d", mode_name[m], k), j);
           wait_first_tile(executions_before, ok);
           if (!ok) break;
-          env.cycles($urandom_range(4, span));
+          delay = $urandom_range(4, span);
+          env.cycles(delay);
           dw_flip(lane, chw_tb_dw_pkg::dw_flip_kind_e'(kind), bit_index);
           env.collect(j);
           read_counters(later);
           pop_faults(faults, fault_modes, fault_tiles);
           injected[m][kind]++;
+          wrong = 0;
           case (m)
-            0: hit = chw_tb_mon_pkg::measured_wrong_words.size() > 0;
+            0: begin
+              wrong = chw_tb_mon_pkg::measured_wrong_words.size();
+              hit = wrong > 0;
+              wrong_sum[m][kind] += wrong;
+            end
             1: begin
               hit = later[0] != prior[0] || later[2] != prior[2];
               chw_log::check(!hit || (later[2] > prior[2] && faults > 0), $sformatf(
@@ -552,8 +575,9 @@
             end
           endcase
           if (hit) effect[m][kind]++;
-          $display("  dw %s %s lane %0d bit %0d: %s", mode_name[m], kind_name[kind], lane,
-                   bit_index, hit ? "effect" : "no effect");
+          $display("  dw flip %0d %s int8 %s lane %0d bit %0d after %0d cycles: %s, wrong %0d", k,
+                   mode_name[m], kind_name[kind], lane, bit_index, delay,
+                   hit ? "effect" : "no effect", wrong);
         end
         chw_tb_mon_pkg::measuring = 0;
         if (m == 0) begin
@@ -563,15 +587,40 @@
         end
         store_and_check(l, $sformatf("dw_fault_inject %s", mode_name[m]));
       end
-      $display("dw_fault_inject results (%0d flips per class and mode)", per_class);
-      for (int m = 0; m < 3; m++)
+      $display("%s results (%0d PERF and %0d DUAL and TRIPLE flips per class)", name, flips_of[0],
+               flips_of[1]);
+      for (int m = 0; m < 3; m++) begin
+        if (!mode_mask[m]) continue;
         for (int c = 0; c < 4; c++)
-          $display("  %7s %12s flips %3d effect %3d", mode_name[m], kind_name[c], injected[m][c],
-                   effect[m][c]);
-      for (int c = 0; c < 4; c++)
-        $display("  PERF vulnerability of the depthwise %s register: %0.2f", kind_name[c],
-                 injected[0][c] > 0 ? real'(effect[0][c]) / injected[0][c] : 0.0);
+          $display("  %7s %12s flips %3d effect %3d wrong %0d", mode_name[m], kind_name[c],
+                   injected[m][c], effect[m][c], wrong_sum[m][c]);
+      end
+      if (mode_mask[0])
+        for (int c = 0; c < 4; c++) begin
+          real lo;
+          real hi;
+          wilson(effect[0][c], injected[0][c], lo, hi);
+          $display(
+              "  PERF vulnerability of the depthwise %s register: %0d of %0d, %0.3f (95%% interval %0.3f to %0.3f)",
+              kind_name[c], effect[0][c], injected[0][c],
+              injected[0][c] > 0 ? real'(effect[0][c]) / injected[0][c] : 0.0, lo, hi);
+        end
     endtask
+  endclass
+
+  // The depthwise flips of dw_fault_inject in campaign numbers
+  class test_dw_fault_campaign extends test_dw_fault_inject;
+    function new(chw_env env);
+      super.new(env);
+      name = "dw_fault_campaign";
+      default_flips = '{200, 50};
+    endfunction
+
+    // Take one tile column of exactly the channels that fill every lane of the mode, so that a
+    // job costs few cycles beyond its flip
+    virtual function chw_layer_cfg flip_layer(int mode);
+      return dw_layer(0, 2, 32, dw_channels(mode), 2);
+    endfunction
   endclass
 
   // Bit flips in the lane control copies of the depthwise stream, in DUAL and TRIPLE
@@ -892,6 +941,7 @@
     test_min_xfer_int4 t_min_xfer_int4;
     test_min_int4_out t_min_int4_out;
     test_fault_campaign t_fault_campaign;
+    test_dw_fault_campaign t_dw_fault_campaign;
     case (name)
       "dw_random": begin
         t_dw_random = new(env);
@@ -960,6 +1010,10 @@
       "fault_campaign": begin
         t_fault_campaign = new(env);
         return t_fault_campaign;
+      end
+      "dw_fault_campaign": begin
+        t_dw_fault_campaign = new(env);
+        return t_dw_fault_campaign;
       end
       default: return null;
     endcase

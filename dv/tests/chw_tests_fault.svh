@@ -28,10 +28,13 @@
       name = "fault_campaign";
     endfunction
 
-    // Return the layer of the campaign for an operand format
+    // Return the layer of the campaign for an operand format. Each mode gets two full tiles
+    // (8x8, 4x8 and 4x4 outputs of 32 channels), so that every PE holds an operand and a flip
+    // can land on either side of the tile boundary.
     function chw_layer_cfg campaign_layer(bit int4, int mode);
       chw_layer_cfg l;
-      l = plain_layer(3, 3, 0, 8, 8, int4 ? 31 : 16, 32, int4, 2, 1, 1, 1, 1);
+      l = plain_layer(3, 3, 0, mode == 0 ? 8 : 4, mode == 2 ? 4 : 8, int4 ? 31 : 16, 32, int4, 2, 1,
+                      1, 1, 1);
       l.min_mode = 2'(mode);
       return l;
     endfunction
