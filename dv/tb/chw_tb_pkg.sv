@@ -34,6 +34,8 @@ package chw_tb_pkg;
   localparam bit [11:0] REG_ECC_ADDR = 12'h0B0;
   localparam bit [11:0] REG_PERF_JOB_CYCLES = 12'h0D0;
   localparam bit [11:0] REG_PERF_LAYER_CYCLES = 12'h0D4;
+  localparam bit [11:0] REG_FAULT_WINDOW = 12'h100;
+  localparam bit [11:0] REG_FAULT_THRESHOLD = 12'h104;
 
   localparam bit [31:0] ID_VALUE = 32'h4348_5731;
 

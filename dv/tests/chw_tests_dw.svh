@@ -497,6 +497,9 @@
       if (!$value$plusargs("perf_flips=%d", flips_of[0])) flips_of[0] = default_flips[0];
       if (!$value$plusargs("redundant_flips=%d", flips_of[1])) flips_of[1] = default_flips[1];
       flips_of[2] = flips_of[1];
+
+      // Hold the fault-rate level at PERF, so that DUAL flips stay compared, not voted
+      env.axil.wr(REG_FAULT_WINDOW, 32'd0);
       for (int m = 0; m < 3 && !env.axil.dead; m++) begin
         chw_layer_cfg l;
         int span;

@@ -62,6 +62,10 @@
       chw_log::check(chw_tb_pe_pkg::probes_found == chw_pkg::ARRAY_DIM * chw_pkg::ARRAY_DIM,
                      $sformatf("fault_campaign: %0d PE probes bound", chw_tb_pe_pkg::probes_found));
 
+      // Hold the fault-rate level at PERF. Its default thresholds would raise DUAL layers to
+      // TRIPLE after eight mismatched tiles, so later DUAL flips would be voted, not compared.
+      env.axil.wr(REG_FAULT_WINDOW, 32'd0);
+
       for (int m = 0; m < 3 && !env.axil.dead; m++) begin
         chw_layer_cfg l;
         int tt;

@@ -10,8 +10,6 @@ localparam bit [11:0] REG_SELFTEST_SIG = 12'h0EC;
 localparam bit [11:0] REG_SCRUB_INTERVAL = 12'h0F0;
 localparam bit [11:0] REG_SCRUB_INTERVAL_ALERT = 12'h0F4;
 localparam bit [11:0] REG_SCRUB_SWEEPS = 12'h0F8;
-localparam bit [11:0] REG_FAULT_WINDOW = 12'h100;
-localparam bit [11:0] REG_FAULT_THRESHOLD = 12'h104;
 
 localparam int MST_RUN = 0;
 localparam int MST_QUIESCE = 1;
