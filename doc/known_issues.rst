@@ -23,6 +23,8 @@ Missed targets
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
 * The self-test preload adds a gate in front of the upper half of the accumulator adder. Synthesized alone, the PE's estimated slack at the slow corner fell from +50 ps to 0 ps, and the tail PE's is -7 ps. ``make synth`` of the whole design has not been run since the layer overlap and self-test changes, so the whole design's +221 ps dates from before them.
 
+* CI time, which should be about half an hour and must stay under 120 minutes, has not been measured since the changes below. The last CI run before them took 5,948 s for ``make lint elab test formal mutants``. Its ``make test`` took about 55 minutes on 8 cores, with ``top/perf_target`` alone about 24 minutes and ``top/overlap_random_s2`` hanging until its per-job time-outs, and three rows of ``make mutants`` ran top-level tests. Since then ``make test`` starts the longest tests first, ``top/perf_target`` runs as three tests of three placements, the hang of ``top/overlap_random_s2`` ends at a cycle watchdog of 150,000 cycles, and two of the three mutant rows run unit tests. The top-level testbench runs at 80 to 170 cycles per second of wall time on a machine with a load average of 30 to 50 on 8 cores (the shards of ``make fault_campaign``), and every top-level test spends its first 6,240 cycles in reset and the scratchpad's init sweep, which is most of ``top/smoke`` (7,044 cycles). An estimate, not a measurement: at the 200 cycles per second seen with a load average of 5, about 90 top-level tests of 7,000 to 110,000 cycles each (the range of the eight counts seen here) take 4 to 5 hours of processor time, so ``make test`` would take 30 to 40 minutes on 8 cores and CI about an hour.
+
 Not built yet
 -------------
 
@@ -139,7 +141,6 @@ Verification:
 * ``dw_stream_flip`` turns off the depthwise assertions that the start lanes agree and that the pixels of a pair come one cycle apart, because an upset of one control copy breaks both on purpose. It flips one bit per job in a random cycle in which the stream runs a tile, and flips of fields that the step does not use, such as the pad value away from the padding, count as flips without an effect.
 * The overlapped cases of ``unit/dw`` run the same layer into both contexts with another output base, so a mix-up of the two contexts' input constants is seen only through the output addresses. Two different layers in flight are left to the top-level tests of layer overlap.
 * ``syn/check_copies.py`` checks the depthwise step control copies on a synthesized netlist, and it has been run only on a hand-made netlist excerpt, not on the output of ``make synth``.
-* The only run of ``make fault_campaign`` ended as failed on a check of the environment, not of the design: twice in about 1,300 jobs the environment read ``CPL_STATUS`` without ``VALID`` while ``o_irq`` was high. The check then took any raised interrupt as a job interrupt. It now reads ``IRQ_STATUS`` and reads ``CPL_STATUS`` again before it fails, and the campaign has not been run again since.
 * The drain checker's capture stage asserts that no tile arrives between two row steps of the tile it drains. A tile that arrives less than N cycles after the previous one, on a row step cycle, shows only where it makes two column pairs of one hold buffer RAM write together.
 * ``unit/drain`` raises a context's epoch floor only while the tiles it drops have not reached the checker, because its model judges every tile when it is issued. A floor raise while a tile of that context waits for its verdict is not tested in the unit.
 * Self-test tags carry an epoch that counts the tiles of the pass and so takes every value. While a pass runs, ``chw_top`` therefore drives both floors half the epoch range behind the newest self-test tag instead of the floors of layer control.
@@ -149,3 +150,6 @@ Verification:
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.
 * ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
 * The cover points of ``dv/coverage`` count hits from every test, so a point reached only in a unit testbench (for example a scrub outcome in ``unit/spad``) was checked against that unit's model, not the top-level model. ``c_replay_mismatch`` counts the escalation pulse of the drain checker, which the second mismatch of a tile raises, and ``c_weight_double_error`` counts a poisoned read of a weight lane, not the abort that must follow it.
+* ``fault_inject`` leaves the fault-rate level at its reset settings (``FAULT_WINDOW`` 65,536 cycles, ``FAULT_THRESHOLD`` 0x0804), so after eight mismatched tiles in one window its DUAL layer runs in TRIPLE and the later DUAL flips are voted, not compared. The same held for ``dw_fault_inject`` and the first DUAL shards of ``make fault_campaign``, in which 8 of 104 flips per shard met a DUAL tile. Both campaign tests now write ``FAULT_WINDOW`` to zero first.
+* ``dv/test_times.tsv`` holds processor times measured on a shared machine under a load average of 30 to 50 on 8 cores, so a test's time there can be far above its time on a quiet machine. A test without an entry is started ahead of all others.
+* The default cycle watchdog of the top-level testbench (2,000,000 cycles) was set from the estimated length of the nine ``perf_target`` placements (about 340,000 cycles), not from a measured count of every test. Only ``top/smoke``, the ``perf_target`` tests and ``top/overlap_random_s2`` carry limits of their own.
