@@ -30,7 +30,7 @@ Not built yet
 
 * A read span per depthwise tile for the read-after-write check of layer overlap.
 * A routed top level, the equivalence proof and copy check of a routed top-level netlist, and a passing gate-level test. ``make gls`` ran the smoke test on the synthesized N = 4 netlist from unknown register values before ``chw_cmd`` reset its layer settings, and it never fed a tile, because ``chw_feed_layer`` compared those unknown settings with its own snapshot. It has not been run since that reset was added. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
-* A run of ``make fault_campaign`` on the final design and a measured run time of ``make synth``. Both synthesis runs on the shared machine stopped in the mapping step, the first by the out-of-memory handler after 18 min 36 s at 4.9 GB.
+* A measured run time of ``make synth``. Both synthesis runs on the shared machine stopped in the mapping step, the first by the out-of-memory handler after 18 min 36 s at 4.9 GB.
 
 Surviving mutants
 -----------------
