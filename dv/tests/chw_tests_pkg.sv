@@ -1718,6 +1718,8 @@ package chw_tests_pkg;
                      chw_pkg::ARRAY_DIM * chw_pkg::ARRAY_DIM
                      ));
 
+      // Hold the fault-rate level at PERF, so that DUAL flips stay compared, not voted
+      env.axil.wr(REG_FAULT_WINDOW, 32'd0);
       for (int m = 0; m < 3 && !env.axil.dead; m++) begin
         chw_layer_cfg l;
         int tt;
