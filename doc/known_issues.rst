@@ -21,14 +21,14 @@ Missed targets
 * Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured, so the target fails and ``make coverage`` runs outside CI. The top-level testbench verilates without errors in both builds, but Verilator writes it as about 216 MB of C++ in 565 files, most of it separate code for each instance that a ``force`` of the fault-injection and keep probes reaches (every PE and every ``chw_keep_reg``). Its compile at ``-O0`` takes about 18 CPU minutes and did not finish in the time at hand, so no top-level test has run in Verilator. The unit testbenches of the command processor, DMA, tile sequencer, PE array, drain checker, feeder, post-processing and safety unit cover 96.8% to 100% of their unit's lines and 92.5% to 100% of its branches. The control interface, scratchpad and depthwise engine have no figure. Of the 47 cover points, 12 have not been hit: ``c_abort_selftest``, ``c_alert_last_drain``, the four padded stride-2 last tiles, the three scrub outcomes, ``c_selftest_fail_signature``, ``c_two_layers_in_flight`` and ``c_weight_double_error``, most of which only top-level tests reach.
 * The requirement's proof that no tile computes in two modes covers the feeder driven by the mode state machine (``make formal``). The PE array and the drain checker's grouping of copies are not yet in that proof.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
-* The self-test preload adds a gate in front of the upper half of the accumulator adder. Synthesized alone, the PE's estimated slack at the slow corner fell from +50 ps to 0 ps, and the tail PE's is -7 ps. ``make synth`` of the whole design has not been run since the layer overlap and self-test changes, so the whole design's +221 ps dates from before them.
+* The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth``, worst slack +20.1 ps, 913 endpoints under 167 ps). 876 of them are the accumulator and shadow registers of the PEs, from the first-operand flag ``prod_first_r``. That flag selects the adder's base in 48 bits, so its fan-out (an inverter driving 33 loads, 230 ps) lies in series with the 32-bit add, and the self-test preload puts it on the upper half as well. Choosing between the first-operand sum and the accumulated sum after the add would take the flag off the path. The others are post-processing's residual address from its pipeline advance (+79.8 ps), the PE's product from the INT4 flag of its control hop (+94.1 ps), the command processor's decode error flag (+148.6 ps) and the first stage of a post-processing lane's rounding (+158.0 ps).
 
 Not built yet
 -------------
 
 * A read span per depthwise tile for the read-after-write check of layer overlap.
 * A routed top level, the equivalence proof and copy check of a routed top-level netlist, and a passing gate-level test. ``make gls`` ran the smoke test on the synthesized N = 4 netlist from unknown register values before ``chw_cmd`` reset its layer settings, and it never fed a tile, because ``chw_feed_layer`` compared those unknown settings with its own snapshot. It has not been run since that reset was added. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
-* A run of ``make fault_campaign`` on the final design and a measured run time of ``make synth``. Both synthesis runs on the shared machine stopped in the mapping step, the first by the out-of-memory handler after 18 min 36 s at 4.9 GB.
+* A run of ``make fault_campaign`` on the final design.
 
 Surviving mutants
 -----------------
@@ -120,9 +120,8 @@ Performance and timing:
 * The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
 * The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
 * The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
-* The whole design meets 600 MHz before placement with no endpoint under a tenth of the period (``make synth``, worst slack +221 ps). Synthesized alone, the feeder keeps about 40 paths between registers under it (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). These paths keep more than 167 ps in the whole design, so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
-* The figures above were measured before post-processing took two layer contexts and the drain checker its floors and clear. Post-processing's pixel ready now also depends on the head pixel's context and on a compare of its first pixel with zero, and the checker's verdict on a floor compare. ``make synth`` has not been run since.
-* The depthwise engine has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its slack figure dates from before them. The tile issue now also waits on the cancel, rewind and restart inputs in the same cycle.
+* Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). In the whole design only the residual address (+79.8 ps) and one rounding stage (+158.0 ps) of post-processing stay under 167 ps among them, so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
+* The depthwise engine alone has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its figure for the unit alone dates from before them. In the whole design no depthwise path is under 167 ps.
 * The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count, so a 56-pixel row takes 65 cycles. Stride 2 is limited by the fetch of two new input rows per output row.
 
 Verification:
@@ -138,7 +137,6 @@ Verification:
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
 * ``dw_stream_flip`` turns off the depthwise assertions that the start lanes agree and that the pixels of a pair come one cycle apart, because an upset of one control copy breaks both on purpose. It flips one bit per job in a random cycle in which the stream runs a tile, and flips of fields that the step does not use, such as the pad value away from the padding, count as flips without an effect.
 * The overlapped cases of ``unit/dw`` run the same layer into both contexts with another output base, so a mix-up of the two contexts' input constants is seen only through the output addresses. Two different layers in flight are left to the top-level tests of layer overlap.
-* ``syn/check_copies.py`` checks the depthwise step control copies on a synthesized netlist, and it has been run only on a hand-made netlist excerpt, not on the output of ``make synth``.
 * The only run of ``make fault_campaign`` ended as failed on a check of the environment, not of the design: twice in about 1,300 jobs the environment read ``CPL_STATUS`` without ``VALID`` while ``o_irq`` was high. The check then took any raised interrupt as a job interrupt. It now reads ``IRQ_STATUS`` and reads ``CPL_STATUS`` again before it fails, and the campaign has not been run again since.
 * The drain checker's capture stage asserts that no tile arrives between two row steps of the tile it drains. A tile that arrives less than N cycles after the previous one, on a row step cycle, shows only where it makes two column pairs of one hold buffer RAM write together.
 * ``unit/drain`` raises a context's epoch floor only while the tiles it drops have not reached the checker, because its model judges every tile when it is issued. A floor raise while a tile of that context waits for its verdict is not tested in the unit.
