@@ -116,7 +116,7 @@ Scratchpad and memories:
 Performance and timing:
 
 * The feeders laid out alone at N = 4 (``make pnr``, ``chw_feed:4``) miss hold at the fast corner after two attempts. With a hold repair margin of 20 ps the routed layout had -38.9 ps at BC and -27.5 ps at WC (from ``i_flush`` into the tag queue's count), and with 60 ps it had -9.6 ps at BC (a weight-lane request queue register into a weight-port queue register) and +37.0 ps at WC, with setup +27.1 ps at WC. Every net is routed in both, the router left no DRC violation, and both routed netlists are proved equal to their RTL. With the 60 ps margin the PE array missed hold at BC by 7.8 ps where it had passed with 20 ps, so ``syn/config.mk`` keeps 20 ps, the setting of the PE array, drain checker and first feeder figures.
-* After placement, the top level at N = 4 misses 600 MHz by 388 ps at the slow corner (``make pnr``, ``chw_top:4``, total negative slack -7,758 ps). The worst path, the one that the flow's report prints, runs from ``i_rst_n`` to ``o_axi_arvalid``. The AXI4-Lite ready and valid outputs, ``o_irq`` and the error outputs (``chw_ctrl``) and the AXI valid outputs (``chw_dma_rd``, ``chw_dma_wr``) are gated with the reset combinationally, so each such path has both 500 ps port budgets against it, and its gates sit at the end of the buffer tree that carries the reset to about 95,000 flip-flops. The other failing endpoints have not been listed. The specification requires these outputs low in every cycle of reset, so the gating stays, and ``syn/chw_top.sdc`` now gives ``i_rst_n`` a maximum input delay of 100 ps, as the output of the SoC's reset synchronizer flip-flop. By the path delay after placement (about 1,005 ps from the port to ``o_axi_arvalid``), that leaves about +12 ps against the 1,117 ps that the clock, its uncertainty and the output budget allow, but the top level has not been laid out again with it. No other exception has been added.
+* The top level at N = 4 misses timing in layout (``make pnr``, ``chw_top:4``). Its clock tree reaches 98,464 sinks on a die of 933 um by 933 um through up to 26 levels, with 990 to 1,047 ps of insertion delay at the slow corner and 58 ps of skew, but ``syn/chw_top.sdc`` times every port against the ideal clock at the port. After the clock tree and setup repair, the worst setup slack at WC is -359.4 ps, on reg-to-output paths into ``o_axi_wdata``, and hold repair leaves -875 ps at ``i_axil_wdata`` into ``u_ctrl.w_data_r``. It found 93,332 endpoints short of hold, about as many as the registers with a synchronous reset, whose ``i_rst_n`` arrives with a minimum delay of 50 ps against a clock about 1 ns late, and it stopped at its limit of about 102,600 hold buffers. The run was then stopped by the out-of-memory handler at 6.5 GB, in the clock tree step, as the first top-level run was. The port budgets would have to be given against a clock with the block's insertion delay, as the SoC's balanced tree delivers it, which has not been done. Before the clock tree, the worst setup path (-224.4 ps at WC) runs from ``u_spad.u_init.done_r``, which synthesis merges with the sweep's active flag, to the write data pins of all 96 scratchpad macros across the die. A registered copy of the init sweep in each bank would shorten it. The reset-to-output paths that an earlier run reported (-388 ps) are not the worst after placement with the 100 ps reset budget, and their own slack has not been read.
 * The layout runs at reduced sizes only. The scratchpad, DMA and command processor are laid out at full size inside the N = 4 top level, but the array, feeders and drain checker are timed after placement only at N = 4, and the full-size design only before placement.
 * The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
 * ``chw_dw_fetch`` stops RTL simulation below N = 32, because its fetch is built for 32 lanes over four scratchpad lanes, but synthesis builds the N = 4 top level with it. The depthwise engine of the reduced layout builds is therefore outside its own elaboration check, and only its layout, not its function, is meaningful there.
