@@ -12,6 +12,11 @@ PE_HOP_BITS = 20
 CTL_COPIES = 8
 
 
+def ctl_copy(lane, lanes):
+    """Lane control copy that drives a depthwise lane, by lane quarter and parity."""
+    return (lane // (lanes // 4)) * 2 + lane % 2
+
+
 def main():
     if len(sys.argv) not in (3, 4) or (len(sys.argv) == 4 and sys.argv[3] != "--array-only"):
         sys.exit("usage: check_copies.py NETLIST N [--array-only]")
@@ -84,19 +89,20 @@ def main():
                 if first == 0 or dw_counts[(kind, index)] != first:
                     print(f"check_copies: depthwise lane {index} has {dw_counts[(kind, index)]} {kind} flip-flops, lane 0 has {first}")
                     failures += 1
-    # Every lane control copy of the depthwise stream keeps both of its stages
+    # Every lane control copy of the depthwise stream that drives a lane keeps both of its stages
+    # Below 32 lanes some copies drive no lane, and layout may remove them.
     checked_ctl = 0
     if dw_counts and not array_only:
-        copies = 1 + max(index for _, index in ctl_counts) if ctl_counts else 0
-        if copies != CTL_COPIES:
-            print(f"check_copies: {copies} depthwise lane control copies found, expected {CTL_COPIES}")
-            failures += 1
+        used = sorted({ctl_copy(lane, size) for lane in range(size)})
+        unused = [index for index in range(CTL_COPIES) if index not in used]
+        if unused:
+            print(f"check_copies: depthwise control copies {unused} drive no lane at N = {size} and are not checked")
         for kind in ("read", "lane"):
-            first = ctl_counts[(kind, 0)]
-            for index in range(CTL_COPIES):
+            first = ctl_counts[(kind, used[0])]
+            for index in used:
                 checked_ctl += 1
                 if first == 0 or ctl_counts[(kind, index)] != first:
-                    print(f"check_copies: depthwise control copy {index} has {ctl_counts[(kind, index)]} {kind} flip-flops, copy 0 has {first}")
+                    print(f"check_copies: depthwise control copy {index} has {ctl_counts[(kind, index)]} {kind} flip-flops, copy {used[0]} has {first}")
                     failures += 1
     if not array_only:
         checked += 2 * size + checked_dw + checked_ctl
