@@ -28,7 +28,7 @@ Not built yet
 -------------
 
 * A read span per depthwise tile for the read-after-write check of layer overlap.
-* A routed top level, the equivalence proof and copy check of a routed top-level netlist, and a passing gate-level test. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
+* A top-level layout with no router DRC violation and with its timing met, the equivalence proof of a routed top-level netlist, and a passing gate-level test. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
 * A run of ``make fault_campaign`` on the final design.
 
 Surviving mutants
