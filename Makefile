@@ -95,7 +95,7 @@ pnr:
 	  stage=$$dir/flow/results/asap7/$$top/base; \
 	  echo "pnr: $$top at N = $$n in $$dir"; \
 	  mkdir -p $$stage || exit 1; \
-	  if [ ! -f $$dir/synth/$$top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl -newer $$dir/synth/$$top.v)" ]; then \
+	  if [ ! -f $$dir/synth/$$top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl tools/synth_inputs.tcl -newer $$dir/synth/$$top.v)" ]; then \
 	    printf -- '-f rtl/chw.f\n-GN=%s\n' $$n > $$dir/chw.f; \
 	    echo "pnr: synthesis, log in $$dir/synth.log"; \
 	    NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,$$top) > $$dir/synth.log 2>&1 || \
@@ -126,7 +126,7 @@ GLS_MAX_CYCLES ?= 20000
 
 gls:
 	@dir=$$(realpath -m $(PNR_DIR)/chw_top_n4); \
-	if [ ! -f $$dir/synth/chw_top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl -newer $$dir/synth/chw_top.v)" ]; then \
+	if [ ! -f $$dir/synth/chw_top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl tools/synth_inputs.tcl -newer $$dir/synth/chw_top.v)" ]; then \
 	  mkdir -p $$dir; printf -- '-f rtl/chw.f\n-GN=4\n' > $$dir/chw.f; \
 	  echo "gls: synthesis of N = 4, log in $$dir/synth.log"; \
 	  NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,chw_top) > $$dir/synth.log 2>&1 || \
