@@ -14,6 +14,8 @@ Missed targets
 * Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured over the whole test list, so the target fails and ``make coverage`` runs outside CI. Both top-level testbenches now compile in Verilator. The default one passes ``top/smoke`` and ``top/replay_escalate``, the second with its three PE flips detected, replayed and escalated as in the simulator, and the reduced one passes ``min/smoke`` (43 CPU seconds). Verilator writes the default testbench as 134 MB of C++ in 504 files in 103 CPU seconds, and ``top/smoke`` (about 7,000 cycles) took 54 CPU seconds at ``-O0``, because every one of the 1,024 PEs runs its own code and its own assertions. ``unit/spad`` ran in 262 CPU seconds at ``-O0`` and 59 at ``-O1``, so the compile level is the main lever on the run time of the top-level tests. The longest unit tests in Verilator at ``-O0`` are ``unit/feed_init`` (351 CPU seconds), ``unit/spad_init`` (284) and ``unit/spad`` (262). The wall time of ``make coverage`` on the whole list is not known. Over ``unit/ctrl``, ``unit/spad``, ``unit/spad_init``, ``unit/feed_init``, ``unit/dw``, ``top/smoke``, ``top/replay_escalate`` and ``min/smoke`` alone, the default build reaches 92.2% of its lines and 86.7% of its branches, and the reduced build 90.7% and 84.6% (``top/replay_escalate`` took 131 CPU seconds for about 15,000 cycles). These eight tests hit 19 of the 46 cover points that are not waived. The control interface (99.7% of lines, 97.9% of branches), the scratchpad (100%, 98.8%) and the depthwise engine (99.1%, 97.9%) now have figures from their own unit tests. ``c_abort_selftest`` is waived in ``dv/coverage/exclusions``, since no completion carries status 5 in this release. The cover points have not been counted over the whole list.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
+* The gate-level smoke test (``make gls``) fails at N = 4. Started from unknown values, the netlist leaves reset with every control output known and runs the layer to its end, but 1,005 of the 1,024 output bytes differ from the model. In every 8-byte word, bytes 0 to 3 hold the model's bytes 4 to 7, and bytes 4 to 7 are never written. The RTL simulated at N = 4 writes the same bytes (with the testbench of ``make gls``, and the depthwise engine's check of N turned into a warning in a copy of the tree), so synthesis is not at fault. Post-processing packs INT8 channel 8j + b of a tile into byte b of word j, which assumes that a tile's first channel is a multiple of 8 (of 16 for INT4). At N = 4 a PERF tile holds 4 channels, so the tile of channels 4 to 7 overwrites the bytes of channels 0 to 3. The same holds for TRIPLE tiles at N = 8 and INT4 tiles below 16 channels. The default build (N = 32) never makes such tiles. The RTL at N = 8, run the same way, passes the smoke test.
+* The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth``, worst slack +20.1 ps, 913 endpoints under 167 ps). 876 of them are the accumulator and shadow registers of the PEs, from the first-operand flag ``prod_first_r``. That flag selected the adder's base in 48 bits, so its fan-out (an inverter driving 33 loads, 230 ps) lay in series with the 32-bit add. The select now follows the add (see below), and the whole design has not been synthesized again since. The others are post-processing's residual address from its pipeline advance (+79.8 ps), the PE's product from the INT4 flag of its control hop (+94.1 ps), the command processor's decode error flag (+148.6 ps) and the first stage of a post-processing lane's rounding (+158.0 ps).
 * The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path runs from the product register to the accumulator, and the estimate of the layout meets the clock. ``make synth`` of the whole design ran before this change, with +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first flag. It has not been run again since.
 
 * CI time, which should be about half an hour and must stay under 120 minutes, has not been measured since the changes below. The last CI run before them took 5,948 s for ``make lint elab test formal mutants``. Its ``make test`` took about 55 minutes on 8 cores, with ``top/perf_target`` alone about 24 minutes and ``top/overlap_random_s2`` hanging until its per-job time-outs, and three rows of ``make mutants`` ran top-level tests. Since then ``make test`` starts the longest tests first, ``top/perf_target`` runs as three tests of three placements, the hang of ``top/overlap_random_s2`` ends at a cycle watchdog of 150,000 cycles, and two of the three mutant rows run unit tests. The top-level testbench runs at 80 to 170 cycles per second of wall time on a machine with a load average of 30 to 50 on 8 cores (the shards of ``make fault_campaign``), and every top-level test spends its first 6,240 cycles in reset and the scratchpad's init sweep, which is most of ``top/smoke`` (7,044 cycles). An estimate, not a measurement: at the 200 cycles per second seen with a load average of 5, about 90 top-level tests of 7,000 to 110,000 cycles each (the range of the eight counts seen here) take 4 to 5 hours of processor time, so ``make test`` would take 30 to 40 minutes on 8 cores and CI about an hour.
@@ -21,8 +23,7 @@ Missed targets
 Not built yet
 -------------
 
-* A routed top level, the equivalence proof and copy check of a routed top-level netlist, and a passing gate-level test. ``make gls`` ran the smoke test on the synthesized N = 4 netlist from unknown register values before ``chw_cmd`` reset its layer settings, and it never fed a tile, because ``chw_feed_layer`` compared those unknown settings with its own snapshot. It has not been run since that reset was added. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
-* A measured run time of ``make synth``. Both synthesis runs on the shared machine stopped in the mapping step, the first by the out-of-memory handler after 18 min 36 s at 4.9 GB.
+* A top-level layout with no router DRC violation and with its timing met, the equivalence proof of a routed top-level netlist, and a passing gate-level test. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
 
 Surviving mutants
 -----------------
@@ -117,14 +118,15 @@ Scratchpad and memories:
 Performance and timing:
 
 * The feeders laid out alone at N = 4 (``make pnr``, ``chw_feed:4``) miss hold at the fast corner after two attempts. With a hold repair margin of 20 ps the routed layout had -38.9 ps at BC and -27.5 ps at WC (from ``i_flush`` into the tag queue's count), and with 60 ps it had -9.6 ps at BC (a weight-lane request queue register into a weight-port queue register) and +37.0 ps at WC, with setup +27.1 ps at WC. Every net is routed in both, the router left no DRC violation, and both routed netlists are proved equal to their RTL. With the 60 ps margin the PE array missed hold at BC by 7.8 ps where it had passed with 20 ps, so ``syn/config.mk`` keeps 20 ps, the setting of the PE array, drain checker and first feeder figures.
-* After placement, the top level at N = 4 misses 600 MHz by 388 ps at the slow corner (``make pnr``, ``chw_top:4``, total negative slack -7,758 ps). The worst path, the one that the flow's report prints, runs from ``i_rst_n`` to ``o_axi_arvalid``. The AXI4-Lite ready and valid outputs, ``o_irq`` and the error outputs (``chw_ctrl``) and the AXI valid outputs (``chw_dma_rd``, ``chw_dma_wr``) are gated with the reset combinationally, so each such path has both 500 ps port budgets against it, and its gates sit at the end of the buffer tree that carries the reset to about 95,000 flip-flops. The other failing endpoints have not been listed. The specification requires these outputs low in every cycle of reset, so the gating stays, and ``syn/chw_top.sdc`` now gives ``i_rst_n`` a maximum input delay of 100 ps, as the output of the SoC's reset synchronizer flip-flop. By the path delay after placement (about 1,005 ps from the port to ``o_axi_arvalid``), that leaves about +12 ps against the 1,117 ps that the clock, its uncertainty and the output budget allow, but the top level has not been laid out again with it. No other exception has been added.
+* The top level at N = 4 misses timing in layout (``make pnr``, ``chw_top:4``). Its clock tree reaches 98,464 sinks on a die of 933 um by 933 um through up to 26 levels, with 990 to 1,047 ps of insertion delay at the slow corner and 58 ps of skew, but ``syn/chw_top.sdc`` times every port against the ideal clock at the port. After the clock tree and setup repair, the worst setup slack at WC is -359.4 ps, on reg-to-output paths into ``o_axi_wdata``, and hold repair leaves -875 ps at ``i_axil_wdata`` into ``u_ctrl.w_data_r``. It found 93,332 endpoints short of hold, about as many as the registers with a synchronous reset, whose ``i_rst_n`` arrives with a minimum delay of 50 ps against a clock about 1 ns late, and it stopped at its limit of about 102,600 hold buffers. The run was then stopped by the out-of-memory handler at 6.5 GB, in the clock tree step, as the first top-level run was. The port budgets would have to be given against a clock with the block's insertion delay, as the SoC's balanced tree delivers it, which has not been done. Before the clock tree, the worst setup path (-224.4 ps at WC) runs from ``u_spad.u_init.done_r``, which synthesis merges with the sweep's active flag, to the write data pins of all 96 scratchpad macros across the die. A registered copy of the init sweep in each bank would shorten it. The reset-to-output paths that an earlier run reported (-388 ps) are not the worst after placement with the 100 ps reset budget, and their own slack has not been read.
+* A second top-level run at N = 4 (``make pnr`` with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``, so that hold repair could not exhaust the memory again) resumed from placement and finished detailed routing in 8 minutes at 6.3 GB, but 302 router DRC violations remain (121 metal spacing, 71 shorts, the rest end-of-line and corner rules on M4). 299 of them lie on the left-edge pins of the depthwise line buffer macro at (698.4, 658.2) um, which the macro placer put 2.1 um beside the next one, so that its pins are hemmed in by the neighbour and the supply straps. A larger ``MACRO_PLACE_HALO`` in ``syn/config.mk`` may clear them and has not been tried. The final extraction refused the layout for its shorts, so no sign-off slack was written and ``syn/check_pnr.py`` fails on the missing figures. The estimates after global route, with no repair, are -497 ps of setup at WC (``u_dma.u_wr.w_r`` to ``o_axi_wdata``), -214 ps between registers (a scratchpad bank's ``s4_corr_r`` through the read-modify-write data select, the SECDED encoder and the poison select into the macro's write data, about 1.5 ns at WC) and -1,004 ps of hold at ``i_axil_wdata``. The equivalence checker, run by ``tools/equiv`` on the routed netlist with a budget of 2,100 s, gave no answer (exit 2) after 35 minutes at 10.5 GB, which counts as a failure. ``syn/check_copies.py`` passes on the routed netlist (48 of 48 groups). Layout removed 1,486 flip-flops that drive nothing at N = 4, among them the depthwise control copies 1, 2, 5 and 6, which drive no lane below 32 lanes, so the check leaves those copies out at N = 4.
 * The layout runs at reduced sizes only. The scratchpad, DMA and command processor are laid out at full size inside the N = 4 top level, but the array, feeders and drain checker are timed after placement only at N = 4, and the full-size design only before placement.
 * The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
+* ``chw_dw_fetch`` stops RTL simulation below N = 32, because its fetch is built for 32 lanes over four scratchpad lanes, but synthesis builds the N = 4 top level with it. The depthwise engine of the reduced layout builds is therefore outside its own elaboration check, and only its layout, not its function, is meaningful there.
 * The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
 * The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
-* The whole design meets 600 MHz before placement with no endpoint under a tenth of the period (``make synth``, worst slack +221 ps). Synthesized alone, the feeder keeps about 40 paths between registers under it (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). These paths keep more than 167 ps in the whole design, so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
-* The figures above were measured before post-processing took two layer contexts and the drain checker its floors and clear. Post-processing's pixel ready now also depends on the head pixel's context and on a compare of its first pixel with zero, and the checker's verdict on a floor compare. ``make synth`` has not been run since.
-* The depthwise engine has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its slack figure dates from before them. The tile issue now also waits on the cancel, rewind and restart inputs in the same cycle.
+* Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). In the whole design only the residual address (+79.8 ps) and one rounding stage (+158.0 ps) of post-processing stay under 167 ps among them, so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
+* The depthwise engine alone has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its figure for the unit alone dates from before them. In the whole design no depthwise path is under 167 ps.
 * The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count, so a 56-pixel row takes 65 cycles. Stride 2 is limited by the fetch of two new input rows per output row.
 
 Verification:
@@ -140,7 +142,6 @@ Verification:
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
 * ``dw_stream_flip`` turns off the depthwise assertions that the start lanes agree and that the pixels of a pair come one cycle apart, because an upset of one control copy breaks both on purpose. It flips one bit per job in a random cycle in which the stream runs a tile, and flips of fields that the step does not use, such as the pad value away from the padding, count as flips without an effect.
 * The overlapped cases of ``unit/dw`` run the same layer into both contexts with another output base, so a mix-up of the two contexts' input constants is seen only through the output addresses. Two different layers in flight are left to the top-level tests of layer overlap.
-* ``syn/check_copies.py`` checks the depthwise step control copies on a synthesized netlist, and it has been run only on a hand-made netlist excerpt, not on the output of ``make synth``.
 * The drain checker's capture stage asserts that no tile arrives between two row steps of the tile it drains. A tile that arrives less than N cycles after the previous one, on a row step cycle, shows only where it makes two column pairs of one hold buffer RAM write together.
 * ``unit/drain`` raises a context's epoch floor only while the tiles it drops have not reached the checker, because its model judges every tile when it is issued. A floor raise while a tile of that context waits for its verdict is not tested in the unit.
 * Self-test tags carry an epoch that counts the tiles of the pass and so takes every value. While a pass runs, ``chw_top`` therefore drives both floors half the epoch range behind the newest self-test tag instead of the floors of layer control.
