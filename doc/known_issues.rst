@@ -84,6 +84,9 @@ Layer overlap:
 * Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.
 * Post-processing holds the pixels of one layer context at a time. At each change of context, and at the first tile of a restarted layer, it lets its pipeline empty and repeats its setup steps (row steps, and the residual header for a residual layer) before it takes the next pixel. This costs the 19-stage pipeline and the setup once per layer and has not been measured at the top level. Meanwhile the drain checker holds the next layer's tiles, so with all credits out the array waits too.
 * The pooled pending address of post-processing is conservative. It returns to ``OUT_BASE`` for every written tile outside the last channel band, and it steps one pooled row per cycle behind the written tiles, so a chained layer can wait on pooled rows that are already written.
+* An alert that rises in about the first 20 cycles of the stream of a ``DWCONV`` layer's last tile, with no tile queued behind it, misses the alert bound of a following ``CONV`` layer with a short reduction (design review R27). The tile sequencer may issue only after the drain checker's input has left the depthwise engine, which takes the rest of that stream and its drain (up to 80 cycles) and then the 72-cycle quiet gap. Behind a 1x1 convolution with K = 32 the drain timing gives the first TRIPLE tile about 152 cycles after the alert, against 132. This figure is worked out from the timing, not simulated, and no test aims at that window.
+* The read span of a padded ``DWCONV`` tile starts at its first window position, below ``IN_BASE`` in the first output row, while an array tile's span starts no lower than ``IN_BASE`` (design review R28). A depthwise layer whose input lies just above the older layer's output therefore holds the first tiles of its first two output rows until the older layer has been written. Behind a 3x3 convolution with K = 576, the timing gives about 690 cycles from an alert at the boundary to the first TRIPLE tile, against 133. This figure is worked out, not simulated, and no test takes an alert figure with such a placement.
+* With ``CTRL.LAYER_REPLAY`` set, a layer that waits to start in a higher mode behind a ``DWCONV`` layer makes the depthwise engine cancel that layer's queued last tiles, so the start cannot be taken when DRAIN ends. The rules as written then restart the depthwise layer from its first tile in the new mode, where only the cancelled tiles need to be computed again, and the specification does not give the outcome (design review R29). No test runs ``LAYER_REPLAY`` with a depthwise layer.
 
 Mode changes:
 
