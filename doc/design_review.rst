@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design and once more during it, by reviewers who saw only the requirements and the architecture and worked concrete cases through it. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A row whose cover says "not built yet" names a unit or check that is still missing, and its case is listed in ``doc/testplan.rst`` for when it lands.
+The architecture was reviewed before design and again during it, the last time (R27 to R30) after the depthwise read spans had been built, by reviewers who saw only the requirements and the architecture and worked concrete cases through it. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A row whose cover says "not built yet" names a unit or check that is still missing, and its case is listed in ``doc/testplan.rst`` for when it lands.
 
 .. list-table::
    :header-rows: 1

@@ -69,7 +69,7 @@ Layer overlap:
 * The read span of a depthwise tile covers the three input rows of its windows and the columns of a full run of the mode (34 columns at stride 1 and 65 at stride 2 in PERF and DUAL), and its write span a full run of output pixels, whatever the tile's pixel count. A short tile at the end of a row can therefore wait for bytes of the next row that it does not read.
 * The depthwise sequencer offers a tile no earlier than the third cycle after it loads the tile into its output register, so that its spans and then the read-after-write check are registered. The fetch queue of two tiles hides this inside a layer, and the 56x56 layer of ``unit/dw`` keeps its 83.7% of peak.
 * Behind a ``DWCONV`` layer the tile sequencer hands the feeder no tile until the drain checker's input has left the depthwise engine, 2N + 8 cycles after the depthwise layer's last tile. The feeder therefore fetches the first operands of the next layer only then, not while the depthwise tiles stream. A tile taken earlier would wait for its release, and a mode change in that window would wait in DRAIN for a feeder that cannot drain. On ``top/overlap_network``, whose depthwise layers are small enough that each tile reads most of its input, the job without ``WAIT`` takes 2,262 cycles, where the earlier whole-layer check of depthwise layers gave 2,254.
-* The read spans per depthwise tile, and the hold of the feeder behind a depthwise layer, were added after the design review and have not been through it.
+* The read spans per depthwise tile, and the hold of the feeder behind a depthwise layer, were built before their design review. The review (R27 to R30 in ``doc/design_review.rst``) came after the RTL, and its three open findings are listed below.
 * A layer with a residual input waits until the older layer has been written, because the residual address is read from the parameter table and is not known to layer control.
 * A layer whose padded row bases wrap below scratchpad address zero (an input within its top and left padding offsets of address 0) reads the whole address space in the read-after-write check, so it always waits for the older layer.
 * A tile's read span ends at its highest row base plus the kernel extent, so the bottom and right padding of a layer's last tiles can reach past its input tensor. Such a tile can wait for writes of the older layer that lie just above the input, although it reads none of them. The span starts no lower than ``IN_BASE``, which removes the same wait at the top and left padding.
