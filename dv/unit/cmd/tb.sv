@@ -2317,6 +2317,13 @@ module tb;
       add_job(descs, (j % 2 == 0) ? INJ_COMPUTE_POISON : INJ_UNCORRECTABLE, at, 1'b0);
     end
     run_jobs();
+    // Add poisoned jobs until one poison lands in the newer of two layers, which the random
+    // points above need not reach with every seed
+    for (int j = 0; j < 12 && newer_poison_count == 0; j++) begin
+      plain_layers(6, descs);
+      add_job(descs, INJ_COMPUTE_POISON, $urandom_range(1, 4), 1'b0);
+      run_jobs();
+    end
     $display("overlap: %0d poisoned reads of the newer layer in flight", newer_poison_count);
     check(newer_poison_count > 0, "a poisoned read of the newer layer in flight");
     escalate_pct = 0;
