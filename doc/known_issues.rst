@@ -18,7 +18,7 @@ Missed targets
 * The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth``, worst slack +20.1 ps, 913 endpoints under 167 ps). 876 of them are the accumulator and shadow registers of the PEs, from the first-operand flag ``prod_first_r``. That flag selected the adder's base in 48 bits, so its fan-out (an inverter driving 33 loads, 230 ps) lay in series with the 32-bit add. The select now follows the add (see below), and the whole design has not been synthesized again since. The others are post-processing's residual address from its pipeline advance (+79.8 ps), the PE's product from the INT4 flag of its control hop (+94.1 ps), the command processor's decode error flag (+148.6 ps) and the first stage of a post-processing lane's rounding (+158.0 ps).
 * The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path runs from the product register to the accumulator, and the estimate of the layout meets the clock. ``make synth`` of the whole design ran before this change, with +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first flag. It has not been run again since.
 
-* CI time, which should be about half an hour and must stay under 120 minutes, has not been measured since the changes below. The last CI run before them took 5,948 s for ``make lint elab test formal mutants``. Its ``make test`` took about 55 minutes on 8 cores, with ``top/perf_target`` alone about 24 minutes and ``top/overlap_random_s2`` hanging until its per-job time-outs, and three rows of ``make mutants`` ran top-level tests. Since then ``make test`` starts the longest tests first, ``top/perf_target`` runs as three tests of three placements, the hang of ``top/overlap_random_s2`` ends at a cycle watchdog of 150,000 cycles, and two of the three mutant rows run unit tests. The top-level testbench runs at 80 to 170 cycles per second of wall time on a machine with a load average of 30 to 50 on 8 cores (the shards of ``make fault_campaign``), and every top-level test spends its first 6,240 cycles in reset and the scratchpad's init sweep, which is most of ``top/smoke`` (7,044 cycles). An estimate, not a measurement: at the 200 cycles per second seen with a load average of 5, about 90 top-level tests of 7,000 to 110,000 cycles each (the range of the eight counts seen here) take 4 to 5 hours of processor time, so ``make test`` would take 30 to 40 minutes on 8 cores and CI about an hour.
+* CI takes about 67 minutes on an otherwise idle 8-core machine, against an aim of half an hour (it must stay under 120 minutes). A fresh clone with an empty ``HOME`` ran the installs, ``make lint elab`` and ``make test`` of ``.ci/run`` in 45 min 56 s, of which ``make test`` took 2,636 s of wall time and 20,561 s of processor time (a longest-first schedule of those times spans 2,571 s on 8 cores). After a fix of the command processor's unit test, ``make formal mutants`` ran in the same clone in 20 min 55 s. ``top/alert`` (834 s of processor time), ``top/fault_inject`` (793 s) and the three parts of ``top/perf_target`` (428 to 570 s each) are the longest tests, and mutant 43 takes 1,068 s, because its mutated layer control makes ``top/overlap_chain`` run to its cycle watchdog. ``make coverage`` is not in CI, so CI does not yet run ``make lint test elab coverage formal mutants`` as required.
 
 Not built yet
 -------------
