@@ -6,6 +6,7 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
+No test of ``dv/tests.list`` is known to fail.
 
 Missed targets
 --------------
