@@ -71,25 +71,25 @@ module chw_cmd
     input  logic         i_dma_idle,
 
     // Compute layers
-    output layer_cfg_t       o_layer_cfg,
-    output logic             o_layer_start,
-    output logic             o_layer_ctx,
-    output logic             o_layer_abort,
-    output logic             o_layer_restart,
-    output logic             o_restart_ctx,
-    output mode_e            o_tile_mode,
-    output logic             o_issue_hold,
-    output logic             o_flush,
-    input  logic             i_chain_empty,
-    input  logic             i_issue_done,
-    input  logic             i_layer_done,
-    input  logic             i_layer_done_ctx,
-    input  logic             i_compute_idle,
-    input  logic             i_compute_poison,
-    input  logic       [1:0] i_poison_ctx,
+    output layer_cfg_t                  o_layer_cfg,
+    output logic                        o_layer_start,
+    output logic                        o_layer_ctx,
+    output logic                        o_layer_abort,
+    output logic                        o_layer_restart,
+    output logic                        o_restart_ctx,
+    output mode_e                       o_tile_mode,
+    output logic                        o_issue_hold,
+    output logic                        o_flush,
+    input  logic                        i_chain_empty,
+    input  logic                        i_issue_done,
+    input  logic                        i_layer_done,
+    input  logic                        i_layer_done_ctx,
+    input  logic                        i_compute_idle,
+    input  logic                        i_compute_poison,
+    input  logic       [LAYER_CTXS-1:0] i_poison_ctx,
     // Corrected reads are counted by the control interface
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ecc_event_t       i_ecc_event,
+    input  ecc_event_t                  i_ecc_event,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Recovery requests from the drain checker
@@ -100,7 +100,6 @@ module chw_cmd
 );
 
   localparam int DESC_SHIFT = $clog2(DESC_BYTES);
-  localparam int CTX_NUM = 2;
 
   typedef enum logic [1:0] {
     JOB_IDLE,
@@ -146,9 +145,9 @@ module chw_cmd
 
   // Layer contexts. The newest context is the issuing layer, the other one, while busy, the
   // retiring layer.
-  logic        [         CTX_NUM-1:0] ctx_busy_r;
-  logic        [    DESC_COUNT_W-1:0] ctx_idx_r         [CTX_NUM];
-  mode_e                              ctx_min_mode_r    [CTX_NUM];
+  logic        [      LAYER_CTXS-1:0] ctx_busy_r;
+  logic        [    DESC_COUNT_W-1:0] ctx_idx_r         [LAYER_CTXS];
+  mode_e                              ctx_min_mode_r    [LAYER_CTXS];
   logic                               newest_ctx_r;
   logic                               oldest_ctx_r;
   logic                               cancel_r;
@@ -200,7 +199,7 @@ module chw_cmd
   logic        [    DESC_COUNT_W-1:0] abort_idx;
   logic        [      AXI_ADDR_W-1:0] abort_addr;
   logic        [    DESC_COUNT_W-1:0] run_idx;
-  logic        [         CTX_NUM-1:0] poison_busy;
+  logic        [      LAYER_CTXS-1:0] poison_busy;
   logic                               poison_ctx;
   logic        [    DESC_COUNT_W-1:0] poison_idx;
   logic                               job_finished;
@@ -408,7 +407,7 @@ module chw_cmd
         oldest_ctx_r <= !i_layer_done_ctx;
       end
 
-      for (int c = 0; c < CTX_NUM; c++) begin
+      for (int c = 0; c < LAYER_CTXS; c++) begin
         if (start_layer && (newest_ctx_r != 1'(c))) begin
           ctx_busy_r[c] <= 1'b1;
         end else if (layer_done_take && (i_layer_done_ctx == 1'(c))) begin
@@ -419,7 +418,7 @@ module chw_cmd
       end
 
       if ((job_state_r == JOB_ABORT) && !cancel_r
-          && ((ctx_busy_r & ~(layer_done_take ? (CTX_NUM'(1) << i_layer_done_ctx) : '0)) != '0)) begin
+          && ((ctx_busy_r & ~(layer_done_take ? (LAYER_CTXS'(1) << i_layer_done_ctx) : '0)) != '0)) begin
         cancel_r      <= 1'b1;
         layer_abort_r <= 1'b1;
       end else if (cancel_r && !layer_abort_r && i_compute_idle) begin
@@ -440,7 +439,7 @@ module chw_cmd
   end
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < CTX_NUM; c++) begin
+    for (int c = 0; c < LAYER_CTXS; c++) begin
       if (!i_rst_n) begin
         ctx_idx_r[c]      <= '0;
         ctx_min_mode_r[c] <= MODE_PERF;

@@ -3,8 +3,7 @@
 module chw_cmd_mode
   import chw_pkg::*;
 #(
-    parameter  bit ENABLE_TRIPLE = 1'b1,
-    localparam int CTX_NUM       = 2
+    parameter bit ENABLE_TRIPLE = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,23 +20,23 @@ module chw_cmd_mode
     input mode_e        i_escalate_mode,
 
     // Layer contexts
-    input logic                     i_start_layer,
-    input logic                     i_start_ctx,
-    input mode_e                    i_start_min_mode,
-    input logic                     i_change_req,
+    input logic                        i_start_layer,
+    input logic                        i_start_ctx,
+    input mode_e                       i_start_min_mode,
+    input logic                        i_change_req,
     // Only the kernel size is read, by the assertions
     /* verilator lint_off UNUSEDSIGNAL */
-    input layer_cfg_t               i_layer_cfg,
+    input layer_cfg_t                  i_layer_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [CTX_NUM-1:0] i_ctx_busy,
-    input mode_e                    i_ctx_min_mode  [CTX_NUM],
-    input logic                     i_layer_done,
-    input logic                     i_layer_done_ctx,
-    input logic                     i_layer_running,
-    input logic                     i_layer_leave,
-    input logic                     i_job_run,
-    input logic                     i_abort,
-    input logic                     i_chain_empty,
+    input logic       [LAYER_CTXS-1:0] i_ctx_busy,
+    input mode_e                       i_ctx_min_mode  [LAYER_CTXS],
+    input logic                        i_layer_done,
+    input logic                        i_layer_done_ctx,
+    input logic                        i_layer_running,
+    input logic                        i_layer_leave,
+    input logic                        i_job_run,
+    input logic                        i_abort,
+    input logic                        i_chain_empty,
 
     // Tile issue control
     output mode_state_e o_mode_state,
@@ -59,7 +58,7 @@ module chw_cmd_mode
   logic               restart_r;
   mode_e              tile_mode_r;
   mode_e              change_mode_r;
-  mode_e              fault_level_r  [CTX_NUM];
+  mode_e              fault_level_r  [LAYER_CTXS];
   logic        [31:0] alert_left_r;
   mode_e              alert_level_r;
   mode_e              eff_mode_r;
@@ -101,7 +100,7 @@ module chw_cmd_mode
   always_comb begin
     flight_mode = escalate_level;
     layer_level = MODE_PERF;
-    for (int c = 0; c < CTX_NUM; c++) begin
+    for (int c = 0; c < LAYER_CTXS; c++) begin
       if (i_ctx_busy[c]) begin
         flight_mode = mode_max(flight_mode, mode_max(i_ctx_min_mode[c], fault_level_r[c]));
         layer_level = mode_max(layer_level, mode_max(i_ctx_min_mode[c], fault_level_r[c]));
@@ -200,7 +199,7 @@ module chw_cmd_mode
   // Escalation fault level of each context, from its escalation to the end of its layer
   // Clear it also while the context is free, which covers the layers that a job abort cancels.
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < CTX_NUM; c++) begin
+    for (int c = 0; c < LAYER_CTXS; c++) begin
       if (!i_rst_n) begin
         fault_level_r[c] <= MODE_PERF;
       end else if ((i_start_layer && (i_start_ctx == 1'(c)))

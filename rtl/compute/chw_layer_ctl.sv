@@ -9,16 +9,16 @@ module chw_layer_ctl
     input logic i_rst_n,
 
     // Command processor
-    input  logic                             i_job_start,
-    input  logic                             i_layer_start,
-    input  logic                             i_layer_ctx,
-    input  layer_cfg_t                       i_layer_cfg,
-    input  logic                             i_layer_abort,
-    input  logic                             i_layer_restart,
-    input  logic                             i_restart_ctx,
-    input  logic                             i_compute_idle,
-    output logic                             o_issue_done,
-    output logic       [1:0][LAYER_ID_W-1:0] o_layer_id,
+    input  logic                                        i_job_start,
+    input  logic                                        i_layer_start,
+    input  logic                                        i_layer_ctx,
+    input  layer_cfg_t                                  i_layer_cfg,
+    input  logic                                        i_layer_abort,
+    input  logic                                        i_layer_restart,
+    input  logic                                        i_restart_ctx,
+    input  logic                                        i_compute_idle,
+    output logic                                        o_issue_done,
+    output logic       [LAYER_CTXS-1:0][LAYER_ID_W-1:0] o_layer_id,
 
     // Tile sequencer and feeder
     output logic                        o_seq_credit_ok,
@@ -27,7 +27,7 @@ module chw_layer_ctl
     input  logic                        i_seq_take_ctx,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_write_lo,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_write_hi,
-    input  logic [                 1:0] i_seq_issue_done,
+    input  logic [      LAYER_CTXS-1:0] i_seq_issue_done,
     input  logic                        i_seq_read_ctx,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_read_lo,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_read_hi,
@@ -40,47 +40,47 @@ module chw_layer_ctl
     output logic                        o_feed_release,
 
     // Depthwise engine
-    output logic                o_dw_credit_ok,
-    output logic                o_dw_may_issue,
-    input  logic                i_dw_credit_take,
-    input  logic                i_dw_take_ctx,
-    input  logic [CREDIT_W-1:0] i_dw_credit_cancel,
+    output logic                        o_dw_credit_ok,
+    output logic                        o_dw_may_issue,
+    input  logic                        i_dw_credit_take,
+    input  logic                        i_dw_take_ctx,
+    input  logic [        CREDIT_W-1:0] i_dw_credit_cancel,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_dw_write_lo,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_dw_write_hi,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_dw_read_lo,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_dw_read_hi,
     output logic                        o_dw_read_ok,
-    input  logic                i_dw_cancel,
-    input  logic                i_dw_issue_done,
-    output logic                o_dw_retire,
-    output logic                o_dw_rewind,
-    output logic                o_dw_restart,
-    input  logic                i_dw_quiet,
-    output logic                o_dw_release,
+    input  logic                        i_dw_cancel,
+    input  logic                        i_dw_issue_done,
+    output logic                        o_dw_retire,
+    output logic                        o_dw_rewind,
+    output logic                        o_dw_restart,
+    input  logic                        i_dw_quiet,
+    output logic                        o_dw_release,
 
     // Drain checker
-    input  logic                                 i_credit_return,
-    input  logic                                 i_retire,
-    input  logic                                 i_retire_ctx,
-    input  logic                                 i_rewind,
-    input  logic                                 i_rewind_ctx,
-    input  logic                                 i_check_tag_valid,
+    input  logic                                    i_credit_return,
+    input  logic                                    i_retire,
+    input  logic                                    i_retire_ctx,
+    input  logic                                    i_rewind,
+    input  logic                                    i_rewind_ctx,
+    input  logic                                    i_check_tag_valid,
     // Only the tile's ctx, epoch and last flag are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  tile_tag_t                            i_check_tag,
+    input  tile_tag_t                               i_check_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [EPOCH_W-1:0]              o_epoch,
-    output logic      [        1:0][EPOCH_W-1:0] o_epoch_floor,
-    output logic                                 o_check_dw,
-    output logic                                 o_issuing_dw,
+    output logic      [   EPOCH_W-1:0]              o_epoch,
+    output logic      [LAYER_CTXS-1:0][EPOCH_W-1:0] o_epoch_floor,
+    output logic                                    o_check_dw,
+    output logic                                    o_issuing_dw,
 
     // Post-processing
-    input logic                             i_tile_written,
-    input logic                             i_tile_written_ctx,
-    input logic                             i_layer_done,
-    input logic                             i_layer_done_ctx,
-    input logic [1:0]                       i_pool_pending_valid,
-    input logic [1:0][SPAD_BYTE_ADDR_W-1:0] i_pool_pending_lo
+    input logic                                        i_tile_written,
+    input logic                                        i_tile_written_ctx,
+    input logic                                        i_layer_done,
+    input logic                                        i_layer_done_ctx,
+    input logic [LAYER_CTXS-1:0]                       i_pool_pending_valid,
+    input logic [LAYER_CTXS-1:0][SPAD_BYTE_ADDR_W-1:0] i_pool_pending_lo
 );
 
   localparam int ADDR_W = SPAD_BYTE_ADDR_W;
@@ -98,75 +98,75 @@ module chw_layer_ctl
   } record_t;
 
   // Layers in flight
-  logic    [         1:0]                 active_r;
-  logic    [         1:0]                 active_nxt;
-  logic    [         1:0]                 depthwise_r;
-  logic    [         1:0]                 pooled_r;
-  logic    [         1:0]                 residual_r;
-  logic                                   newest_r;
-  logic                                   start_seen_r;
-  logic    [         1:0][LAYER_ID_W-1:0] layer_id_r;
-  logic                                   both;
-  logic                                   split;
-  logic                                   young;
-  logic                                   old;
-  logic    [         1:0]                 issue_done;
-  logic                                   issuing;
+  logic    [LAYER_CTXS-1:0]                 active_r;
+  logic    [LAYER_CTXS-1:0]                 active_nxt;
+  logic    [LAYER_CTXS-1:0]                 depthwise_r;
+  logic    [LAYER_CTXS-1:0]                 pooled_r;
+  logic    [LAYER_CTXS-1:0]                 residual_r;
+  logic                                     newest_r;
+  logic                                     start_seen_r;
+  logic    [LAYER_CTXS-1:0][LAYER_ID_W-1:0] layer_id_r;
+  logic                                     both;
+  logic                                     split;
+  logic                                     young;
+  logic                                     old;
+  logic    [LAYER_CTXS-1:0]                 issue_done;
+  logic                                     issuing;
 
   // Spans and start check
-  logic    [         1:0]                 span_done;
-  logic    [         1:0][    ADDR_W-1:0] out_lo;
-  logic    [         1:0][    ADDR_W-1:0] out_hi;
-  logic    [         1:0][    ADDR_W-1:0] wgt_lo;
-  logic    [         1:0][    ADDR_W-1:0] wgt_hi;
-  logic    [         1:0][    ADDR_W-1:0] param_lo;
-  logic    [         1:0][    ADDR_W-1:0] param_hi;
-  logic    [         1:0]                 start_meet_r;
-  logic                                   spans_ready_r;
+  logic    [LAYER_CTXS-1:0]                 span_done;
+  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] out_lo;
+  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] out_hi;
+  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] wgt_lo;
+  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] wgt_hi;
+  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] param_lo;
+  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] param_hi;
+  logic    [LAYER_CTXS-1:0]                 start_meet_r;
+  logic                                     spans_ready_r;
 
   // Write records
-  record_t                                rec_r            [RECORDS];
-  logic    [   PTR_W-1:0]                 rd_r;
-  logic    [   PTR_W-1:0]                 rd_nxt;
-  logic    [   PTR_W-1:0]                 ret_r;
-  logic    [   PTR_W-1:0]                 ret_nxt;
-  logic    [   PTR_W-1:0]                 wr_r;
-  logic    [   PTR_W-1:0]                 wr_nxt;
-  logic    [         1:0][     PTR_W-1:0] unret_r;
-  logic    [         1:0][     PTR_W-1:0] unret_nxt;
-  logic    [   PTR_W-1:0]                 drop;
-  logic    [   PTR_W-1:0]                 drop_young;
-  logic                                   push;
-  record_t                                push_record;
-  logic    [   PTR_W-1:0]                 rec_count;
-  logic    [ RECORDS-1:0]                 rec_meet;
-  logic    [ RECORDS-1:0]                 dw_rec_meet;
-  logic                                   pool_meet;
-  logic                                   dw_pool_meet;
-  logic    [  ADDR_W-1:0]                 pend_lo;
-  logic                                   read_ok_r;
-  logic                                   dw_read_ok_r;
+  record_t                                  rec_r            [RECORDS];
+  logic    [     PTR_W-1:0]                 rd_r;
+  logic    [     PTR_W-1:0]                 rd_nxt;
+  logic    [     PTR_W-1:0]                 ret_r;
+  logic    [     PTR_W-1:0]                 ret_nxt;
+  logic    [     PTR_W-1:0]                 wr_r;
+  logic    [     PTR_W-1:0]                 wr_nxt;
+  logic    [LAYER_CTXS-1:0][     PTR_W-1:0] unret_r;
+  logic    [LAYER_CTXS-1:0][     PTR_W-1:0] unret_nxt;
+  logic    [     PTR_W-1:0]                 drop;
+  logic    [     PTR_W-1:0]                 drop_young;
+  logic                                     push;
+  record_t                                  push_record;
+  logic    [     PTR_W-1:0]                 rec_count;
+  logic    [   RECORDS-1:0]                 rec_meet;
+  logic    [   RECORDS-1:0]                 dw_rec_meet;
+  logic                                     pool_meet;
+  logic                                     dw_pool_meet;
+  logic    [    ADDR_W-1:0]                 pend_lo;
+  logic                                     read_ok_r;
+  logic                                     dw_read_ok_r;
 
   // Credits
-  logic    [CREDIT_W-1:0]                 credit_r;
-  logic    [CREDIT_W-1:0]                 credit_nxt;
-  logic                                   credit_ok_r;
-  logic                                   refill_r;
+  logic    [  CREDIT_W-1:0]                 credit_r;
+  logic    [  CREDIT_W-1:0]                 credit_nxt;
+  logic                                     credit_ok_r;
+  logic                                     refill_r;
 
   // Epochs
-  logic    [ EPOCH_W-1:0]                 epoch_r;
-  logic    [ EPOCH_W-1:0]                 epoch_nxt;
-  logic    [         1:0][   EPOCH_W-1:0] floor_r;
-  logic    [         1:0]                 floor_raise;
-  logic                                   rewind_old_cross;
-  logic                                   cancel_old_cross;
+  logic    [   EPOCH_W-1:0]                 epoch_r;
+  logic    [   EPOCH_W-1:0]                 epoch_nxt;
+  logic    [LAYER_CTXS-1:0][   EPOCH_W-1:0] floor_r;
+  logic    [LAYER_CTXS-1:0]                 floor_raise;
+  logic                                     rewind_old_cross;
+  logic                                     cancel_old_cross;
 
   // Checker input
-  logic    [         1:0]                 entered_r;
-  logic                                   sel_dw_r;
-  logic                                   want_dw;
-  logic    [   GAP_W-1:0]                 quiet_r;
-  logic                                   quiet;
+  logic    [LAYER_CTXS-1:0]                 entered_r;
+  logic                                     sel_dw_r;
+  logic                                     want_dw;
+  logic    [     GAP_W-1:0]                 quiet_r;
+  logic                                     quiet;
 
   // Test two byte spans for a common byte
   function automatic logic meets(input logic [ADDR_W-1:0] a_lo, input logic [ADDR_W-1:0] a_hi,
@@ -188,7 +188,7 @@ module chw_layer_ctl
   assign young = newest_r;
   assign old   = both ? !newest_r : (active_r[newest_r] ? newest_r : !newest_r);
 
-  for (genvar c = 0; c < 2; c++) begin : g_ctx
+  for (genvar c = 0; c < LAYER_CTXS; c++) begin : g_ctx
     assign issue_done[c] = depthwise_r[c] ? i_dw_issue_done : i_seq_issue_done[c];
 
     // Whole-layer spans
@@ -291,7 +291,7 @@ module chw_layer_ctl
   always_comb begin
     floor_raise = '0;
     if (i_rewind) begin
-      floor_raise = 2'b11;
+      floor_raise = '1;
     end
     if (i_layer_restart) begin
       floor_raise[i_restart_ctx] = 1'b1;
@@ -307,7 +307,7 @@ module chw_layer_ctl
       floor_r <= '0;
     end else begin
       epoch_r <= epoch_nxt;
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < LAYER_CTXS; c++) begin
         if (floor_raise[c] || (i_layer_start && (i_layer_ctx == 1'(c)))) begin
           floor_r[c] <= epoch_nxt;
         end
@@ -454,7 +454,7 @@ module chw_layer_ctl
     if (!i_rst_n) begin
       entered_r <= '0;
     end else begin
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < LAYER_CTXS; c++) begin
         if ((i_layer_start && (i_layer_ctx == 1'(c))) || floor_raise[c] || i_layer_abort) begin
           entered_r[c] <= 1'b0;
         end else if (i_check_tag_valid && i_check_tag.layer_last && (i_check_tag.ctx == 1'(c))

@@ -56,7 +56,6 @@ module chw_dw_seq
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int TAG_CNT_W = 6;
   localparam int SLOT_W = (HOLD_SLOTS > 1) ? $clog2(HOLD_SLOTS) : 1;
-  localparam int CTXS = 2;
   localparam int EXT_W = ADDR_W + 3;
 
   // Band cursor with one restart walker per channel group
@@ -92,27 +91,27 @@ module chw_dw_seq
   } layer_t;
 
   // Context registers
-  layer_t                       layer_r          [CTXS];
+  layer_t                       layer_r          [LAYER_CTXS];
   layer_t                       lc;
-  logic        [  ADDR_W-1:0]   row_first_r      [CTXS];
-  logic        [  ADDR_W-1:0]   in_row_origin_r  [CTXS];
-  mode_e       [    CTXS-1:0]   mode_r;
+  logic        [  ADDR_W-1:0]   row_first_r      [LAYER_CTXS];
+  logic        [  ADDR_W-1:0]   in_row_origin_r  [LAYER_CTXS];
+  mode_e       [    LAYER_CTXS-1:0]   mode_r;
   mode_e                        mode;
 
   // Span extents of each context, for full and half tile runs
-  logic        [   EXT_W-1:0]   read_extent_r    [CTXS][2];
-  logic        [   EXT_W-1:0]   write_extent_r   [CTXS][2];
-  logic        [    CTXS-1:0]   origin_wrap_r;
+  logic        [   EXT_W-1:0]   read_extent_r    [LAYER_CTXS][2];
+  logic        [   EXT_W-1:0]   write_extent_r   [LAYER_CTXS][2];
+  logic        [    LAYER_CTXS-1:0]   origin_wrap_r;
   logic        [   EXT_W-1:0]   pixel_bytes;
 
   // Layer state of each context
-  logic        [    CTXS-1:0]   live_r;
-  logic        [    CTXS-1:0]   live_nxt;
-  logic        [    CTXS-1:0]   ready_r;
-  logic        [    CTXS-1:0]   pending_r;
-  logic        [    CTXS-1:0]   pending_nxt;
-  logic        [    CTXS-1:0]   issue_done_r;
-  logic        [    CTXS-1:0]   issue_done_nxt;
+  logic        [    LAYER_CTXS-1:0]   live_r;
+  logic        [    LAYER_CTXS-1:0]   live_nxt;
+  logic        [    LAYER_CTXS-1:0]   ready_r;
+  logic        [    LAYER_CTXS-1:0]   pending_r;
+  logic        [    LAYER_CTXS-1:0]   pending_nxt;
+  logic        [    LAYER_CTXS-1:0]   issue_done_r;
+  logic        [    LAYER_CTXS-1:0]   issue_done_nxt;
   logic                         newest_r;
   logic        [           1:0] setup_r;
   logic                         setup_ctx_r;
@@ -163,7 +162,7 @@ module chw_dw_seq
   logic        [  ADDR_W-1:0]   write_hi_r;
 
   // Tile numbers of each context
-  logic        [   SEQ_W-1:0]   seq_r            [CTXS];
+  logic        [   SEQ_W-1:0]   seq_r            [LAYER_CTXS];
 
   // History of issued tiles not yet retired
   cursor_t                      hist_r           [HOLD_SLOTS];
@@ -173,7 +172,7 @@ module chw_dw_seq
   logic        [  SLOT_W-1:0]   hist_wr_nxt;
   logic        [CREDIT_W-1:0]   hist_count_r;
   logic        [CREDIT_W-1:0]   hist_count_nxt;
-  logic        [CREDIT_W-1:0]   ctx_entries      [CTXS];
+  logic        [CREDIT_W-1:0]   ctx_entries      [LAYER_CTXS];
   logic        [CREDIT_W-1:0]   keep_entries;
   logic                         hist_pop;
   logic                         hist_push;
@@ -235,11 +234,11 @@ module chw_dw_seq
   // Take the mode at start and follow rises in every context in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < CTXS; c++) begin
+      for (int c = 0; c < LAYER_CTXS; c++) begin
         mode_r[c] <= MODE_PERF;
       end
     end else begin
-      for (int c = 0; c < CTXS; c++) begin
+      for (int c = 0; c < LAYER_CTXS; c++) begin
         if (start && i_start_ctx == 1'(c)) begin
           mode_r[c] <= i_mode;
         end else if (live_r[c] && i_mode > mode_r[c]) begin
@@ -457,7 +456,7 @@ module chw_dw_seq
 
   // Count the unretired tiles of each context, which sit in issue order from the read pointer
   always_comb begin
-    for (int c = 0; c < CTXS; c++) begin
+    for (int c = 0; c < LAYER_CTXS; c++) begin
       ctx_entries[c] = '0;
     end
     for (int i = 0; i < HOLD_SLOTS; i++) begin
@@ -583,7 +582,7 @@ module chw_dw_seq
     end
 
     // Leave a layer once every tile of it has retired
-    for (int c = 0; c < CTXS; c++) begin
+    for (int c = 0; c < LAYER_CTXS; c++) begin
       if (issue_done_r[c] && !pending_r[c] && (ctx_entries[c] == '0)
           && !(cur_r.ctx == 1'(c) && cur_r.live != '0)) begin
         live_nxt[c] = 1'b0;
@@ -628,7 +627,7 @@ module chw_dw_seq
       hist_rd_r    <= '0;
       hist_wr_r    <= '0;
       hist_count_r <= '0;
-      for (int c = 0; c < CTXS; c++) begin
+      for (int c = 0; c < LAYER_CTXS; c++) begin
         seq_r[c] <= '0;
       end
     end else begin
@@ -779,7 +778,7 @@ module chw_dw_seq
         && (o_tile.tag.channels <= o_tile.tag.band_width));
 
   // Mode never falls inside a layer
-  for (genvar c = 0; c < CTXS; c++) begin : g_mode_check
+  for (genvar c = 0; c < LAYER_CTXS; c++) begin : g_mode_check
     a_mode_rise_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       live_r[c] && !(start && i_start_ctx == 1'(c)) |=> mode_r[c] >= $past(mode_r[c]));

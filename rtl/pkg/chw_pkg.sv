@@ -8,6 +8,9 @@ package chw_pkg;
   localparam int CHAIN_PAR = 2;
   localparam int HOLD_SLOTS = 4;
   localparam int CREDIT_W = $clog2(HOLD_SLOTS + 1);
+
+  // Layers in flight at once. A context is named by one bit wherever it travels with a tile.
+  localparam int LAYER_CTXS = 2;
   localparam int VOTE_COUNT_W = $clog2(ARRAY_DIM * ARRAY_DIM / 4 + 1);
 
   // Bus widths

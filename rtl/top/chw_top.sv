@@ -141,13 +141,13 @@ module chw_top
   logic                                                                 layer_done;
   logic                                                                 compute_idle;
   logic                                                                 compute_poison;
-  logic             [                   1:0]                            poison_ctx;
+  logic             [        LAYER_CTXS-1:0]                            poison_ctx;
   logic                                                                 seq_idle;
   // Issue done has no reader, because the depthwise engine takes whole layers
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [                   1:0]                            seq_issue_done;
+  logic             [        LAYER_CTXS-1:0]                            seq_issue_done;
   logic                                                                 issue_done;
-  logic             [                   1:0][      LAYER_ID_W-1:0]      layer_id;
+  logic             [        LAYER_CTXS-1:0][      LAYER_ID_W-1:0]      layer_id;
   logic                                                                 seq_credit_ok;
   logic                                                                 seq_may_issue;
   logic                                                                 seq_credit_take;
@@ -178,18 +178,18 @@ module chw_top
   logic                                                                 dw_restart;
   logic                                                                 dw_release;
   logic             [           EPOCH_W-1:0]                            epoch;
-  logic             [                   1:0][         EPOCH_W-1:0]      layer_floor;
-  logic             [                   1:0][         EPOCH_W-1:0]      epoch_floor;
+  logic             [        LAYER_CTXS-1:0][         EPOCH_W-1:0]      layer_floor;
+  logic             [        LAYER_CTXS-1:0][         EPOCH_W-1:0]      epoch_floor;
   logic             [           EPOCH_W-1:0]                            st_floor_r;
   logic                                                                 check_dw;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                 feed_idle;
   logic                                                                 feed_poison;
-  logic             [                   1:0]                            feed_poison_ctx;
+  logic             [        LAYER_CTXS-1:0]                            feed_poison_ctx;
   logic                                                                 drain_idle;
   logic                                                                 post_idle;
   logic                                                                 post_poison;
-  logic             [                   1:0]                            post_poison_ctx;
+  logic             [        LAYER_CTXS-1:0]                            post_poison_ctx;
   // Context and written-tile outputs have no reader while every layer runs in context 0
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                                 retire_ctx;
@@ -198,8 +198,8 @@ module chw_top
   logic                                                                 layer_done_ctx;
   logic                                                                 tile_written;
   logic                                                                 tile_written_ctx;
-  logic             [                   1:0]                            pool_pending_valid;
-  logic             [                   1:0][SPAD_BYTE_ADDR_W-1:0]      pool_pending_lo;
+  logic             [        LAYER_CTXS-1:0]                            pool_pending_valid;
+  logic             [        LAYER_CTXS-1:0][SPAD_BYTE_ADDR_W-1:0]      pool_pending_lo;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                 seq_start;
   // Read only by the depthwise engine, which a build can leave out
@@ -208,7 +208,7 @@ module chw_top
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                 dw_idle;
   logic                                                                 dw_poison;
-  logic             [                   1:0]                            dw_poison_ctx;
+  logic             [        LAYER_CTXS-1:0]                            dw_poison_ctx;
   logic                                                                 dw_chain_empty;
   drain_lane_t      [                 N-1:0][       CHAIN_PAR-1:0]      dw_drain;
   logic                                                                 dw_tag_valid;
@@ -905,7 +905,7 @@ module chw_top
     end
   end
 
-  assign epoch_floor     = st_active ? {2{st_floor_r}} : layer_floor;
+  assign epoch_floor     = st_active ? {LAYER_CTXS{st_floor_r}} : layer_floor;
   assign pix_valid       = drain_pix_valid && !st_active;
   assign drain_pix_ready = st_active ? st_pix_ready : post_pix_ready;
   assign credit_return   = drain_credit_return && !st_active;
