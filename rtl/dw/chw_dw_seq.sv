@@ -156,6 +156,9 @@ module chw_dw_seq
   logic                         span_half;
   logic        [   EXT_W-1:0]   read_end;
   logic        [   EXT_W-1:0]   write_end;
+  logic        [  ADDR_W-1:0]   span_in_base;
+  logic                         span_padded;
+  logic                         read_clamp;
   logic        [  ADDR_W-1:0]   read_lo_r;
   logic        [  ADDR_W-1:0]   read_hi_r;
   logic        [  ADDR_W-1:0]   write_lo_r;
@@ -688,12 +691,18 @@ module chw_dw_seq
   assign write_end = EXT_W'(out_r.tag.pos.out_addr) + write_extent_r[out_r.tag.ctx][span_half]
       - 1'b1;
 
+  // Start the read span no lower than the input base. The fetch unit reads no word for a padded
+  // row or column, and only a tile whose first window is padded can start below the base.
+  assign span_in_base = layer_r[out_r.tag.ctx].in_base;
+  assign span_padded  = out_r.y0[DW_POS_W-1] || out_r.xs[DW_POS_W-1];
+  assign read_clamp   = span_padded && (out_r.act_addr < span_in_base);
+
   always_ff @(posedge i_clk) begin
     if (origin_wrap_r[out_r.tag.ctx] || (read_end[EXT_W-1:ADDR_W] != '0)) begin
       read_lo_r <= '0;
       read_hi_r <= '1;
     end else begin
-      read_lo_r <= out_r.act_addr;
+      read_lo_r <= read_clamp ? span_in_base : out_r.act_addr;
       read_hi_r <= read_end[ADDR_W-1:0];
     end
     write_lo_r <= out_r.tag.pos.out_addr;
@@ -770,6 +779,13 @@ module chw_dw_seq
   // Start only into a free context
   a_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !live_r[i_start_ctx]);
+
+  // Read span starts at the tile's first byte, or at the input base for a padded first window
+  a_read_lo_clamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tile_valid && !((o_read_lo == '0) && (o_read_hi == '1))
+        |-> (o_read_lo >= span_in_base)
+            && ((o_read_lo == out_r.act_addr) || (span_padded && (o_read_lo == span_in_base))));
 
   // Tile geometry stays inside the mode's tile
   a_tile_size :
