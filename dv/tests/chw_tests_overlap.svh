@@ -1492,6 +1492,125 @@ class test_padded_s2_dual extends chw_overlap_test;
   endtask
 endclass
 
+// A padded DWCONV layer whose input lies directly above the output of the CONV layer before it.
+// The depthwise layer's first tiles read no byte of that output, so they take their credits while
+// the convolution is still being written.
+class test_overlap_dw_span extends chw_overlap_test;
+  function new(chw_env env);
+    super.new(env, "overlap_dw_span");
+  endfunction
+
+  // Return a 3x3 convolution of 64 to 32 channels with 8x16 outputs, and the depthwise layer
+  function void make(int min_mode, output chw_layer_cfg a, output chw_layer_cfg b);
+    a = plain_layer(3, 3, 0, 8, 16, 64, 32, 0, 0, 1, 1, 1, 1);
+    b = dw_layer(0, 8, 16, 32);
+    a.min_mode = 2'(min_mode);
+    b.min_mode = 2'(min_mode);
+  endfunction
+
+  // Build the pair without WAIT, with dense pitches and the depthwise input starting at the byte
+  // after the convolution's last output byte
+  function chw_job span_job(chw_layer_cfg a, chw_layer_cfg b, string tag);
+    chw_layer_cfg ls[$];
+    bit ch[$];
+    int rf[$];
+    bit w[$];
+    spad_next = 20'h00100 + 20'(8 * $urandom_range(0, 8));
+    a.choose_pitches(0);
+    b.choose_pitches(0);
+    a.in_base = alloc(a.in_h * a.in_row_pitch);
+    a.wgt_base = alloc(a.c_out * a.wgt_pitch);
+    a.param_base = alloc(a.param_table_bytes());
+    b.wgt_base = alloc(b.c_out * b.wgt_pitch);
+    b.param_base = alloc(b.param_table_bytes());
+    b.out_base = alloc(out_bytes(b));
+    a.out_base = alloc(out_bytes(a));
+    b.in_base = a.out_base + 20'(out_bytes(a));
+    chw_log::note($sformatf(
+                  "%s: convolution writes 0x%05h to 0x%05h, depthwise input from 0x%05h, pitches %0d and %0d",
+                  tag, a.out_base, b.in_base - 1'b1, b.in_base, b.in_pitch, b.in_row_pitch));
+    ls = '{a, b};
+    ch = '{1'b0, 1'b0};
+    rf = '{-1, -1};
+    w = '{1'b1, 1'b0};
+    return network_job(ls, ch, rf, w, tag);
+  endfunction
+
+  // Run the pair and find the first TRIPLE tile of the depthwise layer that takes its credit,
+  // with the alert a number of cycles after the boundary or with both layers at MIN_MODE TRIPLE.
+  // That credit must come before the convolution's last output byte is written.
+  task span_case(bit alert, int delay, string tag);
+    chw_layer_cfg a;
+    chw_layer_cfg b;
+    chw_job j;
+    chw_tb_mon_pkg::chw_exec conv;
+    bit ok;
+    int n;
+    int written;
+    int total;
+    longint unsigned boundary;
+    longint unsigned first;
+    make(alert ? 0 : 2, a, b);
+    j = span_job(a, b, tag);
+    env.submit(j);
+    wait_overlap(chw_tb_mon_pkg::overlap_starts, ok);
+    conv = chw_tb_mon_pkg::oldest();
+    boundary = chw_tb_mon_pkg::overlap_start_cycle;
+    if (ok && alert) begin
+      env.cycles(delay);
+      alert_on();
+    end else if (ok) begin
+      chw_tb_dw_pkg::triple_issue_cycle = 0;
+      chw_tb_dw_pkg::triple_issue_after = boundary;
+    end
+
+    // Count the convolution's output bytes written when that credit is taken
+    n = 0;
+    while (ok && chw_tb_dw_pkg::triple_issue_cycle == 0 && n < 20000 && !env.axil.dead) begin
+      tick();
+      n++;
+    end
+    first = chw_tb_dw_pkg::triple_issue_cycle;
+    written = -1;
+    total = 0;
+    if (conv != null && conv.layer_id == a.layer_id && conv.image != null) begin
+      written = conv.written.size();
+      total = conv.image.value.size();
+    end
+    env.collect(j);
+    env.check_memory(tag);
+    chw_log::note($sformatf(
+                  "%s: first TRIPLE depthwise credit %0d cycles after the boundary, with %0d of %0d convolution bytes written",
+                  tag, first == 0 ? -1 : int'(first - boundary), written, total));
+    if (conv != null && conv.done && first != 0 && conv.done_cycle >= first)
+      chw_log::note($sformatf("%s: the convolution's last write came %0d cycles after that credit",
+                              tag, int'(conv.done_cycle - first)));
+    else if (conv != null && conv.done && first != 0)
+      chw_log::note($sformatf("%s: the convolution's last write came %0d cycles before that credit",
+                              tag, int'(first - conv.done_cycle)));
+    chw_log::check(first != 0 && written >= 0 && written < total, $sformatf(
+                   "%s: the first depthwise tile took no credit before the convolution's last write (%0d of %0d bytes written)",
+                   tag, written, total));
+    if (alert) check_alert(tag, layer_tile_time(b) + 100);
+    alert_off();
+  endtask
+
+  task run();
+    bit alive;
+    chw_layer_cfg a;
+    chw_layer_cfg b;
+    up(alive);
+    if (!alive) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    make(0, a, b);
+    run_checked(span_job(a, b, {name, " clean"}), {name, " clean"});
+    span_case(0, 0, {name, " TRIPLE without alert"});
+    for (int d = 1; d <= 41 && !env.axil.dead; d += 40)
+    span_case(1, d, $sformatf("%s alert %0d cycles after the boundary", name, d));
+  endtask
+endclass
+
 // Return the overlap test of a name, or null
 function automatic chw_test create_overlap(string name, chw_env env);
   test_padded_s2_dual t_padded_s2_dual;
@@ -1504,6 +1623,7 @@ function automatic chw_test create_overlap(string name, chw_env env);
   test_overlap_layer_replay t_layer_replay;
   test_mode_alert_boundary t_alert_boundary;
   test_overlap_mode_rise t_mode_rise;
+  test_overlap_dw_span t_dw_span;
   case (name)
     "padded_s2_dual": begin
       t_padded_s2_dual = new(env);
@@ -1548,6 +1668,10 @@ function automatic chw_test create_overlap(string name, chw_env env);
     "overlap_mode_rise": begin
       t_mode_rise = new(env);
       return t_mode_rise;
+    end
+    "overlap_dw_span": begin
+      t_dw_span = new(env);
+      return t_dw_span;
     end
     default: return null;
   endcase
