@@ -150,8 +150,8 @@ The architecture was reviewed before design and again during it, the last time (
    * - R28
      - The read span of a depthwise tile starts at its first window position with the padding included, while an array tile's span starts no lower than ``IN_BASE``. A padded ``DWCONV`` layer whose input lies just above the older layer's output therefore holds the first tiles of its first two output rows until the older layer has been written. ``CONV`` A (3x3, 64 to 32 channels, 8x16 outputs, K = 576, four tiles, INT8) writes X to X + 4,095 with ``OUT_PITCH`` 32 and ``OUT_ROW_PITCH`` 512. ``DWCONV`` B (padding 1, 32 channels, its own 8x16 input) reads from ``IN_BASE`` = X + 4,096 with the same pitches. Its first tile's span starts at ``IN_BASE`` - 512 - 32 = X + 3,552, in row 6 of A's output, which A's last tile writes. The feeder takes A's last tile in cycle c, B starts and the alert rises in c + 1. B's first TRIPLE tile is formed after REGROUP but cannot take its credit until A's last tile has been fed (until about c + 608), drained and written, about c + 690. That is against 133 with the depthwise tile time of 33, and over A's own tile time plus 100 (676) as well. Without the alert B loses its overlap with A in the same way. These figures are worked out from the documented timing and were not simulated.
      - medium
-     - Not made. Start the span at the higher of the first window address and ``IN_BASE``, as for array tiles, because a padded position reads no byte. A layer whose padded origin lies below address zero keeps reading the whole space. The fetch unit's description should state that it reads no word for a padded row or column, which the clamp relies on.
-     - Not covered. ``top/overlap_mode_rise`` and ``top/overlap_random`` place an unchained layer's input just above the older layer's output but take no alert figure there, and the alert cases of ``top/overlap_conv_dw`` and ``top/mode_alert_boundary`` chain the depthwise layer to the convolution, whose padded rows fall below the convolution's output. Listed in ``doc/known_issues.rst``
+     - Made. The depthwise sequencer starts the span at the higher of the first window address and ``IN_BASE`` where the tile's first window position is padded, as for array tiles, because a padded position reads no byte. The compare is made in the registered span cycle beside the span's adder. A layer whose padded origin lies below address zero keeps reading the whole space. The fetch unit reads no word for a padded row or column, as the microarchitecture states, and an assertion in the sequencer checks where the span starts.
+     - ``top/overlap_dw_span`` builds this placement. With both layers at ``MIN_MODE`` TRIPLE the depthwise layer's first tile takes its credit 16 cycles after the boundary, with 3,584 of the convolution's 4,096 output bytes written and its last write 689 cycles later. With the alert 1 and 41 cycles after the boundary the figure is 14 and 10 cycles against 133.
    * - R29
      - With ``CTRL.LAYER_REPLAY`` set, REGROUP restarts the issuing layer on every rise, except where DRAIN ends with a layer start waiting for the new mode, which then starts instead. Behind a ``DWCONV`` layer the start cannot be taken when DRAIN ends, because the depthwise engine cancelled the layer's queued last tiles in QUIESCE and issues them again only after RESUME. As the rules are written, REGROUP then restarts the depthwise layer itself, which is the newest layer in flight. ``DWCONV`` A (56x56 outputs, 32 channels, PERF, 112 tiles) is followed without ``WAIT`` by a ``CONV`` B with ``MIN_MODE`` TRIPLE. A issues its last tile, B asks for TRIPLE, QUIESCE cancels A's two queued tiles, and REGROUP restarts A from its first tile in TRIPLE, 896 tiles of 16 pixels by 8 channels or about 29,000 cycles. Without ``LAYER_REPLAY`` only the two cancelled tiles are computed again. Neither document gives the outcome.
      - low

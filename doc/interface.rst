@@ -358,7 +358,7 @@ Layer overlap
 
 A compute layer (``CONV`` or ``DWCONV``) starts issuing tiles as soon as the previous compute layer of the same job has issued its last tile, so the array and the depthwise engine stay busy across the boundary. At most two compute layers are in flight: the retiring layer, whose last tiles are still being computed, checked or written, and the issuing layer. A third compute layer starts only once the retiring layer has been written completely. Layers of different jobs never overlap, because a job's completion record is written only after every one of its layers has been written.
 
-A layer may read the outputs of the previous layer without ``WAIT``. Before a tile of the issuing layer is issued, the block compares the scratchpad bytes that the tile reads with the bytes that the retiring layer has still to write, and holds the tile until those writes are done. Weights, the parameter table and the residual input of the issuing layer are compared with the whole output tensor of the retiring layer when the issuing layer starts. Where they meet, the issuing layer waits until the retiring layer has been written. The comparison is conservative, so a tile can wait where no byte is shared, but a tile never reads a byte before the retiring layer has written it. A ``DWCONV`` tile is compared by the input rows and columns of its 3x3 windows, padding positions included, and its pending writes are its own output pixels, so a depthwise layer and the layer after it overlap like two convolutions. Because tiles walk channel bands in the outer loop, the first tiles of a layer that reads its predecessor's outputs usually read rows that were written long before and do not wait. A layer whose predecessor has fewer pixel blocks than tiles in flight waits for part of it.
+A layer may read the outputs of the previous layer without ``WAIT``. Before a tile of the issuing layer is issued, the block compares the scratchpad bytes that the tile reads with the bytes that the retiring layer has still to write, and holds the tile until those writes are done. Weights, the parameter table and the residual input of the issuing layer are compared with the whole output tensor of the retiring layer when the issuing layer starts. Where they meet, the issuing layer waits until the retiring layer has been written. The comparison is conservative, so a tile can wait where no byte is shared, but a tile never reads a byte before the retiring layer has written it. A padding position reads no byte, so the bytes a tile reads start no lower than ``IN_BASE``, and a padded layer whose input lies directly above the retiring layer's output does not wait for it. A ``DWCONV`` tile is compared by the input rows and columns of its 3x3 windows, and its pending writes are its own output pixels, so a depthwise layer and the layer after it overlap like two convolutions. Because tiles walk channel bands in the outer loop, the first tiles of a layer that reads its predecessor's outputs usually read rows that were written long before and do not wait. A layer whose predecessor has fewer pixel blocks than tiles in flight waits for part of it.
 
 A layer must not overwrite the inputs, weights or parameters of the layer before it while that layer can still read them. Set ``WAIT`` on such a layer. ``WAIT`` keeps its meaning for every descriptor: the layer starts only after every earlier descriptor of the job has finished, so it never overlaps the previous layer.
 

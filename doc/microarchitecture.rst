@@ -657,20 +657,20 @@ For the read-after-write check of layer overlap, the sequencer drives the byte s
      - From
      - To
    * - ``o_read_lo``, ``o_read_hi``
-     - the address of the tile's first window position (y0, xs), padding positions included, plus its first channel
+     - the higher of ``IN_BASE`` and the address of the tile's first window position (y0, xs), padding positions included, plus its first channel
      - 2 x ``IN_ROW_PITCH`` + ((R - 1) x stride + 2) x ``IN_PITCH`` bytes further, plus 8 bytes for each channel word of the tile, less one byte
    * - ``o_write_lo``, ``o_write_hi``
      - the output address of the tile's first pixel
      - the last byte of the pixel R - 1 pixels further, (R - 1) x ``OUT_PITCH`` plus the pixel's bytes in the output format, less one byte
 
-A layer whose padded origin (``IN_BASE`` less the top and left padding offsets) lies below address zero, and a read span that passes the top of the address space, read the whole space. A write span past the top ends there. The extents are derived at the layer start, and the origin check in the first setup cycle.
+The read span starts no lower than ``IN_BASE``, as for an array tile. Only a tile whose first window position is padded (y0 or xs below zero) can have its first address below ``IN_BASE``, and the fetch unit reads no word for a padded row or column, so such a tile reads no byte below ``IN_BASE``. Without this start a padded layer whose input follows the older layer's output would hold its first tiles until the older layer had been written. The compare with ``IN_BASE`` is made in the same registered cycle as the span's end, in parallel with its adder. A layer whose padded origin (``IN_BASE`` less the top and left padding offsets) lies below address zero, and a read span that passes the top of the address space, read the whole space. A write span past the top ends there. The extents are derived at the layer start, and the origin check in the first setup cycle.
 
 Line buffer and fetch
 ~~~~~~~~~~~~~~~~~~~~~
 
 The line buffer holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. A word holds one column of all four slots, and the write mask selects the slot of the row being written. Even and odd columns sit in two ``chw_ram_1r1w`` instances of 128 words of 1,024 bits, so that a stride-2 step reads two columns in one cycle. Each lane copy has its own bytes in every word.
 
-The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
+The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. Only rows and columns inside the input are read. A padded row or column reads no word, and the stream puts ``PAD_VALUE`` in its place. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
 
 Up to two tiles wait fetched or are being fetched. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits. Where tiles are taken back, the fetch unit empties its queue and beat order in one cycle and drops the responses of reads still in flight, as after an abort.
 

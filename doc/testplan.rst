@@ -185,6 +185,8 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - Two independent DUAL layers, the first with 288-cycle tiles and the second without ``WAIT``. Half a tile after the second layer starts, an accumulator bit of PE (0, 0) is flipped, which hits a tile of the first (retiring) layer. With one flip the tile is replayed, with a second flip in its replay it escalates, and with all four PEs of quad (0, 0) flipped in the TRIPLE replay it is uncorrectable and the job ends with ``MISMATCH`` and the first layer's index. The fault records, their layer ids and modes, and ``CNT_REPLAY``, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` must equal the model's expectation, and both layers' outputs must equal the model where the job ends OK. A further run fails one tile of each layer, the second in the issuing layer's first tile taken after the replay, and the two fault records must come in the model's order, the retiring layer's first, with two replays and no escalation. Then the job is aborted while both layers are in flight by a double-bit error in the second layer's weights (``POISON``, index 1, an address in the corrupted row). The error is planted in the row that holds the first weights of the second layer's channel 1, which the feeder reads for the first operand of the second layer's first tile, the first layer has INT32 output so that post-processing keeps it in flight meanwhile, and the second layer's input is placed away from the first layer's output so that its padded read span does not hold its first tile back. A probe of the scratchpad's weight responses must see the first poisoned read with two layers in flight, and the test reports whether it did. The job is also aborted by SLVERR on a ``STORE`` beside the layers (``BUS_ERROR``) and by a ``LOAD`` of zero bytes beside them (``DESC_ERROR``). Each abort must meet two layers in flight, and the next job must run normally. Last, a reset while both layers are in flight, an ``ID`` read in the first cycle after it, empty queues, and a job afterwards.
    * - ``overlap_conv_dw``, ``overlap_dw_conv``
      - A chained pair across the two engines, ``CONV`` then ``DWCONV`` or the reverse, run clean, then with the alert 0, 40 and 80 cycles after the second layer starts, and as three chained layers from PERF, DUAL and TRIPLE. The results must equal the model, and the alert figure, which counts a depthwise tile at its credit take as in ``mode_alert_boundary``, must meet one tile time of the second layer plus 100 cycles. ``overlap_dw_conv`` also flips an accumulator bit of depthwise lane 0 in a DUAL depthwise layer just after the convolution behind it starts, retried with later flips up to five times until a replay is counted, and the one fault record must name the depthwise layer.
+   * - ``overlap_dw_span``
+     - A 3x3 ``CONV`` layer (64 to 32 channels, 8x16 outputs, K = 576) followed without ``WAIT`` by an unchained padded ``DWCONV`` layer (32 channels, 8x16) whose input starts at the byte after the convolution's last output byte, with dense pitches (32 and 512). The pair runs clean, with both layers at ``MIN_MODE`` TRIPLE, and with the alert 1 and 41 cycles after the depthwise layer starts. In each run but the clean one, the depthwise layer's first TRIPLE tile must take its credit while bytes of the convolution's output are still unwritten, and with the alert the figure, counted at that credit take, must meet the depthwise tile time plus 100 cycles (133). The results must equal the model.
    * - ``overlap_paced``
      - A 1x1 layer with INT32 output, paced by post-processing, followed by an independent 3x3 layer without ``WAIT``. The pair runs clean, with the alert 0 to 2 cycles after the paced layer's sixth tile (bound: its steady issue interval plus 100 cycles) with the alert as the second layer starts, and with the alert just after the second layer's first tile has taken a credit, so that DRAIN feeds that 288-cycle tile while the paced layer holds the other credits (bound: the second layer's tile time plus 100 cycles in both). The second layer's input is placed just above the first layer's output, so its padded first tiles must not wait for the first layer's writes. The results must equal the model.
    * - ``overlap_layer_replay``
