@@ -95,23 +95,23 @@ module chw_dw_seq
   layer_t                       lc;
   logic        [  ADDR_W-1:0]   row_first_r      [LAYER_CTXS];
   logic        [  ADDR_W-1:0]   in_row_origin_r  [LAYER_CTXS];
-  mode_e       [    LAYER_CTXS-1:0]   mode_r;
+  mode_e       [LAYER_CTXS-1:0] mode_r;
   mode_e                        mode;
 
   // Span extents of each context, for full and half tile runs
   logic        [   EXT_W-1:0]   read_extent_r    [LAYER_CTXS][2];
   logic        [   EXT_W-1:0]   write_extent_r   [LAYER_CTXS][2];
-  logic        [    LAYER_CTXS-1:0]   origin_wrap_r;
+  logic        [LAYER_CTXS-1:0] origin_wrap_r;
   logic        [   EXT_W-1:0]   pixel_bytes;
 
   // Layer state of each context
-  logic        [    LAYER_CTXS-1:0]   live_r;
-  logic        [    LAYER_CTXS-1:0]   live_nxt;
-  logic        [    LAYER_CTXS-1:0]   ready_r;
-  logic        [    LAYER_CTXS-1:0]   pending_r;
-  logic        [    LAYER_CTXS-1:0]   pending_nxt;
-  logic        [    LAYER_CTXS-1:0]   issue_done_r;
-  logic        [    LAYER_CTXS-1:0]   issue_done_nxt;
+  logic        [LAYER_CTXS-1:0] live_r;
+  logic        [LAYER_CTXS-1:0] live_nxt;
+  logic        [LAYER_CTXS-1:0] ready_r;
+  logic        [LAYER_CTXS-1:0] pending_r;
+  logic        [LAYER_CTXS-1:0] pending_nxt;
+  logic        [LAYER_CTXS-1:0] issue_done_r;
+  logic        [LAYER_CTXS-1:0] issue_done_nxt;
   logic                         newest_r;
   logic        [           1:0] setup_r;
   logic                         setup_ctx_r;
