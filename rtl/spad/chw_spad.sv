@@ -68,64 +68,65 @@ module chw_spad
   localparam int BANKS = SPAD_BANKS;
 
   // Init sweep
-  logic                                               init_valid;
-  logic       [      SPAD_ROW_W-1:0]                  init_row;
-  logic                                               init_done;
+  logic                                                 init_valid;
+  logic        [      SPAD_ROW_W-1:0]                   init_row;
+  logic                                                 init_done;
 
   // Lanes in one vector
-  logic        [           LANES-1:0]                  lane_valid;
-  spad_req_t   [           LANES-1:0]                  lane_req;
-  logic        [           LANES-1:0]                  lane_write;
-  logic        [           LANES-1:0]                  lane_ready;
-  lane_entry_t [           LANES-1:0]                  lane_in;
+  logic        [           LANES-1:0]                   lane_valid;
+  spad_req_t   [           LANES-1:0]                   lane_req;
+  logic        [           LANES-1:0]                   lane_write;
+  logic        [           LANES-1:0]                   lane_ready;
+  lane_entry_t [           LANES-1:0]                   lane_in;
 
   // Lane buffers
-  logic        [           LANES-1:0]                  head_valid;
-  lane_entry_t [           LANES-1:0]                  head;
-  logic        [           LANES-1:0]                  head_pop;
-  logic        [           LANES-1:0]                  skid_valid;
+  logic        [           LANES-1:0]                   head_valid;
+  lane_entry_t [           LANES-1:0]                   head;
+  logic        [           LANES-1:0]                   head_pop;
+  logic        [           LANES-1:0]                   skid_valid;
+  logic        [           LANES-1:0][SPAD_CHECK_W-1:0] head_check;
 
   // Arbitration and crossbar
-  logic       [           BANKS-1:0][      LANES-1:0] bank_req;
-  logic       [           BANKS-1:0][      LANES-1:0] bank_grant;
-  logic       [           LANES-1:0][      BANKS-1:0] lane_grant;
-  logic       [           BANKS-1:0]                  bank_hold;
-  logic       [           BANKS-1:0]                  scrub_grant;
+  logic        [           BANKS-1:0][       LANES-1:0] bank_req;
+  logic        [           BANKS-1:0][       LANES-1:0] bank_grant;
+  logic        [           LANES-1:0][       BANKS-1:0] lane_grant;
+  logic        [           BANKS-1:0]                   bank_hold;
+  logic        [           BANKS-1:0]                   scrub_grant;
 
   // Scrub engine
-  logic       [           BANKS-1:0]                  scrub_req;
-  logic       [           BANKS-1:0][ SPAD_ROW_W-1:0] scrub_row;
-  logic       [           BANKS-1:0]                  scrub_urgent;
-  logic       [           BANKS-1:0]                  bank_read_corr;
-  logic       [           BANKS-1:0][ SPAD_ROW_W-1:0] bank_corr_row;
-  logic       [           BANKS-1:0]                  bank_req_valid;
-  bank_req_t  [           BANKS-1:0]                  bank_req_sel;
+  logic        [           BANKS-1:0]                   scrub_req;
+  logic        [           BANKS-1:0][  SPAD_ROW_W-1:0] scrub_row;
+  logic        [           BANKS-1:0]                   scrub_urgent;
+  logic        [           BANKS-1:0]                   bank_read_corr;
+  logic        [           BANKS-1:0][  SPAD_ROW_W-1:0] bank_corr_row;
+  logic        [           BANKS-1:0]                   bank_req_valid;
+  bank_req_t   [           BANKS-1:0]                   bank_req_sel;
 
   // Bank outputs
-  logic       [           BANKS-1:0]                  bank_rsp_valid;
-  logic       [           BANKS-1:0][     LANE_W-1:0] bank_rsp_lane;
-  spad_rsp_t  [           BANKS-1:0]                  bank_rsp;
-  ecc_event_t [           BANKS-1:0]                  bank_event;
+  logic        [           BANKS-1:0]                   bank_rsp_valid;
+  logic        [           BANKS-1:0][      LANE_W-1:0] bank_rsp_lane;
+  spad_rsp_t   [           BANKS-1:0]                   bank_rsp;
+  ecc_event_t  [           BANKS-1:0]                   bank_event;
 
   // Lane outputs
-  logic       [      READ_LANES-1:0]                  rsp_valid_nxt;
-  spad_rsp_t  [      READ_LANES-1:0]                  rsp_nxt;
-  logic       [      READ_LANES-1:0]                  rsp_valid_r;
-  spad_rsp_t  [      READ_LANES-1:0]                  rsp_r;
+  logic        [      READ_LANES-1:0]                   rsp_valid_nxt;
+  spad_rsp_t   [      READ_LANES-1:0]                   rsp_nxt;
+  logic        [      READ_LANES-1:0]                   rsp_valid_r;
+  spad_rsp_t   [      READ_LANES-1:0]                   rsp_r;
 
   // Merged events
-  logic       [           BANKS-1:0]                  bank_corr;
-  logic       [           BANKS-1:0]                  bank_uncorr;
-  logic       [           BANKS-1:0]                  bank_lane_uncorr;
-  logic       [           BANKS-1:0]                  bank_range;
-  logic       [SPAD_WORD_ADDR_W-1:0]                  corr_addr;
-  logic       [SPAD_WORD_ADDR_W-1:0]                  uncorr_addr;
-  logic       [SPAD_WORD_ADDR_W-1:0]                  lane_uncorr_addr;
-  logic       [SPAD_WORD_ADDR_W-1:0]                  range_addr;
-  ecc_event_t                                         event_nxt;
-  ecc_event_t                                         event_r;
-  ecc_count_t                                         count_nxt;
-  ecc_count_t                                         count_r;
+  logic        [           BANKS-1:0]                   bank_corr;
+  logic        [           BANKS-1:0]                   bank_uncorr;
+  logic        [           BANKS-1:0]                   bank_lane_uncorr;
+  logic        [           BANKS-1:0]                   bank_range;
+  logic        [SPAD_WORD_ADDR_W-1:0]                   corr_addr;
+  logic        [SPAD_WORD_ADDR_W-1:0]                   uncorr_addr;
+  logic        [SPAD_WORD_ADDR_W-1:0]                   lane_uncorr_addr;
+  logic        [SPAD_WORD_ADDR_W-1:0]                   range_addr;
+  ecc_event_t                                           event_nxt;
+  ecc_event_t                                           event_r;
+  ecc_count_t                                           count_nxt;
+  ecc_count_t                                           count_r;
 
   // Count the set bits of a bank vector with an adder tree
   // The tree has four levels, so it needs sixteen banks.
@@ -240,6 +241,16 @@ module chw_spad
           .o_skid_data (skid_entry),
           .o_load      (skid_load)
       );
+
+      // Encode the head's data ahead of the crossbar
+      // The check bits travel with the request, so that a full write reaches the RAM from the
+      // bank's first register with no encoder in between.
+      chw_secded_enc #(
+          .DATA_W(SPAD_DATA_W)
+      ) u_enc (
+          .i_data (head[lane].payload.wdata),
+          .o_check(head_check[lane])
+      );
     end else begin : g_read
       /* verilator lint_off UNUSEDSIGNAL */
       lane_target_t skid_entry;
@@ -264,6 +275,7 @@ module chw_spad
       );
 
       assign head[lane].payload = '0;
+      assign head_check[lane]   = '0;
     end
 
     assign lane_ready[lane] = buffer_ready && init_done;
@@ -304,6 +316,7 @@ module chw_spad
           bank_req_sel[bank].row |= head[lane].target.addr[SPAD_WORD_ADDR_W-1:SPAD_BANK_W];
           bank_req_sel[bank].mask |= head[lane].payload.mask;
           bank_req_sel[bank].wdata |= head[lane].payload.wdata;
+          bank_req_sel[bank].check |= head_check[lane];
         end
       end
     end
@@ -413,29 +426,29 @@ module chw_spad
   end
 
   // Drive the lane ports
-  assign o_init_done     = init_done;
+  assign o_init_done       = init_done;
 
-  assign o_dma_req_ready = lane_ready[DMA_BASE+:SPAD_DMA_LANES];
-  assign o_dma_rsp_valid = rsp_valid_r[DMA_BASE+:SPAD_DMA_LANES];
-  assign o_dma_rsp       = rsp_r[DMA_BASE+:SPAD_DMA_LANES];
-  assign o_act_req_ready = lane_ready[ACT_BASE+:SPAD_ACT_LANES];
-  assign o_act_rsp_valid = rsp_valid_r[ACT_BASE+:SPAD_ACT_LANES];
-  assign o_act_rsp       = rsp_r[ACT_BASE+:SPAD_ACT_LANES];
-  assign o_wgt_req_ready = lane_ready[WGT_BASE+:SPAD_WGT_LANES];
-  assign o_wgt_rsp_valid = rsp_valid_r[WGT_BASE+:SPAD_WGT_LANES];
-  assign o_wgt_rsp       = rsp_r[WGT_BASE+:SPAD_WGT_LANES];
-  assign o_pwr_req_ready = lane_ready[PWR_BASE+:SPAD_POST_WR_LANES];
-  assign o_prd_req_ready = lane_ready[PRD_BASE+:SPAD_POST_RD_LANES];
-  assign o_prd_rsp_valid = rsp_valid_r[PRD_BASE+:SPAD_POST_RD_LANES];
-  assign o_prd_rsp       = rsp_r[PRD_BASE+:SPAD_POST_RD_LANES];
-  assign o_dw_req_ready  = lane_ready[DW_BASE+:SPAD_DW_LANES];
-  assign o_dw_rsp_valid  = rsp_valid_r[DW_BASE+:SPAD_DW_LANES];
-  assign o_dw_rsp        = rsp_r[DW_BASE+:SPAD_DW_LANES];
+  assign o_dma_req_ready   = lane_ready[DMA_BASE+:SPAD_DMA_LANES];
+  assign o_dma_rsp_valid   = rsp_valid_r[DMA_BASE+:SPAD_DMA_LANES];
+  assign o_dma_rsp         = rsp_r[DMA_BASE+:SPAD_DMA_LANES];
+  assign o_act_req_ready   = lane_ready[ACT_BASE+:SPAD_ACT_LANES];
+  assign o_act_rsp_valid   = rsp_valid_r[ACT_BASE+:SPAD_ACT_LANES];
+  assign o_act_rsp         = rsp_r[ACT_BASE+:SPAD_ACT_LANES];
+  assign o_wgt_req_ready   = lane_ready[WGT_BASE+:SPAD_WGT_LANES];
+  assign o_wgt_rsp_valid   = rsp_valid_r[WGT_BASE+:SPAD_WGT_LANES];
+  assign o_wgt_rsp         = rsp_r[WGT_BASE+:SPAD_WGT_LANES];
+  assign o_pwr_req_ready   = lane_ready[PWR_BASE+:SPAD_POST_WR_LANES];
+  assign o_prd_req_ready   = lane_ready[PRD_BASE+:SPAD_POST_RD_LANES];
+  assign o_prd_rsp_valid   = rsp_valid_r[PRD_BASE+:SPAD_POST_RD_LANES];
+  assign o_prd_rsp         = rsp_r[PRD_BASE+:SPAD_POST_RD_LANES];
+  assign o_dw_req_ready    = lane_ready[DW_BASE+:SPAD_DW_LANES];
+  assign o_dw_rsp_valid    = rsp_valid_r[DW_BASE+:SPAD_DW_LANES];
+  assign o_dw_rsp          = rsp_r[DW_BASE+:SPAD_DW_LANES];
   assign o_dma_lanes_empty = !(|head_valid[DMA_BASE+:SPAD_DMA_LANES]);
   assign o_pwr_lanes_empty = !(|head_valid[PWR_BASE+:SPAD_POST_WR_LANES]);
   assign o_pwr_grant       = head_pop[PWR_BASE+:SPAD_POST_WR_LANES];
-  assign o_ecc_event     = event_r;
-  assign o_ecc_count     = count_r;
+  assign o_ecc_event       = event_r;
+  assign o_ecc_count       = count_r;
 
 `ifndef SYNTHESIS
   logic [READ_LANES-1:0] read_fire;

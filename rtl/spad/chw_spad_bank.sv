@@ -32,6 +32,10 @@ module chw_spad_bank
 
   localparam logic [SPAD_BANK_W-1:0] BANK_ID = SPAD_BANK_W'(BANK);
 
+  // Init sweep, registered in the bank
+  logic                          init_valid;
+  logic       [  SPAD_ROW_W-1:0] init_row;
+
   // Stage 1, RAM access
   logic                          s1_valid_r;
   logic                          s1_scrub_r;
@@ -67,6 +71,9 @@ module chw_spad_bank
   logic                          s3_corr;
   logic                          s3_uncorr;
   logic       [ SPAD_DATA_W-1:0] s3_data;
+  logic       [SPAD_CHECK_W-1:0] s3_data_check;
+  logic       [SPAD_CHECK_W-1:0] s3_check;
+  logic                          s3_write;
 
   // Stage 4, write-back, parity and event
   logic                          s4_valid_r;
@@ -77,6 +84,8 @@ module chw_spad_bank
   logic                          s4_range_r;
   logic       [  SPAD_ROW_W-1:0] s4_row_r;
   logic       [ SPAD_DATA_W-1:0] s4_data_r;
+  logic       [SPAD_CHECK_W-1:0] s4_check_r;
+  logic                          s4_write_r;
   logic                          s4_corr_r;
   logic                          s4_uncorr_r;
   logic       [             7:0] s4_parity;
@@ -92,11 +101,22 @@ module chw_spad_bank
   logic                          ram_ce;
   logic                          ram_we;
   logic       [  SPAD_ROW_W-1:0] ram_addr;
-  logic       [ SPAD_DATA_W-1:0] enc_data;
-  logic       [SPAD_CHECK_W-1:0] enc_check;
   logic       [ SPAD_CODE_W-1:0] ram_wdata;
   logic       [ SPAD_CODE_W-1:0] ram_rdata;
-  logic                          rmw_write;
+
+  // Copy the sweep into the bank
+  // Every bank keeps its own copy, so that no one flip-flop drives the write pins of all
+  // macros. The copy runs one cycle behind the sweep, and the first lane or scrub access
+  // reaches the RAM two cycles after the sweep's last row.
+  chw_keep_reg #(
+      .WIDTH(1 + SPAD_ROW_W)
+  ) u_init_copy (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    ({i_init_valid, i_init_row}),
+      .o_q    ({init_valid, init_row})
+  );
 
   // Classify the registered access
   assign s1_range = row_out_of_range(s1_req_r.row);
@@ -132,38 +152,20 @@ module chw_spad_bank
   // Select the RAM access
   // The sweep, a merged write and a lane access never meet, because the arbiter
   // grants nothing during the sweep or while a read-modify-write holds the bank.
-  // A scrub writes back only a word whose read found an error.
-  assign rmw_write = s4_valid_r && s4_rmw_r && (!s4_scrub_r || s4_corr_r || s4_uncorr_r);
-  assign ram_ce    = i_init_valid || s1_full || s1_rmw || s1_read || rmw_write;
-  assign ram_we    = i_init_valid || s1_full || rmw_write;
+  // Every input of the RAM comes from a register through this select alone.
+  assign ram_ce = init_valid || s1_full || s1_rmw || s1_read || s4_write_r;
+  assign ram_we = init_valid || s1_full || s4_write_r;
 
   always_comb begin
-    if (i_init_valid) begin
-      ram_addr = i_init_row;
-    end else if (rmw_write) begin
-      ram_addr = s4_row_r;
-    end else begin
-      ram_addr = s1_req_r.row;
-    end
-  end
-
-  // Encode the stored word
-  assign enc_data = rmw_write ? s4_data_r : s1_req_r.wdata;
-
-  chw_secded_enc #(
-      .DATA_W(SPAD_DATA_W)
-  ) u_enc (
-      .i_data (enc_data),
-      .o_check(enc_check)
-  );
-
-  always_comb begin
-    if (i_init_valid) begin
+    if (init_valid) begin
+      ram_addr  = init_row;
       ram_wdata = '0;
-    end else if (rmw_write && s4_uncorr_r) begin
-      ram_wdata = {enc_check ^ POISON_SYNDROME, enc_data};
+    end else if (s4_write_r) begin
+      ram_addr  = s4_row_r;
+      ram_wdata = {s4_check_r, s4_data_r};
     end else begin
-      ram_wdata = {enc_check, enc_data};
+      ram_addr  = s1_req_r.row;
+      ram_wdata = {s1_req_r.check, s1_req_r.wdata};
     end
   end
 
@@ -240,6 +242,27 @@ module chw_spad_bank
     end
   end
 
+  // Encode the merged word, and keep a poisoned word poisoned
+  chw_secded_enc #(
+      .DATA_W(SPAD_DATA_W)
+  ) u_enc (
+      .i_data (s3_data),
+      .o_check(s3_data_check)
+  );
+
+  assign s3_check = s3_uncorr ? (s3_data_check ^ POISON_SYNDROME) : s3_data_check;
+
+  // Write back a merge, and a scrub word only where its read found an error
+  assign s3_write = s3_valid_r && s3_rmw_r && (!s3_scrub_r || s3_corr || s3_uncorr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_write_r <= 1'b0;
+    end else begin
+      s4_write_r <= s3_write;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     s4_lane_r   <= s3_lane_r;
     s4_read_r   <= s3_read_r;
@@ -248,6 +271,7 @@ module chw_spad_bank
     s4_range_r  <= s3_range_r;
     s4_row_r    <= s3_row_r;
     s4_data_r   <= s3_data;
+    s4_check_r  <= s3_check;
     s4_corr_r   <= s3_corr && !s3_range_r;
     s4_uncorr_r <= s3_uncorr && !s3_range_r;
   end
@@ -294,12 +318,12 @@ module chw_spad_bank
 `ifndef SYNTHESIS
   // One RAM access per cycle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_init_valid, s1_full || s1_rmw || s1_read, rmw_write}
+      {init_valid, s1_full || s1_rmw || s1_read, s4_write_r}
   ));
 
   // Nothing granted while held or sweeping
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_hold || i_init_valid) |-> !i_req_valid && !i_scrub_valid);
+    (o_hold || i_init_valid || init_valid) |-> !i_req_valid && !i_scrub_valid);
 
   // Never grant a lane and the scrub together
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_req_valid && i_scrub_valid));
@@ -316,12 +340,16 @@ module chw_spad_bank
 
   assign s1_scrub_read = {s1_valid_r && s1_scrub_r, s1_req_r.row};
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rmw_write && s4_scrub_r) |-> ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s4_write_r && s4_scrub_r) |-> ($past(
       s1_scrub_read, 3
   ) == {1'b1, s4_row_r}));
 
   // A merge writes exactly three cycles after its read
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_rmw && !s1_scrub_r) |-> ##3 rmw_write);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_rmw && !s1_scrub_r) |-> ##3 s4_write_r);
+
+  // Write back exactly the merges and the scrub words found in error
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s4_write_r == (s4_valid_r && s4_rmw_r && (!s4_scrub_r || s4_corr_r || s4_uncorr_r)));
 `endif
 
 endmodule

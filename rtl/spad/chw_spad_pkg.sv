@@ -32,11 +32,12 @@ package chw_spad_pkg;
 
   // Access presented to one bank by the crossbar
   typedef struct packed {
-    logic [LANE_W-1:0]      lane;
-    logic                   write;
-    logic [SPAD_ROW_W-1:0]  row;
-    logic [7:0]             mask;
-    logic [SPAD_DATA_W-1:0] wdata;
+    logic [LANE_W-1:0]       lane;
+    logic                    write;
+    logic [SPAD_ROW_W-1:0]   row;
+    logic [7:0]              mask;
+    logic [SPAD_DATA_W-1:0]  wdata;
+    logic [SPAD_CHECK_W-1:0] check;
   } bank_req_t;
 
   // Request held in a lane buffer, with its bank decoded

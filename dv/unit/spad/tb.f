@@ -1,5 +1,6 @@
 rtl/pkg/chw_pkg.sv
 rtl/common/chw_secded_pkg.sv
+rtl/common/chw_keep_reg.sv
 rtl/common/chw_skid.sv
 rtl/common/chw_ram_sp.sv
 rtl/common/chw_secded_enc.sv
