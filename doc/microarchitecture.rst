@@ -62,6 +62,37 @@ A request that has been accepted but not yet granted is invisible to requests of
 
 ``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access in any bank, with one word address: the lowest bank's uncorrectable lane read, else the lowest bank's uncorrectable scrub read, else the lowest out-of-range access, else the lowest corrected word. ``lane_uncorrectable`` is set where a lane read (not the scrub) found the uncorrectable word, and the command processor takes the abort address of a poison read only from such an event, so a scrub that finds another poisoned word in the same window cannot replace it. ``o_ecc_count`` carries, in the same cycle, the number of banks that found a corrected and an uncorrectable word, which the control interface adds to its counters.
 
+Bank pipeline
+~~~~~~~~~~~~~
+
+Each bank (``chw_spad_bank``) is a pipeline of five register stages around one single-port RAM of 6,144 words of 72 bits, which the RAM wrapper builds from six ``fakeram7_2048x39`` macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+     - Work in the stage
+   * - 1
+     - ``s1_*``
+     - Holds the granted access with the check bits of its write data. A read, a full write and the read of a partial write drive the RAM from here.
+   * - 2
+     - ``s2_*``
+     - The RAM returns the word.
+   * - 3
+     - ``s3_*``
+     - Registers the RAM word, then decodes and corrects it, merges the bytes of a partial write, and encodes the merged word.
+   * - 4
+     - ``s4_*``
+     - Holds the write-back of a partial write or scrub as a whole code word, and computes the byte parity of the returned data.
+   * - 5
+     - ``s5_*``
+     - Holds the response and the error event.
+
+The RAM's address, enable and write data come from registers through one select, which takes the init sweep first, then the write-back of stage 4, then the access of stage 1. No encoder lies between a register and a macro pin. The check bits of a full write are computed at the head of each write lane's buffer, in parallel with arbitration, and travel with the request through the crossbar. The check bits of a merged word are computed in stage 3 and XORed there with the poison syndrome when the read found an uncorrectable word. A partial write therefore reaches the RAM three cycles after its read, in the cycle after the bank's hold ends.
+
+The init sweep writes zero with a valid check code into one row of every bank per cycle. Each bank keeps its own registered copy of the sweep's valid and row in a ``chw_keep_reg``, so that synthesis keeps the 16 copies apart and no one flip-flop drives the write pins of all 96 macros. The copies run one cycle behind the sweep counter, so the last row is written in the cycle in which ``o_init_done`` rises. A lane request accepted in that cycle is granted one cycle later at the earliest and reaches the RAM a cycle after that, as does the first scrub access, so no access meets the sweep. The bank asserts that the RAM sees at most one access per cycle and that nothing is granted while its copy of the sweep is valid.
+
 Scrub engine
 ~~~~~~~~~~~~
 
