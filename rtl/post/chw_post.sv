@@ -53,6 +53,7 @@ module chw_post
   localparam int WR_LANES = SPAD_POST_WR_LANES;
   localparam int GROUPS = (N + 7) / 8;
   localparam int USE_W = WR_LANES * GROUPS;
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int STAGES = 19;
   localparam int LAST = STAGES - 1;
   localparam int SHIFT_STAGE = 5;
@@ -246,6 +247,11 @@ module chw_post
   // Written words of the pixel at the writer's two taps
   logic      [    USE_W-1:0]            used_s1;
   logic      [    USE_W-1:0]            used_last;
+  logic      [    USE_W-1:0]            used_s0;
+  logic      [  GROUP_W-1:0]            group_first_s0;
+  logic      [  GROUP_W-1:0]            group_final_s0;
+  logic      [  GROUP_W-1:0]            group_first_s1;
+  logic      [  GROUP_W-1:0]            group_final_s1;
 
   // Stage 0 state
   logic      [        N-1:0][ACC_W-1:0] acc_s0;
@@ -591,10 +597,30 @@ module chw_post
     end
   end
 
+  // Find the first and last word groups of a raw pixel, a stage ahead of the writer
+  assign used_s0 = word_usage(mask_r[0]);
+
+  always_comb begin
+    group_first_s0 = '0;
+    group_final_s0 = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (used_s0[WR_LANES*g+:WR_LANES] != '0) begin
+        group_first_s0 = GROUP_W'(g);
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      if (used_s0[WR_LANES*g+:WR_LANES] != '0) begin
+        group_final_s0 = GROUP_W'(g);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (adv) begin
       mask_r[0] <= head_mask;
-      used_s1 <= word_usage(mask_r[0]);
+      used_s1 <= used_s0;
+      group_first_s1 <= group_first_s0;
+      group_final_s1 <= group_final_s0;
       used_last <= word_usage(mask_r[LAST-1]);
       sel_r[0] <= hit[1];
       col_r[0] <= COL_W'(cur_ox);
@@ -802,6 +828,8 @@ module chw_post
       .i_word_addr   (writer_word),
       .i_mask        (writer_mask),
       .i_word_used   (writer_used),
+      .i_group_first (group_first_s1),
+      .i_group_final (group_final_s1),
       .i_values      (results),
       .i_sums        (sums),
       .o_stall       (writer_stall),

@@ -22,6 +22,8 @@ module chw_post_writer
     input  logic [SPAD_WORD_ADDR_W-1:0]       i_word_addr,
     input  logic [               N-1:0]       i_mask,
     input  logic [    LANES*GROUPS-1:0]       i_word_used,
+    input  logic [         GROUP_W-1:0]       i_group_first,
+    input  logic [         GROUP_W-1:0]       i_group_final,
     input  logic [               N-1:0][ 7:0] i_values,
     input  logic [               N-1:0][31:0] i_sums,
     output logic                              o_stall,
@@ -42,7 +44,6 @@ module chw_post_writer
   logic                                 mid_r;
   logic      [GROUP_W-1:0]              group_r;
   logic      [ GROUPS-1:0]              group_used;
-  logic      [GROUP_W-1:0]              group_first;
   logic      [GROUP_W-1:0]              group;
   logic      [GROUP_W-1:0]              group_next;
   logic                                 group_last;
@@ -59,29 +60,20 @@ module chw_post_writer
   logic      [  LANES-1:0]              out_valid_r;
   spad_req_t [  LANES-1:0]              out_r;
 
-  // Find the groups of eight positions that hold channels, from the registered word usage
+  // Walk the groups of eight positions that hold channels. The first and last groups come
+  // registered with the pixel, so that the stall depends on no search over the usage bits.
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       group_used[g] = |i_word_used[LANES*g+:LANES];
     end
-    group_first = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (group_used[g]) begin
-        group_first = GROUP_W'(g);
-      end
-    end
-    group = mid_r ? group_r : group_first;
+    group = mid_r ? group_r : i_group_first;
     group_next = group;
-    group_last = 1'b1;
     for (int g = GROUPS - 1; g >= 0; g--) begin
       if (group_used[g] && (GROUP_W'(g) > group)) begin
         group_next = GROUP_W'(g);
-        group_last = 1'b0;
       end
     end
-    if (!i_int32) begin
-      group_last = 1'b1;
-    end
+    group_last = !i_int32 || (group == i_group_final);
   end
 
   // Pack the words of one cycle
@@ -210,6 +202,13 @@ module chw_post_writer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_req_valid[j] |-> o_wr_req[j].mask != '0);
   end
+  a_group_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_int32 |-> group_used[i_group_first] && group_used[i_group_final]
+        && (i_group_first <= i_group_final));
+  a_group_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_int32 && !group_last |-> (group_next > group) && group_used[group_next]);
   a_pixel_has_channels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_mask != '0);
   for (genvar j = 0; j < LANES; j++) begin : g_assert_usage
