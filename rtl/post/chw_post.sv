@@ -64,6 +64,7 @@ module chw_post
   localparam int COL_W = $clog2(MAX_COLS);
   localparam int AW = SPAD_BYTE_ADDR_W;
   localparam int WAW = SPAD_WORD_ADDR_W;
+  localparam int LOW_W = 4;
 
   typedef enum logic [1:0] {
     ST_IDLE  = 2'd0,
@@ -262,6 +263,7 @@ module chw_post
   logic      [       AW-1:0]            res_addr_s0;
   logic                                 jump_s0;
   logic      [     CH_W-1:0]            block_s0;
+  logic      [    LOW_W-1:0]            block_low_r    [       STAGES];
   logic      [       AW-1:0]            pool_diff_s1;
   logic      [       AW-1:0]            pool_addr_s2;
   logic      [       AW-1:0]            pool_offset_s1;
@@ -594,6 +596,7 @@ module chw_post
   always_ff @(posedge i_clk) begin
     if (adv) begin
       mask_r[0] <= head_mask;
+      block_low_r[0] <= (N < 16) ? head_block[LOW_W-1:0] : '0;
       used_s1 <= word_usage(mask_r[0]);
       used_last <= word_usage(mask_r[LAST-1]);
       sel_r[0] <= hit[1];
@@ -623,6 +626,7 @@ module chw_post
       end
       for (int k = 1; k < STAGES; k++) begin
         mask_r[k] <= mask_r[k-1];
+        block_low_r[k] <= block_low_r[k-1];
       end
       for (int k = 1; k <= SHIFT_STAGE; k++) begin
         sel_r[k] <= sel_r[k-1];
@@ -671,6 +675,7 @@ module chw_post
       .i_res_pop       (res_pop),
       .i_res_pop_words (res_words_r[RES_STAGE]),
       .o_res_pop_ready (res_pop_ready),
+      .i_res_lead      (block_low_r[RES_STAGE][2:0]),
       .o_res_bytes     (res_bytes),
       .o_rd_req_valid  (o_rd_req_valid),
       .o_rd_req        (o_rd_req),
@@ -784,10 +789,12 @@ module chw_post
   logic [  WAW-1:0] writer_word;
   logic [USE_W-1:0] writer_used;
   logic [    N-1:0] writer_mask;
+  logic [      2:0] writer_lead;
   assign writer_valid = int32_r ? valid_r[1] : (valid_r[LAST] && write_r[LAST]);
   assign writer_word  = int32_r ? word_r[1] : word_r[LAST];
   assign writer_mask  = int32_r ? mask_r[1] : mask_r[LAST];
   assign writer_used  = int32_r ? used_s1 : used_last;
+  assign writer_lead  = int32_r ? 3'd0 : (int4_r ? block_low_r[LAST][3:1] : block_low_r[LAST][2:0]);
 
   chw_post_writer #(
       .N(N)
@@ -800,6 +807,7 @@ module chw_post
       .i_valid       (writer_valid),
       .i_hold        (hold),
       .i_word_addr   (writer_word),
+      .i_lead        (writer_lead),
       .i_mask        (writer_mask),
       .i_word_used   (writer_used),
       .i_values      (results),

@@ -49,6 +49,7 @@ module chw_post_reader
     input  logic                             i_res_pop,
     input  logic [       RES_WORDS-1:0]      i_res_pop_words,
     output logic                             o_res_pop_ready,
+    input  logic [                 2:0]      i_res_lead,
     output logic [               N-1:0][7:0] o_res_bytes,
 
     // Scratchpad read lanes
@@ -463,11 +464,31 @@ module chw_post_reader
     end
   end
 
+  // Pick each position's residual byte. Below 8 positions a band fills part of its word, and
+  // i_res_lead gives the byte of its first position.
+  if (N < 8) begin : g_res_lead
+    always_comb begin
+      for (int p = 0; p < N; p++) begin
+        o_res_bytes[p] = resd_data[0][8*p+:8];
+        for (int k = 1; k < 8 / N; k++) begin
+          if (i_res_lead == 3'(k * N)) begin
+            o_res_bytes[p] = resd_data[0][8*(k*N+p)+:8];
+          end
+        end
+      end
+    end
+  end else begin : g_res_word
+    logic unused_lead;
+    assign unused_lead = ^i_res_lead;
+    for (genvar p = 0; p < N; p++) begin : g_byte
+      assign o_res_bytes[p] = resd_data[p/8][(p%8)*8+:8];
+    end
+  end
+
   for (genvar p = 0; p < N; p++) begin : g_pos
-    assign o_res_bytes[p] = resd_data[p/8][(p%8)*8+:8];
-    assign o_bias[p]      = bias_r[i_bias_slot][p];
-    assign o_mult[p]      = mult_r[i_bias_slot][p];
-    assign o_shift[p]     = shift_r[i_shift_slot][p];
+    assign o_bias[p]  = bias_r[i_bias_slot][p];
+    assign o_mult[p]  = mult_r[i_bias_slot][p];
+    assign o_shift[p] = shift_r[i_shift_slot][p];
   end
 
   // Outputs

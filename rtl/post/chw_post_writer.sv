@@ -6,7 +6,9 @@ module chw_post_writer
     parameter int N = ARRAY_DIM,
     localparam int LANES = SPAD_POST_WR_LANES,
     localparam int GROUPS = (N + 7) / 8,
-    localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1
+    localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int INT8_LEADS = (N < 8) ? 8 / N : 1,
+    localparam int INT4_LEADS = (N < 16) ? 16 / N : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,6 +22,7 @@ module chw_post_writer
     input  logic                              i_valid,
     input  logic                              i_hold,
     input  logic [SPAD_WORD_ADDR_W-1:0]       i_word_addr,
+    input  logic [                 2:0]       i_lead,
     input  logic [               N-1:0]       i_mask,
     input  logic [    LANES*GROUPS-1:0]       i_word_used,
     input  logic [               N-1:0][ 7:0] i_values,
@@ -84,7 +87,8 @@ module chw_post_writer
     end
   end
 
-  // Pack the words of one cycle
+  // Pack the words of one cycle. Below 8 positions for INT8, and below 16 for INT4, a band
+  // fills only part of its word, and i_lead gives the byte that its first position goes to.
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
       word[j].write = 1'b1;
@@ -104,19 +108,25 @@ module chw_post_writer
       end else if (i_int4) begin
         for (int b = 0; b < 8; b++) begin
           for (int h = 0; h < 2; h++) begin
-            if (16 * j + 2 * b + h < N) begin
-              if (i_mask[(16*j+2*b+h)%N]) begin
-                word[j].mask[b] = 1'b1;
-                word[j].wdata[8*b+4*h+:4] = i_values[(16*j+2*b+h)%N][3:0];
+            for (int k = 0; k < INT4_LEADS; k++) begin
+              if ((INT4_LEADS == 1 || i_lead == 3'(k * N / 2))
+                  && (16 * j + 2 * b + h >= k * N) && (16 * j + 2 * b + h < (k + 1) * N)) begin
+                if (i_mask[(16*j+2*b+h+N*INT4_LEADS-k*N)%N]) begin
+                  word[j].mask[b] = 1'b1;
+                  word[j].wdata[8*b+4*h+:4] = i_values[(16*j+2*b+h+N*INT4_LEADS-k*N)%N][3:0];
+                end
               end
             end
           end
         end
       end else begin
         for (int b = 0; b < 8; b++) begin
-          if (8 * j + b < N) begin
-            word[j].mask[b]       = i_mask[(8*j+b)%N];
-            word[j].wdata[8*b+:8] = i_values[(8*j+b)%N];
+          for (int k = 0; k < INT8_LEADS; k++) begin
+            if ((INT8_LEADS == 1 || i_lead == 3'(k * N))
+                && (8 * j + b >= k * N) && (8 * j + b < (k + 1) * N)) begin
+              word[j].mask[b]       = i_mask[(8*j+b+N*INT8_LEADS-k*N)%N];
+              word[j].wdata[8*b+:8] = i_values[(8*j+b+N*INT8_LEADS-k*N)%N];
+            end
           end
         end
       end
@@ -210,6 +220,11 @@ module chw_post_writer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_req_valid[j] |-> o_wr_req[j].mask != '0);
   end
+  a_lead_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (i_int32 ? (i_lead == '0)
+               : i_int4 ? ((32'(i_lead) * 2) % N == 0 && (INT4_LEADS > 1 || i_lead == '0))
+               : (32'(i_lead) % N == 0 && (INT8_LEADS > 1 || i_lead == '0))));
   a_pixel_has_channels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_mask != '0);
   for (genvar j = 0; j < LANES; j++) begin : g_assert_usage
