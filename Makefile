@@ -82,7 +82,8 @@ synth:
 	  echo "synth: copy check skipped, it needs the whole design"; \
 	fi
 
-# Place and route reduced builds (module:N), then check timing, routing, equivalence and copies
+# Place and route reduced builds (module:N), then check timing, routing, equivalence and copies.
+# A top level below N = 32 leaves out the depthwise engine, which is built for 32 lanes only.
 PNR_BUILDS ?= chw_array:4 chw_drain:4 chw_feed:4 chw_top:4
 PNR_CORES  ?= 4
 PNR_DIR    := $(BUILD_DIR)/pnr
@@ -97,6 +98,7 @@ pnr:
 	  mkdir -p $$stage || exit 1; \
 	  if [ ! -f $$dir/synth/$$top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl tools/synth_inputs.tcl -newer $$dir/synth/$$top.v)" ]; then \
 	    printf -- '-f rtl/chw.f\n-GN=%s\n' $$n > $$dir/chw.f; \
+	    if [ $$top = chw_top ] && [ $$n -lt 32 ]; then echo '-GENABLE_DEPTHWISE=0' >> $$dir/chw.f; fi; \
 	    echo "pnr: synthesis, log in $$dir/synth.log"; \
 	    NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,$$top) > $$dir/synth.log 2>&1 || \
 	      { echo "pnr: FAIL, synthesis of $$top at N = $$n"; exit 1; }; \
@@ -120,14 +122,14 @@ pnr:
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; exit 1; fi; \
 	echo "pnr: PASS"
 
-# Run the smoke test on the synthesized netlist of the N = 4 build, from unknown values and from
-# a random two-state start
+# Run the smoke test on the synthesized netlist of the N = 4 build without the depthwise engine,
+# from unknown values and from a random two-state start
 GLS_MAX_CYCLES ?= 20000
 
 gls:
 	@dir=$$(realpath -m $(PNR_DIR)/chw_top_n4); \
 	if [ ! -f $$dir/synth/chw_top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl tools/synth_inputs.tcl -newer $$dir/synth/chw_top.v)" ]; then \
-	  mkdir -p $$dir; printf -- '-f rtl/chw.f\n-GN=4\n' > $$dir/chw.f; \
+	  mkdir -p $$dir; printf -- '-f rtl/chw.f\n-GN=4\n-GENABLE_DEPTHWISE=0\n' > $$dir/chw.f; \
 	  echo "gls: synthesis of N = 4, log in $$dir/synth.log"; \
 	  NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,chw_top) > $$dir/synth.log 2>&1 || \
 	    { echo "gls: FAIL, synthesis"; exit 1; }; \

@@ -6,7 +6,7 @@ module chw_top
     parameter int N = 4,
     parameter bit ENABLE_TRIPLE = 1'b1,
     parameter bit ENABLE_INT4 = 1'b1,
-    parameter bit ENABLE_DEPTHWISE = 1'b1
+    parameter bit ENABLE_DEPTHWISE = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -750,12 +750,12 @@ module chw_dw_fetch
   assign unused = ^{i_cfg, i_rsp[0].parity, i_rsp[1].parity, i_rsp[2].parity, i_rsp[3].parity,
                     f_row_addr[2:0], info_count, req_count, rsp_count, rsp_room};
 
-`ifndef SYNTHESIS
-  initial begin
-    assert (N == 4 * 8 && LANES == 4)
-    else $fatal(1, "chw_dw_fetch: built for 32 lanes over four scratchpad lanes");
+  // Refuse any other size in every tool, synthesis included
+  if (N != 4 * 8 || LANES != 4) begin : g_size_check
+    $error("chw_dw_fetch: built for N = 32 only, a build with N = %0d needs ENABLE_DEPTHWISE = 0", N);
   end
 
+`ifndef SYNTHESIS
   // Every beat fits the response buffers
   a_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= OUT_W'(DW_OUTSTANDING));
