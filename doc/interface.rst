@@ -79,6 +79,37 @@ Write address and write data are accepted independently, in any order. One write
 
 An access to an unmapped offset returns SLVERR, and a read of one returns zero. A write to a read-only register is ignored and returns OKAY. On read-write registers the write strobes select the bytes written. A write to an action register (``JOB_PUSH``, ``CPL_POP``, ``FAULT_POP``, and the ``RESUME`` and ``FLUSH`` bits of ``CTRL``) acts if any strobe bit is set.
 
+Build options
+-------------
+
+Four parameters of ``chw_top`` select what is built. ``CAPS`` reports them. The layout of tensors in the scratchpad, the arithmetic and the results are the same in every build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Default
+     - Effect
+   * - ``N``
+     - 4, 8, 16 or 32
+     - 32
+     - Array dimension. A PERF tile is N pixels by N channels, a DUAL tile N pixels by N/2 channels and a TRIPLE tile N/2 pixels by N/2 channels. The sizes below 32 are for reduced layout and gate-level builds, and need ``ENABLE_DEPTHWISE`` = 0.
+   * - ``ENABLE_TRIPLE``
+     - 0 or 1
+     - 1
+     - Builds the TRIPLE grouping and vote
+   * - ``ENABLE_INT4``
+     - 0 or 1
+     - 1
+     - Builds the INT4 operand path
+   * - ``ENABLE_DEPTHWISE``
+     - 0 or 1
+     - 1
+     - Builds the depthwise engine, which exists for N = 32 only. Elaboration stops with an error where it is set with a smaller N.
+
+The rest of this document gives tile sizes for N = 32. Below 8 channels for INT8, and below 16 for INT4, a tile fills only part of a scratchpad word, and only the bytes of its own channels are written, as for any tile.
+
 Registers
 ---------
 
@@ -101,7 +132,7 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``CAPS``
      - RO
      - build
-     - [7:0] array dimension (32); [8] TRIPLE built; [9] INT4 built; [10] depthwise built; [19:16] hold slots; [23:20] job queue depth (8)
+     - [7:0] array dimension ``N`` (32 in the default build); [8] TRIPLE built; [9] INT4 built; [10] depthwise built; [19:16] hold slots; [23:20] job queue depth (8)
    * - 0x008
      - ``CTRL``
      - RW

@@ -6,7 +6,8 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is known to fail.
+* ``test top/modes_n4``: the last case of ``modes`` (a 24x24 layer of 32 to 64 channels with an alert in mid-layer) takes longer than the testbench's fixed job time-out of 400,000 cycles on a 4x4 array, so the test reports no completion record and compares memory that the layer has not yet written. The five cases before it, in PERF, DUAL and TRIPLE and with INT4 outputs, match the model. With the time-out raised to 4,000,000 cycles in a copy of ``dv/tb/chw_env.svh``, the whole test passes (52 checks, 0 failed), the case takes 2,657,249 cycles, and the test runs 13,682 tiles, 11,436 of them in TRIPLE.
+* ``test top/modes_n8``: the same case takes 666,755 cycles on an 8x8 array, so it fails the same way. With the time-out raised to 4,000,000 cycles in a copy of ``dv/tb/chw_env.svh``, the whole test passes (52 checks, 0 failed) and runs 3,421 tiles, 2,858 of them in TRIPLE. The time-out has no plusarg.
 
 Missed targets
 --------------
@@ -15,7 +16,6 @@ Missed targets
 * Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured over the whole test list, so the target fails and ``make coverage`` runs outside CI. Both top-level testbenches now compile in Verilator. The default one passes ``top/smoke`` and ``top/replay_escalate``, the second with its three PE flips detected, replayed and escalated as in the simulator, and the reduced one passes ``min/smoke`` (43 CPU seconds). Verilator writes the default testbench as 134 MB of C++ in 504 files in 103 CPU seconds, and ``top/smoke`` (about 7,000 cycles) took 54 CPU seconds at ``-O0``, because every one of the 1,024 PEs runs its own code and its own assertions. ``unit/spad`` ran in 262 CPU seconds at ``-O0`` and 59 at ``-O1``, so the compile level is the main lever on the run time of the top-level tests. The longest unit tests in Verilator at ``-O0`` are ``unit/feed_init`` (351 CPU seconds), ``unit/spad_init`` (284) and ``unit/spad`` (262). The wall time of ``make coverage`` on the whole list is not known. Over ``unit/ctrl``, ``unit/spad``, ``unit/spad_init``, ``unit/feed_init``, ``unit/dw``, ``top/smoke``, ``top/replay_escalate`` and ``min/smoke`` alone, the default build reaches 92.2% of its lines and 86.7% of its branches, and the reduced build 90.7% and 84.6% (``top/replay_escalate`` took 131 CPU seconds for about 15,000 cycles). These eight tests hit 19 of the 46 cover points that are not waived. The control interface (99.7% of lines, 97.9% of branches), the scratchpad (100%, 98.8%) and the depthwise engine (99.1%, 97.9%) now have figures from their own unit tests. ``c_abort_selftest`` is waived in ``dv/coverage/exclusions``, since no completion carries status 5 in this release. The cover points have not been counted over the whole list.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
-* The gate-level smoke test (``make gls``) fails at N = 4. Started from unknown values, the netlist leaves reset with every control output known and runs the layer to its end, but 1,005 of the 1,024 output bytes differ from the model. In every 8-byte word, bytes 0 to 3 hold the model's bytes 4 to 7, and bytes 4 to 7 are never written. The RTL simulated at N = 4 writes the same bytes (with the testbench of ``make gls``, and the depthwise engine's check of N turned into a warning in a copy of the tree), so synthesis is not at fault. Post-processing packs INT8 channel 8j + b of a tile into byte b of word j, which assumes that a tile's first channel is a multiple of 8 (of 16 for INT4). At N = 4 a PERF tile holds 4 channels, so the tile of channels 4 to 7 overwrites the bytes of channels 0 to 3. The same holds for TRIPLE tiles at N = 8 and INT4 tiles below 16 channels. The default build (N = 32) never makes such tiles. The RTL at N = 8, run the same way, passes the smoke test.
 * The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth``, worst slack +20.1 ps, 913 endpoints under 167 ps). 876 of them are the accumulator and shadow registers of the PEs, from the first-operand flag ``prod_first_r``. That flag selected the adder's base in 48 bits, so its fan-out (an inverter driving 33 loads, 230 ps) lay in series with the 32-bit add. The select now follows the add (see below), and the whole design has not been synthesized again since. The others are post-processing's residual address from its pipeline advance (+79.8 ps), the PE's product from the INT4 flag of its control hop (+94.1 ps), the command processor's decode error flag (+148.6 ps) and the first stage of a post-processing lane's rounding (+158.0 ps).
 * The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path runs from the product register to the accumulator, and the estimate of the layout meets the clock. ``make synth`` of the whole design ran before this change, with +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first flag. It has not been run again since.
 
@@ -24,7 +24,7 @@ Missed targets
 Not built yet
 -------------
 
-* A top-level layout with no router DRC violation and with its timing met, the equivalence proof of a routed top-level netlist, and a passing gate-level test. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
+* A top-level layout with no router DRC violation and with its timing met, and the equivalence proof of a routed top-level netlist. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
 
 Surviving mutants
 -----------------
@@ -126,8 +126,9 @@ Performance and timing:
 * A second top-level run at N = 4 (``make pnr`` with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``, so that hold repair could not exhaust the memory again) resumed from placement and finished detailed routing in 8 minutes at 6.3 GB, but 302 router DRC violations remain (121 metal spacing, 71 shorts, the rest end-of-line and corner rules on M4). 299 of them lie on the left-edge pins of the depthwise line buffer macro at (698.4, 658.2) um, which the macro placer put 2.1 um beside the next one, so that its pins are hemmed in by the neighbour and the supply straps. A larger ``MACRO_PLACE_HALO`` in ``syn/config.mk`` may clear them and has not been tried. The final extraction refused the layout for its shorts, so no sign-off slack was written and ``syn/check_pnr.py`` fails on the missing figures. The estimates after global route, with no repair, are -497 ps of setup at WC (``u_dma.u_wr.w_r`` to ``o_axi_wdata``), -214 ps between registers (a scratchpad bank's ``s4_corr_r`` through the read-modify-write data select, the SECDED encoder and the poison select into the macro's write data, about 1.5 ns at WC) and -1,004 ps of hold at ``i_axil_wdata``. The equivalence checker, run by ``tools/equiv`` on the routed netlist with a budget of 2,100 s, gave no answer (exit 2) after 35 minutes at 10.5 GB, which counts as a failure. ``syn/check_copies.py`` passes on the routed netlist (48 of 48 groups). Layout removed 1,486 flip-flops that drive nothing at N = 4, among them the depthwise control copies 1, 2, 5 and 6, which drive no lane below 32 lanes, so the check leaves those copies out at N = 4.
 * The layout runs at reduced sizes only. The scratchpad, DMA and command processor are laid out at full size inside the N = 4 top level, but the array, feeders and drain checker are timed after placement only at N = 4, and the full-size design only before placement.
 * The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
-* ``chw_dw_fetch`` stops RTL simulation below N = 32, because its fetch is built for 32 lanes over four scratchpad lanes, but synthesis builds the N = 4 top level with it. The depthwise engine of the reduced layout builds is therefore outside its own elaboration check, and only its layout, not its function, is meaningful there.
+* The depthwise engine is built for N = 32 only, because its fetch serves 32 lanes over four scratchpad lanes. ``chw_dw_fetch`` stops elaboration with an error in any other build that sets ``ENABLE_DEPTHWISE``, in every tool, so ``make pnr`` and ``make gls`` build their top level at N = 4 with ``ENABLE_DEPTHWISE`` = 0, and the top-level tests at N = 4 and N = 8 run that build too. The reduced layouts and gate-level tests therefore contain no depthwise engine and check nothing of it. The top-level layout figures at N = 4 above were taken before this change, with the engine built in, and ``make pnr`` has not been run since.
 * The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
+* The gate-level run from a random two-state start is slow, because the simulator runs that start at its plain pace. In the passing ``make gls`` run it took 34 minutes of wall time on the shared machine (load average near 15), where the run from unknown values took under 2 minutes. The target's wall time is therefore about 40 minutes, synthesis included. The gate-level runs have the smoke test only, on the build without the depthwise engine.
 * The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
 * Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). In the whole design only the residual address (+79.8 ps) and one rounding stage (+158.0 ps) of post-processing stay under 167 ps among them, so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
 * The depthwise engine alone has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its figure for the unit alone dates from before them. In the whole design no depthwise path is under 167 ps.
@@ -155,6 +156,8 @@ Verification:
 * The ``modes`` and ``slice`` proofs assume that ``o_chain_empty`` stays high from the end of DRAIN to the flush, which only the simulation assertion in ``chw_top`` checks.
 * The mode checkers bound into ``chw_top`` stop until the next reset once a test flips a bit in a PE or chain lane register, so the fault injection tests check the mode of no tile after their first flip. The self-test's operands and the depthwise engine's results are followed only as coming from outside the slice, so their modes are not checked there. The top-level check that a tag carries its tile's issue mode names a tile by its context, epoch and the low three bits of its tile number, so two tiles in flight with the same name would be confused.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.
+* ``make coverage`` cannot build the top-level entries at N = 4 and N = 8 (``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f``). They set the array size through a second top module, and Verilator, which is given ``tb`` as its one top, rejects that module's ``defparam``. A size parameter of ``tb`` passed on to ``chw_top`` would serve both simulators.
+* At N = 4 the top-level tests run ``smoke``, ``int4_odd``, ``residual``, ``pool``, ``raw_int32`` and ``modes``, and at N = 8 ``smoke``, ``int4_odd`` and ``modes``. ``residual`` and ``pool`` at N = 8 and ``smoke`` at N = 16 have each passed once outside the test list. ``unit/post`` runs at N = 32 only, so the placement of a narrow tile's channels within its word is tested at the top level alone.
 * ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
 * Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Both leave the flipped value until the register's next clocked update. The simulator runs of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush`` pass with the deposits written this way. In Verilator only ``top/replay_escalate`` has run of these, and it draws other random layers there, so the two ways have not been compared on the same flips.
 * ``unit/ctrl`` skips its two counter saturation cases in Verilator, because they force the counters inside ``chw_ctrl_count``, so the saturating arms of the counters reach the coverage count only through other tests.

@@ -355,6 +355,8 @@ Post-processing takes one pixel per cycle into a pipeline of 19 stages and 32 la
      - in
      - One bit per write lane, high in the cycle the scratchpad grants that lane's oldest buffered write
 
+Each pixel enters with its band rotated so that channel c sits at position c mod N, and its word address is that of the channel block, the band's first channel rounded down to a multiple of N. The writer puts position p into byte p of the block's words for INT8, nibble p for INT4 and bytes 4p to 4p+3 for INT32. Below 8 positions for INT8, and below 16 for INT4, a block can start inside a word. The low four bits of the block then travel down the pipeline with the pixel, and the writer and the residual reader shift the positions within the word, by the block modulo 8 bytes for INT8 and by half the block modulo 16 for INT4. At N = 16 and N = 32 these bits are constant zero, so the shift folds away.
+
 Contexts
 ~~~~~~~~
 
