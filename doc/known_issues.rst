@@ -6,7 +6,7 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-* ``test top/modes_n4``: the last case of ``modes`` (a 24x24 layer of 32 to 64 channels with an alert in mid-layer) takes longer than the testbench's fixed job time-out of 400,000 cycles on a 4x4 array, so the test reports no completion record and compares memory that the layer has not yet written. The five cases before it, in PERF, DUAL and TRIPLE and with INT4 outputs, match the model. With the time-out raised to 4,000,000 cycles in a copy of ``dv/tb/chw_env.svh``, the whole test passes (52 checks, 0 failed), the case takes 2,657,249 cycles, and the test runs 13,682 tiles, 11,436 of them in TRIPLE.
+* ``test top/modes_n4``: the last case of ``modes`` (a 24x24 layer of 32 to 64 channels with an alert in mid-layer) takes longer than the testbench's fixed job time-out of 400,000 cycles on a 4x4 array, so the test reports no completion record and compares memory that the layer has not yet written. The five cases before it, in PERF, DUAL and TRIPLE and with INT4 outputs, match the model. With the time-out raised to 4,000,000 cycles in a copy of ``dv/tb/chw_env.svh``, run through ``tools/sim`` outside any make target, the whole test passes (52 checks, 0 failed), the case takes 2,657,249 cycles, and the test runs 13,682 tiles, 11,436 of them in TRIPLE.
 * ``test top/modes_n8``: the same case takes 666,755 cycles on an 8x8 array, so it fails the same way. With the time-out raised to 4,000,000 cycles in a copy of ``dv/tb/chw_env.svh``, the whole test passes (52 checks, 0 failed) and runs 3,421 tiles, 2,858 of them in TRIPLE. The time-out has no plusarg.
 
 Missed targets
@@ -127,6 +127,7 @@ Performance and timing:
 * The layout runs at reduced sizes only. The scratchpad, DMA and command processor are laid out at full size inside the N = 4 top level, but the array, feeders and drain checker are timed after placement only at N = 4, and the full-size design only before placement.
 * The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
 * The depthwise engine is built for N = 32 only, because its fetch serves 32 lanes over four scratchpad lanes. ``chw_dw_fetch`` stops elaboration with an error in any other build that sets ``ENABLE_DEPTHWISE``, in every tool, so ``make pnr`` and ``make gls`` build their top level at N = 4 with ``ENABLE_DEPTHWISE`` = 0, and the top-level tests at N = 4 and N = 8 run that build too. The reduced layouts and gate-level tests therefore contain no depthwise engine and check nothing of it. The top-level layout figures at N = 4 above were taken before this change, with the engine built in, and ``make pnr`` has not been run since.
+* Post-processing at N = 32 has not been synthesized or timed since the placement of narrow tiles was added (``make synth`` not run). Outside any make target, the equivalence passes of Yosys proved the new writer and the new residual reader at N = 32 equal to their earlier versions, with the new shift inputs left free, and gave no answer on the whole post-processing unit within 25 minutes.
 * The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
 * The gate-level run from a random two-state start is slow, because the simulator runs that start at its plain pace. In the passing ``make gls`` run it took 34 minutes of wall time on the shared machine (load average near 15), where the run from unknown values took under 2 minutes. The target's wall time is therefore about 40 minutes, synthesis included. The gate-level runs have the smoke test only, on the build without the depthwise engine.
 * The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
