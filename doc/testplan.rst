@@ -263,7 +263,7 @@ The unit testbenches of the command processor, the tile sequencer and the feeder
 
 The tests ``smoke``, ``err_load`` and ``reset_mid`` also run on the reduced build, as ``min/smoke``, ``min/err_load`` and ``min/reset_mid`` in ``dv/tests.list``.
 
-The tests ``smoke``, ``int4_odd`` and ``modes`` also run on arrays of N = 4 and N = 8, and ``residual``, ``pool`` and ``raw_int32`` on N = 4, as the entries ending in ``_n4`` and ``_n8`` in ``dv/tests.list``. Their file lists, ``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f``, build the testbench of ``dv/tb/tb.f`` with ``ENABLE_DEPTHWISE`` = 0 and set the ``N`` of ``u_dut`` through a second top module, ``dv/gls/chw_tb_size.sv``, since ``tb`` has no size parameter of its own. At these sizes a tile holds fewer channels than a scratchpad word (N = 4 in every mode, and N = 8 in DUAL and TRIPLE and with INT4 outputs), so the tests check that post-processing writes each tile's channels into their own bytes of the word. Verilator takes one top module only, so ``make coverage`` cannot build these entries.
+The tests ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow`` also run on arrays of N = 4 and N = 8, and ``residual``, ``pool`` and ``raw_int32`` on N = 4, as the entries ending in ``_n4`` and ``_n8`` in ``dv/tests.list``. Their file lists, ``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f``, build the testbench of ``dv/tb/tb.f`` with ``ENABLE_DEPTHWISE`` = 0 and set the ``N`` of ``u_dut`` through a second top module, ``dv/gls/chw_tb_size.sv``, since ``tb`` has no size parameter of its own. At these sizes a tile holds fewer channels than a scratchpad word (N = 4 in every mode, and N = 8 in DUAL and TRIPLE and with INT4 outputs), so the tests check that post-processing writes each tile's channels into their own bytes of the word. Verilator takes one top module only, so ``make coverage`` cannot build these entries.
 
 Drain checker and post-processing unit tests
 --------------------------------------------
