@@ -752,7 +752,9 @@ module chw_dw_fetch
 
   // Refuse any other size in every tool, synthesis included
   if (N != 4 * 8 || LANES != 4) begin : g_size_check
-    $error("chw_dw_fetch: built for N = 32 only, a build with N = %0d needs ENABLE_DEPTHWISE = 0", N);
+    $error(
+        "chw_dw_fetch: built for N = 32 only, a build with N = %0d needs ENABLE_DEPTHWISE = 0", N
+    );
   end
 
 `ifndef SYNTHESIS
