@@ -6,8 +6,7 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-* ``test top/modes_n4``: the last case of ``modes`` (a 24x24 layer of 32 to 64 channels with an alert in mid-layer) takes longer than the testbench's fixed job time-out of 400,000 cycles on a 4x4 array, so the test reports no completion record and compares memory that the layer has not yet written. The five cases before it, in PERF, DUAL and TRIPLE and with INT4 outputs, match the model. With the time-out raised to 4,000,000 cycles in a copy of ``dv/tb/chw_env.svh``, run through ``tools/sim`` outside any make target, the whole test passes (52 checks, 0 failed), the case takes 2,657,249 cycles, and the test runs 13,682 tiles, 11,436 of them in TRIPLE.
-* ``test top/modes_n8``: the same case takes 666,755 cycles on an 8x8 array, so it fails the same way. With the time-out raised to 4,000,000 cycles in a copy of ``dv/tb/chw_env.svh``, the whole test passes (52 checks, 0 failed) and runs 3,421 tiles, 2,858 of them in TRIPLE. The time-out has no plusarg.
+No test of ``dv/tests.list`` is known to fail.
 
 Missed targets
 --------------
