@@ -18,6 +18,7 @@ module chw_feed_route
 );
 
   operand_ctrl_t ctrl;
+  logic          mode_bad;
 
   always_comb begin
     ctrl.valid = i_valid;
@@ -25,6 +26,11 @@ module chw_feed_route
     ctrl.last  = i_last;
     ctrl.int4  = i_int4;
   end
+
+  // Spoil the parity of every lane under an unused mode code. An upset of the mode register
+  // from TRIPLE to that code would otherwise route the activations as in PERF and the weights
+  // as in TRIPLE, so that two copies of each output see the same wrong operand and win the vote.
+  assign mode_bad = !(i_mode inside {MODE_PERF, MODE_DUAL, MODE_TRIPLE});
 
   for (genvar i = 0; i < N; i++) begin : g_row
     for (genvar p = 0; p < CHAIN_PAR; p++) begin : g_par
@@ -47,6 +53,7 @@ module chw_feed_route
               o_act[i][p].operand = i_act[i];
             end
           endcase
+          o_act[i][p].operand.parity = o_act[i][p].operand.parity ^ mode_bad;
         end
       end
 
@@ -63,6 +70,7 @@ module chw_feed_route
               end
             end
           endcase
+          o_wgt[i][p].parity = o_wgt[i][p].parity ^ mode_bad;
         end
       end
     end
