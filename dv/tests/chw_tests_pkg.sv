@@ -2419,6 +2419,7 @@ package chw_tests_pkg;
   `include "chw_tests_mode.svh"
   `include "chw_tests_overlap.svh"
   `include "chw_tests_safety.svh"
+  `include "chw_tests_soak.svh"
 
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
@@ -2568,6 +2569,8 @@ package chw_tests_pkg;
       end
       default: begin
         chw_test t;
+        t = create_soak(name, env);
+        if (t != null) return t;
         t = create_overlap(name, env);
         if (t != null) return t;
         return create_safety(name, env);
