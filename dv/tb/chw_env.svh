@@ -16,7 +16,6 @@ class chw_env;
   bit [7:0] next_id;
   int job_timeout = 400000;
   bit irq_enabled;
-  bit irq_maybe_cleared;
   longint unsigned irq_cycle;
 
   function new(virtual chw_sys_if sys, virtual chw_axi_if axi_vif, virtual chw_axil_if axil_vif);
@@ -291,10 +290,10 @@ class chw_env;
     end
     if (!ok) return;
 
-    // A lone record must have raised the interrupt, unless the last clear may have taken its bit
+    // A lone record must have raised the interrupt
     axil.rd(REG_STATUS, level);
     irq_seen |= sys.irq === 1'b1;
-    if (irq_enabled && level[15:12] == 4'd1 && !irq_maybe_cleared)
+    if (irq_enabled && level[15:12] == 4'd1)
       chw_log::check(irq_seen, "completion record present but o_irq never rose");
     axil.rd(REG_CPL_INDEX, idx);
     axil.rd(REG_CPL_ADDR_LO, lo);
@@ -302,10 +301,6 @@ class chw_env;
     fa = {hi[7:0], lo};
     axil.wr(REG_CPL_POP, 32'd1);
     axil.wr(REG_IRQ_STATUS, IRQ_JOB_DONE | IRQ_JOB_ABORT);
-
-    // A record that arrived between the pop and the clear lost its interrupt bit to the clear
-    axil.rd(REG_STATUS, level);
-    irq_maybe_cleared = level[15:12] != 4'd0;
   endtask
 
   // Compare a completion record with its job
