@@ -450,8 +450,8 @@ module tb;
       expect_byte[addr+c] = byte'(v);
       byte_owner[addr+c]  = owner;
     end else begin
-      byte_owner[addr+c/2] = owner;
       byte unsigned old;
+      byte_owner[addr+c/2] = owner;
       old = expect_byte.exists(addr + c / 2) ? expect_byte[addr+c/2] : 8'h00;
       if (c % 2 == 0) begin
         expect_byte[addr+c/2] = {old[7:4], 4'(v)};
