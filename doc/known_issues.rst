@@ -3,16 +3,21 @@ Known issues
 
 This list holds every failing test, every missed target, every part not built yet and every weakness found so far. ``make test`` reads the failing-test entries below (the lines that begin with a test name in double back quotes), reports those tests as known failures and does not fail on them. Any other failing test fails ``make test``.
 
+``make coverage`` reads the missed-target entries in the same way. An entry that begins with ``coverage lines BUILD`` or ``coverage branches BUILD`` in double back quotes (BUILD is ``default``, ``reduced`` or ``both``) lists a line or branch figure under 90%, and one that begins with ``cover c_NAME`` lists a cover point that no test hits. ``make coverage`` prints each listed miss as a KNOWN MISS and does not fail on it, and it fails on any miss that is not listed. A listed miss is still a missed target, never a pass.
+
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is known to fail.
+No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`` also reads entries that begin with ``coverage test NAME``, which list a test that fails in its Verilator run alone.
+
+* ``coverage test min/random_layers`` fails in Verilator. Verilator's constraint solver reports the layer constraints of the reference model unsatisfied (``out_fmt`` with its distribution and ``out_fmt != 1`` of the test) and refuses the first layer that the test draws, which the simulator solves. The test goes on with the empty layer, whose job is refused, and the testbench's ``forget_dest`` then marks every byte of that layer's output range as unknown, which took more than ten minutes of processor time in Verilator's associative arrays. The run was stopped after 20 minutes (8 minutes of processor time), so the coverage points of this test are missing from the figures, and ``make coverage`` spends up to ``TEST_TIMEOUT`` (3,600 s) on it. The same solver refuses layers of ``top/random_layers_s2`` and ``top/dw_random``, which run in shorter forms in the coverage run (see "Verification").
+* ``coverage test unit/drain_array_n32`` fails in Verilator with 1 of 166 checks: at N = 32 the array and drain checker had not retired all 60 positions when the testbench stopped waiting, at cycle 399,008 (``every position retired``, with upsets planned on 12 issues and 3 rewinds). Verilator draws other random values than the simulator from the same seed, so the positions and upsets differ from those of the simulator run, which passes. The cause has not been analyzed, and a hang of the drain checker under this stimulus is not ruled out. Its coverage file was kept and is counted in the figures.
+* ``coverage test top/selftest_push_start`` fails in Verilator with 4 of 102 checks. It aims a job push at the first cycle of a self-test pass from the cycle counts of an earlier pass, and in Verilator the push lands 2 or 3 cycles late (``B queued 2 cycles after the pass's first cycle (aimed at 0)``), or before the pass with a shift of -1, so no push meets the first cycle. It passes in the simulator. The test stops at its failed checks without a coverage file, so its points are missing from the figures.
 
 Missed targets
 --------------
 
 * Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 92.82% for the worst PE and 93.07% on average (``make stuck_at``, all 10,366 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%. Two reworked pattern sets reached 92.95% and then 94.09%. The figure fell to 92.82% when the PE's first-flag select moved behind the accumulator adder for timing (see "Performance and timing"), because synthesis then ties more cell inputs. Leaving out the 520 faults that tied cell inputs make undetectable, the test coverage is 97.72% worst and 97.98% on average. The tail PEs of the drain chains (row 31) reach 94.59% fault coverage and 98.47% test coverage, and the voter netlist 100%. The redundant faults come from synthesis, for example where it builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 155 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. Most of the rest sit on the clear and reset of the operand flags, since a pass never clears its own array.
-* Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured over the whole test list, so the target fails and ``make coverage`` runs outside CI. Both top-level testbenches now compile in Verilator. The default one passes ``top/smoke`` and ``top/replay_escalate``, the second with its three PE flips detected, replayed and escalated as in the simulator, and the reduced one passes ``min/smoke`` (43 CPU seconds). Verilator writes the default testbench as 134 MB of C++ in 504 files in 103 CPU seconds, and ``top/smoke`` (about 7,000 cycles) took 54 CPU seconds at ``-O0``, because every one of the 1,024 PEs runs its own code and its own assertions. ``unit/spad`` ran in 262 CPU seconds at ``-O0`` and 59 at ``-O1``, so the compile level is the main lever on the run time of the top-level tests. The longest unit tests in Verilator at ``-O0`` are ``unit/feed_init`` (351 CPU seconds), ``unit/spad_init`` (284) and ``unit/spad`` (262). The wall time of ``make coverage`` on the whole list is not known. Over ``unit/ctrl``, ``unit/spad``, ``unit/spad_init``, ``unit/feed_init``, ``unit/dw``, ``top/smoke``, ``top/replay_escalate`` and ``min/smoke`` alone, the default build reaches 92.2% of its lines and 86.7% of its branches, and the reduced build 90.7% and 84.6% (``top/replay_escalate`` took 131 CPU seconds for about 15,000 cycles). These eight tests hit 19 of the 46 cover points that are not waived. The control interface (99.7% of lines, 97.9% of branches), the scratchpad (100%, 98.8%) and the depthwise engine (99.1%, 97.9%) now have figures from their own unit tests. ``c_abort_selftest`` is waived in ``dv/coverage/exclusions``, since no completion carries status 5 in this release. The cover points have not been counted over the whole list.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
 * The gate-level smoke test (``make gls``) fails at N = 4. Started from unknown values, the netlist leaves reset with every control output known and runs the layer to its end, but 1,005 of the 1,024 output bytes differ from the model. In every 8-byte word, bytes 0 to 3 hold the model's bytes 4 to 7, and bytes 4 to 7 are never written. The RTL simulated at N = 4 writes the same bytes (with the testbench of ``make gls``, and the depthwise engine's check of N turned into a warning in a copy of the tree), so synthesis is not at fault. Post-processing packs INT8 channel 8j + b of a tile into byte b of word j, which assumes that a tile's first channel is a multiple of 8 (of 16 for INT4). At N = 4 a PERF tile holds 4 channels, so the tile of channels 4 to 7 overwrites the bytes of channels 0 to 3. The same holds for TRIPLE tiles at N = 8 and INT4 tiles below 16 channels. The default build (N = 32) never makes such tiles. The RTL at N = 8, run the same way, passes the smoke test.
@@ -156,6 +161,9 @@ Verification:
 * The mode checkers bound into ``chw_top`` stop until the next reset once a test flips a bit in a PE or chain lane register, so the fault injection tests check the mode of no tile after their first flip. The self-test's operands and the depthwise engine's results are followed only as coming from outside the slice, so their modes are not checked there. The top-level check that a tag carries its tile's issue mode names a tile by its context, epoch and the low three bits of its tile number, so two tiles in flight with the same name would be confused.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.
 * ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
+* Line and branch coverage has been measured over the whole test list, but not yet in one ``make coverage`` run and not on a quiet machine. The tests ran in four invocations of ``dv/coverage/run`` and three direct runs of a built testbench (the shortened forms of ``top/random_layers_s2`` and ``top/dw_random``, and ``unit/ctrl_min``) on the shared machine (load average 8 to 23 on 8 cores), with the settings that are now committed, and one report was then made from all their coverage files (``dv/coverage/run --report-only``). Over 130 of the 132 tests (all but ``min/random_layers`` and ``top/selftest_push_start``, which left no coverage file), the default build reaches 99.6% of its lines (4,911 of 4,931) and 98.8% of its branches (2,081 of 2,106), and the reduced build 99.6% (4,016 of 4,034) and 98.8% (1,747 of 1,768). Every one of the 46 cover points that are not waived is hit, the fewest times ``c_mst_regroup_run`` (3), ``c_padded_s2_last_tile_dual`` (4) and ``c_mst_quiesce_run`` (5). The safety unit has the lowest figures (97.2% of lines, 94.6% of branches), and ``chw_safety`` the most missed branch arms (5 of 81). The tests took 6,251 s of processor time in all (``dv/coverage/times.tsv``), and a longest-first schedule of those times spans 783 s on 8 cores. The longest are ``top/fault_inject`` (355 s), ``top/alert`` (346 s) and ``top/dw_fault_inject`` (264 s). Builds cost more than tests. The 23 unit and formal testbench builds that were timed took 3,097 s of processor time (20 to 386 s each, the largest ``formal/slice_n32``), so the 35 of them take about 4,700 s, and the reduced top-level testbench took 1,243 s of wall time on two make jobs. A whole ``make coverage`` on 8 idle cores is estimated at 25 to 30 minutes, over the aim of 20 minutes, and its wall time has not been measured. ``make coverage`` is not yet run by CI.
+* Three tests run in shorter forms in the coverage run (``dv/coverage/shortened``). ``top/random_layers_s2`` runs layers 0 to 8 of its 16 and ``top/dw_random`` layers 0 to 3 of its 15, because Verilator's constraint solver refuses layers 9 and 15 of the first and layer 4 of the second, which the simulator solves. Each test then submits the empty layer, and the testbench's ``forget_dest`` marks every byte of the refused job's output range as unknown, which took about ten minutes per layer in ``top/random_layers_s2`` and more than 15 minutes in ``top/dw_random`` (measured with a profiler, where the reference model's layer object and Verilator's associative array took nearly all the time). The shortened forms pass and check every layer that they run against the model. The full ``top/random_layers_s2`` failed in Verilator with its two refusals (1,338 s of wall time) and the full ``top/dw_random`` was stopped after 29 minutes.
+* With ``chw_pe`` kept out of inlining and the C++ compiled at ``-O1``, ``top/smoke`` took 9.7 s of processor time (54 s at ``-O0`` with every PE inlined) and ``top/cin_small`` 28.5 s. The two changes were measured together, not apart, and ``-O2`` and the ``--x-assign`` setting were not measured. Keeping the PE out of inlining does not share code between PEs, because Verilator still writes each instance's logic as its own functions.
 * Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Both leave the flipped value until the register's next clocked update. The simulator runs of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush`` pass with the deposits written this way. In Verilator only ``top/replay_escalate`` has run of these, and it draws other random layers there, so the two ways have not been compared on the same flips.
 * ``unit/ctrl`` skips its two counter saturation cases in Verilator, because they force the counters inside ``chw_ctrl_count``, so the saturating arms of the counters reach the coverage count only through other tests.
 * The cover points of ``dv/coverage`` count hits from every test, so a point reached only in a unit testbench (for example a scrub outcome in ``unit/spad``) was checked against that unit's model, not the top-level model. ``c_replay_mismatch`` counts the escalation pulse of the drain checker, which the second mismatch of a tile raises, and ``c_weight_double_error`` counts a poisoned read of a weight lane, not the abort that must follow it.

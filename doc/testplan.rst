@@ -370,9 +370,24 @@ These proofs leave out the following:
 Code coverage
 -------------
 
-``make coverage`` runs every test of ``dv/tests.list`` in Verilator and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. It builds three testbenches at a time (``--build-jobs`` sets another number), the two top-level testbenches first, each compiled by ``make -j`` with as many jobs as tests run at once. The C++ is compiled at ``-O0`` (``COVERAGE_OPT_TOP`` and ``COVERAGE_OPT_UNIT`` set the level of the top-level and unit testbenches). Each test starts as soon as its testbench is built, ``nproc`` at a time (``--jobs`` sets another number), the longest ready test first by the run times that the previous run left in ``build/coverage/times.txt``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, and ``+verilator+error+limit`` high enough that a failed check does not stop the run, as it does not in the simulator. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``dv/coverage/run --report-only`` reports again from the coverage files there.
+``make coverage`` runs every test of ``dv/tests.list`` in Verilator and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. The same file keeps ``chw_pe`` from being inlined, so that the C++ of the 1,024 PEs is written per class. Verilator writes the C++ in up to 64 files (``--output-groups``), so that the make jobs of a build share the compile evenly. The script builds three testbenches at a time (``--build-jobs`` sets another number), the two top-level testbenches first, each compiled by ``make -j`` with as many jobs as tests run at once (``--make-jobs`` sets another number). The C++ is compiled at ``-O1`` (``COVERAGE_OPT_TOP`` and ``COVERAGE_OPT_UNIT`` set the level of the top-level and unit testbenches), with ``--x-assign fast`` and ``--x-initial unique``. Each test starts as soon as its testbench is built, ``nproc`` at a time (``--jobs`` sets another number), the longest ready test first by the processor times in ``dv/coverage/times.tsv`` and, where the build folder holds them, by those of the previous run. ``dv/coverage/run --update-times`` writes the processor times of the tests it ran into ``dv/coverage/times.tsv``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, ``+verilator+error+limit`` high enough that a failed check does not stop the run, as it does not in the simulator, and ``+cases`` pointing to the ONNX cases in the build folder. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``dv/coverage/run --report-only`` reports again from the coverage files there. At the end the script prints the wall time, the processor time of the builds and of the tests, and the span of a longest-first schedule of the test times on ``SCHEDULE_CORES`` cores (8 unless you set it).
 
-A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (tests listed in ``doc/known_issues.rst`` excepted), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. The points that no test reaches are written to ``build/coverage/missed.txt``.
+Some tests run in a shorter form in the coverage run, with the arguments and the reason given in ``dv/coverage/shortened``. Each argument there replaces the test list's own value of that plusarg, or is added. A shortened test still checks every output against the model, and every test of the list runs in some form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Coverage run
+     - Reason
+   * - ``top/random_layers_s2``
+     - ``+layers=9``, layers 0 to 8 of 16
+     - Verilator's constraint solver refuses layers 9 and 15 of seed 2, which the simulator solves, and the testbench then spends about ten minutes on each refused job
+   * - ``top/dw_random``
+     - ``+layers=4``, layers 0 to 3 of 15
+     - Verilator's constraint solver refuses layer 4 of seed 1, and the empty layer left in its place ran for more than 15 minutes in the testbench
+
+A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (tests listed in ``doc/known_issues.rst`` by ``test NAME`` or, for a failure in Verilator alone, ``coverage test NAME`` excepted), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. A missed figure or an unhit cover point that ``doc/known_issues.rst`` lists (an entry beginning with ``coverage lines BUILD``, ``coverage branches BUILD`` or ``cover c_NAME``) is printed as a KNOWN MISS and does not fail ``make coverage``, but the target stays missed. The points that no test reaches are written to ``build/coverage/missed.txt``, and the report lists the 20 files with the most missed branch arms.
 
 Every exclusion is one line of ``dv/coverage/exclusions``, with the file, the text of the excluded source line and the reason. A rule covers every line of the file with that text, so it follows the line when code above it moves. A rule on one of the cover-point files of ``dv/coverage`` names the label line of a cover point, which is then reported with its hits but may stay at zero.
 
