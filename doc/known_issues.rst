@@ -161,7 +161,6 @@ Verification:
 * The ``modes`` and ``slice`` proofs assume that ``o_chain_empty`` stays high from the end of DRAIN to the flush, which only the simulation assertion in ``chw_top`` checks.
 * The mode checkers bound into ``chw_top`` stop until the next reset once a test flips a bit in a PE or chain lane register, so the fault injection tests check the mode of no tile after their first flip. The self-test's operands and the depthwise engine's results are followed only as coming from outside the slice, so their modes are not checked there. The top-level check that a tag carries its tile's issue mode names a tile by its context, epoch and the low three bits of its tile number, so two tiles in flight with the same name would be confused.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.
-* ``make coverage`` cannot build the top-level entries at N = 4 and N = 8 (``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f``). They set the array size through a second top module, and Verilator, which is given ``tb`` as its one top, rejects that module's ``defparam``. A size parameter of ``tb`` passed on to ``chw_top`` would serve both simulators.
 * At N = 4 the top-level tests run ``smoke``, ``int4_odd``, ``residual``, ``pool``, ``raw_int32``, ``modes`` and ``padded_s2_narrow``, and at N = 8 ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow``. The check of ``padded_s2_narrow`` that the last tile is a partial TRIPLE tile counts 16 pixels and channels as a full tile, the size at N = 32, so at N = 4 and N = 8 it holds for any TRIPLE tile. ``residual`` and ``pool`` at N = 8 and ``smoke`` at N = 16 have each passed once outside the test list. ``unit/post`` runs at N = 32 only, so the placement of a narrow tile's channels within its word is tested at the top level alone.
 * ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
 * Line and branch coverage has been measured over the whole test list, but not yet in one ``make coverage`` run and not on a quiet machine. The tests ran in four invocations of ``dv/coverage/run`` and three direct runs of a built testbench (the shortened forms of ``top/random_layers_s2`` and ``top/dw_random``, and ``unit/ctrl_min``) on the shared machine (load average 8 to 23 on 8 cores), with the settings that are now committed, and one report was then made from all their coverage files (``dv/coverage/run --report-only``). Over 130 of the 132 tests (all but ``min/random_layers`` and ``top/selftest_push_start``, which left no coverage file), the default build reaches 99.6% of its lines (4,911 of 4,931) and 98.8% of its branches (2,081 of 2,106), and the reduced build 99.6% (4,016 of 4,034) and 98.8% (1,747 of 1,768). Every one of the 46 cover points that are not waived is hit, the fewest times ``c_mst_regroup_run`` (3), ``c_padded_s2_last_tile_dual`` (4) and ``c_mst_quiesce_run`` (5). The safety unit has the lowest figures (97.2% of lines, 94.6% of branches), and ``chw_safety`` the most missed branch arms (5 of 81). The tests took 6,251 s of processor time in all (``dv/coverage/times.tsv``), and a longest-first schedule of those times spans 783 s on 8 cores. The longest are ``top/fault_inject`` (355 s), ``top/alert`` (346 s) and ``top/dw_fault_inject`` (264 s). Builds cost more than tests. The 23 unit and formal testbench builds that were timed took 3,097 s of processor time (20 to 386 s each, the largest ``formal/slice_n32``), so the 35 of them take about 4,700 s, and the reduced top-level testbench took 1,243 s of wall time on two make jobs. A whole ``make coverage`` on 8 idle cores is estimated at 25 to 30 minutes, over the aim of 20 minutes, and its wall time has not been measured. ``make coverage`` is not yet run by CI.
