@@ -967,6 +967,232 @@ class test_mode_skew_flush extends chw_mode_test;
   endtask
 endclass
 
+// Parity errors under a PERF tile and under its replay escalate the layer to DUAL
+class test_mode_parity_escalate extends chw_mode_test;
+  int lanes[$];
+  int uncorrectable_pulses;
+  bit watching;
+
+  function new(chw_env env);
+    super.new(env, "mode_parity_escalate");
+  endfunction
+
+  // Return whether a path holds a key
+  function bit has(string path, string key);
+    for (int i = 0; i + key.len() <= path.len(); i++)
+    if (path.substr(i, i + key.len() - 1) == key) return 1;
+    return 0;
+  endfunction
+
+  // Flip a data bit of every feeder lane register halfway through a tile at PE (0, 0). In a
+  // 288-cycle tile every chain and skew register then holds an operand of that tile alone.
+  task plant(int index, int tt, string tag);
+    int planted;
+    while (chw_tb_mon_pkg::pe_firsts <= index && !env.axil.dead) tick();
+    env.cycles(tt / 2);
+    @(negedge env.sys.clk);
+    chw_tb_keep_pkg::flip_index.delete();
+    chw_tb_keep_pkg::flip_bits.delete();
+    foreach (lanes[k]) begin
+      chw_tb_keep_pkg::flip_index.push_back(lanes[k]);
+      chw_tb_keep_pkg::flip_bits.push_back($urandom_range(0, 7));
+    end
+    planted = chw_tb_keep_pkg::flips_done;
+    ->chw_tb_keep_pkg::kick;
+    #1;
+    planted = chw_tb_keep_pkg::flips_done - planted;
+    chw_tb_keep_pkg::flip_index.delete();
+    chw_log::note($sformatf("%s: %0d lane flips planted in tile %0d (mode %0d) at cycle %0d", tag,
+                            planted, index, chw_tb_mon_pkg::history[index].mode,
+                            chw_tb_mon_pkg::cycle));
+    chw_log::check(planted == lanes.size(), $sformatf("%s: %0d of %0d lane flips planted", tag,
+                                                      planted, lanes.size()));
+  endtask
+
+  // Return the index of the next tile taken at the position of a tile, in a later epoch
+  task next_replay(int earlier, output int index);
+    chw_pkg::tile_tag_t t;
+    t = chw_tb_mon_pkg::history[earlier];
+    index = -1;
+    for (int c = 0; c < 40000 && index < 0 && !env.axil.dead; c++) begin
+      for (int i = earlier + 1; i < chw_tb_mon_pkg::history.size(); i++)
+      if (chw_tb_mon_pkg::history[i].epoch != t.epoch &&
+          chw_tb_mon_pkg::history[i].pixel_base == t.pixel_base &&
+          chw_tb_mon_pkg::history[i].band_base == t.band_base) begin
+        index = i;
+        break;
+      end
+      if (index < 0) tick();
+    end
+    chw_log::check(index >= 0, $sformatf("%s: tile %0d was not replayed", name, earlier));
+  endtask
+
+  task run();
+    bit alive;
+    bit ok;
+    bit [31:0] v;
+    chw_layer_cfg l;
+    chw_job j;
+    int prior[5];
+    int later[5];
+    int target;
+    int replay;
+    int escalated;
+    int tt;
+    int widths[int];
+    int wide[$];
+    string tag;
+    up(alive);
+    if (!alive) return;
+    tag = "mode_parity_escalate";
+
+    // Find the feeder's lane registers that carry a data byte
+    foreach (chw_tb_keep_pkg::paths[i])
+    if (has(chw_tb_keep_pkg::paths[i], "feed") && !has(chw_tb_keep_pkg::paths[i], "u_pe")) begin
+      widths[chw_tb_keep_pkg::widths[i]]++;
+      if (chw_tb_keep_pkg::widths[i] >= 8) lanes.push_back(i);
+    end
+    foreach (widths[w]) chw_log::note($sformatf("%s: %0d feeder keep registers of %0d bits", tag,
+                                                widths[w], w));
+    for (int k = 0; k < 4 && k < lanes.size(); k++)
+    chw_log::note($sformatf("  for example %s", chw_tb_keep_pkg::paths[lanes[k*lanes.size()/4]]));
+    chw_log::check(lanes.size() >= 256, $sformatf(
+                   "%s: %0d feeder lane registers found, expected at least 256", tag, lanes.size()));
+    if (lanes.size() == 0) return;
+
+    // A PERF layer of 288-cycle tiles, 14 tiles of 32 pixels by 32 channels
+    l = long_layer(48, 2);
+    tt = tile_time(l);
+    env.run_layer(l, "mode_parity_escalate load");
+    begin
+      int faults;
+      int fault_modes[$];
+      bit [31:0] fault_tiles[$];
+      pop_faults(faults, fault_modes, fault_tiles);
+    end
+    env.axil.wr(REG_IRQ_STATUS, 32'h4);
+    read_counters(prior);
+    chw_tb_mode_pkg::clear_counts();
+    watching = 1;
+    fork
+      while (watching) begin
+        @(posedge env.sys.clk);
+        if (env.sys.err_uncorrectable === 1'b1) uncorrectable_pulses++;
+      end
+    join_none
+
+    // Fail the second tile by lane parity, then its replay
+    submit_layer(l, "mode_parity_escalate faults", j);
+    wait_first_tile(chw_tb_mon_pkg::executions, ok);
+    target = 1;
+    plant(target, tt, "mode_parity_escalate first attempt");
+    next_replay(target, replay);
+    escalated = -1;
+    if (replay >= 0) begin
+      chw_log::check(chw_tb_mon_pkg::history[replay].mode == chw_pkg::MODE_PERF, $sformatf(
+                     "%s: first replay in mode %0d, expected PERF", tag,
+                     chw_tb_mon_pkg::history[replay].mode));
+      plant(replay, tt, "mode_parity_escalate replay");
+      next_replay(replay, escalated);
+    end
+    if (escalated >= 0) begin
+      $display("[%0t] %s: escalated replay of tile %0d taken as tile %0d in mode %0d", $time, tag,
+               target, escalated, chw_tb_mon_pkg::history[escalated].mode);
+      chw_log::check(chw_tb_mon_pkg::history[escalated].mode == chw_pkg::MODE_DUAL, $sformatf(
+                     "%s: replay after the escalation in mode %0d, expected DUAL", tag,
+                     chw_tb_mon_pkg::history[escalated].mode));
+    end
+    env.collect(j);
+    env.cycles(50);
+    watching = 0;
+
+    // Counters, fault records and events follow the model's outcome of two PERF failures
+    read_counters(later);
+    begin
+      int replays;
+      int escalations;
+      int uncorrectable;
+      int modes[$];
+      int records;
+      int mismatches;
+      env.model.failure_outcome(0, 2, replays, escalations, uncorrectable);
+      env.model.attempt_modes(0, 2, modes);
+      records = 0;
+      mismatches = 0;
+      while (records < 16 && !env.axil.dead) begin
+        bit [31:0] info;
+        bit [31:0] tile;
+        env.axil.rd(REG_FAULT_INFO, info);
+        if (info[31] !== 1'b1) break;
+        env.axil.rd(REG_FAULT_TILE, tile);
+        chw_log::note($sformatf("%s: fault record %0d FAULT_INFO 0x%08h FAULT_TILE 0x%08h", tag,
+                                records, info, tile));
+        if (records < modes.size())
+          chw_log::check(int'(info[17:16]) == modes[records] && tile[31:16] == l.layer_id,
+                         $sformatf(
+                         "%s: fault record %0d in mode %0d of layer 0x%04h, expected mode %0d of layer 0x%04h",
+                         tag, records, info[17:16], tile[31:16], modes[records], l.layer_id));
+        chw_log::check(info[15:0] == 0, $sformatf(
+                       "%s: fault record %0d of a parity error has row %0d, column %0d, count %0d, expected zero",
+                       tag, records, info[4:0], info[9:5], info[15:10]));
+        mismatches += 1 + int'(info[15:10]);
+        env.axil.wr(REG_FAULT_POP, 32'd1);
+        records++;
+      end
+      chw_log::note($sformatf(
+                    "%s: %0d rewinds, %0d escalations, %0d fault records, counters %p to %p", tag,
+                    chw_tb_mode_pkg::rewinds, chw_tb_mode_pkg::escalations, records, prior, later));
+      chw_log::check(records == modes.size(), $sformatf("%s: %0d fault records, expected %0d",
+                                                        tag, records, modes.size()));
+      chw_log::check(later[0] - prior[0] == mismatches, $sformatf(
+                     "%s: CNT_MISMATCH grew by %0d, the fault records give %0d", tag,
+                     later[0] - prior[0], mismatches));
+      chw_log::check(later[1] == prior[1], $sformatf("%s: CNT_VOTE_CORR grew by %0d", tag,
+                                                     later[1] - prior[1]));
+      chw_log::check(later[2] - prior[2] == replays, $sformatf(
+                     "%s: CNT_REPLAY grew by %0d, expected %0d", tag, later[2] - prior[2], replays));
+      chw_log::check(later[3] - prior[3] == escalations, $sformatf(
+                     "%s: CNT_ESCALATE grew by %0d, expected %0d", tag, later[3] - prior[3],
+                     escalations));
+      chw_log::check(later[4] - prior[4] == uncorrectable, $sformatf(
+                     "%s: CNT_UNCORR_TILE grew by %0d, expected %0d", tag, later[4] - prior[4],
+                     uncorrectable));
+      chw_log::check(chw_tb_mode_pkg::rewinds == replays && chw_tb_mode_pkg::escalations ==
+                     escalations && chw_tb_mode_pkg::uncorrectable_tiles == 0, $sformatf(
+                     "%s: the drain checker gave %0d rewinds and %0d escalations, expected %0d and %0d",
+                     tag, chw_tb_mode_pkg::rewinds, chw_tb_mode_pkg::escalations, replays,
+                     escalations));
+    end
+    chw_log::check(uncorrectable_pulses == 0, $sformatf(
+                   "%s: o_err_uncorrectable high for %0d cycles", tag, uncorrectable_pulses));
+    env.axil.rd(REG_IRQ_STATUS, v);
+    chw_log::check(v[2] === 1'b1, $sformatf("%s: IRQ_STATUS 0x%08h without FAULT", tag, v));
+    env.axil.wr(REG_IRQ_STATUS, 32'h4);
+
+    // One walk into DUAL, and no PERF tile after the escalated replay
+    check_walks(tag, 1);
+    chw_log::check(chw_tb_mode_pkg::errors.size() == 0, $sformatf(
+                   "%s: the state machine monitor found faults", tag));
+    if (escalated >= 0)
+      for (int i = escalated; i < chw_tb_mon_pkg::history.size(); i++)
+      if (chw_tb_mon_pkg::history[i].mode != chw_pkg::MODE_DUAL) begin
+        chw_log::check(0, $sformatf("%s: tile %0d after the escalation in mode %0d", tag, i,
+                                    chw_tb_mon_pkg::history[i].mode));
+        break;
+      end
+    chw_log::check(last_mode() == 1, $sformatf("%s: last tile in mode %0d, expected DUAL", tag,
+                                               last_mode()));
+    check_rest(tag);
+    store_and_check(l, tag);
+
+    // The fault level ends with the layer, so the next layer runs in PERF
+    env.run_layer(plain_layer(3, 3, 0, 9, 9, 16, 24, 0, 0, 1, 1, 1, 1),
+                  "mode_parity_escalate next job");
+    chw_log::check(chw_tb_mon_pkg::history.size() > 0 && last_mode() == 0, $sformatf(
+                   "%s: the next job left PERF", tag));
+  endtask
+endclass
+
 // Return the mode state machine test of a name
 function automatic chw_test create_mode(string name, chw_env env);
   test_mode_walk t_walk;
@@ -977,6 +1203,7 @@ function automatic chw_test create_mode(string name, chw_env env);
   test_mode_reset t_reset;
   test_mode_last_drain t_last_drain;
   test_mode_skew_flush t_skew_flush;
+  test_mode_parity_escalate t_parity_escalate;
   case (name)
     "mode_walk": begin
       t_walk = new(env);
@@ -1009,6 +1236,10 @@ function automatic chw_test create_mode(string name, chw_env env);
     "mode_skew_flush": begin
       t_skew_flush = new(env);
       return t_skew_flush;
+    end
+    "mode_parity_escalate": begin
+      t_parity_escalate = new(env);
+      return t_parity_escalate;
     end
     default: return create_dw_min(name, env);
   endcase
