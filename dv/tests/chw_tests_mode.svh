@@ -1046,7 +1046,7 @@ class test_mode_parity_escalate extends chw_mode_test;
     if (!alive) return;
     tag = "mode_parity_escalate";
 
-    // Find the feeder's lane registers that carry a data byte
+    // Find the feeder's chain and skew registers
     foreach (chw_tb_keep_pkg::paths[i])
     if (has(chw_tb_keep_pkg::paths[i], "feed") && !has(chw_tb_keep_pkg::paths[i], "u_pe")) begin
       widths[chw_tb_keep_pkg::widths[i]]++;
@@ -1060,7 +1060,7 @@ class test_mode_parity_escalate extends chw_mode_test;
                    "%s: %0d feeder lane registers found, expected at least 256", tag, lanes.size()));
     if (lanes.size() == 0) return;
 
-    // A PERF layer of 288-cycle tiles, 14 tiles of 32 pixels by 32 channels
+    // Load a PERF layer of 288-cycle tiles, 32 pixels by 32 channels each
     l = long_layer(48, 2);
     tt = tile_time(l);
     env.run_layer(l, "mode_parity_escalate load");
@@ -1106,7 +1106,7 @@ class test_mode_parity_escalate extends chw_mode_test;
     env.cycles(50);
     watching = 0;
 
-    // Counters, fault records and events follow the model's outcome of two PERF failures
+    // Check counters, fault records and events against the model's outcome of two PERF failures
     read_counters(later);
     begin
       int replays;
@@ -1169,7 +1169,7 @@ class test_mode_parity_escalate extends chw_mode_test;
     chw_log::check(v[2] === 1'b1, $sformatf("%s: IRQ_STATUS 0x%08h without FAULT", tag, v));
     env.axil.wr(REG_IRQ_STATUS, 32'h4);
 
-    // One walk into DUAL, and no PERF tile after the escalated replay
+    // Check one walk into DUAL and no PERF tile after the escalated replay
     check_walks(tag, 1);
     chw_log::check(chw_tb_mode_pkg::errors.size() == 0, $sformatf(
                    "%s: the state machine monitor found faults", tag));
