@@ -174,7 +174,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``mode_skew_flush``
      - Three walks in which a data bit of every chain and skew register of the feeder is flipped in REGROUP, before the flush. In RESUME every one of these registers must be clear, no counter may move, and the results must equal the model.
    * - ``mode_parity_escalate``
-     - A PERF layer with 288-cycle tiles, 32 pixels by 32 channels each. Halfway through its second tile at PE (0, 0), one of the low eight bits of every chain and skew register of the feeder (the registers of 9 and 13 bits) is flipped, so that every lane of that tile fails its parity check. The same flips are planted again halfway through the replay, which must be a PERF tile at the same position. The replay after that must be a DUAL tile, and every later tile of the layer must be DUAL. ``CNT_REPLAY``, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` must grow as the reference model gives for two failed attempts at a PERF position (2, 1 and 0), and the drain checker must raise exactly that many rewinds and escalations. Two fault records must be queued, in the model's modes (PERF, PERF), with the layer's id and with row, column and count zero as for a parity error. ``CNT_MISMATCH`` must grow by one plus the further count of each record, ``CNT_VOTE_CORR`` must not move, ``IRQ_STATUS.FAULT`` must be set and ``o_err_uncorrectable`` must not pulse. The mode state machine must make one full walk with one flush in REGROUP. The job must end OK with the model's results, and the next layer must run in PERF, because the fault level ends with the layer. This test aims at ``c_escalate_dual``.
+     - A PERF layer with 288-cycle tiles, 32 pixels by 32 channels each, run twice. Halfway through its second tile at PE (0, 0), one of the low eight bits of a chain or skew register of the feeder (the registers of 9 and 13 bits) is flipped, in every such register in the first run and in one drawn at random in the second, so that the tile fails its lane parity check. Flips of the same kind are planted again halfway through the replay, which must be a PERF tile at the same position. The replay after that must be a DUAL tile, and every later tile of the layer must be DUAL. ``CNT_REPLAY``, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` must grow as the reference model gives for two failed attempts at a PERF position (2, 1 and 0), and the drain checker must raise exactly that many rewinds and escalations. Two fault records must be queued, in the model's modes (PERF, PERF), with the layer's id and with row, column and count zero as for a parity error. ``CNT_MISMATCH`` must grow by one plus the further count of each record, ``CNT_VOTE_CORR`` must not move, ``IRQ_STATUS.FAULT`` must be set and ``o_err_uncorrectable`` must not pulse. The mode state machine must make one full walk with one flush in REGROUP. The job must end OK with the model's results, and the next layer must run in PERF, because the fault level ends with the layer. This test aims at ``c_escalate_dual``.
    * - ``mode_alert_boundary``
      - The alert where tile issue waits on something other than the feeder, each case printing its figure and bound. Two 1x1 layers with K = 32 run in one job, the second without ``WAIT``, and the alert rises one cycle after the second layer starts (the first layer's last tile issued), with INT8 and with INT32 output in the first layer. Behind the INT32 layer the second layer waits for the credits that the first still holds, so its bound is the first layer's steady issue interval, measured from its third to its sixth tile, plus 100 cycles. In a layer with INT32 output, paced by post-processing, the alert rises 0 to 3 cycles after the sixth tile, and the bound is the steady issue interval, measured from the third to the sixth tile, plus 100 cycles. A ``DWCONV`` layer of 44 channels has the alert after its fifth tile, with tiles queued. Chained ``CONV`` to ``DWCONV`` and ``DWCONV`` to ``CONV`` pairs have the alert at the boundary. With ``CTRL.LAYER_REPLAY`` set, the alert rises while a layer with 2x2 max pooling retires and the next has issued a tile, which must restart alone. Last, two runs aim the alert at the last drain cycle of the first of two 1x1 layers with K = 64, whose tiles drain in separate bursts. The test watches the array's drain lanes for the first result of the first layer's last tile, and takes the last result 3(N/2 - 1) cycles later, from the drain timing. One run raises ``i_rad_alert`` in that cycle. The other raises it 3 cycles earlier, so that the alert level behind the two synchronizer stages and its register rises in that cycle, which the mode state machine shows by entering QUIESCE in the next one. Each run checks its aim against the end of the burst of drain lanes that the tile then shows, reports whether it landed and fails if it did not. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles, where a depthwise tile time is 33 cycles, and the results must equal the model. An array tile counts when the feeder takes it and a depthwise tile when it takes its issue credit. Where that depthwise tile reaches the drain checker later, that figure is printed as well.
    * - ``overlap_chain``
@@ -476,6 +476,8 @@ The output monitor tells the writes of two layers in flight apart by address, so
 The overlap tests require that every boundary without ``WAIT`` starts the next layer while the previous one is in flight. They therefore fail on a design that runs one layer at a time, with every output check passing.
 
 The requirement that the copies of one output never share a register is not checked by a monitor. It is exercised only through the DUAL and TRIPLE flips of ``fault_inject``.
+
+``mode_parity_escalate`` takes the low eight bits of each chain and skew register to hold the operand byte, as ``mode_skew_flush`` does, and it does not read which lane reported the parity error. It checks the failure through the replay, the fault records and the counters.
 
 ``ecc_double`` finds the scratchpad banks as RAM wrappers of 72 x 6,144 bits. If the scratchpad is built from wrappers of another shape, the test fails with a message saying that no bank was found.
 

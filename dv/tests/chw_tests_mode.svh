@@ -984,19 +984,30 @@ class test_mode_parity_escalate extends chw_mode_test;
     return 0;
   endfunction
 
-  // Flip a data bit of every feeder lane register halfway through a tile at PE (0, 0). In a
-  // 288-cycle tile every chain and skew register then holds an operand of that tile alone.
-  task plant(int index, int tt, string tag);
+  // Flip a data bit of every feeder lane register, or of one at random, halfway through a tile
+  // at PE (0, 0). In a 288-cycle tile every chain and skew register then holds an operand of that
+  // tile alone.
+  task plant(int index, int tt, bit single, string tag);
     int planted;
+    int wanted;
     while (chw_tb_mon_pkg::pe_firsts <= index && !env.axil.dead) tick();
     env.cycles(tt / 2);
     @(negedge env.sys.clk);
     chw_tb_keep_pkg::flip_index.delete();
     chw_tb_keep_pkg::flip_bits.delete();
-    foreach (lanes[k]) begin
+    if (single) begin
+      int k;
+      k = $urandom_range(0, lanes.size() - 1);
       chw_tb_keep_pkg::flip_index.push_back(lanes[k]);
       chw_tb_keep_pkg::flip_bits.push_back($urandom_range(0, 7));
-    end
+      chw_log::note($sformatf("%s: flipping bit %0d of %s", tag, chw_tb_keep_pkg::flip_bits[0],
+                              chw_tb_keep_pkg::paths[lanes[k]]));
+    end else
+      foreach (lanes[k]) begin
+        chw_tb_keep_pkg::flip_index.push_back(lanes[k]);
+        chw_tb_keep_pkg::flip_bits.push_back($urandom_range(0, 7));
+      end
+    wanted = chw_tb_keep_pkg::flip_index.size();
     planted = chw_tb_keep_pkg::flips_done;
     ->chw_tb_keep_pkg::kick;
     #1;
@@ -1005,8 +1016,8 @@ class test_mode_parity_escalate extends chw_mode_test;
     chw_log::note($sformatf("%s: %0d lane flips planted in tile %0d (mode %0d) at cycle %0d", tag,
                             planted, index, chw_tb_mon_pkg::history[index].mode,
                             chw_tb_mon_pkg::cycle));
-    chw_log::check(planted == lanes.size(), $sformatf("%s: %0d of %0d lane flips planted", tag,
-                                                      planted, lanes.size()));
+    chw_log::check(planted == wanted, $sformatf("%s: %0d of %0d lane flips planted", tag, planted,
+                                                wanted));
   endtask
 
   // Return the index of the next tile taken at the position of a tile, in a later epoch
@@ -1029,19 +1040,9 @@ class test_mode_parity_escalate extends chw_mode_test;
 
   task run();
     bit alive;
-    bit ok;
-    bit [31:0] v;
-    chw_layer_cfg l;
-    chw_job j;
-    int prior[5];
-    int later[5];
-    int target;
-    int replay;
-    int escalated;
-    int tt;
     int widths[int];
-    int wide[$];
     string tag;
+    chw_layer_cfg l;
     up(alive);
     if (!alive) return;
     tag = "mode_parity_escalate";
@@ -1062,8 +1063,24 @@ class test_mode_parity_escalate extends chw_mode_test;
 
     // Load a PERF layer of 288-cycle tiles, 32 pixels by 32 channels each
     l = long_layer(48, 2);
-    tt = tile_time(l);
     env.run_layer(l, "mode_parity_escalate load");
+    run_case(l, 0, "mode_parity_escalate every lane");
+    env.run_layer(l, "mode_parity_escalate reload");
+    run_case(l, 1, "mode_parity_escalate one lane");
+  endtask
+
+  // Fail the second tile of the layer and its replay by lane parity, and check the escalation
+  task run_case(chw_layer_cfg l, bit single, string tag);
+    bit ok;
+    bit [31:0] v;
+    chw_job j;
+    int prior[5];
+    int later[5];
+    int target;
+    int replay;
+    int escalated;
+    int tt;
+    tt = tile_time(l);
     begin
       int faults;
       int fault_modes[$];
@@ -1073,6 +1090,7 @@ class test_mode_parity_escalate extends chw_mode_test;
     env.axil.wr(REG_IRQ_STATUS, 32'h4);
     read_counters(prior);
     chw_tb_mode_pkg::clear_counts();
+    uncorrectable_pulses = 0;
     watching = 1;
     fork
       while (watching) begin
@@ -1082,17 +1100,17 @@ class test_mode_parity_escalate extends chw_mode_test;
     join_none
 
     // Fail the second tile by lane parity, then its replay
-    submit_layer(l, "mode_parity_escalate faults", j);
+    submit_layer(l, tag, j);
     wait_first_tile(chw_tb_mon_pkg::executions, ok);
     target = 1;
-    plant(target, tt, "mode_parity_escalate first attempt");
+    plant(target, tt, single, {tag, " first attempt"});
     next_replay(target, replay);
     escalated = -1;
     if (replay >= 0) begin
       chw_log::check(chw_tb_mon_pkg::history[replay].mode == chw_pkg::MODE_PERF, $sformatf(
                      "%s: first replay in mode %0d, expected PERF", tag,
                      chw_tb_mon_pkg::history[replay].mode));
-      plant(replay, tt, "mode_parity_escalate replay");
+      plant(replay, tt, single, {tag, " replay"});
       next_replay(replay, escalated);
     end
     if (escalated >= 0) begin
@@ -1186,8 +1204,7 @@ class test_mode_parity_escalate extends chw_mode_test;
     store_and_check(l, tag);
 
     // The fault level ends with the layer, so the next layer runs in PERF
-    env.run_layer(plain_layer(3, 3, 0, 9, 9, 16, 24, 0, 0, 1, 1, 1, 1),
-                  "mode_parity_escalate next job");
+    env.run_layer(plain_layer(3, 3, 0, 9, 9, 16, 24, 0, 0, 1, 1, 1, 1), {tag, " next job"});
     chw_log::check(chw_tb_mon_pkg::history.size() > 0 && last_mode() == 0, $sformatf(
                    "%s: the next job left PERF", tag));
   endtask
