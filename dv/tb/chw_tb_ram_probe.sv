@@ -1292,3 +1292,56 @@ bind chw_top chw_tb_aim_probe u_tb_aim_probe (
     .i_wgt_rsp      (u_spad.o_wgt_rsp),
     .i_alert_sync   (u_cmd.i_rad_alert)
 );
+
+// Upsets of the feeder's route mode register
+package chw_tb_route_pkg;
+  int probes_found;
+  int flip_at = -1;
+  int flip_from;
+  int flip_to;
+  int operands_seen;
+  int flips_done;
+  longint unsigned flip_cycle;
+
+  // Arm one flip at the given operand of the given mode, counted from now
+  function automatic void arm(int at, int from_mode, int to_mode);
+    flip_at = at;
+    flip_from = from_mode;
+    flip_to = to_mode;
+    operands_seen = 0;
+  endfunction
+endpackage
+
+module chw_tb_route_probe
+  import chw_pkg::*;
+(
+    input logic i_clk
+);
+  import chw_tb_route_pkg::*;
+  mode_e value;
+
+  initial probes_found++;
+
+  // Deposit the new code between two edges, so that one operand is routed under it
+  always @(negedge i_clk) begin
+    if (flip_at >= 0 && u_feed.op_valid_r === 1'b1 && u_feed.op_mode_r === 2'(flip_from)) begin
+      if (operands_seen == flip_at) begin
+        value = mode_e'(flip_to);
+        `CHW_TB_DEPOSIT(u_feed.op_mode_r, value)
+        flip_cycle = chw_tb_mon_pkg::cycle;
+        flips_done++;
+        flip_at = -1;
+      end
+      operands_seen++;
+    end
+  end
+
+  // Stop checking that a tile computes in one mode, which the upset breaks on purpose
+  initial begin
+    wait (flips_done);
+    $assertoff(0, u_fv_modes.u_check_feed.a_lane_one_tile_mode);
+    $assertoff(0, u_fv_modes.u_check_array.a_pe_one_tile_mode);
+  end
+endmodule
+
+bind chw_top chw_tb_route_probe u_tb_route_probe (.i_clk(i_clk));
