@@ -945,6 +945,7 @@
     test_min_int4_out t_min_int4_out;
     test_fault_campaign t_fault_campaign;
     test_dw_fault_campaign t_dw_fault_campaign;
+    test_feed_mode_flip t_feed_mode_flip;
     case (name)
       "dw_random": begin
         t_dw_random = new(env);
@@ -1017,6 +1018,10 @@
       "dw_fault_campaign": begin
         t_dw_fault_campaign = new(env);
         return t_dw_fault_campaign;
+      end
+      "feed_mode_flip": begin
+        t_feed_mode_flip = new(env);
+        return t_feed_mode_flip;
       end
       default: return null;
     endcase

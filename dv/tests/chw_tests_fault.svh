@@ -191,3 +191,91 @@
         end
     endtask
   endclass
+
+  // One upset of the feeder's route mode register per layer, while a tile's operands stream
+  class test_feed_mode_flip extends chw_safety_test;
+    function new(chw_env env);
+      super.new(env, "feed_mode_flip");
+    endfunction
+
+    task run();
+      bit alive;
+      int from_mode[4] = '{2, 2, 1, 1};
+      int to_mode[4] = '{3, 0, 3, 0};
+      string mode_name[4] = '{"PERF", "DUAL", "TRIPLE", "code 3"};
+      up(alive);
+      if (!alive) return;
+      chw_log::check(chw_tb_route_pkg::probes_found == 1, $sformatf(
+                     "feed_mode_flip: %0d route probes bound, expected 1",
+                     chw_tb_route_pkg::probes_found
+                     ));
+
+      // Hold the fault-rate level at PERF, so that every layer keeps its own mode
+      env.axil.wr(REG_FAULT_WINDOW, 32'd0);
+
+      for (int c = 0; c < 4 && !env.axil.dead; c++) begin
+        chw_layer_cfg l;
+        int prior[5];
+        int later[5];
+        int faults;
+        int fault_modes[$];
+        bit [31:0] fault_tiles[$];
+        int stale;
+        int stale_modes[$];
+        bit [31:0] stale_tiles[$];
+        int m;
+        int at;
+        int flips_before;
+        int wrong_before;
+        bit unused_code;
+        string tag;
+        m = from_mode[c];
+        unused_code = to_mode[c] == 3;
+        l = plain_layer(3, 3, 0, 4, m == 2 ? 4 : 8, 16, 32, 0, 2, 1, 1, 1, 1);
+        l.min_mode = 2'(m);
+        at = tile_time(l) / 2;
+        tag = $sformatf("feed_mode_flip %s to %s", mode_name[m], mode_name[to_mode[c]]);
+
+        // Arm the flip in the middle of the first tile's operands
+        pop_faults(stale, stale_modes, stale_tiles);
+        read_counters(prior);
+        flips_before = chw_tb_route_pkg::flips_done;
+        wrong_before = chw_tb_mon_pkg::wrong_bytes;
+        chw_tb_route_pkg::arm(at, m, to_mode[c]);
+        $display("%s: layer of %0dx%0d outputs and %0d channels, flip at operand %0d", tag, l.out_h,
+                 l.out_w, l.c_out, at);
+        env.run_layer(l, tag);
+        chw_tb_route_pkg::flip_at = -1;
+        read_counters(later);
+        pop_faults(faults, fault_modes, fault_tiles);
+        $display(
+            "%s: flipped at cycle %0d, mismatches +%0d, votes +%0d, replays +%0d, escalations +%0d, uncorrectable +%0d, records %0d",
+            tag, chw_tb_route_pkg::flip_cycle, later[0] - prior[0], later[1] - prior[1],
+            later[2] - prior[2], later[3] - prior[3], later[4] - prior[4], faults);
+
+        // Check the outcome against the redundancy rules
+        chw_log::check(chw_tb_route_pkg::flips_done == flips_before + 1, $sformatf(
+                       "%s: the flip was not made", tag));
+        chw_log::check(chw_tb_mon_pkg::wrong_bytes == wrong_before, $sformatf(
+                       "%s: %0d wrong output bytes", tag, chw_tb_mon_pkg::wrong_bytes - wrong_before));
+        chw_log::check(later[3] == prior[3] && later[4] == prior[4], $sformatf(
+                       "%s: escalated or uncorrectable", tag));
+        if (unused_code) begin
+          chw_log::check(later[2] > prior[2], $sformatf(
+                         "%s: no replay after a parity error on every lane", tag));
+        end else if (m == 1) begin
+          chw_log::check(later[2] > prior[2] && later[0] > prior[0], $sformatf(
+                         "%s: the copies of column pair 0 differ, but no mismatch was replayed", tag));
+        end else begin
+          chw_log::check(later[1] > prior[1] || later[2] > prior[2], $sformatf(
+                         "%s: no vote corrected and no replay", tag));
+        end
+        if (later[2] > prior[2]) begin
+          chw_log::check(faults > 0, $sformatf("%s: a replay without a fault record", tag));
+          foreach (fault_modes[i])
+          chw_log::check(fault_modes[i] == m, $sformatf(
+                         "%s: fault record %0d has mode %0d", tag, i, fault_modes[i]));
+        end
+      end
+    endtask
+  endclass
