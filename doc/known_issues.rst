@@ -55,6 +55,8 @@ Architecture and redundancy domain:
 * The depthwise engine checks no byte parity after the fork into lane copies, and its tags never carry ``parity_error``. Its fetch unit, line buffer addresses, weight staging register, sequencer and the stream's own step, tile and column registers are shared between copies, so an upset there spoils every copy alike and is not detected. Each copy has its own step control from the fork on.
 * The drain checker tracks the failed attempts of one tile position at a time. A failure outside that position, before all of it has retired, restarts the count, so a later failure there counts from one again.
 * An upset in a skew register while the lanes hold bubbles can raise a parity error on a bubble, which costs a replay that is not needed. No output is wrong.
+* An upset of the feeder's route mode register to the unused code 3 spoils the parity of every chain lane for the operands routed under that code, so the tile fails its parity check and is replayed in its own mode. An upset to another mode code gives the copies of most outputs different operands, so the tile is outvoted or replayed. ``feed_mode_flip`` runs one flip each from TRIPLE and DUAL to code 3 and to PERF, on seed 1 in the simulator only.
+* The feeder's route logic between the mode register and the chain lane registers is shared by both chain lanes of a row, and so by every copy of the outputs that the row feeds. A fault in that logic, as distinct from an upset of the register, can give every copy the same wrong operand, which the compare and the vote cannot see. No test plants a fault in that logic.
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
@@ -145,6 +147,7 @@ Verification:
 * The mode, self-test and scrub tests find the scratchpad banks by the shape of their RAM wrappers and the feeder's registers by an instance path that contains ``feed``.
 * The scratchpad unit testbench takes the cycle and row of each scrub grant from the design, to place the scrub in its own model of the words. It checks every sweep for its words, its length and the wait of each scrub access, but not the order in which a bank takes queued words and sweep steps.
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
+* ``feed_mode_flip`` turns off the monitor assertions that a chain lane carries one tile in one mode and that a PE accumulates operands of one tile and mode, from its first flip to the end of the test, because an upset of the route mode register breaks both on purpose. The other mode and tile monitors stay on.
 * ``dw_stream_flip`` turns off the depthwise assertions that the start lanes agree and that the pixels of a pair come one cycle apart, because an upset of one control copy breaks both on purpose. It flips one bit per job in a random cycle in which the stream runs a tile, and flips of fields that the step does not use, such as the pad value away from the padding, count as flips without an effect.
 * The overlapped cases of ``unit/dw`` run the same layer into both contexts with another output base, so a mix-up of the two contexts' input constants is seen only through the output addresses. Two different layers in flight are left to the top-level tests of layer overlap.
 * The drain checker's capture stage asserts that no tile arrives between two row steps of the tile it drains. A tile that arrives less than N cycles after the previous one, on a row step cycle, shows only where it makes two column pairs of one hold buffer RAM write together.
