@@ -16,8 +16,8 @@ Missed targets
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
 * The gate-level smoke test (``make gls``) fails at N = 4. Started from unknown values, the netlist leaves reset with every control output known and runs the layer to its end, but 1,005 of the 1,024 output bytes differ from the model. In every 8-byte word, bytes 0 to 3 hold the model's bytes 4 to 7, and bytes 4 to 7 are never written. The RTL simulated at N = 4 writes the same bytes (with the testbench of ``make gls``, and the depthwise engine's check of N turned into a warning in a copy of the tree), so synthesis is not at fault. Post-processing packs INT8 channel 8j + b of a tile into byte b of word j, which assumes that a tile's first channel is a multiple of 8 (of 16 for INT4). At N = 4 a PERF tile holds 4 channels, so the tile of channels 4 to 7 overwrites the bytes of channels 0 to 3. The same holds for TRIPLE tiles at N = 8 and INT4 tiles below 16 channels. The default build (N = 32) never makes such tiles. The RTL at N = 8, run the same way, passes the smoke test.
-* The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth``, worst slack +20.1 ps, 913 endpoints under 167 ps). 876 of them are the accumulator and shadow registers of the PEs, from the first-operand flag ``prod_first_r``. That flag selected the adder's base in 48 bits, so its fan-out (an inverter driving 33 loads, 230 ps) lay in series with the 32-bit add. The select now follows the add (see below), and the whole design has not been synthesized again since. The others are post-processing's residual address from its pipeline advance (+79.8 ps), the PE's product from the INT4 flag of its control hop (+94.1 ps), the command processor's decode error flag (+148.6 ps) and the first stage of a post-processing lane's rounding (+158.0 ps).
-* The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path runs from the product register to the accumulator, and the estimate of the layout meets the clock. ``make synth`` of the whole design ran before this change, with +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first flag. It has not been run again since.
+* The whole design misses 600 MHz before placement (``make synth`` on commit dd2b009, worst slack -41.0 ps, total negative slack -271.8 ps, 14 endpoints below zero and 1,119 under 167 ps). Every one of these endpoints lies on paths from ``used_s1``, the registered word usage of post-processing's INT32 writer. Its inverter drives 41 loads (239 ps), and the writer's search for the first and the next used channel group turns it into the writer's stall, which gates the pipeline advance of post-processing. The advance enables the residual address ``res_next_r`` (20 endpoints, -41.0 to +142.8 ps) and the first accumulator stage ``acc_s0`` (111 endpoints, +151.7 to +166.9 ps), and through post-processing's pixel ready it reaches the drain checker's output registers ``out_acc_r`` (699 endpoints, +17.7 to +166.5 ps), ``dec_data_r`` (194, +52.0 to +166.9 ps) and ``out_hdr_r`` (95, +55.4 to +163.5 ps). The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The synthesis run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period of the same netlist at 1,293 ps. The run before, on RTL without the PE change below, had +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first-operand flag, with the residual address at +79.8 ps.
+* The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path runs from the product register to the accumulator, and the estimate of the layout meets the clock. In the whole design (``make synth`` on commit dd2b009) no PE endpoint is left under 167 ps, where the run before this change had 876.
 
 * CI takes about 67 minutes on an otherwise idle 8-core machine, against an aim of half an hour (it must stay under 120 minutes). A fresh clone with an empty ``HOME`` ran the installs, ``make lint elab`` and ``make test`` of ``.ci/run`` in 45 min 56 s, of which ``make test`` took 2,636 s of wall time and 20,561 s of processor time (a longest-first schedule of those times spans 2,571 s on 8 cores). After a fix of the command processor's unit test, ``make formal mutants`` ran in the same clone in 20 min 55 s. ``top/alert`` (834 s of processor time), ``top/fault_inject`` (793 s) and the three parts of ``top/perf_target`` (428 to 570 s each) are the longest tests, and mutant 43 takes 1,068 s, because its mutated layer control makes ``top/overlap_chain`` run to its cycle watchdog. ``make coverage`` is not in CI, so CI does not yet run ``make lint test elab coverage formal mutants`` as required.
 
@@ -59,6 +59,7 @@ Architecture and redundancy domain:
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
+* ``syn/check_copies.py`` checks that the registers of redundant copies stay apart in the netlist, not the logic in front of them. In ``make synth`` on commit dd2b009 synthesis kept every copy as a register of its own, but warned that the input logic of copies may be shared in two cases. Seven depthwise control copy registers, named from ``u_stream.g_ctl_copy[1].u_ctl_read.q_r`` on, read logic that synthesis does not copy (it copies no array read, no select that can pass an end and no divide), so they share gates. For 2,544 registers, named from the weight register of depthwise lane 0 on, synthesis cut its search for shared logic short, because it does not tell copies apart in rows of over 100 like registers, so these may share gates too. Synthesis names only the first register of each list, which gates are shared has not been read from the netlist, and whether the run before gave the same warnings was not recorded.
 
 Control interface:
 
@@ -129,8 +130,8 @@ Performance and timing:
 * ``chw_dw_fetch`` stops RTL simulation below N = 32, because its fetch is built for 32 lanes over four scratchpad lanes, but synthesis builds the N = 4 top level with it. The depthwise engine of the reduced layout builds is therefore outside its own elaboration check, and only its layout, not its function, is meaningful there.
 * The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
 * The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
-* Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). In the whole design only the residual address (+79.8 ps) and one rounding stage (+158.0 ps) of post-processing stay under 167 ps among them, so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
-* The depthwise engine alone has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its figure for the unit alone dates from before them. In the whole design no depthwise path is under 167 ps.
+* Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). In the whole design (``make synth`` on commit dd2b009) no feeder path is under 167 ps, and the post-processing endpoints under 167 ps are the residual address and the first accumulator stage, both behind the INT32 writer's stall (see "Missed targets"), so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
+* The depthwise engine alone has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its figure for the unit alone dates from before them. In the whole design (``make synth`` on commit dd2b009) no depthwise path is under 167 ps.
 * The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count, so a 56-pixel row takes 65 cycles. Stride 2 is limited by the fetch of two new input rows per output row.
 
 Verification:
