@@ -59,7 +59,7 @@ Architecture and redundancy domain:
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
-* ``syn/check_copies.py`` checks that the registers of redundant copies stay apart in the netlist, not the logic in front of them. In ``make synth`` on commit dd2b009 synthesis kept every copy as a register of its own, but warned that the input logic of copies may be shared in two cases. Seven depthwise control copy registers, named from ``u_stream.g_ctl_copy[1].u_ctl_read.q_r`` on, read logic that synthesis does not copy (it copies no array read, no select that can pass an end and no divide), so they share gates. For 2,544 registers, named from the weight register of depthwise lane 0 on, synthesis cut its search for shared logic short, because it does not tell copies apart in rows of over 100 like registers, so these may share gates too. Synthesis names only the first register of each list, which gates are shared has not been read from the netlist, and whether the run before gave the same warnings was not recorded.
+* ``syn/check_copies.py`` checks that the registers of redundant copies stay apart in the netlist, not the logic in front of them. In ``make synth`` on commit dd2b009 synthesis warned that the input logic of copies may be shared, for the depthwise control copies and for 2,544 registers named from the weight register of depthwise lane 0 on, where it cut its search for shared logic short. A probe of that netlist, not kept in the repository, traced the input logic of every depthwise lane register back to registers, macros and ports. It found 1,386 cells that feed two lanes holding copies of one output (lanes m and m + 16, m and m + 8, or m + 8 and m + 16). 1,098 of them read only the fetch unit's weight staging register, which the copies share by design (see above), and the others read only the reset, abort, flush and layer control inputs, so a transient upset in these cells reaches every copy alike. None of them reads a register of a lane or of a control copy. The first stage of the control copies takes one next value of the stream's step control by design, and of the about 250 cells in front of each copy, 148 are shared by two copies or more, 101 of them by all eight. Synthesis also merged the accumulator valid, odd and mode registers and the hold valid register of the lanes that take one control copy (lanes 0, 2, 4 and 6, for example), because they hold equal values. Such lanes never hold copies of one output. The PE hops and chain lanes were not traced.
 
 Control interface:
 
