@@ -79,6 +79,37 @@ Write address and write data are accepted independently, in any order. One write
 
 An access to an unmapped offset returns SLVERR, and a read of one returns zero. A write to a read-only register is ignored and returns OKAY. On read-write registers the write strobes select the bytes written. A write to an action register (``JOB_PUSH``, ``CPL_POP``, ``FAULT_POP``, and the ``RESUME`` and ``FLUSH`` bits of ``CTRL``) acts if any strobe bit is set.
 
+Build options
+-------------
+
+Four parameters of ``chw_top`` select what is built. ``CAPS`` reports them. The layout of tensors in the scratchpad, the arithmetic and the results are the same in every build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Default
+     - Effect
+   * - ``N``
+     - 4, 8, 16 or 32
+     - 32
+     - Array dimension. A PERF tile is N pixels by N channels, a DUAL tile N pixels by N/2 channels and a TRIPLE tile N/2 pixels by N/2 channels. The sizes below 32 are for reduced layout and gate-level builds, and need ``ENABLE_DEPTHWISE`` = 0.
+   * - ``ENABLE_TRIPLE``
+     - 0 or 1
+     - 1
+     - Builds the TRIPLE grouping and vote
+   * - ``ENABLE_INT4``
+     - 0 or 1
+     - 1
+     - Builds the INT4 operand path
+   * - ``ENABLE_DEPTHWISE``
+     - 0 or 1
+     - 1
+     - Builds the depthwise engine, which exists for N = 32 only. Elaboration stops with an error where it is set with a smaller N.
+
+The rest of this document gives tile sizes for N = 32. Below 8 channels for INT8, and below 16 for INT4, a tile fills only part of a scratchpad word, and only the bytes of its own channels are written, as for any tile.
+
 Registers
 ---------
 
@@ -101,7 +132,7 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``CAPS``
      - RO
      - build
-     - [7:0] array dimension (32); [8] TRIPLE built; [9] INT4 built; [10] depthwise built; [19:16] hold slots; [23:20] job queue depth (8)
+     - [7:0] array dimension ``N`` (32 in the default build); [8] TRIPLE built; [9] INT4 built; [10] depthwise built; [19:16] hold slots; [23:20] job queue depth (8)
    * - 0x008
      - ``CTRL``
      - RW
@@ -358,7 +389,7 @@ Layer overlap
 
 A compute layer (``CONV`` or ``DWCONV``) starts issuing tiles as soon as the previous compute layer of the same job has issued its last tile, so the array and the depthwise engine stay busy across the boundary. At most two compute layers are in flight: the retiring layer, whose last tiles are still being computed, checked or written, and the issuing layer. A third compute layer starts only once the retiring layer has been written completely. Layers of different jobs never overlap, because a job's completion record is written only after every one of its layers has been written.
 
-A layer may read the outputs of the previous layer without ``WAIT``. Before a tile of the issuing layer is issued, the block compares the scratchpad bytes that the tile reads with the bytes that the retiring layer has still to write, and holds the tile until those writes are done. Weights, the parameter table and the residual input of the issuing layer are compared with the whole output tensor of the retiring layer when the issuing layer starts. Where they meet, the issuing layer waits until the retiring layer has been written. The comparison is conservative, so a tile can wait where no byte is shared, but a tile never reads a byte before the retiring layer has written it. A ``DWCONV`` tile is compared by the input rows and columns of its 3x3 windows, padding positions included, and its pending writes are its own output pixels, so a depthwise layer and the layer after it overlap like two convolutions. Because tiles walk channel bands in the outer loop, the first tiles of a layer that reads its predecessor's outputs usually read rows that were written long before and do not wait. A layer whose predecessor has fewer pixel blocks than tiles in flight waits for part of it.
+A layer may read the outputs of the previous layer without ``WAIT``. Before a tile of the issuing layer is issued, the block compares the scratchpad bytes that the tile reads with the bytes that the retiring layer has still to write, and holds the tile until those writes are done. Weights, the parameter table and the residual input of the issuing layer are compared with the whole output tensor of the retiring layer when the issuing layer starts. Where they meet, the issuing layer waits until the retiring layer has been written. The comparison is conservative, so a tile can wait where no byte is shared, but a tile never reads a byte before the retiring layer has written it. A padding position reads no byte, so the bytes a tile reads start no lower than ``IN_BASE``, and a padded layer whose input lies directly above the retiring layer's output does not wait for it. A ``DWCONV`` tile is compared by the input rows and columns of its 3x3 windows, and its pending writes are its own output pixels, so a depthwise layer and the layer after it overlap like two convolutions. Because tiles walk channel bands in the outer loop, the first tiles of a layer that reads its predecessor's outputs usually read rows that were written long before and do not wait. A layer whose predecessor has fewer pixel blocks than tiles in flight waits for part of it.
 
 A layer must not overwrite the inputs, weights or parameters of the layer before it while that layer can still read them. Set ``WAIT`` on such a layer. ``WAIT`` keeps its meaning for every descriptor: the layer starts only after every earlier descriptor of the job has finished, so it never overlaps the previous layer.
 

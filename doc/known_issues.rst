@@ -6,7 +6,8 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is known to fail.
+* ``test top/modes_n4``: the last case of ``modes`` (a 24x24 layer of 32 to 64 channels with an alert in mid-layer) takes longer than the testbench's fixed job time-out of 400,000 cycles on a 4x4 array, so the test reports no completion record and compares memory that the layer has not yet written. The five cases before it, in PERF, DUAL and TRIPLE and with INT4 outputs, match the model. With the time-out raised to 4,000,000 cycles in a copy of ``dv/tb/chw_env.svh``, run through ``tools/sim`` outside any make target, the whole test passes (52 checks, 0 failed), the case takes 2,657,249 cycles, and the test runs 13,682 tiles, 11,436 of them in TRIPLE.
+* ``test top/modes_n8``: the same case takes 666,755 cycles on an 8x8 array, so it fails the same way. With the time-out raised to 4,000,000 cycles in a copy of ``dv/tb/chw_env.svh``, the whole test passes (52 checks, 0 failed) and runs 3,421 tiles, 2,858 of them in TRIPLE. The time-out has no plusarg.
 
 Missed targets
 --------------
@@ -15,7 +16,6 @@ Missed targets
 * Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured over the whole test list, so the target fails and ``make coverage`` runs outside CI. Both top-level testbenches now compile in Verilator. The default one passes ``top/smoke`` and ``top/replay_escalate``, the second with its three PE flips detected, replayed and escalated as in the simulator, and the reduced one passes ``min/smoke`` (43 CPU seconds). Verilator writes the default testbench as 134 MB of C++ in 504 files in 103 CPU seconds, and ``top/smoke`` (about 7,000 cycles) took 54 CPU seconds at ``-O0``, because every one of the 1,024 PEs runs its own code and its own assertions. ``unit/spad`` ran in 262 CPU seconds at ``-O0`` and 59 at ``-O1``, so the compile level is the main lever on the run time of the top-level tests. The longest unit tests in Verilator at ``-O0`` are ``unit/feed_init`` (351 CPU seconds), ``unit/spad_init`` (284) and ``unit/spad`` (262). The wall time of ``make coverage`` on the whole list is not known. Over ``unit/ctrl``, ``unit/spad``, ``unit/spad_init``, ``unit/feed_init``, ``unit/dw``, ``top/smoke``, ``top/replay_escalate`` and ``min/smoke`` alone, the default build reaches 92.2% of its lines and 86.7% of its branches, and the reduced build 90.7% and 84.6% (``top/replay_escalate`` took 131 CPU seconds for about 15,000 cycles). These eight tests hit 19 of the 46 cover points that are not waived. The control interface (99.7% of lines, 97.9% of branches), the scratchpad (100%, 98.8%) and the depthwise engine (99.1%, 97.9%) now have figures from their own unit tests. ``c_abort_selftest`` is waived in ``dv/coverage/exclusions``, since no completion carries status 5 in this release. The cover points have not been counted over the whole list.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
-* The gate-level smoke test (``make gls``) fails at N = 4. Started from unknown values, the netlist leaves reset with every control output known and runs the layer to its end, but 1,005 of the 1,024 output bytes differ from the model. In every 8-byte word, bytes 0 to 3 hold the model's bytes 4 to 7, and bytes 4 to 7 are never written. The RTL simulated at N = 4 writes the same bytes (with the testbench of ``make gls``, and the depthwise engine's check of N turned into a warning in a copy of the tree), so synthesis is not at fault. Post-processing packs INT8 channel 8j + b of a tile into byte b of word j, which assumes that a tile's first channel is a multiple of 8 (of 16 for INT4). At N = 4 a PERF tile holds 4 channels, so the tile of channels 4 to 7 overwrites the bytes of channels 0 to 3. The same holds for TRIPLE tiles at N = 8 and INT4 tiles below 16 channels. The default build (N = 32) never makes such tiles. The RTL at N = 8, run the same way, passes the smoke test.
 * The whole design misses 600 MHz before placement (``make synth`` on commit dd2b009, worst slack -41.0 ps, total negative slack -271.8 ps, 14 endpoints below zero and 1,119 under 167 ps). Every one of these endpoints lies on paths from ``used_s1``, the registered word usage of post-processing's INT32 writer. Its inverter drives 41 loads (239 ps), and the writer's search for the first and the next used channel group turns it into the writer's stall, which gates the pipeline advance of post-processing. The advance enables the residual address ``res_next_r`` (20 endpoints, -41.0 to +142.8 ps) and the first accumulator stage ``acc_s0`` (111 endpoints, +151.7 to +166.9 ps), and through post-processing's pixel ready it reaches the drain checker's output registers ``out_acc_r`` (699 endpoints, +17.7 to +166.5 ps), ``dec_data_r`` (194, +52.0 to +166.9 ps) and ``out_hdr_r`` (95, +55.4 to +163.5 ps). The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The synthesis run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period of the same netlist at 1,293 ps. The run before, on RTL without the PE change below, had +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first-operand flag, with the residual address at +79.8 ps.
 * The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path runs from the product register to the accumulator, and the estimate of the layout meets the clock. In the whole design (``make synth`` on commit dd2b009) no PE endpoint is left under 167 ps, where the run before this change had 876.
 
@@ -24,7 +24,7 @@ Missed targets
 Not built yet
 -------------
 
-* A top-level layout with no router DRC violation and with its timing met, the equivalence proof of a routed top-level netlist, and a passing gate-level test. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
+* A top-level layout with no router DRC violation and with its timing met, and the equivalence proof of a routed top-level netlist. An equivalence run on the synthesized top-level netlist at N = 4 gave no answer after 37 minutes and 9.1 GB.
 
 Surviving mutants
 -----------------
@@ -68,11 +68,11 @@ Control interface:
 
 Layer overlap:
 
-* A depthwise tile is issued in TRIPLE within the alert budget behind a ``CONV`` layer, but it streams only once the drain checker's input has moved to the depthwise engine, after the convolution's last tiles have left the array. In ``top/overlap_conv_dw``, whose convolution has a reduction of 576, the first TRIPLE depthwise tile reaches the drain checker 619 to 699 cycles after the alert, and in ``top/mode_alert_boundary`` 410 cycles after it. The alert figures count the credit take of a depthwise tile, which the interface defines as its issue.
+* A depthwise tile is issued in TRIPLE within the alert budget behind a ``CONV`` layer, but it streams only once the drain checker's input has moved to the depthwise engine, after the convolution's last tiles have left the array. In ``top/overlap_conv_dw``, whose convolution has a reduction of 576, the first TRIPLE depthwise tile reaches the drain checker 619 to 699 cycles after the alert, in ``top/overlap_dw_span``, with the same reduction, 658 and 698 cycles after it, and in ``top/mode_alert_boundary`` 410 cycles after it. The alert figures count the credit take of a depthwise tile, which the interface defines as its issue.
 * The read span of a depthwise tile covers the three input rows of its windows and the columns of a full run of the mode (34 columns at stride 1 and 65 at stride 2 in PERF and DUAL), and its write span a full run of output pixels, whatever the tile's pixel count. A short tile at the end of a row can therefore wait for bytes of the next row that it does not read.
 * The depthwise sequencer offers a tile no earlier than the third cycle after it loads the tile into its output register, so that its spans and then the read-after-write check are registered. The fetch queue of two tiles hides this inside a layer, and the 56x56 layer of ``unit/dw`` keeps its 83.7% of peak.
 * Behind a ``DWCONV`` layer the tile sequencer hands the feeder no tile until the drain checker's input has left the depthwise engine, 2N + 8 cycles after the depthwise layer's last tile. The feeder therefore fetches the first operands of the next layer only then, not while the depthwise tiles stream. A tile taken earlier would wait for its release, and a mode change in that window would wait in DRAIN for a feeder that cannot drain. On ``top/overlap_network``, whose depthwise layers are small enough that each tile reads most of its input, the job without ``WAIT`` takes 2,262 cycles, where the earlier whole-layer check of depthwise layers gave 2,254.
-* The read spans per depthwise tile, and the hold of the feeder behind a depthwise layer, were built before their design review. The review (R27 to R30 in ``doc/design_review.rst``) came after the RTL, and its three open findings are listed below.
+* The read spans per depthwise tile, and the hold of the feeder behind a depthwise layer, were built before their design review. The review (R27 to R30 in ``doc/design_review.rst``) came after the RTL. R28 has since been fixed, and the two open findings, R27 and R29, are listed below.
 * A layer with a residual input waits until the older layer has been written, because the residual address is read from the parameter table and is not known to layer control.
 * A layer whose padded row bases wrap below scratchpad address zero (an input within its top and left padding offsets of address 0) reads the whole address space in the read-after-write check, so it always waits for the older layer.
 * A tile's read span ends at its highest row base plus the kernel extent, so the bottom and right padding of a layer's last tiles can reach past its input tensor. Such a tile can wait for writes of the older layer that lie just above the input, although it reads none of them. The span starts no lower than ``IN_BASE``, which removes the same wait at the top and left padding.
@@ -88,7 +88,6 @@ Layer overlap:
 * Post-processing holds the pixels of one layer context at a time. At each change of context, and at the first tile of a restarted layer, it lets its pipeline empty and repeats its setup steps (row steps, and the residual header for a residual layer) before it takes the next pixel. This costs the 19-stage pipeline and the setup once per layer and has not been measured at the top level. Meanwhile the drain checker holds the next layer's tiles, so with all credits out the array waits too.
 * The pooled pending address of post-processing is conservative. It returns to ``OUT_BASE`` for every written tile outside the last channel band, and it steps one pooled row per cycle behind the written tiles, so a chained layer can wait on pooled rows that are already written.
 * An alert that rises in about the first 20 cycles of the stream of a ``DWCONV`` layer's last tile, with no tile queued behind it, misses the alert bound of a following ``CONV`` layer with a short reduction (design review R27). The tile sequencer may issue only after the drain checker's input has left the depthwise engine, which takes the rest of that stream and its drain (up to 80 cycles) and then the 72-cycle quiet gap. Behind a 1x1 convolution with K = 32 the drain timing gives the first TRIPLE tile about 152 cycles after the alert, against 132. This figure is worked out from the timing, not simulated, and no test aims at that window.
-* The read span of a padded ``DWCONV`` tile starts at its first window position, below ``IN_BASE`` in the first output row, while an array tile's span starts no lower than ``IN_BASE`` (design review R28). A depthwise layer whose input lies just above the older layer's output therefore holds the first tiles of its first two output rows until the older layer has been written. Behind a 3x3 convolution with K = 576, the timing gives about 690 cycles from an alert at the boundary to the first TRIPLE tile, against 133. This figure is worked out, not simulated, and no test takes an alert figure with such a placement.
 * With ``CTRL.LAYER_REPLAY`` set, a layer that waits to start in a higher mode behind a ``DWCONV`` layer makes the depthwise engine cancel that layer's queued last tiles, so the start cannot be taken when DRAIN ends. The rules as written then restart the depthwise layer from its first tile in the new mode, where only the cancelled tiles need to be computed again, and the specification does not give the outcome (design review R29). No test runs ``LAYER_REPLAY`` with a depthwise layer.
 
 Mode changes:
@@ -124,12 +123,15 @@ Scratchpad and memories:
 Performance and timing:
 
 * The feeders laid out alone at N = 4 (``make pnr``, ``chw_feed:4``) miss hold at the fast corner after two attempts. With a hold repair margin of 20 ps the routed layout had -38.9 ps at BC and -27.5 ps at WC (from ``i_flush`` into the tag queue's count), and with 60 ps it had -9.6 ps at BC (a weight-lane request queue register into a weight-port queue register) and +37.0 ps at WC, with setup +27.1 ps at WC. Every net is routed in both, the router left no DRC violation, and both routed netlists are proved equal to their RTL. With the 60 ps margin the PE array missed hold at BC by 7.8 ps where it had passed with 20 ps, so ``syn/config.mk`` keeps 20 ps, the setting of the PE array, drain checker and first feeder figures.
-* The top level at N = 4 misses timing in layout (``make pnr``, ``chw_top:4``). Its clock tree reaches 98,464 sinks on a die of 933 um by 933 um through up to 26 levels, with 990 to 1,047 ps of insertion delay at the slow corner and 58 ps of skew, but ``syn/chw_top.sdc`` times every port against the ideal clock at the port. After the clock tree and setup repair, the worst setup slack at WC is -359.4 ps, on reg-to-output paths into ``o_axi_wdata``, and hold repair leaves -875 ps at ``i_axil_wdata`` into ``u_ctrl.w_data_r``. It found 93,332 endpoints short of hold, about as many as the registers with a synchronous reset, whose ``i_rst_n`` arrives with a minimum delay of 50 ps against a clock about 1 ns late, and it stopped at its limit of about 102,600 hold buffers. The run was then stopped by the out-of-memory handler at 6.5 GB, in the clock tree step, as the first top-level run was. The port budgets would have to be given against a clock with the block's insertion delay, as the SoC's balanced tree delivers it, which has not been done. Before the clock tree, the worst setup path (-224.4 ps at WC) runs from ``u_spad.u_init.done_r``, which synthesis merges with the sweep's active flag, to the write data pins of all 96 scratchpad macros across the die. A registered copy of the init sweep in each bank would shorten it. The reset-to-output paths that an earlier run reported (-388 ps) are not the worst after placement with the 100 ps reset budget, and their own slack has not been read.
-* A second top-level run at N = 4 (``make pnr`` with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``, so that hold repair could not exhaust the memory again) resumed from placement and finished detailed routing in 8 minutes at 6.3 GB, but 302 router DRC violations remain (121 metal spacing, 71 shorts, the rest end-of-line and corner rules on M4). 299 of them lie on the left-edge pins of the depthwise line buffer macro at (698.4, 658.2) um, which the macro placer put 2.1 um beside the next one, so that its pins are hemmed in by the neighbour and the supply straps. A larger ``MACRO_PLACE_HALO`` in ``syn/config.mk`` may clear them and has not been tried. The final extraction refused the layout for its shorts, so no sign-off slack was written and ``syn/check_pnr.py`` fails on the missing figures. The estimates after global route, with no repair, are -497 ps of setup at WC (``u_dma.u_wr.w_r`` to ``o_axi_wdata``), -214 ps between registers (a scratchpad bank's ``s4_corr_r`` through the read-modify-write data select, the SECDED encoder and the poison select into the macro's write data, about 1.5 ns at WC) and -1,004 ps of hold at ``i_axil_wdata``. The equivalence checker, run by ``tools/equiv`` on the routed netlist with a budget of 2,100 s, gave no answer (exit 2) after 35 minutes at 10.5 GB, which counts as a failure. ``syn/check_copies.py`` passes on the routed netlist (48 of 48 groups). Layout removed 1,486 flip-flops that drive nothing at N = 4, among them the depthwise control copies 1, 2, 5 and 6, which drive no lane below 32 lanes, so the check leaves those copies out at N = 4.
+* The top level at N = 4 misses timing in layout (``make pnr``, ``chw_top:4``). Its clock tree reaches 98,464 sinks on a die of 933 um by 933 um through up to 26 levels, with 990 to 1,047 ps of insertion delay at the slow corner and 58 ps of skew, but ``syn/chw_top.sdc`` times every port against the ideal clock at the port. After the clock tree and setup repair, the worst setup slack at WC is -359.4 ps, on reg-to-output paths into ``o_axi_wdata``, and hold repair leaves -875 ps at ``i_axil_wdata`` into ``u_ctrl.w_data_r``. It found 93,332 endpoints short of hold, about as many as the registers with a synchronous reset, whose ``i_rst_n`` arrives with a minimum delay of 50 ps against a clock about 1 ns late, and it stopped at its limit of about 102,600 hold buffers. The run was then stopped by the out-of-memory handler at 6.5 GB, in the clock tree step, as the first top-level run was. The port budgets would have to be given against a clock with the block's insertion delay, as the SoC's balanced tree delivers it, which has not been done. Before the clock tree, the worst setup path (-224.4 ps at WC) runs from ``u_spad.u_init.done_r``, which synthesis merges with the sweep's active flag, to the write data pins of all 96 scratchpad macros across the die. Each scratchpad bank now keeps its own registered copy of the sweep's valid and row, so that flip-flop drives 16 bank copies instead of the macro pins. The layout has not been run again since that change, so the slack of the new paths after placement is not known. The reset-to-output paths that an earlier run reported (-388 ps) are not the worst after placement with the 100 ps reset budget, and their own slack has not been read.
+* A second top-level run at N = 4 (``make pnr`` with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``, so that hold repair could not exhaust the memory again) resumed from placement and finished detailed routing in 8 minutes at 6.3 GB, but 302 router DRC violations remain (121 metal spacing, 71 shorts, the rest end-of-line and corner rules on M4). 299 of them lie on the left-edge pins of the depthwise line buffer macro at (698.4, 658.2) um, which the macro placer put 2.1 um beside the next one, so that its pins are hemmed in by the neighbour and the supply straps. A larger ``MACRO_PLACE_HALO`` in ``syn/config.mk`` may clear them and has not been tried. The final extraction refused the layout for its shorts, so no sign-off slack was written and ``syn/check_pnr.py`` fails on the missing figures. The estimates after global route, with no repair, are -497 ps of setup at WC (``u_dma.u_wr.w_r`` to ``o_axi_wdata``), -214 ps between registers (a scratchpad bank's ``s4_corr_r`` through the read-modify-write data select, the SECDED encoder and the poison select into the macro's write data, about 1.5 ns at WC) and -1,004 ps of hold at ``i_axil_wdata``. The bank now encodes a merged word one stage earlier and registers the code word, and a full write brings its check bits with the request, so every macro input comes from a register through one three-way select. Before placement (``make synth SYNTH_TOP=chw_spad``) the deepest path to a macro's write data went from 15 cells and 909 ps to 5 cells and 777 ps. The layout has not been run again since that change. The equivalence checker, run by ``tools/equiv`` on the routed netlist with a budget of 2,100 s, gave no answer (exit 2) after 35 minutes at 10.5 GB, which counts as a failure. ``syn/check_copies.py`` passes on the routed netlist (48 of 48 groups). Layout removed 1,486 flip-flops that drive nothing at N = 4, among them the depthwise control copies 1, 2, 5 and 6, which drive no lane below 32 lanes, so the check leaves those copies out at N = 4.
+* The scratchpad bank's decode stage now also encodes the merged word. Synthesized alone (``make synth SYNTH_TOP=chw_spad``), its path from the registered RAM word through the decoder, the byte merge and the encoder into the stage-4 check bits is 22 cells and 1,051 ps, with +536 ps of slack before placement, where the path into the stage-4 data was 856 ps before the change. The path stays inside one bank, but its slack after placement has not been measured. Before placement, one gate with 80 loads (482 ps of slew) drives the three-way select in front of a bank's macro write data, and its buffering is left to layout.
 * The layout runs at reduced sizes only. The scratchpad, DMA and command processor are laid out at full size inside the N = 4 top level, but the array, feeders and drain checker are timed after placement only at N = 4, and the full-size design only before placement.
 * The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
-* ``chw_dw_fetch`` stops RTL simulation below N = 32, because its fetch is built for 32 lanes over four scratchpad lanes, but synthesis builds the N = 4 top level with it. The depthwise engine of the reduced layout builds is therefore outside its own elaboration check, and only its layout, not its function, is meaningful there.
+* The depthwise engine is built for N = 32 only, because its fetch serves 32 lanes over four scratchpad lanes. ``chw_dw_fetch`` stops elaboration with an error in any other build that sets ``ENABLE_DEPTHWISE``, in every tool, so ``make pnr`` and ``make gls`` build their top level at N = 4 with ``ENABLE_DEPTHWISE`` = 0, and the top-level tests at N = 4 and N = 8 run that build too. The reduced layouts and gate-level tests therefore contain no depthwise engine and check nothing of it. The top-level layout figures at N = 4 above were taken before this change, with the engine built in, and ``make pnr`` has not been run since.
+* Post-processing at N = 32 has not been synthesized or timed since the placement of narrow tiles was added (``make synth`` not run). Outside any make target, the equivalence passes of Yosys proved the new writer and the new residual reader at N = 32 equal to their earlier versions, with the new shift inputs left free, and gave no answer on the whole post-processing unit within 25 minutes. A generic Yosys synthesis of the whole unit at N = 32, before and after, gives the same flip-flops and 1,152,029 against 1,151,015 generic gates (0.09% more), a difference of structure, not of function, as far as the two proofs reach.
 * The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
+* The gate-level run from a random two-state start is slow, because the simulator runs that start at its plain pace. In the passing ``make gls`` run it took 34 minutes of wall time on the shared machine (load average near 15), where the run from unknown values took under 2 minutes. The target's wall time is therefore about 40 minutes, synthesis included. The gate-level runs have the smoke test only, on the build without the depthwise engine.
 * The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
 * Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). In the whole design (``make synth`` on commit dd2b009) no feeder path is under 167 ps, and the post-processing endpoints under 167 ps are the residual address and the first accumulator stage, both behind the INT32 writer's stall (see "Missed targets"), so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
 * The depthwise engine alone has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its figure for the unit alone dates from before them. In the whole design (``make synth`` on commit dd2b009) no depthwise path is under 167 ps.
@@ -157,10 +159,12 @@ Verification:
 * The ``modes`` and ``slice`` proofs assume that ``o_chain_empty`` stays high from the end of DRAIN to the flush, which only the simulation assertion in ``chw_top`` checks.
 * The mode checkers bound into ``chw_top`` stop until the next reset once a test flips a bit in a PE or chain lane register, so the fault injection tests check the mode of no tile after their first flip. The self-test's operands and the depthwise engine's results are followed only as coming from outside the slice, so their modes are not checked there. The top-level check that a tag carries its tile's issue mode names a tile by its context, epoch and the low three bits of its tile number, so two tiles in flight with the same name would be confused.
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.
+* ``make coverage`` cannot build the top-level entries at N = 4 and N = 8 (``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f``). They set the array size through a second top module, and Verilator, which is given ``tb`` as its one top, rejects that module's ``defparam``. A size parameter of ``tb`` passed on to ``chw_top`` would serve both simulators.
+* At N = 4 the top-level tests run ``smoke``, ``int4_odd``, ``residual``, ``pool``, ``raw_int32``, ``modes`` and ``padded_s2_narrow``, and at N = 8 ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow``. The check of ``padded_s2_narrow`` that the last tile is a partial TRIPLE tile counts 16 pixels and channels as a full tile, the size at N = 32, so at N = 4 and N = 8 it holds for any TRIPLE tile. ``residual`` and ``pool`` at N = 8 and ``smoke`` at N = 16 have each passed once outside the test list. ``unit/post`` runs at N = 32 only, so the placement of a narrow tile's channels within its word is tested at the top level alone.
 * ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
 * Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Both leave the flipped value until the register's next clocked update. The simulator runs of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush`` pass with the deposits written this way. In Verilator only ``top/replay_escalate`` has run of these, and it draws other random layers there, so the two ways have not been compared on the same flips.
 * ``unit/ctrl`` skips its two counter saturation cases in Verilator, because they force the counters inside ``chw_ctrl_count``, so the saturating arms of the counters reach the coverage count only through other tests.
 * The cover points of ``dv/coverage`` count hits from every test, so a point reached only in a unit testbench (for example a scrub outcome in ``unit/spad``) was checked against that unit's model, not the top-level model. ``c_replay_mismatch`` counts the escalation pulse of the drain checker, which the second mismatch of a tile raises, and ``c_weight_double_error`` counts a poisoned read of a weight lane, not the abort that must follow it.
 * ``fault_inject`` leaves the fault-rate level at its reset settings (``FAULT_WINDOW`` 65,536 cycles, ``FAULT_THRESHOLD`` 0x0804), so after eight mismatched tiles in one window its DUAL layer runs in TRIPLE and the later DUAL flips are voted, not compared. The same held for ``dw_fault_inject`` and the first DUAL shards of ``make fault_campaign``, in which 8 of 104 flips per shard met a DUAL tile. Both campaign tests now write ``FAULT_WINDOW`` to zero first.
 * ``dv/test_times.tsv`` holds processor times measured on a shared machine under a load average of 30 to 50 on 8 cores, so a test's time there can be far above its time on a quiet machine. A test without an entry is started ahead of all others.
-* The default cycle watchdog of the top-level testbench (2,000,000 cycles) was set from the estimated length of the nine ``perf_target`` placements (about 340,000 cycles), not from a measured count of every test. Only ``top/smoke``, the ``perf_target`` tests and ``top/overlap_random_s2`` carry limits of their own.
+* The default cycle watchdog of the top-level testbench (2,000,000 cycles) was set from the estimated length of the nine ``perf_target`` placements (about 340,000 cycles), not from a measured count of every test. Only ``top/smoke``, the ``perf_target`` tests, ``top/overlap_random_s2`` and ``top/overlap_chain`` carry limits of their own. ``top/overlap_chain`` ends near cycle 24,500 and has a limit of 75,000, so that a mutant that stalls it (mutant 43) meets the watchdog sooner.

@@ -62,6 +62,37 @@ A request that has been accepted but not yet granted is invisible to requests of
 
 ``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access in any bank, with one word address: the lowest bank's uncorrectable lane read, else the lowest bank's uncorrectable scrub read, else the lowest out-of-range access, else the lowest corrected word. ``lane_uncorrectable`` is set where a lane read (not the scrub) found the uncorrectable word, and the command processor takes the abort address of a poison read only from such an event, so a scrub that finds another poisoned word in the same window cannot replace it. ``o_ecc_count`` carries, in the same cycle, the number of banks that found a corrected and an uncorrectable word, which the control interface adds to its counters.
 
+Bank pipeline
+~~~~~~~~~~~~~
+
+Each bank (``chw_spad_bank``) is a pipeline of five register stages around one single-port RAM of 6,144 words of 72 bits, which the RAM wrapper builds from six ``fakeram7_2048x39`` macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+     - Work in the stage
+   * - 1
+     - ``s1_*``
+     - Holds the granted access with the check bits of its write data. A read, a full write and the read of a partial write drive the RAM from here.
+   * - 2
+     - ``s2_*``
+     - The RAM returns the word.
+   * - 3
+     - ``s3_*``
+     - Registers the RAM word, then decodes and corrects it, merges the bytes of a partial write, and encodes the merged word.
+   * - 4
+     - ``s4_*``
+     - Holds the write-back of a partial write or scrub as a whole code word, and computes the byte parity of the returned data.
+   * - 5
+     - ``s5_*``
+     - Holds the response and the error event.
+
+The RAM's address, enable and write data come from registers through one select, which takes the init sweep first, then the write-back of stage 4, then the access of stage 1. No encoder lies between a register and a macro pin. The check bits of a full write are computed at the head of each write lane's buffer, in parallel with arbitration, and travel with the request through the crossbar. The check bits of a merged word are computed in stage 3 and XORed there with the poison syndrome when the read found an uncorrectable word. A partial write therefore reaches the RAM three cycles after its read, in the cycle after the bank's hold ends.
+
+The init sweep writes zero with a valid check code into one row of every bank per cycle. Each bank keeps its own registered copy of the sweep's valid and row in a ``chw_keep_reg``, so that synthesis keeps the 16 copies apart and no one flip-flop drives the write pins of all 96 macros. The copies run one cycle behind the sweep counter, so the last row is written in the cycle in which ``o_init_done`` rises. A lane request accepted in that cycle is granted one cycle later at the earliest and reaches the RAM a cycle after that, as does the first scrub access, so no access meets the sweep. The bank asserts that the RAM sees at most one access per cycle and that nothing is granted while its copy of the sweep is valid.
+
 Scrub engine
 ~~~~~~~~~~~~
 
@@ -354,6 +385,8 @@ Post-processing takes one pixel per cycle into a pipeline of 19 stages and 32 la
    * - ``i_wr_grant``
      - in
      - One bit per write lane, high in the cycle the scratchpad grants that lane's oldest buffered write
+
+Each pixel enters with its band rotated so that channel c sits at position c mod N, and its word address is that of the channel block, the band's first channel rounded down to a multiple of N. The writer puts position p into byte p of the block's words for INT8, nibble p for INT4 and bytes 4p to 4p+3 for INT32. Below 8 positions for INT8, and below 16 for INT4, a block can start inside a word. The low four bits of the block then travel down the pipeline with the pixel, and the writer and the residual reader shift the positions within the word, by the block modulo 8 bytes for INT8 and by half the block modulo 16 for INT4. At N = 16 and N = 32 these bits are constant zero, so the shift folds away.
 
 Contexts
 ~~~~~~~~
@@ -657,20 +690,20 @@ For the read-after-write check of layer overlap, the sequencer drives the byte s
      - From
      - To
    * - ``o_read_lo``, ``o_read_hi``
-     - the address of the tile's first window position (y0, xs), padding positions included, plus its first channel
+     - the higher of ``IN_BASE`` and the address of the tile's first window position (y0, xs), padding positions included, plus its first channel
      - 2 x ``IN_ROW_PITCH`` + ((R - 1) x stride + 2) x ``IN_PITCH`` bytes further, plus 8 bytes for each channel word of the tile, less one byte
    * - ``o_write_lo``, ``o_write_hi``
      - the output address of the tile's first pixel
      - the last byte of the pixel R - 1 pixels further, (R - 1) x ``OUT_PITCH`` plus the pixel's bytes in the output format, less one byte
 
-A layer whose padded origin (``IN_BASE`` less the top and left padding offsets) lies below address zero, and a read span that passes the top of the address space, read the whole space. A write span past the top ends there. The extents are derived at the layer start, and the origin check in the first setup cycle.
+The read span starts no lower than ``IN_BASE``, as for an array tile. Only a tile whose first window position is padded (y0 or xs below zero) can have its first address below ``IN_BASE``, and the fetch unit reads no word for a padded row or column, so such a tile reads no byte below ``IN_BASE``. Without this start a padded layer whose input follows the older layer's output would hold its first tiles until the older layer had been written. The compare with ``IN_BASE`` is made in the same registered cycle as the span's end, in parallel with its adder. A layer whose padded origin (``IN_BASE`` less the top and left padding offsets) lies below address zero, and a read span that passes the top of the address space, read the whole space. A write span past the top ends there. The extents are derived at the layer start, and the origin check in the first setup cycle.
 
 Line buffer and fetch
 ~~~~~~~~~~~~~~~~~~~~~
 
 The line buffer holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. A word holds one column of all four slots, and the write mask selects the slot of the row being written. Even and odd columns sit in two ``chw_ram_1r1w`` instances of 128 words of 1,024 bits, so that a stride-2 step reads two columns in one cycle. Each lane copy has its own bytes in every word.
 
-The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
+The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. Only rows and columns inside the input are read. A padded row or column reads no word, and the stream puts ``PAD_VALUE`` in its place. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
 
 Up to two tiles wait fetched or are being fetched. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits. Where tiles are taken back, the fetch unit empties its queue and beat order in one cycle and drops the responses of reads still in flight, as after an abort.
 

@@ -27,6 +27,7 @@ class chw_env;
     desc_next = 40'h00_0800_0000;
     data_next = 40'h01_2000_0000;
     next_id = 8'd1;
+    void'($value$plusargs("job_timeout=%d", job_timeout));
   endfunction
 
   task start();

@@ -1,6 +1,7 @@
 // Top-level testbench
 
 module tb #(
+    parameter int N = chw_pkg::ARRAY_DIM,
     parameter bit ENABLE_TRIPLE = 1'b1,
     parameter bit ENABLE_INT4 = 1'b1,
     parameter bit ENABLE_DEPTHWISE = 1'b1
@@ -24,6 +25,7 @@ module tb #(
   always @(posedge clk) sys.cycle <= sys.cycle + 1;
 
   chw_top #(
+      .N               (N),
       .ENABLE_TRIPLE   (ENABLE_TRIPLE),
       .ENABLE_INT4     (ENABLE_INT4),
       .ENABLE_DEPTHWISE(ENABLE_DEPTHWISE)

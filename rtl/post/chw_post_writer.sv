@@ -6,7 +6,9 @@ module chw_post_writer
     parameter int N = ARRAY_DIM,
     localparam int LANES = SPAD_POST_WR_LANES,
     localparam int GROUPS = (N + 7) / 8,
-    localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1
+    localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int INT8_LEADS = (N < 8) ? 8 / N : 1,
+    localparam int INT4_LEADS = (N < 16) ? 16 / N : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,8 +22,11 @@ module chw_post_writer
     input  logic                              i_valid,
     input  logic                              i_hold,
     input  logic [SPAD_WORD_ADDR_W-1:0]       i_word_addr,
+    input  logic [                 2:0]       i_lead,
     input  logic [               N-1:0]       i_mask,
     input  logic [    LANES*GROUPS-1:0]       i_word_used,
+    input  logic [         GROUP_W-1:0]       i_group_first,
+    input  logic [         GROUP_W-1:0]       i_group_final,
     input  logic [               N-1:0][ 7:0] i_values,
     input  logic [               N-1:0][31:0] i_sums,
     output logic                              o_stall,
@@ -42,7 +47,6 @@ module chw_post_writer
   logic                                 mid_r;
   logic      [GROUP_W-1:0]              group_r;
   logic      [ GROUPS-1:0]              group_used;
-  logic      [GROUP_W-1:0]              group_first;
   logic      [GROUP_W-1:0]              group;
   logic      [GROUP_W-1:0]              group_next;
   logic                                 group_last;
@@ -59,32 +63,24 @@ module chw_post_writer
   logic      [  LANES-1:0]              out_valid_r;
   spad_req_t [  LANES-1:0]              out_r;
 
-  // Find the groups of eight positions that hold channels, from the registered word usage
+  // Walk the groups of eight positions that hold channels. The first and last groups come
+  // registered with the pixel, so that the stall depends on no search over the usage bits.
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       group_used[g] = |i_word_used[LANES*g+:LANES];
     end
-    group_first = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (group_used[g]) begin
-        group_first = GROUP_W'(g);
-      end
-    end
-    group = mid_r ? group_r : group_first;
+    group = mid_r ? group_r : i_group_first;
     group_next = group;
-    group_last = 1'b1;
     for (int g = GROUPS - 1; g >= 0; g--) begin
       if (group_used[g] && (GROUP_W'(g) > group)) begin
         group_next = GROUP_W'(g);
-        group_last = 1'b0;
       end
     end
-    if (!i_int32) begin
-      group_last = 1'b1;
-    end
+    group_last = !i_int32 || (group == i_group_final);
   end
 
-  // Pack the words of one cycle
+  // Pack the words of one cycle. Below 8 positions for INT8, and below 16 for INT4, a band
+  // fills only part of its word, and i_lead gives the byte that its first position goes to.
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
       word[j].write = 1'b1;
@@ -104,19 +100,25 @@ module chw_post_writer
       end else if (i_int4) begin
         for (int b = 0; b < 8; b++) begin
           for (int h = 0; h < 2; h++) begin
-            if (16 * j + 2 * b + h < N) begin
-              if (i_mask[(16*j+2*b+h)%N]) begin
-                word[j].mask[b] = 1'b1;
-                word[j].wdata[8*b+4*h+:4] = i_values[(16*j+2*b+h)%N][3:0];
+            for (int k = 0; k < INT4_LEADS; k++) begin
+              if ((INT4_LEADS == 1 || i_lead == 3'(k * N / 2))
+                  && (16 * j + 2 * b + h >= k * N) && (16 * j + 2 * b + h < (k + 1) * N)) begin
+                if (i_mask[(16*j+2*b+h+N*INT4_LEADS-k*N)%N]) begin
+                  word[j].mask[b] = 1'b1;
+                  word[j].wdata[8*b+4*h+:4] = i_values[(16*j+2*b+h+N*INT4_LEADS-k*N)%N][3:0];
+                end
               end
             end
           end
         end
       end else begin
         for (int b = 0; b < 8; b++) begin
-          if (8 * j + b < N) begin
-            word[j].mask[b]       = i_mask[(8*j+b)%N];
-            word[j].wdata[8*b+:8] = i_values[(8*j+b)%N];
+          for (int k = 0; k < INT8_LEADS; k++) begin
+            if ((INT8_LEADS == 1 || i_lead == 3'(k * N))
+                && (8 * j + b >= k * N) && (8 * j + b < (k + 1) * N)) begin
+              word[j].mask[b]       = i_mask[(8*j+b+N*INT8_LEADS-k*N)%N];
+              word[j].wdata[8*b+:8] = i_values[(8*j+b+N*INT8_LEADS-k*N)%N];
+            end
           end
         end
       end
@@ -210,6 +212,18 @@ module chw_post_writer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_req_valid[j] |-> o_wr_req[j].mask != '0);
   end
+  a_group_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_int32 |-> group_used[i_group_first] && group_used[i_group_final]
+        && (i_group_first <= i_group_final));
+  a_group_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_int32 && !group_last |-> (group_next > group) && group_used[group_next]);
+  a_lead_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (i_int32 ? (i_lead == '0)
+               : i_int4 ? ((32'(i_lead) * 2) % N == 0 && (INT4_LEADS > 1 || i_lead == '0))
+               : (32'(i_lead) % N == 0 && (INT8_LEADS > 1 || i_lead == '0))));
   a_pixel_has_channels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_mask != '0);
   for (genvar j = 0; j < LANES; j++) begin : g_assert_usage
