@@ -16,8 +16,8 @@ Missed targets
 * Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured over the whole test list, so the target fails and ``make coverage`` runs outside CI. Both top-level testbenches now compile in Verilator. The default one passes ``top/smoke`` and ``top/replay_escalate``, the second with its three PE flips detected, replayed and escalated as in the simulator, and the reduced one passes ``min/smoke`` (43 CPU seconds). Verilator writes the default testbench as 134 MB of C++ in 504 files in 103 CPU seconds, and ``top/smoke`` (about 7,000 cycles) took 54 CPU seconds at ``-O0``, because every one of the 1,024 PEs runs its own code and its own assertions. ``unit/spad`` ran in 262 CPU seconds at ``-O0`` and 59 at ``-O1``, so the compile level is the main lever on the run time of the top-level tests. The longest unit tests in Verilator at ``-O0`` are ``unit/feed_init`` (351 CPU seconds), ``unit/spad_init`` (284) and ``unit/spad`` (262). The wall time of ``make coverage`` on the whole list is not known. Over ``unit/ctrl``, ``unit/spad``, ``unit/spad_init``, ``unit/feed_init``, ``unit/dw``, ``top/smoke``, ``top/replay_escalate`` and ``min/smoke`` alone, the default build reaches 92.2% of its lines and 86.7% of its branches, and the reduced build 90.7% and 84.6% (``top/replay_escalate`` took 131 CPU seconds for about 15,000 cycles). These eight tests hit 19 of the 46 cover points that are not waived. The control interface (99.7% of lines, 97.9% of branches), the scratchpad (100%, 98.8%) and the depthwise engine (99.1%, 97.9%) now have figures from their own unit tests. ``c_abort_selftest`` is waived in ``dv/coverage/exclusions``, since no completion carries status 5 in this release. The cover points have not been counted over the whole list.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
-* The whole design misses 600 MHz before placement (``make synth`` on commit dd2b009, worst slack -41.0 ps, total negative slack -271.8 ps, 14 endpoints below zero and 1,119 under 167 ps). Every one of these endpoints lies on paths from ``used_s1``, the registered word usage of post-processing's INT32 writer. Its inverter drives 41 loads (239 ps), and the writer's search for the first and the next used channel group turns it into the writer's stall, which gates the pipeline advance of post-processing. The advance enables the residual address ``res_next_r`` (20 endpoints, -41.0 to +142.8 ps) and the first accumulator stage ``acc_s0`` (111 endpoints, +151.7 to +166.9 ps), and through post-processing's pixel ready it reaches the drain checker's output registers ``out_acc_r`` (699 endpoints, +17.7 to +166.5 ps), ``dec_data_r`` (194, +52.0 to +166.9 ps) and ``out_hdr_r`` (95, +55.4 to +163.5 ps). The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The synthesis run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period of the same netlist at 1,293 ps. The run before, on RTL without the PE change below, had +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first-operand flag, with the residual address at +79.8 ps.
-* The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path runs from the product register to the accumulator, and the estimate of the layout meets the clock. In the whole design (``make synth`` on commit dd2b009) no PE endpoint is left under 167 ps, where the run before this change had 876.
+* The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth`` on commit 9c2dc6c, worst slack +35.2 ps, 128 endpoints under 167 ps). 56 of them lie behind the depthwise fetch unit's stride flag ``stride2_r``: layer control's count of unretired tiles ``unret_r`` (8 endpoints, +35.2 to +73.7 ps), its credit check (+68.3 ps), its write and record registers (45 endpoints, +123.8 to +154.5 ps) and two tile registers of the depthwise sequencer (+158.5 and +162.2 ps). 28 are PE product registers, from the INT4 flag of the PE's control hop (+107.6 to +165.6 ps). 41 are in post-processing: the residual address, the output address step and a pooling window register from the word usage register ``used_s1`` (18 endpoints, +50.9 to +165.8 ps), the partial products of the requantization multiplier (18, +112.8 to +165.0 ps), three saturation flags from the lane select register (+132.4 to +163.6 ps) and two stages of the pooling quotient (+158.7 and +162.1 ps). The others are a scratchpad bank's request register (+154.4 ps) and two next-tile registers of the depthwise sequencer (+155.0 and +160.5 ps). The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The synthesis run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period of the same netlist at 1,406 ps. On commit dd2b009, before post-processing's INT32 writer took its first and last word groups from registers, the same run missed the clock by 41.0 ps, with 14 endpoints below zero and 1,119 under 167 ps, all on paths from ``used_s1`` through the writer's search over the usage bits, its stall and the pipeline advance into the residual address and, through post-processing's pixel ready, into the drain checker's output registers. The run before that, on RTL without the PE change below, had +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first-operand flag.
+* The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path runs from the product register to the accumulator, and the estimate of the layout meets the clock. In the whole design (``make synth`` on commit 9c2dc6c) no PE accumulator or shadow input is left under 167 ps, where the run before this change had 876. 28 PE product registers remain under 167 ps, from the INT4 flag of the control hop (see above).
 
 * CI takes about 67 minutes on an otherwise idle 8-core machine, against an aim of half an hour (it must stay under 120 minutes). A fresh clone with an empty ``HOME`` ran the installs, ``make lint elab`` and ``make test`` of ``.ci/run`` in 45 min 56 s, of which ``make test`` took 2,636 s of wall time and 20,561 s of processor time (a longest-first schedule of those times spans 2,571 s on 8 cores). After a fix of the command processor's unit test, ``make formal mutants`` ran in the same clone in 20 min 55 s. ``top/alert`` (834 s of processor time), ``top/fault_inject`` (793 s) and the three parts of ``top/perf_target`` (428 to 570 s each) are the longest tests, and mutant 43 takes 1,068 s, because its mutated layer control makes ``top/overlap_chain`` run to its cycle watchdog. ``make coverage`` is not in CI, so CI does not yet run ``make lint test elab coverage formal mutants`` as required.
 
@@ -59,8 +59,8 @@ Architecture and redundancy domain:
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
-* The feeder's route mode register ``op_mode_r`` is one register for every copy, and a single bit flip in it can defeat the TRIPLE vote. With TRIPLE (2'b10) turned into 2'b11 for one operand cycle, the activation routing takes its default arm, so both activation chain lanes of row 2r carry the byte of fetch lane 2r instead of fetch lane r, while the weights keep their TRIPLE routing. The two copies of each output in the even row of its quad then take the same wrong operand and outvote the third, and the byte carries its own good parity, so no parity error is raised. A probe run on commit dd2b009, in a copy of the tree with a bind module that deposits the value into ``op_mode_r`` for one cycle, showed it on the TRIPLE layer of ``fault_campaign`` (seed 141, deposit at the 51st valid operand). The layer ran without a replay and wrote wrong output bytes, and only the testbench's mode monitors reported the fault. The same probe with TRIPLE turned into PERF, and with DUAL (2'b01) turned into PERF or into 2'b11, ended with a replay and memory equal to the model. No test of ``dv/tests.list`` flips this register, and the fault campaign flips PE registers only. Synthesis also shares the route logic of the two chain lanes of each row and column (803 cells in ``make synth`` on commit dd2b009), which compute the same function, so a transient there reaches both lanes alike. Only the chain lane registers are kept apart.
-* ``syn/check_copies.py`` checks that the registers of redundant copies stay apart in the netlist, not the logic in front of them. In ``make synth`` on commit dd2b009 synthesis warned that the input logic of copies may be shared, for the depthwise control copies and for 2,544 registers named from the weight register of depthwise lane 0 on, where it cut its search for shared logic short. A probe of that netlist, not kept in the repository, traced the input logic of every depthwise lane register back to registers, macros and ports. It found 1,386 cells that feed two lanes holding copies of one output (lanes m and m + 16, m and m + 8, or m + 8 and m + 16). 1,098 of them read only the fetch unit's weight staging register, which the copies share by design (see above), and the others read only the reset, abort, flush and layer control inputs, so a transient upset in these cells reaches every copy alike. None of them reads a register of a lane or of a control copy. The first stage of the control copies takes one next value of the stream's step control by design, and of the about 250 cells in front of each copy, 148 are shared by two copies or more, 101 of them by all eight. Synthesis also merged the accumulator valid, odd and mode registers and the hold valid register of the lanes that take one control copy (lanes 0, 2, 4 and 6, for example), because they hold equal values. Such lanes never hold copies of one output. The PE hops and chain lanes were not traced.
+* The feeder's route mode register ``op_mode_r`` is one register for every copy, and a single bit flip in it can defeat the TRIPLE vote. With TRIPLE (2'b10) turned into 2'b11 for one operand cycle, the activation routing takes its default arm, so both activation chain lanes of row 2r carry the byte of fetch lane 2r instead of fetch lane r, while the weights keep their TRIPLE routing. The two copies of each output in the even row of its quad then take the same wrong operand and outvote the third, and the byte carries its own good parity, so no parity error is raised. A probe run on commit dd2b009, in a copy of the tree with a bind module that deposits the value into ``op_mode_r`` for one cycle, showed it on the TRIPLE layer of ``fault_campaign`` (seed 141, deposit at the 51st valid operand). The layer ran without a replay and wrote wrong output bytes, and only the testbench's mode monitors reported the fault. The same probe with TRIPLE turned into PERF, and with DUAL (2'b01) turned into PERF or into 2'b11, ended with a replay and memory equal to the model. No test of ``dv/tests.list`` flips this register, and the fault campaign flips PE registers only. Synthesis also shares the route logic of the two chain lanes of each row and column (763 cells in ``make synth`` on commit 9c2dc6c), which compute the same function, so a transient there reaches both lanes alike. Only the chain lane registers are kept apart.
+* ``syn/check_copies.py`` checks that the registers of redundant copies stay apart in the netlist, not the logic in front of them. In ``make synth`` on commits dd2b009 and 9c2dc6c synthesis warned that the input logic of copies may be shared, for the depthwise control copies and for 2,544 and 2,540 registers named from the weight register of depthwise lane 0 on, where it cut its search for shared logic short. A probe of the netlist of commit 9c2dc6c, not kept in the repository, traced the input logic of every depthwise lane register back to registers, macros and ports. It found 1,364 cells that feed two lanes holding copies of one output (lanes m and m + 16, m and m + 8, or m + 8 and m + 16). 943 of them read only the fetch unit's weight staging register, which the copies share by design (see above), and the others read only the reset, abort, flush and layer control inputs, so a transient upset in these cells reaches every copy alike. None of them reads a register of a lane or of a control copy. The first stage of the control copies takes one next value of the stream's step control by design, and of the about 240 cells in front of each copy, 129 are shared by two copies or more, 88 of them by all eight. Synthesis also merged the accumulator valid, odd and mode registers and the hold valid register of the lanes that take one control copy (lanes 0, 2, 4 and 6, for example), because they hold equal values. Such lanes never hold copies of one output. The PE hops and chain lanes were not traced.
 
 Control interface:
 
@@ -133,12 +133,13 @@ Performance and timing:
 * The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
 * The gate-level run from a random two-state start is slow, because the simulator runs that start at its plain pace. In the passing ``make gls`` run it took 34 minutes of wall time on the shared machine (load average near 15), where the run from unknown values took under 2 minutes. The target's wall time is therefore about 40 minutes, synthesis included. The gate-level runs have the smoke test only, on the build without the depthwise engine.
 * The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
-* Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). In the whole design (``make synth`` on commit dd2b009) no feeder path is under 167 ps, and the post-processing endpoints under 167 ps are the residual address and the first accumulator stage, both behind the INT32 writer's stall (see "Missed targets"), so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
-* The depthwise engine alone has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its figure for the unit alone dates from before them. In the whole design (``make synth`` on commit dd2b009) no depthwise path is under 167 ps.
+* Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing about 880 (+37 to +167 ps, from the output-format flag through the pipeline advance into the residual address, the sequential multiplier and the first accumulator stage). In the whole design (``make synth`` on commit 9c2dc6c) no feeder path is under 167 ps, and post-processing keeps 41 endpoints under 167 ps (see "Missed targets"), so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
+* The depthwise engine alone has not been synthesized since it gained its two layer contexts, the cancel of fetched tiles and the eight step control copies, so its figure for the unit alone dates from before them. In the whole design (``make synth`` on commit 9c2dc6c) four registers of the depthwise sequencer are under 167 ps (+155.0 to +162.2 ps), and the engine's stride flag starts 54 further paths under 167 ps into layer control (see "Missed targets").
 * The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count, so a 56-pixel row takes 65 cycles. Stride 2 is limited by the fetch of two new input rows per output row.
 
 Verification:
 
+* Post-processing forms the word usage ``used_s0`` of its INT32 writer in a continuous assignment that calls ``word_usage``, and that function reads the format flags ``int32_r`` and ``int4_r`` from the module, not through arguments. Synthesis warns that the netlist follows a change of these flags at once, while the simulator evaluates the assignment again only when ``mask_r[0]`` changes. After a change of output format, RTL simulation can therefore hold the usage bits of the old format until the lane mask changes, where the netlist has those of the new one. This comes from the warnings of ``make synth`` on commit 9c2dc6c and has not been run in a test.
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
 * ``mode_rise_rise`` and ``mode_last_tile`` aim events at single-cycle states by cycle counts measured in an earlier run of the same job. Where the design's timing moves between runs, such a test can miss a state, and it then fails with a message that names the state it never met. ``mode_alert_last_drain``, ``mode_alert_boundary``, ``selftest_push_start`` and ``overlap_faults`` aim instead from an event that they watch in the same run (the first result of a tile on the drain lanes, a tile start at PE (0, 0), the placement of a poisoned word), and check the landing through a probe.
