@@ -12,7 +12,7 @@ Failing tests
 Missed targets
 --------------
 
-* Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 92.82% for the worst PE and 93.07% on average (``make stuck_at``, all 10,366 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%. Two reworked pattern sets reached 92.95% and then 94.09%. The figure fell to 92.82% when the PE's first-flag select moved behind the accumulator adder for timing (see "Performance and timing"), because synthesis then ties more cell inputs. Leaving out the 520 faults that tied cell inputs make undetectable, the test coverage is 97.72% worst and 97.98% on average. The tail PEs of the drain chains (row 31) reach 94.59% fault coverage and 98.47% test coverage, and the voter netlist 100%. The redundant faults come from synthesis, for example where it builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 155 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. Most of the rest sit on the clear and reset of the operand flags, since a pass never clears its own array. The PE's RTL has not changed since these figures were taken, and ``make stuck_at`` on commit dd2b009 gave the same figures again, from a PE netlist of 1,253 cells with the same 10,366 faults and 520 redundant ones. ``make stuck_at`` exits with success all the same, because it judges the worst test coverage against 95% (see "Stuck-at coverage of the self-test" in ``doc/testplan.rst``), while this list counts the target as missed on the fault coverage over every fault.
+* Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 92.82% for the worst PE and 93.07% on average (``make stuck_at``, all 10,366 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%. Two reworked pattern sets reached 92.95% and then 94.09%. The figure fell to 92.82% when the PE's first-flag select moved behind the accumulator adder for timing (see "Performance and timing"), because synthesis then ties more cell inputs. Leaving out the 520 faults that tied cell inputs make undetectable, the test coverage is 97.72% worst and 97.98% on average. The tail PEs of the drain chains (row 31) reach 94.59% fault coverage and 98.47% test coverage, and the voter netlist 100%. The redundant faults come from synthesis, for example where it builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. Of the 155 faults that no PE detects and that are not redundant, 64 sit on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array. Most of the rest sit on the clear and reset of the operand flags, since a pass never clears its own array. The PE's RTL has not changed since these figures were taken. ``make stuck_at`` on commits dd2b009 and 9c2dc6c gave the same figures again, from a PE netlist of 1,253 cells with the same 10,366 faults and 520 redundant ones, and the PE, tail PE and voter netlists of the two runs are identical. ``make stuck_at`` exits with success all the same, because it judges the worst test coverage against 95% (see "Stuck-at coverage of the self-test" in ``doc/testplan.rst``), while this list counts the target as missed on the fault coverage over every fault.
 * Line and branch coverage of the shipped builds (``make coverage``, target 90% of each) has not been measured over the whole test list, so the target fails and ``make coverage`` runs outside CI. Both top-level testbenches now compile in Verilator. The default one passes ``top/smoke`` and ``top/replay_escalate``, the second with its three PE flips detected, replayed and escalated as in the simulator, and the reduced one passes ``min/smoke`` (43 CPU seconds). Verilator writes the default testbench as 134 MB of C++ in 504 files in 103 CPU seconds, and ``top/smoke`` (about 7,000 cycles) took 54 CPU seconds at ``-O0``, because every one of the 1,024 PEs runs its own code and its own assertions. ``unit/spad`` ran in 262 CPU seconds at ``-O0`` and 59 at ``-O1``, so the compile level is the main lever on the run time of the top-level tests. The longest unit tests in Verilator at ``-O0`` are ``unit/feed_init`` (351 CPU seconds), ``unit/spad_init`` (284) and ``unit/spad`` (262). The wall time of ``make coverage`` on the whole list is not known. Over ``unit/ctrl``, ``unit/spad``, ``unit/spad_init``, ``unit/feed_init``, ``unit/dw``, ``top/smoke``, ``top/replay_escalate`` and ``min/smoke`` alone, the default build reaches 92.2% of its lines and 86.7% of its branches, and the reduced build 90.7% and 84.6% (``top/replay_escalate`` took 131 CPU seconds for about 15,000 cycles). These eight tests hit 19 of the 46 cover points that are not waived. The control interface (99.7% of lines, 97.9% of branches), the scratchpad (100%, 98.8%) and the depthwise engine (99.1%, 97.9%) now have figures from their own unit tests. ``c_abort_selftest`` is waived in ``dv/coverage/exclusions``, since no completion carries status 5 in this release. The cover points have not been counted over the whole list.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
