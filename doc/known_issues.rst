@@ -65,7 +65,7 @@ Architecture and redundancy domain:
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
-* The feeder's route mode register ``op_mode_r`` is one register for every copy, and a single bit flip in it can defeat the TRIPLE vote. With TRIPLE (2'b10) turned into 2'b11 for one operand cycle, the activation routing takes its default arm, so both activation chain lanes of row 2r carry the byte of fetch lane 2r instead of fetch lane r, while the weights keep their TRIPLE routing. The two copies of each output in the even row of its quad then take the same wrong operand and outvote the third, and the byte carries its own good parity, so no parity error is raised. A probe run on commit dd2b009, in a copy of the tree with a bind module that deposits the value into ``op_mode_r`` for one cycle, showed it on the TRIPLE layer of ``fault_campaign`` (seed 141, deposit at the 51st valid operand). The layer ran without a replay and wrote wrong output bytes, and only the testbench's mode monitors reported the fault. The same probe with TRIPLE turned into PERF, and with DUAL (2'b01) turned into PERF or into 2'b11, ended with a replay and memory equal to the model. No test of ``dv/tests.list`` flips this register, and the fault campaign flips PE registers only. Synthesis also shares the route logic of the two chain lanes of each row and column (763 cells in ``make synth`` on commit 9c2dc6c), which compute the same function, so a transient there reaches both lanes alike. Only the chain lane registers are kept apart.
+* Before the route spoiled the parity under the unused mode code, a probe run on commit dd2b009 showed that one upset of ``op_mode_r`` from TRIPLE (2'b10) to 2'b11 routed the activations as in PERF and the weights as in TRIPLE, so two copies of each output took the same wrong operand and outvoted the third with no parity error. ``feed_mode_flip`` fails in the same way on the RTL without the change. Synthesis shares the route logic of the two chain lanes of each row and column (763 cells in ``make synth`` on commit 9c2dc6c), which is the weakness of the entry above.
 * ``syn/check_copies.py`` checks that the registers of redundant copies stay apart in the netlist, not the logic in front of them. In ``make synth`` on commits dd2b009 and 9c2dc6c synthesis warned that the input logic of copies may be shared, for the depthwise control copies and for 2,544 and 2,540 registers named from the weight register of depthwise lane 0 on, where it cut its search for shared logic short. A probe of the netlist of commit 9c2dc6c, not kept in the repository, traced the input logic of every depthwise lane register back to registers, macros and ports. It found 1,364 cells that feed two lanes holding copies of one output (lanes m and m + 16, m and m + 8, or m + 8 and m + 16). 943 of them read only the fetch unit's weight staging register, which the copies share by design (see above), and the others read only the reset, abort, flush and layer control inputs, so a transient upset in these cells reaches every copy alike. None of them reads a register of a lane or of a control copy. The first stage of the control copies takes one next value of the stream's step control by design, and of the about 240 cells in front of each copy, 129 are shared by two copies or more, 88 of them by all eight. Synthesis also merged the accumulator valid, odd and mode registers and the hold valid register of the lanes that take one control copy (lanes 0, 2, 4 and 6, for example), because they hold equal values. Such lanes never hold copies of one output. The PE hops and chain lanes were not traced.
 
 Control interface:
