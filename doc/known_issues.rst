@@ -11,7 +11,6 @@ Failing tests
 No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`` also reads entries that begin with ``coverage test NAME``, which list a test that fails in its Verilator run alone.
 
 * ``coverage test min/random_layers`` fails in Verilator. Verilator's constraint solver reports the layer constraints of the reference model unsatisfied (``out_fmt`` with its distribution and ``out_fmt != 1`` of the test) and refuses the first layer that the test draws, which the simulator solves. The test goes on with the empty layer, whose job is refused, and the testbench's ``forget_dest`` then marks every byte of that layer's output range as unknown, which took more than ten minutes of processor time in Verilator's associative arrays. The run was stopped after 20 minutes (8 minutes of processor time), so the coverage points of this test are missing from the figures, and ``make coverage`` spends up to ``TEST_TIMEOUT`` (3,600 s) on it. The same solver refuses layers of ``top/random_layers_s2`` and ``top/dw_random``, which run in shorter forms in the coverage run (see "Verification").
-* ``coverage test unit/drain_array_n32`` fails in Verilator with 1 of 166 checks: at N = 32 the array and drain checker had not retired all 60 positions when the testbench stopped waiting, at cycle 399,008 (``every position retired``, with upsets planned on 12 issues and 3 rewinds). Verilator draws other random values than the simulator from the same seed, so the positions and upsets differ from those of the simulator run, which passes. The cause has not been analyzed, and a hang of the drain checker under this stimulus is not ruled out. Its coverage file was kept and is counted in the figures.
 * ``coverage test top/selftest_push_start`` fails in Verilator with 4 of 102 checks. It aims a job push at the first cycle of a self-test pass from the cycle counts of an earlier pass, and in Verilator the push lands 2 or 3 cycles late (``B queued 2 cycles after the pass's first cycle (aimed at 0)``), or before the pass with a shift of -1, so no push meets the first cycle. It passes in the simulator. The test stops at its failed checks without a coverage file, so its points are missing from the figures.
 
 Missed targets
@@ -153,6 +152,7 @@ Verification:
 * ``dw_stream_flip`` turns off the depthwise assertions that the start lanes agree and that the pixels of a pair come one cycle apart, because an upset of one control copy breaks both on purpose. It flips one bit per job in a random cycle in which the stream runs a tile, and flips of fields that the step does not use, such as the pad value away from the padding, count as flips without an effect.
 * The overlapped cases of ``unit/dw`` run the same layer into both contexts with another output base, so a mix-up of the two contexts' input constants is seen only through the output addresses. Two different layers in flight are left to the top-level tests of layer overlap.
 * The drain checker's capture stage asserts that no tile arrives between two row steps of the tile it drains. A tile that arrives less than N cycles after the previous one, on a row step cycle, shows only where it makes two column pairs of one hold buffer RAM write together.
+* ``unit/drain_array`` never makes a tile uncorrectable and never aborts. Its sequencer model replays a position that has failed twice in the position's own mode, where the system would replay it in TRIPLE, so it plans no upset on that replay, and a third failure would leave the checker dropping every tile until an abort that the testbench does not give. The testbench checks that no uncorrectable tile occurs. An escalated replay in TRIPLE, with its narrower tiles, is not run in this testbench.
 * ``unit/drain`` raises a context's epoch floor only while the tiles it drops have not reached the checker, because its model judges every tile when it is issued. A floor raise while a tile of that context waits for its verdict is not tested in the unit.
 * Self-test tags carry an epoch that counts the tiles of the pass and so takes every value. While a pass runs, ``chw_top`` therefore drives both floors half the epoch range behind the newest self-test tag instead of the floors of layer control.
 * The overlap cases of ``unit/tileseq`` run chains of layers in PERF only. Mode rises with two layers in the sequencer are exercised only by the top-level tests.

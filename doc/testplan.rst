@@ -280,6 +280,8 @@ Drain checker and post-processing unit tests
 * A raise of context 1's epoch floor while tiles of context 0 of the same epoch await their verdict, as a layer restart does. Only the context 1 tile in flight is dropped, and its layer is issued again from its first tile.
 * ``i_clear`` in the middle of a tile's drain and in the middle of a verdict. One cycle later every slot, pointer, row strobe and verdict stage must be empty, no pixel, credit, retire, rewind or fault may follow, and a new layer must then run normally.
 
+``unit/drain_array`` (N = 8, and ``drain_array_n32`` and ``drain_array_n32_s5`` at N = 32 with seeds 2 and 5) drives the PE array and the drain checker together through the skewed chain lanes, with 60 tile positions in random modes and a model of the sequencer that issues while it holds credits and goes back to the failing position on every rewind, and post-processing's ready is low a third of the time. On a third of the DUAL and TRIPLE issues that find no upset pending, it flips one accumulator or operand hop register in the middle of the tile. Every pixel must match the accumulators that the testbench computes from the operands, every rewind must name a DUAL position with its fault record, and the recovery outputs must follow the failed attempts at that position: a replay with each rewind, an escalation to TRIPLE on the second failure and no uncorrectable tile. The sequencer model replays an escalated position in its own mode, where the system would replay it in TRIPLE, so it plans no upset on that replay. At the end every position must have retired, every retired tile must have been sent and every credit must have come back. Seed 5 is kept in the list because, without that rule, it upsets three attempts of one position.
+
 ``unit/post`` (and ``post_s4``, ``post_init``, ``post_macros``) models the scratchpad's write lanes as buffers of two words with random grants and records a byte when it is granted. For every layer it checks that ``o_tile_written`` pulses once per tile, in order and with the tile's context, only once every byte that the tile's pixels produce is granted, and that ``o_layer_done`` comes with the last tile. For pooled layers it checks in every cycle that ``o_pool_pending_lo`` is at or below the first pooled byte not yet granted. Pairs of layers in contexts 0 and 1 run back to back, the second started at a random tile of the first with its configuration valid in the start cycle only, with pooling on one and a residual add or INT32 output on the other, and a pooled second layer restarted from its first tile after up to three tiles.
 
 Formal proofs

@@ -120,6 +120,8 @@ module tb;
   int        expect_pos   [   $];
   int        expect_index;
   int        rewinds;
+  int        attempts;
+  int        escalations;
   longint    cycle;
   int        passed;
   int        failed;
@@ -241,6 +243,8 @@ module tb;
     position_t p;
     tile_tag_t t;
     longint    last_at;
+    bit        planned;
+    planned      = 1'b0;
     p            = positions[issue_pos];
     t            = '0;
     t.epoch      = epoch;
@@ -253,7 +257,14 @@ module tb;
       next_free = cycle + 2;
     end
     plan_issue(p, t, last_at);
-    if (p.mode != MODE_PERF && upset_at < cycle && $urandom_range(0, 2) == 0) begin
+
+    // Plan no upset on the replay of a position that has failed twice, because a third failure
+    // is uncorrectable and only an abort ends it. The system runs that replay in TRIPLE, where
+    // the vote masks one upset, and this testbench runs it again in DUAL.
+    if (p.mode != MODE_PERF && upset_at < cycle && !(issue_pos == retire_pos && attempts >= 2)) begin
+      planned = ($urandom_range(0, 2) == 0);
+    end
+    if (planned) begin
       upset_pe = $urandom_range(0, 6);
       upset_at = last_at - p.k / 2;
       upsets_due.push_back(issue_pos);
@@ -345,6 +356,20 @@ module tb;
         check(retire_pos < positions.size(), "retire of a known position");
         expect_pos.push_back(retire_pos);
         retire_pos++;
+        attempts = 0;
+      end
+
+      // Check the recovery action against the failed attempts at the retire cursor
+      if (fault_valid) begin
+        bit ok;
+        attempts++;
+        ok = rewind && replay && !uncorrectable && (escalate == (attempts == 2));
+        ok &= !escalate || (escalate_mode == MODE_TRIPLE);
+        check(ok, $sformatf("recovery of attempt %0d at seq %0d", attempts, retire_pos));
+        escalations += escalate;
+      end
+      if (!fault_valid && (rewind || replay || escalate || uncorrectable)) begin
+        check(1'b0, "recovery action without a fault event");
       end
       if (rewind) begin
         position_t p;
@@ -383,6 +408,8 @@ module tb;
     upset_pe     = 0;
     expect_index = 0;
     rewinds      = 0;
+    attempts     = 0;
+    escalations  = 0;
     for (int h = 0; h < HIST; h++) begin
       act_hist[h] = '0;
       wgt_hist[h] = '0;
@@ -401,8 +428,8 @@ module tb;
     check(retire_pos == positions.size(), "every position retired");
     check(expect_pos.size() == 0, "every retired tile sent");
     check(credits == HOLD_SLOTS, "every credit returned");
-    $display("upsets planned on %0d issues, %0d rewinds, %0d votes corrected", upsets_due.size(),
-             rewinds, u_drain.votes_corrected_r);
+    $display("upsets planned on %0d issues, %0d rewinds, %0d escalations, %0d votes corrected",
+             upsets_due.size(), rewinds, escalations, u_drain.votes_corrected_r);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
