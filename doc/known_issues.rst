@@ -144,7 +144,6 @@ Performance and timing:
 
 Verification:
 
-* Post-processing forms the word usage ``used_s0`` of its INT32 writer in a continuous assignment that calls ``word_usage``, and that function reads the format flags ``int32_r`` and ``int4_r`` from the module, not through arguments. Synthesis warns that the netlist follows a change of these flags at once, while the simulator evaluates the assignment again only when ``mask_r[0]`` changes. After a change of output format, RTL simulation can therefore hold the usage bits of the old format until the lane mask changes, where the netlist has those of the new one. This comes from the warnings of ``make synth`` on commit 9c2dc6c and has not been run in a test.
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
 * ``mode_rise_rise`` and ``mode_last_tile`` aim events at single-cycle states by cycle counts measured in an earlier run of the same job. Where the design's timing moves between runs, such a test can miss a state, and it then fails with a message that names the state it never met. ``mode_alert_last_drain``, ``mode_alert_boundary``, ``selftest_push_start`` and ``overlap_faults`` aim instead from an event that they watch in the same run (the first result of a tile on the drain lanes, a tile start at PE (0, 0), the placement of a poisoned word), and check the landing through a probe.

@@ -73,7 +73,7 @@ Every test is selected with ``+test=NAME``. The seed is the simulator's ``--seed
 
 The ONNX cases are generated into ``build/dv/cases`` by ``dv/onnx/gen_cases.py`` before ``onnx_cases`` or ``onnx_model`` runs. Convolution cases are listed in ``cases.lst`` and depthwise cases, made with ``group`` equal to the channel count, in ``cases_dw.lst``. ``+cases=DIR`` points the testbench elsewhere.
 
-``make fault_campaign`` runs the large fault campaign outside CI. It starts 20 shards of the ``fault_campaign`` and ``dw_fault_campaign`` tests on ``dv/tb/tb.f`` with fixed seeds, ``CAMPAIGN_JOBS`` at a time (``TEST_JOBS`` or one per core by default), the DUAL and TRIPLE shards first, and writes their logs to ``build/fault_campaign``. The PE array gets 200 PERF flips per class and 52 per class in DUAL and in TRIPLE, half of them with INT8 and half with INT4 operands. The depthwise lanes, which take INT8 only, get the same numbers. The script combines the flip lines of the logs. It fails when a shard fails, ends without its summary line, or leaves a class short of 200 PERF flips or 50 DUAL or TRIPLE flips, and it prints, with 95% Wilson score intervals, the PERF vulnerability of each class (for both operand formats together and for each alone), the share of DUAL flips that were detected and replayed, the share of TRIPLE flips that were outvoted, and, when no shard found a wrong output, the upper bound on the share of DUAL or TRIPLE flips that escape. ``dv/bin/fault_campaign --combine`` combines the logs already there without running anything, for example after a run was stopped.
+``make fault_campaign`` runs the large fault campaign outside CI. It starts 16 shards of the ``fault_campaign`` and ``dw_fault_campaign`` tests on ``dv/tb/tb.f`` with fixed seeds, ``CAMPAIGN_JOBS`` at a time (``TEST_JOBS`` or one per core by default), the DUAL and TRIPLE shards first, and writes their logs to ``build/fault_campaign``. The PE array gets 200 PERF flips per class and 52 per class in DUAL and in TRIPLE, half of them with INT8 and half with INT4 operands. The depthwise lanes, which take INT8 only, get the same numbers. The script combines the flip lines of the logs. It fails when a shard fails, ends without its summary line, or leaves a class short of 200 PERF flips or 50 DUAL or TRIPLE flips, and it prints, with 95% Wilson score intervals, the PERF vulnerability of each class (for both operand formats together and for each alone), the share of DUAL flips that were detected and replayed, the share of TRIPLE flips that were outvoted, and, when no shard found a wrong output, the upper bound on the share of DUAL or TRIPLE flips that escape. ``dv/bin/fault_campaign --combine`` combines the logs already there without running anything, for example after a run was stopped.
 
 Tests
 -----

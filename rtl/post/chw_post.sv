@@ -600,7 +600,7 @@ module chw_post
   end
 
   // Find the first and last word groups of a raw pixel, a stage ahead of the writer
-  assign used_s0 = word_usage(mask_r[0]);
+  always_comb used_s0 = word_usage(mask_r[0]);
 
   always_comb begin
     group_first_s0 = '0;
