@@ -175,6 +175,6 @@ Verification:
 * ``unit/ctrl`` skips its two counter saturation cases in Verilator, because they force the counters inside ``chw_ctrl_count``, so the saturating arms of the counters reach the coverage count only through other tests.
 * The cover points of ``dv/coverage`` count hits from every test, so a point reached only in a unit testbench (for example a scrub outcome in ``unit/spad``) was checked against that unit's model, not the top-level model. ``c_replay_mismatch`` counts the escalation pulse of the drain checker, which the second mismatch of a tile raises, and ``c_weight_double_error`` counts a poisoned read of a weight lane, not the abort that must follow it.
 * ``fault_inject`` leaves the fault-rate level at its reset settings (``FAULT_WINDOW`` 65,536 cycles, ``FAULT_THRESHOLD`` 0x0804), so after eight mismatched tiles in one window its DUAL layer runs in TRIPLE and the later DUAL flips are voted, not compared. The same held for ``dw_fault_inject`` and the first DUAL shards of ``make fault_campaign``, in which 8 of 104 flips per shard met a DUAL tile. Both campaign tests now write ``FAULT_WINDOW`` to zero first.
-* ``dv/test_times.tsv`` holds processor times measured on a shared machine under a load average of 30 to 50 on 8 cores, so a test's time there can be far above its time on a quiet machine. A test without an entry is started ahead of all others.
+* ``dv/test_times.tsv`` holds the processor times of the ``make test`` run inside ``.ci/run`` on commit df01202, one simulation thread per test and 7 tests at a time on 8 cores, while ``make formal`` and a fault campaign ran on the same machine. A test without an entry is started ahead of all others.
 * The testbench's ``wait_record`` pops a completion record and then clears ``IRQ_STATUS.JOB_DONE`` and ``JOB_ABORT``. A record that arrives between the pop and the clear loses its interrupt bit to the clear, as the specification allows, and the next ``wait_record`` then reports that ``o_irq`` never rose for it. Tests that let records pile up with the interrupt check on can fail this way for no design fault, so ``top/soak`` polls for its records instead. A reread of ``STATUS`` after the clear would avoid it, but it moves the next job by a few cycles and breaks the cycle aims of ``mode_last_tile``.
 * The default cycle watchdog of the top-level testbench (2,000,000 cycles) was set from the estimated length of the nine ``perf_target`` placements (about 340,000 cycles), not from a measured count of every test. Only ``top/smoke``, the ``perf_target`` tests, ``top/overlap_random_s2`` and ``top/overlap_chain`` carry limits of their own. ``top/overlap_chain`` ends near cycle 24,500 and has a limit of 75,000, so that a mutant that stalls it (mutant 43) meets the watchdog sooner.
