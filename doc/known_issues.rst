@@ -22,7 +22,7 @@ Missed targets
 * The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth`` on commit 9c2dc6c, worst slack +35.2 ps, 128 endpoints under 167 ps). 56 of them lie behind the depthwise fetch unit's stride flag ``stride2_r``: layer control's count of unretired tiles ``unret_r`` (8 endpoints, +35.2 to +73.7 ps), its credit check (+68.3 ps), its write and record registers (45 endpoints, +123.8 to +154.5 ps) and two tile registers of the depthwise sequencer (+158.5 and +162.2 ps). 28 are PE product registers, from the INT4 flag of the PE's control hop (+107.6 to +165.6 ps). 41 are in post-processing: the residual address, the output address step and a pooling window register from the word usage register ``used_s1`` (18 endpoints, +50.9 to +165.8 ps), the partial products of the requantization multiplier (18, +112.8 to +165.0 ps), three saturation flags from the lane select register (+132.4 to +163.6 ps) and two stages of the pooling quotient (+158.7 and +162.1 ps). The others are a scratchpad bank's request register (+154.4 ps) and two next-tile registers of the depthwise sequencer (+155.0 and +160.5 ps). The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The synthesis run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period of the same netlist at 1,406 ps. On commit dd2b009, before post-processing's INT32 writer took its first and last word groups from registers, the same run missed the clock by 41.0 ps, with 14 endpoints below zero and 1,119 under 167 ps, all on paths from ``used_s1`` through the writer's search over the usage bits, its stall and the pipeline advance into the residual address and, through post-processing's pixel ready, into the drain checker's output registers. The run before that, on RTL without the PE change below, had +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first-operand flag.
 * The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path runs from the product register to the accumulator, and the estimate of the layout meets the clock. In the whole design (``make synth`` on commit 9c2dc6c) no PE accumulator or shadow input is left under 167 ps, where the run before this change had 876. 28 PE product registers remain under 167 ps, from the INT4 flag of the control hop (see above).
 
-* CI takes about 67 minutes on an otherwise idle 8-core machine, against an aim of half an hour (it must stay under 120 minutes). A fresh clone with an empty ``HOME`` ran the installs, ``make lint elab`` and ``make test`` of ``.ci/run`` in 45 min 56 s, of which ``make test`` took 2,636 s of wall time and 20,561 s of processor time (a longest-first schedule of those times spans 2,571 s on 8 cores). After a fix of the command processor's unit test, ``make formal mutants`` ran in the same clone in 20 min 55 s. ``top/alert`` (834 s of processor time), ``top/fault_inject`` (793 s) and the three parts of ``top/perf_target`` (428 to 570 s each) are the longest tests, and mutant 43 takes 1,068 s, because its mutated layer control makes ``top/overlap_chain`` run to its cycle watchdog. ``make coverage`` is not in CI, so CI does not yet run ``make lint test elab coverage formal mutants`` as required.
+* CI takes about 67 minutes on 8 cores, against an aim of half an hour (it must stay under 120 minutes). ``.ci/run`` in a fresh clone with an empty ``HOME`` on commit df01202 ran the installs, ``make lint elab``, ``make test`` with ``make formal`` beside it, and ``make coverage`` in 61 min, while a fault campaign of two niced shards ran on the same machine. ``make test`` took 1,344 s of wall time and 9,094 s of processor time with 7 tests at a time, and ``make formal`` ended within its first 7 minutes. ``make coverage`` took 2,216 s, 7,927 s of processor time in its 39 Verilator builds and 7,641 s in its tests, and it failed on ``top/modes_n4`` (see "Failing tests"), so ``.ci/run`` stopped there. ``make mutants`` then ran alone in the same clone in 5 min 55 s. The Verilator builds of the coverage run are its largest part, and the default top-level testbench is the largest build.
 
 Not built yet
 -------------
@@ -168,8 +168,8 @@ Verification:
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.
 * At N = 4 the top-level tests run ``smoke``, ``int4_odd``, ``residual``, ``pool``, ``raw_int32``, ``modes`` and ``padded_s2_narrow``, and at N = 8 ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow``. The check of ``padded_s2_narrow`` that the last tile is a partial TRIPLE tile counts 16 pixels and channels as a full tile, the size at N = 32, so at N = 4 and N = 8 it holds for any TRIPLE tile. ``residual`` and ``pool`` at N = 8 and ``smoke`` at N = 16 have each passed once outside the test list. ``unit/post`` runs at N = 32 only, so the placement of a narrow tile's channels within its word is tested at the top level alone.
 * ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
-* Line and branch coverage has been measured over the whole test list, but not yet in one ``make coverage`` run and not on a quiet machine. The tests ran in four invocations of ``dv/coverage/run`` and three direct runs of a built testbench (the shortened forms of ``top/random_layers_s2`` and ``top/dw_random``, and ``unit/ctrl_min``) on the shared machine (load average 8 to 23 on 8 cores), with the settings that are now committed, and one report was then made from all their coverage files (``dv/coverage/run --report-only``). Over 130 of the 132 tests (all but ``min/random_layers`` and ``top/selftest_push_start``, which left no coverage file), the default build reaches 99.6% of its lines (4,911 of 4,931) and 98.8% of its branches (2,081 of 2,106), and the reduced build 99.6% (4,016 of 4,034) and 98.8% (1,747 of 1,768). Every one of the 46 cover points that are not waived is hit, the fewest times ``c_mst_regroup_run`` (3), ``c_padded_s2_last_tile_dual`` (4) and ``c_mst_quiesce_run`` (5). The safety unit has the lowest figures (97.2% of lines, 94.6% of branches), and ``chw_safety`` the most missed branch arms (5 of 81). The tests took 6,251 s of processor time in all (``dv/coverage/times.tsv``), and a longest-first schedule of those times spans 783 s on 8 cores. The longest are ``top/fault_inject`` (355 s), ``top/alert`` (346 s) and ``top/dw_fault_inject`` (264 s). Builds cost more than tests. The 23 unit and formal testbench builds that were timed took 3,097 s of processor time (20 to 386 s each, the largest ``formal/slice_n32``), so the 35 of them take about 4,700 s, and the reduced top-level testbench took 1,243 s of wall time on two make jobs. A whole ``make coverage`` on 8 idle cores is estimated at 25 to 30 minutes, over the aim of 20 minutes, and its wall time has not been measured. ``make coverage`` is not yet run by CI.
-* Three tests run in shorter forms in the coverage run (``dv/coverage/shortened``). ``top/random_layers_s2`` runs layers 0 to 8 of its 16 and ``top/dw_random`` layers 0 to 3 of its 15, because Verilator's constraint solver refuses layers 9 and 15 of the first and layer 4 of the second, which the simulator solves. Each test then submits the empty layer, and the testbench's ``forget_dest`` marks every byte of the refused job's output range as unknown, which took about ten minutes per layer in ``top/random_layers_s2`` and more than 15 minutes in ``top/dw_random`` (measured with a profiler, where the reference model's layer object and Verilator's associative array took nearly all the time). The shortened forms pass and check every layer that they run against the model. The full ``top/random_layers_s2`` failed in Verilator with its two refusals (1,338 s of wall time) and the full ``top/dw_random`` was stopped after 29 minutes.
+* ``make coverage`` ran in ``.ci/run`` on commit df01202, in a fresh clone on 8 cores with ``TEST_TIMEOUT`` at 900 s, in 2,216 s of wall time (7,927 s of processor time in 39 testbench builds and 7,641 s in 149 tests). Over the tests that left a coverage file, the default build reached 99.6% of its lines (4,927 of 4,947) and 98.9% of its branches (2,089 of 2,113), the reduced build 99.6% (4,032 of 4,050) and 98.9% (1,753 of 1,773), and every one of the 46 cover points that are not waived was hit, the fewest times ``c_mst_regroup_run`` (3), ``c_mst_quiesce_run`` (5) and ``c_padded_s2_last_tile_dual`` (5). The safety unit has the lowest figures (97.2% of lines, 94.6% of branches). The run failed all the same, because ``top/modes_n4`` ran into the 900 s time-out in Verilator (see the next entry), so CI on that commit stopped before ``make mutants``, which then ran alone in the same clone. ``top/modes_n4`` now runs a shorter form in the coverage run, which passed in Verilator alone, and the whole ``make coverage`` has not been run again. The run included ``top/mode_parity_escalate`` and ``top/feed_mode_flip``. ``unit/drain_array_n32_s5`` was added after it and passed in Verilator alone.
+* Three tests run in shorter forms in the coverage run (``dv/coverage/shortened``). ``top/modes_n4`` gives the alert layer of its last case 8x8 outputs instead of 24x24, because the full layer takes about 2.7 million cycles at N = 4, which Verilator did not finish within the 900 s time-out. ``top/random_layers_s2`` runs layers 0 to 8 of its 16 and ``top/dw_random`` layers 0 to 3 of its 15, because Verilator's constraint solver refuses layers 9 and 15 of the first and layer 4 of the second, which the simulator solves. Each test then submits the empty layer, and the testbench's ``forget_dest`` marks every byte of the refused job's output range as unknown, which took about ten minutes per layer in ``top/random_layers_s2`` and more than 15 minutes in ``top/dw_random`` (measured with a profiler, where the reference model's layer object and Verilator's associative array took nearly all the time). The shortened forms pass and check every layer that they run against the model. The full ``top/random_layers_s2`` failed in Verilator with its two refusals (1,338 s of wall time) and the full ``top/dw_random`` was stopped after 29 minutes.
 * With ``chw_pe`` kept out of inlining and the C++ compiled at ``-O1``, ``top/smoke`` took 9.7 s of processor time (54 s at ``-O0`` with every PE inlined) and ``top/cin_small`` 28.5 s. The two changes were measured together, not apart, and ``-O2`` and the ``--x-assign`` setting were not measured. Keeping the PE out of inlining does not share code between PEs, because Verilator still writes each instance's logic as its own functions.
 * Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Both leave the flipped value until the register's next clocked update. The simulator runs of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush`` pass with the deposits written this way. In Verilator only ``top/replay_escalate`` has run of these, and it draws other random layers there, so the two ways have not been compared on the same flips.
 * ``unit/ctrl`` skips its two counter saturation cases in Verilator, because they force the counters inside ``chw_ctrl_count``, so the saturating arms of the counters reach the coverage count only through other tests.

@@ -1343,6 +1343,8 @@ package chw_tests_pkg;
     task run();
       bit alive;
       bit [31:0] v;
+      int alert_size;
+      if (!$value$plusargs("modes_alert_size=%d", alert_size)) alert_size = 24;
       up(alive);
       if (!alive) return;
       for (int m = 0; m < 3 && !env.axil.dead; m++) begin
@@ -1368,7 +1370,7 @@ package chw_tests_pkg;
           env.sys.rad_alert <= 1'b0;
         end
       join_none
-      run_watched(plain_layer(3, 3, 0, 24, 24, 32, 64, 0, 0, 1, 1, 1, 1),
+      run_watched(plain_layer(3, 3, 0, alert_size, alert_size, 32, 64, 0, 0, 1, 1, 1, 1),
                   "modes alert in mid-layer", 2);
       env.axil.rd(REG_CNT_MISMATCH, v);
       chw_log::check(v == 0, $sformatf("modes: CNT_MISMATCH reads %0d with no injected fault", v));
