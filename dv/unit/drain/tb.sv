@@ -29,18 +29,25 @@ module tb;
     int               band_base;
     int               band_width;
     int               force_parity;
+    int               force_copy;
+    int               force_vote;
+    int               issues;
     bit               ctx;
     logic [ACC_W-1:0] value[N][N];
   } position_t;
 
-  // One issue of a position
+  // One issue of a position, judged when the checker must take its verdict
   typedef struct {
     int        pos;
+    position_t position;
+    int        issue;
     tile_tag_t tag;
     longint    drain_at;
     longint    done_at;
     longint    tag_at;
+    bit        judged;
     outcome_e  outcome;
+    bit        miss;
     int        miss_row;
     int        miss_col;
     int        miss_extra;
@@ -132,6 +139,7 @@ module tb;
   // Layer, sequencer and checker model state
   position_t                 positions            [$];
   attempt_t                  attempts             [$];
+  int                        unjudged             [$];
   event_t                    events               [$];
   pixel_t                    pixels               [$];
   int                        issue_pos;
@@ -191,7 +199,31 @@ module tb;
   int                        restart_at;
   int                        restart_from;
   int                        restart_ctx0_pending;
+  bit                        older_ctx;
+  bit                        floor_follow;
+  bit                        tags_early;
+  int                        late_pos;
+  int                        late_issue;
 
+  // Floor raise aimed at one issue of one position, and what it met
+  int                        raise_pos;
+  int                        raise_issue;
+  int                        raise_phase;
+  bit                        raise_ctx;
+  longint                    raise_at;
+  int                        raise_attempt;
+  int                        raise_other_waiting;
+  int                        raise_own_waiting;
+  bit                        raise_met_wait;
+  bit                        raise_tag_present;
+
+  // Floors as the checker saw them, and the last change of each
+  logic        [EPOCH_W-1:0] floor_last           [2];
+  logic        [EPOCH_W-1:0] floor_before         [2];
+  longint                    floor_changed_at     [2];
+  int                        floor_close_calls;
+
+  int                        floor_rounds;
   longint                    cycle;
   int                        passed;
   int                        failed;
@@ -258,6 +290,9 @@ module tb;
     p.band_base    = $urandom_range(0, (1 << CH_W) - 4 * N);
     p.band_width   = cols;
     p.force_parity = 0;
+    p.force_copy   = 0;
+    p.force_vote   = 0;
+    p.issues       = 0;
     p.ctx          = 1'b0;
     for (int r = 0; r < N; r++) begin
       for (int c = 0; c < N; c++) begin
@@ -275,7 +310,7 @@ module tb;
       position_t p;
       m = (mode_pick >= 0) ? mode_e'(mode_pick) : mode_e'($urandom_range(0, 2));
       p = make_position(m, $urandom_range(0, 3) == 0);
-      p.ctx = split_ctx && (n >= count / 2);
+      p.ctx = split_ctx ? ((n >= count / 2) ^ older_ctx) : 1'b0;
       positions.push_back(p);
     end
   endtask
@@ -308,19 +343,24 @@ module tb;
   task automatic issue();
     attempt_t              a;
     position_t             p;
-    logic      [ACC_W-1:0] pe_val        [N][N];
-    bit                    pe_valid      [N][N];
+    logic      [ACC_W-1:0] pe_val             [N][N];
+    bit                    pe_valid           [N][N];
     bit                    rows_off;
-    bit                    dual_bad      [N][N];
-    bit                    triple_bad    [N][N];
-    bit                    triple_fix    [N][N];
+    bit                    dual_bad           [N][N];
+    bit                    triple_bad         [N][N];
+    bit                    triple_fix         [N][N];
     bit                    valid_dropped;
     int                    offset;
+    longint                last_tag_at_before;
     bit                    suppress;
 
+    positions[issue_pos].issues++;
     p = positions[issue_pos];
     suppress = 1'b0;
     a.pos = issue_pos;
+    a.issue = p.issues;
+    a.judged = 1'b0;
+    a.outcome = OUT_DROP;
     a.tag = '0;
     a.tag.epoch = seq_epoch;
     a.tag.seq = SEQ_W'(issue_pos);
@@ -339,7 +379,7 @@ module tb;
     end
 
     // Keep random faults off a third attempt unless the test wants it uncorrectable
-    if (!allow_uncorrectable && trk_valid && trk_count >= 2 && in_track(a.tag)) begin
+    if (!allow_uncorrectable && third_attempt(a.tag)) begin
       a.tag.parity_error = 1'b0;
       suppress = 1'b1;
     end
@@ -439,6 +479,48 @@ module tb;
       end
     end
 
+    // Plant single-copy differences on two used outputs where the position asks for them
+    if (p.force_copy > 0 && p.mode != MODE_PERF && !suppress) begin
+      positions[issue_pos].force_copy--;
+      for (int h = 0; h < 2; h++) begin
+        int r;
+        int c;
+        int copy;
+        r = (h == 0) ? 0 : p.pixels - 1;
+        c = (h == 0) ? p.channels - 1 : 0;
+        if (h == 1 && r == 0 && c == p.channels - 1) begin
+          continue;
+        end
+        copy = $urandom_range(0, (p.mode == MODE_DUAL) ? 1 : 2);
+        if (p.mode == MODE_DUAL) begin
+          pe_val[r][2*c+copy] ^= flip_mask();
+          dual_bad[r][c] = 1'b1;
+        end else begin
+          pe_val[2*r+copy/2][2*c+copy%2] ^= flip_mask();
+          triple_fix[r][c] = 1'b1;
+        end
+      end
+    end
+
+    // Make the three copies of one used TRIPLE output all differ where the position asks for it
+    if (p.force_vote > 0 && p.mode == MODE_TRIPLE && !suppress) begin
+      logic [ACC_W-1:0] m0;
+      logic [ACC_W-1:0] m1;
+      int               r;
+      int               c;
+      positions[issue_pos].force_vote--;
+      r  = p.pixels - 1;
+      c  = p.channels - 1;
+      m0 = flip_mask();
+      m1 = flip_mask();
+      if (m1 == m0) begin
+        m1 = ~m0;
+      end
+      pe_val[2*r][2*c] ^= m0;
+      pe_val[2*r][2*c+1] ^= m1;
+      triple_bad[r][c] = 1'b1;
+    end
+
     // Schedule the drained results and the tag
     a.drain_at = cycle + 4 + $urandom_range(0, 8);
     if (a.drain_at < last_drain_at + N + spacing_extra) begin
@@ -459,11 +541,19 @@ module tb;
       end
     end
     a.done_at = a.drain_at + G - 1 + 2 * (G - 1);
+    last_tag_at_before = last_tag_at;
     offset = $urandom_range(0, 3 * N) - N;
     if (a.drain_at + offset <= last_tag_at) begin
       last_tag_at = last_tag_at + 1;
     end else begin
       last_tag_at = a.drain_at + offset;
+    end
+    // Send the tag as early as order allows, or long after the results where the case asks for it
+    if (tags_early) begin
+      last_tag_at = (last_tag_at_before < cycle + 1) ? cycle + 2 : last_tag_at_before + 1;
+    end
+    if (issue_pos == late_pos && p.issues == late_issue) begin
+      last_tag_at = a.done_at + 4 * N;
     end
     // Plan nothing for the next cycle, whose inputs may already be driven
     if (last_tag_at <= cycle + 1 || tag_first) begin
@@ -473,105 +563,182 @@ module tb;
     a.tag_at = last_tag_at;
     tag_plan[last_tag_at] = a.tag;
 
-    // Judge the tile as the checker must
-    // The floor follows the sequencer's epoch of this cycle from the next cycle on, before any verdict
-    if (EPOCH_W'(a.tag.epoch - (floor_auto ? seq_epoch - EPOCH_W'((1 << (EPOCH_W - 1)) - 2)
-                                           : epoch_floor[p.ctx])) >= EPOCH_W'(1 << (EPOCH_W - 1))) begin
-      a.outcome = OUT_DROP;
-    end else if (model_window && a.tag.epoch != model_epoch && EPOCH_W'(a.tag.epoch - model_epoch) >= EPOCH_W'(1 << (EPOCH_W - 1))) begin
-      a.outcome = OUT_DROP;
-    end else begin
-      int miss_rows;
-      int miss_cols;
-      bit found;
-      model_epoch  = a.tag.epoch;
-      model_window = 1'b0;
-      found        = 1'b0;
-      // Only outputs below the tile's pixel and channel counts are compared
-      miss_rows    = p.pixels;
-      miss_cols    = p.channels;
-      for (int r = 0; r < miss_rows && !found; r++) begin
-        int count;
-        count = 0;
-        for (int c = 0; c < miss_cols; c++) begin
-          bit bad;
-          bad = (p.mode == MODE_DUAL) ? dual_bad[r][c] : (p.mode == MODE_TRIPLE) ? triple_bad[r][c] : 1'b0;
-          if (bad) begin
-            if (count == 0) begin
-              a.miss_row = r;
-              a.miss_col = c;
-            end
-            count++;
+    // Keep the intrinsic verdict for the judgement at verdict time
+    // Only outputs below the tile's pixel and channel counts are compared
+    a.miss = 1'b0;
+    for (int r = 0; r < p.pixels && !a.miss; r++) begin
+      int count;
+      count = 0;
+      for (int c = 0; c < p.channels; c++) begin
+        bit bad;
+        bad = (p.mode == MODE_DUAL) ? dual_bad[r][c] : (p.mode == MODE_TRIPLE) ? triple_bad[r][c] : 1'b0;
+        if (bad) begin
+          if (count == 0) begin
+            a.miss_row = r;
+            a.miss_col = c;
           end
-        end
-        if (count > 0) begin
-          found        = 1'b1;
-          a.miss_extra = (count - 1 > 63) ? 63 : count - 1;
+          count++;
         end
       end
-      if (a.tag.parity_error) begin
-        a.outcome    = OUT_MISMATCH;
-        a.miss_row   = 0;
-        a.miss_col   = 0;
-        a.miss_extra = 0;
-      end else if (found) begin
-        a.outcome = OUT_MISMATCH;
-      end else begin
-        a.outcome = OUT_COMMIT;
-      end
-      if (a.outcome == OUT_MISMATCH) begin
-        model_epoch  = a.tag.epoch + 1'b1;
-        model_window = 1'b1;
-        if (trk_valid && in_track(a.tag)) begin
-          trk_count = (trk_count < 3) ? trk_count + 1 : 3;
-        end else begin
-          trk_valid  = 1'b1;
-          trk_count  = 1;
-          trk_pixel  = int'(a.tag.pixel_base);
-          trk_band   = int'(a.tag.band_base);
-          trk_pixels = p.pixels;
-          trk_width  = p.channels;
-          for (int q = 0; q < 4; q++) begin
-            trk_left[q] = (q / 2) * G < p.pixels && (q % 2) * G < p.channels;
-          end
-        end
-        if (trk_count < 3) begin
-          rewinds_due++;
-          expect_replays++;
-        end else begin
-          expect_uncorrectable++;
-        end
-      end else if (a.outcome == OUT_COMMIT && trk_valid) begin
-        bit any_left;
-        any_left = 1'b0;
-        for (int q = 0; q < 4; q++) begin
-          int qp;
-          int qc;
-          qp = trk_pixel + (q / 2) * G;
-          qc = trk_band + (q % 2) * G;
-          if (qp >= int'(a.tag.pixel_base) && qp < int'(a.tag.pixel_base) + p.pixels
-              && qc >= int'(a.tag.band_base) && qc < int'(a.tag.band_base) + p.band_width) begin
-            trk_left[q] = 1'b0;
-          end
-          any_left |= trk_left[q];
-        end
-        if (!any_left) begin
-          trk_valid = 1'b0;
-          trk_count = 0;
-        end
+      if (count > 0) begin
+        a.miss       = 1'b1;
+        a.miss_extra = (count - 1 > 63) ? 63 : count - 1;
       end
     end
-    if (a.outcome == OUT_COMMIT && p.mode == MODE_TRIPLE) begin
+    if (a.tag.parity_error) begin
+      a.miss       = 1'b1;
+      a.miss_row   = 0;
+      a.miss_col   = 0;
+      a.miss_extra = 0;
+    end
+    if (p.mode == MODE_TRIPLE) begin
       for (int r = 0; r < p.pixels; r++) begin
         for (int c = 0; c < p.channels; c++) begin
           a.corrected += triple_fix[r][c];
         end
       end
-      corrected_expect += a.corrected;
     end
+    a.position = p;
+    attempts.push_back(a);
+    unjudged.push_back(attempts.size() - 1);
+    issue_pos++;
+    credits--;
+    issued_total++;
+  endtask
+
+  // Whether an epoch is older than a floor, modulo the epoch range
+  function automatic bit older(input logic [EPOCH_W-1:0] epoch, input logic [EPOCH_W-1:0] floor);
+    return EPOCH_W'(epoch - floor) >= EPOCH_W'(1 << (EPOCH_W - 1));
+  endfunction
+
+  // Cycles around a floor change in which a verdict may have seen either floor
+  localparam int FLOOR_MARGIN = 4;
+
+  // Take one tile through the verdict rules: the floor, the expected epoch and the attempt count
+  function automatic outcome_e advance(input attempt_t a);
+    outcome_e outcome;
+    if (older(a.tag.epoch, epoch_floor[a.position.ctx])) begin
+      return OUT_DROP;
+    end
+    if (model_window && a.tag.epoch != model_epoch && older(a.tag.epoch, model_epoch)) begin
+      return OUT_DROP;
+    end
+    model_epoch  = a.tag.epoch;
+    model_window = 1'b0;
+    outcome      = a.miss ? OUT_MISMATCH : OUT_COMMIT;
+    if (outcome == OUT_MISMATCH) begin
+      model_epoch  = a.tag.epoch + 1'b1;
+      model_window = 1'b1;
+      if (trk_valid && in_track(a.tag)) begin
+        trk_count = (trk_count < 3) ? trk_count + 1 : 3;
+      end else begin
+        trk_valid  = 1'b1;
+        trk_count  = 1;
+        trk_pixel  = int'(a.tag.pixel_base);
+        trk_band   = int'(a.tag.band_base);
+        trk_pixels = a.position.pixels;
+        trk_width  = a.position.channels;
+        for (int q = 0; q < 4; q++) begin
+          trk_left[q] = (q / 2) * G < a.position.pixels && (q % 2) * G < a.position.channels;
+        end
+      end
+    end else if (trk_valid) begin
+      bit any_left;
+      any_left = 1'b0;
+      for (int q = 0; q < 4; q++) begin
+        int qp;
+        int qc;
+        qp = trk_pixel + (q / 2) * G;
+        qc = trk_band + (q % 2) * G;
+        if (qp >= int'(a.tag.pixel_base) && qp < int'(a.tag.pixel_base) + a.position.pixels
+            && qc >= int'(a.tag.band_base) && qc < int'(a.tag.band_base) + a.position.band_width) begin
+          trk_left[q] = 1'b0;
+        end
+        any_left |= trk_left[q];
+      end
+      if (!any_left) begin
+        trk_valid = 1'b0;
+        trk_count = 0;
+      end
+    end
+    return outcome;
+  endfunction
+
+  // Whether a tile would be the third failed attempt at the tracked position, once every tile
+  // ahead of it has been judged against the floors of this cycle
+  function automatic bit third_attempt(input tile_tag_t t);
+    logic [EPOCH_W-1:0] saved_epoch;
+    bit                 saved_window;
+    bit                 saved_valid;
+    int                 saved_count;
+    int                 saved_pixel;
+    int                 saved_band;
+    int                 saved_pixels;
+    int                 saved_width;
+    bit                 saved_left   [4];
+    bit                 third;
+    saved_epoch  = model_epoch;
+    saved_window = model_window;
+    saved_valid  = trk_valid;
+    saved_count  = trk_count;
+    saved_pixel  = trk_pixel;
+    saved_band   = trk_band;
+    saved_pixels = trk_pixels;
+    saved_width  = trk_width;
+    saved_left   = trk_left;
+    foreach (unjudged[k]) begin
+      void'(advance(attempts[unjudged[k]]));
+    end
+    third        = trk_valid && trk_count >= 2 && in_track(t);
+    model_epoch  = saved_epoch;
+    model_window = saved_window;
+    trk_valid    = saved_valid;
+    trk_count    = saved_count;
+    trk_pixel    = saved_pixel;
+    trk_band     = saved_band;
+    trk_pixels   = saved_pixels;
+    trk_width    = saved_width;
+    trk_left     = saved_left;
+    return third;
+  endfunction
+
+  // Judge the oldest unjudged tile as the checker must at its verdict
+  // The model judges a tile when the checker reports a verdict or a pixel with none expected, so
+  // a tile that the checker keeps gets the floor of its verdict cycle. A tile that the checker
+  // drops reports nothing and is judged at a later verdict, which gives the same result because
+  // floors only rise. A judgement that a floor change within FLOOR_MARGIN cycles decides is
+  // counted, since the checker may have compared the epoch on either side of the change.
+  function automatic void judge_next();
+    int        n;
+    attempt_t  a;
+    position_t p;
+    bit        floor_drop;
+    bit        recent;
+    n          = unjudged.pop_front();
+    a          = attempts[n];
+    p          = a.position;
+    floor_drop = older(a.tag.epoch, epoch_floor[p.ctx]);
+    recent     = cycle - floor_changed_at[p.ctx] <= FLOOR_MARGIN;
+    if (recent && older(a.tag.epoch, floor_before[p.ctx]) != floor_drop) begin
+      floor_close_calls++;
+    end
+    a.outcome = advance(a);
+    if (a.outcome == OUT_MISMATCH) begin
+      if (trk_count < 3) begin
+        rewinds_due++;
+        expect_replays++;
+      end else begin
+        expect_uncorrectable++;
+      end
+    end
+    if (a.outcome != OUT_COMMIT) begin
+      a.corrected = 0;
+    end
+    corrected_expect += a.corrected;
+    a.judged    = 1'b1;
+    attempts[n] = a;
 
     // Expect the checker's events and pixels
-    attempts.push_back(a);
     if (a.outcome != OUT_DROP) begin
       event_t e;
       e.rewind        = (a.outcome == OUT_MISMATCH) && (trk_count < 3);
@@ -581,7 +748,7 @@ module tb;
       if (e.escalate) begin
         expect_escalations++;
       end
-      e.attempt        = attempts.size() - 1;
+      e.attempt        = n;
       e.ctx            = p.ctx;
       e.fault.mode     = p.mode;
       e.fault.layer_id = layer_id[p.ctx];
@@ -594,15 +761,36 @@ module tb;
     if (a.outcome == OUT_COMMIT) begin
       for (int r = 0; r < p.pixels; r++) begin
         pixel_t x;
-        x.attempt = attempts.size() - 1;
+        x.attempt = n;
         x.index   = r;
         pixels.push_back(x);
       end
     end
-    issue_pos++;
-    credits--;
-    issued_total++;
-  endtask
+  endfunction
+
+  // Judge tiles in order until one expects a verdict event, or a pixel
+  function automatic void judge_until(input bit want_pixel);
+    while (unjudged.size() > 0 && (want_pixel ? pixels.size() == 0 : events.size() == 0)) begin
+      judge_next();
+    end
+  endfunction
+
+  // Judge every tile left, once the checker is idle
+  function automatic void judge_all();
+    while (unjudged.size() > 0) begin
+      judge_next();
+    end
+  endfunction
+
+  // Whether a tile whose copies or parity fail may still be on its way to a verdict
+  function automatic bit miss_in_flight();
+    foreach (unjudged[k]) begin
+      if (attempts[unjudged[k]].miss) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // Drive the array model, the tags and post-processing ready
   always @(posedge clk) begin
@@ -654,17 +842,25 @@ module tb;
 
   // Issue tiles while credits last
   always @(posedge clk) begin
+    if (raise_at >= 0 && cycle == raise_at) begin
+      raise_floor();
+    end
     if (rst_n && issue_enable && !abort && credits > 0 && issue_pos < positions.size()
         && $urandom_range(
             0, 3
         ) != 0) begin
       // Bump the epoch as a layer replay does, never across a rewind still on its way
-      if ($urandom_range(0, 99) < bump_rate && rewinds_due == 0) begin
+      if ($urandom_range(0, 99) < bump_rate && rewinds_due == 0 && !miss_in_flight()) begin
         seq_epoch++;
       end
       issue();
       if (issue_pos == restart_at) begin
-        restart_ctx1();
+        restart_layer(1'b1);
+      end
+      if (raise_pos >= 0 && issue_pos == raise_pos + 1 && positions[raise_pos].issues == raise_issue
+          && raise_attempt < 0) begin
+        raise_attempt = attempts.size() - 1;
+        raise_at = (raise_phase == 0) ? attempts[$].drain_at + 2 : attempts[$].done_at + 2;
       end
     end
   end
@@ -676,35 +872,47 @@ module tb;
     end
   end
 
-  // Restart the layer of context 1 from its first tile, as a layer replay does
-  // The tiles of context 1 issued so far have their tags still ahead, so the raised floor reaches
-  // the checker before any of them is judged, and all of them are dropped.
-  function automatic void restart_ctx1();
-    for (int n = 0; n < attempts.size(); n++) begin
-      if (positions[attempts[n].pos].ctx && attempts[n].outcome != OUT_DROP) begin
-        check(attempts[n].outcome == OUT_COMMIT && attempts[n].tag_at > cycle + 1,
-              "restart: context 1 tiles still unjudged");
-        attempts[n].outcome = OUT_DROP;
-        for (int e = events.size() - 1; e >= 0; e--) begin
-          if (events[e].attempt == n) begin
-            events.delete(e);
-          end
-        end
-        for (int x = pixels.size() - 1; x >= 0; x--) begin
-          if (pixels[x].attempt == n) begin
-            pixels.delete(x);
-          end
-        end
-      end
-    end
+  // Restart the layer of a context from its first tile, as a layer replay does
+  // The floor of that context rises to the new epoch, and the model judges the tiles of that
+  // context still on their way to a verdict against it.
+  function automatic void restart_layer(input bit ctx);
     restart_ctx0_pending = 0;
-    foreach (events[e]) begin
-      restart_ctx0_pending += !events[e].ctx;
+    foreach (unjudged[k]) begin
+      restart_ctx0_pending += (attempts[unjudged[k]].position.ctx != ctx)
+          && (attempts[unjudged[k]].tag.epoch == seq_epoch);
     end
     seq_epoch++;
-    epoch_floor[1] <= seq_epoch;
-    issue_pos  = restart_from;
+    epoch_floor[ctx] <= seq_epoch;
+    issue_pos = restart_from;
+    if (retire_pos > restart_from) begin
+      retire_pos = restart_from;
+    end
     restart_at = -1;
+  endfunction
+
+  // Raise the floor of the aimed context while the aimed tile waits for its verdict
+  function automatic void raise_floor();
+    attempt_t a;
+    a = attempts[raise_attempt];
+    raise_other_waiting = 0;
+    raise_own_waiting = 0;
+    foreach (unjudged[k]) begin
+      if (attempts[unjudged[k]].position.ctx == raise_ctx) begin
+        raise_own_waiting++;
+      end else begin
+        raise_other_waiting++;
+      end
+    end
+    // The tile waits for its compare, or for its tag after its last result
+    raise_met_wait = !a.judged && ((raise_phase == 0) ? (cycle < a.drain_at + 3 * G + 3)
+                                                     : (a.tag_at > cycle + 2 * N && a.done_at < cycle));
+    raise_tag_present = a.tag_at <= cycle;
+    raise_at = -1;
+    restart_layer(raise_ctx);
+    $display(
+        "  floor of context %0d raised to epoch %0d at cycle %0d: aimed tile seq %0d issue %0d %s, results from cycle %0d, tag at %0d, %0d tiles of context %0d and %0d of the other unjudged",
+        raise_ctx, seq_epoch, cycle, a.tag.seq, a.issue, a.judged ? "judged" : "unjudged",
+        a.drain_at, a.tag_at, raise_own_waiting, raise_ctx, raise_other_waiting);
   endfunction
 
   // Replace the positions from the retire point with the planned narrower tiles
@@ -724,8 +932,17 @@ module tb;
 
   // Check pixels, verdicts and credits
   always @(posedge clk) begin
+    // Keep the last change of each floor
+    for (int k = 0; k < 2; k++) begin
+      if (epoch_floor[k] !== floor_last[k]) begin
+        floor_before[k]     = floor_last[k];
+        floor_last[k]       = epoch_floor[k];
+        floor_changed_at[k] = cycle;
+      end
+    end
     if (rst_n) begin
       if (pix_valid && pix_ready) begin
+        judge_until(1'b1);
         if (pixels.size() == 0) begin
           check(1'b0, "pixel with none expected");
         end else begin
@@ -735,17 +952,16 @@ module tb;
           x = pixels.pop_front();
           a = attempts[x.attempt];
           ok = (pix.tag == a.tag) && (int'(pix.index) == x.index)
-            && (pix.tile_last == (x.index == positions[a.pos].pixels - 1));
-          for (int m = 0; m < positions[a.pos].channels; m++) begin
-            ok &= (pix_acc[m] == positions[a.pos].value[x.index][m]);
+            && (pix.tile_last == (x.index == a.position.pixels - 1));
+          for (int m = 0; m < a.position.channels; m++) begin
+            ok &= (pix_acc[m] == a.position.value[x.index][m]);
           end
           check(ok, $sformatf("pixel %0d of seq %0d (%s)", x.index, a.tag.seq, a.tag.mode.name()));
           if (!ok) begin
             $display("  got seq %0d index %0d last %0d epoch %0d, want epoch %0d slot? lanes:",
                      pix.tag.seq, pix.index, pix.tile_last, pix.tag.epoch, a.tag.epoch);
-            for (int m = 0; m < positions[a.pos].channels; m++) begin
-              $display("    lane %0d got %h want %h", m, pix_acc[m],
-                       positions[a.pos].value[x.index][m]);
+            for (int m = 0; m < a.position.channels; m++) begin
+              $display("    lane %0d got %h want %h", m, pix_acc[m], a.position.value[x.index][m]);
             end
           end
           if (latency_check && x.index == 0) begin
@@ -767,6 +983,7 @@ module tb;
       seen_uncorrectable += uncorrectable;
       check(replay == rewind, "replay count pulse with every rewind");
       if (retire || rewind || uncorrectable) begin
+        judge_until(1'b0);
         if (events.size() == 0) begin
           check(1'b0, "retire, rewind or uncorrectable with none expected");
         end else begin
@@ -813,6 +1030,10 @@ module tb;
             issue_pos = retire_pos;
             rewinds_due--;
             seq_epoch++;
+            // A rewind raises both floors to the new epoch
+            if (floor_follow) begin
+              epoch_floor <= {2{seq_epoch}};
+            end
             apply_retile();
           end else if (retire) begin
             retire_pos++;
@@ -849,8 +1070,13 @@ module tb;
     tag_plan.delete();
     positions.delete();
     attempts.delete();
+    unjudged.delete();
     events.delete();
     pixels.delete();
+    raise_pos            = -1;
+    raise_at             = -1;
+    raise_attempt        = -1;
+    late_pos             = -1;
     issue_pos            = 0;
     retire_pos           = 0;
     credits              = HOLD_SLOTS;
@@ -880,6 +1106,7 @@ module tb;
       guard++;
     end
     repeat (4) @(posedge clk);
+    judge_all();
     check(retire_pos == positions.size(), $sformatf(
           "%s: all %0d positions retired", name, positions.size()));
     check(pixels.size() == 0 && events.size() == 0, $sformatf(
@@ -954,6 +1181,7 @@ module tb;
       guard++;
     end
     repeat (4) @(posedge clk);
+    judge_all();
     check(events.size() == 0 && pixels.size() == 0, $sformatf(
           "%s: nothing retires behind the uncorrectable tile", name));
     check(credited_total == issued_total, $sformatf(
@@ -1091,6 +1319,159 @@ module tb;
     run_layer($sformatf("after %s", name));
   endtask
 
+  // Plan failures of a position on its next issues
+  // PERF tiles fail by a parity error, DUAL tiles by a copy difference and TRIPLE tiles by three
+  // different copies or, where asked, by a parity error.
+  function automatic void plan_failures(input int pos, input int count, input bit parity);
+    if (positions[pos].mode == MODE_PERF || parity) begin
+      positions[pos].force_parity = count;
+    end else if (positions[pos].mode == MODE_DUAL) begin
+      positions[pos].force_copy = count;
+    end else begin
+      positions[pos].force_vote = count;
+    end
+  endfunction
+
+  // Raise the floor of the newer layer's context while a tile waits for its verdict
+  // The older layer has three positions and the newer one four, and the raise restarts the newer
+  // layer from its first position. The cases are:
+  //   0: the newer layer's second tile waits for its compare with its tag present
+  //   1: the newer layer's second tile waits for its tag after its last result
+  //   2: the older layer's last tile waits for its tag, and the newer layer's first tile drains
+  //      behind it
+  //   3: the newer layer's second tile failed once and its replay waits for its verdict
+  //   4: the older layer's last tile failed once and its replay waits for its verdict, with tiles
+  //      of the newer layer behind it
+  task automatic floor_wait(input mode_e mode, input int kind);
+    string name;
+    int    close_before;
+    int    target;
+    bit    tile_failed;
+    int    replays;
+    int    escalations;
+    name = $sformatf("floor raise, %s, case %0d, backpressure %0d", mode.name(), kind, ready_mode);
+    close_before = floor_close_calls;
+    clear_models();
+    layer_id  = {LAYER_ID_W'($urandom), LAYER_ID_W'($urandom)};
+    older_ctx = kind[0];
+    for (int n = 0; n < 7; n++) begin
+      position_t p;
+      p     = make_position(mode, 1'b1);
+      p.ctx = (n >= 3) ? !older_ctx : older_ctx;
+      positions.push_back(p);
+    end
+    epoch_floor  = {2{seq_epoch}};
+    restart_from = 3;
+    raise_ctx    = !older_ctx;
+    tags_early   = 1'b1;
+    target       = (kind == 2) ? 3 : (kind == 4) ? 2 : 4;
+    raise_pos    = target;
+    raise_issue  = (kind >= 3) ? 2 : 1;
+    raise_phase  = (kind == 1 || (kind >= 3 && mode == MODE_PERF)) ? 1 : 0;
+    if (raise_phase == 1) begin
+      late_pos   = target;
+      late_issue = raise_issue;
+    end else if (kind == 2) begin
+      late_pos   = 2;
+      late_issue = 1;
+    end
+
+    // A TRIPLE tile that is dropped carries corrected votes, except where it must not fail
+    if (kind == 3) begin
+      plan_failures(target, 3, 1'b0);
+    end else if (kind == 4) begin
+      plan_failures(target, 2, 1'b0);
+    end else if (mode == MODE_TRIPLE && kind != 1) begin
+      positions[target].force_copy = 1;
+    end else begin
+      plan_failures(target, 1, kind == 1);
+    end
+    if (mode == MODE_TRIPLE && kind == 2) begin
+      positions[2].force_copy = 1;
+    end
+    issue_enable = 1'b1;
+    run_layer(name);
+
+    // The aimed tile, what the raise met, and the recovery counts
+    check(raise_attempt >= 0 && raise_at < 0 && raise_met_wait, $sformatf(
+          "%s: floor raised while the aimed tile waited for its verdict", name));
+    if (raise_phase == 0 && kind != 2) begin
+      check(raise_tag_present, $sformatf("%s: the aimed tile's tag was present at the raise", name
+            ));
+    end
+    check(floor_close_calls == close_before, $sformatf(
+          "%s: %0d verdicts within %0d cycles of a floor change that decides them",
+          name,
+          floor_close_calls - close_before,
+          FLOOR_MARGIN
+          ));
+    if (raise_attempt >= 0) begin
+      outcome_e want;
+      want = (kind == 4) ? OUT_MISMATCH : OUT_DROP;
+      check(attempts[raise_attempt].outcome == want, $sformatf(
+            "%s: aimed tile judged %s, expected %s",
+            name,
+            attempts[raise_attempt].outcome.name(),
+            want.name()
+            ));
+    end
+    if (kind == 2) begin
+      check(raise_other_waiting > 0, $sformatf(
+            "%s: %0d tiles of the older layer awaited their verdict at the raise",
+            name,
+            raise_other_waiting
+            ));
+      foreach (attempts[n]) begin
+        if (attempts[n].pos == 2 && attempts[n].issue == 1) begin
+          check(attempts[n].outcome == OUT_COMMIT, $sformatf(
+                "%s: the older layer's waiting tile was written", name));
+        end
+      end
+    end
+    replays     = (kind >= 3) ? 2 : 0;
+    escalations = (kind >= 3 && mode != MODE_TRIPLE) ? 1 : 0;
+    check(
+        expect_replays == replays && expect_escalations == escalations && expect_uncorrectable == 0,
+        $sformatf(
+        "%s: model expected %0d replays and %0d escalations, planned %0d and %0d",
+        name,
+        expect_replays,
+        expect_escalations,
+        replays,
+        escalations
+        ));
+    tags_early = 1'b0;
+    late_pos   = -1;
+    older_ctx  = 1'b0;
+  endtask
+
+  // Every floor raise case in every mode, with post-processing always ready and half the time
+  task automatic floor_wait_all(input int rounds);
+    fault_rate    = 0;
+    parity_rate   = 0;
+    glitch_rate   = 0;
+    bump_rate     = 0;
+    latency_check = 1'b0;
+    floor_auto    = 1'b0;
+    spacing_extra = 2 * N;
+    floor_follow  = 1'b1;
+    trk_valid     = 1'b0;
+    for (int round = 0; round < rounds; round++) begin
+      for (int rm = 0; rm < 2; rm++) begin
+        ready_mode = rm;
+        for (int m = 0; m < 3; m++) begin
+          for (int kind = 0; kind < 5; kind++) begin
+            if (!(kind == 0 && mode_e'(m) == MODE_PERF)) begin
+              floor_wait(mode_e'(m), kind);
+            end
+          end
+        end
+      end
+    end
+    floor_follow  = 1'b0;
+    spacing_extra = 0;
+  endtask
+
   // Start a new layer
   task automatic new_layer(input int count, input int mode_pick);
     clear_models();
@@ -1137,6 +1518,18 @@ module tb;
     array_quiet         = 1'b0;
     restart_at          = -1;
     restart_from        = 0;
+    older_ctx           = 1'b0;
+    floor_follow        = 1'b0;
+    tags_early          = 1'b0;
+    late_pos            = -1;
+    late_issue          = 0;
+    raise_pos           = -1;
+    raise_at            = -1;
+    raise_attempt       = -1;
+    floor_close_calls   = 0;
+    floor_last          = '{'0, '0};
+    floor_before        = '{'0, '0};
+    floor_changed_at    = '{0, 0};
     abort               = 1'b0;
     clear               = 1'b0;
     epoch_floor         = '0;
@@ -1146,6 +1539,13 @@ module tb;
     rst_n <= 1'b1;
     @(posedge clk);
     $display("drain N=%0d: reset released", N);
+
+    // Floor raise cases alone
+    if ($value$plusargs("floor_rounds=%d", floor_rounds)) begin
+      floor_wait_all(floor_rounds);
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
 
     // Sparse tiles with post-processing always ready
     new_layer(6, int'(MODE_PERF));
@@ -1305,8 +1705,12 @@ module tb;
             restart_ctx0_pending
             ));
     end
+    split_ctx = 1'b0;
+    repeat (2) @(posedge clk);
+
+    // Floor raises while a tile of either context waits for its verdict, its replay included
+    floor_wait_all(1);
     floor_auto = 1'b1;
-    split_ctx  = 1'b0;
     repeat (2) @(posedge clk);
 
     // Self-test abandon in a draining tile and in a verdict
