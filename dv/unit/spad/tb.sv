@@ -53,6 +53,7 @@ module tb;
   ecc_count_t             ecc_count;
   logic                   dma_lanes_empty;
   logic                   pwr_lanes_empty;
+  logic       [SPAD_POST_WR_LANES-1:0] pwr_grant;
   logic       [     31:0] scrub_interval;
   logic                   scrub_sweep;
 
@@ -92,6 +93,7 @@ module tb;
       .o_dw_rsp        (rsp[DW0+:SPAD_DW_LANES]),
       .o_dma_lanes_empty(dma_lanes_empty),
       .o_pwr_lanes_empty(pwr_lanes_empty),
+      .o_pwr_grant     (pwr_grant),
       .o_ecc_event     (ecc_event),
       .o_ecc_count     (ecc_count)
   );
@@ -253,6 +255,20 @@ module tb;
   longint init_done_cycle = -1;
   int count_histogram[2][17];
 
+  // Post write lane bookkeeping
+  int reset_cycles = 0;
+  longint pwr_pushed[SPAD_POST_WR_LANES];
+  longint pwr_granted[SPAD_POST_WR_LANES];
+  longint pwr_full_cycles[SPAD_POST_WR_LANES];
+  longint pwr_all_full_cycles = 0;
+
+  // Grant of a lane's oldest buffered request
+  // The post write lanes take it from the grant port, the other lanes from the arbiters.
+  function automatic bit lane_granted(input int lane);
+    if (lane >= PWR0 && lane < PRD0) return pwr_grant[lane-PWR0] === 1'b1;
+    return u_dut.head_pop[dut_lane(lane)] === 1'b1;
+  endfunction
+
   // Event cycles of one kind with 2 to 15 words
   function automatic int middle_counts(input int kind);
     int total = 0;
@@ -267,6 +283,14 @@ module tb;
       for (int lane = 0; lane < LANES; lane++) pending_q[lane].delete();
       event_due.delete();
       count_due.delete();
+      if (reset_cycles > 0) begin
+        check(pwr_grant === '0, $sformatf("post write grant %b in reset", pwr_grant));
+      end
+      reset_cycles++;
+      foreach (pwr_pushed[k]) begin
+        pwr_pushed[k]  = 0;
+        pwr_granted[k] = 0;
+      end
     end else begin
       bit          bank_used   [16];
       int          corr_bank;
@@ -325,12 +349,34 @@ module tb;
         check(count_seen === '0, $sformatf("unexpected counts %p", count_seen));
       end
 
+      reset_cycles = 0;
+
       // Check readiness against the sweep
       if (init_done !== 1'b1) begin
         check(ready === '0, "ready during the init sweep");
+        check(pwr_grant === '0, $sformatf("post write grant %b during the init sweep", pwr_grant));
         check(scrub_asked === '0 && scrub_take === '0, "scrub during the init sweep");
       end else if (init_done_cycle < 0) begin
         init_done_cycle = cycle;
+      end
+
+      // Check each lane buffer of two entries against the requests waiting before this cycle
+      if (init_done === 1'b1) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          check(pending_q[lane].size() <= 2, $sformatf(
+                "lane %0d: %0d requests taken and not granted", lane, pending_q[lane].size()));
+          check(ready[lane] === (pending_q[lane].size() < 2), $sformatf(
+                "lane %0d: ready %b with %0d requests in its buffer", lane, ready[lane],
+                pending_q[lane].size()));
+        end
+      end
+      for (int lane = PWR0; lane < PRD0; lane++) begin
+        if (pending_q[lane].size() == 2) pwr_full_cycles[lane-PWR0]++;
+        pwr_granted[lane-PWR0] += (pwr_grant[lane-PWR0] === 1'b1);
+      end
+      if (pending_q[PWR0].size() == 2 && pending_q[PWR0+1].size() == 2
+          && pending_q[PWR0+2].size() == 2 && pending_q[PWR0+3].size() == 2) begin
+        pwr_all_full_cycles++;
       end
 
       // Check the empty flags against the requests waiting before this cycle's grants
@@ -363,9 +409,9 @@ module tb;
       count_next  = '0;
       foreach (bank_used[b]) bank_used[b] = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (u_dut.head_pop[dut_lane(lane)] === 1'b1 && pending_q[lane].size() == 0) begin
+        if (lane_granted(lane) && pending_q[lane].size() == 0) begin
           check(1'b0, $sformatf("lane %0d: grant with no request waiting", lane));
-        end else if (u_dut.head_pop[dut_lane(lane)] === 1'b1) begin
+        end else if (lane_granted(lane)) begin
           pending_t    granted;
           spad_req_t   request;
           int unsigned word;
@@ -481,6 +527,7 @@ module tb;
           pending_q[lane].push_back('{taken: cycle, req: req[lane]});
           fires_total++;
           if (lane >= ACT0 && lane < PWR0) feed_fires++;
+          if (lane >= PWR0 && lane < PRD0) pwr_pushed[lane-PWR0]++;
           if (first_fire_cycle < 0) first_fire_cycle = cycle;
         end
       end
@@ -1213,6 +1260,116 @@ module tb;
     repeat (SCRUB_WAIT_BOUND + 8) @(posedge clk);
   endtask
 
+  // Post write lanes behind blocked banks
+  // Every other lane keeps the banks of a round busy, so that the write lane buffers fill. Each
+  // write lane writes its own word in sequence while the read lanes poll it. Pattern 0 blocks one
+  // bank, pattern 1 gives the four write lanes one shared word, pattern 2 gives each write lane its
+  // own blocked bank, and pattern 3 adds gaps to the write lanes.
+  task automatic pwr_queue_round(input int pattern, ref int unsigned touched[$], ref int writes);
+    int unsigned banks[SPAD_POST_WR_LANES];
+    int unsigned own  [SPAD_POST_WR_LANES];
+    banks[0] = $urandom_range(15);
+    for (int k = 1; k < SPAD_POST_WR_LANES; k++) begin
+      banks[k] = (pattern == 2) ? (banks[0] + k) % 16 : banks[0];
+    end
+    foreach (own[k]) own[k] = word_at(banks[k], $urandom_range(SPAD_ROWS - 1));
+    if (pattern == 1) begin
+      foreach (own[k]) own[k] = own[0];
+    end
+    foreach (own[k]) touched.push_back(own[k]);
+
+    // Block the banks from every other lane
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane >= PWR0 && lane < PRD0) continue;
+      for (int n = 0; n < 8; n++) begin
+        int unsigned target;
+        target = word_at(banks[$urandom_range(SPAD_POST_WR_LANES - 1)], $urandom_range(
+                         SPAD_ROWS - 1));
+        if (lane_reads(lane) && $urandom_range(2) == 0) begin
+          target = own[$urandom_range(SPAD_POST_WR_LANES - 1)];
+        end
+        if (lane < ACT0 && $urandom_range(1) == 1) begin
+          drive_q[lane].push_back(write_req(target, random_data(), 8'($urandom_range(1, 254))));
+          touched.push_back(target);
+        end else begin
+          drive_q[lane].push_back(read_req(target));
+        end
+      end
+    end
+
+    // Write each lane's own word in sequence, with writes to other words of its bank between
+    for (int k = 0; k < SPAD_POST_WR_LANES; k++) begin
+      int count;
+      count = $urandom_range(8, 14);
+      for (int n = 0; n < count; n++) begin
+        int unsigned target;
+        logic [63:0] data;
+        target = ($urandom_range(2) == 0) ? word_at(banks[k], $urandom_range(SPAD_ROWS - 1))
+                                            : own[k];
+        data   = {8'(k), 8'(n), 16'($urandom), $urandom};
+        drive_q[PWR0+k].push_back(write_req(target, data, random_mask()));
+        touched.push_back(target);
+        writes++;
+      end
+    end
+  endtask
+
+  // Rounds of every pattern, each drained and read back, with the buffer fill and grant counts
+  task automatic pwr_backpressure(input int rounds);
+    longint full_before    [SPAD_POST_WR_LANES];
+    longint pushed_before  [SPAD_POST_WR_LANES];
+    longint granted_before [SPAD_POST_WR_LANES];
+    longint all_full_before;
+    int     writes;
+    foreach (full_before[k]) begin
+      full_before[k]    = pwr_full_cycles[k];
+      pushed_before[k]  = pwr_pushed[k];
+      granted_before[k] = pwr_granted[k];
+    end
+    all_full_before = pwr_all_full_cycles;
+    writes = 0;
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned touched[$];
+      pwr_queue_round(round % 4, touched, writes);
+      gap_percent = (round % 4 == 3) ? 30 : 0;
+      drain();
+      gap_percent = 0;
+      read_back(touched);
+    end
+    $display("  %0d writes; cycles with a full buffer per write lane: %0d %0d %0d %0d, all four: %0d",
+             writes, pwr_full_cycles[0] - full_before[0], pwr_full_cycles[1] - full_before[1],
+             pwr_full_cycles[2] - full_before[2], pwr_full_cycles[3] - full_before[3],
+             pwr_all_full_cycles - all_full_before);
+    for (int k = 0; k < SPAD_POST_WR_LANES; k++) begin
+      check(pwr_full_cycles[k] > full_before[k], $sformatf(
+            "write lane %0d never filled its buffer", k));
+      check(pwr_pushed[k] - pushed_before[k] == pwr_granted[k] - granted_before[k], $sformatf(
+            "write lane %0d: %0d writes taken, %0d grants", k, pwr_pushed[k] - pushed_before[k],
+            pwr_granted[k] - granted_before[k]));
+    end
+    check(pwr_all_full_cycles > all_full_before, "the four write lane buffers were never full together");
+  endtask
+
+  // Reset while the write lane buffers are full, then rounds after the init sweep
+  task automatic pwr_reset(input int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned touched[$];
+      int          writes;
+      int          guard;
+      writes = 0;
+      pwr_queue_round(round % 3, touched, writes);
+      guard = 0;
+      while (pending_q[PWR0].size() < 2 && guard < 2000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 2000, "write lane 0 buffer full before the reset");
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+      reset_and_sweep($urandom_range(1, 5));
+      pwr_backpressure(4);
+    end
+  endtask
+
   // Test sequence
   initial begin
     real worst;
@@ -1224,6 +1381,19 @@ module tb;
     req = '0;
     scrub_interval = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+
+    // Post write lanes alone, with resets while their buffers are full
+    if ($test$plusargs("pwr_only")) begin
+      $display("reset and init sweep");
+      reset_and_sweep(4);
+      $display("post write lanes behind blocked banks");
+      pwr_backpressure(120);
+      $display("reset with full write lane buffers");
+      pwr_reset(6);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed > 0) $error("scratchpad test failed");
+      $finish;
+    end
 
     $display("reset and init sweep");
     reset_and_sweep(4);
@@ -1295,6 +1465,9 @@ module tb;
     measure_feed(worst, mean, below_demand);
     $display("feeder read rate: worst %0.2f, mean %0.2f words per cycle, %0d pitches below 8",
              worst, mean, below_demand);
+
+    $display("post write lanes behind blocked banks");
+    pwr_backpressure(40);
 
     $display("%0d reads clean, %0d reads poisoned, %0d accesses, longest wait %0d cycles",
              clean_reads, poison_reads, fires_total, longest_wait);
