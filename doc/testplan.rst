@@ -280,12 +280,12 @@ Drain checker, post-processing and scratchpad unit tests
 
 * Two layers in contexts 0 and 1 back to back, with faults, parity errors and backpressure. Every retire, rewind and escalation must carry the tile's context, and every fault record the layer id of that context.
 * A raise of context 1's epoch floor while tiles of context 0 of the same epoch await their verdict, as a layer restart does. Only the context 1 tile in flight is dropped, and its layer is issued again from its first tile.
-* Floor raises while a tile waits for its verdict, in PERF, DUAL and TRIPLE, with post-processing always ready and then ready half the time. Each case runs an older layer of three positions and a newer layer of four in the other context, raises the floors to the new epoch on every rewind, and raises the newer layer's floor as a restart does, which issues that layer again from its first position. The floor rises while the newer layer's second tile waits for its compare with its tag present (DUAL and TRIPLE), while that tile waits for its tag after its last result, while the newer layer's first tile drains behind an older-layer tile that waits for its tag, while the replay of the newer layer's second tile waits for its verdict after one failure, and while the replay of the older layer's last tile waits for its verdict with tiles of the newer layer behind it. A tile of the raised context must be dropped with no retire, rewind, fault record, pixel or corrected vote, and its credit must come back. Each such tile carries a failure or, in TRIPLE, single-copy differences, so a verdict on it would show. A tile of the other context must be judged as if no floor had risen, so the older-layer tile is written, and the older-layer replay that fails again escalates. A dropped replay must not count as a failed attempt, so the next failure at its position is the second, which escalates PERF and DUAL and replays TRIPLE once more. The checker takes the verdict on a tile with a parity error as soon as its tag is present and the tile is the oldest, before its results arrive, so these cases fail DUAL and TRIPLE tiles by their copies where the floor rises during the compare, and fail PERF tiles by parity with their tag held back until after the raise. ``unit/drain_floor`` (N = 8, four rounds), ``drain_floor_n4`` (four rounds) and ``drain_floor_n32`` (two rounds) run these cases alone with other seeds.
+* Floor raises while a tile waits for its verdict, in PERF, DUAL and TRIPLE, with post-processing always ready and then ready half the time. Each case runs an older layer of three positions and a newer layer of four in the other context, raises the floors to the new epoch on every rewind, and raises the newer layer's floor as a restart does, which issues that layer again from its first position. The floor rises while the newer layer's second tile waits for its compare with its tag present (DUAL and TRIPLE), while that tile waits for its tag after its last result, while the newer layer's first tile drains behind an older-layer tile that waits for its tag, while the replay of the newer layer's second tile waits for its verdict after one failure, and while the replay of the older layer's last tile waits for its verdict with tiles of the newer layer behind it. A tile of the raised context must be dropped with no retire, rewind, fault record, pixel or corrected vote, and its credit must come back. The aimed tile carries a failure or, in TRIPLE, single-copy differences, so a verdict on it would show. A tile of the other context must be judged as if no floor had risen, so the older-layer tile that waits for its tag is written, and the older-layer replay that fails again escalates PERF and DUAL and replays TRIPLE once more. A dropped replay must not count as a failed attempt, so the next failure at its position is the second, which escalates PERF and DUAL and replays TRIPLE once more. The checker takes the verdict on a tile with a parity error as soon as its tag is present and the tile is the oldest, before its results arrive. Where the floor rises during the compare, the cases therefore fail DUAL and TRIPLE tiles by their copies, and a tile that fails by parity (every PERF tile, and the tag cases of DUAL and TRIPLE) has its tag held back until after the raise. ``unit/drain_floor`` (N = 8, four rounds), ``drain_floor_n4`` (four rounds) and ``drain_floor_n32`` (two rounds) run these cases alone with other seeds.
 * ``i_clear`` in the middle of a tile's drain and in the middle of a verdict. One cycle later every slot, pointer, row strobe and verdict stage must be empty, no pixel, credit, retire, rewind or fault may follow, and a new layer must then run normally.
 
 ``unit/drain_array`` (N = 8, and ``drain_array_n32`` and ``drain_array_n32_s5`` at N = 32 with seeds 2 and 5) drives the PE array and the drain checker together through the skewed chain lanes, with 60 tile positions in random modes and a model of the sequencer that issues while it holds credits and goes back to the failing position on every rewind, and post-processing's ready is low a third of the time. On a third of the DUAL and TRIPLE issues that find no upset pending, it flips one accumulator or operand hop register in the middle of the tile. Every pixel must match the accumulators that the testbench computes from the operands, every rewind must name a DUAL position with its fault record, and the recovery outputs must follow the failed attempts at that position: a replay with each rewind, an escalation to TRIPLE on the second failure and no uncorrectable tile. The sequencer model replays an escalated position in its own mode, where the system would replay it in TRIPLE, so it plans no upset on that replay. At the end every position must have retired, every retired tile must have been sent and every credit must have come back. Seed 5 is kept in the list because, without that rule, it upsets three attempts of one position.
 
-``unit/spad`` (and ``spad_init``, ``spad_macros``, ``spad_pwr``) drives every client lane of the scratchpad against its own reference memory and checks every response, ECC event and scrub sweep. The testbench keeps each lane's requests from their handshake to their grant as that lane's buffer. In every cycle after the init sweep each lane's ready must be high exactly while its buffer holds fewer than two requests. The grants of the post-processing write lanes are taken from ``o_pwr_grant`` alone, and every other lane's from its bank arbiter. A grant must find a buffered write, the lane's oldest write is applied to the reference memory in the cycle of its grant, and no other access of the bank may be granted in that cycle. Every read checks the data that the grants before it left, so a lost, duplicated, early, late or reordered grant shows as wrong data, as a ready that disagrees with the buffer or as a write left waiting. ``o_pwr_grant`` must be low in reset and during the init sweep. A phase of 40 rounds keeps the other 28 lanes on the banks of the round, so that the write lane buffers fill, while each write lane writes its own word in sequence, with partial masks, and the read lanes poll those words. The rounds block one bank, give the four write lanes one shared word, give each write lane its own blocked bank, or add gaps to the write lanes. The phase must see every write lane's buffer full, all four full in one cycle, and one grant for every write taken, and every touched word is read back after each round. ``unit/spad_pwr`` runs 120 such rounds alone, then six resets while the write lane buffers are full, each followed by four rounds.
+``unit/spad`` (and ``spad_init``, ``spad_macros``, ``spad_pwr``) drives every client lane of the scratchpad against its own reference memory and checks every response, ECC event and scrub sweep. The testbench keeps each lane's requests from their handshake to their grant as that lane's buffer. In every cycle after the init sweep each lane's ready must be high exactly while its buffer holds fewer than two requests. The grants of the post-processing write lanes are taken from ``o_pwr_grant`` alone, and every other lane's from its bank arbiter. A grant must find a buffered write, the lane's oldest write is applied to the reference memory in the cycle of its grant, and no other access of the bank may be granted in that cycle. Every read checks the data that the grants before it left, so a lost, duplicated, early, late or reordered grant shows as wrong data, as a ready that disagrees with the buffer or as a write left waiting. ``o_pwr_grant`` must be low in reset and during the init sweep. A phase of 40 rounds keeps the other 28 lanes on the banks of the round, so that the write lane buffers fill, while each write lane writes its own word in sequence, with partial masks, and the read lanes poll those words. The rounds block one bank, give the four write lanes one shared word, give each write lane its own blocked bank, or block one bank with gaps on every lane. The phase must see every write lane's buffer full, all four full in one cycle, and one grant for every write taken, and every touched word is read back after each round. ``unit/spad_pwr`` runs 120 such rounds alone, then six resets in mid-round, each once write lane 0's buffer is full, and four rounds after each reset.
 
 ``unit/post`` (and ``post_s4``, ``post_init``, ``post_macros``) models the scratchpad's write lanes as buffers of two words with random grants and records a byte when it is granted. For every layer it checks that ``o_tile_written`` pulses once per tile, in order and with the tile's context, only once every byte that the tile's pixels produce is granted, and that ``o_layer_done`` comes with the last tile. For pooled layers it checks in every cycle that ``o_pool_pending_lo`` is at or below the first pooled byte not yet granted. Pairs of layers in contexts 0 and 1 run back to back, the second started at a random tile of the first with its configuration valid in the start cycle only, with pooling on one and a residual add or INT32 output on the other, and a pooled second layer restarted from its first tile after up to three tiles.
 
