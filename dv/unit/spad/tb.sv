@@ -1264,7 +1264,7 @@ module tb;
   // Every other lane keeps the banks of a round busy, so that the write lane buffers fill. Each
   // write lane writes its own word in sequence while the read lanes poll it. Pattern 0 blocks one
   // bank, pattern 1 gives the four write lanes one shared word, pattern 2 gives each write lane its
-  // own blocked bank, and pattern 3 adds gaps to the write lanes.
+  // own blocked bank, and pattern 3 blocks one bank with gaps on every lane.
   task automatic pwr_queue_round(input int pattern, ref int unsigned touched[$], ref int writes);
     int unsigned banks[SPAD_POST_WR_LANES];
     int unsigned own  [SPAD_POST_WR_LANES];
@@ -1350,7 +1350,7 @@ module tb;
     check(pwr_all_full_cycles > all_full_before, "the four write lane buffers were never full together");
   endtask
 
-  // Reset while the write lane buffers are full, then rounds after the init sweep
+  // Reset in mid-round once write lane 0's buffer is full, then rounds after the init sweep
   task automatic pwr_reset(input int rounds);
     for (int round = 0; round < rounds; round++) begin
       int unsigned touched[$];
@@ -1388,7 +1388,7 @@ module tb;
       reset_and_sweep(4);
       $display("post write lanes behind blocked banks");
       pwr_backpressure(120);
-      $display("reset with full write lane buffers");
+      $display("reset in mid-round with a full write lane buffer");
       pwr_reset(6);
       $display("%0d passed, %0d failed", passed, failed);
       if (failed > 0) $error("scratchpad test failed");
