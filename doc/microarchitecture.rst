@@ -345,7 +345,7 @@ The hold buffer is N/4 two-port RAMs (``chw_ram_1r1w``), each holding the eight 
    * - DUAL or TRIPLE, mismatch
      - Drop the tile, pulse ``o_fault_valid`` and take the recovery action of the attempt count, expect the next epoch
 
-A mismatch sets the expected epoch to the tile's epoch plus one. Until a tile of that epoch or a later one arrives, tiles of an earlier epoch are dropped. At any other time the checker adopts the epoch of the tile it judges, so an epoch bump by a layer replay needs no signal. ``o_retire`` and ``o_rewind`` never pulse in the same cycle.
+The checker judges a tile with ``parity_error`` as soon as its tag is present and it is the oldest tile held, without waiting for its results, since no result can change that verdict. Its results are dropped as they drain. A mismatch sets the expected epoch to the tile's epoch plus one. Until a tile of that epoch or a later one arrives, tiles of an earlier epoch are dropped. At any other time the checker adopts the epoch of the tile it judges, so an epoch bump by a layer replay needs no signal. ``o_retire`` and ``o_rewind`` never pulse in the same cycle.
 
 Each layer context also has an epoch floor, ``i_epoch_floor[ctx]``, from the layer control block. A tile whose epoch is older than the floor of its ``tag.ctx`` is dropped as in the first row of the table. Epochs compare modulo 2^``EPOCH_W``: epoch e is older than floor f when (e - f) mod 2^``EPOCH_W`` is at least 2^(``EPOCH_W`` - 1), so the floor must stay less than half the range behind every tile in flight. A rewind raises both floors and a layer restart raises only the restarting context's floor, so a restart drops the restarting layer's tiles and keeps those of the other layer, whatever their epoch rule says. The floors do not change the expected epoch.
 
