@@ -12,7 +12,7 @@ module chw_post_lane
     input logic [     31:0] i_bias,
     input logic [     31:0] i_mult,
 
-    // Stage 5 shift
+    // Stage 4 shift, registered with the stage 5 product
     input logic [5:0] i_shift,
 
     // Layer constants
@@ -37,14 +37,7 @@ module chw_post_lane
   // Stage registers
   logic signed [          31:0] sum_s1;
   logic signed [          31:0] mult_s1;
-  logic        [          23:0] ll0_s2;
-  logic        [          23:0] ll1_s2;
-  logic        [          23:0] lh0_s2;
-  logic signed [          24:0] lh1_s2;
-  logic signed [          24:0] hl0_s2;
-  logic signed [          24:0] hl1_s2;
-  logic signed [          24:0] hh0_s2;
-  logic signed [          23:0] hh1_s2;
+  logic signed [          16:0] part_s2    [4][4];
   logic        [          31:0] ll_s3;
   logic signed [          32:0] lh_s3;
   logic signed [          32:0] hl_s3;
@@ -52,6 +45,7 @@ module chw_post_lane
   logic        [          33:0] lo_s4;
   logic signed [          31:0] hi_s4;
   logic signed [          63:0] prod_s5;
+  logic        [           5:0] shift_s5;
   logic        [          31:0] quot_s6;
   logic                         inc_s6;
   logic                         over_s6;
@@ -90,42 +84,41 @@ module chw_post_lane
     end
   end
 
-  // Form eight 16x8 partial products
-  logic        [15:0] a_lo;
-  logic signed [15:0] a_hi;
-  logic        [ 7:0] b_byte0;
-  logic        [ 7:0] b_byte1;
-  logic        [ 7:0] b_byte2;
-  logic signed [ 7:0] b_byte3;
-  assign a_lo    = sum_s1[15:0];
-  assign a_hi    = sum_s1[31:16];
-  assign b_byte0 = mult_s1[7:0];
-  assign b_byte1 = mult_s1[15:8];
-  assign b_byte2 = mult_s1[23:16];
-  assign b_byte3 = mult_s1[31:24];
-
-  // Split each 16x16 product at the multiplier's byte boundary, because a whole 16x16
-  // multiply leaves too little of the period for the register setup.
-  always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      ll0_s2 <= a_lo * b_byte0;
-      ll1_s2 <= a_lo * b_byte1;
-      lh0_s2 <= a_lo * b_byte2;
-      lh1_s2 <= $signed({1'b0, a_lo}) * b_byte3;
-      hl0_s2 <= a_hi * $signed({1'b0, b_byte0});
-      hl1_s2 <= a_hi * $signed({1'b0, b_byte1});
-      hh0_s2 <= a_hi * $signed({1'b0, b_byte2});
-      hh1_s2 <= a_hi * b_byte3;
+  // Form sixteen 8x8 partial products
+  // A 16x8 product leaves too little of the period for the register setup. Each byte is widened
+  // to nine signed bits, signed for the top byte of an operand, so every product fits 17 bits.
+  logic signed [8:0] a_byte[4];
+  logic signed [8:0] b_byte[4];
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      a_byte[i] = {(i == 3) && sum_s1[8*i+7], sum_s1[8*i+:8]};
+      b_byte[i] = {(i == 3) && mult_s1[8*i+7], mult_s1[8*i+:8]};
     end
   end
 
-  // Join the byte halves
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
-      ll_s3 <= 32'(ll0_s2) + (32'(ll1_s2) << 8);
-      lh_s3 <= 33'(signed'({1'b0, lh0_s2})) + (33'(lh1_s2) <<< 8);
-      hl_s3 <= 33'(hl0_s2) + (33'(hl1_s2) <<< 8);
-      hh_s3 <= 32'(hh0_s2) + (32'(hh1_s2) <<< 8);
+      for (int i = 0; i < 4; i++) begin
+        for (int j = 0; j < 4; j++) begin
+          part_s2[i][j] <= 17'(a_byte[i] * b_byte[j]);
+        end
+      end
+    end
+  end
+
+  // Join the byte products into four 16x16 products
+  // The low product bytes of each pair start at byte i of the sum and byte j of the multiplier.
+  function automatic logic signed [33:0] join16(input int i, input int j);
+    return 34'(part_s2[i][j]) + (34'(part_s2[i][j+1]) <<< 8) + (34'(part_s2[i+1][j]) <<< 8)
+        + (34'(part_s2[i+1][j+1]) <<< 16);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      ll_s3 <= 32'(join16(0, 0));
+      lh_s3 <= 33'(join16(0, 2));
+      hl_s3 <= 33'(join16(2, 0));
+      hh_s3 <= 32'(join16(2, 2));
     end
   end
 
@@ -140,7 +133,8 @@ module chw_post_lane
   // Propagate the low carry
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
-      prod_s5 <= {hi_s4 + 32'(lo_s4[33:32]), lo_s4[31:0]};
+      prod_s5  <= {hi_s4 + 32'(lo_s4[33:32]), lo_s4[31:0]};
+      shift_s5 <= i_shift;
     end
   end
 
@@ -149,8 +143,8 @@ module chw_post_lane
   logic        [63:0] half;
   logic               round_bit;
   logic               sticky;
-  assign prod_shifted = prod_s5 >>> i_shift;
-  assign half         = (i_shift == 6'd0) ? 64'd0 : (64'd1 << (i_shift - 6'd1));
+  assign prod_shifted = prod_s5 >>> shift_s5;
+  assign half         = (shift_s5 == 6'd0) ? 64'd0 : (64'd1 << (shift_s5 - 6'd1));
   assign round_bit    = |(prod_s5 & half);
   assign sticky       = |(prod_s5 & (half - 64'd1));
 

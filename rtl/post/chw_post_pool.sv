@@ -21,7 +21,6 @@ module chw_post_pool (
 
   localparam int VERT_W = 10;
   localparam int WIN_W = 12;
-  localparam int MAG_W = 11;
   localparam int RECIP_SHIFT = 15;
   localparam logic [10:0] RECIP_18 = 11'd1821;
 
@@ -35,7 +34,8 @@ module chw_post_pool (
 
   logic signed [ WIN_W-1:0] win_s15;
   logic        [       7:0] y_s15;
-  logic        [ MAG_W-1:0] mag_s16;
+  logic        [   WIN_W:0] twice_plus9_s16;
+  logic        [       7:0] quarter_s16;
   logic                     neg_s16;
   logic        [       7:0] max_s16;
   logic        [       7:0] y_s16;
@@ -88,27 +88,38 @@ module chw_post_pool (
     end
   end
 
-  // Take the magnitude
+  // Take the magnitude, already offset for each divisor
+  // The offsets are added to the window sum here, so that the stage after holds only the
+  // reciprocal multiply. For a negative sum, ~x stands for -x - 1.
+  logic [WIN_W:0] twice_plus9;
+  logic [WIN_W:0] mag_plus2;
+  always_comb begin
+    if (win_s15[WIN_W-1]) begin
+      twice_plus9 = {~win_s15, 1'b0} + (WIN_W + 1)'(11);
+      mag_plus2   = {1'b0, ~win_s15} + (WIN_W + 1)'(3);
+    end else begin
+      twice_plus9 = {win_s15, 1'b0} + (WIN_W + 1)'(9);
+      mag_plus2   = {1'b0, win_s15} + (WIN_W + 1)'(2);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
-      mag_s16 <= win_s15[WIN_W-1] ? MAG_W'(-win_s15) : MAG_W'(win_s15);
-      neg_s16 <= win_s15[WIN_W-1];
-      max_s16 <= win_s15[7:0];
-      y_s16   <= y_s15;
+      twice_plus9_s16 <= twice_plus9;
+      quarter_s16     <= 8'(mag_plus2 >> 2);
+      neg_s16         <= win_s15[WIN_W-1];
+      max_s16         <= win_s15[7:0];
+      y_s16           <= y_s15;
     end
   end
 
   // Divide by 4 or 9, rounding half up on the magnitude
-  logic [12:0] twice_plus9;
-  logic [ 7:0] ninth;
-  logic [ 7:0] quarter;
-  assign twice_plus9 = {1'b0, mag_s16, 1'b0} + 13'd9;
-  assign ninth       = 8'((23'(twice_plus9) * 23'(RECIP_18)) >> RECIP_SHIFT);
-  assign quarter     = 8'((mag_s16 + MAG_W'(2)) >> 2);
+  logic [7:0] ninth;
+  assign ninth = 8'((23'(twice_plus9_s16) * 23'(RECIP_18)) >> RECIP_SHIFT);
 
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
-      quot_s17 <= i_pool3 ? ninth : quarter;
+      quot_s17 <= i_pool3 ? ninth : quarter_s16;
       neg_s17  <= neg_s16;
       max_s17  <= max_s16;
       y_s17    <= y_s16;
