@@ -245,10 +245,10 @@ module chw_post
   logic                                 accept;
   logic      [   STAGES-1:0]            valid_r;
 
-  // Written words of the pixel at the writer's two taps
-  logic      [    USE_W-1:0]            used_s1;
-  logic      [    USE_W-1:0]            used_last;
+  // Written words of the pixel at the writer's tap
   logic      [    USE_W-1:0]            used_s0;
+  logic      [    USE_W-1:0]            used_tap;
+  logic      [ WR_LANES-1:0]            first_used;
   logic      [  GROUP_W-1:0]            group_first_s0;
   logic      [  GROUP_W-1:0]            group_final_s0;
   logic      [  GROUP_W-1:0]            group_first_s1;
@@ -443,8 +443,8 @@ module chw_post
     mul_b0    = -AW'(cfg.out_pitch);
     mul_a1    = '0;
     mul_b1    = '0;
-    if ((state_r == ST_SETUP) && (phase_r == PH_LOAD) && !i_abort) begin
-      mul_start = 1'b1;
+    if ((state_r == ST_SETUP) && (phase_r == PH_LOAD)) begin
+      mul_start = !i_abort;
       mul_a0    = cfg.out_w - 1'b1;
     end else if ((state_r == ST_SETUP) && (phase_r == PH_HEADER) && header_valid) begin
       mul_start = 1'b1;
@@ -490,20 +490,46 @@ module chw_post
       .o_result(mul_result)
   );
 
+  // Form the stepped positions ahead of the head pixel's selects
+  // Each sum has its own adder with registered or input operands, so that the head pixel's index
+  // and column only choose among finished sums.
+  logic [PIX_W-1:0] pix_from_tag;
+  logic [PIX_W-1:0] pix_from_step;
+  logic [   AW-1:0] addr_tag_row;
+  logic [   AW-1:0] addr_tag_col;
+  logic [   AW-1:0] addr_step_row;
+  logic [   AW-1:0] addr_step_col;
+  logic [   AW-1:0] res_base_row;
+  logic [   AW-1:0] res_base_col;
+  logic [   AW-1:0] res_step_row;
+  logic [   AW-1:0] res_step_col;
+  logic             res_from_base;
+  assign pix_from_tag  = tag.pixel_base + 1'b1;
+  assign pix_from_step = next_pix_r + 1'b1;
+  assign addr_tag_row  = tag.pos.out_addr + row_step_r;
+  assign addr_tag_col  = tag.pos.out_addr + AW'(cfg.out_pitch);
+  assign addr_step_row = step_addr_r + row_step_r;
+  assign addr_step_col = step_addr_r + AW'(cfg.out_pitch);
+  assign res_base_row  = res_base + res_row_step_r;
+  assign res_base_col  = res_base + AW'(res_pitch);
+  assign res_step_row  = res_next_r + res_row_step_r;
+  assign res_step_col  = res_next_r + AW'(res_pitch);
+  assign res_from_base = first && (tag.pixel_base == '0);
+
   // Step the output and residual positions at entry
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      next_pix_r <= cur_pix + 1'b1;
+      next_pix_r <= first ? pix_from_tag : pix_from_step;
       if (ox_last) begin
         step_ox_r   <= '0;
         step_oy_r   <= cur_oy + 1'b1;
-        step_addr_r <= cur_addr + row_step_r;
-        res_next_r  <= cur_res + res_row_step_r;
+        step_addr_r <= first ? addr_tag_row : addr_step_row;
+        res_next_r  <= res_from_base ? res_base_row : res_step_row;
       end else begin
         step_ox_r   <= cur_ox + 1'b1;
         step_oy_r   <= cur_oy;
-        step_addr_r <= cur_addr + AW'(cfg.out_pitch);
-        res_next_r  <= cur_res + AW'(res_pitch);
+        step_addr_r <= first ? addr_tag_col : addr_step_col;
+        res_next_r  <= res_from_base ? res_base_col : res_step_col;
       end
     end else if ((state_r == ST_RUN) && mul_done) begin
       res_next_r <= (ox_s0 == out_w_m1_r) ? mul_result + res_row_step_r : mul_result + AW'(res_pitch);
@@ -522,8 +548,13 @@ module chw_post
         end
       end
     end
-    for (int p = 0; p < N; p++) begin
-      head_mask[p] = (p >= 32'(head_offset)) && (p < 32'(head_offset) + 32'(tag.channels));
+    head_mask = '0;
+    for (int k = 0; k < ROT_STEPS; k++) begin
+      if (32'(head_offset) == k * ROT_STEP) begin
+        for (int p = k * ROT_STEP; p < N; p++) begin
+          head_mask[p] = (p - k * ROT_STEP) < 32'(tag.channels);
+        end
+      end
     end
   end
 
@@ -601,6 +632,7 @@ module chw_post
 
   // Find the first and last word groups of a raw pixel, a stage ahead of the writer
   always_comb used_s0 = word_usage(mask_r[0]);
+  always_comb used_tap = word_usage(mask_r[LAST-1]);
 
   always_comb begin
     group_first_s0 = '0;
@@ -617,14 +649,44 @@ module chw_post
     end
   end
 
+  // Register the writer's view of the pixel at its tap, stage 1 for raw pixels and the last
+  // stage otherwise, so that its stall reads no format select
+  always_comb begin
+    first_used = used_s0[WR_LANES-1:0];
+    for (int g = GROUPS - 1; g > 0; g--) begin
+      if (GROUP_W'(g) == group_first_s0) begin
+        first_used = used_s0[WR_LANES*g+:WR_LANES];
+      end
+    end
+  end
+
+  logic                writer_valid_r;
+  logic [   USE_W-1:0] writer_used_r;
+  logic [WR_LANES-1:0] writer_first_used_r;
+  logic                writer_first_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      writer_valid_r <= 1'b0;
+    end else if (adv) begin
+      writer_valid_r <= int32_r ? valid_r[0] : (valid_r[LAST-1] && write_r[LAST-1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      writer_used_r       <= int32_r ? used_s0 : used_tap;
+      writer_first_used_r <= int32_r ? first_used : used_tap[WR_LANES-1:0];
+      writer_first_last_r <= !int32_r || (group_first_s0 == group_final_s0);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (adv) begin
       mask_r[0] <= head_mask;
       block_low_r[0] <= (N < 16) ? head_block[LOW_W-1:0] : '0;
-      used_s1 <= used_s0;
       group_first_s1 <= group_first_s0;
       group_final_s1 <= group_final_s0;
-      used_last <= word_usage(mask_r[LAST-1]);
       sel_r[0] <= hit[1];
       col_r[0] <= COL_W'(cur_ox);
       res_words_r[0] <= '0;
@@ -692,7 +754,7 @@ module chw_post
       .i_bias_slot     (sel_r[0]),
       .o_bias          (bias),
       .o_mult          (mult),
-      .i_shift_slot    (sel_r[SHIFT_STAGE]),
+      .i_shift_slot    (sel_r[SHIFT_STAGE-1]),
       .o_shift         (shift),
       .i_res_push      (res_push),
       .i_res_push_words(res_words_r[0]),
@@ -811,16 +873,12 @@ module chw_post
   end
 
   // Writer
-  logic             writer_valid;
-  logic [  WAW-1:0] writer_word;
-  logic [USE_W-1:0] writer_used;
-  logic [    N-1:0] writer_mask;
-  logic [      2:0] writer_lead;
-  assign writer_valid = int32_r ? valid_r[1] : (valid_r[LAST] && write_r[LAST]);
-  assign writer_word  = int32_r ? word_r[1] : word_r[LAST];
-  assign writer_mask  = int32_r ? mask_r[1] : mask_r[LAST];
-  assign writer_used  = int32_r ? used_s1 : used_last;
-  assign writer_lead  = int32_r ? 3'd0 : (int4_r ? block_low_r[LAST][3:1] : block_low_r[LAST][2:0]);
+  logic [WAW-1:0] writer_word;
+  logic [  N-1:0] writer_mask;
+  logic [    2:0] writer_lead;
+  assign writer_word = int32_r ? word_r[1] : word_r[LAST];
+  assign writer_mask = int32_r ? mask_r[1] : mask_r[LAST];
+  assign writer_lead = int32_r ? 3'd0 : (int4_r ? block_low_r[LAST][3:1] : block_low_r[LAST][2:0]);
 
   chw_post_writer #(
       .N(N)
@@ -830,14 +888,16 @@ module chw_post
       .i_abort       (i_abort),
       .i_int4        (int4_r),
       .i_int32       (int32_r),
-      .i_valid       (writer_valid),
+      .i_valid       (writer_valid_r),
       .i_hold        (hold),
       .i_word_addr   (writer_word),
       .i_lead        (writer_lead),
       .i_mask        (writer_mask),
-      .i_word_used   (writer_used),
+      .i_word_used   (writer_used_r),
       .i_group_first (group_first_s1),
       .i_group_final (group_final_s1),
+      .i_first_used  (writer_first_used_r),
+      .i_first_last  (writer_first_last_r),
       .i_values      (results),
       .i_sums        (sums),
       .o_stall       (writer_stall),
@@ -1094,6 +1154,21 @@ module chw_post
     accept && pool_en_r |-> 32'(cfg.out_w) <= MAX_COLS);
   a_residual_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_addr_s0[2:0] == 3'd0);
+  a_writer_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    writer_valid_r == (int32_r ? valid_r[1] : (valid_r[LAST] && write_r[LAST])));
+  a_writer_used_raw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    writer_valid_r && int32_r |-> writer_used_r == word_usage(
+      mask_r[1]
+  ));
+  a_writer_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    writer_valid_r && !int32_r |-> writer_used_r == word_usage(
+      mask_r[LAST]
+  ));
+  a_format_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r != '0 |=> $stable(int32_r));
   a_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_layer_done |=> !o_layer_done);
 `endif

@@ -27,6 +27,8 @@ module chw_post_writer
     input  logic [    LANES*GROUPS-1:0]       i_word_used,
     input  logic [         GROUP_W-1:0]       i_group_first,
     input  logic [         GROUP_W-1:0]       i_group_final,
+    input  logic [           LANES-1:0]       i_first_used,
+    input  logic                              i_first_last,
     input  logic [               N-1:0][ 7:0] i_values,
     input  logic [               N-1:0][31:0] i_sums,
     output logic                              o_stall,
@@ -46,6 +48,8 @@ module chw_post_writer
 
   logic                                 mid_r;
   logic      [GROUP_W-1:0]              group_r;
+  logic      [  LANES-1:0]              mid_used_r;
+  logic                                 mid_last_r;
   logic      [ GROUPS-1:0]              group_used;
   logic      [GROUP_W-1:0]              group;
   logic      [GROUP_W-1:0]              group_next;
@@ -63,8 +67,9 @@ module chw_post_writer
   logic      [  LANES-1:0]              out_valid_r;
   spad_req_t [  LANES-1:0]              out_r;
 
-  // Walk the groups of eight positions that hold channels. The first and last groups come
-  // registered with the pixel, so that the stall depends on no search over the usage bits.
+  // Walk the groups of eight positions that hold channels. The stall reads only registers: the
+  // first group's words come with the pixel, and each later group's words are registered as the
+  // group before it is taken.
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       group_used[g] = |i_word_used[LANES*g+:LANES];
@@ -76,7 +81,7 @@ module chw_post_writer
         group_next = GROUP_W'(g);
       end
     end
-    group_last = !i_int32 || (group == i_group_final);
+    group_last = mid_r ? mid_last_r : i_first_last;
   end
 
   // Pack the words of one cycle. Below 8 positions for INT8, and below 16 for INT4, a band
@@ -125,15 +130,9 @@ module chw_post_writer
     end
   end
 
-  // Push every word with bytes to write, all lanes together. The usage bits come from a
-  // register, which keeps the packing logic off the stall path.
+  // Push every word with bytes to write, all lanes together
   always_comb begin
-    needed = i_word_used[LANES-1:0];
-    for (int g = 1; g < GROUPS; g++) begin
-      if (i_int32 && (GROUP_W'(g) == group)) begin
-        needed = i_word_used[LANES*g+:LANES];
-      end
-    end
+    needed  = mid_r ? mid_used_r : i_first_used;
     push_ok = 1'b1;
     for (int j = 0; j < LANES; j++) begin
       if (needed[j] && !push_ready[j]) begin
@@ -156,6 +155,13 @@ module chw_post_writer
     end else if (take) begin
       mid_r   <= !group_last;
       group_r <= group_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      mid_used_r <= i_word_used[LANES*group_next+:LANES];
+      mid_last_r <= (group_next == i_group_final);
     end
   end
 
@@ -216,6 +222,17 @@ module chw_post_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && i_int32 |-> group_used[i_group_first] && group_used[i_group_final]
         && (i_group_first <= i_group_final));
+  a_first_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> i_first_used == (i_int32 ? i_word_used[LANES*i_group_first+:LANES]
+                                         : i_word_used[LANES-1:0]));
+  a_first_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> i_first_last == (!i_int32 || (i_group_first == i_group_final)));
+  a_mid_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && mid_r |-> mid_used_r == i_word_used[LANES*group_r+:LANES]
+        && mid_last_r == (group_r == i_group_final));
   a_group_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && i_int32 && !group_last |-> (group_next > group) && group_used[group_next]);
