@@ -9,8 +9,10 @@ package chw_pkg;
   localparam int HOLD_SLOTS = 4;
   localparam int CREDIT_W = $clog2(HOLD_SLOTS + 1);
 
-  // Layers in flight at once. A context is named by one bit wherever it travels with a tile.
+  // Layers in flight at once. Every per-context vector is sized by LAYER_CTXS, but the units
+  // order their contexts as older and newer, so the value must stay 2.
   localparam int LAYER_CTXS = 2;
+  localparam int CTX_W = $clog2(LAYER_CTXS);
   localparam int VOTE_COUNT_W = $clog2(ARRAY_DIM * ARRAY_DIM / 4 + 1);
 
   // Bus widths
@@ -77,6 +79,9 @@ package chw_pkg;
     MODE_DUAL   = 2'd1,
     MODE_TRIPLE = 2'd2
   } mode_e;
+
+  // Layer context index
+  typedef logic [CTX_W-1:0] ctx_t;
 
   typedef enum logic [2:0] {
     MST_RUN     = 3'd0,
@@ -243,7 +248,7 @@ package chw_pkg;
     logic [PIX_W-1:0]   pixel_base;
     logic [5:0]         pixels;
     logic [5:0]         channels;
-    logic               ctx;
+    ctx_t               ctx;
     logic               layer_last;
     logic               parity_error;
   } tile_tag_t;
