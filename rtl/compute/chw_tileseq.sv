@@ -9,18 +9,18 @@ module chw_tileseq
     input logic i_rst_n,
 
     // Layer control
-    input  layer_cfg_t               i_cfg,
-    input  logic                     i_start,
-    input  logic                     i_start_ctx,
-    input  logic                     i_abort,
-    input  logic                     i_restart,
-    input  logic                     i_restart_ctx,
-    input  mode_e                    i_mode,
-    input  logic                     i_issue_hold,
-    input  logic                     i_may_issue,
-    input  logic       [EPOCH_W-1:0] i_epoch,
-    output logic       [        1:0] o_issue_done,
-    output logic                     o_idle,
+    input  layer_cfg_t                  i_cfg,
+    input  logic                        i_start,
+    input  ctx_t                        i_start_ctx,
+    input  logic                        i_abort,
+    input  logic                        i_restart,
+    input  ctx_t                        i_restart_ctx,
+    input  mode_e                       i_mode,
+    input  logic                        i_issue_hold,
+    input  logic                        i_may_issue,
+    input  logic       [   EPOCH_W-1:0] i_epoch,
+    output logic       [LAYER_CTXS-1:0] o_issue_done,
+    output logic                        o_idle,
 
     // Tile commands to the feeders
     output logic              o_tile_valid,
@@ -71,7 +71,7 @@ module chw_tileseq
   // Position of a tile or of the next row to generate, in the layer context ctx. A band split
   // by a mode rise keeps the restart pixel of its upper half while the lower half is walked.
   typedef struct packed {
-    logic              ctx;
+    ctx_t              ctx;
     logic [CH_W-1:0]   base;
     logic [CH_W-1:0]   left;
     logic [ADDR_W-1:0] wgt_addr;
@@ -114,109 +114,109 @@ module chw_tileseq
   } layer_t;
 
   // Layer contexts
-  layer_t                                 layer_r             [         2];
-  layer_t                                 cur;
-  mode_e     [          1:0]              mode_r;
-  mode_e     [          1:0]              mode_nxt;
-  logic      [          1:0]              active_r;
-  logic      [          1:0]              active_nxt;
-  logic      [          1:0][        1:0] setup_r;
-  logic      [          1:0]              gen_done_r;
-  logic      [          1:0]              gen_done_nxt;
-  logic      [          1:0]              issue_done_r;
-  logic      [          1:0]              issue_done_nxt;
-  logic      [          1:0][  SEQ_W-1:0] seq_r;
-  logic                                   newest_r;
-  logic                                   old;
-  logic                                   young;
-  logic      [          1:0]              rise;
+  layer_t                                   layer_r             [LAYER_CTXS];
+  layer_t                                   cur;
+  mode_e     [LAYER_CTXS-1:0]               mode_r;
+  mode_e     [LAYER_CTXS-1:0]               mode_nxt;
+  logic      [LAYER_CTXS-1:0]               active_r;
+  logic      [LAYER_CTXS-1:0]               active_nxt;
+  logic      [LAYER_CTXS-1:0][         1:0] setup_r;
+  logic      [LAYER_CTXS-1:0]               gen_done_r;
+  logic      [LAYER_CTXS-1:0]               gen_done_nxt;
+  logic      [LAYER_CTXS-1:0]               issue_done_r;
+  logic      [LAYER_CTXS-1:0]               issue_done_nxt;
+  logic      [LAYER_CTXS-1:0][   SEQ_W-1:0] seq_r;
+  ctx_t                                     newest_r;
+  ctx_t                                     old;
+  ctx_t                                     young;
+  logic      [LAYER_CTXS-1:0]               rise;
 
   // Generator
-  cursor_t                                gen_r;
-  cursor_t                                gen_nxt;
-  logic                                   gen_busy_r;
-  logic                                   gen_busy_nxt;
-  logic      [    ROW_W-1:0]              row_r;
-  logic      [    ROW_W-1:0]              row_nxt;
-  logic      [    ROW_W-1:0]              row_end_r;
-  walker_t                                walk_step;
-  logic      [     ADDR_W:0]              in_row_sum;
-  logic      [     ADDR_W:0]              in_col_sum;
-  logic      [TAG_CNT_W-1:0]              gen_width;
-  logic                                   gen_last;
-  logic                                   gen_en;
-  logic                                   pixel_end;
-  logic                                   tile_end;
-  row_base_t                              gen_row;
-  logic                                   fresh;
-  logic                                   fresh_ctx;
+  cursor_t                                  gen_r;
+  cursor_t                                  gen_nxt;
+  logic                                     gen_busy_r;
+  logic                                     gen_busy_nxt;
+  logic      [     ROW_W-1:0]               row_r;
+  logic      [     ROW_W-1:0]               row_nxt;
+  logic      [     ROW_W-1:0]               row_end_r;
+  walker_t                                  walk_step;
+  logic      [      ADDR_W:0]               in_row_sum;
+  logic      [      ADDR_W:0]               in_col_sum;
+  logic      [ TAG_CNT_W-1:0]               gen_width;
+  logic                                     gen_last;
+  logic                                     gen_en;
+  logic                                     pixel_end;
+  logic                                     tile_end;
+  row_base_t                                gen_row;
+  logic                                     fresh;
+  ctx_t                                     fresh_ctx;
 
   // Staging and output registers
-  row_base_t [        N-1:0]              stage_rows_r;
-  cursor_t                                stage_start_r;
-  logic      [TAG_CNT_W-1:0]              stage_pixels_r;
-  logic      [TAG_CNT_W-1:0]              stage_channels_r;
-  logic                                   stage_layer_last_r;
-  logic      [   ADDR_W-1:0]              stage_read_first_r;
-  logic      [   ADDR_W-1:0]              stage_read_last_r;
-  logic      [   ADDR_W-1:0]              stage_write_first_r;
-  logic      [   ADDR_W-1:0]              stage_write_last_r;
-  logic                                   stage_read_wrap_r;
-  logic                                   stage_full_r;
-  logic                                   stage_full_nxt;
-  row_base_t [        N-1:0]              out_rows_r;
-  cursor_t                                out_start_r;
-  logic      [TAG_CNT_W-1:0]              out_pixels_r;
-  logic      [TAG_CNT_W-1:0]              out_channels_r;
-  logic                                   out_layer_last_r;
-  logic      [   ADDR_W-1:0]              out_read_lo_r;
-  logic      [   ADDR_W-1:0]              out_read_hi_r;
-  logic      [   ADDR_W-1:0]              out_write_lo_r;
-  logic      [   ADDR_W-1:0]              out_write_hi_r;
-  logic                                   out_full_r;
-  logic                                   out_full_nxt;
-  logic                                   out_fresh_r;
-  logic                                   load_out;
-  logic                                   take;
-  logic      [TAG_CNT_W-1:0]              out_width;
-  logic      [      EXT_W:0]              read_end;
-  logic      [   ADDR_W-1:0]              stage_in_base;
-  logic      [   ADDR_W-1:0]              read_start;
-  logic      [     ADDR_W:0]              write_end;
+  row_base_t [         N-1:0]               stage_rows_r;
+  cursor_t                                  stage_start_r;
+  logic      [ TAG_CNT_W-1:0]               stage_pixels_r;
+  logic      [ TAG_CNT_W-1:0]               stage_channels_r;
+  logic                                     stage_layer_last_r;
+  logic      [    ADDR_W-1:0]               stage_read_first_r;
+  logic      [    ADDR_W-1:0]               stage_read_last_r;
+  logic      [    ADDR_W-1:0]               stage_write_first_r;
+  logic      [    ADDR_W-1:0]               stage_write_last_r;
+  logic                                     stage_read_wrap_r;
+  logic                                     stage_full_r;
+  logic                                     stage_full_nxt;
+  row_base_t [         N-1:0]               out_rows_r;
+  cursor_t                                  out_start_r;
+  logic      [ TAG_CNT_W-1:0]               out_pixels_r;
+  logic      [ TAG_CNT_W-1:0]               out_channels_r;
+  logic                                     out_layer_last_r;
+  logic      [    ADDR_W-1:0]               out_read_lo_r;
+  logic      [    ADDR_W-1:0]               out_read_hi_r;
+  logic      [    ADDR_W-1:0]               out_write_lo_r;
+  logic      [    ADDR_W-1:0]               out_write_hi_r;
+  logic                                     out_full_r;
+  logic                                     out_full_nxt;
+  logic                                     out_fresh_r;
+  logic                                     load_out;
+  logic                                     take;
+  logic      [ TAG_CNT_W-1:0]               out_width;
+  logic      [       EXT_W:0]               read_end;
+  logic      [    ADDR_W-1:0]               stage_in_base;
+  logic      [    ADDR_W-1:0]               read_start;
+  logic      [      ADDR_W:0]               write_end;
 
   // History of issued tiles not yet retired
-  cursor_t                                hist_r              [HOLD_SLOTS];
-  logic      [   SLOT_W-1:0]              hist_rd_r;
-  logic      [   SLOT_W-1:0]              hist_rd_nxt;
-  logic      [   SLOT_W-1:0]              hist_wr_r;
-  logic      [   SLOT_W-1:0]              hist_wr_nxt;
-  logic      [  CREDIT_W-1:0]              hist_count_r;
-  logic      [  CREDIT_W-1:0]              hist_count_nxt;
-  logic      [          1:0][CREDIT_W-1:0] ctx_count_r;
-  logic      [          1:0][CREDIT_W-1:0] ctx_count_nxt;
-  logic                                   hist_pop;
-  logic                                   hist_push;
-  logic      [   SLOT_W-1:0]              hist_second;
-  logic                                   rewind_load;
-  cursor_t                                rewind_target;
+  cursor_t                                  hist_r              [HOLD_SLOTS];
+  logic      [    SLOT_W-1:0]               hist_rd_r;
+  logic      [    SLOT_W-1:0]               hist_rd_nxt;
+  logic      [    SLOT_W-1:0]               hist_wr_r;
+  logic      [    SLOT_W-1:0]               hist_wr_nxt;
+  logic      [  CREDIT_W-1:0]               hist_count_r;
+  logic      [  CREDIT_W-1:0]               hist_count_nxt;
+  logic      [LAYER_CTXS-1:0][CREDIT_W-1:0] ctx_count_r;
+  logic      [LAYER_CTXS-1:0][CREDIT_W-1:0] ctx_count_nxt;
+  logic                                     hist_pop;
+  logic                                     hist_push;
+  logic      [    SLOT_W-1:0]               hist_second;
+  logic                                     rewind_load;
+  cursor_t                                  rewind_target;
 
   // Reloads of the generator
-  logic                                   pending;
-  logic                                   restart_first;
-  logic                                   reload;
-  logic                                   drop;
-  cursor_t                                issue_cursor;
-  cursor_t                                reload_source;
+  logic                                     pending;
+  logic                                     restart_first;
+  logic                                     reload;
+  logic                                     drop;
+  cursor_t                                  issue_cursor;
+  cursor_t                                  reload_source;
 
   // Kernel extent terms
-  logic      [          2:0]              kh_m1;
-  logic      [          2:0]              kw_m1;
-  logic      [     CH_W-1:0]              c_out_m1;
+  logic      [           2:0]               kh_m1;
+  logic      [           2:0]               kw_m1;
+  logic      [      CH_W-1:0]               c_out_m1;
 
   // Events
-  logic                                   abort;
-  logic                                   rewind;
-  logic                                   restart;
+  logic                                     abort;
+  logic                                     rewind;
+  logic                                     restart;
 
   // Advance a history pointer with wrap at HOLD_SLOTS
   function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
@@ -254,7 +254,7 @@ module chw_tileseq
   endfunction
 
   // Give the cursor at the first tile of a layer
-  function automatic cursor_t first_of(input logic ctx, input layer_t layer, input mode_e mode);
+  function automatic cursor_t first_of(input ctx_t ctx, input layer_t layer, input mode_e mode);
     cursor_t cursor;
     cursor          = '0;
     cursor.ctx      = ctx;
@@ -283,7 +283,7 @@ module chw_tileseq
 
   // Order the two contexts by their start
   assign young   = newest_r;
-  assign old     = (active_r[0] && active_r[1]) ? !newest_r : young;
+  assign old     = (&active_r) ? !newest_r : young;
 
   assign abort   = i_abort && (active_r != '0);
   assign rewind  = i_rewind && (active_r != '0) && !i_abort;
@@ -292,10 +292,10 @@ module chw_tileseq
 
   // Follow mode rises inside a layer and take the mode afresh at start
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < LAYER_CTXS; c++) begin
       rise[c]     = active_r[c] && !i_abort && (i_mode > mode_r[c]);
       mode_nxt[c] = mode_r[c];
-      if (rise[c] || (i_start && (i_start_ctx == 1'(c)))) begin
+      if (rise[c] || (i_start && (i_start_ctx == ctx_t'(c)))) begin
         mode_nxt[c] = i_mode;
       end
     end
@@ -303,7 +303,7 @@ module chw_tileseq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_r <= {MODE_PERF, MODE_PERF};
+      mode_r <= {LAYER_CTXS{MODE_PERF}};
     end else begin
       mode_r <= mode_nxt;
     end
@@ -314,9 +314,9 @@ module chw_tileseq
   assign kw_m1 = i_cfg.kw - 3'd1;
   assign c_out_m1 = i_cfg.c_out - 1'b1;
 
-  for (genvar c = 0; c < 2; c++) begin : g_layer
+  for (genvar c = 0; c < LAYER_CTXS; c++) begin : g_layer
     always_ff @(posedge i_clk) begin
-      if (i_start && (i_start_ctx == 1'(c))) begin
+      if (i_start && (i_start_ctx == ctx_t'(c))) begin
         layer_r[c].wgt_base <= i_cfg.wgt_base;
         layer_r[c].c_out <= i_cfg.c_out;
         layer_r[c].wgt_step_full <= i_cfg.wgt_pitch << LOG_N;
@@ -531,7 +531,7 @@ module chw_tileseq
     if (reload) begin
       gen_nxt = fit_mode(reload_source, mode_nxt[reload_source.ctx]);
       gen_done_nxt[reload_source.ctx] = 1'b0;
-      if (active_r[0] && active_r[1] && (reload_source.ctx == old)) begin
+      if ((&active_r) && (reload_source.ctx == old)) begin
         gen_done_nxt[young] = 1'b0;
       end
     end
@@ -547,7 +547,7 @@ module chw_tileseq
       hist_count_nxt = '0;
       ctx_count_nxt  = '0;
       issue_done_nxt[rewind_target.ctx] = 1'b0;
-      if (active_r[0] && active_r[1] && (rewind_target.ctx == old)) begin
+      if ((&active_r) && (rewind_target.ctx == old)) begin
         issue_done_nxt[young] = 1'b0;
         gen_done_nxt[young]   = 1'b0;
       end
@@ -562,7 +562,7 @@ module chw_tileseq
     end
 
     // Leave a layer once its last tile is taken and every tile of it has retired
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < LAYER_CTXS; c++) begin
       if (issue_done_nxt[c] && (ctx_count_nxt[c] == '0)) begin
         active_nxt[c] = 1'b0;
       end
@@ -598,7 +598,7 @@ module chw_tileseq
       setup_r      <= '0;
       gen_done_r   <= '1;
       issue_done_r <= '0;
-      newest_r     <= 1'b0;
+      newest_r     <= '0;
       gen_busy_r   <= 1'b0;
       row_r        <= '0;
       row_end_r    <= ROW_W'(N - 1);
@@ -624,7 +624,7 @@ module chw_tileseq
       hist_wr_r    <= hist_wr_nxt;
       hist_count_r <= hist_count_nxt;
       ctx_count_r  <= ctx_count_nxt;
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < LAYER_CTXS; c++) begin
         if (setup_r[c] != 2'd0) begin
           setup_r[c] <= (setup_r[c] == 2'd3) ? 2'd0 : setup_r[c] + 1'b1;
         end
@@ -815,7 +815,7 @@ module chw_tileseq
   // Tiles of the older layer are issued before any of the younger
   a_issue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && (active_r == 2'b11) && (out_start_r.ctx == young) |-> issue_done_r[old]);
+    take && (&active_r) && (out_start_r.ctx == young) |-> issue_done_r[old]);
 
   // Tile geometry stays inside the effective array
   a_tile_size :
@@ -825,10 +825,10 @@ module chw_tileseq
         && (o_tile.tag.channels != '0) && (o_tile.tag.channels <= out_width));
 
   // Mode never falls inside a layer
-  for (genvar c = 0; c < 2; c++) begin : g_mode_check
+  for (genvar c = 0; c < LAYER_CTXS; c++) begin : g_mode_check
     a_mode_rise_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      active_r[c] && !(i_start && (i_start_ctx == 1'(c))) |=> mode_r[c] >= $past(
+      active_r[c] && !(i_start && (i_start_ctx == ctx_t'(c))) |=> mode_r[c] >= $past(
         mode_r[c]
     ));
   end
