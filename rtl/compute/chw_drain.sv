@@ -7,13 +7,13 @@ module chw_drain
     parameter int N = ARRAY_DIM,
     parameter bit ENABLE_TRIPLE = 1'b1
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_abort,
-    input  logic                       i_clear,
-    input  logic [1:0][LAYER_ID_W-1:0] i_layer_id,
-    input  logic [1:0][   EPOCH_W-1:0] i_epoch_floor,
-    output logic                       o_idle,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_abort,
+    input  logic                                  i_clear,
+    input  logic [LAYER_CTXS-1:0][LAYER_ID_W-1:0] i_layer_id,
+    input  logic [LAYER_CTXS-1:0][   EPOCH_W-1:0] i_epoch_floor,
+    output logic                                  o_idle,
 
     // Drain lanes from the array
     input drain_lane_t [N-1:0][CHAIN_PAR-1:0] i_drain,
@@ -31,9 +31,9 @@ module chw_drain
     // Credit, retire and rewind to the sequencer
     output logic o_credit_return,
     output logic o_retire,
-    output logic o_retire_ctx,
+    output ctx_t o_retire_ctx,
     output logic o_rewind,
-    output logic o_rewind_ctx,
+    output ctx_t o_rewind_ctx,
 
     // Mismatch events
     output logic         o_fault_valid,
@@ -42,7 +42,7 @@ module chw_drain
     // Recovery actions and counts
     output logic                     o_replay,
     output logic                     o_escalate,
-    output logic                     o_escalate_ctx,
+    output ctx_t                     o_escalate_ctx,
     output mode_e                    o_escalate_mode,
     output logic                     o_uncorrectable,
     output logic  [VOTE_COUNT_W-1:0] o_vote_corrected
@@ -119,7 +119,7 @@ module chw_drain
   logic         [ CORRECTED_W-1:0]                           head_corrected;
   logic                                                      head_ready;
   logic                                                      head_older;
-  logic                                                      head_ctx;
+  ctx_t                                                      head_ctx;
   logic         [     EPOCH_W-1:0]                           head_floor;
   logic                                                      head_below_floor;
   logic                                                      head_stale;
@@ -163,7 +163,7 @@ module chw_drain
   logic                                                      retire_r;
   logic                                                      rewind_r;
   logic                                                      escalate_r;
-  logic                                                      verdict_ctx_r;
+  ctx_t                                                      verdict_ctx_r;
   mode_e                                                     escalate_mode_r;
   logic                                                      uncorrectable_r;
   logic         [VOTE_COUNT_W-1:0]                           vote_corrected_r;
@@ -580,7 +580,7 @@ module chw_drain
       retire_r         <= 1'b0;
       rewind_r         <= 1'b0;
       escalate_r       <= 1'b0;
-      verdict_ctx_r    <= 1'b0;
+      verdict_ctx_r    <= '0;
       escalate_mode_r  <= MODE_PERF;
       uncorrectable_r  <= 1'b0;
       vote_corrected_r <= '0;
