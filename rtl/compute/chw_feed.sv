@@ -11,16 +11,16 @@ module chw_feed
     input logic i_rst_n,
 
     // Layer control
-    input  layer_cfg_t       i_cfg,
-    input  logic             i_start,
-    input  logic             i_start_ctx,
-    input  logic             i_abort,
-    input  logic             i_release,
-    input  logic             i_flush,
-    output logic             o_idle,
-    output logic             o_chain_empty,
-    output logic             o_poison,
-    output logic       [1:0] o_poison_ctx,
+    input  layer_cfg_t                  i_cfg,
+    input  logic                        i_start,
+    input  ctx_t                        i_start_ctx,
+    input  logic                        i_abort,
+    input  logic                        i_release,
+    input  logic                        i_flush,
+    output logic                        o_idle,
+    output logic                        o_chain_empty,
+    output logic                        o_poison,
+    output logic       [LAYER_CTXS-1:0] o_poison_ctx,
 
     // Tile commands from the sequencer
     input  logic              i_tile_valid,
@@ -65,14 +65,14 @@ module chw_feed
   } feed_tile_t;
 
   // Layer constants of both contexts, and of the tile being fed
-  feed_layer_t [1:0] layers;
-  logic [1:0][N-1:0][SPAD_WORD_ADDR_W-1:0] wgt_offset;
-  logic [1:0] layer_ready;
+  feed_layer_t [LAYER_CTXS-1:0] layers;
+  logic [LAYER_CTXS-1:0][N-1:0][SPAD_WORD_ADDR_W-1:0] wgt_offset;
+  logic [LAYER_CTXS-1:0] layer_ready;
   // The feed control reads only the counts, the pad and the format of the tile being fed
   /* verilator lint_off UNUSEDSIGNAL */
   feed_layer_t layer;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic wgt_next_ctx_r;
+  ctx_t wgt_next_ctx_r;
   pbyte_t act_pad;
 
   // Tile intake
@@ -91,7 +91,7 @@ module chw_feed
   logic [N-1:0] act_req_valid;
   logic [N-1:0][SPAD_WORD_ADDR_W-1:0] act_req_addr;
   logic [N-1:0][SLOT_W-1:0] act_req_slot;
-  logic [N-1:0] act_req_ctx;
+  ctx_t [N-1:0] act_req_ctx;
   logic [N-1:0] act_grant;
   logic [N-1:0] act_fill;
   logic [N-1:0] act_has;
@@ -102,7 +102,7 @@ module chw_feed
   logic [N-1:0] wgt_req_valid;
   logic [N-1:0][SPAD_WORD_ADDR_W-1:0] wgt_req_addr;
   logic [N-1:0][SLOT_W-1:0] wgt_req_slot;
-  logic [N-1:0] wgt_req_ctx;
+  ctx_t [N-1:0] wgt_req_ctx;
   logic [N-1:0] wgt_grant;
   logic [N-1:0] wgt_fill;
   logic [N-1:0] wgt_has;
@@ -115,13 +115,13 @@ module chw_feed
   logic [READ_LANES-1:0][SPAD_DATA_W-1:0] act_fill_data;
   logic [READ_LANES-1:0][7:0] act_fill_parity;
   logic [READ_LANES-1:0] act_port_poison;
-  logic [READ_LANES-1:0] act_port_poison_ctx;
+  ctx_t [READ_LANES-1:0] act_port_poison_ctx;
   logic [READ_LANES-1:0] act_port_idle;
   logic [READ_LANES-1:0][SLOT_W-1:0] wgt_fill_slot;
   logic [READ_LANES-1:0][SPAD_DATA_W-1:0] wgt_fill_data;
   logic [READ_LANES-1:0][7:0] wgt_fill_parity;
   logic [READ_LANES-1:0] wgt_port_poison;
-  logic [READ_LANES-1:0] wgt_port_poison_ctx;
+  ctx_t [READ_LANES-1:0] wgt_port_poison_ctx;
   logic [READ_LANES-1:0] wgt_port_idle;
 
   // Feed control
@@ -168,20 +168,20 @@ module chw_feed
   logic tag_push;
   logic tag_idle;
   logic poison_r;
-  logic [1:0] poison_ctx_r;
-  logic [1:0] poison_found;
+  logic [LAYER_CTXS-1:0] poison_ctx_r;
+  logic [LAYER_CTXS-1:0] poison_found;
   logic idle_r;
   logic idle_now;
 
   // Layer constants, one set per context
-  for (genvar c = 0; c < 2; c++) begin : g_layer
+  for (genvar c = 0; c < LAYER_CTXS; c++) begin : g_layer
     chw_feed_layer #(
         .N          (N),
         .ENABLE_INT4(ENABLE_INT4)
     ) u_layer (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_start     (i_start && (i_start_ctx == 1'(c))),
+        .i_start     (i_start && (i_start_ctx == ctx_t'(c))),
         .i_cfg       (i_cfg),
         .o_layer     (layers[c]),
         .o_wgt_offset(wgt_offset[c]),
@@ -323,11 +323,11 @@ module chw_feed
     logic [PORT_LANES-1:0]                       act_valid;
     logic [PORT_LANES-1:0][SPAD_WORD_ADDR_W-1:0] act_addr;
     logic [PORT_LANES-1:0][          SLOT_W-1:0] act_slot;
-    logic [PORT_LANES-1:0]                       act_ctx;
+    ctx_t [PORT_LANES-1:0]                       act_ctx;
     logic [PORT_LANES-1:0]                       wgt_valid;
     logic [PORT_LANES-1:0][SPAD_WORD_ADDR_W-1:0] wgt_addr;
     logic [PORT_LANES-1:0][          SLOT_W-1:0] wgt_slot;
-    logic [PORT_LANES-1:0]                       wgt_ctx;
+    ctx_t [PORT_LANES-1:0]                       wgt_ctx;
 
     // Members past N exist only in builds below eight fetch lanes per feeder
     /* verilator lint_off UNUSEDSIGNAL */
@@ -355,11 +355,11 @@ module chw_feed
         assign act_valid[k] = 1'b0;
         assign act_addr[k]  = '0;
         assign act_slot[k]  = '0;
-        assign act_ctx[k]   = 1'b0;
+        assign act_ctx[k]   = '0;
         assign wgt_valid[k] = 1'b0;
         assign wgt_addr[k]  = '0;
         assign wgt_slot[k]  = '0;
-        assign wgt_ctx[k]   = 1'b0;
+        assign wgt_ctx[k]   = '0;
       end
     end
 

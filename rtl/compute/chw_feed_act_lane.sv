@@ -7,17 +7,17 @@ module chw_feed_act_lane
     parameter  int DEPTH  = FETCH_DEPTH,
     localparam int SLOT_W = $clog2(DEPTH)
 ) (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input logic              i_clear,
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic                         i_clear,
     // The reduction length and byte counts belong to the feed control
     /* verilator lint_off UNUSEDSIGNAL */
-    input feed_layer_t [1:0] i_layer,
+    input feed_layer_t [LAYER_CTXS-1:0] i_layer,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Next tile
     input  logic      i_load,
-    input  logic      i_load_ctx,
+    input  ctx_t      i_load_ctx,
     input  logic      i_load_active,
     input  row_base_t i_load_base,
     output logic      o_next_free,
@@ -26,7 +26,7 @@ module chw_feed_act_lane
     output logic                        o_req_valid,
     output logic [SPAD_WORD_ADDR_W-1:0] o_req_addr,
     output logic [          SLOT_W-1:0] o_req_slot,
-    output logic                        o_req_ctx,
+    output ctx_t                        o_req_ctx,
     input  logic                        i_grant,
 
     // Read data
@@ -53,14 +53,14 @@ module chw_feed_act_lane
   typedef struct packed {
     logic [SPAD_WORD_ADDR_W-1:0] addr;
     logic [SLOT_W-1:0]           slot;
-    logic                        ctx;
+    ctx_t                        ctx;
   } request_t;
 
   // Next tile register
   logic                               next_valid_r;
   logic                               next_active_r;
-  logic                               next_ctx_r;
-  logic                               walk_ctx_r;
+  ctx_t                               next_ctx_r;
+  ctx_t                               walk_ctx_r;
   // The lane reads only the walk counts, the image size and the pitches
   /* verilator lint_off UNUSEDSIGNAL */
   feed_layer_t                        walk_layer;

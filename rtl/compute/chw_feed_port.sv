@@ -15,7 +15,7 @@ module chw_feed_port
     input  logic [LANES-1:0]                       i_lane_valid,
     input  logic [LANES-1:0][SPAD_WORD_ADDR_W-1:0] i_lane_addr,
     input  logic [LANES-1:0][          SLOT_W-1:0] i_lane_slot,
-    input  logic [LANES-1:0]                       i_lane_ctx,
+    input  ctx_t [LANES-1:0]                       i_lane_ctx,
     output logic [LANES-1:0]                       o_grant,
 
     // Scratchpad lane
@@ -31,7 +31,7 @@ module chw_feed_port
     output logic [SPAD_DATA_W-1:0] o_fill_data,
     output logic [            7:0] o_fill_parity,
     output logic                   o_poison,
-    output logic                   o_poison_ctx,
+    output ctx_t                   o_poison_ctx,
     output logic                   o_idle
 );
 
@@ -46,14 +46,14 @@ module chw_feed_port
     logic [SPAD_WORD_ADDR_W-1:0] addr;
     logic [LANE_W-1:0]           lane;
     logic [SLOT_W-1:0]           slot;
-    logic                        ctx;
+    ctx_t                        ctx;
   } request_t;
 
   // Destination of a read until its response returns
   typedef struct packed {
     logic [LANE_W-1:0] lane;
     logic [SLOT_W-1:0] slot;
-    logic              ctx;
+    ctx_t              ctx;
   } flight_t;
 
   logic     [        LANES-1:0] mask_r;

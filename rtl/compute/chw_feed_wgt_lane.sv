@@ -17,14 +17,14 @@ module chw_feed_wgt_lane
     input  logic                        i_load_active,
     input  logic [SPAD_WORD_ADDR_W-1:0] i_next_base,
     input  logic [SPAD_WORD_ADDR_W-1:0] i_offset,
-    input  logic                        i_next_ctx,
+    input  ctx_t                        i_next_ctx,
     output logic                        o_next_free,
 
     // Read request to the arbiter
     output logic                        o_req_valid,
     output logic [SPAD_WORD_ADDR_W-1:0] o_req_addr,
     output logic [          SLOT_W-1:0] o_req_slot,
-    output logic                        o_req_ctx,
+    output ctx_t                        o_req_ctx,
     input  logic                        i_grant,
 
     // Read data
@@ -49,7 +49,7 @@ module chw_feed_wgt_lane
   typedef struct packed {
     logic [SPAD_WORD_ADDR_W-1:0] addr;
     logic [SLOT_W-1:0]           slot;
-    logic                        ctx;
+    ctx_t                        ctx;
   } request_t;
 
   logic                               next_valid_r;
@@ -57,7 +57,7 @@ module chw_feed_wgt_lane
   logic                               busy_r;
   logic     [   SPAD_WORD_ADDR_W-1:0] addr_r;
   logic     [           KWORDS_W-1:0] left_r;
-  logic                               ctx_r;
+  ctx_t                               ctx_r;
   logic                               space;
   // The next free-slot flag serves the activation lanes' early step decision
   /* verilator lint_off UNUSEDSIGNAL */
