@@ -12,14 +12,14 @@ module chw_dw_fetch
     // Layer control
     input  layer_cfg_t i_cfg,
     input  logic       i_start,
-    input  logic       i_start_ctx,
+    input  ctx_t       i_start_ctx,
     input  logic       i_abort,
     input  logic       i_flush,
     input  logic       i_drop,
     output logic       o_empty,
     output logic       o_idle,
     output logic       o_poison,
-    output logic [1:0] o_poison_ctx,
+    output logic [LAYER_CTXS-1:0] o_poison_ctx,
 
     // Tiles from the sequencer
     input  logic     i_tile_valid,
@@ -57,7 +57,6 @@ module chw_dw_fetch
   localparam int ADDR_W = SPAD_BYTE_ADDR_W;
   localparam int LANE_W = N * 8;
   localparam int QUEUE = DW_QUEUE;
-  localparam int CTXS = 2;
   localparam int INFO_DEPTH = DW_OUTSTANDING + 4;
   localparam int OUT_W = $clog2(DW_OUTSTANDING + 1);
   localparam int PEND_W = 5;
@@ -86,19 +85,19 @@ module chw_dw_fetch
     mode_e                mode;
     logic [2:0]           words;
     logic [PAIR_W-1:0]    pair;
-    logic                 ctx;
+    ctx_t                 ctx;
   } beat_t;
 
   // Layer constants of each context, and those of the arriving tile
-  logic signed [DW_POS_W-1:0] in_h_r       [CTXS];
-  logic signed [DW_POS_W-1:0] in_w_r       [CTXS];
-  logic        [    CTXS-1:0] stride2_r;
-  logic        [  ADDR_W-1:0] pitch_r      [CTXS];
-  logic        [  ADDR_W-1:0] pitch3_r     [CTXS];
-  logic        [  ADDR_W-1:0] row_pitch_r  [CTXS];
-  logic        [  ADDR_W-1:0] wgt_pitch2_r [CTXS];
-  logic                       tile_ctx;
-  logic                       tile_stride2;
+  logic signed [  DW_POS_W-1:0] in_h_r       [LAYER_CTXS];
+  logic signed [  DW_POS_W-1:0] in_w_r       [LAYER_CTXS];
+  logic        [LAYER_CTXS-1:0] stride2_r;
+  logic        [    ADDR_W-1:0] pitch_r      [LAYER_CTXS];
+  logic        [    ADDR_W-1:0] pitch3_r     [LAYER_CTXS];
+  logic        [    ADDR_W-1:0] row_pitch_r  [LAYER_CTXS];
+  logic        [    ADDR_W-1:0] wgt_pitch2_r [LAYER_CTXS];
+  ctx_t                         tile_ctx;
+  logic                         tile_stride2;
 
   // Accept decision
   logic                       same_block;
@@ -121,7 +120,7 @@ module chw_dw_fetch
 
   // Previous tile and line buffer state
   logic                       prev_valid_r;
-  logic                       prev_ctx_r;
+  ctx_t                       prev_ctx_r;
   logic        [    CH_W-1:0] prev_base_r;
   mode_e                      prev_mode_r;
   logic        [   DIM_W-1:0] prev_oy_r;
@@ -133,12 +132,12 @@ module chw_dw_fetch
   logic                       pass_ok_r;
   logic                       pass_ok;
   logic                       lb_ok_r;
-  logic                       lb_ctx_r;
+  ctx_t                       lb_ctx_r;
   logic        [    CH_W-1:0] lb_base_r;
   mode_e                      lb_mode_r;
   logic signed [DW_POS_W-1:0] lb_y0_r;
   logic                       wgt_ok_r;
-  logic                       wgt_ctx_r;
+  ctx_t                       wgt_ctx_r;
   logic        [    CH_W-1:0] wgt_base_r;
   logic        [         5:0] wgt_channels_r;
 
@@ -155,7 +154,7 @@ module chw_dw_fetch
   logic        [LANES-1:0]    beat_lanes;
   logic        [LANES-1:0][SPAD_WORD_ADDR_W-1:0] beat_addr;
   mode_e                      f_mode_r;
-  logic                       f_ctx_r;
+  ctx_t                       f_ctx_r;
   logic        [         2:0] f_words_r;
   logic        [  ADDR_W-1:0] f_wgt_addr_r;
   logic        [  PAIR_W-1:0] f_pair_r;
@@ -212,7 +211,7 @@ module chw_dw_fetch
   logic        [DW_SLOTS*LANE_W-1:0] lb_wdata_r;
   logic        [N-1:0][71:0]  wgt_r;
   logic                       poison_r;
-  logic        [1:0]          poison_ctx_r;
+  logic        [LAYER_CTXS-1:0] poison_ctx_r;
   logic                       poison_found;
 
   // Return the input row mask of a tile
@@ -726,7 +725,7 @@ module chw_dw_fetch
       poison_ctx_r <= '0;
     end else if (poison_found) begin
       poison_r     <= 1'b1;
-      poison_ctx_r <= poison_ctx_r | (2'b01 << info.ctx);
+      poison_ctx_r <= poison_ctx_r | (LAYER_CTXS'(1) << info.ctx);
     end
   end
 

@@ -12,7 +12,7 @@ module chw_dw_seq
     // Layer control
     input  layer_cfg_t         i_cfg,
     input  logic               i_start,
-    input  logic               i_start_ctx,
+    input  ctx_t               i_start_ctx,
     input  logic               i_abort,
     input  mode_e              i_mode,
     input  logic               i_issue_hold,
@@ -26,7 +26,7 @@ module chw_dw_seq
     // Issue credits
     input  logic i_credit_ok,
     output logic o_credit_take,
-    output logic o_credit_take_ctx,
+    output ctx_t o_credit_take_ctx,
 
     // Tiles dropped from the fetch unit before they stream
     input logic                  i_drop,
@@ -60,7 +60,7 @@ module chw_dw_seq
 
   // Band cursor with one restart walker per channel group
   typedef struct packed {
-    logic                         ctx;
+    ctx_t                         ctx;
     logic [CH_W-1:0]              base;
     logic [ADDR_W-1:0]            wgt_addr;
     logic [GROUPS-1:0]            live;
@@ -112,9 +112,9 @@ module chw_dw_seq
   logic        [LAYER_CTXS-1:0] pending_nxt;
   logic        [LAYER_CTXS-1:0] issue_done_r;
   logic        [LAYER_CTXS-1:0] issue_done_nxt;
-  logic                         newest_r;
+  ctx_t                         newest_r;
   logic        [           1:0] setup_r;
-  logic                         setup_ctx_r;
+  ctx_t                         setup_ctx_r;
   logic                         cold_r;
   logic                         cold_nxt;
 
@@ -124,7 +124,7 @@ module chw_dw_seq
   cursor_t                      band_next;
   cursor_t                      origin;
   dw_walk_t                     walk_origin;
-  logic                         origin_ctx;
+  ctx_t                         origin_ctx;
   logic                         switch_ctx;
   logic        [ GROUP_W-1:0]   first_group;
   logic        [  GROUPS-1:0]   block;
@@ -242,7 +242,7 @@ module chw_dw_seq
       end
     end else begin
       for (int c = 0; c < LAYER_CTXS; c++) begin
-        if (start && i_start_ctx == 1'(c)) begin
+        if (start && i_start_ctx == ctx_t'(c)) begin
           mode_r[c] <= i_mode;
         end else if (live_r[c] && i_mode > mode_r[c]) begin
           mode_r[c] <= i_mode;
@@ -587,7 +587,7 @@ module chw_dw_seq
     // Leave a layer once every tile of it has retired
     for (int c = 0; c < LAYER_CTXS; c++) begin
       if (issue_done_r[c] && !pending_r[c] && (ctx_entries[c] == '0)
-          && !(cur_r.ctx == 1'(c) && cur_r.live != '0)) begin
+          && !(cur_r.ctx == ctx_t'(c) && cur_r.live != '0)) begin
         live_nxt[c] = 1'b0;
       end
     end
@@ -619,13 +619,13 @@ module chw_dw_seq
       ready_r      <= '0;
       pending_r    <= '0;
       issue_done_r <= '0;
-      newest_r     <= 1'b0;
+      newest_r     <= '0;
       setup_r      <= 2'd0;
-      setup_ctx_r  <= 1'b0;
+      setup_ctx_r  <= '0;
       cold_r       <= 1'b1;
       out_full_r   <= 1'b0;
       out_fresh_r  <= '0;
-      cur_r.ctx    <= 1'b0;
+      cur_r.ctx    <= '0;
       cur_r.live   <= '0;
       hist_rd_r    <= '0;
       hist_wr_r    <= '0;
@@ -797,7 +797,7 @@ module chw_dw_seq
   for (genvar c = 0; c < LAYER_CTXS; c++) begin : g_mode_check
     a_mode_rise_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live_r[c] && !(start && i_start_ctx == 1'(c)) |=> mode_r[c] >= $past(mode_r[c]));
+      live_r[c] && !(start && i_start_ctx == ctx_t'(c)) |=> mode_r[c] >= $past(mode_r[c]));
   end
 `endif
 

@@ -12,7 +12,7 @@ module chw_dw_stream
     // Layer control
     input  layer_cfg_t i_cfg,
     input  logic       i_start,
-    input  logic       i_start_ctx,
+    input  ctx_t       i_start_ctx,
     input  logic       i_abort,
     input  logic       i_release,
     input  logic       i_drop,
@@ -40,16 +40,15 @@ module chw_dw_stream
 );
 
   localparam int STEP_W = $clog2(N + 1);
-  localparam int CTXS = 2;
   localparam int CTL_W = $bits(dw_ctl_t);
 
   // Layer constants of each context, and those of the tile being streamed
-  logic signed [DW_POS_W-1:0] in_w_r      [CTXS];
-  logic        [    CTXS-1:0] stride2_r;
-  logic        [         7:0] pad_value_r [CTXS];
-  logic signed [DW_POS_W-1:0] in_w;
-  logic                       stride2;
-  logic                       entry_stride2;
+  logic signed [  DW_POS_W-1:0] in_w_r      [LAYER_CTXS];
+  logic        [LAYER_CTXS-1:0] stride2_r;
+  logic        [           7:0] pad_value_r [LAYER_CTXS];
+  logic signed [  DW_POS_W-1:0] in_w;
+  logic                         stride2;
+  logic                         entry_stride2;
 
   // Tile being streamed
   logic                       active_r;
