@@ -9,21 +9,21 @@ module chw_post
     input logic i_rst_n,
 
     // Layer control, valid in the start cycle only
-    input  layer_cfg_t       i_cfg,
-    input  logic             i_start,
-    input  logic             i_start_ctx,
-    input  logic             i_abort,
-    output logic             o_layer_done,
-    output logic             o_layer_done_ctx,
-    output logic             o_idle,
-    output logic             o_poison,
-    output logic       [1:0] o_poison_ctx,
+    input  layer_cfg_t                  i_cfg,
+    input  logic                        i_start,
+    input  ctx_t                        i_start_ctx,
+    input  logic                        i_abort,
+    output logic                        o_layer_done,
+    output ctx_t                        o_layer_done_ctx,
+    output logic                        o_idle,
+    output logic                        o_poison,
+    output logic       [LAYER_CTXS-1:0] o_poison_ctx,
 
     // Tiles written and pooled rows still to write, per context
-    output logic                             o_tile_written,
-    output logic                             o_tile_written_ctx,
-    output logic [1:0]                       o_pool_pending_valid,
-    output logic [1:0][SPAD_BYTE_ADDR_W-1:0] o_pool_pending_lo,
+    output logic                                        o_tile_written,
+    output ctx_t                                        o_tile_written_ctx,
+    output logic [LAYER_CTXS-1:0]                       o_pool_pending_valid,
+    output logic [LAYER_CTXS-1:0][SPAD_BYTE_ADDR_W-1:0] o_pool_pending_lo,
 
     // Checked pixels from the drain checker
     input  logic                        i_pix_valid,
@@ -86,7 +86,7 @@ module chw_post
 
   // Tile whose last pixel has entered, until its writes are granted
   typedef struct packed {
-    logic              ctx;
+    ctx_t              ctx;
     logic              layer_last;
     logic              last_band;
     logic [ROWS_W-1:0] rows_done;
@@ -95,28 +95,28 @@ module chw_post
   localparam int RECORD_W = $bits(tile_record_t);
   localparam int MARK_W = WR_LANES * WORD_CNT_W;
 
-  state_e                    state_r;
-  phase_e                    phase_r;
-  logic                      mul_started_r;
-  logic                      last_seen_r;
-  logic                      poison_r;
-  logic       [         1:0] poison_ctx_r;
-  logic                      read_ctx_r;
+  state_e                      state_r;
+  phase_e                      phase_r;
+  logic                        mul_started_r;
+  logic                        last_seen_r;
+  logic                        poison_r;
+  logic       [LAYER_CTXS-1:0] poison_ctx_r;
+  ctx_t                        read_ctx_r;
 
   // Context registers, of which only the output and parameter fields are read
   /* verilator lint_off UNUSEDSIGNAL */
-  layer_cfg_t [         1:0] ctx_cfg_r;
-  layer_cfg_t                cfg;
+  layer_cfg_t [LAYER_CTXS-1:0] ctx_cfg_r;
+  layer_cfg_t                  cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [         1:0] fresh_r;
-  logic       [         1:0] open_r;
-  logic                      active_ctx_r;
-  logic                      want_switch;
-  logic                      switch_ok;
-  logic                      switch_ctx;
-  logic                      record_room;
-  logic                      resync_r;
-  logic       [WR_LANES-1:0] writer_push;
+  logic       [LAYER_CTXS-1:0] fresh_r;
+  logic       [LAYER_CTXS-1:0] open_r;
+  ctx_t                        active_ctx_r;
+  logic                        want_switch;
+  logic                        switch_ok;
+  logic                        switch_ctx;
+  logic                        record_room;
+  logic                        resync_r;
+  logic       [  WR_LANES-1:0] writer_push;
 
   // Load a context on its layer start
   always_ff @(posedge i_clk) begin
@@ -372,7 +372,7 @@ module chw_post
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_ctx_r <= 1'b0;
+      active_ctx_r <= '0;
     end else if (switch_ctx) begin
       active_ctx_r <= tag.ctx;
     end
@@ -866,7 +866,7 @@ module chw_post
   logic         [              WR_LANES-1:0]                 lane_granted;
   logic                                                      tile_written_r;
   logic                                                      layer_done_r;
-  logic                                                      written_ctx_r;
+  ctx_t                                                      written_ctx_r;
 
   // Record each tile as its last pixel enters
   assign record_push = accept && i_pix.tile_last;
@@ -959,7 +959,7 @@ module chw_post
     if (!i_rst_n || i_abort) begin
       tile_written_r <= 1'b0;
       layer_done_r   <= 1'b0;
-      written_ctx_r  <= 1'b0;
+      written_ctx_r  <= '0;
     end else begin
       tile_written_r <= record_pop;
       layer_done_r   <= record_pop && record_head.layer_last;
@@ -990,14 +990,14 @@ module chw_post
   // A tile outside the last channel band leaves every pooled row open in its later bands, so the
   // pending rows start again at row 0. In the last band, each written tile completes the output
   // rows before its last pixel, and each completed window row completes a pooled row.
-  logic [1:0][    AW-1:0] pend_lo_r;
-  logic [1:0][ROWS_W-1:0] pend_fire_r;
-  logic [1:0][ROWS_W-1:0] pend_rows_r;
-  logic [1:0]             pooled_r;
-  logic                   first_tile;
+  logic [LAYER_CTXS-1:0][    AW-1:0] pend_lo_r;
+  logic [LAYER_CTXS-1:0][ROWS_W-1:0] pend_fire_r;
+  logic [LAYER_CTXS-1:0][ROWS_W-1:0] pend_rows_r;
+  logic [LAYER_CTXS-1:0]             pooled_r;
+  logic                              first_tile;
   assign first_tile = accept && head_first_tile;
 
-  for (genvar c = 0; c < 2; c++) begin : g_pending
+  for (genvar c = 0; c < LAYER_CTXS; c++) begin : g_pending
     logic [ROWS_W-1:0] window;
     logic [ROWS_W-1:0] stride;
     assign window = ctx_cfg_r[c].pool3 ? ROWS_W'(3) : ROWS_W'(2);
@@ -1006,23 +1006,23 @@ module chw_post
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         pooled_r[c] <= 1'b0;
-      end else if (i_start && (i_start_ctx == 1'(c))) begin
+      end else if (i_start && (i_start_ctx == ctx_t'(c))) begin
         pooled_r[c] <= (i_cfg.pool != POOL_NONE);
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_start && (i_start_ctx == 1'(c))) begin
+      if (i_start && (i_start_ctx == ctx_t'(c))) begin
         pend_lo_r[c]   <= i_cfg.out_base;
         pend_fire_r[c] <= i_cfg.pool3 ? ROWS_W'(3) : ROWS_W'(2);
         pend_rows_r[c] <= '0;
-      end else if ((first_tile && (tag.ctx == 1'(c)))
-                || (record_pop && (record_head.ctx == 1'(c)) && !record_head.last_band)) begin
+      end else if ((first_tile && (tag.ctx == ctx_t'(c)))
+                || (record_pop && (record_head.ctx == ctx_t'(c)) && !record_head.last_band)) begin
         pend_lo_r[c]   <= ctx_cfg_r[c].out_base;
         pend_fire_r[c] <= window;
         pend_rows_r[c] <= '0;
       end else begin
-        if (record_pop && (record_head.ctx == 1'(c))) begin
+        if (record_pop && (record_head.ctx == ctx_t'(c))) begin
           pend_rows_r[c] <= record_head.rows_done;
         end
         if (pend_fire_r[c] <= pend_rows_r[c]) begin
@@ -1046,7 +1046,7 @@ module chw_post
   // moved the active context on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_ctx_r <= 1'b0;
+      read_ctx_r <= '0;
     end else begin
       read_ctx_r <= active_ctx_r;
     end
@@ -1059,7 +1059,7 @@ module chw_post
       poison_ctx_r <= '0;
     end else if (reader_poison) begin
       poison_r     <= 1'b1;
-      poison_ctx_r <= poison_ctx_r | (2'b01 << read_ctx_r);
+      poison_ctx_r <= poison_ctx_r | (LAYER_CTXS'(1) << read_ctx_r);
     end else if (switch_ctx) begin
       poison_r     <= 1'b0;
       poison_ctx_r <= '0;
