@@ -73,17 +73,17 @@ module chw_cmd
     // Compute layers
     output layer_cfg_t                  o_layer_cfg,
     output logic                        o_layer_start,
-    output logic                        o_layer_ctx,
+    output ctx_t                        o_layer_ctx,
     output logic                        o_layer_abort,
     output logic                        o_layer_restart,
-    output logic                        o_restart_ctx,
+    output ctx_t                        o_restart_ctx,
     output mode_e                       o_tile_mode,
     output logic                        o_issue_hold,
     output logic                        o_flush,
     input  logic                        i_chain_empty,
     input  logic                        i_issue_done,
     input  logic                        i_layer_done,
-    input  logic                        i_layer_done_ctx,
+    input  ctx_t                        i_layer_done_ctx,
     input  logic                        i_compute_idle,
     input  logic                        i_compute_poison,
     input  logic       [LAYER_CTXS-1:0] i_poison_ctx,
@@ -94,7 +94,7 @@ module chw_cmd
 
     // Recovery requests from the drain checker
     input logic  i_escalate,
-    input logic  i_escalate_ctx,
+    input ctx_t  i_escalate_ctx,
     input mode_e i_escalate_mode,
     input logic  i_uncorrectable
 );
@@ -148,8 +148,8 @@ module chw_cmd
   logic        [      LAYER_CTXS-1:0] ctx_busy_r;
   logic        [    DESC_COUNT_W-1:0] ctx_idx_r         [LAYER_CTXS];
   mode_e                              ctx_min_mode_r    [LAYER_CTXS];
-  logic                               newest_ctx_r;
-  logic                               oldest_ctx_r;
+  ctx_t                               newest_ctx_r;
+  ctx_t                               oldest_ctx_r;
   logic                               cancel_r;
   layer_cfg_t                         layer_cfg_r;
   logic                               layer_start_r;
@@ -200,7 +200,7 @@ module chw_cmd
   logic        [      AXI_ADDR_W-1:0] abort_addr;
   logic        [    DESC_COUNT_W-1:0] run_idx;
   logic        [      LAYER_CTXS-1:0] poison_busy;
-  logic                               poison_ctx;
+  ctx_t                               poison_ctx;
   logic        [    DESC_COUNT_W-1:0] poison_idx;
   logic                               job_finished;
   logic                               abort_drained;
@@ -382,8 +382,8 @@ module chw_cmd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_busy_r        <= '0;
-      newest_ctx_r      <= 1'b1;
-      oldest_ctx_r      <= 1'b0;
+      newest_ctx_r      <= ctx_t'(1);
+      oldest_ctx_r      <= '0;
       cancel_r          <= 1'b0;
       layer_start_r     <= 1'b0;
       layer_start_evt_r <= 1'b0;
@@ -396,7 +396,7 @@ module chw_cmd
       issue_guard_r     <= layer_start_r || restart;
 
       if (job_take) begin
-        newest_ctx_r <= 1'b1;
+        newest_ctx_r <= ctx_t'(1);
       end else if (start_layer) begin
         newest_ctx_r <= !newest_ctx_r;
         if (no_layer || (one_layer && layer_done_take)) begin
@@ -408,9 +408,9 @@ module chw_cmd
       end
 
       for (int c = 0; c < LAYER_CTXS; c++) begin
-        if (start_layer && (newest_ctx_r != 1'(c))) begin
+        if (start_layer && (newest_ctx_r != ctx_t'(c))) begin
           ctx_busy_r[c] <= 1'b1;
-        end else if (layer_done_take && (i_layer_done_ctx == 1'(c))) begin
+        end else if (layer_done_take && (i_layer_done_ctx == ctx_t'(c))) begin
           ctx_busy_r[c] <= 1'b0;
         end else if ((job_state_r == JOB_ABORT) && !cancel_r) begin
           ctx_busy_r[c] <= 1'b0;
@@ -443,7 +443,7 @@ module chw_cmd
       if (!i_rst_n) begin
         ctx_idx_r[c]      <= '0;
         ctx_min_mode_r[c] <= MODE_PERF;
-      end else if (start_layer && (newest_ctx_r != 1'(c))) begin
+      end else if (start_layer && (newest_ctx_r != ctx_t'(c))) begin
         ctx_idx_r[c]      <= dec_idx;
         ctx_min_mode_r[c] <= dec_layer.min_mode;
       end

@@ -16,12 +16,12 @@ module chw_cmd_mode
     input mode_e        i_policy_mode,
     input logic         i_layer_replay,
     input logic         i_escalate,
-    input logic         i_escalate_ctx,
+    input ctx_t         i_escalate_ctx,
     input mode_e        i_escalate_mode,
 
     // Layer contexts
     input logic                        i_start_layer,
-    input logic                        i_start_ctx,
+    input ctx_t                        i_start_ctx,
     input mode_e                       i_start_min_mode,
     input logic                        i_change_req,
     // Only the kernel size is read, by the assertions
@@ -31,7 +31,7 @@ module chw_cmd_mode
     input logic       [LAYER_CTXS-1:0] i_ctx_busy,
     input mode_e                       i_ctx_min_mode  [LAYER_CTXS],
     input logic                        i_layer_done,
-    input logic                        i_layer_done_ctx,
+    input ctx_t                        i_layer_done_ctx,
     input logic                        i_layer_running,
     input logic                        i_layer_leave,
     input logic                        i_job_run,
@@ -202,10 +202,10 @@ module chw_cmd_mode
     for (int c = 0; c < LAYER_CTXS; c++) begin
       if (!i_rst_n) begin
         fault_level_r[c] <= MODE_PERF;
-      end else if ((i_start_layer && (i_start_ctx == 1'(c)))
-                   || (i_layer_done && (i_layer_done_ctx == 1'(c))) || !i_ctx_busy[c]) begin
+      end else if ((i_start_layer && (i_start_ctx == ctx_t'(c)))
+                   || (i_layer_done && (i_layer_done_ctx == ctx_t'(c))) || !i_ctx_busy[c]) begin
         fault_level_r[c] <= MODE_PERF;
-      end else if (i_escalate && (i_escalate_ctx == 1'(c))) begin
+      end else if (i_escalate && (i_escalate_ctx == ctx_t'(c))) begin
         fault_level_r[c] <= mode_max(fault_level_r[c], escalate_level);
       end
     end
