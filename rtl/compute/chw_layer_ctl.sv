@@ -11,11 +11,11 @@ module chw_layer_ctl
     // Command processor
     input  logic                                        i_job_start,
     input  logic                                        i_layer_start,
-    input  logic                                        i_layer_ctx,
+    input  ctx_t                                        i_layer_ctx,
     input  layer_cfg_t                                  i_layer_cfg,
     input  logic                                        i_layer_abort,
     input  logic                                        i_layer_restart,
-    input  logic                                        i_restart_ctx,
+    input  ctx_t                                        i_restart_ctx,
     input  logic                                        i_compute_idle,
     output logic                                        o_issue_done,
     output logic       [LAYER_CTXS-1:0][LAYER_ID_W-1:0] o_layer_id,
@@ -24,18 +24,18 @@ module chw_layer_ctl
     output logic                        o_seq_credit_ok,
     output logic                        o_seq_may_issue,
     input  logic                        i_seq_credit_take,
-    input  logic                        i_seq_take_ctx,
+    input  ctx_t                        i_seq_take_ctx,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_write_lo,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_write_hi,
     input  logic [      LAYER_CTXS-1:0] i_seq_issue_done,
-    input  logic                        i_seq_read_ctx,
+    input  ctx_t                        i_seq_read_ctx,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_read_lo,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_seq_read_hi,
     output logic                        o_seq_read_ok,
     output logic                        o_seq_retire,
     output logic                        o_seq_rewind,
     output logic                        o_seq_restart,
-    output logic                        o_seq_restart_ctx,
+    output ctx_t                        o_seq_restart_ctx,
     input  logic                        i_feed_quiet,
     output logic                        o_feed_release,
 
@@ -43,7 +43,7 @@ module chw_layer_ctl
     output logic                        o_dw_credit_ok,
     output logic                        o_dw_may_issue,
     input  logic                        i_dw_credit_take,
-    input  logic                        i_dw_take_ctx,
+    input  ctx_t                        i_dw_take_ctx,
     input  logic [        CREDIT_W-1:0] i_dw_credit_cancel,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_dw_write_lo,
     input  logic [SPAD_BYTE_ADDR_W-1:0] i_dw_write_hi,
@@ -61,9 +61,9 @@ module chw_layer_ctl
     // Drain checker
     input  logic                                    i_credit_return,
     input  logic                                    i_retire,
-    input  logic                                    i_retire_ctx,
+    input  ctx_t                                    i_retire_ctx,
     input  logic                                    i_rewind,
-    input  logic                                    i_rewind_ctx,
+    input  ctx_t                                    i_rewind_ctx,
     input  logic                                    i_check_tag_valid,
     // Only the tile's ctx, epoch and last flag are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -76,9 +76,9 @@ module chw_layer_ctl
 
     // Post-processing
     input logic                                        i_tile_written,
-    input logic                                        i_tile_written_ctx,
+    input ctx_t                                        i_tile_written_ctx,
     input logic                                        i_layer_done,
-    input logic                                        i_layer_done_ctx,
+    input ctx_t                                        i_layer_done_ctx,
     input logic [LAYER_CTXS-1:0]                       i_pool_pending_valid,
     input logic [LAYER_CTXS-1:0][SPAD_BYTE_ADDR_W-1:0] i_pool_pending_lo
 );
@@ -92,7 +92,7 @@ module chw_layer_ctl
 
   // Pending write of one issued tile
   typedef struct packed {
-    logic              ctx;
+    ctx_t              ctx;
     logic [ADDR_W-1:0] lo;
     logic [ADDR_W-1:0] hi;
   } record_t;
@@ -103,13 +103,13 @@ module chw_layer_ctl
   logic    [LAYER_CTXS-1:0]                 depthwise_r;
   logic    [LAYER_CTXS-1:0]                 pooled_r;
   logic    [LAYER_CTXS-1:0]                 residual_r;
-  logic                                     newest_r;
+  ctx_t                                     newest_r;
   logic                                     start_seen_r;
   logic    [LAYER_CTXS-1:0][LAYER_ID_W-1:0] layer_id_r;
   logic                                     both;
   logic                                     split;
-  logic                                     young;
-  logic                                     old;
+  ctx_t                                     young;
+  ctx_t                                     old;
   logic    [LAYER_CTXS-1:0]                 issue_done;
   logic                                     issuing;
 
@@ -183,7 +183,7 @@ module chw_layer_ctl
   endfunction
 
   // Order the two contexts
-  assign both  = active_r[0] && active_r[1];
+  assign both  = &active_r;
   assign split = both && (depthwise_r[0] != depthwise_r[1]);
   assign young = newest_r;
   assign old   = both ? !newest_r : (active_r[newest_r] ? newest_r : !newest_r);
@@ -195,7 +195,7 @@ module chw_layer_ctl
     chw_layer_span u_span (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
-        .i_start   (i_layer_start && (i_layer_ctx == 1'(c))),
+        .i_start   (i_layer_start && (i_layer_ctx == ctx_t'(c))),
         .i_cfg     (i_layer_cfg),
         .o_done    (span_done[c]),
         .o_out_lo  (out_lo[c]),
@@ -234,7 +234,7 @@ module chw_layer_ctl
       layer_id_r   <= '0;
       pooled_r     <= '0;
       residual_r   <= '0;
-      newest_r     <= 1'b0;
+      newest_r     <= '0;
       start_seen_r <= 1'b0;
     end else begin
       active_r     <= active_nxt;
@@ -308,7 +308,7 @@ module chw_layer_ctl
     end else begin
       epoch_r <= epoch_nxt;
       for (int c = 0; c < LAYER_CTXS; c++) begin
-        if (floor_raise[c] || (i_layer_start && (i_layer_ctx == 1'(c)))) begin
+        if (floor_raise[c] || (i_layer_start && (i_layer_ctx == ctx_t'(c)))) begin
           floor_r[c] <= epoch_nxt;
         end
       end
@@ -455,9 +455,9 @@ module chw_layer_ctl
       entered_r <= '0;
     end else begin
       for (int c = 0; c < LAYER_CTXS; c++) begin
-        if ((i_layer_start && (i_layer_ctx == 1'(c))) || floor_raise[c] || i_layer_abort) begin
+        if ((i_layer_start && (i_layer_ctx == ctx_t'(c))) || floor_raise[c] || i_layer_abort) begin
           entered_r[c] <= 1'b0;
-        end else if (i_check_tag_valid && i_check_tag.layer_last && (i_check_tag.ctx == 1'(c))
+        end else if (i_check_tag_valid && i_check_tag.layer_last && (i_check_tag.ctx == ctx_t'(c))
                      && !older_than(
                 i_check_tag.epoch, floor_r[c]
             )) begin

@@ -128,9 +128,9 @@ module chw_top
   logic                                                                 layer_abort;
   logic                                                                 cmd_layer_start;
   logic                                                                 cmd_layer_abort;
-  logic                                                                 layer_ctx;
+  ctx_t                                                                 layer_ctx;
   logic                                                                 layer_restart;
-  logic                                                                 restart_ctx;
+  ctx_t                                                                 restart_ctx;
   mode_e                                                                tile_mode;
   logic                                                                 issue_hold;
   logic                                                                 mode_flush;
@@ -159,12 +159,12 @@ module chw_top
   logic                                                                 seq_retire;
   logic                                                                 seq_rewind;
   logic                                                                 seq_restart;
-  logic                                                                 seq_restart_ctx;
+  ctx_t                                                                 seq_restart_ctx;
   logic                                                                 feed_release;
   logic                                                                 dw_credit_ok;
   logic                                                                 dw_may_issue;
   logic                                                                 dw_credit_take;
-  logic                                                                 dw_credit_take_ctx;
+  ctx_t                                                                 dw_credit_take_ctx;
   logic             [          CREDIT_W-1:0]                            dw_credit_cancel;
   logic                                                                 dw_cancel;
   logic             [  SPAD_BYTE_ADDR_W-1:0]                            dw_read_lo;
@@ -192,12 +192,12 @@ module chw_top
   logic             [        LAYER_CTXS-1:0]                            post_poison_ctx;
   // Context and written-tile outputs have no reader while every layer runs in context 0
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                                 retire_ctx;
-  logic                                                                 rewind_ctx;
-  logic                                                                 escalate_ctx;
-  logic                                                                 layer_done_ctx;
+  ctx_t                                                                 retire_ctx;
+  ctx_t                                                                 rewind_ctx;
+  ctx_t                                                                 escalate_ctx;
+  ctx_t                                                                 layer_done_ctx;
   logic                                                                 tile_written;
-  logic                                                                 tile_written_ctx;
+  ctx_t                                                                 tile_written_ctx;
   logic             [        LAYER_CTXS-1:0]                            pool_pending_valid;
   logic             [        LAYER_CTXS-1:0][SPAD_BYTE_ADDR_W-1:0]      pool_pending_lo;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -626,7 +626,7 @@ module chw_top
     );
   end else begin : g_no_dw
     assign dw_credit_take     = 1'b0;
-    assign dw_credit_take_ctx = 1'b0;
+    assign dw_credit_take_ctx = '0;
     assign dw_credit_cancel   = '0;
     assign dw_read_lo         = '0;
     assign dw_read_hi         = '0;
