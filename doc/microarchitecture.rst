@@ -254,6 +254,8 @@ Layer overlap
 
 Two compute layers can be in flight: the retiring (older) layer, whose last tiles are still in the feeder, array, depthwise engine, drain checker or post-processing, and the issuing (newest) layer. ``chw_layer_ctl`` in the top holds what the units need to share between them: for each context whether a layer is in flight, its engine, its layer id and its whole-layer byte spans, the one credit pool, the shared epoch with one floor per context, the checker's input select and the read-after-write check. It takes ``o_layer_start``, ``o_layer_ctx``, ``o_layer_cfg``, ``o_layer_restart`` and ``o_layer_abort`` from the command processor and gives it ``i_issue_done``, the issue-done level of the newest layer's engine.
 
+The number of contexts is the package constant ``LAYER_CTXS``, which sizes every per-context register and vector in the units, and a stored or carried context index, ``tag.ctx`` included, has the package type ``ctx_t``. The units order their contexts as older and newer, and the command processor gives them out in turn, so the constant must stay 2.
+
 Tiles enter the drain checker in issue order across the two layers, and every tile of the older layer is issued before any tile of the newer one. Within one engine the engine keeps this order itself. Across the engines the following signals keep it.
 
 .. list-table::
