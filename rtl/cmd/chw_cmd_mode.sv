@@ -331,14 +331,12 @@ module chw_cmd_mode
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart |-> !$past(i_start_layer));
 
   // The fault level of a context ends with its layer
-  a_fault_idle_0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ctx_busy[0] && !$past(
-      i_ctx_busy[0]
-  ) |-> fault_level_r[0] == MODE_PERF);
-  a_fault_idle_1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ctx_busy[1] && !$past(
-      i_ctx_busy[1]
-  ) |-> fault_level_r[1] == MODE_PERF);
+  for (genvar c = 0; c < LAYER_CTXS; c++) begin : g_fault_idle
+    a_fault_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ctx_busy[c] && !$past(
+        i_ctx_busy[c]
+    ) |-> fault_level_r[c] == MODE_PERF);
+  end
 
   // Cover every state and transition
   c_run :

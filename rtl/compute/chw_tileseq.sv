@@ -795,9 +795,17 @@ module chw_tileseq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hist_push |-> (hist_count_r != CREDIT_W'(HOLD_SLOTS)) || hist_pop);
 
+  // Sum the history entries of every context
+  logic [CREDIT_W-1:0] ctx_count_sum;
+  always_comb begin
+    ctx_count_sum = '0;
+    for (int c = 0; c < LAYER_CTXS; c++) begin
+      ctx_count_sum = ctx_count_sum + ctx_count_r[c];
+    end
+  end
+
   a_hist_split :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hist_count_r == ctx_count_r[0] + ctx_count_r[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hist_count_r == ctx_count_sum);
 
   // Retire only tiles that were issued
   a_retire_known :
