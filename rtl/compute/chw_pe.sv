@@ -37,6 +37,12 @@ module chw_pe
   logic          [       7:0] wgt_r;
 
   // Product stage
+  // Keep the INT8 product as one wire, so that the INT4 flag selects only after the multiplier.
+  // Synthesis otherwise folds the flag into the partial products, and the flag with its fan-out
+  // tree then starts the longest path through the adder tree.
+  (* keep = "true" *)
+  logic signed   [PROD_W-1:0] prod_int8;
+  logic signed   [PROD_W-1:0] prod_int4;
   logic signed   [PROD_W-1:0] prod_nxt;
   logic signed   [PROD_W-1:0] prod_r;
   logic                       prod_valid_r;
@@ -90,15 +96,15 @@ module chw_pe
   assign o_act.data = act_r;
   assign o_wgt      = wgt_r;
 
-  // Multiply one byte pair or two nibble pairs
+  // Multiply one byte pair and two nibble pairs
   always_comb begin
-    logic signed [PROD_W-1:0] prod_int8;
-    logic signed [PROD_W-1:0] prod_int4;
     prod_int8 = PROD_W'($signed(act_r) * $signed(wgt_r));
     prod_int4 = PROD_W'($signed(act_r[3:0]) * $signed(wgt_r[3:0])) +
         PROD_W'($signed(act_r[7:4]) * $signed(wgt_r[7:4]));
-    prod_nxt = (ENABLE_INT4 && ctrl_r.int4) ? prod_int4 : prod_int8;
   end
+
+  // Select the product of the operand's format
+  assign prod_nxt = (ENABLE_INT4 && ctrl_r.int4) ? prod_int4 : prod_int8;
 
   // Empty the product stage and the shadow on a clear
   // Only the flags and valid bits are cleared. Every tile starts from its first operand and a
