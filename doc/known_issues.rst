@@ -21,7 +21,7 @@ Missed targets
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
 * The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth`` on commit 9c2dc6c, worst slack +35.2 ps, 128 endpoints under 167 ps). 56 of them lie behind the depthwise fetch unit's stride flag ``stride2_r``: layer control's count of unretired tiles ``unret_r`` (8 endpoints, +35.2 to +73.7 ps), its credit check (+68.3 ps), its write and record registers (45 endpoints, +123.8 to +154.5 ps) and two tile registers of the depthwise sequencer (+158.5 and +162.2 ps). 28 are PE product registers, from the INT4 flag of the PE's control hop (+107.6 to +165.6 ps). The PE has changed since, so that this flag drives only the select behind the multiplier (see below), and the whole design has not been synthesized again, so the margin of these endpoints after the change is not measured. 41 are in post-processing: the residual address, the output address step and a pooling window register from the word usage register ``used_s1`` (18 endpoints, +50.9 to +165.8 ps), the partial products of the requantization multiplier (18, +112.8 to +165.0 ps), three saturation flags from the lane select register (+132.4 to +163.6 ps) and two stages of the pooling quotient (+158.7 and +162.1 ps). The others are a scratchpad bank's request register (+154.4 ps) and two next-tile registers of the depthwise sequencer (+155.0 and +160.5 ps). The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The synthesis run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period of the same netlist at 1,406 ps. On commit dd2b009, before post-processing's INT32 writer took its first and last word groups from registers, the same run missed the clock by 41.0 ps, with 14 endpoints below zero and 1,119 under 167 ps, all on paths from ``used_s1`` through the writer's search over the usage bits, its stall and the pipeline advance into the residual address and, through post-processing's pixel ready, into the drain checker's output registers. The run before that, on RTL without the PE change below, had +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first-operand flag.
 * The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path then ran from the product register to the accumulator, and the estimate of the layout met the clock. In the whole design (``make synth`` on commit 9c2dc6c) no PE accumulator or shadow input is left under 167 ps, where the run before this change had 876. 28 PE product registers remained under 167 ps, from the INT4 flag of the control hop (see above).
-* The PE now keeps its INT8 product as one wire and selects the INT4 sum behind it, so the INT4 flag of the control hop drives only the product select. Before, synthesis folded the flag into the partial products of one shared multiplier, where the flag and its fan-out tree started the longest path through the adder tree into the product register. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path by the estimate of the layout ran from that flag to ``prod_r[14]`` with a period of 711 ps before the change, and runs from the weight hop register to ``prod_r[14]`` with 642 ps after it. The PE has 862 cells and 109.9 um2 in place of 852 cells and 108.9 um2, with the same 104 flip-flops, so the array of 1,024 PEs gains about 10,000 cells and no flip-flop. The PE alone has no endpoint under 167 ps before or after the change (worst slack +793.5 ps and +815.9 ps, from the port ``i_test``), so that run does not show the margin that the PE has inside the whole design.
+* The PE now keeps its INT8 product as one wire and selects the INT4 sum behind it, so the INT4 flag of the control hop drives only the product select. Before, synthesis folded the flag into the partial products of one shared multiplier, where the flag and its fan-out tree started the longest path through the adder tree into the product register. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path by the estimate of the layout ran from that flag to ``prod_r[14]`` with a period of 711 ps before the change, and runs from the weight hop register to ``prod_r[14]`` with 642 ps after it. The PE alone has 862 cells and 109.9 um2 in place of 852 cells and 108.9 um2, with the same 104 flip-flops. No register is added, but the area that the change costs inside the array and the whole design has not been measured, and synthesis may share less between the two products there than in the PE alone. The PE alone has no endpoint under 167 ps before or after the change (worst slack +793.5 ps and +815.9 ps, from the port ``i_test``), so that run does not show the margin that the PE has inside the whole design.
 
 * CI takes about 67 minutes on 8 cores, against an aim of half an hour (it must stay under 120 minutes). ``.ci/run`` in a fresh clone with an empty ``HOME`` on commit df01202 ran the installs, ``make lint elab``, ``make test`` with ``make formal`` beside it, and ``make coverage`` in 61 min, while a fault campaign of two niced shards ran on the same machine. ``make test`` took 1,344 s of wall time and 9,094 s of processor time with 7 tests at a time, and ``make formal`` ended within its first 7 minutes. ``make coverage`` took 2,216 s, 7,927 s of processor time in its 39 Verilator builds and 7,641 s in its tests, and it failed on ``top/modes_n4``, which ran into the 900 s time-out in Verilator and now runs a shorter form there, so ``.ci/run`` stopped there. ``make mutants`` then ran alone in the same clone in 5 min 55 s. The Verilator builds of the coverage run are its largest part, and the default top-level testbench is the largest build.
 
