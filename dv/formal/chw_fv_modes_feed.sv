@@ -2,6 +2,7 @@
 
 module chw_fv_modes_feed
   import chw_pkg::*;
+  import chw_fv_pkg::*;
 #(
     parameter int N = 4
 ) (
@@ -15,23 +16,7 @@ module chw_fv_modes_feed
     input logic       i_abort,
 
     // Mode sources and command processor state
-    input mode_e       i_floor_mode,
-    input mode_e       i_alert_mode,
-    input logic        i_rad_alert,
-    input mode_e       i_policy_mode,
-    input logic        i_layer_replay,
-    input logic        i_escalate,
-    input logic        i_escalate_ctx,
-    input mode_e       i_escalate_mode,
-    input mode_e       i_start_min_mode,
-    input logic        i_change_req,
-    input logic  [1:0] i_ctx_busy,
-    input mode_e       i_ctx_min_mode  [2],
-    input logic        i_layer_done,
-    input logic        i_layer_done_ctx,
-    input logic        i_layer_running,
-    input logic        i_layer_leave,
-    input logic        i_job_run,
+    input fv_mode_sources_t i_sources,
 
     // Tile stream
     input logic              i_tile_valid,
@@ -47,66 +32,47 @@ module chw_fv_modes_feed
     input spad_rsp_t [SPAD_WGT_LANES-1:0] i_wgt_rsp
 );
 
-  logic                                 chain_empty;
-  logic                                 flush;
-  logic                                 issue_hold;
-  logic                                 tile_ready;
-  logic                                 tag_valid;
-  tile_tag_t                            tag;
-  act_lane_t [    N-1:0][CHAIN_PAR-1:0] act;
-  logic      [SEQ_W-1:0]                next_seq_r;
+  localparam int MIN_TILE = 32;
+  localparam int GAP_W = $clog2(MIN_TILE + 1);
 
-  // Drive the flush and the issue hold from the mode state machine
-  chw_cmd_mode u_mode (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_floor_mode    (i_floor_mode),
-      .i_alert_mode    (i_alert_mode),
-      .i_alert_holdoff (32'd3),
-      .i_rad_alert     (i_rad_alert),
-      .i_policy_mode   (i_policy_mode),
-      .i_layer_replay  (i_layer_replay),
-      .i_escalate      (i_escalate),
-      .i_escalate_ctx  (i_escalate_ctx),
-      .i_escalate_mode (i_escalate_mode),
-      .i_start_layer   (i_start),
-      .i_start_ctx     (i_start_ctx),
-      .i_start_min_mode(i_start_min_mode),
-      .i_change_req    (i_change_req),
-      .i_layer_cfg     (i_cfg),
-      .i_ctx_busy      (i_ctx_busy),
-      .i_ctx_min_mode  (i_ctx_min_mode),
-      .i_layer_done    (i_layer_done),
-      .i_layer_done_ctx(i_layer_done_ctx),
-      .i_layer_running (i_layer_running),
-      .i_layer_leave   (i_layer_leave),
-      .i_job_run       (i_job_run),
-      .i_abort         (i_abort),
-      .i_chain_empty   (chain_empty),
-      .o_mode_state    (),
-      .o_tile_mode     (),
-      .o_start_mode    (),
-      .o_eff_mode      (),
-      .o_issue_hold    (issue_hold),
-      .o_flush         (flush),
-      .o_change_start  (),
-      .o_restart       ()
+  logic             chain_empty;
+  logic             flush;
+  logic             tile_ready;
+  logic [GAP_W-1:0] since_end;
+
+  chw_fv_modes_control #(
+      .ID_W   (SEQ_W),
+      .END_GAP(MIN_TILE)
+  ) u_control (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_start      (i_start),
+      .i_start_ctx  (i_start_ctx),
+      .i_abort      (i_abort),
+      .i_sources    (i_sources),
+      .i_chain_empty(chain_empty),
+      .o_flush      (flush),
+      .i_tile_end   (u_slice.u_feed.tile_end),
+      .o_since_end  (since_end),
+      .i_tile_valid (i_tile_valid),
+      .i_tile       (i_tile),
+      .i_tile_ready (tile_ready),
+      .o_started    ()
   );
 
-  chw_feed #(
+  chw_fv_feed #(
       .N(N)
-  ) u_feed (
+  ) u_slice (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (i_cfg),
       .i_start        (i_start),
       .i_start_ctx    (i_start_ctx),
       .i_abort        (i_abort),
-      .i_release      (1'b1),
       .i_flush        (flush),
       .o_idle         (),
       .o_chain_empty  (chain_empty),
-      .o_poison       (),
       .i_tile_valid   (i_tile_valid),
       .i_tile         (i_tile),
       .i_tile_rows    (i_tile_rows),
@@ -121,75 +87,15 @@ module chw_fv_modes_feed
       .i_wgt_req_ready(i_wgt_req_ready),
       .i_wgt_rsp_valid(i_wgt_rsp_valid),
       .i_wgt_rsp      (i_wgt_rsp),
-      .o_act          (act),
-      .o_wgt          (),
-      .o_tag_valid    (tag_valid),
-      .o_tag          (tag)
+      .o_act          (),
+      .o_tag_valid    (),
+      .o_tag          ()
   );
 
-  // Observe the router stage by hierarchical reference
-  chw_fv_modes #(
-      .N(N)
-  ) u_check (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (flush),
-      .i_cur_seq  (u_feed.cur_r.tag.seq),
-      .i_op_valid (u_feed.op_valid_r),
-      .i_op_mode  (u_feed.op_mode_r),
-      .i_act      (act),
-      .i_tag_valid(tag_valid),
-      .i_tag      (tag),
-      .i_wgt_route('0),
-      .o_lane     (),
-      .o_wgt      ()
-  );
-
-  // Number the tiles in hand-over order
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      next_seq_r <= '0;
-    end else if (i_tile_valid && tile_ready) begin
-      next_seq_r <= next_seq_r + 1'b1;
-    end
-  end
-
-  localparam int MIN_TILE = 32;
-  localparam int GAP_W = $clog2(MIN_TILE + 1);
-
-  logic [GAP_W-1:0] since_end_r;
-
-  // Count the cycles since the last operand of a tile, for the spacing that the slice proof assumes
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_end_r <= GAP_W'(MIN_TILE);
-    end else if (u_feed.tile_end) begin
-      since_end_r <= '0;
-    end else if (since_end_r != GAP_W'(MIN_TILE)) begin
-      since_end_r <= since_end_r + 1'b1;
-    end
-  end
-
-  logic started_r = 1'b0;
-
-  // Start in reset, and offer tiles only while the mode state machine lets them issue
+  // Space the last operands of two tiles at least MIN_TILE cycles apart, for the slice proof
   always @(posedge i_clk) begin
-    started_r <= 1'b1;
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
-    // Keep the chain lanes empty from the end of DRAIN to the flush a cycle later.
-    // The lanes' idle flags are cut free here, so the empty flag could otherwise fall in between.
-    if (flush) begin
-      assume (chain_empty);
-    end
-    if (i_tile_valid) begin
-      assume (!issue_hold);
-      assume (i_tile.tag.mode != 2'd3);
-      assume (i_tile.tag.seq == next_seq_r);
-    end
-    if (i_rst_n && u_feed.tile_end) begin
-      assert (int'(since_end_r) >= MIN_TILE - 1);
+    if (i_rst_n && u_slice.u_feed.tile_end) begin
+      assert (int'(since_end) >= MIN_TILE - 1);
     end
   end
 

@@ -11,14 +11,14 @@ feed: mode prove
 feed: abc pdr
 
 [script]
-read_slang -DFORMAL -G N=4 --top chw_fv_modes_feed chw_pkg.sv chw_feed_pkg.sv chw_fv_pkg.sv chw_keep_reg.sv chw_fifo.sv chw_feed_layer.sv chw_feed_buf.sv chw_feed_act_lane.sv chw_feed_wgt_lane.sv chw_feed_port.sv chw_feed_route.sv chw_feed_chain.sv chw_feed_tag.sv chw_feed.sv chw_cmd_mode.sv chw_fv_modes.sv chw_fv_modes_feed.sv
+read_slang -DFORMAL -G N=4 --top chw_fv_modes_feed chw_pkg.sv chw_feed_pkg.sv chw_fv_pkg.sv chw_keep_reg.sv chw_fifo.sv chw_feed_layer.sv chw_feed_buf.sv chw_feed_act_lane.sv chw_feed_wgt_lane.sv chw_feed_port.sv chw_feed_route.sv chw_feed_chain.sv chw_feed_tag.sv chw_feed.sv chw_cmd_mode.sv chw_fv_modes.sv chw_fv_modes_control.sv chw_fv_feed.sv chw_fv_modes_feed.sv
 prep -top chw_fv_modes_feed
 setattr -unset keep
 setattr -unset dont_touch
 flatten
-cutpoint w:u_feed.layer w:u_feed.layer_ready w:u_feed.wgt_offset
-cutpoint w:u_feed.act_next_free w:u_feed.act_has w:u_feed.act_idle w:u_feed.act_port_idle
-cutpoint w:u_feed.wgt_next_free w:u_feed.wgt_has w:u_feed.wgt_idle w:u_feed.wgt_port_idle
+cutpoint w:u_slice.u_feed.layer w:u_slice.u_feed.layer_ready w:u_slice.u_feed.wgt_offset
+cutpoint w:u_slice.u_feed.act_next_free w:u_slice.u_feed.act_has w:u_slice.u_feed.act_idle w:u_slice.u_feed.act_port_idle
+cutpoint w:u_slice.u_feed.wgt_next_free w:u_slice.u_feed.wgt_has w:u_slice.u_feed.wgt_idle w:u_slice.u_feed.wgt_port_idle
 opt -full
 opt_clean
 stat
@@ -40,4 +40,6 @@ chw_fv_pkg.sv
 ../../rtl/compute/chw_feed.sv
 ../../rtl/cmd/chw_cmd_mode.sv
 chw_fv_modes.sv
+chw_fv_modes_control.sv
+chw_fv_feed.sv
 chw_fv_modes_feed.sv

@@ -21,7 +21,7 @@ bounded: abc bmc3
 reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -G N=4 --top chw_fv_modes_slice chw_pkg.sv chw_feed_pkg.sv chw_drain_pkg.sv chw_secded_pkg.sv chw_fv_pkg.sv chw_keep_reg.sv chw_fifo.sv chw_ram_1r1w.sv chw_secded_enc.sv chw_secded_dec.sv chw_feed_layer.sv chw_feed_buf.sv chw_feed_act_lane.sv chw_feed_wgt_lane.sv chw_feed_port.sv chw_feed_route.sv chw_feed_chain.sv chw_feed_tag.sv chw_feed.sv chw_pe.sv chw_array.sv chw_drain_vote.sv chw_drain_judge.sv chw_drain_hold.sv chw_drain_fill.sv chw_drain_out.sv chw_drain.sv chw_cmd_mode.sv chw_fv_modes.sv chw_fv_modes_array.sv chw_fv_modes_drain.sv chw_fv_slice.sv chw_fv_modes_slice.sv
+read_slang -DFORMAL -G N=4 --top chw_fv_modes_slice chw_pkg.sv chw_feed_pkg.sv chw_drain_pkg.sv chw_secded_pkg.sv chw_fv_pkg.sv chw_keep_reg.sv chw_fifo.sv chw_ram_1r1w.sv chw_secded_enc.sv chw_secded_dec.sv chw_feed_layer.sv chw_feed_buf.sv chw_feed_act_lane.sv chw_feed_wgt_lane.sv chw_feed_port.sv chw_feed_route.sv chw_feed_chain.sv chw_feed_tag.sv chw_feed.sv chw_pe.sv chw_array.sv chw_drain_vote.sv chw_drain_judge.sv chw_drain_hold.sv chw_drain_fill.sv chw_drain_out.sv chw_drain.sv chw_cmd_mode.sv chw_fv_modes.sv chw_fv_modes_array.sv chw_fv_modes_drain.sv chw_fv_modes_path.sv chw_fv_slice.sv chw_fv_modes_control.sv chw_fv_modes_slice.sv
 prep -top chw_fv_modes_slice
 setattr -unset keep
 setattr -unset dont_touch
@@ -33,7 +33,7 @@ cutpoint w:u_slice.u_feed.wgt_next_free w:u_slice.u_feed.wgt_has w:u_slice.u_fee
 cutpoint w:u_slice.u_feed.act_parity_error w:u_slice.u_feed.wgt_parity_error
 cutpoint w:u_slice.u_feed.act_byte w:u_slice.u_feed.wgt_byte
 cutpoint w:u_slice.u_drain.head_miss w:u_slice.u_drain.head_corrected
-prove: select -set grouping t:$check a:src=chw_fv_modes_drain.sv* %i t:$check a:src=chw_fv_slice.sv* %i %u
+prove: select -set grouping t:$check a:src=chw_fv_modes_drain.sv* %i t:$check a:src=chw_fv_modes_path.sv* %i %u
 prove: chformal -assert -remove @grouping
 bounded: select -set lanes t:$check a:src=chw_fv_modes.sv* %i t:$check a:src=chw_fv_modes_array.sv* %i %u
 bounded: chformal -assert -remove @lanes
@@ -76,5 +76,7 @@ chw_fv_pkg.sv
 chw_fv_modes.sv
 chw_fv_modes_array.sv
 chw_fv_modes_drain.sv
+chw_fv_modes_path.sv
 chw_fv_slice.sv
+chw_fv_modes_control.sv
 chw_fv_modes_slice.sv

@@ -14,4 +14,6 @@ rtl/compute/chw_feed_tag.sv
 rtl/compute/chw_feed.sv
 dv/unit/feed/tb_feed_spad.sv
 dv/formal/chw_fv_modes.sv
+dv/formal/chw_fv_feed.sv
+dv/formal/tb_tile_stimulus.sv
 dv/formal/tb_modes.sv

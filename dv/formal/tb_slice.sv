@@ -5,44 +5,65 @@ module tb;
 
   parameter int N = 4;
 
-  localparam int LAYERS = 24;
-  localparam int WATCHDOG = 400_000;
+  logic                               clk;
+  logic                               rst_n;
+  layer_cfg_t                         cfg;
+  logic                               start;
+  logic                               abort;
+  logic                               flush;
+  logic                               idle;
+  logic                               credit_ok;
+  logic                               pix_ready;
+  logic                               pix_valid;
+  pix_hdr_t                           pix;
+  logic                               retire;
+  logic                               chain_empty;
+  logic                               tile_valid;
+  tile_cmd_t                          tile;
+  row_base_t   [               N-1:0] tile_rows;
+  logic                               tile_ready;
+  logic        [2*SPAD_ACT_LANES-1:0] req_valid;
+  spad_req_t   [2*SPAD_ACT_LANES-1:0] req;
+  logic        [2*SPAD_ACT_LANES-1:0] req_ready;
+  logic        [2*SPAD_ACT_LANES-1:0] rsp_valid;
+  spad_rsp_t   [2*SPAD_ACT_LANES-1:0] rsp;
+  logic                               tag_valid;
+  tile_tag_t                          tag;
+  logic                               done;
 
-  logic                                   clk = 1'b0;
-  logic                                   rst_n;
-  layer_cfg_t                             cfg;
-  logic                                   start;
-  logic                                   abort;
-  logic                                   flush;
-  logic                                   idle;
-  logic                                   credit_ok;
-  logic                                   pix_ready;
-  logic                                   pix_valid;
-  pix_hdr_t                               pix;
-  logic                                   retire;
-  logic                                   chain_empty;
-  logic                                   tile_valid;
-  tile_cmd_t                              tile;
-  row_base_t       [               N-1:0] tile_rows;
-  logic                                   tile_ready;
-  logic            [2*SPAD_ACT_LANES-1:0] req_valid;
-  spad_req_t       [2*SPAD_ACT_LANES-1:0] req;
-  logic            [2*SPAD_ACT_LANES-1:0] req_ready;
-  logic            [2*SPAD_ACT_LANES-1:0] rsp_valid;
-  spad_rsp_t       [2*SPAD_ACT_LANES-1:0] rsp;
-  logic                                   tag_valid;
-  tile_tag_t                              tag;
+  int unsigned                        bad_cycles = 0;
+  int unsigned                        tags = 0;
+  int unsigned                        tags_by_mode   [3] = '{0, 0, 0};
+  int unsigned                        retired_by_mode[3] = '{0, 0, 0};
+  int unsigned                        pixels_out = 0;
 
-  longint unsigned                        cycle = 0;
-  int unsigned                            bad_cycles = 0;
-  int unsigned                            tags = 0;
-  int unsigned                            tags_by_mode       [3] = '{0, 0, 0};
-  int unsigned                            retired_by_mode    [3] = '{0, 0, 0};
-  int unsigned                            pixels_out = 0;
-  int unsigned                            ready_percent = 70;
-  int                                     seq = 0;
-
-  always #1 clk = ~clk;
+  tb_tile_stimulus #(
+      .N           (N),
+      .NAME        ("slice"),
+      .NARROW      (1'b1),
+      .STALL_PIXELS(1'b1)
+  ) u_stimulus (
+      .o_clk        (clk),
+      .o_rst_n      (rst_n),
+      .o_cfg        (cfg),
+      .o_start      (start),
+      .o_abort      (abort),
+      .o_flush      (flush),
+      .i_idle       (idle),
+      .i_chain_empty(chain_empty),
+      .o_tile_valid (tile_valid),
+      .o_tile       (tile),
+      .o_tile_rows  (tile_rows),
+      .i_tile_ready (tile_ready),
+      .i_credit_ok  (credit_ok),
+      .i_req_valid  (req_valid),
+      .i_req        (req),
+      .o_req_ready  (req_ready),
+      .o_rsp_valid  (rsp_valid),
+      .o_rsp        (rsp),
+      .o_pix_ready  (pix_ready),
+      .o_done       (done)
+  );
 
   chw_fv_slice #(
       .N(N)
@@ -82,34 +103,13 @@ module tb;
       .o_rewind       ()
   );
 
-  tb_feed_spad #(
-      .LANES(SPAD_ACT_LANES)
-  ) u_spad (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_req_valid(req_valid),
-      .i_req      (req),
-      .o_req_ready(req_ready),
-      .o_rsp_valid(rsp_valid),
-      .o_rsp      (rsp)
-  );
-
-  // Stall the pixel output at random, at a rate chosen per layer
-  always @(negedge clk) begin
-    pix_ready <= ($urandom_range(0, 99) < ready_percent);
-  end
-
   // Count failed checks, tags, retired tiles and pixels
   always @(negedge clk) begin
-    cycle++;
-    if (cycle > WATCHDOG) begin
-      $error("slice: watchdog expired");
-      $finish;
-    end
     if (rst_n) begin
-      if (!(u_slice.u_check_feed.lanes_ok && u_slice.u_check_feed.tag_ok
-            && u_slice.u_check_array.array_ok && u_slice.u_check_drain.drain_ok
-            && u_slice.tag_issued_ok)) begin
+      if (!(u_slice.u_fv_modes.u_check_feed.lanes_ok && u_slice.u_fv_modes.u_check_feed.tag_ok
+            && u_slice.u_fv_modes.u_check_array.array_ok
+            && u_slice.u_fv_modes.u_check_drain.drain_ok
+            && u_slice.u_fv_modes.tag_issued_ok)) begin
         bad_cycles++;
       end
       if (tag_valid) begin
@@ -125,110 +125,9 @@ module tb;
     end
   end
 
-  // Load a small layer with every row at the image origin
-  task automatic set_layer(input int k, input int c_in, input bit int4);
-    @(negedge clk);
-    cfg              = '0;
-    cfg.int4         = int4;
-    cfg.c_in         = CH_W'(c_in);
-    cfg.kh           = 3'(k);
-    cfg.kw           = 3'(k);
-    cfg.in_h         = DIM_W'(k + 2);
-    cfg.in_w         = DIM_W'(k + 2);
-    cfg.in_pitch     = 16'(8 * ((c_in + 7) / 8));
-    cfg.in_row_pitch = SPAD_BYTE_ADDR_W'(int'(cfg.in_pitch) * (k + 2));
-    cfg.in_base      = SPAD_BYTE_ADDR_W'(8 * $urandom_range(1000));
-    cfg.wgt_base     = SPAD_BYTE_ADDR_W'(8 * $urandom_range(2000, 4000));
-    cfg.wgt_pitch    = SPAD_BYTE_ADDR_W'(8 * ((k * k * c_in + 7) / 8));
-    start            = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
-    repeat (20) @(posedge clk);
-  endtask
-
-  // Hand over one tile in the given mode
-  task automatic issue_tile(input mode_e mode);
-    @(negedge clk);
-    tile              = '0;
-    tile.tag.mode     = mode;
-    tile.tag.seq      = SEQ_W'(seq);
-    tile.tag.pixels   = 6'($urandom_range(1, (mode == MODE_TRIPLE) ? N / 2 : N));
-    tile.tag.channels = 6'($urandom_range(1, (mode == MODE_PERF) ? N : N / 2));
-    tile.wgt_addr     = cfg.wgt_base;
-    for (int r = 0; r < N; r++) begin
-      tile_rows[r]      = '0;
-      tile_rows[r].addr = cfg.in_base;
-    end
-    while (!credit_ok) @(negedge clk);
-    tile_valid = 1'b1;
-    @(posedge clk);
-    while (!tile_ready) @(posedge clk);
-    @(negedge clk);
-    tile_valid = 1'b0;
-    seq++;
-  endtask
-
-  // Wait for empty chain lanes, then pulse the flush as a regroup does
-  task automatic regroup();
-    while (!chain_empty) @(posedge clk);
-    @(negedge clk);
-    flush = 1'b1;
-    @(negedge clk);
-    flush = 1'b0;
-  endtask
-
+  // Report once the last layer has drained
   initial begin
-    rst_n      = 1'b0;
-    cfg        = '0;
-    start      = 1'b0;
-    abort      = 1'b0;
-    flush      = 1'b0;
-    tile_valid = 1'b0;
-    tile       = '0;
-    tile_rows  = '0;
-    u_spad.randomize_image();
-    u_spad.ready_mode    = 1;
-    u_spad.ready_percent = 70;
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      int    k;
-      int    tiles;
-      mode_e mode;
-      k     = $urandom_range(1, 3);
-      tiles = $urandom_range(3, 8);
-      set_layer(k, $urandom_range(1, 12), 1'($urandom_range(0, 1)));
-      u_spad.extra_max = $urandom_range(0, 3);
-      ready_percent    = ($urandom_range(0, 2) == 0) ? 4 : 70;
-      mode = mode_e'($urandom_range(0, 2));
-      $display("slice: layer %0d, %0dx%0d kernel, %0d tiles", layer, k, k, tiles);
-      for (int t = 0; t < tiles; t++) begin
-        case ($urandom_range(
-            0, 3
-        ))
-          0: mode = mode_e'($urandom_range(0, 2));
-          1: begin
-            regroup();
-            mode = mode_e'($urandom_range(0, 2));
-          end
-          default: ;
-        endcase
-        repeat ($urandom_range(0, 30)) @(posedge clk);
-        issue_tile(mode);
-      end
-
-      // Abort a third of the layers in mid-feed
-      if (layer % 3 == 2) begin
-        repeat ($urandom_range(1, 60)) @(posedge clk);
-        @(negedge clk);
-        abort = 1'b1;
-        @(negedge clk);
-        abort = 1'b0;
-      end
-      while (!idle) @(posedge clk);
-      regroup();
-    end
-    repeat (10) @(posedge clk);
+    wait (done);
     $display("slice: %0d tags (%0d PERF, %0d DUAL, %0d TRIPLE), %0d pixels out", tags,
              tags_by_mode[0], tags_by_mode[1], tags_by_mode[2], pixels_out);
     $display("slice: retired %0d PERF, %0d DUAL, %0d TRIPLE", retired_by_mode[0],

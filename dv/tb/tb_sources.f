@@ -7,6 +7,7 @@ dv/formal/chw_fv_pkg.sv
 dv/formal/chw_fv_modes.sv
 dv/formal/chw_fv_modes_array.sv
 dv/formal/chw_fv_modes_drain.sv
+dv/formal/chw_fv_modes_path.sv
 dv/formal/chw_fv_modes_top.sv
 dv/tb/chw_tb_pkg.sv
 dv/tests/chw_tests_pkg.sv
