@@ -338,7 +338,7 @@ The run times are wall-clock times of one ``make formal`` run with four tasks at
 
 ``copies`` feeds a second array the lanes of one class of PEs (row parity, column parity) and other bytes everywhere else, and proves that the drain lanes of that class match the first array. The copies of one output sit in different classes in DUAL and TRIPLE.
 
-``modes`` checks the feeder with ``chw_fv_modes``, which follows the routing mode and tile number of every operand from the router along a line as deep as each chain lane's skew. The checker requires three things. Every chain lane at the array input carries one tile number in one routing mode from a first flag to its last flag. The lanes of one skew depth carry the same flags in the same cycle, except lane (odd, 1), which carries nothing in TRIPLE. Every tag returned to the drain checker names the oldest tile whose last operand has left the longest skew line, with the mode its operands were routed in. The harness ``chw_fv_modes_feed`` reads the router stage by hierarchical reference, and it also asserts that the last operands of two tiles leave the feeder at least ``MIN_TILE`` (32) cycles apart, which the ``slice`` tasks assume in a weaker form. The flush of the feeder and the issue hold come from the mode state machine ``chw_cmd_mode``, whose ``i_chain_empty`` is the feeder's ``o_chain_empty``, so the flushes follow its rise, hold, DRAIN and REGROUP. The harness offers a tile only while ``o_issue_hold`` is low, as ``chw_tileseq`` does. It assumes a reset in the first cycle, valid modes, tile numbers that count up by one per tile handed over, and a high ``o_chain_empty`` in the cycle of the flush. That last assumption is needed because the fetch lanes' idle flags are cut free, so the empty flag of the slice may fall in the cycle between the end of DRAIN and the flush. In the full design ``chw_top`` asserts that it does not, in simulation. The tile stream and its modes and contexts, the layer starts, the abort and the scratchpad inputs are free. The mode sources of ``chw_cmd_mode`` are free too (floor, alert, policy and escalation modes, the layer replay, the change request, the busy contexts and their minimum modes, the layer done, running and leave flags and the job state), because they come from descriptors, registers, the alert pin and the drain checker, and the proof should hold for any value of theirs. The alert hold-off is tied to 3 cycles, which loses nothing because the alert input itself is free. ``i_release`` is tied high, since the feeder is the only engine in the slice.
+``modes`` checks the feeder with ``chw_fv_modes``, which follows the routing mode and tile number of every operand from the router along a line as deep as each chain lane's skew. The checker requires three things. Every chain lane at the array input carries one tile number in one routing mode from a first flag to its last flag. The lanes of one skew depth carry the same flags in the same cycle, except lane (odd, 1), which carries nothing in TRIPLE. Every tag returned to the drain checker names the oldest tile whose last operand has left the longest skew line, with the mode its operands were routed in. The feeder with its mode checker, ``chw_fv_feed``, reads the router stage by hierarchical reference. The harness also asserts that the last operands of two tiles leave the feeder at least ``MIN_TILE`` (32) cycles apart, which the ``slice`` tasks assume in a weaker form. The flush of the feeder and the issue hold come from the mode state machine ``chw_cmd_mode``, whose ``i_chain_empty`` is the feeder's ``o_chain_empty``, so the flushes follow its rise, hold, DRAIN and REGROUP. The harness offers a tile only while ``o_issue_hold`` is low, as ``chw_tileseq`` does. It assumes a reset in the first cycle, valid modes, tile numbers that count up by one per tile handed over, and a high ``o_chain_empty`` in the cycle of the flush. That last assumption is needed because the fetch lanes' idle flags are cut free, so the empty flag of the slice may fall in the cycle between the end of DRAIN and the flush. In the full design ``chw_top`` asserts that it does not, in simulation. The tile stream and its modes and contexts, the layer starts, the abort and the scratchpad inputs are free. The mode sources of ``chw_cmd_mode`` are free too (floor, alert, policy and escalation modes, the layer replay, the change request, the busy contexts and their minimum modes, the layer done, running and leave flags and the job state), because they come from descriptors, registers, the alert pin and the drain checker, and the proof should hold for any value of theirs. The alert hold-off is tied to 3 cycles, which loses nothing because the alert input itself is free. ``i_release`` is tied high, since the feeder is the only engine in the slice.
 
 ``slice`` continues the same tiles through ``chw_array`` and ``chw_drain``. The harness ``chw_fv_modes_slice`` drives ``chw_fv_slice``, which holds the feeder, the array and the drain checker as ``chw_top`` connects them, with the mode state machine, the issue hold and the flush as in ``modes``. ``chw_fv_modes_array`` follows each operand's tile and mode along the activation, weight and drain chains of the array, and ``chw_fv_modes_drain`` follows each drained result through the drain checker's capture, row steps, compare flags, slots and readout. Both read the flags of every PE and the drain checker's strobes, slot pointers and readout stages by hierarchical reference. A tile is named by the low three bits of its tile number, which tell apart every tile between hand-over and release, because the drain checker's four credits bound them. The assertions are these.
 
@@ -370,7 +370,7 @@ The harness assumes what ``modes`` assumes, and in addition that a tile is offer
 
 ``slice`` ``prove`` proves the feeder's and the array's assertions without a bound. The drain checker's assertions and ``a_tag_issued_mode`` did not converge within 24 minutes with abc pdr, so ``slice`` ``bounded`` checks them to a depth of 40 cycles with abc bmc3. It leaves out the assertions that ``slice`` ``prove`` proves, which made each step about three times slower. At N = 4 and with the 12-cycle spacing, one tile with one operand takes about 21 cycles from its hand-over to its last pixel, and a TRIPLE tile can be judged 32 cycles after reset behind a PERF tile that has retired (``slice`` ``reach``). A depth of 40 therefore holds the whole life of a tile handed over in the first 15 cycles, from hand-over through the array, its compare or vote and its judgment to the read of its last row step, and a change from PERF to TRIPLE between two tiles, up to the readout of the TRIPLE tile. Three tiles can be in flight within it, so the slots, pointers and readout of the drain checker are used in turn.
 
-The simulation tests run ``chw_fv_slice`` with the scratchpad model of the feeder testbench, 24 layers of random tiles in random modes, a flush after ``o_chain_empty`` before about a quarter of the tiles and at the end of every layer, an abort in a third of the layers and random stalls of the pixel output, at N = 4, 8 and 32. Every top-level test also runs the checkers of ``chw_fv_modes_top``, which ``dv/tb/tb.f`` and ``dv/tb/tb_min.f`` bind into ``chw_top``. There the self-test's operands and the depthwise engine's results are marked as coming from outside the slice. They must stay apart from the slice's tiles, but their modes are not checked. The top-level checkers stop until the next reset once the testbench flips a bit in a PE or chain lane register, because such a flip changes bytes or flags on purpose. A copy of the feeder with one more skew stage on the weight chains, a copy of the readout that takes the mode of its request stage into the vote, and a copy of the drain checker that writes each tag into the slot after its own each fail ``formal/slice``. So does a copy whose judge takes the mode of the slot being read instead of the slot being judged, once a third of the layers stall the pixel output long enough that a tile is judged while an older tile of another mode is still read, and ``slice`` ``bounded`` finds that copy at step 29.
+The simulation tests run ``chw_fv_slice`` with the scratchpad model of the feeder testbench, 24 layers of random tiles in random modes, a flush after ``o_chain_empty`` before about a quarter of the tiles and at the end of every layer, an abort in a third of the layers and random stalls of the pixel output, at N = 4, 8 and 32. Every top-level test also runs the checkers of ``chw_fv_modes_path``, which ``chw_fv_slice`` instantiates and ``chw_fv_modes_top`` binds into ``chw_top`` in ``dv/tb/tb.f`` and ``dv/tb/tb_min.f``. There the self-test's operands and the depthwise engine's results are marked as coming from outside the slice. They must stay apart from the slice's tiles, but their modes are not checked. The top-level checkers stop until the next reset once the testbench flips a bit in a PE or chain lane register, because such a flip changes bytes or flags on purpose. A copy of the feeder with one more skew stage on the weight chains, a copy of the readout that takes the mode of its request stage into the vote, and a copy of the drain checker that writes each tag into the slot after its own each fail ``formal/slice``. So does a copy whose judge takes the mode of the slot being read instead of the slot being judged, once a third of the layers stall the pixel output long enough that a tile is judged while an older tile of another mode is still read, and ``slice`` ``bounded`` finds that copy at step 29.
 
 These proofs leave out the following:
 
@@ -501,7 +501,7 @@ The output monitor tells the writes of two layers in flight apart by address, so
 
 The overlap tests require that every boundary without ``WAIT`` starts the next layer while the previous one is in flight. They therefore fail on a design that runs one layer at a time, with every output check passing.
 
-``soak`` polls for completion records instead of waiting on ``o_irq``. Its jobs often complete while the test still pushes, so two records can be queued when it collects. The environment clears ``IRQ_STATUS.JOB_DONE`` after it pops the first record, which also clears the bit that the second record set, and its check that a lone record raised the interrupt would then fail. Its flips are judged by round totals, not flip by flip, and it does not check which flips had an effect. After its first flip the checkers of ``chw_fv_modes_top`` stop until the next reset, as in the other fault tests. It makes no PERF flip, because the specification leaves the outcome of one open.
+``soak`` polls for completion records instead of waiting on ``o_irq``. Its jobs often complete while the test still pushes, so two records can be queued when it collects. The environment clears ``IRQ_STATUS.JOB_DONE`` after it pops the first record, which also clears the bit that the second record set, and its check that a lone record raised the interrupt would then fail. Its flips are judged by round totals, not flip by flip, and it does not check which flips had an effect. After its first flip the checkers of ``chw_fv_modes_path`` stop until the next reset, as in the other fault tests. It makes no PERF flip, because the specification leaves the outcome of one open.
 
 The requirement that the copies of one output never share a register is not checked by a monitor. It is exercised only through the DUAL and TRIPLE flips of ``fault_inject``.
 
