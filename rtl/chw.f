@@ -59,6 +59,8 @@ rtl/post/chw_post_pool.sv
 rtl/post/chw_post_reader.sv
 rtl/post/chw_post_writer.sv
 rtl/post/chw_post_slots.sv
+rtl/post/chw_post_line.sv
+rtl/post/chw_post_track.sv
 rtl/post/chw_post.sv
 rtl/dw/chw_dw_pkg.sv
 rtl/dw/chw_dw_seq.sv

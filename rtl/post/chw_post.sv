@@ -80,21 +80,6 @@ module chw_post
     PH_LOAD     = 2'd3
   } phase_e;
 
-  localparam int RECORD_DEPTH = 8;
-  localparam int ROWS_W = DIM_W + 1;
-  localparam int WORD_CNT_W = 5;
-
-  // Tile whose last pixel has entered, until its writes are granted
-  typedef struct packed {
-    ctx_t              ctx;
-    logic              layer_last;
-    logic              last_band;
-    logic [ROWS_W-1:0] rows_done;
-  } tile_record_t;
-
-  localparam int RECORD_W = $bits(tile_record_t);
-  localparam int MARK_W = WR_LANES * WORD_CNT_W;
-
   state_e                      state_r;
   phase_e                      phase_r;
   logic                        mul_started_r;
@@ -109,13 +94,14 @@ module chw_post
   layer_cfg_t                  cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [LAYER_CTXS-1:0] fresh_r;
-  logic       [LAYER_CTXS-1:0] open_r;
   ctx_t                        active_ctx_r;
   logic                        want_switch;
   logic                        switch_ok;
   logic                        switch_ctx;
   logic                        record_room;
-  logic                        resync_r;
+  logic                        resync;
+  logic                        track_busy;
+  logic                        exit_tile;
   logic       [  WR_LANES-1:0] writer_push;
 
   // Load a context on its layer start
@@ -367,7 +353,7 @@ module chw_post
     end
   end
   assign switch_ok = (state_r != ST_SETUP) && (valid_r == '0) && !mul_busy && !mul_started_r
-                  && !load_busy && !load_r && !resync_r;
+                  && !load_busy && !load_r && !resync;
   assign switch_ctx = want_switch && switch_ok && !i_abort;
 
   always_ff @(posedge i_clk) begin
@@ -782,8 +768,6 @@ module chw_post
   logic               line_write;
   logic [N-1:0][15:0] line_rows;
   logic [N-1:0][15:0] line_update;
-  logic [N-1:0][15:0] line_mask;
-  logic [N-1:0]       line_lanes;
   assign line_read  = adv && valid_r[READ_STAGE] && pool_en_r;
   assign line_write = adv && valid_r[WRITE_STAGE] && pool_en_r;
 
@@ -822,55 +806,24 @@ module chw_post
 
   end
 
-  // Line buffer of two rows per column, one RAM per quarter of the lanes
-  // Only the band's lanes are written, so that a band split later into sub-bands keeps the
-  // state of the other lanes. Sub-bands start on quarter boundaries, and the last pixel of one
-  // sub-band can write the column that the first pixel of the next reads in the same cycle. Each
-  // quarter is therefore read and written only for its own lanes, so that the read never meets
-  // the write of the same word.
-  for (genvar q = 0; q < ROT_STEPS; q++) begin : g_line
-    logic                write_quarter;
-    logic                read_quarter;
-    logic [ROT_STEP-1:0] lanes_next;
-
-    // Copy the write stage's lane mask for the macros' mask pins alone
-    // Each lane's bit drives sixteen mask pins, which must not load the lane's own logic. While
-    // the pipeline stalls, the copy reloads the write stage's mask, which holds the same bits,
-    // instead of its own output, because a hold loop through the loaded pins is too slow.
-    assign lanes_next = adv ? mask_r[WRITE_STAGE-1][q*ROT_STEP+:ROT_STEP] :
-        mask_r[WRITE_STAGE][q*ROT_STEP+:ROT_STEP];
-
-    chw_keep_reg #(
-        .WIDTH(ROT_STEP)
-    ) u_lanes (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_en   (1'b1),
-        .i_d    (lanes_next),
-        .o_q    (line_lanes[q*ROT_STEP+:ROT_STEP])
-    );
-
-    for (genvar l = 0; l < ROT_STEP; l++) begin : g_lane_mask
-      assign line_mask[q*ROT_STEP+l] = {16{line_lanes[q*ROT_STEP+l]}};
-    end
-
-    assign write_quarter = line_write && (|mask_r[WRITE_STAGE][q*ROT_STEP+:ROT_STEP]);
-    assign read_quarter  = line_read && (|mask_r[READ_STAGE][q*ROT_STEP+:ROT_STEP]);
-
-    chw_ram_1r1w #(
-        .WIDTH(ROT_STEP * 16),
-        .DEPTH(MAX_COLS)
-    ) u_line (
-        .i_clk  (i_clk),
-        .i_we   (write_quarter),
-        .i_waddr(col_r[WRITE_STAGE]),
-        .i_wmask(line_mask[q*ROT_STEP+:ROT_STEP]),
-        .i_wdata(line_update[q*ROT_STEP+:ROT_STEP]),
-        .i_re   (read_quarter),
-        .i_raddr(col_r[READ_STAGE]),
-        .o_rdata(line_rows[q*ROT_STEP+:ROT_STEP])
-    );
-  end
+  // Line buffer
+  chw_post_line #(
+      .N   (N),
+      .COLS(MAX_COLS)
+  ) u_line (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_adv        (adv),
+      .i_read       (line_read),
+      .i_read_col   (col_r[READ_STAGE]),
+      .i_read_lanes (mask_r[READ_STAGE]),
+      .o_rows       (line_rows),
+      .i_next_lanes (mask_r[WRITE_STAGE-1]),
+      .i_write      (line_write),
+      .i_write_col  (col_r[WRITE_STAGE]),
+      .i_write_lanes(mask_r[WRITE_STAGE]),
+      .i_rows       (line_update)
+  );
 
   // Writer
   logic [WAW-1:0] writer_word;
@@ -908,198 +861,49 @@ module chw_post
       .o_push        (writer_push)
   );
 
-  // Tile records
-  tile_record_t                                              record_in;
-  tile_record_t                                              record_head;
-  logic                                                      record_push;
-  logic                                                      record_pop;
-  logic                                                      record_valid;
-  logic         [$clog2(RECORD_DEPTH+1)-1:0]                 record_count;
-  logic         [$clog2(RECORD_DEPTH+1)-1:0]                 mark_count;
-  logic                                                      exit_tile;
-  logic                                                      mark_valid;
-  logic                                                      mark_room;
-  logic         [              WR_LANES-1:0][WORD_CNT_W-1:0] mark_in;
-  logic         [              WR_LANES-1:0][WORD_CNT_W-1:0] mark_head;
-  logic         [              WR_LANES-1:0][WORD_CNT_W-1:0] push_count_r;
-  logic         [              WR_LANES-1:0][WORD_CNT_W-1:0] grant_count_r;
-  logic         [              WR_LANES-1:0]                 lane_granted;
-  logic                                                      tile_written_r;
-  logic                                                      layer_done_r;
-  ctx_t                                                      written_ctx_r;
-
-  // Record each tile as its last pixel enters
-  assign record_push = accept && i_pix.tile_last;
-  assign record_in.ctx = tag.ctx;
-  assign record_in.layer_last = tag.layer_last;
-  assign record_in.last_band   = ({1'b0, tag.band_base} + (CH_W + 1)'(tag.band_width))
-                              >= {1'b0, cfg.c_out};
-  assign record_in.rows_done = ROWS_W'(cur_oy) + ROWS_W'(ox_last);
-
-  chw_fifo #(
-      .WIDTH(RECORD_W),
-      .DEPTH(RECORD_DEPTH)
-  ) u_records (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_abort),
-      .i_push_valid(record_push),
-      .o_push_ready(record_room),
-      .i_push_data (record_in),
-      .o_pop_valid (record_valid),
-      .i_pop_ready (record_pop),
-      .o_pop_data  (record_head),
-      .o_count     (record_count)
-  );
-
-  // Count the words pushed into the writer and granted by the scratchpad, per lane
-  // Both stay in order on a lane, so a tile is written once every lane has granted as many words
-  // as had been pushed when its last pixel left the pipeline. After an abort the writer drops
-  // words it has not presented, so the push counts take the grant counts until it is empty.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      push_count_r  <= '0;
-      grant_count_r <= '0;
-      resync_r      <= 1'b0;
-    end else begin
-      for (int l = 0; l < WR_LANES; l++) begin
-        grant_count_r[l] <= grant_count_r[l] + WORD_CNT_W'(i_wr_grant[l]);
-        if (i_abort || resync_r) begin
-          push_count_r[l] <= grant_count_r[l] + WORD_CNT_W'(i_wr_grant[l]);
-        end else begin
-          push_count_r[l] <= push_count_r[l] + WORD_CNT_W'(writer_push[l]);
-        end
-      end
-      if (i_abort) begin
-        resync_r <= 1'b1;
-      end else if (!writer_busy && i_wr_lanes_empty) begin
-        resync_r <= 1'b0;
-      end
-    end
-  end
-
-  // Mark each tile with the push counts after its last pixel, which leaves the pipeline into the
-  // writer in the cycle of its last push
+  // Mark the exit of each tile's last pixel, into the writer in the cycle of its last push
   assign exit_tile = adv && (int32_r ? (valid_r[1] && tlast_r[1])
                                      : (valid_r[LAST] && tlast_r[LAST]));
 
-  always_comb begin
-    for (int l = 0; l < WR_LANES; l++) begin
-      mark_in[l] = push_count_r[l] + WORD_CNT_W'(writer_push[l]);
-    end
-  end
-
-  chw_fifo #(
-      .WIDTH(MARK_W),
-      .DEPTH(RECORD_DEPTH)
-  ) u_marks (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_abort),
-      .i_push_valid(exit_tile),
-      .o_push_ready(mark_room),
-      .i_push_data (mark_in),
-      .o_pop_valid (mark_valid),
-      .i_pop_ready (record_pop),
-      .o_pop_data  (mark_head),
-      .o_count     (mark_count)
+  // Write tracking
+  chw_post_track u_track (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_abort             (i_abort),
+      .i_start             (i_start),
+      .i_start_ctx         (i_start_ctx),
+      .i_cfg               (i_cfg),
+      .i_ctx_cfg           (ctx_cfg_r),
+      .i_pix_accept        (accept),
+      .i_pix_tile_last     (i_pix.tile_last),
+      .i_pix_first_tile    (head_first_tile),
+      .i_pix_ctx           (tag.ctx),
+      .i_pix_layer_last    (tag.layer_last),
+      .i_pix_band_base     (tag.band_base),
+      .i_pix_band_width    (tag.band_width),
+      .i_pix_oy            (cur_oy),
+      .i_pix_ox_last       (ox_last),
+      .i_c_out             (cfg.c_out),
+      .i_tile_exit         (exit_tile),
+      .i_writer_push       (writer_push),
+      .i_writer_busy       (writer_busy),
+      .i_wr_lanes_empty    (i_wr_lanes_empty),
+      .i_wr_grant          (i_wr_grant),
+      .o_record_room       (record_room),
+      .o_resync            (resync),
+      .o_busy              (track_busy),
+      .o_tile_written      (o_tile_written),
+      .o_tile_written_ctx  (o_tile_written_ctx),
+      .o_layer_done        (o_layer_done),
+      .o_layer_done_ctx    (o_layer_done_ctx),
+      .o_pool_pending_valid(o_pool_pending_valid),
+      .o_pool_pending_lo   (o_pool_pending_lo)
   );
-
-  // Compare within half the count range, which exceeds the words a lane can hold in flight
-  always_comb begin
-    for (int l = 0; l < WR_LANES; l++) begin
-      lane_granted[l] = !((grant_count_r[l] - mark_head[l]) >= WORD_CNT_W'(1 << (WORD_CNT_W - 1)));
-    end
-  end
-
-  assign record_pop = mark_valid && (&lane_granted) && !i_abort;
-
-  // Report written tiles and layers in tile order
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      tile_written_r <= 1'b0;
-      layer_done_r   <= 1'b0;
-      written_ctx_r  <= '0;
-    end else begin
-      tile_written_r <= record_pop;
-      layer_done_r   <= record_pop && record_head.layer_last;
-      written_ctx_r  <= record_head.ctx;
-    end
-  end
-
-  assign o_tile_written     = tile_written_r;
-  assign o_tile_written_ctx = written_ctx_r;
-  assign o_layer_done       = layer_done_r;
-  assign o_layer_done_ctx   = written_ctx_r;
-
-  // Keep each context open from its start to its last written tile
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      open_r <= '0;
-    end else begin
-      if (record_pop && record_head.layer_last) begin
-        open_r[record_head.ctx] <= 1'b0;
-      end
-      if (i_start) begin
-        open_r[i_start_ctx] <= 1'b1;
-      end
-    end
-  end
-
-  // Step the first pooled row not yet written, per context
-  // A tile outside the last channel band leaves every pooled row open in its later bands, so the
-  // pending rows start again at row 0. In the last band, each written tile completes the output
-  // rows before its last pixel, and each completed window row completes a pooled row.
-  logic [LAYER_CTXS-1:0][    AW-1:0] pend_lo_r;
-  logic [LAYER_CTXS-1:0][ROWS_W-1:0] pend_fire_r;
-  logic [LAYER_CTXS-1:0][ROWS_W-1:0] pend_rows_r;
-  logic [LAYER_CTXS-1:0]             pooled_r;
-  logic                              first_tile;
-  assign first_tile = accept && head_first_tile;
-
-  for (genvar c = 0; c < LAYER_CTXS; c++) begin : g_pending
-    logic [ROWS_W-1:0] window;
-    logic [ROWS_W-1:0] stride;
-    assign window = ctx_cfg_r[c].pool3 ? ROWS_W'(3) : ROWS_W'(2);
-    assign stride = ctx_cfg_r[c].pool_stride2 ? ROWS_W'(2) : ROWS_W'(1);
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        pooled_r[c] <= 1'b0;
-      end else if (i_start && (i_start_ctx == ctx_t'(c))) begin
-        pooled_r[c] <= (i_cfg.pool != POOL_NONE);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_start && (i_start_ctx == ctx_t'(c))) begin
-        pend_lo_r[c]   <= i_cfg.out_base;
-        pend_fire_r[c] <= i_cfg.pool3 ? ROWS_W'(3) : ROWS_W'(2);
-        pend_rows_r[c] <= '0;
-      end else if ((first_tile && (tag.ctx == ctx_t'(c)))
-                || (record_pop && (record_head.ctx == ctx_t'(c)) && !record_head.last_band)) begin
-        pend_lo_r[c]   <= ctx_cfg_r[c].out_base;
-        pend_fire_r[c] <= window;
-        pend_rows_r[c] <= '0;
-      end else begin
-        if (record_pop && (record_head.ctx == ctx_t'(c))) begin
-          pend_rows_r[c] <= record_head.rows_done;
-        end
-        if (pend_fire_r[c] <= pend_rows_r[c]) begin
-          pend_lo_r[c]   <= pend_lo_r[c] + ctx_cfg_r[c].out_row_pitch;
-          pend_fire_r[c] <= pend_fire_r[c] + stride;
-        end
-      end
-    end
-  end
-
-  assign o_pool_pending_valid = open_r & pooled_r;
-  assign o_pool_pending_lo    = pend_lo_r;
 
   // Completion
   logic drained;
   assign drained = (valid_r == '0) && !writer_busy && !reader_busy && i_wr_lanes_empty;
-  assign o_idle = (state_r != ST_SETUP) && drained && !mul_busy && !record_valid && !tile_written_r;
+  assign o_idle  = (state_r != ST_SETUP) && drained && !mul_busy && !track_busy;
 
   // Delay the active context to the reader's poison flag
   // The reader flags a response one cycle after it arrives, and a switch in that cycle has already
@@ -1129,17 +933,6 @@ module chw_post
   assign o_poison_ctx = poison_ctx_r;
 
 `ifndef SYNTHESIS
-  a_start_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !open_r[i_start_ctx])
-  else $error("layer started into a context still in flight");
-  a_pixel_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> open_r[tag.ctx]);
-  a_mark_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_tile |-> mark_room);
-  a_mark_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_count <= record_count);
-  a_written_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_pop |-> open_r[record_head.ctx]);
   a_pix_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
     i_rst_n && !i_abort && i_pix_valid && !o_pix_ready |=> i_pix_valid);
@@ -1169,8 +962,6 @@ module chw_post
   ));
   a_format_still :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r != '0 |=> $stable(int32_r));
-  a_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_layer_done |=> !o_layer_done);
 `endif
 
 endmodule

@@ -12,5 +12,7 @@ rtl/post/chw_post_pool.sv
 rtl/post/chw_post_reader.sv
 rtl/post/chw_post_writer.sv
 rtl/post/chw_post_slots.sv
+rtl/post/chw_post_line.sv
+rtl/post/chw_post_track.sv
 rtl/post/chw_post.sv
 dv/unit/post/tb.sv
