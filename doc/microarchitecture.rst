@@ -366,6 +366,30 @@ Post-processing
 
 Post-processing takes one pixel per cycle into a pipeline of 19 stages and 32 lanes (bias, requantization, residual add, clamp, pooling) and hands the results to four write lanes. It holds two layer contexts. ``i_start`` with ``i_start_ctx`` copies ``i_cfg`` into that context's register, and ``i_cfg`` is not read in any other cycle. A layer must not be started into a context whose previous layer has not been reported done, and the unit asserts this.
 
+The pipeline, its context switch and the stage registers are in ``chw_post`` itself, and the rest is placed in sub-modules, listed below.
+
+.. list-table:: Sub-modules of ``chw_post``
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``chw_post_reader``
+     - Reads of the parameter blocks, the residual header and the residual words on the read lanes
+   * - ``chw_post_slots``
+     - Choice of the parameter block to load into each of the two parameter slots
+   * - ``chw_post_mulseq``
+     - Sequential multiply-add for the output and residual row steps
+   * - ``chw_post_lane``
+     - Bias, requantization, residual add and clamp of one lane
+   * - ``chw_post_pool``
+     - Pooling window of one lane
+   * - ``chw_post_line``
+     - Pooling line buffer, one RAM per quarter of the lanes
+   * - ``chw_post_writer``
+     - Packing of the results into scratchpad words on the write lanes
+   * - ``chw_post_track``
+     - Tile records and write counts, the written and done pulses, open contexts and pending pooled rows
+
 .. list-table:: Layer context ports of ``chw_post``
    :header-rows: 1
 
@@ -590,7 +614,7 @@ Every memory above 4,096 bits sits behind a RAM wrapper, ``chw_ram_sp`` for one 
      - 256 x 128
      - 16 ``fakeregfile_128x64``
 
-The pooling line buffer keeps two rows of 16 bits per column and lane, for up to 256 columns. Lanes are written through the mask, only where they belong to the band. It is split into quarters of eight lanes because a band is split into sub-bands on quarter boundaries, and the last pixel of one sub-band can write the column that the first pixel of the next reads in the same cycle. Each quarter is read and written only for its own lanes, so that this read and write meet in different RAMs.
+The pooling line buffer (``chw_post_line``) keeps two rows of 16 bits per column and lane, for up to 256 columns. Lanes are written through the mask, only where they belong to the band. It is split into quarters of eight lanes because a band is split into sub-bands on quarter boundaries, and the last pixel of one sub-band can write the column that the first pixel of the next reads in the same cycle. Each quarter is read and written only for its own lanes, so that this read and write meet in different RAMs.
 
 Fault injection points
 ----------------------
