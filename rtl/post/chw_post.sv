@@ -861,7 +861,7 @@ module chw_post
       .o_push        (writer_push)
   );
 
-  // Mark the exit of each tile's last pixel, into the writer in the cycle of its last push
+  // Find the cycle in which a tile's last pixel leaves the pipeline
   assign exit_tile = adv && (int32_r ? (valid_r[1] && tlast_r[1])
                                      : (valid_r[LAST] && tlast_r[LAST]));
 
