@@ -89,6 +89,25 @@ module chw_dw_fetch
     logic                 ctx;
   } beat_t;
 
+  // Accept plan of the offered tile
+  typedef struct packed {
+    logic                       cont;
+    logic                       warm;
+    logic [2:0]                 row_in;
+    logic [2:0]                 fetch_rows;
+    logic signed [DW_POS_W-1:0] span_end;
+    logic [DW_COL_W-1:0]        col_first;
+    logic [DW_COL_W-1:0]        col_last;
+    logic [1:0]                 col_offset;
+    logic                       has_beats;
+    logic [DW_SLOTS-1:0]        read_slots;
+    logic [DW_SLOTS-1:0]        write_slots;
+    logic [1:0]                 new_pass;
+    logic                       need_wgt;
+    logic [2:0]                 words;
+    logic                       pass_ok;
+  } plan_t;
+
   // Layer constants of each context, and those of the arriving tile
   logic signed [DW_POS_W-1:0] in_h_r       [CTXS];
   logic signed [DW_POS_W-1:0] in_w_r       [CTXS];
@@ -117,6 +136,9 @@ module chw_dw_fetch
   logic                       conflict;
   logic                       need_wgt;
   logic        [         2:0] words;
+  plan_t                      plan;
+  plan_t                      plan_r;
+  logic                       plan_ok_r;
   logic                       accept;
 
   // Previous tile and line buffer state
@@ -290,23 +312,59 @@ module chw_dw_fetch
     read_slots = row_slots(DW_SLOT_W'(i_tile.y0), row_in);
     write_slots = has_beats ? row_slots(DW_SLOT_W'(i_tile.y0), fetch_rows) : '0;
     new_pass   = cont ? pass_r : pass_r + 1'b1;
-    conflict   = ((i_stream_slots & write_slots) != '0) && (i_stream_pass != new_pass);
-    for (int q = 0; q < QUEUE; q++) begin
-      if ((2'(q) < queue_count_r) && ((queue_r[q].read_slots & write_slots) != '0)
-          && (queue_r[q].pass != new_pass)) begin
-        conflict = 1'b1;
-      end
-    end
     need_wgt = !wgt_ok_r || (wgt_ctx_r != tile_ctx) || (wgt_base_r != i_tile.tag.band_base)
         || (wgt_channels_r != i_tile.tag.channels);
     words = 3'((i_tile.tag.channels + 6'd7) >> 3);
     pass_ok = cont ? pass_ok_r : (i_tile.tag.pos.ox == '0);
+
+    plan.cont        = cont;
+    plan.warm        = warm;
+    plan.row_in      = row_in;
+    plan.fetch_rows  = fetch_rows;
+    plan.span_end    = span_end;
+    plan.col_first   = DW_COL_W'(col_first);
+    plan.col_last    = DW_COL_W'(col_last);
+    plan.col_offset  = col_offset;
+    plan.has_beats   = has_beats;
+    plan.read_slots  = read_slots;
+    plan.write_slots = write_slots;
+    plan.new_pass    = new_pass;
+    plan.need_wgt    = need_wgt;
+    plan.words       = words;
+    plan.pass_ok     = pass_ok;
+  end
+
+  // Register the plan one cycle ahead of the accept, so that the sequencer's credit take and layer
+  // control's records do not wait for the span arithmetic. The plan holds where the sequencer kept
+  // its tile for a cycle, which its settle cycles after a load ensure, and where nothing that the
+  // plan reads changed. Ready waits one cycle after an accept, clear, flush or start.
+  always_ff @(posedge i_clk) begin
+    plan_r <= plan;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      plan_ok_r <= 1'b0;
+    end else begin
+      plan_ok_r <= !(accept || clear || i_flush || i_start);
+    end
+  end
+
+  // Check the planned writes against the slots still to be read
+  always_comb begin
+    conflict = ((i_stream_slots & plan_r.write_slots) != '0) && (i_stream_pass != plan_r.new_pass);
+    for (int q = 0; q < QUEUE; q++) begin
+      if ((2'(q) < queue_count_r) && ((queue_r[q].read_slots & plan_r.write_slots) != '0)
+          && (queue_r[q].pass != plan_r.new_pass)) begin
+        conflict = 1'b1;
+      end
+    end
   end
 
   // Stage new weights only with an empty queue. The streaming tile loaded its weights one cycle
   // after it left the queue, long before the first weight of the next tile can return.
-  assign o_tile_ready = (state_r == FETCH_IDLE) && (queue_count_r != 2'(QUEUE)) && !conflict
-      && (!need_wgt || (queue_count_r == '0)) && !clear;
+  assign o_tile_ready = plan_ok_r && (state_r == FETCH_IDLE) && (queue_count_r != 2'(QUEUE))
+      && !conflict && (!plan_r.need_wgt || (queue_count_r == '0)) && !clear;
   assign accept = i_tile_valid && o_tile_ready;
 
   // Track the previous tile, the line buffer rows and the staged weights, and trust none of them
@@ -319,11 +377,11 @@ module chw_dw_fetch
       pass_ok_r    <= 1'b0;
     end else if (accept) begin
       prev_valid_r <= 1'b1;
-      pass_ok_r    <= pass_ok;
+      pass_ok_r    <= plan_r.pass_ok;
       wgt_ok_r     <= 1'b1;
-      if (i_tile.row_end && pass_ok) begin
+      if (i_tile.row_end && plan_r.pass_ok) begin
         lb_ok_r <= 1'b1;
-      end else if (!(cont || warm)) begin
+      end else if (!(plan_r.cont || plan_r.warm)) begin
         lb_ok_r <= 1'b0;
       end
     end
@@ -333,7 +391,7 @@ module chw_dw_fetch
     if (!i_rst_n) begin
       pass_r <= '0;
     end else if (accept) begin
-      pass_r <= new_pass;
+      pass_r <= plan_r.new_pass;
     end
   end
 
@@ -345,12 +403,12 @@ module chw_dw_fetch
       prev_oy_r       <= i_tile.tag.pos.oy;
       prev_ox_end_r   <= i_tile.tag.pos.ox + DIM_W'(i_tile.tag.pixels);
       prev_row_end_r  <= i_tile.row_end;
-      prev_span_end_r <= span_end;
-      pass_rows_r     <= fetch_rows;
+      prev_span_end_r <= plan_r.span_end;
+      pass_rows_r     <= plan_r.fetch_rows;
       wgt_ctx_r       <= tile_ctx;
       wgt_base_r      <= i_tile.tag.band_base;
       wgt_channels_r  <= i_tile.tag.channels;
-      if (i_tile.row_end && pass_ok) begin
+      if (i_tile.row_end && plan_r.pass_ok) begin
         lb_ctx_r  <= tile_ctx;
         lb_base_r <= i_tile.tag.band_base;
         lb_mode_r <= i_tile.tag.mode;
@@ -379,18 +437,18 @@ module chw_dw_fetch
         queue_r[0].tag        <= i_tile.tag;
         queue_r[0].y0         <= i_tile.y0;
         queue_r[0].xs         <= i_tile.xs;
-        queue_r[0].row_in     <= row_in;
-        queue_r[0].read_slots <= read_slots;
-        queue_r[0].pass       <= new_pass;
-        queue_r[0].cont       <= cont;
+        queue_r[0].row_in     <= plan_r.row_in;
+        queue_r[0].read_slots <= plan_r.read_slots;
+        queue_r[0].pass       <= plan_r.new_pass;
+        queue_r[0].cont       <= plan_r.cont;
       end else begin
         queue_r[1].tag        <= i_tile.tag;
         queue_r[1].y0         <= i_tile.y0;
         queue_r[1].xs         <= i_tile.xs;
-        queue_r[1].row_in     <= row_in;
-        queue_r[1].read_slots <= read_slots;
-        queue_r[1].pass       <= new_pass;
-        queue_r[1].cont       <= cont;
+        queue_r[1].row_in     <= plan_r.row_in;
+        queue_r[1].read_slots <= plan_r.read_slots;
+        queue_r[1].pass       <= plan_r.new_pass;
+        queue_r[1].cont       <= plan_r.cont;
       end
     end
   end
@@ -461,9 +519,9 @@ module chw_dw_fetch
     if (!i_rst_n || clear) begin
       state_r <= FETCH_IDLE;
     end else if (accept) begin
-      if (need_wgt) begin
+      if (plan_r.need_wgt) begin
         state_r <= FETCH_WGT;
-      end else if (has_beats) begin
+      end else if (plan_r.has_beats) begin
         state_r <= FETCH_ACT;
       end else begin
         state_r <= FETCH_END;
@@ -491,21 +549,21 @@ module chw_dw_fetch
     if (accept) begin
       f_mode_r      <= i_tile.tag.mode;
       f_ctx_r       <= tile_ctx;
-      f_words_r     <= words;
+      f_words_r     <= plan_r.words;
       f_wgt_addr_r  <= i_tile.wgt_addr;
       f_pair_r      <= '0;
       f_pair_last_r <= PAIR_W'((i_tile.tag.channels - 1'b1) >> 1);
       f_pair_odd_r  <= i_tile.tag.channels[0];
-      f_has_act_r   <= has_beats;
-      f_col_r       <= DW_COL_W'(col_first);
-      f_col_last_r  <= DW_COL_W'(col_last);
-      f_rows_r      <= fetch_rows;
-      f_row_r       <= fetch_rows[0] ? 2'd0 : (fetch_rows[1] ? 2'd1 : 2'd2);
+      f_has_act_r   <= plan_r.has_beats;
+      f_col_r       <= plan_r.col_first;
+      f_col_last_r  <= plan_r.col_last;
+      f_rows_r      <= plan_r.fetch_rows;
+      f_row_r       <= plan_r.fetch_rows[0] ? 2'd0 : (plan_r.fetch_rows[1] ? 2'd1 : 2'd2);
       f_slot0_r     <= DW_SLOT_W'(i_tile.y0);
       f_pitch_r      <= pitch_r[tile_ctx];
       f_row_pitch_r  <= row_pitch_r[tile_ctx];
       f_wgt_pitch2_r <= wgt_pitch2_r[tile_ctx];
-      case (col_offset)
+      case (plan_r.col_offset)
         2'd0:    f_col_addr_r <= i_tile.act_addr;
         2'd1:    f_col_addr_r <= i_tile.act_addr + pitch_r[tile_ctx];
         2'd2:    f_col_addr_r <= i_tile.act_addr + (pitch_r[tile_ctx] << 1);
@@ -783,6 +841,10 @@ module chw_dw_fetch
   a_head_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     info_valid_r && !info_pop && !clear |=> info_valid_r && $stable(info_r));
+
+  // A tile is taken only on the plan of its own fields and of the state it meets
+  a_plan_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> plan_r == plan);
 
   // Tiles fetched never outnumber tiles queued
   a_ready_count :

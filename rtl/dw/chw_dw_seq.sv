@@ -717,7 +717,8 @@ module chw_dw_seq
   end
 
   // Offer the tile with a credit, in issue order, and never in a cycle that moves the cursor. The
-  // two cycles after a load let the spans and then the read-after-write check settle.
+  // two cycles after a load let the spans and then the read-after-write check settle, and the fetch
+  // unit registers its plan of the tile in the first of them.
   assign o_tile_valid  = out_full_r && (out_fresh_r == '0) && i_credit_ok && i_may_issue && i_read_ok
       && !i_issue_hold && live_r[cur_r.ctx] && !i_abort && !i_rewind && !i_restart && !i_drop;
   assign o_credit_take     = take;
