@@ -97,6 +97,12 @@ module chw_layer_ctl
     logic [ADDR_W-1:0] hi;
   } record_t;
 
+  // Record pointers after the events of one cycle
+  typedef struct packed {
+    logic [PTR_W-1:0]                 wr;
+    logic [LAYER_CTXS-1:0][PTR_W-1:0] unret;
+  } pointers_t;
+
   // Layers in flight
   logic    [LAYER_CTXS-1:0]                 active_r;
   logic    [LAYER_CTXS-1:0]                 active_nxt;
@@ -134,8 +140,9 @@ module chw_layer_ctl
   logic    [     PTR_W-1:0]                 wr_nxt;
   logic    [LAYER_CTXS-1:0][     PTR_W-1:0] unret_r;
   logic    [LAYER_CTXS-1:0][     PTR_W-1:0] unret_nxt;
-  logic    [     PTR_W-1:0]                 drop;
-  logic    [     PTR_W-1:0]                 drop_young;
+  pointers_t                                outcome          [LAYER_CTXS+1];
+  logic    [  LAYER_CTXS:0]                 outcome_room;
+  logic    [           1:0]                 pick;
   logic                                     push;
   record_t                                  push_record;
   logic    [     PTR_W-1:0]                 rec_count;
@@ -149,6 +156,7 @@ module chw_layer_ctl
 
   // Credits
   logic    [  CREDIT_W-1:0]                 credit_r;
+  logic    [  CREDIT_W-1:0]                 credit_base;
   logic    [  CREDIT_W-1:0]                 credit_nxt;
   logic                                     credit_ok_r;
   logic                                     refill_r;
@@ -338,41 +346,62 @@ module chw_layer_ctl
     end
   end
 
-  // Trim the unretired records of a restart or cancel, youngest layer first
+  // Form the pointers for no push (outcome 0) and for a push into each context (outcome c + 1).
+  // The credit take reaches layer control late, through the engines' issue logic, so it only
+  // selects one of them.
   always_comb begin
-    rd_nxt    = rd_r + PTR_W'(i_tile_written);
-    ret_nxt   = ret_r + PTR_W'(i_retire);
-    wr_nxt    = wr_r + PTR_W'(push);
-    unret_nxt = unret_r;
-    if (i_retire) begin
-      unret_nxt[i_retire_ctx] = unret_nxt[i_retire_ctx] - 1'b1;
-    end
-    if (push) begin
-      unret_nxt[push_record.ctx] = unret_nxt[push_record.ctx] + 1'b1;
-    end
-
-    drop = '0;
-    if (i_layer_restart || o_seq_restart || o_dw_restart) begin
-      drop = unret_nxt[young];
-    end
-    if (i_dw_cancel) begin
-      drop = PTR_W'(i_dw_credit_cancel) + (cancel_old_cross ? unret_nxt[young] : '0);
-    end
-    drop_young = (drop > unret_nxt[young]) ? unret_nxt[young] : drop;
-    wr_nxt = wr_nxt - drop;
-    unret_nxt[young] = unret_nxt[young] - drop_young;
-    unret_nxt[!young] = unret_nxt[!young] - (drop - drop_young);
-
-    if (i_rewind) begin
-      wr_nxt    = ret_nxt;
-      unret_nxt = '0;
-    end
+    rd_nxt  = rd_r + PTR_W'(i_tile_written);
+    ret_nxt = ret_r + PTR_W'(i_retire);
     if (i_layer_abort) begin
-      rd_nxt    = '0;
-      ret_nxt   = '0;
-      wr_nxt    = '0;
-      unret_nxt = '0;
+      rd_nxt  = '0;
+      ret_nxt = '0;
     end
+
+    for (int k = 0; k <= LAYER_CTXS; k++) begin
+      logic [PTR_W-1:0] drop;
+      logic [PTR_W-1:0] drop_young;
+      outcome[k].wr    = wr_r + PTR_W'(k != 0);
+      outcome[k].unret = unret_r;
+      if (i_retire) begin
+        outcome[k].unret[i_retire_ctx] = outcome[k].unret[i_retire_ctx] - 1'b1;
+      end
+      for (int c = 0; c < LAYER_CTXS; c++) begin
+        if (k == c + 1) begin
+          outcome[k].unret[c] = outcome[k].unret[c] + 1'b1;
+        end
+      end
+
+      // Trim the unretired records of a restart or cancel, youngest layer first
+      drop = '0;
+      if (i_layer_restart || o_seq_restart || o_dw_restart) begin
+        drop = outcome[k].unret[young];
+      end
+      if (i_dw_cancel) begin
+        drop = PTR_W'(i_dw_credit_cancel) + (cancel_old_cross ? outcome[k].unret[young] : '0);
+      end
+      drop_young = (drop > outcome[k].unret[young]) ? outcome[k].unret[young] : drop;
+      outcome[k].wr = outcome[k].wr - drop;
+      outcome[k].unret[young] = outcome[k].unret[young] - drop_young;
+      outcome[k].unret[!young] = outcome[k].unret[!young] - (drop - drop_young);
+
+      if (i_rewind) begin
+        outcome[k].wr    = ret_nxt;
+        outcome[k].unret = '0;
+      end
+      if (i_layer_abort) begin
+        outcome[k].wr    = '0;
+        outcome[k].unret = '0;
+      end
+
+      // Check for a credit and record room after this outcome
+      outcome_room[k] = (credit_base - CREDIT_W'(k != 0) != '0)
+          && (outcome[k].wr - rd_nxt < PTR_W'(RECORDS));
+    end
+
+    // Select the outcome of this cycle's take
+    pick      = push ? 2'(push_record.ctx) + 2'd1 : 2'd0;
+    wr_nxt    = outcome[pick].wr;
+    unret_nxt = outcome[pick].unret;
   end
 
   always_ff @(posedge i_clk) begin
@@ -429,8 +458,8 @@ module chw_layer_ctl
   assign o_dw_read_ok  = dw_read_ok_r;
 
   // Count the shared credits, refilled only while the compute units are idle
-  assign credit_nxt = credit_r - CREDIT_W'(i_seq_credit_take) - CREDIT_W'(i_dw_credit_take)
-                    + CREDIT_W'(i_credit_return) + i_dw_credit_cancel;
+  assign credit_base = credit_r + CREDIT_W'(i_credit_return) + i_dw_credit_cancel;
+  assign credit_nxt  = credit_base - CREDIT_W'(i_seq_credit_take) - CREDIT_W'(i_dw_credit_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -445,7 +474,7 @@ module chw_layer_ctl
         credit_r <= credit_nxt;
         refill_r <= refill_r || i_layer_abort || i_job_start;
       end
-      credit_ok_r <= (credit_nxt != '0) && (wr_nxt - rd_nxt < PTR_W'(RECORDS)) && !i_layer_abort;
+      credit_ok_r <= outcome_room[pick] && !i_layer_abort;
     end
   end
 
@@ -514,6 +543,11 @@ module chw_layer_ctl
   a_refill_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     refill_r && i_compute_idle |-> !push && !i_credit_return);
+
+  // The selected credit check is the check of this cycle's credits and pointers
+  a_credit_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    outcome_room[pick] == ((credit_nxt != '0) && (wr_nxt - rd_nxt < PTR_W'(RECORDS))));
 
   // Records stay in order and within their depth
   a_record_bound :
