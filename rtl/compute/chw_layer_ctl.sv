@@ -104,77 +104,77 @@ module chw_layer_ctl
   } pointers_t;
 
   // Layers in flight
-  logic    [LAYER_CTXS-1:0]                 active_r;
-  logic    [LAYER_CTXS-1:0]                 active_nxt;
-  logic    [LAYER_CTXS-1:0]                 depthwise_r;
-  logic    [LAYER_CTXS-1:0]                 pooled_r;
-  logic    [LAYER_CTXS-1:0]                 residual_r;
-  logic                                     newest_r;
-  logic                                     start_seen_r;
-  logic    [LAYER_CTXS-1:0][LAYER_ID_W-1:0] layer_id_r;
-  logic                                     both;
-  logic                                     split;
-  logic                                     young;
-  logic                                     old;
-  logic    [LAYER_CTXS-1:0]                 issue_done;
-  logic                                     issuing;
+  logic      [LAYER_CTXS-1:0]                 active_r;
+  logic      [LAYER_CTXS-1:0]                 active_nxt;
+  logic      [LAYER_CTXS-1:0]                 depthwise_r;
+  logic      [LAYER_CTXS-1:0]                 pooled_r;
+  logic      [LAYER_CTXS-1:0]                 residual_r;
+  logic                                       newest_r;
+  logic                                       start_seen_r;
+  logic      [LAYER_CTXS-1:0][LAYER_ID_W-1:0] layer_id_r;
+  logic                                       both;
+  logic                                       split;
+  logic                                       young;
+  logic                                       old;
+  logic      [LAYER_CTXS-1:0]                 issue_done;
+  logic                                       issuing;
 
   // Spans and start check
-  logic    [LAYER_CTXS-1:0]                 span_done;
-  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] out_lo;
-  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] out_hi;
-  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] wgt_lo;
-  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] wgt_hi;
-  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] param_lo;
-  logic    [LAYER_CTXS-1:0][    ADDR_W-1:0] param_hi;
-  logic    [LAYER_CTXS-1:0]                 start_meet_r;
-  logic                                     spans_ready_r;
+  logic      [LAYER_CTXS-1:0]                 span_done;
+  logic      [LAYER_CTXS-1:0][    ADDR_W-1:0] out_lo;
+  logic      [LAYER_CTXS-1:0][    ADDR_W-1:0] out_hi;
+  logic      [LAYER_CTXS-1:0][    ADDR_W-1:0] wgt_lo;
+  logic      [LAYER_CTXS-1:0][    ADDR_W-1:0] wgt_hi;
+  logic      [LAYER_CTXS-1:0][    ADDR_W-1:0] param_lo;
+  logic      [LAYER_CTXS-1:0][    ADDR_W-1:0] param_hi;
+  logic      [LAYER_CTXS-1:0]                 start_meet_r;
+  logic                                       spans_ready_r;
 
   // Write records
-  record_t                                  rec_r            [RECORDS];
-  logic    [     PTR_W-1:0]                 rd_r;
-  logic    [     PTR_W-1:0]                 rd_nxt;
-  logic    [     PTR_W-1:0]                 ret_r;
-  logic    [     PTR_W-1:0]                 ret_nxt;
-  logic    [     PTR_W-1:0]                 wr_r;
-  logic    [     PTR_W-1:0]                 wr_nxt;
-  logic    [LAYER_CTXS-1:0][     PTR_W-1:0] unret_r;
-  logic    [LAYER_CTXS-1:0][     PTR_W-1:0] unret_nxt;
-  pointers_t                                outcome          [LAYER_CTXS+1];
-  logic    [  LAYER_CTXS:0]                 outcome_room;
-  logic    [           1:0]                 pick;
-  logic                                     push;
-  record_t                                  push_record;
-  logic    [     PTR_W-1:0]                 rec_count;
-  logic    [   RECORDS-1:0]                 rec_meet;
-  logic    [   RECORDS-1:0]                 dw_rec_meet;
-  logic                                     pool_meet;
-  logic                                     dw_pool_meet;
-  logic    [    ADDR_W-1:0]                 pend_lo;
-  logic                                     read_ok_r;
-  logic                                     dw_read_ok_r;
+  record_t                                    rec_r            [     RECORDS];
+  logic      [     PTR_W-1:0]                 rd_r;
+  logic      [     PTR_W-1:0]                 rd_nxt;
+  logic      [     PTR_W-1:0]                 ret_r;
+  logic      [     PTR_W-1:0]                 ret_nxt;
+  logic      [     PTR_W-1:0]                 wr_r;
+  logic      [     PTR_W-1:0]                 wr_nxt;
+  logic      [LAYER_CTXS-1:0][     PTR_W-1:0] unret_r;
+  logic      [LAYER_CTXS-1:0][     PTR_W-1:0] unret_nxt;
+  pointers_t                                  outcome          [LAYER_CTXS+1];
+  logic      [  LAYER_CTXS:0]                 outcome_room;
+  logic      [           1:0]                 pick;
+  logic                                       push;
+  record_t                                    push_record;
+  logic      [     PTR_W-1:0]                 rec_count;
+  logic      [   RECORDS-1:0]                 rec_meet;
+  logic      [   RECORDS-1:0]                 dw_rec_meet;
+  logic                                       pool_meet;
+  logic                                       dw_pool_meet;
+  logic      [    ADDR_W-1:0]                 pend_lo;
+  logic                                       read_ok_r;
+  logic                                       dw_read_ok_r;
 
   // Credits
-  logic    [  CREDIT_W-1:0]                 credit_r;
-  logic    [  CREDIT_W-1:0]                 credit_base;
-  logic    [  CREDIT_W-1:0]                 credit_nxt;
-  logic                                     credit_ok_r;
-  logic                                     refill_r;
+  logic      [  CREDIT_W-1:0]                 credit_r;
+  logic      [  CREDIT_W-1:0]                 credit_base;
+  logic      [  CREDIT_W-1:0]                 credit_nxt;
+  logic                                       credit_ok_r;
+  logic                                       refill_r;
 
   // Epochs
-  logic    [   EPOCH_W-1:0]                 epoch_r;
-  logic    [   EPOCH_W-1:0]                 epoch_nxt;
-  logic    [LAYER_CTXS-1:0][   EPOCH_W-1:0] floor_r;
-  logic    [LAYER_CTXS-1:0]                 floor_raise;
-  logic                                     rewind_old_cross;
-  logic                                     cancel_old_cross;
+  logic      [   EPOCH_W-1:0]                 epoch_r;
+  logic      [   EPOCH_W-1:0]                 epoch_nxt;
+  logic      [LAYER_CTXS-1:0][   EPOCH_W-1:0] floor_r;
+  logic      [LAYER_CTXS-1:0]                 floor_raise;
+  logic                                       rewind_old_cross;
+  logic                                       cancel_old_cross;
 
   // Checker input
-  logic    [LAYER_CTXS-1:0]                 entered_r;
-  logic                                     sel_dw_r;
-  logic                                     want_dw;
-  logic    [     GAP_W-1:0]                 quiet_r;
-  logic                                     quiet;
+  logic      [LAYER_CTXS-1:0]                 entered_r;
+  logic                                       sel_dw_r;
+  logic                                       want_dw;
+  logic      [     GAP_W-1:0]                 quiet_r;
+  logic                                       quiet;
 
   // Test two byte spans for a common byte
   function automatic logic meets(input logic [ADDR_W-1:0] a_lo, input logic [ADDR_W-1:0] a_hi,
@@ -438,7 +438,7 @@ module chw_layer_ctl
     end
   end
 
-  assign pend_lo   = i_pool_pending_valid[old] ? i_pool_pending_lo[old] : out_lo[old];
+  assign pend_lo = i_pool_pending_valid[old] ? i_pool_pending_lo[old] : out_lo[old];
   assign pool_meet = pooled_r[old] && meets(i_seq_read_lo, i_seq_read_hi, pend_lo, out_hi[old]);
   assign dw_pool_meet = pooled_r[old] && meets(i_dw_read_lo, i_dw_read_hi, pend_lo, out_hi[old]);
 
@@ -455,11 +455,11 @@ module chw_layer_ctl
   end
 
   assign o_seq_read_ok = read_ok_r;
-  assign o_dw_read_ok  = dw_read_ok_r;
+  assign o_dw_read_ok = dw_read_ok_r;
 
   // Count the shared credits, refilled only while the compute units are idle
   assign credit_base = credit_r + CREDIT_W'(i_credit_return) + i_dw_credit_cancel;
-  assign credit_nxt  = credit_base - CREDIT_W'(i_seq_credit_take) - CREDIT_W'(i_dw_credit_take);
+  assign credit_nxt = credit_base - CREDIT_W'(i_seq_credit_take) - CREDIT_W'(i_dw_credit_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
