@@ -10,7 +10,6 @@ Failing tests
 
 No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`` also reads entries that begin with ``coverage test NAME``, which list a test that fails in its Verilator run alone.
 
-* ``coverage test min/random_layers`` fails in Verilator. Verilator's constraint solver reports the layer constraints of the reference model unsatisfied (``out_fmt`` with its distribution and ``out_fmt != 1`` of the test) and refuses the first layer that the test draws, which the simulator solves. The test goes on with the empty layer, whose job is refused, and the testbench's ``forget_dest`` then marks every byte of that layer's output range as unknown, which took more than ten minutes of processor time in Verilator's associative arrays. The run was stopped after 20 minutes (8 minutes of processor time), so the coverage points of this test are missing from the figures, and ``make coverage`` spends up to ``TEST_TIMEOUT`` (3,600 s) on it. The same solver refuses layers of ``top/random_layers_s2`` and ``top/dw_random``, which run in shorter forms in the coverage run (see "Verification").
 * ``coverage test top/selftest_push_start`` fails in Verilator with 4 of 102 checks. It aims a job push at the first cycle of a self-test pass from the cycle counts of an earlier pass, and in Verilator the push lands 2 or 3 cycles late (``B queued 2 cycles after the pass's first cycle (aimed at 0)``), or before the pass with a shift of -1, so no push meets the first cycle. It passes in the simulator. The test stops at its failed checks without a coverage file, so its points are missing from the figures.
 
 Missed targets
@@ -169,7 +168,7 @@ Verification:
 * At N = 4 the top-level tests run ``smoke``, ``int4_odd``, ``residual``, ``pool``, ``raw_int32``, ``modes`` and ``padded_s2_narrow``, and at N = 8 ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow``. The check of ``padded_s2_narrow`` that the last tile is a partial TRIPLE tile counts 16 pixels and channels as a full tile, the size at N = 32, so at N = 4 and N = 8 it holds for any TRIPLE tile. ``residual`` and ``pool`` at N = 8 and ``smoke`` at N = 16 have each passed once outside the test list. ``unit/post`` runs at N = 32 only, so the placement of a narrow tile's channels within its word is tested at the top level alone.
 * ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
 * ``make coverage`` ran in ``.ci/run`` on commit df01202, in a fresh clone on 8 cores with ``TEST_TIMEOUT`` at 900 s, in 2,216 s of wall time (7,927 s of processor time in 39 testbench builds and 7,641 s in 149 tests). Over the tests that left a coverage file, the default build reached 99.6% of its lines (4,927 of 4,947) and 98.9% of its branches (2,089 of 2,113), the reduced build 99.6% (4,032 of 4,050) and 98.9% (1,753 of 1,773), and every one of the 46 cover points that are not waived was hit, the fewest times ``c_mst_regroup_run`` (3), ``c_mst_quiesce_run`` (5) and ``c_padded_s2_last_tile_dual`` (5). The safety unit has the lowest figures (97.2% of lines, 94.6% of branches). The run failed all the same, because ``top/modes_n4`` ran into the 900 s time-out in Verilator (see the next entry), so CI on that commit stopped before ``make mutants``, which then ran alone in the same clone. ``top/modes_n4`` now runs a shorter form in the coverage run, which passed in Verilator alone, and the whole ``make coverage`` has not been run again. The run included ``top/mode_parity_escalate`` and ``top/feed_mode_flip``. ``unit/drain_array_n32_s5`` was added after it and passed in Verilator alone.
-* Three tests run in shorter forms in the coverage run (``dv/coverage/shortened``). ``top/modes_n4`` gives the alert layer of its last case 8x8 outputs instead of 24x24, because the full layer takes about 2.7 million cycles at N = 4, which Verilator did not finish within the 900 s time-out. ``top/random_layers_s2`` runs layers 0 to 8 of its 16 and ``top/dw_random`` layers 0 to 3 of its 15, because Verilator's constraint solver refuses layers 9 and 15 of the first and layer 4 of the second, which the simulator solves. Each test then submits the empty layer, and the testbench's ``forget_dest`` marks every byte of the refused job's output range as unknown, which took about ten minutes per layer in ``top/random_layers_s2`` and more than 15 minutes in ``top/dw_random`` (measured with a profiler, where the reference model's layer object and Verilator's associative array took nearly all the time). The shortened forms pass and check every layer that they run against the model. The full ``top/random_layers_s2`` failed in Verilator with its two refusals (1,338 s of wall time) and the full ``top/dw_random`` was stopped after 29 minutes.
+* ``top/modes_n4`` runs in a shorter form in the coverage run (``dv/coverage/shortened``). It gives the alert layer of its last case 8x8 outputs instead of 24x24, because the full layer takes about 2.7 million cycles at N = 4, which Verilator did not finish within the 900 s time-out. The shortened form checks every layer that it runs against the model. ``top/random_layers_s2`` and ``top/dw_random`` run in full there. Run by ``dv/coverage/run`` (the script of ``make coverage``) on a list of four default-build tests, on the shared machine, they took 38 s and 48 s of processor time, and ``min/random_layers`` took 39 s on a list of the two reduced-build tests. The whole ``make coverage`` has not been run with them.
 * With ``chw_pe`` kept out of inlining and the C++ compiled at ``-O1``, ``top/smoke`` took 9.7 s of processor time (54 s at ``-O0`` with every PE inlined) and ``top/cin_small`` 28.5 s. The two changes were measured together, not apart, and ``-O2`` and the ``--x-assign`` setting were not measured. Keeping the PE out of inlining does not share code between PEs, because Verilator still writes each instance's logic as its own functions.
 * Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Both leave the flipped value until the register's next clocked update. The simulator runs of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush`` pass with the deposits written this way. In Verilator only ``top/replay_escalate`` has run of these, and it draws other random layers there, so the two ways have not been compared on the same flips.
 * ``unit/ctrl`` skips its two counter saturation cases in Verilator, because they force the counters inside ``chw_ctrl_count``, so the saturating arms of the counters reach the coverage count only through other tests.

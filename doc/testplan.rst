@@ -46,6 +46,8 @@ The memory model checks every burst for INCR type, 32-byte size, 1 to 16 beats, 
 
 The scoreboard compares, for every completion record, the job id, the status, the descriptor index and, for aborted jobs, the failing address. For a bus error the expected address is the start address of the first burst that the memory model answered with an error. After an aborted job the destinations of all its descriptors are undefined, as the specification states, and the memory comparison leaves them out until they are written again.
 
+Random layers are drawn in two steps. The constraints of the layer class draw the shape (kernel, stride, padding, sizes and channel counts), and ``post_randomize`` then draws the output format, pooling, residual add, zero point and clamp range by their weights, and draws again where the descriptor rules or the test exclude the combination. The weights stay out of the constraints, because Verilator's solver fixes a ``dist`` value before it solves the other constraints and refuses the layer where they exclude that value. A test whose draw is refused fails at once and stops after collecting the jobs it has pushed.
+
 Invariant monitors
 ------------------
 
@@ -392,12 +394,9 @@ Some tests run in a shorter form in the coverage run, with the arguments and the
    * - Test
      - Coverage run
      - Reason
-   * - ``top/random_layers_s2``
-     - ``+layers=9``, layers 0 to 8 of 16
-     - Verilator's constraint solver refuses layers 9 and 15 of seed 2, which the simulator solves, and the testbench then spends about ten minutes on each refused job
-   * - ``top/dw_random``
-     - ``+layers=4``, layers 0 to 3 of 15
-     - Verilator's constraint solver refuses layer 4 of seed 1, and the empty layer left in its place ran for more than 15 minutes in the testbench
+   * - ``top/modes_n4``
+     - ``+modes_alert_size=8``, an alert layer of 8x8 outputs instead of 24x24
+     - At N = 4 the full alert layer takes about 2.7 million cycles, which Verilator did not finish within the coverage run's time-out of 900 s
 
 A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (tests listed in ``doc/known_issues.rst`` by ``test NAME`` or, for a failure in Verilator alone, ``coverage test NAME`` excepted), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. A missed figure or an unhit cover point that ``doc/known_issues.rst`` lists (an entry beginning with ``coverage lines BUILD``, ``coverage branches BUILD`` or ``cover c_NAME``) is printed as a KNOWN MISS and does not fail ``make coverage``, but the target stays missed. The points that no test reaches are written to ``build/coverage/missed.txt``, and the report lists the 20 files with the most missed branch arms.
 

@@ -272,21 +272,27 @@ package chw_model_pkg;
     rand int in_w;
     rand int c_in;
     rand int c_out;
-    rand bit [1:0] out_fmt;
-    rand bit [1:0] pool;
-    rand bit pool3;
-    rand bit pool_stride2;
-    rand bit res_en;
-    rand byte out_zp;
-    rand byte clamp_lo;
-    rand byte clamp_hi;
     rand int out_h;
     rand int out_w;
+
+    // Post-processing fields, drawn by post_randomize
+    bit [1:0] out_fmt;
+    bit [1:0] pool;
+    bit pool3;
+    bit pool_stride2;
+    bit res_en;
+    byte out_zp;
+    byte clamp_lo;
+    byte clamp_hi;
 
     // Limits for random layers
     int max_hw = 12;
     int max_c_in = 40;
     int max_c_out = 48;
+
+    // Output formats that random layers may take, and whether the last draw found a valid set
+    bit fmt_allowed[3] = '{1, 1, 1};
+    bit post_drawn;
 
     // Depthwise layers are set up by the test, never randomized
     bit depthwise;
@@ -327,41 +333,51 @@ package chw_model_pkg;
       min_mode == 0;
     }
 
-    constraint post_c {
-      out_fmt inside {[0 : 2]};
-      pool inside {[0 : 2]};
-      out_fmt == 2 -> pool == 0 && !res_en;
-      pool != 0 -> out_h >= (pool3 ? 3 : 2) && out_w >= (pool3 ? 3 : 2);
-      $signed(clamp_lo) <= $signed(clamp_hi);
-      clamp_lo dist {
-        -128 := 6,
-        0 := 3,
-        [-127 : 127] :/ 1
-      };
-      clamp_hi dist {
-        127 := 6,
-        6 := 2,
-        [-128 : 126] :/ 2
-      };
-      out_zp dist {
-        [ -10 :  10] :/ 8,
-        [-128 : 127] :/ 2
-      };
-      out_fmt dist {
-        0 := 5,
-        1 := 2,
-        2 := 2
-      };
-      pool dist {
-        0 := 4,
-        1 := 1,
-        2 := 1
-      };
-      res_en dist {
-        0 := 3,
-        1 := 1
-      };
-    }
+    // Draw the post-processing fields after the shape, by weights outside the constraints. The
+    // solver of Verilator fixes a dist value ahead of the other constraints and then refuses the
+    // layer where they exclude it, so rejection here keeps the weights of the allowed combinations.
+    function void post_randomize();
+      post_drawn = draw_post();
+    endfunction
+
+    // Return 0, 1 or 2, drawn with the given weights
+    static function int pick(int weight0, int weight1, int weight2 = 0);
+      int r;
+      r = $urandom_range(0, weight0 + weight1 + weight2 - 1);
+      if (r < weight0) return 0;
+      return r < weight0 + weight1 ? 1 : 2;
+    endfunction
+
+    // Draw the format, pooling and residual choice, then the zero point and the clamp range
+    function bit draw_post();
+      bit found;
+      found = 0;
+      for (int attempt = 0; attempt < 1000 && !found; attempt++) begin
+        out_fmt = 2'(pick(5, 2, 2));
+        pool = 2'(pick(4, 1, 1));
+        pool3 = 1'($urandom_range(0, 1));
+        pool_stride2 = 1'($urandom_range(0, 1));
+        res_en = 1'(pick(3, 1));
+        found = fmt_allowed[out_fmt] && (out_fmt != 2 || (pool == 0 && !res_en)) &&
+            (pool == 0 || (out_h >= pool_size() && out_w >= pool_size()));
+      end
+      if (!found) return 0;
+      out_zp = pick(8, 2) == 0 ? byte'($urandom_range(0, 20) - 10) : byte'($urandom_range(0, 255));
+      for (int attempt = 0; attempt < 1000; attempt++) begin
+        case (pick(6, 3, 1))
+          0: clamp_lo = -128;
+          1: clamp_lo = 0;
+          default: clamp_lo = byte'($urandom_range(0, 254) - 127);
+        endcase
+        case (pick(6, 2, 2))
+          0: clamp_hi = 127;
+          1: clamp_hi = 6;
+          default: clamp_hi = byte'($urandom_range(0, 254) - 128);
+        endcase
+        if (clamp_lo <= clamp_hi) return 1;
+      end
+      return 0;
+    endfunction
 
     // Return the bytes of one kernel position of a weight vector
     function int pos_bytes();

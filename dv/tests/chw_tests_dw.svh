@@ -89,6 +89,7 @@
       super.new(env, "dw_random");
     endfunction
 
+    // Return a random depthwise layer, or null where the solver refuses it
     function chw_layer_cfg random_dw(int id);
       chw_layer_cfg l;
       l = new();
@@ -107,8 +108,11 @@
             pad_left <= 1;
             pad_right <= 1;
             c_in % 8 != 0;
-          })
-        chw_log::check(0, "depthwise layer randomization failed");
+          } || !l.post_drawn) begin
+        chw_log::check(0, $sformatf(
+                       "dw_random: layer %0d refused by the solver, so the test stops", id));
+        return null;
+      end
       l.depthwise = 1;
       l.pad_value = 8'($urandom);
       dw_params(l);
@@ -126,13 +130,15 @@
       i = 0;
       while (i < n && !env.axil.dead) begin
         chw_job jobs[$];
+        chw_layer_cfg l;
         int group;
         group = $urandom_range(1, 3);
         env.axi.profile(profiles[$urandom_range(0, 2)]);
+        l = null;
         for (int g = 0; g < group && i < n; g++) begin
-          chw_layer_cfg l;
           chw_job j;
           l = random_dw(i);
+          if (l == null) break;
           l.min_mode = 2'(i % 3);
           j = env.layer_job(l, $sformatf("dw_random %0d", i));
           env.submit(j);
@@ -140,6 +146,7 @@
           i++;
         end
         foreach (jobs[k]) env.collect(jobs[k]);
+        if (l == null) return;
         env.check_memory($sformatf("dw_random up to %0d", i - 1));
       end
       for (int m = 0; m < 3; m++)

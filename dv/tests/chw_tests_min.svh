@@ -20,20 +20,24 @@
       while (i < n && !env.axil.dead) begin
         chw_job jobs[$];
         int group;
+        bit refused;
 
         // Queue one to three jobs, then collect their records in order
         group = $urandom_range(1, 3);
         env.axi.profile(profiles[$urandom_range(0, 2)]);
+        refused = 0;
         for (int g = 0; g < group && i < n; g++) begin
           chw_layer_cfg l;
           chw_job j;
           l = new();
           l.layer_id = 16'(i);
-          if (!l.randomize() with {
-                int4 == 0;
-                out_fmt != 1;
-              })
-            chw_log::check(0, "layer randomization failed");
+          l.fmt_allowed[1] = 0;
+          if (!l.randomize() with {int4 == 0;} || !l.post_drawn) begin
+            chw_log::check(0, $sformatf(
+                           "min_random: layer %0d refused by the solver, so the test stops", i));
+            refused = 1;
+            break;
+          end
           l.min_mode = 2'(i % 3);
           asked[i%3]++;
           l.pad_value = 8'($urandom);
@@ -44,6 +48,7 @@
           i++;
         end
         foreach (jobs[k]) env.collect(jobs[k]);
+        if (refused) return;
         env.check_memory($sformatf("min_random up to %0d", i - 1));
       end
 

@@ -210,11 +210,16 @@ package chw_tests_pkg;
       super.new(env, "random_layers");
     endfunction
 
+    // Return a random layer, or null where the solver refuses it
     function chw_layer_cfg random_layer(int id);
       chw_layer_cfg l;
       l = new();
       l.layer_id = 16'(id);
-      if (!l.randomize()) chw_log::check(0, "layer randomization failed");
+      if (!l.randomize() || !l.post_drawn) begin
+        chw_log::check(0, $sformatf(
+                       "random_layers: layer %0d refused by the solver, so the test stops", id));
+        return null;
+      end
       l.pad_value = 8'($urandom);
       l.choose_params();
       return l;
@@ -231,19 +236,24 @@ package chw_tests_pkg;
       i = 0;
       while (i < n && !env.axil.dead) begin
         chw_job jobs[$];
+        chw_layer_cfg l;
         int group;
 
         // Queue one to four jobs back to back, then collect their records in order
         group = $urandom_range(1, 4);
         env.axi.profile(profiles[$urandom_range(0, 2)]);
+        l = null;
         for (int g = 0; g < group && i < n; g++) begin
           chw_job j;
-          j = env.layer_job(random_layer(i), $sformatf("random_layers %0d", i));
+          l = random_layer(i);
+          if (l == null) break;
+          j = env.layer_job(l, $sformatf("random_layers %0d", i));
           env.submit(j);
           jobs.push_back(j);
           i++;
         end
         foreach (jobs[k]) env.collect(jobs[k]);
+        if (l == null) return;
         env.check_memory($sformatf("random_layers up to %0d", i - 1));
       end
     endtask
