@@ -10,6 +10,8 @@ Failing tests
 
 No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`` also reads entries that begin with ``coverage test NAME``, which list a test that fails in its Verilator run alone.
 
+* ``soak`` with ``+soak_irq``, which makes it wait for ``o_irq`` instead of polling for its completion records every 200 cycles, fails on seed 2 in the simulator (``tools/sim dv/tb/tb.f 2 +test=soak +soak_irq``). It is not in ``dv/tests.list``, whose three ``soak`` entries poll and pass. Waiting for the interrupt moves the test's pushes. In round 4 (no flips, ``CTRL.LAYER_REPLAY`` set, four jobs) the output monitor sees job 3 write 31 scratchpad bytes that differ from the model, from address 0x02FB8 on, at about cycle 102,000, and the job gives no completion record within 400,000 cycles, nor does any later job. Job 3 holds a PERF 3x3 layer, an overlapped TRIPLE 3x3 layer and an overlapped DUAL 1x1 layer with INT32 outputs. The same seed without ``+soak_irq`` passes, and so do seed 1 and seed 3 with it. The cause has not been found, so it is open whether the design, the model or the monitor is at fault.
+
 * ``coverage test top/selftest_push_start`` fails in Verilator with 4 of 102 checks. It aims a job push at the first cycle of a self-test pass from the cycle counts of an earlier pass, and in Verilator the push lands 2 or 3 cycles late (``B queued 2 cycles after the pass's first cycle (aimed at 0)``), or before the pass with a shift of -1, so no push meets the first cycle. It passes in the simulator. The test stops at its failed checks without a coverage file, so its points are missing from the figures.
 
 Missed targets
@@ -175,5 +177,5 @@ Verification:
 * The cover points of ``dv/coverage`` count hits from every test, so a point reached only in a unit testbench (for example a scrub outcome in ``unit/spad``) was checked against that unit's model, not the top-level model. ``c_replay_mismatch`` counts the escalation pulse of the drain checker, which the second mismatch of a tile raises, and ``c_weight_double_error`` counts a poisoned read of a weight lane, not the abort that must follow it.
 * ``fault_inject`` leaves the fault-rate level at its reset settings (``FAULT_WINDOW`` 65,536 cycles, ``FAULT_THRESHOLD`` 0x0804), so after eight mismatched tiles in one window its DUAL layer runs in TRIPLE and the later DUAL flips are voted, not compared. The same held for ``dw_fault_inject`` and the first DUAL shards of ``make fault_campaign``, in which 8 of 104 flips per shard met a DUAL tile. Both campaign tests now write ``FAULT_WINDOW`` to zero first.
 * ``dv/test_times.tsv`` holds the processor times of the ``make test`` run inside ``.ci/run`` on commit df01202, one simulation thread per test and 7 tests at a time on 8 cores, while ``make formal`` and a fault campaign ran on the same machine. A test without an entry is started ahead of all others.
-* The testbench's ``wait_record`` pops a completion record and then clears ``IRQ_STATUS.JOB_DONE`` and ``JOB_ABORT``. A record that arrives between the pop and the clear loses its interrupt bit to the clear, as the specification allows, and the next ``wait_record`` then reports that ``o_irq`` never rose for it. Tests that let records pile up with the interrupt check on can fail this way for no design fault, so ``top/soak`` polls for its records instead. A reread of ``STATUS`` after the clear would avoid it, but it moves the next job by a few cycles and breaks the cycle aims of ``mode_last_tile``.
+* ``wait_record`` does not check the interrupt of a record that was already queued behind another when it cleared ``IRQ_STATUS.JOB_DONE`` and ``JOB_ABORT``, because that clear takes the bit of every record in the queue. It counts such records from the completion queue level that it reads after the clear, which also counts a record that arrives between the clear and the read, so that record goes unchecked as well.
 * The default cycle watchdog of the top-level testbench (2,000,000 cycles) was set from the estimated length of the nine ``perf_target`` placements (about 340,000 cycles), not from a measured count of every test. Only ``top/smoke``, the ``perf_target`` tests, ``top/overlap_random_s2`` and ``top/overlap_chain`` carry limits of their own. ``top/overlap_chain`` ends near cycle 24,500 and has a limit of 75,000, so that a mutant that stalls it (mutant 43) meets the watchdog sooner.

@@ -46,6 +46,8 @@ The memory model checks every burst for INCR type, 32-byte size, 1 to 16 beats, 
 
 The scoreboard compares, for every completion record, the job id, the status, the descriptor index and, for aborted jobs, the failing address. For a bus error the expected address is the start address of the first burst that the memory model answered with an error. After an aborted job the destinations of all its descriptors are undefined, as the specification states, and the memory comparison leaves them out until they are written again.
 
+The environment collects a record by waiting for ``o_irq``, or by polling where a test turns the interrupt check off. Once it reads a valid ``CPL_STATUS``, it clears ``IRQ_STATUS.JOB_DONE`` and ``JOB_ABORT``, reads ``STATUS`` and the rest of the record, and then writes ``CPL_POP``, so that a record that arrives after the clear sets its bit again. Every record must have raised ``o_irq`` after the previous clear took effect, unless it was already queued when that clear was written. Such records are counted from the completion queue level that the environment reads after the clear, and they are not checked, because one clear takes the bit of every record in the queue.
+
 Random layers are drawn in two steps. The constraints of the layer class draw the shape (kernel, stride, padding, sizes and channel counts), and ``post_randomize`` then draws the output format, pooling, residual add, zero point and clamp range by their weights, and draws again where the descriptor rules or the test exclude the combination. The weights stay out of the constraints, because Verilator's solver fixes a ``dist`` value before it solves the other constraints and refuses the layer where they exclude that value. A test whose draw is refused fails at once and stops after collecting the jobs it has pushed.
 
 Invariant monitors
@@ -497,7 +499,7 @@ The output monitor tells the writes of two layers in flight apart by address, so
 
 The overlap tests require that every boundary without ``WAIT`` starts the next layer while the previous one is in flight. They therefore fail on a design that runs one layer at a time, with every output check passing.
 
-``soak`` polls for completion records instead of waiting on ``o_irq``. Its jobs often complete while the test still pushes, so two records can be queued when it collects. The environment clears ``IRQ_STATUS.JOB_DONE`` after it pops the first record, which also clears the bit that the second record set, and its check that a lone record raised the interrupt would then fail. Its flips are judged by round totals, not flip by flip, and it does not check which flips had an effect. After its first flip the checkers of ``chw_fv_modes_top`` stop until the next reset, as in the other fault tests. It makes no PERF flip, because the specification leaves the outcome of one open.
+``soak`` polls for its completion records every 200 cycles and does not check ``o_irq``. With ``+soak_irq`` it waits for the interrupt instead, which fails on seed 2 (see the known issues), so the listed seeds poll. Its flips are judged by round totals, not flip by flip, and it does not check which flips had an effect. After its first flip the checkers of ``chw_fv_modes_top`` stop until the next reset, as in the other fault tests. It makes no PERF flip, because the specification leaves the outcome of one open.
 
 The requirement that the copies of one output never share a register is not checked by a monitor. It is exercised only through the DUAL and TRIPLE flips of ``fault_inject``.
 

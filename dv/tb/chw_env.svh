@@ -18,6 +18,12 @@ class chw_env;
   bit irq_enabled;
   longint unsigned irq_cycle;
 
+  // Interrupt bookkeeping of wait_record: the last cycle with o_irq high, the cycle of the last
+  // clear of the job bits, and the records that were queued when that clear was made
+  longint unsigned irq_high_cycle;
+  longint unsigned irq_clear_cycle;
+  int irq_covered;
+
   function new(virtual chw_sys_if sys, virtual chw_axi_if axi_vif, virtual chw_axil_if axil_vif);
     this.sys = sys;
     axi = new(axi_vif, sys);
@@ -37,7 +43,16 @@ class chw_env;
     fork
       axi.run();
       axil.monitor();
+      watch_irq();
     join_none
+  endtask
+
+  // Note the last cycle in which o_irq was high
+  task watch_irq();
+    forever begin
+      @(posedge sys.clk);
+      if (sys.irq === 1'b1) irq_high_cycle = sys.cycle;
+    end
   endtask
 
   task cycles(int n);
@@ -53,6 +68,8 @@ class chw_env;
     model.reset_spad();
     spad_unknown.delete();
     irq_enabled = 0;
+    irq_clear_cycle = sys.cycle;
+    irq_covered = 0;
   endtask
 
   // Wait for the scratchpad init sweep
@@ -256,6 +273,7 @@ class chw_env;
     bit [31:0] lo;
     bit [31:0] hi;
     bit [31:0] level;
+    longint unsigned cleared;
     if (timeout == 0) timeout = job_timeout;
     ok = 0;
     n = 0;
@@ -290,17 +308,24 @@ class chw_env;
     end
     if (!ok) return;
 
-    // A lone record must have raised the interrupt
+    // Clear the job bits ahead of the pop, so that a record arriving after the clear sets them again
+    axil.wr(REG_IRQ_STATUS, IRQ_JOB_DONE | IRQ_JOB_ABORT);
+    cleared = sys.cycle;
     axil.rd(REG_STATUS, level);
-    irq_seen |= sys.irq === 1'b1;
-    if (irq_enabled && level[15:12] == 4'd1)
-      chw_log::check(irq_seen, "completion record present but o_irq never rose");
+
+    // A record queued before the last clear may have lost its bit to that clear, as the
+    // specification allows. Any other record must have raised o_irq since that clear took effect.
+    if (irq_covered > 0) irq_covered--;
+    else if (irq_enabled)
+      chw_log::check(irq_high_cycle > irq_clear_cycle + 2,
+                     "completion record present but o_irq never rose");
+    irq_covered = int'(level[15:12]) - 1;
+    irq_clear_cycle = cleared;
     axil.rd(REG_CPL_INDEX, idx);
     axil.rd(REG_CPL_ADDR_LO, lo);
     axil.rd(REG_CPL_ADDR_HI, hi);
     fa = {hi[7:0], lo};
     axil.wr(REG_CPL_POP, 32'd1);
-    axil.wr(REG_IRQ_STATUS, IRQ_JOB_DONE | IRQ_JOB_ABORT);
   endtask
 
   // Compare a completion record with its job

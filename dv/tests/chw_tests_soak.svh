@@ -585,10 +585,10 @@ class test_soak extends test_overlap_random;
     if (!alive) return;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
 
-    // Poll for completion records. Two records can be queued when the test collects, and the
-    // environment's clear of IRQ_STATUS after the first pop also clears the second one's bit, so
-    // its check that a lone record raised the interrupt would fail.
-    env.irq_enabled = 0;
+    // Poll for completion records every 200 cycles, or wait for o_irq with +soak_irq. The listed
+    // seeds run with polling, because seed 2 with +soak_irq writes wrong outputs and hangs in
+    // round 4 (see the known issues).
+    if (!$test$plusargs("soak_irq")) env.irq_enabled = 0;
     chw_log::check(chw_tb_pe_pkg::probes_found == chw_pkg::ARRAY_DIM * chw_pkg::ARRAY_DIM,
                    $sformatf("soak: %0d PE probes bound", chw_tb_pe_pkg::probes_found));
     chw_log::check(chw_tb_dw_pkg::lanes_found == chw_tb_dw_pkg::LANES, $sformatf(
