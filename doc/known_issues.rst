@@ -12,8 +12,6 @@ No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`
 
 * ``soak`` with ``+soak_irq``, which makes it wait for ``o_irq`` instead of polling for its completion records every 200 cycles, fails on seed 2 in the simulator (``tools/sim dv/tb/tb.f 2 +test=soak +soak_irq``). It is not in ``dv/tests.list``, whose three ``soak`` entries poll and pass. Waiting for the interrupt moves the test's pushes. In round 4 (no flips, ``CTRL.LAYER_REPLAY`` set, four jobs) the output monitor sees job 3 write 31 scratchpad bytes that differ from the model, from address 0x02FB8 on, at about cycle 102,000, and the job gives no completion record within 400,000 cycles, nor does any later job. Job 3 holds a PERF 3x3 layer, an overlapped TRIPLE 3x3 layer and an overlapped DUAL 1x1 layer with INT32 outputs. The same seed without ``+soak_irq`` passes, and so do seed 1 and seed 3 with it. The cause has not been found, so it is open whether the design, the model or the monitor is at fault.
 
-* ``coverage test top/selftest_push_start`` fails in Verilator with 4 of 102 checks. It aims a job push at the first cycle of a self-test pass from the cycle counts of an earlier pass, and in Verilator the push lands 2 or 3 cycles late (``B queued 2 cycles after the pass's first cycle (aimed at 0)``), or before the pass with a shift of -1, so no push meets the first cycle. It passes in the simulator. The test stops at its failed checks without a coverage file, so its points are missing from the figures.
-
 Missed targets
 --------------
 
@@ -147,7 +145,7 @@ Verification:
 
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
-* ``mode_rise_rise`` and ``mode_last_tile`` aim events at single-cycle states by cycle counts measured in an earlier run of the same job. Where the design's timing moves between runs, such a test can miss a state, and it then fails with a message that names the state it never met. ``mode_alert_last_drain``, ``mode_alert_boundary``, ``selftest_push_start`` and ``overlap_faults`` aim instead from an event that they watch in the same run (the first result of a tile on the drain lanes, a tile start at PE (0, 0), the placement of a poisoned word), and check the landing through a probe.
+* ``mode_rise_rise`` and ``mode_last_tile`` aim events at single-cycle states by cycle counts measured in an earlier run of the same job. Where the design's timing moves between runs, such a test can miss a state, and it then fails with a message that names the state it never met. ``mode_alert_last_drain``, ``mode_alert_boundary``, ``selftest_push_start`` and ``overlap_faults`` aim instead from an event that they watch in the same run (the first result of a tile on the drain lanes, a tile start at PE (0, 0), the placement of a poisoned word), and check the landing through a probe. The mode tests stop the scrub through ``SCRUB_INTERVAL`` alone, so while the alert level is high it still runs every ``SCRUB_INTERVAL_ALERT`` cycles (64 from reset) and can move feed timing by a few cycles. ``selftest_push_start``, which uses a step measured under the alert in a later round, stops that scrub as well.
 * ``mode_skew_flush`` flips data bits of the feeder's chain and skew registers only. A flipped flag in a chain register at the array's input reaches a PE in the REGROUP cycle itself, before the flush acts, and the feeder asserts that a flush finds bubbles only.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
 * ``fault_rate`` raises DUAL tiles to TRIPLE only. PERF tiles mismatch only on a parity error, which ``mode_parity_escalate`` plants through the chain and skew register probes.

@@ -214,7 +214,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``selftest_alert_periodic``
      - ``PERIODIC`` with an interval of 600 cycles and ``ALERT_HOLDOFF`` 64 under an alert that stays high apart from short falls. Six jobs arrive, three of them during a pass. Every job must run in TRIPLE and match the model, at least three passes must be abandoned by arriving jobs, no pass and job may be active in the same cycle, and after the alert a periodic pass must run to its end without ``ABANDONED``.
    * - ``selftest_push_start``
-     - Under the alert, job A is pushed, a pass is requested behind it, and job B's address is written. B's push is then one write without random delays, begun a set number of cycles after A's last tile starts at PE (0, 0). From there nothing in A waits on the bus or the scrub, so the pass takes the array a fixed number of cycles later. A first round with a late push measures both steps, and three rounds then aim B's queue cycle at the pass's first cycle and at one cycle to either side of it. B queued in the pass's first cycle or one cycle later must abandon the pass within 2 cycles, and B queued in the cycle before must keep the pass from starting, so that it runs after B. The test reports whether B landed in the pass's first cycle and fails if it did not. No pass and job may be active in the same cycle, and no pass may fail.
+     - Under the alert, job A is pushed, a pass is requested behind it, and job B's address is written. B's push is then one write without random delays, begun a set number of cycles after A's last tile starts at PE (0, 0). Both scrub intervals are zero, so from there nothing in A waits on the bus or the scrub, and the pass takes the array a fixed number of cycles later. A first round with a late push measures both steps, and three rounds then aim B's queue cycle at the pass's first cycle and at one cycle to either side of it. B queued in the pass's first cycle or one cycle later must abandon the pass within 2 cycles, and B queued in the cycle before must keep the pass from starting, so that it runs after B. The test reports whether B landed in the pass's first cycle and fails if it did not. No pass and job may be active in the same cycle, and no pass may fail.
    * - ``fault_rate``
      - A DUAL layer with ``FAULT_THRESHOLD[15:8]`` at 2 and accumulator flips in two tiles at different positions. The second mismatch must raise the layer to TRIPLE in mid-layer without an escalation, with two replays and the model's results. After quiet windows the next layer must start in DUAL again, and with both thresholds at zero three mismatches must leave the mode alone.
    * - ``scrub_correct``

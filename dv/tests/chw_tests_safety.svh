@@ -1192,6 +1192,11 @@ class test_selftest_push_start extends chw_abandon_test;
     if (!alive) return;
     env.axil.wr(REG_ALERT_MODE, 32'd2);
     env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+
+    // Stop the scrub under the alert too. Its steps come every 64 cycles from reset, and a locked
+    // scrub access that meets A's last tiles delays the pass by a few cycles in a round whose
+    // phase the earlier traffic has set, so the step measured in one round would miss in another.
+    env.axil.wr(REG_SCRUB_INTERVAL_ALERT, 32'd0);
     env.axil.aw_delay_max = 0;
     env.axil.w_delay_max = 0;
     l = plain_layer(1, 1, 0, 8, 8, 32, 32);
