@@ -308,7 +308,7 @@ class chw_env;
     end
     if (!ok) return;
 
-    // Clear the job bits ahead of the pop, so that a record arriving after the clear sets them again
+    // Clear the job bits ahead of the pop, so that a record arriving later sets them again
     axil.wr(REG_IRQ_STATUS, IRQ_JOB_DONE | IRQ_JOB_ABORT);
     cleared = sys.cycle;
     axil.rd(REG_STATUS, level);
