@@ -10,8 +10,7 @@ Failing tests
 
 No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`` also reads entries that begin with ``coverage test NAME``, which list a test that fails in its Verilator run alone.
 
-* ``coverage test min/random_layers`` fails in Verilator. Verilator's constraint solver reports the layer constraints of the reference model unsatisfied (``out_fmt`` with its distribution and ``out_fmt != 1`` of the test) and refuses the first layer that the test draws, which the simulator solves. The test goes on with the empty layer, whose job is refused, and the testbench's ``forget_dest`` then marks every byte of that layer's output range as unknown, which took more than ten minutes of processor time in Verilator's associative arrays. The run was stopped after 20 minutes (8 minutes of processor time), so the coverage points of this test are missing from the figures, and ``make coverage`` spends up to ``TEST_TIMEOUT`` (3,600 s) on it. The same solver refuses layers of ``top/random_layers_s2`` and ``top/dw_random``, which run in shorter forms in the coverage run (see "Verification").
-* ``coverage test top/selftest_push_start`` fails in Verilator with 4 of 102 checks. It aims a job push at the first cycle of a self-test pass from the cycle counts of an earlier pass, and in Verilator the push lands 2 or 3 cycles late (``B queued 2 cycles after the pass's first cycle (aimed at 0)``), or before the pass with a shift of -1, so no push meets the first cycle. It passes in the simulator. The test stops at its failed checks without a coverage file, so its points are missing from the figures.
+* ``soak`` with ``+soak_irq``, which makes it wait for ``o_irq`` instead of polling for its completion records every 200 cycles, fails on seed 2 in the simulator (``tools/sim dv/tb/tb.f 2 +test=soak +soak_irq``). It is not in ``dv/tests.list``, whose three ``soak`` entries poll and pass. Waiting for the interrupt moves the test's pushes. In round 4 (no flips, ``CTRL.LAYER_REPLAY`` set, four jobs) ``MODE_FLOOR`` is written to TRIPLE at about cycle 97,200, between jobs 1 and 2. Job 3 holds three layers without ``WAIT``, with ``MIN_MODE`` PERF, TRIPLE and DUAL. Its first layer starts at about cycle 101,300 and its second at about 101,700, while the first is still in flight. The output monitor then sees the second layer write 31 bytes that differ from the model, from scratchpad address 0x02FB8 on, from about cycle 102,000, and 1,760 of its output bytes are never written. The third layer never starts, the job gives no completion record within 400,000 cycles, and no later job gives one either. No alert, ``CTRL.STOP`` pulse or self-test pass falls between cycles 99,900 and 102,100. A planted single-bit upset landed in bank 0, row 222 at about cycle 95,400, but a run of a copy of the testbench, not kept, in which the planted upsets write unchanged data failed in the same way. The same seed without ``+soak_irq`` passes, and so do seeds 1 and 3 with it. The cause has not been found, so it is open whether the design, the model or the monitor is at fault, although a job that never completes points at the design.
 
 Missed targets
 --------------
@@ -147,7 +146,7 @@ Verification:
 
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
-* ``mode_rise_rise`` and ``mode_last_tile`` aim events at single-cycle states by cycle counts measured in an earlier run of the same job. Where the design's timing moves between runs, such a test can miss a state, and it then fails with a message that names the state it never met. ``mode_alert_last_drain``, ``mode_alert_boundary``, ``selftest_push_start`` and ``overlap_faults`` aim instead from an event that they watch in the same run (the first result of a tile on the drain lanes, a tile start at PE (0, 0), the placement of a poisoned word), and check the landing through a probe.
+* ``mode_rise_rise`` and ``mode_last_tile`` aim events at single-cycle states by cycle counts measured in an earlier run of the same job. Where the design's timing moves between runs, such a test can miss a state, and it then fails with a message that names the state it never met. ``mode_alert_last_drain``, ``mode_alert_boundary``, ``selftest_push_start`` and ``overlap_faults`` aim instead from an event that they watch in the same run (the first result of a tile on the drain lanes, a tile start at PE (0, 0), the placement of a poisoned word), and check the landing through a probe. The mode tests stop the scrub through ``SCRUB_INTERVAL`` alone, so while the alert level is high it still runs every ``SCRUB_INTERVAL_ALERT`` cycles (64 from reset) and can move feed timing by a few cycles. ``selftest_push_start``, which uses a step measured under the alert in a later round, stops that scrub as well.
 * ``mode_skew_flush`` flips data bits of the feeder's chain and skew registers only. A flipped flag in a chain register at the array's input reaches a PE in the REGROUP cycle itself, before the flush acts, and the feeder asserts that a flush finds bubbles only.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
 * ``fault_rate`` raises DUAL tiles to TRIPLE only. PERF tiles mismatch only on a parity error, which ``mode_parity_escalate`` plants through the chain and skew register probes.
@@ -171,12 +170,12 @@ Verification:
 * At N = 4 the top-level tests run ``smoke``, ``int4_odd``, ``residual``, ``pool``, ``raw_int32``, ``modes`` and ``padded_s2_narrow``, and at N = 8 ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow``. The check of ``padded_s2_narrow`` that the last tile is a partial TRIPLE tile counts 16 pixels and channels as a full tile, the size at N = 32, so at N = 4 and N = 8 it holds for any TRIPLE tile. ``residual`` and ``pool`` at N = 8 and ``smoke`` at N = 16 have each passed once outside the test list. ``unit/post`` runs at N = 32 only, so the placement of a narrow tile's channels within its word is tested at the top level alone.
 * ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
 * ``make coverage`` ran in ``.ci/run`` on commit df01202, in a fresh clone on 8 cores with ``TEST_TIMEOUT`` at 900 s, in 2,216 s of wall time (7,927 s of processor time in 39 testbench builds and 7,641 s in 149 tests). Over the tests that left a coverage file, the default build reached 99.6% of its lines (4,927 of 4,947) and 98.9% of its branches (2,089 of 2,113), the reduced build 99.6% (4,032 of 4,050) and 98.9% (1,753 of 1,773), and every one of the 46 cover points that are not waived was hit, the fewest times ``c_mst_regroup_run`` (3), ``c_mst_quiesce_run`` (5) and ``c_padded_s2_last_tile_dual`` (5). The safety unit has the lowest figures (97.2% of lines, 94.6% of branches). The run failed all the same, because ``top/modes_n4`` ran into the 900 s time-out in Verilator (see the next entry), so CI on that commit stopped before ``make mutants``, which then ran alone in the same clone. ``top/modes_n4`` now runs a shorter form in the coverage run, which passed in Verilator alone, and the whole ``make coverage`` has not been run again. The run included ``top/mode_parity_escalate`` and ``top/feed_mode_flip``. ``unit/drain_array_n32_s5`` was added after it and passed in Verilator alone.
-* Three tests run in shorter forms in the coverage run (``dv/coverage/shortened``). ``top/modes_n4`` gives the alert layer of its last case 8x8 outputs instead of 24x24, because the full layer takes about 2.7 million cycles at N = 4, which Verilator did not finish within the 900 s time-out. ``top/random_layers_s2`` runs layers 0 to 8 of its 16 and ``top/dw_random`` layers 0 to 3 of its 15, because Verilator's constraint solver refuses layers 9 and 15 of the first and layer 4 of the second, which the simulator solves. Each test then submits the empty layer, and the testbench's ``forget_dest`` marks every byte of the refused job's output range as unknown, which took about ten minutes per layer in ``top/random_layers_s2`` and more than 15 minutes in ``top/dw_random`` (measured with a profiler, where the reference model's layer object and Verilator's associative array took nearly all the time). The shortened forms pass and check every layer that they run against the model. The full ``top/random_layers_s2`` failed in Verilator with its two refusals (1,338 s of wall time) and the full ``top/dw_random`` was stopped after 29 minutes.
+* ``top/modes_n4`` runs in a shorter form in the coverage run (``dv/coverage/shortened``). It gives the alert layer of its last case 8x8 outputs instead of 24x24, because the full layer takes about 2.7 million cycles at N = 4, which Verilator did not finish within the 900 s time-out. The shortened form checks every layer that it runs against the model. ``top/random_layers_s2`` and ``top/dw_random`` run in full there. Run by ``dv/coverage/run`` (the script of ``make coverage``) on a list of four default-build tests, on the shared machine, they took 38 s and 48 s of processor time, and ``min/random_layers`` took 39 s on a list of the two reduced-build tests. The whole ``make coverage`` has not been run with them.
 * With ``chw_pe`` kept out of inlining and the C++ compiled at ``-O1``, ``top/smoke`` took 9.7 s of processor time (54 s at ``-O0`` with every PE inlined) and ``top/cin_small`` 28.5 s. The two changes were measured together, not apart, and ``-O2`` and the ``--x-assign`` setting were not measured. Keeping the PE out of inlining does not share code between PEs, because Verilator still writes each instance's logic as its own functions.
 * Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Both leave the flipped value until the register's next clocked update. The simulator runs of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush`` pass with the deposits written this way. In Verilator only ``top/replay_escalate`` has run of these, and it draws other random layers there, so the two ways have not been compared on the same flips.
 * ``unit/ctrl`` skips its two counter saturation cases in Verilator, because they force the counters inside ``chw_ctrl_count``, so the saturating arms of the counters reach the coverage count only through other tests.
 * The cover points of ``dv/coverage`` count hits from every test, so a point reached only in a unit testbench (for example a scrub outcome in ``unit/spad``) was checked against that unit's model, not the top-level model. ``c_replay_mismatch`` counts the escalation pulse of the drain checker, which the second mismatch of a tile raises, and ``c_weight_double_error`` counts a poisoned read of a weight lane, not the abort that must follow it.
 * ``fault_inject`` leaves the fault-rate level at its reset settings (``FAULT_WINDOW`` 65,536 cycles, ``FAULT_THRESHOLD`` 0x0804), so after eight mismatched tiles in one window its DUAL layer runs in TRIPLE and the later DUAL flips are voted, not compared. The same held for ``dw_fault_inject`` and the first DUAL shards of ``make fault_campaign``, in which 8 of 104 flips per shard met a DUAL tile. Both campaign tests now write ``FAULT_WINDOW`` to zero first.
 * ``dv/test_times.tsv`` holds the processor times of the ``make test`` run inside ``.ci/run`` on commit df01202, one simulation thread per test and 7 tests at a time on 8 cores, while ``make formal`` and a fault campaign ran on the same machine. A test without an entry is started ahead of all others.
-* The testbench's ``wait_record`` pops a completion record and then clears ``IRQ_STATUS.JOB_DONE`` and ``JOB_ABORT``. A record that arrives between the pop and the clear loses its interrupt bit to the clear, as the specification allows, and the next ``wait_record`` then reports that ``o_irq`` never rose for it. Tests that let records pile up with the interrupt check on can fail this way for no design fault, so ``top/soak`` polls for its records instead. A reread of ``STATUS`` after the clear would avoid it, but it moves the next job by a few cycles and breaks the cycle aims of ``mode_last_tile``.
+* ``wait_record`` does not check the interrupt of a record that was already queued behind another when it cleared ``IRQ_STATUS.JOB_DONE`` and ``JOB_ABORT``, because that clear takes the bit of every record in the queue. It counts such records from the completion queue level that it reads after the clear, which also counts a record that arrives between the clear and the read, so that record goes unchecked as well.
 * The default cycle watchdog of the top-level testbench (2,000,000 cycles) was set from the estimated length of the nine ``perf_target`` placements (about 340,000 cycles), not from a measured count of every test. Only ``top/smoke``, the ``perf_target`` tests, ``top/overlap_random_s2`` and ``top/overlap_chain`` carry limits of their own. ``top/overlap_chain`` ends near cycle 24,500 and has a limit of 75,000, so that a mutant that stalls it (mutant 43) meets the watchdog sooner.

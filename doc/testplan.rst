@@ -46,6 +46,10 @@ The memory model checks every burst for INCR type, 32-byte size, 1 to 16 beats, 
 
 The scoreboard compares, for every completion record, the job id, the status, the descriptor index and, for aborted jobs, the failing address. For a bus error the expected address is the start address of the first burst that the memory model answered with an error. After an aborted job the destinations of all its descriptors are undefined, as the specification states, and the memory comparison leaves them out until they are written again.
 
+The environment collects a record by waiting for ``o_irq``, or by polling where a test turns the interrupt check off. Once it reads a valid ``CPL_STATUS``, it clears ``IRQ_STATUS.JOB_DONE`` and ``JOB_ABORT``, reads ``STATUS`` and the rest of the record, and then writes ``CPL_POP``, so that a record that arrives after the clear sets its bit again. Every record must have raised ``o_irq`` after the previous clear took effect, unless it was already queued when that clear was written. Such records are counted from the completion queue level that the environment reads after the clear, and they are not checked, because one clear takes the bit of every record in the queue.
+
+Random layers are drawn in two steps. The constraints of the layer class draw the shape (kernel, stride, padding, sizes and channel counts), and ``post_randomize`` then draws the output format, pooling, residual add, zero point and clamp range by their weights, and draws again where the descriptor rules or the test exclude the combination. The weights stay out of the constraints, because Verilator's solver fixes a ``dist`` value before it solves the other constraints and refuses the layer where they exclude that value. A test whose draw is refused fails at once and stops after collecting the jobs it has pushed.
+
 Invariant monitors
 ------------------
 
@@ -210,7 +214,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``selftest_alert_periodic``
      - ``PERIODIC`` with an interval of 600 cycles and ``ALERT_HOLDOFF`` 64 under an alert that stays high apart from short falls. Six jobs arrive, three of them during a pass. Every job must run in TRIPLE and match the model, at least three passes must be abandoned by arriving jobs, no pass and job may be active in the same cycle, and after the alert a periodic pass must run to its end without ``ABANDONED``.
    * - ``selftest_push_start``
-     - Under the alert, job A is pushed, a pass is requested behind it, and job B's address is written. B's push is then one write without random delays, begun a set number of cycles after A's last tile starts at PE (0, 0). From there nothing in A waits on the bus or the scrub, so the pass takes the array a fixed number of cycles later. A first round with a late push measures both steps, and three rounds then aim B's queue cycle at the pass's first cycle and at one cycle to either side of it. B queued in the pass's first cycle or one cycle later must abandon the pass within 2 cycles, and B queued in the cycle before must keep the pass from starting, so that it runs after B. The test reports whether B landed in the pass's first cycle and fails if it did not. No pass and job may be active in the same cycle, and no pass may fail.
+     - Under the alert, job A is pushed, a pass is requested behind it, and job B's address is written. B's push is then one write without random delays, begun a set number of cycles after A's last tile starts at PE (0, 0). Both scrub intervals are zero, so from there nothing in A waits on the bus or the scrub, and the pass takes the array a fixed number of cycles later. A first round with a late push measures both steps, and three rounds then aim B's queue cycle at the pass's first cycle and at one cycle to either side of it. B queued in the pass's first cycle or one cycle later must abandon the pass within 2 cycles, and B queued in the cycle before must keep the pass from starting, so that it runs after B. The test reports whether B landed in the pass's first cycle and fails if it did not. No pass and job may be active in the same cycle, and no pass may fail.
    * - ``fault_rate``
      - A DUAL layer with ``FAULT_THRESHOLD[15:8]`` at 2 and accumulator flips in two tiles at different positions. The second mismatch must raise the layer to TRIPLE in mid-layer without an escalation, with two replays and the model's results. After quiet windows the next layer must start in DUAL again, and with both thresholds at zero three mismatches must leave the mode alone.
    * - ``scrub_correct``
@@ -395,12 +399,9 @@ Some tests run in a shorter form in the coverage run, with the arguments and the
    * - Test
      - Coverage run
      - Reason
-   * - ``top/random_layers_s2``
-     - ``+layers=9``, layers 0 to 8 of 16
-     - Verilator's constraint solver refuses layers 9 and 15 of seed 2, which the simulator solves, and the testbench then spends about ten minutes on each refused job
-   * - ``top/dw_random``
-     - ``+layers=4``, layers 0 to 3 of 15
-     - Verilator's constraint solver refuses layer 4 of seed 1, and the empty layer left in its place ran for more than 15 minutes in the testbench
+   * - ``top/modes_n4``
+     - ``+modes_alert_size=8``, an alert layer of 8x8 outputs instead of 24x24
+     - At N = 4 the full alert layer takes about 2.7 million cycles, which Verilator did not finish within the coverage run's time-out of 900 s
 
 A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (tests listed in ``doc/known_issues.rst`` by ``test NAME`` or, for a failure in Verilator alone, ``coverage test NAME`` excepted), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. A missed figure or an unhit cover point that ``doc/known_issues.rst`` lists (an entry beginning with ``coverage lines BUILD``, ``coverage branches BUILD`` or ``cover c_NAME``) is printed as a KNOWN MISS and does not fail ``make coverage``, but the target stays missed. The points that no test reaches are written to ``build/coverage/missed.txt``, and the report lists the 20 files with the most missed branch arms.
 
@@ -501,7 +502,7 @@ The output monitor tells the writes of two layers in flight apart by address, so
 
 The overlap tests require that every boundary without ``WAIT`` starts the next layer while the previous one is in flight. They therefore fail on a design that runs one layer at a time, with every output check passing.
 
-``soak`` polls for completion records instead of waiting on ``o_irq``. Its jobs often complete while the test still pushes, so two records can be queued when it collects. The environment clears ``IRQ_STATUS.JOB_DONE`` after it pops the first record, which also clears the bit that the second record set, and its check that a lone record raised the interrupt would then fail. Its flips are judged by round totals, not flip by flip, and it does not check which flips had an effect. After its first flip the checkers of ``chw_fv_modes_path`` stop until the next reset, as in the other fault tests. It makes no PERF flip, because the specification leaves the outcome of one open.
+``soak`` polls for its completion records every 200 cycles and does not check ``o_irq``. With ``+soak_irq`` it waits for the interrupt instead, which fails on seed 2 (see the known issues), so the listed seeds poll. Its flips are judged by round totals, not flip by flip, and it does not check which flips had an effect. After its first flip the checkers of ``chw_fv_modes_path`` stop until the next reset, as in the other fault tests. It makes no PERF flip, because the specification leaves the outcome of one open.
 
 The requirement that the copies of one output never share a register is not checked by a monitor. It is exercised only through the DUAL and TRIPLE flips of ``fault_inject``.
 
