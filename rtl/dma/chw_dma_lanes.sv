@@ -77,6 +77,9 @@ module chw_dma_lanes
   logic                                    group_info_valid;
   group_info_t                             group_info;
   logic                                    group_info_empty;
+  group_info_t                             group_head_r;
+  logic                                    group_head_valid_r;
+  logic                                    group_head_load;
   logic        [$clog2(GROUP_DEPTH+1)-1:0] group_count;
 
   // Responses
@@ -250,19 +253,36 @@ module chw_dma_lanes
       .o_push_ready(group_info_room),
       .i_push_data (group_info_in),
       .o_pop_valid (group_info_valid),
-      .i_pop_ready (group_pop),
+      .i_pop_ready (group_head_load),
       .o_pop_data  (group_info),
       .o_count     (group_count)
   );
 
-  assign group_info_empty = (group_count == '0);
+  // Hold the oldest group in a register, so that the join reads no queue pointer
+  assign group_head_load = !group_head_valid_r || group_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      group_head_valid_r <= 1'b0;
+    end else if (group_head_load) begin
+      group_head_valid_r <= group_info_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (group_head_load && group_info_valid) begin
+      group_head_r <= group_info;
+    end
+  end
+
+  assign group_info_empty = (group_count == '0) && !group_head_valid_r;
 
   // Join a group when every word it read has returned
   always_comb begin
-    group_ready = group_info_valid;
+    group_ready = group_head_valid_r;
     for (int lane = 0; lane < LANES; lane++) begin
-      rsp_ready_lanes[lane] = !group_info.lanes[lane] || rsp_valid[lane];
-      poison_lanes[lane]    = group_info.lanes[lane] && rsp[lane].poison;
+      rsp_ready_lanes[lane] = !group_head_r.lanes[lane] || rsp_valid[lane];
+      poison_lanes[lane]    = group_head_r.lanes[lane] && rsp[lane].poison;
       o_beat.data[lane*SPAD_DATA_W+:SPAD_DATA_W] = rsp[lane].rdata;
     end
     group_ready = group_ready && (&rsp_ready_lanes);
@@ -275,16 +295,16 @@ module chw_dma_lanes
   end
 
   assign o_beat_valid       = group_ready && !i_abort;
-  assign o_beat.first       = group_info.first;
-  assign o_beat.last        = group_info.last;
+  assign o_beat.first       = group_head_r.first;
+  assign o_beat.last        = group_head_r.last;
   assign o_beat_poison      = (poison_lanes != '0);
-  assign o_beat_poison_addr = {group_info.group, poison_lane, 3'b000};
+  assign o_beat_poison_addr = {group_head_r.group, poison_lane, 3'b000};
   assign group_pop          = group_ready && (i_beat_ready || i_abort);
 
   // Drop every returning word once the transfer is aborted
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      rsp_pop[lane] = i_abort ? rsp_valid[lane] : (group_pop && group_info.lanes[lane]);
+      rsp_pop[lane] = i_abort ? rsp_valid[lane] : (group_pop && group_head_r.lanes[lane]);
     end
   end
 
