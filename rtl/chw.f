@@ -60,7 +60,11 @@ rtl/post/chw_post_reader.sv
 rtl/post/chw_post_writer.sv
 rtl/post/chw_post_slots.sv
 rtl/post/chw_post_line.sv
+rtl/post/chw_post_lanes.sv
 rtl/post/chw_post_track.sv
+rtl/post/chw_post_step.sv
+rtl/post/chw_post_tap.sv
+rtl/post/chw_post_ctx.sv
 rtl/post/chw_post.sv
 rtl/dw/chw_dw_pkg.sv
 rtl/dw/chw_dw_seq.sv

@@ -88,13 +88,25 @@ module chw_post
   logic       [LAYER_CTXS-1:0] poison_ctx_r;
   ctx_t                        read_ctx_r;
 
-  // Context registers, of which only the output and parameter fields are read
+  // Layer contexts, of which only the output and parameter fields are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  layer_cfg_t [LAYER_CTXS-1:0] ctx_cfg_r;
+  layer_cfg_t [LAYER_CTXS-1:0] ctx_cfg;
   layer_cfg_t                  cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [LAYER_CTXS-1:0] fresh_r;
-  ctx_t                        active_ctx_r;
+  logic       [LAYER_CTXS-1:0] fresh;
+  ctx_t                        active_ctx;
+  logic                        int4;
+  logic                        int32;
+  logic                        pool_en;
+  logic                        average;
+  logic                        res_en;
+  logic                        pool3;
+  logic                        pool_stride2;
+  logic       [           7:0] out_zp;
+  logic       [     DIM_W-1:0] out_w_m1;
+  logic       [        AW-1:0] pool_origin;
+  logic       [           7:0] clamp_lo;
+  logic       [           7:0] clamp_hi;
   logic                        want_switch;
   logic                        switch_ok;
   logic                        switch_ctx;
@@ -104,85 +116,31 @@ module chw_post
   logic                        exit_tile;
   logic       [  WR_LANES-1:0] writer_push;
 
-  // Load a context on its layer start
-  always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      ctx_cfg_r[i_start_ctx] <= i_cfg;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fresh_r <= '0;
-    end else begin
-      if (switch_ctx) begin
-        fresh_r[i_pix.tag.ctx] <= 1'b0;
-      end
-      if (i_start) begin
-        fresh_r[i_start_ctx] <= 1'b1;
-      end
-    end
-  end
-
-  // Read the settings of the context that owns the pipeline
-  // The pipeline holds pixels of one context at a time, so every stage reads the same settings.
-  assign cfg = ctx_cfg_r[active_ctx_r];
-
-  // Layer constants
-  logic             int4_r;
-  logic             int32_r;
-  logic             pool_en_r;
-  logic             average_r;
-  logic             res_en_r;
-  logic             pool3_r;
-  logic             pool_stride2_r;
-  logic [      7:0] out_zp_r;
-  logic [DIM_W-1:0] out_w_m1_r;
-  logic [   AW-1:0] row_step_r;
-  logic [   AW-1:0] res_row_step_r;
-  logic [   AW-1:0] pitch_sum_r;
-  logic [   AW-1:0] pool_origin_r;
-  logic [      7:0] clamp_lo_r;
-  logic [      7:0] clamp_hi_r;
-
-  // Register the format and option bits, which fan out to every lane
-  // The active context changes only with the pipeline empty, and no pixel enters before the setup
-  // steps have ended.
-  always_ff @(posedge i_clk) begin
-    int4_r         <= (cfg.out_fmt == FMT_INT4);
-    int32_r        <= (cfg.out_fmt == FMT_INT32);
-    pool_en_r      <= (cfg.pool != POOL_NONE);
-    average_r      <= (cfg.pool == POOL_AVG);
-    res_en_r       <= cfg.res_en;
-    pool3_r        <= cfg.pool3;
-    pool_stride2_r <= cfg.pool_stride2;
-    out_zp_r       <= cfg.out_zp;
-  end
-
-  // Fold the clamp bounds and the format range into one pair
-  logic signed [7:0] fmt_lo;
-  logic signed [7:0] fmt_hi;
-  logic signed [7:0] lo_fold;
-  logic signed [7:0] hi_fold;
-  logic signed [7:0] hi_floor;
-  always_comb begin
-    fmt_lo   = int4_r ? -8'sd8 : -8'sd128;
-    fmt_hi   = int4_r ? 8'sd7 : 8'sd127;
-    lo_fold  = ($signed(cfg.clamp_lo) > fmt_lo) ? $signed(cfg.clamp_lo) : fmt_lo;
-    hi_floor = ($signed(cfg.clamp_hi) > fmt_lo) ? $signed(cfg.clamp_hi) : fmt_lo;
-    hi_fold  = (hi_floor < fmt_hi) ? hi_floor : fmt_hi;
-    if (lo_fold > hi_fold) begin
-      lo_fold = hi_fold;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    out_w_m1_r    <= cfg.out_w - 1'b1;
-    pitch_sum_r   <= cfg.out_row_pitch + AW'(cfg.out_pitch);
-    pool_origin_r <= cfg.out_base + (pool3_r ? {pitch_sum_r[AW-2:0], 1'b0} : pitch_sum_r);
-    clamp_lo_r    <= lo_fold;
-    clamp_hi_r    <= hi_fold;
-  end
+  chw_post_ctx u_ctx (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (i_start),
+      .i_start_ctx   (i_start_ctx),
+      .i_cfg         (i_cfg),
+      .i_switch      (switch_ctx),
+      .i_switch_ctx  (i_pix.tag.ctx),
+      .o_ctx_cfg     (ctx_cfg),
+      .o_cfg         (cfg),
+      .o_active_ctx  (active_ctx),
+      .o_fresh       (fresh),
+      .o_int4        (int4),
+      .o_int32       (int32),
+      .o_pool_en     (pool_en),
+      .o_average     (average),
+      .o_res_en      (res_en),
+      .o_pool3       (pool3),
+      .o_pool_stride2(pool_stride2),
+      .o_out_zp      (out_zp),
+      .o_out_w_m1    (out_w_m1),
+      .o_pool_origin (pool_origin),
+      .o_clamp_lo    (clamp_lo),
+      .o_clamp_hi    (clamp_hi)
+  );
 
   // Reader and its header
   logic                                 header_valid;
@@ -231,15 +189,6 @@ module chw_post
   logic                                 accept;
   logic      [   STAGES-1:0]            valid_r;
 
-  // Written words of the pixel at the writer's tap
-  logic      [    USE_W-1:0]            used_s0;
-  logic      [    USE_W-1:0]            used_tap;
-  logic      [ WR_LANES-1:0]            first_used;
-  logic      [  GROUP_W-1:0]            group_first_s0;
-  logic      [  GROUP_W-1:0]            group_final_s0;
-  logic      [  GROUP_W-1:0]            group_first_s1;
-  logic      [  GROUP_W-1:0]            group_final_s1;
-
   // Stage 0 state
   logic      [        N-1:0][ACC_W-1:0] acc_s0;
   logic      [        N-1:0]            mask_r         [       STAGES];
@@ -261,13 +210,6 @@ module chw_post
   logic      [       AW-1:0]            pool_offset_s1;
   logic      [       AW-1:0]            pool_offset_s2;
 
-  // Entry steppers
-  logic      [    DIM_W-1:0]            step_oy_r;
-  logic      [    DIM_W-1:0]            step_ox_r;
-  logic      [       AW-1:0]            step_addr_r;
-  logic      [    PIX_W-1:0]            next_pix_r;
-  logic      [       AW-1:0]            res_next_r;
-
   // Locate the head pixel, whose mode, sequence and parity fields are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   tile_tag_t                            tag;
@@ -276,7 +218,6 @@ module chw_post
   logic      [    DIM_W-1:0]            cur_oy;
   logic      [    DIM_W-1:0]            cur_ox;
   logic      [       AW-1:0]            cur_addr;
-  logic      [    PIX_W-1:0]            cur_pix;
   logic                                 ox_last;
   logic                                 jump;
   logic      [       AW-1:0]            cur_res;
@@ -286,13 +227,6 @@ module chw_post
 
   assign tag = i_pix.tag;
   assign first = (i_pix.index == '0);
-  assign cur_oy = first ? tag.pos.oy : step_oy_r;
-  assign cur_ox = first ? tag.pos.ox : step_ox_r;
-  assign cur_addr = first ? tag.pos.out_addr : step_addr_r;
-  assign cur_pix = first ? tag.pixel_base : next_pix_r;
-  assign ox_last = (cur_ox == out_w_m1_r);
-  assign jump = res_en_r && first && (tag.pixel_base != '0) && (tag.pixel_base != next_pix_r);
-  assign cur_res = (first && (tag.pixel_base == '0)) ? res_base : res_next_r;
   assign head_offset = POS_W'(tag.band_base);
   assign head_block = tag.band_base - CH_W'(head_offset);
 
@@ -342,8 +276,8 @@ module chw_post
   logic head_first_tile;
   logic since_switch_r;
   assign head_first_tile = first && (tag.pixel_base == '0) && (tag.band_base == '0);
-  assign want_switch = i_pix_valid && ((state_r == ST_IDLE) || (tag.ctx != active_ctx_r)
-                                    || fresh_r[tag.ctx] || (head_first_tile && since_switch_r));
+  assign want_switch = i_pix_valid && ((state_r == ST_IDLE) || (tag.ctx != active_ctx)
+                                    || fresh[tag.ctx] || (head_first_tile && since_switch_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || switch_ctx) begin
@@ -355,14 +289,6 @@ module chw_post
   assign switch_ok = (state_r != ST_SETUP) && (valid_r == '0) && !mul_busy && !mul_started_r
                   && !load_busy && !load_r && !resync;
   assign switch_ctx = want_switch && switch_ok && !i_abort;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_ctx_r <= '0;
-    end else if (switch_ctx) begin
-      active_ctx_r <= tag.ctx;
-    end
-  end
 
   // Layer state
   always_ff @(posedge i_clk) begin
@@ -425,7 +351,7 @@ module chw_post
   always_comb begin
     mul_start = 1'b0;
     mul_init  = cfg.out_row_pitch;
-    mul_a0    = out_w_m1_r;
+    mul_a0    = out_w_m1;
     mul_b0    = -AW'(cfg.out_pitch);
     mul_a1    = '0;
     mul_b1    = '0;
@@ -448,16 +374,6 @@ module chw_post
 
   assign header_load = (state_r == ST_SETUP) && (phase_r == PH_LOAD) && cfg.res_en && !i_abort;
 
-  always_ff @(posedge i_clk) begin
-    if ((state_r == ST_SETUP) && mul_done) begin
-      if (phase_r == PH_OUT_STEP) begin
-        row_step_r <= mul_result;
-      end else begin
-        res_row_step_r <= mul_result;
-      end
-    end
-  end
-
   chw_post_mulseq #(
       .A_W(DIM_W),
       .B_W(AW)
@@ -476,51 +392,34 @@ module chw_post
       .o_result(mul_result)
   );
 
-  // Form the stepped positions ahead of the head pixel's selects
-  // Each sum has its own adder with registered or input operands, so that the head pixel's index
-  // and column only choose among finished sums.
-  logic [PIX_W-1:0] pix_from_tag;
-  logic [PIX_W-1:0] pix_from_step;
-  logic [   AW-1:0] addr_tag_row;
-  logic [   AW-1:0] addr_tag_col;
-  logic [   AW-1:0] addr_step_row;
-  logic [   AW-1:0] addr_step_col;
-  logic [   AW-1:0] res_base_row;
-  logic [   AW-1:0] res_base_col;
-  logic [   AW-1:0] res_step_row;
-  logic [   AW-1:0] res_step_col;
-  logic             res_from_base;
-  assign pix_from_tag  = tag.pixel_base + 1'b1;
-  assign pix_from_step = next_pix_r + 1'b1;
-  assign addr_tag_row  = tag.pos.out_addr + row_step_r;
-  assign addr_tag_col  = tag.pos.out_addr + AW'(cfg.out_pitch);
-  assign addr_step_row = step_addr_r + row_step_r;
-  assign addr_step_col = step_addr_r + AW'(cfg.out_pitch);
-  assign res_base_row  = res_base + res_row_step_r;
-  assign res_base_col  = res_base + AW'(res_pitch);
-  assign res_step_row  = res_next_r + res_row_step_r;
-  assign res_step_col  = res_next_r + AW'(res_pitch);
-  assign res_from_base = first && (tag.pixel_base == '0);
-
-  // Step the output and residual positions at entry
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      next_pix_r <= first ? pix_from_tag : pix_from_step;
-      if (ox_last) begin
-        step_ox_r   <= '0;
-        step_oy_r   <= cur_oy + 1'b1;
-        step_addr_r <= first ? addr_tag_row : addr_step_row;
-        res_next_r  <= res_from_base ? res_base_row : res_step_row;
-      end else begin
-        step_ox_r   <= cur_ox + 1'b1;
-        step_oy_r   <= cur_oy;
-        step_addr_r <= first ? addr_tag_col : addr_step_col;
-        res_next_r  <= res_from_base ? res_base_col : res_step_col;
-      end
-    end else if ((state_r == ST_RUN) && mul_done) begin
-      res_next_r <= (ox_s0 == out_w_m1_r) ? mul_result + res_row_step_r : mul_result + AW'(res_pitch);
-    end
-  end
+  // Entry steppers
+  chw_post_step u_step (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_accept           (accept),
+      .i_first            (first),
+      .i_index            (i_pix.index),
+      .i_pixel_base       (tag.pixel_base),
+      .i_oy               (tag.pos.oy),
+      .i_ox               (tag.pos.ox),
+      .i_out_addr         (tag.pos.out_addr),
+      .i_out_w_m1         (out_w_m1),
+      .i_out_pitch        (cfg.out_pitch),
+      .i_res_en           (res_en),
+      .i_res_base         (res_base),
+      .i_res_pitch        (res_pitch),
+      .i_row_step_load    ((state_r == ST_SETUP) && mul_done && (phase_r == PH_OUT_STEP)),
+      .i_res_row_step_load((state_r == ST_SETUP) && mul_done && (phase_r != PH_OUT_STEP)),
+      .i_reposition       ((state_r == ST_RUN) && mul_done),
+      .i_reposition_ox    (ox_s0),
+      .i_product          (mul_result),
+      .o_oy               (cur_oy),
+      .o_ox               (cur_ox),
+      .o_addr             (cur_addr),
+      .o_res              (cur_res),
+      .o_ox_last          (ox_last),
+      .o_jump             (jump)
+  );
 
   // Rotate the band into its positions and register stage 0
   logic [N-1:0][ACC_W-1:0] acc_rotated;
@@ -561,12 +460,12 @@ module chw_post
 
   // Stall sources. One enable holds the whole pipeline. It is decoded from registered state
   // only, so the path to its fan-out tree stays short.
-  assign stall_entry = valid_r[0] && (jump_s0 || (res_en_r && !res_push_ready));
-  assign stall_res   = valid_r[RES_STAGE] && res_en_r && !res_pop_ready;
+  assign stall_entry = valid_r[0] && (jump_s0 || (res_en && !res_push_ready));
+  assign stall_res   = valid_r[RES_STAGE] && res_en && !res_pop_ready;
   assign hold        = stall_entry || stall_res;
   assign adv         = !hold && !writer_stall;
-  assign res_push    = adv && valid_r[0] && res_en_r;
-  assign res_pop     = adv && valid_r[RES_STAGE] && res_en_r;
+  assign res_push    = adv && valid_r[0] && res_en;
+  assign res_pop     = adv && valid_r[RES_STAGE] && res_en;
 
   // Stage valids, a raw layer leaves after stage 1
   always_ff @(posedge i_clk) begin
@@ -575,95 +474,26 @@ module chw_post
     end else if (adv) begin
       valid_r[0] <= accept;
       valid_r[1] <= valid_r[0];
-      valid_r[2] <= valid_r[1] && !int32_r;
+      valid_r[2] <= valid_r[1] && !int32;
       for (int k = 3; k < STAGES; k++) begin
         valid_r[k] <= valid_r[k-1];
       end
     end
   end
 
-  // Mark the written words of a pixel, for a raw pixel per group of eight positions
-  function automatic logic [USE_W-1:0] word_usage(input logic [N-1:0] mask);
-    logic [USE_W-1:0] used;
-    used = '0;
-    for (int p = 0; p < N; p++) begin
-      if (mask[p]) begin
-        if (int32_r) begin
-          used[WR_LANES*(p/8)+(p%8)/2] = 1'b1;
-        end else if (int4_r) begin
-          used[p/16] = 1'b1;
-        end else begin
-          used[p/8] = 1'b1;
-        end
-      end
-    end
-    return used;
-  endfunction
-
   // Full-window test and pooled address
   logic [DIM_W-1:0] window_last;
   logic             fire_s0;
   logic [   AW-1:0] block_offset_s0;
-  assign window_last = pool3_r ? DIM_W'(2) : DIM_W'(1);
+  assign window_last = pool3 ? DIM_W'(2) : DIM_W'(1);
   assign fire_s0 = (oy_s0 >= window_last) && (ox_s0 >= window_last) &&
-                   (!pool_stride2_r || ((oy_s0[0] == window_last[0]) && (ox_s0[0] == window_last[0])));
+                   (!pool_stride2 || ((oy_s0[0] == window_last[0]) && (ox_s0[0] == window_last[0])));
   always_comb begin
     block_offset_s0 = AW'(block_s0);
-    if (int32_r) begin
+    if (int32) begin
       block_offset_s0 = AW'({block_s0, 2'b00});
-    end else if (int4_r) begin
+    end else if (int4) begin
       block_offset_s0 = AW'(block_s0[CH_W-1:1]);
-    end
-  end
-
-  // Find the first and last word groups of a raw pixel, a stage ahead of the writer
-  always_comb used_s0 = word_usage(mask_r[0]);
-  always_comb used_tap = word_usage(mask_r[LAST-1]);
-
-  always_comb begin
-    group_first_s0 = '0;
-    group_final_s0 = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (used_s0[WR_LANES*g+:WR_LANES] != '0) begin
-        group_first_s0 = GROUP_W'(g);
-      end
-    end
-    for (int g = 0; g < GROUPS; g++) begin
-      if (used_s0[WR_LANES*g+:WR_LANES] != '0) begin
-        group_final_s0 = GROUP_W'(g);
-      end
-    end
-  end
-
-  // Register the writer's view of the pixel at its tap, stage 1 for raw pixels and the last
-  // stage otherwise, so that its stall reads no format select
-  always_comb begin
-    first_used = used_s0[WR_LANES-1:0];
-    for (int g = GROUPS - 1; g > 0; g--) begin
-      if (GROUP_W'(g) == group_first_s0) begin
-        first_used = used_s0[WR_LANES*g+:WR_LANES];
-      end
-    end
-  end
-
-  logic                writer_valid_r;
-  logic [   USE_W-1:0] writer_used_r;
-  logic [WR_LANES-1:0] writer_first_used_r;
-  logic                writer_first_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      writer_valid_r <= 1'b0;
-    end else if (adv) begin
-      writer_valid_r <= int32_r ? valid_r[0] : (valid_r[LAST-1] && write_r[LAST-1]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      writer_used_r       <= int32_r ? used_s0 : used_tap;
-      writer_first_used_r <= int32_r ? first_used : used_tap[WR_LANES-1:0];
-      writer_first_last_r <= !int32_r || (group_first_s0 == group_final_s0);
     end
   end
 
@@ -671,8 +501,6 @@ module chw_post
     if (adv) begin
       mask_r[0] <= head_mask;
       block_low_r[0] <= (N < 16) ? head_block[LOW_W-1:0] : '0;
-      group_first_s1 <= group_first_s0;
-      group_final_s1 <= group_final_s0;
       sel_r[0] <= hit[1];
       col_r[0] <= COL_W'(cur_ox);
       res_words_r[0] <= '0;
@@ -682,18 +510,18 @@ module chw_post
         end
       end
       tlast_r[0] <= i_pix.tile_last;
-      write_r[1] <= !pool_en_r || fire_s0;
+      write_r[1] <= !pool_en || fire_s0;
       word_r[1] <= WAW'((addr_s0 + block_offset_s0) >> 3);
-      pool_diff_s1 <= addr_s0 - pool_origin_r;
+      pool_diff_s1 <= addr_s0 - pool_origin;
       pool_offset_s1 <= block_offset_s0;
-      pool_addr_s2 <= cfg.out_base + (pool_stride2_r ? {1'b0, pool_diff_s1[AW-1:1]} : pool_diff_s1);
+      pool_addr_s2 <= cfg.out_base + (pool_stride2 ? {1'b0, pool_diff_s1[AW-1:1]} : pool_diff_s1);
       pool_offset_s2 <= pool_offset_s1;
       tlast_r[1] <= tlast_r[0];
       for (int k = 2; k < STAGES; k++) begin
         write_r[k] <= write_r[k-1];
         tlast_r[k] <= tlast_r[k-1];
         if (k == WORD_STAGE) begin
-          word_r[k] <= pool_en_r ? WAW'((pool_addr_s2 + pool_offset_s2) >> 3) : word_r[k-1];
+          word_r[k] <= pool_en ? WAW'((pool_addr_s2 + pool_offset_s2) >> 3) : word_r[k-1];
         end else begin
           word_r[k] <= word_r[k-1];
         end
@@ -760,78 +588,81 @@ module chw_post
       .o_poison        (reader_poison)
   );
 
-  // Lanes
+  // Lanes and line buffer
   logic [N-1:0][31:0] sums;
-  logic [N-1:0][ 7:0] values;
   logic [N-1:0][ 7:0] results;
-  logic               line_read;
-  logic               line_write;
-  logic [N-1:0][15:0] line_rows;
-  logic [N-1:0][15:0] line_update;
-  assign line_read  = adv && valid_r[READ_STAGE] && pool_en_r;
-  assign line_write = adv && valid_r[WRITE_STAGE] && pool_en_r;
 
-  for (genvar p = 0; p < N; p++) begin : g_lane
-    chw_post_lane u_lane (
-        .i_clk      (i_clk),
-        .i_adv      (adv),
-        .i_res_en   (res_en_r),
-        .i_acc      (acc_s0[p]),
-        .i_bias     (bias[p]),
-        .i_mult     (mult[p]),
-        .i_shift    (shift[p]),
-        .i_out_zp   (out_zp_r),
-        .i_clamp_lo (clamp_lo_r),
-        .i_clamp_hi (clamp_hi_r),
-        .i_res_mult (res_mult),
-        .i_res_shift(res_shift),
-        .i_res_zp   (res_zp),
-        .i_res_byte (res_bytes[p]),
-        .o_sum      (sums[p]),
-        .o_value    (values[p])
-    );
-
-    chw_post_pool u_pool (
-        .i_clk    (i_clk),
-        .i_adv    (adv),
-        .i_pool_en(pool_en_r),
-        .i_average(average_r),
-        .i_pool3  (pool3_r),
-        .i_update (line_write && mask_r[WRITE_STAGE][p]),
-        .i_rows   (line_rows[p]),
-        .o_rows   (line_update[p]),
-        .i_value  (values[p]),
-        .o_value  (results[p])
-    );
-
-  end
-
-  // Line buffer
-  chw_post_line #(
+  chw_post_lanes #(
       .N   (N),
       .COLS(MAX_COLS)
-  ) u_line (
+  ) u_lanes (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_adv        (adv),
-      .i_read       (line_read),
+      .i_res_en     (res_en),
+      .i_out_zp     (out_zp),
+      .i_clamp_lo   (clamp_lo),
+      .i_clamp_hi   (clamp_hi),
+      .i_res_mult   (res_mult),
+      .i_res_shift  (res_shift),
+      .i_res_zp     (res_zp),
+      .i_pool_en    (pool_en),
+      .i_average    (average),
+      .i_pool3      (pool3),
+      .i_acc        (acc_s0),
+      .i_bias       (bias),
+      .i_mult       (mult),
+      .i_shift      (shift),
+      .i_res_bytes  (res_bytes),
+      .i_read       (adv && valid_r[READ_STAGE] && pool_en),
       .i_read_col   (col_r[READ_STAGE]),
       .i_read_lanes (mask_r[READ_STAGE]),
-      .o_rows       (line_rows),
       .i_next_lanes (mask_r[WRITE_STAGE-1]),
-      .i_write      (line_write),
+      .i_write      (adv && valid_r[WRITE_STAGE] && pool_en),
       .i_write_col  (col_r[WRITE_STAGE]),
       .i_write_lanes(mask_r[WRITE_STAGE]),
-      .i_rows       (line_update)
+      .o_sums       (sums),
+      .o_results    (results)
   );
 
   // Writer
   logic [WAW-1:0] writer_word;
   logic [  N-1:0] writer_mask;
   logic [    2:0] writer_lead;
-  assign writer_word = int32_r ? word_r[1] : word_r[LAST];
-  assign writer_mask = int32_r ? mask_r[1] : mask_r[LAST];
-  assign writer_lead = int32_r ? 3'd0 : (int4_r ? block_low_r[LAST][3:1] : block_low_r[LAST][2:0]);
+  assign writer_word = int32 ? word_r[1] : word_r[LAST];
+  assign writer_mask = int32 ? mask_r[1] : mask_r[LAST];
+  assign writer_lead = int32 ? 3'd0 : (int4 ? block_low_r[LAST][3:1] : block_low_r[LAST][2:0]);
+
+  // Writer tap
+  logic                writer_valid;
+  logic [   USE_W-1:0] writer_used;
+  logic [WR_LANES-1:0] writer_first_used;
+  logic                writer_first_last;
+  logic [ GROUP_W-1:0] writer_group_first;
+  logic [ GROUP_W-1:0] writer_group_final;
+
+  chw_post_tap #(
+      .N(N)
+  ) u_tap (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_abort       (i_abort),
+      .i_adv         (adv),
+      .i_int4        (int4),
+      .i_int32       (int32),
+      .i_raw_valid   (valid_r[0]),
+      .i_raw_mask    (mask_r[0]),
+      .i_tap_valid   (valid_r[LAST-1] && write_r[LAST-1]),
+      .i_tap_mask    (mask_r[LAST-1]),
+      .i_writer_valid(int32 ? valid_r[1] : (valid_r[LAST] && write_r[LAST])),
+      .i_writer_mask (writer_mask),
+      .o_valid       (writer_valid),
+      .o_used        (writer_used),
+      .o_first_used  (writer_first_used),
+      .o_first_last  (writer_first_last),
+      .o_group_first (writer_group_first),
+      .o_group_final (writer_group_final)
+  );
 
   chw_post_writer #(
       .N(N)
@@ -839,18 +670,18 @@ module chw_post
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_abort       (i_abort),
-      .i_int4        (int4_r),
-      .i_int32       (int32_r),
-      .i_valid       (writer_valid_r),
+      .i_int4        (int4),
+      .i_int32       (int32),
+      .i_valid       (writer_valid),
       .i_hold        (hold),
       .i_word_addr   (writer_word),
       .i_lead        (writer_lead),
       .i_mask        (writer_mask),
-      .i_word_used   (writer_used_r),
-      .i_group_first (group_first_s1),
-      .i_group_final (group_final_s1),
-      .i_first_used  (writer_first_used_r),
-      .i_first_last  (writer_first_last_r),
+      .i_word_used   (writer_used),
+      .i_group_first (writer_group_first),
+      .i_group_final (writer_group_final),
+      .i_first_used  (writer_first_used),
+      .i_first_last  (writer_first_last),
       .i_values      (results),
       .i_sums        (sums),
       .o_stall       (writer_stall),
@@ -862,8 +693,7 @@ module chw_post
   );
 
   // Find the cycle in which a tile's last pixel leaves the pipeline
-  assign exit_tile = adv && (int32_r ? (valid_r[1] && tlast_r[1])
-                                     : (valid_r[LAST] && tlast_r[LAST]));
+  assign exit_tile = adv && (int32 ? (valid_r[1] && tlast_r[1]) : (valid_r[LAST] && tlast_r[LAST]));
 
   // Write tracking
   chw_post_track u_track (
@@ -873,7 +703,7 @@ module chw_post
       .i_start             (i_start),
       .i_start_ctx         (i_start_ctx),
       .i_cfg               (i_cfg),
-      .i_ctx_cfg           (ctx_cfg_r),
+      .i_ctx_cfg           (ctx_cfg),
       .i_pix_accept        (accept),
       .i_pix_tile_last     (i_pix.tile_last),
       .i_pix_first_tile    (head_first_tile),
@@ -912,7 +742,7 @@ module chw_post
     if (!i_rst_n) begin
       read_ctx_r <= '0;
     end else begin
-      read_ctx_r <= active_ctx_r;
+      read_ctx_r <= active_ctx;
     end
   end
 
@@ -936,32 +766,16 @@ module chw_post
   a_pix_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
     i_rst_n && !i_abort && i_pix_valid && !o_pix_ready |=> i_pix_valid);
-  a_row_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && !first |-> cur_pix == tag.pixel_base + PIX_W'(i_pix.index));
   a_band_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept |-> (32'(head_offset) % ROT_STEP) == 0 && 32'(head_offset) + 32'(tag.channels) <= N);
   a_columns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && pool_en_r |-> 32'(cfg.out_w) <= MAX_COLS);
+    accept && pool_en |-> 32'(cfg.out_w) <= MAX_COLS);
   a_residual_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_addr_s0[2:0] == 3'd0);
-  a_writer_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    writer_valid_r == (int32_r ? valid_r[1] : (valid_r[LAST] && write_r[LAST])));
-  a_writer_used_raw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    writer_valid_r && int32_r |-> writer_used_r == word_usage(
-      mask_r[1]
-  ));
-  a_writer_used :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    writer_valid_r && !int32_r |-> writer_used_r == word_usage(
-      mask_r[LAST]
-  ));
   a_format_still :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r != '0 |=> $stable(int32_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r != '0 |=> $stable(int32));
 `endif
 
 endmodule

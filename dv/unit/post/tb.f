@@ -13,6 +13,10 @@ rtl/post/chw_post_reader.sv
 rtl/post/chw_post_writer.sv
 rtl/post/chw_post_slots.sv
 rtl/post/chw_post_line.sv
+rtl/post/chw_post_lanes.sv
 rtl/post/chw_post_track.sv
+rtl/post/chw_post_step.sv
+rtl/post/chw_post_tap.sv
+rtl/post/chw_post_ctx.sv
 rtl/post/chw_post.sv
 dv/unit/post/tb.sv
