@@ -390,25 +390,33 @@ Post-processing takes one pixel per cycle into a pipeline of 19 stages and 32 la
 
 Each pixel enters with its band rotated so that channel c sits at position c mod N, and its word address is that of the channel block, the band's first channel rounded down to a multiple of N. The writer puts position p into byte p of the block's words for INT8, nibble p for INT4 and bytes 4p to 4p+3 for INT32. Below 8 positions for INT8, and below 16 for INT4, a block can start inside a word. The low four bits of the block then travel down the pipeline with the pixel, and the writer and the residual reader shift the positions within the word, by the block modulo 8 bytes for INT8 and by half the block modulo 16 for INT4. At N = 16 and N = 32 these bits are constant zero, so the shift folds away.
 
-The pipeline, its context switch and the stage registers are in ``chw_post`` itself, and the rest is placed in sub-modules, listed below.
+The pipeline control, the layer state, the context switch, the multiplier's operands and the stage registers are in ``chw_post`` itself, and the rest is placed in sub-modules, listed below. ``chw_post_lane``, ``chw_post_pool`` and ``chw_post_line`` are placed inside ``chw_post_lanes``, and ``chw_post`` places the others.
 
 .. list-table:: Sub-modules of ``chw_post``
    :header-rows: 1
 
    * - Module
      - Contents
+   * - ``chw_post_ctx``
+     - The two layer contexts, the active context, and the registered format, option, clamp and pooling constants of the active layer
    * - ``chw_post_reader``
      - Reads of the parameter blocks, the residual header and the residual words on the read lanes
    * - ``chw_post_slots``
      - Choice of the parameter block to load into each of the two parameter slots
    * - ``chw_post_mulseq``
      - Sequential multiply-add for the output and residual row steps
+   * - ``chw_post_step``
+     - Row steps, and the output and residual positions of the head pixel, stepped at each entry
+   * - ``chw_post_lanes``
+     - The lanes, their pooling windows and the line buffer
    * - ``chw_post_lane``
      - Bias, requantization, residual add and clamp of one lane
    * - ``chw_post_pool``
      - Pooling window of one lane
    * - ``chw_post_line``
      - Pooling line buffer, one RAM per quarter of the lanes
+   * - ``chw_post_tap``
+     - Written words and first and last word groups of a pixel, registered one stage ahead of the writer
    * - ``chw_post_writer``
      - Packing of the results into scratchpad words on the write lanes
    * - ``chw_post_track``
