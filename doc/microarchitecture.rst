@@ -398,7 +398,7 @@ The pipeline control, the layer state, the context switch, the multiplier's oper
    * - Module
      - Contents
    * - ``chw_post_ctx``
-     - The two layer contexts, the active context, and the registered format, option, clamp and pooling constants of the active layer
+     - The two layer contexts, the active context, the held poison flag with its contexts, and the registered format, option, clamp and pooling constants of the active layer
    * - ``chw_post_reader``
      - Reads of the parameter blocks, the residual header and the residual words on the read lanes
    * - ``chw_post_slots``

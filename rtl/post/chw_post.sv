@@ -84,9 +84,6 @@ module chw_post
   phase_e                      phase_r;
   logic                        mul_started_r;
   logic                        last_seen_r;
-  logic                        poison_r;
-  logic       [LAYER_CTXS-1:0] poison_ctx_r;
-  ctx_t                        read_ctx_r;
 
   // Layer contexts, of which only the output and parameter fields are read here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -107,6 +104,7 @@ module chw_post
   logic       [        AW-1:0] pool_origin;
   logic       [           7:0] clamp_lo;
   logic       [           7:0] clamp_hi;
+  logic                        reader_poison;
   logic                        want_switch;
   logic                        switch_ok;
   logic                        switch_ctx;
@@ -119,6 +117,7 @@ module chw_post
   chw_post_ctx u_ctx (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_abort       (i_abort),
       .i_start       (i_start),
       .i_start_ctx   (i_start_ctx),
       .i_cfg         (i_cfg),
@@ -128,6 +127,9 @@ module chw_post
       .o_cfg         (cfg),
       .o_active_ctx  (active_ctx),
       .o_fresh       (fresh),
+      .i_poison      (reader_poison),
+      .o_poison      (o_poison),
+      .o_poison_ctx  (o_poison_ctx),
       .o_int4        (int4),
       .o_int32       (int32),
       .o_pool_en     (pool_en),
@@ -165,7 +167,6 @@ module chw_post
   logic                                 res_pop_ready;
   logic      [        N-1:0][      7:0] res_bytes;
   logic                                 reader_busy;
-  logic                                 reader_poison;
   logic                                 header_load;
 
   // Sequential multiplier
@@ -734,33 +735,6 @@ module chw_post
   logic drained;
   assign drained = (valid_r == '0) && !writer_busy && !reader_busy && i_wr_lanes_empty;
   assign o_idle  = (state_r != ST_SETUP) && drained && !mul_busy && !track_busy;
-
-  // Delay the active context to the reader's poison flag
-  // The reader flags a response one cycle after it arrives, and a switch in that cycle has already
-  // moved the active context on.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_ctx_r <= '0;
-    end else begin
-      read_ctx_r <= active_ctx;
-    end
-  end
-
-  // Hold poison and its context until the next layer's first pixel or an abort
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      poison_r     <= 1'b0;
-      poison_ctx_r <= '0;
-    end else if (reader_poison) begin
-      poison_r     <= 1'b1;
-      poison_ctx_r <= poison_ctx_r | (LAYER_CTXS'(1) << read_ctx_r);
-    end else if (switch_ctx) begin
-      poison_r     <= 1'b0;
-      poison_ctx_r <= '0;
-    end
-  end
-  assign o_poison     = poison_r;
-  assign o_poison_ctx = poison_ctx_r;
 
 `ifndef SYNTHESIS
   a_pix_stable :

@@ -5,6 +5,7 @@ module chw_post_ctx
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_abort,
 
     // Layer starts, with the configuration valid in the start cycle only
     input logic       i_start,
@@ -20,6 +21,11 @@ module chw_post_ctx
     output layer_cfg_t                  o_cfg,
     output ctx_t                        o_active_ctx,
     output logic       [LAYER_CTXS-1:0] o_fresh,
+
+    // Poisoned reads and the contexts that were active for them
+    input  logic                  i_poison,
+    output logic                  o_poison,
+    output logic [LAYER_CTXS-1:0] o_poison_ctx,
 
     // Constants of the active layer
     output logic                        o_int4,
@@ -71,9 +77,40 @@ module chw_post_ctx
     end
   end
 
+  // Delay the active context to the reader's poison flag
+  // The reader flags a response one cycle after it arrives, and a switch in that cycle has already
+  // moved the active context on.
+  ctx_t                  read_ctx_r;
+  logic                  poison_r;
+  logic [LAYER_CTXS-1:0] poison_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_ctx_r <= '0;
+    end else begin
+      read_ctx_r <= active_ctx_r;
+    end
+  end
+
+  // Hold poison and its context until the next layer's first pixel or an abort
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      poison_r     <= 1'b0;
+      poison_ctx_r <= '0;
+    end else if (i_poison) begin
+      poison_r     <= 1'b1;
+      poison_ctx_r <= poison_ctx_r | (LAYER_CTXS'(1) << read_ctx_r);
+    end else if (i_switch) begin
+      poison_r     <= 1'b0;
+      poison_ctx_r <= '0;
+    end
+  end
+  assign o_poison     = poison_r;
+  assign o_poison_ctx = poison_ctx_r;
+
   // Read the settings of the context that owns the pipeline
   // The pipeline holds pixels of one context at a time, so every stage reads the same settings.
-  assign cfg = ctx_cfg_r[active_ctx_r];
+  assign cfg          = ctx_cfg_r[active_ctx_r];
 
   // Layer constants
   logic             int4_r;
