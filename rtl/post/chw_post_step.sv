@@ -108,6 +108,18 @@ module chw_post_step
   assign res_step_col  = res_next_r + AW'(i_res_pitch);
   assign res_from_base = i_first && (i_pixel_base == '0);
 
+  // Form the next residual position apart from the accept. Synthesis otherwise shares one adder
+  // between a step and a reposition behind the accept select, which puts the pipeline stall in
+  // front of the carry chain.
+  (* keep = "true" *)
+  logic [AW-1:0] res_step_next;
+  (* keep = "true" *)
+  logic [AW-1:0] res_reposition_next;
+  assign res_step_next = ox_last ? (res_from_base ? res_base_row : res_step_row)
+                                 : (res_from_base ? res_base_col : res_step_col);
+  assign res_reposition_next = (i_reposition_ox == i_out_w_m1) ? i_product + res_row_step_r
+                                                               : i_product + AW'(i_res_pitch);
+
   // Step the output and residual positions at entry
   always_ff @(posedge i_clk) begin
     if (i_accept) begin
@@ -116,16 +128,14 @@ module chw_post_step
         step_ox_r   <= '0;
         step_oy_r   <= cur_oy + 1'b1;
         step_addr_r <= i_first ? addr_tag_row : addr_step_row;
-        res_next_r  <= res_from_base ? res_base_row : res_step_row;
       end else begin
         step_ox_r   <= cur_ox + 1'b1;
         step_oy_r   <= cur_oy;
         step_addr_r <= i_first ? addr_tag_col : addr_step_col;
-        res_next_r  <= res_from_base ? res_base_col : res_step_col;
       end
+      res_next_r <= res_step_next;
     end else if (i_reposition) begin
-      res_next_r <= (i_reposition_ox == i_out_w_m1) ? i_product + res_row_step_r
-                                                    : i_product + AW'(i_res_pitch);
+      res_next_r <= res_reposition_next;
     end
   end
 
