@@ -18,9 +18,9 @@ Missed targets
 * Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 93.11% for the worst PE and 93.39% on average (``make stuck_at``, all 10,880 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%. Two reworked pattern sets reached 92.95% and then 94.09%. The figure fell to 92.82% when the PE's first-flag select moved behind the accumulator adder for timing (see "Performance and timing"), because synthesis then ties more cell inputs. It rose to 93.11% when the PE began to keep its INT8 product whole for timing (see below), which gives a PE netlist of 1,328 cells with 10,880 faults in place of 1,253 cells with 10,366. Leaving out the 520 faults that tied cell inputs make undetectable, the test coverage is 97.78% worst and 98.07% on average (97.72% and 97.98% before that change). The tail PEs of the drain chains (row 31) reach 95.12% fault coverage and 98.62% test coverage (94.59% and 98.47% before), and the voter netlist 100%. The redundant faults come from synthesis, for example where it builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. 151 faults that are not redundant are detected by no PE (155 before the product change). In the netlist before that change, 64 of them sat on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array, and most of the rest on the clear and reset of the operand flags, since a pass never clears its own array. The undetected faults of the new netlist have not been sorted by cause. ``make stuck_at`` on commits dd2b009, 9c2dc6c and eac51ce gave the earlier figures, from a PE netlist of 1,253 cells with the same 10,366 faults and 520 redundant ones. ``make stuck_at`` exits with success all the same, because it judges the worst test coverage against 95% (see "Stuck-at coverage of the self-test" in ``doc/testplan.rst``), while this list counts the target as missed on the fault coverage over every fault.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
-* The whole design misses 600 MHz before placement (``make synth`` on commit 0862dee, worst slack -196.8 ps, 138 endpoints below zero and 393 under 167 ps). 323 of the endpoints under 167 ps, all 138 below zero among them, lie behind the read pointer of the DMA's lane group ``u_dma.u_lanes.u_group.rd_ptr_r``: the DMA funnel's output data, mask and group registers, its run counter and read pointer, and the lane response counts (-196.8 to +160.7 ps). The DMA's RTL is the same as on commit 9c2dc6c, whose run had no DMA endpoint under 167 ps, and on the worst path of this run single-size inverters drive 18 and 31 loads with slews of 250 to 415 ps. The miss therefore comes from the way synthesis built the changed design, not from a change of the DMA, and its cause has not been found. 67 of the others are the drain checker's output accumulators, from post-processing's word usage register ``used_last`` (+149.3 to +166.3 ps). Two are layer control's counts of unretired tiles ``unret_r``, from its engine flags ``depthwise_r`` through the tile sequencer's credit take (+161.0 ps), and one is a PE product register, from the INT4 flag of the PE's control hop (+148.8 ps). No path from the depthwise fetch unit is under 167 ps. Its registered accept plan (see "Line buffer and fetch" in ``doc/microarchitecture.rst``) leaves +392.9 ps from the plan into layer control and +470.6 ps from the stride flag ``stride2_r`` into the plan, where the run on commit 9c2dc6c had 56 endpoints under 167 ps behind ``stride2_r`` (worst +35.2 ps, into ``unret_r``, the credit check and the write records). Layer control now forms its record pointers and credit check for each outcome of the credit take, and the take only selects one (commit 06646fe, after the run above). That change has been synthesized alone only (``make synth SYNTH_TOP=chw_layer_ctl``), where the latest path from a credit take input to ``unret_r`` went from +496.7 to +649.1 ps and to the credit check from +497.5 ps to more than +649 ps, with the 500 ps port budget. The whole design has not been synthesized with it, so the two ``unret_r`` endpoints above are not measured again. The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The synthesis run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period of the same netlist at 1,384 ps. The run on commit 9c2dc6c met the clock with +35.2 ps and had 128 endpoints under 167 ps, 56 behind ``stride2_r``, 28 PE product registers and 41 in post-processing. On commit dd2b009, before post-processing's INT32 writer took its first and last word groups from registers, the same run missed the clock by 41.0 ps, with 14 endpoints below zero and 1,119 under 167 ps, all on paths from ``used_s1`` through the writer's search over the usage bits, its stall and the pipeline advance into the residual address and, through post-processing's pixel ready, into the drain checker's output registers. The run before that, on RTL without the PE change below, had +20.1 ps of worst slack and 913 endpoints under 167 ps, 876 of them PE accumulator and shadow inputs behind the first-operand flag.
-* The PE's first-flag select now follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path runs from the product register to the accumulator, and the estimate of the layout meets the clock. In the whole design (``make synth`` on commit 9c2dc6c) no PE accumulator or shadow input is left under 167 ps, where the run before this change had 876. 28 PE product registers remain under 167 ps, from the INT4 flag of the control hop (see above).
-* The PE now keeps its INT8 product as one wire and selects the INT4 sum behind it, so the INT4 flag of the control hop drives only the product select. Before, synthesis folded the flag into the partial products of one shared multiplier, where the flag and its fan-out tree started the longest path through the adder tree into the product register. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path by the estimate of the layout ran from that flag to ``prod_r[14]`` with a period of 711 ps before the change, and runs from the weight hop register to ``prod_r[14]`` with 642 ps after it. The PE alone has 862 cells and 109.9 um2 in place of 852 cells and 108.9 um2, with the same 104 flip-flops. No register is added, but the area that the change costs inside the array and the whole design has not been measured, and synthesis may share less between the two products there than in the PE alone. The PE alone has no endpoint under 167 ps before or after the change (worst slack +793.5 ps and +815.9 ps, from the port ``i_test``), so that run does not show the margin that the PE has inside the whole design.
+* The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth`` on commit f3d0547, worst slack +143.6 ps, 14 endpoints under 167 ps, none below zero). All 14 are output accumulators of the drain checker (``u_drain.u_out.out_acc_r``, +143.6 to +163.9 ps). They start at the post-processing writer's registered word usage of an INT32 pixel's later word group (``mid_used_r``) and run through the writer's stall and post-processing's pixel ready into the enable of the accumulators. A register stage between the drain checker's output and post-processing would remove them, and it has not been built. Earlier runs of the same target found longer paths, each changed in the RTL since. The run on commit 9c2dc6c met the clock with +35.2 ps and had 128 endpoints under 167 ps: 56 behind the depthwise fetch unit's stride flag into layer control, 28 PE product registers behind the INT4 flag of the PE's control hop, and 41 in post-processing. The run on commit 0862dee missed by 196.8 ps, with 138 endpoints below zero behind the read pointer of the DMA's store group queue. The run on the merged tree just before commit f3d0547 missed by 22.9 ps at post-processing's next residual position, where synthesis had shared one adder between a step and a reposition behind the accept select. The depthwise fetch unit now registers its accept plan a cycle ahead, layer control selects among record pointers formed for each outcome of the credit take, the PE selects the INT4 sum behind a kept INT8 product, post-processing's stall reads registers only and its residual candidates are kept nets, and the DMA holds its oldest store group in a register. Synthesis builds unchanged logic differently from run to run. The DMA path that missed by 196.8 ps on commit 0862dee had met with more than 167 ps on commit 9c2dc6c with the same RTL, so one run's margin on a path is not a bound. The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The synthesis run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period of the netlist of commit f3d0547 at 1,203 ps, with its latest path inside a post-processing lane's multiplier.
+* The PE's first-flag select follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Before that change, a whole-design run had 876 PE accumulator and shadow inputs under 167 ps behind the first-operand flag.
+* The PE now keeps its INT8 product as one wire and selects the INT4 sum behind it, so the INT4 flag of the control hop drives only the product select. Before, synthesis folded the flag into the partial products of one shared multiplier, where the flag and its fan-out tree started the longest path through the adder tree into the product register. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path by the estimate of the layout ran from that flag to ``prod_r[14]`` with a period of 711 ps before the change, and runs from the weight hop register to ``prod_r[14]`` with 642 ps after it. The PE alone has 862 cells and 109.9 um2 in place of 852 cells and 108.9 um2, with the same 104 flip-flops. No register is added. The area that the change costs inside the array has not been measured apart from the other changes. The whole design grew from 1,800,834 cells on commit 0862dee to 1,841,033 on commit f3d0547, with the post-processing, PE, DMA and layer control changes together. The PE alone has no endpoint under 167 ps before or after the change (worst slack +793.5 ps and +815.9 ps, from the port ``i_test``). In the whole design (``make synth`` on commit f3d0547) no PE endpoint is under 167 ps.
 
 * CI takes about 67 minutes on 8 cores, against an aim of half an hour (it must stay under 120 minutes). ``.ci/run`` in a fresh clone with an empty ``HOME`` on commit df01202 ran the installs, ``make lint elab``, ``make test`` with ``make formal`` beside it, and ``make coverage`` in 61 min, while a fault campaign of two niced shards ran on the same machine. ``make test`` took 1,344 s of wall time and 9,094 s of processor time with 7 tests at a time, and ``make formal`` ended within its first 7 minutes. ``make coverage`` took 2,216 s, 7,927 s of processor time in its 39 Verilator builds and 7,641 s in its tests, and it failed on ``top/modes_n4``, which ran into the 900 s time-out in Verilator and now runs a shorter form there, so ``.ci/run`` stopped there. ``make mutants`` then ran alone in the same clone in 5 min 55 s. The Verilator builds of the coverage run are its largest part, and the default top-level testbench is the largest build.
 
@@ -65,7 +65,7 @@ Architecture and redundancy domain:
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
 * Before the route spoiled the parity under the unused mode code, a probe run on commit dd2b009 showed that one upset of ``op_mode_r`` from TRIPLE (2'b10) to 2'b11 routed the activations as in PERF and the weights as in TRIPLE, so two copies of each output took the same wrong operand and outvoted the third with no parity error. ``feed_mode_flip`` fails in the same way on the RTL without the change. Synthesis shares the route logic of the two chain lanes of each row and column (763 cells in ``make synth`` on commit 9c2dc6c), which is the weakness of the entry above.
-* ``syn/check_copies.py`` checks that the registers of redundant copies stay apart in the netlist, not the logic in front of them. In ``make synth`` on commits dd2b009, 9c2dc6c and 0862dee synthesis warned that the input logic of copies may be shared, for the depthwise control copies and for 2,544, 2,540 and 2,540 registers named from the weight register of depthwise lane 0 on, where it cut its search for shared logic short. A probe of the netlist of commit 9c2dc6c, not kept in the repository, traced the input logic of every depthwise lane register back to registers, macros and ports. It found 1,364 cells that feed two lanes holding copies of one output (lanes m and m + 16, m and m + 8, or m + 8 and m + 16). 943 of them read only the fetch unit's weight staging register, which the copies share by design (see above), and the others read only the reset, abort, flush and layer control inputs, so a transient upset in these cells reaches every copy alike. None of them reads a register of a lane or of a control copy. The first stage of the control copies takes one next value of the stream's step control by design, and of the about 240 cells in front of each copy, 129 are shared by two copies or more, 88 of them by all eight. Synthesis also merged the accumulator valid, odd and mode registers and the hold valid register of the lanes that take one control copy (lanes 0, 2, 4 and 6, for example), because they hold equal values. Such lanes never hold copies of one output. The PE hops and chain lanes were not traced.
+* ``syn/check_copies.py`` checks that the registers of redundant copies stay apart in the netlist, not the logic in front of them. In ``make synth`` on commits dd2b009, 9c2dc6c, 0862dee and f3d0547 synthesis warned that the input logic of copies may be shared, for the depthwise control copies and for 2,544, 2,540, 2,540 and 2,544 registers named from the weight register of depthwise lane 0 on, where it cut its search for shared logic short. A probe of the netlist of commit 9c2dc6c, not kept in the repository, traced the input logic of every depthwise lane register back to registers, macros and ports. It found 1,364 cells that feed two lanes holding copies of one output (lanes m and m + 16, m and m + 8, or m + 8 and m + 16). 943 of them read only the fetch unit's weight staging register, which the copies share by design (see above), and the others read only the reset, abort, flush and layer control inputs, so a transient upset in these cells reaches every copy alike. None of them reads a register of a lane or of a control copy. The first stage of the control copies takes one next value of the stream's step control by design, and of the about 240 cells in front of each copy, 129 are shared by two copies or more, 88 of them by all eight. Synthesis also merged the accumulator valid, odd and mode registers and the hold valid register of the lanes that take one control copy (lanes 0, 2, 4 and 6, for example), because they hold equal values. Such lanes never hold copies of one output. The PE hops and chain lanes were not traced.
 
 Control interface:
 
@@ -134,12 +134,12 @@ Performance and timing:
 * The layout runs at reduced sizes only. The scratchpad, DMA and command processor are laid out at full size inside the N = 4 top level, but the array, feeders and drain checker are timed after placement only at N = 4, and the full-size design only before placement.
 * The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
 * The depthwise engine is built for N = 32 only, because its fetch serves 32 lanes over four scratchpad lanes. ``chw_dw_fetch`` stops elaboration with an error in any other build that sets ``ENABLE_DEPTHWISE``, in every tool, so ``make pnr`` and ``make gls`` build their top level at N = 4 with ``ENABLE_DEPTHWISE`` = 0, and the top-level tests at N = 4 and N = 8 run that build too. The reduced layouts and gate-level tests therefore contain no depthwise engine and check nothing of it. The top-level layout figures at N = 4 above were taken before this change, with the engine built in, and ``make pnr`` has not been run since.
-* Post-processing at N = 32 with the placement of narrow tiles was synthesized inside the whole design on commit 9c2dc6c, where it meets the clock with 41 endpoints under 167 ps (see "Missed targets"). Outside any make target, the equivalence passes of Yosys proved the new writer and the new residual reader at N = 32 equal to their earlier versions, with the new shift inputs left free, and gave no answer on the whole post-processing unit within 25 minutes. A generic Yosys synthesis of the whole unit at N = 32, before and after, gives the same flip-flops and 1,152,029 against 1,151,015 generic gates (0.09% more), a difference of structure, not of function, as far as the two proofs reach. The later timing changes (see "Missed targets") have been synthesized with the unit alone only, and no proof compares them with the earlier RTL. Outside any make target, a Verilator run compared the changed requantization and pooling lanes with their versions of commit eac51ce on 4 million random operand sets, extreme values included, with the pipeline advancing in every cycle, and found no difference. That run is a simulation, not a proof, and it covers neither the writer and its stall nor the entry steppers.
+* Post-processing at N = 32 with the placement of narrow tiles was synthesized inside the whole design on commit 9c2dc6c, where it met the clock with 41 endpoints under 167 ps, and on commit f3d0547, after the timing changes, with none inside the unit (see "Missed targets"). Outside any make target, the equivalence passes of Yosys proved the new writer and the new residual reader at N = 32 equal to their earlier versions, with the new shift inputs left free, and gave no answer on the whole post-processing unit within 25 minutes. A generic Yosys synthesis of the whole unit at N = 32, before and after, gives the same flip-flops and 1,152,029 against 1,151,015 generic gates (0.09% more), a difference of structure, not of function, as far as the two proofs reach. No proof compares the later timing changes (see "Missed targets") with the earlier RTL. Outside any make target, a Verilator run compared the changed requantization and pooling lanes with their versions of commit eac51ce on 4 million random operand sets, extreme values included, with the pipeline advancing in every cycle, and found no difference. That run is a simulation, not a proof, and it covers neither the writer and its stall nor the entry steppers.
 * The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
 * The gate-level run from a random two-state start is slow, because the simulator runs that start at its plain pace. In the passing ``make gls`` run it took 34 minutes of wall time on the shared machine (load average near 15), where the run from unknown values took under 2 minutes. The target's wall time is therefore about 40 minutes, synthesis included. The gate-level runs have the smoke test only, on the build without the depthwise engine.
 * The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
-* Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing none since its timing changes (see "Missed targets"). In the whole design (``make synth`` on commit 9c2dc6c) no feeder path is under 167 ps, and post-processing keeps 41 endpoints under 167 ps (see "Missed targets"), so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
-* The depthwise engine alone (``make synth SYNTH_TOP=chw_dw`` on commit 4e2ea8d) meets the clock with +166.3 ps of worst slack, and its one endpoint under 167 ps is a span extent register of the sequencer, from the layer configuration input under the 500 ps port budget. In the whole design (``make synth`` on commit 0862dee) no register of the depthwise engine and no path from it is under 167 ps, where the run on commit 9c2dc6c had four registers of the sequencer under 167 ps (+155.0 to +162.2 ps) and 54 paths from the engine's stride flag into layer control (see "Missed targets").
+* Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing none since its timing changes (see "Missed targets"). In the whole design (``make synth`` on commit f3d0547) no feeder path and no path inside post-processing is under 167 ps, and the only 14 endpoints under 167 ps run from post-processing's writer into the drain checker (see "Missed targets"), so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
+* The depthwise engine alone (``make synth SYNTH_TOP=chw_dw`` on commit 4e2ea8d) meets the clock with +166.3 ps of worst slack, and its one endpoint under 167 ps is a span extent register of the sequencer, from the layer configuration input under the 500 ps port budget. In the whole design (``make synth`` on commits 0862dee and f3d0547) no register of the depthwise engine and no path from it is under 167 ps, where the run on commit 9c2dc6c had four registers of the sequencer under 167 ps (+155.0 to +162.2 ps) and 54 paths from the engine's stride flag into layer control (see "Missed targets").
 * The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count, so a 56-pixel row takes 65 cycles. Stride 2 is limited by the fetch of two new input rows per output row.
 
 Verification:
