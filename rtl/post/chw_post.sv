@@ -638,6 +638,7 @@ module chw_post
   logic                writer_valid;
   logic [   USE_W-1:0] writer_used;
   logic [WR_LANES-1:0] writer_first_used;
+  logic [WR_LANES-1:0] writer_first_used_stall;
   logic                writer_first_last;
   logic [ GROUP_W-1:0] writer_group_first;
   logic [ GROUP_W-1:0] writer_group_final;
@@ -645,52 +646,54 @@ module chw_post
   chw_post_tap #(
       .N(N)
   ) u_tap (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_abort       (i_abort),
-      .i_adv         (adv),
-      .i_int4        (int4),
-      .i_int32       (int32),
-      .i_raw_valid   (valid_r[0]),
-      .i_raw_mask    (mask_r[0]),
-      .i_tap_valid   (valid_r[LAST-1] && write_r[LAST-1]),
-      .i_tap_mask    (mask_r[LAST-1]),
-      .i_writer_valid(int32 ? valid_r[1] : (valid_r[LAST] && write_r[LAST])),
-      .i_writer_mask (writer_mask),
-      .o_valid       (writer_valid),
-      .o_used        (writer_used),
-      .o_first_used  (writer_first_used),
-      .o_first_last  (writer_first_last),
-      .o_group_first (writer_group_first),
-      .o_group_final (writer_group_final)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_abort           (i_abort),
+      .i_adv             (adv),
+      .i_int4            (int4),
+      .i_int32           (int32),
+      .i_raw_valid       (valid_r[0]),
+      .i_raw_mask        (mask_r[0]),
+      .i_tap_valid       (valid_r[LAST-1] && write_r[LAST-1]),
+      .i_tap_mask        (mask_r[LAST-1]),
+      .i_writer_valid    (int32 ? valid_r[1] : (valid_r[LAST] && write_r[LAST])),
+      .i_writer_mask     (writer_mask),
+      .o_valid           (writer_valid),
+      .o_used            (writer_used),
+      .o_first_used      (writer_first_used),
+      .o_first_used_stall(writer_first_used_stall),
+      .o_first_last      (writer_first_last),
+      .o_group_first     (writer_group_first),
+      .o_group_final     (writer_group_final)
   );
 
   chw_post_writer #(
       .N(N)
   ) u_writer (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_abort       (i_abort),
-      .i_int4        (int4),
-      .i_int32       (int32),
-      .i_valid       (writer_valid),
-      .i_hold        (hold),
-      .i_word_addr   (writer_word),
-      .i_lead        (writer_lead),
-      .i_mask        (writer_mask),
-      .i_word_used   (writer_used),
-      .i_group_first (writer_group_first),
-      .i_group_final (writer_group_final),
-      .i_first_used  (writer_first_used),
-      .i_first_last  (writer_first_last),
-      .i_values      (results),
-      .i_sums        (sums),
-      .o_stall       (writer_stall),
-      .o_wr_req_valid(o_wr_req_valid),
-      .o_wr_req      (o_wr_req),
-      .i_wr_req_ready(i_wr_req_ready),
-      .o_busy        (writer_busy),
-      .o_push        (writer_push)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_abort           (i_abort),
+      .i_int4            (int4),
+      .i_int32           (int32),
+      .i_valid           (writer_valid),
+      .i_hold            (hold),
+      .i_word_addr       (writer_word),
+      .i_lead            (writer_lead),
+      .i_mask            (writer_mask),
+      .i_word_used       (writer_used),
+      .i_group_first     (writer_group_first),
+      .i_group_final     (writer_group_final),
+      .i_first_used      (writer_first_used),
+      .i_first_used_stall(writer_first_used_stall),
+      .i_first_last      (writer_first_last),
+      .i_values          (results),
+      .i_sums            (sums),
+      .o_stall           (writer_stall),
+      .o_wr_req_valid    (o_wr_req_valid),
+      .o_wr_req          (o_wr_req),
+      .i_wr_req_ready    (i_wr_req_ready),
+      .o_busy            (writer_busy),
+      .o_push            (writer_push)
   );
 
   // Find the cycle in which a tile's last pixel leaves the pipeline

@@ -32,6 +32,7 @@ module chw_post_tap
     output logic                o_valid,
     output logic [   USE_W-1:0] o_used,
     output logic [WR_LANES-1:0] o_first_used,
+    output logic [WR_LANES-1:0] o_first_used_stall,
     output logic                o_first_last,
     output logic [ GROUP_W-1:0] o_group_first,
     output logic [ GROUP_W-1:0] o_group_final
@@ -114,6 +115,18 @@ module chw_post_tap
       group_final_r <= group_final;
     end
   end
+
+  // Keep a copy of the first group's usage for the writer's stall alone. The usage register
+  // also drives every lane's push, and the stall would wait for that fan-out.
+  chw_keep_reg #(
+      .WIDTH(WR_LANES)
+  ) u_first_used_stall (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_adv),
+      .i_d    (i_int32 ? first_used : used_tap[WR_LANES-1:0]),
+      .o_q    (o_first_used_stall)
+  );
 
   assign o_valid       = valid_r;
   assign o_used        = used_r;

@@ -28,6 +28,7 @@ module chw_post_writer
     input  logic [         GROUP_W-1:0]       i_group_first,
     input  logic [         GROUP_W-1:0]       i_group_final,
     input  logic [           LANES-1:0]       i_first_used,
+    input  logic [           LANES-1:0]       i_first_used_stall,
     input  logic                              i_first_last,
     input  logic [               N-1:0][ 7:0] i_values,
     input  logic [               N-1:0][31:0] i_sums,
@@ -57,6 +58,8 @@ module chw_post_writer
   spad_req_t [  LANES-1:0]              word;
   logic      [  LANES-1:0]              push;
   logic      [  LANES-1:0]              needed;
+  logic      [  LANES-1:0]              mid_used_stall;
+  logic      [  LANES-1:0]              needed_stall;
   logic      [  LANES-1:0]              push_ready;
   logic                                 push_ok;
   logic                                 take;
@@ -130,12 +133,14 @@ module chw_post_writer
     end
   end
 
-  // Push every word with bytes to write, all lanes together
+  // Push every word with bytes to write, all lanes together. The stall reads its own copies of
+  // the usage bits, which fan out to nothing else.
   always_comb begin
-    needed  = mid_r ? mid_used_r : i_first_used;
-    push_ok = 1'b1;
+    needed       = mid_r ? mid_used_r : i_first_used;
+    needed_stall = mid_r ? mid_used_stall : i_first_used_stall;
+    push_ok      = 1'b1;
     for (int j = 0; j < LANES; j++) begin
-      if (needed[j] && !push_ready[j]) begin
+      if (needed_stall[j] && !push_ready[j]) begin
         push_ok = 1'b0;
       end
     end
@@ -164,6 +169,16 @@ module chw_post_writer
       mid_last_r <= (group_next == i_group_final);
     end
   end
+
+  chw_keep_reg #(
+      .WIDTH(LANES)
+  ) u_mid_used_stall (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (take),
+      .i_d    (i_word_used[LANES*group_next+:LANES]),
+      .o_q    (mid_used_stall)
+  );
 
   for (genvar j = 0; j < LANES; j++) begin : g_lane
     chw_fifo #(
@@ -222,6 +237,8 @@ module chw_post_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && i_int32 |-> group_used[i_group_first] && group_used[i_group_final]
         && (i_group_first <= i_group_final));
+  a_stall_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> needed_stall == needed);
   a_first_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> i_first_used == (i_int32 ? i_word_used[LANES*i_group_first+:LANES]
