@@ -198,7 +198,7 @@ Mode routing in the feeder: in PERF, activation fetch lane i drives both lanes o
 
 The feeder pushes a ``tile_tag_t`` to the drain checker once per tile, after the tile's last operand has passed the lane parity checks, with ``parity_error`` set where any lane found one.
 
-The feeder keeps the derived constants of both layer contexts (``chw_feed_layer``, one per context), computed in about KW + KH + 4 cycles after ``i_start`` from the ``i_cfg`` of that cycle. Each activation fetch lane reads the constants of the context of the tile it walks and loads those of the next tile's context when it moves on, so the next layer's first tile is fetched while the older layer's last tile is fed. The feed control and the weight lanes read the context of the tile being fed and of the tile waiting, in the same way. ``o_tile_ready`` stays low from a start until both contexts hold their constants, which takes far less than the sequencer needs for its first tile. An operand enters the chain lanes only while ``i_release`` is high.
+The feeder keeps the derived constants of both layer contexts (``chw_feed_layer``, one per context), computed in about KW + KH + 4 cycles after ``i_start`` from the ``i_cfg`` of that cycle. Each activation fetch lane reads the constants of the context of the tile it walks and loads those of the next tile's context when it moves on, so the next layer's first tile is fetched while the older layer's last tile is fed. A lane is often handed the next tile while it still walks the current one, so every step inside a tile, the wraps of the word and kernel column counts included, reads the constants of the walked tile's context, and only the load of a new tile reads those of the next one. Each lane asserts that its last-word, last-column and last-row flags match the counts of the walked layer. The feed control and the weight lanes read the context of the tile being fed and of the tile waiting, in the same way. ``o_tile_ready`` stays low from a start until both contexts hold their constants, which takes far less than the sequencer needs for its first tile. An operand enters the chain lanes only while ``i_release`` is high.
 
 Pixels to post-processing
 -------------------------

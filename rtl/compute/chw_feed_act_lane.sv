@@ -94,6 +94,8 @@ module chw_feed_act_lane
   logic                               word_wrap;
   logic                               kw_wrap;
   logic                               kh_wrap;
+  logic                               walk_word_wrap;
+  logic                               walk_kw_wrap;
   logic                               tile_done;
   logic                               take_next;
   logic                               walk_load;
@@ -212,6 +214,12 @@ module chw_feed_act_lane
     step_r <= step_nxt;
   end
 
+  // Take the wrap flags of a step inside the tile from the walked layer. The next tile is often
+  // loaded while this one is walked, and where it belongs to the other layer context, its word
+  // and kernel counts differ.
+  assign walk_word_wrap = (walk_layer.wpp_m1 == '0);
+  assign walk_kw_wrap   = (walk_layer.kw_m1 == '0);
+
   // Values after one step, from registers alone
   always_comb begin
     row_addr_step  = row_addr_r;
@@ -229,7 +237,7 @@ module chw_feed_act_lane
     in_image_step  = in_image_r;
     if (last_word_r && !last_kw_r) begin
       word_step      = '0;
-      last_word_step = word_wrap;
+      last_word_step = walk_word_wrap;
       kw_step        = kw_r + 1'b1;
       last_kw_step   = (kw_r + 1'b1 == walk_layer.kw_m1);
       x_step         = x_inc;
@@ -238,9 +246,9 @@ module chw_feed_act_lane
       word_addr_step = pos_step;
     end else if (last_word_r) begin
       word_step      = '0;
-      last_word_step = word_wrap;
+      last_word_step = walk_word_wrap;
       kw_step        = '0;
-      last_kw_step   = kw_wrap;
+      last_kw_step   = walk_kw_wrap;
       kh_step        = kh_r + 1'b1;
       last_kh_step   = (kh_r + 1'b1 == walk_layer.kh_m1);
       x_step         = x0_r;
@@ -394,6 +402,11 @@ module chw_feed_act_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) req_room_r == queue_ready);
   a_grant_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_grant |-> o_req_valid);
+  // Check the last-index flags against the walked layer's counts
+  a_walk_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) busy_r |->
+    (last_word_r == (word_r == walk_layer.wpp_m1)) && (last_kw_r == (kw_r == walk_layer.kw_m1))
+      && (last_kh_r == (kh_r == walk_layer.kh_m1)));
 `endif
 
 endmodule
