@@ -10,8 +10,6 @@ Failing tests
 
 No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`` also reads entries that begin with ``coverage test NAME``, which list a test that fails in its Verilator run alone.
 
-* ``soak`` with ``+soak_irq``, which makes it wait for ``o_irq`` instead of polling for its completion records every 200 cycles, fails on seed 2 in the simulator (``tools/sim dv/tb/tb.f 2 +test=soak +soak_irq``). It is not in ``dv/tests.list``, whose three ``soak`` entries poll and pass. Waiting for the interrupt moves the test's pushes. In round 4 (no flips, ``CTRL.LAYER_REPLAY`` set, four jobs) ``MODE_FLOOR`` is written to TRIPLE at about cycle 97,200, between jobs 1 and 2. Job 3 holds three layers without ``WAIT``, with ``MIN_MODE`` PERF, TRIPLE and DUAL. Its first layer starts at about cycle 101,300 and its second at about 101,700, while the first is still in flight. The output monitor then sees the second layer write 31 bytes that differ from the model, from scratchpad address 0x02FB8 on, from about cycle 102,000, and 1,760 of its output bytes are never written. The third layer never starts, the job gives no completion record within 400,000 cycles, and no later job gives one either. No alert, ``CTRL.STOP`` pulse or self-test pass falls between cycles 99,900 and 102,100. A planted single-bit upset landed in bank 0, row 222 at about cycle 95,400, but a run of a copy of the testbench, not kept, in which the planted upsets write unchanged data failed in the same way. The same seed without ``+soak_irq`` passes, and so do seeds 1 and 3 with it. The cause has not been found, so it is open whether the design, the model or the monitor is at fault, although a job that never completes points at the design.
-
 Missed targets
 --------------
 

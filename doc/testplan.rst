@@ -183,6 +183,8 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - The alert where tile issue waits on something other than the feeder, each case printing its figure and bound. Two 1x1 layers with K = 32 run in one job, the second without ``WAIT``, and the alert rises one cycle after the second layer starts (the first layer's last tile issued), with INT8 and with INT32 output in the first layer. Behind the INT32 layer the second layer waits for the credits that the first still holds, so its bound is the first layer's steady issue interval, measured from its third to its sixth tile, plus 100 cycles. In a layer with INT32 output, paced by post-processing, the alert rises 0 to 3 cycles after the sixth tile, and the bound is the steady issue interval, measured from the third to the sixth tile, plus 100 cycles. A ``DWCONV`` layer of 44 channels has the alert after its fifth tile, with tiles queued. Chained ``CONV`` to ``DWCONV`` and ``DWCONV`` to ``CONV`` pairs have the alert at the boundary. With ``CTRL.LAYER_REPLAY`` set, the alert rises while a layer with 2x2 max pooling retires and the next has issued a tile, which must restart alone. Last, two runs aim the alert at the last drain cycle of the first of two 1x1 layers with K = 64, whose tiles drain in separate bursts. The test watches the array's drain lanes for the first result of the first layer's last tile, and takes the last result 3(N/2 - 1) cycles later, from the drain timing. One run raises ``i_rad_alert`` in that cycle. The other raises it 3 cycles earlier, so that the alert level behind the two synchronizer stages and its register rises in that cycle, which the mode state machine shows by entering QUIESCE in the next one. Each run checks its aim against the end of the burst of drain lanes that the tile then shows, reports whether it landed and fails if it did not. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles, where a depthwise tile time is 33 cycles, and the results must equal the model. An array tile counts when the feeder takes it and a depthwise tile when it takes its issue credit. Where that depthwise tile reaches the drain checker later, that figure is printed as well.
    * - ``overlap_chain``
      - Pairs of layers in one job where the second reads the first's outputs without ``WAIT``: ``CONV`` to ``CONV``, ``CONV`` to ``DWCONV``, ``DWCONV`` to ``CONV``, ``DWCONV`` to ``DWCONV``, and INT4 outputs read as INT4 operands. Every output of both layers is stored and compared with the model, and every boundary without ``WAIT`` must start the second layer while the first is in flight. A last pair has a first layer of one pixel block (32 pixels, two bands), so that the second layer's first tile reads the first layer's last tile and must wait for it. The alert rises as the second layer starts, and its figure is printed and checked against the bound.
+   * - ``overlap_fetch_walk``
+     - Pairs of independent ``CONV`` layers in one job, the second without ``WAIT``, in which the activation fetch lanes still walk the first layer's last tile when the second layer's first tile is loaded into them. The first layer has a 7x7 kernel and one scratchpad word per pixel (3 channels, or 1), so that its last 32 operands span more words than a fetch lane buffers. It is followed by a 3x3 layer of 18 channels (three words per pixel) in PERF and in TRIPLE, and by a 1x1 layer (one kernel column) in PERF. Every output of both layers must equal the model, and each second layer must start while the first is in flight.
    * - ``overlap_random``
      - Random networks of three to five ``CONV`` and ``DWCONV`` layers in one job, 6 by default (``+networks=N``). Most layers read the output of the layer before, a fifth of them have ``WAIT``, and random layers use stride 2, pooling, clamps, INT4 outputs read as INT4 operands, INT32 outputs as the last layer, residual add from memory, and residual blocks in which a same-size layer adds the output that it reads. A quarter of the layers, and the residual blocks at random, have ``MIN_MODE`` DUAL or TRIPLE, so that neighbouring layers start in different tile modes. Every layer's output is stored and compared with the model, and every boundary without ``WAIT`` between layers of the same ``MIN_MODE`` must overlap (where the mode changes, the mode change sequence runs first, and the earlier layer may finish before the later one starts). Every other network is split after its first layer into two jobs pushed back to back, whose completion records must come in push order and whose layers must never be in flight together.
    * - ``overlap_network``
@@ -226,7 +228,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``scrub_sweep``
      - Sweeps at an interval of 4 idle (at least 6,144 x 4 cycles) and under heavy traffic (up to 16 jobs of a layer with a concurrent ``LOAD``, until two sweeps have ended), which must end within 6,144 x max(I, 43) cycles, no sweep with ``SCRUB_INTERVAL`` at 0, sweeps at ``SCRUB_INTERVAL_ALERT`` while the alert is high, and none after it falls.
    * - ``soak``
-     - A random mix of every feature at once, in 12 rounds of queued jobs (``+rounds=N``), run as ``top/soak``, ``top/soak_s2`` and ``top/soak_s3`` with seeds 1 to 3. Each job holds one to three ``CONV`` and ``DWCONV`` layers with their loads and stores, built like those of ``overlap_random``: chained or independent, INT8 and INT4 operands, INT8, INT4 and INT32 outputs, pooling, clamps, residual add from memory or from the layer before, and ``WAIT`` on a quarter of the boundaries. Each round draws its own ``ALERT_MODE``, ``ALERT_HOLDOFF`` (0 to 2,000), ``FAULT_WINDOW`` and ``FAULT_THRESHOLD`` (zero included), scrub intervals (50 to 400, and 16 to 64 under the alert) and ``CTRL.LAYER_REPLAY``, and pushes two to five jobs with random gaps of up to 3,000 cycles. Throughout the run, background threads pulse ``i_rad_alert`` (20 to 2,500 cycles high), pulse ``CTRL.STOP`` (50 to 1,500 cycles), write ``MODE_FLOOR`` and request self-test passes, so that passes meet queued jobs with the alert level high and low. Before about half of the jobs, single-bit upsets are armed in scratchpad rows that never had one, so that reads and the scrub correct them while layers run and replay. The rounds take turns: no flips, DUAL flips and TRIPLE flips. In a flip round every layer has that ``MIN_MODE``, and one bit of a random PE register or depthwise lane register is flipped in each job, at a random cycle while one of its layers has tiles in flight. A job that ends before the flip gets none. One round in six starts with ``CTRL.ENABLE`` clear, fills the queue with eight jobs, checks that a ninth push gets SLVERR, counts in ``CNT_QUEUE_REFUSED`` and sets ``IRQ_STATUS.QUEUE_REFUSED``, changes ``MODE_FLOOR`` and then enables the queue. Another round in six holds a job of two overlapped layers whose second layer's weight row is poisoned in every bank, which must end with ``POISON``, that layer's descriptor index and an address in the row, halt the block until ``CTRL.RESUME`` and let the jobs behind it run. A third round in six pushes four to six jobs with short gaps and writes ``CTRL.FLUSH`` after its first completion record. The jobs that ran must give their records in push order, and the rest are removed without records. Every completion record must match the model's prediction, and after every round memory must equal the model for every job that completed OK. A DUAL round must count as many replays as fault records, at most one per flip, each record in DUAL. A TRIPLE round and a round without flips must count no mismatch, replay or fault record. No round may count an escalation or an uncorrectable tile. At the end a last pass must be clean, with ``SELFTEST_SIG`` equal to the model's constants, no pass may have failed or met a running job, ``MODE_FLOOR`` must hold the last value written, no fault record may have been dropped, ``CNT_ECC_CORR`` must have counted the upsets that landed and ``CNT_ECC_UNCORR`` the poison, and both invariant monitors and the mode monitor must have found nothing.
+     - A random mix of every feature at once, in 12 rounds of queued jobs (``+rounds=N``), run as ``top/soak``, ``top/soak_s2`` and ``top/soak_s3`` with seeds 1 to 3, and as ``top/soak_irq_s2`` with seed 2 and ``+soak_irq``. Each job holds one to three ``CONV`` and ``DWCONV`` layers with their loads and stores, built like those of ``overlap_random``: chained or independent, INT8 and INT4 operands, INT8, INT4 and INT32 outputs, pooling, clamps, residual add from memory or from the layer before, and ``WAIT`` on a quarter of the boundaries. Each round draws its own ``ALERT_MODE``, ``ALERT_HOLDOFF`` (0 to 2,000), ``FAULT_WINDOW`` and ``FAULT_THRESHOLD`` (zero included), scrub intervals (50 to 400, and 16 to 64 under the alert) and ``CTRL.LAYER_REPLAY``, and pushes two to five jobs with random gaps of up to 3,000 cycles. Throughout the run, background threads pulse ``i_rad_alert`` (20 to 2,500 cycles high), pulse ``CTRL.STOP`` (50 to 1,500 cycles), write ``MODE_FLOOR`` and request self-test passes, so that passes meet queued jobs with the alert level high and low. Before about half of the jobs, single-bit upsets are armed in scratchpad rows that never had one, so that reads and the scrub correct them while layers run and replay. The rounds take turns: no flips, DUAL flips and TRIPLE flips. In a flip round every layer has that ``MIN_MODE``, and one bit of a random PE register or depthwise lane register is flipped in each job, at a random cycle while one of its layers has tiles in flight. A job that ends before the flip gets none. One round in six starts with ``CTRL.ENABLE`` clear, fills the queue with eight jobs, checks that a ninth push gets SLVERR, counts in ``CNT_QUEUE_REFUSED`` and sets ``IRQ_STATUS.QUEUE_REFUSED``, changes ``MODE_FLOOR`` and then enables the queue. Another round in six holds a job of two overlapped layers whose second layer's weight row is poisoned in every bank, which must end with ``POISON``, that layer's descriptor index and an address in the row, halt the block until ``CTRL.RESUME`` and let the jobs behind it run. A third round in six pushes four to six jobs with short gaps and writes ``CTRL.FLUSH`` after its first completion record. The jobs that ran must give their records in push order, and the rest are removed without records. Every completion record must match the model's prediction, and after every round memory must equal the model for every job that completed OK. A DUAL round must count as many replays as fault records, at most one per flip, each record in DUAL. A TRIPLE round and a round without flips must count no mismatch, replay or fault record. No round may count an escalation or an uncorrectable tile. At the end a last pass must be clean, with ``SELFTEST_SIG`` equal to the model's constants, no pass may have failed or met a running job, ``MODE_FLOOR`` must hold the last value written, no fault record may have been dropped, ``CNT_ECC_CORR`` must have counted the upsets that landed and ``CNT_ECC_UNCORR`` the poison, and both invariant monitors and the mode monitor must have found nothing.
 
 The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires.
 
@@ -502,7 +504,7 @@ The output monitor tells the writes of two layers in flight apart by address, so
 
 The overlap tests require that every boundary without ``WAIT`` starts the next layer while the previous one is in flight. They therefore fail on a design that runs one layer at a time, with every output check passing.
 
-``soak`` polls for its completion records every 200 cycles and does not check ``o_irq``. With ``+soak_irq`` it waits for the interrupt instead, which fails on seed 2 (see the known issues), so the listed seeds poll. Its flips are judged by round totals, not flip by flip, and it does not check which flips had an effect. After its first flip the checkers of ``chw_fv_modes_path`` stop until the next reset, as in the other fault tests. It makes no PERF flip, because the specification leaves the outcome of one open.
+``soak`` polls for its completion records every 200 cycles and does not check ``o_irq``. With ``+soak_irq`` it waits for the interrupt instead, which only ``top/soak_irq_s2`` does. Waiting for the interrupt moves the test's pushes, so the run meets layer boundaries at other times than the polling runs do. Its flips are judged by round totals, not flip by flip, and it does not check which flips had an effect. After its first flip the checkers of ``chw_fv_modes_path`` stop until the next reset, as in the other fault tests. It makes no PERF flip, because the specification leaves the outcome of one open.
 
 The requirement that the copies of one output never share a register is not checked by a monitor. It is exercised only through the DUAL and TRIPLE flips of ``fault_inject``.
 

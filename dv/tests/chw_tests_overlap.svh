@@ -1611,8 +1611,45 @@ class test_overlap_dw_span extends chw_overlap_test;
   endtask
 endclass
 
+// Unchained CONV pairs whose activation fetch walks differ in words per pixel or kernel width.
+// The older layer's last tile is still walked when the newer layer's first tile is loaded into
+// the same fetch lanes.
+class test_overlap_fetch_walk extends chw_overlap_test;
+  function new(chw_env env);
+    super.new(env, "overlap_fetch_walk");
+  endfunction
+
+  // Run two layers without WAIT, apart in the scratchpad, in one mode
+  task walk_case(chw_layer_cfg a, chw_layer_cfg b, int mode, string tag);
+    a.min_mode = 2'(mode);
+    b.min_mode = 2'(mode);
+    run_checked(pair_job(a, b, 0, tag), tag);
+  endtask
+
+  task run();
+    bit alive;
+    up(alive);
+    if (!alive) return;
+
+    // One word per pixel, then three
+    walk_case(plain_layer(7, 7, 0, 8, 8, 3, 24, 0, 0, 3, 3, 3, 3),
+              plain_layer(3, 3, 0, 9, 7, 18, 32, 0, 0, 1, 1, 1, 1), 0,
+              "overlap_fetch_walk one word to three");
+
+    // A kernel of seven columns, then one
+    walk_case(plain_layer(7, 7, 0, 8, 8, 1, 24, 0, 0, 3, 3, 3, 3),
+              plain_layer(1, 1, 0, 9, 7, 8, 32), 0, "overlap_fetch_walk 7x7 to 1x1");
+
+    // One word per pixel, then three, in TRIPLE
+    walk_case(plain_layer(7, 7, 0, 8, 8, 3, 24, 0, 0, 3, 3, 3, 3),
+              plain_layer(3, 3, 0, 9, 7, 18, 32, 0, 0, 1, 1, 1, 1), 2,
+              "overlap_fetch_walk TRIPLE one word to three");
+  endtask
+endclass
+
 // Return the overlap test of a name, or null
 function automatic chw_test create_overlap(string name, chw_env env);
+  test_overlap_fetch_walk t_fetch_walk;
   test_padded_s2_dual t_padded_s2_dual;
   test_overlap_chain t_chain;
   test_overlap_random t_random;
@@ -1632,6 +1669,10 @@ function automatic chw_test create_overlap(string name, chw_env env);
     "overlap_chain": begin
       t_chain = new(env);
       return t_chain;
+    end
+    "overlap_fetch_walk": begin
+      t_fetch_walk = new(env);
+      return t_fetch_walk;
     end
     "overlap_random": begin
       t_random = new(env);

@@ -585,9 +585,7 @@ class test_soak extends test_overlap_random;
     if (!alive) return;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
 
-    // Poll for completion records every 200 cycles, or wait for o_irq with +soak_irq. The listed
-    // seeds run with polling, because seed 2 with +soak_irq writes wrong outputs and hangs in
-    // round 4 (see the known issues).
+    // Poll for completion records every 200 cycles, or wait for o_irq with +soak_irq
     if (!$test$plusargs("soak_irq")) env.irq_enabled = 0;
     chw_log::check(chw_tb_pe_pkg::probes_found == chw_pkg::ARRAY_DIM * chw_pkg::ARRAY_DIM,
                    $sformatf("soak: %0d PE probes bound", chw_tb_pe_pkg::probes_found));
