@@ -266,11 +266,14 @@ module chw_cmd_mode
 
   // Tile mode
   a_tile_mode_rises :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start_layer |=> tile_mode_r >= $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && !i_start_layer |=> tile_mode_r >= $past(
       tile_mode_r
   ));
   a_tile_mode_regroup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_tile_mode != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && (o_tile_mode != $past(
       o_tile_mode
   )) && !$past(
       i_start_layer
@@ -288,8 +291,9 @@ module chw_cmd_mode
     i_start_layer && (i_ctx_busy != '0) && (start_mode != tile_mode_r) |-> drain_done);
   // A sequence entered for a layer start ends with that start or with the mode it asked for
   a_change_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (mode_state_r == MST_REGROUP) && !$past(i_start_layer) |-> tile_mode_r >= change_mode_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (mode_state_r == MST_REGROUP) && !$past(
+      i_start_layer
+  ) |-> tile_mode_r >= change_mode_r);
   a_start_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start_layer && !drain_done |-> (mode_state_r == MST_RUN) && !mode_rise);

@@ -176,7 +176,8 @@ module chw_feed_layer
   a_start_drops_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> !o_ready);
   a_ready_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |=> (o_ready || i_start));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_ready |=> (o_ready || i_start));
 `endif
 
 endmodule

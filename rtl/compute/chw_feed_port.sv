@@ -184,7 +184,7 @@ module chw_feed_port
 `ifndef SYNTHESIS
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
+    i_rst_n && o_req_valid && !i_req_ready |=> (o_req_valid && $stable(
       o_req
   )));
   a_drop_bound :

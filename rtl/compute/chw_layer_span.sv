@@ -145,7 +145,8 @@ module chw_layer_span
 `ifndef SYNTHESIS
   // Spans stay valid until the next start
   a_done_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && !i_start |=> o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_done && !i_start |=> o_done);
 `endif
 
 endmodule

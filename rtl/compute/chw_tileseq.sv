@@ -774,7 +774,7 @@ module chw_tileseq
   // The output tile holds until taken, unless dropped by abort, rewind, restart or a rise
   a_tile_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_full_r && !take && !abort && !rewind && !restart && (rise == '0) |=> out_full_r
+    i_rst_n && out_full_r && !take && !abort && !rewind && !restart && (rise == '0) |=> out_full_r
         && $stable(
       out_start_r
   ) && $stable(

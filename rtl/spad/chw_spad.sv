@@ -460,7 +460,7 @@ module chw_spad
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
     // Hold a request until it is taken
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (lane_valid[lane] && !lane_ready[lane]) |=> lane_valid[lane] && $stable(
+      i_rst_n && lane_valid[lane] && !lane_ready[lane] |=> lane_valid[lane] && $stable(
         lane_req[lane]
     ));
 
