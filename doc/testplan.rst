@@ -403,7 +403,7 @@ Some tests run in a shorter form in the coverage run, with the arguments and the
      - Reason
    * - ``top/modes_n4``
      - ``+modes_alert_size=8``, an alert layer of 8x8 outputs instead of 24x24
-     - At N = 4 the full alert layer takes about 2.7 million cycles, which Verilator did not finish within the coverage run's time-out of 900 s
+     - At N = 4 the full alert layer takes about 2.7 million cycles, which Verilator did not finish within a time-out of 900 s
 
 A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (tests listed in ``doc/known_issues.rst`` by ``test NAME`` or, for a failure in Verilator alone, ``coverage test NAME`` excepted), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. A missed figure or an unhit cover point that ``doc/known_issues.rst`` lists (an entry beginning with ``coverage lines BUILD``, ``coverage branches BUILD`` or ``cover c_NAME``) is printed as a KNOWN MISS and does not fail ``make coverage``, but the target stays missed. The points that no test reaches are written to ``build/coverage/missed.txt``, and the report lists the 20 files with the most missed branch arms.
 
