@@ -10,6 +10,8 @@ Failing tests
 
 No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`` also reads entries that begin with ``coverage test NAME``, which list a test that fails in its Verilator run alone.
 
+* ``coverage test unit/drain_floor_n4`` fails in Verilator with 1 of 29,423 checks. Its floor raises are aimed from cycle counts of the tiles that the testbench issues, and the test requires that no verdict falls within 4 cycles of a floor change that decides it, since the specification does not fix the cycle in which the checker compares an epoch with its floor. Verilator draws other random tiles from the same seed, and in the third PERF case with back-pressure one verdict fell within those 4 cycles (``floor raise, MODE_PERF, case 3, backpressure 1: 1 verdicts within 4 cycles of a floor change that decides them``). Every other check passed, no check of the design's verdicts failed, and the test passes in the simulator. The run left its coverage file, which the figures include.
+
 Missed targets
 --------------
 
