@@ -89,6 +89,7 @@ module chw_layer_ctl
   localparam int PTR_W = REC_W + 1;
   localparam int GAP = 2 * N + 8;
   localparam int GAP_W = $clog2(GAP + 1);
+  localparam int PICK_W = $clog2(LAYER_CTXS + 1);
 
   // Pending write of one issued tile
   typedef struct packed {
@@ -142,7 +143,7 @@ module chw_layer_ctl
   logic      [LAYER_CTXS-1:0][     PTR_W-1:0] unret_nxt;
   pointers_t                                  outcome          [LAYER_CTXS+1];
   logic      [  LAYER_CTXS:0]                 outcome_room;
-  logic      [           1:0]                 pick;
+  logic      [    PICK_W-1:0]                 pick;
   logic                                       push;
   record_t                                    push_record;
   logic      [     PTR_W-1:0]                 rec_count;
@@ -399,7 +400,7 @@ module chw_layer_ctl
     end
 
     // Select the outcome of this cycle's take
-    pick      = push ? 2'(push_record.ctx) + 2'd1 : 2'd0;
+    pick      = push ? PICK_W'(push_record.ctx) + 1'b1 : '0;
     wr_nxt    = outcome[pick].wr;
     unret_nxt = outcome[pick].unret;
   end
