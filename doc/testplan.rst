@@ -307,40 +307,40 @@ Formal proofs
      - Property
      - Slice and size
      - Kind
-     - Run time
+     - Processor time
      - Simulation
    * - ``copies`` ``class0`` to ``class3``
      - The copies of one output never share a register
      - Two ``chw_array`` instances at N = 4
      - Unbounded, abc pdr
-     - 117 to 311 s per task
+     - 9 to 21 s per task
      - ``formal/copies_c0`` to ``formal/copies_c3``
    * - ``modes`` ``feed``
      - No tile is fed in two modes, and the last operands of two tiles leave the feeder at least 32 cycles apart
      - ``chw_feed`` and ``chw_cmd_mode`` at N = 4, with the feeder's fetch lanes, read lanes and layer constants cut free
      - Unbounded, abc pdr
-     - 409 s
+     - 42 s
      - ``formal/modes``, ``formal/modes_n8``, ``formal/modes_n32``
    * - ``slice`` ``prove``
      - No tile computes in two modes from the router through the PE array
      - ``chw_feed``, ``chw_array``, ``chw_drain`` and ``chw_cmd_mode`` at N = 4, cut free as listed below
      - Unbounded, abc pdr
-     - 294 s
+     - 35 s
      - ``formal/slice``, ``formal/slice_n8``, ``formal/slice_n32`` and every top-level test
-   * - ``slice`` ``bounded``
+   * - ``slice`` ``drain``
      - As ``slice`` ``prove``, every tag carries its tile's issue mode, and the drain checker compares, votes and reads the copies of one tile in that tile's mode
-     - As ``slice`` ``prove``
-     - Bounded at 40 cycles, abc bmc3
-     - 481 s
-     - As ``slice`` ``prove``
+     - As ``slice`` ``prove``, with the assertions that ``slice`` ``prove`` proves assumed
+     - Unbounded, k-induction by smtbmc with yices at depth 14
+     - 48 s
+     - As ``slice`` ``prove``, and ``formal/slice`` for the helper invariants
    * - ``slice`` ``reach``
      - A TRIPLE tile can retire after a PERF tile under the proof's assumptions
      - As ``slice`` ``prove``
      - Cover, bounded at 40 cycles, reached at step 32
-     - 123 s
+     - 29 s
      - None
 
-The run times are wall-clock times of one ``make formal`` run with four tasks at a time on a shared, heavily loaded eight-core machine, 618 s in all, which is more than the 8 minutes that CI allows. The tasks used 677 s of processor time together, and ``slice`` ``bounded`` alone used 241 s when it ran by itself.
+The times are the processor times of one ``FORMAL_JOBS=2 taskset -c 2-3 make formal`` run, two tasks at a time on two cores of the shared eight-core machine while other jobs loaded it. That run took 220 s of processor time in all and 356 s of wall time, within the 600 s of processor time that ``make formal`` may use beside ``make test`` in CI.
 
 ``copies`` feeds a second array the lanes of one class of PEs (row parity, column parity) and other bytes everywhere else, and proves that the drain lanes of that class match the first array. The copies of one output sit in different classes in DUAL and TRIPLE.
 
@@ -374,9 +374,35 @@ The run times are wall-clock times of one ``make formal`` run with four tasks at
 
 The harness assumes what ``modes`` assumes, and in addition that a tile is offered only while a credit is free, with a credit per drain checker slot returned by ``o_credit_return``, and that after an abort no tile is offered until the slice is idle, as the command processor starts no layer before the compute units are idle. The lane parity checks are cut free, and so is the drain checker's compare verdict (``head_miss`` and ``head_corrected``), which only the operand and result bytes decide, so every tile may pass, fail or show a parity error. The fetch lanes' bytes are free, and so are the feeder's operand counter and its spacing counters. In their place the harness assumes that the last operands of two tiles leave the feeder at least ``2N + 4`` (12) cycles apart, fewer than the 32 that ``modes`` proves, so that two tiles fit in a shorter proof. The drain checker's epoch floors, layer numbers and pixel output ready are free.
 
-``slice`` ``prove`` proves the feeder's and the array's assertions without a bound. The drain checker's assertions and ``a_tag_issued_mode`` did not converge within 24 minutes with abc pdr, so ``slice`` ``bounded`` checks them to a depth of 40 cycles with abc bmc3. It leaves out the assertions that ``slice`` ``prove`` proves, which made each step about three times slower. At N = 4 and with the 12-cycle spacing, one tile with one operand takes about 21 cycles from its hand-over to its last pixel, and a TRIPLE tile can be judged 32 cycles after reset behind a PERF tile that has retired (``slice`` ``reach``). A depth of 40 therefore holds the whole life of a tile handed over in the first 15 cycles, from hand-over through the array, its compare or vote and its judgment to the read of its last row step, and a change from PERF to TRIPLE between two tiles, up to the readout of the TRIPLE tile. Three tiles can be in flight within it, so the slots, pointers and readout of the drain checker are used in turn.
+``slice`` ``prove`` proves the feeder's and the array's assertions without a bound. abc pdr did not decide the drain checker's assertions and ``a_tag_issued_mode`` within 24 minutes, nor within 12 minutes with the assertions of ``slice`` ``prove`` assumed, so ``slice`` ``drain`` proves them by k-induction. The two tasks are joined by assume-guarantee. ``slice`` ``drain`` assumes every assertion of ``chw_fv_modes`` and ``chw_fv_modes_array``, and ``slice`` ``prove`` proves exactly these on the same slice under the same harness, assuming nothing that ``slice`` ``drain`` proves. Induction needs helper invariants on the drain checker's slot table and pointers, its fill and readout stages, the feeder's queues and the credits. ``chw_fv_slice_lemmas`` asserts them, and ``slice`` ``drain`` proves them together with the drain checker's assertions, each one assumed in the steps before the one it is proved in. The induction step closes after 12 cycles, and the task runs to a depth of 14. ``slice`` ``reach`` shows that a TRIPLE tile can retire behind a PERF tile, at step 32.
 
-The simulation tests run ``chw_fv_slice`` with the scratchpad model of the feeder testbench, 24 layers of random tiles in random modes, a flush after ``o_chain_empty`` before about a quarter of the tiles and at the end of every layer, an abort in a third of the layers and random stalls of the pixel output, at N = 4, 8 and 32. Every top-level test also runs the checkers of ``chw_fv_modes_path``, which ``chw_fv_slice`` instantiates and ``chw_fv_modes_top`` binds into ``chw_top`` in ``dv/tb/tb.f`` and ``dv/tb/tb_min.f``. There the self-test's operands and the depthwise engine's results are marked as coming from outside the slice. They must stay apart from the slice's tiles, but their modes are not checked. The top-level checkers stop until the next reset once the testbench flips a bit in a PE or chain lane register, because such a flip changes bytes or flags on purpose. A copy of the feeder with one more skew stage on the weight chains, a copy of the readout that takes the mode of its request stage into the vote, and a copy of the drain checker that writes each tag into the slot after its own each fail ``formal/slice``. So does a copy whose judge takes the mode of the slot being read instead of the slot being judged, once a third of the layers stall the pixel output long enough that a tile is judged while an older tile of another mode is still read, and ``slice`` ``bounded`` finds that copy at step 29.
+.. list-table::
+   :header-rows: 1
+
+   * - Helper invariant
+     - Requirement
+   * - ``seq_ok``
+     - Tiles are handed over with tile numbers that count up by one. The harness asserts that the invariants count them as it does.
+   * - ``fifo_ok``, ``marker_ok``
+     - The feeder's tile queue and tag queue keep their pointers in step with their counts. The tag queue holds at most one tag, and one tag for each last operand between the router and the tag output.
+   * - ``credit_ok``, ``count_ok``
+     - A credit is offered only while one is free and no refill is due. The free credits, the credit being returned, the tiles alive and the tiles dropped by an abort before their tag add up to the 4 slots, and tiles are dropped only during a refill. A tile is alive from its hand-over until its slot is released, in the tile queue, as the tile being fed, in the tag queue, at the tag output or in a slot with its tag.
+   * - ``ring_tag_ok``, ``ring_start_ok``, ``lockstep_ok``
+     - The slots with a tag and the started slots lie in ring order from the release pointer up to the tag and fill pointers. A tile's results start one cycle after its tag arrives, so the fill pointer equals the tag pointer except in that cycle.
+   * - ``slot_id_ok``, ``feed_id_ok``, ``issued_ok``
+     - The tiles alive carry consecutive tile numbers in ring and queue order up to the last tile handed over, less the tiles that an abort dropped. Every tag in the feeder carries the mode recorded for its tile at hand-over.
+   * - ``slot_ghost_ok``, ``slot_tag_ok``
+     - The checker follows a tile in a slot exactly while the slot has started, and that tile has the tile number and mode of the slot's tag.
+   * - ``flags_ok``, ``fill_ok``, ``rows_ok``, ``hold_ok``
+     - A slot is filled only once started and stays unfilled only while a fill stage works on it, and every fill stage works on a started slot that is not filled. The count of written row steps belongs to one of the two tiles started last, and every written row step of a started slot holds that slot's tile in the checker.
+   * - ``order_ok``, ``sweep_ok``, ``sweep_slot_ok``
+     - Slots are decided in ring order, and a decided slot has its tag and its results. The abort flush and the sweep come with a refill, the feeder holds no tile during the flush and no tag in its last cycles, and the sweep starts with the fill and the tag path empty and frees only discarded slots without an unsent commit.
+   * - ``read_ok``, ``out_ok``, ``stages_ok``
+     - The readout reads only started slots with a tag, and the checker's readout stages follow the readout's valid flags and modes. Every readout stage holds a pixel of a committed slot that is not yet sent, and no pixel of a slot follows its last pixel.
+
+The helper invariants are written for N = 4, where a tile's tag reaches the drain checker one cycle ahead of its first results. At larger N the tag can come later, so ``chw_fv_slice`` holds them at N = 4 only, where ``formal/slice`` runs them as concurrent assertions. A copy of ``chw_fv_slice_lemmas`` with one invariant changed fails ``formal/slice``.
+
+The simulation tests run ``chw_fv_slice`` with the scratchpad model of the feeder testbench, 24 layers of random tiles in random modes, a flush after ``o_chain_empty`` before about a quarter of the tiles and at the end of every layer, an abort in a third of the layers and random stalls of the pixel output, at N = 4, 8 and 32. Every top-level test also runs the checkers of ``chw_fv_modes_path``, which ``chw_fv_slice`` instantiates and ``chw_fv_modes_top`` binds into ``chw_top`` in ``dv/tb/tb.f`` and ``dv/tb/tb_min.f``. There the self-test's operands and the depthwise engine's results are marked as coming from outside the slice. They must stay apart from the slice's tiles, but their modes are not checked. The top-level checkers stop until the next reset once the testbench flips a bit in a PE or chain lane register, because such a flip changes bytes or flags on purpose. A copy of the feeder with one more skew stage on the weight chains, a copy of the readout that takes the mode of its request stage into the vote, and a copy of the drain checker that writes each tag into the slot after its own each fail ``formal/slice``. So does a copy whose judge takes the mode of the slot being read instead of the slot being judged, once a third of the layers stall the pixel output long enough that a tile is judged while an older tile of another mode is still read. ``slice`` ``drain`` does not pass on that copy either: its base case finds no failure within 14 cycles, and its induction step fails on ``a_judge_tile_mode``.
 
 These proofs leave out the following:
 
@@ -385,7 +411,6 @@ These proofs leave out the following:
 * The routing table inside ``chw_feed_route``. The mode of an operand is the mode given to the router, and the bytes are checked against the router's output, so a wrong routing table is found by the feeder's unit tests, not by the proof.
 * The compare and vote results themselves, which depend on bytes. The proof shows which copies are compared and voted, not that the comparison is right.
 * The fetch lanes, read lanes and layer constants, which are free in the proof.
-* The drain checker's grouping beyond 40 cycles from reset.
 * Array sizes other than N = 4. The simulation tests run the checkers at N = 4, 8 and 32.
 
 Code coverage

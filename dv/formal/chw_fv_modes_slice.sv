@@ -129,6 +129,10 @@ module chw_fv_modes_slice
     if (i_tile_valid) begin
       assume (credit_ok);
     end
+    // Number the tiles in the helper invariants as the harness does
+    if (i_rst_n) begin
+      assert (u_slice.g_lemmas.u_fv_lemmas.next_id_r == u_control.next_id_r);
+    end
     if (started && i_rst_n) begin
       cover (u_slice.u_drain.commit && retired_r && (retired_mode_r == MODE_PERF)
              && (u_slice.u_drain.head_mode == MODE_TRIPLE));

@@ -174,4 +174,20 @@ module chw_fv_slice
       .i_check_dw (1'b0)
   );
 
+  // Hold the helper invariants of the unbounded drain proof
+  // They are written for N = 4, where a tile's tag reaches the drain checker one cycle ahead of
+  // its first results. At other sizes the tag can come later.
+  if (N == 4) begin : g_lemmas
+    chw_fv_slice_lemmas #(
+        .N(N)
+    ) u_fv_lemmas (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_credit   (credit_r),
+        .i_credit_ok(credit_ok_r),
+        .i_refill   (refill_r),
+        .i_idle     (o_idle)
+    );
+  end
+
 endmodule

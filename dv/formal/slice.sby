@@ -2,26 +2,28 @@
 # The mode state machine drives the flush and the issue hold, with its mode sources left free
 # The fetch lanes, read lanes and layer constants are cut free, and so are the lane parity checks
 # and the drain checker's compare verdict, which only the operand and result bytes decide
+# The drain task proves the drain checker's grouping by k-induction with the helper invariants,
+# assuming the feeder's and the array's assertions that the prove task proves
 # The reach task shows that a TRIPLE tile can retire after a PERF tile under these assumptions
 [tasks]
 prove
-bounded
+drain
 reach
 
 [options]
 prove: mode prove
-bounded: mode bmc
-bounded: depth 40
+drain: mode prove
+drain: depth 14
 reach: mode cover
 reach: depth 40
 
 [engines]
 prove: abc pdr
-bounded: abc bmc3
+drain: smtbmc yices
 reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -G N=4 --top chw_fv_modes_slice chw_pkg.sv chw_feed_pkg.sv chw_drain_pkg.sv chw_secded_pkg.sv chw_fv_pkg.sv chw_keep_reg.sv chw_fifo.sv chw_ram_1r1w.sv chw_secded_enc.sv chw_secded_dec.sv chw_feed_layer.sv chw_feed_buf.sv chw_feed_act_lane.sv chw_feed_wgt_lane.sv chw_feed_port.sv chw_feed_route.sv chw_feed_chain.sv chw_feed_tag.sv chw_feed.sv chw_pe.sv chw_array.sv chw_drain_vote.sv chw_drain_judge.sv chw_drain_hold.sv chw_drain_fill.sv chw_drain_out.sv chw_drain.sv chw_cmd_mode.sv chw_fv_modes.sv chw_fv_modes_array.sv chw_fv_modes_drain.sv chw_fv_modes_path.sv chw_fv_slice.sv chw_fv_modes_control.sv chw_fv_modes_slice.sv
+read_slang -DFORMAL -G N=4 --top chw_fv_modes_slice chw_pkg.sv chw_feed_pkg.sv chw_drain_pkg.sv chw_secded_pkg.sv chw_fv_pkg.sv chw_keep_reg.sv chw_fifo.sv chw_ram_1r1w.sv chw_secded_enc.sv chw_secded_dec.sv chw_feed_layer.sv chw_feed_buf.sv chw_feed_act_lane.sv chw_feed_wgt_lane.sv chw_feed_port.sv chw_feed_route.sv chw_feed_chain.sv chw_feed_tag.sv chw_feed.sv chw_pe.sv chw_array.sv chw_drain_vote.sv chw_drain_judge.sv chw_drain_hold.sv chw_drain_fill.sv chw_drain_out.sv chw_drain.sv chw_cmd_mode.sv chw_fv_modes.sv chw_fv_modes_array.sv chw_fv_modes_drain.sv chw_fv_modes_path.sv chw_fv_slice_lemmas.sv chw_fv_slice.sv chw_fv_modes_control.sv chw_fv_modes_slice.sv
 prep -top chw_fv_modes_slice
 setattr -unset keep
 setattr -unset dont_touch
@@ -33,10 +35,10 @@ cutpoint w:u_slice.u_feed.wgt_next_free w:u_slice.u_feed.wgt_has w:u_slice.u_fee
 cutpoint w:u_slice.u_feed.act_parity_error w:u_slice.u_feed.wgt_parity_error
 cutpoint w:u_slice.u_feed.act_byte w:u_slice.u_feed.wgt_byte
 cutpoint w:u_slice.u_drain.head_miss w:u_slice.u_drain.head_corrected
-prove: select -set grouping t:$check a:src=chw_fv_modes_drain.sv* %i t:$check a:src=chw_fv_modes_path.sv* %i %u
+prove: select -set grouping t:$check a:src=chw_fv_modes_drain.sv* a:src=chw_fv_modes_path.sv* a:src=chw_fv_slice_lemmas.sv* a:src=chw_fv_modes_slice.sv* %u %u %u %i
 prove: chformal -assert -remove @grouping
-bounded: select -set lanes t:$check a:src=chw_fv_modes.sv* %i t:$check a:src=chw_fv_modes_array.sv* %i %u
-bounded: chformal -assert -remove @lanes
+drain: select -set lanes t:$check a:src=chw_fv_modes.sv* a:src=chw_fv_modes_array.sv* %u %i
+drain: chformal -assert2assume @lanes
 opt -full
 opt_clean
 memory_map
@@ -77,6 +79,7 @@ chw_fv_modes.sv
 chw_fv_modes_array.sv
 chw_fv_modes_drain.sv
 chw_fv_modes_path.sv
+chw_fv_slice_lemmas.sv
 chw_fv_slice.sv
 chw_fv_modes_control.sv
 chw_fv_modes_slice.sv

@@ -30,6 +30,7 @@ dv/formal/chw_fv_modes.sv
 dv/formal/chw_fv_modes_array.sv
 dv/formal/chw_fv_modes_drain.sv
 dv/formal/chw_fv_modes_path.sv
+dv/formal/chw_fv_slice_lemmas.sv
 dv/formal/chw_fv_slice.sv
 dv/formal/tb_tile_stimulus.sv
 dv/formal/tb_slice.sv
