@@ -31,7 +31,7 @@ Surviving mutants
 
 ``make mutants`` reports the mutants below as known survivors and does not fail on them. Each is a survivor that neither a test kills nor a waiver covers.
 
-* ``survivor 48``: the loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads ``i_ctx_busy[2]``, past the end of a 2-bit vector. A four-state run reads it as unknown, so its ``if`` is not taken and nothing unknown reaches the loop's results. A two-state run reads it as 0 (Verilator) or, in the simulator's random-start runs, as ``i_ctx_busy[0]`` with the minimum mode and fault level of context 0, and taking the higher of a mode and itself leaves the mode unchanged. The loop's results (the flight mode and the layer level) are therefore equal in every cycle under each reading, so neither a check of their values nor a check for unknown bits can tell the mutant apart, and no test can kill it. ``dv/mutants/m48.eqy`` proves the mutant equal to the design. ``make mutants`` does not run that proof, since both waivers are taken.
+* ``survivor 48``: the loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads ``i_ctx_busy[2]``, past the end of a 2-bit vector, and only inside its ``if`` the minimum mode and fault level of context 2. A four-state run reads ``i_ctx_busy[2]`` as unknown, so its ``if`` is not taken and nothing unknown reaches the loop's results. A two-state run reads it either as 0, which also skips the ``if``, or as ``i_ctx_busy[0]`` with the minimum mode and fault level of context 0. A small module with the same loop read index 2 as index 0 both in Verilator 5.052 and in the simulator with a random two-state start. The extra pass then repeats the pass of context 0, and taking the higher of a mode and itself leaves the mode unchanged. The loop's results (the flight mode and the layer level) are therefore equal in every cycle under each reading, so neither a check of their values nor a check for unknown bits can tell the mutant apart, and no test can kill it. ``dv/mutants/m48.eqy`` proves the mutant equal to the design. ``make mutants`` does not run that proof, since both waivers are taken. From the repository root, ``mkdir -p build/mutants/m48/rtl/cmd && sed '0,/c < LAYER_CTXS;/s//c <= LAYER_CTXS;/' rtl/cmd/chw_cmd_mode.sv >build/mutants/m48/rtl/cmd/chw_cmd_mode.sv && eqy -f dv/mutants/m48.eqy -d build/eqy_m48`` makes the mutant copy, changing the first of the two loops over the contexts, and runs the proof, which passed in 2 s of processor time.
 
 Waived mutants
 --------------
