@@ -374,7 +374,7 @@ The times are the processor times of one ``FORMAL_JOBS=2 taskset -c 2-3 make for
 
 The harness assumes what ``modes`` assumes, and in addition that a tile is offered only while a credit is free, with a credit per drain checker slot returned by ``o_credit_return``, and that after an abort no tile is offered until the slice is idle, as the command processor starts no layer before the compute units are idle. The lane parity checks are cut free, and so is the drain checker's compare verdict (``head_miss`` and ``head_corrected``), which only the operand and result bytes decide, so every tile may pass, fail or show a parity error. The fetch lanes' bytes are free, and so are the feeder's operand counter and its spacing counters. In their place the harness assumes that the last operands of two tiles leave the feeder at least ``2N + 4`` (12) cycles apart, fewer than the 32 that ``modes`` proves, so that two tiles fit in a shorter proof. The drain checker's epoch floors, layer numbers and pixel output ready are free.
 
-``slice`` ``prove`` proves the feeder's and the array's assertions without a bound. abc pdr did not decide the drain checker's assertions and ``a_tag_issued_mode`` within 24 minutes, nor within 12 minutes with the assertions of ``slice`` ``prove`` assumed, so ``slice`` ``drain`` proves them by k-induction. The two tasks are joined by assume-guarantee. ``slice`` ``drain`` assumes every assertion of ``chw_fv_modes`` and ``chw_fv_modes_array``, and ``slice`` ``prove`` proves exactly these on the same slice under the same harness, assuming nothing that ``slice`` ``drain`` proves. Induction needs helper invariants on the drain checker's slot table and pointers, its fill and readout stages, the feeder's queues and the credits. ``chw_fv_slice_lemmas`` asserts them, and ``slice`` ``drain`` proves them together with the drain checker's assertions, each one assumed in the steps before the one it is proved in. The induction step closes after 12 cycles, and the task runs to a depth of 14. ``slice`` ``reach`` shows that a TRIPLE tile can retire behind a PERF tile, at step 32.
+``slice`` ``prove`` proves the feeder's and the array's assertions without a bound. abc pdr did not decide the drain checker's assertions and ``a_tag_issued_mode`` within 24 minutes, nor within 12 minutes with the feeder's and the array's mode assertions assumed, so ``slice`` ``drain`` proves them by k-induction. The two tasks are joined by assume-guarantee. ``slice`` ``drain`` assumes every assertion of ``chw_fv_modes`` and ``chw_fv_modes_array``, and ``slice`` ``prove`` proves exactly these on the same slice under the same harness, assuming nothing that ``slice`` ``drain`` proves. Induction needs helper invariants on the drain checker's slot table and pointers, its fill and readout stages, the feeder's queues and the credits. ``chw_fv_slice_lemmas`` asserts them, and ``slice`` ``drain`` proves them together with the drain checker's assertions, each one assumed in the steps before the one it is proved in. The induction step closes after 12 cycles, and the task runs to a depth of 14. ``slice`` ``reach`` shows that a TRIPLE tile can retire behind a PERF tile, at step 32.
 
 .. list-table::
    :header-rows: 1
@@ -382,7 +382,7 @@ The harness assumes what ``modes`` assumes, and in addition that a tile is offer
    * - Helper invariant
      - Requirement
    * - ``seq_ok``
-     - Tiles are handed over with tile numbers that count up by one. The harness asserts that the invariants count them as it does.
+     - Tiles are handed over with tile numbers that count up by one. The harness asserts, in the proof alone, that the invariants count them as it does.
    * - ``fifo_ok``, ``marker_ok``
      - The feeder's tile queue and tag queue keep their pointers in step with their counts. The tag queue holds at most one tag, and one tag for each last operand between the router and the tag output.
    * - ``credit_ok``, ``count_ok``
