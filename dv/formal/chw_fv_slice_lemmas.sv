@@ -22,6 +22,7 @@ module chw_fv_slice_lemmas
 
   localparam int FLUSH_CYCLES = 3 * N + 8;
   localparam int TAG_DRAIN = (N - 1) / 2 + 5;
+  localparam int STAGE_PAIRS = 6;
   localparam int TILE_QUEUE = 4;
   localparam int TAG_QUEUE = 2;
   localparam int TILE_W = $bits(tile_tag_t) + 2 * N;
@@ -29,45 +30,46 @@ module chw_fv_slice_lemmas
 
   typedef logic [FV_ID_W-1:0] id_t;
 
-  logic                       accept;
-  id_t                        next_id_r;
-  logic      [   COUNT_W-1:0] lost_r;
-  logic      [   COUNT_W-1:0] tags_held;
-  logic      [   COUNT_W-1:0] in_feed;
-  logic      [   COUNT_W-1:0] alive;
-  logic      [   COUNT_W-1:0] pos_tag_out;
-  logic      [   COUNT_W-1:0] pos_tag_queue;
-  logic      [   COUNT_W-1:0] pos_cur;
-  logic      [   COUNT_W-1:0] pos_tile_queue;
-  tile_tag_t                  tag_queue_entry [ TAG_QUEUE];
-  tile_tag_t                  tile_queue_entry[TILE_QUEUE];
+  logic                        accept;
+  id_t                         next_id_r;
+  logic      [    COUNT_W-1:0] lost_r;
+  logic      [    COUNT_W-1:0] tags_held;
+  logic      [    COUNT_W-1:0] in_feed;
+  logic      [    COUNT_W-1:0] alive;
+  logic      [    COUNT_W-1:0] pos_tag_out;
+  logic      [    COUNT_W-1:0] pos_tag_queue;
+  logic      [    COUNT_W-1:0] pos_cur;
+  logic      [    COUNT_W-1:0] pos_tile_queue;
+  tile_tag_t                   tag_queue_entry [ TAG_QUEUE];
+  tile_tag_t                   tile_queue_entry[TILE_QUEUE];
 
   // Invariants
-  logic                       seq_ok;
-  logic                       fifo_ok;
-  logic                       credit_ok;
-  logic                       count_ok;
-  logic      [HOLD_SLOTS-1:0] ring_tag_ok;
-  logic      [HOLD_SLOTS-1:0] ring_start_ok;
-  logic                       lockstep_ok;
-  logic      [HOLD_SLOTS-1:0] slot_id_ok;
-  logic                       feed_id_ok;
-  logic                       issued_ok;
-  logic      [HOLD_SLOTS-1:0] slot_ghost_ok;
-  logic      [HOLD_SLOTS-1:0] slot_tag_ok;
-  logic      [HOLD_SLOTS-1:0] flags_ok;
-  logic                       fill_ok;
-  logic      [    GROUPS-1:0] fill_strobe_ok;
-  logic                       marker_ok;
-  logic                       sweep_ok;
-  logic                       read_ok;
-  logic      [HOLD_SLOTS-1:0] hold_ok;
-  logic                       out_ok;
-  logic                       rows_ok;
-  logic                       stages_ok;
-  logic      [HOLD_SLOTS-1:0] order_ok;
-  logic      [HOLD_SLOTS-1:0] sweep_slot_ok;
-  logic                       lemmas_ok;
+  logic                        seq_ok;
+  logic                        fifo_ok;
+  logic                        credit_ok;
+  logic                        count_ok;
+  logic      [ HOLD_SLOTS-1:0] ring_tag_ok;
+  logic      [ HOLD_SLOTS-1:0] ring_start_ok;
+  logic                        lockstep_ok;
+  logic      [ HOLD_SLOTS-1:0] slot_id_ok;
+  logic                        feed_id_ok;
+  logic                        issued_ok;
+  logic      [ HOLD_SLOTS-1:0] slot_ghost_ok;
+  logic      [ HOLD_SLOTS-1:0] slot_tag_ok;
+  logic      [ HOLD_SLOTS-1:0] flags_ok;
+  logic                        fill_ok;
+  logic      [     GROUPS-1:0] fill_strobe_ok;
+  logic                        marker_ok;
+  logic                        sweep_ok;
+  logic                        read_ok;
+  logic      [ HOLD_SLOTS-1:0] hold_ok;
+  logic                        out_ok;
+  logic                        rows_ok;
+  logic                        stages_ok;
+  logic      [STAGE_PAIRS-1:0] behind;
+  logic      [ HOLD_SLOTS-1:0] order_ok;
+  logic      [ HOLD_SLOTS-1:0] sweep_slot_ok;
+  logic                        lemmas_ok;
 
   // Distance of a slot from the release pointer
   function automatic logic [SLOT_W-1:0] from_release(input logic [SLOT_W-1:0] slot);
@@ -241,7 +243,8 @@ module chw_fv_slice_lemmas
     assign flags_ok[s] = (!u_drain.filled_r[s] || u_drain.started_r[s])
                       && (!u_drain.started_r[s] || u_drain.filled_r[s] || in_fill(
         SLOT_W'(s)
-    )) && (!u_drain.sent_r[s] || u_drain.read_done_r[s]) && (u_drain.state_r[s] != 2'd3);
+    )) && (!u_drain.sent_r[s] || u_drain.read_done_r[s]) &&
+        (u_drain.state_r[s] inside {SLOT_OPEN, SLOT_COMMIT, SLOT_DROP});
   end
 
   // Keep the slot of every fill stage open until its tile is filled
@@ -328,13 +331,12 @@ module chw_fv_slice_lemmas
   endfunction
 
   // Hold no pixel of a slot behind the last pixel of that slot
+  // Each pair takes an older readout stage and a younger one.
   function automatic logic behind_ok(input logic valid, input logic [SLOT_W-1:0] slot,
                                      input logic last, input logic valid_young,
                                      input logic [SLOT_W-1:0] slot_young);
     return !(valid && last && valid_young && (slot == slot_young));
   endfunction
-
-  logic [5:0] behind;
 
   assign behind[0] = behind_ok(
       u_drain.u_out.out_valid_r,
