@@ -743,7 +743,7 @@ The command processor changes the mode of a running layer through five states, w
      - When no operand of an issued tile is left in the feeders and skew lines, to REGROUP
    * - 3
      - REGROUP
-     - Takes the highest effective mode as the new tile mode, clears every skew register and chain lane, and re-tiles the rest of the layer from the first tile not yet issued. With ``CTRL.LAYER_REPLAY`` set it restarts the layer instead from its first tile in the new mode.
+     - Takes the highest effective mode as the new tile mode, clears every skew register and chain lane, and re-tiles the rest of the layer from the first tile not yet issued. With ``CTRL.LAYER_REPLAY`` set, where the mode rose for a layer in flight, it restarts the issuing layer instead from its first tile in the new mode (see below).
      - After one cycle, to RESUME
    * - 4
      - RESUME
@@ -753,6 +753,25 @@ The command processor changes the mode of a running layer through five states, w
 The tiles of the old mode that are already in the array finish, are checked in their own mode and are written. DRAIN waits for the tile being fed when the rise is taken, and for at most one further tile that the feeder took within the last 32 operands of it. Both are fed in the old mode. ``MODE_FLOOR``, ``ALERT_MODE`` and a rise of the alert all take this path. From a rise of ``i_rad_alert`` to the first tile issued in TRIPLE takes at most one tile time plus 100 cycles, where a tile time is the layer's own tile length, max(K, 32) cycles plus its feed bubbles. Where post-processing paces tile issue (``INT32`` output), a tile time is the layer's steady issue interval. This includes a layer whose first tiles wait for issue credits that a paced layer before it still holds, whose tile time is then that paced interval. The bound holds while a job runs or waits: inside a layer, between layers, and during a self-test pass. An alert that rises after a layer's last tile has been issued is taken by the next layer, which starts overlapped with it in the new mode.
 
 In a ``DWCONV`` layer a tile is issued when it takes its issue credit, before its operands are fetched, and up to two issued tiles can wait fetched or be fetched while a third streams. In the first cycle of QUIESCE the depthwise engine cancels the tiles that have not started to stream. They never reach the drain checker, and they are issued again after RESUME in the new mode. DRAIN therefore waits only for the streaming tile: the rest of its stream steps (at most 34 cycles), 5 cycles through the lane pipeline and 40 cycles until its last result has left the engine, at most 80 cycles in all. The bound of one tile time plus 100 cycles from the alert to the first tile issued in TRIPLE holds for a ``DWCONV`` layer, where a tile time is the engine's steady issue interval of 32 cycles. The tiles cancelled in QUIESCE can be the last tiles of a ``DWCONV`` layer behind which a layer waits to start in a higher mode. REGROUP then still takes the waiting layer's mode, the cancelled tiles are issued again in that mode, and the waiting layer starts in RUN once they have been issued.
+
+With ``CTRL.LAYER_REPLAY`` set, REGROUP restarts the issuing layer only where the mode rose for the layers in flight. That is the case where, in any cycle from the cycle in which RUN or RESUME is left to the last cycle of DRAIN, the highest of ``MODE_FLOOR``, the alert level, the rate level, and the ``MIN_MODE``, fault level and escalation of each layer in flight is above the tile mode. A sequence that is entered only because a waiting layer asks to start in a higher mode restarts nothing. The issuing layer is the newest layer in flight, which is the layer before the waiting one while that has not started. Where DRAIN ends with the waiting layer's request still present, the waiting layer starts at the end of DRAIN, with or without a restart cause, as described above.
+
+Behind a ``DWCONV`` layer A whose queued last tiles (one or two) were cancelled in QUIESCE, a waiting layer B that asks for a higher mode gives the following tiles. A tile counts as issued at its credit take, so a cancelled tile is counted in the old mode as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode rise
+     - Tiles of A
+     - Tiles of B
+   * - Only B's request
+     - A's tiles up to QUIESCE in the old mode, of which the last one or two are cancelled. Then, in the new mode, exactly the tiles that cover the cancelled tiles' outputs: a cancelled tile of P pixels and C channels becomes ceil(P / 16) x ceil(C / 8) tiles in TRIPLE and ceil(C / 16) tiles in DUAL. Every output of A is written once. This is the outcome with ``LAYER_REPLAY`` clear.
+     - Every tile of B once, in B's start mode, once A's last tile has been issued again
+   * - A cause for the layers in flight as well (alert, ``MODE_FLOOR``, rate level, escalation)
+     - A's tiles up to QUIESCE in the old mode, of which the last one or two are cancelled. Then every tile of A again from its first tile in the new mode: OUT_H x ceil(OUT_W / 16) x ceil(C_OUT / 8) tiles in TRIPLE and OUT_H x ceil(OUT_W / 32) x ceil(C_OUT / 16) tiles in DUAL. The outputs of the tiles that streamed before the restart are written once more.
+     - Every tile of B once, after every tile of A's restarted execution, in B's start mode
+
+A restart of a ``DWCONV`` layer that is the issuing layer behind a ``CONV`` layer, or that runs alone, follows the second row for A. Its tiles cancelled in QUIESCE and those not yet issued are then all covered by the restarted execution.
 
 An escalation after a second failed attempt stops tile issue in the cycle in which the failure is reported, together with the replay. The replay of the failing tile and every tile after it are then issued in the escalated mode only, after the mode change sequence. No tile of the failing position is issued in the old mode after the escalation.
 
