@@ -270,9 +270,13 @@ Tiles enter the drain checker in issue order across the two layers, and every ti
    * - ``i_release`` of an engine
      - the drain checker's input select is on that engine
    * - ``o_check_dw`` (input select)
-     - on the depthwise engine. It switches to the engine of the oldest layer whose last tile has not yet entered the checker, once the engine it leaves has had its ``o_chain_empty`` high for 2N + 8 cycles.
+     - on the depthwise engine. It switches to the engine of the oldest layer whose last tile has not yet entered the checker, once the engine it leaves is quiet: the depthwise engine with its ``o_chain_empty`` high for one cycle, the feeder with its ``o_chain_empty`` high for 2N + 8 cycles.
 
-The feeder feeds an operand only with ``i_release`` high, and the depthwise engine starts a tile's stream only with it. The select switches only when the engine it leaves is empty, so release never falls inside a tile. The 2N + 8 cycles cover the last drain results of the engine it leaves and the checker's spacing of N cycles between tiles. A layer's last tile counts as entered when its tag, with ``layer_last`` set and an epoch not older than its context's floor, reaches the checker. A floor raise of the context clears that again.
+The feeder feeds an operand only with ``i_release`` high, and the depthwise engine starts a tile's stream only with it. The select switches only when the engine it leaves is empty, so release never falls inside a tile.
+
+The two directions wait for different times, because the engines report empty at different points. The depthwise engine's ``o_chain_empty`` rises only after its last result has left its drain lanes (N + 8 cycles after its stream stops), so nothing of it is left to reach the checker. Once the select is on the array, the feeder releases its first operand at the earliest in the same cycle, and the array's first result reaches the checker max(K, 32) + 3 cycles or more after that. The results of the depthwise engine's last tile left before the switch, so the two tiles are more than N cycles apart and the checker's spacing holds. One registered cycle of ``o_chain_empty`` is therefore enough. The feeder's ``o_chain_empty`` rises once its last operand has left the skew lines, while the array's last results are still on their way out of the drain lanes (3N/2 cycles after the last operand at row 0, as "Drain timing" gives). The 2N + 8 cycles after it are a margin that covers that drain and the checker's spacing before the depthwise engine's first result, and the assertions below check it in every run.
+
+``chw_top`` asserts in every run that the engine the select does not name drives no valid drain lane (``a_unselected_array_empty`` and ``a_unselected_dw_empty``), so a switch that came too early and lost a result fails the run. The drain checker's own assertions catch two tiles less than N cycles apart. Behind a ``DWCONV`` layer the tile sequencer still issues nothing until the select has left the depthwise engine, which keeps the rule that design review R30 relies on. A layer's last tile counts as entered when its tag, with ``layer_last`` set and an epoch not older than its context's floor, reaches the checker. A floor raise of the context clears that again.
 
 The epoch increments on every rewind, every restart and every depthwise cancel, and engines stamp their tiles with ``o_epoch``. The drain checker drops a tile whose epoch is older than the floor of its context, modulo 2^EPOCH_W, with at most 2^(EPOCH_W - 1) increments outstanding. A rewind raises both floors to the new epoch, a restart raises the floor of its own context, and a depthwise cancel raises the floor of the newer layer where the cancelling depthwise layer is the older one and the newer one runs on the array. A layer start sets its context's floor to the current epoch. While a self-test pass runs, the top drives both floors half the epoch range behind the newest self-test tag, because self-test tags count their tiles in the epoch field.
 
@@ -493,7 +497,7 @@ The state machine sits in ``chw_cmd_mode`` and is shown on ``o_mode_state`` (``m
    * - REGROUP
      - high
      - From DRAIN, with ``o_tile_mode`` already showing the new mode and ``o_flush`` high in its first cycle
-     - To RESUME after one cycle. With ``CTRL.LAYER_REPLAY`` set when DRAIN ends, REGROUP pulses ``o_layer_abort`` in its first cycle, waits for the compute units to report idle, and goes to RESUME with the restart pulse of ``o_layer_start``.
+     - To RESUME after one cycle. With ``CTRL.LAYER_REPLAY`` set when DRAIN ends and a rise noted for the layers in flight, REGROUP pulses ``o_layer_restart`` (see "Layer replay").
    * - RESUME
      - low, or high where the effective mode is already above the new tile mode
      - From REGROUP
@@ -534,7 +538,11 @@ The worst latency that ``top/alert`` measures in ``make test`` is given in the R
 Layer replay
 ~~~~~~~~~~~~
 
-Where ``CTRL.LAYER_REPLAY`` is set in the cycle in which DRAIN ends, REGROUP restarts the issuing (newest) layer from its first tile in the new mode. It pulses ``o_layer_restart`` with ``o_restart_ctx`` in its first cycle, together with ``o_flush`` and the new ``o_tile_mode``, and goes to RESUME in the next cycle. Nothing is aborted: the retiring layer's tiles finish in their own mode, and the units drop the restarted layer's tiles by epoch and clear its pooling state only. The restart raises no layer start event, so ``PERF_LAYER_CYCLES`` covers every execution of the layer. This applies to every rise, including an escalation after a second failure, except where DRAIN ends with a layer start waiting for the new mode, which then starts instead. A restart that meets the ``i_layer_done`` of its own layer is dropped, since that layer has been written in full.
+Where ``CTRL.LAYER_REPLAY`` is set in the cycle in which DRAIN ends and the sequence has seen a rise for the layers in flight, REGROUP restarts the issuing (newest) layer from its first tile in the new mode. It pulses ``o_layer_restart`` with ``o_restart_ctx`` in its first cycle, together with ``o_flush`` and the new ``o_tile_mode``, and goes to RESUME in the next cycle. Nothing is aborted: the retiring layer's tiles finish in their own mode, and the units drop the restarted layer's tiles by epoch and clear its pooling state only. The restart raises no layer start event, so ``PERF_LAYER_CYCLES`` covers every execution of the layer. This applies to every rise, including an escalation after a second failure, except where DRAIN ends with a layer start waiting for the new mode, which then starts instead.
+
+The rise is noted in ``rise_seen_r``. It is set in any cycle from the one in which RUN or RESUME is left to the end of DRAIN where the mode of the layers in flight (``MODE_FLOOR``, the alert level, the rate level, and the ``MIN_MODE``, fault level and escalation of every busy context) is above the tile mode, and it is cleared on the return to RUN and in REGROUP. The restart is taken from ``rise_seen_r`` or the rise of the last DRAIN cycle. A sequence entered only for a waiting start leaves it clear and restarts nothing. This matters behind a ``DWCONV`` layer, whose cancel in QUIESCE takes the start's request away until the cancelled tiles are issued again. Without the note, DRAIN would end with no start waiting and REGROUP would restart the depthwise layer from its first tile.
+
+A restart that meets the ``i_layer_done`` of its own layer is dropped, since that layer has been written in full.
 
 Layer control sends the restart to the engine of ``o_restart_ctx`` (see "Layer overlap").
 

@@ -235,7 +235,7 @@ The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a 
 Mode state machine in the unit tests
 ------------------------------------
 
-The unit testbenches of the command processor, the tile sequencer and the feeder test the mode state machine from the specification. ``unit/cmd`` keeps a cycle-by-cycle model of the state table and compares ``o_mode_state``, ``o_issue_hold``, ``o_flush`` and ``o_tile_mode`` with it in every cycle of every layer of a job without injected faults, with a model of the feeders' chain that empties a random time after the hold rises. Directed cases cover each event of the meeting table: a further rise in DRAIN, REGROUP and RESUME, an escalation in each state, the layer ending in QUIESCE, DRAIN and REGROUP, a job abort in DRAIN, a layer replay, a rise with no layer, a reset in each state, ``i_policy_mode`` and ``i_job_block``. It counts every transition of the table and fails if one is never seen. Its model of the compute side keeps up to two layers in flight, each with its own issue time and write time, and drives ``i_issue_done`` for the newest layer. Against it the testbench checks that a layer starts beside another only after that one's last issue and never with WAIT, that contexts alternate from 0 in each job, that an overlapped start in a higher mode comes in REGROUP with the flush, that the tile mode never falls while a layer is in flight, that a restart names the newest layer and aborts nothing, that an escalation of the older layer lasts until that layer is written, that a job abort cancels both layers, and that a layer in flight ending while the next one waits in DRAIN returns the state to RUN and lets the next one start without a regroup. Directed cases of descriptor read-ahead check that a job queued during a self-test pass has its first descriptor read once, before its take, also where the queued job is replaced, and that a read error while reading ahead is not retried during the pass. ``unit/tileseq`` raises the hold at random, rewinds while it is high and raises the mode in the last held cycle, and checks that nothing is offered while held, that every output is covered once, and that the first TRIPLE tile is offered within N/2 + 3 cycles of the hold falling. It also runs chains of six layers in PERF with two layers in flight, the descriptor inverted outside its start cycle, random withdrawal of ``i_may_issue`` and ``i_read_ok``, rewinds into either layer and restarts of the newest one. Its model expects every tile of the older layer before any of the newer, the newer layer again from its first tile after a rewind into the older one, every output of each layer retired once, and read and write spans that cover every byte the tile reads and writes. ``unit/feed`` runs each mode change (PERF to DUAL, DUAL to TRIPLE, PERF to TRIPLE) with a flush once ``o_chain_empty`` is high and bit flips planted in skew registers just before it, checks that no flip reaches the chain outputs and that the new tiles are fed exactly, shows that the same flip does reach the outputs without the flush, and checks that a tile is taken only within 32 operands of the end of the tile ahead. It starts every layer in the other context, feeds pairs of layers back to back with different kernels, channel counts, formats and strides, so that the newer layer's first tile is fetched while the older one's last tile is fed, and checks that no operand enters the chain lanes while ``i_release`` is low.
+The unit testbenches of the command processor, the tile sequencer and the feeder test the mode state machine from the specification. ``unit/cmd`` keeps a cycle-by-cycle model of the state table and compares ``o_mode_state``, ``o_issue_hold``, ``o_flush`` and ``o_tile_mode`` with it in every cycle of every layer of a job without injected faults, with a model of the feeders' chain that empties a random time after the hold rises. Directed cases cover each event of the meeting table: a further rise in DRAIN, REGROUP and RESUME, an escalation in each state, the layer ending in QUIESCE, DRAIN and REGROUP, a job abort in DRAIN, a layer replay, a rise with no layer, a reset in each state, ``i_policy_mode`` and ``i_job_block``. It counts every transition of the table and fails if one is never seen. Its model of the compute side keeps up to two layers in flight, each with its own issue time and write time, and drives ``i_issue_done`` for the newest layer. Against it the testbench checks that a layer starts beside another only after that one's last issue and never with WAIT, that contexts alternate from 0 in each job, that an overlapped start in a higher mode comes in REGROUP with the flush, that the tile mode never falls while a layer is in flight, that a restart names the newest layer and aborts nothing, that an escalation of the older layer lasts until that layer is written, that a job abort cancels both layers, that a layer in flight ending while the next one waits in DRAIN returns the state to RUN and lets the next one start without a regroup, and that with ``LAYER_REPLAY`` set a start that waits for a higher mode behind a layer whose last issue is taken back in QUIESCE (as a depthwise cancel does) restarts nothing and starts in RUN once the issue is done again, while a rise of ``MODE_FLOOR`` in the same sequence restarts the layer in flight. Directed cases of descriptor read-ahead check that a job queued during a self-test pass has its first descriptor read once, before its take, also where the queued job is replaced, and that a read error while reading ahead is not retried during the pass. ``unit/tileseq`` raises the hold at random, rewinds while it is high and raises the mode in the last held cycle, and checks that nothing is offered while held, that every output is covered once, and that the first TRIPLE tile is offered within N/2 + 3 cycles of the hold falling. It also runs chains of six layers in PERF with two layers in flight, the descriptor inverted outside its start cycle, random withdrawal of ``i_may_issue`` and ``i_read_ok``, rewinds into either layer and restarts of the newest one. Its model expects every tile of the older layer before any of the newer, the newer layer again from its first tile after a rewind into the older one, every output of each layer retired once, and read and write spans that cover every byte the tile reads and writes. ``unit/feed`` runs each mode change (PERF to DUAL, DUAL to TRIPLE, PERF to TRIPLE) with a flush once ``o_chain_empty`` is high and bit flips planted in skew registers just before it, checks that no flip reaches the chain outputs and that the new tiles are fed exactly, shows that the same flip does reach the outputs without the flush, and checks that a tile is taken only within 32 operands of the end of the tile ahead. It starts every layer in the other context, feeds pairs of layers back to back with different kernels, channel counts, formats and strides, so that the newer layer's first tile is fetched while the older one's last tile is fed, and checks that no operand enters the chain lanes while ``i_release`` is low.
    * - ``fault_campaign``
      - The flips of ``fault_inject`` in larger numbers, on a 3x3 layer of 32 output channels with INT32 outputs and a reduction length of 144, with 16 INT8 input channels (``+format=int8``) or 31 INT4 input channels (``+format=int4``). The layer has 8x8 outputs in PERF, 4x8 in DUAL and 4x4 in TRIPLE, two full tiles in each mode, so that every PE holds operands and a flip may land on either side of the tile boundary. ``+modes=MASK`` picks PERF (1), DUAL (2) and TRIPLE (4), ``+perf_flips=N`` and ``+redundant_flips=N`` set the flips per class. Each flip hits a random bit of a random PE at a random cycle of its own layer execution. PERF counts the flips that wrote at least one wrong output. DUAL requires a replay and a fault record for every flip that counted a mismatch, no escalation, and no wrong byte written. TRIPLE requires no mismatch, no replay and no wrong byte. Every mode ends with a store and a memory comparison. The test prints one tally line per mode and class, and the PERF vulnerability with its 95% Wilson score interval.
    * - ``feed_mode_flip``

@@ -56,6 +56,8 @@ module chw_cmd_mode
   logic               hold_nxt;
   logic               flush_r;
   logic               restart_r;
+  logic               rise_seen_r;
+  logic               rise_seen_nxt;
   mode_e              tile_mode_r;
   mode_e              change_mode_r;
   mode_e              fault_level_r  [LAYER_CTXS];
@@ -120,8 +122,21 @@ module chw_cmd_mode
     end
   end
 
-  assign drain_done  = (mode_state_r == MST_DRAIN) && i_chain_empty && !i_layer_leave && !i_abort;
-  assign replay_take = drain_done && i_layer_replay && i_job_run && !i_change_req;
+  assign drain_done = (mode_state_r == MST_DRAIN) && i_chain_empty && !i_layer_leave && !i_abort;
+
+  // Note a rise for the layers in flight from the cycle the sequence is entered to the end of
+  // DRAIN. A sequence entered only for a waiting start restarts nothing, because a depthwise
+  // cancel takes that start's request away and the restart would then hit the depthwise layer.
+  always_comb begin
+    rise_seen_nxt = 1'b0;
+    case (mode_state_r)
+      MST_RUN, MST_RESUME: rise_seen_nxt = mode_rise;
+      MST_QUIESCE, MST_DRAIN: rise_seen_nxt = rise_seen_r || mode_rise;
+      default: rise_seen_nxt = 1'b0;
+    endcase
+  end
+
+  assign replay_take = drain_done && i_layer_replay && i_job_run && !i_change_req && rise_seen_nxt;
 
   // Step the mode state machine
   always_comb begin
@@ -165,11 +180,13 @@ module chw_cmd_mode
       hold_r       <= 1'b0;
       flush_r      <= 1'b0;
       restart_r    <= 1'b0;
+      rise_seen_r  <= 1'b0;
     end else begin
       mode_state_r <= mode_state_nxt;
       hold_r       <= hold_nxt;
       flush_r      <= drain_done;
       restart_r    <= replay_take;
+      rise_seen_r  <= rise_seen_nxt && (mode_state_nxt != MST_RUN);
     end
   end
 
@@ -375,6 +392,9 @@ module chw_cmd_mode
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_restart);
   c_regroup_start :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_change_start);
+  c_regroup_start_only :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_done && i_layer_replay && i_job_run && !i_change_req && !rise_seen_nxt);
   c_regroup_run :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RUN);

@@ -87,8 +87,9 @@ module chw_layer_ctl
   localparam int RECORDS = 2 * HOLD_SLOTS;
   localparam int REC_W = $clog2(RECORDS);
   localparam int PTR_W = REC_W + 1;
-  localparam int GAP = 2 * N + 8;
-  localparam int GAP_W = $clog2(GAP + 1);
+  localparam int ARRAY_GAP = 2 * N + 8;
+  localparam int DW_GAP = 1;
+  localparam int GAP_W = $clog2(ARRAY_GAP + 1);
   localparam int PICK_W = $clog2(LAYER_CTXS + 1);
 
   // Pending write of one issued tile
@@ -176,6 +177,7 @@ module chw_layer_ctl
   logic                                       want_dw;
   logic      [     GAP_W-1:0]                 quiet_r;
   logic                                       quiet;
+  logic                                       quiet_done;
 
   // Test two byte spans for a common byte
   function automatic logic meets(input logic [ADDR_W-1:0] a_lo, input logic [ADDR_W-1:0] a_hi,
@@ -497,7 +499,7 @@ module chw_layer_ctl
     end
   end
 
-  // Switch the checker input to the oldest layer not yet in it, once the current engine is quiet
+  // Switch the checker input to the oldest layer not yet in it, once the engine it leaves is quiet
   always_comb begin
     want_dw = sel_dw_r;
     if (active_r[young] && !entered_r[young]) begin
@@ -508,18 +510,23 @@ module chw_layer_ctl
     end
   end
 
+  // The depthwise engine reports empty only once its last result has left its drain lanes, and
+  // the array's first result then comes at least max(K, 32) + 3 cycles after its release, which
+  // keeps the checker's spacing of N cycles. The feeder reports empty while its last results are
+  // still in the array, so leaving the array waits for them to drain and for that spacing.
   assign quiet = sel_dw_r ? i_dw_quiet : i_feed_quiet;
+  assign quiet_done = sel_dw_r ? (quiet_r >= GAP_W'(DW_GAP)) : (quiet_r == GAP_W'(ARRAY_GAP));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sel_dw_r <= 1'b0;
       quiet_r  <= '0;
-    end else if ((want_dw != sel_dw_r) && (quiet_r == GAP_W'(GAP))) begin
+    end else if ((want_dw != sel_dw_r) && quiet_done) begin
       sel_dw_r <= want_dw;
       quiet_r  <= '0;
     end else if (!quiet) begin
       quiet_r <= '0;
-    end else if (quiet_r != GAP_W'(GAP)) begin
+    end else if (quiet_r != GAP_W'(ARRAY_GAP)) begin
       quiet_r <= quiet_r + 1'b1;
     end
   end

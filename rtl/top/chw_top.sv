@@ -968,6 +968,27 @@ module chw_top
     mode_state inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP} |-> !(tile_valid && tile_ready));
   a_flush_feed_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) feed_flush |-> feed_chain_empty);
+
+  // Lose no result at a switch of the checker input: the engine it does not select drains nothing
+  logic array_drain_live;
+  logic dw_drain_live;
+
+  always_comb begin
+    array_drain_live = 1'b0;
+    dw_drain_live    = 1'b0;
+    for (int j = 0; j < N; j++) begin
+      for (int p = 0; p < CHAIN_PAR; p++) begin
+        array_drain_live |= drain_lanes[j][p].valid;
+        dw_drain_live |= dw_drain[j][p].valid;
+      end
+    end
+  end
+
+  a_unselected_array_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_dw && !st_active |-> !array_drain_live);
+  a_unselected_dw_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !check_dw |-> !dw_drain_live);
 `endif
 
 endmodule

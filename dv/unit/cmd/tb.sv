@@ -894,7 +894,7 @@ module tb;
         end
         layer_run_m = (flight.size() > 0);
       end
-      issue_done = overlap_on && layer_run_m && (flight[$].issue_left == 0);
+      issue_done = overlap_on && layer_run_m && (flight[$].issue_left == 0) && !take_back;
       if (xfer_busy_m && cur.inject == INJ_RANGE_XFER && xfer_idx_m == cur.inject_idx && !layer_run_m
           && layer_tail == 0 && xfer_left == 1) begin
         range_error = 1'b1;
@@ -911,6 +911,9 @@ module tb;
   bit drain_stall = 1'b0;
   int drain_left = 0;
   int drain_max = 30;
+
+  // Last tiles of the layer in flight taken back in QUIESCE, as a depthwise cancel does
+  bit take_back = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -2308,6 +2311,50 @@ module tb;
               "the waiting layer starts alone in its mode without a regroup");
       end
     join
+
+    // A start that waits for a higher mode behind a layer whose last tiles are taken back in
+    // QUIESCE restarts nothing under LAYER_REPLAY, and starts in RUN once they are issued again.
+    // With MODE_FLOOR raised during the sequence as well, the layer in flight restarts.
+    for (int rep = 0; rep < 2; rep++) begin
+      layer_replay = 1'b1;
+      plain_layers(2, descs);
+      descs[1].min_mode = 1;
+      descs[1].wait_flag = 1'b0;
+      add_job(descs, INJ_NONE, 0, 1'b0);
+      fork
+        run_jobs();
+        begin
+          longint at;
+          int replays;
+          int flushes;
+          wait_layers(1);
+          replays = replays_seen;
+          drain_stall = 1'b1;
+          wait_state(MST_QUIESCE, 400, at);
+          take_back = 1'b1;
+          if (rep == 1) floor_mode = MODE_DUAL;
+          wait_state(MST_DRAIN, 4, at);
+          repeat (5) @(negedge clk);
+          drain_stall = 1'b0;
+          wait_state(MST_RESUME, 100, at);
+          $display("overlap: start waiting behind taken-back tiles, floor %0d: %0d restarts",
+                   floor_mode, replays_seen - replays);
+          check(replays_seen == replays + rep, $sformatf(
+                "%0d restarts where the sequence was entered for a waiting start (floor %0d)",
+                replays_seen - replays, floor_mode));
+          check(tile_mode == MODE_DUAL, "REGROUP takes the waiting start's mode");
+          check(flight.size() == 1, "the waiting layer has not started");
+          @(negedge clk);
+          flushes = flush_count;
+          take_back = 1'b0;
+          while (!layer_start && layer_run_m) @(negedge clk);
+          check(layer_start && mode_state == MST_RUN && flush_count == flushes,
+                "the waiting layer starts in RUN once the last tiles are issued again");
+          floor_mode = MODE_PERF;
+        end
+      join
+    end
+    layer_replay = 1'b0;
 
     // A job abort cancels both layers, also after escalations, whose fault levels it ends
     escalate_pct = 2;
