@@ -195,10 +195,14 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - A chained pair across the two engines, ``CONV`` then ``DWCONV`` or the reverse, run clean, then with the alert 0, 40 and 80 cycles after the second layer starts, and as three chained layers from PERF, DUAL and TRIPLE. The results must equal the model, and the alert figure, which counts a depthwise tile at its credit take as in ``mode_alert_boundary``, must meet one tile time of the second layer plus 100 cycles. ``overlap_dw_conv`` also flips an accumulator bit of depthwise lane 0 in a DUAL depthwise layer just after the convolution behind it starts, retried with later flips up to five times until a replay is counted, and the one fault record must name the depthwise layer.
    * - ``overlap_dw_span``
      - A 3x3 ``CONV`` layer (64 to 32 channels, 8x16 outputs, K = 576) followed without ``WAIT`` by an unchained padded ``DWCONV`` layer (32 channels, 8x16) whose input starts at the byte after the convolution's last output byte, with dense pitches (32 and 512). The pair runs clean, with both layers at ``MIN_MODE`` TRIPLE, and with the alert 1 and 41 cycles after the depthwise layer starts. In each run but the clean one, the depthwise layer's first TRIPLE tile must take its credit while bytes of the convolution's output are still unwritten, and with the alert the figure, counted at that credit take, must meet the depthwise tile time plus 100 cycles (133). The results must equal the model.
+   * - ``overlap_dw_alert_stream``
+     - A ``DWCONV`` layer (3x3, stride 1, 32 channels, 16x32 outputs, one tile per output row) followed without ``WAIT`` by a 1x1 ``CONV`` layer with 32 input channels (K = 32, bound 132) that reads its output, with the alert 0, 5, 10, 20 and 40 cycles after the depthwise layer's last tile starts to stream and no depthwise tile queued behind it. The stream start is taken in the same run from that tile's tag, which reaches the drain checker two cycles after the first stream step. The alert for offset 0 is aimed from the tag of the tile before it and the 33 stream steps of a row start, and every other offset from the last tile's own tag. Each run checks its offset against the last tile's tag, checks that no depthwise tile was cancelled, and prints the figure from the alert to the convolution's first TRIPLE tile, taken by the feeder, which must meet the bound. The convolution must issue every tile once in TRIPLE, and both layers' results must equal the model.
    * - ``overlap_paced``
      - A 1x1 layer with INT32 output, paced by post-processing, followed by an independent 3x3 layer without ``WAIT``. The pair runs clean, with the alert 0 to 2 cycles after the paced layer's sixth tile (bound: its steady issue interval plus 100 cycles) with the alert as the second layer starts, and with the alert just after the second layer's first tile has taken a credit, so that DRAIN feeds that 288-cycle tile while the paced layer holds the other credits (bound: the second layer's tile time plus 100 cycles in both). The second layer's input is placed just above the first layer's output, so its padded first tiles must not wait for the first layer's writes. The results must equal the model.
    * - ``overlap_layer_replay``
      - ``CTRL.LAYER_REPLAY`` set, a 3x3 layer with 2x2 max pooling (stride 1 and 2) retiring and a 1x1 layer issuing, and the mode raised by the alert or by ``MODE_FLOOR`` once the second layer has issued one to four tiles. Only the issuing layer may restart, from pixel 0 and channel 0 with every tile in the new mode, the retiring layer must be written once, and the results must equal the model. The alert figure is printed.
+   * - ``overlap_dw_layer_replay``
+     - ``CTRL.LAYER_REPLAY`` with depthwise layers, counting depthwise tiles at their credit take and at the drain checker through a probe of the engine. A ``DWCONV`` layer (8x32 outputs, 32 channels) is followed without ``WAIT`` by a 1x1 ``CONV`` layer with ``MIN_MODE`` TRIPLE. With ``LAYER_REPLAY`` clear and then set, the depthwise layer must take its 8 PERF credits, have its last one or two tiles cancelled, and then issue exactly the TRIPLE tiles that cover the cancelled tiles' outputs (ceil(P / 16) x ceil(C / 8) for each), with no restart. With the alert raised as the mode change for the waiting start enters QUIESCE, so that the alert level is up before DRAIN ends, the depthwise layer must restart once with all its 64 TRIPLE tiles from pixel 0 and channel 0. An alert after the fifth tag of a 10x40x44 ``DWCONV`` layer must restart it once with its 180 TRIPLE tiles, and an alert 1, 4 and 16 cycles after a ``CONV`` to ``DWCONV`` boundary must restart the depthwise layer once with its 50 TRIPLE tiles while the convolution finishes once in PERF. In every case at most two PERF tiles may be cancelled, the convolution must issue all its tiles once in TRIPLE and after the depthwise layer's last tile where it runs second, each output must be written once per execution, and the results must equal the model. The alert figures are printed and checked against 132 cycles.
    * - ``overlap_mode_rise``
      - A ``DWCONV`` layer followed without ``WAIT`` by a layer whose ``MIN_MODE`` is above the tile mode in use, so that the engine cancels the first layer's queued last tiles in the mode change that the start waits for: ``DWCONV`` to ``DWCONV`` at stride 1 and 2, reading the first layer's output or an input of its own, with ``MIN_MODE`` DUAL and TRIPLE, then ``DWCONV`` to ``CONV`` in TRIPLE, and a ``CONV``, a ``DWCONV`` with INT4 output and an independent stride-2 ``DWCONV`` in TRIPLE. Every job must complete, tiles must run in the raised mode, and the results must equal the model.
    * - ``selftest_clean``

@@ -1136,6 +1136,24 @@ package chw_tb_dw_pkg;
   // Set by a test that flips the lane control copies, whose upsets break the lane invariants
   bit ctl_flips;
 
+  // Credit takes and tags of depthwise tiles with their cycles, kept while a test records them
+  bit recording;
+  chw_pkg::tile_tag_t taken[$];
+  longint unsigned taken_cycle[$];
+  chw_pkg::tile_tag_t streamed[$];
+  longint unsigned streamed_cycle[$];
+  longint unsigned drain_last_cycle;
+
+  // Start a new record of credit takes and tags
+  function automatic void record_start();
+    taken.delete();
+    taken_cycle.delete();
+    streamed.delete();
+    streamed_cycle.delete();
+    drain_last_cycle = 0;
+    recording = 1;
+  endfunction
+
   int req_lane;
   dw_flip_kind_e req_kind;
   int req_bit;
@@ -1179,6 +1197,22 @@ module chw_tb_dw_probe
       if (g_dw.u_dw.o_credit_take === 1'b1 && g_dw.u_dw.u_seq.o_tile.tag.mode == MODE_TRIPLE
           && triple_issue_after != 0 && triple_issue_cycle == 0 && cycle >= triple_issue_after)
         triple_issue_cycle = cycle;
+    end
+  end
+
+  // Record credit takes and tags once the output monitor has counted the cycle
+  always @(posedge i_clk) begin
+    #0;
+    if (i_rst_n === 1'b1 && recording) begin
+      if (g_dw.u_dw.o_credit_take === 1'b1) begin
+        taken.push_back(g_dw.u_dw.u_seq.o_tile.tag);
+        taken_cycle.push_back(cycle);
+      end
+      if (g_dw.u_dw.o_tag_valid === 1'b1) begin
+        streamed.push_back(g_dw.u_dw.o_tag);
+        streamed_cycle.push_back(cycle);
+      end
+      if (|drain_valid_bits(g_dw.u_dw.o_drain)) drain_last_cycle = cycle;
     end
   end
 

@@ -2430,6 +2430,7 @@ package chw_tests_pkg;
   `include "chw_tests_dw.svh"
   `include "chw_tests_mode.svh"
   `include "chw_tests_overlap.svh"
+  `include "chw_tests_boundary.svh"
   `include "chw_tests_safety.svh"
   `include "chw_tests_soak.svh"
 
@@ -2584,6 +2585,8 @@ package chw_tests_pkg;
         t = create_soak(name, env);
         if (t != null) return t;
         t = create_overlap(name, env);
+        if (t != null) return t;
+        t = create_boundary(name, env);
         if (t != null) return t;
         return create_safety(name, env);
       end
