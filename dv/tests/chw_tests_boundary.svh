@@ -3,6 +3,7 @@
 // Helpers that count depthwise tiles at their credit take and at the drain checker
 class chw_boundary_test extends chw_overlap_test;
   localparam int WAIT_LIMIT = 200000;
+  localparam string MODE_NAMES[3] = '{"PERF", "DUAL", "TRIPLE"};
 
   function new(chw_env env, string name);
     super.new(env, name);
@@ -121,17 +122,19 @@ class chw_boundary_test extends chw_overlap_test;
     chw_log::check(e != null, $sformatf("%s: no layer started within %0d cycles", name, n));
   endtask
 
-  // Check that the tiles of an array layer's execution are all TRIPLE and as many as its geometry
-  function void check_array_triple(chw_tb_mon_pkg::chw_exec e, chw_layer_cfg l, string tag);
+  // Check that an array layer ran once with every tile in one mode, as many as its geometry gives
+  function void check_array_mode(chw_tb_mon_pkg::chw_exec e, chw_layer_cfg l, int mode,
+                                 string tag);
     int wrong_mode;
     if (e == null) return;
     wrong_mode = 0;
-    foreach (e.tiles[i]) if (e.tiles[i].mode != chw_pkg::MODE_TRIPLE) wrong_mode++;
-    chw_log::note($sformatf("%s: CONV layer issued %0d tiles, %0d of them not TRIPLE, expected %0d TRIPLE",
-                            tag, e.tiles.size(), wrong_mode, tiles_in(l, 2)));
-    chw_log::check(e.tiles.size() == tiles_in(l, 2) && wrong_mode == 0, $sformatf(
-                   "%s: CONV layer issued %0d tiles with %0d not TRIPLE, expected %0d TRIPLE tiles",
-                   tag, e.tiles.size(), wrong_mode, tiles_in(l, 2)));
+    foreach (e.tiles[i]) if (int'(e.tiles[i].mode) != mode) wrong_mode++;
+    chw_log::note($sformatf("%s: CONV layer issued %0d tiles, %0d of them in another mode than %s, expected %0d",
+                            tag, e.tiles.size(), wrong_mode, MODE_NAMES[mode], tiles_in(l, mode)));
+    chw_log::check(e.tiles.size() == tiles_in(l, mode) && wrong_mode == 0, $sformatf(
+                   "%s: CONV layer issued %0d tiles with %0d not %s, expected %0d %s tiles", tag,
+                   e.tiles.size(), wrong_mode, MODE_NAMES[mode], tiles_in(l, mode),
+                   MODE_NAMES[mode]));
     chw_log::check(e.restarts == 0, $sformatf("%s: CONV layer restarted %0d times", tag,
                                               e.restarts));
   endfunction
@@ -210,7 +213,7 @@ class test_overlap_dw_alert_stream extends chw_boundary_test;
                   budget));
     chw_log::check(latency >= 0 && latency <= budget, $sformatf(
                    "%s: alert to first TRIPLE tile %0d cycles, bound %0d", tag, latency, budget));
-    check_array_triple(conv, b, tag);
+    check_array_mode(conv, b, 2, tag);
     alert_off();
   endtask
 
@@ -249,7 +252,7 @@ class test_overlap_dw_alert_stream extends chw_boundary_test;
 endclass
 
 // CTRL.LAYER_REPLAY with depthwise layers: a start that waits for a higher mode behind a
-// depthwise layer, an alert inside a depthwise layer, and an alert just after a CONV to DWCONV
+// depthwise layer, a rise inside a depthwise layer, and an alert just after a CONV to DWCONV
 // boundary
 class test_overlap_dw_layer_replay extends chw_boundary_test;
   function new(chw_env env);
@@ -261,14 +264,15 @@ class test_overlap_dw_layer_replay extends chw_boundary_test;
     env.axil.wr(REG_CTRL, replay ? (CTRL_ENABLE | CTRL_LAYER_REPLAY) : CTRL_ENABLE);
   endtask
 
-  // Print and check the tiles of a depthwise layer that was restarted in TRIPLE: every tile
+  // Print and check the tiles of a depthwise layer that was restarted in a mode: every tile
   // again from its first, as many as its geometry gives, and each reaching the drain checker
-  function void check_dw_restarted(chw_tb_mon_pkg::chw_exec e, chw_layer_cfg l, string tag);
+  function void check_dw_restarted(chw_tb_mon_pkg::chw_exec e, chw_layer_cfg l, int mode,
+                                   string tag);
     chw_pkg::tile_tag_t perf_takes[$];
     chw_pkg::tile_tag_t perf_tags[$];
-    chw_pkg::tile_tag_t triple_takes[$];
-    chw_pkg::tile_tag_t triple_tags[$];
-    chw_pkg::tile_tag_t dual_takes[$];
+    chw_pkg::tile_tag_t new_takes[$];
+    chw_pkg::tile_tag_t new_tags[$];
+    chw_pkg::tile_tag_t other_takes[$];
     int wrong_mode;
     if (e == null || e.ctx < 0) begin
       chw_log::check(0, $sformatf("%s: the depthwise layer's context is unknown", tag));
@@ -276,52 +280,105 @@ class test_overlap_dw_layer_replay extends chw_boundary_test;
     end
     dw_tags(1, e.ctx, 0, perf_takes);
     dw_tags(0, e.ctx, 0, perf_tags);
-    dw_tags(1, e.ctx, 1, dual_takes);
-    dw_tags(1, e.ctx, 2, triple_takes);
-    dw_tags(0, e.ctx, 2, triple_tags);
+    dw_tags(1, e.ctx, mode, new_takes);
+    dw_tags(0, e.ctx, mode, new_tags);
+    dw_tags(1, e.ctx, 3 - mode, other_takes);
     chw_log::note($sformatf(
-                  "%s: depthwise layer took %0d PERF credits (%0d reached the drain checker) and %0d TRIPLE credits (%0d reached it), expected %0d TRIPLE, %0d restarts",
-                  tag, perf_takes.size(), perf_tags.size(), triple_takes.size(),
-                  triple_tags.size(), dw_tile_count(l, 2), e.restarts));
+                  "%s: depthwise layer took %0d PERF credits (%0d reached the drain checker) and %0d %s credits (%0d reached it), expected %0d %s, %0d restarts",
+                  tag, perf_takes.size(), perf_tags.size(), new_takes.size(), MODE_NAMES[mode],
+                  new_tags.size(), dw_tile_count(l, mode), MODE_NAMES[mode], e.restarts));
     chw_log::check(e.restarts == 1, $sformatf("%s: depthwise layer restarted %0d times, expected 1",
                                               tag, e.restarts));
-    chw_log::check(triple_takes.size() == dw_tile_count(l, 2) &&
-                       triple_tags.size() == dw_tile_count(l, 2) && dual_takes.size() == 0,
+    chw_log::check(new_takes.size() == dw_tile_count(l, mode) &&
+                       new_tags.size() == dw_tile_count(l, mode) && other_takes.size() == 0,
                    $sformatf(
-                   "%s: depthwise layer took %0d TRIPLE and %0d DUAL credits with %0d TRIPLE tags, expected %0d TRIPLE tiles",
-                   tag, triple_takes.size(), dual_takes.size(), triple_tags.size(),
-                   dw_tile_count(l, 2)));
-    if (triple_takes.size() != 0)
-      chw_log::check(triple_takes[0].pixel_base == 0 && triple_takes[0].band_base == 0, $sformatf(
+                   "%s: depthwise layer took %0d %s and %0d %s credits with %0d %s tags, expected %0d %s tiles",
+                   tag, new_takes.size(), MODE_NAMES[mode], other_takes.size(),
+                   MODE_NAMES[3-mode], new_tags.size(), MODE_NAMES[mode], dw_tile_count(l, mode),
+                   MODE_NAMES[mode]));
+    if (new_takes.size() != 0)
+      chw_log::check(new_takes[0].pixel_base == 0 && new_takes[0].band_base == 0, $sformatf(
                      "%s: restarted depthwise layer began at pixel %0d channel %0d", tag,
-                     triple_takes[0].pixel_base, triple_takes[0].band_base));
+                     new_takes[0].pixel_base, new_takes[0].band_base));
     chw_log::check(perf_tags.size() <= perf_takes.size() &&
                        perf_takes.size() - perf_tags.size() <= 2, $sformatf(
                    "%s: %0d PERF credit takes of the depthwise layer and %0d PERF tags, so %0d were cancelled, expected at most 2",
                    tag, perf_takes.size(), perf_tags.size(), perf_takes.size() - perf_tags.size()));
     wrong_mode = 0;
-    foreach (e.tiles[i]) if (e.tiles[i].mode != chw_pkg::MODE_TRIPLE) wrong_mode++;
-    chw_log::check(e.tiles.size() == dw_tile_count(l, 2) && wrong_mode == 0, $sformatf(
-                   "%s: restarted depthwise execution has %0d tiles, %0d not TRIPLE, expected %0d",
-                   tag, e.tiles.size(), wrong_mode, dw_tile_count(l, 2)));
+    foreach (e.tiles[i]) if (int'(e.tiles[i].mode) != mode) wrong_mode++;
+    chw_log::check(e.tiles.size() == dw_tile_count(l, mode) && wrong_mode == 0, $sformatf(
+                   "%s: restarted depthwise execution has %0d tiles, %0d not %s, expected %0d",
+                   tag, e.tiles.size(), wrong_mode, MODE_NAMES[mode], dw_tile_count(l, mode)));
   endfunction
 
-  // DWCONV A and a CONV B with MIN_MODE TRIPLE that waits to start behind it, with the alert
+  // Print and check the tiles of a depthwise layer whose queued last tiles were cancelled for a
+  // waiting start: every PERF tile once, the last one or two cancelled, then exactly the tiles of
+  // the new mode that cover the cancelled ones, and no restart
+  function void check_dw_recovered(chw_tb_mon_pkg::chw_exec e, chw_layer_cfg l, int mode,
+                                   string tag);
+    chw_pkg::tile_tag_t perf_takes[$];
+    chw_pkg::tile_tag_t lost[$];
+    int lost_index[$];
+    chw_pkg::tile_tag_t new_takes[$];
+    chw_pkg::tile_tag_t new_tags[$];
+    chw_pkg::tile_tag_t other_takes[$];
+    bit lost_cells[longint];
+    bit new_cells[longint];
+    int expected;
+    bit youngest;
+    dw_tags(1, e.ctx, 0, perf_takes);
+    dw_cancelled(e.ctx, 0, lost, lost_index);
+    dw_tags(1, e.ctx, mode, new_takes);
+    dw_tags(0, e.ctx, mode, new_tags);
+    dw_tags(1, e.ctx, 3 - mode, other_takes);
+    expected = 0;
+    youngest = 1;
+    foreach (lost[i]) begin
+      expected += cover_count(lost[i], mode);
+      if (lost_index[i] < perf_takes.size() - lost.size()) youngest = 0;
+    end
+    cover_cells(lost, lost_cells);
+    cover_cells(new_tags, new_cells);
+    chw_log::note($sformatf(
+                  "%s: depthwise layer took %0d PERF credits, %0d cancelled, then %0d %s credits (%0d tags), expected %0d PERF and %0d %s",
+                  tag, perf_takes.size(), lost.size(), new_takes.size(), MODE_NAMES[mode],
+                  new_tags.size(), dw_tile_count(l, 0), expected, MODE_NAMES[mode]));
+    chw_log::check(perf_takes.size() == dw_tile_count(l, 0), $sformatf(
+                   "%s: %0d PERF credit takes, expected %0d", tag, perf_takes.size(),
+                   dw_tile_count(l, 0)));
+    chw_log::check(lost.size() >= 1 && lost.size() <= 2 && youngest, $sformatf(
+                   "%s: %0d PERF tiles cancelled, %s the youngest, expected the last one or two",
+                   tag, lost.size(), youngest ? "all" : "not all"));
+    chw_log::check(new_takes.size() == expected && new_tags.size() == expected &&
+                       other_takes.size() == 0, $sformatf(
+                   "%s: %0d %s and %0d %s credit takes with %0d %s tags, expected %0d %s tiles covering the cancelled ones",
+                   tag, new_takes.size(), MODE_NAMES[mode], other_takes.size(), MODE_NAMES[3-mode],
+                   new_tags.size(), MODE_NAMES[mode], expected, MODE_NAMES[mode]));
+    chw_log::check(same_cells(lost_cells, new_cells), $sformatf(
+                   "%s: the %s tiles cover %0d outputs, the cancelled tiles %0d, and the two differ",
+                   tag, MODE_NAMES[mode], new_cells.size(), lost_cells.size()));
+    chw_log::check(e.restarts == 0, $sformatf("%s: depthwise layer restarted %0d times", tag,
+                                              e.restarts));
+  endfunction
+
+  // DWCONV A and a CONV B with a higher MIN_MODE that waits to start behind it, with the alert
   // raised as the mode change for B's start enters QUIESCE or without it
-  task waiting_case(bit replay, bit alert);
+  task waiting_case(bit replay, bit alert, int mode);
     chw_layer_cfg a;
     chw_layer_cfg b;
     chw_job j;
     chw_tb_mon_pkg::chw_exec dw;
     bit ok;
     int restarts;
+    int new_mode;
     longint unsigned conv_first;
     string tag;
-    tag = $sformatf("%s waiting start, LAYER_REPLAY %0d%s", name, replay,
+    tag = $sformatf("%s waiting %s start, LAYER_REPLAY %0d%s", name, MODE_NAMES[mode], replay,
                     alert ? ", alert in its DRAIN" : "");
+    new_mode = alert ? 2 : mode;
     a = dw_layer(0, 8, 32, 32);
     b = plain_layer(1, 1, 0, 8, 32, 32, 32);
-    b.min_mode = 2'd2;
+    b.min_mode = 2'(mode);
     set_replay(replay);
     j = pair_job(a, b, 1, tag);
     restarts = chw_tb_mon_pkg::restarts;
@@ -356,76 +413,41 @@ class test_overlap_dw_layer_replay extends chw_boundary_test;
                               margin));
       chw_log::check(margin >= 0, $sformatf("%s: the alert level missed DRAIN by %0d cycles", tag,
                                             -margin));
-      check_dw_restarted(dw, a, tag);
+      check_dw_restarted(dw, a, new_mode, tag);
       chw_log::check(chw_tb_mon_pkg::restarts - restarts == 1, $sformatf(
                      "%s: %0d layer restarts, expected 1 of the depthwise layer", tag,
                      chw_tb_mon_pkg::restarts - restarts));
     end else begin
-      chw_pkg::tile_tag_t perf_takes[$];
-      chw_pkg::tile_tag_t lost[$];
-      int lost_index[$];
-      chw_pkg::tile_tag_t triple_takes[$];
-      chw_pkg::tile_tag_t triple_tags[$];
-      chw_pkg::tile_tag_t dual_takes[$];
-      bit lost_cells[longint];
-      bit triple_cells[longint];
-      int expected;
-      bit youngest;
-      dw_tags(1, dw.ctx, 0, perf_takes);
-      dw_cancelled(dw.ctx, 0, lost, lost_index);
-      dw_tags(1, dw.ctx, 1, dual_takes);
-      dw_tags(1, dw.ctx, 2, triple_takes);
-      dw_tags(0, dw.ctx, 2, triple_tags);
-      expected = 0;
-      youngest = 1;
-      foreach (lost[i]) begin
-        expected += cover_count(lost[i], 2);
-        if (lost_index[i] < perf_takes.size() - lost.size()) youngest = 0;
-      end
-      cover_cells(lost, lost_cells);
-      cover_cells(triple_tags, triple_cells);
-      chw_log::note($sformatf(
-                    "%s: depthwise layer took %0d PERF credits, %0d cancelled, then %0d TRIPLE credits (%0d tags), expected %0d PERF and %0d TRIPLE",
-                    tag, perf_takes.size(), lost.size(), triple_takes.size(), triple_tags.size(),
-                    dw_tile_count(a, 0), expected));
-      chw_log::check(perf_takes.size() == dw_tile_count(a, 0), $sformatf(
-                     "%s: %0d PERF credit takes, expected %0d", tag, perf_takes.size(),
-                     dw_tile_count(a, 0)));
-      chw_log::check(lost.size() >= 1 && lost.size() <= 2 && youngest, $sformatf(
-                     "%s: %0d PERF tiles cancelled, %s the youngest, expected the last one or two",
-                     tag, lost.size(), youngest ? "all" : "not all"));
-      chw_log::check(triple_takes.size() == expected && triple_tags.size() == expected &&
-                         dual_takes.size() == 0, $sformatf(
-                     "%s: %0d TRIPLE and %0d DUAL credit takes with %0d TRIPLE tags, expected %0d TRIPLE tiles covering the cancelled ones",
-                     tag, triple_takes.size(), dual_takes.size(), triple_tags.size(), expected));
-      chw_log::check(same_cells(lost_cells, triple_cells), $sformatf(
-                     "%s: the TRIPLE tiles cover %0d outputs, the cancelled tiles %0d, and the two differ",
-                     tag, triple_cells.size(), lost_cells.size()));
-      chw_log::check(chw_tb_mon_pkg::restarts == restarts && dw.restarts == 0, $sformatf(
+      check_dw_recovered(dw, a, new_mode, tag);
+      chw_log::check(chw_tb_mon_pkg::restarts == restarts, $sformatf(
                      "%s: %0d layer restarts, expected none", tag,
                      chw_tb_mon_pkg::restarts - restarts));
     end
 
-    // B runs every tile once in TRIPLE, after A's last tile has been issued
-    check_array_triple(chw_tb_mon_pkg::closed_last, b, tag);
-    chw_log::check(conv_first > last_take(dw.ctx, 2), $sformatf(
-                   "%s: the CONV layer's first tile came %0d cycles before the depthwise layer's last TRIPLE credit take",
-                   tag, int'(last_take(dw.ctx, 2)) - int'(conv_first)));
+    // B runs every tile once in the new mode, after A's last tile has been issued
+    check_array_mode(chw_tb_mon_pkg::closed_last, b, new_mode, tag);
+    chw_log::check(conv_first > last_take(dw.ctx, new_mode), $sformatf(
+                   "%s: the CONV layer's first tile came %0d cycles before the depthwise layer's last %s credit take",
+                   tag, int'(last_take(dw.ctx, new_mode)) - int'(conv_first),
+                   MODE_NAMES[new_mode]));
     alert_off();
   endtask
 
-  // An alert after the fifth tag of a DWCONV layer with a CONV layer queued behind it
-  task inside_case();
+  // A rise after the fifth tag of a DWCONV layer with a CONV layer queued behind it, by the alert
+  // to TRIPLE or by MODE_FLOOR to DUAL
+  task inside_case(bit floor);
     chw_layer_cfg a;
     chw_layer_cfg b;
     chw_job j;
     chw_tb_mon_pkg::chw_exec dw;
     bit ok;
     int restarts;
+    int mode;
     int latency;
-    longint unsigned triple_first;
+    longint unsigned first;
     string tag;
-    tag = $sformatf("%s alert inside the DWCONV layer", name);
+    tag = $sformatf("%s %s inside the DWCONV layer", name, floor ? "MODE_FLOOR" : "alert");
+    mode = floor ? 1 : 2;
     a = dw_layer(0, 10, 40, 44);
     b = plain_layer(1, 1, 0, 10, 40, 44, 16);
     set_replay(1);
@@ -436,7 +458,8 @@ class test_overlap_dw_layer_replay extends chw_boundary_test;
     wait_start(chw_tb_mon_pkg::executions, dw);
     ok = dw != null;
     if (ok) wait_tags(5, ok);
-    if (ok) env.sys.rad_alert <= 1'b1;
+    if (ok && floor) env.axil.wr(REG_MODE_FLOOR, 32'd1);
+    else if (ok) env.sys.rad_alert <= 1'b1;
     env.collect(j);
     env.check_memory(tag);
     chw_tb_dw_pkg::recording = 0;
@@ -444,19 +467,22 @@ class test_overlap_dw_layer_replay extends chw_boundary_test;
       alert_off();
       return;
     end
-    check_dw_restarted(dw, a, tag);
+    check_dw_restarted(dw, a, mode, tag);
     chw_log::check(chw_tb_mon_pkg::restarts - restarts == 1, $sformatf(
                    "%s: %0d layer restarts, expected 1 of the depthwise layer", tag,
                    chw_tb_mon_pkg::restarts - restarts));
-    check_array_triple(chw_tb_mon_pkg::closed_last, b, tag);
+    check_array_mode(chw_tb_mon_pkg::closed_last, b, mode, tag);
 
     // The first TRIPLE tile counts at its credit take, against a depthwise tile time of 32
-    triple_first = first_take(dw.ctx, 2);
-    latency = triple_first != 0 ? int'(triple_first - chw_tb_mon_pkg::alert_rise_cycle) : -1;
-    chw_log::note($sformatf("%s: alert to first TRIPLE tile %0d cycles, bound %0d", tag, latency,
-                            32 + 100));
-    chw_log::check(latency >= 0 && latency <= 32 + 100, $sformatf(
-                   "%s: alert to first TRIPLE tile %0d cycles, bound %0d", tag, latency, 32 + 100));
+    if (!floor) begin
+      first = first_take(dw.ctx, 2);
+      latency = first != 0 ? int'(first - chw_tb_mon_pkg::alert_rise_cycle) : -1;
+      chw_log::note($sformatf("%s: alert to first TRIPLE tile %0d cycles, bound %0d", tag,
+                              latency, 32 + 100));
+      chw_log::check(latency >= 0 && latency <= 32 + 100, $sformatf(
+                     "%s: alert to first TRIPLE tile %0d cycles, bound %0d", tag, latency,
+                     32 + 100));
+    end
     alert_off();
   endtask
 
@@ -472,7 +498,7 @@ class test_overlap_dw_layer_replay extends chw_boundary_test;
     int restarts;
     int latency;
     int wrong_mode;
-    longint unsigned triple_first;
+    longint unsigned first;
     string tag;
     tag = $sformatf("%s alert %0d cycles after a CONV to DWCONV boundary", name, delay);
     a = plain_layer(3, 3, 0, 10, 16, 32, 40, 0, 0, 1, 1, 1, 1);
@@ -507,14 +533,14 @@ class test_overlap_dw_layer_replay extends chw_boundary_test;
                    $sformatf(
                    "%s: CONV layer restarted %0d times with %0d tiles, %0d not PERF, expected %0d PERF tiles",
                    tag, conv.restarts, conv.tiles.size(), wrong_mode, tiles_in(a, 0)));
-    check_dw_restarted(dw, b, tag);
+    check_dw_restarted(dw, b, 2, tag);
     chw_log::check(chw_tb_mon_pkg::restarts - restarts == 1, $sformatf(
                    "%s: %0d layer restarts, expected 1 of the depthwise layer", tag,
                    chw_tb_mon_pkg::restarts - restarts));
 
     // The first TRIPLE tile counts at its credit take
-    triple_first = dw.ctx >= 0 ? first_take(dw.ctx, 2) : 0;
-    latency = triple_first != 0 ? int'(triple_first - chw_tb_mon_pkg::alert_rise_cycle) : -1;
+    first = dw.ctx >= 0 ? first_take(dw.ctx, 2) : 0;
+    latency = first != 0 ? int'(first - chw_tb_mon_pkg::alert_rise_cycle) : -1;
     chw_log::note($sformatf("%s: alert to first TRIPLE tile %0d cycles, bound %0d", tag, latency,
                             32 + 100));
     chw_log::check(latency >= 0 && latency <= 32 + 100, $sformatf(
@@ -530,11 +556,16 @@ class test_overlap_dw_layer_replay extends chw_boundary_test;
     env.axil.wr(REG_ALERT_MODE, 32'd2);
     env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
 
-    // A waiting start alone, without and with LAYER_REPLAY, then with the alert as well
-    waiting_case(0, 0);
-    waiting_case(1, 0);
-    waiting_case(1, 1);
-    inside_case();
+    // A waiting start alone, without and with LAYER_REPLAY and in both raised modes, then with
+    // the alert as well
+    waiting_case(0, 0, 2);
+    waiting_case(1, 0, 2);
+    waiting_case(1, 0, 1);
+    waiting_case(1, 1, 2);
+
+    // Rises inside a DWCONV layer and at a CONV to DWCONV boundary
+    inside_case(0);
+    inside_case(1);
     foreach (delays[k]) if (!env.axil.dead) boundary_case(delays[k]);
     set_replay(0);
   endtask
