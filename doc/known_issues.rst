@@ -8,9 +8,7 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-One test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`` also reads entries that begin with ``coverage test NAME``, which list a test that fails in its Verilator run alone.
-
-* ``test top/overlap_dw_layer_replay`` fails in its cases of a ``CONV`` layer with ``MIN_MODE`` TRIPLE or DUAL that waits to start behind a ``DWCONV`` layer with ``CTRL.LAYER_REPLAY`` set and no alert. The depthwise layer takes its 8 PERF credits, 2 are cancelled, and it then restarts from its first tile with 64 TRIPLE or 16 DUAL tiles, where "Mode changes" gives no restart and the 16 TRIPLE or 4 DUAL tiles that cover the two cancelled ones (design review R29). Its outputs still equal the model, and every other case of the test passes.
+No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`` also reads entries that begin with ``coverage test NAME``, which list a test that fails in its Verilator run alone.
 
 * ``coverage test unit/drain_floor_n4`` fails in Verilator with 1 of 29,423 checks. Its floor raises are aimed from cycle counts of the tiles that the testbench issues, and the test requires that no verdict falls within 4 cycles of a floor change that decides it, since the specification does not fix the cycle in which the checker compares an epoch with its floor. Verilator draws other random tiles from the same seed, and in the third PERF case with back-pressure one verdict fell within those 4 cycles (``floor raise, MODE_PERF, case 3, backpressure 1: 1 verdicts within 4 cycles of a floor change that decides them``). Every other check passed, no check of the design's verdicts failed, and the test passes in the simulator. The run left its coverage file, which the figures include.
 

@@ -472,6 +472,10 @@ class test_overlap_dw_layer_replay extends chw_boundary_test;
                    "%s: %0d layer restarts, expected 1 of the depthwise layer", tag,
                    chw_tb_mon_pkg::restarts - restarts));
     check_array_mode(chw_tb_mon_pkg::closed_last, b, mode, tag);
+    chw_log::check(chw_tb_mon_pkg::history_cycle.size() != 0 &&
+                       chw_tb_mon_pkg::history_cycle[0] > last_take(dw.ctx, mode), $sformatf(
+                   "%s: the CONV layer's first tile came before the restarted depthwise layer's last credit take",
+                   tag));
 
     // The first TRIPLE tile counts at its credit take, against a depthwise tile time of 32
     if (!floor) begin
