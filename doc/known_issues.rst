@@ -75,7 +75,7 @@ Layer overlap:
 * The read span of a depthwise tile covers the three input rows of its windows and the columns of a full run of the mode (34 columns at stride 1 and 65 at stride 2 in PERF and DUAL), and its write span a full run of output pixels, whatever the tile's pixel count. A short tile at the end of a row can therefore wait for bytes of the next row that it does not read.
 * The depthwise sequencer offers a tile no earlier than the third cycle after it loads the tile into its output register, so that its spans and then the read-after-write check are registered. The fetch queue of two tiles hides this inside a layer, and the 56x56 layer of ``unit/dw`` keeps its 83.7% of peak.
 * Behind a ``DWCONV`` layer the tile sequencer hands the feeder no tile until the drain checker's input has left the depthwise engine, two cycles after the engine reports that the depthwise layer's last result has left its drain lanes. The feeder therefore fetches the first operands of the next layer only then, not while the depthwise tiles stream. A tile taken earlier would wait for its release, and a mode change in that window would wait in DRAIN for a feeder that cannot drain. On ``top/overlap_network``, whose depthwise layers are small enough that each tile reads most of its input, the job without ``WAIT`` takes 2,262 cycles, where the earlier whole-layer check of depthwise layers gave 2,254.
-* The read spans per depthwise tile, and the hold of the feeder behind a depthwise layer, were built before their design review. The review (R27 to R30 in ``doc/design_review.rst``) came after the RTL. R28 has since been fixed, and the two open findings, R27 and R29, are listed below.
+* The read spans per depthwise tile, and the hold of the feeder behind a depthwise layer, were built before their design review. The review (R27 to R30 in ``doc/design_review.rst``) came after the RTL. R27, R28 and R29 have since been fixed.
 * A layer with a residual input waits until the older layer has been written, because the residual address is read from the parameter table and is not known to layer control.
 * A layer whose padded row bases wrap below scratchpad address zero (an input within its top and left padding offsets of address 0) reads the whole address space in the read-after-write check, so it always waits for the older layer.
 * A tile's read span ends at its highest row base plus the kernel extent, so the bottom and right padding of a layer's last tiles can reach past its input tensor. Such a tile can wait for writes of the older layer that lie just above the input, although it reads none of them. The span starts no lower than ``IN_BASE``, which removes the same wait at the top and left padding.
@@ -90,8 +90,6 @@ Layer overlap:
 * Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.
 * Post-processing holds the pixels of one layer context at a time. At each change of context, and at the first tile of a restarted layer, it lets its pipeline empty and repeats its setup steps (row steps, and the residual header for a residual layer) before it takes the next pixel. This costs the 19-stage pipeline and the setup once per layer and has not been measured at the top level. Meanwhile the drain checker holds the next layer's tiles, so with all credits out the array waits too.
 * The pooled pending address of post-processing is conservative. It returns to ``OUT_BASE`` for every written tile outside the last channel band, and it steps one pooled row per cycle behind the written tiles, so a chained layer can wait on pooled rows that are already written.
-* An alert that rises in about the first 20 cycles of the stream of a ``DWCONV`` layer's last tile, with no tile queued behind it, misses the alert bound of a following ``CONV`` layer with a short reduction (design review R27). The tile sequencer may issue only after the drain checker's input has left the depthwise engine, which takes the rest of that stream and its drain (up to 80 cycles) and then the 72-cycle quiet gap. Behind a 1x1 convolution with K = 32 the drain timing gives the first TRIPLE tile about 152 cycles after the alert, against 132. This figure is worked out from the timing, not simulated, and no test aims at that window.
-* With ``CTRL.LAYER_REPLAY`` set, a layer that waits to start in a higher mode behind a ``DWCONV`` layer makes the depthwise engine cancel that layer's queued last tiles, so the start cannot be taken when DRAIN ends. The rules as written then restart the depthwise layer from its first tile in the new mode, where only the cancelled tiles need to be computed again, and the specification does not give the outcome (design review R29). No test runs ``LAYER_REPLAY`` with a depthwise layer.
 
 Mode changes:
 
