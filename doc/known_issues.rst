@@ -74,7 +74,7 @@ Layer overlap:
 * A depthwise tile is issued in TRIPLE within the alert budget behind a ``CONV`` layer, but it streams only once the drain checker's input has moved to the depthwise engine, after the convolution's last tiles have left the array. In ``top/overlap_conv_dw``, whose convolution has a reduction of 576, the first TRIPLE depthwise tile reaches the drain checker 619 to 699 cycles after the alert, in ``top/overlap_dw_span``, with the same reduction, 658 and 698 cycles after it, and in ``top/mode_alert_boundary`` 410 cycles after it. The alert figures count the credit take of a depthwise tile, which the interface defines as its issue.
 * The read span of a depthwise tile covers the three input rows of its windows and the columns of a full run of the mode (34 columns at stride 1 and 65 at stride 2 in PERF and DUAL), and its write span a full run of output pixels, whatever the tile's pixel count. A short tile at the end of a row can therefore wait for bytes of the next row that it does not read.
 * The depthwise sequencer offers a tile no earlier than the third cycle after it loads the tile into its output register, so that its spans and then the read-after-write check are registered. The fetch queue of two tiles hides this inside a layer, and the 56x56 layer of ``unit/dw`` keeps its 83.7% of peak.
-* Behind a ``DWCONV`` layer the tile sequencer hands the feeder no tile until the drain checker's input has left the depthwise engine, two cycles after the engine reports that the depthwise layer's last result has left its drain lanes. The feeder therefore fetches the first operands of the next layer only then, not while the depthwise tiles stream. A tile taken earlier would wait for its release, and a mode change in that window would wait in DRAIN for a feeder that cannot drain. On ``top/overlap_network``, whose depthwise layers are small enough that each tile reads most of its input, the job without ``WAIT`` takes 2,262 cycles, where the earlier whole-layer check of depthwise layers gave 2,254.
+* Behind a ``DWCONV`` layer the tile sequencer hands the feeder no tile until the drain checker's input has left the depthwise engine, two cycles after the engine reports that the depthwise layer's last result has left its drain lanes. The feeder therefore fetches the first operands of the next layer only then, not while the depthwise tiles stream. A tile taken earlier would wait for its release, and a mode change in that window would wait in DRAIN for a feeder that cannot drain. On ``top/overlap_network``, whose depthwise layers are small enough that each tile reads most of its input, the job without ``WAIT`` takes 2,148 cycles.
 * The read spans per depthwise tile, and the hold of the feeder behind a depthwise layer, were built before their design review. The review (R27 to R30 in ``doc/design_review.rst``) came after the RTL. R27, R28 and R29 have since been fixed.
 * A layer with a residual input waits until the older layer has been written, because the residual address is read from the parameter table and is not known to layer control.
 * A layer whose padded row bases wrap below scratchpad address zero (an input within its top and left padding offsets of address 0) reads the whole address space in the read-after-write check, so it always waits for the older layer.
