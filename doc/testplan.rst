@@ -195,10 +195,14 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - A chained pair across the two engines, ``CONV`` then ``DWCONV`` or the reverse, run clean, then with the alert 0, 40 and 80 cycles after the second layer starts, and as three chained layers from PERF, DUAL and TRIPLE. The results must equal the model, and the alert figure, which counts a depthwise tile at its credit take as in ``mode_alert_boundary``, must meet one tile time of the second layer plus 100 cycles. ``overlap_dw_conv`` also flips an accumulator bit of depthwise lane 0 in a DUAL depthwise layer just after the convolution behind it starts, retried with later flips up to five times until a replay is counted, and the one fault record must name the depthwise layer.
    * - ``overlap_dw_span``
      - A 3x3 ``CONV`` layer (64 to 32 channels, 8x16 outputs, K = 576) followed without ``WAIT`` by an unchained padded ``DWCONV`` layer (32 channels, 8x16) whose input starts at the byte after the convolution's last output byte, with dense pitches (32 and 512). The pair runs clean, with both layers at ``MIN_MODE`` TRIPLE, and with the alert 1 and 41 cycles after the depthwise layer starts. In each run but the clean one, the depthwise layer's first TRIPLE tile must take its credit while bytes of the convolution's output are still unwritten, and with the alert the figure, counted at that credit take, must meet the depthwise tile time plus 100 cycles (133). The results must equal the model.
+   * - ``overlap_dw_alert_stream``
+     - A ``DWCONV`` layer (3x3, stride 1, 32 channels, 16x32 outputs, one tile per output row) followed without ``WAIT`` by a 1x1 ``CONV`` layer with 32 input channels (K = 32, bound 132) that reads its output, with the alert 0, 5, 10, 20 and 40 cycles after the depthwise layer's last tile starts to stream and no depthwise tile queued behind it. The stream start is taken in the same run from that tile's tag, which reaches the drain checker two cycles after the first stream step. The alert for offset 0 is aimed from the tag of the tile before it and the 33 stream steps of a row start, and every other offset from the last tile's own tag. Each run checks its offset against the last tile's tag, checks that no depthwise tile was cancelled, and prints the figure from the alert to the convolution's first TRIPLE tile, taken by the feeder, which must meet the bound. The convolution must issue every tile once in TRIPLE, and both layers' results must equal the model.
    * - ``overlap_paced``
      - A 1x1 layer with INT32 output, paced by post-processing, followed by an independent 3x3 layer without ``WAIT``. The pair runs clean, with the alert 0 to 2 cycles after the paced layer's sixth tile (bound: its steady issue interval plus 100 cycles) with the alert as the second layer starts, and with the alert just after the second layer's first tile has taken a credit, so that DRAIN feeds that 288-cycle tile while the paced layer holds the other credits (bound: the second layer's tile time plus 100 cycles in both). The second layer's input is placed just above the first layer's output, so its padded first tiles must not wait for the first layer's writes. The results must equal the model.
    * - ``overlap_layer_replay``
      - ``CTRL.LAYER_REPLAY`` set, a 3x3 layer with 2x2 max pooling (stride 1 and 2) retiring and a 1x1 layer issuing, and the mode raised by the alert or by ``MODE_FLOOR`` once the second layer has issued one to four tiles. Only the issuing layer may restart, from pixel 0 and channel 0 with every tile in the new mode, the retiring layer must be written once, and the results must equal the model. The alert figure is printed.
+   * - ``overlap_dw_layer_replay``
+     - ``CTRL.LAYER_REPLAY`` with depthwise layers, counting depthwise tiles at their credit take and at the drain checker through a probe of the engine. A ``DWCONV`` layer (8x32 outputs, 32 channels) is followed without ``WAIT`` by a 1x1 ``CONV`` layer with ``MIN_MODE`` TRIPLE, run with ``LAYER_REPLAY`` clear and set, and by one with ``MIN_MODE`` DUAL with it set. The depthwise layer must take its 8 PERF credits, have its last one or two tiles cancelled, and then issue exactly the tiles of the new mode that cover the cancelled tiles' outputs (ceil(P / 16) x ceil(C / 8) in TRIPLE and ceil(C / 16) in DUAL for each), with no restart. With the alert raised as the mode change for the waiting TRIPLE start enters QUIESCE, so that the alert level is up before DRAIN ends, the depthwise layer must restart once with all its 64 TRIPLE tiles from pixel 0 and channel 0. The alert after the fifth tag of a 10x40x44 ``DWCONV`` layer must restart it once with its 180 TRIPLE tiles, and ``MODE_FLOOR`` DUAL at the same point with its 60 DUAL tiles. The alert 1, 4 and 16 cycles after a ``CONV`` to ``DWCONV`` boundary must restart the depthwise layer once with its 50 TRIPLE tiles while the convolution finishes once in PERF. In every case at most two PERF tiles may be cancelled, the convolution must issue all its tiles once in the new mode and, where it runs second, after the depthwise layer's last tile, each output must be written once per execution, and the results must equal the model. The alert figures are printed and checked against 132 cycles.
    * - ``overlap_mode_rise``
      - A ``DWCONV`` layer followed without ``WAIT`` by a layer whose ``MIN_MODE`` is above the tile mode in use, so that the engine cancels the first layer's queued last tiles in the mode change that the start waits for: ``DWCONV`` to ``DWCONV`` at stride 1 and 2, reading the first layer's output or an input of its own, with ``MIN_MODE`` DUAL and TRIPLE, then ``DWCONV`` to ``CONV`` in TRIPLE, and a ``CONV``, a ``DWCONV`` with INT4 output and an independent stride-2 ``DWCONV`` in TRIPLE. Every job must complete, tiles must run in the raised mode, and the results must equal the model.
    * - ``selftest_clean``
@@ -235,7 +239,7 @@ The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a 
 Mode state machine in the unit tests
 ------------------------------------
 
-The unit testbenches of the command processor, the tile sequencer and the feeder test the mode state machine from the specification. ``unit/cmd`` keeps a cycle-by-cycle model of the state table and compares ``o_mode_state``, ``o_issue_hold``, ``o_flush`` and ``o_tile_mode`` with it in every cycle of every layer of a job without injected faults, with a model of the feeders' chain that empties a random time after the hold rises. Directed cases cover each event of the meeting table: a further rise in DRAIN, REGROUP and RESUME, an escalation in each state, the layer ending in QUIESCE, DRAIN and REGROUP, a job abort in DRAIN, a layer replay, a rise with no layer, a reset in each state, ``i_policy_mode`` and ``i_job_block``. It counts every transition of the table and fails if one is never seen. Its model of the compute side keeps up to two layers in flight, each with its own issue time and write time, and drives ``i_issue_done`` for the newest layer. Against it the testbench checks that a layer starts beside another only after that one's last issue and never with WAIT, that contexts alternate from 0 in each job, that an overlapped start in a higher mode comes in REGROUP with the flush, that the tile mode never falls while a layer is in flight, that a restart names the newest layer and aborts nothing, that an escalation of the older layer lasts until that layer is written, that a job abort cancels both layers, and that a layer in flight ending while the next one waits in DRAIN returns the state to RUN and lets the next one start without a regroup. Directed cases of descriptor read-ahead check that a job queued during a self-test pass has its first descriptor read once, before its take, also where the queued job is replaced, and that a read error while reading ahead is not retried during the pass. ``unit/tileseq`` raises the hold at random, rewinds while it is high and raises the mode in the last held cycle, and checks that nothing is offered while held, that every output is covered once, and that the first TRIPLE tile is offered within N/2 + 3 cycles of the hold falling. It also runs chains of six layers in PERF with two layers in flight, the descriptor inverted outside its start cycle, random withdrawal of ``i_may_issue`` and ``i_read_ok``, rewinds into either layer and restarts of the newest one. Its model expects every tile of the older layer before any of the newer, the newer layer again from its first tile after a rewind into the older one, every output of each layer retired once, and read and write spans that cover every byte the tile reads and writes. ``unit/feed`` runs each mode change (PERF to DUAL, DUAL to TRIPLE, PERF to TRIPLE) with a flush once ``o_chain_empty`` is high and bit flips planted in skew registers just before it, checks that no flip reaches the chain outputs and that the new tiles are fed exactly, shows that the same flip does reach the outputs without the flush, and checks that a tile is taken only within 32 operands of the end of the tile ahead. It starts every layer in the other context, feeds pairs of layers back to back with different kernels, channel counts, formats and strides, so that the newer layer's first tile is fetched while the older one's last tile is fed, and checks that no operand enters the chain lanes while ``i_release`` is low.
+The unit testbenches of the command processor, the tile sequencer and the feeder test the mode state machine from the specification. ``unit/cmd`` keeps a cycle-by-cycle model of the state table and compares ``o_mode_state``, ``o_issue_hold``, ``o_flush`` and ``o_tile_mode`` with it in every cycle of every layer of a job without injected faults, with a model of the feeders' chain that empties a random time after the hold rises. Directed cases cover each event of the meeting table: a further rise in DRAIN, REGROUP and RESUME, an escalation in each state, the layer ending in QUIESCE, DRAIN and REGROUP, a job abort in DRAIN, a layer replay, a rise with no layer, a reset in each state, ``i_policy_mode`` and ``i_job_block``. It counts every transition of the table and fails if one is never seen. Its model of the compute side keeps up to two layers in flight, each with its own issue time and write time, and drives ``i_issue_done`` for the newest layer. Against it the testbench checks that a layer starts beside another only after that one's last issue and never with WAIT, that contexts alternate from 0 in each job, that an overlapped start in a higher mode comes in REGROUP with the flush, that the tile mode never falls while a layer is in flight, that a restart names the newest layer and aborts nothing, that an escalation of the older layer lasts until that layer is written, that a job abort cancels both layers, that a layer in flight ending while the next one waits in DRAIN returns the state to RUN and lets the next one start without a regroup, and that with ``LAYER_REPLAY`` set a start that waits for a higher mode behind a layer whose last issue is taken back in QUIESCE (as a depthwise cancel does) restarts nothing and starts in RUN once the issue is done again, while a rise of ``MODE_FLOOR`` in the same sequence restarts the layer in flight. Directed cases of descriptor read-ahead check that a job queued during a self-test pass has its first descriptor read once, before its take, also where the queued job is replaced, and that a read error while reading ahead is not retried during the pass. ``unit/tileseq`` raises the hold at random, rewinds while it is high and raises the mode in the last held cycle, and checks that nothing is offered while held, that every output is covered once, and that the first TRIPLE tile is offered within N/2 + 3 cycles of the hold falling. It also runs chains of six layers in PERF with two layers in flight, the descriptor inverted outside its start cycle, random withdrawal of ``i_may_issue`` and ``i_read_ok``, rewinds into either layer and restarts of the newest one. Its model expects every tile of the older layer before any of the newer, the newer layer again from its first tile after a rewind into the older one, every output of each layer retired once, and read and write spans that cover every byte the tile reads and writes. ``unit/feed`` runs each mode change (PERF to DUAL, DUAL to TRIPLE, PERF to TRIPLE) with a flush once ``o_chain_empty`` is high and bit flips planted in skew registers just before it, checks that no flip reaches the chain outputs and that the new tiles are fed exactly, shows that the same flip does reach the outputs without the flush, and checks that a tile is taken only within 32 operands of the end of the tile ahead. It starts every layer in the other context, feeds pairs of layers back to back with different kernels, channel counts, formats and strides, so that the newer layer's first tile is fetched while the older one's last tile is fed, and checks that no operand enters the chain lanes while ``i_release`` is low.
    * - ``fault_campaign``
      - The flips of ``fault_inject`` in larger numbers, on a 3x3 layer of 32 output channels with INT32 outputs and a reduction length of 144, with 16 INT8 input channels (``+format=int8``) or 31 INT4 input channels (``+format=int4``). The layer has 8x8 outputs in PERF, 4x8 in DUAL and 4x4 in TRIPLE, two full tiles in each mode, so that every PE holds operands and a flip may land on either side of the tile boundary. ``+modes=MASK`` picks PERF (1), DUAL (2) and TRIPLE (4), ``+perf_flips=N`` and ``+redundant_flips=N`` set the flips per class. Each flip hits a random bit of a random PE at a random cycle of its own layer execution. PERF counts the flips that wrote at least one wrong output. DUAL requires a replay and a fault record for every flip that counted a mismatch, no escalation, and no wrong byte written. TRIPLE requires no mismatch, no replay and no wrong byte. Every mode ends with a store and a memory comparison. The test prints one tally line per mode and class, and the PERF vulnerability with its 95% Wilson score interval.
    * - ``feed_mode_flip``
