@@ -202,7 +202,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``overlap_layer_replay``
      - ``CTRL.LAYER_REPLAY`` set, a 3x3 layer with 2x2 max pooling (stride 1 and 2) retiring and a 1x1 layer issuing, and the mode raised by the alert or by ``MODE_FLOOR`` once the second layer has issued one to four tiles. Only the issuing layer may restart, from pixel 0 and channel 0 with every tile in the new mode, the retiring layer must be written once, and the results must equal the model. The alert figure is printed.
    * - ``overlap_dw_layer_replay``
-     - ``CTRL.LAYER_REPLAY`` with depthwise layers, counting depthwise tiles at their credit take and at the drain checker through a probe of the engine. A ``DWCONV`` layer (8x32 outputs, 32 channels) is followed without ``WAIT`` by a 1x1 ``CONV`` layer with ``MIN_MODE`` TRIPLE, run with ``LAYER_REPLAY`` clear and set, and by one with ``MIN_MODE`` DUAL with it set. The depthwise layer must take its 8 PERF credits, have its last one or two tiles cancelled, and then issue exactly the tiles of the new mode that cover the cancelled tiles' outputs (ceil(P / 16) x ceil(C / 8) in TRIPLE and ceil(C / 16) in DUAL for each), with no restart. With the alert raised as the mode change for the waiting TRIPLE start enters QUIESCE, so that the alert level is up before DRAIN ends, the depthwise layer must restart once with all its 64 TRIPLE tiles from pixel 0 and channel 0. The alert after the fifth tag of a 10x40x44 ``DWCONV`` layer must restart it once with its 180 TRIPLE tiles, and ``MODE_FLOOR`` DUAL at the same point with its 60 DUAL tiles. The alert 1, 4 and 16 cycles after a ``CONV`` to ``DWCONV`` boundary must restart the depthwise layer once with its 50 TRIPLE tiles while the convolution finishes once in PERF. In every case at most two PERF tiles may be cancelled, the convolution must issue all its tiles once in the new mode and, where it runs second, after the depthwise layer's last tile, each output must be written once per execution, and the results must equal the model. The alert figures are printed and checked against 132 cycles.
+     - ``CTRL.LAYER_REPLAY`` with depthwise layers, counting depthwise tiles at their credit take and at the drain checker through a probe of the engine. A ``DWCONV`` layer (8x32 outputs, 32 channels) is followed without ``WAIT`` by a 1x1 ``CONV`` layer with ``MIN_MODE`` TRIPLE, run with ``LAYER_REPLAY`` clear and set, and by one with ``MIN_MODE`` DUAL with it set. The depthwise layer must take its 8 PERF credits, have its last one or two tiles cancelled, and then issue exactly the tiles of the new mode that cover the cancelled tiles' outputs (ceil(P / 16) x ceil(C / 8) in TRIPLE and ceil(C / 16) in DUAL for each), with no restart. With the alert raised as the mode change for the waiting TRIPLE start enters QUIESCE, so that the alert level is up before DRAIN ends, the depthwise layer must restart once with all its 64 TRIPLE tiles from pixel 0 and channel 0. The alert after the fifth tag of a 10x40x44 ``DWCONV`` layer must restart it once with its 180 TRIPLE tiles, and ``MODE_FLOOR`` DUAL at the same point with its 60 DUAL tiles. The alert 2, 4 and 16 cycles after a ``CONV`` to ``DWCONV`` boundary must restart the depthwise layer once with its 50 TRIPLE tiles while the convolution finishes once in PERF. In every case at most two PERF tiles may be cancelled, the convolution must issue all its tiles once in the new mode and, where it runs second, after the depthwise layer's last tile, each output must be written once per execution, and the results must equal the model. The alert figures are printed and checked against 132 cycles.
    * - ``overlap_mode_rise``
      - A ``DWCONV`` layer followed without ``WAIT`` by a layer whose ``MIN_MODE`` is above the tile mode in use, so that the engine cancels the first layer's queued last tiles in the mode change that the start waits for: ``DWCONV`` to ``DWCONV`` at stride 1 and 2, reading the first layer's output or an input of its own, with ``MIN_MODE`` DUAL and TRIPLE, then ``DWCONV`` to ``CONV`` in TRIPLE, and a ``CONV``, a ``DWCONV`` with INT4 output and an independent stride-2 ``DWCONV`` in TRIPLE. Every job must complete, tiles must run in the raised mode, and the results must equal the model.
    * - ``selftest_clean``

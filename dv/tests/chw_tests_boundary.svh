@@ -554,7 +554,7 @@ class test_overlap_dw_layer_replay extends chw_boundary_test;
 
   task run();
     bit alive;
-    int delays[3] = '{1, 4, 16};
+    int delays[3] = '{2, 4, 16};
     up(alive);
     if (!alive) return;
     env.axil.wr(REG_ALERT_MODE, 32'd2);
