@@ -205,7 +205,7 @@ Pixels to post-processing
 
 The drain checker sends one output pixel per handshake: a ``pix_hdr_t`` with the tag, the tile row ``index`` and ``tile_last`` on the tile's final pixel, and one accumulator per channel lane of the band. Pixels of a tile come in increasing row order, only rows below ``tag.pixels``, and tiles in issue order. Lanes at or above ``tag.channels`` are don't care. Where two layers are in flight, every tile of the older layer comes before any tile of the newer one, and ``tag.ctx`` names the layer context of each pixel. A restarted layer sends its tiles again from its first tile, whose ``pixel_base`` and ``band_base`` are both zero.
 
-``o_pix_ready`` of post-processing depends on the head pixel's tag in the same cycle, as it must find the pixel's parameter slot and context. The drain checker holds a pixel and its accumulators stable until it is taken.
+``o_pix_ready`` of post-processing is a register. It is high while post-processing's input buffer has a free entry, and it does not depend on the pixel offered or on post-processing's stalls in that cycle. The drain checker holds a pixel and its accumulators stable until it is taken.
 
 Re-tiling and rewind
 --------------------
@@ -388,6 +388,8 @@ Post-processing takes one pixel per cycle into a pipeline of 19 stages and 32 la
      - in
      - One bit per write lane, high in the cycle the scratchpad grants that lane's oldest buffered write
 
+Pixels enter through a two-entry buffer (``chw_post_input``), whose ready to the drain checker is a register of its own. It is low during reset and while both entries are full, so a stall of the pipeline reaches the drain checker's pipeline enables one cycle later, never in the same cycle. The head pixel's header is kept in a register, because its tag steers the context switch and the parameter slots. The accumulators stay in the entry they were written to and are read through a two-way select by a read pointer, so taking the head pixel drives only the pointers and the header register. The buffer adds one cycle between the drain checker's output register and stage 0, and still passes one pixel per cycle. An abort empties it, and ``o_idle`` is low while it holds a pixel.
+
 Each pixel enters with its band rotated so that channel c sits at position c mod N, and its word address is that of the channel block, the band's first channel rounded down to a multiple of N. The writer puts position p into byte p of the block's words for INT8, nibble p for INT4 and bytes 4p to 4p+3 for INT32. Below 8 positions for INT8, and below 16 for INT4, a block can start inside a word. The low four bits of the block then travel down the pipeline with the pixel, and the writer and the residual reader shift the positions within the word, by the block modulo 8 bytes for INT8 and by half the block modulo 16 for INT4. At N = 16 and N = 32 these bits are constant zero, so the shift folds away.
 
 The pipeline control, the layer state, the context switch, the multiplier's operands and the stage registers are in ``chw_post`` itself, and the rest is placed in sub-modules, listed below. ``chw_post_lane``, ``chw_post_pool`` and ``chw_post_line`` are placed inside ``chw_post_lanes``, and ``chw_post`` places the others.
@@ -397,6 +399,8 @@ The pipeline control, the layer state, the context switch, the multiplier's oper
 
    * - Module
      - Contents
+   * - ``chw_post_input``
+     - Two-entry input buffer with a registered ready, and the head pixel's header register
    * - ``chw_post_ctx``
      - The two layer contexts, the active context, the held poison flag with its contexts, and the registered format, option, clamp and pooling constants of the active layer
    * - ``chw_post_reader``

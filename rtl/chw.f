@@ -65,6 +65,7 @@ rtl/post/chw_post_track.sv
 rtl/post/chw_post_step.sv
 rtl/post/chw_post_tap.sv
 rtl/post/chw_post_ctx.sv
+rtl/post/chw_post_input.sv
 rtl/post/chw_post.sv
 rtl/dw/chw_dw_pkg.sv
 rtl/dw/chw_dw_seq.sv

@@ -80,6 +80,30 @@ module chw_post
     PH_LOAD     = 2'd3
   } phase_e;
 
+  // Input buffer, whose ready is a register
+  logic                        head_valid;
+  pix_hdr_t                    head;
+  logic     [N-1:0][ACC_W-1:0] head_acc;
+  logic                        take;
+  logic                        input_empty;
+
+  chw_post_input #(
+      .N(N)
+  ) u_input (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_abort     (i_abort),
+      .o_empty     (input_empty),
+      .i_pix_valid (i_pix_valid),
+      .i_pix       (i_pix),
+      .i_pix_acc   (i_pix_acc),
+      .o_pix_ready (o_pix_ready),
+      .o_head_valid(head_valid),
+      .o_head      (head),
+      .o_head_acc  (head_acc),
+      .i_head_take (take)
+  );
+
   state_e                      state_r;
   phase_e                      phase_r;
   logic                        mul_started_r;
@@ -122,7 +146,7 @@ module chw_post
       .i_start_ctx   (i_start_ctx),
       .i_cfg         (i_cfg),
       .i_switch      (switch_ctx),
-      .i_switch_ctx  (i_pix.tag.ctx),
+      .i_switch_ctx  (head.tag.ctx),
       .o_ctx_cfg     (ctx_cfg),
       .o_cfg         (cfg),
       .o_active_ctx  (active_ctx),
@@ -226,14 +250,13 @@ module chw_post
   logic      [    POS_W-1:0]            head_offset;
   logic      [          1:0]            hit;
 
-  assign tag = i_pix.tag;
-  assign first = (i_pix.index == '0);
+  assign tag = head.tag;
+  assign first = (head.index == '0);
   assign head_offset = POS_W'(tag.band_base);
   assign head_block = tag.band_base - CH_W'(head_offset);
 
-  assign o_pix_ready = (state_r == ST_RUN) && adv && (hit != '0) && !i_abort && !want_switch
-                    && record_room;
-  assign accept = i_pix_valid && o_pix_ready;
+  assign take = (state_r == ST_RUN) && adv && (hit != '0) && !i_abort && !want_switch && record_room;
+  assign accept = head_valid && take;
 
   // Parameter slot control
   logic [SHIFT_STAGE:0] stage_valid;
@@ -256,7 +279,7 @@ module chw_post
       .i_run        (state_r == ST_RUN),
       .i_last_seen  (last_seen_r),
       .i_c_out      (cfg.c_out),
-      .i_pix_valid  (i_pix_valid && !want_switch),
+      .i_pix_valid  (head_valid && !want_switch),
       .i_band_base  (tag.band_base),
       .i_accept     (accept),
       .o_hit        (hit),
@@ -277,7 +300,7 @@ module chw_post
   logic head_first_tile;
   logic since_switch_r;
   assign head_first_tile = first && (tag.pixel_base == '0) && (tag.band_base == '0);
-  assign want_switch = i_pix_valid && ((state_r == ST_IDLE) || (tag.ctx != active_ctx)
+  assign want_switch = head_valid && ((state_r == ST_IDLE) || (tag.ctx != active_ctx)
                                     || fresh[tag.ctx] || (head_first_tile && since_switch_r));
 
   always_ff @(posedge i_clk) begin
@@ -334,7 +357,7 @@ module chw_post
           endcase
         end
         default: begin
-          if (accept && i_pix.tile_last && tag.layer_last) begin
+          if (accept && head.tile_last && tag.layer_last) begin
             last_seen_r <= 1'b1;
           end
           if (mul_done) begin
@@ -399,7 +422,7 @@ module chw_post
       .i_rst_n            (i_rst_n),
       .i_accept           (accept),
       .i_first            (first),
-      .i_index            (i_pix.index),
+      .i_index            (head.index),
       .i_pixel_base       (tag.pixel_base),
       .i_oy               (tag.pos.oy),
       .i_ox               (tag.pos.ox),
@@ -426,11 +449,11 @@ module chw_post
   logic [N-1:0][ACC_W-1:0] acc_rotated;
   logic [N-1:0]            head_mask;
   always_comb begin
-    acc_rotated = i_pix_acc;
+    acc_rotated = head_acc;
     for (int k = 1; k < ROT_STEPS; k++) begin
       if (32'(head_offset) == k * ROT_STEP) begin
         for (int p = 0; p < N; p++) begin
-          acc_rotated[p] = i_pix_acc[(p+N-k*ROT_STEP)%N];
+          acc_rotated[p] = head_acc[(p+N-k*ROT_STEP)%N];
         end
       end
     end
@@ -510,7 +533,7 @@ module chw_post
           res_words_r[0][p/8] <= 1'b1;
         end
       end
-      tlast_r[0] <= i_pix.tile_last;
+      tlast_r[0] <= head.tile_last;
       write_r[1] <= !pool_en || fire_s0;
       word_r[1] <= WAW'((addr_s0 + block_offset_s0) >> 3);
       pool_diff_s1 <= addr_s0 - pool_origin;
@@ -709,7 +732,7 @@ module chw_post
       .i_cfg               (i_cfg),
       .i_ctx_cfg           (ctx_cfg),
       .i_pix_accept        (accept),
-      .i_pix_tile_last     (i_pix.tile_last),
+      .i_pix_tile_last     (head.tile_last),
       .i_pix_first_tile    (head_first_tile),
       .i_pix_ctx           (tag.ctx),
       .i_pix_layer_last    (tag.layer_last),
@@ -737,12 +760,9 @@ module chw_post
   // Completion
   logic drained;
   assign drained = (valid_r == '0) && !writer_busy && !reader_busy && i_wr_lanes_empty;
-  assign o_idle  = (state_r != ST_SETUP) && drained && !mul_busy && !track_busy;
+  assign o_idle  = (state_r != ST_SETUP) && drained && !mul_busy && !track_busy && input_empty;
 
 `ifndef SYNTHESIS
-  a_pix_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-    i_rst_n && !i_abort && i_pix_valid && !o_pix_ready |=> i_pix_valid);
   a_band_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept |-> (32'(head_offset) % ROT_STEP) == 0 && 32'(head_offset) + 32'(tag.channels) <= N);

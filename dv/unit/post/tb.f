@@ -18,5 +18,6 @@ rtl/post/chw_post_track.sv
 rtl/post/chw_post_step.sv
 rtl/post/chw_post_tap.sv
 rtl/post/chw_post_ctx.sv
+rtl/post/chw_post_input.sv
 rtl/post/chw_post.sv
 dv/unit/post/tb.sv
