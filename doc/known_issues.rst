@@ -144,7 +144,7 @@ Performance and timing:
 
 Verification:
 
-* A reset of one cycle can make an assertion that looks across a clock edge (``|=>`` or ``$past``) fail, because the edge that samples the reset low still evaluates the antecedent on the values before the reset while the disable condition reads the released reset. ``top/mode_reset`` draws reset lengths from 1 to 12 cycles in five states, and on seeds 1 and 2 seven such assertions failed in the scratchpad, layer spans, tile sequencer, feeder and mode state machine, with every check of the test passing. Those seven now require the sampled reset high, and seeds 1 to 10 pass. The other assertions of that form have not been checked for the same fault.
+* The cover points of the mode state machine's transitions into RUN in ``dv/coverage/chw_cov_cmd.sv`` (``c_mst_quiesce_run``, ``c_mst_drain_run``, ``c_mst_regroup_run`` and ``c_mst_resume_run``) do not require the sampled reset high. In the simulator a sequence that starts at the edge that samples a one-cycle reset low reads the state from before the reset, and the state is RUN at the next edge, so ``top/mode_reset`` and ``top/mode_reset_r1`` can hit them without a transition. Whether Verilator, which counts them in ``make coverage``, does the same has not been checked. The matching cover points inside ``chw_cmd_mode`` now require the reset high.
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
 * ``mode_rise_rise`` and ``mode_last_tile`` aim events at single-cycle states by cycle counts measured in an earlier run of the same job. Where the design's timing moves between runs, such a test can miss a state, and it then fails with a message that names the state it never met. ``mode_alert_last_drain``, ``mode_alert_boundary``, ``selftest_push_start`` and ``overlap_faults`` aim instead from an event that they watch in the same run (the first result of a tile on the drain lanes, a tile start at PE (0, 0), the placement of a poisoned word), and check the landing through a probe. The mode tests stop the scrub through ``SCRUB_INTERVAL`` alone, so while the alert level is high it still runs every ``SCRUB_INTERVAL_ALERT`` cycles (64 from reset) and can move feed timing by a few cycles. ``selftest_push_start``, which uses a step measured under the alert in a later round, stops that scrub as well.

@@ -172,7 +172,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``mode_abort_drain``
      - A layer with a ``STORE`` beside it whose write responses are held back and then released with SLVERR when the alert's walk enters QUIESCE, so that the abort follows in DRAIN. The job must end with ``BUS_ERROR``, index 1 and the burst's address, the layer abort must meet DRAIN, or the first cycle of a RUN entered straight from DRAIN, at least once in four tries, the state must return to RUN with ``STATUS.BUSY`` low, and the next job must run in PERF with the model's results.
    * - ``mode_reset``
-     - A reset in RUN, QUIESCE, DRAIN, REGROUP and RESUME, each entered from an alert in mid-layer, with ``ID`` read in the first cycle after the reset, ``STATUS`` showing RUN and empty queues, and a full job in PERF afterwards.
+     - A reset in RUN, QUIESCE, DRAIN, REGROUP and RESUME, each entered from an alert in mid-layer, with ``ID`` read in the first cycle after the reset, ``STATUS`` showing RUN and empty queues, and a full job in PERF afterwards. Each reset lasts 1 to 12 cycles, drawn for each state and printed. ``+reset_min`` and ``+reset_max`` narrow the draw, and ``mode_reset_r1`` resets for one cycle in every state, the length at which a check that spans a clock edge sees the values from before the reset. Every assertion and cover point of ``rtl/`` that spans an edge (``|=>``, ``##``, ``$past``, ``$stable``) therefore requires the sampled reset high wherever a value from before a reset of one or two cycles could reach it, in its antecedent or through ``$past(i_rst_n)``.
    * - ``mode_alert_last_drain``
      - The alert in the last drain cycle of the second and of the third tile of a layer with 288-cycle tiles. The test watches the array's drain lanes for the tile's first result and raises ``i_rad_alert`` 3(N/2 - 1) cycles later, when the drain timing puts the tile's last result on the lanes, and checks the aim against the end of that tile's burst of drain lanes. The alert must land in both tiles, and the first TRIPLE tile must follow within one tile time plus 100 cycles, with one full walk.
    * - ``mode_skew_flush``

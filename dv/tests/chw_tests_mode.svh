@@ -745,6 +745,12 @@ class test_mode_reset extends chw_mode_test;
 
   task run();
     bit alive;
+    int reset_min;
+    int reset_max;
+
+    // Draw reset lengths from 1 to 12 cycles unless +reset_min or +reset_max narrow the range
+    if (!$value$plusargs("reset_min=%d", reset_min)) reset_min = 1;
+    if (!$value$plusargs("reset_max=%d", reset_max)) reset_max = 12;
     up(alive);
     if (!alive) return;
     for (int s = MST_RUN; s <= MST_RESUME && !env.axil.dead; s++) begin
@@ -754,6 +760,7 @@ class test_mode_reset extends chw_mode_test;
       bit [31:0] v;
       bit ok;
       int seen;
+      int length;
       string tag;
       tag = $sformatf("mode_reset in %s", chw_tb_mode_pkg::state_name(s));
       env.axil.wr(REG_ALERT_MODE, 32'd2);
@@ -775,9 +782,11 @@ class test_mode_reset extends chw_mode_test;
       chw_log::check(seen == s, $sformatf("%s: the state machine never reached it", tag));
 
       // Reset in that state and read in the first cycle after it
+      length = $urandom_range(reset_max, reset_min);
+      chw_log::note($sformatf("%s: reset for %0d cycles", tag, length));
       env.sys.rst_n <= 1'b0;
       env.sys.rad_alert <= 1'b0;
-      env.cycles($urandom_range(1, 12));
+      env.cycles(length);
       env.sys.rst_n <= 1'b1;
       env.axil.rd(REG_ID, v);
       chw_log::check(v == ID_VALUE, $sformatf("%s: ID reads 0x%08h in the first cycle after reset",

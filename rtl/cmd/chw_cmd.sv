@@ -622,7 +622,7 @@ module chw_cmd
   // Transfers
   a_xfer_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_xfer_valid && !i_xfer_ready |=> o_xfer_valid && $stable(
+    i_rst_n && o_xfer_valid && !i_xfer_ready |=> o_xfer_valid && $stable(
       o_xfer
   ));
   a_xfer_done_expected :

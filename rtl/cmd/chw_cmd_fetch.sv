@@ -301,7 +301,7 @@ module chw_cmd_fetch
   // Fetch requests
   a_fetch_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(
+    i_rst_n && o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(
       o_fetch
   ));
   a_fetch_whole_descs :

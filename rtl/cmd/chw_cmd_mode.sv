@@ -361,13 +361,13 @@ module chw_cmd_mode
     mode_state_r == MST_QUIESCE ##1 mode_state_r == MST_DRAIN);
   c_quiesce_run :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_QUIESCE ##1 mode_state_r == MST_RUN);
+    i_rst_n && mode_state_r == MST_QUIESCE ##1 mode_state_r == MST_RUN);
   c_drain_regroup :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     mode_state_r == MST_DRAIN ##1 mode_state_r == MST_REGROUP);
   c_drain_run :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_DRAIN ##1 mode_state_r == MST_RUN);
+    i_rst_n && mode_state_r == MST_DRAIN ##1 mode_state_r == MST_RUN);
   c_regroup_resume :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RESUME);
@@ -377,10 +377,10 @@ module chw_cmd_mode
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_change_start);
   c_regroup_run :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RUN);
+    i_rst_n && mode_state_r == MST_REGROUP ##1 mode_state_r == MST_RUN);
   c_resume_run :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_state_r == MST_RESUME ##1 mode_state_r == MST_RUN);
+    i_rst_n && mode_state_r == MST_RESUME ##1 mode_state_r == MST_RUN);
   c_resume_quiesce :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     mode_state_r == MST_RESUME ##1 mode_state_r == MST_QUIESCE);

@@ -257,7 +257,7 @@ module chw_drain_out
 `ifndef SYNTHESIS
   a_pix_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-    (o_pix_valid && !i_pix_ready) |=> (o_pix_valid && $stable(
+    i_rst_n && !i_abort && o_pix_valid && !i_pix_ready |=> (o_pix_valid && $stable(
       o_pix
   ) && $stable(
       o_pix_acc

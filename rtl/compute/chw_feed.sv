@@ -664,7 +664,7 @@ module chw_feed
   a_last_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_end |=> !tile_end [* MIN_TILE - 1]);
   a_empty_after_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> !o_chain_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && accept |=> !o_chain_empty);
 `endif
 
 endmodule

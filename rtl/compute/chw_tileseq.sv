@@ -836,7 +836,7 @@ module chw_tileseq
   for (genvar c = 0; c < LAYER_CTXS; c++) begin : g_mode_check
     a_mode_rise_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      active_r[c] && !(i_start && (i_start_ctx == ctx_t'(c))) |=> mode_r[c] >= $past(
+      i_rst_n && active_r[c] && !(i_start && (i_start_ctx == ctx_t'(c))) |=> mode_r[c] >= $past(
         mode_r[c]
     ));
   end

@@ -652,12 +652,12 @@ module chw_ctrl
   // AXI4-Lite response stability
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bvalid_r && !i_s_bready |=> bvalid_r && $stable(
+    i_rst_n && bvalid_r && !i_s_bready |=> bvalid_r && $stable(
       bresp_r
   ));
   a_r_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rvalid_r && !i_s_rready |=> rvalid_r && $stable(
+    i_rst_n && rvalid_r && !i_s_rready |=> rvalid_r && $stable(
       rdata_r
   ) && $stable(
       rresp_r
@@ -673,7 +673,7 @@ module chw_ctrl
 
   // Interrupt follows status and enable by one cycle
   a_irq_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_irq == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> o_irq == $past(
       |(irq_status_r & irq_enable_r)
   ));
 

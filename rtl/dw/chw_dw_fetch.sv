@@ -839,7 +839,7 @@ module chw_dw_fetch
   // The head beat stays until it is consumed
   a_head_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    info_valid_r && !info_pop && !clear |=> info_valid_r && $stable(info_r));
+    i_rst_n && info_valid_r && !info_pop && !clear |=> info_valid_r && $stable(info_r));
 
   // A tile is taken only on the plan of its own fields and of the state it meets
   a_plan_current :

@@ -255,7 +255,8 @@ module chw_dw_lane
   // Pixels of a pair come one cycle apart
   a_pair_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    acc_v_r && !acc_odd_r && acc_mode_r != MODE_TRIPLE && !i_flush |=> acc_v_r && acc_odd_r);
+    i_rst_n && acc_v_r && !acc_odd_r && acc_mode_r != MODE_TRIPLE && !i_flush
+        |=> acc_v_r && acc_odd_r);
 
   // Taps stay inside the line
   initial begin

@@ -753,8 +753,8 @@ module chw_dw_seq
   // Command holds until taken, unless dropped by an event that moves the cursor
   a_tile_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tile_valid && !i_tile_ready && !i_abort && !i_rewind && !i_restart && !i_drop && !rise
-        && !i_issue_hold && i_credit_ok && i_may_issue
+    i_rst_n && o_tile_valid && !i_tile_ready && !i_abort && !i_rewind && !i_restart && !i_drop
+        && !rise && !i_issue_hold && i_credit_ok && i_may_issue
         |=> out_full_r && $stable(o_tile.tag.pixel_base) && $stable(o_tile.tag.band_base)
             && $stable(o_tile.tag.mode));
 
@@ -798,7 +798,8 @@ module chw_dw_seq
   for (genvar c = 0; c < LAYER_CTXS; c++) begin : g_mode_check
     a_mode_rise_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live_r[c] && !(start && i_start_ctx == ctx_t'(c)) |=> mode_r[c] >= $past(mode_r[c]));
+      i_rst_n && live_r[c] && !(start && i_start_ctx == ctx_t'(c))
+          |=> mode_r[c] >= $past(mode_r[c]));
   end
 `endif
 

@@ -269,7 +269,7 @@ module chw_dw_stream
   // Tiles leave the lanes at least 32 cycles apart
   a_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |=> !load [* N-1]);
+    i_rst_n && load |=> !load [* N-1]);
 
 
   // Two reads of one step fall in different banks

@@ -772,7 +772,9 @@ module chw_post
   a_residual_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_addr_s0[2:0] == 3'd0);
   a_format_still :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r != '0 |=> $stable(int32));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && valid_r != '0 |=> $stable(
+      int32
+  ));
 `endif
 
 endmodule

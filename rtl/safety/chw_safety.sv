@@ -476,13 +476,13 @@ module chw_safety
   else $error("a self-test request blocked jobs under the alert level");
   a_queued_job_abandons :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    level_r && i_job_queued && pass_running |=> state_r == PASS_ABANDON)
+    i_rst_n && level_r && i_job_queued && pass_running |=> state_r == PASS_ABANDON)
   else $error("a queued job under the alert level did not abandon the pass");
   a_no_start_with_queued_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pass_start |-> !(level_r && i_job_queued));
   a_abandon_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) abandon |=> clear_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && abandon |=> clear_r);
   a_active_matches_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r == (state_r != PASS_IDLE));
   a_fail_reports_once :

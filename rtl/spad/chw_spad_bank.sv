@@ -330,7 +330,7 @@ module chw_spad_bank
 
   // Hold the bank from a scrub read to its write-back
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (s1_valid_r && s1_scrub_r) |-> o_hold ##1 o_hold ##1 o_hold);
+    i_rst_n && s1_valid_r && s1_scrub_r |-> o_hold ##1 o_hold ##1 o_hold);
 
   // Scrub only rows that exist
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_valid_r && s1_scrub_r) |-> s1_rmw);
@@ -345,7 +345,8 @@ module chw_spad_bank
   ) == {1'b1, s4_row_r}));
 
   // A merge writes exactly three cycles after its read
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_rmw && !s1_scrub_r) |-> ##3 s4_write_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && s1_rmw && !s1_scrub_r |-> ##3 s4_write_r);
 
   // Write back exactly the merges and the scrub words found in error
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -202,7 +202,7 @@ module chw_spad_scrub
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_check
     // Hold a request and its row until granted
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (req_r[bank] && !i_grant[bank]) |=> req_r[bank] && $stable(
+      i_rst_n && req_r[bank] && !i_grant[bank] |=> req_r[bank] && $stable(
         req_row_r[bank]
     ));
 
