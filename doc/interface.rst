@@ -796,7 +796,7 @@ Safety unit
 Array self-test
 ~~~~~~~~~~~~~~~
 
-The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode and, where the INT4 path is built, in both operand formats, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. It compacts the checked results into one signature per sub-pass and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles. The microarchitecture document gives the patterns and signatures in its section "Array self-test".
+The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode and, where the INT4 path is built, in both operand formats, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. Once in every pass it also clears the array and the checker with a tile in flight, and the tiles after the clear must come out as if nothing had been in flight. It compacts the checked results into one signature per sub-pass and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles from the cycle in which it takes the array to the cycle in which it hands it back. The microarchitecture document gives the patterns, the clear step and the signatures in its section "Array self-test".
 
 Write 1 to ``SELFTEST_CTRL.START`` to request a pass. With ``SELFTEST_CTRL.PERIODIC`` set, a pass is also requested ``SELFTEST_INTERVAL`` cycles after the previous pass ended, or after ``PERIODIC`` was set where no pass has ended since. A write of ``START`` while a pass is requested or running has no effect. Passes run whether ``CTRL.ENABLE`` is set or not, and also while the block is halted.
 
@@ -805,7 +805,7 @@ How a request meets jobs depends on the alert level, which is high while the syn
 * With the alert level low, a requested pass starts once no job is running and the compute units are empty. From the cycle after the write of ``START``, or after the periodic request, until the pass has ended, the command processor takes no job from the queue, so jobs pushed in the meantime wait in the queue. A job taken in or before the cycle of the request runs first, and the pass starts after its completion record.
 * With the alert level high, a request never holds a job back. A requested pass starts only in a cycle in which no job is queued, no job is running and the compute units are empty.
 
-A running pass is abandoned when the alert level rises, and, while the alert level is high, in every cycle in which a job is queued, the first cycle of the pass included. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as the table below says) and the drain checker in the cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
+A running pass is abandoned when the alert level rises, and, while the alert level is high, in every cycle in which a job is queued, the first cycle of the pass included. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as the table below says) and the drain checker in the third cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
 
 ``STATUS.SELFTEST_BUSY`` is 1 from the request to the end of the pass, and from an abandon until the pass that replaces it has ended. ``SELFTEST_STATUS`` and ``SELFTEST_SIG`` are updated when a pass ends, and ``SELFTEST_STATUS`` also when a pass is abandoned.
 
@@ -845,19 +845,26 @@ Jobs continue after a failed pass, in the raised floor mode, until you write ``M
 
 A build without TRIPLE runs sub-passes 0 to 2 only.
 
-The PE array carries two controls for the self-test that only the safety unit drives, and that are low outside a pass:
+The PE array carries two controls for the self-test, and they are low outside a pass:
 
 .. list-table:: Array test controls
    :header-rows: 1
 
    * - Signal
      - Meaning
-   * - ``i_test`` (``chw_array``, ``chw_pe``)
-     - High from the first tile of sub-pass 1 to the end of a pass. Each PE then folds the first product of a tile into the upper half of its first sum: with p the first product as a 16-bit two's complement value and s its sign extension to 32 bits, the first sum is s XOR {p[7:0], p[15:8], 16'h0000} instead of s. This drives accumulator bits 16 to 31 both ways within a 32-operand tile. With ``i_test`` low, as in sub-pass 0 and outside a pass, a tile starts from zero.
-   * - ``i_clear`` (``chw_array``, ``chw_pe``)
-     - A one-cycle pulse on an abandon. It clears, in every PE, the operand flags in flight, the product stage flags and the valid bit of the shadow and drain register, so no operand or result of the pass reaches a later tile. The accumulator and shadow data are left as they are, because every tile starts from its first operand and a drained value counts only with its valid bit.
+   * - ``i_test`` (``chw_pe``)
+     - High from the first tile of sub-pass 1 to the end of a pass, and low in sub-pass 0 and in the clear step. Each PE then folds the first product of a tile into the upper half of its first sum: with p the first product as a 16-bit two's complement value and s its sign extension to 32 bits, the first sum is s XOR {p[7:0], p[15:8], 16'h0000} instead of s. This drives accumulator bits 16 to 31 both ways within a 32-operand tile. With ``i_test`` low a tile starts from its first product alone, so a test input stuck high changes the tiles of sub-pass 0.
+   * - ``i_clear`` (``chw_pe``)
+     - A one-cycle pulse in the clear step of every pass and on an abandon. It clears, in every PE, the operand flags in flight, the product stage flags and the valid bit of the shadow and drain register, so no operand or result in flight reaches a later tile. The accumulator and shadow data are left as they are, because every tile starts from its first operand and a drained value counts only with its valid bit.
+
+The preload, the clear and the steering of the chain lanes and of the drain checker to the self-test act only while two registers agree: the safety unit's pass-active register and the command processor's grant of the array to the self-test. The command processor grants the array only while no job runs, and takes no job from the queue while the grant is set. An upset of either register alone during a job therefore changes nothing that the job computes. The microarchitecture document names both registers in its section "Safety unit".
 
 ``chw_pe`` asserts that a tile's first sum is its first product while ``i_test`` is low and that a clear leaves every PE empty. The array testbench runs the same random tiles with ``i_test`` high and low against its model, and a clear in mid-traffic followed by new tiles.
+
+Stuck-at coverage
+~~~~~~~~~~~~~~~~~
+
+The target of at least 95% stuck-at coverage is judged on the test coverage of the synthesized PE and voter netlists, as automatic test pattern generation reports it: detected faults over every fault of the netlist that is not undetectable. The only faults taken as undetectable are those that the netlist's structure proves redundant, by the tied-pin rule of ``make stuck_at`` (a stuck-at-1 on a branch into one of two tied inputs of an AND-type gate, or a stuck-at-0 on an OR-type gate). The test plan lists each such class with its count. The fault coverage over every fault, with the redundant faults counted as undetected, is reported beside the test coverage wherever a figure is given. The judged figure is the worst test coverage over the sampled PEs and over the voters.
 
 Fault-rate level
 ~~~~~~~~~~~~~~~~

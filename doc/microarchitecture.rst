@@ -807,11 +807,33 @@ The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate 
 
 Hand-over of the array
 
-While ``o_st_active`` is high, ``chw_top`` feeds the array from the safety unit's chain lanes (``o_st_act``, ``o_st_wgt``) instead of the feeder's, and the drain checker's tag input from ``o_st_tag_valid`` and ``o_st_tag``. The checker's pixels, credits, retires, rewinds, fault events, replays, escalations, uncorrectable tiles and vote counts then go to the safety unit only, and the checker's pixel ready comes from it. The sequencers, the command processor, the control interface and post-processing see none of them. The checker's abort input is the layer abort ORed with the safety unit's ``o_st_abort``. ``o_st_active`` is a register of its own, because it steers every chain lane. ``o_st_test`` is the same register and drives the array's ``i_test``, which enables the accumulator preload of the pass.
+The array belongs to the self-test only while two registers agree, so that no single upset can hand it over during a job. They are kept apart in synthesis as ``chw_keep_reg`` instances and are reset to zero.
 
-A pass starts only while ``chw_cmd``'s ``o_job_active`` is low and the compute units report idle, so the feeder, the array and the checker hold nothing of a job. With the alert level low, ``o_job_block`` goes to ``chw_cmd`` and is high from the start pulse of the control interface until the pass has ended. With it high, a request leaves ``o_job_block`` low, and a pass starts only where ``i_job_queued`` is low as well. The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as ``chw_cmd``, so both see it rise and fall in the same cycle. The control interface drives ``o_job_queued`` high while its job queue holds a job, whether or not the completion queue lets the job be offered.
+.. list-table:: Registers that hand the array to the self-test (hierarchy below ``chw_top``)
+   :header-rows: 1
 
-A rise of the alert level, or ``i_job_queued`` with the level high, in any running state takes the pass to ``PASS_ABANDON``. In the next cycle the registered ``o_st_clear`` clears every PE (``i_clear``), the generator's lanes and history, and the drain checker. The checker takes it on its own clear input and is empty two cycles later. The pass leaves ``PASS_ABANDON`` four cycles later, once the checker reports idle, and hands the array back. The request stays set in ``again_r`` until the alert level is low.
+   * - Register
+     - Set
+     - Cleared
+   * - ``u_safety.u_active.q_r``, pass-active (``o_st_active``)
+     - In the cycle after the pass starts from ``PASS_IDLE``, which needs the grant
+     - When the pass leaves ``PASS_REPORT`` or ``PASS_ABANDON``. It is formed again from the pass state in every cycle, so an upset lasts one cycle.
+   * - ``u_cmd.u_st_grant.q_r``, grant (``o_st_grant``)
+     - While the safety unit requests the array (``o_st_request``) and ``o_job_active`` is low
+     - In the cycle after the request falls. It is formed again from the request in every cycle.
+   * - ``u_safety.u_clear.q_r``, clear source (``o_st_clear``)
+     - For one cycle, in the clear step of the pass and in the cycle after an abandon
+     - In the next cycle
+
+``chw_safety_steer`` in ``chw_top`` holds the agreement stage. Each chain lane has its own select register, set in the cycle after both pass-active and grant are set, which chooses the safety unit's lane (``o_st_act``, ``o_st_wgt``) in place of the feeder's. An upset of one select register therefore changes one lane, which carries one copy of an output in every mode. The drain checker's side (its tag input, abort and clear, and the routing of its outputs) uses the AND of the two registers themselves. While both agree, the checker's pixels, credits, retires, rewinds, fault events, replays, escalations, uncorrectable tiles and vote counts go to the safety unit only, and the checker's pixel ready comes from it. The sequencers, the command processor, the control interface and post-processing see none of them. The checker's abort input is the layer abort ORed with the safety unit's ``o_st_abort`` while both agree. The checker's clear is a register set from the clear source while both agree, and it also needs both to be set in its own cycle.
+
+``chw_array`` takes pass-active, grant, the preload level ``o_st_test`` and the clear source, and forms ``i_test`` and ``i_clear`` of its PEs in registers of their own, one pair per column and row parity, each set only where pass-active and grant are both set. Each pair drives the 16 PEs of its column and row parity. The copies of an output in DUAL and TRIPLE differ in column or in row parity, so an upset of one such register preloads or clears one copy only. The array's registers and the checker's clear register take the same cycle, so the PEs and the checker are cleared together.
+
+``chw_top`` asserts that no feeder lane carries a valid operand, no feeder tag is sent and the checker sends no pixel, credit or verdict to the job path while pass-active or grant is set (``a_no_job_tile_in_selftest``), so a job tile is never fed, accumulated or drained while either is set.
+
+A pass starts only while the grant is set, and the command processor sets it only while its ``o_job_active`` is low. It takes no job from the queue while the grant is set. The safety unit requests the array only while the compute units report idle, so the feeder, the array and the checker hold nothing of a job. The request stays high until the pass hands the array back. With the alert level low, ``o_job_block`` goes to ``chw_cmd`` and is high from the start pulse of the control interface until the pass has ended. With it high, a request leaves ``o_job_block`` low, and a pass starts only where ``i_job_queued`` is low as well. The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as ``chw_cmd``, so both see it rise and fall in the same cycle. The control interface drives ``o_job_queued`` high while its job queue holds a job, whether or not the completion queue lets the job be offered.
+
+A rise of the alert level, or ``i_job_queued`` with the level high, in any running state takes the pass to ``PASS_ABANDON``. A running pass that finds the grant low does the same. In the next cycle the clear source is set, and one cycle later the agreement stage clears every PE (``i_clear``) and the drain checker, while the safety unit clears its generator's lanes and history. The checker is empty two cycles later. The pass leaves ``PASS_ABANDON`` once the checker reports idle, at least five cycles after the abandon, and hands the array back. The request stays set in ``again_r`` until the alert level is low.
 
 .. list-table:: Pass states
 
@@ -826,7 +848,10 @@ A rise of the alert level, or ``i_job_queued`` with the level high, in any runni
      - ``PASS_FEED``
    * - ``PASS_FEED``
      - Feed the tiles, each with an issue credit
-     - ``PASS_FINISH`` when every tile is fed
+     - ``PASS_CLEAR`` when tile 15 is fed and the clear step has not run, ``PASS_FINISH`` when every tile is fed
+   * - ``PASS_CLEAR``
+     - Wait for every verdict, every credit and an idle checker, feed the clear tile, pulse the clear, then wait four cycles and for the checker to report idle
+     - ``PASS_FEED``
    * - ``PASS_FINISH``
      - Wait for every verdict, every credit and an idle checker
      - ``PASS_FLUSH_OUT``
@@ -837,10 +862,10 @@ A rise of the alert level, or ``i_job_queued`` with the level high, in any runni
      - Compare the signatures, update the status, pulse the failure report
      - ``PASS_IDLE``
    * - ``PASS_ABANDON``
-     - Entered from any of the four running states on an abandon. Clear the array, the generator and the checker in the first cycle, then wait four cycles and for the checker to report idle, and mark the status abandoned
+     - Entered from any of the five running states on an abandon. Clear the array, the generator and the checker in the first cycle, then wait four cycles and for the checker to report idle, and mark the status abandoned
      - ``PASS_IDLE``
 
-From ``PASS_FLUSH_IN``, ``PASS_FEED`` and ``PASS_FINISH`` the pass goes to ``PASS_FLUSH_OUT`` by time-out 3,968 cycles after it started. The flush then takes 3N + 8 cycles of the checker and a few more, so a pass never exceeds 4,096 cycles, which an assertion checks. The unit testbench measures 3,445 cycles for a clean pass and 4,078 for a pass ended by time-out.
+From ``PASS_FLUSH_IN``, ``PASS_FEED``, ``PASS_CLEAR`` and ``PASS_FINISH`` the pass goes to ``PASS_FLUSH_OUT`` by time-out 3,968 cycles after it started. The flush then takes 3N + 8 cycles of the checker and a few more, so a pass never exceeds 4,096 cycles, which an assertion checks.
 
 Pattern and signature hardware
 
@@ -858,10 +883,12 @@ The definitions hold for the full-size array (N = 32). Registers, start conditio
 Pass sequence
 ~~~~~~~~~~~~~
 
-A pass has three phases.
+A pass has five phases.
 
 #. Start flush. The safety unit pulses the drain checker's abort for one cycle and waits until the checker reports idle. This drops nothing, because the array and the checker are idle when a pass starts, but it leaves the checker with no rewind pending and no tracked failure position.
-#. Tiles. The safety unit feeds 96 tiles, numbered t = 0 to 95, in six sub-passes of 16 tiles each. Sub-pass s holds tiles 16s to 16s + 15. The tiles follow each other without a regroup, because the checker takes the mode of each tile from its tag.
+#. Tiles 0 to 15. The safety unit feeds the 16 tiles of sub-pass 0 with the preload off.
+#. Clear step. When tiles 0 to 15 have their verdicts, every credit has returned and the checker reports idle, the safety unit feeds the clear tile and clears the array and the checker while it is in flight (see "Clear step"). It then waits four cycles and until the checker reports idle.
+#. Tiles 16 to 95. The safety unit feeds the remaining tiles with the preload on. Tiles t = 0 to 95 form six sub-passes of 16 tiles each, and sub-pass s holds tiles 16s to 16s + 15. The tiles follow each other without a regroup, because the checker takes the mode of each tile from its tag.
 #. End flush. When every tile has a verdict, every committed tile has sent all its pixels and every credit has returned, the safety unit pulses the checker's abort again and waits until the checker reports idle. This clears the failure position that the mismatching sub-passes leave tracked, so that the first job after a pass starts with a fresh attempt count.
 
 .. list-table:: Sub-passes
@@ -896,7 +923,25 @@ A pass has three phases.
      - TRIPLE
      - All three copies differ
 
-In a build without TRIPLE, a pass runs sub-passes 0 to 2 (tiles 0 to 47) only.
+In a build without TRIPLE, a pass runs sub-passes 0 to 2 (tiles 0 to 47) only. The clear step runs in both builds, between tiles 15 and 16.
+
+.. list-table:: Preload and clear over a pass
+   :header-rows: 1
+
+   * - Part
+     - ``i_test``
+     - ``i_clear``
+   * - Tiles 0 to 15 (sub-pass 0)
+     - Low
+     - Low
+   * - Clear tile
+     - Low
+     - One pulse, 40 cycles after the clear tile's first slot
+   * - Tiles 16 to 95 (sub-passes 1 to 5)
+     - High
+     - Low
+
+A clean pass takes at most 3,968 cycles from taking the array to the end of its tiles, which is the time-out, and at most 4,096 cycles to handing the array back.
 
 Tiles and tags
 ~~~~~~~~~~~~~~
@@ -936,7 +981,7 @@ Two 32-bit generators, A for activations and B for weights, step once per operan
 
   step(x, d) = ((x << 1) mod 2^32) XOR (x[31] ? 0x00400007 : 0) XOR d
 
-with d = 0, which is multiplication by x modulo the primitive polynomial x^32 + x^22 + x^2 + x + 1. Operand g of the pass, where g = 32t + n counts every operand of every tile from g = 0, uses the states A_g and B_g, with A_0 = 0x1C3A5F27, B_0 = 0x8B6D0E93, A_(g+1) = step(A_g, 0) and B_(g+1) = step(B_g, 0). Bubble cycles do not step the generators.
+with d = 0, which is multiplication by x modulo the primitive polynomial x^32 + x^22 + x^2 + x + 1. Operand g of the pass uses the states A_g and B_g, where g counts every operand fed from g = 0, the clear tile's included: operand n of tile t is g = 32t + n for t = 0 to 15 and g = 32(t + 1) + n for t = 16 to 95, and operand n of the clear tile is g = 512 + n. The states are A_0 = 0x1C3A5F27, B_0 = 0x8B6D0E93, A_(g+1) = step(A_g, 0) and B_(g+1) = step(B_g, 0). Bubble cycles do not step the generators.
 
 From these states, operand g defines an activation byte for pixel x and data index k, and a weight byte for channel y and data index k:
 
@@ -1016,11 +1061,20 @@ A tile occupies 33 slots, numbered m = 0 to 32. Slots 0 to 15 carry operands n =
      - 0x7F
      - 0x77
 
-The 33 slots of one tile enter in consecutive cycles, and the generators step on the 32 operand slots only. A tile starts only while the safety unit holds an issue credit. It holds ``HOLD_SLOTS`` credits at the start of the pass, spends one per tile and regains one per credit returned by the checker. Tiles are otherwise fed back to back, so c_(t+1) >= c_t + 33, and any gap between them is bubble cycles. With p_n the product of act(i, j mod 2) and wgt(j, i mod 2) of operand 32t + n, the PE at (i, j) therefore ends tile t with the signed 32-bit value
+The 33 slots of one tile enter in consecutive cycles, and the generators step on the 32 operand slots only. A tile starts only while the safety unit holds an issue credit. It holds ``HOLD_SLOTS`` credits at the start of the pass, spends one per tile and regains one per credit returned by the checker. Tiles are otherwise fed back to back, so c_(t+1) >= c_t + 33, and any gap between them is bubble cycles. With p_n the product of act(i, j mod 2) and wgt(j, i mod 2) of operand n of tile t, the PE at (i, j) therefore ends tile t with the signed 32-bit value
 
   acc = (p_0 XOR {p_0[7:0], p_0[15:8], 16'h0000}) + p_1 + ... + p_31 (modulo 2^32),
 
-where each p_n is sign-extended to 32 bits and p_0 is taken as a 16-bit two's complement value inside the braces. The exclusive or is the preload of the pass (``i_test``, "Array self-test" in ``interface.rst``). It is absent in sub-pass 0 (t < 16), whose tiles start from p_0 alone, so that a preload stuck on shows too. The safety unit raises ``i_test`` one cycle after the first operand of tile 16 leaves the generator, which is after the last first product of tile 15 has been summed, because tiles are at least 33 cycles apart and the skew is 30 cycles. With ``int4`` = 0 the product of bytes a and w is the signed INT8 product a x w. With ``int4`` = 1 it is a[3:0] x w[3:0] + a[7:4] x w[7:4], each nibble being a signed 4-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports them as "Drain timing" describes. The checker's pixel ready is held high during a pass.
+where each p_n is sign-extended to 32 bits and p_0 is taken as a 16-bit two's complement value inside the braces. The exclusive or is the preload of the pass (``i_test``, "Array self-test" in ``interface.rst``). It is absent in sub-pass 0 (t < 16), whose tiles start from p_0 alone, so that a preload stuck on shows too. ``i_test`` rises at the PEs in the cycle after tile 16's first slot is on the activation lanes of row 0, which is before any PE sums that tile's first product and long after the clear step. With ``int4`` = 0 the product of bytes a and w is the signed INT8 product a x w. With ``int4`` = 1 it is a[3:0] x w[3:0] + a[7:4] x w[7:4], each nibble being a signed 4-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports them as "Drain timing" describes. The checker's pixel ready is held high during a pass.
+
+Clear step
+~~~~~~~~~~
+
+The clear tile is fed once tiles 0 to 15 have all their verdicts, every credit has returned and the checker reports idle. It is fed like a tile of sub-pass 0 in 33 slots: mode PERF, ``int4`` = 0 in every build, the flags of "Flags and timing", the bytes a(i, 0) and w(j, 0) of its operands g = 512 to 543 on activation lane (i, p) and weight lane (j, p), and the corner pair c = 0 (A_0 = W_0 = 0x80) as its last operand. It spends no issue credit and has no tag, so the checker never judges it.
+
+With c_C the cycle in which the clear tile's slot 0 is on the activation lanes of row 0, ``i_clear`` is high at every PE and the drain checker's clear is high in cycle c_C + 40. In that cycle the far rows and columns still hold the tile's operands and flags in their chains, product stages hold valid products, the PEs of the first rows have loaded their results into the drain chains, and the checker has seen the tile start and holds its first row steps. At the end of that cycle the safety unit also clears its generator's lanes and skew history, so that none of the tile's remaining operands enters the array. The generator states keep the 32 steps of the clear tile. The safety unit then waits four cycles and until the checker reports idle, and feeds tile 16.
+
+In a fault-free pass the clear tile therefore sends no pixel, no verdict and no credit, and steps no signature register. A result that survives the clear on one of the checker's tile-finding lanes starts a tile there that takes the tag of tile 16, which changes the pixels and verdicts that follow. A surviving operand flag that carries ``last`` loads a result into a drain chain, with the same effect.
 
 Signature registers
 ~~~~~~~~~~~~~~~~~~~
@@ -1041,7 +1095,7 @@ Each verdict of the drain checker is the kth verdict of the pass, counting from 
 
 Verdicts come in tile order, so the order of these steps is fixed too. Credit returns are not compacted.
 
-The signature of sub-pass s is Sig_s = P_s XOR V_s, taken after the end flush. A pass passes when Sig_s equals the expected constant for every sub-pass that ran, and fails otherwise. ``SELFTEST_SIG`` shows the XOR of the signatures of the sub-passes that ran.
+The clear tile steps no register, and the signature registers keep their values over the clear step. The signature of sub-pass s is Sig_s = P_s XOR V_s, taken after the end flush. A pass passes when Sig_s equals the expected constant for every sub-pass that ran, and fails otherwise. ``SELFTEST_SIG`` shows the XOR of the signatures of the sub-passes that ran.
 
 With these patterns, every tile of sub-passes 2 and 5 is expected to mismatch, with no pixels, and every output of sub-pass 4 to be corrected by the vote. A reference model must take these outcomes from its own computation of the accumulators and of the checker's rules, not from this paragraph.
 
