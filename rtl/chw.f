@@ -75,5 +75,6 @@ rtl/dw/chw_dw.sv
 rtl/safety/chw_safety_gen.sv
 rtl/safety/chw_safety_misr.sv
 rtl/safety/chw_safety_rate.sv
+rtl/safety/chw_safety_steer.sv
 rtl/safety/chw_safety.sv
 rtl/top/chw_top.sv

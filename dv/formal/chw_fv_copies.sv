@@ -39,25 +39,29 @@ module chw_fv_copies
   chw_array #(
       .N(N)
   ) u_ref (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_test (i_test),
-      .i_act  (i_act_shared),
-      .i_wgt  (i_wgt_shared),
-      .o_drain(drain_ref)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_st_active(1'b1),
+      .i_st_grant (1'b1),
+      .i_clear    (i_clear),
+      .i_test     (i_test),
+      .i_act      (i_act_shared),
+      .i_wgt      (i_wgt_shared),
+      .o_drain    (drain_ref)
   );
 
   chw_array #(
       .N(N)
   ) u_mixed (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_test (i_test),
-      .i_act  (act_mixed),
-      .i_wgt  (wgt_mixed),
-      .o_drain(drain_mixed)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_st_active(1'b1),
+      .i_st_grant (1'b1),
+      .i_clear    (i_clear),
+      .i_test     (i_test),
+      .i_act      (act_mixed),
+      .i_wgt      (wgt_mixed),
+      .o_drain    (drain_mixed)
   );
 
   // Compare the drain lanes of the class under test

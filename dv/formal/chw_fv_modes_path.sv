@@ -135,7 +135,7 @@ module chw_fv_modes_path
   ) u_check_array (
       .i_clk        (i_clk),
       .i_rst_n      (check_rst_n),
-      .i_clear      (u_array.i_clear),
+      .i_clear      (u_array.clear_r[0][0]),
       .i_lane       (lane_tile),
       .i_act_byte   (lane_act),
       .i_wgt_byte   (lane_wgt),

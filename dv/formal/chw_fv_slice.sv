@@ -98,13 +98,15 @@ module chw_fv_slice
   chw_array #(
       .N(N)
   ) u_array (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(1'b0),
-      .i_test (1'b0),
-      .i_act  (act),
-      .i_wgt  (wgt),
-      .o_drain(drain)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_st_active(1'b0),
+      .i_st_grant (1'b0),
+      .i_clear    (1'b0),
+      .i_test     (1'b0),
+      .i_act      (act),
+      .i_wgt      (wgt),
+      .o_drain    (drain)
   );
 
   chw_drain #(

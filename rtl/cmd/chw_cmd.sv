@@ -18,6 +18,10 @@ module chw_cmd
     input  logic i_job_block,
     output logic o_job_active,
 
+    // Array grant to the self-test
+    input  logic i_st_request,
+    output logic o_st_grant,
+
     // Completion queue
     output logic        o_cpl_valid,
     output completion_t o_cpl,
@@ -112,6 +116,10 @@ module chw_cmd
   job_state_e                         job_state_r;
   logic        [        JOB_ID_W-1:0] job_id_r;
   logic        [    DESC_COUNT_W-1:0] job_last_idx_r;
+
+  // Array grant to the self-test
+  logic                               st_grant_nxt;
+  logic                               st_grant_r;
 
   // Descriptors read ahead for a queued job during a self-test pass
   logic                               ahead_valid_r;
@@ -230,9 +238,26 @@ module chw_cmd
     end
   end
 
+  // Grant the array to the self-test only while no job runs
+  // The grant is formed again from the request in every cycle, so an upset lasts one cycle. It is
+  // one of the two registers that must agree before the self-test drives the array.
+  assign st_grant_nxt = i_st_request && (st_grant_r || !o_job_active);
+
+  chw_keep_reg #(
+      .WIDTH(1)
+  ) u_st_grant (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (st_grant_nxt),
+      .o_q    (st_grant_r)
+  );
+
+  assign o_st_grant = st_grant_r;
+
   // Take a job, keeping the descriptors read ahead where they belong to it
   assign o_job_ready = (job_state_r == JOB_IDLE) && i_enable && i_spad_init_done && !i_stop
-                       && !i_job_block && (ahead_keep || fetch_idle);
+                       && !i_job_block && !st_grant_r && (ahead_keep || fetch_idle);
   assign job_take = o_job_ready && i_job_valid;
   assign job_load = (job_take && !ahead_keep) || ahead_start;
   assign fetch_run   = (job_state_r == JOB_RUN)
@@ -693,6 +718,9 @@ module chw_cmd
     (job_state_r inside {JOB_RUN, JOB_ABORT}) || o_cpl_valid |-> o_job_active);
   a_job_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_block |-> !job_take);
+  a_grant_no_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) st_grant_r |-> !job_take)
+  else $error("a job was taken while the array was granted to the self-test");
   a_idle_no_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (job_state_r == JOB_IDLE) && !ahead_valid_r |-> fetch_idle);

@@ -6,19 +6,45 @@ module chw_array
     parameter int N = ARRAY_DIM,
     parameter bit ENABLE_INT4 = 1'b1
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_clear,
-    input  logic                                    i_test,
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Self-test controls, which act only while pass-active and grant agree
+    input logic i_st_active,
+    input logic i_st_grant,
+    input logic i_clear,
+    input logic i_test,
+
     input  act_lane_t   [N-1:0][CHAIN_PAR-1:0]      i_act,
     input  logic        [N-1:0][CHAIN_PAR-1:0][7:0] i_wgt,
     output drain_lane_t [N-1:0][CHAIN_PAR-1:0]      o_drain
 );
 
   // Chain taps at the output of every PE, indexed [row][column]
-  act_lane_t   [N-1:0][N-1:0]      act_tap;
-  logic        [N-1:0][N-1:0][7:0] wgt_tap;
-  drain_lane_t [N-1:0][N-1:0]      drain_tap;
+  act_lane_t   [N-1:0][        N-1:0]      act_tap;
+  logic        [N-1:0][        N-1:0][7:0] wgt_tap;
+  drain_lane_t [N-1:0][        N-1:0]      drain_tap;
+
+  // Test controls of each column and row parity
+  logic        [N-1:0][CHAIN_PAR-1:0]      test_r;
+  logic        [N-1:0][CHAIN_PAR-1:0]      clear_r;
+
+  // Register the agreement of pass-active and grant beside the PEs it drives
+  // Each pair of registers serves the PEs of one column and row parity. The copies of an output
+  // differ in column or in row parity in every mode, so an upset here reaches one copy only.
+  for (genvar j = 0; j < N; j++) begin : g_ctl_col
+    for (genvar q = 0; q < CHAIN_PAR; q++) begin : g_par
+      chw_keep_reg #(
+          .WIDTH(2)
+      ) u_ctl (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (1'b1),
+          .i_d    ({i_st_active && i_st_grant && i_test, i_st_active && i_st_grant && i_clear}),
+          .o_q    ({test_r[j][q], clear_r[j][q]})
+      );
+    end
+  end
 
   for (genvar i = 0; i < N; i++) begin : g_row
     for (genvar j = 0; j < N; j++) begin : g_col
@@ -53,8 +79,8 @@ module chw_array
       ) u_pe (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
-          .i_clear(i_clear),
-          .i_test (i_test),
+          .i_clear(clear_r[j][i%CHAIN_PAR]),
+          .i_test (test_r[j][i%CHAIN_PAR]),
           .i_act  (act_in),
           .o_act  (act_tap[i][j]),
           .i_wgt  (wgt_in),

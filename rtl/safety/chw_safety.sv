@@ -33,6 +33,8 @@ module chw_safety
     input  logic  i_compute_idle,
     output logic  o_job_block,
     output mode_e o_policy_mode,
+    output logic  o_st_request,
+    input  logic  i_st_grant,
 
     // Scratchpad scrub
     output logic [31:0] o_scrub_interval,
@@ -68,6 +70,7 @@ module chw_safety
   localparam int TILES = SUBPASSES * ST_TILES_PER_SUBPASS;
   localparam int CYCLE_W = $clog2(ST_PASS_LIMIT + 1);
   localparam int FLUSH_WAIT = 4;
+  localparam int CLEAR_COUNT_W = $clog2(ST_CLEAR_AT);
   localparam logic [LAYER_ID_W-1:0] SELFTEST_LAYER_ID = '1;
 
   typedef enum logic [2:0] {
@@ -77,56 +80,75 @@ module chw_safety
     PASS_FINISH    = 3'd3,
     PASS_FLUSH_OUT = 3'd4,
     PASS_REPORT    = 3'd5,
-    PASS_ABANDON   = 3'd6
+    PASS_ABANDON   = 3'd6,
+    PASS_CLEAR     = 3'd7
   } pass_state_e;
 
+  typedef enum logic [1:0] {
+    STEP_QUIET  = 2'd0,
+    STEP_FEED   = 2'd1,
+    STEP_SETTLE = 2'd2
+  } clear_step_e;
+
   // Pass control
-  pass_state_e                                    state_r;
-  logic                                           pending_r;
-  logic                                           again_r;
-  logic             [            31:0]            alert_left_r;
-  logic                                           alert_on;
-  logic                                           level_r;
-  logic                                           pass_running;
-  logic                                           abandon;
-  logic                                           clear_r;
-  logic                                           abandon_done;
-  logic             [            31:0]            timer_r;
-  logic             [     CYCLE_W-1:0]            cycles_r;
-  logic             [             2:0]            wait_r;
-  logic             [ CREDIT_W-1:0]            credits_r;
-  logic                                           timeout_r;
-  logic                                           active_r;
-  logic                                           abort_nxt;
-  logic                                           abort_r;
-  logic                                           pass_start;
-  logic                                           clear;
-  logic                                           go;
-  logic                                           tile_start;
-  logic                                           gen_done;
-  logic                                           gen_test;
-  logic                                           timed_out;
-  logic                                           flush_done;
-  logic                                           tiles_done;
+  pass_state_e                                     state_r;
+  logic                                            pending_r;
+  logic                                            again_r;
+  logic             [             31:0]            alert_left_r;
+  logic                                            alert_on;
+  logic                                            level_r;
+  logic                                            pass_running;
+  logic                                            abandon;
+  logic                                            clear_nxt;
+  logic                                            clear_r;
+  logic                                            clear_late_r;
+  logic                                            owned;
+  logic                                            active_nxt;
+  clear_step_e                                     step_r;
+  logic             [CLEAR_COUNT_W-1:0]            step_count_r;
+  logic                                            step_done_r;
+  logic                                            at_break;
+  logic                                            quiet;
+  logic                                            clear_go;
+  logic                                            step_clear;
+  logic                                            step_settled;
+  logic                                            abandon_done;
+  logic             [             31:0]            timer_r;
+  logic             [      CYCLE_W-1:0]            cycles_r;
+  logic             [              2:0]            wait_r;
+  logic             [     CREDIT_W-1:0]            credits_r;
+  logic                                            timeout_r;
+  logic                                            active_r;
+  logic                                            abort_nxt;
+  logic                                            abort_r;
+  logic                                            pass_start;
+  logic                                            clear;
+  logic                                            go;
+  logic                                            tile_start;
+  logic                                            gen_done;
+  logic                                            gen_test;
+  logic                                            timed_out;
+  logic                                            flush_done;
+  logic                                            tiles_done;
 
   // Signatures and outcome
-  logic             [ST_SUBPASSES-1:0][SIG_W-1:0] sig;
-  logic             [   ST_TILE_W-1:0]            verdicts;
-  logic                                           stray;
-  logic                                           misr_busy;
-  logic             [ST_SUBPASSES-1:0]            sig_wrong;
-  logic             [ST_SUBPASS_W-1:0]            first_wrong;
-  logic             [ST_SUBPASS_W-1:0]            stalled_subpass;
-  logic             [       SIG_W-1:0]            sig_total;
-  logic                                           pass_fail;
-  selftest_status_t                               status_r;
-  logic             [       SIG_W-1:0]            sig_r;
-  logic                                           fail_r;
-  fault_event_t                                   fault_r;
+  logic             [ ST_SUBPASSES-1:0][SIG_W-1:0] sig;
+  logic             [    ST_TILE_W-1:0]            verdicts;
+  logic                                            stray;
+  logic                                            misr_busy;
+  logic             [ ST_SUBPASSES-1:0]            sig_wrong;
+  logic             [ ST_SUBPASS_W-1:0]            first_wrong;
+  logic             [ ST_SUBPASS_W-1:0]            stalled_subpass;
+  logic             [        SIG_W-1:0]            sig_total;
+  logic                                            pass_fail;
+  selftest_status_t                                status_r;
+  logic             [        SIG_W-1:0]            sig_r;
+  logic                                            fail_r;
+  fault_event_t                                    fault_r;
 
   // Scrub and rate policy
-  logic             [            31:0]            scrub_interval_r;
-  logic             [            31:0]            sweeps_r;
+  logic             [             31:0]            scrub_interval_r;
+  logic             [             31:0]            sweeps_r;
 
   // Follow the alert level as the command processor forms it
   // The level stays high for the hold-off after the synchronized alert falls.
@@ -184,37 +206,53 @@ module chw_safety
   assign tiles_done = gen_done && (credits_r == CREDIT_W'(HOLD_SLOTS))
                    && (verdicts == ST_TILE_W'(TILES)) && i_drain_idle && !misr_busy;
 
+  // Ask the command processor for the array, and start only once it is granted
+  assign o_st_request = (state_r != PASS_IDLE)
+                     || (pending_r && !i_job_active && i_compute_idle && !(level_r && i_job_queued));
   assign pass_start = (state_r == PASS_IDLE) && pending_r && !i_job_active && i_compute_idle
-                   && !(level_r && i_job_queued);
+                   && !(level_r && i_job_queued) && i_st_grant;
 
-  // Abandon on a rise of the alert level, or on a queued job while the level is high
+  // Abandon on a rise of the alert level, on a queued job while the level is high, or where the
+  // grant has gone
   assign pass_running = (state_r == PASS_FLUSH_IN) || (state_r == PASS_FEED)
-                     || (state_r == PASS_FINISH) || (state_r == PASS_FLUSH_OUT);
-  assign abandon = pass_running && ((alert_on && !level_r) || (level_r && i_job_queued));
-  assign abandon_done = (wait_r == 3'(ST_ABANDON_WAIT)) && i_drain_idle && !clear_r;
+                     || (state_r == PASS_CLEAR) || (state_r == PASS_FINISH)
+                     || (state_r == PASS_FLUSH_OUT);
+  assign abandon = pass_running
+                && ((alert_on && !level_r) || (level_r && i_job_queued) || !i_st_grant);
+  assign abandon_done = (wait_r == 3'(ST_ABANDON_WAIT)) && i_drain_idle && !clear_r
+                     && !clear_late_r;
+
+  // Hold the array while the pass runs
+  // The register is formed again from the pass state in every cycle, so an upset lasts one cycle.
+  // It is one of the two registers that must agree before the self-test drives the array.
+  assign active_nxt = pass_start || pass_running || (state_r == PASS_ABANDON && !abandon_done);
+
+  chw_keep_reg #(
+      .WIDTH(1)
+  ) u_active (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (active_nxt),
+      .o_q    (active_r)
+  );
+
+  assign owned = active_r && i_st_grant;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= PASS_IDLE;
-      active_r  <= 1'b0;
       cycles_r  <= '0;
       wait_r    <= '0;
       timeout_r <= 1'b0;
     end else begin
-      // Keep the hand-over of the array in a register of its own, since it steers every lane
-      if (pass_start) begin
-        active_r <= 1'b1;
-      end else if (state_r == PASS_REPORT || (state_r == PASS_ABANDON && abandon_done)) begin
-        active_r <= 1'b0;
-      end
-
       if (state_r == PASS_IDLE) begin
         cycles_r <= '0;
       end else if (cycles_r != '1) begin
         cycles_r <= cycles_r + 1'b1;
       end
 
-      if (abort_nxt || abandon) begin
+      if (abort_nxt || abandon || step_clear) begin
         wait_r <= '0;
       end else if (wait_r != 3'(FLUSH_WAIT)) begin
         wait_r <= wait_r + 1'b1;
@@ -238,12 +276,16 @@ module chw_safety
               state_r <= PASS_FEED;
             end
           end
-          PASS_FEED, PASS_FINISH: begin
+          PASS_FEED, PASS_CLEAR, PASS_FINISH: begin
             if (timed_out) begin
               state_r   <= PASS_FLUSH_OUT;
               timeout_r <= 1'b1;
+            end else if (state_r == PASS_FEED && at_break && !step_done_r) begin
+              state_r <= PASS_CLEAR;
             end else if (state_r == PASS_FEED && gen_done) begin
               state_r <= PASS_FINISH;
+            end else if (state_r == PASS_CLEAR && step_settled) begin
+              state_r <= PASS_FEED;
             end else if (state_r == PASS_FINISH && tiles_done) begin
               state_r <= PASS_FLUSH_OUT;
             end
@@ -264,24 +306,79 @@ module chw_safety
     end
   end
 
-  // Clear the array, the checker and the generator in the cycle after an abandon
+  // Run the clear step once tiles 0 to 15 have drained
+  // The clear tile enters from an idle array and checker, so that in a fault-free pass nothing of it
+  // is left once the clear has landed, whatever the checker held of it.
+  assign quiet = at_break && (credits_r == CREDIT_W'(HOLD_SLOTS))
+              && (verdicts >= ST_TILE_W'(ST_CLEAR_AFTER)) && i_drain_idle && !misr_busy;
+  assign clear_go = (state_r == PASS_CLEAR) && (step_r == STEP_QUIET) && quiet && !timed_out
+                 && !abandon;
+  assign step_clear = (state_r == PASS_CLEAR) && (step_r == STEP_FEED)
+                   && (step_count_r == CLEAR_COUNT_W'(ST_CLEAR_AT - 1)) && !abandon;
+  assign step_settled = (step_r == STEP_SETTLE) && (wait_r == 3'(FLUSH_WAIT)) && i_drain_idle
+                     && !clear_r && !clear_late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || pass_start) begin
+      step_r       <= STEP_QUIET;
+      step_count_r <= '0;
+      step_done_r  <= 1'b0;
+    end else if (state_r == PASS_CLEAR) begin
+      case (step_r)
+        STEP_QUIET: begin
+          if (clear_go) begin
+            step_r       <= STEP_FEED;
+            step_count_r <= CLEAR_COUNT_W'(1);
+          end
+        end
+        STEP_FEED: begin
+          step_count_r <= step_count_r + 1'b1;
+          if (step_clear) begin
+            step_r <= STEP_SETTLE;
+          end
+        end
+        default: begin
+          if (step_settled) begin
+            step_r      <= STEP_QUIET;
+            step_done_r <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Pulse the clear in the clear step and in the cycle after an abandon
+  // The agreement stage in front of the array and the checker adds one cycle, and the generator's
+  // lanes are cleared in that same cycle from the delayed copy.
+  assign clear_nxt = abandon || step_clear;
+
+  chw_keep_reg #(
+      .WIDTH(1)
+  ) u_clear (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (clear_nxt),
+      .o_q    (clear_r)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      clear_r <= 1'b0;
+      clear_late_r <= 1'b0;
     end else begin
-      clear_r <= abandon;
+      clear_late_r <= clear_r;
     end
   end
 
   assign o_st_clear = clear_r;
-  assign o_st_test = active_r && gen_test;
+  assign o_st_test = gen_test;
 
   // Pulse the checker's abort in the first cycle of either flush
   // The pulse leaves a register, since the checker's abort fans out into its whole slot table.
   assign abort_nxt = !abandon
                   && (pass_start
                       || ((state_r == PASS_FLUSH_IN || state_r == PASS_FEED
-                           || state_r == PASS_FINISH) && timed_out)
+                           || state_r == PASS_CLEAR || state_r == PASS_FINISH) && timed_out)
                       || (state_r == PASS_FINISH && tiles_done));
 
   always_ff @(posedge i_clk) begin
@@ -293,15 +390,15 @@ module chw_safety
   end
 
   assign o_st_abort = abort_r;
-  assign clear = pass_start || clear_r;
+  assign clear = pass_start || clear_late_r;
 
   // Spend a credit per tile and take back the checker's returns
-  assign go = (state_r == PASS_FEED) && (credits_r != '0);
+  assign go = (state_r == PASS_FEED) && (credits_r != '0) && !(at_break && !step_done_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       credits_r <= CREDIT_W'(HOLD_SLOTS);
-    end else if (state_r == PASS_FEED || state_r == PASS_FINISH) begin
+    end else if (state_r == PASS_FEED || state_r == PASS_CLEAR || state_r == PASS_FINISH) begin
       credits_r <= credits_r - CREDIT_W'(tile_start) + CREDIT_W'(i_credit_return);
     end
   end
@@ -314,10 +411,13 @@ module chw_safety
   ) u_gen (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (clear),
+      .i_clear     (pass_start),
+      .i_flush     (clear_late_r),
       .i_go        (go),
-      .i_stop      (state_r != PASS_FEED),
+      .i_clear_go  (clear_go),
+      .i_stop      (state_r != PASS_FEED && state_r != PASS_CLEAR),
       .o_tile_start(tile_start),
+      .o_at_break  (at_break),
       .o_done      (gen_done),
       .o_test      (gen_test),
       .o_act       (o_st_act),
@@ -332,13 +432,13 @@ module chw_safety
   ) u_misr (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_clear         (clear),
-      .i_pix_valid     (i_pix_valid && o_st_active),
+      .i_clear         (pass_start),
+      .i_pix_valid     (i_pix_valid && owned),
       .i_pix           (i_pix),
       .i_pix_acc       (i_pix_acc),
-      .i_retire        (i_retire && o_st_active),
+      .i_retire        (i_retire && owned),
       .i_vote_corrected(i_vote_corrected),
-      .i_fault_valid   (i_fault_valid && o_st_active),
+      .i_fault_valid   (i_fault_valid && owned),
       .i_fault         (i_fault),
       .i_rewind        (i_rewind),
       .i_escalate      (i_escalate),
@@ -431,7 +531,7 @@ module chw_safety
       .i_window   (i_cfg.fault_window),
       .i_threshold(i_cfg.fault_threshold),
       .i_restart  (i_rate_restart),
-      .i_fault    (i_fault_valid && !o_st_active),
+      .i_fault    (i_fault_valid && !owned),
       .o_level    (o_policy_mode)
   );
 
@@ -457,10 +557,18 @@ module chw_safety
     o_st_active |-> cycles_r < CYCLE_W'(ST_PASS_LIMIT))
   else $error("self-test pass exceeded its cycle bound");
   a_no_job_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_active |-> !i_job_active)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owned |-> !i_job_active)
   else $error("a job ran during a self-test pass");
   a_block_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_active |-> o_job_block);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owned |-> o_job_block);
+  a_start_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_start |-> o_st_request);
+  a_clear_step_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_done_r && state_r != PASS_IDLE |-> !clear_go)
+  else $error("the clear step ran twice in one pass");
+  a_clear_tile_from_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_go |-> i_drain_idle && !tile_start);
   a_credits_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(HOLD_SLOTS));
   a_tile_has_credit :
@@ -483,8 +591,8 @@ module chw_safety
     pass_start |-> !(level_r && i_job_queued));
   a_abandon_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abandon |=> clear_r);
-  a_active_matches_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r == (state_r != PASS_IDLE));
+  a_owned_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owned |-> state_r != PASS_IDLE);
   a_fail_reports_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_selftest_fail |=> !o_selftest_fail);
 `endif

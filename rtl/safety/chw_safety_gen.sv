@@ -13,9 +13,12 @@ module chw_safety_gen
 
     // Pass control
     input  logic i_clear,
+    input  logic i_flush,
     input  logic i_go,
+    input  logic i_clear_go,
     input  logic i_stop,
     output logic o_tile_start,
+    output logic o_at_break,
     output logic o_done,
     output logic o_test,
 
@@ -37,6 +40,8 @@ module chw_safety_gen
   logic        [      SLOT_W-1:0]                     slot_r;
   logic                                               hold;
   logic                                               in_tile_r;
+  logic                                               clear_tile_r;
+  logic                                               clear_tile;
   logic        [       SIG_W-1:0]                     act_state_r;
   logic        [       SIG_W-1:0]                     wgt_state_r;
   logic                                               feed;
@@ -68,38 +73,46 @@ module chw_safety_gen
   // Walk tiles and operand slots
   // A tile starts only with i_go, which carries the issue credit, and then runs its slots back to
   // back so that its last operand is never delayed. The hold slot in the middle of every tile
-  // carries the next operand's bytes with valid low, which a PE must not accumulate.
-  assign feed = !i_stop && (in_tile_r || (i_go && (tile_r < ST_TILE_W'(TILES))));
+  // carries the next operand's bytes with valid low, which a PE must not accumulate. The clear
+  // tile starts with i_clear_go instead, spends no credit, has no tag and leaves the tile count.
+  assign feed = !i_stop && (in_tile_r || i_clear_go || (i_go && (tile_r < ST_TILE_W'(TILES))));
   assign hold = (slot_r == SLOT_W'(ST_HOLD_AT));
   assign subpass = tile_r[6:4];
   assign local_tile = tile_r[3:0];
   assign odd_copy = third_of(local_tile);
+  assign clear_tile = clear_tile_r || (i_clear_go && !in_tile_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      tile_r      <= '0;
-      slot_r      <= '0;
-      in_tile_r   <= 1'b0;
-      act_state_r <= GEN_SEED_ACT;
-      wgt_state_r <= GEN_SEED_WGT;
+      tile_r       <= '0;
+      slot_r       <= '0;
+      in_tile_r    <= 1'b0;
+      clear_tile_r <= 1'b0;
+      act_state_r  <= GEN_SEED_ACT;
+      wgt_state_r  <= GEN_SEED_WGT;
     end else if (feed) begin
       if (!hold) begin
         act_state_r <= sig_step(act_state_r, '0);
         wgt_state_r <= sig_step(wgt_state_r, '0);
       end
-      in_tile_r <= (slot_r != SLOT_W'(ST_SLOTS - 1));
+      in_tile_r    <= (slot_r != SLOT_W'(ST_SLOTS - 1));
+      clear_tile_r <= clear_tile && (slot_r != SLOT_W'(ST_SLOTS - 1));
       if (slot_r == SLOT_W'(ST_SLOTS - 1)) begin
         slot_r <= '0;
-        tile_r <= tile_r + 1'b1;
+        if (!clear_tile) begin
+          tile_r <= tile_r + 1'b1;
+        end
       end else begin
         slot_r <= slot_r + 1'b1;
       end
     end else if (i_stop) begin
-      in_tile_r <= 1'b0;
+      in_tile_r    <= 1'b0;
+      clear_tile_r <= 1'b0;
     end
   end
 
-  assign o_tile_start = feed && (slot_r == '0);
+  assign o_tile_start = feed && (slot_r == '0) && !clear_tile;
+  assign o_at_break = (tile_r == ST_TILE_W'(ST_CLEAR_AFTER)) && !in_tile_r;
   assign o_done = (tile_r == ST_TILE_W'(TILES)) && !in_tile_r;
 
   // Describe the operand entering unskewed
@@ -108,11 +121,13 @@ module chw_safety_gen
     operand.valid = feed && !hold;
     operand.first = feed && (hold || slot_r == '0);
     operand.last = feed && (hold || slot_r == SLOT_W'(ST_SLOTS - 1));
-    operand.int4 = ENABLE_INT4 && feed && tile_r[0];
-    operand.tile_low = tile_r[2:0];
-    operand.mode = subpass_mode(subpass);
+    operand.int4 = ENABLE_INT4 && feed && tile_r[0] && !clear_tile;
+    operand.tile_low = clear_tile ? 3'd0 : tile_r[2:0];
+    operand.mode = clear_tile ? MODE_PERF : subpass_mode(subpass);
     operand.data_index = '0;
-    if (subpass == 3'd2 || subpass == 3'd5) begin
+    if (clear_tile) begin
+      operand.data_index = '0;
+    end else if (subpass == 3'd2 || subpass == 3'd5) begin
       operand.data_index = {2'd2, 2'd1, 2'd0};
     end else if (subpass == 3'd4) begin
       operand.data_index[odd_copy] = 2'd1;
@@ -123,7 +138,7 @@ module chw_safety_gen
 
   // Keep the last operands for the skewed rows and columns
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || i_clear || i_flush) begin
       for (int d = 1; d < SKEW; d++) begin
         hist_r[d] <= '0;
       end
@@ -198,7 +213,7 @@ module chw_safety_gen
       end
 
       always_ff @(posedge i_clk) begin
-        if (!i_rst_n || i_clear) begin
+        if (!i_rst_n || i_clear || i_flush) begin
           act_r[i][p].ctrl <= '0;
         end else begin
           act_r[i][p].ctrl <= idle ? '0 : flags;
@@ -269,13 +284,13 @@ module chw_safety_gen
   assign o_wgt = wgt_r;
 
   // Raise the preload level with the first tile of sub-pass 1
-  // The first products of sub-pass 0 see the level low, so a preload stuck on shows. The level
-  // changes at least one cycle after the last first product of tile 15 has been summed, since
-  // the tiles are at least 33 cycles apart and the skew is 30.
+  // The first products of sub-pass 0 and of the clear tile see the level low, so a preload stuck
+  // on shows. The level rises after the clear step, when nothing is left in the array.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       test_r <= 1'b0;
-    end else if (operand.valid && operand.first && tile_r >= ST_TILE_W'(ST_TILES_PER_SUBPASS)) begin
+    end else if (operand.valid && operand.first && !clear_tile
+                 && tile_r >= ST_TILE_W'(ST_TILES_PER_SUBPASS)) begin
       test_r <= 1'b1;
     end
   end
@@ -287,12 +302,12 @@ module chw_safety_gen
     if (!i_rst_n) begin
       tag_valid_r <= 1'b0;
     end else begin
-      tag_valid_r <= operand.valid && operand.first;
+      tag_valid_r <= operand.valid && operand.first && !clear_tile;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (operand.valid && operand.first) begin
+    if (operand.valid && operand.first && !clear_tile) begin
       tag_r            <= '0;
       tag_r.epoch      <= tile_r[EPOCH_W-1:0];
       tag_r.seq        <= SEQ_W'(tile_r);
@@ -314,6 +329,8 @@ module chw_safety_gen
   a_tag_with_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tile_start |-> operand.valid && operand.first);
+  a_clear_tile_at_break :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_go |-> o_at_break && !i_go);
   a_tiles_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_r <= ST_TILE_W'(TILES));
   a_triple_built :

@@ -17,6 +17,10 @@ package chw_safety_pkg;
   localparam int ST_PASS_LIMIT = 4096;
   localparam int ST_TIMEOUT = 3968;
 
+  // Clear step after sub-pass 0, counted from the clear tile's first slot on row 0
+  localparam int ST_CLEAR_AFTER = ST_TILES_PER_SUBPASS;
+  localparam int ST_CLEAR_AT = 40;
+
   // Generator and signature constants
   localparam int SIG_W = 32;
   localparam logic [SIG_W-1:0] SIG_POLY = 32'h0040_0007;

@@ -267,7 +267,11 @@ module chw_top
   logic                                                                 selftest_fail;
   fault_event_t                                                         selftest_fault;
   logic                                                                 st_active;
+  logic                                                                 st_pass_active;
+  logic                                                                 st_request;
+  logic                                                                 st_grant;
   logic                                                                 st_clear;
+  logic                                                                 st_check_clear;
   logic                                                                 st_test;
   act_lane_t        [                 N-1:0][       CHAIN_PAR-1:0]      st_act;
   logic             [                 N-1:0][       CHAIN_PAR-1:0][7:0] st_wgt;
@@ -409,6 +413,8 @@ module chw_top
       .o_job_ready       (job_ready),
       .i_job_block       (job_block),
       .o_job_active      (job_active),
+      .i_st_request      (st_request),
+      .o_st_grant        (st_grant),
       .o_cpl_valid       (cpl_valid),
       .o_cpl             (cpl),
       .i_enable          (ctl_enable),
@@ -813,9 +819,11 @@ module chw_top
       .i_compute_idle   (compute_idle),
       .o_job_block      (job_block),
       .o_policy_mode    (policy_mode),
+      .o_st_request     (st_request),
+      .i_st_grant       (st_grant),
       .o_scrub_interval (scrub_interval),
       .i_scrub_sweep    (scrub_sweep),
-      .o_st_active      (st_active),
+      .o_st_active      (st_pass_active),
       .o_st_clear       (st_clear),
       .o_st_test        (st_test),
       .o_st_act         (st_act),
@@ -838,9 +846,25 @@ module chw_top
       .i_vote_corrected (drain_vote_corrected)
   );
 
-  // Give the array and the checker's tag input to the self-test while it runs
-  assign act_lanes       = st_active ? st_act : feed_act_lanes;
-  assign wgt_lanes       = st_active ? st_wgt : feed_wgt_lanes;
+  // Give the array and the checker to the self-test while pass-active and grant agree
+  chw_safety_steer #(
+      .N(N)
+  ) u_steer (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_st_active  (st_pass_active),
+      .i_st_grant   (st_grant),
+      .o_owned      (st_active),
+      .i_feed_act   (feed_act_lanes),
+      .i_feed_wgt   (feed_wgt_lanes),
+      .i_st_act     (st_act),
+      .i_st_wgt     (st_wgt),
+      .o_act        (act_lanes),
+      .o_wgt        (wgt_lanes),
+      .i_clear      (st_clear),
+      .o_check_clear(st_check_clear)
+  );
+
   assign check_tag_valid = st_active ? st_tag_valid : feed_tag_valid;
   assign check_tag       = st_active ? st_tag : feed_tag;
 
@@ -849,13 +873,15 @@ module chw_top
       .N          (N),
       .ENABLE_INT4(ENABLE_INT4)
   ) u_array (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(st_clear),
-      .i_test (st_test),
-      .i_act  (act_lanes),
-      .i_wgt  (wgt_lanes),
-      .o_drain(drain_lanes)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_st_active(st_pass_active),
+      .i_st_grant (st_grant),
+      .i_clear    (st_clear),
+      .i_test     (st_test),
+      .i_act      (act_lanes),
+      .i_wgt      (wgt_lanes),
+      .o_drain    (drain_lanes)
   );
 
   // Drain checker
@@ -866,7 +892,7 @@ module chw_top
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_abort         (drain_abort),
-      .i_clear         (st_clear),
+      .i_clear         (st_check_clear),
       .i_layer_id      (layer_id),
       .i_epoch_floor   (epoch_floor),
       .o_idle          (drain_idle),
@@ -893,7 +919,7 @@ module chw_top
   );
 
   // Keep the checker's results of a self-test away from the job path
-  assign drain_abort = layer_abort || st_abort;
+  assign drain_abort = layer_abort || (st_abort && st_active);
 
   // Let the floors trail the self-test tags while a pass runs, because their epoch counts the
   // pass's tiles from zero. A floor half the epoch range behind the newest tag drops none of them.
@@ -968,6 +994,23 @@ module chw_top
     mode_state inside {MST_QUIESCE, MST_DRAIN, MST_REGROUP} |-> !(tile_valid && tile_ready));
   a_flush_feed_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) feed_flush |-> feed_chain_empty);
+
+  // Feed, accumulate and drain no job tile while pass-active or grant is set
+  logic feed_lane_valid;
+  always_comb begin
+    feed_lane_valid = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      for (int p = 0; p < CHAIN_PAR; p++) begin
+        feed_lane_valid = feed_lane_valid || feed_act_lanes[i][p].ctrl.valid;
+      end
+    end
+  end
+
+  a_no_job_tile_in_selftest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (st_pass_active || st_grant) |-> !feed_lane_valid && !feed_tag_valid && !job_active
+        && !pix_valid && !credit_return && !retire && !fault_valid)
+  else $error("a job tile met the self-test's pass-active or grant register");
 `endif
 
 endmodule

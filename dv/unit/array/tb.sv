@@ -38,6 +38,8 @@ module tb;
   logic                            rst_n;
   logic                            clear;
   logic                            test;
+  logic                            st_active;
+  logic                            st_grant;
   act_lane_t   [N-1:0][P-1:0]      act;
   logic        [N-1:0][P-1:0][7:0] wgt;
   drain_lane_t [N-1:0][P-1:0]      drain;
@@ -46,13 +48,15 @@ module tb;
       .N          (N),
       .ENABLE_INT4(1'b1)
   ) dut (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_clear(clear),
-      .i_test (test),
-      .i_act  (act),
-      .i_wgt  (wgt),
-      .o_drain(drain)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_st_active(st_active),
+      .i_st_grant (st_grant),
+      .i_clear    (clear),
+      .i_test     (test),
+      .i_act      (act),
+      .i_wgt      (wgt),
+      .o_drain    (drain)
   );
 
   // Stimulus before skew, one entry per cycle
@@ -212,7 +216,7 @@ module tb;
           e.row   = i;
           e.value = sum[i][j];
           // With the self-test level high the first sum's upper half takes the swapped bytes
-          if (test) begin
+          if (test && st_active && st_grant) begin
             e.value += ({{16{first[i][j][15]}}, first[i][j]}
                 ^ {first[i][j][7:0], first[i][j][15:8], 16'h0000})
                 - {{16{first[i][j][15]}}, first[i][j]};
@@ -423,6 +427,8 @@ module tb;
     wgt        = '0;
     clear      = 1'b0;
     test       = 1'b0;
+    st_active  = 1'b0;
+    st_grant   = 1'b0;
     flush_expectations();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -498,9 +504,13 @@ module tb;
     end
     $display("reset in mid-traffic: %0d passed, %0d failed", passed, failed);
 
-    // Self-test preload, then the same tiles with the level low again
-    for (int level = 1; level >= 0; level--) begin
-      test = 1'(level);
+    // Self-test preload, then the level high with pass-active or grant low, then the level low
+    // The array registers the agreement, so each setting is made a few cycles before the tiles.
+    for (int level = 3; level >= 0; level--) begin
+      test = 1'(level != 0);
+      st_active = (level != 2);
+      st_grant = (level != 1);
+      repeat (2) @(posedge clk);
       first_tile = tile_count;
       start_run();
       for (int t = 0; t < 6; t++) begin
@@ -511,8 +521,32 @@ module tb;
       for (int unsigned t = first_tile; t < tile_count; t++) begin
         check_copies(t);
       end
-      $display("self-test level %0d: %0d passed, %0d failed", level, passed, failed);
+      $display("self-test level %0d, pass-active %0d, grant %0d: %0d passed, %0d failed", test,
+               st_active, st_grant, passed, failed);
     end
+
+    // A clear while pass-active and grant do not agree clears nothing
+    for (int side = 0; side < 2; side++) begin
+      st_active = (side == 0);
+      st_grant  = (side == 1);
+      first_tile = tile_count;
+      start_run();
+      for (int t = 0; t < 3; t++) begin
+        add_tile(make_tile(MODE_DUAL, 1'b0, 40, 3, 1'b0));
+      end
+      repeat (60 + $urandom_range(0, 30)) @(posedge clk);
+      clear <= 1'b1;
+      @(posedge clk);
+      clear <= 1'b0;
+      wait_drained();
+      for (int unsigned t = first_tile; t < tile_count; t++) begin
+        check_copies(t);
+      end
+      $display("clear with only %s set: %0d passed, %0d failed", side ? "grant" : "pass-active",
+               passed, failed);
+    end
+    st_active = 1'b1;
+    st_grant  = 1'b1;
 
     // Clear in the middle of tiles, then expect nothing until new tiles
     start_run();
@@ -520,7 +554,8 @@ module tb;
       add_tile(make_tile(MODE_PERF, 1'b0, 40, 3, 1'b0));
     end
     repeat (60 + $urandom_range(0, 30)) @(posedge clk);
-    // Results on the drain lanes in the clear's own cycle are still expected
+    // The array registers the clear, so it reaches the PEs one cycle after the input. Results on
+    // the drain lanes until the PEs' clear cycle are still expected.
     clear <= 1'b1;
     act_stream.delete();
     wgt_stream.delete();
@@ -531,10 +566,10 @@ module tb;
     end
     $display("clear at cycle %0d", cycle);
     @(posedge clk);
+    clear <= 1'b0;
+    @(posedge clk);
     #1;
     flush_expectations();
-    @(posedge clk);
-    clear <= 1'b0;
     repeat (3 * N) @(posedge clk);
     check(1'b1, "no result after the clear");
     first_tile = tile_count;

@@ -166,6 +166,8 @@ module tb;
       .o_job_ready(job_ready),
       .i_job_block(job_block),
       .o_job_active(job_active),
+      .i_st_request(1'b0),
+      .o_st_grant(),
       .o_cpl_valid(cpl_valid),
       .o_cpl(cpl),
       .i_enable(enable),

@@ -56,13 +56,15 @@ module tb;
       .N          (N),
       .ENABLE_INT4(1'b1)
   ) u_array (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_clear(1'b0),
-      .i_test (1'b0),
-      .i_act  (act),
-      .i_wgt  (wgt),
-      .o_drain(drain)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_st_active(1'b0),
+      .i_st_grant (1'b0),
+      .i_clear    (1'b0),
+      .i_test     (1'b0),
+      .i_act      (act),
+      .i_wgt      (wgt),
+      .o_drain    (drain)
   );
 
   // Sequencer epoch, which the floors trail by nearly half its range

@@ -18,5 +18,6 @@ rtl/compute/chw_array.sv
 rtl/safety/chw_safety_gen.sv
 rtl/safety/chw_safety_misr.sv
 rtl/safety/chw_safety_rate.sv
+rtl/safety/chw_safety_steer.sv
 rtl/safety/chw_safety.sv
 dv/unit/safety/tb.sv

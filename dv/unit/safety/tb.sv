@@ -13,6 +13,9 @@ module tb;
   localparam int SUBPASSES = ENABLE_TRIPLE ? 6 : 3;
   localparam int TILES = SUBPASSES * 16;
   localparam int OPERANDS = TILES * 32;
+  localparam int CLEAR_AFTER = 16;
+  localparam int CLEAR_AT = 40;
+  localparam int FED = OPERANDS + 32;
   localparam int WATCHDOG_CYCLES = 600000;
   localparam logic [31:0] POLY = 32'h0040_0007;
 
@@ -45,7 +48,14 @@ module tb;
 
   // Array and checker
   logic                                                st_active;
+  logic                                                st_request;
+  logic                                                st_grant = 1'b0;
+  logic                                                st_owned;
+  logic                                                drop_grant = 1'b0;
   logic                                                st_clear;
+  logic                                                check_clear;
+  act_lane_t        [           N-1:0][    P-1:0]      array_act;
+  logic             [           N-1:0][    P-1:0][7:0] array_wgt;
   logic                                                st_test;
   act_lane_t        [           N-1:0][    P-1:0]      st_act;
   logic             [           N-1:0][    P-1:0][7:0] st_wgt;
@@ -107,6 +117,8 @@ module tb;
       .i_compute_idle   (drain_idle),
       .o_job_block      (job_block),
       .o_policy_mode    (policy_mode),
+      .o_st_request     (st_request),
+      .i_st_grant       (st_grant),
       .o_scrub_interval (scrub_interval),
       .i_scrub_sweep    (scrub_sweep),
       .o_st_active      (st_active),
@@ -134,6 +146,34 @@ module tb;
 
   assign fault_to_unit = st_active ? fault_valid : tb_fault;
 
+  // Grant the array as the command processor does, while no job runs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_grant <= 1'b0;
+    end else begin
+      st_grant <= st_request && (st_grant || !job_active) && !drop_grant;
+    end
+  end
+
+  // Steer the lanes and the checker's clear as the top level does, with idle feeder lanes
+  chw_safety_steer #(
+      .N(N)
+  ) u_steer (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_st_active  (st_active),
+      .i_st_grant   (st_grant),
+      .o_owned      (st_owned),
+      .i_feed_act   ('0),
+      .i_feed_wgt   ('0),
+      .i_st_act     (st_act),
+      .i_st_wgt     (st_wgt),
+      .o_act        (array_act),
+      .o_wgt        (array_wgt),
+      .i_clear      (st_clear),
+      .o_check_clear(check_clear)
+  );
+
   // Flip bit 5 of drain lane (0, 0) on its way into the checker
   always_comb begin
     checker_drain = drain_lanes;
@@ -152,13 +192,15 @@ module tb;
       .N          (N),
       .ENABLE_INT4(ENABLE_INT4)
   ) u_array (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_clear(st_clear),
-      .i_test (st_test),
-      .i_act  (st_act),
-      .i_wgt  (st_wgt),
-      .o_drain(drain_lanes)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_st_active(st_active),
+      .i_st_grant (st_grant),
+      .i_clear    (st_clear),
+      .i_test     (st_test),
+      .i_act      (array_act),
+      .i_wgt      (array_wgt),
+      .o_drain    (drain_lanes)
   );
 
   // Trail the newest self-test tag's epoch by nearly half its range, where the floors drop nothing
@@ -177,8 +219,8 @@ module tb;
   ) u_drain (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_abort         (st_abort),
-      .i_clear         (st_clear),
+      .i_abort         (st_abort && st_owned),
+      .i_clear         (check_clear),
       .i_layer_id      ({2{16'h1234}}),
       .i_epoch_floor   ({2{floor_epoch}}),
       .o_idle          (drain_idle),
@@ -222,8 +264,8 @@ module tb;
   end
 
   // Reference model of the pass, written from the self-test specification
-  logic [31:0] gen_act      [OPERANDS];
-  logic [31:0] gen_wgt      [OPERANDS];
+  logic [31:0] gen_act      [     FED];
+  logic [31:0] gen_wgt      [     FED];
   logic [31:0] exp_sig      [       6];
   int          exp_faults   [       6];
   int          exp_corrected[       6];
@@ -240,18 +282,30 @@ module tb;
 
   function automatic mode_e mode_of_tile(input int t);
     int s = t / 16;
+    if (t < 0) return MODE_PERF;
     if (s == 0) return MODE_PERF;
     if (s <= 2) return MODE_DUAL;
     return MODE_TRIPLE;
+  endfunction
+
+  // Operand g of the pass counts the clear tile's 32 operands after tile 15, which is tile -1 here
+  function automatic int tile_of_op(input int g);
+    if (g < 32 * CLEAR_AFTER) return g / 32;
+    if (g < 32 * (CLEAR_AFTER + 1)) return -1;
+    return g / 32 - 1;
+  endfunction
+
+  function automatic int op_of(input int t, input int n);
+    return (t < CLEAR_AFTER) ? 32 * t + n : 32 * (t + 1) + n;
   endfunction
 
   // Last operand of every tile, by the tile number modulo 8
   logic [7:0] corner_act[8] = '{8'h80, 8'h88, 8'h80, 8'h87, 8'h7F, 8'h78, 8'h7F, 8'h77};
   logic [7:0] corner_wgt[8] = '{8'h80, 8'h88, 8'h7F, 8'h78, 8'h80, 8'h87, 8'h7F, 8'h77};
 
-  // Odd tiles are INT4 tiles where the INT4 path is built
+  // Odd tiles are INT4 tiles where the INT4 path is built, and the clear tile is INT8
   function automatic bit int4_tile(input int t);
-    return ENABLE_INT4 && (t % 2 == 1);
+    return ENABLE_INT4 && (t >= 0) && (t % 2 == 1);
   endfunction
 
   // Multiply two bytes, or their nibble pairs for an INT4 operand
@@ -262,7 +316,7 @@ module tb;
   endfunction
 
   function automatic int data_index(input int t, input int copy);
-    int s = t / 16;
+    int s = (t < 0) ? 0 : t / 16;
     int u = t % 16;
     if (s == 2 || s == 5) return copy;
     if (s == 4) return (copy == u % 3) ? 1 : 0;
@@ -272,7 +326,7 @@ module tb;
   // Byte and idle flag of an activation lane for operand g
   function automatic void act_lane(input int g, input int i, input int p, output bit idle,
                                    output logic [7:0] value);
-    int t = g / 32;
+    int t = tile_of_op(g);
     mode_e m = mode_of_tile(t);
     int x;
     int copy;
@@ -293,12 +347,12 @@ module tb;
       end
     endcase
     value = idle ? 8'd0 : window(gen_act[g], x + 11 * data_index(t, copy));
-    if (!idle && g % 32 == 31) value = corner_act[t%8];
+    if (!idle && g % 32 == 31) value = corner_act[(t<0)?0 : t%8];
   endfunction
 
   function automatic void wgt_lane(input int g, input int j, input int p, output bit idle,
                                    output logic [7:0] value);
-    int t = g / 32;
+    int t = tile_of_op(g);
     mode_e m = mode_of_tile(t);
     int y;
     int copy;
@@ -319,7 +373,7 @@ module tb;
       end
     endcase
     value = idle ? 8'd0 : window(gen_wgt[g], y + 11 * data_index(t, copy));
-    if (!idle && g % 32 == 31) value = corner_wgt[t%8];
+    if (!idle && g % 32 == 31) value = corner_wgt[(t<0)?0 : t%8];
   endfunction
 
   // Compute the accumulators of every PE for one tile
@@ -333,11 +387,11 @@ module tb;
         logic [7:0] w;
         int sum = 0;
         logic [15:0] first;
-        act_lane(32 * t, i, j % 2, a_idle, a);
+        act_lane(op_of(t, 0), i, j % 2, a_idle, a);
         live[i][j] = !a_idle;
         for (int n = 0; n < 32; n++) begin
-          act_lane(32 * t + n, i, j % 2, a_idle, a);
-          wgt_lane(32 * t + n, j, i % 2, w_idle, w);
+          act_lane(op_of(t, n), i, j % 2, a_idle, a);
+          wgt_lane(op_of(t, n), j, i % 2, w_idle, w);
           sum += product(a, w, int4_tile(t));
           if (n == 0) first = 16'(product(a, w, int4_tile(t)));
         end
@@ -358,7 +412,7 @@ module tb;
     logic [31:0] ver_sig[6];
     gen_act[0] = 32'h1C3A_5F27;
     gen_wgt[0] = 32'h8B6D_0E93;
-    for (int g = 1; g < OPERANDS; g++) begin
+    for (int g = 1; g < FED; g++) begin
       gen_act[g] = step(gen_act[g-1], 0);
       gen_wgt[g] = step(gen_wgt[g-1], 0);
     end
@@ -445,6 +499,15 @@ module tb;
   endfunction
 
   // Lane monitor: row 0 defines the operand order, every other lane follows its skew
+  // The clear step flushes the clear tile's operands still in the generator's skew history.
+  longint clear_tile_at;
+  longint flush_at;
+
+  function automatic bit flushed(input int g, input int h);
+    int op = (g >= 0) ? g : h;
+    return op >= 0 && tile_of_op(op) < 0 && flush_at >= 0 && cycle > flush_at;
+  endfunction
+
   int    row0_op[longint];
   int    row0_hold[longint];
   int    holds_seen;
@@ -456,18 +519,20 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && lane_checking) begin
+      if (dut.clear_late_r && flush_at < 0) flush_at = cycle;
       if (st_act[0][0].ctrl.valid) begin
         row0_op[cycle] = next_op;
         if (st_act[0][0].ctrl.first != (next_op % 32 == 0)
             || st_act[0][0].ctrl.last != (next_op % 32 == 31)
-            || st_act[0][0].ctrl.int4 != int4_tile(next_op / 32)) begin
+            || st_act[0][0].ctrl.int4 != int4_tile(tile_of_op(next_op))) begin
           lane_errors++;
         end
-        if (st_tag_valid != (next_op % 32 == 0)) begin
+        if (st_tag_valid != (next_op % 32 == 0 && tile_of_op(next_op) >= 0)) begin
           tag_errors++;
         end
+        if (next_op == 32 * CLEAR_AFTER) clear_tile_at = cycle;
         if (st_tag_valid) begin
-          automatic int t = next_op / 32;
+          automatic int t = tile_of_op(next_op);
           automatic tile_tag_t e = '0;
           e.epoch = 4'(t % 16);
           e.seq = 16'(t);
@@ -486,7 +551,7 @@ module tb;
         row0_hold[cycle] = next_op;
         holds_seen++;
         if (next_op % 32 != 16 || !st_act[0][0].ctrl.first || !st_act[0][0].ctrl.last
-            || st_act[0][0].ctrl.int4 != int4_tile(next_op / 32)) begin
+            || st_act[0][0].ctrl.int4 != int4_tile(tile_of_op(next_op))) begin
           lane_errors++;
         end
         if (st_tag_valid) tag_errors++;
@@ -501,11 +566,13 @@ module tb;
           automatic int h = row0_hold.exists(at) ? row0_hold[at] : -1;
           automatic bit idle;
           automatic logic [7:0] value;
-          if (h >= 0) begin
+          if (flushed(g, h)) begin
+            if (st_act[i][p].ctrl != '0) lane_errors++;
+          end else if (h >= 0) begin
             act_lane(h, i, p, idle, value);
             if (st_act[i][p].data != value || st_act[i][p].ctrl.valid
                 || st_act[i][p].ctrl.first != !idle || st_act[i][p].ctrl.last != !idle
-                || st_act[i][p].ctrl.int4 != (!idle && int4_tile(h / 32))) begin
+                || st_act[i][p].ctrl.int4 != (!idle && int4_tile(tile_of_op(h)))) begin
               lane_errors++;
             end
           end else if (g < 0) begin
@@ -515,14 +582,16 @@ module tb;
             if (st_act[i][p].data != value || st_act[i][p].ctrl.valid == idle
                 || st_act[i][p].ctrl.first != (!idle && g % 32 == 0)
                 || st_act[i][p].ctrl.last != (!idle && g % 32 == 31)
-                || st_act[i][p].ctrl.int4 != (!idle && int4_tile(g / 32))) begin
+                || st_act[i][p].ctrl.int4 != (!idle && int4_tile(tile_of_op(g)))) begin
               lane_errors++;
             end
           end
           at = cycle - i / 2;
           g  = row0_op.exists(at) ? row0_op[at] : -1;
           h  = row0_hold.exists(at) ? row0_hold[at] : -1;
-          if (h >= 0) begin
+          if (flushed(g, h)) begin
+            // The generator's flush clears the flags, and the bytes behind them run out
+          end else if (h >= 0) begin
             wgt_lane(h, i, p, idle, value);
             if (st_wgt[i][p] != value) lane_errors++;
           end else if (g < 0) begin
@@ -535,6 +604,77 @@ module tb;
       end
     end
   end
+
+  logic [N-1:0][N-1:0] pe_clear;
+  logic [N-1:0][N-1:0] pe_test;
+  logic [N-1:0][N-1:0] pe_hop;
+  logic [N-1:0][N-1:0] pe_prod;
+  logic [N-1:0][N-1:0] pe_drain;
+
+  for (genvar i = 0; i < N; i++) begin : g_probe_row
+    for (genvar j = 0; j < N; j++) begin : g_probe_col
+      assign pe_clear[i][j] = u_array.g_row[i].g_col[j].u_pe.i_clear;
+      assign pe_test[i][j]  = u_array.g_row[i].g_col[j].u_pe.i_test;
+      assign pe_hop[i][j]   = u_array.g_row[i].g_col[j].u_pe.ctrl_r.valid;
+      assign pe_prod[i][j]  = u_array.g_row[i].g_col[j].u_pe.prod_valid_r;
+      assign pe_drain[i][j] = u_array.g_row[i].g_col[j].u_pe.drain_valid_r;
+    end
+  end
+
+  // Record the clear step: its cycle and what it finds in flight
+  longint pe_clear_at;
+  longint check_clear_at;
+  int     clears_seen;
+  int     hops_live;
+  int     products_live;
+  int     drains_live;
+  int     drains_moving;
+  bit     checker_busy;
+  bit     test_at_clear;
+
+  always @(posedge clk) begin
+    if (rst_n && lane_checking) begin
+      if (u_array.g_row[0].g_col[0].u_pe.i_clear) begin
+        clears_seen++;
+        pe_clear_at = cycle;
+        hops_live = 0;
+        products_live = 0;
+        drains_live = 0;
+        drains_moving = 0;
+        test_at_clear = 1'b0;
+        for (int i = 0; i < N; i++) begin
+          for (int j = 0; j < N; j++) begin
+            if (!probe_pe_clear(i, j)) clears_seen = clears_seen + 1000;
+            if (probe_pe_test(i, j)) test_at_clear = 1'b1;
+          end
+        end
+        count_live(hops_live, products_live, drains_live, drains_moving);
+        checker_busy = !drain_idle;
+      end
+      if (check_clear) check_clear_at = cycle;
+    end
+  end
+
+  // Read the state of one PE by its place
+  function automatic bit probe_pe_clear(input int i, input int j);
+    return pe_clear[i][j];
+  endfunction
+
+  function automatic bit probe_pe_test(input int i, input int j);
+    return pe_test[i][j];
+  endfunction
+
+  task automatic count_live(inout int hops, inout int products, inout int drains,
+                            inout int moving);
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        hops += pe_hop[i][j];
+        products += pe_prod[i][j];
+        drains += pe_drain[i][j];
+        if (i >= 2) moving += pe_drain[i][j];
+      end
+    end
+  endtask
 
   // Count the checker's replays and escalations
   int escalates_seen;
@@ -601,15 +741,33 @@ module tb;
     holds_seen = 0;
     row0_op.delete();
     row0_hold.delete();
+    clear_tile_at = -1;
+    flush_at = -1;
+    clears_seen = 0;
+    pe_clear_at = -1;
+    check_clear_at = -1;
     lane_checking = 1'b1;
     start_and_wait(length, report_fail, pulse);
     lane_checking = 1'b0;
     $display("%s: pass of %0d cycles, %0d operands, %0d tags", name, length, next_op, tags_seen);
     check(length <= 4096, $sformatf("%s: pass within 4,096 cycles (%0d)", name, length));
-    check(next_op == OPERANDS, $sformatf("%s: every operand fed (%0d)", name, next_op));
-    check(holds_seen == TILES, $sformatf("%s: one hold slot per tile (%0d)", name, holds_seen));
+    check(next_op == FED, $sformatf("%s: every operand fed (%0d)", name, next_op));
+    check(holds_seen == TILES + 1, $sformatf(
+          "%s: one hold slot per tile and the clear tile (%0d)", name, holds_seen));
     check(lane_errors == 0, $sformatf(
           "%s: chain lanes match the specification (%0d errors)", name, lane_errors));
+    $display("%s: clear %0d cycles after the clear tile's first slot, %0d operand hops, %0d products, %0d drain results (%0d below row 1) live, checker %s",
+             name, pe_clear_at - clear_tile_at, hops_live, products_live, drains_live,
+             drains_moving, checker_busy ? "busy" : "idle");
+    check(clears_seen == 1 && pe_clear_at - clear_tile_at == CLEAR_AT, $sformatf(
+          "%s: one clear of every PE, %0d cycles after the clear tile's first slot (%0d, %0d)",
+          name, CLEAR_AT, clears_seen, pe_clear_at - clear_tile_at));
+    check(check_clear_at == pe_clear_at, $sformatf(
+          "%s: checker cleared in the cycle of the PEs (%0d, %0d)",
+          name, check_clear_at, pe_clear_at));
+    check(hops_live > 0 && products_live > 0 && drains_moving > 0 && checker_busy && !test_at_clear,
+          $sformatf("%s: operands, products and drain results in flight at the clear, preload off",
+                    name));
     check(tag_errors == 0 && tags_seen == TILES, $sformatf(
           "%s: tags match the specification (%0d errors, %0d tags)", name, tag_errors, tags_seen));
     for (int s = 0; s < SUBPASSES; s++) begin
@@ -1024,6 +1182,118 @@ module tb;
     run_pass("pass after the second alert", length, 1'b0);
   endtask
 
+  // Hold the clear of chosen PEs low, as a clear input stuck at 0 would
+  bit [N-1:0][N-1:0] block_clear = '0;
+
+  for (genvar i = 0; i < N; i++) begin : g_block_row
+    for (genvar j = 0; j < N; j++) begin : g_block_col
+      always @(block_clear[i][j]) begin
+        if (block_clear[i][j]) force u_array.g_row[i].g_col[j].u_pe.i_clear = 1'b0;
+        else release u_array.g_row[i].g_col[j].u_pe.i_clear;
+      end
+    end
+  end
+
+  // Run a pass with the clear of the given PEs stuck at 0 and report whether it fails
+  task automatic pass_without_clear(input string name, input bit [N-1:0][N-1:0] blocked,
+                                    output bit failed_pass);
+    longint length;
+    bit report_fail;
+    block_clear = blocked;
+    start_and_wait(length, report_fail);
+    block_clear = '0;
+    failed_pass = status.fail && report_fail;
+    $display("%s: pass of %0d cycles, %s (status 0x%04h)", name, length,
+             failed_pass ? "failed" : "passed", status);
+  endtask
+
+  task automatic test_clear_survivors();
+    bit [N-1:0][N-1:0] blocked;
+    bit failed_pass;
+    longint length;
+    $display("test: results that survive the clear step fail the pass");
+    blocked = '1;
+    pass_without_clear("clear of every PE stuck at 0", blocked, failed_pass);
+    check(failed_pass, "a clear that reaches no PE fails the pass");
+    blocked = '0;
+    for (int i = 0; i < N; i++) blocked[i][0] = 1'b1;
+    pass_without_clear("clear of column 0 stuck at 0", blocked, failed_pass);
+    check(failed_pass, "a clear that misses column 0 fails the pass");
+    blocked = '0;
+    blocked[2][0] = 1'b1;
+    pass_without_clear("clear of PE (2, 0) stuck at 0", blocked, failed_pass);
+    run_pass("pass after the clear faults", length);
+  endtask
+
+  // Steering and test controls that either register alone would set
+  logic [N-1:0][P-1:0] steer_sel;
+  logic [N-1:0][P-1:0] array_ctl;
+
+  for (genvar i = 0; i < N; i++) begin : g_steer_probe
+    for (genvar p = 0; p < P; p++) begin : g_par
+      assign steer_sel[i][p] = u_steer.g_lane[i].g_par[p].act_sel
+          || u_steer.g_lane[i].g_par[p].wgt_sel;
+      assign array_ctl[i][p] = |u_array.g_ctl_col[i].g_par[p].u_ctl.q_r;
+    end
+  end
+
+  // Set one register of the hand-over for one cycle while a job runs
+  task automatic upset_one(input string name, input int which);
+    int seen = 0;
+    @(negedge clk);
+    case (which)
+      0: begin
+        force dut.u_active.q_r = 1'b1;
+        release dut.u_active.q_r;
+      end
+      1: st_grant = 1'b1;
+      default: begin
+        force dut.u_clear.q_r = 1'b1;
+        release dut.u_clear.q_r;
+      end
+    endcase
+    #1;
+    check((which == 0) ? st_active : (which == 1) ? st_grant : st_clear, $sformatf(
+          "%s upset visible", name));
+    repeat (6) begin
+      @(posedge clk);
+      #1;
+      if (steer_sel != '0 || array_ctl != '0 || check_clear || st_owned) seen++;
+    end
+    check(seen == 0 && !st_active && !st_grant && !st_clear, $sformatf(
+          "%s alone for one cycle steers, preloads and clears nothing (%0d cycles)", name, seen));
+  endtask
+
+  task automatic test_agreement();
+    longint length;
+    bit report_fail;
+    selftest_status_t prior;
+    $display("test: pass-active, grant and clear source each alone act on nothing");
+    @(negedge clk);
+    job_active = 1'b1;
+    upset_one("pass-active", 0);
+    upset_one("grant", 1);
+    upset_one("clear source", 2);
+    @(negedge clk);
+    job_active = 1'b0;
+
+    // A pass that loses its grant is abandoned and runs again
+    pulse_start();
+    while (!st_active) @(posedge clk);
+    repeat (900) @(posedge clk);
+    prior = status;
+    @(negedge clk);
+    drop_grant = 1'b1;
+    @(negedge clk);
+    drop_grant = 1'b0;
+    while (st_active) @(posedge clk);
+    repeat (2) @(posedge clk);
+    #1;
+    check(status.abandoned && status.passes == prior.passes, $sformatf(
+          "a pass that loses its grant is abandoned (0x%04h)", status));
+    run_pass("pass after the lost grant", length, 1'b0);
+  endtask
+
   // Fault level from the mismatch rate, against a model of the rule
   task automatic test_rate();
     mode_e expected;
@@ -1147,6 +1417,8 @@ module tb;
     test_reset_mid_pass();
     test_abandon_alert();
     test_abandon_queued();
+    test_agreement();
+    test_clear_survivors();
     test_rate();
     test_scrub();
     $display("%0d passed, %0d failed", passed, failed);
