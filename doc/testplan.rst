@@ -230,7 +230,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``soak``
      - A random mix of every feature at once, in 12 rounds of queued jobs (``+rounds=N``), run as ``top/soak``, ``top/soak_s2`` and ``top/soak_s3`` with seeds 1 to 3, and as ``top/soak_irq_s2`` with seed 2 and ``+soak_irq``. Each job holds one to three ``CONV`` and ``DWCONV`` layers with their loads and stores, built like those of ``overlap_random``: chained or independent, INT8 and INT4 operands, INT8, INT4 and INT32 outputs, pooling, clamps, residual add from memory or from the layer before, and ``WAIT`` on a quarter of the boundaries. Each round draws its own ``ALERT_MODE``, ``ALERT_HOLDOFF`` (0 to 2,000), ``FAULT_WINDOW`` and ``FAULT_THRESHOLD`` (zero included), scrub intervals (50 to 400, and 16 to 64 under the alert) and ``CTRL.LAYER_REPLAY``, and pushes two to five jobs with random gaps of up to 3,000 cycles. Throughout the run, background threads pulse ``i_rad_alert`` (20 to 2,500 cycles high), pulse ``CTRL.STOP`` (50 to 1,500 cycles), write ``MODE_FLOOR`` and request self-test passes, so that passes meet queued jobs with the alert level high and low. Before about half of the jobs, single-bit upsets are armed in scratchpad rows that never had one, so that reads and the scrub correct them while layers run and replay. The rounds take turns: no flips, DUAL flips and TRIPLE flips. In a flip round every layer has that ``MIN_MODE``, and one bit of a random PE register or depthwise lane register is flipped in each job, at a random cycle while one of its layers has tiles in flight. A job that ends before the flip gets none. One round in six starts with ``CTRL.ENABLE`` clear, fills the queue with eight jobs, checks that a ninth push gets SLVERR, counts in ``CNT_QUEUE_REFUSED`` and sets ``IRQ_STATUS.QUEUE_REFUSED``, changes ``MODE_FLOOR`` and then enables the queue. Another round in six holds a job of two overlapped layers whose second layer's weight row is poisoned in every bank, which must end with ``POISON``, that layer's descriptor index and an address in the row, halt the block until ``CTRL.RESUME`` and let the jobs behind it run. A third round in six pushes four to six jobs with short gaps and writes ``CTRL.FLUSH`` after its first completion record. The jobs that ran must give their records in push order, and the rest are removed without records. Every completion record must match the model's prediction, and after every round memory must equal the model for every job that completed OK. A DUAL round must count as many replays as fault records, at most one per flip, each record in DUAL. A TRIPLE round and a round without flips must count no mismatch, replay or fault record. No round may count an escalation or an uncorrectable tile. At the end a last pass must be clean, with ``SELFTEST_SIG`` equal to the model's constants, no pass may have failed or met a running job, ``MODE_FLOOR`` must hold the last value written, no fault record may have been dropped, ``CNT_ECC_CORR`` must have counted the upsets that landed and ``CNT_ECC_UNCORR`` the poison, and both invariant monitors and the mode monitor must have found nothing.
 
-The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires.
+The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, the 32 operands of the clear tile included, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. The clear tile gives no pixel and no verdict in a fault-free pass, and the model empties its checker at the clear step. It computes the pass for each of the four builds of ``ENABLE_TRIPLE`` and ``ENABLE_INT4``, and it fails where a build without TRIPLE would give sub-passes 0 to 2 other signatures than the build with TRIPLE and the same operand formats, so the package's two parameters serve all four builds. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires.
 
 Mode state machine in the unit tests
 ------------------------------------

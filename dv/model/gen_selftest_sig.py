@@ -25,6 +25,9 @@ A_SEED = 0x1C3A5F27
 B_SEED = 0x8B6D0E93
 MISR_SEED = 0xFFFFFFFF
 
+# The clear tile runs between tiles 15 and 16 and takes the generator states of one tile
+CLEAR_BEFORE = 16
+
 # Last operand of tile t: activation and weight bytes by t mod 8
 CORNER_ACT = (0x80, 0x88, 0x80, 0x87, 0x7F, 0x78, 0x7F, 0x77)
 CORNER_WGT = (0x80, 0x88, 0x7F, 0x78, 0x80, 0x87, 0x7F, 0x77)
@@ -101,11 +104,16 @@ def wgt_lane(mode, j, p):
     return j // 2, (2 if p == 1 else j % 2)
 
 
+def operand_base(tile):
+    """Return the generator index g of operand 0 of a tile, counting the clear tile's operands."""
+    return K * tile if tile < CLEAR_BEFORE else K * (tile + 1)
+
+
 def pe_results(tile, sub, states_a, states_b, with_int4):
     """Return the drained result of every PE as (valid, value) for one tile."""
     mode = SUB_MODE[sub]
     int4 = with_int4 and tile % 2 == 1
-    base = K * tile
+    base = operand_base(tile)
     a_states = states_a[base:base + K]
     b_states = states_b[base:base + K]
 
@@ -266,19 +274,29 @@ def fault_words(f):
     return [first, f["seq"] & 0xFFFF]
 
 
-def signatures(with_int4, verbose=True):
-    """Return the six sub-pass signatures, with or without the INT4 tiles."""
+def signatures(with_int4, with_triple, verbose=True):
+    """Return the signatures of the sub-passes that run in a build."""
+    tiles = TILES if with_triple else TILES_PER_SUB * 3
     states_a = [A_SEED]
     states_b = [B_SEED]
-    for _ in range(TILES * K - 1):
+    for _ in range(operand_base(tiles) - 1):
         states_a.append(step(states_a[-1], 0))
         states_b.append(step(states_b[-1], 0))
 
     checker = Checker()
     pixel_misr = [MISR_SEED] * SUB_PASSES
     verdict_misr = [MISR_SEED] * SUB_PASSES
-    for t in range(TILES):
+    for t in range(tiles):
         sub = t // TILES_PER_SUB
+
+        # The clear step empties the array and the checker with the clear tile in flight, so in a
+        # fault-free pass that tile gives no pixel, verdict or credit, and no position stays tracked
+        if t == CLEAR_BEFORE:
+            checker = Checker()
+            if verbose:
+                print(f"clear step: clear tile on operands {K * CLEAR_BEFORE} to "
+                      f"{K * CLEAR_BEFORE + K - 1}, no pixel or verdict", flush=True)
+
         tag = tile_tag(t)
         pe = pe_results(t, sub, states_a, states_b, with_int4)
         verdict, pixels, corrected, fault = checker.judge(tag, pe)
@@ -299,9 +317,10 @@ def signatures(with_int4, verbose=True):
                   + (f", fault row {fault['row']} column {fault['col']} extra {fault['extra']}"
                      if fault else f", {len(pixels)} pixels, {corrected} corrected"),
                   flush=True)
-    sig = [pixel_misr[s] ^ verdict_misr[s] for s in range(SUB_PASSES)]
+    ran = tiles // TILES_PER_SUB
+    sig = [pixel_misr[s] ^ verdict_misr[s] for s in range(ran)]
     if verbose:
-        for s in range(SUB_PASSES):
+        for s in range(ran):
             print(f"sub-pass {s}: P 0x{pixel_misr[s]:08x} V 0x{verdict_misr[s]:08x} "
                   f"signature 0x{sig[s]:08x}")
     return sig
@@ -335,11 +354,19 @@ def main():
     group.add_argument("--check", help="compare this file with the package")
     args = parser.parse_args()
 
-    print("gen_selftest_sig: computing 96 tiles of the self-test pass with INT4 tiles", flush=True)
-    sig = signatures(True)
-    print("gen_selftest_sig: computing 96 tiles of the self-test pass without INT4 tiles",
-          flush=True)
-    text = package_text(sig, signatures(False))
+    # Compute every build. A build without TRIPLE runs sub-passes 0 to 2 of the same pass, so its
+    # signatures must equal the first three of the build with TRIPLE and the same operand formats.
+    sig = {}
+    for int4 in (True, False):
+        for triple in (True, False):
+            print(f"gen_selftest_sig: computing the pass with ENABLE_INT4 = {int(int4)}, "
+                  f"ENABLE_TRIPLE = {int(triple)}", flush=True)
+            sig[int4, triple] = signatures(int4, triple)
+        if sig[int4, False] != sig[int4, True][:3]:
+            print(f"gen_selftest_sig: with ENABLE_INT4 = {int(int4)} the build without TRIPLE "
+                  "gives other signatures for sub-passes 0 to 2")
+            return 1
+    text = package_text(sig[True, True], sig[False, True])
     if args.out:
         with open(args.out, "w", encoding="ascii") as f:
             f.write(text)
