@@ -1026,7 +1026,9 @@ class test_selftest_alert_periodic extends chw_abandon_test;
     bit ok;
     bit [31:0] st;
     chw_layer_cfg l;
-    int clears;
+    int handbacks;
+    int ended;
+    int abandons;
     int passes;
     up(alive);
     if (!alive) return;
@@ -1039,8 +1041,12 @@ class test_selftest_alert_periodic extends chw_abandon_test;
     env.sys.rad_alert <= 1'b1;
     env.cycles(8);
 
-    // Jobs arrive at random times during the alert, some of them during a pass
-    clears = chw_tb_mode_pkg::st_clears;
+    // Jobs arrive at random times during the alert, some of them during a pass. The probe counts
+    // every hand-back and SELFTEST_STATUS every pass that ran to its end, so their difference
+    // counts the abandons. The clear source also pulses in every pass, so its count does not.
+    handbacks = chw_tb_mode_pkg::st_passes;
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+    ended = int'(st[15:8]);
     for (int i = 0; i < 6; i++) begin
       chw_job j;
       string tag;
@@ -1068,11 +1074,12 @@ class test_selftest_alert_periodic extends chw_abandon_test;
         env.cycles(8);
       end
     end
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+    abandons = chw_tb_mode_pkg::st_passes - handbacks - (int'(st[15:8]) - ended);
     chw_log::note($sformatf("selftest_alert_periodic: %0d passes abandoned during the alert",
-                            chw_tb_mode_pkg::st_clears - clears));
-    chw_log::check(chw_tb_mode_pkg::st_clears - clears >= 3, $sformatf(
-                   "selftest_alert_periodic: only %0d passes abandoned by arriving jobs",
-                   chw_tb_mode_pkg::st_clears - clears));
+                            abandons));
+    chw_log::check(abandons >= 3, $sformatf(
+                   "selftest_alert_periodic: only %0d passes abandoned by arriving jobs", abandons));
     chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
                    "selftest_alert_periodic: a pass and a job were active together for %0d cycles",
                    chw_tb_mode_pkg::st_job_overlap));
@@ -1119,10 +1126,8 @@ class test_selftest_push_start extends chw_abandon_test;
     bit ok;
     longint unsigned last_start;
     longint unsigned pushed;
-    int clears;
     int passes;
     int executions;
-    clears = chw_tb_mode_pkg::st_clears;
     passes = chw_tb_mode_pkg::st_passes;
     executions = chw_tb_mon_pkg::executions;
     submit_layer(l, {tag, " A"}, a);
@@ -1147,7 +1152,7 @@ class test_selftest_push_start extends chw_abandon_test;
     env.collect(a);
     env.collect(b);
     wait_pass(passes, tag, st);
-    abandoned = chw_tb_mode_pkg::st_clears != clears;
+    abandoned = st[7];
     offset = int'(chw_tb_mode_pkg::st_queue_cycle) - int'(chw_tb_mode_pkg::st_rise_cycle);
     pass_after = int'(chw_tb_mode_pkg::st_rise_cycle - last_start);
     queue_after = int'(chw_tb_mode_pkg::st_queue_cycle - pushed);
