@@ -5,19 +5,19 @@ package chw_selftest_sig_pkg;
 
   parameter logic [5:0][31:0] SELFTEST_SIGNATURE = {
       32'hd5bccc96,
-      32'he70733ce,
-      32'h6d963fd9,
+      32'h39824b42,
+      32'h70d1b919,
       32'h666d98e0,
-      32'h7220cf74,
+      32'hb5a9fdfb,
       32'ha24141c1
   };
 
   parameter logic [5:0][31:0] SELFTEST_SIGNATURE_INT8 = {
       32'hd5bccc96,
-      32'hdc6cbb8f,
-      32'hcb3f8c69,
+      32'hec06cab5,
+      32'h03262f0c,
       32'h666d98e0,
-      32'h7ce52ed5,
+      32'h425f02e7,
       32'h46f41c97
   };
 
