@@ -1,4 +1,5 @@
 rtl/pkg/chw_pkg.sv
+rtl/common/chw_keep_reg.sv
 rtl/common/chw_fifo.sv
 rtl/cmd/chw_cmd_decode.sv
 rtl/cmd/chw_cmd_fetch.sv
