@@ -106,12 +106,12 @@ Safety unit and scrub:
 
 * The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
 * With the alert level low, a self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time outside an alert.
-* The safety unit's ``o_st_active`` register steers the chain-lane multiplexers and drives the array's ``i_test`` preload. An upset of it during a job preloads the accumulators of every copy alike, which the compare and the vote cannot see. ``i_clear`` is shared by every PE in the same way.
+* The self-test's preload, lane steering and clear need the pass-active and grant registers to agree, and their agreement is registered in one select register per chain lane and one test and clear register pair per array column and row parity. An upset of one of these registers during a job reaches one copy of the outputs, which the compare and the vote see in DUAL and TRIPLE, and corrupts a PERF job unseen, as an upset of any array register does.
+* A result or operand flag that survives the clear step in one PE reaches one drain lane only, and the drain checker starts a tile only where two of its three tile-finding lanes are live, so the signatures do not show it. ``unit/safety`` holds the clear of PE (2, 0) at 0 through a pass, and the pass passes. A clear that misses every PE or a whole column fails the pass. ``make stuck_at`` counts a fault as detected where it changes a PE output, so its figures include such faults.
 * The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as the command processor, in a counter of its own. The two copies are not compared.
 * The self-test hold slot drives ``first`` and ``last`` with ``valid`` low on the chain lanes. The PE ignores the flags of an operand without ``valid``, but no other unit may read these lanes during a pass.
 * The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
 * ``make stuck_at`` starts each netlist from an all-zero state, so a reset input stuck high goes unseen. It counts a PE fault as detected where any output of the PE differs, also in cycles whose drain valid bit is low, which the drain checker ignores, so its PE figure can be above what the signatures catch. A stuck clock line is counted through the flip-flops behind it (detected only where both stuck-at faults of every such flip-flop's output are), which assumes that a flip-flop without a clock edge keeps its value.
-* ``i_test`` is high for the whole pass, so a stuck-at-1 on it in a PE is not detected by the pass.
 * A third bit flip in a poisoned scratchpad word can make it read as a correctable word (16 of the 72 possible flips), which is beyond what SECDED covers.
 
 Scratchpad and memories:
