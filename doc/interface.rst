@@ -857,7 +857,7 @@ The PE array carries two controls for the self-test, and they are low outside a 
    * - ``i_clear`` (``chw_pe``)
      - A one-cycle pulse in the clear step of every pass and on an abandon. It clears, in every PE, the operand flags in flight, the product stage flags and the valid bit of the shadow and drain register, so no operand or result in flight reaches a later tile. The accumulator and shadow data are left as they are, because every tile starts from its first operand and a drained value counts only with its valid bit.
 
-The preload, the clear and the steering of the chain lanes and of the drain checker to the self-test act only while two registers agree: the safety unit's pass-active register and the command processor's grant of the array to the self-test. The command processor grants the array only while no job runs, and takes no job from the queue while the grant is set. An upset of either register alone during a job therefore changes nothing that the job computes. The microarchitecture document names both registers in its section "Safety unit".
+The preload, the clear and the steering of the chain lanes and of the drain checker to the self-test act only while two registers agree: the safety unit's pass-active register and the command processor's grant of the array to the self-test. The command processor grants the array only while no job runs, and takes no job from the queue while the grant is set. An upset of either register alone during a job therefore changes nothing that the job computes, and an upset of either during a pass sends none of the pass's results to the job path. The microarchitecture document names both registers in its section "Safety unit".
 
 ``chw_pe`` asserts that a tile's first sum is its first product while ``i_test`` is low and that a clear leaves every PE empty. The array testbench runs the same random tiles with ``i_test`` high and low against its model, and a clear in mid-traffic followed by new tiles.
 

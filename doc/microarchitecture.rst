@@ -825,11 +825,11 @@ The array belongs to the self-test only while two registers agree, so that no si
      - For one cycle, in the clear step of the pass and in the cycle after an abandon
      - In the next cycle
 
-``chw_safety_steer`` in ``chw_top`` holds the agreement stage. Each chain lane has its own select register, set in the cycle after both pass-active and grant are set, which chooses the safety unit's lane (``o_st_act``, ``o_st_wgt``) in place of the feeder's. An upset of one select register therefore changes one lane, which carries one copy of an output in every mode. The drain checker's side (its tag input, abort and clear, and the routing of its outputs) uses the AND of the two registers themselves. While both agree, the checker's pixels, credits, retires, rewinds, fault events, replays, escalations, uncorrectable tiles and vote counts go to the safety unit only, and the checker's pixel ready comes from it. The sequencers, the command processor, the control interface and post-processing see none of them. The checker's abort input is the layer abort ORed with the safety unit's ``o_st_abort`` while both agree. The checker's clear is a register set from the clear source while both agree, and it also needs both to be set in its own cycle.
+``chw_safety_steer`` in ``chw_top`` holds the agreement stage. Each chain lane has its own select register, set in the cycle after both pass-active and grant are set, which chooses the safety unit's lane (``o_st_act``, ``o_st_wgt``) in place of the feeder's. An upset of one select register therefore changes one lane, which carries one copy of an output in every mode. The drain checker's side (its tag input, abort and clear, and the routing of its outputs) belongs to the self-test by a majority of three registers: pass-active, grant and the ownership's own register ``u_steer.u_owned.q_r``, which follows the majority. Ownership therefore starts only where pass-active and grant agree and ends only once both have fallen, so that an upset of any one of the three neither hands a job's results to the self-test nor sends a pass's results to the job path. While the self-test owns it, the checker's pixels, credits, retires, rewinds, fault events, replays, escalations, uncorrectable tiles and vote counts go to the safety unit only, and the checker's pixel ready comes from it. The sequencers, the command processor, the control interface and post-processing see none of them. The checker's abort input is the layer abort ORed with the safety unit's ``o_st_abort`` while the self-test owns the checker. The checker's clear is a register set from the clear source while pass-active and grant agree, and it also needs both to be set in its own cycle.
 
 ``chw_array`` takes pass-active, grant, the preload level ``o_st_test`` and the clear source, and forms ``i_test`` and ``i_clear`` of its PEs in registers of their own, one pair per column and row parity, each set only where pass-active and grant are both set. Each pair drives the 16 PEs of its column and row parity. The copies of an output in DUAL and TRIPLE differ in column or in row parity, so an upset of one such register preloads or clears one copy only. The array's registers and the checker's clear register take the same cycle, so the PEs and the checker are cleared together.
 
-``chw_top`` asserts that no feeder lane carries a valid operand, no feeder tag is sent and the checker sends no pixel, credit or verdict to the job path while pass-active or grant is set (``a_no_job_tile_in_selftest``), so a job tile is never fed, accumulated or drained while either is set.
+``chw_top`` asserts that no feeder lane carries a valid operand, no feeder tag is sent, no job runs and the checker sends no pixel, credit or verdict to the job path while pass-active or grant is set (``a_no_job_tile_in_selftest``), so a job tile is never fed, accumulated or drained while either is set. The assertion fails by design when either register is upset during a job.
 
 A pass starts only while the grant is set, and the command processor sets it only while its ``o_job_active`` is low. It takes no job from the queue while the grant is set. The safety unit requests the array only while the compute units report idle, so the feeder, the array and the checker hold nothing of a job. The request stays high until the pass hands the array back. With the alert level low, ``o_job_block`` goes to ``chw_cmd`` and is high from the start pulse of the control interface until the pass has ended. With it high, a request leaves ``o_job_block`` low, and a pass starts only where ``i_job_queued`` is low as well. The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as ``chw_cmd``, so both see it rise and fall in the same cycle. The control interface drives ``o_job_queued`` high while its job queue holds a job, whether or not the completion queue lets the job be offered.
 

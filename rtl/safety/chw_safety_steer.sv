@@ -27,11 +27,28 @@ module chw_safety_steer
 );
 
   logic agree;
+  logic owned;
+  logic owned_r;
   logic check_clear_r;
 
-  // Own the checker's side only while both registers are set
-  assign agree   = i_st_active && i_st_grant;
-  assign o_owned = agree;
+  // Own the checker's side by a majority of pass-active, grant and the ownership's own register
+  // Ownership starts only where pass-active and grant agree, and it ends only once both have
+  // fallen. One upset of any of the three therefore neither hands a job's results to the
+  // self-test nor lets a pass's results reach the job path.
+  assign agree = i_st_active && i_st_grant;
+  assign owned = agree || (owned_r && (i_st_active || i_st_grant));
+
+  chw_keep_reg #(
+      .WIDTH(1)
+  ) u_owned (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (owned),
+      .o_q    (owned_r)
+  );
+
+  assign o_owned = owned;
 
   // Give each lane its own select register
   // Synthesis must keep them apart, since one shared select would move every copy's lanes at once.

@@ -1237,6 +1237,13 @@ module tb;
     end
   end
 
+  // Count checker outputs that are not owned by the self-test, which would reach the job path
+  int leaks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (pix_valid || credit_return || retire || fault_valid) && !st_owned) leaks++;
+  end
+
   // Set one register of the hand-over for one cycle while a job runs
   task automatic upset_one(input string name, input int which);
     int seen = 0;
@@ -1277,21 +1284,33 @@ module tb;
     @(negedge clk);
     job_active = 1'b0;
 
-    // A pass that loses its grant is abandoned and runs again
+    // A pass that loses its grant while pixels leave the checker is abandoned and runs again, and
+    // none of its pixels leaves the self-test
     pulse_start();
     while (!st_active) @(posedge clk);
-    repeat (900) @(posedge clk);
+    repeat (860) @(posedge clk);
     prior = status;
-    @(negedge clk);
+    begin
+      bit earlier;
+      do begin
+        earlier = pix_valid;
+        @(negedge clk);
+      end while (!pix_valid || earlier);
+    end
     drop_grant = 1'b1;
     @(negedge clk);
     drop_grant = 1'b0;
+    #1;
+    check(!st_grant && pix_valid && st_owned, $sformatf(
+          "grant lost in a cycle with a pixel, which the self-test keeps (grant %0d, pixel %0d)",
+          st_grant, pix_valid));
     while (st_active) @(posedge clk);
     repeat (2) @(posedge clk);
     #1;
     check(status.abandoned && status.passes == prior.passes, $sformatf(
           "a pass that loses its grant is abandoned (0x%04h)", status));
     run_pass("pass after the lost grant", length, 1'b0);
+    check(leaks == 0, $sformatf("no checker output left the self-test (%0d)", leaks));
   endtask
 
   // Fault level from the mismatch rate, against a model of the rule
