@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Stuck-at coverage of the self-test on a synthesized netlist"""
 import argparse
+import collections
 import multiprocessing
 import os
+import re
 import sys
 
 import numpy as np
@@ -244,6 +246,39 @@ def good_run(ops, c_locs, c, stimulus, pi_locs, ppi_locs, ppo_locs, po_locs, lin
 WORKER = None
 
 
+def register_of(node):
+    """Name of the register that a flip-flop or port belongs to, without its bit index."""
+    name = re.sub(r"\[\d+\]", "", node.name.split("~")[0])
+    return re.sub(r"__S?DFF\w*$", "", name)
+
+
+def reach(start, forward):
+    """Registers or ports reached from a node, forward to the next flip-flops or back to the last."""
+    found = set()
+    seen = set()
+    todo = [start]
+    while todo:
+        node = todo.pop()
+        if node.index in seen:
+            continue
+        seen.add(node.index)
+        lines = [x for x in (node.outs if forward else node.ins) if x is not None]
+        if node.kind == "DFF" or not lines:
+            found.add(register_of(node))
+            continue
+        todo += [line.reader if forward else line.driver for line in lines]
+    return ", ".join(sorted(found))
+
+
+def fault_causes(circuit, faults):
+    """Count faults by the registers or outputs they reach and the registers or inputs they come from."""
+    causes = collections.Counter()
+    for line, model in faults:
+        item = circuit.lines[line]
+        causes[(reach(item.reader, True), reach(item.driver, False), model)] += 1
+    return causes
+
+
 def run_chunk(chunk):
     return WORKER(chunk)
 
@@ -352,6 +387,7 @@ def main():
         return line.index
 
     redundant = set()
+    redundant_class = {}
     for node in circuit.nodes:
         kind = node.kind.rstrip("0123456789")
         if kind not in ("AND", "NAND", "OR", "NOR"):
@@ -365,13 +401,18 @@ def main():
             line = pin
             while True:
                 redundant.add((line.index, model))
+                redundant_class[(line.index, model)] = (node.kind, model, reach(node, True))
                 driver = line.driver
                 fanout = [out for out in driver.outs if out is not None]
                 if driver.kind != "__fork__" or len(fanout) != 1 or not driver.ins:
                     break
                 line = driver.ins[0]
     redundant &= set(fault_list)
-    print(f"stuck-at: {len(redundant)} faults are redundant on gates with tied inputs", flush=True)
+    print(f"stuck-at: {len(redundant)} faults are redundant on gates with tied inputs, by gate, "
+          "stuck value and the registers or ports the gate feeds:", flush=True)
+    classes = collections.Counter(redundant_class[fault] for fault in redundant)
+    for (kind, model, into), number in sorted(classes.items(), key=lambda item: -item[1]):
+        print(f"  {number:4d}  stuck-at-{model} on a tied {kind} into {into}")
 
     clock_faults = [(line, model) for line, model in fault_list if line in clock]
     needed = {(flop, model) for line, _ in clock_faults for flop in clock[line] for model in (0, 1)}
@@ -447,6 +488,17 @@ def main():
                              f"{item.reader.kind} stuck-at-{model}"
                              + (" redundant\n" if (line, model) in redundant else "\n"))
         print(f"stuck-at: {len(undetected)} faults that no instance detects written to {args.undetected}")
+
+    # Sort the faults that no instance detects and that are not redundant by where they act
+    open_faults = [(line, model) for line, model in undetected
+                   if (line, model) not in redundant and line not in clock]
+    clock_open = sum(1 for line, _ in undetected if line in clock)
+    print(f"stuck-at: {len(open_faults)} faults off the clock tree that are not redundant and that "
+          f"no instance detects ({clock_open} more on the clock tree), by the registers or ports "
+          "they feed and come from:")
+    for (into, source, model), number in sorted(fault_causes(circuit, open_faults).items(),
+                                                key=lambda item: -item[1]):
+        print(f"  {number:4d}  stuck-at-{model} into {into} from {source}")
 
     # Fault coverage counts every fault, test coverage leaves the redundant faults out
     testable = faults - len(redundant)
