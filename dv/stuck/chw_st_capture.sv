@@ -11,25 +11,25 @@ module chw_st_capture;
   localparam int TAIL_COL[TAILS] = '{0, 31};
   localparam int VOTERS = ARRAY_DIM / 2;
 
-  logic        [   PES-1:0]               clear;
-  logic        [   PES-1:0]               test;
-  act_lane_t   [   PES-1:0]               act;
-  logic        [   PES-1:0][       7:0]   wgt;
-  drain_lane_t [   PES-1:0]               drain;
-  logic        [ TAILS-1:0]               tail_clear;
-  logic        [ TAILS-1:0]               tail_test;
-  act_lane_t   [ TAILS-1:0]               tail_act;
-  logic        [ TAILS-1:0][       7:0]   tail_wgt;
-  int                                     tail_handle;
-  logic        [VOTERS-1:0][ACC_W-1:0]    copy_a;
-  logic        [VOTERS-1:0][ACC_W-1:0]    copy_b;
-  logic        [VOTERS-1:0][ACC_W-1:0]    copy_c;
-  logic                                   vote_taken;
-  int                                     pe_handle;
-  int                                     vote_handle;
-  int                                     votes;
-  bit                                     done;
-  string                                  path;
+  logic        [   PES-1:0]            clear;
+  logic        [   PES-1:0]            test;
+  act_lane_t   [   PES-1:0]            act;
+  logic        [   PES-1:0][      7:0] wgt;
+  drain_lane_t [   PES-1:0]            drain;
+  logic        [ TAILS-1:0]            tail_clear;
+  logic        [ TAILS-1:0]            tail_test;
+  act_lane_t   [ TAILS-1:0]            tail_act;
+  logic        [ TAILS-1:0][      7:0] tail_wgt;
+  int                                  tail_handle;
+  logic        [VOTERS-1:0][ACC_W-1:0] copy_a;
+  logic        [VOTERS-1:0][ACC_W-1:0] copy_b;
+  logic        [VOTERS-1:0][ACC_W-1:0] copy_c;
+  logic                                vote_taken;
+  int                                  pe_handle;
+  int                                  vote_handle;
+  int                                  votes;
+  bit                                  done;
+  string                               path;
 
   // Tap the inputs of the sampled PEs
   for (genvar k = 0; k < PES; k++) begin : g_tap
@@ -76,7 +76,8 @@ module chw_st_capture;
     end
     if ($value$plusargs("capture_tail=%s", path)) begin
       tail_handle = $fopen(path, "w");
-      $fdisplay(tail_handle, "# Drain chain tail PE inputs in every cycle of the first self-test pass");
+      $fdisplay(tail_handle,
+                "# Drain chain tail PE inputs in every cycle of the first self-test pass");
       $fdisplay(tail_handle, "# ports i_rst_n:1 i_clear:1 i_test:1 i_act:12 i_wgt:8");
       $fwrite(tail_handle, "# instances");
       for (int k = 0; k < TAILS; k++) $fwrite(tail_handle, " pe_%0d_%0d", TAIL_ROW[k], TAIL_COL[k]);
@@ -85,7 +86,9 @@ module chw_st_capture;
     end
     if ($value$plusargs("capture_vote=%s", path)) begin
       vote_handle = $fopen(path, "w");
-      $fdisplay(vote_handle, "# Voter inputs in the cycles of the first self-test pass whose vote enters a pixel");
+      $fdisplay(
+          vote_handle,
+          "# Voter inputs in the cycles of the first self-test pass whose vote enters a pixel");
       $fdisplay(vote_handle, "# ports i_copy_a:32 i_copy_b:32 i_copy_c:32");
       $fwrite(vote_handle, "# instances");
       for (int m = 0; m < VOTERS; m++) $fwrite(vote_handle, " vote_%0d", m);
@@ -128,6 +131,9 @@ module chw_st_capture;
         if (tail_handle != 0) $fclose(tail_handle);
         if (vote_handle != 0) $fclose(vote_handle);
         $display("capture: closed after the first pass, %0d voted pixels", votes);
+
+        // Stop here, since the later tests of the testbench add nothing to the capture
+        $finish;
       end
     end
   end
