@@ -545,6 +545,87 @@ The simulator models a flip-flop without its clock, so a stuck-at fault on a clo
 
 Synthesis sometimes ties two inputs of a cell to one net, for example an AO32 cell used as an AO22. On an AND-type gate with tied inputs a stuck-at-1, and on an OR-type gate a stuck-at-0, on a branch that feeds only one of the tied pins leaves the gate's function unchanged, so no pattern can detect it. The script finds these redundant faults from the netlist's structure and does not simulate them. It prints two figures for each netlist: the fault coverage, over every fault with the redundant ones counted as undetected, and the test coverage, over the faults that are not redundant. It fails unless the worst test coverage reaches 95%.
 
+The target of at least 95% is judged on the test coverage, as automatic test pattern generation reports it, and the fault coverage is reported beside it. The script lists the redundant faults by class and the faults that no sampled instance detects by the registers or ports they feed and come from. ``make stuck_at`` on commit b3bca48 gave the figures below. The PE netlist has 1,328 cells and 10,880 faults, the tail PE netlist 1,237 cells and 10,134 faults, and the voter netlist 224 cells and 1,088 faults, of which none is redundant.
+
+.. list-table:: Stuck-at coverage (``make stuck_at``, commit b3bca48)
+   :header-rows: 1
+
+   * - Netlist
+     - Test coverage, worst and mean
+     - Fault coverage, worst and mean
+     - Worst instance
+   * - ``chw_pe``, PEs (0, 0), (0, 31), (14, 16), (14, 17), (15, 16), (15, 17)
+     - 97.67%, 98.18%
+     - 93.01%, 93.49%
+     - (15, 17), 10,119 of 10,360 faults that are not redundant
+   * - ``chw_pe`` with ``DRAIN_TAIL``, PEs (31, 0), (31, 31)
+     - 98.65%, 98.86%
+     - 95.15%, 95.35%
+     - (31, 31), 9,642 of 9,774
+   * - ``chw_drain_vote``, all 16 voters
+     - 100%, 100%
+     - 100%, 100%
+     - every voter, 1,088 of 1,088
+
+On commit b68b79a, before the clear step, the same run gave 97.78% and 98.07% test coverage and 93.11% and 93.39% fault coverage for ``chw_pe``, and 98.62% and 95.12% for the worst tail PE, from the same netlists.
+
+.. list-table:: Redundant faults by the tied-pin rule (``make stuck_at``, commit b3bca48)
+   :header-rows: 1
+
+   * - Class
+     - ``chw_pe``
+     - Tail PE
+   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the drain register
+     - 128
+     - 0
+   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the accumulator
+     - 124
+     - 108
+   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the accumulator and the drain register
+     - 112
+     - 96
+   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the product register
+     - 100
+     - 104
+   * - Stuck-at-0 on a branch into a tied OR3 pin, feeding the product register
+     - 56
+     - 52
+   * - Total
+     - 520
+     - 360
+
+The faults that are not redundant and that no sampled PE detects fall into four causes, sorted from the registers that each fault feeds and comes from. Only the first cannot be reached in the array at all.
+
+.. list-table:: Faults that no sampled PE detects, by cause (``make stuck_at``, commit b3bca48)
+   :header-rows: 1
+
+   * - Cause
+     - ``chw_pe``
+     - Tail PE
+     - Reached in the array
+   * - Stuck-at-1 on the shift select of the drain register's input multiplexer. It shows only where the drain input holds non-zero data while the PE loads its result. The drain chain holds only the zeros shifted in from its tail by the time a PE loads, because loads are at least N cycles apart.
+     - 64
+     - 0
+     - No
+   * - Accumulator adder and first-sum select, between the product, first-flag and accumulator registers and the accumulator and drain registers
+     - 38
+     - 52
+     - Not known. Job operands reach these gates, and no proof of their redundancy was run.
+   * - Clear and reset of the operand flags: the hop flags and the product stage flags, which the clear step meets in these PEs with neither a first, a last nor an INT4 operand in flight, and the reset input stuck at 1, which a run from an all-zero state cannot show
+     - 15
+     - 17
+     - Yes, on an abandon, in the clear step at other PEs and on a reset
+   * - Multiplier, between the operand hop registers and the product register
+     - 4
+     - 13
+     - Not known, as for the accumulator
+   * - Total
+     - 121
+     - 82
+     -
+
+On commit b68b79a, 151 faults of ``chw_pe`` were undetected by every sampled PE: 64 on the drain shift select, 58 in the accumulator, 26 on the clear and reset of the flags and 3 in the multiplier. The clear step leaves 15 of the 26 clear and reset faults. A product or flag that survives the clear without ``last`` only changes the accumulator of the cleared tile, which the next tile's first operand overwrites, so it never reaches an output. The counts are those of faults that no sampled PE detects. Each PE misses more, for example 241 for (15, 17), the idle PE of a TRIPLE quad.
+
 Cases for parts not built yet
 -----------------------------
 
