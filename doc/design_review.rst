@@ -96,7 +96,7 @@ The architecture was reviewed before design and again during it, the last times 
      - A self-test pass holds every job back until it ends. Where ``SELFTEST_CTRL.START`` is written with no job running, a job with one layer is pushed 10 cycles later and the alert rises as the push completes, the first TRIPLE tile comes 3,376 cycles after the alert, against a budget of 132.
      - medium
      - An alert rise, or a queued job while the alert level is high, abandons the pass, which clears the array and the drain checker directly (R25, R26).
-     - ``top/selftest_abandon`` (8 cycles to hand the array back, 42 to 61 to the first TRIPLE tile, against 132)
+     - ``top/selftest_abandon`` (8 cycles to hand the array back, 40 to 50 to the first TRIPLE tile, against 132)
    * - R18
      - The interface says that DRAIN waits for the tile being fed and at most one further tile. The depthwise engine holds a streaming tile and a queue of two more, fetched or being fetched. In a DUAL ``DWCONV`` layer inside a row pass, the stream starts tile A in cycle c while tile B waits fetched, the fetch unit takes tile C in cycle c + 1, and the rise is seen in that cycle. DRAIN then waits for three tiles of 32 steps, about 96 cycles and the lane pipeline, where the alert budget allows the rest of one tile and one further tile.
      - low
