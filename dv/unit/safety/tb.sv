@@ -1225,6 +1225,20 @@ module tb;
     run_pass("pass after the clear faults", length);
   endtask
 
+  // Hold the test input of one PE high through a pass, which sub-pass 0 must show
+  task automatic test_stuck_preload();
+    longint length;
+    bit report_fail;
+    $display("test: a test input stuck at 1 in one PE fails sub-pass 0");
+    force u_array.g_row[5].g_col[7].u_pe.i_test = 1'b1;
+    start_and_wait(length, report_fail);
+    release u_array.g_row[5].g_col[7].u_pe.i_test;
+    $display("preload stuck on at PE (5, 7): pass of %0d cycles, status 0x%04h", length, status);
+    check(status.fail && report_fail && !status.timeout && status.fail_subpass == 3'd0,
+          $sformatf("test input of PE (5, 7) stuck at 1 fails sub-pass 0 (0x%04h)", status));
+    run_pass("pass after the stuck test input", length);
+  endtask
+
   // Steering and test controls that either register alone would set
   logic [N-1:0][P-1:0] steer_sel;
   logic [N-1:0][P-1:0] array_ctl;
@@ -1438,6 +1452,7 @@ module tb;
     test_abandon_queued();
     test_agreement();
     test_clear_survivors();
+    test_stuck_preload();
     test_rate();
     test_scrub();
     $display("%0d passed, %0d failed", passed, failed);
