@@ -859,7 +859,7 @@ The PE array carries two controls for the self-test, and they are low outside a 
 
 The preload, the clear and the steering of the chain lanes and of the drain checker to the self-test act only while two registers agree: the safety unit's pass-active register and the command processor's grant of the array to the self-test. The command processor grants the array only while no job runs, and takes no job from the queue while the grant is set. An upset of either register alone during a job therefore changes nothing that the job computes, and an upset of either during a pass sends none of the pass's results to the job path. The microarchitecture document names both registers in its section "Safety unit".
 
-``chw_pe`` asserts that a tile's first sum is its first product while ``i_test`` is low and that a clear leaves every PE empty. The array testbench runs the same random tiles with ``i_test`` high and low against its model, and a clear in mid-traffic followed by new tiles.
+``chw_pe`` asserts that a tile's first sum is its first product while ``i_test`` is low and that a clear leaves every PE empty. The array testbench runs the same random tiles with the preload level high and low against its model, and with the level high while pass-active or grant is low, which must preload nothing. It also runs a clear in mid-traffic followed by new tiles, and a clear with only one of the two set, which must clear nothing.
 
 Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
