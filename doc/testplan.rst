@@ -70,6 +70,18 @@ A probe bound into every PE flips one bit of one register on request: the activa
 
 A second probe, bound into ``chw_top`` with the depthwise monitor, flips one bit of the window, weight, product or accumulator register of one of the 32 depthwise lanes, at ``g_dw.u_dw.g_lane[l].u_lane.win_r``, ``wgt_r``, ``prod_r`` and ``acc_r`` (72, 72, 144 and 32 bits).
 
+A third probe, bound into every ``chw_keep_reg``, flips one bit of the register's ``q_r`` by its instance path below ``chw_top``. The self-test control cases use it on the three registers that hand the array to the self-test (see "Safety unit" in ``doc/microarchitecture.rst``): the pass-active register ``u_safety.u_active``, the grant ``u_cmd.u_st_grant`` and the clear source ``u_safety.u_clear``. A test fails where a named register has no probe or more than one.
+
+.. list-table:: Upsets of the self-test controls
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Must hold
+   * - ``selftest_ctl_flip``
+     - Each of the three registers flipped once per job at a random cycle of the job's tiles, in two DUAL jobs, two TRIPLE jobs and one PERF job of a 3x3 layer with 10x10 outputs and 32 channels (``+ctl_flips=N`` sets the DUAL and TRIPLE jobs per register), each job followed by a self-test pass and each mode by a store of the outputs
+     - In DUAL and TRIPLE, no wrong output byte, a completion record with status OK, no escalation and no uncorrectable tile, and the safety unit's monitor may see a pass meet the job in the flipped cycle of pass-active alone. In PERF the job must end, and the test prints the status and the number of stored output bytes that differ from the model. Every pass after a flip must be clean with the model's signatures.
+
 Running
 -------
 

@@ -1345,3 +1345,18 @@ module chw_tb_route_probe
 endmodule
 
 bind chw_top chw_tb_route_probe u_tb_route_probe (.i_clk(i_clk));
+
+// Quiet switch for the hand-over assertion, which an upset of pass-active or of the grant during a
+// job breaks on purpose
+package chw_tb_ctl_pkg;
+  bit quiet;
+endpackage
+
+module chw_tb_ctl_probe;
+  always @(chw_tb_ctl_pkg::quiet) begin
+    if (chw_tb_ctl_pkg::quiet) $assertoff(0, chw_top.a_no_job_tile_in_selftest);
+    else $asserton(0, chw_top.a_no_job_tile_in_selftest);
+  end
+endmodule
+
+bind chw_top chw_tb_ctl_probe u_tb_ctl_probe ();

@@ -74,6 +74,45 @@ class chw_guard_test extends chw_mode_test;
                    chw_tb_mode_pkg::st_last_cycles));
   endtask
 
+  // Return the keep probe of a register below chw_top, named by its chw_keep_reg instance; -1
+  // where no probe has the name and -2 where several have it
+  function int find_keep(string register);
+    string probe;
+    int found;
+    probe = {".u_dut.", register, ".u_tb_keep_probe"};
+    found = -1;
+    foreach (chw_tb_keep_pkg::paths[i]) begin
+      string p;
+      p = chw_tb_keep_pkg::paths[i];
+      if (p.len() >= probe.len() && p.substr(p.len() - probe.len(), p.len() - 1) == probe)
+        found = found == -1 ? i : -2;
+    end
+    chw_log::check(found >= 0, $sformatf("%s: register %s.q_r %s", name, register,
+                                         found == -2 ? "matches more than one keep probe" :
+                                         "has no keep probe"));
+    return found;
+  endfunction
+
+  // Flip one bit of a keep register at the next falling edge; returns whether it held a one
+  task flip_keep(int index, int bit_index, output bit held);
+    int done_before;
+    @(negedge env.sys.clk);
+    chw_tb_keep_pkg::nonzero.delete();
+    ->chw_tb_keep_pkg::sample;
+    #0;
+    held = chw_tb_keep_pkg::nonzero.exists(index);
+    chw_tb_keep_pkg::flip_index.delete();
+    chw_tb_keep_pkg::flip_bits.delete();
+    chw_tb_keep_pkg::flip_index.push_back(index);
+    chw_tb_keep_pkg::flip_bits.push_back(bit_index);
+    done_before = chw_tb_keep_pkg::flips_done;
+    ->chw_tb_keep_pkg::kick;
+    #1;
+    chw_tb_keep_pkg::flip_index.delete();
+    chw_log::check(chw_tb_keep_pkg::flips_done == done_before + 1, $sformatf(
+                   "%s: the flip of %s was not made", name, chw_tb_keep_pkg::paths[index]));
+  endtask
+
   // Return the value of a counter register
   task counter(bit [11:0] addr, output int value);
     bit [31:0] v;
@@ -1245,6 +1284,176 @@ class test_selftest_push_start extends chw_abandon_test;
   endtask
 endclass
 
+// Upsets of the self-test controls in DUAL, TRIPLE and PERF jobs. The array's test preload, the
+// chain-lane steering and the array clear act only while the safety unit's pass state and the
+// command processor's grant agree, so one flipped register must change no output.
+class test_selftest_ctl_flip extends chw_guard_test;
+  string target_names[3] = '{"pass state", "array grant", "clear source"};
+  string target_paths[3] = '{"u_safety.u_active", "u_cmd.u_st_grant", "u_safety.u_clear"};
+  int targets[3];
+
+  function new(chw_env env);
+    super.new(env, "selftest_ctl_flip");
+  endfunction
+
+  // Count the memory bytes that differ from the model, without failing
+  function int memory_differences();
+    int bad;
+    bad = 0;
+    foreach (env.model.mem.lines[k]) begin
+      bit [255:0] got;
+      bit [255:0] exp;
+      got = env.axi.mem.get_line(k);
+      exp = env.model.mem.get_line(k);
+      if (got == exp) continue;
+      for (int i = 0; i < 32; i++)
+      if (got[i*8+:8] != exp[i*8+:8] && !env.mem_unknown.exists({k, 5'd0} + 40'(i))) bad++;
+    end
+    return bad;
+  endfunction
+
+  // Run one job of a mode with one flip of a register at a random cycle of its tiles, then a pass
+  task flip_case(chw_layer_cfg l, int mode, int target, string tag);
+    string mode_name[3] = '{"PERF", "DUAL", "TRIPLE"};
+    chw_job j;
+    bit ok;
+    bit [31:0] st;
+    bit [31:0] idx;
+    bit [39:0] fa;
+    bit [31:0] v;
+    int prior[5];
+    int later[5];
+    int faults;
+    int fault_modes[$];
+    bit [31:0] fault_tiles[$];
+    int wrong_before;
+    int delay;
+    int span;
+    int bit_index;
+    int passes;
+    int fails_before;
+    int fails_after;
+    int executions;
+    int overlap;
+    int differ;
+    bit held;
+    l.min_mode = 2'(mode);
+    overlap = chw_tb_mode_pkg::st_job_overlap;
+    read_counters(prior);
+    counter(REG_CNT_SELFTEST_FAIL, fails_before);
+    wrong_before = chw_tb_mon_pkg::wrong_bytes;
+    span = tiles_in(l, mode) * tile_time(l);
+    delay = $urandom_range(0, span);
+    bit_index = $urandom_range(0, chw_tb_keep_pkg::widths[targets[target]] - 1);
+
+    // Flip while the job's tiles run. A PERF job is judged by its stored outputs alone.
+    differ = 0;
+    executions = chw_tb_mon_pkg::executions;
+    submit_layer(l, tag, j);
+    if (mode == 0) env.monitor_job_aborted(j);
+    wait_first_tile(executions, ok);
+    if (!ok) return;
+    env.cycles(delay);
+    chw_tb_ctl_pkg::quiet = target != 2;
+    flip_keep(targets[target], bit_index, held);
+    env.cycles(2);
+    chw_tb_ctl_pkg::quiet = 0;
+    chw_log::note($sformatf(
+                  "%s: %s bit %0d flipped from %0d, %0d cycles after the first tile (%0d cycles of tiles)",
+                  tag, target_names[target], bit_index, held, delay, span));
+
+    // The job must end, and in DUAL and TRIPLE end correctly
+    if (mode == 0) begin
+      env.wait_record(ok, st, idx, fa);
+      chw_log::check(ok, $sformatf("%s: no completion record within %0d cycles", tag,
+                                   env.job_timeout));
+      if (!ok) return;
+      if (st[3:0] != 0) begin
+        env.forget_job(j);
+        env.axil.wr(REG_CTRL, CTRL_ENABLE | CTRL_RESUME);
+      end else begin
+        chw_job s;
+        differ = memory_differences();
+        s = new();
+        s.name = {tag, " store"};
+        void'(env.add_store(s, l));
+        env.run_job(s);
+        differ = memory_differences() - differ;
+      end
+      $display("%s: PERF job ended with status %0d, %0d stored output bytes differ from the model",
+               tag, st[3:0], differ);
+    end else begin
+      env.collect(j);
+      chw_log::check(chw_tb_mon_pkg::wrong_bytes == wrong_before, $sformatf(
+                     "%s: %0d wrong output bytes in %s", tag,
+                     chw_tb_mon_pkg::wrong_bytes - wrong_before, mode_name[mode]));
+    end
+    read_counters(later);
+    pop_faults(faults, fault_modes, fault_tiles);
+    counter(REG_CNT_SELFTEST_FAIL, fails_after);
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+    $display(
+        "%s: mismatches +%0d, votes +%0d, replays +%0d, escalations +%0d, uncorrectable +%0d, %0d fault records, failed passes +%0d, SELFTEST_STATUS 0x%08h",
+        tag, later[0] - prior[0], later[1] - prior[1], later[2] - prior[2], later[3] - prior[3],
+        later[4] - prior[4], faults, fails_after - fails_before, st);
+    if (mode != 0)
+      chw_log::check(later[3] == prior[3] && later[4] == prior[4], $sformatf(
+                     "%s: one flip escalated or made a tile uncorrectable", tag));
+
+    // A pass afterwards must be clean
+    env.axil.wr(REG_MODE_FLOOR, 32'd0);
+    env.axil.rd(REG_SELFTEST_STATUS, st);
+    passes = int'(st[15:8]);
+    pass({tag, " pass"}, st);
+    check_clean({tag, " pass"}, st, passes);
+
+    // The safety probe sees a flipped pass-active as one cycle of a pass during the job
+    chw_log::check(chw_tb_mode_pkg::st_job_overlap - overlap <= (target == 0 ? 1 : 0), $sformatf(
+                   "%s: a pass and a job were active together for %0d cycles", tag,
+                   chw_tb_mode_pkg::st_job_overlap - overlap));
+  endtask
+
+  task run();
+    bit alive;
+    bit ok;
+    chw_layer_cfg l;
+    int flips[3];
+    string mode_name[3] = '{"PERF", "DUAL", "TRIPLE"};
+    up(alive);
+    if (!alive) return;
+    if (!$value$plusargs("ctl_flips=%d", flips[1])) flips[1] = 2;
+    flips[2] = flips[1];
+    flips[0] = 1;
+
+    // Find the three registers through the keep probe
+    ok = 1;
+    foreach (target_paths[t]) begin
+      targets[t] = find_keep(target_paths[t]);
+      if (targets[t] < 0) ok = 0;
+    end
+    if (!ok) return;
+
+    // A layer with tiles of 144 cycles, 8 DUAL, 14 TRIPLE and 4 PERF tiles
+    l = plain_layer(3, 3, 0, 10, 10, 16, 32, 0, 0, 1, 1, 1, 1);
+    env.run_layer(l, "selftest_ctl_flip load");
+    foreach (targets[t])
+    for (int m = 1; m <= 3; m++) begin
+      int mode;
+      mode = m % 3;
+      for (int k = 0; k < flips[mode] && !env.axil.dead; k++)
+      flip_case(l, mode, t, $sformatf("selftest_ctl_flip %s %s %0d", target_names[t],
+                                      mode_name[mode], k));
+      if (mode == 0) begin
+        chw_job j;
+        l.min_mode = 2'd0;
+        submit_layer(l, "selftest_ctl_flip PERF clean", j);
+        env.collect(j);
+      end
+      store_and_check(l, $sformatf("selftest_ctl_flip %s %s", target_names[t], mode_name[mode]));
+    end
+  endtask
+endclass
+
 // Return the mode, self-test or scrub test of a name
 function automatic chw_test create_safety(string name, chw_env env);
   test_selftest_clean t_clean;
@@ -1255,6 +1464,7 @@ function automatic chw_test create_safety(string name, chw_env env);
   test_selftest_abandon t_abandon;
   test_selftest_alert_periodic t_alert_periodic;
   test_selftest_push_start t_push_start;
+  test_selftest_ctl_flip t_ctl_flip;
   test_fault_rate t_rate;
   test_scrub_correct t_correct;
   test_scrub_double t_double;
@@ -1292,6 +1502,10 @@ function automatic chw_test create_safety(string name, chw_env env);
     "selftest_push_start": begin
       t_push_start = new(env);
       return t_push_start;
+    end
+    "selftest_ctl_flip": begin
+      t_ctl_flip = new(env);
+      return t_ctl_flip;
     end
     "fault_rate": begin
       t_rate = new(env);
