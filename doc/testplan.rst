@@ -81,6 +81,12 @@ A third probe, bound into every ``chw_keep_reg``, flips one bit of the register'
    * - ``selftest_ctl_flip``
      - Each of the three registers flipped once per job at a random cycle of the job's tiles, in two DUAL jobs, two TRIPLE jobs and one PERF job of a 3x3 layer with 10x10 outputs and 32 channels (``+ctl_flips=N`` sets the DUAL and TRIPLE jobs per register), each job followed by a self-test pass and each mode by a store of the outputs
      - In DUAL and TRIPLE, no wrong output byte, a completion record with status OK, no escalation and no uncorrectable tile, and the safety unit's monitor may see a pass meet the job in the flipped cycle of pass-active alone. In PERF the job must end, and the test prints the status and the number of stored output bytes that differ from the model. Every pass after a flip must be clean with the model's signatures.
+   * - ``selftest_clear_step``
+     - The clear source flipped off in the cycle of its pulse in the clear step
+     - The pass fails and reports as a failed pass (``FAIL``, one fault record of layer 0xFFFF, ``CNT_SELFTEST_FAIL``, ``MODE_FLOOR`` TRIPLE), and a pass after the floor is cleared is clean
+   * - ``selftest_clear_step``
+     - Pass-active flipped off twice and then the grant twice, each for one cycle at a random cycle of a pass
+     - A grant upset abandons the pass, which runs again and is clean. A pass-active upset may leave the pass clean, fail it or abandon it, and the test prints which. Every pass that runs to its end after it is clean, and ``a_no_job_tile_in_selftest`` stays on, so nothing of the pass may reach the job side of the drain checker.
 
 Running
 -------
@@ -229,6 +235,8 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - ``PERIODIC`` with an interval of 600 cycles and ``ALERT_HOLDOFF`` 64 under an alert that stays high apart from short falls. Six jobs arrive, three of them during a pass. Every job must run in TRIPLE and match the model, at least three passes must be abandoned by arriving jobs, no pass and job may be active in the same cycle, and after the alert a periodic pass must run to its end without ``ABANDONED``.
    * - ``selftest_push_start``
      - Under the alert, job A is pushed, a pass is requested behind it, and job B's address is written. B's push is then one write without random delays, begun a set number of cycles after A's last tile starts at PE (0, 0). Both scrub intervals are zero, so from there nothing in A waits on the bus or the scrub, and the pass takes the array a fixed number of cycles later. A first round with a late push measures both steps, and three rounds then aim B's queue cycle at the pass's first cycle and at one cycle to either side of it. B queued in the pass's first cycle or one cycle later must abandon the pass within 2 cycles, and B queued in the cycle before must keep the pass from starting, so that it runs after B. The test reports whether B landed in the pass's first cycle and fails if it did not. No pass and job may be active in the same cycle, and no pass may fail.
+   * - ``selftest_clear_step``
+     - A clean pass watched cycle by cycle: 97 tile starts at PE (0, 0) (96 tiles and the clear tile) and one pulse of the clear source, between the clear tile's start and tile 16's (the distances are printed). Then eight passes, each abandoned by the alert raised from 40 cycles before to 2 cycles after the cycle of that pulse, so that the abandon meets the clear tile in flight, the clear step itself and the wait after it. Each must hand the array back within 16 cycles after the alert's synchronizer, read as abandoned and move no counter, and the pass that runs again after the alert falls must be clean. The same test holds the register upsets in a pass listed under "Fault injection".
    * - ``fault_rate``
      - A DUAL layer with ``FAULT_THRESHOLD[15:8]`` at 2 and accumulator flips in two tiles at different positions. The second mismatch must raise the layer to TRIPLE in mid-layer without an escalation, with two replays and the model's results. After quiet windows the next layer must start in DUAL again, and with both thresholds at zero three mismatches must leave the mode alone.
    * - ``scrub_correct``

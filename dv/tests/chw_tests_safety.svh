@@ -76,10 +76,10 @@ class chw_guard_test extends chw_mode_test;
 
   // Return the keep probe of a register below chw_top, named by its chw_keep_reg instance; -1
   // where no probe has the name and -2 where several have it
-  function int find_keep(string register);
+  function int find_keep(string keep_path);
     string probe;
     int found;
-    probe = {".u_dut.", register, ".u_tb_keep_probe"};
+    probe = {".u_dut.", keep_path, ".u_tb_keep_probe"};
     found = -1;
     foreach (chw_tb_keep_pkg::paths[i]) begin
       string p;
@@ -87,7 +87,7 @@ class chw_guard_test extends chw_mode_test;
       if (p.len() >= probe.len() && p.substr(p.len() - probe.len(), p.len() - 1) == probe)
         found = found == -1 ? i : -2;
     end
-    chw_log::check(found >= 0, $sformatf("%s: register %s.q_r %s", name, register,
+    chw_log::check(found >= 0, $sformatf("%s: register %s.q_r %s", name, keep_path,
                                          found == -2 ? "matches more than one keep probe" :
                                          "has no keep probe"));
     return found;
@@ -1284,6 +1284,232 @@ class test_selftest_push_start extends chw_abandon_test;
   endtask
 endclass
 
+// The clear step of a clean pass, abandons aimed around it, a suppressed clear, and upsets of the
+// pass-active and grant registers during a pass
+class test_selftest_clear_step extends chw_abandon_test;
+  int clear_source;
+  int active;
+  int grant;
+
+  function new(chw_env env);
+    super.new(env, "selftest_clear_step");
+  endfunction
+
+  // Run a pass cycle by cycle; returns the pass's clear pulses and their cycles from its start,
+  // and the cycles of its tile starts at PE (0, 0)
+  task watched_pass(string tag, output bit [31:0] st, ref int clear_at[$], ref int starts_at[$]);
+    int passes;
+    int clears;
+    int starts;
+    int n;
+    clear_at.delete();
+    starts_at.delete();
+    passes = chw_tb_mode_pkg::st_passes;
+    env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+    for (n = 0; n < 20000 && !chw_tb_mode_pkg::st_active; n++) tick();
+    clears = chw_tb_mode_pkg::st_clears;
+    starts = chw_tb_mon_pkg::pe_starts;
+    for (n = 0; n < 20000 && chw_tb_mode_pkg::st_passes == passes; n++) begin
+      tick();
+      if (chw_tb_mode_pkg::st_clears != clears)
+        clear_at.push_back(int'(chw_tb_mode_pkg::st_clear_cycle - chw_tb_mode_pkg::st_rise_cycle));
+      if (chw_tb_mon_pkg::pe_starts != starts)
+        starts_at.push_back(int'(chw_tb_mon_pkg::cycle - chw_tb_mode_pkg::st_rise_cycle));
+      clears = chw_tb_mode_pkg::st_clears;
+      starts = chw_tb_mon_pkg::pe_starts;
+    end
+    wait_pass(passes, tag, st);
+  endtask
+
+  // Check a failed pass and its report, then clear the floor and pass again
+  task check_failed(string tag, bit [31:0] st, int passes, int fails_before);
+    bit [31:0] v;
+    int fails;
+    int faults;
+    int fault_modes[$];
+    bit [31:0] fault_tiles[$];
+    counting = 0;
+    chw_log::note($sformatf("%s: SELFTEST_STATUS 0x%08h (failing sub-pass %0d, time-out %0d)", tag,
+                            st, st[6:4], st[3]));
+    chw_log::check(st[0] == 1'b1 && st[1] == 1'b1 && st[7] == 1'b0 &&
+                   int'(st[15:8]) == passes + 1, $sformatf(
+                   "%s: SELFTEST_STATUS 0x%08h, expected DONE and FAIL", tag, st));
+    counter(REG_CNT_SELFTEST_FAIL, fails);
+    chw_log::check(fails == fails_before + 1 && uncorrectable_pulses >= 1, $sformatf(
+                   "%s: CNT_SELFTEST_FAIL went from %0d to %0d, %0d uncorrectable pulses", tag,
+                   fails_before, fails, uncorrectable_pulses));
+    pop_faults(faults, fault_modes, fault_tiles);
+    chw_log::check(faults == 1 && fault_tiles[0][31:16] == 16'hFFFF, $sformatf(
+                   "%s: %0d fault records, expected one of layer 0xFFFF", tag, faults));
+    env.axil.rd(REG_MODE_FLOOR, v);
+    chw_log::check(v == 2, $sformatf("%s: MODE_FLOOR reads %0d after a failed pass", tag, v));
+    env.axil.wr(REG_MODE_FLOOR, 32'd0);
+    env.axil.wr(REG_IRQ_STATUS, 32'h4);
+    pass({tag, ", pass after it"}, st);
+    check_clean({tag, ", pass after it"}, st, passes + 1);
+  endtask
+
+  task run();
+    bit alive;
+    bit ok;
+    bit held;
+    bit [31:0] st;
+    int clear_at[$];
+    int starts_at[$];
+    int prior[5];
+    int later[5];
+    int offset;
+    int passes;
+    int fails;
+    int aims[8] = '{-40, -6, -4, -3, -2, -1, 0, 2};
+    up(alive);
+    if (!alive) return;
+    clear_source = find_keep("u_safety.u_clear");
+    active = find_keep("u_safety.u_active");
+    grant = find_keep("u_cmd.u_st_grant");
+    if (clear_source < 0 || active < 0 || grant < 0) return;
+    env.axil.wr(REG_ALERT_MODE, 32'd2);
+    env.axil.wr(REG_ALERT_HOLDOFF, 32'd0);
+    env.axil.wr(REG_SCRUB_INTERVAL_ALERT, 32'd0);
+
+    // A clean pass has one clear pulse, between the clear tile's start and tile 16's
+    watched_pass("selftest_clear_step clean", st, clear_at, starts_at);
+    check_clean("selftest_clear_step clean", st, 0);
+    passes = 1;
+    chw_log::note($sformatf(
+                  "selftest_clear_step: %0d tile starts at PE (0, 0), clear pulses at cycles %p of the pass",
+                  starts_at.size(), clear_at));
+    chw_log::check(starts_at.size() == 97 && clear_at.size() == 1, $sformatf(
+                   "selftest_clear_step: %0d tile starts and %0d clear pulses in a pass, expected 97 and 1",
+                   starts_at.size(), clear_at.size()));
+    if (starts_at.size() != 97 || clear_at.size() != 1) return;
+    offset = clear_at[0];
+    chw_log::note($sformatf(
+                  "selftest_clear_step: the clear tile starts at PE (0, 0) in cycle %0d, the clear source pulses %0d cycles later, tile 16 starts %0d cycles after the pulse",
+                  starts_at[16], offset - starts_at[16], starts_at[17] - offset));
+    chw_log::check(offset > starts_at[16] && offset < starts_at[17], $sformatf(
+                   "selftest_clear_step: clear pulse at cycle %0d, outside the clear tile (%0d to %0d)",
+                   offset, starts_at[16], starts_at[17]));
+
+    // Abandons by the alert around the clear step, each followed by a clean pass
+    foreach (aims[k]) begin
+      string tag;
+      int handback;
+      int clears;
+      tag = $sformatf("selftest_clear_step alert %0d cycles from the clear", aims[k]);
+      read_counters(prior);
+      count_pulses();
+      clears = chw_tb_mode_pkg::st_clears;
+      env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+      wait_pass_start(tag, ok);
+      if (!ok) return;
+      alert_at(chw_tb_mode_pkg::st_rise_cycle + longint'(offset + aims[k]));
+      wait_pass_end(tag);
+      counting = 0;
+      handback = int'(chw_tb_mode_pkg::st_fall_cycle - chw_tb_mon_pkg::alert_rise_cycle);
+      chw_log::note($sformatf("%s: array handed back %0d cycles after the alert, %0d clear pulses",
+                              tag, handback, chw_tb_mode_pkg::st_clears - clears));
+      chw_log::check(handback <= 16 + 3, $sformatf(
+                     "%s: array handed back %0d cycles after the alert, limit 16 after its synchronizer",
+                     tag, handback));
+      check_abandoned(tag, passes);
+      read_counters(later);
+      chw_log::check(later == prior && uncorrectable_pulses == 0, $sformatf(
+                     "%s: counters moved from %p to %p or %0d uncorrectable pulses on an abandon",
+                     tag, prior, later, uncorrectable_pulses));
+      alert_off();
+      wait_pass(chw_tb_mode_pkg::st_passes, tag, st);
+      check_clean({tag, ", pass after the alert"}, st, passes);
+      passes++;
+    end
+
+    // A clear source flipped off in its pulse leaves the clear tile in flight, so the pass fails
+    begin
+      string tag;
+      int n;
+      tag = "selftest_clear_step clear suppressed";
+      counter(REG_CNT_SELFTEST_FAIL, fails);
+      count_pulses();
+      env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+      wait_pass_start(tag, ok);
+      if (!ok) return;
+
+      // Look at the register between two edges, and flip it there in the cycle it is set
+      held = 0;
+      for (n = 0; n < 20000 && !held; n++) begin
+        @(negedge env.sys.clk);
+        chw_tb_keep_pkg::nonzero.delete();
+        ->chw_tb_keep_pkg::sample;
+        #0;
+        held = chw_tb_keep_pkg::nonzero.exists(clear_source);
+      end
+      chw_log::check(held, $sformatf("%s: the clear source was never set", tag));
+      chw_tb_keep_pkg::flip_index = '{clear_source};
+      chw_tb_keep_pkg::flip_bits = '{0};
+      ->chw_tb_keep_pkg::kick;
+      #1;
+      chw_tb_keep_pkg::flip_index.delete();
+      chw_log::note($sformatf("%s: clear source flipped off %0d cycles into the pass", tag,
+                              int'(chw_tb_mon_pkg::cycle - chw_tb_mode_pkg::st_rise_cycle)));
+      wait_pass(chw_tb_mode_pkg::st_passes, tag, st);
+      check_failed(tag, st, passes, fails);
+      passes += 2;
+    end
+
+    // One-cycle upsets of pass-active and of the grant during a pass. The safety probe counts a
+    // flipped pass-active as a hand-back, so the end of the pass is taken from SELFTEST_STATUS.
+    for (int k = 0; k < 4; k++) begin
+      string tag;
+      int at;
+      int index;
+      int handbacks;
+      int n;
+      index = k < 2 ? active : grant;
+      at = $urandom_range(20, 3200);
+      tag = $sformatf("selftest_clear_step %s flipped %0d cycles into a pass", k < 2 ?
+                      "pass-active" : "grant", at);
+      counter(REG_CNT_SELFTEST_FAIL, fails);
+      count_pulses();
+      env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
+      wait_pass_start(tag, ok);
+      if (!ok) return;
+      while (chw_tb_mon_pkg::cycle < chw_tb_mode_pkg::st_rise_cycle + longint'(at)) tick();
+      handbacks = chw_tb_mode_pkg::st_passes;
+      flip_keep(index, 0, held);
+      chw_log::check(held, $sformatf("%s: the register was not set in the flipped cycle", tag));
+
+      // Wait until a pass has been counted, which an abandoned pass is not
+      n = 0;
+      do begin
+        env.cycles(32);
+        n += 32;
+        env.axil.rd(REG_SELFTEST_STATUS, st);
+      end while (int'(st[15:8]) == passes && n < 20000 && !env.axil.dead);
+      wait_pass_end(tag);
+      env.axil.rd(REG_SELFTEST_STATUS, st);
+      counting = 0;
+      chw_log::note($sformatf("%s: SELFTEST_STATUS 0x%08h after %0d hand-backs", tag, st,
+                              chw_tb_mode_pkg::st_passes - handbacks));
+      if (st[1]) begin
+        check_failed(tag, st, passes, fails);
+        passes += 2;
+      end else begin
+        check_clean(tag, st, passes);
+        passes++;
+      end
+
+      // A pass that finds the grant low is abandoned and runs again
+      if (k >= 2)
+        chw_log::check(chw_tb_mode_pkg::st_passes - handbacks >= 2, $sformatf(
+                       "%s: the pass was not abandoned and run again (%0d hand-backs)", tag,
+                       chw_tb_mode_pkg::st_passes - handbacks));
+    end
+    chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
+                   "selftest_clear_step: a pass and a job were active together for %0d cycles",
+                   chw_tb_mode_pkg::st_job_overlap));
+  endtask
+endclass
+
 // Upsets of the self-test controls in DUAL, TRIPLE and PERF jobs. The array's test preload, the
 // chain-lane steering and the array clear act only while the safety unit's pass state and the
 // command processor's grant agree, so one flipped register must change no output.
@@ -1465,6 +1691,7 @@ function automatic chw_test create_safety(string name, chw_env env);
   test_selftest_alert_periodic t_alert_periodic;
   test_selftest_push_start t_push_start;
   test_selftest_ctl_flip t_ctl_flip;
+  test_selftest_clear_step t_clear_step;
   test_fault_rate t_rate;
   test_scrub_correct t_correct;
   test_scrub_double t_double;
@@ -1502,6 +1729,10 @@ function automatic chw_test create_safety(string name, chw_env env);
     "selftest_push_start": begin
       t_push_start = new(env);
       return t_push_start;
+    end
+    "selftest_clear_step": begin
+      t_clear_step = new(env);
+      return t_clear_step;
     end
     "selftest_ctl_flip": begin
       t_ctl_flip = new(env);
