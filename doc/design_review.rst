@@ -163,10 +163,10 @@ The architecture was reviewed before design and again during it, the last times 
      - None needed, because the case cannot happen. The tile sequencer behind a depthwise layer may issue only "once the checker's input select has left the depthwise engine", and the select leaves only after the depthwise layer's last tile has entered the checker and the engine has been empty for 2N + 8 cycles. A cancel takes back only tiles that have not started to stream, so while one exists B has taken no tile and holds no record. Between two ``DWCONV`` layers the engine issues the newer layer's tiles behind the older one's, and a cancel takes both back. The fix of R27 shortens the gap but keeps this rule.
      - ``top/mode_alert_boundary`` (``DWCONV`` to ``CONV``, alert one cycle after B starts with A's last tiles queued) and ``top/overlap_mode_rise`` (``DWCONV`` to ``CONV`` in TRIPLE) run the cancel with the convolution started or waiting and compare both layers with the model
    * - R31
-     - The safety unit's active register drives the array's test preload and steers every chain lane, and the array's clear reaches every PE. A TRIPLE job runs and one upset sets the active register, so every copy of the tiles in flight takes the same preload (or the self-test's lanes) and the vote passes a wrong value. A spurious clear in mid-tile drops the operands of every copy alike, which neither the compare nor the vote can see.
+     - The safety unit's active register drives the array's test preload and steers every chain lane, and the array's clear reaches every PE. A TRIPLE job runs and one upset sets the active register, so every copy of the tiles in flight takes the same preload (or the self-test's lanes) and the vote passes a wrong value. A spurious clear in mid-tile drops the operands of every copy alike, which neither the compare nor the vote can see. On commit b68b79a, ``top/selftest_ctl_flip`` run on a copy with the active register upset for one cycle wrote 45 and 733 wrong output bytes in two DUAL jobs with no mismatch counted, and 258 and 290 in two TRIPLE jobs. Held for longer, the DUAL job never completed.
      - high
      - The preload, the lane steering, the checker's routing and the clear act only while two reset registers agree: the safety unit's pass-active register and the command processor's grant of the array, each a ``chw_keep_reg``, each formed again every cycle from the pass state or the request. The command processor grants the array only with no job running and takes no job while it is granted. The agreement is registered beside its loads, in one select register per chain lane and one test and clear register pair per array column and row parity, so an upset of such a register reaches one copy only. ``chw_top`` asserts that no job tile is fed, accumulated or drained while either register is set.
-     - ``top/selftest_ctl_flip`` flips pass-active, grant and the clear source one at a time in DUAL, TRIPLE and PERF jobs. ``unit/safety`` sets each of the three alone for one cycle during a job and finds no lane steered, no preload or clear register set and no checker clear, and abandons a pass that loses its grant. ``unit/array`` runs the preload and a clear in mid-traffic with only one of the two set and finds both without effect
+     - ``top/selftest_ctl_flip`` flips pass-active, grant and the clear source one at a time in DUAL, TRIPLE and PERF jobs, with no wrong byte, clean jobs and clean passes after them. ``top/selftest_clear_step`` upsets pass-active and the grant for one cycle in the middle of a pass, which must send nothing to the job path and end with a clean pass. ``unit/safety`` sets each of the three alone for one cycle during a job and finds no lane steered, no preload or clear register set and no checker clear, and abandons a pass that loses its grant. ``unit/array`` runs the preload and a clear in mid-traffic with only one of the two set and finds both without effect
    * - R32
      - A PE's test input stuck at 1 would preload every tile of every job in every copy alike. The clear that an abandon relies on never runs within a pass, so most faults on the clear and reset of the operand flags are not detected: 26 of the 151 faults that are not redundant and that no sampled PE detects in ``make stuck_at`` on the PE of commit b68b79a.
      - medium

@@ -8,9 +8,8 @@ This list holds every failing test, every missed target, every part not built ye
 Failing tests
 -------------
 
-One test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`` also reads entries that begin with ``coverage test NAME``, which list a test that fails in its Verilator run alone.
+No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`` also reads entries that begin with ``coverage test NAME``, which list a test that fails in its Verilator run alone.
 
-* ``test top/selftest_clear_step`` fails on seed 1 in its last part, a one-cycle upset of pass-active or of the grant in the middle of a pass. While the two disagree, the drain checker's outputs go to the job side, so a self-test pixel reaches post-processing (``a_pix_stable`` of ``chw_post``) and a retire reaches layer control (``a_retire_record`` of ``chw_layer_ctl``), and ``a_no_job_tile_in_selftest`` of ``chw_top`` reports it. The pass then ends by time-out, and no later pass ends, so the test runs into its cycle watchdog. The clean pass, the eight abandons around the clear step and the suppressed clear pass in the same run.
 * ``coverage test unit/drain_floor_n4`` fails in Verilator with 1 of 29,423 checks. Its floor raises are aimed from cycle counts of the tiles that the testbench issues, and the test requires that no verdict falls within 4 cycles of a floor change that decides it, since the specification does not fix the cycle in which the checker compares an epoch with its floor. Verilator draws other random tiles from the same seed, and in the third PERF case with back-pressure one verdict fell within those 4 cycles (``floor raise, MODE_PERF, case 3, backpressure 1: 1 verdicts within 4 cycles of a floor change that decides them``). Every other check passed, no check of the design's verdicts failed, and the test passes in the simulator. The run left its coverage file, which the figures include.
 
 Missed targets
