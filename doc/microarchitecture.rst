@@ -941,7 +941,7 @@ In a build without TRIPLE, a pass runs sub-passes 0 to 2 (tiles 0 to 47) only. T
      - High
      - Low
 
-A clean pass takes at most 3,968 cycles from taking the array to the end of its tiles, which is the time-out, and at most 4,096 cycles to handing the array back.
+A pass whose tiles have not ended 3,968 cycles after it took the array ends by time-out (see "Failures and time-out"), so no pass holds the array for more than 4,096 cycles.
 
 Tiles and tags
 ~~~~~~~~~~~~~~
