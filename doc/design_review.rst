@@ -170,5 +170,5 @@ The architecture was reviewed before design and again during it, the last times 
    * - R32
      - A PE's test input stuck at 1 would preload every tile of every job in every copy alike. The clear that an abandon relies on never runs within a pass, so most faults on the clear and reset of the operand flags are not detected: 26 of the 151 faults that are not redundant and that no sampled PE detects in ``make stuck_at`` on the PE of commit b68b79a.
      - medium
-     - Sub-pass 0 already runs with the preload off, and ``make stuck_at`` on commit b68b79a finds every fault of the test input detected, so the preload stays off in sub-pass 0 and in the clear tile. A clear step after sub-pass 0 feeds an untagged clear tile and clears the array and the drain checker with its operands, products and results in flight, 40 cycles after its first slot. The pass takes 3,549 cycles in place of 3,445. ``make stuck_at`` on commit b3bca48 leaves 15 of those 26 clear and reset faults undetected by every sampled PE, and the worst PE test coverage goes from 97.78% to 97.67% (fault coverage 93.11% to 93.01%), both above the 95% judged on test coverage.
+     - Sub-pass 0 already runs with the preload off, and ``make stuck_at`` on commit b68b79a finds every fault of the test input detected, so the preload stays off in sub-pass 0 and in the clear tile. A clear step after sub-pass 0 feeds an untagged clear tile and clears the array and the drain checker with its operands, products and results in flight, 40 cycles after its first slot. The pass takes 3,549 cycles in place of 3,445. ``make stuck_at`` on commit b3bca48 leaves 15 of those 26 clear and reset faults undetected by every sampled PE, The worst PE test coverage, on which the 95% target is judged, goes from 97.78% to 97.67%, and its fault coverage over every fault from 93.11% to 93.01%.
      - ``unit/safety`` (clear timing and what is in flight at the clear, a clear stuck at 0 in every PE or in column 0 fails the pass, a test input of one PE stuck at 1 fails sub-pass 0), ``unit/array``, ``make stuck_at`` (figures in ``doc/testplan.rst``) and the top-level self-test cases
