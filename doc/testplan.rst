@@ -459,8 +459,8 @@ The cover points of the design are cover properties in bind modules under ``dv/c
      - ``c_replay``, ``c_replay_mismatch``, ``c_escalate_dual``, ``c_escalate_triple``, ``c_replay_uncorrectable``, ``c_vote_corrected``
      - A replay, a mismatch on the replay (the escalation), an escalation to DUAL or TRIPLE, a third mismatch, a vote that outvoted a copy. ``mode_parity_escalate`` aims at ``c_escalate_dual``, since only a parity error can fail a PERF tile.
    * - ``chw_safety``
-     - ``c_selftest_pass``, ``c_selftest_fail_signature``, ``c_selftest_fail_timeout``
-     - A self-test pass ends passed, failed on its signature, or failed by its time-out
+     - ``c_selftest_pass``, ``c_selftest_fail_signature``, ``c_selftest_fail_timeout``, ``c_selftest_clear_step``
+     - A self-test pass ends passed, failed on its signature, or failed by its time-out, and the clear step pulses the clear
    * - ``chw_spad_bank``
      - ``c_scrub_clean``, ``c_scrub_corrected``, ``c_scrub_uncorrectable``
      - A scrub read reaches the write-back stage with no error, a corrected error or a double-bit error

@@ -7,7 +7,9 @@ module chw_cov_safety
     input logic             i_clk,
     input logic             i_rst_n,
     input selftest_status_t i_status,
-    input logic             i_fail
+    input logic             i_fail,
+    input logic             i_clear,
+    input logic             i_clear_step
 );
 
   // Pass outcomes, in the cycle the status takes them
@@ -20,11 +22,17 @@ module chw_cov_safety
   c_selftest_fail_timeout :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fail && i_status.timeout);
 
+  // Clear pulse of the clear step, apart from an abandon
+  c_selftest_clear_step :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_clear && i_clear_step);
+
 endmodule
 
 bind chw_safety chw_cov_safety u_cov_safety (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_status(o_selftest_status),
-    .i_fail  (o_selftest_fail)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_status    (o_selftest_status),
+    .i_fail      (o_selftest_fail),
+    .i_clear     (o_st_clear),
+    .i_clear_step(state_r == PASS_CLEAR)
 );
