@@ -15,7 +15,6 @@ No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`
 Missed targets
 --------------
 
-* Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 93.11% for the worst PE and 93.39% on average (``make stuck_at``, all 10,880 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%. Two reworked pattern sets reached 92.95% and then 94.09%. The figure fell to 92.82% when the PE's first-flag select moved behind the accumulator adder for timing (see "Performance and timing"), because synthesis then ties more cell inputs. It rose to 93.11% when the PE began to keep its INT8 product whole for timing (see "Performance and timing"), which gives a PE netlist of 1,328 cells with 10,880 faults in place of 1,253 cells with 10,366. Leaving out the 520 faults that tied cell inputs make undetectable, the test coverage is 97.78% worst and 98.07% on average (97.72% and 97.98% before that change). The tail PEs of the drain chains (row 31) reach 95.12% fault coverage and 98.62% test coverage (94.59% and 98.47% before), and the voter netlist 100%. The redundant faults come from synthesis, for example where it builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. 151 faults that are not redundant are detected by no PE (155 before the product change). In the netlist before that change, 64 of them sat on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array, and most of the rest on the clear and reset of the operand flags, since a pass never clears its own array. The undetected faults of the new netlist have not been sorted by cause. ``make stuck_at`` on commits dd2b009, 9c2dc6c and eac51ce gave the earlier figures, from a PE netlist of 1,253 cells with the same 10,366 faults and 520 redundant ones. ``make stuck_at`` exits with success all the same, because it judges the worst test coverage against 95% (see "Stuck-at coverage of the self-test" in ``doc/testplan.rst``), while this list counts the target as missed on the fault coverage over every fault.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
 
@@ -103,12 +102,12 @@ Safety unit and scrub:
 
 * The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
 * With the alert level low, a self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time outside an alert.
-* The safety unit's ``o_st_active`` register steers the chain-lane multiplexers and drives the array's ``i_test`` preload. An upset of it during a job preloads the accumulators of every copy alike, which the compare and the vote cannot see. ``i_clear`` is shared by every PE in the same way.
+* The self-test's preload, lane steering and clear need the pass-active and grant registers to agree, and their agreement is registered in one select register per chain lane and one test and clear register pair per array column and row parity. An upset of one of these registers during a job reaches one copy of the outputs, which the compare and the vote see in DUAL and TRIPLE, and corrupts a PERF job unseen, as an upset of any array register does.
+* A result or operand flag that survives the clear step in one PE reaches one drain lane only, and the drain checker starts a tile only where two of its three tile-finding lanes are live, so the signatures do not show it. ``unit/safety`` holds the clear of PE (2, 0) at 0 through a pass, and the pass passes. A clear that misses every PE or a whole column fails the pass. ``make stuck_at`` counts a fault as detected where it changes a PE output, so its figures include such faults.
 * The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as the command processor, in a counter of its own. The two copies are not compared.
 * The self-test hold slot drives ``first`` and ``last`` with ``valid`` low on the chain lanes. The PE ignores the flags of an operand without ``valid``, but no other unit may read these lanes during a pass.
 * The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
 * ``make stuck_at`` starts each netlist from an all-zero state, so a reset input stuck high goes unseen. It counts a PE fault as detected where any output of the PE differs, also in cycles whose drain valid bit is low, which the drain checker ignores, so its PE figure can be above what the signatures catch. A stuck clock line is counted through the flip-flops behind it (detected only where both stuck-at faults of every such flip-flop's output are), which assumes that a flip-flop without a clock edge keeps its value.
-* ``i_test`` is high for the whole pass, so a stuck-at-1 on it in a PE is not detected by the pass.
 * A third bit flip in a poisoned scratchpad word can make it read as a correctable word (16 of the 72 possible flips), which is beyond what SECDED covers.
 
 Scratchpad and memories:
@@ -159,6 +158,9 @@ Verification:
 * ``unit/drain_array`` never makes a tile uncorrectable and never aborts. Its sequencer model replays a position that has failed twice in the position's own mode, where the system would replay it in TRIPLE, so it plans no upset on that replay, and a third failure would leave the checker dropping every tile until an abort that the testbench does not give. The testbench checks that no uncorrectable tile occurs. An escalated replay in TRIPLE, with its narrower tiles, is not run in this testbench.
 * ``unit/drain`` judges each tile at its verdict and raises a context's epoch floor while a tile of that context waits for its compare, for its tag or, after a failure, for the verdict of its replay (see the test plan). The raises are aimed more than 4 cycles before every verdict that they decide, so the cycle in which the checker compares an epoch with its floor is not pinned down more closely than that. The floors rise as a restart and a rewind raise them, and a depthwise cancel is not run as a case of its own. The random phases keep both floors half the epoch range behind the sequencer, where they drop nothing.
 * ``unit/drain`` aims its parity-error cases at the tag, since the checker judges a tile with a parity error as soon as its tag is present and the tile is the oldest, before its results arrive (see "Verdicts" in ``doc/microarchitecture.rst``).
+* In a fault-free pass every tile of sub-passes 2 and 5 mismatches in its first row, so its fault record names row 0, column 0 and 15 further mismatches, and these two signatures hold only fault words. They are the same with and without INT4 tiles and did not change when the clear step moved the generator states of tiles 16 to 95. The compare and the vote of the rows after row 0 are therefore never seen to find a mismatch in a pass. Sub-passes 1, 3 and 4 show that those rows compare equal and vote one copy down.
+* A one-cycle upset of pass-active in the middle of a pass can fail that pass, which then counts in ``CNT_SELFTEST_FAIL``, pulses ``o_err_uncorrectable``, writes a fault record and raises ``MODE_FLOOR`` to TRIPLE, although the array has no fault. ``selftest_clear_step`` saw this for each of its four such upsets: on seed 1 at 605 and 209 cycles into a pass (time-outs in sub-pass 0), and on seed 2 at 954 and 2,618 cycles (signatures of sub-passes 1 and 4). An upset of the grant instead abandons the pass, which runs again and ends clean.
+* ``selftest_ctl_flip`` turns off ``a_no_job_tile_in_selftest`` of ``chw_top`` from the falling edge of each flip of pass-active or of the grant for two cycles, because a job tile meets the flipped register on purpose. It flips each of the three registers in five jobs of one layer, once per job at a random cycle, which samples the cycles of a job rather than covering them.
 * Self-test tags carry an epoch that counts the tiles of the pass and so takes every value. While a pass runs, ``chw_top`` therefore drives both floors half the epoch range behind the newest self-test tag instead of the floors of layer control.
 * The overlap cases of ``unit/tileseq`` run chains of layers in PERF only. Mode rises with two layers in the sequencer are exercised only by the top-level tests.
 * ``unit/post`` models the scratchpad's write lane buffers with two entries and random grants. ``unit/spad`` checks that ``o_pwr_grant`` follows the same rules against its own model of the lane buffers (a ready only with a free entry of two, a grant only for a buffered write, oldest first, one grant per write), so the two unit tests rest on one reading of the specification. Post-processing and the scratchpad run together only in the top-level tests.
