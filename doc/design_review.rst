@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design and again during it, the last time (R27 to R30) after the depthwise read spans had been built, by reviewers who saw only the requirements and the architecture and worked concrete cases through it. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A row whose cover says "not built yet" names a unit or check that is still missing, and its case is listed in ``doc/testplan.rst`` for when it lands.
+The architecture was reviewed before design and again during it, the last times after the depthwise read spans had been built (R27 to R30) and after the self-test had been built (R31 and R32), by reviewers who saw only the requirements and the architecture and worked concrete cases through it. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A row whose cover says "not built yet" names a unit or check that is still missing, and its case is listed in ``doc/testplan.rst`` for when it lands.
 
 .. list-table::
    :header-rows: 1
@@ -96,7 +96,7 @@ The architecture was reviewed before design and again during it, the last time (
      - A self-test pass holds every job back until it ends. Where ``SELFTEST_CTRL.START`` is written with no job running, a job with one layer is pushed 10 cycles later and the alert rises as the push completes, the first TRIPLE tile comes 3,376 cycles after the alert, against a budget of 132.
      - medium
      - An alert rise, or a queued job while the alert level is high, abandons the pass, which clears the array and the drain checker directly (R25, R26).
-     - ``top/selftest_abandon`` (8 cycles to hand the array back, 42 to 61 to the first TRIPLE tile, against 132)
+     - ``top/selftest_abandon`` (8 cycles to hand the array back, 40 to 50 to the first TRIPLE tile, against 132)
    * - R18
      - The interface says that DRAIN waits for the tile being fed and at most one further tile. The depthwise engine holds a streaming tile and a queue of two more, fetched or being fetched. In a DUAL ``DWCONV`` layer inside a row pass, the stream starts tile A in cycle c while tile B waits fetched, the fetch unit takes tile C in cycle c + 1, and the rise is seen in that cycle. DRAIN then waits for three tiles of 32 steps, about 96 cycles and the lane pipeline, where the alert budget allows the rest of one tile and one further tile.
      - low
@@ -162,3 +162,13 @@ The architecture was reviewed before design and again during it, the last time (
      - none
      - None needed, because the case cannot happen. The tile sequencer behind a depthwise layer may issue only "once the checker's input select has left the depthwise engine", and the select leaves only after the depthwise layer's last tile has entered the checker and the engine has reported its drain lanes empty. A cancel takes back only tiles that have not started to stream, so while one exists B has taken no tile and holds no record. Between two ``DWCONV`` layers the engine issues the newer layer's tiles behind the older one's, and a cancel takes both back. The fix of R27 shortens the gap but keeps this rule.
      - ``top/mode_alert_boundary`` (``DWCONV`` to ``CONV``, alert one cycle after B starts with A's last tiles queued) and ``top/overlap_mode_rise`` (``DWCONV`` to ``CONV`` in TRIPLE) run the cancel with the convolution started or waiting and compare both layers with the model
+   * - R31
+     - The safety unit's active register drives the array's test preload and steers every chain lane, and the array's clear reaches every PE. A TRIPLE job runs and one upset sets the active register, so every copy of the tiles in flight takes the same preload (or the self-test's lanes) and the vote passes a wrong value. A spurious clear in mid-tile drops the operands of every copy alike, which neither the compare nor the vote can see. On commit b68b79a, ``top/selftest_ctl_flip`` run on a copy with the active register upset for one cycle wrote 45 and 733 wrong output bytes in two DUAL jobs with no mismatch counted, and 258 and 290 in two TRIPLE jobs. Held for longer, the DUAL job never completed.
+     - high
+     - The preload, the lane steering, the checker's routing and the clear act only while two reset registers agree: the safety unit's pass-active register and the command processor's grant of the array, each a ``chw_keep_reg``, each formed again every cycle from the pass state or the request. The command processor grants the array only with no job running and takes no job while it is granted. The agreement is registered beside its loads, in one select register per chain lane and one test and clear register pair per array column and row parity, so an upset of such a register reaches one copy only. ``chw_top`` asserts that no job tile is fed, accumulated or drained while either register is set.
+     - ``top/selftest_ctl_flip`` flips pass-active, grant and the clear source one at a time in DUAL, TRIPLE and PERF jobs, with no wrong byte, clean jobs and clean passes after them. ``top/selftest_clear_step`` upsets pass-active and the grant for one cycle in the middle of a pass, which must send nothing to the job path and end with a clean pass. ``unit/safety`` sets each of the three alone for one cycle during a job and finds no lane steered, no preload or clear register set and no checker clear, and abandons a pass that loses its grant. ``unit/array`` runs the preload and a clear in mid-traffic with only one of the two set and finds both without effect
+   * - R32
+     - A PE's test input stuck at 1 would preload every tile of every job in every copy alike. The clear that an abandon relies on never runs within a pass, so most faults on the clear and reset of the operand flags are not detected: 26 of the 151 faults that are not redundant and that no sampled PE detects in ``make stuck_at`` on the PE of commit b68b79a.
+     - medium
+     - Sub-pass 0 already runs with the preload off, and ``make stuck_at`` on commit b68b79a finds every fault of the test input detected, so the preload stays off in sub-pass 0 and in the clear tile. A clear step after sub-pass 0 feeds an untagged clear tile and clears the array and the drain checker with its operands, products and results in flight, 40 cycles after its first slot. The pass takes 3,549 cycles in place of 3,445. ``make stuck_at`` on commit b3bca48 leaves 15 of those 26 clear and reset faults undetected by every sampled PE, The worst PE test coverage, on which the 95% target is judged, goes from 97.78% to 97.67%, and its fault coverage over every fault from 93.11% to 93.01%.
+     - ``unit/safety`` (clear timing and what is in flight at the clear, a clear stuck at 0 in every PE or in column 0 fails the pass, a test input of one PE stuck at 1 fails sub-pass 0), ``unit/array``, ``make stuck_at`` (figures in ``doc/testplan.rst``) and the top-level self-test cases

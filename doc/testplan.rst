@@ -70,6 +70,24 @@ A probe bound into every PE flips one bit of one register on request: the activa
 
 A second probe, bound into ``chw_top`` with the depthwise monitor, flips one bit of the window, weight, product or accumulator register of one of the 32 depthwise lanes, at ``g_dw.u_dw.g_lane[l].u_lane.win_r``, ``wgt_r``, ``prod_r`` and ``acc_r`` (72, 72, 144 and 32 bits).
 
+A third probe, bound into every ``chw_keep_reg``, flips one bit of the register's ``q_r`` by its instance path below ``chw_top``. The self-test control cases use it on the three registers that hand the array to the self-test (see "Safety unit" in ``doc/microarchitecture.rst``): the pass-active register ``u_safety.u_active``, the grant ``u_cmd.u_st_grant`` and the clear source ``u_safety.u_clear``. A test fails where a named register has no probe or more than one.
+
+.. list-table:: Upsets of the self-test controls
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Must hold
+   * - ``selftest_ctl_flip``
+     - Each of the three registers flipped once per job at a random cycle of the job's tiles, in two DUAL jobs, two TRIPLE jobs and one PERF job of a 3x3 layer with 10x10 outputs and 32 channels (``+ctl_flips=N`` sets the DUAL and TRIPLE jobs per register), each job followed by a self-test pass and each mode by a store of the outputs
+     - In DUAL and TRIPLE, no wrong output byte, a completion record with status OK, no escalation and no uncorrectable tile, and the safety unit's monitor may see a pass meet the job in the flipped cycle of pass-active alone. In PERF the job must end, and the test prints the status and the number of stored output bytes that differ from the model. Every pass after a flip must be clean with the model's signatures.
+   * - ``selftest_clear_step``
+     - The clear source flipped off in the cycle of its pulse in the clear step
+     - The pass fails and reports as a failed pass (``FAIL``, one fault record of layer 0xFFFF, ``CNT_SELFTEST_FAIL``, ``MODE_FLOOR`` TRIPLE), and a pass after the floor is cleared is clean
+   * - ``selftest_clear_step``
+     - Pass-active flipped off twice and then the grant twice, each for one cycle at a random cycle of a pass
+     - A grant upset abandons the pass, which runs again and is clean. A pass-active upset may leave the pass clean, fail it or abandon it, and the test prints which. Every pass that runs to its end after it is clean, and ``a_no_job_tile_in_selftest`` stays on, so nothing of the pass may reach the job side of the drain checker.
+
 Running
 -------
 
@@ -221,6 +239,8 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - ``PERIODIC`` with an interval of 600 cycles and ``ALERT_HOLDOFF`` 64 under an alert that stays high apart from short falls. Six jobs arrive, three of them during a pass. Every job must run in TRIPLE and match the model, at least three passes must be abandoned by arriving jobs, no pass and job may be active in the same cycle, and after the alert a periodic pass must run to its end without ``ABANDONED``.
    * - ``selftest_push_start``
      - Under the alert, job A is pushed, a pass is requested behind it, and job B's address is written. B's push is then one write without random delays, begun a set number of cycles after A's last tile starts at PE (0, 0). Both scrub intervals are zero, so from there nothing in A waits on the bus or the scrub, and the pass takes the array a fixed number of cycles later. A first round with a late push measures both steps, and three rounds then aim B's queue cycle at the pass's first cycle and at one cycle to either side of it. B queued in the pass's first cycle or one cycle later must abandon the pass within 2 cycles, and B queued in the cycle before must keep the pass from starting, so that it runs after B. The test reports whether B landed in the pass's first cycle and fails if it did not. No pass and job may be active in the same cycle, and no pass may fail.
+   * - ``selftest_clear_step``
+     - A clean pass watched cycle by cycle: 97 tile starts at PE (0, 0) (96 tiles and the clear tile) and one pulse of the clear source, between the clear tile's start and tile 16's (the distances are printed). Then eight passes, each abandoned by the alert raised from 40 cycles before to 2 cycles after the cycle of that pulse, so that the abandon meets the clear tile in flight, the clear step itself and the wait after it. Each must hand the array back within 16 cycles after the alert's synchronizer, read as abandoned and move no counter, and the pass that runs again after the alert falls must be clean. The same test holds the register upsets in a pass listed under "Fault injection".
    * - ``fault_rate``
      - A DUAL layer with ``FAULT_THRESHOLD[15:8]`` at 2 and accumulator flips in two tiles at different positions. The second mismatch must raise the layer to TRIPLE in mid-layer without an escalation, with two replays and the model's results. After quiet windows the next layer must start in DUAL again, and with both thresholds at zero three mismatches must leave the mode alone.
    * - ``scrub_correct``
@@ -234,7 +254,7 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``soak``
      - A random mix of every feature at once, in 12 rounds of queued jobs (``+rounds=N``), run as ``top/soak``, ``top/soak_s2`` and ``top/soak_s3`` with seeds 1 to 3, and as ``top/soak_irq_s2`` with seed 2 and ``+soak_irq``. Each job holds one to three ``CONV`` and ``DWCONV`` layers with their loads and stores, built like those of ``overlap_random``: chained or independent, INT8 and INT4 operands, INT8, INT4 and INT32 outputs, pooling, clamps, residual add from memory or from the layer before, and ``WAIT`` on a quarter of the boundaries. Each round draws its own ``ALERT_MODE``, ``ALERT_HOLDOFF`` (0 to 2,000), ``FAULT_WINDOW`` and ``FAULT_THRESHOLD`` (zero included), scrub intervals (50 to 400, and 16 to 64 under the alert) and ``CTRL.LAYER_REPLAY``, and pushes two to five jobs with random gaps of up to 3,000 cycles. Throughout the run, background threads pulse ``i_rad_alert`` (20 to 2,500 cycles high), pulse ``CTRL.STOP`` (50 to 1,500 cycles), write ``MODE_FLOOR`` and request self-test passes, so that passes meet queued jobs with the alert level high and low. Before about half of the jobs, single-bit upsets are armed in scratchpad rows that never had one, so that reads and the scrub correct them while layers run and replay. The rounds take turns: no flips, DUAL flips and TRIPLE flips. In a flip round every layer has that ``MIN_MODE``, and one bit of a random PE register or depthwise lane register is flipped in each job, at a random cycle while one of its layers has tiles in flight. A job that ends before the flip gets none. One round in six starts with ``CTRL.ENABLE`` clear, fills the queue with eight jobs, checks that a ninth push gets SLVERR, counts in ``CNT_QUEUE_REFUSED`` and sets ``IRQ_STATUS.QUEUE_REFUSED``, changes ``MODE_FLOOR`` and then enables the queue. Another round in six holds a job of two overlapped layers whose second layer's weight row is poisoned in every bank, which must end with ``POISON``, that layer's descriptor index and an address in the row, halt the block until ``CTRL.RESUME`` and let the jobs behind it run. A third round in six pushes four to six jobs with short gaps and writes ``CTRL.FLUSH`` after its first completion record. The jobs that ran must give their records in push order, and the rest are removed without records. Every completion record must match the model's prediction, and after every round memory must equal the model for every job that completed OK. A DUAL round must count as many replays as fault records, at most one per flip, each record in DUAL. A TRIPLE round and a round without flips must count no mismatch, replay or fault record. No round may count an escalation or an uncorrectable tile. At the end a last pass must be clean, with ``SELFTEST_SIG`` equal to the model's constants, no pass may have failed or met a running job, ``MODE_FLOOR`` must hold the last value written, no fault record may have been dropped, ``CNT_ECC_CORR`` must have counted the upsets that landed and ``CNT_ECC_UNCORR`` the poison, and both invariant monitors and the mode monitor must have found nothing.
 
-The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires.
+The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, the 32 operands of the clear tile included, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. The clear tile gives no pixel and no verdict in a fault-free pass, and the model empties its checker at the clear step. It computes the pass for each of the four builds of ``ENABLE_TRIPLE`` and ``ENABLE_INT4``, and it fails where a build without TRIPLE would give sub-passes 0 to 2 other signatures than the build with TRIPLE and the same operand formats, so the package's two parameters serve all four builds. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires.
 
 Mode state machine in the unit tests
 ------------------------------------
@@ -468,8 +488,8 @@ The cover points of the design are cover properties in bind modules under ``dv/c
      - ``c_replay``, ``c_replay_mismatch``, ``c_escalate_dual``, ``c_escalate_triple``, ``c_replay_uncorrectable``, ``c_vote_corrected``
      - A replay, a mismatch on the replay (the escalation), an escalation to DUAL or TRIPLE, a third mismatch, a vote that outvoted a copy. ``mode_parity_escalate`` aims at ``c_escalate_dual``, since only a parity error can fail a PERF tile.
    * - ``chw_safety``
-     - ``c_selftest_pass``, ``c_selftest_fail_signature``, ``c_selftest_fail_timeout``
-     - A self-test pass ends passed, failed on its signature, or failed by its time-out
+     - ``c_selftest_pass``, ``c_selftest_fail_signature``, ``c_selftest_fail_timeout``, ``c_selftest_clear_step``
+     - A self-test pass ends passed, failed on its signature, or failed by its time-out, and the clear step pulses the clear
    * - ``chw_spad_bank``
      - ``c_scrub_clean``, ``c_scrub_corrected``, ``c_scrub_uncorrectable``
      - A scrub read reaches the write-back stage with no error, a corrected error or a double-bit error
@@ -557,7 +577,10 @@ Safety unit testbench
 * A pass whose first mismatching tile (tile 32) is moved onto the pixel base of the last mismatching tile of the pass before. The abort at each end of a pass must clear that tile's failed attempt, so the moved tile is a first attempt, and the pass must show one replay per mismatching tile, no escalation and the model's signatures.
 * A start request while a job runs, the job block through the whole pass, a periodic pass after its interval, and a reset in mid-pass followed by a clean pass.
 * One hold slot per tile, carrying the next operand's bytes with ``valid`` low and ``first`` and ``last`` high on every live lane.
-* Abandons by a rise of the alert early, in the middle of and late in a pass and by a job queued in the first cycle of a pass under the alert level: the clear within 2 cycles of the cause, the hand-back once the checker is empty, cleared accumulators and drain registers, no failure report, the abandoned status, no pass and no job block while the alert level or its hold-off lasts, and a clean pass once it has fallen. Under the alert level a start request must not block jobs, and no pass may start while a job is queued or running.
+* The clear step in every pass: the clear tile on the lanes without a tag, exactly one clear of every PE 40 cycles after its first slot with the checker's clear in the same cycle and the preload low, and operand hops, products and drain results below row 1 live at that moment, with the checker busy. The clear tile's operands that the generator flushes must leave the lanes with their flags low.
+* A clear held at 0 in every PE and in column 0 through a pass, which must fail the pass, and in PE (2, 0) alone, whose outcome is printed (see ``doc/known_issues.rst``). The test input of PE (5, 7) held at 1 through a pass, which must fail sub-pass 0 without a time-out.
+* Pass-active, grant and the clear source each set alone for one cycle while a job runs, after which no lane select, preload or clear register of the array and no checker clear may be set. The grant dropped for one cycle at the first pixel of a tile, which must abandon the pass with that pixel kept by the self-test, followed by a clean pass. Over the whole run no checker output may leave the self-test.
+* Abandons by a rise of the alert early, in the middle of and late in a pass and by a job queued in the first cycle of a pass under the alert level: the clear source within 2 cycles of the cause, the hand-back once the checker is empty, cleared accumulators and drain registers, no failure report, the abandoned status, no pass and no job block while the alert level or its hold-off lasts, and a clean pass once it has fallen. Under the alert level a start request must not block jobs, and no pass may start while a job is queued or running.
 * The fault-rate level over 3,000 cycles of random mismatch events against a model of the window and threshold rule, and a zero window.
 * The scrub interval with and without the alert, and the sweep count.
 
@@ -573,6 +596,87 @@ Each cell is written as simulator primitives, a fault sits on any line of that d
 The simulator models a flip-flop without its clock, so a stuck-at fault on a clock line cannot be injected. A clock line stuck at either value stops every flip-flop behind it, which then keeps its value. Such a fault is counted as detected for a PE only where both stuck-at faults on the output of every flip-flop behind that line are detected for it, and as undetected otherwise.
 
 Synthesis sometimes ties two inputs of a cell to one net, for example an AO32 cell used as an AO22. On an AND-type gate with tied inputs a stuck-at-1, and on an OR-type gate a stuck-at-0, on a branch that feeds only one of the tied pins leaves the gate's function unchanged, so no pattern can detect it. The script finds these redundant faults from the netlist's structure and does not simulate them. It prints two figures for each netlist: the fault coverage, over every fault with the redundant ones counted as undetected, and the test coverage, over the faults that are not redundant. It fails unless the worst test coverage reaches 95%.
+
+The target of at least 95% is judged on the test coverage, as automatic test pattern generation reports it, and the fault coverage is reported beside it. The script lists the redundant faults by class and the faults that no sampled instance detects by the registers or ports they feed and come from. ``make stuck_at`` on commit b3bca48 gave the figures below. The PE netlist has 1,328 cells and 10,880 faults, the tail PE netlist 1,237 cells and 10,134 faults, and the voter netlist 224 cells and 1,088 faults, of which none is redundant.
+
+.. list-table:: Stuck-at coverage (``make stuck_at``, commit b3bca48)
+   :header-rows: 1
+
+   * - Netlist
+     - Test coverage, worst and mean
+     - Fault coverage, worst and mean
+     - Worst instance
+   * - ``chw_pe``, PEs (0, 0), (0, 31), (14, 16), (14, 17), (15, 16), (15, 17)
+     - 97.67%, 98.18%
+     - 93.01%, 93.49%
+     - (15, 17), 10,119 of 10,360 faults that are not redundant
+   * - ``chw_pe`` with ``DRAIN_TAIL``, PEs (31, 0), (31, 31)
+     - 98.65%, 98.86%
+     - 95.15%, 95.35%
+     - (31, 31), 9,642 of 9,774
+   * - ``chw_drain_vote``, all 16 voters
+     - 100%, 100%
+     - 100%, 100%
+     - every voter, 1,088 of 1,088
+
+On commit b68b79a, before the clear step, the same run gave 97.78% and 98.07% test coverage and 93.11% and 93.39% fault coverage for ``chw_pe``, and 98.62% and 95.12% for the worst tail PE, from the same netlists.
+
+.. list-table:: Redundant faults by the tied-pin rule (``make stuck_at``, commit b3bca48)
+   :header-rows: 1
+
+   * - Class
+     - ``chw_pe``
+     - Tail PE
+   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the drain register
+     - 128
+     - 0
+   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the accumulator
+     - 124
+     - 108
+   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the accumulator and the drain register
+     - 112
+     - 96
+   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the product register
+     - 100
+     - 104
+   * - Stuck-at-0 on a branch into a tied OR3 pin, feeding the product register
+     - 56
+     - 52
+   * - Total
+     - 520
+     - 360
+
+The faults that are not redundant and that no sampled PE detects fall into four causes, sorted from the registers that each fault feeds and comes from. Only the first cannot be reached in the array at all.
+
+.. list-table:: Faults that no sampled PE detects, by cause (``make stuck_at``, commit b3bca48)
+   :header-rows: 1
+
+   * - Cause
+     - ``chw_pe``
+     - Tail PE
+     - Reached in the array
+   * - Stuck-at-1 on the shift select of the drain register's input multiplexer. It shows only where the drain input holds non-zero data while the PE loads its result. The drain chain holds only the zeros shifted in from its tail by the time a PE loads, because loads are at least N cycles apart.
+     - 64
+     - 0
+     - No
+   * - Accumulator adder and first-sum select, between the product, first-flag and accumulator registers and the accumulator and drain registers
+     - 38
+     - 52
+     - Not known. Job operands reach these gates, and no proof of their redundancy was run.
+   * - Clear and reset of the operand flags: the hop flags and the product stage flags, which the clear step meets in these PEs with neither a first, a last nor an INT4 operand in flight, and the reset input stuck at 1, which a run from an all-zero state cannot show
+     - 15
+     - 17
+     - Yes, on an abandon, in the clear step at other PEs and on a reset
+   * - Multiplier, between the operand hop registers and the product register
+     - 4
+     - 13
+     - Not known, as for the accumulator
+   * - Total
+     - 121
+     - 82
+     -
+
+On commit b68b79a, 151 faults of ``chw_pe`` were undetected by every sampled PE: 64 on the drain shift select, 58 in the accumulator, 26 on the clear and reset of the flags and 3 in the multiplier. The clear step leaves 15 of the 26 clear and reset faults. A product or flag that survives the clear without ``last`` only changes the accumulator of the cleared tile, which the next tile's first operand overwrites, so it never reaches an output. The counts are those of faults that no sampled PE detects. Each PE misses more, for example 241 for (15, 17), the idle PE of a TRIPLE quad.
 
 Cases for parts not built yet
 -----------------------------
