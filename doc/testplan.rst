@@ -337,34 +337,34 @@ Formal proofs
      - The copies of one output never share a register
      - Two ``chw_array`` instances at N = 4
      - Unbounded, abc pdr
-     - 9 to 21 s per task
+     - 12 to 20 s per task
      - ``formal/copies_c0`` to ``formal/copies_c3``
    * - ``modes`` ``feed``
      - No tile is fed in two modes, and the last operands of two tiles leave the feeder at least 32 cycles apart
      - ``chw_feed`` and ``chw_cmd_mode`` at N = 4, with the feeder's fetch lanes, read lanes and layer constants cut free
      - Unbounded, abc pdr
-     - 42 s
+     - 73 s
      - ``formal/modes``, ``formal/modes_n8``, ``formal/modes_n32``
    * - ``slice`` ``prove``
      - No tile computes in two modes from the router through the PE array
      - ``chw_feed``, ``chw_array``, ``chw_drain`` and ``chw_cmd_mode`` at N = 4, cut free as listed below
      - Unbounded, abc pdr
-     - 35 s
+     - 25 s
      - ``formal/slice``, ``formal/slice_n8``, ``formal/slice_n32`` and every top-level test
    * - ``slice`` ``drain``
      - As ``slice`` ``prove``, every tag carries its tile's issue mode, and the drain checker compares, votes and reads the copies of one tile in that tile's mode
      - As ``slice`` ``prove``, with the assertions that ``slice`` ``prove`` proves assumed
      - Unbounded, k-induction by smtbmc with yices at depth 14
-     - 48 s
+     - 37 s
      - As ``slice`` ``prove``, and ``formal/slice`` for the helper invariants
    * - ``slice`` ``reach``
      - A TRIPLE tile can retire after a PERF tile under the proof's assumptions
      - As ``slice`` ``prove``
      - Cover, bounded at 40 cycles, reached at step 32
-     - 29 s
+     - 23 s
      - None
 
-The times are the processor times of one ``FORMAL_JOBS=2 taskset -c 2-3 make formal`` run, two tasks at a time on two cores of the shared eight-core machine while other jobs loaded it. That run took 220 s of processor time in all and 356 s of wall time, within the 600 s of processor time that ``make formal`` may use beside ``make test`` in CI.
+The times are the processor times of one ``FORMAL_JOBS=2 taskset -c 2-3 make formal`` run on commit dde5c1c, two tasks at a time on two cores of the shared eight-core machine while other jobs loaded it. That run took 227 s of processor time in all and 172 s of wall time, within the 600 s of processor time that ``make formal`` may use beside ``make test`` in CI.
 
 ``copies`` feeds a second array the lanes of one class of PEs (row parity, column parity) and other bytes everywhere else, and proves that the drain lanes of that class match the first array. The copies of one output sit in different classes in DUAL and TRIPLE.
 
