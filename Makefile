@@ -82,41 +82,50 @@ synth:
 	  echo "synth: copy check skipped, it needs the whole design"; \
 	fi
 
-# Place and route reduced builds (module:N), then check timing, routing, equivalence and copies.
-# A top level below N = 32 leaves out the depthwise engine, which is built for 32 lanes only.
-PNR_BUILDS ?= chw_array:4 chw_drain:4 chw_feed:4 chw_top:4
+# Place and route each unit of the top level, then check timing, routing, equivalence and copies.
+# A build is MODULE at its full size, MODULE:N at a reduced array size, or MODULE:P=V,... with the
+# parameters of a sub-unit. Units past about 40,000 cells are laid out by their sub-units.
+PNR_BUILDS ?= chw_ctrl chw_tileseq chw_array:4 chw_feed:4 \
+  chw_dma_burst chw_dma_rd chw_dma_lanes chw_dma_funnel chw_dma_wr \
+  chw_spad_bank chw_spad_arb chw_spad_scrub chw_spad_init \
+  chw_dw_lane chw_dw_fetch chw_dw_seq chw_dw_stream chw_ram_1r1w:WIDTH=1024,DEPTH=128 \
+  chw_cmd chw_layer_ctl chw_safety chw_drain:4 chw_post:4
 PNR_CORES  ?= 4
 PNR_DIR    := $(BUILD_DIR)/pnr
 
 pnr:
 	@status=0; \
 	for build in $(PNR_BUILDS); do \
-	  top=$${build%%:*}; n=$${build##*:}; \
-	  dir=$$(realpath -m $(PNR_DIR)/$${top}_n$$n); \
+	  top=$${build%%:*}; params=$${build#$$top}; params=$${params#:}; \
+	  case "$$params" in ""|*=*) ;; *) params=N=$$params ;; esac; \
+	  n=$$(echo ",$$params," | sed -n 's/.*,N=\([0-9]*\),.*/\1/p'); \
+	  suffix=$$(echo "$$params" | tr 'A-Z,' 'a-z_' | tr -d '='); \
+	  dir=$$(realpath -m $(PNR_DIR)/$$top$${suffix:+_$$suffix}); \
 	  stage=$$dir/flow/results/asap7/$$top/base; \
-	  echo "pnr: $$top at N = $$n in $$dir"; \
+	  echo "pnr: $$top $${params:-at full size} in $$dir"; \
 	  mkdir -p $$stage || exit 1; \
 	  if [ ! -f $$dir/synth/$$top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl tools/synth_inputs.tcl -newer $$dir/synth/$$top.v)" ]; then \
-	    printf -- '-f rtl/chw.f\n-GN=%s\n' $$n > $$dir/chw.f; \
-	    if [ $$top = chw_top ] && [ $$n -lt 32 ]; then echo '-GENABLE_DEPTHWISE=0' >> $$dir/chw.f; fi; \
+	    printf -- '-f rtl/chw.f\n' > $$dir/chw.f; \
+	    for param in $$(echo "$$params" | tr ',' ' '); do echo "-G$$param" >> $$dir/chw.f; done; \
+	    if [ $$top = chw_top ] && [ -n "$$n" ] && [ $$n -lt 32 ]; then echo '-GENABLE_DEPTHWISE=0' >> $$dir/chw.f; fi; \
 	    echo "pnr: synthesis, log in $$dir/synth.log"; \
 	    NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,$$top) > $$dir/synth.log 2>&1 || \
-	      { echo "pnr: FAIL, synthesis of $$top at N = $$n"; exit 1; }; \
+	      { echo "pnr: FAIL, synthesis of $$top"; status=1; continue; }; \
 	  else \
 	    echo "pnr: synthesized netlist up to date"; \
 	  fi; \
+	  awk '/ cells$$/ && !cells {cells = $$1} /DFF/ {flops += $$1} END {printf "pnr: %d cells, %d flip-flops synthesized\n", cells, flops}' $$dir/synth/cells.rpt; \
 	  cp -p $$dir/synth/$$top.v $$stage/1_2_yosys.v; \
 	  cp -p syn/chw_top.sdc $$stage/1_2_yosys.sdc; \
 	  echo "pnr: layout, log in $$dir/flow.log"; \
 	  $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/synth/$$top.v,PNR_TOP=$$top NUM_CORES=$(PNR_CORES) \
 	    -o $$stage/1_2_yosys.v -o $$stage/1_2_yosys.sdc finish) > $$dir/flow.log 2>&1 || \
-	    { echo "pnr: FAIL, layout of $$top at N = $$n"; status=1; continue; }; \
+	    { echo "pnr: FAIL, layout of $$top"; status=1; continue; }; \
 	  python3 syn/check_pnr.py $$dir/flow/reports/asap7/$$top/base || status=1; \
 	  NUM_CORES=$(PNR_CORES) $(call EQUIV,$$dir/synth/ref.v,$$stage/6_final.v,$$dir/synth/stages,$$dir/equiv,$$top) || status=1; \
 	  case $$top in \
-	    chw_top) python3 syn/check_copies.py $$stage/6_final.v $$n || status=1 ;; \
-	    chw_array) python3 syn/check_copies.py $$stage/6_final.v $$n --array-only || status=1 ;; \
-	    *) echo "pnr: no copy check for $$top, whose registers the check does not name" ;; \
+	    chw_array|chw_feed|chw_dw|chw_dw_stream|chw_top) python3 syn/check_copies.py $$stage/6_final.v $${n:-32} $${top#chw_} || status=1 ;; \
+	    *) echo "pnr: no copy check for $$top, which holds no registers of redundant copies" ;; \
 	  esac; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; exit 1; fi; \

@@ -11,6 +11,15 @@ PE_HOP_BITS = 20
 # Lane control copies of the depthwise stream, one per lane quarter and parity
 CTL_COPIES = 8
 
+# Register groups held by the netlist of each module that the check reads
+UNIT_GROUPS = {
+    "top": ("pe", "chain", "dw_lane", "dw_ctl"),
+    "array": ("pe",),
+    "feed": ("chain",),
+    "dw": ("dw_lane", "dw_ctl"),
+    "dw_stream": ("dw_ctl",),
+}
+
 
 def ctl_copy(lane, lanes):
     """Lane control copy that drives a depthwise lane, by lane quarter and parity."""
@@ -18,17 +27,18 @@ def ctl_copy(lane, lanes):
 
 
 def main():
-    if len(sys.argv) not in (3, 4) or (len(sys.argv) == 4 and sys.argv[3] != "--array-only"):
-        sys.exit("usage: check_copies.py NETLIST N [--array-only]")
+    if len(sys.argv) not in (3, 4) or (len(sys.argv) == 4 and sys.argv[3] not in UNIT_GROUPS):
+        sys.exit(f"usage: check_copies.py NETLIST N [{'|'.join(UNIT_GROUPS)}]")
     netlist, size = sys.argv[1], int(sys.argv[2])
-    array_only = len(sys.argv) == 4
+    unit = sys.argv[3] if len(sys.argv) == 4 else "top"
+    groups = UNIT_GROUPS[unit]
 
     # Count flip-flops by the register group they belong to
     flop = re.compile(r"^\s*\S*DFF\S*\s+\\?(\S+)")
     pe_hop = re.compile(r"(?:u_array\.|^)g_row\[(\d+)\]\.g_col\[(\d+)\]\.u_pe\.u_(act|wgt|ctrl)_hop\.")
-    chain = re.compile(r"u_feed\.g_chain_row\[(\d+)\]\.g_chain_par\[(\d+)\]\.u_(act|wgt)_chain\.")
+    chain = re.compile(r"(?:u_feed\.|^)g_chain_row\[(\d+)\]\.g_chain_par\[(\d+)\]\.u_(act|wgt)_chain\.")
     dw_lane = re.compile(r"g_lane\[(\d+)\]\.u_lane\.(win|wgt|prod|acc)_r")
-    dw_ctl = re.compile(r"u_stream\.g_ctl_copy\[(\d+)\]\.u_ctl_(read|lane)\.")
+    dw_ctl = re.compile(r"(?:u_stream\.|^)g_ctl_copy\[(\d+)\]\.u_ctl_(read|lane)\.")
     pe_counts = Counter()
     chain_counts = Counter()
     dw_counts = Counter()
@@ -58,41 +68,46 @@ def main():
     if flops == 0:
         sys.exit("check_copies: FAIL, no flip-flop found")
 
-    # Every PE keeps all its hop bits
     failures = 0
-    for row in range(size):
-        for col in range(size):
-            if pe_counts[(row, col)] != PE_HOP_BITS:
-                print(f"check_copies: PE ({row}, {col}) has {pe_counts[(row, col)]} hop flip-flops, expected {PE_HOP_BITS}")
-                failures += 1
+    checked = 0
 
-    # A netlist of the array alone holds no feeder chains or depthwise lanes
-    if array_only:
-        print("check_copies: array netlist, feeder chains and depthwise lanes are not in it")
-    checked = size * size
+    # Every PE keeps all its hop bits
+    if "pe" in groups:
+        for row in range(size):
+            for col in range(size):
+                checked += 1
+                if pe_counts[(row, col)] != PE_HOP_BITS:
+                    print(f"check_copies: PE ({row}, {col}) has {pe_counts[(row, col)]} hop flip-flops, expected {PE_HOP_BITS}")
+                    failures += 1
 
     # Both chain lanes of a row or column keep the same registers
-    for kind in ("act", "wgt") if not array_only else ():
-        for index in range(size):
-            even = chain_counts[(kind, index, 0)]
-            odd = chain_counts[(kind, index, 1)]
-            if even == 0 or even != odd:
-                print(f"check_copies: {kind} chain lanes of {index} have {even} and {odd} flip-flops")
-                failures += 1
+    if "chain" in groups:
+        for kind in ("act", "wgt"):
+            for index in range(size):
+                checked += 1
+                even = chain_counts[(kind, index, 0)]
+                odd = chain_counts[(kind, index, 1)]
+                if even == 0 or even != odd:
+                    print(f"check_copies: {kind} chain lanes of {index} have {even} and {odd} flip-flops")
+                    failures += 1
+
     # Every depthwise lane keeps its own window, weight, product and result registers
-    checked_dw = 0
-    if dw_counts and not array_only:
+    # A top level built without the depthwise engine holds neither group
+    depthwise = unit != "top" or bool(dw_counts)
+    if not depthwise:
+        print("check_copies: no depthwise lane in the netlist, the build leaves the engine out")
+    if "dw_lane" in groups and depthwise:
         for kind in ("win", "wgt", "prod", "acc"):
             first = dw_counts[(kind, 0)]
             for index in range(size):
-                checked_dw += 1
+                checked += 1
                 if first == 0 or dw_counts[(kind, index)] != first:
                     print(f"check_copies: depthwise lane {index} has {dw_counts[(kind, index)]} {kind} flip-flops, lane 0 has {first}")
                     failures += 1
+
     # Every lane control copy of the depthwise stream that drives a lane keeps both of its stages
     # Below 32 lanes some copies drive no lane, and layout may remove them.
-    checked_ctl = 0
-    if dw_counts and not array_only:
+    if "dw_ctl" in groups and depthwise:
         used = sorted({ctl_copy(lane, size) for lane in range(size)})
         unused = [index for index in range(CTL_COPIES) if index not in used]
         if unused:
@@ -100,12 +115,10 @@ def main():
         for kind in ("read", "lane"):
             first = ctl_counts[(kind, used[0])]
             for index in used:
-                checked_ctl += 1
+                checked += 1
                 if first == 0 or ctl_counts[(kind, index)] != first:
                     print(f"check_copies: depthwise control copy {index} has {ctl_counts[(kind, index)]} {kind} flip-flops, copy {used[0]} has {first}")
                     failures += 1
-    if not array_only:
-        checked += 2 * size + checked_dw + checked_ctl
     print(f"check_copies: {checked - failures} of {checked} register groups kept apart")
     if failures:
         sys.exit("check_copies: FAIL")

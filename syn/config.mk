@@ -25,8 +25,14 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
 # Timing repair
-export HOLD_SLACK_MARGIN  = 20
+export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
+
+# Set the port budgets' clock to the tree's insertion delay once the tree is built. Repair waits
+# for global routing, because a repair right behind the tree would still see the ideal port clock
+# and pad every input and reset path for hold.
+export POST_CTS_TCL           = $(SYN_DIR)/soc_clock.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # Sign-off figures for syn/check_pnr.py
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl

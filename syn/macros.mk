@@ -9,4 +9,8 @@ MACRO_NAMES = fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64 fakeregfile_
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Keep 10 um beside each macro. Every macro has all its pins on its left edge at a pitch of 0.144 um
+# (212 on fakeregfile_128x64), and with 2 um the router could not bring them out between a macro
+# and its neighbour.
+export MACRO_PLACE_HALO = 10 2
