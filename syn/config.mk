@@ -24,8 +24,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
-# Timing repair
-export HOLD_SLACK_MARGIN  = 10
+# Timing repair. Hold slack fell by up to 11 ps from global routing to the final extraction, so
+# hold repair keeps 20 ps in hand.
+export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 
 # Set the port budgets' clock to the tree's insertion delay once the tree is built. Repair waits
