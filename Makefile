@@ -105,7 +105,7 @@ pnr:
 	  dir=$$(realpath -m $(PNR_DIR)/$$top$${suffix:+_$$suffix}); \
 	  stage=$$dir/flow/results/asap7/$$top/base; \
 	  echo "pnr: $$top $${params:-at full size} in $$dir"; \
-	  mkdir -p $$stage || exit 1; \
+	  rm -rf $$dir/flow $$dir/equiv; mkdir -p $$stage || exit 1; \
 	  if [ ! -f $$dir/synth/$$top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl tools/synth_inputs.tcl -newer $$dir/synth/$$top.v)" ]; then \
 	    printf -- '-f rtl/chw.f\n' > $$dir/chw.f; \
 	    for param in $$(echo "$$params" | tr ',' ' '); do echo "-G$$param" >> $$dir/chw.f; done; \
