@@ -24,6 +24,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
+# Allow a pin on every track of the pin layers. The depthwise fetch has 5,705 ports, more than a
+# die of its size holds at the default of every second track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Timing repair. Hold slack fell by up to 11 ps from global routing to the final extraction, so
 # hold repair keeps 20 ps in hand.
 export HOLD_SLACK_MARGIN  = 20
