@@ -20,6 +20,13 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export CORE_UTILIZATION  = 45
+
+# Give the line buffers, which are macros with almost no cells, a die of five times their area.
+# At the general utilization the halos of their 16 macros did not fit, and the router still had
+# 3,915 violations between the macros and the 3,089 ports after four iterations.
+ifneq ($(filter chw_ram_1r1w chw_post_line,$(PNR_TOP)),)
+export CORE_UTILIZATION  = 20
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
