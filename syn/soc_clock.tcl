@@ -11,10 +11,13 @@ proc tree_latency {corner} {
   return [expr {($early + $late) / 2.0}]
 }
 
-# Give clk_soc the insertion delay of the built tree. Setup is judged at WC and hold at BC, so
-# the late value comes from WC and the early value from BC.
+# Give the input clock the late latency of WC, where setup is judged, and the early latency of
+# BC, where hold is judged. An output is captured by its clock, so its hold check takes the late
+# value and its setup check the early one. The output clock takes the latency of BC for both,
+# which times output setup at WC early by the gap between the corners.
 set late [tree_latency WC]
 set early [tree_latency BC]
-set_clock_latency -source -max $late [get_clocks clk_soc]
-set_clock_latency -source -min $early [get_clocks clk_soc]
-puts [format "soc_clock: clk_soc source latency %.1f ps late (WC), %.1f ps early (BC)" $late $early]
+set_clock_latency -source -max $late [get_clocks clk_soc_in]
+set_clock_latency -source -min $early [get_clocks clk_soc_in]
+set_clock_latency -source $early [get_clocks clk_soc_out]
+puts [format "soc_clock: clk_soc_in source latency %.1f ps late (WC), %.1f ps early (BC), clk_soc_out %.1f ps" $late $early $early]
