@@ -17,8 +17,7 @@ Missed targets
 
 * Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 93.11% for the worst PE and 93.39% on average (``make stuck_at``, all 10,880 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%. Two reworked pattern sets reached 92.95% and then 94.09%. The figure fell to 92.82% when the PE's first-flag select moved behind the accumulator adder for timing (see "Performance and timing"), because synthesis then ties more cell inputs. It rose to 93.11% when the PE began to keep its INT8 product whole for timing (see "Performance and timing"), which gives a PE netlist of 1,328 cells with 10,880 faults in place of 1,253 cells with 10,366. Leaving out the 520 faults that tied cell inputs make undetectable, the test coverage is 97.78% worst and 98.07% on average (97.72% and 97.98% before that change). The tail PEs of the drain chains (row 31) reach 95.12% fault coverage and 98.62% test coverage (94.59% and 98.47% before), and the voter netlist 100%. The redundant faults come from synthesis, for example where it builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. 151 faults that are not redundant are detected by no PE (155 before the product change). In the netlist before that change, 64 of them sat on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array, and most of the rest on the clear and reset of the operand flags, since a pass never clears its own array. The undetected faults of the new netlist have not been sorted by cause. ``make stuck_at`` on commits dd2b009, 9c2dc6c and eac51ce gave the earlier figures, from a PE netlist of 1,253 cells with the same 10,366 faults and 520 redundant ones. ``make stuck_at`` exits with success all the same, because it judges the worst test coverage against 95% (see "Stuck-at coverage of the self-test" in ``doc/testplan.rst``), while this list counts the target as missed on the fault coverage over every fault.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
-* Place and route (``make pnr``) signs off every unit of the top level alone (see "Layout and gate-level checks" in the README), and the depthwise line buffer laid out alone (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``, 16 ``fakeregfile_128x64`` macros and 3,089 ports) fails after two attempts. At 45% utilization the macro placer kept only 36% of each 10 um halo, and the run was stopped with 3,915 router violations after four iterations. At 20% utilization the whole halos fit, but the router left 1,415 violations at the pin edges of the macros (542 metal spacing, 253 end-of-line, 172 end-of-line keep-out, 109 corner spacing and 106 shorts on M4, the rest on M5, M6 and the vias between M3 and M7), where it finds the pins hemmed in by obstructions and supply straps. Each macro has 212 pins on one edge, one on every M4 track. The final extraction refused the layout for 138 faults, so no sign-off slack exists (``make pnr`` on commit e53f8a2).
-* The DMA write engine laid out alone (``make pnr``, ``chw_dma_wr``) misses hold at BC after two attempts: -0.8 ps with a 10 ps hold repair margin on commit 98c46ee and -2.2 ps with 20 ps on commit e53f8a2, with setup +404.2 ps (WC) and +474.6 ps (BC), hold +35.4 ps at WC, every net routed, no router DRC violation and the routed netlist proved equal to its RTL in both. The worst path of the second run is an output (``w_r[126]`` to ``o_m_wdata[93]``), whose hold check at BC read the port clock's WC latency, 185.1 ps, against a BC tree of about 113 ps. Commit f5cde83 gives outputs a clock of their own with the BC latency.
+* Place and route (``make pnr``) signs off every unit of the top level alone (see "Layout and gate-level checks" in the README), and both line-buffer builds are left with router violations at their macro pins. Each holds 16 ``fakeregfile_128x64`` macros, which have 212 pins on one edge, one on every M4 track, and the router finds the pins hemmed in by obstructions and supply wires. The depthwise line buffer alone (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``, 3,089 ports) fails after two attempts. At 45% utilization the macro placer kept only 36% of each 10 um halo, and the run was stopped with 3,915 violations after four iterations. At 20% utilization the whole halos fit, but 1,415 violations remain (542 metal spacing, 253 end-of-line, 172 end-of-line keep-out, 109 corner spacing and 106 shorts on M4, the rest on M5, M6 and the vias between M3 and M7), nearly all at the pin edges of four of the 16 macros, and 854 of them between a signal and a supply net (``make pnr`` on commit e53f8a2). The post-processing line buffer (``chw_post_line``) has been laid out once, at 20% utilization, and 846 violations remain (376 metal spacing, 141 end-of-line, 113 end-of-line keep-out, 106 shorts and 55 corner spacing on M4, the rest on M5 and V4), 512 of them with a supply net (``make pnr`` on commit f5cde83). A second attempt has not been run. The final extraction refused both layouts for their faults (138 and 95), so no sign-off slack exists, and their equivalence was not checked. The earlier top-level run at N = 4, with a 2 um halo, left 299 of its 302 violations at one of its 48 macros of this kind.
 * The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth`` on commit 708fb09, worst slack +78.8 ps, 537 endpoints under 167 ps, none below zero). All 537 end in the drain checker's output registers (``u_drain.u_out.out_acc_r`` and its neighbours), whose enable follows post-processing's pixel ready. 525 start at the counts of post-processing's residual queues and 12 at the scratchpad's read skid registers, and run through post-processing's stall and pipeline advance into its pixel ready. On the worst path synthesis drives a queue count through one small inverter with a fan-out of 44 (298 ps), and the pixel ready fans out to the enables of the whole output stage. The run on commit 580f372, whose RTL differs only in the activation fetch lane's wrap flags, met with +226.9 ps and no endpoint under 167 ps, so the margin of this cone moves by more than 140 ps between runs. A registered pixel ready, for example a skid buffer at post-processing's input, would take these paths apart, and it has not been built. The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period at 1,178 ps, with its latest path inside a depthwise lane's accumulator. Earlier runs of the same target found other paths, each changed in the RTL since. The run on commit 9c2dc6c met the clock with +35.2 ps and had 128 endpoints under 167 ps: 56 behind the depthwise fetch unit's stride flag into layer control, 28 PE product registers behind the INT4 flag of the PE's control hop, and 41 in post-processing. The run on commit 0862dee missed by 196.8 ps, with 138 endpoints below zero behind the read pointer of the DMA's store group queue. The run on commit f3d0547's parent missed by 22.9 ps at post-processing's next residual position, where synthesis had shared one adder between a step and a reposition behind the accept select, the run on commit f3d0547 met with +143.6 ps but left 14 of the drain checker's output registers under 167 ps behind post-processing's writer stall, whose usage registers synthesis drove through one small inverter with a fan-out of 39, and the run on commit 580f372 met with +226.9 ps and no endpoint under 167 ps. The depthwise fetch unit now registers its accept plan a cycle ahead, layer control selects among record pointers formed for each outcome of the credit take, the PE selects the INT4 sum behind a kept INT8 product, post-processing's stall reads kept copies of registers only and its residual candidates are kept nets, and the DMA holds its oldest store group in a register. Synthesis builds unchanged logic differently from run to run. The DMA path that missed by 196.8 ps on commit 0862dee had met with more than 167 ps on commit 9c2dc6c with the same RTL, so one run's margin on a path is not a bound.
 
 * CI takes about an hour on 8 cores, against an aim of half an hour (it must stay under 120 minutes). On commit 158ac77, in a fresh clone with an empty ``HOME``, ``.ci/run`` ran the installs, ``make lint elab`` and ``make test`` with ``make formal`` beside it. ``make test`` passed 156 of 156 tests in 1,243 s of wall time and 9,036 s of processor time with 7 tests at a time, and ``make formal`` proved 8 of 8. Its ``make coverage`` was stopped at the ``top/fault_inject`` time-out (see "Verification"). On commit 335f42f, which raises that time-out, ``make coverage`` then ran in the same clone in 30 min 49 s, and on commit 321a534 the report of its files and ``make mutants`` (44 killed, 0 survived, 1 known survivor, 2 waived, 3 gone) took 3 min 35 s. ``make lint elab`` took under a minute in another run. The Verilator builds of the coverage run are its largest part (8,576 s of processor time), and the default top-level testbench is the largest build. An earlier CI run failed on another machine when its disk filled during ``make coverage``, so the coverage builds now keep only their executables, test and mutant logs keep their first 8 MB and last 1 MB, ``.ci/run`` drops the simulator's build cache before ``make coverage``, and it prints the free disk space before each stage.
@@ -130,7 +129,7 @@ Performance and timing:
 * The PE now keeps its INT8 product as one wire and selects the INT4 sum behind it, so the INT4 flag of the control hop drives only the product select. Before, synthesis folded the flag into the partial products of one shared multiplier, where the flag and its fan-out tree started the longest path through the adder tree into the product register. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path by the estimate of the layout ran from that flag to ``prod_r[14]`` with a period of 711 ps before the change, and runs from the weight hop register to ``prod_r[14]`` with 642 ps after it. The PE alone has 862 cells and 109.9 um2 in place of 852 cells and 108.9 um2, with the same 104 flip-flops. No register is added. The area that the change costs inside the array has not been measured apart from the other changes. The whole design grew from 1,800,834 cells on commit 0862dee to 1,842,915 on commit 580f372 and 1,860,970 on commit 708fb09, with the post-processing, PE, DMA and layer control changes together. The PE alone has no endpoint under 167 ps before or after the change (worst slack +793.5 ps and +815.9 ps, from the port ``i_test``). In the whole design (``make synth`` on commits 580f372 and 708fb09) no PE endpoint is under 167 ps.
 * Hold repair in layout times the fast corner. On ``chw_ctrl`` with the settings of commit b68b79a, its worst hold slack after global routing (-1.79 ps) equals the BC figure of a timing run outside any make target on the same layout, where WC had +53.6 ps. With those settings hold repair stopped at its buffer limit (a fifth of the cells), because 50 ps of hold uncertainty and ports timed against the ideal clock, 130 ps ahead of the tree, left nearly every register short of hold. The same limit would explain the feeders' earlier misses at BC (-38.9 ps with a 20 ps margin, -9.6 ps with 60 ps), whose logs were not read. Hold slack still falls by 10 to 16 ps from global routing, where the stock flow repairs it, to the final extraction, and the flow repairs nothing after detailed routing, so some builds meet hold at BC by under 5 ps: the feeders at N = 4 by 0.1 ps with the 10 ps margin of commit 98c46ee, and a scratchpad bank by 3.9 ps with 20 ps.
 * Hold is timed with 20 ps of clock uncertainty, not the 50 ps of setup (``syn/chw_top.sdc``). No layout has been timed with 50 ps for hold since that change.
-* The port clocks of ``syn/chw_top.sdc`` take the midpoint of each unit's own tree as the latency that the SoC delivers. Builds on commits before f5cde83 timed every port against one clock with the late latency of WC and the early latency of BC, so their output hold checks at BC read the WC latency, which is pessimistic by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4). Since then outputs take the BC latency for both, so output setup at WC is pessimistic by that gap instead.
+* The port clocks of ``syn/chw_top.sdc`` take the midpoint of each unit's own tree as the latency that the SoC delivers. Builds on commits before f5cde83 timed every port against one clock with the late latency of WC and the early latency of BC, so their output hold checks at BC read the WC latency, which is pessimistic by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4). The DMA write engine alone (``chw_dma_wr``) missed hold at BC in this way at an output (``w_r[126]`` to ``o_m_wdata[93]``, whose check read a latency of 185.1 ps against a BC tree of about 113 ps), by 0.8 ps with a 10 ps hold repair margin on commit 98c46ee and by 2.2 ps with 20 ps on commit e53f8a2, and met with +19.8 ps on commit a52429e. Since commit f5cde83 outputs take the BC latency for both checks, so output setup at WC is pessimistic by that gap instead.
 * Sign-off is unit by unit. The wiring between the units and the logic of ``chw_top`` itself are laid out in no build. Neither is the logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, lane fan-out), since these units are laid out by sub-units only. Synthesized for layout outside any make target on commit b68b79a, they have 83,795, 100,656, 210,117 and, at N = 4, 124,679 cells. Repeated sub-units are laid out once: one of the 16 scratchpad banks and arbiters, one of the 32 depthwise lanes, one of the two depthwise line buffers, one of the 32 post-processing lanes and one pooling unit. The PE array, the feeders and the drain checker are timed after placement at N = 4 only, and the full-size design only before placement. Every unit has the same port budgets (500 ps and 50 ps), which are not derived from its neighbours.
 * The copy check after layout covers the PE array and the feeders at N = 4 and the depthwise window stream. The depthwise lanes are laid out one at a time, so the copies among them are checked only in the synthesized whole design (``make synth``).
 * The top level is no longer laid out, and sign-off is unit by unit. Its last runs at N = 4 (``make pnr`` with ``chw_top:4``, before the depthwise engine was left out of that build) missed timing. Its clock tree reaches 98,464 sinks on a die of 933 um by 933 um through up to 26 levels, with 990 to 1,047 ps of insertion delay at the slow corner and 58 ps of skew, but ``syn/chw_top.sdc`` times every port against the ideal clock at the port. After the clock tree and setup repair, the worst setup slack at WC is -359.4 ps, on reg-to-output paths into ``o_axi_wdata``, and hold repair leaves -875 ps at ``i_axil_wdata`` into ``u_ctrl.w_data_r``. It found 93,332 endpoints short of hold, about as many as the registers with a synchronous reset, whose ``i_rst_n`` arrives with a minimum delay of 50 ps against a clock about 1 ns late, and it stopped at its limit of about 102,600 hold buffers. The run was then stopped by the out-of-memory handler at 6.5 GB, in the clock tree step, as the first top-level run was. ``syn/chw_top.sdc`` now gives the port budgets against a clock with the block's insertion delay, as the SoC's balanced tree delivers it, but the top level has not been laid out with it. Before the clock tree, the worst setup path (-224.4 ps at WC) runs from ``u_spad.u_init.done_r``, which synthesis merges with the sweep's active flag, to the write data pins of all 96 scratchpad macros across the die. Each scratchpad bank now keeps its own registered copy of the sweep's valid and row, so that flip-flop drives 16 bank copies instead of the macro pins. The layout has not been run again since that change, so the slack of the new paths after placement is not known. The reset-to-output paths that an earlier run reported (-388 ps) are not the worst after placement with the 100 ps reset budget, and their own slack has not been read.
@@ -140,7 +139,7 @@ Performance and timing:
 * The depthwise engine is built for N = 32 only, because its fetch serves 32 lanes over four scratchpad lanes. ``chw_dw_fetch`` stops elaboration with an error in any other build that sets ``ENABLE_DEPTHWISE``, in every tool, so ``make gls`` builds its top level at N = 4 with ``ENABLE_DEPTHWISE`` = 0, and the top-level tests at N = 4 and N = 8 run that build too. The gate-level tests therefore contain no depthwise engine and check nothing of it. ``make pnr`` lays out the engine's sub-units at N = 32. The top-level layout figures at N = 4 above were taken before this change, with the engine built in.
 * Post-processing at N = 32 with the placement of narrow tiles was synthesized inside the whole design on commit 9c2dc6c, where it met the clock with 41 endpoints under 167 ps, and on commits f3d0547, 580f372 and 708fb09, after the timing changes, with none inside the unit (see "Missed targets"). Outside any make target, the equivalence passes of Yosys proved the new writer and the new residual reader at N = 32 equal to their earlier versions, with the new shift inputs left free, and gave no answer on the whole post-processing unit within 25 minutes. A generic Yosys synthesis of the whole unit at N = 32, before and after, gives the same flip-flops and 1,152,029 against 1,151,015 generic gates (0.09% more), a difference of structure, not of function, as far as the two proofs reach. No proof compares the later timing changes (see "Missed targets") with the earlier RTL. Outside any make target, a Verilator run compared the changed requantization and pooling lanes with their versions of commit eac51ce on 4 million random operand sets, extreme values included, with the pipeline advancing in every cycle, and found no difference. That run is a simulation, not a proof, and it covers neither the writer and its stall nor the entry steppers.
 * The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
-* The gate-level run from a random two-state start is slow, because the simulator runs that start at its plain pace. In the passing ``make gls`` run on commit ab809a3 the whole target took 58 minutes of wall time on the shared machine, beside CI, most of it in that start, where an earlier run from unknown values took under 2 minutes. Commit ab809a3 lacks the fix of the activation fetch lane's wrap flags and the guards of seven assertions, and ``make gls`` has not been run since. The gate-level runs have the smoke test only, on the build without the depthwise engine.
+* The gate-level run from a random two-state start is slow, because the simulator runs that start at its plain pace. In the passing ``make gls`` run on commit bc6dbc5 the whole target took 58 minutes of wall time on the shared machine, beside layouts and other simulations, 44 of them in that start, where the run from unknown values took 11 minutes and synthesis 3. ``make gls`` has not been run on the RTL changes merged after commit bc6dbc5. The gate-level runs have the smoke test only, on the build without the depthwise engine.
 * The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
 * Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing none since its timing changes. In the whole design (``make synth`` on commit f3d0547) no feeder path and no path inside post-processing is under 167 ps, and in the whole design (``make synth`` on commit 708fb09) only paths into the drain checker's output registers are (see "Missed targets"), so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
 * The depthwise engine alone (``make synth SYNTH_TOP=chw_dw`` on commit 4e2ea8d) meets the clock with +166.3 ps of worst slack, and its one endpoint under 167 ps is a span extent register of the sequencer, from the layer configuration input under the 500 ps port budget. In the whole design (``make synth`` on commits 0862dee, 580f372 and 708fb09) no register of the depthwise engine and no path from it is under 167 ps, where the run on commit 9c2dc6c had four registers of the sequencer under 167 ps (+155.0 to +162.2 ps) and 54 paths from the engine's stride flag into layer control.
