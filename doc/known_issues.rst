@@ -127,7 +127,7 @@ Performance and timing:
 
 * The PE's first-flag select follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Before that change, a whole-design run had 876 PE accumulator and shadow inputs under 167 ps behind the first-operand flag.
 * The PE now keeps its INT8 product as one wire and selects the INT4 sum behind it, so the INT4 flag of the control hop drives only the product select. Before, synthesis folded the flag into the partial products of one shared multiplier, where the flag and its fan-out tree started the longest path through the adder tree into the product register. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path by the estimate of the layout ran from that flag to ``prod_r[14]`` with a period of 711 ps before the change, and runs from the weight hop register to ``prod_r[14]`` with 642 ps after it. The PE alone has 862 cells and 109.9 um2 in place of 852 cells and 108.9 um2, with the same 104 flip-flops. No register is added. The area that the change costs inside the array has not been measured apart from the other changes. The whole design grew from 1,800,834 cells on commit 0862dee to 1,842,915 on commit 580f372 and 1,860,970 on commit 708fb09, with the post-processing, PE, DMA and layer control changes together. The PE alone has no endpoint under 167 ps before or after the change (worst slack +793.5 ps and +815.9 ps, from the port ``i_test``). In the whole design (``make synth`` on commits 580f372 and 708fb09) no PE endpoint is under 167 ps.
-* Hold repair in layout times the fast corner. On ``chw_ctrl`` with the settings of commit b68b79a, its worst hold slack after global routing (-1.79 ps) equals the BC figure of a timing run outside any make target on the same layout, where WC had +53.6 ps. With those settings hold repair stopped at its buffer limit (a fifth of the cells), because 50 ps of hold uncertainty and ports timed against the ideal clock, 130 ps ahead of the tree, left nearly every register short of hold. The same limit would explain the feeders' earlier misses at BC (-38.9 ps with a 20 ps margin, -9.6 ps with 60 ps), whose logs were not read. Hold slack still falls by 10 to 16 ps from global routing, where the stock flow repairs it, to the final extraction, and the flow repairs nothing after detailed routing, so some builds meet hold at BC by under 5 ps: the feeders at N = 4 by 0.1 ps with the 10 ps margin of commit 98c46ee, and a scratchpad bank by 3.9 ps with 20 ps.
+* Hold repair in layout times the fast corner. On ``chw_ctrl`` with the settings of commit b68b79a, its worst hold slack after global routing (-1.79 ps) equals the BC figure of a timing run outside any make target on the same layout, where WC had +53.6 ps. With those settings hold repair stopped at its buffer limit (a fifth of the cells), because 50 ps of hold uncertainty and ports timed against the ideal clock, 130 ps ahead of the tree, left nearly every register short of hold. The same limit would explain the feeders' earlier misses at BC (-38.9 ps with a 20 ps margin, -9.6 ps with 60 ps), whose logs were not read. The stock flow repairs hold at global routing and not after detailed routing, so the final extraction can take slack back. Before commit f5cde83 it took 10 to 16 ps, and the feeders at N = 4 met hold at BC by only 0.1 ps with the 10 ps margin of commit 98c46ee, and a scratchpad bank by 3.9 ps with 20 ps. On commit a52429e the same builds met it by 16.6 ps and 18.9 ps.
 * Hold is timed with 20 ps of clock uncertainty, not the 50 ps of setup (``syn/chw_top.sdc``). No layout has been timed with 50 ps for hold since that change.
 * The port clocks of ``syn/chw_top.sdc`` take the midpoint of each unit's own tree as the latency that the SoC delivers. Builds on commits before f5cde83 timed every port against one clock with the late latency of WC and the early latency of BC, so their output hold checks at BC read the WC latency, which is pessimistic by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4). The DMA write engine alone (``chw_dma_wr``) missed hold at BC in this way at an output (``w_r[126]`` to ``o_m_wdata[93]``, whose check read a latency of 185.1 ps against a BC tree of about 113 ps), by 0.8 ps with a 10 ps hold repair margin on commit 98c46ee and by 2.2 ps with 20 ps on commit e53f8a2, and met with +19.8 ps on commit a52429e. Since commit f5cde83 outputs take the BC latency for both checks, so output setup at WC is pessimistic by that gap instead.
 * Sign-off is unit by unit. The wiring between the units and the logic of ``chw_top`` itself are laid out in no build. Neither is the logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, lane fan-out), since these units are laid out by sub-units only. Synthesized for layout outside any make target on commit b68b79a, they have 83,795, 100,656, 210,117 and, at N = 4, 124,679 cells. Repeated sub-units are laid out once: one of the 16 scratchpad banks and arbiters, one of the 32 depthwise lanes, one of the two depthwise line buffers, one of the 32 post-processing lanes and one pooling unit. The PE array, the feeders and the drain checker are timed after placement at N = 4 only, and the full-size design only before placement. Every unit has the same port budgets (500 ps and 50 ps), which are not derived from its neighbours.
