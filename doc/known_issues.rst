@@ -17,7 +17,7 @@ Missed targets
 
 * Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 93.11% for the worst PE and 93.39% on average (``make stuck_at``, all 10,880 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%. Two reworked pattern sets reached 92.95% and then 94.09%. The figure fell to 92.82% when the PE's first-flag select moved behind the accumulator adder for timing (see "Performance and timing"), because synthesis then ties more cell inputs. It rose to 93.11% when the PE began to keep its INT8 product whole for timing (see "Performance and timing"), which gives a PE netlist of 1,328 cells with 10,880 faults in place of 1,253 cells with 10,366. Leaving out the 520 faults that tied cell inputs make undetectable, the test coverage is 97.78% worst and 98.07% on average (97.72% and 97.98% before that change). The tail PEs of the drain chains (row 31) reach 95.12% fault coverage and 98.62% test coverage (94.59% and 98.47% before), and the voter netlist 100%. The redundant faults come from synthesis, for example where it builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. 151 faults that are not redundant are detected by no PE (155 before the product change). In the netlist before that change, 64 of them sat on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array, and most of the rest on the clear and reset of the operand flags, since a pass never clears its own array. The undetected faults of the new netlist have not been sorted by cause. ``make stuck_at`` on commits dd2b009, 9c2dc6c and eac51ce gave the earlier figures, from a PE netlist of 1,253 cells with the same 10,366 faults and 520 redundant ones. ``make stuck_at`` exits with success all the same, because it judges the worst test coverage against 95% (see "Stuck-at coverage of the self-test" in ``doc/testplan.rst``), while this list counts the target as missed on the fault coverage over every fault.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
-* Place and route (``make pnr``) signs off every unit of the top level alone (see "Layout and gate-level checks" in the README), and both line-buffer builds are left with router violations at their macro pins. Each holds 16 ``fakeregfile_128x64`` macros, which have 212 pins on one edge, one on every M4 track, and the router finds the pins hemmed in by obstructions and supply wires. The depthwise line buffer alone (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``, 3,089 ports) fails after two attempts. At 45% utilization the macro placer kept only 36% of each 10 um halo, and the run was stopped with 3,915 violations after four iterations. At 20% utilization the whole halos fit, but 1,415 violations remain (542 metal spacing, 253 end-of-line, 172 end-of-line keep-out, 109 corner spacing and 106 shorts on M4, the rest on M5, M6 and the vias between M3 and M7), nearly all at the pin edges of four of the 16 macros, and 854 of them between a signal and a supply net (``make pnr`` on commit e53f8a2). The post-processing line buffer (``chw_post_line``) has been laid out once, at 20% utilization, and 846 violations remain (376 metal spacing, 141 end-of-line, 113 end-of-line keep-out, 106 shorts and 55 corner spacing on M4, the rest on M5 and V4), 512 of them with a supply net (``make pnr`` on commit f5cde83). A second attempt has not been run. The final extraction refused both layouts for their faults (138 and 95), so no sign-off slack exists, and their equivalence was not checked. The earlier top-level run at N = 4, with a 2 um halo, left 299 of its 302 violations at one of its 48 macros of this kind.
+* Place and route (``make pnr``) signs off every unit of the top level alone (see "Layout and gate-level checks" in the README), and both line-buffer builds are left with router violations at their macro pins. Each holds 16 ``fakeregfile_128x64`` macros, which have 212 pins on one edge, one on every M4 track, and the router finds the pins hemmed in by obstructions and supply wires. The depthwise line buffer alone (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``, 3,089 ports) fails after two attempts. At 45% utilization the macro placer kept only 36% of each 10 um halo, and the run was stopped with 3,915 violations after four iterations. At 20% utilization the whole halos fit, but 1,415 violations remain (542 metal spacing, 253 end-of-line, 172 end-of-line keep-out, 109 corner spacing and 106 shorts on M4, the rest on M5, M6 and the vias between M3 and M7), nearly all at the pin edges of four of the 16 macros, and 854 of them between a signal and a supply net (``make pnr`` on commit e53f8a2). The post-processing line buffer (``chw_post_line``) has been laid out once, at 20% utilization, and 846 violations remain (376 metal spacing, 141 end-of-line, 113 end-of-line keep-out, 106 shorts and 55 corner spacing on M4, the rest on M5 and V4), 512 of them with a supply net (``make pnr`` on commit f5cde83). A second attempt on commit 66abd5b, with the cell rows kept 10 um from the macros instead of 2 um (``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y`` set to 10 in the environment, not in ``syn/config.mk``), left 1,199. The final extraction refused both layouts for their faults (138 and 95), so no sign-off slack exists, and their equivalence was not checked. The earlier top-level run at N = 4, with a 2 um halo, left 299 of its 302 violations at one of its 48 macros of this kind.
 * The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth`` on commit 708fb09, worst slack +78.8 ps, 537 endpoints under 167 ps, none below zero). All 537 end in the drain checker's output registers (``u_drain.u_out.out_acc_r`` and its neighbours), whose enable follows post-processing's pixel ready. 525 start at the counts of post-processing's residual queues and 12 at the scratchpad's read skid registers, and run through post-processing's stall and pipeline advance into its pixel ready. On the worst path synthesis drives a queue count through one small inverter with a fan-out of 44 (298 ps), and the pixel ready fans out to the enables of the whole output stage. The run on commit 580f372, whose RTL differs only in the activation fetch lane's wrap flags, met with +226.9 ps and no endpoint under 167 ps, so the margin of this cone moves by more than 140 ps between runs. A registered pixel ready, for example a skid buffer at post-processing's input, would take these paths apart, and it has not been built. The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period at 1,178 ps, with its latest path inside a depthwise lane's accumulator. Earlier runs of the same target found other paths, each changed in the RTL since. The run on commit 9c2dc6c met the clock with +35.2 ps and had 128 endpoints under 167 ps: 56 behind the depthwise fetch unit's stride flag into layer control, 28 PE product registers behind the INT4 flag of the PE's control hop, and 41 in post-processing. The run on commit 0862dee missed by 196.8 ps, with 138 endpoints below zero behind the read pointer of the DMA's store group queue. The run on commit f3d0547's parent missed by 22.9 ps at post-processing's next residual position, where synthesis had shared one adder between a step and a reposition behind the accept select, the run on commit f3d0547 met with +143.6 ps but left 14 of the drain checker's output registers under 167 ps behind post-processing's writer stall, whose usage registers synthesis drove through one small inverter with a fan-out of 39, and the run on commit 580f372 met with +226.9 ps and no endpoint under 167 ps. The depthwise fetch unit now registers its accept plan a cycle ahead, layer control selects among record pointers formed for each outcome of the credit take, the PE selects the INT4 sum behind a kept INT8 product, post-processing's stall reads kept copies of registers only and its residual candidates are kept nets, and the DMA holds its oldest store group in a register. Synthesis builds unchanged logic differently from run to run. The DMA path that missed by 196.8 ps on commit 0862dee had met with more than 167 ps on commit 9c2dc6c with the same RTL, so one run's margin on a path is not a bound.
 
 * CI takes about an hour on 8 cores, against an aim of half an hour (it must stay under 120 minutes). On commit 158ac77, in a fresh clone with an empty ``HOME``, ``.ci/run`` ran the installs, ``make lint elab`` and ``make test`` with ``make formal`` beside it. ``make test`` passed 156 of 156 tests in 1,243 s of wall time and 9,036 s of processor time with 7 tests at a time, and ``make formal`` proved 8 of 8. Its ``make coverage`` was stopped at the ``top/fault_inject`` time-out (see "Verification"). On commit 335f42f, which raises that time-out, ``make coverage`` then ran in the same clone in 30 min 49 s, and on commit 321a534 the report of its files and ``make mutants`` (44 killed, 0 survived, 1 known survivor, 2 waived, 3 gone) took 3 min 35 s. ``make lint elab`` took under a minute in another run. The Verilator builds of the coverage run are its largest part (8,576 s of processor time), and the default top-level testbench is the largest build. An earlier CI run failed on another machine when its disk filled during ``make coverage``, so the coverage builds now keep only their executables, test and mutant logs keep their first 8 MB and last 1 MB, ``.ci/run`` drops the simulator's build cache before ``make coverage``, and it prints the free disk space before each stage.
