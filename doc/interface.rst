@@ -743,7 +743,7 @@ The command processor changes the mode of a running layer through five states, w
      - When no operand of an issued tile is left in the feeders and skew lines, to REGROUP
    * - 3
      - REGROUP
-     - Takes the highest effective mode as the new tile mode, clears every skew register and chain lane, and re-tiles the rest of the layer from the first tile not yet issued. With ``CTRL.LAYER_REPLAY`` set it restarts the layer instead from its first tile in the new mode.
+     - Takes the highest effective mode as the new tile mode, clears every skew register and chain lane, and re-tiles the rest of the layer from the first tile not yet issued. With ``CTRL.LAYER_REPLAY`` set, where the mode rose for a layer in flight, it restarts the issuing layer instead from its first tile in the new mode (see below).
      - After one cycle, to RESUME
    * - 4
      - RESUME
@@ -753,6 +753,25 @@ The command processor changes the mode of a running layer through five states, w
 The tiles of the old mode that are already in the array finish, are checked in their own mode and are written. DRAIN waits for the tile being fed when the rise is taken, and for at most one further tile that the feeder took within the last 32 operands of it. Both are fed in the old mode. ``MODE_FLOOR``, ``ALERT_MODE`` and a rise of the alert all take this path. From a rise of ``i_rad_alert`` to the first tile issued in TRIPLE takes at most one tile time plus 100 cycles, where a tile time is the layer's own tile length, max(K, 32) cycles plus its feed bubbles. Where post-processing paces tile issue (``INT32`` output), a tile time is the layer's steady issue interval. This includes a layer whose first tiles wait for issue credits that a paced layer before it still holds, whose tile time is then that paced interval. The bound holds while a job runs or waits: inside a layer, between layers, and during a self-test pass. An alert that rises after a layer's last tile has been issued is taken by the next layer, which starts overlapped with it in the new mode.
 
 In a ``DWCONV`` layer a tile is issued when it takes its issue credit, before its operands are fetched, and up to two issued tiles can wait fetched or be fetched while a third streams. In the first cycle of QUIESCE the depthwise engine cancels the tiles that have not started to stream. They never reach the drain checker, and they are issued again after RESUME in the new mode. DRAIN therefore waits only for the streaming tile: the rest of its stream steps (at most 34 cycles), 5 cycles through the lane pipeline and 40 cycles until its last result has left the engine, at most 80 cycles in all. The bound of one tile time plus 100 cycles from the alert to the first tile issued in TRIPLE holds for a ``DWCONV`` layer, where a tile time is the engine's steady issue interval of 32 cycles. The tiles cancelled in QUIESCE can be the last tiles of a ``DWCONV`` layer behind which a layer waits to start in a higher mode. REGROUP then still takes the waiting layer's mode, the cancelled tiles are issued again in that mode, and the waiting layer starts in RUN once they have been issued.
+
+With ``CTRL.LAYER_REPLAY`` set, REGROUP restarts the issuing layer only where the mode rose for the layers in flight. That is the case where, in any cycle from the cycle in which RUN or RESUME is left to the last cycle of DRAIN, the highest of ``MODE_FLOOR``, the alert level, the rate level, and the ``MIN_MODE``, fault level and escalation of each layer in flight is above the tile mode. A sequence that is entered only because a waiting layer asks to start in a higher mode restarts nothing. The issuing layer is the newest layer in flight, which is the layer before the waiting one while that has not started. Where DRAIN ends with the waiting layer's request still present, the waiting layer starts at the end of DRAIN, with or without a restart cause, as described above.
+
+Behind a ``DWCONV`` layer A whose queued last tiles (one or two) were cancelled in QUIESCE, a waiting layer B that asks for a higher mode gives the following tiles. A tile counts as issued at its credit take, so a cancelled tile is counted in the old mode as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode rise
+     - Tiles of A
+     - Tiles of B
+   * - Only B's request
+     - A's tiles up to QUIESCE in the old mode, of which the last one or two are cancelled. Then, in the new mode, exactly the tiles that cover the cancelled tiles' outputs: a cancelled tile of P pixels and C channels becomes ceil(P / 16) x ceil(C / 8) tiles in TRIPLE and ceil(C / 16) tiles in DUAL. Every output of A is written once. This is the outcome with ``LAYER_REPLAY`` clear.
+     - Every tile of B once, in B's start mode, once A's last tile has been issued again
+   * - A cause for the layers in flight as well (alert, ``MODE_FLOOR``, rate level, escalation)
+     - A's tiles up to QUIESCE in the old mode, of which the last one or two are cancelled. Then every tile of A again from its first tile in the new mode: OUT_H x ceil(OUT_W / 16) x ceil(C_OUT / 8) tiles in TRIPLE and OUT_H x ceil(OUT_W / 32) x ceil(C_OUT / 16) tiles in DUAL. The outputs of the tiles that streamed before the restart are written once more.
+     - Every tile of B once, after every tile of A's restarted execution, in B's start mode
+
+A restart of a ``DWCONV`` layer that is the issuing layer behind a ``CONV`` layer, or that runs alone, follows the second row for A. Its tiles cancelled in QUIESCE and those not yet issued are then all covered by the restarted execution.
 
 An escalation after a second failed attempt stops tile issue in the cycle in which the failure is reported, together with the replay. The replay of the failing tile and every tile after it are then issued in the escalated mode only, after the mode change sequence. No tile of the failing position is issued in the old mode after the escalation.
 
@@ -796,7 +815,7 @@ Safety unit
 Array self-test
 ~~~~~~~~~~~~~~~
 
-The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode and, where the INT4 path is built, in both operand formats, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. It compacts the checked results into one signature per sub-pass and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles. The microarchitecture document gives the patterns and signatures in its section "Array self-test".
+The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode and, where the INT4 path is built, in both operand formats, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. Once in every pass it also clears the array and the checker with a tile in flight, and the tiles after the clear must come out as if nothing had been in flight. It compacts the checked results into one signature per sub-pass and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles from the cycle in which it takes the array to the cycle in which it hands it back. The microarchitecture document gives the patterns, the clear step and the signatures in its section "Array self-test".
 
 Write 1 to ``SELFTEST_CTRL.START`` to request a pass. With ``SELFTEST_CTRL.PERIODIC`` set, a pass is also requested ``SELFTEST_INTERVAL`` cycles after the previous pass ended, or after ``PERIODIC`` was set where no pass has ended since. A write of ``START`` while a pass is requested or running has no effect. Passes run whether ``CTRL.ENABLE`` is set or not, and also while the block is halted.
 
@@ -805,7 +824,7 @@ How a request meets jobs depends on the alert level, which is high while the syn
 * With the alert level low, a requested pass starts once no job is running and the compute units are empty. From the cycle after the write of ``START``, or after the periodic request, until the pass has ended, the command processor takes no job from the queue, so jobs pushed in the meantime wait in the queue. A job taken in or before the cycle of the request runs first, and the pass starts after its completion record.
 * With the alert level high, a request never holds a job back. A requested pass starts only in a cycle in which no job is queued, no job is running and the compute units are empty.
 
-A running pass is abandoned when the alert level rises, and, while the alert level is high, in every cycle in which a job is queued, the first cycle of the pass included. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as the table below says) and the drain checker in the cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
+A running pass is abandoned when the alert level rises, and, while the alert level is high, in every cycle in which a job is queued, the first cycle of the pass included. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as the table below says) and the drain checker in the third cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
 
 ``STATUS.SELFTEST_BUSY`` is 1 from the request to the end of the pass, and from an abandon until the pass that replaces it has ended. ``SELFTEST_STATUS`` and ``SELFTEST_SIG`` are updated when a pass ends, and ``SELFTEST_STATUS`` also when a pass is abandoned.
 
@@ -845,19 +864,26 @@ Jobs continue after a failed pass, in the raised floor mode, until you write ``M
 
 A build without TRIPLE runs sub-passes 0 to 2 only.
 
-The PE array carries two controls for the self-test that only the safety unit drives, and that are low outside a pass:
+The PE array carries two controls for the self-test, and they are low outside a pass:
 
 .. list-table:: Array test controls
    :header-rows: 1
 
    * - Signal
      - Meaning
-   * - ``i_test`` (``chw_array``, ``chw_pe``)
-     - High from the first tile of sub-pass 1 to the end of a pass. Each PE then folds the first product of a tile into the upper half of its first sum: with p the first product as a 16-bit two's complement value and s its sign extension to 32 bits, the first sum is s XOR {p[7:0], p[15:8], 16'h0000} instead of s. This drives accumulator bits 16 to 31 both ways within a 32-operand tile. With ``i_test`` low, as in sub-pass 0 and outside a pass, a tile starts from zero.
-   * - ``i_clear`` (``chw_array``, ``chw_pe``)
-     - A one-cycle pulse on an abandon. It clears, in every PE, the operand flags in flight, the product stage flags and the valid bit of the shadow and drain register, so no operand or result of the pass reaches a later tile. The accumulator and shadow data are left as they are, because every tile starts from its first operand and a drained value counts only with its valid bit.
+   * - ``i_test`` (``chw_pe``)
+     - High from the first tile of sub-pass 1 to the end of a pass, and low in sub-pass 0 and in the clear step. Each PE then folds the first product of a tile into the upper half of its first sum: with p the first product as a 16-bit two's complement value and s its sign extension to 32 bits, the first sum is s XOR {p[7:0], p[15:8], 16'h0000} instead of s. This drives accumulator bits 16 to 31 both ways within a 32-operand tile. With ``i_test`` low a tile starts from its first product alone, so a test input stuck high changes the tiles of sub-pass 0.
+   * - ``i_clear`` (``chw_pe``)
+     - A one-cycle pulse in the clear step of every pass and on an abandon. It clears, in every PE, the operand flags in flight, the product stage flags and the valid bit of the shadow and drain register, so no operand or result in flight reaches a later tile. The accumulator and shadow data are left as they are, because every tile starts from its first operand and a drained value counts only with its valid bit.
 
-``chw_pe`` asserts that a tile's first sum is its first product while ``i_test`` is low and that a clear leaves every PE empty. The array testbench runs the same random tiles with ``i_test`` high and low against its model, and a clear in mid-traffic followed by new tiles.
+The preload, the clear and the steering of the chain lanes and of the drain checker to the self-test act only while two registers agree: the safety unit's pass-active register and the command processor's grant of the array to the self-test. The command processor grants the array only while no job runs, and takes no job from the queue while the grant is set. An upset of either register alone during a job therefore changes nothing that the job computes, and an upset of either during a pass sends none of the pass's results to the job path. The microarchitecture document names both registers in its section "Safety unit".
+
+``chw_pe`` asserts that a tile's first sum is its first product while ``i_test`` is low and that a clear leaves every PE empty. The array testbench runs the same random tiles with the preload level high and low against its model, and with the level high while pass-active or grant is low, which must preload nothing. It also runs a clear in mid-traffic followed by new tiles, and a clear with only one of the two set, which must clear nothing.
+
+Stuck-at coverage
+~~~~~~~~~~~~~~~~~
+
+The target of at least 95% stuck-at coverage is judged on the test coverage of the synthesized PE and voter netlists, as automatic test pattern generation reports it: detected faults over every fault of the netlist that is not undetectable. The only faults taken as undetectable are those that the netlist's structure proves redundant, by the tied-pin rule of ``make stuck_at`` (a stuck-at-1 on a branch into one of two tied inputs of an AND-type gate, or a stuck-at-0 on an OR-type gate). The test plan lists each such class with its count. The fault coverage over every fault, with the redundant faults counted as undetected, is reported beside the test coverage wherever a figure is given. The judged figure is the worst test coverage over the sampled PEs and over the voters.
 
 Fault-rate level
 ~~~~~~~~~~~~~~~~

@@ -15,10 +15,8 @@ No test of ``dv/tests.list`` is known to fail in the simulator. ``make coverage`
 Missed targets
 --------------
 
-* Stuck-at coverage of the self-test on the synthesized PE netlist, counted over every fault, is 93.11% for the worst PE and 93.39% on average (``make stuck_at``, all 10,880 faults of ``chw_pe`` on the four corner PEs and an interior quad), against a target of at least 95%. Two reworked pattern sets reached 92.95% and then 94.09%. The figure fell to 92.82% when the PE's first-flag select moved behind the accumulator adder for timing (see "Performance and timing"), because synthesis then ties more cell inputs. It rose to 93.11% when the PE began to keep its INT8 product whole for timing (see "Performance and timing"), which gives a PE netlist of 1,328 cells with 10,880 faults in place of 1,253 cells with 10,366. Leaving out the 520 faults that tied cell inputs make undetectable, the test coverage is 97.78% worst and 98.07% on average (97.72% and 97.98% before that change). The tail PEs of the drain chains (row 31) reach 95.12% fault coverage and 98.62% test coverage (94.59% and 98.47% before), and the voter netlist 100%. The redundant faults come from synthesis, for example where it builds each bit of the drain register's input multiplexer from an AO32 cell with two pins tied to the load select. 151 faults that are not redundant are detected by no PE (155 before the product change). In the netlist before that change, 64 of them sat on the shift select of that multiplexer, which shows only where the drain input holds non-zero data while the PE loads its result, and this never happens in the array, and most of the rest on the clear and reset of the operand flags, since a pass never clears its own array. The undetected faults of the new netlist have not been sorted by cause. ``make stuck_at`` on commits dd2b009, 9c2dc6c and eac51ce gave the earlier figures, from a PE netlist of 1,253 cells with the same 10,366 faults and 520 redundant ones. ``make stuck_at`` exits with success all the same, because it judges the worst test coverage against 95% (see "Stuck-at coverage of the self-test" in ``doc/testplan.rst``), while this list counts the target as missed on the fault coverage over every fault.
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
 * Place and route (``make pnr``) signs off every unit of the top level alone (see "Layout and gate-level checks" in the README), and both line-buffer builds are left with router violations at their macro pins. Each holds 16 ``fakeregfile_128x64`` macros, which have 212 pins on one edge, one on every M4 track, and the router finds the pins hemmed in by obstructions and supply wires. The depthwise line buffer alone (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``, 3,089 ports) fails after two attempts. At 45% utilization the macro placer kept only 36% of each 10 um halo, and the run was stopped with 3,915 violations after four iterations. At 20% utilization the whole halos fit, but 1,415 violations remain (542 metal spacing, 253 end-of-line, 172 end-of-line keep-out, 109 corner spacing and 106 shorts on M4, the rest on M5, M6 and the vias between M3 and M7), nearly all at the pin edges of four of the 16 macros, and 854 of them between a signal and a supply net (``make pnr`` on commit e53f8a2). The post-processing line buffer (``chw_post_line``) has been laid out once, at 20% utilization, and 846 violations remain (376 metal spacing, 141 end-of-line, 113 end-of-line keep-out, 106 shorts and 55 corner spacing on M4, the rest on M5 and V4), 512 of them with a supply net (``make pnr`` on commit f5cde83). A second attempt on commit 66abd5b, with the cell rows kept 10 um from the macros instead of 2 um (``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y`` set to 10 in the environment, not in ``syn/config.mk``), left 1,199. The final extraction refused both layouts for their faults (138 and 95), so no sign-off slack exists, and their equivalence was not checked. The earlier top-level run at N = 4, with a 2 um halo, left 299 of its 302 violations at one of its 48 macros of this kind.
-* The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth`` on commit 708fb09, worst slack +78.8 ps, 537 endpoints under 167 ps, none below zero). All 537 end in the drain checker's output registers (``u_drain.u_out.out_acc_r`` and its neighbours), whose enable follows post-processing's pixel ready. 525 start at the counts of post-processing's residual queues and 12 at the scratchpad's read skid registers, and run through post-processing's stall and pipeline advance into its pixel ready. On the worst path synthesis drives a queue count through one small inverter with a fan-out of 44 (298 ps), and the pixel ready fans out to the enables of the whole output stage. The run on commit 580f372, whose RTL differs only in the activation fetch lane's wrap flags, met with +226.9 ps and no endpoint under 167 ps, so the margin of this cone moves by more than 140 ps between runs. A registered pixel ready, for example a skid buffer at post-processing's input, would take these paths apart, and it has not been built. The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period at 1,178 ps, with its latest path inside a depthwise lane's accumulator. Earlier runs of the same target found other paths, each changed in the RTL since. The run on commit 9c2dc6c met the clock with +35.2 ps and had 128 endpoints under 167 ps: 56 behind the depthwise fetch unit's stride flag into layer control, 28 PE product registers behind the INT4 flag of the PE's control hop, and 41 in post-processing. The run on commit 0862dee missed by 196.8 ps, with 138 endpoints below zero behind the read pointer of the DMA's store group queue. The run on commit f3d0547's parent missed by 22.9 ps at post-processing's next residual position, where synthesis had shared one adder between a step and a reposition behind the accept select, the run on commit f3d0547 met with +143.6 ps but left 14 of the drain checker's output registers under 167 ps behind post-processing's writer stall, whose usage registers synthesis drove through one small inverter with a fan-out of 39, and the run on commit 580f372 met with +226.9 ps and no endpoint under 167 ps. The depthwise fetch unit now registers its accept plan a cycle ahead, layer control selects among record pointers formed for each outcome of the credit take, the PE selects the INT4 sum behind a kept INT8 product, post-processing's stall reads kept copies of registers only and its residual candidates are kept nets, and the DMA holds its oldest store group in a register. Synthesis builds unchanged logic differently from run to run. The DMA path that missed by 196.8 ps on commit 0862dee had met with more than 167 ps on commit 9c2dc6c with the same RTL, so one run's margin on a path is not a bound.
 
 * CI takes about an hour on 8 cores, against an aim of half an hour (it must stay under 120 minutes). On commit 158ac77, in a fresh clone with an empty ``HOME``, ``.ci/run`` ran the installs, ``make lint elab`` and ``make test`` with ``make formal`` beside it. ``make test`` passed 156 of 156 tests in 1,243 s of wall time and 9,036 s of processor time with 7 tests at a time, and ``make formal`` proved 8 of 8. Its ``make coverage`` was stopped at the ``top/fault_inject`` time-out (see "Verification"). On commit 335f42f, which raises that time-out, ``make coverage`` then ran in the same clone in 30 min 49 s, and on commit 321a534 the report of its files and ``make mutants`` (44 killed, 0 survived, 1 known survivor, 2 waived, 3 gone) took 3 min 35 s. ``make lint elab`` took under a minute in another run. The Verilator builds of the coverage run are its largest part (8,576 s of processor time), and the default top-level testbench is the largest build. An earlier CI run failed on another machine when its disk filled during ``make coverage``, so the coverage builds now keep only their executables, test and mutant logs keep their first 8 MB and last 1 MB, ``.ci/run`` drops the simulator's build cache before ``make coverage``, and it prints the free disk space before each stage.
 
@@ -63,7 +61,7 @@ Architecture and redundancy domain:
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
 * Before the route spoiled the parity under the unused mode code, a probe run on commit dd2b009 showed that one upset of ``op_mode_r`` from TRIPLE (2'b10) to 2'b11 routed the activations as in PERF and the weights as in TRIPLE, so two copies of each output took the same wrong operand and outvoted the third with no parity error. ``feed_mode_flip`` fails in the same way on the RTL without the change. Synthesis shares the route logic of the two chain lanes of each row and column (763 cells in ``make synth`` on commit 9c2dc6c), which is the weakness of the entry above.
-* ``syn/check_copies.py`` checks that the registers of redundant copies stay apart in the netlist, not the logic in front of them. In ``make synth`` on commits dd2b009, 9c2dc6c, 0862dee, 580f372 and 708fb09 synthesis warned that the input logic of copies may be shared, for the depthwise control copies and for 2,544, 2,540, 2,540, 2,545 and 2,545 registers named from the weight register of depthwise lane 0 on, where it cut its search for shared logic short. A probe of the netlist of commit 9c2dc6c, not kept in the repository, traced the input logic of every depthwise lane register back to registers, macros and ports. It found 1,364 cells that feed two lanes holding copies of one output (lanes m and m + 16, m and m + 8, or m + 8 and m + 16). 943 of them read only the fetch unit's weight staging register, which the copies share by design (see above), and the others read only the reset, abort, flush and layer control inputs, so a transient upset in these cells reaches every copy alike. None of them reads a register of a lane or of a control copy. The first stage of the control copies takes one next value of the stream's step control by design, and of the about 240 cells in front of each copy, 129 are shared by two copies or more, 88 of them by all eight. Synthesis also merged the accumulator valid, odd and mode registers and the hold valid register of the lanes that take one control copy (lanes 0, 2, 4 and 6, for example), because they hold equal values. Such lanes never hold copies of one output. The PE hops and chain lanes were not traced.
+* ``syn/check_copies.py`` checks that the registers of redundant copies stay apart in the netlist, not the logic in front of them. In ``make synth`` on commits dd2b009, 9c2dc6c, 0862dee, 580f372, 708fb09 and 78b4d1c synthesis warned that the input logic of copies may be shared, for the depthwise control copies and for 2,544, 2,540, 2,540, 2,545, 2,545 and 2,549 registers named from the weight register of depthwise lane 0 on, where it cut its search for shared logic short. A probe of the netlist of commit 9c2dc6c, not kept in the repository, traced the input logic of every depthwise lane register back to registers, macros and ports. It found 1,364 cells that feed two lanes holding copies of one output (lanes m and m + 16, m and m + 8, or m + 8 and m + 16). 943 of them read only the fetch unit's weight staging register, which the copies share by design (see above), and the others read only the reset, abort, flush and layer control inputs, so a transient upset in these cells reaches every copy alike. None of them reads a register of a lane or of a control copy. The first stage of the control copies takes one next value of the stream's step control by design, and of the about 240 cells in front of each copy, 129 are shared by two copies or more, 88 of them by all eight. Synthesis also merged the accumulator valid, odd and mode registers and the hold valid register of the lanes that take one control copy (lanes 0, 2, 4 and 6, for example), because they hold equal values. Such lanes never hold copies of one output. The PE hops and chain lanes were not traced.
 
 Control interface:
 
@@ -74,12 +72,12 @@ Layer overlap:
 * A depthwise tile is issued in TRIPLE within the alert budget behind a ``CONV`` layer, but it streams only once the drain checker's input has moved to the depthwise engine, after the convolution's last tiles have left the array. In ``top/overlap_conv_dw``, whose convolution has a reduction of 576, the first TRIPLE depthwise tile reaches the drain checker 619 to 699 cycles after the alert, in ``top/overlap_dw_span``, with the same reduction, 658 and 698 cycles after it, and in ``top/mode_alert_boundary`` 410 cycles after it. The alert figures count the credit take of a depthwise tile, which the interface defines as its issue.
 * The read span of a depthwise tile covers the three input rows of its windows and the columns of a full run of the mode (34 columns at stride 1 and 65 at stride 2 in PERF and DUAL), and its write span a full run of output pixels, whatever the tile's pixel count. A short tile at the end of a row can therefore wait for bytes of the next row that it does not read.
 * The depthwise sequencer offers a tile no earlier than the third cycle after it loads the tile into its output register, so that its spans and then the read-after-write check are registered. The fetch queue of two tiles hides this inside a layer, and the 56x56 layer of ``unit/dw`` keeps its 83.7% of peak.
-* Behind a ``DWCONV`` layer the tile sequencer hands the feeder no tile until the drain checker's input has left the depthwise engine, 2N + 8 cycles after the depthwise layer's last tile. The feeder therefore fetches the first operands of the next layer only then, not while the depthwise tiles stream. A tile taken earlier would wait for its release, and a mode change in that window would wait in DRAIN for a feeder that cannot drain. On ``top/overlap_network``, whose depthwise layers are small enough that each tile reads most of its input, the job without ``WAIT`` takes 2,262 cycles, where the earlier whole-layer check of depthwise layers gave 2,254.
-* The read spans per depthwise tile, and the hold of the feeder behind a depthwise layer, were built before their design review. The review (R27 to R30 in ``doc/design_review.rst``) came after the RTL. R28 has since been fixed, and the two open findings, R27 and R29, are listed below.
+* Behind a ``DWCONV`` layer the tile sequencer hands the feeder no tile until the drain checker's input has left the depthwise engine, two cycles after the engine reports that the depthwise layer's last result has left its drain lanes. The feeder therefore fetches the first operands of the next layer only then, not while the depthwise tiles stream. A tile taken earlier would wait for its release, and a mode change in that window would wait in DRAIN for a feeder that cannot drain. On ``top/overlap_network``, whose depthwise layers are small enough that each tile reads most of its input, the job without ``WAIT`` takes 2,148 cycles.
+* The read spans per depthwise tile, and the hold of the feeder behind a depthwise layer, were built before their design review. The review (R27 to R30 in ``doc/design_review.rst``) came after the RTL. R27, R28 and R29 have since been fixed.
 * A layer with a residual input waits until the older layer has been written, because the residual address is read from the parameter table and is not known to layer control.
 * A layer whose padded row bases wrap below scratchpad address zero (an input within its top and left padding offsets of address 0) reads the whole address space in the read-after-write check, so it always waits for the older layer.
 * A tile's read span ends at its highest row base plus the kernel extent, so the bottom and right padding of a layer's last tiles can reach past its input tensor. Such a tile can wait for writes of the older layer that lie just above the input, although it reads none of them. The span starts no lower than ``IN_BASE``, which removes the same wait at the top and left padding.
-* Each change of the drain checker's input between the array and the depthwise engine waits until the engine it leaves has been empty for 2N + 8 cycles (72 at full size). The figure is a margin taken from the drain timing, not a measured bound.
+* A change of the drain checker's input from the array to the depthwise engine waits until the feeder has been empty for 2N + 8 cycles (72 at full size). The figure is a margin taken from the drain timing, not a proven bound. Assertions in ``chw_top`` check in every run that the engine the input does not select drives no result, so a margin that fell short would fail the run rather than lose a result.
 * The feeder accepts a tile only while both contexts hold their constants, so a tile of the older layer offered within about 20 cycles of a newer layer's start waits for the newer layer's constants.
 * The feeder gates every operand with ``i_release``, not only a layer's first one. The input select never switches while an engine holds a tile, so this costs no cycle, but no assertion checks that at the top level.
 * A layer that starts while another is in flight never takes a lower tile mode than the one in use, so that a rewind into the older layer is never replayed in a lower mode. In a chain of layers that all overlap, a fall of the alert, floor or policy level is therefore taken only by the first layer that starts with nothing in flight, a layer with WAIT or the next job.
@@ -90,8 +88,6 @@ Layer overlap:
 * Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.
 * Post-processing holds the pixels of one layer context at a time. At each change of context, and at the first tile of a restarted layer, it lets its pipeline empty and repeats its setup steps (row steps, and the residual header for a residual layer) before it takes the next pixel. This costs the 19-stage pipeline and the setup once per layer and has not been measured at the top level. Meanwhile the drain checker holds the next layer's tiles, so with all credits out the array waits too.
 * The pooled pending address of post-processing is conservative. It returns to ``OUT_BASE`` for every written tile outside the last channel band, and it steps one pooled row per cycle behind the written tiles, so a chained layer can wait on pooled rows that are already written.
-* An alert that rises in about the first 20 cycles of the stream of a ``DWCONV`` layer's last tile, with no tile queued behind it, misses the alert bound of a following ``CONV`` layer with a short reduction (design review R27). The tile sequencer may issue only after the drain checker's input has left the depthwise engine, which takes the rest of that stream and its drain (up to 80 cycles) and then the 72-cycle quiet gap. Behind a 1x1 convolution with K = 32 the drain timing gives the first TRIPLE tile about 152 cycles after the alert, against 132. This figure is worked out from the timing, not simulated, and no test aims at that window.
-* With ``CTRL.LAYER_REPLAY`` set, a layer that waits to start in a higher mode behind a ``DWCONV`` layer makes the depthwise engine cancel that layer's queued last tiles, so the start cannot be taken when DRAIN ends. The rules as written then restart the depthwise layer from its first tile in the new mode, where only the cancelled tiles need to be computed again, and the specification does not give the outcome (design review R29). No test runs ``LAYER_REPLAY`` with a depthwise layer.
 
 Mode changes:
 
@@ -106,12 +102,12 @@ Safety unit and scrub:
 
 * The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
 * With the alert level low, a self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time outside an alert.
-* The safety unit's ``o_st_active`` register steers the chain-lane multiplexers and drives the array's ``i_test`` preload. An upset of it during a job preloads the accumulators of every copy alike, which the compare and the vote cannot see. ``i_clear`` is shared by every PE in the same way.
+* The self-test's preload, lane steering and clear need the pass-active and grant registers to agree, and their agreement is registered in one select register per chain lane and one test and clear register pair per array column and row parity. An upset of one of these registers during a job reaches one copy of the outputs, which the compare and the vote see in DUAL and TRIPLE, and corrupts a PERF job unseen, as an upset of any array register does.
+* A result or operand flag that survives the clear step in one PE reaches one drain lane only, and the drain checker starts a tile only where two of its three tile-finding lanes are live, so the signatures do not show it. ``unit/safety`` holds the clear of PE (2, 0) at 0 through a pass, and the pass passes. A clear that misses every PE or a whole column fails the pass. ``make stuck_at`` counts a fault as detected where it changes a PE output, so its figures include such faults.
 * The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as the command processor, in a counter of its own. The two copies are not compared.
 * The self-test hold slot drives ``first`` and ``last`` with ``valid`` low on the chain lanes. The PE ignores the flags of an operand without ``valid``, but no other unit may read these lanes during a pass.
 * The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
 * ``make stuck_at`` starts each netlist from an all-zero state, so a reset input stuck high goes unseen. It counts a PE fault as detected where any output of the PE differs, also in cycles whose drain valid bit is low, which the drain checker ignores, so its PE figure can be above what the signatures catch. A stuck clock line is counted through the flip-flops behind it (detected only where both stuck-at faults of every such flip-flop's output are), which assumes that a flip-flop without a clock edge keeps its value.
-* ``i_test`` is high for the whole pass, so a stuck-at-1 on it in a PE is not detected by the pass.
 * A third bit flip in a poisoned scratchpad word can make it read as a correctable word (16 of the 72 possible flips), which is beyond what SECDED covers.
 
 Scratchpad and memories:
@@ -125,8 +121,9 @@ Scratchpad and memories:
 
 Performance and timing:
 
+* The whole design meets 600 MHz before placement with a tenth of the period left on every path (``make synth`` on commit 78b4d1c, worst slack +272.6 ps, no endpoint under 167 ps), but one run's margin is not a bound. That commit registers post-processing's pixel ready behind a two-entry input buffer. Before it, the run on commit 708fb09 had +78.8 ps and 537 endpoints under 167 ps, all in the drain checker's output registers (``u_drain.u_out.out_acc_r`` and its neighbours), whose enable followed post-processing's pixel ready. 525 started at the counts of post-processing's residual queues and 12 at the scratchpad's read skid registers. On the worst of them synthesis drove a queue count through one small inverter with a fan-out of 44 (298 ps). The run on commit 580f372, whose RTL differed only in the activation fetch lane's wrap flags, met with +226.9 ps and no endpoint under 167 ps, so the margin of that cone moved by more than 140 ps between runs. The 20 worst paths of the run on commit 78b4d1c all start at the writer's ``mid_last_r`` in post-processing, which synthesis drives through one small inverter with a fan-out of 33 (252 ps), and run through the pipeline advance into the enables of post-processing's lanes. No path of the drain checker is among them. The run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period at 1,135 ps, with its latest path inside a post-processing lane. Earlier runs of the same target found other paths, each changed in the RTL since. The run on commit 9c2dc6c met the clock with +35.2 ps and had 128 endpoints under 167 ps: 56 behind the depthwise fetch unit's stride flag into layer control, 28 PE product registers behind the INT4 flag of the PE's control hop, and 41 in post-processing. The run on commit 0862dee missed by 196.8 ps, with 138 endpoints below zero behind the read pointer of the DMA's store group queue. The run on commit f3d0547's parent missed by 22.9 ps at post-processing's next residual position, where synthesis had shared one adder between a step and a reposition behind the accept select, and the run on commit f3d0547 met with +143.6 ps but left 14 of the drain checker's output registers under 167 ps behind post-processing's writer stall. Synthesis builds unchanged logic differently from run to run. The DMA path that missed by 196.8 ps on commit 0862dee had met with more than 167 ps on commit 9c2dc6c with the same RTL. The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out, and the full-size design has not been placed.
 * The PE's first-flag select follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Before that change, a whole-design run had 876 PE accumulator and shadow inputs under 167 ps behind the first-operand flag.
-* The PE now keeps its INT8 product as one wire and selects the INT4 sum behind it, so the INT4 flag of the control hop drives only the product select. Before, synthesis folded the flag into the partial products of one shared multiplier, where the flag and its fan-out tree started the longest path through the adder tree into the product register. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path by the estimate of the layout ran from that flag to ``prod_r[14]`` with a period of 711 ps before the change, and runs from the weight hop register to ``prod_r[14]`` with 642 ps after it. The PE alone has 862 cells and 109.9 um2 in place of 852 cells and 108.9 um2, with the same 104 flip-flops. No register is added. The area that the change costs inside the array has not been measured apart from the other changes. The whole design grew from 1,800,834 cells on commit 0862dee to 1,842,915 on commit 580f372 and 1,860,970 on commit 708fb09, with the post-processing, PE, DMA and layer control changes together. The PE alone has no endpoint under 167 ps before or after the change (worst slack +793.5 ps and +815.9 ps, from the port ``i_test``). In the whole design (``make synth`` on commits 580f372 and 708fb09) no PE endpoint is under 167 ps.
+* The PE now keeps its INT8 product as one wire and selects the INT4 sum behind it, so the INT4 flag of the control hop drives only the product select. Before, synthesis folded the flag into the partial products of one shared multiplier, where the flag and its fan-out tree started the longest path through the adder tree into the product register. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path by the estimate of the layout ran from that flag to ``prod_r[14]`` with a period of 711 ps before the change, and runs from the weight hop register to ``prod_r[14]`` with 642 ps after it. The PE alone has 862 cells and 109.9 um2 in place of 852 cells and 108.9 um2, with the same 104 flip-flops. No register is added. The area that the change costs inside the array has not been measured apart from the other changes. The whole design grew from 1,800,834 cells on commit 0862dee to 1,842,915 on commit 580f372, 1,860,970 on commit 708fb09 and 1,886,667 on commit 78b4d1c, with the post-processing, PE, DMA and layer control changes together. The PE alone has no endpoint under 167 ps before or after the change (worst slack +793.5 ps and +815.9 ps, from the port ``i_test``). In the whole design (``make synth`` on commits 580f372 and 708fb09) no PE endpoint is under 167 ps.
 * Hold repair in layout times the fast corner. On ``chw_ctrl`` with the settings of commit b68b79a, its worst hold slack after global routing (-1.79 ps) equals the BC figure of a timing run outside any make target on the same layout, where WC had +53.6 ps. With those settings hold repair stopped at its buffer limit (a fifth of the cells), because 50 ps of hold uncertainty and ports timed against the ideal clock, 130 ps ahead of the tree, left nearly every register short of hold. The same limit would explain the feeders' earlier misses at BC (-38.9 ps with a 20 ps margin, -9.6 ps with 60 ps), whose logs were not read. The stock flow repairs hold at global routing and not after detailed routing, so the final extraction can take slack back. Before commit f5cde83 it took 10 to 16 ps, and the feeders at N = 4 met hold at BC by only 0.1 ps with the 10 ps margin of commit 98c46ee, and a scratchpad bank by 3.9 ps with 20 ps. On commit a52429e the same builds met it by 16.6 ps and 18.9 ps.
 * Hold is timed with 20 ps of clock uncertainty, not the 50 ps of setup (``syn/chw_top.sdc``). No layout has been timed with 50 ps for hold since that change.
 * The port clocks of ``syn/chw_top.sdc`` take the midpoint of each unit's own tree as the latency that the SoC delivers. Builds on commits before f5cde83 timed every port against one clock with the late latency of WC and the early latency of BC, so their output hold checks at BC read the WC latency, which is pessimistic by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4). The DMA write engine alone (``chw_dma_wr``) missed hold at BC in this way at an output (``w_r[126]`` to ``o_m_wdata[93]``, whose check read a latency of 185.1 ps against a BC tree of about 113 ps), by 0.8 ps with a 10 ps hold repair margin on commit 98c46ee and by 2.2 ps with 20 ps on commit e53f8a2, and met with +19.8 ps on commit a52429e. Since commit f5cde83 outputs take the BC latency for both checks, so output setup at WC is pessimistic by that gap instead.
@@ -137,17 +134,17 @@ Performance and timing:
 * The scratchpad bank's decode stage now also encodes the merged word. Synthesized alone (``make synth SYNTH_TOP=chw_spad``), its path from the registered RAM word through the decoder, the byte merge and the encoder into the stage-4 check bits is 22 cells and 1,051 ps, with +536 ps of slack before placement, where the path into the stage-4 data was 856 ps before the change. The path stays inside one bank, but its slack after placement has not been measured. Before placement, one gate with 80 loads (482 ps of slew) drives the three-way select in front of a bank's macro write data, and its buffering is left to layout.
 * The Liberty models of the macros have one corner, so the fast-corner (``BC``) figures of ``make pnr`` time the macros with their only delays.
 * The depthwise engine is built for N = 32 only, because its fetch serves 32 lanes over four scratchpad lanes. ``chw_dw_fetch`` stops elaboration with an error in any other build that sets ``ENABLE_DEPTHWISE``, in every tool, so ``make gls`` builds its top level at N = 4 with ``ENABLE_DEPTHWISE`` = 0, and the top-level tests at N = 4 and N = 8 run that build too. The gate-level tests therefore contain no depthwise engine and check nothing of it. ``make pnr`` lays out the engine's sub-units at N = 32. The top-level layout figures at N = 4 above were taken before this change, with the engine built in.
-* Post-processing at N = 32 with the placement of narrow tiles was synthesized inside the whole design on commit 9c2dc6c, where it met the clock with 41 endpoints under 167 ps, and on commits f3d0547, 580f372 and 708fb09, after the timing changes, with none inside the unit (see "Missed targets"). Outside any make target, the equivalence passes of Yosys proved the new writer and the new residual reader at N = 32 equal to their earlier versions, with the new shift inputs left free, and gave no answer on the whole post-processing unit within 25 minutes. A generic Yosys synthesis of the whole unit at N = 32, before and after, gives the same flip-flops and 1,152,029 against 1,151,015 generic gates (0.09% more), a difference of structure, not of function, as far as the two proofs reach. No proof compares the later timing changes (see "Missed targets") with the earlier RTL. Outside any make target, a Verilator run compared the changed requantization and pooling lanes with their versions of commit eac51ce on 4 million random operand sets, extreme values included, with the pipeline advancing in every cycle, and found no difference. That run is a simulation, not a proof, and it covers neither the writer and its stall nor the entry steppers.
+* Post-processing at N = 32 with the placement of narrow tiles was synthesized inside the whole design on commit 9c2dc6c, where it met the clock with 41 endpoints under 167 ps, and on commits f3d0547, 580f372, 708fb09 and 78b4d1c, after the timing changes, with none inside the unit (see the first entry of "Performance and timing"). Outside any make target, the equivalence passes of Yosys proved the new writer and the new residual reader at N = 32 equal to their earlier versions, with the new shift inputs left free, and gave no answer on the whole post-processing unit within 25 minutes. A generic Yosys synthesis of the whole unit at N = 32, before and after, gives the same flip-flops and 1,152,029 against 1,151,015 generic gates (0.09% more), a difference of structure, not of function, as far as the two proofs reach. No proof compares the later timing changes with the earlier RTL. Outside any make target, a Verilator run compared the changed requantization and pooling lanes with their versions of commit eac51ce on 4 million random operand sets, extreme values included, with the pipeline advancing in every cycle, and found no difference. That run is a simulation, not a proof, and it covers neither the writer and its stall nor the entry steppers.
 * The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
 * The gate-level run from a random two-state start is slow, because the simulator runs that start at its plain pace. In the passing ``make gls`` run on commit bc6dbc5 the whole target took 58 minutes of wall time on the shared machine, beside layouts and other simulations, 44 of them in that start, where the run from unknown values took 11 minutes and synthesis 3. ``make gls`` has not been run on the RTL changes merged after commit bc6dbc5. The gate-level runs have the smoke test only, on the build without the depthwise engine.
 * The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
-* Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing none since its timing changes. In the whole design (``make synth`` on commit f3d0547) no feeder path and no path inside post-processing is under 167 ps, and in the whole design (``make synth`` on commit 708fb09) only paths into the drain checker's output registers are (see "Missed targets"), so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
-* The depthwise engine alone (``make synth SYNTH_TOP=chw_dw`` on commit 4e2ea8d) meets the clock with +166.3 ps of worst slack, and its one endpoint under 167 ps is a span extent register of the sequencer, from the layer configuration input under the 500 ps port budget. In the whole design (``make synth`` on commits 0862dee, 580f372 and 708fb09) no register of the depthwise engine and no path from it is under 167 ps, where the run on commit 9c2dc6c had four registers of the sequencer under 167 ps (+155.0 to +162.2 ps) and 54 paths from the engine's stride flag into layer control.
+* Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing none since its timing changes. In the whole design (``make synth`` on commit f3d0547) no feeder path and no path inside post-processing is under 167 ps, in the whole design (``make synth`` on commit 708fb09) only paths into the drain checker's output registers are, and on commit 78b4d1c none is (see the first entry of "Performance and timing"), so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
+* The depthwise engine alone (``make synth SYNTH_TOP=chw_dw`` on commit 4e2ea8d) meets the clock with +166.3 ps of worst slack, and its one endpoint under 167 ps is a span extent register of the sequencer, from the layer configuration input under the 500 ps port budget. In the whole design (``make synth`` on commits 0862dee, 580f372, 708fb09 and 78b4d1c) no register of the depthwise engine and no path from it is under 167 ps, where the run on commit 9c2dc6c had four registers of the sequencer under 167 ps (+155.0 to +162.2 ps) and 54 paths from the engine's stride flag into layer control.
 * The first depthwise tile of each output row takes 33 cycles, because it loads two columns before its first pixel, and a row's last tile takes 32 cycles whatever its pixel count, so a 56-pixel row takes 65 cycles. Stride 2 is limited by the fetch of two new input rows per output row.
 
 Verification:
 
-* A reset of one cycle can make an assertion that looks across a clock edge (``|=>`` or ``$past``) fail, because the edge that samples the reset low still evaluates the antecedent on the values before the reset while the disable condition reads the released reset. ``top/mode_reset`` draws reset lengths from 1 to 12 cycles in five states, and on seeds 1 and 2 seven such assertions failed in the scratchpad, layer spans, tile sequencer, feeder and mode state machine, with every check of the test passing. Those seven now require the sampled reset high, and seeds 1 to 10 pass. The other assertions of that form have not been checked for the same fault.
+* The cover points of the mode state machine's transitions into RUN in ``dv/coverage/chw_cov_cmd.sv`` (``c_mst_quiesce_run``, ``c_mst_drain_run``, ``c_mst_regroup_run`` and ``c_mst_resume_run``) do not require the sampled reset high. In the simulator a sequence that starts at the edge that samples a one-cycle reset low reads the state from before the reset, and the state is RUN at the next edge, so ``top/mode_reset`` and ``top/mode_reset_r1`` can hit them without a transition. Whether Verilator, which counts them in ``make coverage``, does the same has not been checked. The matching cover points inside ``chw_cmd_mode`` now require the reset high.
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
 * ``mode_rise_rise`` and ``mode_last_tile`` aim events at single-cycle states by cycle counts measured in an earlier run of the same job. Where the design's timing moves between runs, such a test can miss a state, and it then fails with a message that names the state it never met. ``mode_alert_last_drain``, ``mode_alert_boundary``, ``selftest_push_start`` and ``overlap_faults`` aim instead from an event that they watch in the same run (the first result of a tile on the drain lanes, a tile start at PE (0, 0), the placement of a poisoned word), and check the landing through a probe. The mode tests stop the scrub through ``SCRUB_INTERVAL`` alone, so while the alert level is high it still runs every ``SCRUB_INTERVAL_ALERT`` cycles (64 from reset) and can move feed timing by a few cycles. ``selftest_push_start``, which uses a step measured under the alert in a later round, stops that scrub as well.
@@ -164,6 +161,9 @@ Verification:
 * ``unit/drain_array`` never makes a tile uncorrectable and never aborts. Its sequencer model replays a position that has failed twice in the position's own mode, where the system would replay it in TRIPLE, so it plans no upset on that replay, and a third failure would leave the checker dropping every tile until an abort that the testbench does not give. The testbench checks that no uncorrectable tile occurs. An escalated replay in TRIPLE, with its narrower tiles, is not run in this testbench.
 * ``unit/drain`` judges each tile at its verdict and raises a context's epoch floor while a tile of that context waits for its compare, for its tag or, after a failure, for the verdict of its replay (see the test plan). The raises are aimed more than 4 cycles before every verdict that they decide, so the cycle in which the checker compares an epoch with its floor is not pinned down more closely than that. The floors rise as a restart and a rewind raise them, and a depthwise cancel is not run as a case of its own. The random phases keep both floors half the epoch range behind the sequencer, where they drop nothing.
 * ``unit/drain`` aims its parity-error cases at the tag, since the checker judges a tile with a parity error as soon as its tag is present and the tile is the oldest, before its results arrive (see "Verdicts" in ``doc/microarchitecture.rst``).
+* In a fault-free pass every tile of sub-passes 2 and 5 mismatches in its first row, so its fault record names row 0, column 0 and 15 further mismatches, and these two signatures hold only fault words. They are the same with and without INT4 tiles and did not change when the clear step moved the generator states of tiles 16 to 95. The compare and the vote of the rows after row 0 are therefore never seen to find a mismatch in a pass. Sub-passes 1, 3 and 4 show that those rows compare equal and vote one copy down.
+* A one-cycle upset of pass-active in the middle of a pass can fail that pass, which then counts in ``CNT_SELFTEST_FAIL``, pulses ``o_err_uncorrectable``, writes a fault record and raises ``MODE_FLOOR`` to TRIPLE, although the array has no fault. ``selftest_clear_step`` saw this for each of its four such upsets: on seed 1 at 605 and 209 cycles into a pass (time-outs in sub-pass 0), and on seed 2 at 954 and 2,618 cycles (signatures of sub-passes 1 and 4). An upset of the grant instead abandons the pass, which runs again and ends clean.
+* ``selftest_ctl_flip`` turns off ``a_no_job_tile_in_selftest`` of ``chw_top`` from the falling edge of each flip of pass-active or of the grant for two cycles, because a job tile meets the flipped register on purpose. It flips each of the three registers in five jobs of one layer, once per job at a random cycle, which samples the cycles of a job rather than covering them.
 * Self-test tags carry an epoch that counts the tiles of the pass and so takes every value. While a pass runs, ``chw_top`` therefore drives both floors half the epoch range behind the newest self-test tag instead of the floors of layer control.
 * The overlap cases of ``unit/tileseq`` run chains of layers in PERF only. Mode rises with two layers in the sequencer are exercised only by the top-level tests.
 * ``unit/post`` models the scratchpad's write lane buffers with two entries and random grants. ``unit/spad`` checks that ``o_pwr_grant`` follows the same rules against its own model of the lane buffers (a ready only with a free entry of two, a grant only for a buffered write, oldest first, one grant per write), so the two unit tests rest on one reading of the specification. Post-processing and the scratchpad run together only in the top-level tests.
