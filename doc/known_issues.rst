@@ -127,7 +127,7 @@ Performance and timing:
 * Hold repair in layout times the fast corner. On ``chw_ctrl`` with the settings of commit b68b79a, its worst hold slack after global routing (-1.79 ps) equals the BC figure of a timing run outside any make target on the same layout, where WC had +53.6 ps. With those settings hold repair stopped at its buffer limit (a fifth of the cells), because 50 ps of hold uncertainty and ports timed against the ideal clock, 130 ps ahead of the tree, left nearly every register short of hold. The same limit would explain the feeders' earlier misses at BC (-38.9 ps with a 20 ps margin, -9.6 ps with 60 ps), whose logs were not read. The stock flow repairs hold at global routing and not after detailed routing, so the final extraction can take slack back. Before commit f5cde83 it took 10 to 16 ps, and the feeders at N = 4 met hold at BC by only 0.1 ps with the 10 ps margin of commit 98c46ee, and a scratchpad bank by 3.9 ps with 20 ps. On commit a52429e the same builds met it by 16.6 ps and 18.9 ps.
 * Hold is timed with 20 ps of clock uncertainty, not the 50 ps of setup (``syn/chw_top.sdc``). No layout has been timed with 50 ps for hold since that change.
 * The port clocks of ``syn/chw_top.sdc`` take the midpoint of each unit's own tree as the latency that the SoC delivers. Builds on commits before f5cde83 timed every port against one clock with the late latency of WC and the early latency of BC, so their output hold checks at BC read the WC latency, which is pessimistic by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4). The DMA write engine alone (``chw_dma_wr``) missed hold at BC in this way at an output (``w_r[126]`` to ``o_m_wdata[93]``, whose check read a latency of 185.1 ps against a BC tree of about 113 ps), by 0.8 ps with a 10 ps hold repair margin on commit 98c46ee and by 2.2 ps with 20 ps on commit e53f8a2, and met with +19.8 ps on commit a52429e. Since commit f5cde83 outputs take the BC latency for both checks, so output setup at WC is pessimistic by that gap instead.
-* Sign-off is unit by unit. The wiring between the units and the logic of ``chw_top`` itself are laid out in no build. Neither is the logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, lane fan-out), since these units are laid out by sub-units only. Synthesized for layout outside any make target on commit b68b79a, they have 83,795, 100,656, 210,117 and, at N = 4, 124,679 cells. Repeated sub-units are laid out once: one of the 16 scratchpad banks and arbiters, one of the 32 depthwise lanes, one of the two depthwise line buffers, one of the 32 post-processing lanes and one pooling unit. The PE array, the feeders and the drain checker are timed after placement at N = 4 only, and the full-size design only before placement. Every unit has the same port budgets (500 ps and 50 ps), which are not derived from its neighbours.
+* Sign-off is unit by unit. The wiring between the units and the logic of ``chw_top`` itself are laid out in no build. Neither is the logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, lane fan-out), since these units are laid out by sub-units only. Synthesized for layout outside any make target on commit b68b79a, they have 83,795, 100,656, 210,117 and, at N = 4, 124,679 cells. Repeated sub-units are laid out once: one of the 16 scratchpad banks and arbiters, one of the 32 depthwise lanes, one of the two depthwise line buffers, one of the 32 post-processing lanes and one of their 32 pooling units. The PE array, the feeders and the drain checker are timed after placement at N = 4 only, and the full-size design only before placement. Every unit has the same port budgets (500 ps and 50 ps), which are not derived from its neighbours.
 * The copy check after layout covers the PE array and the feeders at N = 4 and the depthwise window stream. The depthwise lanes are laid out one at a time, so the copies among them are checked only in the synthesized whole design (``make synth``).
 * The top level is no longer laid out, and sign-off is unit by unit. Its last runs at N = 4 (``make pnr`` with ``chw_top:4``, before the depthwise engine was left out of that build) missed timing. Its clock tree reaches 98,464 sinks on a die of 933 um by 933 um through up to 26 levels, with 990 to 1,047 ps of insertion delay at the slow corner and 58 ps of skew, but ``syn/chw_top.sdc`` times every port against the ideal clock at the port. After the clock tree and setup repair, the worst setup slack at WC is -359.4 ps, on reg-to-output paths into ``o_axi_wdata``, and hold repair leaves -875 ps at ``i_axil_wdata`` into ``u_ctrl.w_data_r``. It found 93,332 endpoints short of hold, about as many as the registers with a synchronous reset, whose ``i_rst_n`` arrives with a minimum delay of 50 ps against a clock about 1 ns late, and it stopped at its limit of about 102,600 hold buffers. The run was then stopped by the out-of-memory handler at 6.5 GB, in the clock tree step, as the first top-level run was. ``syn/chw_top.sdc`` now gives the port budgets against a clock with the block's insertion delay, as the SoC's balanced tree delivers it, but the top level has not been laid out with it. Before the clock tree, the worst setup path (-224.4 ps at WC) runs from ``u_spad.u_init.done_r``, which synthesis merges with the sweep's active flag, to the write data pins of all 96 scratchpad macros across the die. Each scratchpad bank now keeps its own registered copy of the sweep's valid and row, so that flip-flop drives 16 bank copies instead of the macro pins. The layout has not been run again since that change, so the slack of the new paths after placement is not known. The reset-to-output paths that an earlier run reported (-388 ps) are not the worst after placement with the 100 ps reset budget, and their own slack has not been read.
 * The second of those top-level runs at N = 4 (``make pnr`` with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``, so that hold repair could not exhaust the memory again) resumed from placement and finished detailed routing in 8 minutes at 6.3 GB, but 302 router DRC violations remain (121 metal spacing, 71 shorts, the rest end-of-line and corner rules on M4). 299 of them lie on the left-edge pins of the depthwise line buffer macro at (698.4, 658.2) um, which the macro placer put 2.1 um beside the next one, so that its pins are hemmed in by the neighbour and the supply straps. The 10 um halo that ``syn/macros.mk`` now sets has been tried on the line buffer alone (see "Missed targets"), not in the top level. The final extraction refused the layout for its shorts, so no sign-off slack was written and ``syn/check_pnr.py`` fails on the missing figures. The estimates after global route, with no repair, are -497 ps of setup at WC (``u_dma.u_wr.w_r`` to ``o_axi_wdata``), -214 ps between registers (a scratchpad bank's ``s4_corr_r`` through the read-modify-write data select, the SECDED encoder and the poison select into the macro's write data, about 1.5 ns at WC) and -1,004 ps of hold at ``i_axil_wdata``. The bank now encodes a merged word one stage earlier and registers the code word, and a full write brings its check bits with the request, so every macro input comes from a register through one three-way select. Before placement (``make synth SYNTH_TOP=chw_spad``) the deepest path to a macro's write data went from 15 cells and 909 ps to 5 cells and 777 ps. The layout has not been run again since that change. The equivalence checker, run by ``tools/equiv`` on the routed netlist with a budget of 2,100 s, gave no answer (exit 2) after 35 minutes at 10.5 GB, which counts as a failure. ``syn/check_copies.py`` passes on the routed netlist (48 of 48 groups). Layout removed 1,486 flip-flops that drive nothing at N = 4, among them the depthwise control copies 1, 2, 5 and 6, which drive no lane below 32 lanes, so the check leaves those copies out at N = 4.
