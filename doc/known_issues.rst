@@ -16,7 +16,7 @@ Missed targets
 --------------
 
 * The requirement's proof that no tile computes in two modes (``make formal``) is unbounded from the router through the PE array, where every PE accumulates only operands of its tile's mode, but only bounded, to 40 cycles from reset, for the drain checker's compare, vote and readout of each tile's copies and for the issue mode of each tag. abc pdr did not decide those assertions within 24 minutes. ``make formal`` took 618 s on the shared machine, over the 8 minutes that CI allows, with 677 s of processor time in all.
-* Place and route (``make pnr``) signs off every unit of the top level alone (see "Layout and gate-level checks" in the README), and both line-buffer builds are left with router violations at their macro pins. Each holds 16 ``fakeregfile_128x64`` macros, which have 212 pins on one edge, one on every M4 track, and the router finds the pins hemmed in by obstructions and supply wires. The depthwise line buffer alone (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``, 3,089 ports) fails after two attempts. At 45% utilization the macro placer kept only 36% of each 10 um halo, and the run was stopped with 3,915 violations after four iterations. At 20% utilization the whole halos fit, but 1,415 violations remain (542 metal spacing, 253 end-of-line, 172 end-of-line keep-out, 109 corner spacing and 106 shorts on M4, the rest on M5, M6 and the vias between M3 and M7), nearly all at the pin edges of four of the 16 macros, and 854 of them between a signal and a supply net (``make pnr`` on commit e53f8a2). The post-processing line buffer (``chw_post_line``) has been laid out once, at 20% utilization, and 846 violations remain (376 metal spacing, 141 end-of-line, 113 end-of-line keep-out, 106 shorts and 55 corner spacing on M4, the rest on M5 and V4), 512 of them with a supply net (``make pnr`` on commit f5cde83). A second attempt on commit 66abd5b, with the cell rows kept 10 um from the macros instead of 2 um (``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y`` set to 10 in the environment, not in ``syn/config.mk``), left 1,199, and a trial on commit 4935cab with the 2 um halo of the earlier top-level run (``MACRO_PLACE_HALO`` set on the command line of the flow, which was run by hand up to detailed routing) left 1,003, so the halo alone does not decide it. The final extraction refused both layouts for their faults (138 and 95), so no sign-off slack exists, and their equivalence was not checked. The earlier top-level run at N = 4, with a 2 um halo, left 299 of its 302 violations at one of its 48 macros of this kind.
+* Place and route (``make pnr``) signs off every unit of the top level alone (see "Layout and gate-level checks" in the README), and both line-buffer builds are left with router violations at their macro pins. Each holds 16 ``fakeregfile_128x64`` macros, which have 212 pins on one edge, one on every M4 track, and the router finds the pins hemmed in by obstructions and supply wires. The depthwise line buffer alone (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``, 3,089 ports) fails after two attempts. At 45% utilization the macro placer kept only 36% of each 10 um halo, and the run was stopped with 3,915 violations after four iterations. At 20% utilization the whole halos fit, but 1,415 violations remain (542 metal spacing, 253 end-of-line, 172 end-of-line keep-out, 109 corner spacing and 106 shorts on M4, the rest on M5, M6 and the vias between M3 and M7), nearly all at the pin edges of four of the 16 macros, and 854 of them between a signal and a supply net (``make pnr`` on commit e53f8a2). The post-processing line buffer (``chw_post_line``) fails after two attempts as well. At 20% utilization 846 violations remain (376 metal spacing, 141 end-of-line, 113 end-of-line keep-out, 106 shorts and 55 corner spacing on M4, the rest on M5 and V4), 512 of them with a supply net (``make pnr`` on commit f5cde83). A second attempt on commit 66abd5b, with the cell rows kept 10 um from the macros instead of 2 um (``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y`` set to 10 in the environment, not in ``syn/config.mk``), left 1,199, and a trial on commit 0db5342 with the 2 um halo of the earlier top-level run (``MACRO_PLACE_HALO`` set on the command line of the flow, which was run by hand up to detailed routing) left 1,003, so the halo alone does not decide it. The final extraction refused the first attempt of each for its faults (138 and 95), so no sign-off slack exists, and their equivalence was not checked. The earlier top-level run at N = 4, with a 2 um halo, left 299 of its 302 violations at one of its 48 macros of this kind.
 
 * CI takes about an hour on 8 cores, against an aim of half an hour (it must stay under 120 minutes). On commit 158ac77, in a fresh clone with an empty ``HOME``, ``.ci/run`` ran the installs, ``make lint elab`` and ``make test`` with ``make formal`` beside it. ``make test`` passed 156 of 156 tests in 1,243 s of wall time and 9,036 s of processor time with 7 tests at a time, and ``make formal`` proved 8 of 8. Its ``make coverage`` was stopped at the ``top/fault_inject`` time-out (see "Verification"). On commit 335f42f, which raises that time-out, ``make coverage`` then ran in the same clone in 30 min 49 s, and on commit 321a534 the report of its files and ``make mutants`` (44 killed, 0 survived, 1 known survivor, 2 waived, 3 gone) took 3 min 35 s. ``make lint elab`` took under a minute in another run. The Verilator builds of the coverage run are its largest part (8,576 s of processor time), and the default top-level testbench is the largest build. An earlier CI run failed on another machine when its disk filled during ``make coverage``, so the coverage builds now keep only their executables, test and mutant logs keep their first 8 MB and last 1 MB, ``.ci/run`` drops the simulator's build cache before ``make coverage``, and it prints the free disk space before each stage.
 
