@@ -20,13 +20,31 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export CORE_UTILIZATION  = 45
+
+# Give the line buffers, which are macros with almost no cells, a die of five times their area.
+# At the general utilization the halos of their 16 macros did not fit, and the router still had
+# 3,915 violations between the macros and the 3,089 ports after four iterations.
+ifneq ($(filter chw_ram_1r1w chw_post_line,$(PNR_TOP)),)
+export CORE_UTILIZATION  = 20
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
-# Timing repair
+# Allow a pin on every track of the pin layers. The depthwise fetch has 5,705 ports, more than a
+# die of its size holds at the default of every second track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Timing repair. Hold slack fell by up to 11 ps from global routing to the final extraction, so
+# hold repair keeps 20 ps in hand.
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
+
+# Set the port budgets' clock to the tree's insertion delay once the tree is built. Repair waits
+# for global routing, because a repair right behind the tree would still see the ideal port clock
+# and pad every input and reset path for hold.
+export POST_CTS_TCL           = $(SYN_DIR)/soc_clock.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # Sign-off figures for syn/check_pnr.py
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
