@@ -165,8 +165,8 @@ The architecture was reviewed before design and again during it, the last times 
    * - R31
      - The safety unit's active register drives the array's test preload and steers every chain lane, and the array's clear reaches every PE. A TRIPLE job runs and one upset sets the active register, so every copy of the tiles in flight takes the same preload (or the self-test's lanes) and the vote passes a wrong value. A spurious clear in mid-tile drops the operands of every copy alike, which neither the compare nor the vote can see. On commit b68b79a, ``top/selftest_ctl_flip`` run on a copy with the active register upset for one cycle wrote 45 and 733 wrong output bytes in two DUAL jobs with no mismatch counted, and 258 and 290 in two TRIPLE jobs. Held for longer, the DUAL job never completed.
      - high
-     - The preload, the lane steering, the checker's routing and the clear act only while two reset registers agree: the safety unit's pass-active register and the command processor's grant of the array, each a ``chw_keep_reg``, each formed again every cycle from the pass state or the request. The command processor grants the array only with no job running and takes no job while it is granted. The agreement is registered beside its loads, in one select register per chain lane and one test and clear register pair per array column and row parity, so an upset of such a register reaches one copy only. ``chw_top`` asserts that no job tile is fed, accumulated or drained while either register is set.
-     - ``top/selftest_ctl_flip`` flips pass-active, grant and the clear source one at a time in DUAL, TRIPLE and PERF jobs, with no wrong byte, clean jobs and clean passes after them. ``top/selftest_clear_step`` upsets pass-active and the grant for one cycle in the middle of a pass, which must send nothing to the job path and end with a clean pass. ``unit/safety`` sets each of the three alone for one cycle during a job and finds no lane steered, no preload or clear register set and no checker clear, and abandons a pass that loses its grant. ``unit/array`` runs the preload and a clear in mid-traffic with only one of the two set and finds both without effect
+     - The preload, the lane steering, the checker's routing and the clear act only while two reset registers agree: the safety unit's pass-active register and the command processor's grant of the array, each a ``chw_keep_reg``, each formed again every cycle from the pass state or the request. The command processor grants the array only with no job running and takes no job while it is granted. The agreement is registered beside its loads, in one select register per chain lane and one test and clear register pair per array column and row parity, so an upset of such a register reaches one copy only. ``chw_top`` asserts that no job tile is fed, accumulated or drained while either register is set. The drain checker's side follows a majority of the two and a register of its own, so an upset of either in a pass sends nothing to the job path, and a running pass that finds either low is abandoned and runs again.
+     - ``top/selftest_ctl_flip`` flips pass-active, grant and the clear source one at a time in DUAL, TRIPLE and PERF jobs, with no wrong byte, clean jobs and clean passes after them. ``top/selftest_clear_step`` upsets pass-active and the grant for one cycle in the middle of a pass, which must send nothing to the job path and end with a clean pass. ``unit/safety`` sets each of the three alone for one cycle during a job and finds no lane steered, no preload or clear register set and no checker clear, and abandons a pass that loses its grant or its pass-active register for one cycle, which then runs again. ``unit/array`` runs the preload and a clear in mid-traffic with only one of the two set and finds both without effect
    * - R32
      - A PE's test input stuck at 1 would preload every tile of every job in every copy alike. The clear that an abandon relies on never runs within a pass, so most faults on the clear and reset of the operand flags are not detected: 26 of the 151 faults that are not redundant and that no sampled PE detects in ``make stuck_at`` on the PE of commit b68b79a.
      - medium

@@ -213,12 +213,14 @@ module chw_safety
                    && !(level_r && i_job_queued) && i_st_grant;
 
   // Abandon on a rise of the alert level, on a queued job while the level is high, or where the
-  // grant has gone
+  // grant or pass-active has gone
+  // Either register low in a running state is an upset that took the array from the pass for a
+  // cycle, so the pass is run again rather than reported as a failure.
   assign pass_running = (state_r == PASS_FLUSH_IN) || (state_r == PASS_FEED)
                      || (state_r == PASS_CLEAR) || (state_r == PASS_FINISH)
                      || (state_r == PASS_FLUSH_OUT);
-  assign abandon = pass_running
-                && ((alert_on && !level_r) || (level_r && i_job_queued) || !i_st_grant);
+  assign abandon = pass_running && ((alert_on && !level_r) || (level_r && i_job_queued)
+                                    || !i_st_grant || !active_r);
   assign abandon_done = (wait_r == 3'(ST_ABANDON_WAIT)) && i_drain_idle && !clear_r
                      && !clear_late_r;
 
@@ -574,7 +576,7 @@ module chw_safety
   a_tile_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_start |-> credits_r != '0);
   a_tag_only_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_tag_valid |-> o_st_active);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_tag_valid |-> pass_running);
   a_flush_sees_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == PASS_FLUSH_IN || state_r == PASS_FLUSH_OUT) && flush_done |-> !abort_r);

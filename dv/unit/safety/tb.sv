@@ -1324,6 +1324,26 @@ module tb;
     check(status.abandoned && status.passes == prior.passes, $sformatf(
           "a pass that loses its grant is abandoned (0x%04h)", status));
     run_pass("pass after the lost grant", length, 1'b0);
+
+    // A pass whose pass-active register is upset is abandoned in the same way
+    pulse_start();
+    while (!st_active) @(posedge clk);
+    repeat (1700) @(posedge clk);
+    prior = status;
+    @(negedge clk);
+    force dut.u_active.q_r = 1'b0;
+    release dut.u_active.q_r;
+    repeat (2) @(posedge clk);
+    #1;
+    while (st_active) begin
+      @(posedge clk);
+      #1;
+    end
+    repeat (2) @(posedge clk);
+    #1;
+    check(status.abandoned && !status.fail && status.passes == prior.passes && !st_fail,
+          $sformatf("a pass whose pass-active is upset is abandoned, not failed (0x%04h)", status));
+    run_pass("pass after the pass-active upset", length, 1'b0);
     check(leaks == 0, $sformatf("no checker output left the self-test (%0d)", leaks));
   endtask
 
