@@ -161,7 +161,6 @@ Verification:
 * ``unit/drain`` judges each tile at its verdict and raises a context's epoch floor while a tile of that context waits for its compare, for its tag or, after a failure, for the verdict of its replay (see the test plan). The raises are aimed more than 4 cycles before every verdict that they decide, so the cycle in which the checker compares an epoch with its floor is not pinned down more closely than that. The floors rise as a restart and a rewind raise them, and a depthwise cancel is not run as a case of its own. The random phases keep both floors half the epoch range behind the sequencer, where they drop nothing.
 * ``unit/drain`` aims its parity-error cases at the tag, since the checker judges a tile with a parity error as soon as its tag is present and the tile is the oldest, before its results arrive (see "Verdicts" in ``doc/microarchitecture.rst``).
 * In a fault-free pass every tile of sub-passes 2 and 5 mismatches in its first row, so its fault record names row 0, column 0 and 15 further mismatches, and these two signatures hold only fault words. They are the same with and without INT4 tiles and did not change when the clear step moved the generator states of tiles 16 to 95. The compare and the vote of the rows after row 0 are therefore never seen to find a mismatch in a pass. Sub-passes 1, 3 and 4 show that those rows compare equal and vote one copy down.
-* A one-cycle upset of pass-active in the middle of a pass can fail that pass, which then counts in ``CNT_SELFTEST_FAIL``, pulses ``o_err_uncorrectable``, writes a fault record and raises ``MODE_FLOOR`` to TRIPLE, although the array has no fault. ``selftest_clear_step`` saw this for each of its four such upsets: on seed 1 at 605 and 209 cycles into a pass (time-outs in sub-pass 0), and on seed 2 at 954 and 2,618 cycles (signatures of sub-passes 1 and 4). An upset of the grant instead abandons the pass, which runs again and ends clean.
 * ``selftest_ctl_flip`` turns off ``a_no_job_tile_in_selftest`` of ``chw_top`` from the falling edge of each flip of pass-active or of the grant for two cycles, because a job tile meets the flipped register on purpose. It flips each of the three registers in five jobs of one layer, once per job at a random cycle, which samples the cycles of a job rather than covering them.
 * Self-test tags carry an epoch that counts the tiles of the pass and so takes every value. While a pass runs, ``chw_top`` therefore drives both floors half the epoch range behind the newest self-test tag instead of the floors of layer control.
 * The overlap cases of ``unit/tileseq`` run chains of layers in PERF only. Mode rises with two layers in the sequencer are exercised only by the top-level tests.
