@@ -6,13 +6,15 @@ TOP        := chw_top
 BUILD_DIR  ?= build
 BUILDS     := rtl/chw.f rtl/chw_min.f
 TEST_LIST  ?= dv/tests.list
+FAST_LIST  ?= dv/tests_fast.txt
+COVERAGE_LIST ?= dv/coverage/tests.txt
 VENV       := $(BUILD_DIR)/venv
 PY_PKGS    := onnxruntime==1.32.0 onnx==1.24.0 ml-dtypes==0.7.0 numpy==2.4.6
 SELFTEST_SIG := rtl/safety/chw_selftest_sig_pkg.sv
 
 export BUILD_DIR
 
-.PHONY: all lint test cases elab coverage formal mutants fault_campaign synth pnr gls selftest_sig stuck_at clean
+.PHONY: all lint test regress cases elab coverage formal mutants fault_campaign synth pnr gls selftest_sig stuck_at clean
 
 all: lint test elab
 
@@ -31,8 +33,12 @@ lint:
 selftest_sig:
 	python3 dv/model/gen_selftest_sig.py --out $(SELFTEST_SIG)
 
-# Run the unit and top-level tests
+# Run the fast list of unit and top-level tests, as CI does
 test: cases
+	@dv/bin/run_tests $(TEST_LIST) $(FAST_LIST)
+
+# Run every test of the full list, as a release must
+regress: cases
 	@dv/bin/run_tests $(TEST_LIST)
 
 # Build the Python environment for the independent check
@@ -52,11 +58,11 @@ elab:
 	done
 	@echo "elab: clean"
 
-# Line, branch and cover-point coverage of the test list in Verilator
+# Line, branch and cover-point coverage of the coverage subset in Verilator
 COVERAGE_JOBS ?= $(shell nproc)
 
 coverage: cases
-	@dv/coverage/run --jobs $(COVERAGE_JOBS)
+	@dv/coverage/run --jobs $(COVERAGE_JOBS) --names $(COVERAGE_LIST)
 
 # Prove the properties of dv/formal at small sizes
 formal:
