@@ -388,12 +388,73 @@ These proofs leave out the following:
 * The drain checker's grouping beyond 40 cycles from reset.
 * Array sizes other than N = 4. The simulation tests run the checkers at N = 4, 8 and 32.
 
+Test lists
+----------
+
+Every test stands in ``dv/tests.list``, which ``make regress`` runs in full and which a release must pass. ``make test``, which CI runs, takes the fast list, the tests of ``dv/tests.list`` that ``dv/tests_fast.txt`` names. The fast list holds every unit and formal simulation test, the top-level tests of every feature, the measurement of each target (``top/perf_target``, ``top/alert``, ``top/dw_alert``, ``top/overlap_dw_span``, ``top/selftest_clean`` and ``top/selftest_abandon``), the error tests, reset under traffic, the random-start runs and the reduced build. The random, fault-injection and depthwise stream tests run there in shorter forms, which are tests of their own in ``dv/tests.list`` (their names end in ``_short``), and some tests of the default build run there at N = 4 or N = 8 only. The tests below run in ``make regress`` only, with the test of the fast list that keeps their feature in CI. Tests marked with an asterisk also run in ``make coverage`` (``dv/coverage/tests.txt``), so CI runs them in Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests in ``make regress`` only
+     - In the fast list instead
+   * - ``top/random_layers``, ``top/random_layers_s2``
+     - ``top/random_layers_short`` (6 layers instead of 16)
+   * - ``top/overlap_random``, ``top/overlap_random_s2``
+     - ``top/overlap_chain``, ``top/overlap_layer_replay``, ``top/overlap_dw_span``
+   * - ``top/dw_random``
+     - ``top/dw_random_short`` (5 layers instead of 15)
+   * - ``min/random_layers``
+     - ``min/random_layers_short`` (4 layers instead of 12)
+   * - ``top/fault_inject``
+     - ``top/fault_inject_short`` (1 flip per class and mode instead of 6)
+   * - ``top/dw_fault_inject``
+     - ``top/dw_fault_inject_short`` (1 flip per class and mode instead of 6)
+   * - ``top/dw_stream_flip``
+     - ``top/dw_stream_flip_short`` (4 jobs per mode instead of 24)
+   * - ``top/soak``, ``top/soak_s2``, ``top/soak_s3``, ``top/soak_irq_s2``
+     - the feature tests below, one at a time
+   * - ``top/int4_odd`` *, ``top/pool`` *, ``top/residual``, ``top/raw_int32``
+     - the same tests at N = 4 (``_n4``)
+   * - ``top/smoke_n8``, ``top/int4_odd_n8``, ``top/padded_s2_narrow_n4``, ``top/padded_s2_narrow_n8``, ``top/modes_n4``
+     - ``top/smoke_n4``, ``top/int4_odd_n4``, ``top/padded_s2_narrow``, ``top/modes_n8``
+   * - ``top/modes``
+     - ``top/modes_n8``
+   * - ``top/cin_small``, ``top/kernel_sweep``
+     - ``top/random_layers_short``, ``top/onnx_cases``
+   * - ``top/perf_target_p3``, ``top/perf_target_p6``
+     - ``top/perf_target`` (placements 0 to 2)
+   * - ``top/padded_s2_dual`` *
+     - ``top/padded_s2_narrow``, ``top/dw_padded_s2_narrow``
+   * - ``top/feed_mode_flip``, ``top/fault_rate``
+     - ``top/fault_inject_short``, ``top/replay_escalate``
+   * - ``top/layer_replay``
+     - ``top/overlap_layer_replay``
+   * - ``top/mode_walk``, ``top/mode_rise_rise``, ``top/mode_last_tile``, ``top/mode_abort_drain``, ``top/mode_skew_flush``, ``top/mode_parity_escalate`` *, ``top/mode_alert_boundary``
+     - ``top/alert``, ``top/mode_alert_last_drain``, ``top/overlap_dw_span``
+   * - ``top/mode_replay_regroup``
+     - ``top/replay_escalate``
+   * - ``top/mode_reset``, ``top/selftest_reset``, ``min/reset_mid``
+     - ``top/reset_mid``
+   * - ``top/selftest_smoke``, ``top/selftest_jobs``, ``top/selftest_stuck``, ``top/selftest_periodic``, ``top/selftest_alert_periodic``, ``top/selftest_push_start``
+     - ``top/selftest_clean``, ``top/selftest_abandon``, ``unit/safety``
+   * - ``top/scrub_correct`` *, ``top/scrub_partial``, ``top/scrub_sweep``
+     - ``top/scrub_double``, ``unit/spad``
+   * - ``top/overlap_network``, ``top/overlap_faults``, ``top/overlap_conv_dw``, ``top/overlap_dw_conv``, ``top/overlap_paced``, ``top/overlap_mode_rise``, ``top/overlap_fetch_walk``
+     - ``top/overlap_chain``, ``top/overlap_layer_replay``, ``top/overlap_dw_span``
+   * - ``top/dw_network``, ``top/dw_escalate``, ``top/dw_ecc_double``, ``top/dw_perf``
+     - ``top/dw_random_short``, ``top/dw_alert``, ``top/ecc_double``, ``unit/dw``
+   * - ``min/xfer_int4``, ``min/int4_out``
+     - ``min/refused``, ``min/random_layers_short``
+
+The processor time of each test on two cores is kept in ``dv/test_times.tsv``.
+
 Code coverage
 -------------
 
-``make coverage`` runs every test of ``dv/tests.list`` in Verilator and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. The same file keeps ``chw_pe`` from being inlined, so that the C++ of the 1,024 PEs is written per class. Verilator writes the C++ in up to 64 files (``--output-groups``), so that the make jobs of a build share the compile evenly. The script builds three testbenches at a time (``--build-jobs`` sets another number), the two top-level testbenches first, each compiled by ``make -j`` with as many jobs as tests run at once (``--make-jobs`` sets another number). The C++ is compiled at ``-O1`` (``COVERAGE_OPT_TOP`` and ``COVERAGE_OPT_UNIT`` set the level of the top-level and unit testbenches), with ``--x-assign fast`` and ``--x-initial unique``. Each test starts as soon as its testbench is built, ``nproc`` at a time (``--jobs`` sets another number), the longest ready test first by the processor times in ``dv/coverage/times.tsv`` and, where the build folder holds them, by those of the previous run. ``dv/coverage/run --update-times`` writes the processor times of the tests it ran into ``dv/coverage/times.tsv``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, ``+verilator+error+limit`` high enough that a failed check does not stop the run, as it does not in the simulator, and ``+cases`` pointing to the ONNX cases in the build folder. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``dv/coverage/run --report-only`` reports again from the coverage files there. At the end the script prints the wall time, the processor time of the builds and of the tests, and the span of a longest-first schedule of the test times on ``SCHEDULE_CORES`` cores (8 unless you set it).
+``make coverage`` runs the tests of ``dv/tests.list`` that ``dv/coverage/tests.txt`` names in Verilator, a subset chosen so that it reaches the targets below alone, and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. The same file keeps ``chw_pe`` from being inlined, so that the C++ of the 1,024 PEs is written per class. Verilator writes the C++ in up to 64 files (``--output-groups``), so that the make jobs of a build share the compile evenly. The script builds three testbenches at a time (``--build-jobs`` sets another number), the two top-level testbenches first, each compiled by ``make -j`` with as many jobs as tests run at once (``--make-jobs`` sets another number). The C++ is compiled at ``-O1`` (``COVERAGE_OPT_TOP`` and ``COVERAGE_OPT_UNIT`` set the level of the top-level and unit testbenches), with ``--x-assign fast`` and ``--x-initial unique``. Each test starts as soon as its testbench is built, ``nproc`` at a time (``--jobs`` sets another number), the longest ready test first by the processor times in ``dv/coverage/times.tsv`` and, where the build folder holds them, by those of the previous run. ``dv/coverage/run --update-times`` writes the processor times of the tests it ran into ``dv/coverage/times.tsv``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, ``+verilator+error+limit`` high enough that a failed check does not stop the run, as it does not in the simulator, and ``+cases`` pointing to the ONNX cases in the build folder. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``dv/coverage/run --report-only`` reports again from the coverage files there. At the end the script prints the wall time, the processor time of the builds and of the tests, and the span of a longest-first schedule of the test times on ``SCHEDULE_CORES`` cores (8 unless you set it).
 
-Some tests run in a shorter form in the coverage run, with the arguments and the reason given in ``dv/coverage/shortened``. Each argument there replaces the test list's own value of that plusarg, or is added. A shortened test still checks every output against the model, and every test of the list runs in some form.
+Some tests run in a shorter form in the coverage run, with the arguments and the reason given in ``dv/coverage/shortened``. Each argument there replaces the test list's own value of that plusarg, or is added. A shortened test still checks every output against the model.
 
 .. list-table::
    :header-rows: 1
