@@ -58,11 +58,13 @@ elab:
 	done
 	@echo "elab: clean"
 
-# Line, branch and cover-point coverage of the coverage subset in Verilator
+# Line, branch and cover-point coverage of the coverage subset in Verilator, one build at a time
+# on every core, since each top-level build alone fills the cores of a small machine
 COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_BUILD_JOBS ?= 1
 
 coverage: cases
-	@dv/coverage/run --jobs $(COVERAGE_JOBS) --names $(COVERAGE_LIST)
+	@dv/coverage/run --jobs $(COVERAGE_JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --names $(COVERAGE_LIST)
 
 # Prove the properties of dv/formal at small sizes
 formal:

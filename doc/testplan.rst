@@ -452,7 +452,7 @@ The processor time of each test on two cores is kept in ``dv/test_times.tsv``.
 Code coverage
 -------------
 
-``make coverage`` runs the tests of ``dv/tests.list`` that ``dv/coverage/tests.txt`` names in Verilator, a subset chosen so that it reaches the targets below alone, and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. The same file keeps ``chw_pe`` from being inlined, so that the C++ of the 1,024 PEs is written per class. Verilator writes the C++ in up to 64 files (``--output-groups``), so that the make jobs of a build share the compile evenly. The script builds three testbenches at a time (``--build-jobs`` sets another number), the two top-level testbenches first, each compiled by ``make -j`` with as many jobs as tests run at once (``--make-jobs`` sets another number). The C++ is compiled at ``-O1`` (``COVERAGE_OPT_TOP`` and ``COVERAGE_OPT_UNIT`` set the level of the top-level and unit testbenches), with ``--x-assign fast`` and ``--x-initial unique``. Each test starts as soon as its testbench is built, ``nproc`` at a time (``--jobs`` sets another number), the longest ready test first by the processor times in ``dv/coverage/times.tsv`` and, where the build folder holds them, by those of the previous run. ``dv/coverage/run --update-times`` writes the processor times of the tests it ran into ``dv/coverage/times.tsv``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, ``+verilator+error+limit`` high enough that a failed check does not stop the run, as it does not in the simulator, and ``+cases`` pointing to the ONNX cases in the build folder. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``dv/coverage/run --report-only`` reports again from the coverage files there. At the end the script prints the wall time, the processor time of the builds and of the tests, and the span of a longest-first schedule of the test times on ``SCHEDULE_CORES`` cores (8 unless you set it).
+``make coverage`` runs the tests of ``dv/tests.list`` that ``dv/coverage/tests.txt`` names in Verilator, a subset chosen so that it reaches the targets below alone, and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. The same file keeps ``chw_pe`` from being inlined, so that the C++ of the 1,024 PEs is written per class. Verilator writes the C++ in up to 64 files (``--output-groups``), so that the make jobs of a build share the compile evenly. ``make coverage`` builds one testbench at a time (``COVERAGE_BUILD_JOBS``, the script's ``--build-jobs``, sets another number, and the script alone builds three), the two top-level testbenches first, each compiled by ``make -j`` with as many jobs as tests run at once (``--make-jobs`` sets another number). The C++ is compiled at ``-O1`` (``COVERAGE_OPT_TOP`` and ``COVERAGE_OPT_UNIT`` set the level of the top-level and unit testbenches), with ``--x-assign fast`` and ``--x-initial unique``. Each test starts as soon as its testbench is built, ``nproc`` at a time (``--jobs`` sets another number), the longest ready test first by the processor times in ``dv/coverage/times.tsv`` and, where the build folder holds them, by those of the previous run. ``dv/coverage/run --update-times`` writes the processor times of the tests it ran into ``dv/coverage/times.tsv``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, ``+verilator+error+limit`` high enough that a failed check does not stop the run, as it does not in the simulator, and ``+cases`` pointing to the ONNX cases in the build folder. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``dv/coverage/run --report-only`` reports again from the coverage files there. At the end the script prints the wall time, the processor time of the builds and of the tests, and the span of a longest-first schedule of the test times on ``SCHEDULE_CORES`` cores (8 unless you set it).
 
 Some tests run in a shorter form in the coverage run, with the arguments and the reason given in ``dv/coverage/shortened``. Each argument there replaces the test list's own value of that plusarg, or is added. A shortened test still checks every output against the model.
 
