@@ -62,6 +62,7 @@ elab:
 # on every core, since each top-level build alone fills the cores of a small machine
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_BUILD_JOBS ?= 1
+export COVERAGE_OPT_REDUCED ?= -O0
 
 coverage: cases
 	@dv/coverage/run --jobs $(COVERAGE_JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --names $(COVERAGE_LIST)

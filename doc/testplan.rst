@@ -391,61 +391,51 @@ These proofs leave out the following:
 Test lists
 ----------
 
-Every test stands in ``dv/tests.list``, which ``make regress`` runs in full and which a release must pass. ``make test``, which CI runs, takes the fast list, the tests of ``dv/tests.list`` that ``dv/tests_fast.txt`` names. The fast list holds every unit and formal simulation test, the top-level tests of every feature, the measurement of each target (``top/perf_target``, ``top/alert``, ``top/dw_alert``, ``top/overlap_dw_span``, ``top/selftest_clean`` and ``top/selftest_abandon``), the error tests, reset under traffic, the random-start runs and the reduced build. The random, fault-injection and depthwise stream tests run there in shorter forms, which are tests of their own in ``dv/tests.list`` (their names end in ``_short``), and some tests of the default build run there at N = 4 or N = 8 only. The tests below run in ``make regress`` only, with the test of the fast list that keeps their feature in CI. Tests marked with an asterisk also run in ``make coverage`` (``dv/coverage/tests.txt``), so CI runs them in Verilator.
+Every test stands in ``dv/tests.list``, which ``make regress`` runs in full and which a release must pass. ``make test``, which CI runs, takes the fast list, the tests of ``dv/tests.list`` that ``dv/tests_fast.txt`` names. The fast list holds every unit and formal simulation test, the top-level tests of every feature, the measurement of each target (``top/perf_target``, ``top/alert``, ``top/dw_alert``, ``top/selftest_clean`` and ``top/selftest_abandon``), the error tests, reset under traffic, the random-start runs and the reduced build. The random and fault-injection tests run there in shorter forms, which are tests of their own in ``dv/tests.list`` (their names end in ``_short``), and some tests of the default build run there at N = 4 or N = 8 only. The tests below run in ``make regress`` only, with the test of the fast list that keeps their feature in CI. Tests marked with an asterisk run in ``make coverage`` (``dv/coverage/tests.txt``), so CI runs them in Verilator.
 
 .. list-table::
    :header-rows: 1
 
    * - Tests in ``make regress`` only
      - In the fast list instead
-   * - ``top/random_layers``, ``top/random_layers_s2``
-     - ``top/random_layers_short`` (6 layers instead of 16)
-   * - ``top/overlap_random``, ``top/overlap_random_s2``
-     - ``top/overlap_chain``, ``top/overlap_layer_replay``, ``top/overlap_dw_span``
-   * - ``top/dw_random``
-     - ``top/dw_random_short`` (5 layers instead of 15)
-   * - ``min/random_layers``
-     - ``min/random_layers_short`` (4 layers instead of 12)
+   * - ``top/random_layers``, ``top/random_layers_s2``, ``top/cin_small``, ``top/kernel_sweep``
+     - ``top/random_layers_short`` * (6 layers instead of 16), ``top/onnx_cases``
+   * - ``top/smoke`` *
+     - ``top/smoke_n4``, ``top/random_layers_short``
+   * - ``top/overlap_random``, ``top/overlap_random_s2``, ``top/overlap_network``, ``top/overlap_faults``, ``top/overlap_conv_dw``, ``top/overlap_dw_conv``, ``top/overlap_dw_span``, ``top/overlap_paced``, ``top/overlap_mode_rise``, ``top/overlap_fetch_walk``
+     - ``top/overlap_chain`` *, ``top/overlap_layer_replay``
+   * - ``top/dw_random``, ``top/dw_network``, ``top/dw_escalate``, ``top/dw_perf``, ``top/dw_ecc_double``, ``top/dw_replay`` *, ``top/dw_padded_s2_narrow`` *
+     - ``top/dw_random_short`` * (5 layers instead of 15), ``top/dw_alert``, ``top/dw_onnx``, ``unit/dw``
    * - ``top/fault_inject``
      - ``top/fault_inject_short`` (1 flip per class and mode instead of 6)
-   * - ``top/dw_fault_inject``
-     - ``top/dw_fault_inject_short`` (1 flip per class and mode instead of 6)
-   * - ``top/dw_stream_flip``
-     - ``top/dw_stream_flip_short`` (4 jobs per mode instead of 24)
+   * - ``top/dw_fault_inject``, ``top/dw_fault_inject_short``, ``top/dw_stream_flip``, ``top/dw_stream_flip_short``
+     - ``top/fault_inject_short``, ``unit/dw``
    * - ``top/soak``, ``top/soak_s2``, ``top/soak_s3``, ``top/soak_irq_s2``
-     - the feature tests below, one at a time
-   * - ``top/int4_odd`` *, ``top/pool`` *, ``top/residual``, ``top/raw_int32``
-     - the same tests at N = 4 (``_n4``)
-   * - ``top/smoke_n8``, ``top/int4_odd_n8``, ``top/padded_s2_narrow_n4``, ``top/padded_s2_narrow_n8``, ``top/modes_n4``
-     - ``top/smoke_n4``, ``top/int4_odd_n4``, ``top/padded_s2_narrow``, ``top/modes_n8``
-   * - ``top/modes``
+     - the feature tests of the fast list, one at a time
+   * - ``top/int4_odd`` *, ``top/pool`` *, ``top/residual``, ``top/raw_int32``, ``top/pool_n4``, ``top/residual_n4``, ``top/raw_int32_n4``, ``top/int4_odd_n8``, ``top/smoke_n8``
+     - ``top/int4_odd_n4``, ``top/random_layers_short``
+   * - ``top/modes``, ``top/modes_n4``
      - ``top/modes_n8``
-   * - ``top/cin_small``, ``top/kernel_sweep``
-     - ``top/random_layers_short``, ``top/onnx_cases``
+   * - ``top/padded_s2_narrow_n4``, ``top/padded_s2_narrow_n8``, ``top/padded_s2_dual`` *
+     - ``top/padded_s2_narrow`` *
    * - ``top/perf_target_p3``, ``top/perf_target_p6``
      - ``top/perf_target`` (placements 0 to 2)
-   * - ``top/padded_s2_dual`` *
-     - ``top/padded_s2_narrow``, ``top/dw_padded_s2_narrow``
-   * - ``top/feed_mode_flip``, ``top/fault_rate``
-     - ``top/fault_inject_short``, ``top/replay_escalate``
+   * - ``top/queue_full`` *, ``top/stop_idle``
+     - ``top/err_desc_read``, ``top/err_load`` *, ``top/err_store``, ``top/err_desc`` *, ``top/err_range`` *
+   * - ``top/feed_mode_flip``, ``top/fault_rate``, ``top/mode_replay_regroup``
+     - ``top/fault_inject_short``, ``top/replay_escalate`` *
    * - ``top/layer_replay``
      - ``top/overlap_layer_replay``
    * - ``top/mode_walk``, ``top/mode_rise_rise``, ``top/mode_last_tile``, ``top/mode_abort_drain``, ``top/mode_skew_flush``, ``top/mode_parity_escalate`` *, ``top/mode_alert_boundary``
-     - ``top/alert``, ``top/mode_alert_last_drain``, ``top/overlap_dw_span``
-   * - ``top/mode_replay_regroup``
-     - ``top/replay_escalate``
+     - ``top/alert``, ``top/mode_alert_last_drain`` *, ``unit/cmd``
    * - ``top/mode_reset``, ``top/selftest_reset``, ``min/reset_mid``
      - ``top/reset_mid``
    * - ``top/selftest_smoke``, ``top/selftest_jobs``, ``top/selftest_stuck``, ``top/selftest_periodic``, ``top/selftest_alert_periodic``, ``top/selftest_push_start``
      - ``top/selftest_clean``, ``top/selftest_abandon``, ``unit/safety``
    * - ``top/scrub_correct`` *, ``top/scrub_partial``, ``top/scrub_sweep``
-     - ``top/scrub_double``, ``unit/spad``
-   * - ``top/overlap_network``, ``top/overlap_faults``, ``top/overlap_conv_dw``, ``top/overlap_dw_conv``, ``top/overlap_paced``, ``top/overlap_mode_rise``, ``top/overlap_fetch_walk``
-     - ``top/overlap_chain``, ``top/overlap_layer_replay``, ``top/overlap_dw_span``
-   * - ``top/dw_network``, ``top/dw_escalate``, ``top/dw_ecc_double``, ``top/dw_perf``
-     - ``top/dw_random_short``, ``top/dw_alert``, ``top/ecc_double``, ``unit/dw``
-   * - ``min/xfer_int4``, ``min/int4_out``
-     - ``min/refused``, ``min/random_layers_short``
+     - ``top/scrub_double`` *, ``unit/spad``
+   * - ``min/random_layers``, ``min/modes``, ``min/xfer_int4``, ``min/int4_out``, ``min/err_load`` *
+     - ``min/random_layers_short`` * (4 layers instead of 12), ``min/smoke`` *, ``min/refused`` *
 
 The processor time of each test on two cores is kept in ``dv/test_times.tsv``.
 
