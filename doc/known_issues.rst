@@ -171,12 +171,14 @@ Verification:
 * At N = 4 the top-level tests run ``smoke``, ``int4_odd``, ``residual``, ``pool``, ``raw_int32``, ``modes`` and ``padded_s2_narrow``, and at N = 8 ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow``. The check of ``padded_s2_narrow`` that the last tile is a partial TRIPLE tile counts 16 pixels and channels as a full tile, the size at N = 32, so at N = 4 and N = 8 it holds for any TRIPLE tile. ``residual`` and ``pool`` at N = 8 and ``smoke`` at N = 16 have each passed once outside the test list. ``unit/post`` runs at N = 32 only, so the placement of a narrow tile's channels within its word is tested at the top level alone.
 * ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
 * ``make coverage`` ran on commit 335f42f in a fresh clone on 8 cores with ``TEST_TIMEOUT`` at 1,800 s, after ``.ci/run`` had run the installs, ``make lint elab``, ``make test`` and ``make formal`` in the same clone on commit 158ac77, whose RTL and tests are the same. It took 1,844 s of wall time (8,576 s of processor time in 39 testbench builds and 5,920 s in 156 tests). The default build reached 99.6% of its lines (5,001 of 5,021) and 98.9% of its branches (2,129 of 2,153), the reduced build 99.6% (4,083 of 4,101) and 98.9% (1,791 of 1,811), and every one of the 46 cover points that are not waived was hit, the fewest times ``c_mst_regroup_run`` (3), ``c_mst_quiesce_run`` (5) and ``c_mst_resume_quiesce`` (6). The safety unit has the lowest figures (97.2% of lines, 94.6% of branches). The run failed on ``unit/drain_floor_n4`` alone (see "Failing tests"), and a report of the same run's coverage files (``dv/coverage/run --report-only``) on commit 321a534, which lists that failure, passed. An earlier ``.ci/run`` on commit 158ac77, with ``TEST_TIMEOUT`` at 900 s, was stopped after ``top/fault_inject`` ran into that time-out in Verilator while every core was busy; it passed in 601 s of wall time (264 s of processor time) in the later run.
-* ``top/modes_n4`` runs in a shorter form in the coverage run (``dv/coverage/shortened``). It gives the alert layer of its last case 8x8 outputs instead of 24x24, because the full layer takes about 2.7 million cycles at N = 4, which Verilator did not finish within a time-out of 900 s. The shortened form checks every layer that it runs against the model. ``top/random_layers_s2``, ``top/dw_random`` and ``min/random_layers`` run in full there.
+* ``top/modes_n4`` runs in a shorter form in the coverage run (``dv/coverage/shortened``). It gives the alert layer of its last case 8x8 outputs instead of 24x24, because the full layer takes about 2.7 million cycles at N = 4, which Verilator did not finish within a time-out of 900 s. The shortened form checks every layer that it runs against the model. ``top/modes_n4`` is not in the coverage subset (``dv/coverage/tests.txt``), so the shortened form applies only where ``dv/coverage/run`` runs the whole list.
 * With ``chw_pe`` kept out of inlining and the C++ compiled at ``-O1``, ``top/smoke`` took 9.7 s of processor time (54 s at ``-O0`` with every PE inlined) and ``top/cin_small`` 28.5 s. The two changes were measured together, not apart, and ``-O2`` and the ``--x-assign`` setting were not measured. Keeping the PE out of inlining does not share code between PEs, because Verilator still writes each instance's logic as its own functions.
 * Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Both leave the flipped value until the register's next clocked update. The simulator runs of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush`` pass with the deposits written this way. In Verilator only ``top/replay_escalate`` has run of these, and it draws other random layers there, so the two ways have not been compared on the same flips.
 * ``unit/ctrl`` skips its two counter saturation cases in Verilator, because they force the counters inside ``chw_ctrl_count``, so the saturating arms of the counters reach the coverage count only through other tests.
 * The cover points of ``dv/coverage`` count hits from every test, so a point reached only in a unit testbench (for example a scrub outcome in ``unit/spad``) was checked against that unit's model, not the top-level model. ``c_replay_mismatch`` counts the escalation pulse of the drain checker, which the second mismatch of a tile raises, and ``c_weight_double_error`` counts a poisoned read of a weight lane, not the abort that must follow it.
 * ``fault_inject`` leaves the fault-rate level at its reset settings (``FAULT_WINDOW`` 65,536 cycles, ``FAULT_THRESHOLD`` 0x0804), so after eight mismatched tiles in one window its DUAL layer runs in TRIPLE and the later DUAL flips are voted, not compared. The same held for ``dw_fault_inject`` and the first DUAL shards of ``make fault_campaign``, in which 8 of 104 flips per shard met a DUAL tile. Both campaign tests now write ``FAULT_WINDOW`` to zero first.
-* ``dv/test_times.tsv`` holds the processor times of the ``make test`` run inside ``.ci/run`` on commit df01202, one simulation thread per test and 7 tests at a time on 8 cores, while ``make formal`` and a fault campaign ran on the same machine. A test without an entry is started ahead of all others.
+* ``dv/test_times.tsv`` holds processor times measured on two cores. The tests of the fast list have the times of the ``make test`` stage of the two-core CI run on commit 94566a6 (``taskset -c 0,1``, two tests at a time beside ``make formal``), 13 tests that the earlier fast list held have those of the same stage on commit 7a4f0d5, and the other 64 tests were run one or two at a time on two other cores of the shared machine (``taskset -c 6,7``) on the same RTL and tests while the machine held a load average between 8 and 35. All 162 of these runs passed, so every test of ``dv/tests.list`` has passed on two cores, though not in one ``make regress`` run. A test without an entry is started ahead of all others.
+* Every top-level test of one file list and build option set shares one build key in the simulator's cache, and ``make test`` runs the shortest test of each key first, so that the key is compiled once. The simulator still compiles further code for each test that it has not run before, and adds it to the cached entry. On a warm entry ``top/smoke`` took 4 s of processor time, but ``top/err_load`` after ``top/smoke`` took 33 s, and once the entry had grown past 367 MB the simulator replaced it with a marker file and compiled the whole testbench again in every later run (27 to 32 s for ``top/smoke``). In the two-core CI runs a top-level test of a few thousand cycles took 25 to 30 s of processor time, most of it in this compile, so the fast list holds fewer top-level tests rather than shorter ones.
+* CI runs the fast list (``dv/tests_fast.txt``), and the other tests of ``dv/tests.list`` run in ``make regress`` only: the soak tests, the full forms of the random and fault-injection tests, the other placements of the target layer, most mode, self-test, scrub, overlap and depthwise tests, and the default-build tests that the fast list runs at N = 4 or N = 8. "Test lists" in ``doc/testplan.rst`` names each of them with the tests of the fast list that keep its feature in CI. Of these, ``top/smoke``, ``top/int4_odd``, ``top/pool``, ``top/queue_full``, ``top/padded_s2_dual``, ``top/mode_parity_escalate``, ``top/scrub_correct``, ``top/dw_replay``, ``top/dw_padded_s2_narrow`` and ``min/err_load`` still run in CI, in Verilator, in the coverage subset.
 * ``wait_record`` does not check the interrupt of a record that was already queued behind another when it cleared ``IRQ_STATUS.JOB_DONE`` and ``JOB_ABORT``, because that clear takes the bit of every record in the queue. It counts such records from the completion queue level that it reads after the clear, which also counts a record that arrives between the clear and the read, so that record goes unchecked as well.
 * The default cycle watchdog of the top-level testbench (2,000,000 cycles) was set from the estimated length of the nine ``perf_target`` placements (about 340,000 cycles), not from a measured count of every test. Only ``top/smoke``, the ``perf_target`` tests, ``top/overlap_random_s2`` and ``top/overlap_chain`` carry limits of their own. ``top/overlap_chain`` ends near cycle 24,500 and has a limit of 75,000, so that a mutant that stalls it (mutant 43) meets the watchdog sooner.

@@ -428,7 +428,7 @@ Every test stands in ``dv/tests.list``, which ``make regress`` runs in full and 
      - ``top/overlap_layer_replay``
    * - ``top/mode_walk``, ``top/mode_rise_rise``, ``top/mode_last_tile``, ``top/mode_abort_drain``, ``top/mode_skew_flush``, ``top/mode_parity_escalate`` *, ``top/mode_alert_boundary``
      - ``top/alert``, ``top/mode_alert_last_drain`` *, ``unit/cmd``
-   * - ``top/mode_reset``, ``top/selftest_reset``, ``min/reset_mid``
+   * - ``top/mode_reset``, ``top/mode_reset_r1``, ``top/selftest_reset``, ``min/reset_mid``
      - ``top/reset_mid``
    * - ``top/selftest_smoke``, ``top/selftest_jobs``, ``top/selftest_stuck``, ``top/selftest_periodic``, ``top/selftest_alert_periodic``, ``top/selftest_push_start``
      - ``top/selftest_clean``, ``top/selftest_abandon``, ``unit/safety``
