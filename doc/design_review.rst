@@ -162,3 +162,8 @@ The architecture was reviewed before design and again during it, the last time (
      - none
      - None needed, because the case cannot happen. The tile sequencer behind a depthwise layer may issue only "once the checker's input select has left the depthwise engine", and the select leaves only after the depthwise layer's last tile has entered the checker and the engine has been empty for 2N + 8 cycles. A cancel takes back only tiles that have not started to stream, so while one exists B has taken no tile and holds no record. Between two ``DWCONV`` layers the engine issues the newer layer's tiles behind the older one's, and a cancel takes both back. The fix of R27 shortens the gap but keeps this rule.
      - ``top/mode_alert_boundary`` (``DWCONV`` to ``CONV``, alert one cycle after B starts with A's last tiles queued) and ``top/overlap_mode_rise`` (``DWCONV`` to ``CONV`` in TRIPLE) run the cancel with the convolution started or waiting and compare both layers with the model
+   * - R33
+     - CI on a machine with two cores. ``.ci/run`` ran ``make test`` over every test of ``dv/tests.list`` (156 tests, 25,407 s of processor time in a fresh clone on 8 cores, 2.7 times the times then recorded in ``dv/test_times.tsv``) and ``make coverage`` over every test, with 39 Verilator builds (8,576 s of processor time in the builds alone). Two cores give 4,800 s of processor time in 40 minutes, so such a run takes hours and is stopped at the 120-minute limit.
+     - high
+     - ``make test`` runs the fast list of ``dv/tests_fast.txt`` and ``make regress`` the whole list. ``make coverage`` runs the subset of ``dv/coverage/tests.txt`` on the two top-level Verilator builds and two unit builds, one build at a time. The simulator compiles each testbench build once before the other tests of that build start. ``.ci/run`` prints the wall and processor time of every stage and stops a stage at a time-out of its own.
+     - The two-core ``.ci/run`` on commit 94566a6 (README, "Run time of CI"), which took 49 min 56 s (missed against 40 minutes)

@@ -20,7 +20,7 @@ Missed targets
 * Place and route (``make pnr``) has laid out the PE array, the drain checker and the feeders alone at N = 4, each with every net routed, no router DRC violation and an equivalence proof of the routed netlist. The feeders miss hold at the fast corner after two attempts (-9.6 ps with a 60 ps hold margin, -38.9 ps with 20 ps). The top level at N = 4 has been placed only, with -388 ps of setup slack on the reset-to-output paths described under "Performance and timing", because its clock tree step ran out of the shared machine's memory.
 * The whole design meets 600 MHz before placement, but not with a tenth of the period left on every path (``make synth`` on commit 708fb09, worst slack +78.8 ps, 537 endpoints under 167 ps, none below zero). All 537 end in the drain checker's output registers (``u_drain.u_out.out_acc_r`` and its neighbours), whose enable follows post-processing's pixel ready. 525 start at the counts of post-processing's residual queues and 12 at the scratchpad's read skid registers, and run through post-processing's stall and pipeline advance into its pixel ready. On the worst path synthesis drives a queue count through one small inverter with a fan-out of 44 (298 ps), and the pixel ready fans out to the enables of the whole output stage. The run on commit 580f372, whose RTL differs only in the activation fetch lane's wrap flags, met with +226.9 ps and no endpoint under 167 ps, so the margin of this cone moves by more than 140 ps between runs. A registered pixel ready, for example a skid buffer at post-processing's input, would take these paths apart, and it has not been built. The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out. The run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period at 1,178 ps, with its latest path inside a depthwise lane's accumulator. Earlier runs of the same target found other paths, each changed in the RTL since. The run on commit 9c2dc6c met the clock with +35.2 ps and had 128 endpoints under 167 ps: 56 behind the depthwise fetch unit's stride flag into layer control, 28 PE product registers behind the INT4 flag of the PE's control hop, and 41 in post-processing. The run on commit 0862dee missed by 196.8 ps, with 138 endpoints below zero behind the read pointer of the DMA's store group queue. The run on commit f3d0547's parent missed by 22.9 ps at post-processing's next residual position, where synthesis had shared one adder between a step and a reposition behind the accept select, the run on commit f3d0547 met with +143.6 ps but left 14 of the drain checker's output registers under 167 ps behind post-processing's writer stall, whose usage registers synthesis drove through one small inverter with a fan-out of 39, and the run on commit 580f372 met with +226.9 ps and no endpoint under 167 ps. The depthwise fetch unit now registers its accept plan a cycle ahead, layer control selects among record pointers formed for each outcome of the credit take, the PE selects the INT4 sum behind a kept INT8 product, post-processing's stall reads kept copies of registers only and its residual candidates are kept nets, and the DMA holds its oldest store group in a register. Synthesis builds unchanged logic differently from run to run. The DMA path that missed by 196.8 ps on commit 0862dee had met with more than 167 ps on commit 9c2dc6c with the same RTL, so one run's margin on a path is not a bound.
 
-* CI takes about an hour on 8 cores, against an aim of half an hour (it must stay under 120 minutes). On commit 158ac77, in a fresh clone with an empty ``HOME``, ``.ci/run`` ran the installs, ``make lint elab`` and ``make test`` with ``make formal`` beside it. ``make test`` passed 156 of 156 tests in 1,243 s of wall time and 9,036 s of processor time with 7 tests at a time, and ``make formal`` proved 8 of 8. Its ``make coverage`` was stopped at the ``top/fault_inject`` time-out (see "Verification"). On commit 335f42f, which raises that time-out, ``make coverage`` then ran in the same clone in 30 min 49 s, and on commit 321a534 the report of its files and ``make mutants`` (44 killed, 0 survived, 1 known survivor, 2 waived, 3 gone) took 3 min 35 s. ``make lint elab`` took under a minute in another run. The Verilator builds of the coverage run are its largest part (8,576 s of processor time), and the default top-level testbench is the largest build. An earlier CI run failed on another machine when its disk filled during ``make coverage``, so the coverage builds now keep only their executables, test and mutant logs keep their first 8 MB and last 1 MB, ``.ci/run`` drops the simulator's build cache before ``make coverage``, and it prints the free disk space before each stage.
+* CI on two cores: missed: 49 min 56 s of wall time and 5,641 s of processor time on commit 94566a6, in a fresh clone with an empty ``HOME``, limited to two cores of the 8-core machine (``taskset -c 0,1``), against 40 minutes, which leaves room for a CI machine 2.7 times slower than this one within the 120-minute limit. By stage: the installs 11 s of wall time (11 s of processor time), ``make lint`` beside ``make elab`` 62 s (64 s), ``make test`` 17 min 37 s (1,765 s, 85 tests) with ``make formal`` beside it (332 s of processor time), ``make coverage`` 23 min 1 s (1,825 s in four Verilator builds and 677 s in 27 tests) and ``make mutants`` 8 min 3 s (962 s). The other six cores ran other work throughout, with a load average between 8 and 35, and the same tests took up to 1.3 times more processor time than with the machine quieter (``top/alert`` 240 s against 184 s). The first two-core run, on commit 7a4f0d5 with the first fast list of 98 tests and a coverage subset with four unit builds built three at a time, took 25 min 25 s in ``make test`` (2,613 s of processor time) and 25 min 16 s in ``make coverage`` (2,459 s in six builds and 486 s in 29 tests), and was stopped in ``make mutants``. The top-level Verilator builds (851 to 956 s of processor time each) and the simulator's compile for each top-level test (see "Verification") are the largest parts that remain. The stage time-outs of ``.ci/run`` (120, 240, 2,400, 3,000 and 1,300 s, 7,060 s in all) give ``make test`` and ``make coverage`` about 2.2 times their time in this run, not the 2.7 times that a slower machine would need, because the 120 minutes cannot hold more. On commit 158ac77, before the fast list, ``make test`` over all 156 tests took 9,036 s of processor time on 8 cores and ``make coverage`` 8,576 s in 39 builds and 5,920 s in tests. The coverage builds keep only their executables, test and mutant logs keep their first 8 MB and last 1 MB, ``.ci/run`` drops the simulator's build cache before ``make coverage``, and it prints the free disk space before each stage, since an earlier CI run failed when its disk filled.
 
 Not built yet
 -------------
@@ -170,6 +170,7 @@ Verification:
 * The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``. The ``unit/cmd`` testbench counts the states and transitions itself and fails if one is never reached.
 * At N = 4 the top-level tests run ``smoke``, ``int4_odd``, ``residual``, ``pool``, ``raw_int32``, ``modes`` and ``padded_s2_narrow``, and at N = 8 ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow``. The check of ``padded_s2_narrow`` that the last tile is a partial TRIPLE tile counts 16 pixels and channels as a full tile, the size at N = 32, so at N = 4 and N = 8 it holds for any TRIPLE tile. ``residual`` and ``pool`` at N = 8 and ``smoke`` at N = 16 have each passed once outside the test list. ``unit/post`` runs at N = 32 only, so the placement of a narrow tile's channels within its word is tested at the top level alone.
 * ``make coverage`` runs the tests marked ``--random-init`` with every variable of the Verilator model drawn at random, testbench included, where the simulator randomizes only the named module.
+* ``make coverage`` runs the 27 tests of ``dv/coverage/tests.txt``. In the two-core CI run on commit 94566a6 it reached 96.8% of the default build's lines (4,859 of 5,021) and 94.8% of its branches (2,042 of 2,153), and 96.9% (3,973 of 4,101) and 94.8% (1,716 of 1,811) of the reduced build's, and hit every cover point that is not waived. In the run on commit 7a4f0d5, whose subset also held ``unit/ctrl`` and ``unit/drain``, the transitions ``c_mst_drain_regroup_layer_replay``, ``c_mst_drain_run``, ``c_mst_quiesce_run``, ``c_mst_regroup_run`` and ``c_mst_resume_quiesce`` were hit by ``unit/cmd`` alone, the three self-test outcomes by ``unit/safety`` alone and ``c_scrub_corrected`` by ``top/scrub_correct`` alone, and every point that ``unit/drain`` hit was also hit by another test of the subset. The reduced build is compiled at ``-O0`` (``COVERAGE_OPT_REDUCED``) and the default build at ``-O1``. The figures of the next entry, over every test of the list, come from the last run without a subset.
 * ``make coverage`` ran on commit 335f42f in a fresh clone on 8 cores with ``TEST_TIMEOUT`` at 1,800 s, after ``.ci/run`` had run the installs, ``make lint elab``, ``make test`` and ``make formal`` in the same clone on commit 158ac77, whose RTL and tests are the same. It took 1,844 s of wall time (8,576 s of processor time in 39 testbench builds and 5,920 s in 156 tests). The default build reached 99.6% of its lines (5,001 of 5,021) and 98.9% of its branches (2,129 of 2,153), the reduced build 99.6% (4,083 of 4,101) and 98.9% (1,791 of 1,811), and every one of the 46 cover points that are not waived was hit, the fewest times ``c_mst_regroup_run`` (3), ``c_mst_quiesce_run`` (5) and ``c_mst_resume_quiesce`` (6). The safety unit has the lowest figures (97.2% of lines, 94.6% of branches). The run failed on ``unit/drain_floor_n4`` alone (see "Failing tests"), and a report of the same run's coverage files (``dv/coverage/run --report-only``) on commit 321a534, which lists that failure, passed. An earlier ``.ci/run`` on commit 158ac77, with ``TEST_TIMEOUT`` at 900 s, was stopped after ``top/fault_inject`` ran into that time-out in Verilator while every core was busy; it passed in 601 s of wall time (264 s of processor time) in the later run.
 * ``top/modes_n4`` runs in a shorter form in the coverage run (``dv/coverage/shortened``). It gives the alert layer of its last case 8x8 outputs instead of 24x24, because the full layer takes about 2.7 million cycles at N = 4, which Verilator did not finish within a time-out of 900 s. The shortened form checks every layer that it runs against the model. ``top/modes_n4`` is not in the coverage subset (``dv/coverage/tests.txt``), so the shortened form applies only where ``dv/coverage/run`` runs the whole list.
 * With ``chw_pe`` kept out of inlining and the C++ compiled at ``-O1``, ``top/smoke`` took 9.7 s of processor time (54 s at ``-O0`` with every PE inlined) and ``top/cin_small`` 28.5 s. The two changes were measured together, not apart, and ``-O2`` and the ``--x-assign`` setting were not measured. Keeping the PE out of inlining does not share code between PEs, because Verilator still writes each instance's logic as its own functions.
