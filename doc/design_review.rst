@@ -172,3 +172,8 @@ The architecture was reviewed before design and again during it, the last times 
      - medium
      - Sub-pass 0 already runs with the preload off, and ``make stuck_at`` on commit b68b79a finds every fault of the test input detected, so the preload stays off in sub-pass 0 and in the clear tile. A clear step after sub-pass 0 feeds an untagged clear tile and clears the array and the drain checker with its operands, products and results in flight, 40 cycles after its first slot. The pass takes 3,549 cycles in place of 3,445. ``make stuck_at`` on commit b3bca48 leaves 15 of those 26 clear and reset faults undetected by every sampled PE, The worst PE test coverage, on which the 95% target is judged, goes from 97.78% to 97.67%, and its fault coverage over every fault from 93.11% to 93.01%.
      - ``unit/safety`` (clear timing and what is in flight at the clear, a clear stuck at 0 in every PE or in column 0 fails the pass, a test input of one PE stuck at 1 fails sub-pass 0), ``unit/array``, ``make stuck_at`` (figures in ``doc/testplan.rst``) and the top-level self-test cases
+   * - R33
+     - CI on a machine with two cores. ``.ci/run`` ran ``make test`` over every test of ``dv/tests.list`` (156 tests, 25,407 s of processor time in a fresh clone on 8 cores, 2.7 times the times then recorded in ``dv/test_times.tsv``) and ``make coverage`` over every test, with 39 Verilator builds (8,576 s of processor time in the builds alone). Two cores give 4,800 s of processor time in 40 minutes, so such a run takes hours and is stopped at the 120-minute limit.
+     - high
+     - ``make test`` runs the fast list of ``dv/tests_fast.txt`` and ``make regress`` the whole list. ``make coverage`` runs the subset of ``dv/coverage/tests.txt`` on the two top-level Verilator builds and two unit builds, one build at a time. The simulator compiles each testbench build once before the other tests of that build start. ``.ci/run`` prints the wall and processor time of every stage and stops a stage at a time-out of its own.
+     - The two-core ``.ci/run`` on commit 94566a6 (README, "Run time of CI"), which took 49 min 56 s (missed against 40 minutes)
