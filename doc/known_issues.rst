@@ -19,6 +19,8 @@ Missed targets
 
 * CI on two cores: missed: 49 min 56 s of wall time and 5,641 s of processor time on commit 94566a6, in a fresh clone with an empty ``HOME``, limited to two cores of the 8-core machine (``taskset -c 0,1``), against 40 minutes, which leaves room for a CI machine 2.7 times slower than this one within the 120-minute limit. By stage: the installs 11 s of wall time (11 s of processor time), ``make lint`` beside ``make elab`` 62 s (64 s), ``make test`` 17 min 37 s (1,765 s, 85 tests) with ``make formal`` beside it (332 s of processor time), ``make coverage`` 23 min 1 s (1,825 s in four Verilator builds and 677 s in 27 tests) and ``make mutants`` 8 min 3 s (962 s). The other six cores ran other work throughout, with a load average between 8 and 35, and the same tests took up to 1.3 times more processor time than with the machine quieter (``top/alert`` 240 s against 184 s). The first two-core run, on commit 7a4f0d5 with the first fast list of 98 tests and a coverage subset with four unit builds built three at a time, took 25 min 25 s in ``make test`` (2,613 s of processor time) and 25 min 16 s in ``make coverage`` (2,459 s in six builds and 486 s in 29 tests), and was stopped in ``make mutants``. The top-level Verilator builds (851 to 956 s of processor time each) and the simulator's compile for each top-level test (see "Verification") are the largest parts that remain. The stage time-outs of ``.ci/run`` (120, 240, 2,400, 3,000 and 1,300 s, 7,060 s in all) give ``make test`` and ``make coverage`` about 2.2 times their time in this run, not the 2.7 times that a slower machine would need, because the 120 minutes cannot hold more. On commit 158ac77, before the fast list, ``make test`` over all 156 tests took 9,036 s of processor time on 8 cores and ``make coverage`` 8,576 s in 39 builds and 5,920 s in tests. The coverage builds keep only their executables, test and mutant logs keep their first 8 MB and last 1 MB, ``.ci/run`` drops the simulator's build cache before ``make coverage``, and it prints the free disk space before each stage, since an earlier CI run failed when its disk filled.
 
+* The whole design meets 600 MHz before placement but not with a tenth of the period left on every path (``make synth`` on commit 781e711, worst slack +40.3 ps, 1,112 endpoints under 167 ps, none below zero). Every one of them starts at the count of a lane queue of post-processing's writer (``u_post.u_writer.g_lane[*].u_queue.count_r``) and ends at a pipeline register of post-processing's lanes (``u_post.u_lanes.g_lane[*].u_lane.rquot_s12`` and its neighbours), through the writer stall and the pipeline advance, and the run's estimate of the layout puts the period at 1,325 ps. The run on commit 78b4d1c, whose post-processing RTL is the same, met with +272.6 ps and no endpoint under 167 ps, so the margin of this cone moves by more than 230 ps between runs. A writer stall formed a cycle ahead from the queue counts, with a queue entry of slack for it, would take this cone apart, and it has not been built. One run's margin is not a bound. Commit 78b4d1c registers post-processing's pixel ready behind a two-entry input buffer. Before it, the run on commit 708fb09 had +78.8 ps and 537 endpoints under 167 ps, all in the drain checker's output registers (``u_drain.u_out.out_acc_r`` and its neighbours), whose enable followed post-processing's pixel ready. 525 started at the counts of post-processing's residual queues and 12 at the scratchpad's read skid registers. On the worst of them synthesis drove a queue count through one small inverter with a fan-out of 44 (298 ps). The run on commit 580f372, whose RTL differed only in the activation fetch lane's wrap flags, met with +226.9 ps and no endpoint under 167 ps, so the margin of that cone moved by more than 140 ps between runs. The 20 worst paths of the run on commit 78b4d1c all start at the writer's ``mid_last_r`` in post-processing, which synthesis drives through one small inverter with a fan-out of 33 (252 ps), and run through the pipeline advance into the enables of post-processing's lanes. No path of the drain checker is among them. The run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period at 1,135 ps, with its latest path inside a post-processing lane. Earlier runs of the same target found other paths, each changed in the RTL since. The run on commit 9c2dc6c met the clock with +35.2 ps and had 128 endpoints under 167 ps: 56 behind the depthwise fetch unit's stride flag into layer control, 28 PE product registers behind the INT4 flag of the PE's control hop, and 41 in post-processing. The run on commit 0862dee missed by 196.8 ps, with 138 endpoints below zero behind the read pointer of the DMA's store group queue. The run on commit f3d0547's parent missed by 22.9 ps at post-processing's next residual position, where synthesis had shared one adder between a step and a reposition behind the accept select, and the run on commit f3d0547 met with +143.6 ps but left 14 of the drain checker's output registers under 167 ps behind post-processing's writer stall. Synthesis builds unchanged logic differently from run to run. The DMA path that missed by 196.8 ps on commit 0862dee had met with more than 167 ps on commit 9c2dc6c with the same RTL. The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out, and the full-size design has not been placed.
+
 Not built yet
 -------------
 
@@ -121,7 +123,6 @@ Scratchpad and memories:
 
 Performance and timing:
 
-* The whole design meets 600 MHz before placement with a tenth of the period left on every path (``make synth`` on commit 78b4d1c, worst slack +272.6 ps, no endpoint under 167 ps), but one run's margin is not a bound. That commit registers post-processing's pixel ready behind a two-entry input buffer. Before it, the run on commit 708fb09 had +78.8 ps and 537 endpoints under 167 ps, all in the drain checker's output registers (``u_drain.u_out.out_acc_r`` and its neighbours), whose enable followed post-processing's pixel ready. 525 started at the counts of post-processing's residual queues and 12 at the scratchpad's read skid registers. On the worst of them synthesis drove a queue count through one small inverter with a fan-out of 44 (298 ps). The run on commit 580f372, whose RTL differed only in the activation fetch lane's wrap flags, met with +226.9 ps and no endpoint under 167 ps, so the margin of that cone moved by more than 140 ps between runs. The 20 worst paths of the run on commit 78b4d1c all start at the writer's ``mid_last_r`` in post-processing, which synthesis drives through one small inverter with a fan-out of 33 (252 ps), and run through the pipeline advance into the enables of post-processing's lanes. No path of the drain checker is among them. The run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period at 1,135 ps, with its latest path inside a post-processing lane. Earlier runs of the same target found other paths, each changed in the RTL since. The run on commit 9c2dc6c met the clock with +35.2 ps and had 128 endpoints under 167 ps: 56 behind the depthwise fetch unit's stride flag into layer control, 28 PE product registers behind the INT4 flag of the PE's control hop, and 41 in post-processing. The run on commit 0862dee missed by 196.8 ps, with 138 endpoints below zero behind the read pointer of the DMA's store group queue. The run on commit f3d0547's parent missed by 22.9 ps at post-processing's next residual position, where synthesis had shared one adder between a step and a reposition behind the accept select, and the run on commit f3d0547 met with +143.6 ps but left 14 of the drain checker's output registers under 167 ps behind post-processing's writer stall. Synthesis builds unchanged logic differently from run to run. The DMA path that missed by 196.8 ps on commit 0862dee had met with more than 167 ps on commit 9c2dc6c with the same RTL. The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out, and the full-size design has not been placed.
 * The PE's first-flag select follows the accumulator adder, and the self-test preload is an exclusive or into the upper half of a tile's first sum, so neither sits in front of the adder. Before that change, a whole-design run had 876 PE accumulator and shadow inputs under 167 ps behind the first-operand flag.
 * The PE now keeps its INT8 product as one wire and selects the INT4 sum behind it, so the INT4 flag of the control hop drives only the product select. Before, synthesis folded the flag into the partial products of one shared multiplier, where the flag and its fan-out tree started the longest path through the adder tree into the product register. Synthesized alone (``make synth SYNTH_TOP=chw_pe``), the PE's latest path by the estimate of the layout ran from that flag to ``prod_r[14]`` with a period of 711 ps before the change, and runs from the weight hop register to ``prod_r[14]`` with 642 ps after it. The PE alone has 862 cells and 109.9 um2 in place of 852 cells and 108.9 um2, with the same 104 flip-flops. No register is added. The area that the change costs inside the array has not been measured apart from the other changes. The whole design grew from 1,800,834 cells on commit 0862dee to 1,842,915 on commit 580f372, 1,860,970 on commit 708fb09 and 1,886,667 on commit 78b4d1c, with the post-processing, PE, DMA and layer control changes together. The PE alone has no endpoint under 167 ps before or after the change (worst slack +793.5 ps and +815.9 ps, from the port ``i_test``). In the whole design (``make synth`` on commits 580f372 and 708fb09) no PE endpoint is under 167 ps.
 * Hold repair in layout times the fast corner. On ``chw_ctrl`` with the settings of commit b68b79a, its worst hold slack after global routing (-1.79 ps) equals the BC figure of a timing run outside any make target on the same layout, where WC had +53.6 ps. With those settings hold repair stopped at its buffer limit (a fifth of the cells), because 50 ps of hold uncertainty and ports timed against the ideal clock, 130 ps ahead of the tree, left nearly every register short of hold. The same limit would explain the feeders' earlier misses at BC (-38.9 ps with a 20 ps margin, -9.6 ps with 60 ps), whose logs were not read. The stock flow repairs hold at global routing and not after detailed routing, so the final extraction can take slack back. Before commit f5cde83 it took 10 to 16 ps, and the feeders at N = 4 met hold at BC by only 0.1 ps with the 10 ps margin of commit 98c46ee, and a scratchpad bank by 3.9 ps with 20 ps. On commit a52429e the same builds met it by 16.6 ps and 18.9 ps.
