@@ -137,7 +137,7 @@ Performance and timing:
 * The depthwise engine is built for N = 32 only, because its fetch serves 32 lanes over four scratchpad lanes. ``chw_dw_fetch`` stops elaboration with an error in any other build that sets ``ENABLE_DEPTHWISE``, in every tool, so ``make gls`` builds its top level at N = 4 with ``ENABLE_DEPTHWISE`` = 0, and the top-level tests at N = 4 and N = 8 run that build too. The gate-level tests therefore contain no depthwise engine and check nothing of it. ``make pnr`` lays out the engine's sub-units at N = 32. The top-level layout figures at N = 4 above were taken before this change, with the engine built in.
 * Post-processing at N = 32 with the placement of narrow tiles was synthesized inside the whole design on commit 9c2dc6c, where it met the clock with 41 endpoints under 167 ps, and on commits f3d0547, 580f372, 708fb09 and 78b4d1c, after the timing changes, with none inside the unit (see the first entry of "Performance and timing"). Outside any make target, the equivalence passes of Yosys proved the new writer and the new residual reader at N = 32 equal to their earlier versions, with the new shift inputs left free, and gave no answer on the whole post-processing unit within 25 minutes. A generic Yosys synthesis of the whole unit at N = 32, before and after, gives the same flip-flops and 1,152,029 against 1,151,015 generic gates (0.09% more), a difference of structure, not of function, as far as the two proofs reach. No proof compares the later timing changes with the earlier RTL. Outside any make target, a Verilator run compared the changed requantization and pooling lanes with their versions of commit eac51ce on 4 million random operand sets, extreme values included, with the pipeline advancing in every cycle, and found no difference. That run is a simulation, not a proof, and it covers neither the writer and its stall nor the entry steppers.
 * The gate-level tests of ``make gls`` run the cells without delays, so they check the function of the netlist, not its timing.
-* The gate-level run from a random two-state start is slow, because the simulator runs that start at its plain pace. In the passing ``make gls`` run on commit bc6dbc5 the whole target took 58 minutes of wall time on the shared machine, beside layouts and other simulations, 44 of them in that start, where the run from unknown values took 11 minutes and synthesis 3. ``make gls`` has not been run on the RTL changes merged after commit bc6dbc5. The gate-level runs have the smoke test only, on the build without the depthwise engine.
+* The gate-level run from a random two-state start is slow, because the simulator runs that start at its plain pace. The passing ``make gls`` run on commit 5bf4736 took about 37 minutes of wall time on the shared machine, beside a CI run and ``make regress``, most of it in that start. The gate-level runs have the smoke test only, on the build without the depthwise engine.
 * The equivalence checker accepts any value of the netlist where the RTL reference holds an unknown value, wherever synthesis finds reads that the RTL leaves undefined (reads of non-power-of-two FIFOs past their last entry, for example). The top-level build has such reads. The drain checker has them too. The PE array has none, and its proof treats unknowns as free inputs.
 * Synthesized alone, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps: the early fetch step register into its next value, the step enable into the walk registers, and the layer constants into the weight-lane addresses), and post-processing none since its timing changes. In the whole design (``make synth`` on commit f3d0547) no feeder path and no path inside post-processing is under 167 ps, in the whole design (``make synth`` on commit 708fb09) only paths into the drain checker's output registers are, and on commit 78b4d1c none is (see the first entry of "Performance and timing"), so the figures of a unit alone depend on its 500 ps port budgets and on the run. Place and route, timing at the fast corner and hold have not been run, so the margin after placement is not known.
 * The depthwise engine alone (``make synth SYNTH_TOP=chw_dw`` on commit 4e2ea8d) meets the clock with +166.3 ps of worst slack, and its one endpoint under 167 ps is a span extent register of the sequencer, from the layer configuration input under the 500 ps port budget. In the whole design (``make synth`` on commits 0862dee, 580f372, 708fb09 and 78b4d1c) no register of the depthwise engine and no path from it is under 167 ps, where the run on commit 9c2dc6c had four registers of the sequencer under 167 ps (+155.0 to +162.2 ps) and 54 paths from the engine's stride flag into layer control.
