@@ -176,4 +176,4 @@ The architecture was reviewed before design and again during it, the last times 
      - CI on a machine with two cores. ``.ci/run`` ran ``make test`` over every test of ``dv/tests.list`` (156 tests, 25,407 s of processor time in a fresh clone on 8 cores, 2.7 times the times then recorded in ``dv/test_times.tsv``) and ``make coverage`` over every test, with 39 Verilator builds (8,576 s of processor time in the builds alone). Two cores give 4,800 s of processor time in 40 minutes, so such a run takes hours and is stopped at the 120-minute limit.
      - high
      - ``make test`` runs the fast list of ``dv/tests_fast.txt`` and ``make regress`` the whole list. ``make coverage`` runs the subset of ``dv/coverage/tests.txt`` on the two top-level Verilator builds and two unit builds, one build at a time. The simulator compiles each testbench build once before the other tests of that build start. ``.ci/run`` prints the wall and processor time of every stage and stops a stage at a time-out of its own.
-     - The two-core ``.ci/run`` on commit 94566a6 (README, "Run time of CI"), which took 49 min 56 s (missed against 40 minutes)
+     - The two-core ``.ci/run`` on commits 94566a6 and 4f211ef (README, "Run time of CI"), which took 49 min 56 s and 58 min 5 s (missed against 40 minutes)

@@ -17,7 +17,7 @@ Missed targets
 
 * Place and route (``make pnr``) signs off every unit of the top level alone (see "Layout and gate-level checks" in the README), and both line-buffer builds are left with router violations at their macro pins. Each holds 16 ``fakeregfile_128x64`` macros, which have 212 pins on one edge, one on every M4 track, and the router finds the pins hemmed in by obstructions and supply wires. The depthwise line buffer alone (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``, 3,089 ports) fails after two attempts. At 45% utilization the macro placer kept only 36% of each 10 um halo, and the run was stopped with 3,915 violations after four iterations. At 20% utilization the whole halos fit, but 1,415 violations remain (542 metal spacing, 253 end-of-line, 172 end-of-line keep-out, 109 corner spacing and 106 shorts on M4, the rest on M5, M6 and the vias between M3 and M7), nearly all at the pin edges of four of the 16 macros, and 854 of them between a signal and a supply net (``make pnr`` on commit e53f8a2). The post-processing line buffer (``chw_post_line``) fails after two attempts as well. At 20% utilization 846 violations remain (376 metal spacing, 141 end-of-line, 113 end-of-line keep-out, 106 shorts and 55 corner spacing on M4, the rest on M5 and V4), 512 of them with a supply net (``make pnr`` on commit f5cde83). A second attempt on commit 66abd5b, with the cell rows kept 10 um from the macros instead of 2 um (``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y`` set to 10 in the environment, not in ``syn/config.mk``), left 1,199, and a trial on commit 0db5342 with the 2 um halo of the earlier top-level run (``MACRO_PLACE_HALO`` set on the command line of the flow, which was run by hand up to detailed routing) left 1,003, so the halo alone does not decide it. The final extraction refused the first attempt of each for its faults (138 and 95), so no sign-off slack exists, and their equivalence was not checked. The earlier top-level run at N = 4, with a 2 um halo, left 299 of its 302 violations at one of its 48 macros of this kind.
 
-* CI on two cores: missed: 49 min 56 s of wall time and 5,641 s of processor time on commit 94566a6, in a fresh clone with an empty ``HOME``, limited to two cores of the 8-core machine (``taskset -c 0,1``), against 40 minutes, which leaves room for a CI machine 2.7 times slower than this one within the 120-minute limit. By stage: the installs 11 s of wall time (11 s of processor time), ``make lint`` beside ``make elab`` 62 s (64 s), ``make test`` 17 min 37 s (1,765 s, 85 tests) with ``make formal`` beside it (332 s of processor time), ``make coverage`` 23 min 1 s (1,825 s in four Verilator builds and 677 s in 27 tests) and ``make mutants`` 8 min 3 s (962 s). The other six cores ran other work throughout, with a load average between 8 and 35, and the same tests took up to 1.3 times more processor time than with the machine quieter (``top/alert`` 240 s against 184 s). The first two-core run, on commit 7a4f0d5 with the first fast list of 98 tests and a coverage subset with four unit builds built three at a time, took 25 min 25 s in ``make test`` (2,613 s of processor time) and 25 min 16 s in ``make coverage`` (2,459 s in six builds and 486 s in 29 tests), and was stopped in ``make mutants``. The top-level Verilator builds (851 to 956 s of processor time each) and the simulator's compile for each top-level test (see "Verification") are the largest parts that remain. The stage time-outs of ``.ci/run`` (120, 240, 2,400, 3,000 and 1,300 s, 7,060 s in all) give ``make test`` and ``make coverage`` about 2.2 times their time in this run, not the 2.7 times that a slower machine would need, because the 120 minutes cannot hold more. On commit 158ac77, before the fast list, ``make test`` over all 156 tests took 9,036 s of processor time on 8 cores and ``make coverage`` 8,576 s in 39 builds and 5,920 s in tests. The coverage builds keep only their executables, test and mutant logs keep their first 8 MB and last 1 MB, ``.ci/run`` drops the simulator's build cache before ``make coverage``, and it prints the free disk space before each stage, since an earlier CI run failed when its disk filled.
+* CI on two cores: missed: 58 min 5 s of wall time on commit 4f211ef, with the four boundary and self-test tests, the one-cycle reset test and three N = 4 tests of pooling, residual and INT32 output added to the fast list, while ``make regress`` and a gate-level run used the other six cores (``make test`` 25 min 24 s, ``make coverage`` 22 min 24 s, ``make mutants`` 8 min 50 s). At 2.7 times that time a slower two-core machine would pass the 120-minute limit and the ``make test`` time-out. Before that, 49 min 56 s of wall time and 5,641 s of processor time on commit 94566a6, in a fresh clone with an empty ``HOME``, limited to two cores of the 8-core machine (``taskset -c 0,1``), against 40 minutes, which leaves room for a CI machine 2.7 times slower than this one within the 120-minute limit. By stage: the installs 11 s of wall time (11 s of processor time), ``make lint`` beside ``make elab`` 62 s (64 s), ``make test`` 17 min 37 s (1,765 s, 85 tests) with ``make formal`` beside it (332 s of processor time), ``make coverage`` 23 min 1 s (1,825 s in four Verilator builds and 677 s in 27 tests) and ``make mutants`` 8 min 3 s (962 s). The other six cores ran other work throughout, with a load average between 8 and 35, and the same tests took up to 1.3 times more processor time than with the machine quieter (``top/alert`` 240 s against 184 s). The first two-core run, on commit 7a4f0d5 with the first fast list of 98 tests and a coverage subset with four unit builds built three at a time, took 25 min 25 s in ``make test`` (2,613 s of processor time) and 25 min 16 s in ``make coverage`` (2,459 s in six builds and 486 s in 29 tests), and was stopped in ``make mutants``. The top-level Verilator builds (851 to 956 s of processor time each) and the simulator's compile for each top-level test (see "Verification") are the largest parts that remain. The stage time-outs of ``.ci/run`` (120, 240, 2,400, 3,000 and 1,300 s, 7,060 s in all) give ``make test`` and ``make coverage`` about 2.2 times their time in this run, not the 2.7 times that a slower machine would need, because the 120 minutes cannot hold more. On commit 158ac77, before the fast list, ``make test`` over all 156 tests took 9,036 s of processor time on 8 cores and ``make coverage`` 8,576 s in 39 builds and 5,920 s in tests. The coverage builds keep only their executables, test and mutant logs keep their first 8 MB and last 1 MB, ``.ci/run`` drops the simulator's build cache before ``make coverage``, and it prints the free disk space before each stage, since an earlier CI run failed when its disk filled.
 
 * The whole design meets 600 MHz before placement but not with a tenth of the period left on every path (``make synth`` on commit 781e711, worst slack +40.3 ps, 1,112 endpoints under 167 ps, none below zero). Every one of them starts at the count of a lane queue of post-processing's writer (``u_post.u_writer.g_lane[*].u_queue.count_r``) and ends at a pipeline register of post-processing's lanes (``u_post.u_lanes.g_lane[*].u_lane.rquot_s12`` and its neighbours), through the writer stall and the pipeline advance, and the run's estimate of the layout puts the period at 1,325 ps. The run on commit 78b4d1c, whose post-processing RTL is the same, met with +272.6 ps and no endpoint under 167 ps, so the margin of this cone moves by more than 230 ps between runs. A writer stall formed a cycle ahead from the queue counts, with a queue entry of slack for it, would take this cone apart, and it has not been built. One run's margin is not a bound. Commit 78b4d1c registers post-processing's pixel ready behind a two-entry input buffer. Before it, the run on commit 708fb09 had +78.8 ps and 537 endpoints under 167 ps, all in the drain checker's output registers (``u_drain.u_out.out_acc_r`` and its neighbours), whose enable followed post-processing's pixel ready. 525 started at the counts of post-processing's residual queues and 12 at the scratchpad's read skid registers. On the worst of them synthesis drove a queue count through one small inverter with a fan-out of 44 (298 ps). The run on commit 580f372, whose RTL differed only in the activation fetch lane's wrap flags, met with +226.9 ps and no endpoint under 167 ps, so the margin of that cone moved by more than 140 ps between runs. The 20 worst paths of the run on commit 78b4d1c all start at the writer's ``mid_last_r`` in post-processing, which synthesis drives through one small inverter with a fan-out of 33 (252 ps), and run through the pipeline advance into the enables of post-processing's lanes. No path of the drain checker is among them. The run's own estimate of the layout, which counts wires, the clock tree and port buffers, puts the period at 1,135 ps, with its latest path inside a post-processing lane. Earlier runs of the same target found other paths, each changed in the RTL since. The run on commit 9c2dc6c met the clock with +35.2 ps and had 128 endpoints under 167 ps: 56 behind the depthwise fetch unit's stride flag into layer control, 28 PE product registers behind the INT4 flag of the PE's control hop, and 41 in post-processing. The run on commit 0862dee missed by 196.8 ps, with 138 endpoints below zero behind the read pointer of the DMA's store group queue. The run on commit f3d0547's parent missed by 22.9 ps at post-processing's next residual position, where synthesis had shared one adder between a step and a reposition behind the accept select, and the run on commit f3d0547 met with +143.6 ps but left 14 of the drain checker's output registers under 167 ps behind post-processing's writer stall. Synthesis builds unchanged logic differently from run to run. The DMA path that missed by 196.8 ps on commit 0862dee had met with more than 167 ps on commit 9c2dc6c with the same RTL. The slack comes from the synthesis timing report, which takes the clock as ideal and each wire by its fan-out, and the full-size design has not been placed.
 
