@@ -121,6 +121,7 @@ module chw_safety
   logic                                            active_r;
   logic                                            abort_nxt;
   logic                                            abort_r;
+  logic                                            pass_ready;
   logic                                            pass_start;
   logic                                            clear;
   logic                                            go;
@@ -207,10 +208,9 @@ module chw_safety
                    && (verdicts == ST_TILE_W'(TILES)) && i_drain_idle && !misr_busy;
 
   // Ask the command processor for the array, and start only once it is granted
-  assign o_st_request = (state_r != PASS_IDLE)
-                     || (pending_r && !i_job_active && i_compute_idle && !(level_r && i_job_queued));
-  assign pass_start = (state_r == PASS_IDLE) && pending_r && !i_job_active && i_compute_idle
-                   && !(level_r && i_job_queued) && i_st_grant;
+  assign pass_ready = pending_r && !i_job_active && i_compute_idle && !(level_r && i_job_queued);
+  assign o_st_request = (state_r != PASS_IDLE) || pass_ready;
+  assign pass_start = (state_r == PASS_IDLE) && pass_ready && i_st_grant;
 
   // Abandon on a rise of the alert level, on a queued job while the level is high, or where the
   // grant or pass-active has gone
