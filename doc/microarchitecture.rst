@@ -1,9 +1,7 @@
 Chindwin-NPU microarchitecture
 ==============================
 
-This document describes the units inside ``chw_top`` and the contracts between them. The shared types are in ``rtl/pkg/chw_pkg.sv``. What is seen from outside is in ``interface.rst``.
-
-The main path runs from the DMA into the scratchpad, then through the tile sequencer, the feeders and their skew lines, the PE array, the drain checker and post-processing, and back into the scratchpad. The dataflow is output-stationary with im2col mapping, after sections 1.2, 2.2 and 2.3 of the article "Systolic array architecture and DNN acceleration: FORTALESA fault-tolerant design analysis".
+The main path of ``chw_top`` runs from the DMA into the scratchpad, then through the tile sequencer, the feeders and their skew lines, the PE array, the drain checker and post-processing, and back into the scratchpad. The dataflow is output-stationary with im2col mapping, after sections 1.2, 2.2 and 2.3 of the article "Systolic array architecture and DNN acceleration: FORTALESA fault-tolerant design analysis". The units share the types of ``rtl/pkg/chw_pkg.sv``, and what you see at the ports and registers is specified in the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -18,32 +16,38 @@ The main path runs from the DMA into the scratchpad, then through the tile seque
      - ``chw_cmd``, ``chw_cmd_fetch``, ``chw_cmd_decode``, ``chw_cmd_mode``
      - Descriptor fetch and validation, job and layer sequencing, mode state machine, abort
    * - DMA
-     - ``chw_dma``
+     - ``chw_dma``, ``chw_dma_rd``, ``chw_dma_wr``, ``chw_dma_burst``, ``chw_dma_funnel``, ``chw_dma_lanes``
      - AXI4 master, descriptor reads, 3-D strided transfers
    * - Scratchpad
-     - ``chw_spad``
-     - 16 SECDED banks, lane arbitration, partial-write read-modify-write, init sweep
+     - ``chw_spad``, ``chw_spad_arb``, ``chw_spad_bank``, ``chw_spad_init``, ``chw_spad_scrub``
+     - 16 SECDED banks, lane arbitration, partial-write read-modify-write, init sweep, scrub
    * - Tile sequencer
      - ``chw_tileseq``
-     - Tile loop, tile tags, issue credits, cursors, per-row im2col bases
+     - Tile loop, tile tags, cursors, per-row im2col bases, tile spans
+   * - Layer control
+     - ``chw_layer_ctl``, ``chw_layer_span``
+     - Layers in flight, issue credits, epochs and floors, drain checker input select, read-after-write check
    * - Feeders
-     - ``chw_feed``
-     - Fetch lanes, padding, INT4 masking, chain lanes, skew lines, parity checks
+     - ``chw_feed``, ``chw_feed_layer``, ``chw_feed_act_lane``, ``chw_feed_wgt_lane``, ``chw_feed_buf``, ``chw_feed_port``, ``chw_feed_route``, ``chw_feed_chain``, ``chw_feed_tag``
+     - Fetch lanes, padding, INT4 masking, mode routing, chain lanes, skew lines, parity checks
    * - PE array
      - ``chw_array``, ``chw_pe``
      - 32x32 PEs on interleaved chains, shadow accumulators, drain chains
    * - Drain checker
-     - ``chw_drain``
+     - ``chw_drain``, ``chw_drain_fill``, ``chw_drain_judge``, ``chw_drain_hold``, ``chw_drain_vote``, ``chw_drain_out``
      - Deskew, compare and vote, hold buffer, retire, credit return, fault events
    * - Post-processing
-     - ``chw_post``
+     - ``chw_post`` and the modules listed under "Post-processing"
      - Bias, requantization, residual, clamp, pooling, writeback
    * - Depthwise engine
-     - ``chw_dw``
+     - ``chw_dw``, ``chw_dw_seq``, ``chw_dw_fetch``, ``chw_dw_stream``, ``chw_dw_lane``
      - Depthwise tile loop, line buffer, 32 lanes of 3x3 MACs, drain-format output
    * - Safety unit
-     - ``chw_safety``
+     - ``chw_safety``, ``chw_safety_gen``, ``chw_safety_misr``, ``chw_safety_rate``, ``chw_safety_steer``
      - Array self-test, fault-rate level, scrub schedule
+   * - Common
+     - ``chw_fifo``, ``chw_skid``, ``chw_keep_reg``, ``chw_sync2``, ``chw_ram_sp``, ``chw_ram_1r1w``, ``chw_secded_enc``, ``chw_secded_dec``
+     - FIFO, skid buffer, register kept apart in synthesis, synchronizer, RAM wrappers, SECDED code
 
 Scratchpad lanes
 ----------------
@@ -52,11 +56,11 @@ Every client reaches the scratchpad through lanes with a valid and ready handsha
 
 A read returns its ``spad_rsp_t`` on the lane at least ``SPAD_RD_LATENCY`` (7) cycles after the handshake cycle. The latency is exactly 7 when the request finds its lane buffer empty and its bank free, and grows by the cycles it waits for its bank. Requests of one lane are granted in order, so responses on one lane come back in request order. A client matches each response to the oldest read it has outstanding and must not count on a fixed latency. A write has no response.
 
-The word address ``addr`` is a 17-bit word index (byte address bits 19:3). Bank = addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12] and row = addr[16:4]. A row at or above 6,144 is out of range: such a read returns ``poison`` set and data zero, such a write is dropped, and both raise ``range_error`` in ``o_ecc_event``.
+The word address ``addr`` is a 17-bit word index (byte address bits 19:3). Bank = addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12] and row = addr[16:4]. A row at or above 6,144 is out of range. Such a read returns ``poison`` set and data zero, such a write is dropped, and both raise ``range_error`` in ``o_ecc_event``.
 
 A write with ``mask`` = 0xFF stores the word. A write with another non-zero mask is a read-modify-write that holds its bank from the read to the write. Where that read finds an uncorrectable word, the merged word is stored with the check bits of the merged data XORed with a fixed double-error syndrome, so that it keeps reading as uncorrectable. A read returns corrected data, ``parity`` (bit i is the even parity of byte i of the returned data) and ``poison`` for an uncorrectable word.
 
-Each bank serves one access per cycle, granted round robin among the lanes whose oldest buffered request targets it. The oldest buffered request of a lane waits at most until every other lane has been granted once by its bank, and a partial write holds the bank for four cycles. A scrub access is granted only in a cycle in which no lane requests the bank, unless the scrub has waited past its bound (see "Scrub"), in which case the bank takes no lane request until the scrub is granted. No lane accepts a request before the init sweep has ended.
+Each bank serves one access per cycle, granted round robin among the lanes whose oldest buffered request targets it. The oldest buffered request of a lane waits at most until every other lane has been granted once by its bank, and a partial write ahead of it takes four cycles of the bank, its grant and three cycles of hold. A scrub access is granted only in a cycle in which no lane requests the bank, unless the scrub has waited past its bound (see "Scrub engine"), in which case the bank takes no lane request until the scrub is granted. No lane accepts a request before the init sweep has ended.
 
 A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_dma_lanes_empty`` and ``o_pwr_lanes_empty`` are high when no request of the DMA lanes or of the post-processing write lanes waits in its lane buffers. The DMA finishes a transfer, and post-processing a layer, only once its own lanes are empty, so that every later request sees their writes. ``o_pwr_grant`` has one bit per post-processing write lane, high in the cycle in which the bank grants the lane's oldest buffered write. Post-processing counts these grants to find when every write of a tile has taken effect.
 
@@ -113,7 +117,7 @@ Scrub engine
 
 A step scrubs one row in each of the 16 banks. One step timer and one row counter serve all banks, and each bank keeps a pending bit for the current step. The timer restarts at each step start, and the next step starts when the timer has reached the interval and every pending bit is clear. The row counter starts at row 0 after reset and wraps after row 6,143, where ``o_scrub_sweep`` pulses as the last pending bit clears. Scrubbing starts once the init sweep has ended.
 
-Each bank has one scrub request register with its row. When the request is free, the bank takes the head of its queue of corrected-read rows, or the pending step, or nothing. After a queued row it takes the pending step next, so a step waits behind at most one queued word. The bank reports every corrected lane read (not partial writes or scrubs) five cycles after its grant, and the engine appends the row unless it is already in the queue or in the request register. A row that arrives at a full queue is dropped.
+Each bank has one scrub request register with its row. When the request is free, the bank takes the head of its two-entry queue of corrected-read rows, or the pending step, or nothing. After a queued row it takes the pending step next, so a step waits behind at most one queued word. The bank reports every corrected lane read (not partial writes or scrubs) five cycles after its grant, and the engine appends the row unless it is already in the queue or in the request register. A row that arrives at a full queue is dropped.
 
 A scrub grant enters the bank as a partial write with an empty byte mask, so it is a locked read-modify-write that holds the bank for the three cycles from its read to its write slot. The bank writes the word back only when the decoder found an error, with a fresh code for a corrected word and the poison encoding for an uncorrectable one. Its event reaches ``o_ecc_event`` and ``o_ecc_count`` like that of a lane read, but it has no response.
 
@@ -130,7 +134,7 @@ The command processor reads descriptors through the DMA's read engine with a ``f
 
 While a self-test pass holds ``i_job_block`` high and a job waits in the queue, the command processor reads the first descriptors of that job (up to its four descriptor slots) without taking it. The job is taken as usual once ``i_job_block`` falls, and it starts from the slots already filled, so the first layer starts without a descriptor read over the bus. Where the job at the head of the queue changes before the take (a queue flush and a new push), the descriptors read ahead are dropped once their beats have returned, and the new job is read. A read error while reading ahead also drops them, and the job then reads its descriptors again after the take, where the error aborts it in the usual way. ``PERF_JOB_CYCLES`` of a job read ahead counts from its take.
 
-A transfer is an ``xfer_t`` handed over with valid and ready. The DMA runs one transfer at a time and pulses ``o_xfer_done`` once per transfer with an ``xfer_result_t``. ``error`` reports a bus error with the address and response of the first failing burst. ``poison`` reports an uncorrectable scratchpad word read by a store, with the scratchpad byte address in ``addr``. While ``i_stop`` is high the DMA issues no new burst. ``o_idle`` is high when no burst is outstanding on the bus. A transfer paused by ``i_stop`` therefore reads as idle, so that the block can be reset after a stop. A fetch whose request was accepted still returns all its beats.
+A transfer is an ``xfer_t`` handed over with valid and ready. The DMA runs one transfer at a time and pulses ``o_xfer_done`` once per transfer with an ``xfer_result_t``. ``error`` reports a bus error with the address and response of the first failing burst. ``poison`` reports an uncorrectable scratchpad word read by a store, with the scratchpad byte address in ``addr``. While ``i_stop`` is high the DMA issues no new burst. ``o_idle`` is registered. It is high when no burst is outstanding on the bus and either ``i_stop`` is high or no transfer or descriptor fetch is in progress. A transfer paused by ``i_stop`` therefore reads as idle once its bursts have completed, so that the block can be reset after a stop. A fetch whose request was accepted still returns all its beats.
 
 Compute layers
 --------------
@@ -161,7 +165,7 @@ A layer that starts while another one is in flight takes at least the tile mode 
 
 ``o_layer_abort`` cancels both layers on a job abort. It stops tile issue, and tiles already issued run through the array and the drain checker. The command processor frees both contexts and waits until ``i_compute_idle`` is high before it completes the aborted job. The completion record of an uncorrectable tile names the layer of that tile, whose context comes on ``i_escalate_ctx`` with ``i_uncorrectable``.
 
-A poison abort names the layer whose read found the word. Each compute unit raises ``o_poison_ctx``, one bit per context, with ``o_poison`` and holds both until the abort. The feeder carries the context of every read from its fetch lane through the read lane's request queue and response tracking, post-processing takes the context that was active in the cycle the response arrived, and the depthwise fetch keeps the context in the beat record of each read. ``chw_top`` ORs the three into ``i_poison_ctx``, and the command processor names the older busy context among those flagged. An out-of-range access names the oldest layer in flight, because the scratchpad's ``range_error`` carries no context and reaches the command processor before the poisoned response of the read reaches any compute unit's report.
+A poison abort names the layer whose read found the word. Each compute unit raises ``o_poison_ctx``, one bit per context, with ``o_poison`` and holds both until the abort. The feeder carries the context of every read from its fetch lane through the read lane's request queue and response tracking, post-processing takes the context that was active in the cycle the response arrived (it switches context only with no read outstanding, so this is the reading layer), and the depthwise fetch keeps the context in the beat record of each read. ``chw_top`` ORs the three into ``i_poison_ctx``, and the command processor names the older busy context among those flagged. An out-of-range access names the oldest layer in flight, because the scratchpad's ``range_error`` carries no context and reaches the command processor before the poisoned response of the read reaches any compute unit's report.
 
 Tiles
 -----
@@ -172,9 +176,9 @@ Row r of a tile is output pixel p = ``pixel_base + r``, at (oy, ox). Its row bas
 
 The sequencer holds the constants of two layer contexts, loaded from ``i_cfg`` in the cycle of ``i_start`` into the context that ``i_start_ctx`` names, and never reads ``i_cfg`` afterwards. Three setup cycles follow the start, in which the padding offsets are taken from the input base. One generator walks the tiles of one context at a time and reads that context's constants. Every tile carries its context in ``tag.ctx``, its mode in ``tag.mode`` and the epoch on ``i_epoch`` in the cycle it is taken. Sequence numbers count per context from each start.
 
-Beside each tile the sequencer drives the byte spans that layer control needs for its read-after-write check. ``o_read_lo`` and ``o_read_hi`` span every activation byte the tile can read: from the higher of its lowest row base and ``IN_BASE`` to its highest row base plus (KH - 1) x ``IN_ROW_PITCH`` + (KW - 1) x ``IN_PITCH`` + ``C_IN`` - 1. ``o_write_lo`` and ``o_write_hi`` span its output pixels from the lowest output address to the highest plus the pixel's bytes in the output format. A span that passes the top of the address space, or a layer whose padded row bases wrap below address zero, reads the whole space. Both spans are registered with the tile in the output register.
+Beside each tile the sequencer drives the byte spans that layer control needs for its read-after-write check. ``o_read_lo`` and ``o_read_hi`` span every activation byte the tile can read: from the higher of its lowest row base and ``IN_BASE`` to its highest row base plus (KH - 1) x ``IN_ROW_PITCH`` + (KW - 1) x ``IN_PITCH`` + ``C_IN`` - 1. ``o_write_lo`` and ``o_write_hi`` span its output pixels from the lowest output address to the highest plus the pixel's bytes in the output format (``C_OUT`` for INT8, ``C_OUT`` / 2 rounded up for INT4, 4 x ``C_OUT`` for INT32), less one byte. A span that passes the top of the address space, or a layer whose padded row bases wrap below address zero, reads the whole space. Both spans are registered with the tile in the output register.
 
-The row base of a padded position can lie below ``IN_BASE``, but a padded position reads no byte, and every position inside the input lies at or above ``IN_BASE``. Starting the span there matters because tensors are usually placed one after the other: a padded layer whose input follows the older layer's output would otherwise hold its first row of tiles until the older layer has been written, and with it the first tile after a mode change. The start holds only where the row addresses have not wrapped. The walker therefore notes a carry past the top of the address space in its row and pixel input addresses (a row step of ``2 x IN_ROW_PITCH`` at or above 2^20 counts as one), and a tile with such a row keeps its lowest row base as the start.
+The row base of a padded position can lie below ``IN_BASE``, but a padded position reads no byte, and every position inside the input lies at or above ``IN_BASE``. Starting the span there matters because tensors are usually placed one after the other, and a padded layer whose input follows the older layer's output would otherwise hold its first row of tiles until the older layer has been written, and with it the first tile after a mode change. The start holds only where the row addresses have not wrapped. The walker therefore notes a carry past the top of the address space in its row and pixel input addresses (a row step of ``2 x IN_ROW_PITCH`` at or above 2^20 counts as one), and a tile with such a row keeps its lowest row base as the start.
 
 Issue credits
 ~~~~~~~~~~~~~
@@ -190,115 +194,17 @@ Chain lanes and skew
 
 The feeder drives 2N activation chain lanes (``o_act[i][p]``, row i, parity p) and 2N weight chain lanes (``o_wgt[j][p]``, column j, parity p). Activation chain (i, p) passes the PEs (i, j) with j mod 2 = p, and weight chain (j, p) passes the PEs (i, j) with i mod 2 = p, one PE per cycle. Both activation lanes of row i are delayed by floor(i/2) cycles and both weight lanes of column j by floor(j/2), so PE (i, j) sees operand n at cycle n + floor(i/2) + floor(j/2) after it enters unskewed. Each chain lane has its own byte register and skew line (``chw_keep_reg``), including lanes that carry the same byte, so that synthesis cannot merge the copies.
 
-The control flags (``valid``, ``first``, ``last``, ``int4``) travel on the activation lanes with their data. A bubble has ``valid`` low on every lane in the same cycle. A PE accumulates only valid operands, starts its sum on ``first``, and on ``last`` moves the finished sum into its shadow register. During a self-test pass ``i_test`` folds the byte-swapped first product into the upper half of the first sum, and ``i_clear`` empties every PE in one cycle when a pass is abandoned ("Array self-test" in ``interface.rst``). Both are array-wide controls outside the redundancy domain.
+The control flags (``valid``, ``first``, ``last``, ``int4``) travel on the activation lanes with their data. A bubble has ``valid`` low on every lane in the same cycle. A PE accumulates only valid operands, starts its sum on ``first``, and on ``last`` moves the finished sum into its shadow register. The ``first`` select follows the accumulator adder, and the ``int4`` select follows the multiplier, whose INT8 product is kept as one net, so that neither flag drives logic in front of the adder or inside the multiplier. During a self-test pass ``i_test`` folds the byte-swapped first product into the upper half of the first sum by exclusive or, also behind the adder, and ``i_clear`` empties every PE in one cycle in the clear step of a pass and when a pass is abandoned ("Array self-test" in the interface specification). Both reach the PEs through registers of their own for each column and row parity (see "Safety unit").
 
-Mode routing in the feeder: in PERF, activation fetch lane i drives both lanes of row i and weight fetch lane j drives both lanes of column j. In DUAL, weight fetch lane c drives both lanes of columns 2c and 2c+1. In TRIPLE, activation fetch lane r drives both lanes of rows 2r and 2r+1 and weight fetch lane c drives columns 2c and 2c+1. Idle lanes carry zero with ``valid`` low.
+The feeder routes its fetch lanes to the chain lanes by the mode of the tile being fed. In PERF, activation fetch lane i drives both lanes of row i and weight fetch lane j both lanes of column j. DUAL routes the activations in the same way, and weight fetch lane c drives both lanes of columns 2c and 2c + 1. In TRIPLE, activation fetch lane r drives the lanes of rows 2r and 2r + 1 and weight fetch lane c those of columns 2c and 2c + 1, except lanes (2r + 1, 1) and (2c + 1, 1), which pass only the idle PE of each quad and carry zero with ``valid`` low.
+
+Under the unused mode code the route inverts the parity bit of every lane. An upset of the route's mode register (``op_mode_r``) from TRIPLE to that code would otherwise route the activations as in PERF and the weights as in TRIPLE, so that two copies of each output would see the same wrong operand and outvote the third. With the inverted parity the tile fails its parity check and is replayed in its own mode. An upset to another mode code gives the copies of most outputs different operands, so the compare or the vote sees it.
 
 ``i_flush`` clears every chain lane register and skew register and the parity alignment behind them. It is sent only in REGROUP, when the lanes hold bubbles alone, so that no upset bit planted in a skew register before the regroup can reach a PE afterwards. ``o_chain_empty`` is registered and is high when the feeder holds no tile, its fetch lanes and read lanes hold no word, and the last operand fed has left the longest skew line. It is low from the cycle after a tile is taken.
 
 The feeder pushes a ``tile_tag_t`` to the drain checker once per tile, after the tile's last operand has passed the lane parity checks, with ``parity_error`` set where any lane found one.
 
 The feeder keeps the derived constants of both layer contexts (``chw_feed_layer``, one per context), computed in about KW + KH + 4 cycles after ``i_start`` from the ``i_cfg`` of that cycle. Each activation fetch lane reads the constants of the context of the tile it walks and loads those of the next tile's context when it moves on, so the next layer's first tile is fetched while the older layer's last tile is fed. A lane is often handed the next tile while it still walks the current one, so every step inside a tile, the wraps of the word and kernel column counts included, reads the constants of the walked tile's context, and only the load of a new tile reads those of the next one. Each lane asserts that its last-word, last-column and last-row flags match the counts of the walked layer. The feed control and the weight lanes read the context of the tile being fed and of the tile waiting, in the same way. ``o_tile_ready`` stays low from a start until both contexts hold their constants, which takes far less than the sequencer needs for its first tile. An operand enters the chain lanes only while ``i_release`` is high.
-
-Pixels to post-processing
--------------------------
-
-The drain checker sends one output pixel per handshake: a ``pix_hdr_t`` with the tag, the tile row ``index`` and ``tile_last`` on the tile's final pixel, and one accumulator per channel lane of the band. Pixels of a tile come in increasing row order, only rows below ``tag.pixels``, and tiles in issue order. Lanes at or above ``tag.channels`` are don't care. Where two layers are in flight, every tile of the older layer comes before any tile of the newer one, and ``tag.ctx`` names the layer context of each pixel. A restarted layer sends its tiles again from its first tile, whose ``pixel_base`` and ``band_base`` are both zero.
-
-``o_pix_ready`` of post-processing is a register. It is high while post-processing's input buffer has a free entry, and it does not depend on the pixel offered or on post-processing's stalls in that cycle. The drain checker holds a pixel and its accumulators stable until it is taken.
-
-Re-tiling and rewind
---------------------
-
-The sequencer keeps two cursors. The issue cursor is the first tile that the feeder has not yet taken, and the retire cursor is the oldest tile that has been taken and not yet retired. A cursor holds the channel base of its band, the band width (N or N/2), which half of a split band it is in, the first pixel of the tile, and the restart pixel of any half still pending. Beside the pixel index it keeps the stepped output position, input position and addresses of that pixel, so that generation can resume there without a multiply. The sequencer records the cursor of every tile it issues in a history of ``HOLD_SLOTS`` entries, and ``i_retire`` removes the oldest one. Each entry holds a credit, so the history cannot overflow.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Event
-     - Source cursor
-     - Effect
-   * - Mode rise (``i_mode`` above the layer's current mode)
-     - Issue cursor
-     - Tiles not yet taken are dropped and generated again in the new geometry. A tile taken in the same cycle keeps the old mode.
-   * - ``i_rewind``
-     - Retire cursor
-     - The epoch increments, every tile not yet taken and the history are dropped, and tiles are generated again in the current mode. Sequence numbers continue.
-   * - ``i_restart``
-     - First tile of the ``i_restart_ctx`` layer
-     - The layer's history entries are dropped and its tiles are generated again from the first tile. A tile of the older layer that is not yet taken is generated again first.
-   * - ``i_abort``
-     - None
-     - Tiles not yet taken are dropped and both layers end.
-
-Each history entry carries the context of its tile. A rewind re-enters the context of the retire cursor's entry. Where that is the older of two layers in the sequencer, the newer layer is generated again from its first tile once the older one has been generated to its end, because its tiles behind the failing one are dropped by epoch. A restart names the newest layer, whose entries are the youngest in the history, so it moves the history's write pointer back by that layer's entries. Where a restart and a rewind into the same layer meet, the restart wins. A mode rise applies to every layer in flight, re-tiles from the issue cursor, and regenerates the newer layer from its first tile where the issue cursor is still in the older one.
-
-While ``i_issue_hold`` is high, ``o_tile_valid`` is low, and generation, rises and rewinds go on behind it. In the hold, the rise and the rewind, ``o_tile_valid`` can fall without a handshake. A tile taken in the cycle of a rewind carries the old epoch, so the drain checker discards it. Where ``i_retire`` and ``i_rewind`` arrive in the same cycle, the retire is applied first and the rewind goes to the next oldest tile. A rewind needs at least one tile that has been taken and not retired. Mode falls are ignored inside a layer.
-
-Split bands
-~~~~~~~~~~~
-
-When a rise narrows the tiles from N to N/2 channels while the cursor is at pixel p of band [c0, c0 + N), the band is split in two halves. The lower half [c0, c0 + N/2) runs from p to the last pixel, and then the upper half [c0 + N/2, c0 + N) runs from its restart pixel p to the last pixel. Pixels before p were already covered by full-width tiles. The following bands are N/2 wide from pixel 0. A rise from DUAL to TRIPLE keeps the width, changes only the rows per tile, and splits nothing. The tag's ``band_base`` and ``band_width`` describe the tile's own channels, so the upper half's tiles carry c0 + N/2 and N/2.
-
-The restart pixel belongs to the cursor, not to the current mode, and it is saved with both cursors. A second rise inside the lower half must leave it at p. Otherwise the upper half would start at the pixel of the second rise and skip the pixels between. After a rewind, the retire cursor brings back the restart pixel that was valid when its tile was issued, and the regenerated tiles take the upper half from that pixel. Where a rewind lands on a full-width tile and the current mode is narrower, the band is split at that tile's pixel by the same rule. In general, every pending group of a band keeps its own restart pixel in both cursors, and each remaining sub-band starts from its group's restart pixel after any rise or rewind. The array's narrowest tile is N/2 channels, so a band has at most one pending group. The depthwise engine splits down to 8 channels and needs one restart pixel per pending 8-channel group.
-
-For example, take the 3x3, 64-to-64-channel layer with 28x28 outputs in PERF, with 784 pixels and tiles of 32 pixels. A rise to DUAL while tile 5 (pixels 160 to 191) is being fed lets tile 5 finish in PERF and splits band 0 at pixel 192. Channels 0 to 15 then run from pixel 192 in tiles of 32 pixels. A rise to TRIPLE at pixel 480 continues channels 0 to 15 in tiles of 16 pixels, while channels 16 to 31 still start at pixel 192. Band 1 (channels 32 to 63) then runs as two 16-channel bands from pixel 0 in TRIPLE.
-
-End of a layer
-~~~~~~~~~~~~~~
-
-``o_issue_done`` has one bit per context. A bit rises when the feeder takes the layer's last tile, or after an abort, and stays high until the next start in that context. A rewind into the layer, a rewind into the older layer and a restart lower it again until the regenerated last tile is taken. A context stays in use until its last tile has been taken and every tile of it has retired, and ``o_idle`` is high when neither context is in use. ``i_retire`` and ``i_rewind`` are ignored while the sequencer is idle, so the tiles of an aborted layer can drain normally. A layer must not start into a context that is still in use.
-
-Layer overlap
--------------
-
-Two compute layers can be in flight: the retiring (older) layer, whose last tiles are still in the feeder, array, depthwise engine, drain checker or post-processing, and the issuing (newest) layer. ``chw_layer_ctl`` in the top holds what the units need to share between them: for each context whether a layer is in flight, its engine, its layer id and its whole-layer byte spans, the one credit pool, the shared epoch with one floor per context, the checker's input select and the read-after-write check. It takes ``o_layer_start``, ``o_layer_ctx``, ``o_layer_cfg``, ``o_layer_restart`` and ``o_layer_abort`` from the command processor and gives it ``i_issue_done``, the issue-done level of the newest layer's engine.
-
-The number of contexts is the package constant ``LAYER_CTXS``, which sizes every per-context register and vector in the units, and a stored or carried context index, ``tag.ctx`` included, has the package type ``ctx_t``. The units order their contexts as older and newer, and the command processor gives them out in turn, so the constant must stay 2.
-
-Tiles enter the drain checker in issue order across the two layers, and every tile of the older layer is issued before any tile of the newer one. Within one engine the engine keeps this order itself. Across the engines the following signals keep it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Signal
-     - High while
-   * - ``i_may_issue`` of an engine
-     - no older layer on the other engine has tiles left to issue. For the tile sequencer behind a depthwise layer, also once the checker's input select has left the depthwise engine, so that the feeder never holds a tile that waits for its release while a mode change waits for the feeder in DRAIN.
-   * - ``i_credit_ok`` of an engine
-     - the pool holds a credit, the write records have room, and the engine is the one that issues (the older layer's engine until it has issued its last tile, then the newer one's)
-   * - ``i_release`` of an engine
-     - the drain checker's input select is on that engine
-   * - ``o_check_dw`` (input select)
-     - on the depthwise engine. It switches to the engine of the oldest layer whose last tile has not yet entered the checker, once the engine it leaves is quiet: the depthwise engine with its ``o_chain_empty`` high for one cycle, the feeder with its ``o_chain_empty`` high for 2N + 8 cycles.
-
-The feeder feeds an operand only with ``i_release`` high, and the depthwise engine starts a tile's stream only with it. The select switches only when the engine it leaves is empty, so release never falls inside a tile.
-
-The two directions wait for different times, because the engines report empty at different points. The depthwise engine's ``o_chain_empty`` rises only after its last result has left its drain lanes (N + 8 cycles after its stream stops), so nothing of it is left to reach the checker. Once the select is on the array, the feeder releases its first operand at the earliest in the same cycle, and the array's first result reaches the checker max(K, 32) + 3 cycles or more after that. The results of the depthwise engine's last tile left before the switch, so the two tiles are more than N cycles apart and the checker's spacing holds. One registered cycle of ``o_chain_empty`` is therefore enough. The feeder's ``o_chain_empty`` rises once its last operand has left the skew lines, while the array's last results are still on their way out of the drain lanes (3N/2 cycles after the last operand at row 0, as "Drain timing" gives). The 2N + 8 cycles after it are a margin that covers that drain and the checker's spacing before the depthwise engine's first result, and the assertions below check it in every run.
-
-``chw_top`` asserts in every run that the engine the select does not name drives no valid drain lane (``a_unselected_array_empty`` and ``a_unselected_dw_empty``), so a switch that came too early and lost a result fails the run. The drain checker's own assertions catch two tiles less than N cycles apart. Behind a ``DWCONV`` layer the tile sequencer still issues nothing until the select has left the depthwise engine, which keeps the rule that design review R30 relies on. A layer's last tile counts as entered when its tag, with ``layer_last`` set and an epoch not older than its context's floor, reaches the checker. A floor raise of the context clears that again.
-
-The epoch increments on every rewind, every restart and every depthwise cancel, and engines stamp their tiles with ``o_epoch``. The drain checker drops a tile whose epoch is older than the floor of its context, modulo 2^EPOCH_W, with at most 2^(EPOCH_W - 1) increments outstanding. A rewind raises both floors to the new epoch, a restart raises the floor of its own context, and a depthwise cancel raises the floor of the newer layer where the cancelling depthwise layer is the older one and the newer one runs on the array. A layer start sets its context's floor to the current epoch. While a self-test pass runs, the top drives both floors half the epoch range behind the newest self-test tag, because self-test tags count their tiles in the epoch field.
-
-A mode change takes effect on the engine of the newest layer. The top gives the command processor that engine's ``o_chain_empty`` as ``i_chain_empty`` and sends ``o_flush`` to that engine only, so DRAIN never waits for the older layer's tiles on the other engine, which finish in their own mode. Where both layers run on one engine, DRAIN waits for both, as they share the chain lanes.
-
-``o_retire`` and ``o_rewind`` of the drain checker go to the engine of the tile's context. A rewind into the older layer restarts the newer layer where it runs on the other engine (``i_restart``), and the sequencer handles a newer layer of its own as described in "Re-tiling and rewind". ``o_layer_restart`` of the command processor goes to the engine of ``o_restart_ctx``, and a depthwise cancel restarts a newer layer on the array.
-
-Read-after-write check
-~~~~~~~~~~~~~~~~~~~~~~
-
-Layer control keeps a write record of each issued tile, in issue order: its context and the byte span it will write. The tile sequencer and the depthwise engine give the spans of their own tiles, and a tile of a pooled layer is recorded with an empty span, since the pooled outputs are covered below. A record is retired by ``o_retire`` and freed by post-processing's ``o_tile_written``, one per retired tile in tile order. A rewind drops every record not yet retired, and a restart or cancel drops those of the tiles it cancels, youngest first. The records have room for 2 x ``HOLD_SLOTS`` tiles, and no credit is granted without room.
-
-The whole-layer spans of each context are computed after its start by shift-and-add multipliers over 12 cycles: the output tensor from ``OUT_BASE`` to the last pixel's address plus its bytes, the weights from ``WGT_BASE`` over ``C_OUT`` x ``WGT_PITCH`` bytes and the parameter table over 32 + 16 x ``C_OUT`` bytes. A span past the top of the address space is clamped to it.
-
-A tile of the newer layer is offered only while its engine's ``i_read_ok`` is high. Layer control registers one ``i_read_ok`` for each engine from the tile in that engine's output register, with its own comparators on every record, and clears it where any of these meets a pending write of the older layer:
-
-* the tile's read span and the span of any record of the older layer not yet freed;
-* for a pooled older layer, the tile's read span and the span from ``o_pool_pending_lo`` (or ``OUT_BASE`` while ``o_pool_pending_valid`` is low) to the end of its output tensor;
-* the newer layer's weight or parameter span and the older layer's output span, or a newer layer with a residual input, whose address is read from the parameter table and so is not known to layer control;
-* any case in which the spans of either layer are still being computed.
-
-The older layer's pending writes only shrink while the newer one issues, so a result computed a cycle before the offer is safe. The sequencer offers no tile in the cycle after it loads its output register, which gives the check its cycle. The depthwise engine registers its spans one cycle after the load, and offers no tile in the two cycles after it. Every check ends with ``i_layer_done`` of the older layer. Assertions in layer control check that no tile of the newer layer is taken while its read span meets a pending write record of the older layer.
 
 Drain timing
 ------------
@@ -353,17 +259,24 @@ The hold buffer is N/4 two-port RAMs (``chw_ram_1r1w``), each holding the eight 
 
 The checker judges a tile with ``parity_error`` as soon as its tag is present and it is the oldest tile held, without waiting for its results, since no result can change that verdict. Its results are dropped as they drain. A mismatch sets the expected epoch to the tile's epoch plus one. Until a tile of that epoch or a later one arrives, tiles of an earlier epoch are dropped. At any other time the checker adopts the epoch of the tile it judges, so an epoch bump by a layer replay needs no signal. ``o_retire`` and ``o_rewind`` never pulse in the same cycle.
 
-Each layer context also has an epoch floor, ``i_epoch_floor[ctx]``, from the layer control block. A tile whose epoch is older than the floor of its ``tag.ctx`` is dropped as in the first row of the table. Epochs compare modulo 2^``EPOCH_W``: epoch e is older than floor f when (e - f) mod 2^``EPOCH_W`` is at least 2^(``EPOCH_W`` - 1), so the floor must stay less than half the range behind every tile in flight. A rewind raises both floors and a layer restart raises only the restarting context's floor, so a restart drops the restarting layer's tiles and keeps those of the other layer, whatever their epoch rule says. The floors do not change the expected epoch.
+Each layer context also has an epoch floor, ``i_epoch_floor[ctx]``, from layer control (see "Layer overlap"). A tile whose epoch is older than the floor of its ``tag.ctx`` is dropped as in the first row of the table. Epochs compare modulo 2^``EPOCH_W``, and epoch e is older than floor f when (e - f) mod 2^``EPOCH_W`` is at least 2^(``EPOCH_W`` - 1), so the floor must stay less than half the range behind every tile in flight. A rewind raises both floors and a layer restart raises only the restarting context's floor, so a restart drops the restarting layer's tiles and keeps those of the other layer, whatever their epoch rule says. The floors do not change the expected epoch.
 
 ``o_retire_ctx``, ``o_rewind_ctx`` and ``o_escalate_ctx`` come from one register and carry the judged tile's ``tag.ctx``. They are valid in the cycle of ``o_retire``, ``o_rewind`` and ``o_escalate``. The fault record takes its layer id from ``i_layer_id[tag.ctx]``.
 
 A tile's credit returns once its results have all drained and it has been dropped, or once post-processing has accepted its last pixel. For a tile with few pixels the credit can wait for the end of the drain. ``i_abort`` can be a single-cycle pulse or a level. While it is high and for 3N + 8 cycles after it falls, every tile held or received is dropped with its credit, pixels already in the output registers are withdrawn, and no verdict is reported. This covers every result still inside the array when the feeder flushes. After that time a sweep frees each slot still occupied, one per cycle with a credit. Such a slot holds results whose tag the feeder flushed, or a tag whose results never came. The sweep then lines up the slot pointers again. A tile that the feeder flushes before either its tag or its results reach the checker gets no credit from the checker. ``o_idle`` is high when no tile is held, draining or awaiting its tag or results, and no abort or sweep is in progress.
 
-A mismatch or a parity error starts the recovery described in "Mode changes". The hold buffer error counts are kept inside the checker and have no port yet.
+A mismatch or a parity error starts the recovery described in "Mode changes". The hold buffer error counts are kept inside the checker and have no port.
 
-``i_clear`` empties the checker when a self-test pass is abandoned. In the cycle after it every slot, ring pointer, pending verdict, attempt count, row strobe, output stage and verdict register is clear, and an abort window or sweep in progress has ended. Nothing that the checker held produces a credit, retire, rewind or fault event, so ``i_clear`` is only used while the self-test owns the array and the checker. The array must be cleared in the same cycle, because results still on the drain lanes after ``i_clear`` would start a new tile. The hold buffer keeps its words, which later tiles overwrite. ``i_clear`` does not move the expected epoch.
+``i_clear`` empties the checker in the clear step of a self-test pass and when a pass is abandoned. In the cycle after it every slot, ring pointer, pending verdict, attempt count, row strobe, output stage and verdict register is clear, and an abort window or sweep in progress has ended. Nothing that the checker held produces a credit, retire, rewind or fault event, so ``i_clear`` is only used while the self-test owns the array and the checker. The array must be cleared in the same cycle, because results still on the drain lanes after ``i_clear`` would start a new tile. The hold buffer keeps its words, which later tiles overwrite. ``i_clear`` does not move the expected epoch.
 
-Tiles from the array and the depthwise engine, of either layer, share the spacing rule above: the results of two tiles reach the checker at least N cycles apart. The capture stage asserts that no two of the three tile-finding lanes are live between two row steps of a draining tile, and the hold buffer asserts that no two column pairs of one RAM write in the same cycle. Between them they catch a tile that follows the previous one by less than N cycles.
+Tiles from the array and the depthwise engine, of either layer, share the spacing rule above, so the results of two tiles reach the checker at least N cycles apart. The capture stage asserts that no two of the three tile-finding lanes are live between two row steps of a draining tile, and the hold buffer asserts that no two column pairs of one RAM write in the same cycle. Between them they catch a tile that follows the previous one by less than N cycles.
+
+Pixels to post-processing
+-------------------------
+
+The drain checker sends one output pixel per handshake: a ``pix_hdr_t`` with the tag, the tile row ``index`` and ``tile_last`` on the tile's final pixel, and one accumulator per channel lane of the band. Pixels of a tile come in increasing row order, only rows below ``tag.pixels``, and tiles in issue order. Every tile must have at least one pixel, because the checker's readout moves past a committed slot only when the slot's read ends. The tile sequencer and the depthwise sequencer assert this, and self-test tiles have 16 or 32 pixels. Lanes at or above ``tag.channels`` are don't care. Where two layers are in flight, every tile of the older layer comes before any tile of the newer one, and ``tag.ctx`` names the layer context of each pixel. A restarted layer sends its tiles again from its first tile, whose ``pixel_base`` and ``band_base`` are both zero.
+
+``o_pix_ready`` of post-processing is a register, gated only by the abort. It is high while post-processing's input buffer has a free entry, and it does not depend on the pixel offered or on post-processing's stalls in that cycle. The drain checker holds a pixel and its accumulators stable until it is taken.
 
 Post-processing
 ---------------
@@ -435,7 +348,7 @@ Contexts
 
 The pipeline holds the pixels of one context at a time, and every stage reads the settings of that active context. A head pixel whose ``tag.ctx`` differs from the active context, or whose context was started since the pipeline last switched to it, waits until the pipeline, the row-step multiplier and the parameter loader are empty. The pipeline then switches: it forgets its parameter slots, computes the output row step and, for a residual layer, reads the residual header and computes the residual row step, and then takes the pixel. A switch therefore costs the pipeline depth plus the setup steps once per layer. The first tile of a restarted layer, which arrives behind other pixels of the same context, takes a switch too, because its first pixel could otherwise read the line buffer column that the pixel ahead of it writes in the same cycle.
 
-Pooling needs no clearing at a layer start. A window is computed only where the output position is at least the window size minus one in both directions, and all its rows and columns come from pixels of the same execution of the layer, which arrive before it in raster order. A layer that starts behind another therefore leaves the other's open rows alone, and a restarted layer reads only what it has written again. Lanes outside a tile's band are never written, as before, so a split band keeps the other lanes' rows.
+Pooling needs no clearing at a layer start. A window is computed only where the output position is at least the window size minus one in both directions, and all its rows and columns come from pixels of the same execution of the layer, which arrive before it in raster order. A layer that starts behind another therefore leaves the other's open rows alone, and a restarted layer reads only what it has written again. Lanes outside a tile's band are never written, so a split band keeps the other lanes' rows.
 
 ``o_poison`` is held until the next switch of the pipeline or an abort. ``o_poison_ctx`` is held with it and marks the context that was active when the poisoned residual or parameter word arrived.
 
@@ -451,12 +364,196 @@ Pooled rows pending
 
 ``o_pool_pending_lo[ctx]`` is the byte address of the first pooled output row whose bytes are not all written, and ``o_pool_pending_valid[ctx]`` is high from the start of a pooled layer in that context until its done pulse. Every pending pooled byte lies at or above the address. It is ``OUT_BASE`` at the start and whenever the layer's first tile enters again. While a tile of a band other than the last is written, later bands still have to write every pooled row, so the address returns to ``OUT_BASE``. In the last band (``band_base + band_width`` at least ``C_OUT``), a written tile completes every output row before its last pixel, and its own row when that pixel ends it. Each completed row that ends a pooling window completes one pooled row, and the address steps by ``OUT_ROW_PITCH`` for it, one row per cycle. The address can trail the writes but never passes an unwritten pooled byte.
 
+Layer overlap
+-------------
+
+Two compute layers can be in flight: the retiring (older) layer, whose last tiles are still in the feeder, array, depthwise engine, drain checker or post-processing, and the issuing (newest) layer. ``chw_layer_ctl`` in the top holds what the units need to share between them: for each context whether a layer is in flight, its engine, its layer id and its whole-layer byte spans, the one credit pool, the shared epoch with one floor per context, the checker's input select and the read-after-write check. It takes ``o_layer_start``, ``o_layer_ctx``, ``o_layer_cfg``, ``o_layer_restart`` and ``o_layer_abort`` from the command processor and gives it ``i_issue_done``, the issue-done level of the newest layer's engine.
+
+The number of contexts is the package constant ``LAYER_CTXS``, which sizes every per-context register and vector in the units, and a stored or carried context index, ``tag.ctx`` included, has the package type ``ctx_t``. The units order their contexts as older and newer, and the command processor gives them out in turn, so the constant must stay 2.
+
+Tiles enter the drain checker in issue order across the two layers, and every tile of the older layer is issued before any tile of the newer one. Within one engine the engine keeps this order itself. Across the engines the following signals keep it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - High while
+   * - ``i_may_issue`` of an engine
+     - no older layer on the other engine has tiles left to issue. For the tile sequencer behind a depthwise layer, also once the checker's input select has left the depthwise engine, so that the feeder never holds a tile that waits for its release while a mode change waits for the feeder in DRAIN.
+   * - ``i_credit_ok`` of an engine
+     - the pool holds a credit, the write records have room, and the engine is the one that issues (the older layer's engine until it has issued its last tile, then the newer one's)
+   * - ``i_release`` of an engine
+     - the drain checker's input select is on that engine
+   * - ``o_check_dw`` (input select)
+     - on the depthwise engine. It switches to the engine of the oldest layer whose last tile has not yet entered the checker, once the engine it leaves is quiet: the depthwise engine with its ``o_chain_empty`` high for one cycle, the feeder with its ``o_chain_empty`` high for 2N + 8 cycles.
+
+The feeder feeds an operand only with ``i_release`` high, and the depthwise engine starts a tile's stream only with it. The select switches only when the engine it leaves is empty, so release never falls inside a tile.
+
+The two directions wait for different times, because the engines report empty at different points. The depthwise engine's ``o_chain_empty`` rises only after its last result has left its drain lanes (see "Stream, lanes and drain format"), so nothing of it is left to reach the checker. Once the select is on the array, the feeder releases its first operand at the earliest in the same cycle, and the array's first result reaches the checker max(K, 32) + 3 cycles or more after that. The results of the depthwise engine's last tile left before the switch, so the two tiles are more than N cycles apart and the checker's spacing holds. One registered cycle of ``o_chain_empty`` is therefore enough. The feeder's ``o_chain_empty`` rises once its last operand has left the skew lines, while the array's last results are still on their way out of the drain lanes (3N/2 cycles after the last operand at row 0, as "Drain timing" gives). The 2N + 8 cycles after it are a margin that covers that drain and the checker's spacing before the depthwise engine's first result, and the assertions below check it in every run.
+
+``chw_top`` asserts in every run that the engine the select does not name drives no valid drain lane (``a_unselected_array_empty`` and ``a_unselected_dw_empty``), so a switch that came too early and lost a result fails the run. The drain checker's own assertions catch two tiles less than N cycles apart. A layer's last tile counts as entered when its tag, with ``layer_last`` set and an epoch not older than its context's floor, reaches the checker. A floor raise of the context clears that again.
+
+The epoch increments on every rewind, every restart and every depthwise cancel, and engines stamp their tiles with ``o_epoch``. The drain checker drops a tile whose epoch is older than the floor of its context, modulo 2^EPOCH_W (see "Drain timing"), so at most 2^(EPOCH_W - 1) - 1 increments may come between the issue of a tile and its arrival at the checker. A rewind raises both floors to the new epoch, a restart raises the floor of its own context, and a depthwise cancel raises the floor of the newer layer where the cancelling depthwise layer is the older one and the newer one runs on the array. A layer start sets its context's floor to the current epoch. While a self-test pass runs, the top drives both floors half the epoch range behind the newest self-test tag, because self-test tags count their tiles in the epoch field.
+
+A mode change takes effect on the engine of the newest layer. The top gives the command processor that engine's ``o_chain_empty`` as ``i_chain_empty`` and sends ``o_flush`` to that engine only, so DRAIN never waits for the older layer's tiles on the other engine, which finish in their own mode. Where both layers run on one engine, DRAIN waits for both, as they share the chain lanes.
+
+``o_retire`` and ``o_rewind`` of the drain checker go to the engine of the tile's context. A rewind into the older layer restarts the newer layer where it runs on the other engine (``i_restart``), and the sequencer handles a newer layer of its own as described in "Re-tiling and rewind". ``o_layer_restart`` of the command processor goes to the engine of ``o_restart_ctx``, and a depthwise cancel restarts a newer layer on the array.
+
+Read-after-write check
+~~~~~~~~~~~~~~~~~~~~~~
+
+Layer control keeps a write record of each issued tile, in issue order: its context and the byte span it will write. The tile sequencer and the depthwise engine give the spans of their own tiles, and a tile of a pooled layer is recorded with an empty span, since the pooled outputs are covered below. A record is retired by ``o_retire`` and freed by post-processing's ``o_tile_written``, one per retired tile in tile order. A rewind drops every record not yet retired, and a restart or cancel drops those of the tiles it cancels, youngest first. The records have room for 2 x ``HOLD_SLOTS`` tiles, and no credit is granted without room.
+
+The whole-layer spans of each context are computed after its start by shift-and-add multipliers over 12 cycles: the output tensor from ``OUT_BASE`` to the last pixel's address plus its bytes, the weights from ``WGT_BASE`` over ``C_OUT`` x ``WGT_PITCH`` bytes and the parameter table over 32 + 16 x ``C_OUT`` bytes. A span past the top of the address space is clamped to it.
+
+A tile of the newer layer is offered only while its engine's ``i_read_ok`` is high. Layer control registers one ``i_read_ok`` for each engine from the tile in that engine's output register, with its own comparators on every record, and clears it where any of these meets a pending write of the older layer:
+
+* the tile's read span and the span of any record of the older layer not yet freed;
+* for a pooled older layer, the tile's read span and the span from ``o_pool_pending_lo`` (or ``OUT_BASE`` while ``o_pool_pending_valid`` is low) to the end of its output tensor;
+* the newer layer's weight or parameter span and the older layer's output span, or a newer layer with a residual input, whose address is read from the parameter table and so is not known to layer control;
+* any case in which the spans of either layer are still being computed.
+
+The older layer's pending writes only shrink while the newer one issues, so a result computed a cycle before the offer is safe. The sequencer offers no tile in the cycle after it loads its output register, which gives the check its cycle. The depthwise engine registers its spans one cycle after the load, and offers no tile in the two cycles after it. Every check ends with ``i_layer_done`` of the older layer. Assertions in layer control check that no tile of the newer layer is taken while its read span meets a pending write record of the older layer.
+
+Depthwise engine
+----------------
+
+The depthwise engine ``chw_dw`` computes ``DWCONV`` layers. It has its own tile sequencer (``chw_dw_seq``), a fetch unit on the engine's four scratchpad lanes (``chw_dw_fetch``), a line buffer, a window stream (``chw_dw_stream``) and 32 MAC lanes (``chw_dw_lane``). Its results and tags enter the drain checker in place of the array's, so compare, vote, hold, replay, escalation and post-processing work as for a convolution. The drain checker's retire and rewind pulses of the engine's own tiles come to ``i_retire`` and ``i_rewind``.
+
+Lanes and tiles
+~~~~~~~~~~~~~~~
+
+A depthwise tile is a run of up to R output pixels of one output row for W channels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - R x W
+     - Lanes of channel m
+     - Drain lanes of pixel r, channel m
+   * - PERF
+     - 32 x 32
+     - m
+     - (column m, parity r mod 2)
+   * - DUAL
+     - 32 x 16
+     - m, m + 16
+     - (2m, r mod 2), (2m + 1, r mod 2)
+   * - TRIPLE
+     - 16 x 8
+     - m, m + 8, m + 16
+     - (2m, 0), (2m + 1, 0), (2m, 1)
+
+Lane copy k of a channel drives the drain lane of copy k. In TRIPLE, lanes 24 to 31 are idle, and the drain lanes of the geometry's channels 8 to 15 carry zero with ``valid`` high, so that every lane of the mode's geometry is live. The three copies of geometry channel c (8 to 15) take their valid bits from three lanes of three control copies: (2c, 0) from lane 2c, (2c + 1, 0) from lane 2c + 1, and (2c, 1) from the DUAL delay line tap of lane c, which has the same delay. Rows at or beyond ``tag.pixels`` carry zero with ``valid`` high in every mode.
+
+The sequencer walks bands of 32 channels (outer loop) and, inside a band, output pixels in raster order. Each band is four groups of 8 channels, and each group keeps its own restart walker (output position, input and output addresses). A tile takes the lowest group that has pixels left and as many groups as the mode's width covers, from that group's walker. A mode rise therefore needs no split step: the next tile is formed from the issue cursor in the new mode, and the groups not covered keep their restart walkers. A second rise inside a split band leaves the pending groups where they were, so no pixel is skipped or repeated. Tiles formed from a rewound or cancelled cursor are marked cold, so that the fetch unit does not trust the line buffer.
+
+Layer contexts and issue
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine holds two layer contexts. ``i_start`` copies the fields of ``i_cfg`` that the sequencer, the fetch unit and the stream need into the registers of context ``i_start_ctx``, and every later step reads them by the ``ctx`` field of its tile's tag. The sequencer issues every tile of the older layer before the first tile of the newer one. A layer's first tile is formed from its context once the older layer's cursor has issued its last tile, and two cycles after its start, when the row offsets of the context are ready.
+
+A tile is issued when the fetch unit takes it. Issue needs ``i_credit_ok``, ``i_may_issue`` and ``i_read_ok`` high and ``i_issue_hold`` low, and it pulses ``o_credit_take``. The tag carries ``i_epoch`` of that cycle and a sequence number that counts from zero in each context. The issue cursor of every issued tile is kept with its context in a history of ``HOLD_SLOTS`` entries, oldest first. ``o_issue_done`` is high once the newest layer has issued its last tile, and a layer's context is free once its last tile has retired.
+
+.. list-table:: Events that move the issue cursor
+   :header-rows: 1
+
+   * - Event
+     - Cursor
+     - Tiles taken back
+   * - ``i_rewind``
+     - The oldest tile not retired, and the newer layer from its first tile where that tile belongs to the older layer
+     - Every tile that waits fetched or is being fetched, with their credits on ``o_credit_cancel``
+   * - ``i_restart``
+     - The newest layer's first tile, after any tile of the older layer still to issue
+     - As for a rewind. The history keeps only the older layer's tiles.
+   * - Mode rise (first cycle of ``i_issue_hold``, or ``i_mode`` above the tile mode)
+     - The oldest tile taken back, and the newer layer from its first tile where that tile belongs to the older layer
+     - Every tile that waits fetched or is being fetched, with their credits on ``o_credit_cancel`` and a pulse on ``o_cancel``
+   * - ``i_abort``
+     - None. Both contexts are freed.
+     - Every tile, with no credit returned
+
+A tile taken back never reaches the drain checker, and the streaming tile always finishes. In the cycle of such an event the fetch unit takes no tile and the stream starts none. The mode of each context starts at ``i_mode`` and rises with it, so tiles issued again after a cancel use the new mode.
+
+For the read-after-write check of layer overlap, the sequencer drives the byte spans of the tile in its output register, registered one cycle after the tile is loaded. Both spans are computed from the tile's first window position and the mode's run R (32 pixels, or 16 in TRIPLE), so a shorter tile at the end of a row gets the spans of a full run. The read span of a run of 32 covers 34 input columns at stride 1 and 65 at stride 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Span
+     - From
+     - To
+   * - ``o_read_lo``, ``o_read_hi``
+     - the higher of ``IN_BASE`` and the address of the tile's first window position (y0, xs), padding positions included, plus its first channel
+     - 2 x ``IN_ROW_PITCH`` + ((R - 1) x stride + 2) x ``IN_PITCH`` bytes further, plus 8 bytes for each channel word of the tile, less one byte
+   * - ``o_write_lo``, ``o_write_hi``
+     - the output address of the tile's first pixel
+     - the last byte of the pixel R - 1 pixels further, (R - 1) x ``OUT_PITCH`` plus the pixel's bytes in the output format, less one byte
+
+The read span starts no lower than ``IN_BASE``, as for an array tile. Only a tile whose first window position is padded (y0 or xs below zero) can have its first address below ``IN_BASE``, and the fetch unit reads no word for a padded row or column, so such a tile reads no byte below ``IN_BASE``. Without this start a padded layer whose input follows the older layer's output would hold its first tiles until the older layer had been written. The compare with ``IN_BASE`` is made in the same registered cycle as the span's end, in parallel with its adder. A layer whose padded origin (``IN_BASE`` less the top and left padding offsets) lies below address zero, and a read span that passes the top of the address space, read the whole space. A write span past the top ends there. The extents are derived at the layer start, and the origin check in the first setup cycle.
+
+Line buffer and fetch
+~~~~~~~~~~~~~~~~~~~~~
+
+The line buffer holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. A word holds one column of all four slots, and the write mask selects the slot of the row being written. Even and odd columns sit in two ``chw_ram_1r1w`` instances of 128 words of 1,024 bits, so that a stride-2 step reads two columns in one cycle. Each lane copy has its own bytes in every word.
+
+The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. Only rows and columns inside the input are read. A padded row or column reads no word, and the stream puts ``PAD_VALUE`` in its place. A pixel of the band is one to four words, one on each scratchpad lane, so the fetch brings in at most one input pixel of the band per cycle. At stride 2, where each output row needs two new input rows of twice its width, the fetch rather than the stream sets the rate. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
+
+Up to two tiles wait fetched or are being fetched. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits. Where tiles are taken back, the fetch unit empties its queue and beat order in one cycle and drops the responses of reads still in flight, as after an abort.
+
+The fetch unit plans the offered tile one cycle before it takes it: the rows and columns it reads, the line buffer slots it reads and writes, its row pass and whether it needs new weights. The plan is registered, so the fetch unit's ready, and with it the sequencer's credit take and layer control's write record, waits only on the compare of the planned write slots with the slots still to be read. The plan is formed from the tile in the sequencer's output register, which does not change in the two settle cycles after a load. A plan formed in a cycle that takes a tile, clears the queue, flushes or starts a layer is not used, and ready then waits one cycle. Inside a layer the sequencer offers no tile within three cycles of a take, so this costs no cycle there. An assertion checks that every tile taken has the plan that its own fields and the fetch unit's state give in the cycle it is taken.
+
+Stream, lanes and drain format
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stream starts a tile once its fetch is complete and ``i_release`` is high, and runs one step per cycle (every other cycle in TRIPLE). Step 0 loads the first columns and the weights, and each further step shifts one column (stride 1) or two columns (stride 2) into every lane's window and produces one pixel. Every tile runs 32 pixel steps (16 in TRIPLE), and steps beyond ``tag.pixels`` produce zero. A tile that continues the previous tile of its output row in the same band and mode skips step 0, because the window already holds its first columns and the lanes hold its weights. Tiles therefore leave 32 cycles apart inside a row and 33 cycles apart at a row start, and a row of 56 output pixels takes 65 cycles. An abort clears the stream control and the lane registers ahead of the delay lines.
+
+The stream's step control forks into eight copies, one for each lane quarter and lane parity, and each copy has its own two register stages (``chw_keep_reg``) to the lanes. The copies of one output (lanes m, m + 16 in DUAL and m, m + 8, m + 16 in TRIPLE) sit in different quarters, and lanes 0 and 1, which drive two of the three drain lanes that find a tile, differ in parity. One upset of a produce, mode, step or address bit therefore reaches one copy of an output, and one of the three start lanes.
+
+Each lane registers its window, multiplies the nine taps, adds the three products of each kernel row and then the three row sums. An even pixel waits one cycle for its odd neighbour, and the pair enters a delay line in which each pixel keeps its own valid and mode bits. In PERF and DUAL the two pixels of lane 0 drive two of the three drain lanes that find a tile, so one upset in the delay line reaches at most one of them. The delay line's tap for each mode gives the drain cycle D + 2 * floor(r/2) + floor(c/2) of the array's drain law. D is 10 cycles after the tile's first step. The tag is sent to the drain checker two cycles after the first step.
+
+``o_chain_empty`` is high when no tile is being fetched or waits, the stream has no step in the lanes, and the last result of the streamed tiles has left the drain lanes (N + 8 cycles after the last step leaves the lane pipeline). ``i_issue_hold`` holds tile issue, and ``i_flush`` clears the window and product registers and the line buffer and weight state.
+
+Fault injection points
+~~~~~~~~~~~~~~~~~~~~~~
+
+Paths are relative to ``chw_top``, for lane l from 0 to 31 and control copy k from 0 to 7. Lane l takes control copy 2 * floor(l / 8) + (l mod 2). The control copies are ``chw_keep_reg`` instances, and their state is the register ``q_r`` inside.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Path
+     - Width
+   * - Window, byte kh * 3 + kw
+     - ``g_dw.u_dw.g_lane[l].u_lane.win_r``
+     - 72
+   * - Weights, byte kh * 3 + kw
+     - ``g_dw.u_dw.g_lane[l].u_lane.wgt_r``
+     - 72
+   * - Products, 16 bits per tap
+     - ``g_dw.u_dw.g_lane[l].u_lane.prod_r``
+     - 144
+   * - Result
+     - ``g_dw.u_dw.g_lane[l].u_lane.acc_r``
+     - 32
+   * - Step control at the RAM port, one ``dw_ctl_t``
+     - ``g_dw.u_dw.u_stream.g_ctl_copy[k].u_ctl_read.q_r``
+     - 29
+   * - Step control at the lanes, one ``dw_ctl_t``
+     - ``g_dw.u_dw.u_stream.g_ctl_copy[k].u_ctl_lane.q_r``
+     - 29
+
+A flipped window or weight bit spoils the outputs of one lane copy until the register is reloaded, and a flipped product or result bit spoils one output of one copy. A flipped control bit spoils the step of the four lanes of its copy in that cycle, and a flipped step, clear or weight load bit leaves their windows or weights wrong until the next tile that loads them.
+
 Mode changes
 ------------
 
 The command processor keeps the tile mode that the feeders were last given in one register and drives it on ``o_tile_mode``. The effective mode is the highest of the floor mode, the alert level, ``i_policy_mode`` (the fault level that the safety unit derives from the recent mismatch rate), and the ``MIN_MODE`` and escalation fault level of each layer in flight. At the start of a layer with nothing in flight the tile mode is set to the floor mode, alert level, policy mode and ``MIN_MODE`` of the new layer. While layers are in flight, a rise of the effective mode above the tile mode is taken through the mode state machine below, and ``o_tile_mode`` changes only in its REGROUP state. The tile mode never falls while a layer is in flight.
 
-The alert level is ``ALERT_MODE`` while the synchronized alert is high and for ``ALERT_HOLDOFF`` cycles after it falls. Each layer context has its own escalation fault level. An escalation from the drain checker comes with ``i_escalate_ctx``, the context of the failing tile, and raises that context's level, which lasts until that layer is written, across a layer replay. A layer that started while the level was set keeps its tile mode after the level ends. ``STATUS.EFF_MODE`` shows the effective mode.
+The alert level is ``ALERT_MODE`` while the synchronized alert is high and for ``ALERT_HOLDOFF`` cycles after it falls. Each layer context has its own escalation fault level. An escalation from the drain checker comes with ``i_escalate_ctx``, the context of the failing tile, and raises that context's level, which lasts until that layer is written, across a layer replay. A layer that started while the level was set keeps its tile mode after the level ends. ``STATUS.EFF_MODE`` shows the effective mode from a register, one cycle after the state machine sees a rise of the floor, alert or policy level, and two cycles after an escalation, whose context level is registered first.
 
 Mode state machine
 ~~~~~~~~~~~~~~~~~~
@@ -488,8 +585,8 @@ The state machine sits in ``chw_cmd_mode`` and is shown on ``o_mode_state`` (``m
      - Left
    * - RUN
      - low
-     - After reset, at a layer start, from RESUME, and in the cycle after the layer leaves its run (done, abort)
-     - To QUIESCE in the cycle after the effective mode is seen above ``o_tile_mode`` while a layer runs
+     - After reset, from RESUME, and in the cycle after the last layer in flight leaves its run (done, abort)
+     - To QUIESCE in the cycle after the effective mode is seen above ``o_tile_mode`` while a layer runs, or after a layer start is seen waiting for a higher tile mode
    * - QUIESCE
      - high
      - From RUN or RESUME
@@ -497,7 +594,7 @@ The state machine sits in ``chw_cmd_mode`` and is shown on ``o_mode_state`` (``m
    * - DRAIN
      - high
      - From QUIESCE
-     - To REGROUP in the cycle after ``i_chain_empty`` is seen high. The effective mode of that cycle becomes the new tile mode, or the mode that a layer start asked for since QUIESCE where that is higher, because a depthwise cancel in QUIESCE can take the start's request away until the cancelled tiles are issued again.
+     - To REGROUP in the cycle after ``i_chain_empty`` is seen high, unless an abort cause or the end of the last layer comes in that cycle. The effective mode of that cycle becomes the new tile mode, or the mode that a layer start asked for since QUIESCE where that is higher, because a depthwise cancel in QUIESCE can take the start's request away until the cancelled tiles are issued again.
    * - REGROUP
      - high
      - From DRAIN, with ``o_tile_mode`` already showing the new mode and ``o_flush`` high in its first cycle
@@ -536,8 +633,6 @@ Each state is left within a bound. QUIESCE, REGROUP and RESUME last one cycle. W
      - 18
    * - Total
      - at most one tile time + 78, against a target of one tile time + 100
-
-The worst latency that ``top/alert`` measures in ``make test`` is given in the README.
 
 Layer replay
 ~~~~~~~~~~~~
@@ -609,194 +704,47 @@ Recovery and vote counts
 
 Votes of a tile that is dropped are not counted. The fault record of a parity error has row, column and count zero. The register map has no field for the cause.
 
-Memories
---------
+Re-tiling and rewind
+--------------------
 
-Every memory above 4,096 bits sits behind a RAM wrapper, ``chw_ram_sp`` for one port and ``chw_ram_1r1w`` for one read and one write port. Both read one cycle after the request into a registered output, which holds its word until the next read. A read of a word in the cycle it is written returns undefined data, and ``chw_ram_1r1w`` asserts that no user does it. Where ``CHW_ASAP7_MACROS`` is defined, as in synthesis, each wrapper above 4,096 bits is tiled from the platform's macros and padded to whole macros. Otherwise it is a behavioural array. The two-port wrapper takes ``fakeregfile_32x46`` for up to 32 words, ``fakeregfile_64x64`` for up to 64 and ``fakeregfile_128x64`` beyond, tiled in depth, and passes its bit write mask through to the macros.
-
-.. list-table:: Memories at full size
-   :header-rows: 1
-
-   * - Memory
-     - Wrapper instances
-     - Words x bits each
-     - Macros
-   * - Scratchpad banks
-     - 16 ``chw_ram_sp``
-     - 6,144 x 72
-     - 96 ``fakeram7_2048x39``
-   * - Drain hold buffer
-     - 8 ``chw_ram_1r1w``
-     - 64 x 312
-     - 40 ``fakeregfile_64x64``
-   * - Pooling line buffer
-     - 4 ``chw_ram_1r1w``
-     - 256 x 128
-     - 16 ``fakeregfile_128x64``
-
-The pooling line buffer (``chw_post_line``) keeps two rows of 16 bits per column and lane, for up to 256 columns. Lanes are written through the mask, only where they belong to the band. It is split into quarters of eight lanes because a band is split into sub-bands on quarter boundaries, and the last pixel of one sub-band can write the column that the first pixel of the next reads in the same cycle. Each quarter is read and written only for its own lanes, so that this read and write meet in different RAMs.
-
-Fault injection points
-----------------------
-
-A test can flip bits in the PE registers below by hierarchical path. Paths are relative to ``chw_top``, for PE (i, j) of the array. The operand hop registers are ``chw_keep_reg`` instances, so that synthesis keeps the copies of one output apart, and their state is the register ``q_r`` inside.
+The sequencer keeps two cursors. The issue cursor is the first tile that the feeder has not yet taken, and the retire cursor is the oldest tile that has been taken and not yet retired. A cursor holds the channel base of its band, the band width (N or N/2), which half of a split band it is in, the first pixel of the tile, and the restart pixel of any half still pending. Beside the pixel index it keeps the stepped output position, input position and addresses of that pixel, so that generation can resume there without a multiply. The sequencer records the cursor of every tile it issues in a history of ``HOLD_SLOTS`` entries, and ``i_retire`` removes the oldest one. Each entry holds a credit, so the history cannot overflow.
 
 .. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Path
-     - Width
-   * - Activation byte hop
-     - ``u_array.g_row[i].g_col[j].u_pe.u_act_hop.q_r``
-     - 8
-   * - Weight byte hop
-     - ``u_array.g_row[i].g_col[j].u_pe.u_wgt_hop.q_r``
-     - 8
-   * - Operand flags hop (``valid``, ``first``, ``last``, ``int4`` from bit 3 to bit 0)
-     - ``u_array.g_row[i].g_col[j].u_pe.u_ctrl_hop.q_r``
-     - 4
-   * - Product
-     - ``u_array.g_row[i].g_col[j].u_pe.prod_r``
-     - 16
-   * - Accumulator
-     - ``u_array.g_row[i].g_col[j].u_pe.acc_r``
-     - 32
-
-A flipped hop register passes its wrong byte or flag on to every later PE of its chain, so it spoils one copy of several outputs in a row or a column. A flipped ``last`` or ``valid`` flag can also break the drain timing, which the PE's assertion reports.
-
-Depthwise engine
-----------------
-
-The depthwise engine ``chw_dw`` computes ``DWCONV`` layers. It has its own tile sequencer (``chw_dw_seq``), a fetch unit on the engine's four scratchpad lanes (``chw_dw_fetch``), a line buffer, a window stream (``chw_dw_stream``) and 32 MAC lanes (``chw_dw_lane``). Its results and tags enter the drain checker in place of the array's, so compare, vote, hold, replay, escalation and post-processing work as for a convolution. The drain checker's retire and rewind pulses of the engine's own tiles come to ``i_retire`` and ``i_rewind``.
-
-Lanes and tiles
-~~~~~~~~~~~~~~~
-
-A depthwise tile is a run of up to R output pixels of one output row for W channels.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Mode
-     - R x W
-     - Lanes of channel m
-     - Drain lanes of pixel r, channel m
-   * - PERF
-     - 32 x 32
-     - m
-     - (column m, parity r mod 2)
-   * - DUAL
-     - 32 x 16
-     - m, m + 16
-     - (2m, r mod 2), (2m + 1, r mod 2)
-   * - TRIPLE
-     - 16 x 8
-     - m, m + 8, m + 16
-     - (2m, 0), (2m + 1, 0), (2m, 1)
-
-Lane copy k of a channel drives the drain lane of copy k. In TRIPLE, lanes 24 to 31 are idle, and the drain lanes of the geometry's channels 8 to 15 carry zero with ``valid`` high, so that every lane of the mode's geometry is live. The three copies of geometry channel c (8 to 15) take their valid bits from three lanes of three control copies: (2c, 0) from lane 2c, (2c + 1, 0) from lane 2c + 1, and (2c, 1) from the DUAL delay line tap of lane c, which has the same delay. Rows at or beyond ``tag.pixels`` carry zero with ``valid`` high in every mode.
-
-The sequencer walks bands of 32 channels (outer loop) and, inside a band, output pixels in raster order. Each band is four groups of 8 channels, and each group keeps its own restart walker (output position, input and output addresses). A tile takes the lowest group that has pixels left and as many groups as the mode's width covers, from that group's walker. A mode rise therefore needs no split step: the next tile is formed from the issue cursor in the new mode, and the groups not covered keep their restart walkers. A second rise inside a split band leaves the pending groups where they were, so no pixel is skipped or repeated. Tiles formed from a rewound or cancelled cursor are marked cold, so that the fetch unit does not trust the line buffer.
-
-Layer contexts and issue
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-The engine holds two layer contexts. ``i_start`` copies the fields of ``i_cfg`` that the sequencer, the fetch unit and the stream need into the registers of context ``i_start_ctx``, and every later step reads them by the ``ctx`` field of its tile's tag. The sequencer issues every tile of the older layer before the first tile of the newer one. A layer's first tile is formed from its context once the older layer's cursor has issued its last tile, and two cycles after its start, when the row offsets of the context are ready.
-
-A tile is issued when the fetch unit takes it. Issue needs ``i_credit_ok``, ``i_may_issue`` and ``i_read_ok`` high and ``i_issue_hold`` low, and it pulses ``o_credit_take``. The tag carries ``i_epoch`` of that cycle and a sequence number that counts from zero in each context. The issue cursor of every issued tile is kept with its context in a history of ``HOLD_SLOTS`` entries, oldest first. ``o_issue_done`` is high once the newest layer has issued its last tile, and a layer's context is free once its last tile has retired.
-
-.. list-table:: Events that move the issue cursor
    :header-rows: 1
 
    * - Event
-     - Cursor
-     - Tiles taken back
+     - Source cursor
+     - Effect
+   * - Mode rise (``i_mode`` above the layer's current mode)
+     - Issue cursor
+     - Tiles not yet taken are dropped and generated again in the new geometry. A tile taken in the same cycle keeps the old mode.
    * - ``i_rewind``
-     - The oldest tile not retired, and the newer layer from its first tile where that tile belongs to the older layer
-     - Every tile that waits fetched or is being fetched, with their credits on ``o_credit_cancel``
+     - Retire cursor
+     - The epoch increments, every tile not yet taken and the history are dropped, and tiles are generated again in the current mode. Sequence numbers continue.
    * - ``i_restart``
-     - The newest layer's first tile, after any tile of the older layer still to issue
-     - As for a rewind. The history keeps only the older layer's tiles.
-   * - Mode rise (first cycle of ``i_issue_hold``, or ``i_mode`` above the tile mode)
-     - The oldest tile taken back, and the newer layer from its first tile where that tile belongs to the older layer
-     - Every tile that waits fetched or is being fetched, with their credits on ``o_credit_cancel`` and a pulse on ``o_cancel``
+     - First tile of the ``i_restart_ctx`` layer
+     - The layer's history entries are dropped and its tiles are generated again from the first tile. A tile of the older layer that is not yet taken is generated again first.
    * - ``i_abort``
-     - None. Both contexts are freed.
-     - Every tile, with no credit returned
+     - None
+     - Tiles not yet taken are dropped and both layers end.
 
-A tile taken back never reaches the drain checker, and the streaming tile always finishes. In the cycle of such an event the fetch unit takes no tile and the stream starts none. The mode of each context starts at ``i_mode`` and rises with it, so tiles issued again after a cancel use the new mode.
+Each history entry carries the context of its tile. A rewind re-enters the context of the retire cursor's entry. Where that is the older of two layers in the sequencer, the newer layer is generated again from its first tile once the older one has been generated to its end, because its tiles behind the failing one are dropped by epoch. A restart names the newest layer, whose entries are the youngest in the history, so it moves the history's write pointer back by that layer's entries. Where a restart and a rewind into the same layer meet, the restart wins. A mode rise applies to every layer in flight, re-tiles from the issue cursor, and regenerates the newer layer from its first tile where the issue cursor is still in the older one.
 
-For the read-after-write check of layer overlap, the sequencer drives the byte spans of the tile in its output register, registered one cycle after the tile is loaded. Both spans are computed from the tile's first window position and the mode's run R (32 pixels, or 16 in TRIPLE), so a shorter tile at the end of a row gets the spans of a full run.
+While ``i_issue_hold`` is high, ``o_tile_valid`` is low, and generation, rises and rewinds go on behind it. In the hold, the rise and the rewind, ``o_tile_valid`` can fall without a handshake. A tile taken in the cycle of a rewind carries the old epoch, so the drain checker discards it. Where ``i_retire`` and ``i_rewind`` arrive in the same cycle, the retire is applied first and the rewind goes to the next oldest tile. A rewind needs at least one tile that has been taken and not retired. Mode falls are ignored inside a layer.
 
-.. list-table::
-   :header-rows: 1
+Split bands
+~~~~~~~~~~~
 
-   * - Span
-     - From
-     - To
-   * - ``o_read_lo``, ``o_read_hi``
-     - the higher of ``IN_BASE`` and the address of the tile's first window position (y0, xs), padding positions included, plus its first channel
-     - 2 x ``IN_ROW_PITCH`` + ((R - 1) x stride + 2) x ``IN_PITCH`` bytes further, plus 8 bytes for each channel word of the tile, less one byte
-   * - ``o_write_lo``, ``o_write_hi``
-     - the output address of the tile's first pixel
-     - the last byte of the pixel R - 1 pixels further, (R - 1) x ``OUT_PITCH`` plus the pixel's bytes in the output format, less one byte
+When a rise narrows the tiles from N to N/2 channels while the cursor is at pixel p of band [c0, c0 + N), the band is split in two halves. The lower half [c0, c0 + N/2) runs from p to the last pixel, and then the upper half [c0 + N/2, c0 + N) runs from its restart pixel p to the last pixel. Pixels before p were already covered by full-width tiles. The following bands are N/2 wide from pixel 0. A rise from DUAL to TRIPLE keeps the width, changes only the rows per tile, and splits nothing. The tag's ``band_base`` and ``band_width`` describe the tile's own channels, so the upper half's tiles carry c0 + N/2 and N/2.
 
-The read span starts no lower than ``IN_BASE``, as for an array tile. Only a tile whose first window position is padded (y0 or xs below zero) can have its first address below ``IN_BASE``, and the fetch unit reads no word for a padded row or column, so such a tile reads no byte below ``IN_BASE``. Without this start a padded layer whose input follows the older layer's output would hold its first tiles until the older layer had been written. The compare with ``IN_BASE`` is made in the same registered cycle as the span's end, in parallel with its adder. A layer whose padded origin (``IN_BASE`` less the top and left padding offsets) lies below address zero, and a read span that passes the top of the address space, read the whole space. A write span past the top ends there. The extents are derived at the layer start, and the origin check in the first setup cycle.
+The restart pixel belongs to the cursor, not to the current mode, and it is saved with both cursors. A second rise inside the lower half must leave it at p. Otherwise the upper half would start at the pixel of the second rise and skip the pixels between. After a rewind, the retire cursor brings back the restart pixel that was valid when its tile was issued, and the regenerated tiles take the upper half from that pixel. Where a rewind lands on a full-width tile and the current mode is narrower, the band is split at that tile's pixel by the same rule. In general, every pending group of a band keeps its own restart pixel in both cursors, and each remaining sub-band starts from its group's restart pixel after any rise or rewind. The array's narrowest tile is N/2 channels, so a band has at most one pending group. The depthwise engine splits down to 8 channels and needs one restart pixel per pending 8-channel group.
 
-Line buffer and fetch
-~~~~~~~~~~~~~~~~~~~~~
+For example, take the 3x3, 64-to-64-channel layer with 28x28 outputs in PERF, with 784 pixels and tiles of 32 pixels. A rise to DUAL while tile 5 (pixels 160 to 191) is being fed lets tile 5 finish in PERF and splits band 0 at pixel 192. Channels 0 to 15 then run from pixel 192 in tiles of 32 pixels. A rise to TRIPLE at pixel 480 continues channels 0 to 15 in tiles of 16 pixels, while channels 16 to 31 still start at pixel 192. Band 1 (channels 32 to 63) then runs as two 16-channel bands from pixel 0 in TRIPLE.
 
-The line buffer holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. A word holds one column of all four slots, and the write mask selects the slot of the row being written. Even and odd columns sit in two ``chw_ram_1r1w`` instances of 128 words of 1,024 bits, so that a stride-2 step reads two columns in one cycle. Each lane copy has its own bytes in every word.
+End of a layer
+~~~~~~~~~~~~~~
 
-The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. Only rows and columns inside the input are read. A padded row or column reads no word, and the stream puts ``PAD_VALUE`` in its place. A pixel of the band is one to four words, one on each scratchpad lane. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
-
-Up to two tiles wait fetched or are being fetched. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits. Where tiles are taken back, the fetch unit empties its queue and beat order in one cycle and drops the responses of reads still in flight, as after an abort.
-
-The fetch unit plans the offered tile one cycle before it takes it: the rows and columns it reads, the line buffer slots it reads and writes, its row pass and whether it needs new weights. The plan is registered, so the fetch unit's ready, and with it the sequencer's credit take and layer control's write record, waits only on the compare of the planned write slots with the slots still to be read. The plan is formed from the tile in the sequencer's output register, which does not change in the two settle cycles after a load. A plan formed in a cycle that takes a tile, clears the queue, flushes or starts a layer is not used, and ready then waits one cycle. Inside a layer the sequencer offers no tile within three cycles of a take, so this costs no cycle there. An assertion checks that every tile taken has the plan that its own fields and the fetch unit's state give in the cycle it is taken.
-
-Stream, lanes and drain format
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The stream starts a tile once its fetch is complete and ``i_release`` is high, and runs one step per cycle (every other cycle in TRIPLE). Step 0 loads the first columns and the weights, and each further step shifts one column (stride 1) or two columns (stride 2) into every lane's window and produces one pixel. Every tile runs 32 pixel steps (16 in TRIPLE), and steps beyond ``tag.pixels`` produce zero. A tile that continues the previous tile of its output row in the same band and mode skips step 0, because the window already holds its first columns and the lanes hold its weights. Tiles therefore leave 32 cycles apart inside a row and 33 cycles apart at a row start. An abort clears the stream control and the lane registers ahead of the delay lines.
-
-The stream's step control forks into eight copies, one for each lane quarter and lane parity, and each copy has its own two register stages (``chw_keep_reg``) to the lanes. The copies of one output (lanes m, m + 16 in DUAL and m, m + 8, m + 16 in TRIPLE) sit in different quarters, and lanes 0 and 1, which drive two of the three drain lanes that find a tile, differ in parity. One upset of a produce, mode, step or address bit therefore reaches one copy of an output, and one of the three start lanes.
-
-Each lane registers its window, multiplies the nine taps, adds the three products of each kernel row and then the three row sums. An even pixel waits one cycle for its odd neighbour, and the pair enters a delay line in which each pixel keeps its own valid and mode bits. In PERF and DUAL the two pixels of lane 0 drive two of the three drain lanes that find a tile, so one upset in the delay line reaches at most one of them. The delay line's tap for each mode gives the drain cycle D + 2 * floor(r/2) + floor(c/2) of the array's drain law. D is 10 cycles after the tile's first step. The tag is sent to the drain checker two cycles after the first step.
-
-``o_chain_empty`` is high when no tile is being fetched or waits, the stream has no step in the lanes, and the last result of the streamed tiles has left the drain lanes (40 cycles after the last step leaves the lane pipeline). ``i_issue_hold`` holds tile issue, and ``i_flush`` clears the window and product registers and the line buffer and weight state.
-
-Fault injection points
-~~~~~~~~~~~~~~~~~~~~~~
-
-Paths are relative to ``chw_top``, for lane l from 0 to 31 and control copy k from 0 to 7. Lane l takes control copy 2 * floor(l / 8) + (l mod 2). The control copies are ``chw_keep_reg`` instances, and their state is the register ``q_r`` inside.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Path
-     - Width
-   * - Window, byte kh * 3 + kw
-     - ``g_dw.u_dw.g_lane[l].u_lane.win_r``
-     - 72
-   * - Weights, byte kh * 3 + kw
-     - ``g_dw.u_dw.g_lane[l].u_lane.wgt_r``
-     - 72
-   * - Products, 16 bits per tap
-     - ``g_dw.u_dw.g_lane[l].u_lane.prod_r``
-     - 144
-   * - Result
-     - ``g_dw.u_dw.g_lane[l].u_lane.acc_r``
-     - 32
-   * - Step control at the RAM port, one ``dw_ctl_t``
-     - ``g_dw.u_dw.u_stream.g_ctl_copy[k].u_ctl_read.q_r``
-     - 29
-   * - Step control at the lanes, one ``dw_ctl_t``
-     - ``g_dw.u_dw.u_stream.g_ctl_copy[k].u_ctl_lane.q_r``
-     - 29
-
-A flipped window or weight bit spoils the outputs of one lane copy until the register is reloaded, and a flipped product or result bit spoils one output of one copy. A flipped control bit spoils the step of the four lanes of its copy in that cycle, and a flipped step, clear or weight load bit leaves their windows or weights wrong until the next tile that loads them.
+``o_issue_done`` has one bit per context. A bit rises when the feeder takes the layer's last tile, or after an abort, and stays high until the next start in that context. A rewind into the layer, a rewind into the older layer and a restart lower it again until the regenerated last tile is taken. A context stays in use until its last tile has been taken and every tile of it has retired, and ``o_idle`` is high when neither context is in use. ``i_retire`` and ``i_rewind`` are ignored while the sequencer is idle, so the tiles of an aborted layer can drain normally. A layer must not start into a context that is still in use.
 
 Safety unit
 -----------
@@ -818,6 +766,7 @@ The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate 
      - Fault-rate windows and level
 
 Hand-over of the array
+~~~~~~~~~~~~~~~~~~~~~~
 
 The array belongs to the self-test only while two registers agree, so that no single upset can hand it over during a job. They are kept apart in synthesis as ``chw_keep_reg`` instances and are reset to zero.
 
@@ -843,11 +792,12 @@ The array belongs to the self-test only while two registers agree, so that no si
 
 ``chw_top`` asserts that no feeder lane carries a valid operand, no feeder tag is sent, no job runs and the checker sends no pixel, credit or verdict to the job path while pass-active or grant is set (``a_no_job_tile_in_selftest``), so a job tile is never fed, accumulated or drained while either is set. The assertion fails by design when either register is upset during a job.
 
-A pass starts only while the grant is set, and the command processor sets it only while its ``o_job_active`` is low. It takes no job from the queue while the grant is set. The safety unit requests the array only while the compute units report idle, so the feeder, the array and the checker hold nothing of a job. The request stays high until the pass hands the array back. With the alert level low, ``o_job_block`` goes to ``chw_cmd`` and is high from the start pulse of the control interface until the pass has ended. With it high, a request leaves ``o_job_block`` low, and a pass starts only where ``i_job_queued`` is low as well. The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as ``chw_cmd``, so both see it rise and fall in the same cycle. The control interface drives ``o_job_queued`` high while its job queue holds a job, whether or not the completion queue lets the job be offered.
+A pass starts only while the grant is set, and the command processor sets it only while its ``o_job_active`` is low. It takes no job from the queue while the grant is set. The safety unit requests the array only while the compute units report idle, so the feeder, the array and the checker hold nothing of a job. The request stays high until the pass hands the array back. ``o_job_block`` goes to ``chw_cmd`` and is high while a pass runs. With the alert level low it is also high from a request (a start write, the periodic timer or a pass run again after an abandon) until the pass starts. With the level high a request leaves it low, and a pass starts only where ``i_job_queued`` is low as well. The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as ``chw_cmd``, so both see it rise and fall in the same cycle. It keeps a hold-off counter of its own, and the two counters are not compared. The control interface drives ``o_job_queued`` high while its job queue holds a job, whether or not the completion queue lets the job be offered.
 
 A rise of the alert level, or ``i_job_queued`` with the level high, in any running state takes the pass to ``PASS_ABANDON``. A running pass that finds the grant or its own pass-active register low does the same, because either means that an upset took the array from the pass for a cycle, and the pass then runs again instead of failing. In the next cycle the clear source is set, and one cycle later the agreement stage clears every PE (``i_clear``) and the drain checker, while the safety unit clears its generator's lanes and history. The checker is empty two cycles later. The pass leaves ``PASS_ABANDON`` once the checker reports idle, at least five cycles after the abandon, and hands the array back. The request stays set in ``again_r`` until the alert level is low.
 
 .. list-table:: Pass states
+   :header-rows: 1
 
    * - State
      - Action
@@ -877,9 +827,10 @@ A rise of the alert level, or ``i_job_queued`` with the level high, in any runni
      - Entered from any of the five running states on an abandon. Clear the array, the generator and the checker in the first cycle, then wait four cycles and for the checker to report idle, and mark the status abandoned
      - ``PASS_IDLE``
 
-From ``PASS_FLUSH_IN``, ``PASS_FEED``, ``PASS_CLEAR`` and ``PASS_FINISH`` the pass goes to ``PASS_FLUSH_OUT`` by time-out 3,968 cycles after it started. The flush then takes 3N + 8 cycles of the checker and a few more, so a pass never exceeds 4,096 cycles, which an assertion checks. The unit testbench measures 3,549 cycles for a clean pass and 4,078 for a pass ended by time-out.
+From ``PASS_FLUSH_IN``, ``PASS_FEED``, ``PASS_CLEAR`` and ``PASS_FINISH`` the pass goes to ``PASS_FLUSH_OUT`` on the time-out given in "Failures and time-out". The end flush then takes the checker's 3N + 8 cycles and a few more, which the bound of a pass leaves room for, and an assertion checks the bound.
 
 Pattern and signature hardware
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The generator keeps the last N/2 - 1 unskewed operands, each with its generator states, flags, mode and data indices, and drives the lanes of row i and column j from the operand floor(i/2) and floor(j/2) cycles old. Each lane's byte is a fixed selection of generator bits, so the lane logic is a small multiplexer on the copy's data index. Every lane and the tag leave through registers.
 
@@ -890,7 +841,7 @@ Array self-test
 
 The safety unit tests the PE array and the drain checker between jobs. A pass drives its own operands into the array's chain-lane inputs, in place of the feeder's lanes, and its own tags into the drain checker, in place of the feeder's tags. It then compacts what the drain checker reports into signatures and compares them with constants computed by the reference model. Everything that the signatures depend on is defined below at the array's chain-lane inputs and at the drain checker's outputs, so that you can compute them from the PE arithmetic ("Chain lanes and skew" and "Drain timing") and the drain checker's rules ("Drain timing", "Mode changes") alone. The signatures do not depend on cycle timing.
 
-The definitions hold for the full-size array (N = 32). Registers, start conditions and reporting are specified in ``interface.rst``.
+The definitions hold for the full-size array (N = 32). Registers, start conditions and reporting are specified in the interface specification.
 
 Pass sequence
 ~~~~~~~~~~~~~
@@ -952,8 +903,6 @@ In a build without TRIPLE, a pass runs sub-passes 0 to 2 (tiles 0 to 47) only. T
    * - Tiles 16 to 95 (sub-passes 1 to 5)
      - High
      - Low
-
-A pass whose tiles have not ended 3,968 cycles after it took the array ends by time-out (see "Failures and time-out"), so no pass holds the array for more than 4,096 cycles.
 
 Tiles and tags
 ~~~~~~~~~~~~~~
@@ -1040,7 +989,7 @@ For operand g of tile t, an activation lane of pixel x and copy k carries a(x, D
 Flags and timing
 ~~~~~~~~~~~~~~~~
 
-A tile occupies 33 slots, numbered m = 0 to 32. Slots 0 to 15 carry operands n = 0 to 15, slot 16 is the hold slot, and slots 17 to 32 carry operands n = 16 to 31. Every activation lane that is not idle carries ``valid`` = 1, ``first`` = 1 for n = 0 only, ``last`` = 1 for n = 31 only and ``int4`` = t mod 2 with each operand of tile t, so the odd-numbered tiles of every sub-pass are INT4 tiles. The last operand, n = 31, is a corner pair in place of the generator bytes: every lane that is not idle carries activation byte A_c and weight byte W_c of the table below, with c = t mod 8, so the even (INT8) tiles reach -128 x -128, both mixed-sign extremes and 127 x 127, and the odd (INT4) tiles the same nibble corners. In a build without the INT4 path, every tile carries ``int4`` = 0. In the hold slot every lane carries the bytes of operand n = 16, and every activation lane that is not idle carries ``valid`` = 0, ``first`` = 1, ``last`` = 1 and the tile's ``int4``. A PE must neither accumulate this product nor load its shadow, so a stuck accumulator enable or shadow load shows. Idle activation lanes carry every flag low and idle lanes carry zero in every slot. The skew is the array's own: where slot m of tile t enters unskewed in cycle c_t + m, the activation lanes of row i carry it in cycle c_t + m + floor(i/2) and the weight lanes of column j in cycle c_t + m + floor(j/2). In every other cycle a lane carries zero with every flag low.
+A tile occupies 33 slots, numbered m = 0 to 32. Slots 0 to 15 carry operands n = 0 to 15, slot 16 is the hold slot, and slots 17 to 32 carry operands n = 16 to 31. Every activation lane that is not idle carries ``valid`` = 1, ``first`` = 1 for n = 0 only, ``last`` = 1 for n = 31 only and ``int4`` = t mod 2 with each operand of tile t, so the odd-numbered tiles of every sub-pass are INT4 tiles. The last operand, n = 31, is a corner pair in place of the generator bytes: every lane that is not idle carries activation byte A_c and weight byte W_c of the table below, with c = t mod 8, so the even (INT8) tiles reach -128 x -128, both mixed-sign extremes and 127 x 127, and the odd (INT4) tiles the same nibble corners. In a build without the INT4 path, every tile carries ``int4`` = 0. In the hold slot every lane carries the bytes of operand n = 16, and every activation lane that is not idle carries ``valid`` = 0, ``first`` = 1, ``last`` = 1 and the tile's ``int4``. A PE must neither accumulate this product nor load its shadow, so a stuck accumulator enable or shadow load shows. Because of the hold slot, no unit other than the PEs may read the chain lanes during a pass. Idle activation lanes carry every flag low and idle lanes carry zero in every slot. The skew is the array's own: where slot m of tile t enters unskewed in cycle c_t + m, the activation lanes of row i carry it in cycle c_t + m + floor(i/2) and the weight lanes of column j in cycle c_t + m + floor(j/2). In every other cycle a lane carries zero with every flag low.
 
 .. list-table:: Corner pair of the last operand
    :header-rows: 1
@@ -1077,7 +1026,7 @@ The 33 slots of one tile enter in consecutive cycles, and the generators step on
 
   acc = (p_0 XOR {p_0[7:0], p_0[15:8], 16'h0000}) + p_1 + ... + p_31 (modulo 2^32),
 
-where each p_n is sign-extended to 32 bits and p_0 is taken as a 16-bit two's complement value inside the braces. The exclusive or is the preload of the pass (``i_test``, "Array self-test" in ``interface.rst``). It is absent in sub-pass 0 (t < 16), whose tiles start from p_0 alone, so that a preload stuck on shows too. ``i_test`` rises at the PEs in the cycle after tile 16's first slot is on the activation lanes of row 0, which is before any PE sums that tile's first product and long after the clear step. With ``int4`` = 0 the product of bytes a and w is the signed INT8 product a x w. With ``int4`` = 1 it is a[3:0] x w[3:0] + a[7:4] x w[7:4], each nibble being a signed 4-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports them as "Drain timing" describes. The checker's pixel ready is held high during a pass.
+where each p_n is sign-extended to 32 bits and p_0 is taken as a 16-bit two's complement value inside the braces. The exclusive or is the preload of the pass (``i_test``, "Array self-test" in the interface specification). It is absent in sub-pass 0 (t < 16), whose tiles start from p_0 alone, so that a preload stuck on shows too. ``i_test`` rises at the PEs in the cycle after tile 16's first slot is on the activation lanes of row 0, which is before any PE sums that tile's first product and long after the clear step. With ``int4`` = 0 the product of bytes a and w is the signed INT8 product a x w. With ``int4`` = 1 it is a[3:0] x w[3:0] + a[7:4] x w[7:4], each nibble being a signed 4-bit value. A PE on an idle activation lane accumulates nothing and drains no valid result. The drain checker compares, votes and reports them as "Drain timing" describes. The checker's pixel ready is held high during a pass.
 
 Clear step
 ~~~~~~~~~~
@@ -1131,4 +1080,64 @@ in which element s, ``SELFTEST_SIGNATURE[s]``, is the expected Sig_s, so that th
 Failures and time-out
 ~~~~~~~~~~~~~~~~~~~~~
 
-The first failing sub-pass is the lowest s whose signature differs from its constant. A pixel whose ``seq`` is not below the number of tiles of the pass (96, or 48 without TRIPLE), or a verdict beyond that number, fails the pass. Where the tiles phase has not ended 3,968 cycles after the pass started, the pass is ended as a failure by time-out: the safety unit stops feeding and runs the end flush. Where a pass fails and no sub-pass signature differs, the failing sub-pass is floor(k / 16) of the first tile k without a verdict, or the last sub-pass where every tile has one. A whole pass, from the cycle in which the safety unit takes over the array to the cycle in which it hands it back, takes at most 4,096 cycles.
+The first failing sub-pass is the lowest s whose signature differs from its constant. A pixel whose ``seq`` is not below the number of tiles of the pass (96, or 48 without TRIPLE), or a verdict beyond that number, fails the pass. Where the tiles phase has not ended 3,968 cycles after the pass started, the pass is ended as a failure by time-out, and the safety unit stops feeding and runs the end flush. Where a pass fails and no sub-pass signature differs, the failing sub-pass is floor(k / 16) of the first tile k without a verdict, or the last sub-pass where every tile has one. A whole pass, from the cycle in which the safety unit takes over the array to the cycle in which it hands it back, takes at most 4,096 cycles.
+
+Memories
+--------
+
+Every memory above 4,096 bits sits behind a RAM wrapper, ``chw_ram_sp`` for one port and ``chw_ram_1r1w`` for one read and one write port. Both read one cycle after the request into a registered output, which holds its word until the next read. A read of a word in the cycle it is written returns undefined data, and ``chw_ram_1r1w`` asserts that no user does it. Where ``CHW_ASAP7_MACROS`` is defined, as in synthesis, each wrapper above 4,096 bits is tiled from the platform's macros and padded to whole macros. Otherwise it is a behavioural array. The two-port wrapper takes ``fakeregfile_32x46`` for up to 32 words, ``fakeregfile_64x64`` for up to 64 and ``fakeregfile_128x64`` beyond, tiled in depth, and passes its bit write mask through to the macros.
+
+.. list-table:: Memories at full size
+   :header-rows: 1
+
+   * - Memory
+     - Wrapper instances
+     - Words x bits each
+     - Macros
+   * - Scratchpad banks
+     - 16 ``chw_ram_sp``
+     - 6,144 x 72
+     - 96 ``fakeram7_2048x39``
+   * - Drain hold buffer
+     - 8 ``chw_ram_1r1w``
+     - 64 x 312
+     - 40 ``fakeregfile_64x64``
+   * - Pooling line buffer
+     - 4 ``chw_ram_1r1w``
+     - 256 x 128
+     - 16 ``fakeregfile_128x64``
+   * - Depthwise line buffer
+     - 2 ``chw_ram_1r1w``
+     - 128 x 1,024
+     - 32 ``fakeregfile_128x64``
+
+The pooling line buffer (``chw_post_line``) keeps two rows of 16 bits per column and lane, for up to 256 columns. Lanes are written through the mask, only where they belong to the band. It is split into quarters of eight lanes because a band is split into sub-bands on quarter boundaries, and the last pixel of one sub-band can write the column that the first pixel of the next reads in the same cycle. Each quarter is read and written only for its own lanes, so that this read and write meet in different RAMs.
+
+Fault injection points
+----------------------
+
+A test can flip bits in the PE registers below by hierarchical path. Paths are relative to ``chw_top``, for PE (i, j) of the array. The operand hop registers are ``chw_keep_reg`` instances, so that synthesis keeps the copies of one output apart, and their state is the register ``q_r`` inside.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Path
+     - Width
+   * - Activation byte hop
+     - ``u_array.g_row[i].g_col[j].u_pe.u_act_hop.q_r``
+     - 8
+   * - Weight byte hop
+     - ``u_array.g_row[i].g_col[j].u_pe.u_wgt_hop.q_r``
+     - 8
+   * - Operand flags hop (``valid``, ``first``, ``last``, ``int4`` from bit 3 to bit 0)
+     - ``u_array.g_row[i].g_col[j].u_pe.u_ctrl_hop.q_r``
+     - 4
+   * - Product
+     - ``u_array.g_row[i].g_col[j].u_pe.prod_r``
+     - 16
+   * - Accumulator
+     - ``u_array.g_row[i].g_col[j].u_pe.acc_r``
+     - 32
+
+A flipped hop register passes its wrong byte or flag on to every later PE of its chain, so it spoils one copy of several outputs in a row or a column. A flipped ``last`` or ``valid`` flag can also break the drain timing, which the PE's assertion reports.
