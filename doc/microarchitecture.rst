@@ -497,7 +497,7 @@ The read span starts no lower than ``IN_BASE``, as for an array tile. Only a til
 Line buffer and fetch
 ~~~~~~~~~~~~~~~~~~~~~
 
-The line buffer holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. A word holds one column of all four slots, and the write mask selects the slot of the row being written. Even and odd columns sit in two ``chw_ram_1r1w`` instances of 128 words of 1,024 bits, so that a stride-2 step reads two columns in one cycle. Each lane copy has its own bytes in every word.
+The line buffer holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. A word holds one column of all four slots, and the write mask selects the slot of the row being written. Even and odd columns sit in two ``chw_ram_1r1w`` instances (see "Memories"), so that a stride-2 step reads two columns in one cycle. Each lane copy has its own bytes in every word.
 
 The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. Only rows and columns inside the input are read. A padded row or column reads no word, and the stream puts ``PAD_VALUE`` in its place. A pixel of the band is one to four words, one on each scratchpad lane, so the fetch brings in at most one input pixel of the band per cycle. At stride 2, where each output row needs two new input rows of twice its width, the fetch rather than the stream sets the rate. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
 
@@ -1085,7 +1085,7 @@ The first failing sub-pass is the lowest s whose signature differs from its cons
 Memories
 --------
 
-Every memory above 4,096 bits sits behind a RAM wrapper, ``chw_ram_sp`` for one port and ``chw_ram_1r1w`` for one read and one write port. Both read one cycle after the request into a registered output, which holds its word until the next read. A read of a word in the cycle it is written returns undefined data, and ``chw_ram_1r1w`` asserts that no user does it. Where ``CHW_ASAP7_MACROS`` is defined, as in synthesis, each wrapper above 4,096 bits is tiled from the platform's macros and padded to whole macros. Otherwise it is a behavioural array. The two-port wrapper takes ``fakeregfile_32x46`` for up to 32 words, ``fakeregfile_64x64`` for up to 64 and ``fakeregfile_128x64`` beyond, tiled in depth, and passes its bit write mask through to the macros.
+Every memory above 4,096 bits sits behind a RAM wrapper, ``chw_ram_sp`` for one port and ``chw_ram_1r1w`` for one read and one write port. Both return the word one cycle after the read, and the behavioural array holds it until the next read. A read of a word in the cycle it is written returns undefined data, and ``chw_ram_1r1w`` asserts that no user does it. Where ``CHW_ASAP7_MACROS`` is defined, as in synthesis, the memories are tiled from the platform's macros and padded to whole macros: the single-port wrapper where its depth is a multiple of 2,048 words, and the two-port wrapper above 4,096 bits. Otherwise, and in smaller wrappers, the memory is a behavioural array. The two-port wrapper takes ``fakeregfile_32x46`` for up to 32 words, ``fakeregfile_64x64`` for up to 64 and ``fakeregfile_128x64`` beyond, tiled in depth, and passes its bit write mask through to the macros.
 
 .. list-table:: Memories at full size
    :header-rows: 1
