@@ -653,7 +653,7 @@ The outcome of every event that meets the state machine is given in the interfac
 Assertions and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``chw_cmd_mode`` asserts that each state is left within its bound, that ``o_tile_mode`` changes inside a layer only in REGROUP, that ``i_chain_empty`` is high in REGROUP, and that the hold is high from QUIESCE to the end of REGROUP. The feeder asserts that a flush finds only bubbles in its chain lanes and skew lines, and ``chw_top`` asserts that the sequencer hands over no tile from QUIESCE to the end of REGROUP. ``chw_cmd_mode`` has a cover point for each state and each transition. For layer overlap, ``chw_cmd`` asserts that a layer starts only into a free context and under the start rule above, that contexts alternate, that ``i_layer_done`` names the oldest layer in flight, that a poison report flags only busy contexts, and that a restart names a busy newest context and comes with no abort or start. ``chw_cmd_mode`` asserts that an overlapped start that changes the tile mode comes only at the end of DRAIN, that the tile mode never falls while a layer is in flight, and that a restart comes only with the flush of REGROUP.
+``chw_cmd_mode`` asserts that each state is left within its bound, that ``o_tile_mode`` changes inside a layer only in REGROUP, that ``i_chain_empty`` is high in REGROUP, and that the hold is high from QUIESCE to the end of REGROUP. The feeder asserts that a flush finds only bubbles in its chain lanes and skew lines, and ``chw_top`` asserts that the sequencer hands over no tile from QUIESCE to the end of REGROUP. ``chw_cmd_mode`` has a cover point for each state and each transition. For layer overlap, ``chw_cmd`` asserts that a layer starts only into a free context and under the start rule above, that contexts alternate, that ``i_layer_done`` names the oldest layer in flight, that a poison report flags only busy contexts, and that a restart names a busy context and comes with no abort or start. ``chw_cmd_mode`` asserts that an overlapped start that changes the tile mode comes only at the end of DRAIN, that the tile mode never falls while a layer is in flight, and that a restart comes only with the flush of REGROUP.
 
 Recovery from mismatches
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -749,7 +749,7 @@ End of a layer
 Safety unit
 -----------
 
-The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate level and sets the scrub interval. Its registers are held in the control interface, which also writes the fault record of a failed pass and raises ``MODE_FLOOR``. It has four parts.
+The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate level and sets the scrub interval. Its registers are held in the control interface, which also writes the fault record of a failed pass and raises ``MODE_FLOOR``. It has four parts, and a fifth module, ``chw_safety_steer``, is placed in ``chw_top`` (see "Hand-over of the array").
 
 .. list-table::
    :header-rows: 1
