@@ -3,8 +3,6 @@ Chindwin-NPU interface specification
 
 Chindwin-NPU is a convolution accelerator with one clock and one reset. You program it through 32-bit registers on an AXI4-Lite slave, place jobs made of 64-byte descriptors in system memory, and the block moves tensors between memory and its 768 KiB scratchpad over a 256-bit AXI4 master, computes convolution layers in the scratchpad, and reports each job in a completion queue.
 
-This document specifies what is seen at the ports, in the registers, in the descriptors and in the scratchpad. It is written so that a reference model and a testbench can be built from it alone.
-
 Clock and reset
 ---------------
 
@@ -66,16 +64,16 @@ Ports
 AXI4 master
 ~~~~~~~~~~~
 
-Every burst is INCR (``axburst`` = 1) with 32-byte beats (``axsize`` = 5), 1 to 16 beats long, and never crosses a 4 KiB boundary. Every address is 32-byte aligned. Reads use ARID 0 and writes AWID 0, so responses return in order. At most 32 read bursts and 8 write bursts are outstanding. A write burst is issued only when all of its data is buffered, and its W beats follow in AW order. ``awcache``, ``arcache``, ``awprot`` and ``arprot`` come from the ``AXI_ATTR`` register.
+Every burst is INCR (``axburst`` = 1) with 32-byte beats (``axsize`` = 5), 1 to 16 beats long, and never crosses a 4 KiB boundary. Every address is 32-byte aligned. Reads use ARID 0 and writes AWID 0, so responses return in order. Descriptor reads and transfer reads share the read channel. At most 32 read bursts and 8 write bursts are outstanding. A write burst is issued only when all of its data is buffered, and its W beats follow in AW order. ``awcache``, ``arcache``, ``awprot`` and ``arprot`` come from the ``AXI_ATTR`` register.
 
 Bytes outside the transfer in the first and last beats of a write have their strobes low. Read data outside the transfer is ignored.
 
-A response other than OKAY (SLVERR or DECERR) on any R beat or B response ends the transfer with a bus error. The DMA then issues no further bursts, accepts every outstanding R beat and B response, completes any write burst it has started with every strobe low, and reports the address of the first failing burst and its response in the completion record. The job is aborted.
+A response other than OKAY on any R beat or B response ends the transfer with a bus error. The DMA then issues no further bursts, accepts every outstanding R beat and B response, and completes any write burst it has started with every strobe low. The job is aborted with status ``BUS_ERROR``, and the completion record gives the start address of the first failing burst. The response code itself is not recorded.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
 
-Write address and write data are accepted independently, in any order. One write and one read are handled at a time. A write gets its B response after both its address and data have arrived. A read gets its R response after its address. Reads and writes are independent: where both are accepted in the same cycle, the read returns the value held before that cycle's write.
+Write address and write data are accepted independently, in any order. Address bits 1:0 are ignored. One write and one read are handled at a time. A write gets its B response after both its address and data have arrived. A read gets its R response after its address. Reads and writes are independent: where both are accepted in the same cycle, the read returns the value held before that cycle's write.
 
 An access to an unmapped offset returns SLVERR, and a read of one returns zero. A write to a read-only register is ignored and returns OKAY. On read-write registers the write strobes select the bytes written. A write to an action register (``JOB_PUSH``, ``CPL_POP``, ``FAULT_POP``, and the ``RESUME`` and ``FLUSH`` bits of ``CTRL``) acts if any strobe bit is set.
 
@@ -132,7 +130,7 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``CAPS``
      - RO
      - build
-     - [7:0] array dimension ``N`` (32 in the default build); [8] TRIPLE built; [9] INT4 built; [10] depthwise built; [19:16] hold slots; [23:20] job queue depth (8)
+     - [7:0] array dimension ``N`` (32 in the default build); [8] TRIPLE built; [9] INT4 built; [10] depthwise built; [19:16] hold slots, the most tiles in flight at once (4); [23:20] job queue depth (8)
    * - 0x008
      - ``CTRL``
      - RW
@@ -157,7 +155,7 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``JOB_ADDR_LO``
      - RW
      - 0
-     - [31:0] descriptor address bits 31:0 (bits 5:0 must be zero)
+     - [31:0] descriptor address bits 31:0 (bits 5:0 are ignored)
    * - 0x024
      - ``JOB_ADDR_HI``
      - RW
@@ -177,7 +175,7 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``CPL_INDEX``
      - RO
      - 0
-     - [15:0] index in the job of the descriptor that ended it
+     - [15:0] index in the job of the descriptor that ended it (the last descriptor where the status is ``OK``)
    * - 0x038
      - ``CPL_ADDR_LO``
      - RO
@@ -237,12 +235,12 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``CNT_MISMATCH``
      - RC
      - 0
-     - Mismatching outputs reported in fault records, one plus the further count of each record
+     - Mismatching outputs reported in fault records, one plus the further count of each record, dropped records included
    * - 0x08C
      - ``CNT_VOTE_CORR``
      - RC
      - 0
-     - Outputs corrected by a vote
+     - Outputs corrected by a vote in TRIPLE tiles that are written
    * - 0x090
      - ``CNT_REPLAY``
      - RC
@@ -287,12 +285,12 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``PERF_JOB_CYCLES``
      - RO
      - 0
-     - Cycles of the last completed job, from its first descriptor read request to its completion record
+     - Cycles of the last completed job, from the acceptance of its first descriptor read request to its completion record. Where its first descriptors were read ahead during a self-test pass, counting starts when the job is taken from the queue.
    * - 0x0D4
      - ``PERF_LAYER_CYCLES``
      - RO
      - 0
-     - Cycles of the last compute layer, from its dispatch to its last output write
+     - Cycles of the most recently started compute layer, from its start to its last output write. A layer that is still being written when the next layer starts is not measured.
    * - 0x0E0
      - ``SELFTEST_CTRL``
      - RW
@@ -307,7 +305,7 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``SELFTEST_STATUS``
      - RO
      - 0
-     - [0] ``DONE`` (a pass has ended since reset); [1] ``FAIL`` (the last pass failed); [2] ``RUNNING``; [3] ``TIMEOUT`` (the last pass ended by time-out); [6:4] ``FAIL_SUBPASS`` (first failing sub-pass of the last pass, 0 when it passed); [7] ``ABANDONED`` (the last pass was abandoned, see "Array self-test"); [15:8] passes ended, abandoned passes not counted, saturating at 255
+     - [0] ``DONE`` (a pass has ended since reset); [1] ``FAIL`` (the last pass failed); [2] ``RUNNING``; [3] ``TIMEOUT`` (the last pass ended by time-out); [6:4] ``FAIL_SUBPASS`` (first sub-pass of the last pass whose signature failed, else the sub-pass of its first tile without a result, 0 when it passed); [7] ``ABANDONED`` (the last pass was abandoned, see "Array self-test"); [15:8] passes ended, abandoned passes not counted, saturating at 255
    * - 0x0EC
      - ``SELFTEST_SIG``
      - RO
@@ -339,7 +337,7 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - 0x00000804
      - [7:0] mismatched tiles in one window that raise the fault level to DUAL; [15:8] to TRIPLE; 0 leaves that step off
 
-Access types: RO is read-only, WO is write-only and reads as zero, RW is read-write, W1C clears each bit written as one, and RC is a saturating 32-bit counter that any write clears.
+Access types: RO is read-only, WO is write-only and reads as zero, RW is read-write, W1C clears each bit written as one, and RC is a saturating 32-bit counter that any write clears, whatever its strobes.
 
 ``MODE_FLOOR`` and ``ALERT_MODE`` hold 0 (PERF), 1 (DUAL) or 2 (TRIPLE). A written 3 is stored as 2. In a build without TRIPLE a written 2 or 3 is stored as 1, and ``ALERT_MODE`` resets to 1.
 
@@ -350,7 +348,7 @@ A job is a contiguous array of 64-byte descriptors in memory, starting at a 64-b
 
 The job queue holds 8 jobs. A push is refused when the queue is full or the count is zero. A refused push returns SLVERR, sets ``IRQ_STATUS.QUEUE_REFUSED`` and increments ``CNT_QUEUE_REFUSED``, and the queue is unchanged. A push in the same cycle as the command processor takes a job from a full queue is accepted.
 
-While ``CTRL.ENABLE`` is 1, ``STATUS.INIT_DONE`` is 1 and the block is not halted, the command processor takes the oldest job and runs its descriptors in order. Jobs run one at a time, in queue order. Bits 5:0 of the descriptor address are ignored. It reads descriptors ahead of the one running. A transfer and a compute layer may run at the same time, unless the later descriptor has its wait flag set, in which case it starts only after every earlier descriptor of the job has finished. Two transfers never run at the same time. Two compute layers overlap as described in "Layer overlap" below. Descriptors are started in job order.
+While ``CTRL.ENABLE`` is 1, ``CTRL.STOP`` is 0, ``STATUS.INIT_DONE`` is 1 and the block is not halted, the command processor takes the oldest job and runs its descriptors in order. Jobs run one at a time, in queue order. The command processor reads descriptors ahead, up to five that have not started, in bursts that never cross a 4 KiB boundary. While a self-test pass holds the oldest job back (see "Array self-test"), it can read up to the first five descriptors of that job ahead. Where such a read fails, the job is not aborted then. Its descriptors are read again once the job is taken, and the job aborts on that read if it fails again. A transfer and a compute layer may run at the same time, unless the later descriptor has its wait flag set, in which case it starts only after every earlier descriptor of the job has finished. Two transfers never run at the same time. Two compute layers overlap as described in "Layer overlap" below. Descriptors are started in job order.
 
 When every descriptor has finished, or the job is aborted, the command processor writes a completion record into the 8-entry completion queue and sets ``IRQ_STATUS.JOB_DONE`` (status OK) or ``IRQ_STATUS.JOB_ABORT`` (any other status). A job does not start while the completion queue is full. Read the oldest record from ``CPL_STATUS``, ``CPL_INDEX``, ``CPL_ADDR_LO`` and ``CPL_ADDR_HI``, then write ``CPL_POP``. A pop of an empty queue has no effect.
 
@@ -365,7 +363,7 @@ When every descriptor has finished, or the job is aborted, the command processor
      - Every descriptor finished
    * - 1
      - ``BUS_ERROR``
-     - SLVERR or DECERR on a descriptor read or a transfer. The failing address is the start address of the failing burst. For a descriptor read, the index is that of the first descriptor whose data came back with the error.
+     - A response other than OKAY on a descriptor read or a transfer. The failing address is the start address of the failing burst. For a descriptor read, the index is that of the first descriptor whose data came back with the error.
    * - 2
      - ``POISON``
      - An uncorrectable scratchpad word was read by a compute layer or by a store. The failing address is the scratchpad byte address of the word, a multiple of 8.
@@ -380,9 +378,11 @@ When every descriptor has finished, or the job is aborted, the command processor
      - The self-test failed
    * - 6
      - ``RANGE_ERROR``
-     - A scratchpad access beyond the 768 KiB. The failing address is the scratchpad byte address of the first word found out of range, a multiple of 8.
+     - A scratchpad access beyond the 768 KiB. The failing address is the scratchpad byte address of the first word found out of range, a multiple of 8 (the lowest bank where several are found in one cycle).
 
-An aborted job ends cleanly: no further descriptor starts, transfers in progress end as described for bus errors, and tiles already issued finish or are discarded. Scratchpad and memory contents written by an aborted job are undefined. The block then halts (``STATUS.HALTED``) and starts no job until you write ``CTRL.RESUME``, which lets the queue continue with the next job. ``CTRL.FLUSH`` removes every job that has not started, without completion records. Both may be written at any time. Resume on a block that is not halted has no effect.
+Where several abort causes are found in one cycle, the status is taken from the first of these: a failed transfer (``BUS_ERROR``, or ``POISON`` for a store), a poisoned read by a compute layer, a range error, a third failed attempt of a tile (``MISMATCH``), a failed descriptor read and a descriptor error.
+
+An aborted job ends cleanly: no further descriptor starts, a transfer in progress runs to its end (or, where the transfer itself failed, ends as described for bus errors), outstanding descriptor reads are collected, and tiles already issued finish or are discarded. Scratchpad and memory contents written by an aborted job are undefined. The block then halts (``STATUS.HALTED``) and starts no job until you write ``CTRL.RESUME``, which lets the queue continue with the next job. ``CTRL.FLUSH`` removes every job that has not started, without completion records. Both may be written at any time. Resume on a block that is not halted has no effect.
 
 Layer overlap
 ~~~~~~~~~~~~~
@@ -398,7 +398,7 @@ Every tile of the retiring layer is issued, checked and written before any tile 
 * A mismatch in a tile of the retiring layer replays that tile and every tile issued after it, the issuing layer's tiles included, which are computed again from its first tile.
 * An escalation raises the mode of the failing tile's layer. The fault level lasts until that layer has been written. A layer that started while it was set keeps the tile mode it started with or was raised to.
 * A third failed attempt aborts the job with ``MISMATCH``, and ``CPL_INDEX`` gives the descriptor index of the failing tile's layer. Any other abort (bus error, poison, descriptor error, range error) cancels both layers.
-* A ``POISON`` abort by a compute layer gives in ``CPL_INDEX`` the descriptor index of the layer whose read found the uncorrectable word. Where reads of both layers are found poisoned in the same cycle, it gives the older layer. A ``RANGE_ERROR`` abort during a compute layer gives the oldest layer in flight.
+* A ``POISON`` abort by a compute layer gives in ``CPL_INDEX`` the descriptor index of the layer whose read found the uncorrectable word. Where reads of both layers are found poisoned in the same cycle, it gives the older layer. A ``RANGE_ERROR`` abort while a compute layer is in flight gives the oldest layer in flight, even where a transfer made the access.
 * With ``CTRL.LAYER_REPLAY`` set, a mode rise restarts the issuing layer from its first tile in the new mode. The retiring layer is not restarted and finishes in its own mode.
 
 A layer's outputs are complete when the completion record of its job is written. Where the issuing layer starts with a different tile mode from the retiring layer's last tile, the mode change sequence of "Mode changes" runs between them, so each tile is still computed in one mode.
@@ -413,12 +413,12 @@ Interrupts and error outputs
 
 Each ``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. Where an event and a clearing write meet in one cycle, the bit stays set. ``o_irq`` is registered and follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
 
-``o_err_correctable`` pulses once for every corrected scratchpad read and every output corrected by a vote. ``o_err_uncorrectable`` pulses once for every uncorrectable scratchpad read, every uncorrectable tile and every failed self-test. Where two events of one kind meet in one cycle, the counters count both and the output gives one pulse.
+``o_err_correctable`` pulses once for every corrected scratchpad read and every output corrected by a vote. ``o_err_uncorrectable`` pulses once for every uncorrectable scratchpad read, every uncorrectable tile and every failed self-test. Where two events of one kind meet in one cycle, the counters count both and the output gives one pulse. The vote corrections of one tile are reported together, in one cycle.
 
 Fault records
 ~~~~~~~~~~~~~
 
-Every mismatched tile produces one fault record, for the first drained row of the tile that holds a mismatch. The record holds the tile's mode, layer id and tile sequence number, the tile-local row and column of the first mismatching output in that row, and the count of further mismatching outputs in that row (saturating at 63). A corruption that spans several rows, such as a column of outputs, is therefore reported by its first row alone. Records go into an 8-entry fault queue and set ``IRQ_STATUS.FAULT``. When the queue is full a new record is dropped and counted in ``CNT_FAULT_DROPPED``.
+Every mismatched tile produces one fault record, for the lowest row of the tile that holds a mismatching output. The record holds the tile's mode, layer id and tile sequence number, the tile-local row and column of the first mismatching output in that row, and the count of further mismatching outputs in that row (saturating at 63). A corruption that spans several rows, such as a column of outputs, is therefore reported by its first row alone. A tile that mismatched because its operands failed a parity check has no mismatching output, and its record gives row, column and count zero. Records go into an 8-entry fault queue and set ``IRQ_STATUS.FAULT``. When the queue is full a new record is dropped and counted in ``CNT_FAULT_DROPPED``, and it still sets ``IRQ_STATUS.FAULT`` and counts in ``CNT_MISMATCH``. Tiles of a self-test pass produce no record of this kind.
 
 Descriptors
 -----------
@@ -632,7 +632,7 @@ A scrub read is reported like a client read. A corrected one increments ``CNT_EC
 
 A client read that is corrected queues its word for an early scrub. Each bank has a queue of 2 words. A queued word is scrubbed ahead of the sweep, but a bank never takes two queued words in a row while a sweep step waits in it. A word that is already queued, or whose scrub is waiting for the bank, is not queued again. A corrected read that finds its bank's queue full is not queued. Its word is corrected again, and counted again, on every later read until the sweep reaches it. Partial writes are not queued, since they write a fresh check code themselves.
 
-Scrub accesses have the lowest priority, below every client lane, but they are never starved. A scrub access that has waited 16 cycles for its bank makes the bank refuse every lane until the scrub is granted. A scrub access is therefore granted at most 19 cycles after it is requested, a step's last access is granted at most 42 cycles after the step starts, so the next step starts at least 43 cycles after it, and a sweep ends at most 6,144 x max(I, 43) cycles after its first step starts, whatever the client traffic.
+Scrub accesses have the lowest priority, below every client lane, but they are never starved. A scrub access that has waited 16 cycles for its bank makes the bank refuse every lane until the scrub is granted. A scrub access is therefore granted at most 19 cycles after it is requested, and a step's last access at most 42 cycles after the step starts. The next step then starts at most max(I, 43) cycles after it, and a sweep ends at most 6,144 x max(I, 43) cycles after its first step starts, whatever the client traffic.
 
 .. list-table::
    :header-rows: 1
@@ -690,17 +690,16 @@ Pooling takes full windows only, over the final values of one channel, with wind
 Modes
 -----
 
-Every tile runs in one of three modes. PERF computes a tile of 32 output pixels by 32 output channels with one copy of each output. DUAL computes 32 pixels by 16 channels with two copies of each output and compares them. TRIPLE computes 16 pixels by 16 channels with three copies and takes a bitwise majority vote. The mode of each tile is the highest of the descriptor's ``MIN_MODE``, ``MODE_FLOOR``, the alert level, the fault level and the rate level (see "Fault-rate level"). The alert level is ``ALERT_MODE`` while the synchronized alert is high, and for ``ALERT_HOLDOFF`` cycles after it falls. Results are the same in every mode. The mode is visible in ``STATUS.EFF_MODE`` and in fault records.
+Every tile runs in one of three modes. PERF computes a tile of 32 output pixels by 32 output channels with one copy of each output. DUAL computes 32 pixels by 16 channels with two copies of each output and compares them. TRIPLE computes 16 pixels by 16 channels with three copies and takes a bitwise majority vote. A ``CONV`` tile accumulates K operands per output, where K is ``KH`` x ``KW`` x ``C_IN`` for INT8 and ``KH`` x ``KW`` x ceil(``C_IN`` / 2) for INT4, and it is fed for max(K, 32) cycles. The mode of each tile is the highest of the descriptor's ``MIN_MODE``, ``MODE_FLOOR``, the alert level, the fault level and the rate level (see "Fault-rate level"). The alert level is ``ALERT_MODE`` while the synchronized alert is high, and for ``ALERT_HOLDOFF`` cycles after it falls. Results are the same in every mode. The mode is visible in ``STATUS.EFF_MODE`` and in fault records.
 
-A rise of the mode is taken at the next tile boundary of the running layer, through the mode change sequence described in "Mode changes" below. Tiles already fed finish, are checked and are written in their own mode, and the rest of the layer is tiled in the new geometry. A fall is taken only when the next layer starts. Where ``CTRL.LAYER_REPLAY`` is set when a rise is taken, the layer instead starts again from its first tile in the new mode, so its outputs are written once more. Such a layer must not run in place.
+A rise of the mode is taken at the next tile boundary of the running layer, through the mode change sequence described in "Mode changes" below. Tiles already fed finish, are checked and are written in their own mode, and the rest of the layer is tiled in the new geometry. A fall is taken only when a layer starts with no other layer in flight. A layer that starts while the layer before it is still in flight (see "Layer overlap") never takes a lower tile mode than the one in use, so that a replay that reaches back into the older layer never runs in a lower mode. In a chain of overlapped layers a fall therefore waits for the first layer that starts with nothing in flight, such as a layer with ``WAIT`` or the first layer of the next job. Where ``CTRL.LAYER_REPLAY`` is set when the mode change leaves DRAIN, the layer instead starts again from its first tile in the new mode, so its outputs are written once more. Such a layer must not run in place.
 
 A ``DWCONV`` layer has its own tile geometry: a tile is a run of up to 32 output pixels of one output row for 32 channels in PERF, 32 pixels for 16 channels in DUAL, and 16 pixels for 8 channels in TRIPLE. Bands of channels are taken in order, and each band's pixels in raster order.
-
 
 Replay and escalation
 ~~~~~~~~~~~~~~~~~~~~~
 
-A DUAL tile whose copies differ, a TRIPLE tile whose three copies all differ, and a tile of any mode whose operands failed a parity check are mismatched. A mismatched tile is not written. Each mismatch produces a fault record. The tile and every tile issued after it are computed again, and the outcome depends on the failed attempts at the tile's position:
+A DUAL tile whose copies differ, a TRIPLE tile whose three copies all differ, and a tile of any mode whose operands failed a parity check are mismatched. A mismatched tile is not written. Each mismatch produces a fault record. The tile and every tile issued after it are computed again, and the outcome depends on the failed attempts at the tile's position. The position is the pixels and channels of the failing tile, and its count lasts until every one of its outputs has passed the check, also where the replays cover it with narrower tiles. The block counts one position at a time, so a failure outside the counted position starts a new count at one.
 
 .. list-table::
    :header-rows: 1
@@ -710,13 +709,14 @@ A DUAL tile whose copies differ, a TRIPLE tile whose three copies all differ, an
    * - 1
      - The tile is replayed in the same mode, and ``CNT_REPLAY`` counts it.
    * - 2
-     - The fault level rises one mode above the tile's mode (PERF to DUAL, DUAL to TRIPLE) until the layer ends, the tile is replayed in it, and ``CNT_REPLAY`` and ``CNT_ESCALATE`` count it. A TRIPLE tile is replayed in TRIPLE and no escalation is counted.
+     - The fault level rises one mode above the tile's mode (PERF to DUAL, DUAL to TRIPLE) until the layer ends, the tile is replayed in it, and ``CNT_REPLAY`` and ``CNT_ESCALATE`` count it. A TRIPLE tile is replayed in TRIPLE and no escalation is counted, and so is a DUAL tile in a build without TRIPLE.
    * - 3
      - The tile is uncorrectable. ``CNT_UNCORR_TILE`` counts it, ``o_err_uncorrectable`` pulses, and the job aborts with status ``MISMATCH`` and a failing address of zero.
 
-A TRIPLE output where one copy differs is corrected by the vote, counted in ``CNT_VOTE_CORR`` and reported on ``o_err_correctable``, and the tile is written.
+A TRIPLE output where one copy differs is corrected by the vote, and the tile is written. The corrected outputs of a written tile are counted in ``CNT_VOTE_CORR`` and reported on ``o_err_correctable``. Corrections in a tile that mismatches elsewhere are not counted, since that tile is not written.
 
 Only the outputs that a tile writes take part in the compare and the vote. These are its pixels below the tile's pixel count and its channels below the tile's channel count. The last tile of a band can have fewer pixels than the mode's tile height, and the last band of a layer fewer channels than its width. The copies of the outputs beyond these counts are computed as well, but a difference between them is not a mismatch, causes no replay and no fault record, and is not counted in ``CNT_VOTE_CORR`` or ``CNT_MISMATCH``. The row and column of a fault record therefore always name an output of the tile.
+
 Mode changes
 ~~~~~~~~~~~~
 
@@ -754,7 +754,7 @@ The tiles of the old mode that are already in the array finish, are checked in t
 
 In a ``DWCONV`` layer a tile is issued when it takes its issue credit, before its operands are fetched, and up to two issued tiles can wait fetched or be fetched while a third streams. In the first cycle of QUIESCE the depthwise engine cancels the tiles that have not started to stream. They never reach the drain checker, and they are issued again after RESUME in the new mode. DRAIN therefore waits only for the streaming tile: the rest of its stream steps (at most 34 cycles), 5 cycles through the lane pipeline and 40 cycles until its last result has left the engine, at most 80 cycles in all. The bound of one tile time plus 100 cycles from the alert to the first tile issued in TRIPLE holds for a ``DWCONV`` layer, where a tile time is the engine's steady issue interval of 32 cycles. The tiles cancelled in QUIESCE can be the last tiles of a ``DWCONV`` layer behind which a layer waits to start in a higher mode. REGROUP then still takes the waiting layer's mode, the cancelled tiles are issued again in that mode, and the waiting layer starts in RUN once they have been issued.
 
-With ``CTRL.LAYER_REPLAY`` set, REGROUP restarts the issuing layer only where the mode rose for the layers in flight. That is the case where, in any cycle from the cycle in which RUN or RESUME is left to the last cycle of DRAIN, the highest of ``MODE_FLOOR``, the alert level, the rate level, and the ``MIN_MODE``, fault level and escalation of each layer in flight is above the tile mode. A sequence that is entered only because a waiting layer asks to start in a higher mode restarts nothing. The issuing layer is the newest layer in flight, which is the layer before the waiting one while that has not started. Where DRAIN ends with the waiting layer's request still present, the waiting layer starts at the end of DRAIN, with or without a restart cause, as described above.
+``CTRL.LAYER_REPLAY`` is sampled in the last cycle of DRAIN. With it set, REGROUP restarts the issuing layer only where the mode rose for the layers in flight. That is the case where, in any cycle from the cycle in which RUN or RESUME is left to the last cycle of DRAIN, the highest of ``MODE_FLOOR``, the alert level, the rate level, and the ``MIN_MODE``, fault level and escalation of each layer in flight is above the tile mode. A sequence that is entered only because a waiting layer asks to start in a higher mode restarts nothing. The issuing layer is the newest layer in flight, which is the layer before the waiting one while that has not started. Where DRAIN ends with the waiting layer's request still present, the waiting layer starts at the end of DRAIN, with or without a restart cause, as described above.
 
 Behind a ``DWCONV`` layer A whose queued last tiles (one or two) were cancelled in QUIESCE, a waiting layer B that asks for a higher mode gives the following tiles. A tile counts as issued at its credit take, so a cancelled tile is counted in the old mode as well.
 
@@ -775,7 +775,7 @@ A restart of a ``DWCONV`` layer that is the issuing layer behind a ``CONV`` laye
 
 An escalation after a second failed attempt stops tile issue in the cycle in which the failure is reported, together with the replay. The replay of the failing tile and every tile after it are then issued in the escalated mode only, after the mode change sequence. No tile of the failing position is issued in the old mode after the escalation.
 
-A fall of the effective mode never enters this sequence. It is taken at the start of the next layer, which begins in RUN with the tile mode set from ``MIN_MODE``, ``MODE_FLOOR``, the alert level and the fault level at that moment.
+A fall of the effective mode never enters this sequence. It is taken by the next layer that starts with no other layer in flight, which begins in RUN with the tile mode set from its ``MIN_MODE``, ``MODE_FLOOR``, the alert level and the rate level at that moment. A layer starts with a fault level of PERF.
 
 .. list-table:: Events that meet a mode change
    :header-rows: 1
@@ -817,25 +817,25 @@ Array self-test
 
 The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode and, where the INT4 path is built, in both operand formats, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. Once in every pass it also clears the array and the checker with a tile in flight, and the tiles after the clear must come out as if nothing had been in flight. It compacts the checked results into one signature per sub-pass and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles from the cycle in which it takes the array to the cycle in which it hands it back. The microarchitecture document gives the patterns, the clear step and the signatures in its section "Array self-test".
 
-Write 1 to ``SELFTEST_CTRL.START`` to request a pass. With ``SELFTEST_CTRL.PERIODIC`` set, a pass is also requested ``SELFTEST_INTERVAL`` cycles after the previous pass ended, or after ``PERIODIC`` was set where no pass has ended since. A write of ``START`` while a pass is requested or running has no effect. Passes run whether ``CTRL.ENABLE`` is set or not, and also while the block is halted.
+Write 1 to ``SELFTEST_CTRL.START`` to request a pass. With ``SELFTEST_CTRL.PERIODIC`` set, a pass is also requested once ``SELFTEST_INTERVAL`` cycles have passed with no pass requested or running. The count starts again at the end of every pass and when ``PERIODIC`` changes from 0 to 1, and it is held at zero while ``PERIODIC`` is 0. A write of ``START`` while a pass is requested or running has no effect. Passes run whether ``CTRL.ENABLE`` is set or not, and also while the block is halted.
 
 How a request meets jobs depends on the alert level, which is high while the synchronized alert is high and for ``ALERT_HOLDOFF`` cycles after it falls (``STATUS.RAD_ALERT`` shows the synchronized alert only).
 
-* With the alert level low, a requested pass starts once no job is running and the compute units are empty. From the cycle after the write of ``START``, or after the periodic request, until the pass has ended, the command processor takes no job from the queue, so jobs pushed in the meantime wait in the queue. A job taken in or before the cycle of the request runs first, and the pass starts after its completion record.
+* With the alert level low, a requested pass starts once no job is running and the compute units are empty. From the cycle after the write of ``START``, or after the periodic request, until the pass has ended, the command processor takes no job from the queue, so jobs already queued and jobs pushed in the meantime wait in the queue. A job taken in or before the cycle of the request runs first, and the pass starts after its completion record.
 * With the alert level high, a request never holds a job back. A requested pass starts only in a cycle in which no job is queued, no job is running and the compute units are empty.
 
-A running pass is abandoned when the alert level rises, and, while the alert level is high, in every cycle in which a job is queued, the first cycle of the pass included. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as the table below says) and the drain checker in the third cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
+A running pass is abandoned when the alert level rises, and, while the alert level is high, in every cycle in which a job is queued, the first cycle of the pass included. A rise in the cycle in which the pass starts, or in its last cycle, in which its result is recorded, does not abandon it. A pass that started in such a cycle runs under the high level until a job is queued. A pass is also abandoned where the safety unit's pass-active register or the command processor's grant (see "Array test controls" below) is found low while it runs, since either means that an upset took the array from the pass. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as the table below says) and the drain checker in the third cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
 
 ``STATUS.SELFTEST_BUSY`` is 1 from the request to the end of the pass, and from an abandon until the pass that replaces it has ended. ``SELFTEST_STATUS`` and ``SELFTEST_SIG`` are updated when a pass ends, and ``SELFTEST_STATUS`` also when a pass is abandoned.
 
-A pass fails when any sub-pass signature differs from its constant, or when the pass has not finished its tiles 3,968 cycles after it started (``SELFTEST_STATUS.TIMEOUT``). A failed pass:
+A pass fails when any sub-pass signature differs from its constant, when the drain checker returns a result that belongs to no tile of the pass, or when the pass has not finished its tiles 3,968 cycles after it started (``SELFTEST_STATUS.TIMEOUT``). A failed pass:
 
 * pulses ``o_err_uncorrectable`` once;
-* writes a fault record with layer id 0xFFFF, the mode of the first failing sub-pass, the tile sequence number of that sub-pass's first tile (16 times the sub-pass number), and row, column and count zero;
+* writes a fault record with layer id 0xFFFF, the mode of the sub-pass that ``FAIL_SUBPASS`` names, the tile sequence number of that sub-pass's first tile (16 times the sub-pass number), and row, column and count zero;
 * increments ``CNT_SELFTEST_FAIL`` (not ``CNT_MISMATCH``) and sets ``IRQ_STATUS.FAULT``;
 * sets ``MODE_FLOOR`` to TRIPLE (DUAL in a build without TRIPLE).
 
-Jobs continue after a failed pass, in the raised floor mode, until you write ``MODE_FLOOR`` again. Completion status 5 (``SELFTEST``) is not produced by this release.
+Jobs continue after a failed pass, in the raised floor mode, until you write ``MODE_FLOOR`` again. A failed pass aborts no job, so completion status 5 (``SELFTEST``) is reserved and never reported.
 
 .. list-table:: Sub-passes, as reported in ``SELFTEST_STATUS.FAIL_SUBPASS``
    :header-rows: 1
@@ -878,13 +878,6 @@ The PE array carries two controls for the self-test, and they are low outside a 
 
 The preload, the clear and the steering of the chain lanes and of the drain checker to the self-test act only while two registers agree: the safety unit's pass-active register and the command processor's grant of the array to the self-test. The command processor grants the array only while no job runs, and takes no job from the queue while the grant is set. An upset of either register alone during a job therefore changes nothing that the job computes, and an upset of either during a pass sends none of the pass's results to the job path. The microarchitecture document names both registers in its section "Safety unit".
 
-``chw_pe`` asserts that a tile's first sum is its first product while ``i_test`` is low and that a clear leaves every PE empty. The array testbench runs the same random tiles with the preload level high and low against its model, and with the level high while pass-active or grant is low, which must preload nothing. It also runs a clear in mid-traffic followed by new tiles, and a clear with only one of the two set, which must clear nothing.
-
-Stuck-at coverage
-~~~~~~~~~~~~~~~~~
-
-The target of at least 95% stuck-at coverage is judged on the test coverage of the synthesized PE and voter netlists, as automatic test pattern generation reports it: detected faults over every fault of the netlist that is not undetectable. The only faults taken as undetectable are those that the netlist's structure proves redundant, by the tied-pin rule of ``make stuck_at`` (a stuck-at-1 on a branch into one of two tied inputs of an AND-type gate, or a stuck-at-0 on an OR-type gate). The test plan lists each such class with its count. The fault coverage over every fault, with the redundant faults counted as undetected, is reported beside the test coverage wherever a figure is given. The judged figure is the worst test coverage over the sampled PEs and over the voters.
-
 Fault-rate level
 ~~~~~~~~~~~~~~~~
 
@@ -900,7 +893,7 @@ Like a floor or alert level, a rise of the rate level is taken at the next tile 
 Scrub schedule
 ~~~~~~~~~~~~~~
 
-The scratchpad scrub starts a step, one word of every bank, every ``SCRUB_INTERVAL`` cycles while the synchronized radiation alert (``STATUS.RAD_ALERT``) is low, and every ``SCRUB_INTERVAL_ALERT`` cycles while it is high, as the "Scrub" section describes. The interval in use follows a change of the synchronized alert or of either register one cycle later. ``SCRUB_SWEEPS`` counts the sweeps that have covered every scratchpad word.
+The scratchpad scrub starts a step, one word of every bank, every ``SCRUB_INTERVAL`` cycles while the synchronized radiation alert (``STATUS.RAD_ALERT``) is low, and every ``SCRUB_INTERVAL_ALERT`` cycles while it is high, as the "Scrub" section describes. The scrub uses a new interval from the second cycle after the synchronized alert changes or either register takes a new value. ``SCRUB_SWEEPS`` counts the sweeps that have covered every scratchpad word.
 
 Where requests meet
 -------------------
@@ -918,23 +911,25 @@ Where requests meet
      - The pop takes effect and the record is stored
    * - ``IRQ_STATUS`` write-1-to-clear and a new event on the same bit
      - The bit stays set
-   * - Counter clear and a new event in one cycle
-     - The counter reads 1 afterwards
+   * - Counter clear and new events in one cycle
+     - The counter holds the count of that cycle's events afterwards (1 for a single event)
    * - A read and a write of one register in one cycle
      - The read returns the value before the write
    * - Register write while a job runs
-     - ``MODE_FLOOR``, ``ALERT_MODE`` and ``ALERT_HOLDOFF`` take effect at the next tile boundary. ``AXI_ATTR`` applies to bursts issued afterwards. ``CTRL.LAYER_REPLAY`` is read when the mode change reaches REGROUP.
+     - A rise of ``MODE_FLOOR`` or ``ALERT_MODE`` takes effect at the next tile boundary, and a fall as described in "Modes". ``ALERT_HOLDOFF`` is loaded into the hold-off count in every cycle in which the synchronized alert is high, so a write applies from the next fall of the alert, and a hold-off that is already counting keeps its length. ``AXI_ATTR`` applies to bursts issued afterwards. ``CTRL.LAYER_REPLAY`` is sampled in the last cycle of DRAIN.
    * - ``CTRL.STOP`` during a burst
      - The burst completes, and no new burst is issued until ``STOP`` is cleared
    * - ``CTRL.FLUSH`` while a job runs
      - The running job continues. Queued jobs are removed.
+   * - ``CTRL.FLUSH`` in the cycle in which a job is taken
+     - The job that is taken runs. Every other queued job is removed.
    * - ``SELFTEST_CTRL.START`` written in the cycle in which a job is taken, alert level low
      - The job runs first, and the pass starts after its completion record. No job is taken from the next cycle until the pass has ended.
    * - ``SELFTEST_CTRL.START`` while a pass is requested or running, or while an abandoned pass waits for the alert level to fall
      - No effect
    * - A self-test request while the alert level is high and a job is queued or running
      - The jobs run. The pass starts in the first cycle with no job queued or running and idle compute units.
-   * - A rise of the alert level while a pass runs, in any of its cycles
+   * - A rise of the alert level while a pass runs, in any of its cycles but the first and the last
      - The pass is abandoned, the array is handed back within 16 cycles, and the pass runs again after the alert level has fallen
    * - A job pushed in the start cycle of a pass, or queued in any later cycle of it, while the alert level is high
      - The pass is abandoned and the job is taken once the array is handed back, within 16 cycles
