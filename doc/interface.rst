@@ -111,16 +111,16 @@ The rest of this document gives tile sizes for N = 32. Below 8 channels for INT8
 Registers
 ---------
 
-Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as zero and ignore writes.
+Offsets are in bytes. Every register is 32 bits wide. Bits not listed read as zero and ignore writes.
 
-.. list-table::
+.. list-table:: Register map
    :header-rows: 1
 
    * - Offset
      - Name
      - Access
      - Reset
-     - Fields
+     - Content
    * - 0x000
      - ``ID``
      - RO
@@ -130,32 +130,32 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``CAPS``
      - RO
      - build
-     - [7:0] array dimension ``N`` (32 in the default build); [8] TRIPLE built; [9] INT4 built; [10] depthwise built; [19:16] hold slots, the most tiles in flight at once (4); [23:20] job queue depth (8)
+     - Build options (fields below)
    * - 0x008
      - ``CTRL``
      - RW
      - 0
-     - [0] ``ENABLE``; [1] ``STOP``; [2] ``LAYER_REPLAY``; [8] ``RESUME`` (write 1 acts, reads 0); [9] ``FLUSH`` (write 1 acts, reads 0)
+     - Block control (fields below)
    * - 0x00C
      - ``STATUS``
      - RO
      - 0
-     - [0] ``IDLE``; [1] ``HALTED``; [2] ``INIT_DONE``; [3] ``RAD_ALERT``; [5:4] ``EFF_MODE``; [6] ``BUSY``; [11:8] job queue level; [15:12] completion queue level; [19:16] fault queue level; [22:20] ``MODE_STATE`` (0 RUN, 1 QUIESCE, 2 DRAIN, 3 REGROUP, 4 RESUME); [23] ``SELFTEST_BUSY``
+     - Block status (fields below)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [0] ``JOB_DONE``; [1] ``JOB_ABORT``; [2] ``FAULT``; [3] ``ECC_CORR``; [4] ``ECC_UNCORR``; [5] ``QUEUE_REFUSED``
+     - Interrupt status (fields below)
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Same bits as ``IRQ_STATUS``
+     - Interrupt enable, with the bits of ``IRQ_STATUS``
    * - 0x020
      - ``JOB_ADDR_LO``
      - RW
      - 0
-     - [31:0] descriptor address bits 31:0 (bits 5:0 are ignored)
+     - [31:0] descriptor address bits 31:0 of the next job pushed (bits 5:0 are ignored)
    * - 0x024
      - ``JOB_ADDR_HI``
      - RW
@@ -165,12 +165,12 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``JOB_PUSH``
      - WO
      - 0
-     - [15:0] descriptor count; [23:16] job id. A write pushes a job.
+     - Pushes a job (fields below)
    * - 0x030
      - ``CPL_STATUS``
      - RO
      - 0
-     - [31] ``VALID``; [23:16] job id; [3:0] status of the oldest completion record
+     - Oldest completion record (fields below)
    * - 0x034
      - ``CPL_INDEX``
      - RO
@@ -200,22 +200,22 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``ALERT_MODE``
      - RW
      - 2
-     - [1:0] mode applied while the radiation alert is active
+     - [1:0] mode applied while the alert level is high
    * - 0x058
      - ``ALERT_HOLDOFF``
      - RW
      - 0x00010000
-     - [31:0] cycles the alert must stay low before its mode is released
+     - [31:0] cycles for which the alert level stays high after the synchronized alert falls
    * - 0x060
      - ``FAULT_INFO``
      - RO
      - 0
-     - [31] ``VALID``; [17:16] mode; [15:10] further mismatches in the row; [9:5] column; [4:0] row, of the oldest fault record
+     - Oldest fault record (fields below)
    * - 0x064
      - ``FAULT_TILE``
      - RO
      - 0
-     - [31:16] layer id; [15:0] tile sequence number
+     - Tile of the oldest fault record (fields below)
    * - 0x068
      - ``FAULT_POP``
      - WO
@@ -275,12 +275,12 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``ECC_ADDR``
      - RO
      - 0
-     - [31] last event was uncorrectable; [16:0] word address of the last corrected or uncorrectable read. Where several such reads meet in one cycle, the register takes the word of the lowest bank among the uncorrectable client reads, else among the uncorrectable scrub reads, else among the corrected reads, and it keeps its value in a cycle where corrected reads meet an out-of-range access and no uncorrectable read.
+     - Last corrected or uncorrectable scratchpad read (fields below)
    * - 0x0C0
      - ``AXI_ATTR``
      - RW
      - 0
-     - [3:0] ``ARCACHE``; [7:4] ``AWCACHE``; [10:8] ``ARPROT``; [14:12] ``AWPROT``
+     - Attributes of the AXI4 master (fields below)
    * - 0x0D0
      - ``PERF_JOB_CYCLES``
      - RO
@@ -295,17 +295,17 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``SELFTEST_CTRL``
      - RW
      - 0
-     - [0] ``START`` (write 1 acts, reads 0); [1] ``PERIODIC``
+     - Self-test control (fields below)
    * - 0x0E4
      - ``SELFTEST_INTERVAL``
      - RW
      - 0x00100000
-     - [31:0] cycles from the end of a pass to the next periodic pass
+     - [31:0] cycles between periodic passes (see "Array self-test")
    * - 0x0E8
      - ``SELFTEST_STATUS``
      - RO
      - 0
-     - [0] ``DONE`` (a pass has ended since reset); [1] ``FAIL`` (the last pass failed); [2] ``RUNNING``; [3] ``TIMEOUT`` (the last pass ended by time-out); [6:4] ``FAIL_SUBPASS`` (first sub-pass of the last pass whose signature failed, else the sub-pass of its first tile without a result, 0 when it passed); [7] ``ABANDONED`` (the last pass was abandoned, see "Array self-test"); [15:8] passes ended, abandoned passes not counted, saturating at 255
+     - Outcome of the last pass (fields below)
    * - 0x0EC
      - ``SELFTEST_SIG``
      - RO
@@ -315,12 +315,12 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``SCRUB_INTERVAL``
      - RW
      - 0x00000400
-     - [31:0] cycles between scrub steps, each one word of every bank, while the synchronized radiation alert is low; 0 stops the scrub
+     - [31:0] cycles between scrub steps while the synchronized alert is low, 0 to stop the scrub
    * - 0x0F4
      - ``SCRUB_INTERVAL_ALERT``
      - RW
      - 0x00000040
-     - [31:0] cycles between scrub steps, each one word of every bank, while the synchronized radiation alert is high; 0 stops the scrub
+     - [31:0] cycles between scrub steps while the synchronized alert is high, 0 to stop the scrub
    * - 0x0F8
      - ``SCRUB_SWEEPS``
      - RO
@@ -335,11 +335,249 @@ Offsets are in bytes. Every register is 32 bits wide. Fields not listed read as 
      - ``FAULT_THRESHOLD``
      - RW
      - 0x00000804
-     - [7:0] mismatched tiles in one window that raise the fault level to DUAL; [15:8] to TRIPLE; 0 leaves that step off
+     - Thresholds of the rate level (fields below)
 
 Access types: RO is read-only, WO is write-only and reads as zero, RW is read-write, W1C clears each bit written as one, and RC is a saturating 32-bit counter that any write clears, whatever its strobes.
 
+.. list-table:: Register fields
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``CAPS``
+     - [7:0]
+     - ``N``
+     - Array dimension (32 in the default build)
+   * -
+     - [8]
+     -
+     - TRIPLE built
+   * -
+     - [9]
+     -
+     - INT4 built
+   * -
+     - [10]
+     -
+     - Depthwise engine built
+   * -
+     - [19:16]
+     -
+     - Hold slots, the most tiles in flight at once (4)
+   * -
+     - [23:20]
+     -
+     - Job queue depth (8)
+   * - ``CTRL``
+     - [0]
+     - ``ENABLE``
+     - Lets the command processor take jobs
+   * -
+     - [1]
+     - ``STOP``
+     - Quiesces the bus (see "Stop and idle")
+   * -
+     - [2]
+     - ``LAYER_REPLAY``
+     - Restarts the issuing layer on a mode rise
+   * -
+     - [8]
+     - ``RESUME``
+     - Writing 1 leaves the halted state. Reads as 0.
+   * -
+     - [9]
+     - ``FLUSH``
+     - Writing 1 removes every queued job. Reads as 0.
+   * - ``STATUS``
+     - [0]
+     - ``IDLE``
+     - No AXI transaction outstanding, no descriptor read and no layer computing
+   * -
+     - [1]
+     - ``HALTED``
+     - Halted after an aborted job
+   * -
+     - [2]
+     - ``INIT_DONE``
+     - The scratchpad init sweep has ended
+   * -
+     - [3]
+     - ``RAD_ALERT``
+     - Synchronized radiation alert
+   * -
+     - [5:4]
+     - ``EFF_MODE``
+     - Effective mode
+   * -
+     - [6]
+     - ``BUSY``
+     - A job is running
+   * -
+     - [11:8]
+     -
+     - Job queue level
+   * -
+     - [15:12]
+     -
+     - Completion queue level
+   * -
+     - [19:16]
+     -
+     - Fault queue level
+   * -
+     - [22:20]
+     - ``MODE_STATE``
+     - 0 RUN, 1 QUIESCE, 2 DRAIN, 3 REGROUP, 4 RESUME
+   * -
+     - [23]
+     - ``SELFTEST_BUSY``
+     - A self-test pass is requested or running
+   * - ``IRQ_STATUS``
+     - [0]
+     - ``JOB_DONE``
+     - A job completed with status ``OK``
+   * -
+     - [1]
+     - ``JOB_ABORT``
+     - A job completed with any other status
+   * -
+     - [2]
+     - ``FAULT``
+     - A fault record was written or dropped
+   * -
+     - [3]
+     - ``ECC_CORR``
+     - A corrected scratchpad read
+   * -
+     - [4]
+     - ``ECC_UNCORR``
+     - An uncorrectable scratchpad read
+   * -
+     - [5]
+     - ``QUEUE_REFUSED``
+     - A job push was refused
+   * - ``JOB_PUSH``
+     - [15:0]
+     -
+     - Descriptor count
+   * -
+     - [23:16]
+     -
+     - Job id
+   * - ``CPL_STATUS``
+     - [3:0]
+     -
+     - Status (see "Completion status")
+   * -
+     - [23:16]
+     -
+     - Job id
+   * -
+     - [31]
+     - ``VALID``
+     - The completion queue holds a record
+   * - ``FAULT_INFO``
+     - [4:0]
+     -
+     - Tile-local row
+   * -
+     - [9:5]
+     -
+     - Tile-local column
+   * -
+     - [15:10]
+     -
+     - Further mismatches in the row
+   * -
+     - [17:16]
+     -
+     - Mode
+   * -
+     - [31]
+     - ``VALID``
+     - The fault queue holds a record
+   * - ``FAULT_TILE``
+     - [15:0]
+     -
+     - Tile sequence number
+   * -
+     - [31:16]
+     -
+     - Layer id
+   * - ``ECC_ADDR``
+     - [16:0]
+     -
+     - Word address
+   * -
+     - [31]
+     -
+     - The read was uncorrectable
+   * - ``AXI_ATTR``
+     - [3:0]
+     - ``ARCACHE``
+     -
+   * -
+     - [7:4]
+     - ``AWCACHE``
+     -
+   * -
+     - [10:8]
+     - ``ARPROT``
+     -
+   * -
+     - [14:12]
+     - ``AWPROT``
+     -
+   * - ``SELFTEST_CTRL``
+     - [0]
+     - ``START``
+     - Writing 1 requests a pass. Reads as 0.
+   * -
+     - [1]
+     - ``PERIODIC``
+     - Requests passes every ``SELFTEST_INTERVAL`` cycles
+   * - ``SELFTEST_STATUS``
+     - [0]
+     - ``DONE``
+     - A pass has ended since reset
+   * -
+     - [1]
+     - ``FAIL``
+     - The last pass failed
+   * -
+     - [2]
+     - ``RUNNING``
+     - A pass is running
+   * -
+     - [3]
+     - ``TIMEOUT``
+     - The last pass ended by time-out
+   * -
+     - [6:4]
+     - ``FAIL_SUBPASS``
+     - First sub-pass of the last pass whose signature failed, else the sub-pass of its first tile without a result, 0 where it passed
+   * -
+     - [7]
+     - ``ABANDONED``
+     - The last pass was abandoned (see "Array self-test")
+   * -
+     - [15:8]
+     -
+     - Passes ended, abandoned passes not counted, saturating at 255
+   * - ``FAULT_THRESHOLD``
+     - [7:0]
+     -
+     - Mismatched tiles in one window that raise the rate level to DUAL, 0 to leave the step off
+   * -
+     - [15:8]
+     -
+     - Mismatched tiles in one window that raise the rate level to TRIPLE, 0 to leave the step off
+
 ``MODE_FLOOR`` and ``ALERT_MODE`` hold 0 (PERF), 1 (DUAL) or 2 (TRIPLE). A written 3 is stored as 2. In a build without TRIPLE a written 2 or 3 is stored as 1, and ``ALERT_MODE`` resets to 1.
+
+``ECC_ADDR`` is loaded by every corrected or uncorrectable read. Where several such reads meet in one cycle, it takes the word of the lowest bank among the uncorrectable client reads, else among the uncorrectable scrub reads, else among the corrected reads. It keeps its value in a cycle where corrected reads meet an out-of-range access and no uncorrectable read.
 
 Jobs
 ----
@@ -389,7 +627,7 @@ Layer overlap
 
 A compute layer (``CONV`` or ``DWCONV``) starts issuing tiles as soon as the previous compute layer of the same job has issued its last tile, so the array and the depthwise engine stay busy across the boundary. At most two compute layers are in flight: the retiring layer, whose last tiles are still being computed, checked or written, and the issuing layer. A third compute layer starts only once the retiring layer has been written completely. Layers of different jobs never overlap, because a job's completion record is written only after every one of its layers has been written.
 
-A layer may read the outputs of the previous layer without ``WAIT``. Before a tile of the issuing layer is issued, the block compares the scratchpad bytes that the tile reads with the bytes that the retiring layer has still to write, and holds the tile until those writes are done. Weights, the parameter table and the residual input of the issuing layer are compared with the whole output tensor of the retiring layer when the issuing layer starts. Where they meet, the issuing layer waits until the retiring layer has been written. The comparison is conservative, so a tile can wait where no byte is shared, but a tile never reads a byte before the retiring layer has written it. A padding position reads no byte, so the bytes a tile reads start no lower than ``IN_BASE``, and a padded layer whose input lies directly above the retiring layer's output does not wait for it. A ``DWCONV`` tile is compared by the input rows and columns of its 3x3 windows, and its pending writes are its own output pixels, so a depthwise layer and the layer after it overlap like two convolutions. Because tiles walk channel bands in the outer loop, the first tiles of a layer that reads its predecessor's outputs usually read rows that were written long before and do not wait. A layer whose predecessor has fewer pixel blocks than tiles in flight waits for part of it.
+A layer may read the outputs of the previous layer without ``WAIT``. Before a tile of the issuing layer is issued, the block compares the scratchpad bytes that the tile reads with the bytes that the retiring layer has still to write, and holds the tile until those writes are done. The weights and the parameter table of the issuing layer are compared with the whole output tensor of the retiring layer when the issuing layer starts. Where they meet, the issuing layer waits until the retiring layer has been written. A layer with ``RES_EN`` set always waits so, whatever its residual address, because that address is held in its parameter table. The comparison is conservative, so a tile can wait where no byte is shared, but a tile never reads a byte before the retiring layer has written it. A padding position reads no byte, so the bytes a tile reads start no lower than ``IN_BASE``, and a padded layer whose input lies directly above the retiring layer's output does not wait for it. A ``DWCONV`` tile is compared by the input rows and columns of its 3x3 windows, and its pending writes are its own output pixels, so a depthwise layer and the layer after it overlap like two convolutions. Because tiles walk channel bands in the outer loop, the first tiles of a layer that reads its predecessor's outputs usually read rows that were written long before and do not wait. A layer whose predecessor has fewer pixel blocks than tiles in flight waits for part of it.
 
 A layer must not overwrite the inputs, weights or parameters of the layer before it while that layer can still read them. Set ``WAIT`` on such a layer. ``WAIT`` keeps its meaning for every descriptor: the layer starts only after every earlier descriptor of the job has finished, so it never overlaps the previous layer.
 
@@ -562,6 +800,8 @@ Scratchpad
 ----------
 
 The scratchpad holds 786,432 bytes at byte addresses 0x00000 to 0xBFFFF. A compute layer or transfer that touches a byte address at or above 0xC0000 is aborted with ``RANGE_ERROR``. Reads are corrected for single-bit errors. A read that finds an uncorrectable word, by a compute layer or by a store, aborts the job with ``POISON``.
+
+A write that covers only some bytes of a 64-bit word reads the word, merges the written bytes and writes the word back with a fresh check code. Its read is reported like any client read (see "Scrub" for the counters, interrupts, error outputs and ``ECC_ADDR``). Where it finds an uncorrectable word, the written word keeps the poison encoding, so it still reads as uncorrectable, and the write aborts no job.
 
 Tensor layout
 ~~~~~~~~~~~~~
