@@ -1,7 +1,7 @@
 Chindwin-NPU interface specification
 ====================================
 
-Chindwin-NPU is a convolution accelerator with one clock and one reset. You program it through 32-bit registers on an AXI4-Lite slave, place jobs made of 64-byte descriptors in system memory, and the block moves tensors between memory and its 768 KiB scratchpad over a 256-bit AXI4 master, computes convolution layers in the scratchpad, and reports each job in a completion queue.
+Chindwin-NPU is a convolution accelerator with one clock and one reset. You program it through 32-bit registers on an AXI4-Lite slave and give it jobs, which are arrays of 64-byte descriptors in system memory. The block moves tensors between memory and its 768 KiB scratchpad over a 256-bit AXI4 master, computes convolution layers on the tensors in the scratchpad, and reports each job in a completion queue.
 
 Clock and reset
 ---------------
@@ -10,8 +10,8 @@ Clock and reset
 
 While ``i_rst_n`` is low:
 
-* ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``, ``o_axil_bvalid`` and ``o_axil_rvalid`` are low;
-* ``o_axi_awvalid``, ``o_axi_wvalid`` and ``o_axi_arvalid`` are low;
+* ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``, ``o_axil_bvalid`` and ``o_axil_rvalid`` are low.
+* ``o_axi_awvalid``, ``o_axi_wvalid`` and ``o_axi_arvalid`` are low.
 * ``o_irq``, ``o_err_correctable`` and ``o_err_uncorrectable`` are low.
 
 Every register returns to its reset value. An AXI4-Lite access in progress when reset is asserted gets no response. Queued jobs, completion records, fault records and counters are lost. The contents of the scratchpad are not kept: after reset the scratchpad runs an init sweep that writes zero, with a valid check code, into every word. The sweep takes 6,144 cycles. ``STATUS.INIT_DONE`` rises when it ends.
@@ -20,6 +20,8 @@ The register interface accepts transfers from the first cycle after reset. Jobs 
 
 Ports
 -----
+
+The AXI4 master has no ``lock``, ``qos``, ``region`` or ``user`` signals.
 
 .. list-table::
    :header-rows: 1
@@ -36,14 +38,214 @@ Ports
      - in
      - 1
      - Synchronous reset, active low
-   * - ``i_axil_aw*``, ``i_axil_w*``, ``o_axil_b*``, ``i_axil_ar*``, ``o_axil_r*``
-     - slave
-     - 12-bit address, 32-bit data
-     - AXI4-Lite register interface (``awprot`` and ``arprot`` are ignored)
-   * - ``o_axi_aw*``, ``o_axi_w*``, ``i_axi_b*``, ``o_axi_ar*``, ``i_axi_r*``
-     - master
-     - 40-bit address, 256-bit data, 4-bit ID
-     - AXI4 memory interface (no ``lock``, ``qos``, ``region`` or ``user`` signals)
+   * - ``i_axil_awvalid``
+     - in
+     - 1
+     - AXI4-Lite write address valid
+   * - ``o_axil_awready``
+     - out
+     - 1
+     - Write address ready
+   * - ``i_axil_awaddr``
+     - in
+     - 12
+     - Write byte offset
+   * - ``i_axil_awprot``
+     - in
+     - 3
+     - Ignored
+   * - ``i_axil_wvalid``
+     - in
+     - 1
+     - Write data valid
+   * - ``o_axil_wready``
+     - out
+     - 1
+     - Write data ready
+   * - ``i_axil_wdata``
+     - in
+     - 32
+     - Write data
+   * - ``i_axil_wstrb``
+     - in
+     - 4
+     - Write strobes
+   * - ``o_axil_bvalid``
+     - out
+     - 1
+     - Write response valid
+   * - ``i_axil_bready``
+     - in
+     - 1
+     - Write response ready
+   * - ``o_axil_bresp``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``i_axil_arvalid``
+     - in
+     - 1
+     - Read address valid
+   * - ``o_axil_arready``
+     - out
+     - 1
+     - Read address ready
+   * - ``i_axil_araddr``
+     - in
+     - 12
+     - Read byte offset
+   * - ``i_axil_arprot``
+     - in
+     - 3
+     - Ignored
+   * - ``o_axil_rvalid``
+     - out
+     - 1
+     - Read data valid
+   * - ``i_axil_rready``
+     - in
+     - 1
+     - Read data ready
+   * - ``o_axil_rdata``
+     - out
+     - 32
+     - Read data
+   * - ``o_axil_rresp``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``o_axi_awvalid``
+     - out
+     - 1
+     - AXI4 write address valid
+   * - ``i_axi_awready``
+     - in
+     - 1
+     - Write address ready
+   * - ``o_axi_awid``
+     - out
+     - 4
+     - Always 0
+   * - ``o_axi_awaddr``
+     - out
+     - 40
+     - Burst address, 32-byte aligned
+   * - ``o_axi_awlen``
+     - out
+     - 8
+     - Beats minus one, 0 to 15
+   * - ``o_axi_awsize``
+     - out
+     - 3
+     - Always 5 (32 bytes)
+   * - ``o_axi_awburst``
+     - out
+     - 2
+     - Always 1 (INCR)
+   * - ``o_axi_awcache``
+     - out
+     - 4
+     - ``AXI_ATTR.AWCACHE``
+   * - ``o_axi_awprot``
+     - out
+     - 3
+     - ``AXI_ATTR.AWPROT``
+   * - ``o_axi_wvalid``
+     - out
+     - 1
+     - Write data valid
+   * - ``i_axi_wready``
+     - in
+     - 1
+     - Write data ready
+   * - ``o_axi_wdata``
+     - out
+     - 256
+     - Write data
+   * - ``o_axi_wstrb``
+     - out
+     - 32
+     - Write strobes
+   * - ``o_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``i_axi_bvalid``
+     - in
+     - 1
+     - Write response valid
+   * - ``o_axi_bready``
+     - out
+     - 1
+     - Write response ready
+   * - ``i_axi_bid``
+     - in
+     - 4
+     - Must be 0
+   * - ``i_axi_bresp``
+     - in
+     - 2
+     - Write response
+   * - ``o_axi_arvalid``
+     - out
+     - 1
+     - AXI4 read address valid
+   * - ``i_axi_arready``
+     - in
+     - 1
+     - Read address ready
+   * - ``o_axi_arid``
+     - out
+     - 4
+     - Always 0
+   * - ``o_axi_araddr``
+     - out
+     - 40
+     - Burst address, 32-byte aligned
+   * - ``o_axi_arlen``
+     - out
+     - 8
+     - Beats minus one, 0 to 15
+   * - ``o_axi_arsize``
+     - out
+     - 3
+     - Always 5 (32 bytes)
+   * - ``o_axi_arburst``
+     - out
+     - 2
+     - Always 1 (INCR)
+   * - ``o_axi_arcache``
+     - out
+     - 4
+     - ``AXI_ATTR.ARCACHE``
+   * - ``o_axi_arprot``
+     - out
+     - 3
+     - ``AXI_ATTR.ARPROT``
+   * - ``i_axi_rvalid``
+     - in
+     - 1
+     - Read data valid
+   * - ``o_axi_rready``
+     - out
+     - 1
+     - Read data ready
+   * - ``i_axi_rid``
+     - in
+     - 4
+     - Must be 0
+   * - ``i_axi_rdata``
+     - in
+     - 256
+     - Read data
+   * - ``i_axi_rresp``
+     - in
+     - 2
+     - Read response
+   * - ``i_axi_rlast``
+     - in
+     - 1
+     - Last beat of a burst
    * - ``o_irq``
      - out
      - 1
@@ -51,11 +253,11 @@ Ports
    * - ``o_err_correctable``
      - out
      - 1
-     - One-cycle pulse for each corrected event
+     - One-cycle pulse for corrected events (see "Interrupts and error outputs")
    * - ``o_err_uncorrectable``
      - out
      - 1
-     - One-cycle pulse for each uncorrectable event
+     - One-cycle pulse for uncorrectable events
    * - ``i_rad_alert``
      - in
      - 1
@@ -64,7 +266,7 @@ Ports
 AXI4 master
 ~~~~~~~~~~~
 
-Every burst is INCR (``axburst`` = 1) with 32-byte beats (``axsize`` = 5), 1 to 16 beats long, and never crosses a 4 KiB boundary. Every address is 32-byte aligned. Reads use ARID 0 and writes AWID 0, so responses return in order. Descriptor reads and transfer reads share the read channel. At most 32 read bursts and 8 write bursts are outstanding. A write burst is issued only when all of its data is buffered, and its W beats follow in AW order. ``awcache``, ``arcache``, ``awprot`` and ``arprot`` come from the ``AXI_ATTR`` register.
+Every burst is an INCR burst of 32-byte beats, 1 to 16 beats long, and never crosses a 4 KiB boundary. Every transaction uses ID 0, so responses return in order. Descriptor reads and transfer reads share the read channel. At most 32 read bursts and 8 write bursts are outstanding. A write burst is issued only when all of its data is buffered, and its W beats follow in AW order.
 
 Bytes outside the transfer in the first and last beats of a write have their strobes low. Read data outside the transfer is ignored.
 
