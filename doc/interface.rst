@@ -788,7 +788,9 @@ A job is a contiguous array of 64-byte descriptors in memory, starting at a 64-b
 
 The job queue holds 8 jobs. A push is refused when the queue is full or the count is zero. A refused push returns SLVERR, sets ``IRQ_STATUS.QUEUE_REFUSED`` and increments ``CNT_QUEUE_REFUSED``, and the queue is unchanged. A push in the same cycle as the command processor takes a job from a full queue is accepted.
 
-While ``CTRL.ENABLE`` is 1, ``CTRL.STOP`` is 0, ``STATUS.INIT_DONE`` is 1 and the block is not halted, the command processor takes the oldest job and runs its descriptors in order. Jobs run one at a time, in queue order. The command processor reads descriptors ahead, up to five that have not started, in bursts that never cross a 4 KiB boundary. While a self-test pass holds the oldest job back (see "Array self-test"), it can read up to the first five descriptors of that job ahead. Where such a read fails, the job is not aborted then. Its descriptors are read again once the job is taken, and the job aborts on that read if it fails again. A transfer and a compute layer may run at the same time, unless the later descriptor has its wait flag set, in which case it starts only after every earlier descriptor of the job has finished. Two transfers never run at the same time. Two compute layers overlap as described in "Layer overlap" below. Descriptors are started in job order.
+While ``CTRL.ENABLE`` is 1, ``CTRL.STOP`` is 0, ``STATUS.INIT_DONE`` is 1 and the block is not halted, the command processor takes the oldest job and runs its descriptors in order. Jobs run one at a time, in queue order. A transfer and a compute layer may run at the same time, unless the later descriptor has its wait flag set, in which case it starts only after every earlier descriptor of the job has finished. Two transfers never run at the same time. Two compute layers overlap as described in "Layer overlap" below. Descriptors are started in job order.
+
+The command processor reads descriptors ahead, up to five that have not started, in bursts that never cross a 4 KiB boundary. While a self-test request or pass holds the oldest job back (see "Array self-test"), it can read up to the first five descriptors of that job ahead. Where such a read fails, the job is not aborted then. Its descriptors are read again once the job is taken, and the job aborts on that read if it fails again.
 
 When every descriptor has finished, or the job is aborted, the command processor writes a completion record into the 8-entry completion queue and sets ``IRQ_STATUS.JOB_DONE`` (status OK) or ``IRQ_STATUS.JOB_ABORT`` (any other status). A job does not start while the completion queue is full. Read the oldest record from ``CPL_STATUS``, ``CPL_INDEX``, ``CPL_ADDR_LO`` and ``CPL_ADDR_HI``, then write ``CPL_POP``. A pop of an empty queue has no effect.
 
@@ -815,7 +817,7 @@ When every descriptor has finished, or the job is aborted, the command processor
      - A tile mismatched three times
    * - 5
      - ``SELFTEST``
-     - The self-test failed
+     - Reserved. A failed self-test pass aborts no job (see "Array self-test").
    * - 6
      - ``RANGE_ERROR``
      - A scratchpad access beyond the 768 KiB. The failing address is the scratchpad byte address of the first word found out of range, a multiple of 8 (the lowest bank where several are found in one cycle).
@@ -1277,7 +1279,7 @@ A pass fails when any sub-pass signature differs from its constant, when the dra
 * increments ``CNT_SELFTEST_FAIL`` (not ``CNT_MISMATCH``) and sets ``IRQ_STATUS.FAULT``;
 * sets ``MODE_FLOOR`` to TRIPLE (DUAL in a build without TRIPLE).
 
-Jobs continue after a failed pass, in the raised floor mode, until you write ``MODE_FLOOR`` again. A failed pass aborts no job, so completion status 5 (``SELFTEST``) is reserved and never reported.
+Jobs continue after a failed pass, in the raised floor mode, until you write ``MODE_FLOOR`` again. A failed pass aborts no job.
 
 .. list-table:: Sub-passes, as reported in ``SELFTEST_STATUS.FAIL_SUBPASS``
    :header-rows: 1
@@ -1330,7 +1332,7 @@ The rate level raises the mode when mismatches come often. Mismatched tiles of j
 * The first window starts in the first cycle after reset. A write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` ends the current window without changing the rate level and starts a new window, with a count of zero, two cycles after the write.
 * A ``FAULT_WINDOW`` of zero holds the rate level at PERF and counts nothing.
 
-Like a floor or alert level, a rise of the rate level is taken at the next tile boundary of the running layer, and a fall when the next layer starts.
+Like a floor or alert level, a rise of the rate level is taken at the next tile boundary of the running layer, and a fall when a layer starts with no other layer in flight (see "Modes").
 
 Scrub schedule
 ~~~~~~~~~~~~~~
@@ -1378,7 +1380,7 @@ Where requests meet
    * - A job pushed during a pass while the alert level is low
      - The job waits for the end of the pass, unless the alert level rises first
    * - Failed self-test and a write of ``MODE_FLOOR`` in one cycle
-     - ``MODE_FLOOR`` becomes TRIPLE
+     - ``MODE_FLOOR`` becomes TRIPLE (DUAL in a build without TRIPLE)
    * - Mismatched tile in the last cycle of a fault-rate window
      - Counted in that window
    * - Two scratchpad accesses to one word
