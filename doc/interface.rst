@@ -1052,7 +1052,7 @@ Scrub
 
 The scratchpad scrubs its words in the background, so that a single-bit upset is removed before a second upset in the same word makes it uncorrectable. The scrub reads a word, corrects it and writes it back, and it runs on all 16 banks at once.
 
-A sweep is 6,144 steps. Step r scrubs the 16 words at word addresses 16r to 16r + 15, which are row r of every bank. The interval I is ``SCRUB_INTERVAL``, or ``SCRUB_INTERVAL_ALERT`` while the alert level is active, and it counts cycles between the starts of two steps. A step starts once I cycles have passed since the previous step started and every bank has taken its scrub access of the previous step. The first step after reset starts about I cycles after the init sweep ends. While the banks keep up, a sweep takes 6,144 x I cycles (98,304 x I / 16). At the reset value of 1,024 that is 6,291,456 cycles, about 10.5 ms at 600 MHz. ``SCRUB_SWEEPS`` counts each sweep whose last step has ended, and the next sweep starts at step 0 without a pause.
+A sweep is 6,144 steps. Step r scrubs the 16 words at word addresses 16r to 16r + 15, which are row r of every bank. The interval I is ``SCRUB_INTERVAL``, or ``SCRUB_INTERVAL_ALERT`` while the synchronized alert is high (the hold-off does not apply), and it counts cycles between the starts of two steps. A step starts once I cycles have passed since the previous step started and every bank has taken its scrub access of the previous step. The first step after reset starts I + 1 cycles after ``STATUS.INIT_DONE`` rises. While the banks keep up, a sweep takes 6,144 x I cycles (98,304 x I / 16). At the reset value of 1,024 that is 6,291,456 cycles, about 10.5 ms at 600 MHz. ``SCRUB_SWEEPS`` counts each sweep whose last step has ended, and the next sweep starts at step 0 without a pause.
 
 A scrub access is a locked read-correct-write. The bank grants no other access from the scrub's read until its write, so no client access to the word falls between them, and a client write is never undone by a scrub. The scrub writes a word back only when its read found an error:
 
