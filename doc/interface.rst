@@ -855,7 +855,7 @@ Interrupts and error outputs
 
 Each ``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. Where an event and a clearing write meet in one cycle, the bit stays set. ``o_irq`` is registered and follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
 
-``o_err_correctable`` pulses once for every corrected scratchpad read and every output corrected by a vote. ``o_err_uncorrectable`` pulses once for every uncorrectable scratchpad read, every uncorrectable tile and every failed self-test. Where two events of one kind meet in one cycle, the counters count both and the output gives one pulse. The vote corrections of one tile are reported together, in one cycle.
+``o_err_correctable`` pulses for a corrected scratchpad read and for a written TRIPLE tile whose vote corrected outputs. ``o_err_uncorrectable`` pulses for an uncorrectable scratchpad read, an uncorrectable tile and a failed self-test pass. Each pulse lasts one cycle, the cycle in which the event's counter first shows it. Events that meet in one cycle give one pulse, and the counters count each of them. The corrected outputs of one tile are reported in one cycle.
 
 Fault records
 ~~~~~~~~~~~~~
@@ -898,35 +898,49 @@ Transfer descriptor
    * - Word
      - Bits
      - Field
+     - Meaning
    * - 1
      - [31:0]
-     - ``MEM_ADDR`` bits 31:0
+     - ``MEM_ADDR``
+     - Memory byte address, bits 31:0
    * - 2
      - [7:0]
-     - ``MEM_ADDR`` bits 39:32
+     - ``MEM_ADDR``
+     - Bits 39:32
    * - 3
      - [19:0]
-     - ``SPAD_ADDR``, scratchpad byte address
+     - ``SPAD_ADDR``
+     - Scratchpad byte address
    * - 4
      - [19:0]
-     - ``RUN_BYTES``, bytes in one run
+     - ``RUN_BYTES``
+     - Bytes in one run
    * - 5
-     - [15:0], [31:16]
-     - ``COUNT1``, ``COUNT2``, runs in the two outer dimensions
+     - [15:0]
+     - ``COUNT1``
+     - Runs in the inner dimension
+   * - 5
+     - [31:16]
+     - ``COUNT2``
+     - Runs in the outer dimension
    * - 6
      - [31:0]
-     - ``MEM_STRIDE1``, bytes
+     - ``MEM_STRIDE1``
+     - Memory bytes between runs of the inner dimension
    * - 7
      - [31:0]
-     - ``MEM_STRIDE2``, bytes
+     - ``MEM_STRIDE2``
+     - Memory bytes between runs of the outer dimension
    * - 8
      - [19:0]
-     - ``SPAD_STRIDE1``, bytes
+     - ``SPAD_STRIDE1``
+     - Scratchpad bytes between runs of the inner dimension
    * - 9
      - [19:0]
-     - ``SPAD_STRIDE2``, bytes
+     - ``SPAD_STRIDE2``
+     - Scratchpad bytes between runs of the outer dimension
 
-Run (i1, i2), for i2 in 0 to ``COUNT2``-1 (outer) and i1 in 0 to ``COUNT1``-1 (inner), moves ``RUN_BYTES`` bytes between memory address ``MEM_ADDR + i1 * MEM_STRIDE1 + i2 * MEM_STRIDE2`` (modulo 2^40) and scratchpad address ``SPAD_ADDR + i1 * SPAD_STRIDE1 + i2 * SPAD_STRIDE2`` (modulo 2^20). Any byte alignment is allowed on either side. Bytes outside the runs are not changed on the destination side. Where the destination ranges of two runs overlap, the result in the overlap is undefined. ``RUN_BYTES``, ``COUNT1`` and ``COUNT2`` of zero are descriptor errors.
+Run (i1, i2), for i2 in 0 to ``COUNT2``-1 (outer) and i1 in 0 to ``COUNT1``-1 (inner), moves ``RUN_BYTES`` bytes between memory address ``MEM_ADDR + i1 * MEM_STRIDE1 + i2 * MEM_STRIDE2`` (modulo 2^40) and scratchpad address ``SPAD_ADDR + i1 * SPAD_STRIDE1 + i2 * SPAD_STRIDE2`` (modulo 2^20). Any byte alignment is allowed on either side. Bytes outside the runs are not changed on the destination side. Where the destination ranges of two runs overlap, the result in the overlap is undefined. ``RUN_BYTES``, ``COUNT1`` and ``COUNT2`` of zero are descriptor errors. Words 10 to 15 are reserved.
 
 Compute descriptor
 ~~~~~~~~~~~~~~~~~~
@@ -937,48 +951,131 @@ Compute descriptor
    * - Word
      - Bits
      - Field
+     - Meaning
    * - 1
      - [19:0]
      - ``IN_BASE``
+     - Scratchpad byte address of input pixel (0, 0)
    * - 2
-     - [9:0], [25:16]
-     - ``IN_H``, ``IN_W``
+     - [9:0]
+     - ``IN_H``
+     - Input rows
+   * - 2
+     - [25:16]
+     - ``IN_W``
+     - Input columns
    * - 3
      - [19:0]
-     - ``IN_ROW_PITCH``, bytes between input rows
+     - ``IN_ROW_PITCH``
+     - Bytes between input rows
    * - 4
-     - [15:0], [27:16]
-     - ``IN_PITCH`` (bytes between input pixels), ``C_IN``
+     - [15:0]
+     - ``IN_PITCH``
+     - Bytes between input pixels
+   * - 4
+     - [27:16]
+     - ``C_IN``
+     - Input channels
    * - 5
-     - [2:0], [5:3], [6], [9:8], [11:10], [13:12], [15:14], [23:16]
-     - ``KH``, ``KW``, ``STRIDE2``, ``PAD_TOP``, ``PAD_BOTTOM``, ``PAD_LEFT``, ``PAD_RIGHT``, ``PAD_VALUE``
+     - [2:0]
+     - ``KH``
+     - Kernel rows
+   * - 5
+     - [5:3]
+     - ``KW``
+     - Kernel columns
+   * - 5
+     - [6]
+     - ``STRIDE2``
+     - Stride 2
+   * - 5
+     - [9:8]
+     - ``PAD_TOP``
+     - Padding rows above
+   * - 5
+     - [11:10]
+     - ``PAD_BOTTOM``
+     - Padding rows below
+   * - 5
+     - [13:12]
+     - ``PAD_LEFT``
+     - Padding columns on the left
+   * - 5
+     - [15:14]
+     - ``PAD_RIGHT``
+     - Padding columns on the right
+   * - 5
+     - [23:16]
+     - ``PAD_VALUE``
+     - Value read at padding positions
    * - 6
-     - [9:0], [25:16]
-     - ``OUT_H``, ``OUT_W``
+     - [9:0]
+     - ``OUT_H``
+     - Output rows
+   * - 6
+     - [25:16]
+     - ``OUT_W``
+     - Output columns
    * - 7
      - [11:0]
      - ``C_OUT``
+     - Output channels
    * - 8
      - [19:0]
      - ``WGT_BASE``
+     - Scratchpad byte address of weight vector 0
    * - 9
      - [19:0]
-     - ``WGT_PITCH``, bytes between the weight vectors of two output channels
+     - ``WGT_PITCH``
+     - Bytes between the weight vectors of two output channels
    * - 10
      - [19:0]
      - ``OUT_BASE``
+     - Scratchpad byte address of output pixel (0, 0)
    * - 11
      - [15:0]
-     - ``OUT_PITCH``, bytes between output pixels
+     - ``OUT_PITCH``
+     - Bytes between output pixels
    * - 12
      - [19:0]
-     - ``OUT_ROW_PITCH``, bytes between output rows
+     - ``OUT_ROW_PITCH``
+     - Bytes between output rows
    * - 13
      - [19:0]
      - ``PARAM_BASE``
+     - Scratchpad byte address of the parameter table
    * - 14
-     - [7:0], [15:8], [23:16], [25:24], [27:26], [28], [29], [30]
-     - ``OUT_ZP``, ``CLAMP_LO``, ``CLAMP_HI`` (all signed), ``OUT_FMT`` (0 INT8, 1 INT4, 2 INT32), ``POOL`` (0 none, 1 max, 2 average), ``POOL3`` (3x3, else 2x2), ``POOL_STRIDE2``, ``RES_EN``
+     - [7:0]
+     - ``OUT_ZP``
+     - Output zero point, signed
+   * - 14
+     - [15:8]
+     - ``CLAMP_LO``
+     - Lower output bound, signed
+   * - 14
+     - [23:16]
+     - ``CLAMP_HI``
+     - Upper output bound, signed
+   * - 14
+     - [25:24]
+     - ``OUT_FMT``
+     - 0 INT8, 1 INT4, 2 INT32
+   * - 14
+     - [27:26]
+     - ``POOL``
+     - 0 none, 1 max, 2 average
+   * - 14
+     - [28]
+     - ``POOL3``
+     - 3x3 pooling window, else 2x2
+   * - 14
+     - [29]
+     - ``POOL_STRIDE2``
+     - Pooling stride 2, else 1
+   * - 14
+     - [30]
+     - ``RES_EN``
+     - Residual add
 
 The stride is 2 when ``STRIDE2`` is set and 1 otherwise. ``OUT_H`` must equal floor((``IN_H`` + ``PAD_TOP`` + ``PAD_BOTTOM`` - ``KH``) / stride) + 1, and ``OUT_W`` likewise. Word 15 is reserved.
 
