@@ -1086,14 +1086,14 @@ Validation
 
 The command processor checks each descriptor before it starts, and a failure aborts the job with ``DESC_ERROR``. A descriptor fails when:
 
-* ``OPCODE`` is not 1 to 4, or ``MIN_MODE`` is 3;
-* ``INT4`` is set on a compute descriptor in a build without INT4, or the opcode is ``DWCONV`` in a build without the depthwise engine;
-* a transfer has ``RUN_BYTES``, ``COUNT1`` or ``COUNT2`` of zero;
-* a compute layer has ``KH`` or ``KW`` outside 1 to 7, ``IN_H``, ``IN_W``, ``C_IN``, ``C_OUT``, ``OUT_H`` or ``OUT_W`` of zero, ``IN_H + PAD_TOP + PAD_BOTTOM < KH`` (or the same for the width), or ``OUT_H`` or ``OUT_W`` different from the formula above;
-* ``IN_BASE``, ``IN_PITCH``, ``IN_ROW_PITCH``, ``WGT_BASE``, ``WGT_PITCH``, ``OUT_BASE``, ``OUT_PITCH``, ``OUT_ROW_PITCH`` or ``PARAM_BASE`` is not a multiple of 8;
-* ``OUT_FMT`` is 3 or ``POOL`` is 3, or ``OUT_FMT`` is INT32 with pooling or with ``RES_EN``;
-* pooling is set and ``OUT_H`` or ``OUT_W`` is smaller than the pool size, or ``OUT_W`` is above 256;
-* a ``DWCONV`` has a kernel other than 3x3, ``INT4`` set, ``C_OUT`` different from ``C_IN``, or ``IN_W`` above 256.
+* ``OPCODE`` is not 1 to 4, or ``MIN_MODE`` is 3
+* ``INT4`` is set on a compute descriptor in a build without INT4, or the opcode is ``DWCONV`` in a build without the depthwise engine
+* a transfer has ``RUN_BYTES``, ``COUNT1`` or ``COUNT2`` of zero
+* a compute layer has ``KH`` or ``KW`` outside 1 to 7, ``IN_H``, ``IN_W``, ``C_IN``, ``C_OUT``, ``OUT_H`` or ``OUT_W`` of zero, ``IN_H + PAD_TOP + PAD_BOTTOM < KH`` (or the same for the width), or ``OUT_H`` or ``OUT_W`` different from the formula above
+* ``IN_BASE``, ``IN_PITCH``, ``IN_ROW_PITCH``, ``WGT_BASE``, ``WGT_PITCH``, ``OUT_BASE``, ``OUT_PITCH``, ``OUT_ROW_PITCH`` or ``PARAM_BASE`` is not a multiple of 8
+* ``OUT_FMT`` is 3 or ``POOL`` is 3, or ``OUT_FMT`` is INT32 with pooling or with ``RES_EN``
+* pooling is set and ``OUT_H`` or ``OUT_W`` is smaller than the pool size, or ``OUT_W`` is above 256
+* a ``DWCONV`` has a kernel other than 3x3, ``INT4`` set, ``C_OUT`` different from ``C_IN``, or ``IN_W`` above 256
 
 In a build without TRIPLE, a ``MIN_MODE`` of 2 is taken as DUAL. A build without INT4 refuses INT4 operands only: it writes the INT4 output format like any other build. Reserved bits, and the ``INT4`` bit of a transfer, are ignored. The following are not checked, and their result is undefined: ``CLAMP_LO`` above ``CLAMP_HI``, an ``IN_PITCH`` or ``OUT_PITCH`` smaller than the bytes of one pixel, and a layer whose output overlaps its input, weights, parameters or residual.
 
@@ -1365,16 +1365,16 @@ How a request meets jobs depends on the alert level, which is high while the syn
 * With the alert level low, a requested pass starts once no job is running and the compute units are empty. From the cycle after the write of ``START``, or after the periodic request, until the pass has ended, the command processor takes no job from the queue, so jobs already queued and jobs pushed in the meantime wait in the queue. A job taken in or before the cycle of the request runs first, and the pass starts after its completion record.
 * With the alert level high, a request never holds a job back. A requested pass starts only in a cycle in which no job is queued, no job is running and the compute units are empty.
 
-A running pass is abandoned when the alert level rises, and, while the alert level is high, in every cycle in which a job is queued, the first cycle of the pass included. A rise in the cycle in which the pass starts, or in its last cycle, in which its result is recorded, does not abandon it. A pass that started in such a cycle runs under the high level until a job is queued. A pass is also abandoned where the safety unit's pass-active register or the command processor's grant (see "Array test controls" below) is found low while it runs, since either means that an upset took the array from the pass. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as the table below says) and the drain checker in the third cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
+A pass starts in the cycle in which it takes the array, and it runs from the next cycle to the cycle in which its result is recorded. A running pass is abandoned in any of its cycles but the last in which the alert level rises, or in which a job is queued while the alert level is high. A rise in the start cycle does not abandon the pass, which then runs under the high level until a job is queued. A pass is also abandoned where the safety unit's pass-active register or the command processor's grant (see "Array test controls" below) is found low while it runs, since either means that an upset took the array from the pass. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as "Array test controls" below says) and the drain checker in the third cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
 
 ``STATUS.SELFTEST_BUSY`` is 1 from the request to the end of the pass, and from an abandon until the pass that replaces it has ended. ``SELFTEST_STATUS`` and ``SELFTEST_SIG`` are updated when a pass ends, and ``SELFTEST_STATUS`` also when a pass is abandoned.
 
 A pass fails when any sub-pass signature differs from its constant, when the drain checker returns a result that belongs to no tile of the pass, or when the pass has not finished its tiles 3,968 cycles after it started (``SELFTEST_STATUS.TIMEOUT``). A failed pass:
 
-* pulses ``o_err_uncorrectable`` once;
-* writes a fault record with layer id 0xFFFF, the mode of the sub-pass that ``FAIL_SUBPASS`` names, the tile sequence number of that sub-pass's first tile (16 times the sub-pass number), and row, column and count zero;
-* increments ``CNT_SELFTEST_FAIL`` (not ``CNT_MISMATCH``) and sets ``IRQ_STATUS.FAULT``;
-* sets ``MODE_FLOOR`` to TRIPLE (DUAL in a build without TRIPLE).
+* pulses ``o_err_uncorrectable`` once
+* writes a fault record with layer id 0xFFFF, the mode of the sub-pass that ``FAIL_SUBPASS`` names, the tile sequence number of that sub-pass's first tile (16 times the sub-pass number), and row, column and count zero
+* increments ``CNT_SELFTEST_FAIL`` (not ``CNT_MISMATCH``) and sets ``IRQ_STATUS.FAULT``
+* sets ``MODE_FLOOR`` to TRIPLE (DUAL in a build without TRIPLE)
 
 Jobs continue after a failed pass, in the raised floor mode, until you write ``MODE_FLOOR`` again. A failed pass aborts no job.
 
@@ -1470,7 +1470,7 @@ Where requests meet
      - No effect
    * - A self-test request while the alert level is high and a job is queued or running
      - The jobs run. The pass starts in the first cycle with no job queued or running and idle compute units.
-   * - A rise of the alert level while a pass runs, in any of its cycles but the first and the last
+   * - A rise of the alert level while a pass runs, in any of its cycles but the last
      - The pass is abandoned, the array is handed back within 16 cycles, and the pass runs again after the alert level has fallen
    * - A job pushed in the start cycle of a pass, or queued in any later cycle of it, while the alert level is high
      - The pass is abandoned and the job is taken once the array is handed back, within 16 cycles
