@@ -487,7 +487,7 @@ Offsets are in bytes. Every register is 32 bits wide. Bits not listed read as ze
      - ``PERF_JOB_CYCLES``
      - RO
      - 0
-     - Cycles of the last completed job, from the acceptance of its first descriptor read request to its completion record. Where its first descriptors were read ahead during a self-test pass, counting starts when the job is taken from the queue.
+     - Cycles of the last completed job, from the cycle in which the DMA takes its first descriptor read request, ahead of the bus, to its completion record. Where its first descriptors were read ahead during a self-test pass, counting starts when the job is taken from the queue.
    * - 0x0D4
      - ``PERF_LAYER_CYCLES``
      - RO
