@@ -1169,7 +1169,7 @@ A scrub access is a locked read-correct-write. The bank grants no other access f
      - The poison encoding, as for a partial write over an uncorrectable word, so the word keeps reading as uncorrectable
      - As an uncorrectable read
 
-A scrub read is reported like a client read. A corrected one increments ``CNT_ECC_CORR``, sets ``IRQ_STATUS.ECC_CORR``, pulses ``o_err_correctable`` and loads ``ECC_ADDR``. An uncorrectable one increments ``CNT_ECC_UNCORR``, sets ``IRQ_STATUS.ECC_UNCORR``, pulses ``o_err_uncorrectable`` and loads ``ECC_ADDR`` with bit 31 set. A scrub read never aborts a job. Only a read of the poisoned word by a compute layer or a store does. Note that an error planted in the scratchpad can therefore be found by the scrub before any client reads it, and the counters and ``ECC_ADDR`` then show the scrub's read as well.
+A scrub read is reported like a client read. A corrected one increments ``CNT_ECC_CORR``, sets ``IRQ_STATUS.ECC_CORR``, pulses ``o_err_correctable`` and loads ``ECC_ADDR``. An uncorrectable one increments ``CNT_ECC_UNCORR``, sets ``IRQ_STATUS.ECC_UNCORR``, pulses ``o_err_uncorrectable`` and loads ``ECC_ADDR`` with bit 31 set. A scrub read never aborts a job. Only a read of the poisoned word by a compute layer or a store does. Note that an error in the scratchpad can therefore be found by the scrub before any client reads it, and the counters and ``ECC_ADDR`` then show the scrub's read as well.
 
 A client read that is corrected queues its word for an early scrub. Each bank has a queue of 2 words. A queued word is scrubbed ahead of the sweep, but a bank never takes two queued words in a row while a sweep step waits in it. A word that is already queued, or whose scrub is waiting for the bank, is not queued again. A corrected read that finds its bank's queue full is not queued. Its word is corrected again, and counted again, on every later read until the sweep reaches it. Partial writes are not queued, since they write a fresh check code themselves.
 
@@ -1195,7 +1195,7 @@ Scrub accesses have the lowest priority, below every client lane, but they are n
    * - Queue of corrected-read words
      - 2 words per bank
 
-An interval of 0 stops the scrub. No step starts and no scrub access is requested, although an access already requested is still granted. Queued words stay queued. A nonzero interval lets the scrub continue from the step where it stopped. A change of the interval takes effect at once, so the next step starts when the cycles since the last step start reach the new value.
+An interval of 0 stops the scrub. No step starts and no scrub access is requested, although an access already requested is still granted. Queued words stay queued. A nonzero interval lets the scrub continue from the step where it stopped. A change of the interval applies to the step being timed, so the next step starts when the cycles since the last step start reach the new value.
 
 A reset ends the sweep and empties the queues, and a sweep cut short by a reset is not counted. After the init sweep, which writes every word anyway, the scrub starts again at step 0.
 
