@@ -1365,7 +1365,7 @@ How a request meets jobs depends on the alert level, which is high while the syn
 * With the alert level low, a requested pass starts once no job is running and the compute units are empty. From the cycle after the write of ``START``, or after the periodic request, until the pass has ended, the command processor takes no job from the queue, so jobs already queued and jobs pushed in the meantime wait in the queue. A job taken in or before the cycle of the request runs first, and the pass starts after its completion record.
 * With the alert level high, a request never holds a job back. A requested pass starts only in a cycle in which no job is queued, no job is running and the compute units are empty.
 
-A pass starts in the cycle in which it takes the array, and it runs from the next cycle to the cycle in which its result is recorded. A running pass is abandoned in any of its cycles but the last in which the alert level rises, or in which a job is queued while the alert level is high. A rise in the start cycle does not abandon the pass, which then runs under the high level until a job is queued. A pass is also abandoned where the safety unit's pass-active register or the command processor's grant (see "Array test controls" below) is found low while it runs, since either means that an upset took the array from the pass. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as "Array test controls" below says) and the drain checker in the third cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
+A pass starts in the cycle in which it takes the array, and it runs from the next cycle to the cycle in which its result is recorded. A running pass is abandoned in a cycle in which the alert level rises, or in which a job is queued while the alert level is high, unless that cycle is the last of the pass. A rise in the start cycle does not abandon the pass, which then runs under the high level until a job is queued. A pass is also abandoned where the safety unit's pass-active register or the command processor's grant (see "Array test controls" below) is found low while it runs, since either means that an upset took the array from the pass. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as "Array test controls" below says) and the drain checker in the third cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
 
 ``STATUS.SELFTEST_BUSY`` is 1 from the request to the end of the pass, and from an abandon until the pass that replaces it has ended. ``SELFTEST_STATUS`` and ``SELFTEST_SIG`` are updated when a pass ends, and ``SELFTEST_STATUS`` also when a pass is abandoned.
 
