@@ -186,11 +186,13 @@ module chw_layer_ctl
   endfunction
 
   // Tell whether an epoch is older than a floor, modulo the counter width
+  // The rule is the drain checker's, which drops a tile half the range behind its floor too, so
+  // that a tile dropped there is never taken as its layer's last tile entered.
   function automatic logic older_than(input logic [EPOCH_W-1:0] epoch,
                                       input logic [EPOCH_W-1:0] floor);
     logic [EPOCH_W-1:0] diff;
-    diff = floor - epoch;
-    return (diff != '0) && !diff[EPOCH_W-1];
+    diff = epoch - floor;
+    return diff[EPOCH_W-1];
   endfunction
 
   // Order the two contexts
