@@ -517,7 +517,7 @@ module chw_cmd
     end else if (i_ecc_event.range_error) begin
       abort_status = STATUS_RANGE_ERROR;
       abort_idx    = run_idx;
-      abort_addr   = AXI_ADDR_W'({i_ecc_event.addr, 3'b000});
+      abort_addr   = AXI_ADDR_W'({i_ecc_event.range_addr, 3'b000});
     end else if (i_uncorrectable && !no_layer) begin
       abort_status = STATUS_MISMATCH;
       abort_idx    = ctx_busy_r[i_escalate_ctx] ? ctx_idx_r[i_escalate_ctx] : run_idx;

@@ -141,6 +141,7 @@ package chw_pkg;
     logic                        lane_uncorrectable;
     logic                        range_error;
     logic [SPAD_WORD_ADDR_W-1:0] addr;
+    logic [SPAD_WORD_ADDR_W-1:0] range_addr;
   } ecc_event_t;
 
   // Scratchpad error counts, in the cycle of their ecc_event_t

@@ -396,6 +396,7 @@ module chw_spad
     event_nxt.uncorrectable      = |bank_uncorr;
     event_nxt.lane_uncorrectable = |bank_lane_uncorr;
     event_nxt.range_error        = |bank_range;
+    event_nxt.range_addr         = range_addr;
     if (|bank_lane_uncorr) begin
       event_nxt.addr = lane_uncorr_addr;
     end else if (|bank_uncorr) begin

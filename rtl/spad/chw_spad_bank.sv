@@ -294,9 +294,10 @@ module chw_spad_bank
       s5_read_corr_r                <= s4_valid_r && s4_read_r && s4_corr_r;
       s5_event_r.corrected          <= s4_valid_r && s4_corr_r;
       s5_event_r.uncorrectable      <= s4_valid_r && s4_uncorr_r;
-      s5_event_r.lane_uncorrectable <= s4_valid_r && s4_uncorr_r && !s4_scrub_r;
+      s5_event_r.lane_uncorrectable <= s4_valid_r && s4_uncorr_r && s4_read_r && !s4_scrub_r;
       s5_event_r.range_error        <= s4_valid_r && s4_range_r;
       s5_event_r.addr               <= word_of(BANK_ID, s4_row_r);
+      s5_event_r.range_addr         <= word_of(BANK_ID, s4_row_r);
     end
   end
 

@@ -218,7 +218,7 @@ module tb;
       .i_compute_idle(compute_idle),
       .i_compute_poison(compute_poison),
       .i_poison_ctx(compute_poison_ctx),
-      .i_ecc_event('{corrected: 1'b0, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: range_error, addr: '0}),
+      .i_ecc_event('{corrected: 1'b0, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: range_error, addr: '0, range_addr: '0}),
       .i_escalate(escalate),
       .i_escalate_ctx(escalate_ctx),
       .i_escalate_mode(escalate_mode),

@@ -718,7 +718,7 @@ module tb;
         awvalid = 1'b0;
         wvalid  = 1'b0;
         case (action)
-          0:       ecc = '{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h1234};
+          0:       ecc = '{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h1234, range_addr: '0};
           1:       job_ready = 1'b1;
           2: begin
             fault_valid = 1'b1;
@@ -1027,20 +1027,20 @@ module tb;
 
     // W1C and a new event on the same bit
     @(negedge clk);
-    ecc = '{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h0042};
+    ecc = '{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h0042, range_addr: '0};
     @(negedge clk);
     ecc = '0;
-    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h0042});
+    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h0042, range_addr: '0});
     rd_check(A_IRQ_STATUS);
     write_racing(A_IRQ_STATUS, 32'h08, 0, resp);
-    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h1234});
+    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h1234, range_addr: '0});
     rd_check(A_IRQ_STATUS);
     check(irq == 1'b1, "interrupt stays set");
 
     // Counter clear and a new event
     write_racing(A_CNT_ECC_CORR, 32'h0, 0, resp);
     m_cnt[0] = 0;
-    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h1234});
+    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h1234, range_addr: '0});
     rd_check(A_CNT_ECC_CORR);
     check(model_read(A_CNT_ECC_CORR) == 1, "model counts the racing event");
 
@@ -1126,10 +1126,10 @@ module tb;
 
     // One-cycle pulse per event
     @(negedge clk);
-    ecc = '{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h5};
+    ecc = '{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h5, range_addr: '0};
     @(negedge clk);
     ecc = '0;
-    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h5});
+    model_ecc('{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'h5, range_addr: '0});
     check(err_corr, "correctable pulse");
     @(negedge clk);
     check(!err_corr, "correctable pulse lasts one cycle");
@@ -1712,7 +1712,7 @@ module tb;
     m_cnt[0] = 32'hFFFF_FFFD;
     for (int i = 0; i < 4; i++) begin
       @(negedge clk);
-      ecc = '{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'(i)};
+      ecc = '{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0, addr: 17'(i), range_addr: '0};
       model_ecc(ecc);
       @(negedge clk);
       ecc = '0;

@@ -476,7 +476,7 @@ module tb;
           if (lane_event.uncorrectable) begin
             count_next.uncorrectable++;
             if (bank < uncorr_bank) uncorr_bank = bank;
-            if (bank < lane_uncorr_bank) lane_uncorr_bank = bank;
+            if (!write && bank < lane_uncorr_bank) lane_uncorr_bank = bank;
           end
           if (lane_event.range_error && bank < range_bank) range_bank = bank;
         end
@@ -507,7 +507,7 @@ module tb;
         end
       end
 
-      // Take the address of an uncorrectable lane word, else scrub word, else out of range, else corrected
+      // Take the address of an uncorrectable lane read, else scrub word, else out of range, else corrected
       event_next.corrected          = corr_bank < 16;
       event_next.uncorrectable      = uncorr_bank < 16;
       event_next.lane_uncorrectable = lane_uncorr_bank < 16;
@@ -516,6 +516,7 @@ module tb;
       else if (uncorr_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[uncorr_bank]);
       else if (range_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[range_bank]);
       else if (corr_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[corr_bank]);
+      if (range_bank < 16) event_next.range_addr = SPAD_WORD_ADDR_W'(bank_addr[range_bank]);
       if (event_next.corrected || event_next.uncorrectable || event_next.range_error) begin
         event_due[cycle+LATENCY] = event_next;
         count_due[cycle+LATENCY] = count_next;
