@@ -1,2 +1,3 @@
 -f rtl/chw_min.f
++define+CHW_TB_OVERLAP
 -f dv/tb/tb_sources.f
