@@ -207,8 +207,12 @@ module chw_post
   // Pipeline control
   logic                                 adv;
   logic                                 hold;
+  logic                                 hold_nxt;
+  logic                                 hold_r;
   logic                                 stall_entry;
   logic                                 stall_res;
+  logic      [RES_WORDS-1:0]            res_room_nxt;
+  logic      [RES_WORDS-1:0]            res_data_nxt;
   logic                                 writer_stall;
   logic                                 writer_busy;
   logic                                 accept;
@@ -446,8 +450,9 @@ module chw_post
   );
 
   // Rotate the band into its positions and register stage 0
-  logic [N-1:0][ACC_W-1:0] acc_rotated;
-  logic [N-1:0]            head_mask;
+  logic [        N-1:0][ACC_W-1:0] acc_rotated;
+  logic [        N-1:0]            head_mask;
+  logic [RES_WORDS-1:0]            head_words;
   always_comb begin
     acc_rotated = head_acc;
     for (int k = 1; k < ROT_STEPS; k++) begin
@@ -463,6 +468,12 @@ module chw_post
         for (int p = k * ROT_STEP; p < N; p++) begin
           head_mask[p] = (p - k * ROT_STEP) < 32'(tag.channels);
         end
+      end
+    end
+    head_words = '0;
+    for (int p = 0; p < N; p++) begin
+      if (head_mask[p]) begin
+        head_words[p/8] = 1'b1;
       end
     end
   end
@@ -482,14 +493,45 @@ module chw_post
     end
   end
 
-  // Stall sources. One enable holds the whole pipeline. It is decoded from registered state
-  // only, so the path to its fan-out tree stays short.
+  // Stall sources. One enable holds the whole pipeline. It comes from two registers, the hold
+  // and the writer's stall, each formed a cycle ahead, so that no queue count reaches the
+  // enable's fan-out tree. The hold decoded from the current stages and queues is kept for its
+  // check.
   assign stall_entry = valid_r[0] && (jump_s0 || (res_en && !res_push_ready));
   assign stall_res   = valid_r[RES_STAGE] && res_en && !res_pop_ready;
-  assign hold        = stall_entry || stall_res;
-  assign adv         = !hold && !writer_stall;
-  assign res_push    = adv && valid_r[0] && res_en;
-  assign res_pop     = adv && valid_r[RES_STAGE] && res_en;
+
+  // Form the next cycle's hold from the next stage registers and residual queue counts. The
+  // residual option is read from the active context, a cycle ahead of its own register.
+  logic                 valid_s0_nxt;
+  logic                 valid_res_nxt;
+  logic                 jump_s0_nxt;
+  logic [RES_WORDS-1:0] words_s0_nxt;
+  logic [RES_WORDS-1:0] words_res_nxt;
+  logic                 entry_wait_nxt;
+  logic                 res_wait_nxt;
+  always_comb begin
+    valid_s0_nxt = adv ? accept : valid_r[0];
+    valid_res_nxt = adv ? valid_r[RES_STAGE-1] : valid_r[RES_STAGE];
+    jump_s0_nxt = adv ? jump : (jump_s0 && !((state_r == ST_RUN) && mul_done));
+    words_s0_nxt = adv ? head_words : res_words_r[0];
+    words_res_nxt = adv ? res_words_r[RES_STAGE-1] : res_words_r[RES_STAGE];
+    entry_wait_nxt = jump_s0_nxt || (cfg.res_en && ((words_s0_nxt & ~res_room_nxt) != '0));
+    res_wait_nxt = cfg.res_en && ((words_res_nxt & ~res_data_nxt) != '0);
+    hold_nxt = (valid_s0_nxt && entry_wait_nxt) || (valid_res_nxt && res_wait_nxt);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= hold_nxt;
+    end
+  end
+
+  assign hold     = hold_r;
+  assign adv      = !hold && !writer_stall;
+  assign res_push = adv && valid_r[0] && res_en;
+  assign res_pop  = adv && valid_r[RES_STAGE] && res_en;
 
   // Stage valids, a raw layer leaves after stage 1
   always_ff @(posedge i_clk) begin
@@ -527,12 +569,7 @@ module chw_post
       block_low_r[0] <= (N < 16) ? head_block[LOW_W-1:0] : '0;
       sel_r[0] <= hit[1];
       col_r[0] <= COL_W'(cur_ox);
-      res_words_r[0] <= '0;
-      for (int p = 0; p < N; p++) begin
-        if (head_mask[p]) begin
-          res_words_r[0][p/8] <= 1'b1;
-        end
-      end
+      res_words_r[0] <= head_words;
       tlast_r[0] <= head.tile_last;
       write_r[1] <= !pool_en || fire_s0;
       word_r[1] <= WAW'((addr_s0 + block_offset_s0) >> 3);
@@ -601,6 +638,8 @@ module chw_post
       .i_res_pop       (res_pop),
       .i_res_pop_words (res_words_r[RES_STAGE]),
       .o_res_pop_ready (res_pop_ready),
+      .o_res_room_nxt  (res_room_nxt),
+      .o_res_data_nxt  (res_data_nxt),
       .i_res_lead      (block_low_r[RES_STAGE][2:0]),
       .o_res_bytes     (res_bytes),
       .o_rd_req_valid  (o_rd_req_valid),
@@ -661,62 +700,68 @@ module chw_post
   logic                writer_valid;
   logic [   USE_W-1:0] writer_used;
   logic [WR_LANES-1:0] writer_first_used;
-  logic [WR_LANES-1:0] writer_first_used_stall;
   logic                writer_first_last;
+  logic                writer_valid_nxt;
+  logic [WR_LANES-1:0] writer_first_used_nxt;
+  logic                writer_first_last_nxt;
   logic [ GROUP_W-1:0] writer_group_first;
   logic [ GROUP_W-1:0] writer_group_final;
 
   chw_post_tap #(
       .N(N)
   ) u_tap (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_abort           (i_abort),
-      .i_adv             (adv),
-      .i_int4            (int4),
-      .i_int32           (int32),
-      .i_raw_valid       (valid_r[0]),
-      .i_raw_mask        (mask_r[0]),
-      .i_tap_valid       (valid_r[LAST-1] && write_r[LAST-1]),
-      .i_tap_mask        (mask_r[LAST-1]),
-      .i_writer_valid    (int32 ? valid_r[1] : (valid_r[LAST] && write_r[LAST])),
-      .i_writer_mask     (writer_mask),
-      .o_valid           (writer_valid),
-      .o_used            (writer_used),
-      .o_first_used      (writer_first_used),
-      .o_first_used_stall(writer_first_used_stall),
-      .o_first_last      (writer_first_last),
-      .o_group_first     (writer_group_first),
-      .o_group_final     (writer_group_final)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_abort         (i_abort),
+      .i_adv           (adv),
+      .i_int4          (int4),
+      .i_int32         (int32),
+      .i_raw_valid     (valid_r[0]),
+      .i_raw_mask      (mask_r[0]),
+      .i_tap_valid     (valid_r[LAST-1] && write_r[LAST-1]),
+      .i_tap_mask      (mask_r[LAST-1]),
+      .i_writer_valid  (int32 ? valid_r[1] : (valid_r[LAST] && write_r[LAST])),
+      .i_writer_mask   (writer_mask),
+      .o_valid         (writer_valid),
+      .o_used          (writer_used),
+      .o_first_used    (writer_first_used),
+      .o_first_last    (writer_first_last),
+      .o_group_first   (writer_group_first),
+      .o_group_final   (writer_group_final),
+      .o_valid_nxt     (writer_valid_nxt),
+      .o_first_used_nxt(writer_first_used_nxt),
+      .o_first_last_nxt(writer_first_last_nxt)
   );
 
   chw_post_writer #(
       .N(N)
   ) u_writer (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_abort           (i_abort),
-      .i_int4            (int4),
-      .i_int32           (int32),
-      .i_valid           (writer_valid),
-      .i_hold            (hold),
-      .i_word_addr       (writer_word),
-      .i_lead            (writer_lead),
-      .i_mask            (writer_mask),
-      .i_word_used       (writer_used),
-      .i_group_first     (writer_group_first),
-      .i_group_final     (writer_group_final),
-      .i_first_used      (writer_first_used),
-      .i_first_used_stall(writer_first_used_stall),
-      .i_first_last      (writer_first_last),
-      .i_values          (results),
-      .i_sums            (sums),
-      .o_stall           (writer_stall),
-      .o_wr_req_valid    (o_wr_req_valid),
-      .o_wr_req          (o_wr_req),
-      .i_wr_req_ready    (i_wr_req_ready),
-      .o_busy            (writer_busy),
-      .o_push            (writer_push)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_abort         (i_abort),
+      .i_int4          (int4),
+      .i_int32         (int32),
+      .i_valid         (writer_valid),
+      .i_hold          (hold),
+      .i_word_addr     (writer_word),
+      .i_lead          (writer_lead),
+      .i_mask          (writer_mask),
+      .i_word_used     (writer_used),
+      .i_group_first   (writer_group_first),
+      .i_group_final   (writer_group_final),
+      .i_first_used    (writer_first_used),
+      .i_first_last    (writer_first_last),
+      .i_valid_nxt     (writer_valid_nxt),
+      .i_first_used_nxt(writer_first_used_nxt),
+      .i_first_last_nxt(writer_first_last_nxt),
+      .i_values        (results),
+      .i_sums          (sums),
+      .o_stall         (writer_stall),
+      .o_wr_req_valid  (o_wr_req_valid),
+      .o_wr_req        (o_wr_req),
+      .i_wr_req_ready  (i_wr_req_ready),
+      .o_busy          (writer_busy),
+      .o_push          (writer_push)
   );
 
   // Find the cycle in which a tile's last pixel leaves the pipeline
@@ -771,6 +816,8 @@ module chw_post
     accept && pool_en |-> 32'(cfg.out_w) <= MAX_COLS);
   a_residual_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_addr_s0[2:0] == 3'd0);
+  a_hold_registers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r == (stall_entry || stall_res));
   a_format_still :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && valid_r != '0 |=> $stable(
       int32

@@ -49,6 +49,8 @@ module chw_post_reader
     input  logic                             i_res_pop,
     input  logic [       RES_WORDS-1:0]      i_res_pop_words,
     output logic                             o_res_pop_ready,
+    output logic [       RES_WORDS-1:0]      o_res_room_nxt,
+    output logic [       RES_WORDS-1:0]      o_res_data_nxt,
     input  logic [                 2:0]      i_res_lead,
     output logic [               N-1:0][7:0] o_res_bytes,
 
@@ -144,6 +146,8 @@ module chw_post_reader
   logic      [       RES_WORDS-1:0][                63:0]       resd_data;
   logic      [           LANES-1:0][  RES_DATA_CNT_W-1:0]       resd_count;
   logic      [           LANES-1:0][     RES_Q_CNT_W-1:0]       resq_count;
+  logic      [           LANES-1:0][  RES_DATA_CNT_W-1:0]       resd_count_nxt;
+  logic      [           LANES-1:0][     RES_Q_CNT_W-1:0]       resq_count_nxt;
   logic      [           LANES-1:0][      PEND_CNT_W-1:0]       pend_count;
 
   // Entries of the block present in the layer
@@ -326,13 +330,19 @@ module chw_post_reader
       logic                        queue_valid;
       logic [SPAD_WORD_ADDR_W-1:0] queue_addr;
       logic [SPAD_WORD_ADDR_W-1:0] push_addr;
+      logic                        queue_push;
+      logic                        queue_pop;
+      logic                        data_pop;
 
       // Let a pushed address pass an empty queue
       // The residual must be read within the lead of the pipeline, and a queue cycle on top of
       // the scratchpad's read latency would cost a stall at every start of a burst.
-      assign push_addr    = i_res_addr + SPAD_WORD_ADDR_W'(l);
+      assign push_addr     = i_res_addr + SPAD_WORD_ADDR_W'(l);
       assign resq_valid[l] = queue_valid || resq_push[l%RES_WORDS];
       assign resq_addr[l]  = queue_valid ? queue_addr : push_addr;
+      assign queue_push    = resq_push[l%RES_WORDS] && !(take_res[l] && !queue_valid);
+      assign queue_pop     = take_res[l] && queue_valid;
+      assign data_pop      = resd_pop[l%RES_WORDS] && resd_valid[l];
 
       chw_fifo #(
           .WIDTH(SPAD_WORD_ADDR_W),
@@ -341,11 +351,11 @@ module chw_post_reader
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
           .i_flush     (i_abort),
-          .i_push_valid(resq_push[l%RES_WORDS] && !(take_res[l] && !queue_valid)),
+          .i_push_valid(queue_push),
           .o_push_ready(resq_push_ready[l]),
           .i_push_data (push_addr),
           .o_pop_valid (queue_valid),
-          .i_pop_ready (take_res[l] && queue_valid),
+          .i_pop_ready (queue_pop),
           .o_pop_data  (queue_addr),
           .o_count     (resq_count[l])
       );
@@ -365,14 +375,25 @@ module chw_post_reader
           .o_pop_data  (resd_data[l%RES_WORDS]),
           .o_count     (resd_count[l])
       );
+
+      // Give the pipeline's hold each queue's state in the next cycle. An abort empties the
+      // queues and clears the hold on its own.
+      assign resq_count_nxt[l] = resq_count[l] + RES_Q_CNT_W'(queue_push && resq_push_ready[l])
+                               - RES_Q_CNT_W'(queue_pop);
+      assign resd_count_nxt[l] = resd_count[l] + RES_DATA_CNT_W'(rsp_res[l] && resd_push_ready[l])
+                               - RES_DATA_CNT_W'(data_pop);
+      assign o_res_room_nxt[l%RES_WORDS] = (resq_count_nxt[l] != RES_Q_CNT_W'(RES_Q_DEPTH));
+      assign o_res_data_nxt[l%RES_WORDS] = (resd_count_nxt[l] != '0);
     end else begin : g_no_res
       assign resq_push_ready[l] = 1'b1;
       assign resq_valid[l]      = 1'b0;
       assign resq_addr[l]       = '0;
       assign resq_count[l]      = '0;
+      assign resq_count_nxt[l]  = '0;
       assign resd_push_ready[l] = 1'b1;
       assign resd_valid[l]      = 1'b0;
       assign resd_count[l]      = '0;
+      assign resd_count_nxt[l]  = '0;
     end
 
   end
@@ -526,6 +547,16 @@ module chw_post_reader
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_res[l] |-> resd_push_ready[l]);
     a_res_queue_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(resq_count[l]) <= RES_Q_DEPTH);
+    a_res_queue_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !i_abort |=> resq_count[l] == $past(
+        resq_count_nxt[l]
+    ));
+    a_res_data_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !i_abort |=> resd_count[l] == $past(
+        resd_count_nxt[l]
+    ));
     a_pending_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pend_count[l]) <= PEND_DEPTH);
   end

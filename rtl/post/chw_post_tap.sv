@@ -32,10 +32,14 @@ module chw_post_tap
     output logic                o_valid,
     output logic [   USE_W-1:0] o_used,
     output logic [WR_LANES-1:0] o_first_used,
-    output logic [WR_LANES-1:0] o_first_used_stall,
     output logic                o_first_last,
     output logic [ GROUP_W-1:0] o_group_first,
-    output logic [ GROUP_W-1:0] o_group_final
+    output logic [ GROUP_W-1:0] o_group_final,
+
+    // Writer's view in the next cycle, for its stall
+    output logic                o_valid_nxt,
+    output logic [WR_LANES-1:0] o_first_used_nxt,
+    output logic                o_first_last_nxt
 );
 
   logic [   USE_W-1:0] used_raw;
@@ -43,6 +47,9 @@ module chw_post_tap
   logic [WR_LANES-1:0] first_used;
   logic [ GROUP_W-1:0] group_first;
   logic [ GROUP_W-1:0] group_final;
+  logic                valid_nxt;
+  logic [WR_LANES-1:0] first_used_nxt;
+  logic                first_last_nxt;
   logic                valid_r;
   logic [   USE_W-1:0] used_r;
   logic [WR_LANES-1:0] first_used_r;
@@ -88,7 +95,7 @@ module chw_post_tap
   end
 
   // Register the writer's view of the pixel at its tap, stage 1 for raw pixels and the last
-  // stage otherwise, so that its stall reads no format select
+  // stage otherwise
   always_comb begin
     first_used = used_raw[WR_LANES-1:0];
     for (int g = GROUPS - 1; g > 0; g--) begin
@@ -98,42 +105,50 @@ module chw_post_tap
     end
   end
 
+  // Give the next cycle's view to the writer's stall. The stall register clears itself on a
+  // reset or an abort.
+  always_comb begin
+    valid_nxt      = valid_r;
+    first_used_nxt = first_used_r;
+    first_last_nxt = first_last_r;
+    if (i_adv) begin
+      valid_nxt      = i_int32 ? i_raw_valid : i_tap_valid;
+      first_used_nxt = i_int32 ? first_used : used_tap[WR_LANES-1:0];
+      first_last_nxt = !i_int32 || (group_first == group_final);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       valid_r <= 1'b0;
-    end else if (i_adv) begin
-      valid_r <= i_int32 ? i_raw_valid : i_tap_valid;
+    end else begin
+      valid_r <= valid_nxt;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_used_r <= first_used_nxt;
+    first_last_r <= first_last_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
       used_r        <= i_int32 ? used_raw : used_tap;
-      first_used_r  <= i_int32 ? first_used : used_tap[WR_LANES-1:0];
-      first_last_r  <= !i_int32 || (group_first == group_final);
       group_first_r <= group_first;
       group_final_r <= group_final;
     end
   end
 
-  // Keep a copy of the first group's usage for the writer's stall alone. The usage register
-  // also drives every lane's push, and the stall would wait for that fan-out.
-  chw_keep_reg #(
-      .WIDTH(WR_LANES)
-  ) u_first_used_stall (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_adv),
-      .i_d    (i_int32 ? first_used : used_tap[WR_LANES-1:0]),
-      .o_q    (o_first_used_stall)
-  );
+  assign o_valid          = valid_r;
+  assign o_used           = used_r;
+  assign o_first_used     = first_used_r;
+  assign o_first_last     = first_last_r;
+  assign o_group_first    = group_first_r;
+  assign o_group_final    = group_final_r;
 
-  assign o_valid       = valid_r;
-  assign o_used        = used_r;
-  assign o_first_used  = first_used_r;
-  assign o_first_last  = first_last_r;
-  assign o_group_first = group_first_r;
-  assign o_group_final = group_final_r;
+  assign o_valid_nxt      = valid_nxt;
+  assign o_first_used_nxt = first_used_nxt;
+  assign o_first_last_nxt = first_last_nxt;
 
 `ifndef SYNTHESIS
   a_writer_valid :

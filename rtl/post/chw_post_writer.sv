@@ -28,8 +28,10 @@ module chw_post_writer
     input  logic [         GROUP_W-1:0]       i_group_first,
     input  logic [         GROUP_W-1:0]       i_group_final,
     input  logic [           LANES-1:0]       i_first_used,
-    input  logic [           LANES-1:0]       i_first_used_stall,
     input  logic                              i_first_last,
+    input  logic                              i_valid_nxt,
+    input  logic [           LANES-1:0]       i_first_used_nxt,
+    input  logic                              i_first_last_nxt,
     input  logic [               N-1:0][ 7:0] i_values,
     input  logic [               N-1:0][31:0] i_sums,
     output logic                              o_stall,
@@ -51,6 +53,9 @@ module chw_post_writer
   logic      [GROUP_W-1:0]              group_r;
   logic      [  LANES-1:0]              mid_used_r;
   logic                                 mid_last_r;
+  logic                                 mid_nxt;
+  logic      [  LANES-1:0]              mid_used_nxt;
+  logic                                 mid_last_nxt;
   logic      [ GROUPS-1:0]              group_used;
   logic      [GROUP_W-1:0]              group;
   logic      [GROUP_W-1:0]              group_next;
@@ -58,11 +63,15 @@ module chw_post_writer
   spad_req_t [  LANES-1:0]              word;
   logic      [  LANES-1:0]              push;
   logic      [  LANES-1:0]              needed;
-  logic      [  LANES-1:0]              mid_used_stall;
-  logic      [  LANES-1:0]              needed_stall;
   logic      [  LANES-1:0]              push_ready;
-  logic                                 push_ok;
   logic                                 take;
+  logic      [  LANES-1:0]              needed_nxt;
+  logic                                 last_nxt;
+  logic      [  LANES-1:0][COUNT_W-1:0] count_nxt;
+  logic                                 ready_nxt;
+  logic                                 stall_nxt;
+  logic                                 ready_r;
+  logic                                 stall_r;
   logic      [  LANES-1:0]              fifo_valid;
   spad_req_t [  LANES-1:0]              fifo_head;
   logic      [  LANES-1:0]              fifo_pop;
@@ -70,9 +79,7 @@ module chw_post_writer
   logic      [  LANES-1:0]              out_valid_r;
   spad_req_t [  LANES-1:0]              out_r;
 
-  // Walk the groups of eight positions that hold channels. The stall reads only registers: the
-  // first group's words come with the pixel, and each later group's words are registered as the
-  // group before it is taken.
+  // Walk the groups of eight positions that hold channels
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       group_used[g] = |i_word_used[LANES*g+:LANES];
@@ -133,52 +140,70 @@ module chw_post_writer
     end
   end
 
-  // Push every word with bytes to write, all lanes together. The stall reads its own copies of
-  // the usage bits, which fan out to nothing else.
+  // Push every word with bytes to write, all lanes together
   always_comb begin
-    needed       = mid_r ? mid_used_r : i_first_used;
-    needed_stall = mid_r ? mid_used_stall : i_first_used_stall;
-    push_ok      = 1'b1;
-    for (int j = 0; j < LANES; j++) begin
-      if (needed_stall[j] && !push_ready[j]) begin
-        push_ok = 1'b0;
-      end
-    end
-    take = i_valid && push_ok && !i_hold;
+    needed = mid_r ? mid_used_r : i_first_used;
+    take   = i_valid && ready_r && !i_hold;
     for (int j = 0; j < LANES; j++) begin
       push[j] = take && needed[j];
     end
   end
 
-  assign o_stall = i_valid && !(push_ok && group_last);
+  // Step to the next group of a raw pixel
+  always_comb begin
+    mid_nxt      = mid_r;
+    mid_used_nxt = mid_used_r;
+    mid_last_nxt = mid_last_r;
+    if (take) begin
+      mid_nxt      = !group_last;
+      mid_used_nxt = i_word_used[LANES*group_next+:LANES];
+      mid_last_nxt = (group_next == i_group_final);
+    end
+  end
 
-  // Walk the groups of a raw pixel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       mid_r   <= 1'b0;
       group_r <= '0;
     end else if (take) begin
-      mid_r   <= !group_last;
+      mid_r   <= mid_nxt;
       group_r <= group_next;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
-      mid_used_r <= i_word_used[LANES*group_next+:LANES];
-      mid_last_r <= (group_next == i_group_final);
+    mid_used_r <= mid_used_nxt;
+    mid_last_r <= mid_last_nxt;
+  end
+
+  // Form the next cycle's stall from the queue counts and their push and pop, so that the
+  // pipeline advance and the pushes start at registers. The next counts are exact, so the stall
+  // is the one that the counts give in that cycle, and no spare queue entry is needed.
+  always_comb begin
+    needed_nxt = mid_nxt ? mid_used_nxt : i_first_used_nxt;
+    last_nxt   = mid_nxt ? mid_last_nxt : i_first_last_nxt;
+    ready_nxt  = 1'b1;
+    for (int j = 0; j < LANES; j++) begin
+      count_nxt[j] = fifo_count[j] + COUNT_W'(push[j]) - COUNT_W'(fifo_pop[j]);
+      if (needed_nxt[j] && (count_nxt[j] == COUNT_W'(FIFO_DEPTH))) begin
+        ready_nxt = 1'b0;
+      end
+    end
+    stall_nxt = i_valid_nxt && !(ready_nxt && last_nxt);
+  end
+
+  // Start from empty queues after a reset or an abort
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      ready_r <= 1'b1;
+      stall_r <= 1'b0;
+    end else begin
+      ready_r <= ready_nxt;
+      stall_r <= stall_nxt;
     end
   end
 
-  chw_keep_reg #(
-      .WIDTH(LANES)
-  ) u_mid_used_stall (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (take),
-      .i_d    (i_word_used[LANES*group_next+:LANES]),
-      .o_q    (mid_used_stall)
-  );
+  assign o_stall = stall_r;
 
   for (genvar j = 0; j < LANES; j++) begin : g_lane
     chw_fifo #(
@@ -229,6 +254,8 @@ module chw_post_writer
     ));
     a_queue_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count[j]) <= FIFO_DEPTH);
+    a_push_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) push[j] |-> push_ready[j]);
     a_mask_nonzero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_req_valid[j] |-> o_wr_req[j].mask != '0);
@@ -237,8 +264,11 @@ module chw_post_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && i_int32 |-> group_used[i_group_first] && group_used[i_group_final]
         && (i_group_first <= i_group_final));
-  a_stall_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> needed_stall == needed);
+  a_ready_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r == ((needed & ~push_ready) == '0));
+  a_stall_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stall_r == (i_valid && !(((needed & ~push_ready) == '0) && group_last)));
   a_first_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> i_first_used == (i_int32 ? i_word_used[LANES*i_group_first+:LANES]
