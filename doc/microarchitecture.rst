@@ -430,6 +430,18 @@ The pipeline control, the layer state, the context switch, the multiplier's oper
    * - ``chw_post_track``
      - Tile records and write counts, the written and done pulses, open contexts and pending pooled rows
 
+Writer and stalls
+~~~~~~~~~~~~~~~~~
+
+The writer packs a pixel into at most one word per write lane and pushes the words of all lanes in the same cycle, each into that lane's queue of four entries. A raw pixel (``INT32``) has up to four words per group of eight positions and is written one group per cycle, so it stays at the writer until its last group is pushed. Each queue presents its oldest word on the write lane from an output register and keeps it there until the scratchpad takes it.
+
+One enable advances every stage of the pipeline. It is low while either of two registers is set:
+
+* the writer's stall, set for a cycle in which the writer holds a pixel and a lane of its current group has a full queue, or the group is not the pixel's last;
+* the hold, set for a cycle in which stage 0 holds a pixel that waits for its residual position to be recomputed or for room in a residual address queue, or in which stage 9 holds a pixel whose residual words have not all arrived.
+
+The writer takes a group when no lane of the group has a full queue and the hold is clear. Both registers are loaded a cycle ahead, from the next values of the stage registers, of the writer's group walk and of every queue count (the count plus its push and minus its pop of the current cycle). The registered stall and hold are therefore exactly those that the counts give in the cycle in which they act, and the queues need no spare entry. No queue count or group flag reaches the enable's fan-out into the lanes within a cycle. A reset or an abort clears both registers, because it also empties the queues and the stages.
+
 Contexts
 ~~~~~~~~
 
