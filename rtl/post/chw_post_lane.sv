@@ -4,6 +4,7 @@ module chw_post_lane
   import chw_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
     input logic i_adv,
     input logic i_res_en,
 
@@ -37,7 +38,9 @@ module chw_post_lane
   // Stage registers
   logic signed [          31:0] sum_s1;
   logic signed [          31:0] mult_s1;
-  logic signed [          16:0] part_s2    [4][4];
+  logic        [           3:0] sum_sign_s1;
+  logic        [           3:0] mult_sign_s1;
+  logic signed [          16:0] part_s2      [4][4];
   logic        [          31:0] ll_s3;
   logic signed [          32:0] lh_s3;
   logic signed [          32:0] hl_s3;
@@ -75,24 +78,47 @@ module chw_post_lane
 
   // Add bias with saturation
   logic signed [32:0] bias_sum;
+  logic signed [31:0] sum_sat;
   assign bias_sum = {i_acc[ACC_W-1], i_acc} + {i_bias[31], i_bias};
+  assign sum_sat  = sat33(bias_sum);
 
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
-      sum_s1  <= sat33(bias_sum);
+      sum_s1  <= sum_sat;
       mult_s1 <= i_mult;
     end
+  end
+
+  // Copy each operand's sign bit once per product that it extends
+  // A sign bit drives both top bits of its byte in four products, and one register driving all
+  // of them left the slowest path of the lane. Synthesis must keep the copies apart.
+  for (genvar k = 0; k < 4; k++) begin : g_sign
+    chw_keep_reg #(
+        .WIDTH(2)
+    ) u_sign (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_adv),
+        .i_d    ({sum_sat[31], i_mult[31]}),
+        .o_q    ({sum_sign_s1[k], mult_sign_s1[k]})
+    );
   end
 
   // Form sixteen 8x8 partial products
   // A 16x8 product leaves too little of the period for the register setup. Each byte is widened
   // to nine signed bits, signed for the top byte of an operand, so every product fits 17 bits.
-  logic signed [8:0] a_byte[4];
-  logic signed [8:0] b_byte[4];
+  logic signed [8:0] a_byte[4][4];
+  logic signed [8:0] b_byte[4][4];
   always_comb begin
     for (int i = 0; i < 4; i++) begin
-      a_byte[i] = {(i == 3) && sum_s1[8*i+7], sum_s1[8*i+:8]};
-      b_byte[i] = {(i == 3) && mult_s1[8*i+7], mult_s1[8*i+:8]};
+      for (int j = 0; j < 4; j++) begin
+        a_byte[i][j] = {1'b0, sum_s1[8*i+:8]};
+        b_byte[i][j] = {1'b0, mult_s1[8*j+:8]};
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      a_byte[3][k] = {{2{sum_sign_s1[k]}}, sum_s1[30:24]};
+      b_byte[k][3] = {{2{mult_sign_s1[k]}}, mult_s1[30:24]};
     end
   end
 
@@ -100,7 +126,7 @@ module chw_post_lane
     if (i_adv) begin
       for (int i = 0; i < 4; i++) begin
         for (int j = 0; j < 4; j++) begin
-          part_s2[i][j] <= 17'(a_byte[i] * b_byte[j]);
+          part_s2[i][j] <= 17'(a_byte[i][j] * b_byte[i][j]);
         end
       end
     end
@@ -262,5 +288,11 @@ module chw_post_lane
 
   assign o_sum   = sum_s1;
   assign o_value = y_s14;
+
+`ifndef SYNTHESIS
+  a_sign_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_adv |=> sum_sign_s1 === {4{sum_s1[31]}} && mult_sign_s1 === {4{mult_s1[31]}});
+`endif
 
 endmodule

@@ -53,6 +53,7 @@ module chw_post_lanes
   for (genvar p = 0; p < N; p++) begin : g_lane
     chw_post_lane u_lane (
         .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
         .i_adv      (i_adv),
         .i_res_en   (i_res_en),
         .i_acc      (i_acc[p]),
