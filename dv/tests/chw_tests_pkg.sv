@@ -2433,6 +2433,7 @@ package chw_tests_pkg;
   `include "chw_tests_boundary.svh"
   `include "chw_tests_safety.svh"
   `include "chw_tests_soak.svh"
+  `include "chw_tests_switch.svh"
 
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
@@ -2587,6 +2588,8 @@ package chw_tests_pkg;
         t = create_overlap(name, env);
         if (t != null) return t;
         t = create_boundary(name, env);
+        if (t != null) return t;
+        t = create_switch(name, env);
         if (t != null) return t;
         return create_safety(name, env);
       end
