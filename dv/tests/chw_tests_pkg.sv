@@ -2434,6 +2434,7 @@ package chw_tests_pkg;
   `include "chw_tests_safety.svh"
   `include "chw_tests_soak.svh"
   `include "chw_tests_switch.svh"
+  `include "chw_tests_ecc.svh"
 
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
@@ -2590,6 +2591,8 @@ package chw_tests_pkg;
         t = create_boundary(name, env);
         if (t != null) return t;
         t = create_switch(name, env);
+        if (t != null) return t;
+        t = create_ecc(name, env);
         if (t != null) return t;
         return create_safety(name, env);
       end
