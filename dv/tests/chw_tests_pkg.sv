@@ -2435,6 +2435,7 @@ package chw_tests_pkg;
   `include "chw_tests_soak.svh"
   `include "chw_tests_switch.svh"
   `include "chw_tests_ecc.svh"
+  `include "chw_tests_queue.svh"
 
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
@@ -2593,6 +2594,8 @@ package chw_tests_pkg;
         t = create_switch(name, env);
         if (t != null) return t;
         t = create_ecc(name, env);
+        if (t != null) return t;
+        t = create_queue(name, env);
         if (t != null) return t;
         return create_safety(name, env);
       end
