@@ -518,6 +518,7 @@ class test_switch_sweep extends chw_overlap_test;
   int late;
   int passes_ended;
   bit [31:0] ctrl_bits;
+  longint unsigned record_cycle;
 
   function new(chw_env env);
     super.new(env, "switch_sweep");
@@ -550,7 +551,8 @@ class test_switch_sweep extends chw_overlap_test;
   endtask
 
   // Raise the mode by a MODE_FLOOR write or the alert pin, request a self-test pass, set STOP
-  // for 300 cycles with the alert, or flush the job queue
+  // for 300 cycles with the alert, flush the job queue, write MODE_FLOOR TRIPLE and then PERF
+  // back to back, or pulse the alert for two cycles
   task rise(int kind);
     case (kind)
       0: env.axil.wr(REG_MODE_FLOOR, 32'd2);
@@ -566,8 +568,23 @@ class test_switch_sweep extends chw_overlap_test;
           end
         join_none
       end
-      default: env.axil.wr(REG_CTRL, ctrl_bits | CTRL_FLUSH);
+      4: env.axil.wr(REG_CTRL, ctrl_bits | CTRL_FLUSH);
+      5: begin
+        env.axil.wr(REG_MODE_FLOOR, 32'd2);
+        env.axil.wr(REG_MODE_FLOOR, 32'd0);
+      end
+      default: begin
+        env.sys.rad_alert <= 1'b1;
+        env.cycles(2);
+        env.sys.rad_alert <= 1'b0;
+      end
     endcase
+  endtask
+
+  // Note the first cycle with o_irq high, which the first job's completion record raises
+  task watch_record();
+    for (int n = 0; n < 400000 && env.sys.irq !== 1'b1; n++) tick();
+    record_cycle = chw_tb_mon_pkg::cycle;
   endtask
 
   // Collect the second job where a flush may have removed it before its take
@@ -577,7 +594,7 @@ class test_switch_sweep extends chw_overlap_test;
     bit [31:0] idx;
     bit [39:0] fa;
     bit [31:0] v;
-    env.wait_record(ok, st, idx, fa, 20000);
+    env.wait_record(ok, st, idx, fa, 5000);
     if (ok) begin
       env.check_record(second_job, st, idx, fa);
       late++;
@@ -601,6 +618,10 @@ class test_switch_sweep extends chw_overlap_test;
     env.submit(layers_job);
     if (second_job != null) env.submit(second_job);
     wait_execution(executions + 1, first);
+    record_cycle = 0;
+    fork
+      watch_record();
+    join_none
     if (at >= 0) begin
       while (chw_tb_mon_pkg::cycle < first + longint'(at) && !env.axil.dead) tick();
       if (kind != 2 && kind != 4)
@@ -609,6 +630,9 @@ class test_switch_sweep extends chw_overlap_test;
     end
     if (at < 0 || kind != 4) wait_execution(executions + 2, second);
     distance = first != 0 && second != 0 ? int'(second - first) : -1;
+
+    // A flush meets the take of the second job, which follows the first job's completion record
+    if (kind == 4 && distance > 0) distance = record_cycle != 0 ? int'(record_cycle - first) : -1;
     env.collect(layers_job);
     if (at >= 0 && kind == 4) collect_flushable(tag);
     else if (second_job != null) env.collect(second_job);
@@ -770,12 +794,23 @@ class test_switch_sweep extends chw_overlap_test;
                  "switch_sweep CONV DWCONV floor LAYER_REPLAY");
     end
 
+    // A rise that falls again within the mode change, with ALERT_HOLDOFF at zero
+    if (part < 0 || part == 3) begin
+      pair_sweep(plain_layer(3, 3, 0, 8, 8, 16, 48, 0, 0, 1, 1, 1, 1), plain_layer(
+                 1, 1, 0, 8, 8, 48, 24), 0, 5, 1, 30, 3,
+                 "switch_sweep CONV CONV floor pulse LAYER_REPLAY");
+      pair_sweep(plain_layer(3, 3, 0, 8, 8, 16, 48, 0, 0, 1, 1, 1, 1), plain_layer(
+                 1, 1, 0, 8, 8, 48, 24), 0, 6, 0, 30, 3, "switch_sweep CONV CONV alert pulse");
+      pair_sweep(dw_layer(0, 8, 12, 40), plain_layer(1, 1, 0, 8, 12, 40, 24), 0, 6, 1, 30, 3,
+                 "switch_sweep DWCONV CONV alert pulse LAYER_REPLAY");
+    end
+
     // Across the boundary of two jobs, the flush last, since a removed job leaves its outputs
     // undefined
     if (part < 0 || part == 2) begin
       job_sweep(0, 60, 4);
       job_sweep(2, 60, 4);
-      job_sweep(4, 30, 1);
+      job_sweep(4, 40, 1);
     end
     chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
                    "switch_sweep: a pass and a job were active together for %0d cycles",
