@@ -1,9 +1,71 @@
 // Full record queue tests
 
+// Base test that fails tiles of the running layer at positions not failed before
+class chw_queue_test extends chw_mode_test;
+  bit failed[longint];
+  int target;
+  longint unsigned flip_cycle;
+
+  function new(chw_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Return a key for the output position of a tile
+  function longint position(chw_pkg::tile_tag_t t);
+    return (longint'(t.pixel_base) << 20) | longint'(t.band_base);
+  endfunction
+
+  // Flip an accumulator bit of PE (0, 0) halfway through the next tile at a new position, then
+  // wait for that tile's replay; returns 0 where no tile or replay came
+  task fail_next(int tt, string tag, output bit ok);
+    int n;
+    int replay;
+    bit valid;
+    ok = 0;
+    n  = 0;
+    while (n < 100000 && (chw_tb_mon_pkg::history.size() <= target || failed.exists(
+        position(chw_tb_mon_pkg::history[target])
+    ))) begin
+      if (chw_tb_mon_pkg::history.size() > target) target++;
+      else begin
+        tick();
+        n++;
+      end
+    end
+    if (n >= 100000) return;
+    failed[position(chw_tb_mon_pkg::history[target])] = 1;
+    while (chw_tb_mon_pkg::pe_firsts <= target && n < 100000) begin
+      tick();
+      n++;
+    end
+    env.cycles(tt / 2);
+    flip(0, 0, chw_tb_pe_pkg::FLIP_ACC, 12, valid);
+    flip_cycle = chw_tb_mon_pkg::cycle;
+    replay = -1;
+    for (int c = 0; c < 20000 && replay < 0 && !env.axil.dead; c++) begin
+      for (int i = target + 1; i < chw_tb_mon_pkg::history.size(); i++)
+      if (chw_tb_mon_pkg::history[i].epoch != chw_tb_mon_pkg::history[target].epoch && position(
+              chw_tb_mon_pkg::history[i]
+          ) == position(
+              chw_tb_mon_pkg::history[target]
+          )) begin
+        replay = i;
+        break;
+      end
+      if (replay < 0) tick();
+    end
+    chw_log::check(replay >= 0, $sformatf("%s: the flip in tile %0d was not replayed", tag, target
+                   ));
+    if (replay < 0) return;
+    target = replay + 1;
+    ok = 1;
+  endtask
+endclass
+
 // A full completion queue holds queued jobs back until a record is popped, also while the alert
 // raises the mode, and a full fault queue drops and counts the records of further mismatched
 // tiles while the layer still completes with the model's results
-class test_queue_records_full extends chw_mode_test;
+class test_queue_records_full extends chw_queue_test;
   chw_layer_cfg small_layer;
 
   function new(chw_env env);
@@ -81,11 +143,6 @@ class test_queue_records_full extends chw_mode_test;
     env.irq_enabled = 1;
   endtask
 
-  // Return a key for the output position of a tile
-  function longint position(chw_pkg::tile_tag_t t);
-    return (longint'(t.pixel_base) << 20) | longint'(t.band_base);
-  endfunction
-
   // Fail ten tiles at ten positions of a DUAL layer without popping a fault record
   task fault_case();
     chw_layer_cfg l;
@@ -97,8 +154,6 @@ class test_queue_records_full extends chw_mode_test;
     int faults;
     int fault_modes[$];
     bit [31:0] fault_tiles[$];
-    bit failed[longint];
-    int target;
     int made;
     int tt;
     string tag;
@@ -111,53 +166,18 @@ class test_queue_records_full extends chw_mode_test;
     fault_tiles.delete();
     env.axil.wr(REG_CNT_FAULT_DROPPED, 32'd0);
     read_counters(prior);
-    tt = tile_time(l);
-    target = chw_tb_mon_pkg::executions;
+    tt   = tile_time(l);
+    made = chw_tb_mon_pkg::executions;
     submit_layer(l, tag, j);
-    wait_first_tile(target, ok);
+    wait_first_tile(made, ok);
 
     // Flip tiles at new positions, each after the replay of the one before
+    failed.delete();
     target = 1;
     made   = 0;
     while (made < 10 && ok && !env.axil.dead) begin
-      int n;
-      int replay;
-      n = 0;
-      while (n < 100000 && (chw_tb_mon_pkg::history.size() <= target || failed.exists(
-          position(chw_tb_mon_pkg::history[target])
-      ))) begin
-        if (chw_tb_mon_pkg::history.size() > target) target++;
-        else begin
-          tick();
-          n++;
-        end
-      end
-      if (n >= 100000) break;
-      failed[position(chw_tb_mon_pkg::history[target])] = 1;
-      while (chw_tb_mon_pkg::pe_firsts <= target && n < 100000) begin
-        tick();
-        n++;
-      end
-      env.cycles(tt / 2);
-      flip(0, 0, chw_tb_pe_pkg::FLIP_ACC, 12, ok);
-      made++;
-      replay = -1;
-      for (int c = 0; c < 20000 && replay < 0 && !env.axil.dead; c++) begin
-        for (int i = target + 1; i < chw_tb_mon_pkg::history.size(); i++)
-        if (chw_tb_mon_pkg::history[i].epoch != chw_tb_mon_pkg::history[target].epoch && position(
-                chw_tb_mon_pkg::history[i]
-            ) == position(
-                chw_tb_mon_pkg::history[target]
-            )) begin
-          replay = i;
-          break;
-        end
-        if (replay < 0) tick();
-      end
-      chw_log::check(replay >= 0, $sformatf(
-                     "%s: flip %0d in tile %0d was not replayed", tag, made, target));
-      if (replay < 0) break;
-      target = replay + 1;
+      fail_next(tt, tag, ok);
+      if (ok) made++;
     end
     chw_log::note($sformatf("%s: %0d flips in tiles at %0d positions", tag, made, failed.size()));
     env.collect(j);
@@ -337,10 +357,160 @@ class test_record_pop_race extends chw_mode_test;
   endtask
 endclass
 
+// FAULT_POP written in the cycles around the arrival of a ninth fault record, with eight records
+// filling the fault queue. A pop ahead of the record lets it be stored, a pop in its cycle takes
+// effect and stores it, and a pop after it finds the record dropped and counted, so the records
+// kept and the records dropped must always add up to eight. A first round measures the cycles
+// from the ninth flip to the record, seen as the rise of o_irq with IRQ_ENABLE.FAULT set.
+class test_fault_pop_race extends chw_queue_test;
+  longint unsigned irq_rise;
+
+  function new(chw_env env);
+    super.new(env, "fault_pop_race");
+  endfunction
+
+  // Note the first cycle with o_irq high
+  task watch_irq();
+    irq_rise = 0;
+    for (int n = 0; n < 100000 && env.sys.irq !== 1'b1; n++) tick();
+    irq_rise = chw_tb_mon_pkg::cycle;
+  endtask
+
+  // Fail nine tiles of the layer. In the measuring round (at below zero) one record is popped
+  // ahead of the ninth failure and the cycles from its flip to the record are returned; otherwise
+  // one record is popped at a cycle after the ninth flip.
+  task round(chw_layer_cfg l, int at, output int kept, output int dropped, output int measured);
+    chw_job j;
+    bit ok;
+    bit [31:0] v;
+    int faults;
+    int fault_modes[$];
+    bit [31:0] fault_tiles[$];
+    int made;
+    string tag;
+    tag = at < 0 ? "fault_pop_race measuring round" :
+        $sformatf("fault_pop_race pop %0d cycles after the ninth flip", at);
+    measured = -1;
+    pop_faults(faults, fault_modes, fault_tiles);
+    fault_modes.delete();
+    fault_tiles.delete();
+    env.axil.wr(REG_CNT_FAULT_DROPPED, 32'd0);
+    made = chw_tb_mon_pkg::executions;
+    submit_layer(l, tag, j);
+    wait_first_tile(made, ok);
+    failed.delete();
+    target = 1;
+    made   = 0;
+    while (made < 8 && ok && !env.axil.dead) begin
+      fail_next(tile_time(l), tag, ok);
+      if (ok) made++;
+    end
+    env.axil.rd(REG_STATUS, v);
+    chw_log::check(v[19:16] == 4'd8, $sformatf(
+                   "%s: fault queue level %0d after eight failures", tag, v[19:16]));
+
+    // The ninth failure, with the pop made ahead of it or aimed from its flip
+    flip_cycle = 0;
+    if (at < 0) begin
+      env.axil.wr(REG_FAULT_POP, 32'd1);
+      env.axil.wr(REG_IRQ_STATUS, 32'h4);
+      env.axil.wr(REG_IRQ_ENABLE, IRQ_JOB_DONE | IRQ_JOB_ABORT | 32'h4);
+      fork
+        watch_irq();
+      join_none
+    end else
+      fork
+        begin
+          int n;
+          n = 0;
+          while (flip_cycle == 0 && n < 100000) begin
+            tick();
+            n++;
+          end
+          while (chw_tb_mon_pkg::cycle < flip_cycle + longint'(at)) tick();
+          env.axil.wr(REG_FAULT_POP, 32'd1);
+        end
+      join_none
+    if (ok) fail_next(tile_time(l), tag, ok);
+    if (ok) made++;
+    if (at < 0) begin
+      for (int n = 0; n < 20000 && irq_rise == 0; n++) tick();
+      measured = irq_rise != 0 && flip_cycle != 0 ? int'(irq_rise - flip_cycle) : -1;
+      env.axil.wr(REG_IRQ_ENABLE, IRQ_JOB_DONE | IRQ_JOB_ABORT);
+      env.axil.wr(REG_IRQ_STATUS, 32'h4);
+    end
+    env.collect(j);
+    env.cycles(50);
+    env.axil.rd(REG_CNT_FAULT_DROPPED, v);
+    dropped = int'(v);
+    pop_faults(kept, fault_modes, fault_tiles);
+    chw_log::note($sformatf("%s: %0d records kept, %0d dropped", tag, kept, dropped));
+    chw_log::check(made == 9 && kept + dropped == 8 && dropped <= (at < 0 ? 0 : 1), $sformatf(
+                   "%s: %0d failures, %0d records kept and %0d dropped, expected 9 failures and 8 records kept or dropped, at most %0d dropped",
+                   tag,
+                   made,
+                   kept,
+                   dropped,
+                   at < 0 ? 0 : 1
+                   ));
+    foreach (fault_tiles[i])
+      if (i > 0)
+        chw_log::check(fault_tiles[i][15:0] > fault_tiles[i-1][15:0], $sformatf(
+                       "%s: fault record %0d has tile %0d after tile %0d",
+                       tag,
+                       i,
+                       fault_tiles[i][15:0],
+                       fault_tiles[i-1][15:0]
+                       ));
+  endtask
+
+  task run();
+    bit alive;
+    chw_layer_cfg l;
+    int kept;
+    int dropped;
+    int distance;
+    int ignored;
+    int stored;
+    int lost;
+    up(alive);
+    if (!alive) return;
+    env.axil.aw_delay_max = 0;
+    env.axil.w_delay_max = 0;
+    l = plain_layer(3, 3, 0, 16, 16, 32, 32, 0, 0, 1, 1, 1, 1);
+    l.min_mode = 2'd1;
+    env.run_layer(l, "fault_pop_race load");
+    round(l, -1, kept, dropped, distance);
+    chw_log::note(
+        $sformatf(
+        "fault_pop_race: the ninth record raised o_irq %0d cycles after its flip", distance));
+    chw_log::check(distance > 10, "fault_pop_race: no interrupt from the ninth record");
+    if (distance <= 10) return;
+    stored = 0;
+    lost   = 0;
+    for (int offset = -10; offset <= 6 && !env.axil.dead; offset++) begin
+      round(l, distance + offset, kept, dropped, ignored);
+      if (dropped == 0) stored++;
+      else lost++;
+    end
+    chw_log::note(
+        $sformatf(
+        "fault_pop_race: the ninth record was stored in %0d rounds and dropped in %0d", stored, lost
+        ));
+    chw_log::check(stored > 0 && lost > 0, $sformatf(
+                   "fault_pop_race: the pops did not straddle the record (%0d stored, %0d dropped)",
+                   stored,
+                   lost
+                   ));
+    store_and_check(l, "fault_pop_race");
+  endtask
+endclass
+
 // Return a record queue test for its name, or null
 function automatic chw_test create_queue(string name, chw_env env);
   test_queue_records_full t_records_full;
   test_record_pop_race t_record_pop_race;
+  test_fault_pop_race t_fault_pop_race;
   case (name)
     "queue_records_full": begin
       t_records_full = new(env);
@@ -349,6 +519,10 @@ function automatic chw_test create_queue(string name, chw_env env);
     "record_pop_race": begin
       t_record_pop_race = new(env);
       return t_record_pop_race;
+    end
+    "fault_pop_race": begin
+      t_fault_pop_race = new(env);
+      return t_fault_pop_race;
     end
     default: return null;
   endcase
