@@ -2433,6 +2433,9 @@ package chw_tests_pkg;
   `include "chw_tests_boundary.svh"
   `include "chw_tests_safety.svh"
   `include "chw_tests_soak.svh"
+  `include "chw_tests_switch.svh"
+  `include "chw_tests_ecc.svh"
+  `include "chw_tests_queue.svh"
 
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
@@ -2587,6 +2590,12 @@ package chw_tests_pkg;
         t = create_overlap(name, env);
         if (t != null) return t;
         t = create_boundary(name, env);
+        if (t != null) return t;
+        t = create_switch(name, env);
+        if (t != null) return t;
+        t = create_ecc(name, env);
+        if (t != null) return t;
+        t = create_queue(name, env);
         if (t != null) return t;
         return create_safety(name, env);
       end
