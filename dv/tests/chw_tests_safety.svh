@@ -1490,6 +1490,7 @@ class test_selftest_clear_step extends chw_abandon_test;
       counting = 0;
       chw_log::note($sformatf("%s: SELFTEST_STATUS 0x%08h after %0d hand-backs", tag, st,
                               chw_tb_mode_pkg::st_passes - handbacks));
+      chw_log::check(!st[1], $sformatf("%s: the pass failed instead of being abandoned", tag));
       if (st[1]) begin
         check_failed(tag, st, passes, fails);
         passes += 2;
@@ -1498,11 +1499,10 @@ class test_selftest_clear_step extends chw_abandon_test;
         passes++;
       end
 
-      // A pass that finds the grant low is abandoned and runs again
-      if (k >= 2)
-        chw_log::check(chw_tb_mode_pkg::st_passes - handbacks >= 2, $sformatf(
-                       "%s: the pass was not abandoned and run again (%0d hand-backs)", tag,
-                       chw_tb_mode_pkg::st_passes - handbacks));
+      // A pass that finds pass-active or the grant low is abandoned and runs again
+      chw_log::check(chw_tb_mode_pkg::st_passes - handbacks >= 2, $sformatf(
+                     "%s: the pass was not abandoned and run again (%0d hand-backs)", tag,
+                     chw_tb_mode_pkg::st_passes - handbacks));
     end
     chw_log::check(chw_tb_mode_pkg::st_job_overlap == 0, $sformatf(
                    "selftest_clear_step: a pass and a job were active together for %0d cycles",
