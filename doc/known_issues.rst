@@ -110,7 +110,7 @@ Scratchpad, DMA and memories
 
 * The bank mapping spreads some pixel pitches badly. At pitches of 120, 136 and 240 words, 32 pixel bases give 7.39, 7.58 and 6.97 words per cycle on the 16 feeder lanes (``make test``, ``unit/spad``), below the 8 that both feeders need on average, so layers with these pitches run with feed bubbles.
 * The Liberty and LEF files of the register-file macros do not say what the read port gives between reads or when a word is read in the cycle it is written. The simulation models in ``dv/models/`` hold the last word read and return unknown bits for the written bits of such a word, and the RAM wrapper asserts that the design never reads a word in the cycle it writes it.
-* The depthwise line buffer holds four input rows, twice the minimum, so that the fetch of the next output row can overlap the last tile of the previous one. This costs 256 Kbit in two register-file wrappers.
+* The depthwise line buffer holds four input rows rather than two, so that the fetch of the next output row can overlap the last tile of the previous one. This costs 256 Kbit in two register-file wrappers.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
 
 Throughput
@@ -151,9 +151,9 @@ Tests
 * ``fault_inject`` leaves the fault-rate level at its reset settings (``FAULT_WINDOW`` 65,536 cycles, ``FAULT_THRESHOLD`` 0x0804), so after eight mismatched tiles in one window its DUAL layer runs in TRIPLE and the later DUAL flips are voted, not compared.
 * ``fault_rate`` raises DUAL tiles to TRIPLE only. PERF tiles mismatch only on a parity error, which ``mode_parity_escalate`` plants through the chain and skew register probes.
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
-* Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. In Verilator only ``top/replay_escalate`` of the flip tests has run, with other random layers, so the two ways have not been compared on the same flips.
+* Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush``, which pass in the simulator, only ``top/replay_escalate`` has run in Verilator, where it draws other random layers, so the two ways have not been compared on the same flips.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
-* The mode, self-test and scrub tests find the scratchpad banks by the shape of their RAM wrappers and the feeder's registers by an instance path that contains ``feed``, so a change of hierarchy can leave them without a target.
+* The mode, self-test and scrub tests find the scratchpad banks by the shape of their RAM wrappers and the feeder's registers by an instance path that contains ``feed``, so they depend on the present hierarchy and naming.
 * The scratchpad unit testbench takes the cycle and row of each scrub grant from the design, to place the scrub in its own model of the words. It checks every sweep for its words, its length and the wait of each scrub access, but not the order in which a bank takes queued words and sweep steps.
 * ``unit/post`` models the scratchpad's write lane buffers, and ``unit/spad`` checks ``o_pwr_grant`` against its own model of them, so the two unit tests rest on one reading of the specification. Post-processing and the scratchpad run together only in the top-level tests.
 * Only a poisoned weight read of the feeder is tested with two layers in flight (``overlap_faults``). A poisoned read by the depthwise engine is run with one layer in flight (``dw_ecc_double``), and the context of a poisoned residual or parameter read in post-processing is checked in its unit test only.
