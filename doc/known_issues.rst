@@ -80,7 +80,7 @@ Layer overlap
 * Where a layer that asks for a higher tile mode waits to start behind a ``DWCONV`` layer, the depthwise engine cancels that layer's queued last tiles in QUIESCE, and they are computed again in the higher mode. In TRIPLE two PERF tiles of 32 pixels by 32 channels become up to 16 tiles of 16 pixels by 8 channels.
 * An engine whose issue-done level fell later than the second cycle after a start or restart pulse would let a third layer start too early. The compute side's contract fixes this timing, but no assertion in the command processor can check it.
 * The completion record of a job aborted by an out-of-range access during a compute layer names the oldest layer in flight, which need not be the layer whose access failed, because the scratchpad's range event carries no context.
-* Descriptors read ahead during a self-test pass fill at most the four descriptor slots, so a job whose first layer is its fifth descriptor or later still waits for a bus read.
+* Descriptors read ahead during a self-test pass fill at most the four descriptor slots and the decoded head, so a job whose first layer is its sixth descriptor or later still waits for a bus read.
 * Post-processing holds the pixels of one layer context at a time, so at each change of context, and at the first tile of a restarted layer, it empties its 19-stage pipeline and repeats its setup. The cost per layer has not been measured at the top level, and meanwhile the drain checker holds the next layer's tiles.
 * The pooled pending address of post-processing is conservative, so a chained layer can wait on pooled rows that are already written.
 
@@ -148,7 +148,6 @@ Tests
 * ``feed_mode_flip`` runs one upset of the route mode register each from TRIPLE and from DUAL to the unused code 3 and to PERF, on one seed and in the simulator only. From its first flip it turns off the monitor assertions that a chain lane carries one tile in one mode and that a PE accumulates operands of one tile and mode, because the upset breaks both on purpose.
 * ``dw_stream_flip`` turns off the depthwise assertions that the start lanes agree and that the pixels of a pair come one cycle apart, because an upset of one control copy breaks both on purpose.
 * ``selftest_ctl_flip`` turns off ``a_no_job_tile_in_selftest`` of ``chw_top`` for two cycles after each flip of pass-active or of the grant, and it flips each register once per job at a random cycle, which samples the cycles of a job rather than covering them.
-* ``fault_inject`` leaves the fault-rate level at its reset settings (``FAULT_WINDOW`` 65,536 cycles, ``FAULT_THRESHOLD`` 0x0804), so after eight mismatched tiles in one window its DUAL layer runs in TRIPLE and the later DUAL flips are voted, not compared.
 * ``fault_rate`` raises DUAL tiles to TRIPLE only. PERF tiles mismatch only on a parity error, which ``mode_parity_escalate`` plants through the chain and skew register probes.
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
 * Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush``, which pass in the simulator, only ``top/replay_escalate`` has run in Verilator, where it draws other random layers, so the two ways have not been compared on the same flips.
@@ -164,7 +163,7 @@ Tests
 * ``unit/drain`` aims its floor raises more than 4 cycles before every verdict that they decide, so the cycle in which the checker compares an epoch with its floor is not pinned down more closely than that, and a depthwise cancel is not run as a case of its own.
 * ``unit/drain`` aims its parity-error cases at the tag, since the checker judges a tile with a parity error as soon as its tag is present and the tile is the oldest, before its results arrive.
 * ``wait_record`` does not check the interrupt of a record that was already queued behind another when it cleared ``IRQ_STATUS.JOB_DONE`` and ``JOB_ABORT``, because that clear takes the bit of every record in the queue. A record that arrives between the clear and the following read of the completion queue level goes unchecked as well.
-* The default cycle watchdog of the top-level testbench (2,000,000 cycles) was set from the estimated length of the ``perf_target`` placements, not from a measured count of every test, and only a few tests carry limits of their own.
+* The default cycle watchdog of the top-level testbench (2,000,000 cycles) was set from the estimated length of the ``perf_target`` placements, not from a measured count of every test. Several tests of ``dv/tests.list`` carry limits of their own.
 * ``dv/test_times.tsv``, which orders the tests of ``make test``, holds processor times from several runs on two cores of a shared machine under varying load, not from one ``make regress`` run.
 * The read spans per depthwise tile, the hold of the feeder behind a depthwise layer and the self-test were reviewed after their RTL had been written (R27 to R32 in ``doc/design_review.rst``), not before.
 
