@@ -112,6 +112,7 @@ Scratchpad, DMA and memories
 * The Liberty and LEF files of the register-file macros do not say what the read port gives between reads or when a word is read in the cycle it is written. The simulation models in ``dv/models/`` hold the last word read and return unknown bits for the written bits of such a word, and the RAM wrapper asserts that the design never reads a word in the cycle it writes it.
 * The depthwise line buffer holds four input rows rather than two, so that the fetch of the next output row can overlap the last tile of the previous one. This costs 256 Kbit in two register-file wrappers.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
+* Where two client reads find poisoned words within the few cycles before a compute layer's poison report reaches the command processor, the failing address of the ``POISON`` abort (``CPL_ADDR_LO`` and ``CPL_ADDR_HI``) names the later word, not necessarily the one that the aborting read found.
 
 Throughput
 ~~~~~~~~~~
