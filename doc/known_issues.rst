@@ -142,6 +142,7 @@ Tests
 * CI runs the fast list (``dv/tests_fast.txt``), and the other tests of ``dv/tests.list`` run only in ``make regress``: the soak tests, the full forms of the random and fault-injection tests, the other placements of the target layer, most mode, self-test, scrub, overlap and depthwise tests, and the default-build tests that the fast list runs at N = 4 or N = 8. "Test lists" in ``doc/testplan.rst`` names each of them with the tests of the fast list that keep its feature in CI.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
 * At N = 4 and N = 8 the check of ``padded_s2_narrow`` that the last tile is a partial TRIPLE tile counts 16 pixels and channels as a full tile, the size at N = 32, so there it holds for any TRIPLE tile. ``unit/post`` runs at N = 32 only, so the placement of a narrow tile's channels within its word is tested at the top level alone.
+* No top-level monitor checks that the copies of one output never share a register. The ``copies`` proof shows it for the array at N = 4 and ``syn/check_copies.py`` for the registers of the netlists, and the DUAL and TRIPLE flips exercise it at the top level.
 * The PE's assertion that a shadow load never meets a draining result fires when a fault is injected into a last flag, so fault-injection runs on the control flags must disable it.
 * The mode checkers bound into ``chw_top`` stop until the next reset once a test flips a bit in a PE or chain lane register, so the fault injection tests check the mode of no tile after their first flip. The self-test's operands and the depthwise engine's results are followed only as coming from outside the slice. The top-level check that a tag carries its tile's issue mode names a tile by its context, epoch and the low three bits of its tile number, so two tiles in flight with the same name would be confused.
 * ``mode_rise_rise`` and ``mode_last_tile`` aim events at single-cycle states by cycle counts measured in an earlier run of the same job. Where the design's timing moves, such a test can miss a state, and it then fails with a message that names the state.
