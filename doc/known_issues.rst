@@ -16,8 +16,7 @@ Missed targets
 --------------
 
 * The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. Both line-buffer builds miss this. At 20% utilization the depthwise line buffer (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``) is left with 1,415 router violations and the post-processing line buffer (``chw_post_line``) with 846. Nearly all lie at the pin edges of their ``fakeregfile_128x64`` macros, whose 212 pins on one edge (one on every M4 track) are hemmed in by obstructions and supply wires, and neither a wider macro halo nor a wider gap to the cell rows cleared them. The final extraction refuses both layouts, so they have no sign-off slack and no equivalence proof.
-* CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The last run took 58 min 5 s with ``make regress`` on the other six cores (``make test`` 25 min 24 s, ``make coverage`` 22 min 24 s, ``make mutants`` 8 min 50 s), and the fastest run took 49 min 56 s on a quieter machine with eight fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, which it repeats because its cache entry for a testbench build outgrows the simulator's size limit and is then rebuilt. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more.
-* The whole design must meet 600 MHz at the slow corner before placement (``make synth``), with at least 167 ps, a tenth of the period, left on every path. The last run met the clock with +40.3 ps of worst slack but left 1,112 endpoints under 167 ps. All of them start at the counts of post-processing's writer lane queues (``u_post.u_writer.g_lane[*].u_queue.count_r``) and run through the writer stall and the pipeline advance into the lanes' pipeline registers, because the stall is formed from the counts in the same cycle and fans out to the enables of all 32 lanes. Synthesis builds this cone differently from run to run (another run of the same RTL left no endpoint under 167 ps), so one run's margin is not a bound.
+* CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The last run took 58 min 5 s with ``make regress`` on the other six cores (``make test`` 25 min 24 s, ``make coverage`` 22 min 24 s, ``make mutants`` 8 min 50 s), and the fastest run took 49 min 56 s on a quieter machine with eight fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more.
 
 Not built
 ---------
@@ -124,6 +123,7 @@ Timing and layout
 
 * The layout is signed off unit by unit. The wiring between the units, the logic of ``chw_top`` itself and the logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, lane fan-out) are laid out in no build, and a repeated sub-unit is laid out once.
 * The PE array, the feeders and the drain checker are laid out at N = 4 only. The full-size design is timed only before placement, by a synthesis report that takes the clock as ideal and each wire by its fan-out.
+* Synthesis builds the same RTL differently from run to run, and the margin of one cone in post-processing has moved by more than 230 ps between two ``make synth`` runs, so the margin of one run is not a bound.
 * Every unit is laid out with the same port budgets (500 ps and 50 ps), which are not derived from its neighbours. Synthesized alone under them, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps) and the depthwise engine one endpoint (a span extent register of the sequencer, +166.3 ps), though none of these is under 167 ps in the whole design (``make synth SYNTH_TOP=UNIT`` and ``make synth``).
 * The port clocks of ``syn/chw_top.sdc`` take the midpoint of each unit's own clock tree as the latency that the SoC delivers, and outputs take the fast-corner latency for both checks. Output setup at WC is therefore pessimistic by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4).
 * The stock flow repairs hold at global routing and not after detailed routing, so the final extraction can take hold slack back.
