@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design and again during it, the last times after the depthwise read spans had been built (R27 to R30) and after the self-test had been built (R31 and R32), by reviewers who saw only the requirements and the architecture and worked concrete cases through it. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A row whose cover says "not built yet" names a unit or check that is still missing, and its case is listed in ``doc/testplan.rst`` for when it lands.
+The architecture was reviewed before any design work, and again wherever later work changed it, by reviewers who saw only the requirements and the architecture and worked concrete cases through it. Findings R31 to R33 came from reading the landed RTL, its documents and its CI. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Where the cover names a case that no test runs, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -16,91 +16,91 @@ The architecture was reviewed before design and again during it, the last times 
      - An alert during a PERF tile re-tiles the band from the retire point, so a tile still in flight retires in PERF and again in the new mode, and its outputs are written twice.
      - high
      - Separate issue and retire cursors. A mode rise re-tiles from the issue cursor, and only a rewind goes back to the retire cursor, with a new epoch.
-     - ``unit/tileseq`` (rises at random tiles, exactly-once count per output), ``top/alert`` and ``top/padded_s2_narrow`` with the exactly-once and single-mode monitors
+     - ``unit/tileseq`` (rises at random tiles, exactly-once count per output), ``top/alert`` (pooling and residual layers included), ``top/dw_escalate`` and ``top/padded_s2_narrow`` with the exactly-once and single-mode monitors, and the ``modes`` and ``slice`` proofs of ``make formal`` (no tile in two modes at N = 4)
    * - R2
      - With raw INT32 output and K = 32, post-processing needs 128 cycles per tile while tiles arrive every 32, so an unthrottled hold buffer overflows.
      - high
      - Issue credits for downstream tile slots, returned once per tile.
-     - ``top/raw_int32``, ``unit/tileseq``
+     - ``top/raw_int32`` and ``top/raw_int32_n4`` (INT32 and residual layers with K = 32 beside a ``LOAD``, exactly-once monitor), ``unit/tileseq``
    * - R3
      - A scrub write-back can overwrite newer data, and a partial write can hide a double-bit error under a fresh code.
      - high
      - Locked read-modify-write and read-correct-write. A merged word over an uncorrectable read is stored with a double-error syndrome folded into its check bits.
-     - ``unit/spad`` (scrub racing every client on one word, double flip then partial write then read, double-bit words found by the scrub)
+     - ``unit/spad`` (the scrub racing every client, a double flip then a partial write then a read that must return poison, double-bit words found by the scrub), ``top/scrub_double`` and ``top/ecc_double`` (a poisoned read aborts the job). No top-level test runs a partial ``LOAD`` into a double-bit word followed by a layer that reads it.
    * - R4
      - Depthwise TRIPLE has no lane assignment, and a mid-layer alert cannot fit 16 channels in three copies.
      - medium
      - TRIPLE uses lanes m, m+8 and m+16. Sub-banding allows two or four sub-bands.
-     - Not built yet (depthwise engine)
+     - ``top/dw_escalate`` (PERF to TRIPLE and DUAL to TRIPLE in mid-layer, 8-channel TRIPLE sub-bands), ``top/dw_alert``, and the regroups of ``unit/dw``
    * - R5
      - A reset in mid-burst leaves the far end expecting beats.
      - medium
      - The AXI ports reset with the interconnect, and ``CTRL.STOP`` quiesces the block before a software reset.
-     - ``unit/dma``, ``top/reset_mid``, ``top/stop_idle``
+     - ``unit/dma`` (``STOP`` then reset, reset in mid-burst, a descriptor fetch in the first cycle after reset), ``top/reset_mid``, ``top/stop_idle``, ``top/mode_reset`` and ``top/selftest_reset`` (reset with the memory model reset alongside, ``ID`` read in the first cycle after it)
    * - R6
      - Four read lanes per feeder hold the target layer at 80 to 84% of peak.
      - high
      - Eight read lanes per feeder, prefetch, and feed bubbles instead of lost data.
-     - ``top/perf_target``, ``unit/feed``
+     - ``top/perf_target`` (nine placements of inputs and weights), ``unit/feed``
    * - R7
      - Self-test sub-passes each budgeted 4,096 cycles exceed the target.
      - medium
      - One pass is the whole sub-pass sequence.
-     - Not built yet (safety unit)
+     - ``top/selftest_clean`` (a pass of at most 4,096 cycles), ``unit/safety`` (a clean and a timed-out pass against 4,096 cycles), ``make stuck_at`` (coverage of the whole pass on the PE and voter netlists)
    * - R8
      - The alert latency budget leaves out the feeder's buffered bytes and stalls.
      - medium
      - Fetched words carry their mode, and the budget counts a tile time as the layer's own issue interval.
-     - ``top/alert`` (alert to first TRIPLE tile, including an alert in the last drain cycle), ``unit/cmd``, ``unit/tileseq``
+     - ``top/alert`` (alert to first TRIPLE tile, including an alert in the last drain cycle), ``top/mode_alert_last_drain``, ``top/dw_alert``, ``unit/cmd``, ``unit/tileseq``
    * - R9
      - Small channel counts starve the activation feed.
      - medium
      - Array-wide feed bubbles with a valid bit.
-     - ``top/cin_small``, ``unit/feed``
+     - ``top/cin_small`` (``C_IN`` 1, 3 and 12, and 7x7 stride 2), ``unit/feed``
    * - R10
      - A bank hash of four upper bits puts large pixel pitches into one to four banks.
      - medium
      - Bank = w[3:0] ^ w[7:4] ^ w[11:8] ^ w[15:12].
-     - ``unit/spad`` pitch sweep, ``unit/feed`` pitch sweep
+     - ``unit/spad`` (feeder read rate over pixel pitches of 8 to 256 words), ``unit/feed`` (bubbles of the target layer over pitches of 8 to 256 words), ``top/perf_target``
    * - R11
      - Chain lanes that carry the same byte have identical inputs, so synthesis merges their registers and one flip corrupts two copies of a TRIPLE output.
      - high
      - Every chain lane, skew stage and PE operand hop register is a ``chw_keep_reg`` instance that synthesis must keep.
-     - ``make synth`` (``syn/check_copies.py`` on the synthesized netlist)
+     - ``make synth`` and ``make pnr`` (``syn/check_copies.py`` on the synthesized top level and on the routed array, feeder and depthwise stream), and the ``copies`` proof
    * - R12
      - Tiles discarded after a mismatch never return their credits, so repeated replays hang the layer.
      - high
      - The drain checker returns one credit per tile, on consumption or on discard, and the sequencer refills its credits at each layer start, when everything downstream is idle.
-     - ``unit/drain``, ``unit/tileseq``
+     - ``unit/drain``, ``unit/drain_array`` (every credit back at the end), ``unit/tileseq``
    * - R13
      - A second mode rise inside a split band loses the first restart pixel, so outputs are skipped or written twice.
      - high
-     - A restart pixel for the pending half of a split band, saved with both cursors. The 8-channel groups that the depthwise engine needs are not built.
+     - A restart pixel for the pending half of a split band, saved with both cursors.
      - ``unit/tileseq`` (second rise inside a split band, rewinds to a cursor with a pending half)
    * - R14
      - A fixed reserved check byte is a valid code for some data, so about 28% of poisoned words read back as clean or corrected.
      - high
      - Fold a fixed double-error syndrome into the fresh check bits of the merged word.
-     - ``unit/spad``
+     - ``unit/spad`` (double flip, partial write, read returns poison)
    * - R15
-     - An alert that rises after a layer's last tile has been handed over, with the next layer of the job queued behind it, is taken by the next layer, which starts only when every tile of the layer has been written. For two copies of a resident 1x1 layer of 16x16 outputs with 32 input and 32 output channels (K = 32, a tile time of 32 cycles) in one job, an alert one cycle after the first copy's last tile gives the first TRIPLE tile 199 cycles later with INT8 output and 603 cycles later with INT32 output, against a budget of 132. The interface states the bound without an exception for this case, and ``top/alert`` leaves alerts after a layer's last tile unchecked.
+     - An alert that rises after a layer's last tile has been handed over, with the next layer of the job queued behind it, is taken by the next layer, which starts only when every tile of the layer has been written. For two copies of a resident 1x1 layer of 16x16 outputs with 32 input and 32 output channels (K = 32, a tile time of 32 cycles) in one job, an alert one cycle after the first copy's last tile gives the first TRIPLE tile 199 cycles later with INT8 output and 603 cycles later with INT32 output, against a budget of 132. The interface states the bound without an exception for this case.
      - high
      - Layers overlap: the next compute layer starts issuing once the previous one has issued its last tile, so an alert after the last tile is taken by a layer already in flight (see R22 to R26).
-     - ``top/mode_alert_boundary`` (94 cycles against 132 with INT8 output). Its ``CONV`` to ``DWCONV`` case still misses, listed in ``doc/known_issues.rst``
+     - ``top/mode_alert_boundary`` (two 1x1 layers with K = 32, alert one cycle after the second layer starts, with INT8 and INT32 output in the first)
    * - R16
      - The interface takes a tile time as max(K, 32) cycles plus feed bubbles, which leaves out the wait for issue credits. In the same 1x1 layer with INT32 output, post-processing takes 128 cycles per PERF tile, so each tile waits for a credit. An alert 0 to 3 cycles after the fifth tile is handed over gives the first TRIPLE tile 148 to 152 cycles later, against a budget of 132. R8 meant the tile time to be the layer's own issue interval, which is 128 cycles here.
      - medium
      - The interface takes the tile time of a paced layer as its steady issue interval, credit waits included, and the alert tests compute their budget from it.
-     - ``top/mode_alert_boundary`` (paced cases, 147 to 153 cycles against 207 to 216)
+     - ``top/mode_alert_boundary`` and ``top/overlap_paced`` (paced layers, bound from the steady issue interval)
    * - R17
      - A self-test pass holds every job back until it ends. Where ``SELFTEST_CTRL.START`` is written with no job running, a job with one layer is pushed 10 cycles later and the alert rises as the push completes, the first TRIPLE tile comes 3,376 cycles after the alert, against a budget of 132.
      - medium
      - An alert rise, or a queued job while the alert level is high, abandons the pass, which clears the array and the drain checker directly (R25, R26).
-     - ``top/selftest_abandon`` (8 cycles to hand the array back, 40 to 50 to the first TRIPLE tile, against 132)
+     - ``top/selftest_abandon`` (hand-back within 16 cycles, first TRIPLE tile against 132 cycles), ``top/selftest_clear_step``
    * - R18
      - The interface says that DRAIN waits for the tile being fed and at most one further tile. The depthwise engine holds a streaming tile and a queue of two more, fetched or being fetched. In a DUAL ``DWCONV`` layer inside a row pass, the stream starts tile A in cycle c while tile B waits fetched, the fetch unit takes tile C in cycle c + 1, and the rise is seen in that cycle. DRAIN then waits for three tiles of 32 steps, about 96 cycles and the lane pipeline, where the alert budget allows the rest of one tile and one further tile.
      - low
-     - In the first cycle of QUIESCE the engine cancels the tiles that have not started to stream, returns their credits and issues them again in the new mode, so DRAIN waits for the streaming tile only. The interface gives the DRAIN bound of a ``DWCONV`` layer in "Mode changes". The intake of two waiting tiles is kept, because holding the engine to one lowered the 56x56 layer of ``unit/dw`` from 83.7% to 68.7% of peak.
+     - In the first cycle of QUIESCE the engine cancels the tiles that have not started to stream, returns their credits and issues them again in the new mode, so DRAIN waits for the streaming tile only. The interface gives the DRAIN bound of a ``DWCONV`` layer in "Mode changes". The intake of two waiting tiles is kept for the throughput of the depthwise engine.
      - ``top/dw_alert`` (alert while tiles wait fetched, from PERF and DUAL at stride 1 and 2, first TRIPLE tile issued against one tile time plus 100 cycles), and the cancels of ``unit/dw``
    * - R19
      - The scrub's longest sweep, 6,144 x max(I, 42) cycles, does not hold for I below 43. A step starts in cycle S, a corrected read queues a word of the bank in S, and the queued access is requested in S + 2 and granted in S + 21 after its longest wait of 19 cycles. The step's own access is requested in S + 23 and granted in S + 42, its pending bit clears in S + 43, and the next step cannot start before S + 43. Where every step meets this, a sweep at I = 16 takes 6,144 x 43 = 264,192 cycles, against the stated 258,048.
@@ -110,7 +110,7 @@ The architecture was reviewed before design and again during it, the last times 
    * - R20
      - The interface's "Scrub schedule" section says that the scrub reads one word every ``SCRUB_INTERVAL`` cycles, while its "Scrub" section scrubs one row of all 16 banks per interval. At the reset value of 1,024 the first gives a sweep of 100,663,296 cycles and the second 6,291,456, so a test of ``SCRUB_SWEEPS`` cannot be written from the specification alone.
      - low
-     - Fixed in the specification: "Scrub schedule" and the register table now give the interval as the time between steps of one word of every bank.
+     - Fixed in the specification: "Scrub schedule" and the register table give the interval as the time between steps of one word of every bank.
      - ``top/scrub_sweep`` (sweep length at the set interval)
    * - R21
      - In PERF and DUAL the depthwise engine drives two of the three drain lanes that the drain checker votes on to find a tile, (0, 0) and (0, 1), from one MAC lane, lane 0, whose even and odd pixels travel as one pair with one mode field through its delay line. One flipped bit of that mode field while the pair of pixels 0 and 1 of a tile is in the delay line (``g_dw.u_dw.g_lane[0].u_lane.line_r``) removes both from the PERF or DUAL tap, so only lane (1, 0) is live and the vote finds no tile. The checker then pairs the tile's tag with the next tile's results, which are written to the wrong pixels in DUAL as in PERF, because the copies still agree.
@@ -126,7 +126,7 @@ The architecture was reviewed before design and again during it, the last times 
      - Issue credits refilled at every layer start over-subscribe the hold buffer once layers overlap. ``CONV`` A has every credit out at its last issue, B starts and its sequencer refills, so B issues ``HOLD_SLOTS`` more tiles, and a ``DWCONV`` B has credits of its own as well. B's results overwrite A's slots or the issue history overflows.
      - high
      - One credit pool serves both sequencers. It is filled only when the compute units are idle (reset, job start, the end of an abort), never at a layer start.
-     - ``top/overlap_paced`` (raw ``INT32`` output followed by a chained layer), and an assertion that the tiles in flight never exceed the hold buffer's slots
+     - ``top/overlap_paced`` (raw INT32 output followed by a layer without ``WAIT``), ``top/mode_alert_boundary``, and ``a_credit_bound`` of ``chw_layer_ctl`` (credits in use never exceed the hold buffer's slots) in every test
    * - R24
      - A ``CTRL.LAYER_REPLAY`` restart of the issuing layer through the global compute abort tears down the retiring layer. A with 2x2 max pooling has three tiles in flight while B issues. The alert restarts B, the abort drops A's tiles, A's last pooled rows are never written, and B's tiles wait on the read-after-write check for ever. Clearing all pooling state also corrupts A's open rows, and the abort window alone is longer than the 100-cycle margin.
      - high
@@ -145,17 +145,17 @@ The architecture was reviewed before design and again during it, the last times 
    * - R27
      - Behind a ``DWCONV`` layer the tile sequencer issues no tile until the drain checker's input has left the depthwise engine, so an alert that rises as the depthwise layer's last tile starts to stream is taken by the next layer only after that tile has drained and the 2N + 8 quiet cycles have passed. ``DWCONV`` A (3x3, stride 1, 32 channels, 16x32 outputs, one tile per output row) is followed without ``WAIT`` by a 1x1 ``CONV`` B with 32 input channels (K = 32, a tile time of 32 cycles, bound 132). In cycle t A's last tile starts to stream with no tile queued behind it, and the alert rises. QUIESCE finds no tile to cancel and DRAIN ends at once, because the feeder holds no tile, so B's first TRIPLE tile is generated by about t + 25. A's last tile takes 33 stream steps, 5 cycles of lane pipeline and 40 cycles until its last result has left the engine (about t + 78). The select moves to the array 72 cycles later, and the feeder takes B's tile at about t + 152, some 20 cycles over the bound. An alert in roughly the first 20 cycles of that stream misses. An earlier one finds A's last tile queued, cancels it and is met by its TRIPLE re-issue. These figures are worked out from the documented timing and were not simulated.
      - medium
-     - Made. Where the select leaves the depthwise engine, it waits only for one registered cycle of the engine's ``o_chain_empty``, which rises after the last result has left the drain lanes. The array's first result reaches the checker at least max(K, 32) + 3 cycles after its first operand is released, which keeps the N-cycle spacing. The 2N + 8 gap stays where the select leaves the array, whose ``o_chain_empty`` rises before its last results have drained, and assertions in ``chw_top`` check in every run that the engine the select does not name drives no result. The hold of the sequencer itself stays (R30).
-     - ``top/overlap_dw_alert_stream`` builds this case and raises the alert 0, 5, 10, 20 and 40 cycles after the start of the last depthwise tile's stream, with no tile queued. It measures 81, 76, 71, 61 and 41 cycles against the bound of 132. The same test gave 103, 88, 83, 71 and 55 cycles on the RTL before the fix, because the last result leaves the drain lanes 56 cycles after the stream starts, earlier than the case works out, so the miss did not occur in simulation.
+     - Where the select leaves the depthwise engine, it waits only for one registered cycle of the engine's ``o_chain_empty``, which rises after the last result has left the drain lanes. The array's first result reaches the checker at least max(K, 32) + 3 cycles after its first operand is released, which keeps the N-cycle spacing. The 2N + 8 gap stays where the select leaves the array, whose ``o_chain_empty`` rises before its last results have drained, and assertions in ``chw_top`` check in every run that the engine the select does not name drives no result. The hold of the sequencer itself stays (R30).
+     - ``top/overlap_dw_alert_stream`` builds this case and raises the alert 0, 5, 10, 20 and 40 cycles after the start of the last depthwise tile's stream, with no tile queued, each against the bound of 132 cycles
    * - R28
      - The read span of a depthwise tile starts at its first window position with the padding included, while an array tile's span starts no lower than ``IN_BASE``. A padded ``DWCONV`` layer whose input lies just above the older layer's output therefore holds the first tiles of its first two output rows until the older layer has been written. ``CONV`` A (3x3, 64 to 32 channels, 8x16 outputs, K = 576, four tiles, INT8) writes X to X + 4,095 with ``OUT_PITCH`` 32 and ``OUT_ROW_PITCH`` 512. ``DWCONV`` B (padding 1, 32 channels, its own 8x16 input) reads from ``IN_BASE`` = X + 4,096 with the same pitches. Its first tile's span starts at ``IN_BASE`` - 512 - 32 = X + 3,552, in row 6 of A's output, which A's last tile writes. The feeder takes A's last tile in cycle c, B starts and the alert rises in c + 1. B's first TRIPLE tile is formed after REGROUP but cannot take its credit until A's last tile has been fed (until about c + 608), drained and written, about c + 690. That is against 133 with the depthwise tile time of 33, and over A's own tile time plus 100 (676) as well. Without the alert B loses its overlap with A in the same way. These figures are worked out from the documented timing and were not simulated.
      - medium
-     - Made. The depthwise sequencer starts the span at the higher of the first window address and ``IN_BASE`` where the tile's first window position is padded, as for array tiles, because a padded position reads no byte. The compare is made in the registered span cycle beside the span's adder. A layer whose padded origin lies below address zero keeps reading the whole space. The fetch unit reads no word for a padded row or column, as the microarchitecture states, and an assertion in the sequencer checks where the span starts.
-     - ``top/overlap_dw_span`` builds this placement. With both layers at ``MIN_MODE`` TRIPLE the depthwise layer's first tile takes its credit 16 cycles after the boundary, with 3,584 of the convolution's 4,096 output bytes written and its last write 689 cycles later. With the alert 1 and 41 cycles after the boundary the figure is 14 and 10 cycles against 133.
+     - The depthwise sequencer starts the span at the higher of the first window address and ``IN_BASE`` where the tile's first window position is padded, as for array tiles, because a padded position reads no byte. The compare is made in the registered span cycle beside the span's adder. A layer whose padded origin lies below address zero keeps reading the whole space. The fetch unit reads no word for a padded row or column, as the microarchitecture states, and an assertion in the sequencer checks where the span starts.
+     - ``top/overlap_dw_span`` builds this placement. With both layers at ``MIN_MODE`` TRIPLE the depthwise layer's first tile must take its credit while bytes of the convolution's output are still unwritten, and with the alert 1 and 41 cycles after the boundary the figure must meet 133 cycles. ``unit/dw`` checks every tile's spans.
    * - R29
      - With ``CTRL.LAYER_REPLAY`` set, REGROUP restarts the issuing layer on every rise, except where DRAIN ends with a layer start waiting for the new mode, which then starts instead. Behind a ``DWCONV`` layer the start cannot be taken when DRAIN ends, because the depthwise engine cancelled the layer's queued last tiles in QUIESCE and issues them again only after RESUME. As the rules are written, REGROUP then restarts the depthwise layer itself, which is the newest layer in flight. ``DWCONV`` A (56x56 outputs, 32 channels, PERF, 112 tiles) is followed without ``WAIT`` by a ``CONV`` B with ``MIN_MODE`` TRIPLE. A issues its last tile, B asks for TRIPLE, QUIESCE cancels A's two queued tiles, and REGROUP restarts A from its first tile in TRIPLE, 896 tiles of 16 pixels by 8 channels or about 29,000 cycles. Without ``LAYER_REPLAY`` only the two cancelled tiles are computed again. Neither document gives the outcome.
      - low
-     - Made. The interface's "Mode changes" section states the outcome and the tiles issued. The mode state machine notes a rise for the layers in flight from the entry of the sequence to the end of DRAIN, and REGROUP restarts the issuing layer only where one was noted. A sequence entered only for a waiting start restarts nothing, so the cancelled tiles are issued again in the new mode and the start is taken as without ``LAYER_REPLAY``.
+     - The interface's "Mode changes" section states the outcome and the tiles issued. The mode state machine notes a rise for the layers in flight from the entry of the sequence to the end of DRAIN, and REGROUP restarts the issuing layer only where one was noted. A sequence entered only for a waiting start restarts nothing, so the cancelled tiles are issued again in the new mode and the start is taken as without ``LAYER_REPLAY``.
      - ``unit/cmd`` (a waiting start whose older layer's last issue is taken back in QUIESCE, with and without a rise of ``MODE_FLOOR``) and ``top/overlap_dw_layer_replay`` (``LAYER_REPLAY`` set: ``DWCONV`` then ``CONV`` with ``MIN_MODE`` TRIPLE, an alert inside a ``DWCONV`` layer, and an alert in the first cycles after a ``CONV`` to ``DWCONV`` boundary)
    * - R30
      - A depthwise cancel drops the write records of the tiles it takes back, youngest first. Were a tile of a newer ``CONV`` layer taken after the cancelled ``DWCONV`` tiles, its record would be the youngest and would be dropped in their place. Once the depthwise layer is written, a third layer checked against the convolution could read that tile's outputs before they are written. ``DWCONV`` A has its last two tiles queued, ``CONV`` B starts, the feeder takes B's first tile, the alert rises and QUIESCE cancels A's two tiles.
@@ -163,17 +163,17 @@ The architecture was reviewed before design and again during it, the last times 
      - None needed, because the case cannot happen. The tile sequencer behind a depthwise layer may issue only "once the checker's input select has left the depthwise engine", and the select leaves only after the depthwise layer's last tile has entered the checker and the engine has reported its drain lanes empty. A cancel takes back only tiles that have not started to stream, so while one exists B has taken no tile and holds no record. Between two ``DWCONV`` layers the engine issues the newer layer's tiles behind the older one's, and a cancel takes both back. The fix of R27 shortens the gap but keeps this rule.
      - ``top/mode_alert_boundary`` (``DWCONV`` to ``CONV``, alert one cycle after B starts with A's last tiles queued) and ``top/overlap_mode_rise`` (``DWCONV`` to ``CONV`` in TRIPLE) run the cancel with the convolution started or waiting and compare both layers with the model
    * - R31
-     - The safety unit's active register drives the array's test preload and steers every chain lane, and the array's clear reaches every PE. A TRIPLE job runs and one upset sets the active register, so every copy of the tiles in flight takes the same preload (or the self-test's lanes) and the vote passes a wrong value. A spurious clear in mid-tile drops the operands of every copy alike, which neither the compare nor the vote can see. On commit b68b79a, ``top/selftest_ctl_flip`` run on a copy with the active register upset for one cycle wrote 45 and 733 wrong output bytes in two DUAL jobs with no mismatch counted, and 258 and 290 in two TRIPLE jobs. Held for longer, the DUAL job never completed.
+     - The safety unit's active register drives the array's test preload and steers every chain lane, and the array's clear reaches every PE. A TRIPLE job runs and one upset sets the active register, so every copy of the tiles in flight takes the same preload (or the self-test's lanes) and the vote passes a wrong value. A spurious clear in mid-tile drops the operands of every copy alike, which neither the compare nor the vote can see.
      - high
      - The preload, the lane steering, the checker's routing and the clear act only while two reset registers agree: the safety unit's pass-active register and the command processor's grant of the array, each a ``chw_keep_reg``, each formed again every cycle from the pass state or the request. The command processor grants the array only with no job running and takes no job while it is granted. The agreement is registered beside its loads, in one select register per chain lane and one test and clear register pair per array column and row parity, so an upset of such a register reaches one copy only. ``chw_top`` asserts that no job tile is fed, accumulated or drained while either register is set. The drain checker's side follows a majority of the two and a register of its own, so an upset of either in a pass sends nothing to the job path, and a running pass that finds either low is abandoned and runs again.
      - ``top/selftest_ctl_flip`` flips pass-active, grant and the clear source one at a time in DUAL, TRIPLE and PERF jobs, with no wrong byte, clean jobs and clean passes after them. ``top/selftest_clear_step`` upsets pass-active and the grant for one cycle in the middle of a pass, which must send nothing to the job path and end with a clean pass. ``unit/safety`` sets each of the three alone for one cycle during a job and finds no lane steered, no preload or clear register set and no checker clear, and abandons a pass that loses its grant or its pass-active register for one cycle, which then runs again. ``unit/array`` runs the preload and a clear in mid-traffic with only one of the two set and finds both without effect
    * - R32
-     - A PE's test input stuck at 1 would preload every tile of every job in every copy alike. The clear that an abandon relies on never runs within a pass, so most faults on the clear and reset of the operand flags are not detected: 26 of the 151 faults that are not redundant and that no sampled PE detects in ``make stuck_at`` on the PE of commit b68b79a.
+     - A PE's test input stuck at 1 would preload every tile of every job in every copy alike. The clear that an abandon relies on never runs within a pass, so most faults on the clear and reset of the operand flags are not detected by ``make stuck_at``.
      - medium
-     - Sub-pass 0 already runs with the preload off, and ``make stuck_at`` on commit b68b79a finds every fault of the test input detected, so the preload stays off in sub-pass 0 and in the clear tile. A clear step after sub-pass 0 feeds an untagged clear tile and clears the array and the drain checker with its operands, products and results in flight, 40 cycles after its first slot. The pass takes 3,549 cycles in place of 3,445. ``make stuck_at`` on commit b3bca48 leaves 15 of those 26 clear and reset faults undetected by every sampled PE, The worst PE test coverage, on which the 95% target is judged, goes from 97.78% to 97.67%, and its fault coverage over every fault from 93.11% to 93.01%.
-     - ``unit/safety`` (clear timing and what is in flight at the clear, a clear stuck at 0 in every PE or in column 0 fails the pass, a test input of one PE stuck at 1 fails sub-pass 0), ``unit/array``, ``make stuck_at`` (figures in ``doc/testplan.rst``) and the top-level self-test cases
+     - Sub-pass 0 runs with the preload off, so a stuck test input changes its signature, and the preload stays off in the clear tile. A clear step after sub-pass 0 feeds an untagged clear tile and clears the array and the drain checker with its operands, products and results in flight, 40 cycles after its first slot.
+     - ``unit/safety`` (clear timing and what is in flight at the clear, a clear stuck at 0 in every PE or in column 0 fails the pass, a test input of one PE stuck at 1 fails sub-pass 0), ``unit/array`` (a clear in the middle of tiles), ``top/selftest_clear_step`` and ``make stuck_at`` (the remaining clear and reset faults by cause, under "Stuck-at coverage of the self-test" in ``doc/testplan.rst``)
    * - R33
-     - CI on a machine with two cores. ``.ci/run`` ran ``make test`` over every test of ``dv/tests.list`` (156 tests, 25,407 s of processor time in a fresh clone on 8 cores, 2.7 times the times then recorded in ``dv/test_times.tsv``) and ``make coverage`` over every test, with 39 Verilator builds (8,576 s of processor time in the builds alone). Two cores give 4,800 s of processor time in 40 minutes, so such a run takes hours and is stopped at the 120-minute limit.
+     - CI on a machine with two cores. ``.ci/run`` ran ``make test`` over every test of ``dv/tests.list`` and ``make coverage`` over every test in 39 Verilator builds. On eight cores ``make test`` alone used about 25,000 s of processor time, while two cores give 4,800 s in 40 minutes, so the run stopped at the 120-minute limit.
      - high
      - ``make test`` runs the fast list of ``dv/tests_fast.txt`` and ``make regress`` the whole list. ``make coverage`` runs the subset of ``dv/coverage/tests.txt`` on the two top-level Verilator builds and two unit builds, one build at a time. The simulator compiles each testbench build once before the other tests of that build start. ``.ci/run`` prints the wall and processor time of every stage and stops a stage at a time-out of its own.
-     - The two-core ``.ci/run`` on commits 94566a6 and 4f211ef (README, "Run time of CI"), which took 49 min 56 s and 58 min 5 s (missed against 40 minutes)
+     - The two-core run of ``.ci/run`` (``taskset -c 0,1``) against 40 minutes. It misses that time, which ``doc/known_issues.rst`` lists as a missed target.

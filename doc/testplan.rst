@@ -1,12 +1,12 @@
-Chindwin-NPU top-level test plan
-================================
+Chindwin-NPU test plan
+======================
 
-The top-level testbench drives ``chw_top`` through its ports only. A class-based environment writes jobs into a memory model, pushes them through the AXI4-Lite registers and compares what the block leaves in memory with a transaction-level reference model. The model is written from the interface specification alone. Because the scratchpad is internal, every compute result is checked by storing it to memory with a ``STORE`` descriptor, and the store covers a margin around the output so that neighbouring bytes are checked as well.
+The top-level testbench drives ``chw_top`` through its ports only. A class-based environment writes jobs into a memory model, pushes them through the AXI4-Lite registers and compares what the block leaves in memory with a transaction-level reference model. The model is written from the interface specification alone. Because the scratchpad is internal, every compute result is checked by storing it to memory with a ``STORE`` descriptor, and the store covers a margin around the output so that neighbouring bytes are checked as well. The hardest units also have testbenches of their own, and the properties that simulation misses most easily are proved on small slices.
 
 Environment
 -----------
 
-The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top module ``tb``, and it runs in the simulator and in Verilator. ``dv/tb/tb_min.f`` builds the same testbench on the reduced build. It reads ``rtl/chw_min.f``, whose parameter overrides set the ``ENABLE_TRIPLE``, ``ENABLE_INT4`` and ``ENABLE_DEPTHWISE`` parameters of ``tb``. The testbench passes them to ``chw_top`` and to the reference model, which then refuses the same descriptors, keeps DUAL for a TRIPLE request and predicts the same ``CAPS`` bits.
+The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top module ``tb``, and it runs in the simulator and in Verilator. ``dv/tb/tb_min.f`` builds the same testbench on the reduced build. It reads ``rtl/chw_min.f``, whose parameter overrides set the ``ENABLE_TRIPLE``, ``ENABLE_INT4`` and ``ENABLE_DEPTHWISE`` parameters of ``tb``. The testbench passes them to ``chw_top`` and to the reference model, which then refuses the same descriptors, keeps DUAL for a TRIPLE request and predicts the same ``CAPS`` bits. ``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f`` build it with an array of N = 4 or N = 8 and without the depthwise engine.
 
 .. list-table::
    :header-rows: 1
@@ -33,20 +33,23 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
      - ``dv/tb/chw_tb_ram_probe.sv``
      - The only file that names a design module or an internal signal. It binds into the RAM wrapper to plant double-bit errors, into every PE to flip register bits, and into ``chw_top`` for the invariant monitors.
    * - Tests
-     - ``dv/tests/chw_tests_pkg.sv`` with ``chw_tests_dw.svh``, ``chw_tests_min.svh``, ``chw_tests_fault.svh``, ``chw_tests_mode.svh``, ``chw_tests_safety.svh`` and ``chw_tests_overlap.svh``
+     - ``dv/tests/chw_tests_pkg.sv`` and the files it includes (``chw_tests_*.svh``)
      - One class per test
    * - Fault campaign
      - ``dv/bin/fault_campaign``
-     - Runs ``fault_campaign`` in parallel shards and combines their tallies
+     - Runs ``fault_campaign`` and ``dw_fault_campaign`` in parallel shards and combines their tallies
    * - ONNX cases
      - ``dv/onnx/gen_cases.py``
      - Independent expected outputs from onnxruntime
+   * - Self-test signatures
+     - ``dv/model/gen_selftest_sig.py``
+     - Expected signatures of a self-test pass, written to ``rtl/safety/chw_selftest_sig_pkg.sv``
 
 The memory model checks every burst for INCR type, 32-byte size, 1 to 16 beats, 32-byte alignment, ID 0, no 4 KiB crossing, at most 32 reads and 8 writes outstanding, and WLAST on the last beat only. Concurrent assertions in ``tb`` check that a master request or an AXI4-Lite response is held until it is accepted, and the testbench checks that every ready and valid output, ``o_irq`` and both error outputs are low while reset is held.
 
 The scoreboard compares, for every completion record, the job id, the status, the descriptor index and, for aborted jobs, the failing address. For a bus error the expected address is the start address of the first burst that the memory model answered with an error. After an aborted job the destinations of all its descriptors are undefined, as the specification states, and the memory comparison leaves them out until they are written again.
 
-The environment collects a record by waiting for ``o_irq``, or by polling where a test turns the interrupt check off. Once it reads a valid ``CPL_STATUS``, it clears ``IRQ_STATUS.JOB_DONE`` and ``JOB_ABORT``, reads ``STATUS`` and the rest of the record, and then writes ``CPL_POP``, so that a record that arrives after the clear sets its bit again. Every record must have raised ``o_irq`` after the previous clear took effect, unless it was already queued when that clear was written. Such records are counted from the completion queue level that the environment reads after the clear, and they are not checked, because one clear takes the bit of every record in the queue.
+The environment collects a record by waiting for ``o_irq``, or by polling where a test turns the interrupt check off. Once it reads a valid ``CPL_STATUS``, it clears ``IRQ_STATUS.JOB_DONE`` and ``JOB_ABORT``, reads ``STATUS`` and the rest of the record, and then writes ``CPL_POP``, so that a record that arrives after the clear sets its bit again. Every record must have raised ``o_irq`` after the previous clear took effect, unless it was already queued when that clear was written. Such records are counted from the completion queue level that the environment reads after the clear, and their interrupt is not checked, because one clear takes the bit of every record in the queue.
 
 Random layers are drawn in two steps. The constraints of the layer class draw the shape (kernel, stride, padding, sizes and channel counts), and ``post_randomize`` then draws the output format, pooling, residual add, zero point and clamp range by their weights, and draws again where the descriptor rules or the test exclude the combination. The weights stay out of the constraints, because Verilator's solver fixes a ``dist`` value before it solves the other constraints and refuses the layer where they exclude that value. A test whose draw is refused fails at once and stops after collecting the jobs it has pushed.
 
@@ -59,7 +62,7 @@ The output monitor watches the post-processing write lanes of the scratchpad (``
 
 A restart by ``CTRL.LAYER_REPLAY`` is seen as a pulse of the command processor's ``o_layer_restart`` with ``o_restart_ctx``, which must name the newest layer in flight, or, in a design without layer overlap, as a start with the same layer id and output base right after an abort of the sequencer. A restarted execution stays open, and each of its bytes may then be written once per run of the layer, so a restarted layer is checked for values, for at most one write per run and for every byte written, but not for a single write in its last run.
 
-The ports that follow the end, the context and the restart of a layer are bound only with ``+define+CHW_TB_OVERLAP``, which ``dv/tb/tb.f`` sets once the design has them. Without it an execution ends at the next start, as in a design that runs one layer at a time.
+The ports that follow the end, the context and the restart of a layer are bound only with ``+define+CHW_TB_OVERLAP``, which ``dv/tb/tb.f``, ``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f`` set. ``dv/tb/tb_min.f`` does not set it, so on the reduced build an execution ends at the next start, and the order of layer ends and the restarts are not checked.
 
 The tile monitor watches the tile commands at the sequencer output (``o_tile_valid``, ``o_tile`` and ``i_tile_ready`` of ``u_tileseq``). For a depthwise layer the monitors follow ``g_dw.u_dw`` instead: its ``i_start`` and ``i_abort`` begin and end an execution, each ``o_tag_valid`` adds the tag ``o_tag`` as a tile, and its drain lanes give the last drain cycle. These bindings are compiled with ``+define+CHW_TB_DW``, which ``dv/tb/tb.f`` sets once the design contains the depthwise engine. Within one execution and epoch, a tile sequence number must keep one mode, and every output pixel and channel must be covered by tiles of one mode. The mode of the tiles must never fall within an execution. The monitor also keeps the tiles of the running execution, the cycle of the last valid drain lane at the array output, tile starts at PE (0, 0) and the cycle of each rise of ``i_rad_alert``, which the fault and alert tests use for timing. Each tile belongs to the open execution of its tag's layer context (``ctx``). A newly started layer takes the context of its first tile. Where a tile of the retiring layer follows a tile of the issuing layer (a rewind into the retiring layer), the next tile of the issuing layer must be its first tile, at pixel 0 and channel 0. The monitor also keeps every tile taken by the feeder and every tile start at PE (0, 0) since reset, in order, the last cycle of every burst of drain lanes, the count of layers started while another was in flight, and the number of layers in flight at the last abort.
 
@@ -70,115 +73,131 @@ A probe bound into every PE flips one bit of one register on request: the activa
 
 A second probe, bound into ``chw_top`` with the depthwise monitor, flips one bit of the window, weight, product or accumulator register of one of the 32 depthwise lanes, at ``g_dw.u_dw.g_lane[l].u_lane.win_r``, ``wgt_r``, ``prod_r`` and ``acc_r`` (72, 72, 144 and 32 bits).
 
-A third probe, bound into every ``chw_keep_reg``, flips one bit of the register's ``q_r`` by its instance path below ``chw_top``. The self-test control cases use it on the three registers that hand the array to the self-test (see "Safety unit" in ``doc/microarchitecture.rst``): the pass-active register ``u_safety.u_active``, the grant ``u_cmd.u_st_grant`` and the clear source ``u_safety.u_clear``. A test fails where a named register has no probe or more than one.
+A third probe, bound into every ``chw_keep_reg``, flips one bit of the register's ``q_r`` by its instance path below ``chw_top``. The feeder tests use it on the chain, skew and route mode registers, ``dw_stream_flip`` on the step control copies of the depthwise stream, and the self-test control tests on the three registers that hand the array to the self-test (see "Safety unit" in ``doc/microarchitecture.rst``): the pass-active register ``u_safety.u_active``, the grant ``u_cmd.u_st_grant`` and the clear source ``u_safety.u_clear``. A test fails where a named register has no probe or more than one.
 
-.. list-table:: Upsets of the self-test controls
-   :header-rows: 1
+Two further probes hold a stuck-at bit on a PE accumulator or on a drain lane into the drain checker by depositing it after every rising edge, for ``selftest_stuck``.
 
-   * - Test
-     - Case
-     - Must hold
-   * - ``selftest_ctl_flip``
-     - Each of the three registers flipped once per job at a random cycle of the job's tiles, in two DUAL jobs, two TRIPLE jobs and one PERF job of a 3x3 layer with 10x10 outputs and 32 channels (``+ctl_flips=N`` sets the DUAL and TRIPLE jobs per register), each job followed by a self-test pass and each mode by a store of the outputs
-     - In DUAL and TRIPLE, no wrong output byte, a completion record with status OK, no escalation and no uncorrectable tile, and the safety unit's monitor may see a pass meet the job in the flipped cycle of pass-active alone. In PERF the job must end, and the test prints the status and the number of stored output bytes that differ from the model. Every pass after a flip must be clean with the model's signatures.
-   * - ``selftest_clear_step``
-     - The clear source flipped off in the cycle of its pulse in the clear step
-     - The pass fails and reports as a failed pass (``FAIL``, one fault record of layer 0xFFFF, ``CNT_SELFTEST_FAIL``, ``MODE_FLOOR`` TRIPLE), and a pass after the floor is cleared is clean
-   * - ``selftest_clear_step``
-     - Pass-active flipped off twice and then the grant twice, each for one cycle at a random cycle of a pass
-     - A grant upset abandons the pass, which runs again and is clean. A pass-active upset may leave the pass clean, fail it or abandon it, and the test prints which. Every pass that runs to its end after it is clean, and ``a_no_job_tile_in_selftest`` stays on, so nothing of the pass may reach the job side of the drain checker.
+``fault_inject``, ``fault_campaign``, ``feed_mode_flip``, ``dw_fault_inject`` and ``dw_fault_campaign`` hold the fault-rate level off (``FAULT_WINDOW`` 0), so that every DUAL flip is compared and none is voted after the level has raised the layer to TRIPLE.
 
 Running
 -------
 
-Every test is selected with ``+test=NAME``. The seed is the simulator's ``--seed`` or ``+seed=N``. ``+max_cycles=N`` sets the cycle watchdog (2,000,000 by default). Tests in ``dv/tests.list`` that are known to run long or to hang carry a tighter limit of their own. A test prints its progress and ends with one line ``N passed, M failed``. Any failed check also raises ``$error``, so the run exits non-zero.
+Every test is selected with ``+test=NAME``. The seed is the simulator's ``--seed`` or ``+seed=N``. ``+max_cycles=N`` sets the cycle watchdog (2,000,000 by default). Some entries of ``dv/tests.list`` set a limit of their own. A test prints its progress and ends with one line ``N passed, M failed``. Any failed check also raises ``$error``, so the run exits non-zero.
 
 The ONNX cases are generated into ``build/dv/cases`` by ``dv/onnx/gen_cases.py`` before ``onnx_cases`` or ``onnx_model`` runs. Convolution cases are listed in ``cases.lst`` and depthwise cases, made with ``group`` equal to the channel count, in ``cases_dw.lst``. ``+cases=DIR`` points the testbench elsewhere.
 
 ``make fault_campaign`` runs the large fault campaign outside CI. It starts 16 shards of the ``fault_campaign`` and ``dw_fault_campaign`` tests on ``dv/tb/tb.f`` with fixed seeds, ``CAMPAIGN_JOBS`` at a time (``TEST_JOBS`` or one per core by default), the DUAL and TRIPLE shards first, and writes their logs to ``build/fault_campaign``. The PE array gets 200 PERF flips per class and 52 per class in DUAL and in TRIPLE, half of them with INT8 and half with INT4 operands. The depthwise lanes, which take INT8 only, get the same numbers. The script combines the flip lines of the logs. It fails when a shard fails, ends without its summary line, or leaves a class short of 200 PERF flips or 50 DUAL or TRIPLE flips, and it prints, with 95% Wilson score intervals, the PERF vulnerability of each class (for both operand formats together and for each alone), the share of DUAL flips that were detected and replayed, the share of TRIPLE flips that were outvoted, and, when no shard found a wrong output, the upper bound on the share of DUAL or TRIPLE flips that escape. ``dv/bin/fault_campaign --combine`` combines the logs already there without running anything, for example after a run was stopped.
 
-Tests
------
+Top-level tests
+---------------
+
+Every top-level test runs with both invariant monitors, and each stores its outputs and compares memory with the model unless its entry says otherwise. The lists that each test is on are given under "Test lists".
+
+Layers, transfers and throughput
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
+   :widths: 20 80
 
    * - Test
-     - What it covers
+     - Stimulus and checks
    * - ``smoke``
      - One ``LOAD`` of input, weights and parameters in a single run, an INT8 3x3 convolution in PERF mode, one ``STORE``
    * - ``random_layers``
-     - Random layers within the specification's limits: every kernel size, both strides, padding, INT8 and INT4, all output formats, pooling, residual add and clamps, with fast, default and slow memory timing
+     - Random layers within the specification's limits, 16 by default (``+layers=N``), queued one to four jobs at a time: every kernel size, both strides, padding, INT8 and INT4, all output formats, pooling, residual add and clamps, with fast, default and slow memory timing drawn for each group
    * - ``random_xfer``
-     - Random 3-D strided ``LOAD`` and ``STORE`` transfers at any alignment on both sides
+     - Random 3-D strided ``LOAD`` and ``STORE`` transfers at any alignment on both sides, 24 by default (``+xfers=N``), every third under slow memory timing
    * - ``int4_odd``
-     - INT4 operands with odd ``C_IN`` and ``C_OUT``, a non-zero pad nibble, INT4, INT8 and INT32 outputs
+     - INT4 operands with odd ``C_IN`` (1 to 63) and ``C_OUT``, a non-zero pad nibble, INT4, INT8 and INT32 outputs, 3x3, 1x1 and 5x5 kernels at both strides
    * - ``cin_small``
      - ``C_IN`` of 1, 3 and 12 with 1x1, 3x3 and 7x7 stride-2 kernels
    * - ``kernel_sweep``
      - Square kernels 1x1 to 7x7 at stride 1 and 2, padding on each side alone and on all sides, and two rectangular kernels
    * - ``pool``
-     - Max and average pooling, 2x2 and 3x3, stride 1 and 2
+     - Max and average pooling, 2x2 and 3x3, stride 1 and 2, with INT8 and INT4 operands and outputs
    * - ``residual``
-     - Residual add with several zero points and scales, ReLU and ReLU6 bounds, and residual with pooling
+     - Residual add with several zero points and scales, ReLU and ReLU6 bounds, an INT4 output and residual with 2x2 pooling
    * - ``raw_int32``
-     - INT32 outputs and a residual layer with K = 32 while a concurrent ``LOAD`` competes for the scratchpad banks
+     - INT32 outputs of layers with K = 32 (1x1 INT8, 2x2 INT8 and 1x1 INT4) and a residual layer with K = 32, each while a concurrent ``LOAD`` in the same job competes for the scratchpad banks
    * - ``perf_target``
-     - The target layer (3x3, stride 1, 64 to 64 channels, 28x28 outputs, INT8) resident in the scratchpad. ``PERF_JOB_CYCLES`` of a job holding only the layer must be at most 33,205 cycles (85% of the 28,224 peak MAC cycles), and the testbench's own count from the first descriptor read to ``o_irq`` must agree within 16 cycles. Runs with four base alignments of inputs and weights and six pixel pitches from 64 to 648 bytes, nine placements in all, and checks the outputs each time. ``+perf_first=N`` and ``+perf_runs=M`` run placements N to N + M - 1 alone, so that ``dv/tests.list`` runs the nine as three tests of three (``top/perf_target``, ``top/perf_target_p3`` and ``top/perf_target_p6``) side by side.
-   * - ``err_desc_read``
-     - SLVERR and DECERR on the read of the first and of a later descriptor of a job, then recovery with ``CTRL.RESUME``
-   * - ``err_load``
-     - SLVERR and DECERR on a read beat of a ``LOAD``
-   * - ``err_store``
-     - SLVERR and DECERR on the write response of a ``STORE``
-   * - ``err_desc``
-     - Each descriptor validation rule on its own, with status ``DESC_ERROR``, the index and the descriptor address
-   * - ``err_range``
-     - A ``LOAD``, a ``STORE`` and a layer output that run past the end of the scratchpad, with status ``RANGE_ERROR`` and a failing address at or above 0xC0000, then recovery
-   * - ``queue_full``
-     - A zero-count push and a push to a full queue: SLVERR, ``IRQ_STATUS.QUEUE_REFUSED``, ``o_irq``, ``CNT_QUEUE_REFUSED`` and its clear, then the eight queued jobs
-   * - ``ecc_double``
-     - A double-bit error in one weight row of every bank must abort the layer with ``POISON`` and a scratchpad address in that row, count in ``CNT_ECC_UNCORR`` and pulse ``o_err_uncorrectable``. The layer then runs again after a reload.
-   * - ``reset_mid``
-     - Reset alone at four points of a running job with the memory model reset alongside, an ``ID`` read in the first cycle after reset, empty queues, then a full job
-   * - ``stop_idle``
-     - ``CTRL.STOP`` during traffic, ``STATUS.IDLE`` with nothing outstanding and no new burst, then continuing, and a second time resetting and running a new job
-   * - ``random_init``
-     - A job after starting from a random register state (run with the simulator's two-state random start on ``chw_top``)
-   * - ``modes``
-     - The same results with ``MIN_MODE`` DUAL and TRIPLE, with ``MODE_FLOOR`` DUAL and TRIPLE, and with a radiation alert in mid-layer, the expected ``STATUS.EFF_MODE`` while busy, and no mismatch counted
+     - The target layer (3x3, stride 1, 64 to 64 channels, 28x28 outputs, INT8) resident in the scratchpad, with fast memory timing. ``PERF_JOB_CYCLES`` of a job holding only the layer must be at most 33,205 cycles (85% of the 28,224 peak MAC cycles), the testbench's own count from the first descriptor read to ``o_irq`` must be at most 33,207 cycles and agree with the register within 16 cycles. It runs with four base alignments of inputs and weights and six pixel pitches from 64 to 648 bytes, nine placements in all, and checks the outputs each time. ``+perf_first=N`` and ``+perf_runs=M`` run placements N to N + M - 1 alone, so that ``dv/tests.list`` runs the nine as three tests of three (``top/perf_target``, ``top/perf_target_p3`` and ``top/perf_target_p6``).
    * - ``onnx_cases``
      - Layers from onnxruntime: ``ConvInteger`` outputs as raw INT32 must match exactly, ``QLinearConv`` outputs as INT8 within one LSB, INT4 data packed with ml-dtypes
    * - ``onnx_model``
      - The same cases and the depthwise cases on the reference model alone, which checks the model against onnxruntime without the design
 
+Errors, queues and resets
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - ``err_desc_read``
+     - SLVERR and DECERR on the read of the first and of a later descriptor of a job, then recovery with ``CTRL.RESUME``
+   * - ``err_load``
+     - SLVERR and DECERR on a read beat of a ``LOAD``, under default and slow memory timing, each followed by ``CTRL.RESUME``, then a recovery layer
+   * - ``err_store``
+     - SLVERR and DECERR on the write response of a ``STORE``, under default and slow memory timing, each followed by ``CTRL.RESUME``, then a recovery layer
+   * - ``err_desc``
+     - Each descriptor validation rule of a layer descriptor on its own, and ``LOAD`` descriptors with a zero run length or count, each with status ``DESC_ERROR``, the index and the descriptor address. The model must refuse every mutated descriptor as well.
+   * - ``err_range``
+     - A ``LOAD``, a ``STORE`` and a layer output that run past the end of the scratchpad, with status ``RANGE_ERROR`` and a failing address at or above 0xC0000, then recovery
+   * - ``queue_full``
+     - A zero-count push and a push to a full queue: SLVERR, ``IRQ_STATUS.QUEUE_REFUSED``, ``o_irq``, ``CNT_QUEUE_REFUSED`` and its clear, then the eight queued jobs
+   * - ``ecc_double``
+     - A double-bit error in one weight row of every bank must abort the layer with ``POISON`` and a scratchpad address in that row, count in ``CNT_ECC_UNCORR``, pulse ``o_err_uncorrectable`` and set ``STATUS.HALTED``. The layer then runs again after a reload.
+   * - ``reset_mid``
+     - Reset alone at four points of a running job with the memory model reset alongside, an ``ID`` read in the first cycle after reset, empty queues, then a full job
+   * - ``stop_idle``
+     - ``CTRL.STOP`` during traffic, ``STATUS.IDLE`` with nothing outstanding and no new burst, then continuing, and a second time resetting and running a new job
+   * - ``random_init``
+     - A job after starting from a random register state (run with the simulator's two-state random start on ``chw_top``), with ``o_irq`` and both error outputs known after reset
+
+Modes, faults and the alert
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - ``modes``
+     - The same results with ``MIN_MODE`` PERF, DUAL and TRIPLE, with ``MODE_FLOOR`` DUAL and TRIPLE, and with a radiation alert in mid-layer (a 24x24 layer, ``+modes_alert_size=N`` sets another size), the expected ``STATUS.EFF_MODE`` while busy, and no mismatch counted
    * - ``fault_inject``
-     - A 3x3 layer of 12x12 outputs, 32 to 32 channels, with INT32 outputs resident in the scratchpad, run once per flip in PERF, DUAL and TRIPLE. Each run flips one random bit of one class in a random PE at a random cycle while tiles compute. ``+injections=N`` sets the flips per class and mode (6 by default). PERF counts, per class, the flips that corrupted at least one output (four bytes counted as one output) and prints the vulnerability and the wrong outputs per corrupting flip. This is a measurement, not a check. DUAL requires that no wrong byte is written, that a counted mismatch comes with a replay and a fault record of mode DUAL and the layer's id, and that nothing escalates. TRIPLE requires no wrong byte, no replay and no uncorrectable tile, and counts the flips that raised ``CNT_VOTE_CORR``. Each mode ends with a store and a memory comparison.
-   * - ``alert``
-     - Nine layers with tile times from 32 to 600 cycles: INT4, stride 2, max and average pooling, a residual add, and a layer that starts in DUAL. The alert rises at three random cycles while tiles issue, and the latency from the rise of ``i_rad_alert`` to the first TRIPLE tile taken by the feeder must not exceed the tile time, max(K, 32), plus 100 cycles. The alert also rises in the last drain cycle of each layer (aimed from a clean run and retried until it lands), and the next layer must start in TRIPLE. Six runs raise the alert 1 to 6 cycles before a layer starts, aimed from the last read beat of the layer's descriptor and no earlier than that beat, and a layer whose alert came at least 4 cycles ahead must start in TRIPLE. With ``ALERT_HOLDOFF`` at 6,000 cycles, an alert that falls inside a layer leaves that layer in TRIPLE, a layer starting inside the hold-off runs in TRIPLE, and a layer starting after it runs in PERF. The worst latency is printed.
+     - A 3x3 layer of 12x12 outputs, 32 to 32 channels, with INT32 outputs resident in the scratchpad, run once per flip in PERF, DUAL and TRIPLE. Each run flips one random bit of one class in a random PE at a random cycle while tiles compute. ``+injections=N`` sets the flips per class and mode (6 by default). PERF counts, per class, the flips that corrupted at least one output (four bytes counted as one output) and prints the vulnerability and the wrong outputs per corrupting flip. This is a measurement, not a check. DUAL requires that no wrong byte is written, that a counted mismatch comes with a replay and a fault record of mode DUAL and the layer's id, and that nothing escalates or is uncorrectable. TRIPLE requires no wrong byte, no replay and no uncorrectable tile, and counts the flips that raised ``CNT_VOTE_CORR``. Each mode ends with a store and a memory comparison.
+   * - ``fault_campaign``
+     - The flips of ``fault_inject`` in larger numbers, on a 3x3 layer of 32 output channels with INT32 outputs and a reduction length of 144, with 16 INT8 input channels (``+format=int8``) or 31 INT4 input channels (``+format=int4``). The layer has 8x8 outputs in PERF, 4x8 in DUAL and 4x4 in TRIPLE, two full tiles in each mode, so that every PE holds operands and a flip may land on either side of the tile boundary. ``+modes=MASK`` picks PERF (1), DUAL (2) and TRIPLE (4), ``+perf_flips=N`` and ``+redundant_flips=N`` set the flips per class. Each flip hits a random bit of a random PE at a random cycle of its own layer execution. PERF counts the flips that wrote at least one wrong output. DUAL requires a replay and a fault record for every flip that counted a mismatch, no escalation, and no wrong byte written. TRIPLE requires no mismatch, no replay and no wrong byte. Every mode ends with a store and a memory comparison. The test prints one tally line per mode and class, and the PERF vulnerability with its 95% Wilson score interval. It runs in ``make fault_campaign`` only, not from ``dv/tests.list``.
+   * - ``feed_mode_flip``
+     - One upset of the feeder's route mode register per layer, deposited at the 72nd operand of the first tile (half the reduction length of 144), in four 3x3 layers of 16 input and 32 output channels with INT32 outputs (4x4 outputs in TRIPLE, 4x8 in DUAL): TRIPLE to the unused code 3, TRIPLE to PERF, DUAL to code 3 and DUAL to PERF. No layer may write a wrong byte, escalate or count an uncorrectable tile, and memory must equal the model. A flip to code 3 must be replayed, because every lane then fails its parity check. DUAL to PERF must count a mismatch and a replay, because the copies of column pair 0 receive the weights of channels 0 and 1. TRIPLE to PERF must be voted or replayed. Every replay must leave a fault record in the layer's mode. The test turns off the monitor assertions that a chain lane and a PE compute one tile in one mode after the first flip, because the upset breaks them on purpose.
    * - ``replay_escalate``
      - A DUAL layer. An accumulator flip in PE (0, 0) fails its second tile, a second flip fails the replay, which must then run in TRIPLE, and flips in all four PEs of quad (0, 0) make the three copies of the TRIPLE replay differ. The job must end with status ``MISMATCH``, index 0 and address 0. ``CNT_REPLAY`` must grow by 2, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` by 1, ``CNT_MISMATCH`` by at least 3, ``o_err_uncorrectable`` must pulse, and three fault records of modes DUAL, DUAL and TRIPLE with the layer's id must be queued. The next job must then run normally.
    * - ``layer_replay``
      - ``CTRL.LAYER_REPLAY`` set and a PERF layer raised in mid-layer by the alert, by ``MODE_FLOOR`` and by the alert again. The layer must restart once, its last execution must start at pixel 0 and channel 0 with every tile in the new mode, and results must equal the model. The output monitor counts writes per execution, and the test prints how many output bytes both executions wrote.
-   * - ``selftest_smoke``
-     - Self-test passes through the registers alone: one on an idle block with ``STATUS.SELFTEST_BUSY`` during it, a job after it, a job pushed while a pass runs and a pass requested while a job runs. Each pass must end without failure or time-out and with ``SELFTEST_SIG`` equal to the XOR of the reference model's sub-pass constants, the jobs must complete with the model's results, and no fault record, ``CNT_SELFTEST_FAIL`` or raised ``MODE_FLOOR`` may remain.
+   * - ``alert``
+     - Nine layers with tile times from 32 to 600 cycles: INT4, stride 2, max and average pooling, a residual add, and a layer that starts in DUAL. The alert rises at three random cycles while tiles issue, and the latency from the rise of ``i_rad_alert`` to the first TRIPLE tile taken by the feeder must not exceed the tile time, max(K, 32), plus 100 cycles. The alert also rises in the last drain cycle of each layer (aimed from a clean run and retried until it lands), and the next layer must start in TRIPLE. Six runs raise the alert 1 to 6 cycles before a layer starts, aimed from the last read beat of the layer's descriptor and no earlier than that beat, and a layer whose alert came at least 4 cycles ahead must start in TRIPLE. With ``ALERT_HOLDOFF`` at 6,000 cycles, an alert that falls inside a layer leaves that layer in TRIPLE, a layer starting inside the hold-off runs in TRIPLE, and a layer starting after it runs in PERF. The worst latency is printed.
    * - ``padded_s2_narrow``
      - A padded 3x3 stride-2 layer of 12x11 outputs (132 pixels) with 40 or 24 output channels, so that the last TRIPLE tile is partial in pixels and channels. It runs from PERF and from DUAL with an alert in mid-layer, and in TRIPLE throughout. The last tile must be TRIPLE and partial, and results must equal the model.
    * - ``padded_s2_dual``
      - The same padded 3x3 stride-2 layer with 40 output channels, and a padded 3x3 stride-2 ``DWCONV`` layer of 5x21 outputs and 20 channels, each run in DUAL throughout (``MIN_MODE`` DUAL) and from PERF with an alert (``ALERT_MODE`` DUAL) in mid-layer. The last tile must be a DUAL tile with ``layer_last`` that is partial in pixels or channels (4 pixels by 8 channels, and 21 pixels by 4 channels), and the results must equal the model.
 
-Mode change, self-test and scrub tests
---------------------------------------
+Mode changes
+~~~~~~~~~~~~
 
-These tests drive the block through its ports like the others, with both invariant monitors on. The mode tests stop the scrub and hold the fault-rate level off (``FAULT_WINDOW`` 0), so that run-to-run timing repeats and only the planted mismatches act. Further monitors, also in ``dv/tb/chw_tb_ram_probe.sv``, watch the ports of the units named in the microarchitecture: the mode state (``o_mode_state``), flush (``o_flush``) and layer abort of the command processor, the rewind, escalation and uncorrectable outputs of the drain checker, the tile handshake of the sequencer, the self-test's ``o_st_active`` and the scratchpad's ``o_scrub_sweep``. The state monitor records every state change with its cycle and fails a test where a tile is taken in DRAIN or REGROUP or where the state leaves the five states. A probe bound into ``chw_keep_reg`` flips bits in the feeder's chain and skew registers, and two probes hold a stuck-at bit on a PE accumulator or on a drain lane into the checker by depositing it after every rising edge.
+The ``mode_`` tests stop the scrub and hold the fault-rate level off (``FAULT_WINDOW`` 0), so that run-to-run timing repeats and only the planted mismatches act. Further monitors in ``dv/tb/chw_tb_ram_probe.sv``, which the self-test and scrub tests use as well, watch the ports of the units named in the microarchitecture: the mode state (``o_mode_state``), flush (``o_flush``) and layer abort of the command processor, the rewind, escalation and uncorrectable outputs of the drain checker, the tile handshake of the sequencer, the self-test's ``o_st_active`` and the scratchpad's ``o_scrub_sweep``. The state monitor records every state change with its cycle and fails a test where a tile is taken in DRAIN or REGROUP or where the state leaves the five states.
 
 Tests aim an event at a state by the cycle. Where an event reaches the state machine a fixed number of cycles after a pin (the alert reaches the effective mode about four cycles after ``i_rad_alert``), the test measures the timing in a first run and moves the event until the monitor shows that it met the wanted state, with a limited number of tries. A test fails when no try met the state.
 
 .. list-table::
    :header-rows: 1
+   :widths: 20 80
 
    * - Test
-     - What it covers
+     - Stimulus and checks
    * - ``mode_walk``
      - Rises from PERF to TRIPLE and from DUAL to TRIPLE by the alert, from PERF to DUAL by ``MODE_FLOOR``, and with 32-cycle tiles. Each must make exactly one walk RUN, QUIESCE, DRAIN, REGROUP, RESUME, RUN with one flush pulse in REGROUP. ``STATUS.MODE_STATE``, read as fast as the bus allows during the walk, must show only states in that order and at least one state other than RUN, and must read RUN at rest and after reset. The last tile must be in the new mode, and the results must equal the model.
    * - ``mode_rise_rise``
@@ -197,6 +216,50 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - Three walks in which a data bit of every chain and skew register of the feeder is flipped in REGROUP, before the flush. In RESUME every one of these registers must be clear, no counter may move, and the results must equal the model.
    * - ``mode_parity_escalate``
      - A PERF layer with 288-cycle tiles, 32 pixels by 32 channels each, run twice. Halfway through its second tile at PE (0, 0), one of the low eight bits of a chain or skew register of the feeder (the registers of 9 and 13 bits) is flipped, in every such register in the first run and in one drawn at random in the second, so that the tile fails its lane parity check. Flips of the same kind are planted again halfway through the replay, which must be a PERF tile at the same position. The replay after that must be a DUAL tile, and every later tile of the layer must be DUAL. ``CNT_REPLAY``, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` must grow as the reference model gives for two failed attempts at a PERF position (2, 1 and 0), and the drain checker must raise exactly that many rewinds and escalations. Two fault records must be queued, in the model's modes (PERF, PERF), with the layer's id and with row, column and count zero as for a parity error. ``CNT_MISMATCH`` must grow by one plus the further count of each record, ``CNT_VOTE_CORR`` must not move, ``IRQ_STATUS.FAULT`` must be set and ``o_err_uncorrectable`` must not pulse. The mode state machine must make one full walk with one flush in REGROUP. The job must end OK with the model's results, and the next layer must run in PERF, because the fault level ends with the layer. This test aims at ``c_escalate_dual``.
+
+Depthwise engine
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - ``dw_random``
+     - Random depthwise layers, 15 by default, in PERF, DUAL and TRIPLE in turn: stride 1 and 2, padding of 0 or 1 on each side, output widths up to 45, channel counts from 1 to 75 that are not multiples of 8, every output format, pooling, residual add and clamps. Every mode must have run tiles.
+   * - ``dw_network``
+     - One job that loads every operand, runs a 3x3 convolution, two depthwise layers (stride 1 and 2), a 1x1 convolution and a depthwise layer with max pooling, each reading the output of the one before, and stores the last output. It runs with ``MODE_FLOOR`` at PERF, DUAL and TRIPLE.
+   * - ``dw_alert``
+     - A depthwise layer of 44 channels from PERF and from DUAL with the alert raised after five tiles. The execution must hold tiles of its first mode and of TRIPLE. Then a 64-channel layer from PERF and from DUAL, at stride 1 and 2, takes the alert in a cycle in which the engine holds a fetched tile that does not stream yet. The first tile issued in TRIPLE must follow the alert within 132 cycles (a tile time of 32 plus 100), and at least one of the four runs must cancel tiles. Then the alert is aimed from a clean run at the last drain cycle of a stride-2 layer, and retried with a corrected aim until it lands, and the next layer must start in TRIPLE.
+   * - ``dw_escalate``
+     - Depthwise layers of 40 to 46 channels raised to TRIPLE by the alert at three points in mid-layer, from PERF and from DUAL, where the DUAL band is 16 channels wide and must continue as 8-channel TRIPLE sub-bands. Every TRIPLE tile must be at most 16 pixels by 8 channels, and the results must equal the model.
+   * - ``dw_replay``
+     - A DUAL depthwise layer with INT32 outputs. An accumulator flip in one lane fails a tile, and a second flip in the same lane, made once a tile of the next epoch appears, fails the replay. The layer must end with two replays, one escalation, two DUAL fault records, no uncorrectable tile and the model's results. The test retries up to six times until the replay is hit.
+   * - ``dw_fault_inject``
+     - The four lane registers of the depthwise engine flipped as ``fault_inject`` flips PE registers, on a layer of 8x40 inputs and 32 channels, 6 per class and mode by default (``+injections=N``), with the same checks and the PERF vulnerability printed per class with its 95% Wilson score interval. TRIPLE flips go to lanes 0 to 23. ``+modes``, ``+perf_flips`` and ``+redundant_flips`` work as in ``fault_campaign``.
+   * - ``dw_fault_campaign``
+     - The flips of ``dw_fault_inject`` in campaign numbers (200 per class in PERF and 50 per class in DUAL and TRIPLE by default), on a layer of 2x32 inputs with 32, 16 or 8 channels in PERF, DUAL or TRIPLE, which fills every lane of the mode with one tile column. It runs in ``make fault_campaign`` only, not from ``dv/tests.list``.
+   * - ``dw_stream_flip``
+     - One bit of one of the 16 step control registers of the depthwise stream (two stages of eight copies) flipped in a random cycle in which the stream runs a tile, in a DUAL and a TRIPLE layer, 24 jobs per mode by default (``+injections=N``). A DUAL flip with an effect must be detected and replayed, a TRIPLE flip must be voted without a mismatch or replay, no flip may escalate or be uncorrectable, and memory must equal the model.
+   * - ``dw_ecc_double``
+     - A double-bit error planted in the depthwise weights in every bank must abort a DUAL and a TRIPLE depthwise layer with ``POISON`` and a scratchpad address in the corrupted row. The layer then runs again after a reload.
+   * - ``dw_padded_s2_narrow``
+     - A padded 3x3 stride-2 depthwise layer of 21 output columns and 36 or 20 channels, raised to TRIPLE in mid-layer from PERF and DUAL, and run in TRIPLE throughout. The last tile must be a TRIPLE tile of fewer than 16 pixels and 8 channels.
+   * - ``dw_perf``
+     - A resident 3x3, stride-1, 64-channel depthwise layer with 56x56 outputs in PERF. It prints ``PERF_LAYER_CYCLES``, the testbench's count from the first descriptor read to ``o_irq`` and the share of peak depthwise MACs (32 x 9 per cycle) of each, and checks the outputs.
+   * - ``dw_onnx``
+     - The depthwise ONNX cases on the design: ``ConvInteger`` with one group per channel as raw INT32 exactly, ``QLinearConv`` with one group per channel within one LSB
+
+Layer overlap and the alert at layer boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
    * - ``mode_alert_boundary``
      - The alert where tile issue waits on something other than the feeder, each case printing its figure and bound. Two 1x1 layers with K = 32 run in one job, the second without ``WAIT``, and the alert rises one cycle after the second layer starts (the first layer's last tile issued), with INT8 and with INT32 output in the first layer. Behind the INT32 layer the second layer waits for the credits that the first still holds, so its bound is the first layer's steady issue interval, measured from its third to its sixth tile, plus 100 cycles. In a layer with INT32 output, paced by post-processing, the alert rises 0 to 3 cycles after the sixth tile, and the bound is the steady issue interval, measured from the third to the sixth tile, plus 100 cycles. A ``DWCONV`` layer of 44 channels has the alert after its fifth tile, with tiles queued. Chained ``CONV`` to ``DWCONV`` and ``DWCONV`` to ``CONV`` pairs have the alert at the boundary. With ``CTRL.LAYER_REPLAY`` set, the alert rises while a layer with 2x2 max pooling retires and the next has issued a tile, which must restart alone. Last, two runs aim the alert at the last drain cycle of the first of two 1x1 layers with K = 64, whose tiles drain in separate bursts. The test watches the array's drain lanes for the first result of the first layer's last tile, and takes the last result 3(N/2 - 1) cycles later, from the drain timing. One run raises ``i_rad_alert`` in that cycle. The other raises it 3 cycles earlier, so that the alert level behind the two synchronizer stages and its register rises in that cycle, which the mode state machine shows by entering QUIESCE in the next one. Each run checks its aim against the end of the burst of drain lanes that the tile then shows, reports whether it landed and fails if it did not. In every case the first TRIPLE tile must follow within one tile time plus 100 cycles, where a depthwise tile time is 33 cycles, and the results must equal the model. An array tile counts when the feeder takes it and a depthwise tile when it takes its issue credit. Where that depthwise tile reaches the drain checker later, that figure is printed as well.
    * - ``overlap_chain``
@@ -223,6 +286,18 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - ``CTRL.LAYER_REPLAY`` with depthwise layers, counting depthwise tiles at their credit take and at the drain checker through a probe of the engine. A ``DWCONV`` layer (8x32 outputs, 32 channels) is followed without ``WAIT`` by a 1x1 ``CONV`` layer with ``MIN_MODE`` TRIPLE, run with ``LAYER_REPLAY`` clear and set, and by one with ``MIN_MODE`` DUAL with it set. The depthwise layer must take its 8 PERF credits, have its last one or two tiles cancelled, and then issue exactly the tiles of the new mode that cover the cancelled tiles' outputs (ceil(P / 16) x ceil(C / 8) in TRIPLE and ceil(C / 16) in DUAL for each), with no restart. With the alert raised as the mode change for the waiting TRIPLE start enters QUIESCE, so that the alert level is up before DRAIN ends, the depthwise layer must restart once with all its 64 TRIPLE tiles from pixel 0 and channel 0. The alert after the fifth tag of a 10x40x44 ``DWCONV`` layer must restart it once with its 180 TRIPLE tiles, and ``MODE_FLOOR`` DUAL at the same point with its 60 DUAL tiles. The alert 2, 4 and 16 cycles after a ``CONV`` to ``DWCONV`` boundary must restart the depthwise layer once with its 50 TRIPLE tiles while the convolution finishes once in PERF. In every case at most two PERF tiles may be cancelled, the convolution must issue all its tiles once in the new mode and, where it runs second, after the depthwise layer's last tile, each output must be written once per execution, and the results must equal the model. The alert figures are printed and checked against 132 cycles.
    * - ``overlap_mode_rise``
      - A ``DWCONV`` layer followed without ``WAIT`` by a layer whose ``MIN_MODE`` is above the tile mode in use, so that the engine cancels the first layer's queued last tiles in the mode change that the start waits for: ``DWCONV`` to ``DWCONV`` at stride 1 and 2, reading the first layer's output or an input of its own, with ``MIN_MODE`` DUAL and TRIPLE, then ``DWCONV`` to ``CONV`` in TRIPLE, and a ``CONV``, a ``DWCONV`` with INT4 output and an independent stride-2 ``DWCONV`` in TRIPLE. Every job must complete, tiles must run in the raised mode, and the results must equal the model.
+
+Self-test, fault rate and scrub
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - ``selftest_smoke``
+     - Self-test passes through the registers alone: one on an idle block with ``STATUS.SELFTEST_BUSY`` during it, a job after it, a job pushed while a pass runs and a pass requested while a job runs. Each pass must end without failure or time-out and with ``SELFTEST_SIG`` equal to the XOR of the reference model's sub-pass constants, the jobs must complete with the model's results, and no fault record, ``CNT_SELFTEST_FAIL`` or raised ``MODE_FLOOR`` may remain.
    * - ``selftest_clean``
      - One pass: ``SELFTEST_STATUS`` zero after reset, then ``DONE`` without ``FAIL`` and one pass counted, ``SELFTEST_SIG`` equal to the XOR of the six constants of ``chw_selftest_sig_pkg``, the pass at most 4,096 cycles (printed), ``STATUS.SELFTEST_BUSY`` during it, and no counter, fault record or error pulse from it. A job afterwards runs in PERF.
    * - ``selftest_jobs``
@@ -240,7 +315,9 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
    * - ``selftest_push_start``
      - Under the alert, job A is pushed, a pass is requested behind it, and job B's address is written. B's push is then one write without random delays, begun a set number of cycles after A's last tile starts at PE (0, 0). Both scrub intervals are zero, so from there nothing in A waits on the bus or the scrub, and the pass takes the array a fixed number of cycles later. A first round with a late push measures both steps, and three rounds then aim B's queue cycle at the pass's first cycle and at one cycle to either side of it. B queued in the pass's first cycle or one cycle later must abandon the pass within 2 cycles, and B queued in the cycle before must keep the pass from starting, so that it runs after B. The test reports whether B landed in the pass's first cycle and fails if it did not. No pass and job may be active in the same cycle, and no pass may fail.
    * - ``selftest_clear_step``
-     - A clean pass watched cycle by cycle: 97 tile starts at PE (0, 0) (96 tiles and the clear tile) and one pulse of the clear source, between the clear tile's start and tile 16's (the distances are printed). Then eight passes, each abandoned by the alert raised from 40 cycles before to 2 cycles after the cycle of that pulse, so that the abandon meets the clear tile in flight, the clear step itself and the wait after it. Each must hand the array back within 16 cycles after the alert's synchronizer, read as abandoned and move no counter, and the pass that runs again after the alert falls must be clean. The same test holds the register upsets in a pass listed under "Fault injection".
+     - A clean pass watched cycle by cycle: 97 tile starts at PE (0, 0) (96 tiles and the clear tile) and one pulse of the clear source, between the clear tile's start and tile 16's (the distances are printed). Then eight passes, each abandoned by the alert raised from 40 cycles before to 2 cycles after the cycle of that pulse, so that the abandon meets the clear tile in flight, the clear step itself and the wait after it. Each must hand the array back within 16 cycles after the alert's synchronizer, read as abandoned and move no counter, and the pass that runs again after the alert falls must be clean. Then the clear source is flipped off in the cycle of its pulse, so that the pass must fail and report as a failed pass (``FAIL``, one fault record of layer 0xFFFF, ``CNT_SELFTEST_FAIL``, ``MODE_FLOOR`` TRIPLE), and a pass after the floor is cleared must be clean. Last, pass-active is flipped off twice and then the grant twice, each for one cycle at a random cycle of a pass. A grant upset must abandon the pass, which runs again and is clean. After a pass-active upset the test accepts a clean pass or a failed one followed by a clean pass, and prints the status. No pass and job may be active in the same cycle, and ``a_no_job_tile_in_selftest`` stays on.
+   * - ``selftest_ctl_flip``
+     - Each of the three self-test control registers flipped once per job at a random cycle of the job's tiles, in two DUAL jobs, two TRIPLE jobs and one PERF job of a 3x3 layer with 10x10 outputs and 16 to 32 channels (``+ctl_flips=N`` sets the DUAL and TRIPLE jobs per register), each job followed by a self-test pass and each mode by a store of the outputs. In DUAL and TRIPLE there must be no wrong output byte, a completion record with status OK, no escalation and no uncorrectable tile, and the safety unit's monitor may see a pass meet the job in the flipped cycle of pass-active alone. In PERF the job must end, and the test prints the status and the number of stored output bytes that differ from the model. Every pass after a flip must be clean with the model's signatures.
    * - ``fault_rate``
      - A DUAL layer with ``FAULT_THRESHOLD[15:8]`` at 2 and accumulator flips in two tiles at different positions. The second mismatch must raise the layer to TRIPLE in mid-layer without an escalation, with two replays and the model's results. After quiet windows the next layer must start in DUAL again, and with both thresholds at zero three mismatches must leave the mode alone.
    * - ``scrub_correct``
@@ -251,43 +328,30 @@ Tests aim an event at a state by the cycle. Where an event reaches the state mac
      - Eight rounds of single-bit flips in eight rows, each followed by six ``LOAD`` transfers of 1 to 7 bytes per run into the same words, while the scrub runs at an interval of 1. A ``STORE`` must then return the transfers' data.
    * - ``scrub_sweep``
      - Sweeps at an interval of 4 idle (at least 6,144 x 4 cycles) and under heavy traffic (up to 16 jobs of a layer with a concurrent ``LOAD``, until two sweeps have ended), which must end within 6,144 x max(I, 43) cycles, no sweep with ``SCRUB_INTERVAL`` at 0, sweeps at ``SCRUB_INTERVAL_ALERT`` while the alert is high, and none after it falls.
-   * - ``soak``
-     - A random mix of every feature at once, in 12 rounds of queued jobs (``+rounds=N``), run as ``top/soak``, ``top/soak_s2`` and ``top/soak_s3`` with seeds 1 to 3, and as ``top/soak_irq_s2`` with seed 2 and ``+soak_irq``. Each job holds one to three ``CONV`` and ``DWCONV`` layers with their loads and stores, built like those of ``overlap_random``: chained or independent, INT8 and INT4 operands, INT8, INT4 and INT32 outputs, pooling, clamps, residual add from memory or from the layer before, and ``WAIT`` on a quarter of the boundaries. Each round draws its own ``ALERT_MODE``, ``ALERT_HOLDOFF`` (0 to 2,000), ``FAULT_WINDOW`` and ``FAULT_THRESHOLD`` (zero included), scrub intervals (50 to 400, and 16 to 64 under the alert) and ``CTRL.LAYER_REPLAY``, and pushes two to five jobs with random gaps of up to 3,000 cycles. Throughout the run, background threads pulse ``i_rad_alert`` (20 to 2,500 cycles high), pulse ``CTRL.STOP`` (50 to 1,500 cycles), write ``MODE_FLOOR`` and request self-test passes, so that passes meet queued jobs with the alert level high and low. Before about half of the jobs, single-bit upsets are armed in scratchpad rows that never had one, so that reads and the scrub correct them while layers run and replay. The rounds take turns: no flips, DUAL flips and TRIPLE flips. In a flip round every layer has that ``MIN_MODE``, and one bit of a random PE register or depthwise lane register is flipped in each job, at a random cycle while one of its layers has tiles in flight. A job that ends before the flip gets none. One round in six starts with ``CTRL.ENABLE`` clear, fills the queue with eight jobs, checks that a ninth push gets SLVERR, counts in ``CNT_QUEUE_REFUSED`` and sets ``IRQ_STATUS.QUEUE_REFUSED``, changes ``MODE_FLOOR`` and then enables the queue. Another round in six holds a job of two overlapped layers whose second layer's weight row is poisoned in every bank, which must end with ``POISON``, that layer's descriptor index and an address in the row, halt the block until ``CTRL.RESUME`` and let the jobs behind it run. A third round in six pushes four to six jobs with short gaps and writes ``CTRL.FLUSH`` after its first completion record. The jobs that ran must give their records in push order, and the rest are removed without records. Every completion record must match the model's prediction, and after every round memory must equal the model for every job that completed OK. A DUAL round must count as many replays as fault records, at most one per flip, each record in DUAL. A TRIPLE round and a round without flips must count no mismatch, replay or fault record. No round may count an escalation or an uncorrectable tile. At the end a last pass must be clean, with ``SELFTEST_SIG`` equal to the model's constants, no pass may have failed or met a running job, ``MODE_FLOOR`` must hold the last value written, no fault record may have been dropped, ``CNT_ECC_CORR`` must have counted the upsets that landed and ``CNT_ECC_UNCORR`` the poison, and both invariant monitors and the mode monitor must have found nothing.
 
 The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, the 32 operands of the clear tile included, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. The clear tile gives no pixel and no verdict in a fault-free pass, and the model empties its checker at the clear step. It computes the pass for each of the four builds of ``ENABLE_TRIPLE`` and ``ENABLE_INT4``, and it fails where a build without TRIPLE would give sub-passes 0 to 2 other signatures than the build with TRIPLE and the same operand formats, so the package's two parameters serve all four builds. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires.
 
-Mode state machine in the unit tests
-------------------------------------
+Soak
+~~~~
 
-The unit testbenches of the command processor, the tile sequencer and the feeder test the mode state machine from the specification. ``unit/cmd`` keeps a cycle-by-cycle model of the state table and compares ``o_mode_state``, ``o_issue_hold``, ``o_flush`` and ``o_tile_mode`` with it in every cycle of every layer of a job without injected faults, with a model of the feeders' chain that empties a random time after the hold rises. Directed cases cover each event of the meeting table: a further rise in DRAIN, REGROUP and RESUME, an escalation in each state, the layer ending in QUIESCE, DRAIN and REGROUP, a job abort in DRAIN, a layer replay, a rise with no layer, a reset in each state, ``i_policy_mode`` and ``i_job_block``. It counts every transition of the table and fails if one is never seen. Its model of the compute side keeps up to two layers in flight, each with its own issue time and write time, and drives ``i_issue_done`` for the newest layer. Against it the testbench checks that a layer starts beside another only after that one's last issue and never with WAIT, that contexts alternate from 0 in each job, that an overlapped start in a higher mode comes in REGROUP with the flush, that the tile mode never falls while a layer is in flight, that a restart names the newest layer and aborts nothing, that an escalation of the older layer lasts until that layer is written, that a job abort cancels both layers, that a layer in flight ending while the next one waits in DRAIN returns the state to RUN and lets the next one start without a regroup, and that with ``LAYER_REPLAY`` set a start that waits for a higher mode behind a layer whose last issue is taken back in QUIESCE (as a depthwise cancel does) restarts nothing and starts in RUN once the issue is done again, while a rise of ``MODE_FLOOR`` in the same sequence restarts the layer in flight. Directed cases of descriptor read-ahead check that a job queued during a self-test pass has its first descriptor read once, before its take, also where the queued job is replaced, and that a read error while reading ahead is not retried during the pass. ``unit/tileseq`` raises the hold at random, rewinds while it is high and raises the mode in the last held cycle, and checks that nothing is offered while held, that every output is covered once, and that the first TRIPLE tile is offered within N/2 + 3 cycles of the hold falling. It also runs chains of six layers in PERF with two layers in flight, the descriptor inverted outside its start cycle, random withdrawal of ``i_may_issue`` and ``i_read_ok``, rewinds into either layer and restarts of the newest one. Its model expects every tile of the older layer before any of the newer, the newer layer again from its first tile after a rewind into the older one, every output of each layer retired once, and read and write spans that cover every byte the tile reads and writes. ``unit/feed`` runs each mode change (PERF to DUAL, DUAL to TRIPLE, PERF to TRIPLE) with a flush once ``o_chain_empty`` is high and bit flips planted in skew registers just before it, checks that no flip reaches the chain outputs and that the new tiles are fed exactly, shows that the same flip does reach the outputs without the flush, and checks that a tile is taken only within 32 operands of the end of the tile ahead. It starts every layer in the other context, feeds pairs of layers back to back with different kernels, channel counts, formats and strides, so that the newer layer's first tile is fetched while the older one's last tile is fed, and checks that no operand enters the chain lanes while ``i_release`` is low.
-   * - ``fault_campaign``
-     - The flips of ``fault_inject`` in larger numbers, on a 3x3 layer of 32 output channels with INT32 outputs and a reduction length of 144, with 16 INT8 input channels (``+format=int8``) or 31 INT4 input channels (``+format=int4``). The layer has 8x8 outputs in PERF, 4x8 in DUAL and 4x4 in TRIPLE, two full tiles in each mode, so that every PE holds operands and a flip may land on either side of the tile boundary. ``+modes=MASK`` picks PERF (1), DUAL (2) and TRIPLE (4), ``+perf_flips=N`` and ``+redundant_flips=N`` set the flips per class. Each flip hits a random bit of a random PE at a random cycle of its own layer execution. PERF counts the flips that wrote at least one wrong output. DUAL requires a replay and a fault record for every flip that counted a mismatch, no escalation, and no wrong byte written. TRIPLE requires no mismatch, no replay and no wrong byte. Every mode ends with a store and a memory comparison. The test prints one tally line per mode and class, and the PERF vulnerability with its 95% Wilson score interval.
-   * - ``feed_mode_flip``
-     - One upset of the feeder's route mode register per layer, deposited at the 72nd operand of the first tile (half the reduction length of 144), in four 3x3 layers of 16 input and 32 output channels with INT32 outputs (4x4 outputs in TRIPLE, 4x8 in DUAL): TRIPLE to the unused code 3, TRIPLE to PERF, DUAL to code 3 and DUAL to PERF. No layer may write a wrong byte, escalate or count an uncorrectable tile, and memory must equal the model. A flip to code 3 must be replayed, because every lane then fails its parity check. DUAL to PERF must count a mismatch and a replay, because the copies of column pair 0 receive the weights of channels 0 and 1. TRIPLE to PERF must be voted or replayed. Every replay must leave a fault record in the layer's mode. The test turns off the monitor assertions that a chain lane and a PE compute one tile in one mode after the first flip, because the upset breaks them on purpose.
-   * - ``dw_random``
-     - Random depthwise layers, 15 by default, in PERF, DUAL and TRIPLE in turn: stride 1 and 2, padding of 0 or 1 on each side, output widths up to 45, channel counts from 1 to 75 that are not multiples of 8, every output format, pooling, residual add and clamps. Every mode must have run tiles.
-   * - ``dw_network``
-     - One job that loads every operand, runs a 3x3 convolution, two depthwise layers (stride 1 and 2), a 1x1 convolution and a depthwise layer with max pooling, each reading the output of the one before, and stores the last output. It runs with ``MODE_FLOOR`` at PERF, DUAL and TRIPLE.
-   * - ``dw_alert``
-     - A depthwise layer of 44 channels from PERF and from DUAL with the alert raised after five tiles. The execution must hold tiles of its first mode and of TRIPLE. Then a 64-channel layer from PERF and from DUAL, at stride 1 and 2, takes the alert in a cycle in which the engine holds a fetched tile that does not stream yet. The first tile issued in TRIPLE must follow the alert within 132 cycles (a tile time of 32 plus 100), and at least one of the four runs must cancel tiles. Then the alert is aimed from a clean run at the last drain cycle of a stride-2 layer, and retried with a corrected aim until it lands, and the next layer must start in TRIPLE.
-   * - ``dw_escalate``
-     - Depthwise layers of 40 to 46 channels raised to TRIPLE by the alert at three points in mid-layer, from PERF and from DUAL, where the DUAL band is 16 channels wide and must continue as 8-channel TRIPLE sub-bands. Every TRIPLE tile must be at most 16 pixels by 8 channels, and the results must equal the model.
-   * - ``dw_replay``
-     - A DUAL depthwise layer with INT32 outputs. An accumulator flip in one lane fails a tile, and a second flip in the same lane, made once a tile of the next epoch appears, fails the replay. The layer must end with two replays, one escalation, two DUAL fault records, no uncorrectable tile and the model's results. The test retries up to six times until the replay is hit.
-   * - ``dw_fault_inject``
-     - The four lane registers of the depthwise engine flipped as ``fault_inject`` flips PE registers, on a layer of 8x40 inputs and 32 channels, 6 per class and mode by default (``+injections=N``), with the same checks and the PERF vulnerability printed per class with its 95% Wilson score interval. TRIPLE flips go to lanes 0 to 23. ``+modes``, ``+perf_flips`` and ``+redundant_flips`` work as in ``fault_campaign``.
-   * - ``dw_fault_campaign``
-     - The flips of ``dw_fault_inject`` in campaign numbers (200 per class in PERF and 50 per class in DUAL and TRIPLE by default), on a layer of 2x32 inputs with 32, 16 or 8 channels in PERF, DUAL or TRIPLE, which fills every lane of the mode with one tile column.
-   * - ``dw_stream_flip``
-     - One bit of one of the 16 step control registers of the depthwise stream (two stages of eight copies) flipped in a random cycle in which the stream runs a tile, in a DUAL and a TRIPLE layer, 24 jobs per mode by default (``+injections=N``). A DUAL flip with an effect must be detected and replayed, a TRIPLE flip must be voted without a mismatch or replay, no flip may escalate or be uncorrectable, and memory must equal the model.
-   * - ``dw_ecc_double``
-     - A double-bit error planted in the depthwise weights in every bank must abort a DUAL and a TRIPLE depthwise layer with ``POISON`` and a scratchpad address in the corrupted row. The layer then runs again after a reload.
-   * - ``dw_padded_s2_narrow``
-     - A padded 3x3 stride-2 depthwise layer of 21 output columns and 36 or 20 channels, raised to TRIPLE in mid-layer from PERF and DUAL, and run in TRIPLE throughout. The last tile must be a TRIPLE tile of fewer than 16 pixels and 8 channels.
-   * - ``dw_perf``
-     - A resident 3x3, stride-1, 64-channel depthwise layer with 56x56 outputs in PERF. It prints ``PERF_LAYER_CYCLES``, the testbench's count from the first descriptor read to ``o_irq`` and the share of peak depthwise MACs (32 x 9 per cycle) of each, and checks the outputs.
-   * - ``dw_onnx``
-     - The depthwise ONNX cases on the design: ``ConvInteger`` with one group per channel as raw INT32 exactly, ``QLinearConv`` with one group per channel within one LSB
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - ``soak``
+     - A random mix of every feature at once, in 12 rounds of queued jobs (``+rounds=N``), run as ``top/soak``, ``top/soak_s2`` and ``top/soak_s3`` with seeds 1 to 3, and as ``top/soak_irq_s2`` with seed 2 and ``+soak_irq``. Each job holds one to three ``CONV`` and ``DWCONV`` layers with their loads and stores, built like those of ``overlap_random``: chained or independent, INT8 and INT4 operands, INT8, INT4 and INT32 outputs, pooling, clamps, residual add from memory or from the layer before, and ``WAIT`` on a quarter of the boundaries. Each round draws its own ``ALERT_MODE``, ``ALERT_HOLDOFF`` (0 to 2,000), ``FAULT_WINDOW`` and ``FAULT_THRESHOLD`` (zero included), scrub intervals (50 to 400, and 16 to 64 under the alert) and ``CTRL.LAYER_REPLAY``, and pushes two to five jobs with random gaps of up to 3,000 cycles. Throughout the run, background threads pulse ``i_rad_alert`` (20 to 2,500 cycles high), pulse ``CTRL.STOP`` (50 to 1,500 cycles), write ``MODE_FLOOR`` and request self-test passes, so that passes meet queued jobs with the alert level high and low. Before about half of the jobs, single-bit upsets are armed in scratchpad rows that never had one, so that reads and the scrub correct them while layers run and replay. The rounds take turns: no flips, DUAL flips and TRIPLE flips. In a flip round every layer has that ``MIN_MODE``, and one bit of a random PE register or depthwise lane register is flipped in each job, at a random cycle while one of its layers has tiles in flight. A job that ends before the flip gets none. One round in six starts with ``CTRL.ENABLE`` clear, fills the queue with eight jobs, checks that a ninth push gets SLVERR, counts in ``CNT_QUEUE_REFUSED`` and sets ``IRQ_STATUS.QUEUE_REFUSED``, changes ``MODE_FLOOR`` and then enables the queue. Another round in six holds a job of two overlapped layers whose second layer's weight row is poisoned in every bank, which must end with ``POISON``, that layer's descriptor index and an address in the row, halt the block until ``CTRL.RESUME`` and let the jobs behind it run. A third round in six pushes four to six jobs with short gaps and writes ``CTRL.FLUSH`` after its first completion record. The jobs that ran must give their records in push order, and the rest are removed without records. Every completion record must match the model's prediction, and after every round memory must equal the model for every job that completed OK. A DUAL round must count as many replays as fault records, at most one per flip, each record in DUAL. A TRIPLE round and a round without flips must count no mismatch, replay or fault record. No round may count an escalation or an uncorrectable tile. At the end a last pass must be clean, with ``SELFTEST_SIG`` equal to the model's constants, no pass may have failed or met a running job, ``MODE_FLOOR`` must hold the last value written, no fault record may have been dropped, ``CNT_ECC_CORR`` must have counted the upsets that landed and ``CNT_ECC_UNCORR`` the poison, and both invariant monitors and the mode monitor must have found nothing.
+
+Reduced build and small arrays
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
    * - ``min_random``
      - On the reduced build, random INT8 layers with INT8 and INT32 outputs, 12 by default, with ``MIN_MODE`` of PERF, DUAL and TRIPLE in turn. No tile may run in TRIPLE, and DUAL must have been used.
    * - ``min_modes``
@@ -303,8 +367,59 @@ The tests ``smoke``, ``err_load`` and ``reset_mid`` also run on the reduced buil
 
 The tests ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow`` also run on arrays of N = 4 and N = 8, and ``residual``, ``pool`` and ``raw_int32`` on N = 4, as the entries ending in ``_n4`` and ``_n8`` in ``dv/tests.list``. Their file lists, ``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f``, build the testbench of ``dv/tb/tb.f`` with ``ENABLE_DEPTHWISE`` = 0 and the testbench's ``N`` parameter set to the size. At these sizes a tile holds fewer channels than a scratchpad word (N = 4 in every mode, and N = 8 in DUAL and TRIPLE and with INT4 outputs), so the tests check that post-processing writes each tile's channels into their own bytes of the word.
 
-Drain checker, post-processing and scratchpad unit tests
---------------------------------------------------------
+Unit tests
+----------
+
+Each unit testbench checks its unit against a model of its own, written from the specification, and ends with one line ``N passed, M failed``. An entry ending in ``_init`` runs from the simulator's two-state random start of the unit's module, and an entry ending in ``_macros`` builds the RAM wrappers on the SRAM macro models (``+define+CHW_ASAP7_MACROS``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Testbench
+     - Entries of ``dv/tests.list``
+     - What it checks
+   * - ``dv/unit/ctrl``
+     - ``unit/ctrl``, ``unit/ctrl_init``, ``unit/ctrl_min`` (reduced build)
+     - ``chw_ctrl`` against a model of the register table: reset values and access types, unmapped addresses, every order of the AW and W channels, the job and completion queues with pushes and pops meeting full and empty queues, fault records, events meeting W1C and counter clears, ECC counts, interrupts, ``RESUME`` and ``FLUSH``, the mode state field, the alert synchronizer, the safety unit's registers and a failed pass, the performance counters, a reset with requests held through it, counter saturation (simulator only) and random accesses
+   * - ``dv/unit/cmd``
+     - ``unit/cmd``, ``unit/cmd_init``, ``unit/cmd_min`` (without TRIPLE and INT4)
+     - The command processor and its mode state machine, under "Mode state machine in the unit tests" below
+   * - ``dv/unit/dma``
+     - ``unit/dma``, ``unit/dma_init``
+     - ``chw_dma`` against a model of each transfer and an AXI memory with random latency and backpressure: directed transfers, one beat per cycle on a long load and store without backpressure, every alignment, random transfers with and without error responses and descriptor fetches, the limits of 32 outstanding reads and 8 outstanding writes reached, queue stalls, a write address after its data, descriptor fetch errors, poisoned words of a store, ``STOP``, ``STOP`` followed by a reset, a reset in mid-burst and a descriptor fetch in the first cycle after reset
+   * - ``dv/unit/tileseq``
+     - ``unit/tileseq``, ``unit/tileseq_init``
+     - The tile sequencer, under "Mode state machine in the unit tests" below
+   * - ``dv/unit/feed``
+     - ``unit/feed``, ``unit/feed_n8`` (N = 8), ``unit/feed_init``
+     - The feeder, under "Mode state machine in the unit tests" below, and its bubbles against the pixel pitch (8 to 256 words) on the target layer
+   * - ``dv/unit/array``
+     - ``unit/array`` (N = 8), ``unit/array_n4``, ``unit/array_n32``, ``unit/array_init``
+     - ``chw_array`` fed through the skew of every lane: back-to-back tiles of five reduction lengths in every mode and both operand formats, with every output compared with the sum of products that the testbench computes and the copies of every output drained together on disjoint chains, 24 random tiles with bubbles and partial rows, a reset in the middle of a tile, the self-test preload and a clear that act only while pass-active and the grant agree, and a clear in the middle of tiles
+   * - ``dv/unit/drain``
+     - ``unit/drain`` (N = 8), ``unit/drain_n4``, ``unit/drain_n32``, ``unit/drain_init``, ``unit/drain_macros``, ``unit/drain_floor``, ``unit/drain_floor_n4``, ``unit/drain_floor_n32``, ``unit/drain_array``, ``unit/drain_array_n32``, ``unit/drain_array_n32_s5``
+     - The drain checker, alone and behind the PE array, under "Drain checker, post-processing and scratchpad" below
+   * - ``dv/unit/spad``
+     - ``unit/spad``, ``unit/spad_init``, ``unit/spad_macros``, ``unit/spad_pwr``
+     - The scratchpad, under "Drain checker, post-processing and scratchpad" below
+   * - ``dv/unit/post``
+     - ``unit/post``, ``unit/post_s4`` (seed 4), ``unit/post_init``, ``unit/post_macros``
+     - Post-processing, under "Drain checker, post-processing and scratchpad" below
+   * - ``dv/unit/dw``
+     - ``unit/dw``, ``unit/dw_s3`` (20 random layers), ``unit/dw_init``
+     - ``chw_dw`` with a scratchpad lane model of random ready and a model of layer control with one credit pool and epochs: directed layers in every mode at both strides, uneven padding, a mode rise inside a split band, rewinds, regroups from PERF to DUAL and from DUAL to TRIPLE, two layers in flight with rewinds into the older one and a restart of the newer one, upsets of either pixel's mode in lane 0's delay line (``upset_even_mode``, ``upset_odd_mode``), a poisoned word followed by an abort in mid-layer, random layers (12 by default, ``+layers=N``) and the resident 56x56, 64-channel layer, whose share of peak it prints. Every output must be written exactly once with the reference accumulator, and every tile's read and write spans must cover the bytes that it reads and writes.
+   * - ``dv/unit/safety``
+     - ``unit/safety``, ``unit/safety_min`` (without TRIPLE), ``unit/safety_int8`` (without INT4), ``unit/safety_init``
+     - The safety unit with the real PE array and drain checker, under "Safety unit" below
+
+Mode state machine in the unit tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbenches of the command processor, the tile sequencer and the feeder test the mode state machine from the specification. ``unit/cmd`` keeps a cycle-by-cycle model of the state table and compares ``o_mode_state``, ``o_issue_hold``, ``o_flush`` and ``o_tile_mode`` with it in every cycle of every layer of a job without injected faults, with a model of the feeders' chain that empties a random time after the hold rises. Directed cases cover each event of the meeting table: a further rise in DRAIN, REGROUP and RESUME, an escalation in each state, the layer ending in QUIESCE, DRAIN and REGROUP, a job abort in DRAIN, a layer replay, a rise with no layer, a reset in each state, ``i_policy_mode`` and ``i_job_block``. It counts every transition of the table and fails if one is never seen. Its model of the compute side keeps up to two layers in flight, each with its own issue time and write time, and drives ``i_issue_done`` for the newest layer. Against it the testbench checks that a layer starts beside another only after that one's last issue and never with WAIT, that contexts alternate from 0 in each job, that an overlapped start in a higher mode comes in REGROUP with the flush, that the tile mode never falls while a layer is in flight, that a restart names the newest layer and aborts nothing, that an escalation of the older layer lasts until that layer is written, that a job abort cancels both layers, that a layer in flight ending while the next one waits in DRAIN returns the state to RUN and lets the next one start without a regroup, and that with ``LAYER_REPLAY`` set a start that waits for a higher mode behind a layer whose last issue is taken back in QUIESCE (as a depthwise cancel does) restarts nothing and starts in RUN once the issue is done again, while a rise of ``MODE_FLOOR`` in the same sequence restarts the layer in flight. Directed cases of descriptor read-ahead check that a job queued during a self-test pass has its first descriptor read once, before its take, also where the queued job is replaced, and that a read error while reading ahead is not retried during the pass. ``unit/tileseq`` raises the hold at random, rewinds while it is high and raises the mode in the last held cycle, and checks that nothing is offered while held, that every output is covered once, and that the first TRIPLE tile is offered within N/2 + 3 cycles of the hold falling. It also runs chains of six layers in PERF with two layers in flight, the descriptor inverted outside its start cycle, random withdrawal of ``i_may_issue`` and ``i_read_ok``, rewinds into either layer and restarts of the newest one. Its model expects every tile of the older layer before any of the newer, the newer layer again from its first tile after a rewind into the older one, every output of each layer retired once, and read and write spans that cover every byte the tile reads and writes. ``unit/feed`` runs each mode change (PERF to DUAL, DUAL to TRIPLE, PERF to TRIPLE) with a flush once ``o_chain_empty`` is high and bit flips planted in skew registers just before it, checks that no flip reaches the chain outputs and that the new tiles are fed exactly, shows that the same flip does reach the outputs without the flush, and checks that a tile is taken only within 32 operands of the end of the tile ahead. It starts every layer in the other context, feeds pairs of layers back to back with different kernels, channel counts, formats and strides, so that the newer layer's first tile is fetched while the older one's last tile is fed, and checks that no operand enters the chain lanes while ``i_release`` is low.
+
+Drain checker, post-processing and scratchpad
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``unit/drain`` (and ``drain_n4``, ``drain_n32``, ``drain_init``, ``drain_macros``) drives the checker with a model of the array's drain law and of the sequencer. The model keeps the outcome of every issued tile's own results and judges the tiles in tile order at their verdicts, against the epoch floors of that cycle. When the checker reports a retire, a rewind or an uncorrectable tile, or sends a pixel, with none expected, the model judges the oldest tiles not yet judged until one expects that event. A dropped tile reports nothing, so it is judged at a later verdict, which gives the same result because the floors only rise. A judgement that a floor change of the last 4 cycles decides is counted, since the checker may have compared the epoch on either side of the change, and the floor cases below fail on any. Besides the single-layer phases it runs these cases for layer overlap:
 
@@ -319,10 +434,33 @@ Drain checker, post-processing and scratchpad unit tests
 
 ``unit/post`` (and ``post_s4``, ``post_init``, ``post_macros``) models the scratchpad's write lanes as buffers of two words with random grants and records a byte when it is granted. For every layer it checks that ``o_tile_written`` pulses once per tile, in order and with the tile's context, only once every byte that the tile's pixels produce is granted, and that ``o_layer_done`` comes with the last tile. For pooled layers it checks in every cycle that ``o_pool_pending_lo`` is at or below the first pooled byte not yet granted. Pairs of layers in contexts 0 and 1 run back to back, the second started at a random tile of the first with its configuration valid in the start cycle only, with pooling on one and a residual add or INT32 output on the other, and a pooled second layer restarted from its first tile after up to three tiles.
 
+Safety unit
+~~~~~~~~~~~
+
+``dv/unit/safety`` runs ``chw_safety`` with the real PE array and drain checker. The testbench computes the pass from the self-test specification alone: the generator states, the byte of every chain lane for every operand, the accumulators of every PE, the checker's compare, vote and fault record rules, and the signature steps of every pixel and verdict. It checks the following.
+
+* Every chain lane in every cycle of a pass, against the operand that row 0 carried floor(i/2) or floor(j/2) cycles before, with the flags, and every tag.
+* Every sub-pass signature and ``SELFTEST_SIG`` against the model, and the pass outcome against the package constants.
+* That the patterns make exactly the tiles of sub-passes 2 and 5 mismatch and have every output of sub-pass 4 corrected by the vote.
+* The pass length against 4,096 cycles, for a clean pass and for a pass ended by time-out when the checker's credits are withheld.
+* A pass whose last tag never reaches the checker, so that the tile's results wait there until the time-out. The pass must end within 4,096 cycles as a time-out failure of the last sub-pass, with its fault record, leave the checker empty and be followed by a clean pass. The checker's abort at the time-out is the only thing that empties it.
+* A pass in which one data bit of drain lane (0, 0) is flipped on its way into the checker for one cycle of sub-pass 0, where a PERF tile has no copy to compare. Only the signature of sub-pass 0 may move, and the pass must fail without a time-out, with ``FAIL_SUBPASS`` 0, one failure pulse and a fault record of layer 0xFFFF in PERF, and be followed by a clean pass.
+* A pass whose first mismatching tile (tile 32) is moved onto the pixel base of the last mismatching tile of the pass before. The abort at each end of a pass must clear that tile's failed attempt, so the moved tile is a first attempt, and the pass must show one replay per mismatching tile, no escalation and the model's signatures.
+* A start request while a job runs, the job block through the whole pass, a periodic pass after its interval, and a reset in mid-pass followed by a clean pass.
+* One hold slot per tile, carrying the next operand's bytes with ``valid`` low and ``first`` and ``last`` high on every live lane.
+* The clear step in every pass: the clear tile on the lanes without a tag, exactly one clear of every PE 40 cycles after its first slot with the checker's clear in the same cycle and the preload low, and operand hops, products and drain results below row 1 live at that moment, with the checker busy. The clear tile's operands that the generator flushes must leave the lanes with their flags low.
+* A clear held at 0 in every PE and in column 0 through a pass, which must fail the pass, and in PE (2, 0) alone, whose outcome is printed (see ``doc/known_issues.rst``). The test input of PE (5, 7) held at 1 through a pass, which must fail sub-pass 0 without a time-out.
+* Pass-active, grant and the clear source each set alone for one cycle while a job runs, after which no lane select, preload or clear register of the array and no checker clear may be set. The grant dropped for one cycle at the first pixel of a tile, which must abandon the pass with that pixel kept by the self-test, followed by a clean pass. Over the whole run no checker output may leave the self-test.
+* Abandons by a rise of the alert early, in the middle of and late in a pass and by a job queued in the first cycle of a pass under the alert level: the clear source within 2 cycles of the cause, the hand-back once the checker is empty, cleared accumulators and drain registers, no failure report, the abandoned status, no pass and no job block while the alert level or its hold-off lasts, and a clean pass once it has fallen. Under the alert level a start request must not block jobs, and no pass may start while a job is queued or running.
+* The fault-rate level over 3,000 cycles of random mismatch events against a model of the window and threshold rule, and a zero window.
+* The scrub interval with and without the alert, and the sweep count.
+
+It runs in the default build, in the build without TRIPLE, in the build without the INT4 path (``unit/safety_int8``, which compares with ``SELFTEST_SIGNATURE_INT8``) and from a random start state.
+
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run``, which proves every task of every ``dv/formal/*.sby`` file with SymbiYosys, ``FORMAL_JOBS`` tasks at a time (4 by default). The target fails unless every task ends in PASS. A failed, undecided or crashed task fails it, and so does a task that runs longer than ``FORMAL_TIMEOUT`` seconds (1,800 by default). Each property is also written as concurrent assertions and run in the simulator, by the ``formal/...`` tests of ``dv/tests.list`` and, for the mode properties, by every top-level test.
+``make formal`` runs ``dv/formal/run``, which proves every task of every ``dv/formal/*.sby`` file with SymbiYosys, ``FORMAL_JOBS`` tasks at a time (4 by default). The target fails unless every task ends in PASS. A failed, undecided or crashed task fails it, and so does a task that runs longer than ``FORMAL_TIMEOUT`` seconds (1,800 by default). Each property is also written as concurrent assertions and run in the simulator, by the ``formal/`` tests of ``dv/tests.list`` and, for the mode properties, by every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -331,40 +469,33 @@ Formal proofs
      - Property
      - Slice and size
      - Kind
-     - Processor time
      - Simulation
    * - ``copies`` ``class0`` to ``class3``
      - The copies of one output never share a register
      - Two ``chw_array`` instances at N = 4
      - Unbounded, abc pdr
-     - 12 to 20 s per task
-     - ``formal/copies_c0`` to ``formal/copies_c3``
+     - ``formal/copies_c0``, ``formal/copies_c1``, ``formal/copies_c2``, ``formal/copies_c3``
    * - ``modes`` ``feed``
      - No tile is fed in two modes, and the last operands of two tiles leave the feeder at least 32 cycles apart
      - ``chw_feed`` and ``chw_cmd_mode`` at N = 4, with the feeder's fetch lanes, read lanes and layer constants cut free
      - Unbounded, abc pdr
-     - 73 s
      - ``formal/modes``, ``formal/modes_n8``, ``formal/modes_n32``
    * - ``slice`` ``prove``
      - No tile computes in two modes from the router through the PE array
      - ``chw_feed``, ``chw_array``, ``chw_drain`` and ``chw_cmd_mode`` at N = 4, cut free as listed below
      - Unbounded, abc pdr
-     - 25 s
      - ``formal/slice``, ``formal/slice_n8``, ``formal/slice_n32`` and every top-level test
    * - ``slice`` ``drain``
      - As ``slice`` ``prove``, every tag carries its tile's issue mode, and the drain checker compares, votes and reads the copies of one tile in that tile's mode
      - As ``slice`` ``prove``, with the assertions that ``slice`` ``prove`` proves assumed
      - Unbounded, k-induction by smtbmc with yices at depth 14
-     - 37 s
      - As ``slice`` ``prove``, and ``formal/slice`` for the helper invariants
    * - ``slice`` ``reach``
      - A TRIPLE tile can retire after a PERF tile under the proof's assumptions
      - As ``slice`` ``prove``
      - Cover, bounded at 40 cycles, reached at step 32
-     - 23 s
      - None
 
-The times are the processor times of one ``FORMAL_JOBS=2 taskset -c 2-3 make formal`` run on commit dde5c1c, two tasks at a time on two cores of the shared eight-core machine while other jobs loaded it. That run took 227 s of processor time in all and 172 s of wall time, within the 600 s of processor time that ``make formal`` may use beside ``make test`` in CI.
 
 ``copies`` feeds a second array the lanes of one class of PEs (row parity, column parity) and other bytes everywhere else, and proves that the drain lanes of that class match the first array. The copies of one output sit in different classes in DUAL and TRIPLE.
 
@@ -435,12 +566,11 @@ These proofs leave out the following:
 * The routing table inside ``chw_feed_route``. The mode of an operand is the mode given to the router, and the bytes are checked against the router's output, so a wrong routing table is found by the feeder's unit tests, not by the proof.
 * The compare and vote results themselves, which depend on bytes. The proof shows which copies are compared and voted, not that the comparison is right.
 * The fetch lanes, read lanes and layer constants, which are free in the proof.
-* Array sizes other than N = 4. The simulation tests run the checkers at N = 4, 8 and 32.
 
 Test lists
 ----------
 
-Every test stands in ``dv/tests.list``, which ``make regress`` runs in full and which a release must pass. ``make test``, which CI runs, takes the fast list, the tests of ``dv/tests.list`` that ``dv/tests_fast.txt`` names. The fast list holds every unit and formal simulation test, the top-level tests of every feature, the measurement of each target (``top/perf_target``, ``top/alert``, ``top/dw_alert``, ``top/selftest_clean`` and ``top/selftest_abandon``), the error tests, reset under traffic, the random-start runs and the reduced build. The random and fault-injection tests run there in shorter forms, which are tests of their own in ``dv/tests.list`` (their names end in ``_short``), and some tests of the default build run there at N = 4 or N = 8 only. The tests below run in ``make regress`` only, with the test of the fast list that keeps their feature in CI. Tests marked with an asterisk run in ``make coverage`` (``dv/coverage/tests.txt``), so CI runs them in Verilator.
+Every test stands in ``dv/tests.list``, which ``make regress`` runs in full and which a release must pass. ``make test``, which CI runs, takes the fast list, the tests of ``dv/tests.list`` that ``dv/tests_fast.txt`` names. The fast list holds every unit and formal simulation test, the top-level tests of every feature, the measurement of each target (``top/perf_target``, ``top/alert``, ``top/dw_alert``, ``top/selftest_clean`` and ``top/selftest_abandon``), the error tests, reset under traffic, the random-start runs and the reduced build. The random and fault-injection tests run there in shorter forms, which are tests of their own in ``dv/tests.list`` (their names end in ``_short``), and some tests of the default build run there at N = 4 or N = 8 only. The tests below run in ``make regress`` only, with the test of the fast list that keeps their feature in CI. ``make coverage`` runs a subset of its own in Verilator, given under "Code coverage".
 
 .. list-table::
    :header-rows: 1
@@ -448,62 +578,54 @@ Every test stands in ``dv/tests.list``, which ``make regress`` runs in full and 
    * - Tests in ``make regress`` only
      - In the fast list instead
    * - ``top/random_layers``, ``top/random_layers_s2``, ``top/cin_small``, ``top/kernel_sweep``
-     - ``top/random_layers_short`` * (6 layers instead of 16), ``top/onnx_cases``
-   * - ``top/smoke`` *
+     - ``top/random_layers_short`` (6 layers instead of 16), ``top/onnx_cases``
+   * - ``top/smoke``
      - ``top/smoke_n4``, ``top/random_layers_short``
    * - ``top/overlap_random``, ``top/overlap_random_s2``, ``top/overlap_network``, ``top/overlap_faults``, ``top/overlap_conv_dw``, ``top/overlap_dw_conv``, ``top/overlap_dw_span``, ``top/overlap_paced``, ``top/overlap_mode_rise``, ``top/overlap_fetch_walk``
-     - ``top/overlap_chain`` *, ``top/overlap_layer_replay``
-   * - ``top/dw_random``, ``top/dw_network``, ``top/dw_escalate``, ``top/dw_perf``, ``top/dw_ecc_double``, ``top/dw_replay`` *, ``top/dw_padded_s2_narrow`` *
-     - ``top/dw_random_short`` * (5 layers instead of 15), ``top/dw_alert``, ``top/dw_onnx``, ``unit/dw``
+     - ``top/overlap_chain``, ``top/overlap_layer_replay``
+   * - ``top/dw_random``, ``top/dw_network``, ``top/dw_escalate``, ``top/dw_perf``, ``top/dw_ecc_double``, ``top/dw_replay``, ``top/dw_padded_s2_narrow``
+     - ``top/dw_random_short`` (5 layers instead of 15), ``top/dw_alert``, ``top/dw_onnx``, ``unit/dw``
    * - ``top/fault_inject``
      - ``top/fault_inject_short`` (1 flip per class and mode instead of 6)
    * - ``top/dw_fault_inject``, ``top/dw_fault_inject_short``, ``top/dw_stream_flip``, ``top/dw_stream_flip_short``
      - ``top/fault_inject_short``, ``unit/dw``
    * - ``top/soak``, ``top/soak_s2``, ``top/soak_s3``, ``top/soak_irq_s2``
      - the feature tests of the fast list, one at a time
-   * - ``top/int4_odd`` *, ``top/pool`` *, ``top/residual``, ``top/raw_int32``, ``top/int4_odd_n8``, ``top/smoke_n8``
+   * - ``top/int4_odd``, ``top/pool``, ``top/residual``, ``top/raw_int32``, ``top/int4_odd_n8``, ``top/smoke_n8``
      - ``top/int4_odd_n4``, ``top/pool_n4``, ``top/residual_n4``, ``top/raw_int32_n4``, ``top/random_layers_short``
    * - ``top/modes``, ``top/modes_n4``
      - ``top/modes_n8``
-   * - ``top/padded_s2_narrow_n4``, ``top/padded_s2_narrow_n8``, ``top/padded_s2_dual`` *
-     - ``top/padded_s2_narrow`` *
+   * - ``top/padded_s2_narrow_n4``, ``top/padded_s2_narrow_n8``, ``top/padded_s2_dual``
+     - ``top/padded_s2_narrow``
    * - ``top/perf_target_p3``, ``top/perf_target_p6``
      - ``top/perf_target`` (placements 0 to 2)
-   * - ``top/queue_full`` *, ``top/stop_idle``
-     - ``top/err_desc_read``, ``top/err_load`` *, ``top/err_store``, ``top/err_desc`` *, ``top/err_range`` *
+   * - ``top/queue_full``, ``top/stop_idle``
+     - ``top/err_desc_read``, ``top/err_load``, ``top/err_store``, ``top/err_desc``, ``top/err_range``
    * - ``top/feed_mode_flip``, ``top/fault_rate``, ``top/mode_replay_regroup``
-     - ``top/fault_inject_short``, ``top/replay_escalate`` *
+     - ``top/fault_inject_short``, ``top/replay_escalate``
    * - ``top/layer_replay``
      - ``top/overlap_layer_replay``
-   * - ``top/mode_walk``, ``top/mode_rise_rise``, ``top/mode_last_tile``, ``top/mode_abort_drain``, ``top/mode_skew_flush``, ``top/mode_parity_escalate`` *, ``top/mode_alert_boundary``
-     - ``top/alert``, ``top/mode_alert_last_drain`` *, ``unit/cmd``
+   * - ``top/mode_walk``, ``top/mode_rise_rise``, ``top/mode_last_tile``, ``top/mode_abort_drain``, ``top/mode_skew_flush``, ``top/mode_parity_escalate``, ``top/mode_alert_boundary``
+     - ``top/alert``, ``top/mode_alert_last_drain``, ``unit/cmd``
    * - ``top/mode_reset``, ``top/selftest_reset``, ``min/reset_mid``
      - ``top/reset_mid``, ``top/mode_reset_r1``
    * - ``top/selftest_smoke``, ``top/selftest_jobs``, ``top/selftest_stuck``, ``top/selftest_periodic``, ``top/selftest_alert_periodic``, ``top/selftest_push_start``
      - ``top/selftest_clean``, ``top/selftest_abandon``, ``unit/safety``
-   * - ``top/scrub_correct`` *, ``top/scrub_partial``, ``top/scrub_sweep``
-     - ``top/scrub_double`` *, ``unit/spad``
-   * - ``min/random_layers``, ``min/modes``, ``min/xfer_int4``, ``min/int4_out``, ``min/err_load`` *
-     - ``min/random_layers_short`` * (4 layers instead of 12), ``min/smoke`` *, ``min/refused`` *
+   * - ``top/scrub_correct``, ``top/scrub_partial``, ``top/scrub_sweep``
+     - ``top/scrub_double``, ``unit/spad``
+   * - ``min/random_layers``, ``min/modes``, ``min/xfer_int4``, ``min/int4_out``, ``min/err_load``
+     - ``min/random_layers_short`` (4 layers instead of 12), ``min/smoke``, ``min/refused``
 
 The processor time of each test on two cores is kept in ``dv/test_times.tsv``.
 
 Code coverage
 -------------
 
-``make coverage`` runs the tests of ``dv/tests.list`` that ``dv/coverage/tests.txt`` names in Verilator, a subset chosen so that it reaches the targets below alone, and measures line and branch coverage of ``rtl/`` and the cover points below. Its script, ``dv/coverage/run``, builds each pair of file list and build options (``+define+`` and ``-G`` arguments of the list) once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. The same file keeps ``chw_pe`` from being inlined, so that the C++ of the 1,024 PEs is written per class. Verilator writes the C++ in up to 64 files (``--output-groups``), so that the make jobs of a build share the compile evenly. ``make coverage`` builds one testbench at a time (``COVERAGE_BUILD_JOBS``, the script's ``--build-jobs``, sets another number, and the script alone builds three), the two top-level testbenches first, each compiled by ``make -j`` with as many jobs as tests run at once (``--make-jobs`` sets another number). The C++ is compiled at ``-O1`` (``COVERAGE_OPT_TOP`` and ``COVERAGE_OPT_UNIT`` set the level of the top-level and unit testbenches), with ``--x-assign fast`` and ``--x-initial unique``. Each test starts as soon as its testbench is built, ``nproc`` at a time (``--jobs`` sets another number), the longest ready test first by the processor times in ``dv/coverage/times.tsv`` and, where the build folder holds them, by those of the previous run. ``dv/coverage/run --update-times`` writes the processor times of the tests it ran into ``dv/coverage/times.tsv``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, ``+verilator+error+limit`` high enough that a failed check does not stop the run, as it does not in the simulator, and ``+cases`` pointing to the ONNX cases in the build folder. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``, ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``dv/coverage/run --report-only`` reports again from the coverage files there. At the end the script prints the wall time, the processor time of the builds and of the tests, and the span of a longest-first schedule of the test times on ``SCHEDULE_CORES`` cores (8 unless you set it).
+``make coverage`` runs, in Verilator, the tests of ``dv/tests.list`` that ``dv/coverage/tests.txt`` names, a subset chosen so that it reaches the targets below alone, and measures line and branch coverage of ``rtl/`` and the cover points below. The subset holds ``unit/cmd``, ``unit/safety``, ``top/smoke``, ``top/random_layers_short``, ``top/int4_odd``, ``top/pool``, ``top/err_load``, ``top/err_desc``, ``top/err_range``, ``top/queue_full``, ``top/ecc_double``, ``top/random_init``, ``top/replay_escalate``, ``top/padded_s2_narrow``, ``top/padded_s2_dual``, ``top/mode_alert_last_drain``, ``top/mode_parity_escalate``, ``top/overlap_chain``, ``top/scrub_correct``, ``top/scrub_double``, ``top/dw_random_short``, ``top/dw_replay``, ``top/dw_padded_s2_narrow``, ``min/smoke``, ``min/refused``, ``min/err_load`` and ``min/random_layers_short``.
 
-Some tests run in a shorter form in the coverage run, with the arguments and the reason given in ``dv/coverage/shortened``. Each argument there replaces the test list's own value of that plusarg, or is added. A shortened test still checks every output against the model.
+Its script, ``dv/coverage/run``, builds each pair of file list and build options once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. The C++ is compiled at ``-O1`` (``COVERAGE_OPT_TOP``, ``COVERAGE_OPT_UNIT`` and ``COVERAGE_OPT_REDUCED`` set the level of the top-level, unit and reduced-build testbenches, and ``make coverage`` sets the last to ``-O0``), with ``--x-assign fast`` and ``--x-initial unique``. ``make coverage`` builds one testbench at a time (``COVERAGE_BUILD_JOBS``) and runs ``COVERAGE_JOBS`` tests at once, the longest first by the processor times in ``dv/coverage/times.tsv``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, an error limit high enough that a failed check does not stop the run, and ``+cases`` pointing to the ONNX cases in the build folder. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``. ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``--report-only`` reports again from the coverage files there.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Coverage run
-     - Reason
-   * - ``top/modes_n4``
-     - ``+modes_alert_size=8``, an alert layer of 8x8 outputs instead of 24x24
-     - At N = 4 the full alert layer takes about 2.7 million cycles, which Verilator did not finish within a time-out of 900 s
+``dv/coverage/shortened`` gives a test a shorter form in the coverage run, where each argument replaces the test list's own value of that plusarg or is added, and a shortened test still checks every output against the model. Its one entry, ``top/modes_n4`` with ``+modes_alert_size=8``, does not act, because that test is not in the subset.
 
 A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (tests listed in ``doc/known_issues.rst`` by ``test NAME`` or, for a failure in Verilator alone, ``coverage test NAME`` excepted), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. A missed figure or an unhit cover point that ``doc/known_issues.rst`` lists (an entry beginning with ``coverage lines BUILD``, ``coverage branches BUILD`` or ``cover c_NAME``) is printed as a KNOWN MISS and does not fail ``make coverage``, but the target stays missed. The points that no test reaches are written to ``build/coverage/missed.txt``, and the report lists the 20 files with the most missed branch arms.
 
@@ -585,12 +707,44 @@ The stimulus covergroups are in class ``chw_cov`` of the testbench.
    * - ``cg_window``
      - ``cp_event`` (mismatch, escalation, uncorrectable tile, ``LAYER_REPLAY`` restart, poison, bus error, descriptor error, reset and alert, each met with two layers in flight)
 
+Stuck-at coverage of the self-test
+----------------------------------
+
+``make stuck_at`` runs outside CI. It synthesizes ``chw_pe``, the drain chain tail PE (``chw_pe`` with ``DRAIN_TAIL`` set, through the wrapper ``dv/stuck/chw_st_pe_tail.sv``) and ``chw_drain_vote`` alone into flat netlists of ASAP7 cells and runs the safety unit testbench with a bind probe (``dv/stuck/chw_st_capture.sv``). The probe writes the inputs of eight PEs in every cycle up to the end of the first pass, and the inputs of all 16 voters in every cycle of that pass in which the vote enters a pixel sent to the signature. It then simulates stuck-at faults on each netlist with kyupy (``dv/stuck/stuck_at.py``). The eight PEs are the four corners and the interior quad (14, 16), (14, 17), (15, 16) and (15, 17), one PE of each copy class in each group. The corners (0, 0) and (0, 31) and the quad run on the ``chw_pe`` netlist. The corners (31, 0) and (31, 31) sit at the far ends of their drain chains, where the array builds the PE without a drain input, and run on the tail netlist. (15, 17) is the idle PE of a TRIPLE quad.
+
+Each cell is written as simulator primitives, a fault sits on any line of that description, including fanout branches and lines inside a complex cell, and both stuck-at values are simulated. The netlist is simulated cycle by cycle over the whole pass, from an all-zero state through reset, with the flip-flops fed back. A fault counts as detected for a PE where any output of that PE (its activation, weight and drain chain outputs) differs from the fault-free netlist in any cycle, and for a voter where its vote differs in any captured cycle. This takes an output difference as detection by the pass and does not follow it through the neighbouring PEs and the drain checker into the signature. Every fault of both netlists is simulated (``STUCK_PE_SAMPLE`` = 0, the default), with ``STUCK_WORKERS`` processes, and the target prints the coverage of each PE and voter and the worst and mean figure with their fault counts.
+
+The simulator models a flip-flop without its clock, so a stuck-at fault on a clock line cannot be injected. A clock line stuck at either value stops every flip-flop behind it, which then keeps its value. Such a fault is counted as detected for a PE only where both stuck-at faults on the output of every flip-flop behind that line are detected for it, and as undetected otherwise.
+
+Synthesis sometimes ties two inputs of a cell to one net, for example an AO32 cell used as an AO22. On an AND-type gate with tied inputs a stuck-at-1, and on an OR-type gate a stuck-at-0, on a branch that feeds only one of the tied pins leaves the gate's function unchanged, so no pattern can detect it. The script finds these redundant faults from the netlist's structure and does not simulate them. It prints two figures for each netlist: the fault coverage, over every fault with the redundant ones counted as undetected, and the test coverage, over the faults that are not redundant. It fails unless the worst test coverage reaches 95%.
+
+The target of at least 95% is judged on the test coverage, as automatic test pattern generation reports it, and the fault coverage is reported beside it. The script lists the redundant faults by class and the faults that no sampled instance detects by the registers or ports they feed and come from.
+
+The faults that are not redundant and that no sampled PE detects fall into four causes, sorted from the registers that each fault feeds and comes from. Only the first cannot be reached in the array at all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cause
+     - Reached in the array
+   * - Stuck-at-1 on the shift select of the drain register's input multiplexer. It shows only where the drain input holds non-zero data while the PE loads its result. The drain chain holds only the zeros shifted in from its tail by the time a PE loads, because loads are at least N cycles apart.
+     - No
+   * - Accumulator adder and first-sum select, between the product, first-flag and accumulator registers and the accumulator and drain registers
+     - Not known. Job operands reach these gates, and no proof of their redundancy was run.
+   * - Clear and reset of the operand flags: the hop flags and the product stage flags, which the clear step meets in these PEs with neither a first, a last nor an INT4 operand in flight, and the reset input stuck at 1, which a run from an all-zero state cannot show
+     - Yes, on an abandon, in the clear step at other PEs and on a reset
+   * - Multiplier, between the operand hop registers and the product register
+     - Not known, as for the accumulator
+
+A product or flag that survives the clear without ``last`` only changes the accumulator of the cleared tile, which the next tile's first operand overwrites, so it never reaches an output.
+
 Known limits
 ------------
 
-The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE, so it fails on a build without the mode state machine, the grouped feeder routing and the drain checker. It injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``.
+The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE and injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``.
 
-The fault tests flip the operand hops, product and accumulator only. The operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is approximate. Operands reach PE (i, j) floor(i/2) + floor(j/2) cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design. In the runs so far some flips counted as outside were still detected, so the count is a hint only.
+The fault tests flip the operand hops, product and accumulator only. The operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is a hint only. Operands reach the far PEs some cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design.
 
 The depthwise tests assume that the engine's ``o_tag_valid`` is high for one cycle per tile. ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle lane from a busy one, so their PERF counts include flips into lanes that held no operand.
 
@@ -606,139 +760,10 @@ The overlap tests require that every boundary without ``WAIT`` starts the next l
 
 ``soak`` polls for its completion records every 200 cycles and does not check ``o_irq``. With ``+soak_irq`` it waits for the interrupt instead, which only ``top/soak_irq_s2`` does. Waiting for the interrupt moves the test's pushes, so the run meets layer boundaries at other times than the polling runs do. Its flips are judged by round totals, not flip by flip, and it does not check which flips had an effect. After its first flip the checkers of ``chw_fv_modes_path`` stop until the next reset, as in the other fault tests. It makes no PERF flip, because the specification leaves the outcome of one open.
 
-The requirement that the copies of one output never share a register is not checked by a monitor. It is exercised only through the DUAL and TRIPLE flips of ``fault_inject``.
+No top-level monitor checks that the copies of one output never share a register. The ``copies`` proof shows it for the array at N = 4, ``unit/array`` checks that the copies drain on disjoint chains, ``syn/check_copies.py`` checks the registers of the synthesized and routed netlists, and the DUAL and TRIPLE flips exercise it at the top level.
 
 ``mode_parity_escalate`` takes the low eight bits of each chain and skew register to hold the operand byte, as ``mode_skew_flush`` does, and it does not read which lane reported the parity error. It checks the failure through the replay, the fault records and the counters.
 
 ``ecc_double`` finds the scratchpad banks as RAM wrappers of 72 x 6,144 bits. If the scratchpad is built from wrappers of another shape, the test fails with a message saying that no bank was found.
 
 The rounding rule is reached only on exact halves, so a quarter of the channels in random parameter tables use a power-of-two multiplier, and half of the residual headers use a multiplier and shift that halve the residual.
-
-Safety unit testbench
----------------------
-
-``dv/unit/safety`` runs ``chw_safety`` with the real PE array and drain checker. The testbench computes the pass from the self-test specification alone: the generator states, the byte of every chain lane for every operand, the accumulators of every PE, the checker's compare, vote and fault record rules, and the signature steps of every pixel and verdict. It checks the following.
-
-* Every chain lane in every cycle of a pass, against the operand that row 0 carried floor(i/2) or floor(j/2) cycles before, with the flags, and every tag.
-* Every sub-pass signature and ``SELFTEST_SIG`` against the model, and the pass outcome against the package constants.
-* That the patterns make exactly the tiles of sub-passes 2 and 5 mismatch and have every output of sub-pass 4 corrected by the vote.
-* The pass length against 4,096 cycles, for a clean pass and for a pass ended by time-out when the checker's credits are withheld.
-* A pass whose last tag never reaches the checker, so that the tile's results wait there until the time-out. The pass must end within 4,096 cycles as a time-out failure of the last sub-pass, with its fault record, leave the checker empty and be followed by a clean pass. The checker's abort at the time-out is the only thing that empties it.
-* A pass in which one data bit of drain lane (0, 0) is flipped on its way into the checker for one cycle of sub-pass 0, where a PERF tile has no copy to compare. Only the signature of sub-pass 0 may move, and the pass must fail without a time-out, with ``FAIL_SUBPASS`` 0, one failure pulse and a fault record of layer 0xFFFF in PERF, and be followed by a clean pass.
-* A pass whose first mismatching tile (tile 32) is moved onto the pixel base of the last mismatching tile of the pass before. The abort at each end of a pass must clear that tile's failed attempt, so the moved tile is a first attempt, and the pass must show one replay per mismatching tile, no escalation and the model's signatures.
-* A start request while a job runs, the job block through the whole pass, a periodic pass after its interval, and a reset in mid-pass followed by a clean pass.
-* One hold slot per tile, carrying the next operand's bytes with ``valid`` low and ``first`` and ``last`` high on every live lane.
-* The clear step in every pass: the clear tile on the lanes without a tag, exactly one clear of every PE 40 cycles after its first slot with the checker's clear in the same cycle and the preload low, and operand hops, products and drain results below row 1 live at that moment, with the checker busy. The clear tile's operands that the generator flushes must leave the lanes with their flags low.
-* A clear held at 0 in every PE and in column 0 through a pass, which must fail the pass, and in PE (2, 0) alone, whose outcome is printed (see ``doc/known_issues.rst``). The test input of PE (5, 7) held at 1 through a pass, which must fail sub-pass 0 without a time-out.
-* Pass-active, grant and the clear source each set alone for one cycle while a job runs, after which no lane select, preload or clear register of the array and no checker clear may be set. The grant dropped for one cycle at the first pixel of a tile, which must abandon the pass with that pixel kept by the self-test, followed by a clean pass. Over the whole run no checker output may leave the self-test.
-* Abandons by a rise of the alert early, in the middle of and late in a pass and by a job queued in the first cycle of a pass under the alert level: the clear source within 2 cycles of the cause, the hand-back once the checker is empty, cleared accumulators and drain registers, no failure report, the abandoned status, no pass and no job block while the alert level or its hold-off lasts, and a clean pass once it has fallen. Under the alert level a start request must not block jobs, and no pass may start while a job is queued or running.
-* The fault-rate level over 3,000 cycles of random mismatch events against a model of the window and threshold rule, and a zero window.
-* The scrub interval with and without the alert, and the sweep count.
-
-It runs in the default build, in the build without TRIPLE, in the build without the INT4 path (``unit/safety_int8``, which compares with ``SELFTEST_SIGNATURE_INT8``) and from a random start state.
-
-Stuck-at coverage of the self-test
-----------------------------------
-
-``make stuck_at`` runs outside CI. It synthesizes ``chw_pe``, the drain chain tail PE (``chw_pe`` with ``DRAIN_TAIL`` set, through the wrapper ``dv/stuck/chw_st_pe_tail.sv``) and ``chw_drain_vote`` alone into flat netlists of ASAP7 cells and runs the safety unit testbench with a bind probe (``dv/stuck/chw_st_capture.sv``). The probe writes the inputs of eight PEs in every cycle up to the end of the first pass, and the inputs of all 16 voters in every cycle of that pass in which the vote enters a pixel sent to the signature. It then simulates stuck-at faults on each netlist with kyupy (``dv/stuck/stuck_at.py``). The eight PEs are the four corners and the interior quad (14, 16), (14, 17), (15, 16) and (15, 17), one PE of each copy class in each group. The corners (0, 0) and (0, 31) and the quad run on the ``chw_pe`` netlist. The corners (31, 0) and (31, 31) sit at the far ends of their drain chains, where the array builds the PE without a drain input, and run on the tail netlist. (15, 17) is the idle PE of a TRIPLE quad.
-
-Each cell is written as simulator primitives, a fault sits on any line of that description, including fanout branches and lines inside a complex cell, and both stuck-at values are simulated. The netlist is simulated cycle by cycle over the whole pass, from an all-zero state through reset, with the flip-flops fed back. A fault counts as detected for a PE where any output of that PE (its activation, weight and drain chain outputs) differs from the fault-free netlist in any cycle, and for a voter where its vote differs in any captured cycle. This takes an output difference as detection by the pass and does not follow it through the neighbouring PEs and the drain checker into the signature. Every fault of both netlists is simulated (``STUCK_PE_SAMPLE`` = 0, the default), with ``STUCK_WORKERS`` processes, and the target prints the coverage of each PE and voter and the worst and mean figure with their fault counts.
-
-The simulator models a flip-flop without its clock, so a stuck-at fault on a clock line cannot be injected. A clock line stuck at either value stops every flip-flop behind it, which then keeps its value. Such a fault is counted as detected for a PE only where both stuck-at faults on the output of every flip-flop behind that line are detected for it, and as undetected otherwise.
-
-Synthesis sometimes ties two inputs of a cell to one net, for example an AO32 cell used as an AO22. On an AND-type gate with tied inputs a stuck-at-1, and on an OR-type gate a stuck-at-0, on a branch that feeds only one of the tied pins leaves the gate's function unchanged, so no pattern can detect it. The script finds these redundant faults from the netlist's structure and does not simulate them. It prints two figures for each netlist: the fault coverage, over every fault with the redundant ones counted as undetected, and the test coverage, over the faults that are not redundant. It fails unless the worst test coverage reaches 95%.
-
-The target of at least 95% is judged on the test coverage, as automatic test pattern generation reports it, and the fault coverage is reported beside it. The script lists the redundant faults by class and the faults that no sampled instance detects by the registers or ports they feed and come from. ``make stuck_at`` on commit b3bca48 gave the figures below. The PE netlist has 1,328 cells and 10,880 faults, the tail PE netlist 1,237 cells and 10,134 faults, and the voter netlist 224 cells and 1,088 faults, of which none is redundant.
-
-.. list-table:: Stuck-at coverage (``make stuck_at``, commit b3bca48)
-   :header-rows: 1
-
-   * - Netlist
-     - Test coverage, worst and mean
-     - Fault coverage, worst and mean
-     - Worst instance
-   * - ``chw_pe``, PEs (0, 0), (0, 31), (14, 16), (14, 17), (15, 16), (15, 17)
-     - 97.67%, 98.18%
-     - 93.01%, 93.49%
-     - (15, 17), 10,119 of 10,360 faults that are not redundant
-   * - ``chw_pe`` with ``DRAIN_TAIL``, PEs (31, 0), (31, 31)
-     - 98.65%, 98.86%
-     - 95.15%, 95.35%
-     - (31, 31), 9,642 of 9,774
-   * - ``chw_drain_vote``, all 16 voters
-     - 100%, 100%
-     - 100%, 100%
-     - every voter, 1,088 of 1,088
-
-On commit b68b79a, before the clear step, the same run gave 97.78% and 98.07% test coverage and 93.11% and 93.39% fault coverage for ``chw_pe``, and 98.62% and 95.12% for the worst tail PE, from the same netlists.
-
-.. list-table:: Redundant faults by the tied-pin rule (``make stuck_at``, commit b3bca48)
-   :header-rows: 1
-
-   * - Class
-     - ``chw_pe``
-     - Tail PE
-   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the drain register
-     - 128
-     - 0
-   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the accumulator
-     - 124
-     - 108
-   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the accumulator and the drain register
-     - 112
-     - 96
-   * - Stuck-at-1 on a branch into a tied AND3 pin, feeding the product register
-     - 100
-     - 104
-   * - Stuck-at-0 on a branch into a tied OR3 pin, feeding the product register
-     - 56
-     - 52
-   * - Total
-     - 520
-     - 360
-
-The faults that are not redundant and that no sampled PE detects fall into four causes, sorted from the registers that each fault feeds and comes from. Only the first cannot be reached in the array at all.
-
-.. list-table:: Faults that no sampled PE detects, by cause (``make stuck_at``, commit b3bca48)
-   :header-rows: 1
-
-   * - Cause
-     - ``chw_pe``
-     - Tail PE
-     - Reached in the array
-   * - Stuck-at-1 on the shift select of the drain register's input multiplexer. It shows only where the drain input holds non-zero data while the PE loads its result. The drain chain holds only the zeros shifted in from its tail by the time a PE loads, because loads are at least N cycles apart.
-     - 64
-     - 0
-     - No
-   * - Accumulator adder and first-sum select, between the product, first-flag and accumulator registers and the accumulator and drain registers
-     - 38
-     - 52
-     - Not known. Job operands reach these gates, and no proof of their redundancy was run.
-   * - Clear and reset of the operand flags: the hop flags and the product stage flags, which the clear step meets in these PEs with neither a first, a last nor an INT4 operand in flight, and the reset input stuck at 1, which a run from an all-zero state cannot show
-     - 15
-     - 17
-     - Yes, on an abandon, in the clear step at other PEs and on a reset
-   * - Multiplier, between the operand hop registers and the product register
-     - 4
-     - 13
-     - Not known, as for the accumulator
-   * - Total
-     - 121
-     - 82
-     -
-
-On commit b68b79a, 151 faults of ``chw_pe`` were undetected by every sampled PE: 64 on the drain shift select, 58 in the accumulator, 26 on the clear and reset of the flags and 3 in the multiplier. The clear step leaves 15 of the 26 clear and reset faults. A product or flag that survives the clear without ``last`` only changes the accumulator of the cleared tile, which the next tile's first operand overwrites, so it never reaches an output. The counts are those of faults that no sampled PE detects. Each PE misses more, for example 241 for (15, 17), the idle PE of a TRIPLE quad.
-
-Cases for parts not built yet
------------------------------
-
-These cases come from the design review and wait for their parts.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Case
-   * - Netlist check
-     - ``syn/check_copies.py`` on the routed netlist, as it runs on the synthesized one in ``make synth``
-
