@@ -82,7 +82,7 @@ Two further probes hold a stuck-at bit on a PE accumulator or on a drain lane in
 Running
 -------
 
-Every test is selected with ``+test=NAME``. The seed is the simulator's ``--seed`` or ``+seed=N``. ``+max_cycles=N`` sets the cycle watchdog (2,000,000 by default). Some entries of ``dv/tests.list`` set a limit of their own. A test prints its progress and ends with one line ``N passed, M failed``. Any failed check also raises ``$error``, so the run exits non-zero.
+Every test is selected with ``+test=NAME``. The seed is the simulator's ``--seed`` or ``+seed=N``. ``+max_cycles=N`` sets the cycle watchdog (2,000,000 by default). Some entries of ``dv/tests.list`` set a limit of their own. ``top/overlap_chain`` has 75,000 cycles, so that a mutant that stalls it (mutant 43) meets the watchdog early. A test prints its progress and ends with one line ``N passed, M failed``. Any failed check also raises ``$error``, so the run exits non-zero.
 
 The ONNX cases are generated into ``build/dv/cases`` by ``dv/onnx/gen_cases.py`` before ``onnx_cases`` or ``onnx_model`` runs. Convolution cases are listed in ``cases.lst`` and depthwise cases, made with ``group`` equal to the channel count, in ``cases_dw.lst``. ``+cases=DIR`` points the testbench elsewhere.
 
@@ -190,7 +190,9 @@ Mode changes
 
 The ``mode_`` tests stop the scrub and hold the fault-rate level off (``FAULT_WINDOW`` 0), so that run-to-run timing repeats and only the planted mismatches act. Further monitors in ``dv/tb/chw_tb_ram_probe.sv``, which the self-test and scrub tests use as well, watch the ports of the units named in the microarchitecture: the mode state (``o_mode_state``), flush (``o_flush``) and layer abort of the command processor, the rewind, escalation and uncorrectable outputs of the drain checker, the tile handshake of the sequencer, the self-test's ``o_st_active`` and the scratchpad's ``o_scrub_sweep``. The state monitor records every state change with its cycle and fails a test where a tile is taken in DRAIN or REGROUP or where the state leaves the five states.
 
-Tests aim an event at a state by the cycle. Where an event reaches the state machine a fixed number of cycles after a pin (the alert reaches the effective mode about four cycles after ``i_rad_alert``), the test measures the timing in a first run and moves the event until the monitor shows that it met the wanted state, with a limited number of tries. A test fails when no try met the state.
+Tests aim an event at a state by the cycle. Where an event reaches the state machine a fixed number of cycles after a pin (the alert reaches the effective mode about four cycles after ``i_rad_alert``), the test measures the timing in a first run and moves the event until the monitor shows that it met the wanted state, with a limited number of tries. A test fails when no try met the state. ``mode_rise_rise`` and ``mode_last_tile`` aim by cycle counts measured in an earlier run of the same job, so a change of the design's timing between runs can make them miss a state, and they then fail with a message that names it. ``mode_alert_last_drain``, ``mode_alert_boundary``, ``selftest_push_start`` and ``overlap_faults`` aim instead from an event watched in the same run (the first result of a tile on the drain lanes, or a tile start at PE (0, 0)) and check where the event landed.
+
+The ``mode_`` tests stop the scrub through ``SCRUB_INTERVAL`` alone, so while the alert level is high it still runs every ``SCRUB_INTERVAL_ALERT`` cycles (64 from reset) and can move feed timing by a few cycles. ``selftest_push_start`` and ``selftest_clear_step`` stop that scrub as well.
 
 .. list-table::
    :header-rows: 1
@@ -241,7 +243,7 @@ Depthwise engine
    * - ``dw_fault_campaign``
      - The flips of ``dw_fault_inject`` in campaign numbers (200 per class in PERF and 50 per class in DUAL and TRIPLE by default), on a layer of 2x32 inputs with 32, 16 or 8 channels in PERF, DUAL or TRIPLE, which fills every lane of the mode with one tile column. It runs in ``make fault_campaign`` only, not from ``dv/tests.list``.
    * - ``dw_stream_flip``
-     - One bit of one of the 16 step control registers of the depthwise stream (two stages of eight copies) flipped in a random cycle in which the stream runs a tile, in a DUAL and a TRIPLE layer, 24 jobs per mode by default (``+injections=N``). A DUAL flip with an effect must be detected and replayed, a TRIPLE flip must be voted without a mismatch or replay, no flip may escalate or be uncorrectable, and memory must equal the model.
+     - One bit of one of the 16 step control registers of the depthwise stream (two stages of eight copies) flipped in a random cycle in which the stream runs a tile, in a DUAL and a TRIPLE layer, 24 jobs per mode by default (``+injections=N``). A DUAL flip with an effect must be detected and replayed, a TRIPLE flip must be voted without a mismatch or replay, no flip may escalate or be uncorrectable, and memory must equal the model. A flip counts as having an effect where it moved the mismatch, replay or vote counters, so a flip of a field that the step does not use (the pad value away from the padding, for example) counts as one without an effect. The test turns off the depthwise assertions that the start lanes agree and that the pixels of a pair come one cycle apart, because an upset of one control copy breaks both on purpose.
    * - ``dw_ecc_double``
      - A double-bit error planted in the depthwise weights in every bank must abort a DUAL and a TRIPLE depthwise layer with ``POISON`` and a scratchpad address in the corrupted row. The layer then runs again after a reload.
    * - ``dw_padded_s2_narrow``
@@ -317,7 +319,7 @@ Self-test, fault rate and scrub
    * - ``selftest_clear_step``
      - A clean pass watched cycle by cycle: 97 tile starts at PE (0, 0) (96 tiles and the clear tile) and one pulse of the clear source, between the clear tile's start and tile 16's (the distances are printed). Then eight passes, each abandoned by the alert raised from 40 cycles before to 2 cycles after the cycle of that pulse, so that the abandon meets the clear tile in flight, the clear step itself and the wait after it. Each must hand the array back within 16 cycles after the alert's synchronizer, read as abandoned and move no counter, and the pass that runs again after the alert falls must be clean. Then the clear source is flipped off in the cycle of its pulse, so that the pass must fail and report as a failed pass (``FAIL``, one fault record of layer 0xFFFF, ``CNT_SELFTEST_FAIL``, ``MODE_FLOOR`` TRIPLE), and a pass after the floor is cleared must be clean. Last, pass-active is flipped off twice and then the grant twice, each for one cycle at a random cycle of a pass. A grant upset must abandon the pass, which runs again and is clean. After a pass-active upset the test accepts a clean pass or a failed one followed by a clean pass, and prints the status. No pass and job may be active in the same cycle, and ``a_no_job_tile_in_selftest`` stays on.
    * - ``selftest_ctl_flip``
-     - Each of the three self-test control registers flipped once per job at a random cycle of the job's tiles, in two DUAL jobs, two TRIPLE jobs and one PERF job of a 3x3 layer with 10x10 outputs and 16 to 32 channels (``+ctl_flips=N`` sets the DUAL and TRIPLE jobs per register), each job followed by a self-test pass and each mode by a store of the outputs. In DUAL and TRIPLE there must be no wrong output byte, a completion record with status OK, no escalation and no uncorrectable tile, and the safety unit's monitor may see a pass meet the job in the flipped cycle of pass-active alone. In PERF the job must end, and the test prints the status and the number of stored output bytes that differ from the model. Every pass after a flip must be clean with the model's signatures.
+     - Each of the three self-test control registers flipped once per job at a random cycle of the job's tiles, in two DUAL jobs, two TRIPLE jobs and one PERF job of a 3x3 layer with 10x10 outputs and 16 to 32 channels (``+ctl_flips=N`` sets the DUAL and TRIPLE jobs per register), each job followed by a self-test pass and each mode by a store of the outputs. In DUAL and TRIPLE there must be no wrong output byte, a completion record with status OK, no escalation and no uncorrectable tile, and the safety unit's monitor may see a pass meet the job in the flipped cycle of pass-active alone. In PERF the job must end, and the test prints the status and the number of stored output bytes that differ from the model. Every pass after a flip must be clean with the model's signatures. The test turns off ``a_no_job_tile_in_selftest`` of ``chw_top`` for two cycles from the falling edge of each flip of pass-active or of the grant, because a job tile meets the flipped register on purpose.
    * - ``fault_rate``
      - A DUAL layer with ``FAULT_THRESHOLD[15:8]`` at 2 and accumulator flips in two tiles at different positions. The second mismatch must raise the layer to TRIPLE in mid-layer without an escalation, with two replays and the model's results. After quiet windows the next layer must start in DUAL again, and with both thresholds at zero three mismatches must leave the mode alone.
    * - ``scrub_correct``
@@ -329,7 +331,7 @@ Self-test, fault rate and scrub
    * - ``scrub_sweep``
      - Sweeps at an interval of 4 idle (at least 6,144 x 4 cycles) and under heavy traffic (up to 16 jobs of a layer with a concurrent ``LOAD``, until two sweeps have ended), which must end within 6,144 x max(I, 43) cycles, no sweep with ``SCRUB_INTERVAL`` at 0, sweeps at ``SCRUB_INTERVAL_ALERT`` while the alert is high, and none after it falls.
 
-The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, the 32 operands of the clear tile included, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. The clear tile gives no pixel and no verdict in a fault-free pass, and the model empties its checker at the clear step. It computes the pass for each of the four builds of ``ENABLE_TRIPLE`` and ``ENABLE_INT4``, and it fails where a build without TRIPLE would give sub-passes 0 to 2 other signatures than the build with TRIPLE and the same operand formats, so the package's two parameters serve all four builds. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires.
+The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, the 32 operands of the clear tile included, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. The clear tile gives no pixel and no verdict in a fault-free pass, and the model empties its checker at the clear step. It computes the pass for each of the four builds of ``ENABLE_TRIPLE`` and ``ENABLE_INT4``, and it fails where a build without TRIPLE would give sub-passes 0 to 2 other signatures than the build with TRIPLE and the same operand formats, so the package's two parameters serve all four builds. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires. In the model's fault-free pass every tile of sub-passes 2 and 5 mismatches, the last tile of each in row 0 and column 0 with 15 further mismatches, so those two signatures hold only fault words.
 
 Soak
 ~~~~
@@ -425,12 +427,12 @@ Drain checker, post-processing and scratchpad
 
 * Two layers in contexts 0 and 1 back to back, with faults, parity errors and backpressure. Every retire, rewind and escalation must carry the tile's context, and every fault record the layer id of that context.
 * A raise of context 1's epoch floor while tiles of context 0 of the same epoch await their verdict, as a layer restart does. Only the context 1 tile in flight is dropped, and its layer is issued again from its first tile.
-* Floor raises while a tile waits for its verdict, in PERF, DUAL and TRIPLE, with post-processing always ready and then ready half the time. Each case runs an older layer of three positions and a newer layer of four in the other context, raises the floors to the new epoch on every rewind, and raises the newer layer's floor as a restart does, which issues that layer again from its first position. The floor rises while the newer layer's second tile waits for its compare with its tag present (DUAL and TRIPLE), while that tile waits for its tag after its last result, while the newer layer's first tile drains behind an older-layer tile that waits for its tag, while the replay of the newer layer's second tile waits for its verdict after one failure, and while the replay of the older layer's last tile waits for its verdict with tiles of the newer layer behind it. A tile of the raised context must be dropped with no retire, rewind, fault record, pixel or corrected vote, and its credit must come back. The aimed tile carries a failure or, in TRIPLE, single-copy differences, so a verdict on it would show. A tile of the other context must be judged as if no floor had risen, so the older-layer tile that waits for its tag is written, and the older-layer replay that fails again escalates PERF and DUAL and replays TRIPLE once more. A dropped replay must not count as a failed attempt, so the next failure at its position is the second, which escalates PERF and DUAL and replays TRIPLE once more. The checker takes the verdict on a tile with a parity error as soon as its tag is present and the tile is the oldest, before its results arrive. Where the floor rises during the compare, the cases therefore fail DUAL and TRIPLE tiles by their copies, and a tile that fails by parity (every PERF tile, and the tag cases of DUAL and TRIPLE) has its tag held back until after the raise. ``unit/drain_floor`` (N = 8, four rounds), ``drain_floor_n4`` (four rounds) and ``drain_floor_n32`` (two rounds) run these cases alone with other seeds.
+* Floor raises while a tile waits for its verdict, in PERF, DUAL and TRIPLE, with post-processing always ready and then ready half the time. Each case runs an older layer of three positions and a newer layer of four in the other context, raises the floors to the new epoch on every rewind, and raises the newer layer's floor as a restart does, which issues that layer again from its first position. The floor rises while the newer layer's second tile waits for its compare with its tag present (DUAL and TRIPLE), while that tile waits for its tag after its last result, while the newer layer's first tile drains behind an older-layer tile that waits for its tag, while the replay of the newer layer's second tile waits for its verdict after one failure, and while the replay of the older layer's last tile waits for its verdict with tiles of the newer layer behind it. A tile of the raised context must be dropped with no retire, rewind, fault record, pixel or corrected vote, and its credit must come back. The aimed tile carries a failure or, in TRIPLE, single-copy differences, so a verdict on it would show. A tile of the other context must be judged as if no floor had risen, so the older-layer tile that waits for its tag is written, and the older-layer replay that fails again escalates PERF and DUAL and replays TRIPLE once more. A dropped replay must not count as a failed attempt, so the next failure at its position is the second, which escalates PERF and DUAL and replays TRIPLE once more. The checker takes the verdict on a tile with a parity error as soon as its tag is present and the tile is the oldest, before its results arrive. Where the floor rises during the compare, the cases therefore fail DUAL and TRIPLE tiles by their copies, and a tile that fails by parity (every PERF tile, and the tag cases of DUAL and TRIPLE) has its tag held back until after the raise. ``unit/drain_floor`` (N = 8, four rounds), ``drain_floor_n4`` (four rounds) and ``drain_floor_n32`` (two rounds) run these cases alone with other seeds. The random phases keep both floors nearly half the epoch range behind the sequencer, where they drop nothing.
 * ``i_clear`` in the middle of a tile's drain and in the middle of a verdict. One cycle later every slot, pointer, row strobe and verdict stage must be empty, no pixel, credit, retire, rewind or fault may follow, and a new layer must then run normally.
 
 ``unit/drain_array`` (N = 8, and ``drain_array_n32`` and ``drain_array_n32_s5`` at N = 32 with seeds 2 and 5) drives the PE array and the drain checker together through the skewed chain lanes, with 60 tile positions in random modes and a model of the sequencer that issues while it holds credits and goes back to the failing position on every rewind, and post-processing's ready is low a third of the time. On a third of the DUAL and TRIPLE issues that find no upset pending, it flips one accumulator or operand hop register in the middle of the tile. Every pixel must match the accumulators that the testbench computes from the operands, every rewind must name a DUAL position with its fault record, and the recovery outputs must follow the failed attempts at that position: a replay with each rewind, an escalation to TRIPLE on the second failure and no uncorrectable tile. The sequencer model replays an escalated position in its own mode, where the system would replay it in TRIPLE, so it plans no upset on that replay. At the end every position must have retired, every retired tile must have been sent and every credit must have come back. Seed 5 is kept in the list because, without that rule, it upsets three attempts of one position.
 
-``unit/spad`` (and ``spad_init``, ``spad_macros``, ``spad_pwr``) drives every client lane of the scratchpad against its own reference memory and checks every response, ECC event and scrub sweep. The testbench keeps each lane's requests from their handshake to their grant as that lane's buffer. In every cycle after the init sweep each lane's ready must be high exactly while its buffer holds fewer than two requests. The grants of the post-processing write lanes are taken from ``o_pwr_grant`` alone, and every other lane's from its bank arbiter. A grant must find a buffered write, the lane's oldest write is applied to the reference memory in the cycle of its grant, and no other access of the bank may be granted in that cycle. Every read checks the data that the grants before it left, so a lost, duplicated, early, late or reordered grant shows as wrong data, as a ready that disagrees with the buffer or as a write left waiting. ``o_pwr_grant`` must be low in reset and during the init sweep. A phase of 40 rounds keeps the other 28 lanes on the banks of the round, so that the write lane buffers fill, while each write lane writes its own word in sequence, with partial masks, and the read lanes poll those words. The rounds block one bank, give the four write lanes one shared word, give each write lane its own blocked bank, or block one bank with gaps on every lane. The phase must see every write lane's buffer full, all four full in one cycle, and one grant for every write taken, and every touched word is read back after each round. ``unit/spad_pwr`` runs 120 such rounds alone, then six resets in mid-round, each once write lane 0's buffer is full, and four rounds after each reset.
+``unit/spad`` (and ``spad_init``, ``spad_macros``, ``spad_pwr``) drives every client lane of the scratchpad against its own reference memory and checks every response, ECC event and scrub sweep. The testbench keeps each lane's requests from their handshake to their grant as that lane's buffer. In every cycle after the init sweep each lane's ready must be high exactly while its buffer holds fewer than two requests. The grants of the post-processing write lanes are taken from ``o_pwr_grant`` alone, and every other lane's from its bank arbiter. A grant must find a buffered write, the lane's oldest write is applied to the reference memory in the cycle of its grant, and no other access of the bank may be granted in that cycle. Every read checks the data that the grants before it left, so a lost, duplicated, early, late or reordered grant shows as wrong data, as a ready that disagrees with the buffer or as a write left waiting. ``o_pwr_grant`` must be low in reset and during the init sweep. A phase of 40 rounds keeps the other 28 lanes on the banks of the round, so that the write lane buffers fill, while each write lane writes its own word in sequence, with partial masks, and the read lanes poll those words. The rounds block one bank, give the four write lanes one shared word, give each write lane its own blocked bank, or block one bank with gaps on every lane. The phase must see every write lane's buffer full, all four full in one cycle, and one grant for every write taken, and every touched word is read back after each round. ``unit/spad_pwr`` runs 120 such rounds alone, then six resets in mid-round, each once write lane 0's buffer is full, and four rounds after each reset. The testbench takes the cycle and row of each scrub grant from the design to place the scrub in its own model of the words. It checks every sweep for its words, its length and the wait of each scrub access, but not the order in which a bank takes queued words and sweep steps.
 
 ``unit/post`` (and ``post_s4``, ``post_init``, ``post_macros``) models the scratchpad's write lanes as buffers of two words with random grants and records a byte when it is granted. For every layer it checks that ``o_tile_written`` pulses once per tile, in order and with the tile's context, only once every byte that the tile's pixels produce is granted, and that ``o_layer_done`` comes with the last tile. For pooled layers it checks in every cycle that ``o_pool_pending_lo`` is at or below the first pooled byte not yet granted. Pairs of layers in contexts 0 and 1 run back to back, the second started at a random tile of the first with its configuration valid in the start cycle only, with pooling on one and a residual add or INT32 output on the other, and a pooled second layer restarted from its first tile after up to three tiles.
 
@@ -449,7 +451,7 @@ Safety unit
 * A start request while a job runs, the job block through the whole pass, a periodic pass after its interval, and a reset in mid-pass followed by a clean pass.
 * One hold slot per tile, carrying the next operand's bytes with ``valid`` low and ``first`` and ``last`` high on every live lane.
 * The clear step in every pass: the clear tile on the lanes without a tag, exactly one clear of every PE 40 cycles after its first slot with the checker's clear in the same cycle and the preload low, and operand hops, products and drain results below row 1 live at that moment, with the checker busy. The clear tile's operands that the generator flushes must leave the lanes with their flags low.
-* A clear held at 0 in every PE and in column 0 through a pass, which must fail the pass, and in PE (2, 0) alone, whose outcome is printed (see ``doc/known_issues.rst``). The test input of PE (5, 7) held at 1 through a pass, which must fail sub-pass 0 without a time-out.
+* A clear held at 0 in every PE and in column 0 through a pass, which must fail the pass, and in PE (2, 0) alone, whose outcome is printed, not checked. A result that survives the clear in one PE can reach only one of the checker's three tile-finding lanes, and the checker starts a tile only where two of them are live. The test input of PE (5, 7) held at 1 through a pass, which must fail sub-pass 0 without a time-out.
 * Pass-active, grant and the clear source each set alone for one cycle while a job runs, after which no lane select, preload or clear register of the array and no checker clear may be set. The grant dropped for one cycle at the first pixel of a tile, which must abandon the pass with that pixel kept by the self-test, followed by a clean pass. Over the whole run no checker output may leave the self-test.
 * Abandons by a rise of the alert early, in the middle of and late in a pass and by a job queued in the first cycle of a pass under the alert level: the clear source within 2 cycles of the cause, the hand-back once the checker is empty, cleared accumulators and drain registers, no failure report, the abandoned status, no pass and no job block while the alert level or its hold-off lasts, and a clean pass once it has fallen. Under the alert level a start request must not block jobs, and no pass may start while a job is queued or running.
 * The fault-rate level over 3,000 cycles of random mismatch events against a model of the window and threshold rule, and a zero window.
@@ -566,6 +568,7 @@ These proofs leave out the following:
 * The routing table inside ``chw_feed_route``. The mode of an operand is the mode given to the router, and the bytes are checked against the router's output, so a wrong routing table is found by the feeder's unit tests, not by the proof.
 * The compare and vote results themselves, which depend on bytes. The proof shows which copies are compared and voted, not that the comparison is right.
 * The fetch lanes, read lanes and layer constants, which are free in the proof.
+* The place of the readout's read pointer in the ring, which no helper invariant states.
 
 Test lists
 ----------
@@ -623,7 +626,7 @@ Code coverage
 
 ``make coverage`` runs, in Verilator, the tests of ``dv/tests.list`` that ``dv/coverage/tests.txt`` names, a subset chosen so that it reaches the targets below alone, and measures line and branch coverage of ``rtl/`` and the cover points below. The subset holds ``unit/cmd``, ``unit/safety``, ``top/smoke``, ``top/random_layers_short``, ``top/int4_odd``, ``top/pool``, ``top/err_load``, ``top/err_desc``, ``top/err_range``, ``top/queue_full``, ``top/ecc_double``, ``top/random_init``, ``top/replay_escalate``, ``top/padded_s2_narrow``, ``top/padded_s2_dual``, ``top/mode_alert_last_drain``, ``top/mode_parity_escalate``, ``top/overlap_chain``, ``top/scrub_correct``, ``top/scrub_double``, ``top/dw_random_short``, ``top/dw_replay``, ``top/dw_padded_s2_narrow``, ``min/smoke``, ``min/refused``, ``min/err_load`` and ``min/random_layers_short``.
 
-Its script, ``dv/coverage/run``, builds each pair of file list and build options once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. The C++ is compiled at ``-O1`` (``COVERAGE_OPT_TOP``, ``COVERAGE_OPT_UNIT`` and ``COVERAGE_OPT_REDUCED`` set the level of the top-level, unit and reduced-build testbenches, and ``make coverage`` sets the last to ``-O0``), with ``--x-assign fast`` and ``--x-initial unique``. ``make coverage`` builds one testbench at a time (``COVERAGE_BUILD_JOBS``) and runs ``COVERAGE_JOBS`` tests at once, the longest first by the processor times in ``dv/coverage/times.tsv``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, an error limit high enough that a failed check does not stop the run, and ``+cases`` pointing to the ONNX cases in the build folder. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``. ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``--report-only`` reports again from the coverage files there.
+Its script, ``dv/coverage/run``, builds each pair of file list and build options once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. The same file keeps ``chw_pe`` from being inlined, which shortens the C++ of the top-level model. The C++ is compiled at ``-O1`` (``COVERAGE_OPT_TOP``, ``COVERAGE_OPT_UNIT`` and ``COVERAGE_OPT_REDUCED`` set the level of the top-level, unit and reduced-build testbenches, and ``make coverage`` sets the last to ``-O0``), with ``--x-assign fast`` and ``--x-initial unique``. ``make coverage`` builds one testbench at a time (``COVERAGE_BUILD_JOBS``) and runs ``COVERAGE_JOBS`` tests at once, the longest first by the processor times in ``dv/coverage/times.tsv``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, an error limit high enough that a failed check does not stop the run, and ``+cases`` pointing to the ONNX cases in the build folder. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``. ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``--report-only`` reports again from the coverage files there.
 
 ``dv/coverage/shortened`` gives a test a shorter form in the coverage run, where each argument replaces the test list's own value of that plusarg or is added, and a shortened test still checks every output against the model. Its one entry, ``top/modes_n4`` with ``+modes_alert_size=8``, does not act, because that test is not in the subset.
 
@@ -679,7 +682,7 @@ The cover points of the design are cover properties in bind modules under ``dv/c
      - ``c_two_layers_in_flight``
      - A compute layer starts while the compute units still hold tiles of the layer before
 
-The report also lists the hits of the cover properties written in the RTL (for example the mode state cover points of ``chw_cmd``), for information. They do not gate the target.
+The report also lists the hits of the cover properties written in the RTL (for example the mode state cover points of ``chw_cmd``), for information. They do not gate the target. The simulator does not report the hits of the ``cover property`` statements in ``chw_cmd``, so ``unit/cmd`` counts the mode states and transitions itself and fails where one is never reached.
 
 The stimulus covergroups are in class ``chw_cov`` of the testbench.
 
@@ -712,7 +715,7 @@ Stuck-at coverage of the self-test
 
 ``make stuck_at`` runs outside CI. It synthesizes ``chw_pe``, the drain chain tail PE (``chw_pe`` with ``DRAIN_TAIL`` set, through the wrapper ``dv/stuck/chw_st_pe_tail.sv``) and ``chw_drain_vote`` alone into flat netlists of ASAP7 cells and runs the safety unit testbench with a bind probe (``dv/stuck/chw_st_capture.sv``). The probe writes the inputs of eight PEs in every cycle up to the end of the first pass, and the inputs of all 16 voters in every cycle of that pass in which the vote enters a pixel sent to the signature. It then simulates stuck-at faults on each netlist with kyupy (``dv/stuck/stuck_at.py``). The eight PEs are the four corners and the interior quad (14, 16), (14, 17), (15, 16) and (15, 17), one PE of each copy class in each group. The corners (0, 0) and (0, 31) and the quad run on the ``chw_pe`` netlist. The corners (31, 0) and (31, 31) sit at the far ends of their drain chains, where the array builds the PE without a drain input, and run on the tail netlist. (15, 17) is the idle PE of a TRIPLE quad.
 
-Each cell is written as simulator primitives, a fault sits on any line of that description, including fanout branches and lines inside a complex cell, and both stuck-at values are simulated. The netlist is simulated cycle by cycle over the whole pass, from an all-zero state through reset, with the flip-flops fed back. A fault counts as detected for a PE where any output of that PE (its activation, weight and drain chain outputs) differs from the fault-free netlist in any cycle, and for a voter where its vote differs in any captured cycle. This takes an output difference as detection by the pass and does not follow it through the neighbouring PEs and the drain checker into the signature. Every fault of both netlists is simulated (``STUCK_PE_SAMPLE`` = 0, the default), with ``STUCK_WORKERS`` processes, and the target prints the coverage of each PE and voter and the worst and mean figure with their fault counts.
+Each cell is written as simulator primitives, a fault sits on any line of that description, including fanout branches and lines inside a complex cell, and both stuck-at values are simulated. The netlist is simulated cycle by cycle over the whole pass, from an all-zero state through reset, with the flip-flops fed back. A fault counts as detected for a PE where any output of that PE (its activation, weight and drain chain outputs) differs from the fault-free netlist in any cycle, whatever its valid bits, and for a voter where its vote differs in any captured cycle. This takes an output difference as detection by the pass and does not follow it through the neighbouring PEs and the drain checker into the signature. Every fault of both netlists is simulated (``STUCK_PE_SAMPLE`` = 0, the default), with ``STUCK_WORKERS`` processes, and the target prints the coverage of each PE and voter and the worst and mean figure with their fault counts.
 
 The simulator models a flip-flop without its clock, so a stuck-at fault on a clock line cannot be injected. A clock line stuck at either value stops every flip-flop behind it, which then keeps its value. Such a fault is counted as detected for a PE only where both stuck-at faults on the output of every flip-flop behind that line are detected for it, and as undetected otherwise.
 
@@ -738,6 +741,13 @@ The faults that are not redundant and that no sampled PE detects fall into four 
      - Not known, as for the accumulator
 
 A product or flag that survives the clear without ``last`` only changes the accumulator of the cleared tile, which the next tile's first operand overwrites, so it never reaches an output.
+
+Mutants
+-------
+
+``make mutants`` runs ``dv/mutants/run``, which applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's test on it. The rows are deliberate test bugs, never switches in the product. ``dv/mutants/draw`` draws new lines with ``shuf`` and takes each one's fault from a fixed list of operators, and later draws only add rows. A mutant is killed when its test builds, runs and fails. A row whose line is no longer in its file is reported as gone (rows 1, 29 and 38).
+
+A survivor fails the target unless ``doc/known_issues.rst`` lists it, as a known survivor (``survivor N``) or as a waived mutant (``mutant N``). At most two mutants may be waived, and ``make mutants`` runs the equivalence job of each waived one (``dv/mutants/m32.eqy`` and ``dv/mutants/m36.eqy``) and fails where it does not pass. ``dv/mutants/m48.eqy`` holds the equivalence job of survivor 48, which ``make mutants`` does not run because two mutants are waived already. Once ``dv/mutants/run`` has made the mutant copy, you run it from the repository root with ``eqy -f dv/mutants/m48.eqy -d build/eqy_m48``.
 
 Known limits
 ------------
