@@ -91,7 +91,7 @@ The ONNX cases are generated into ``build/dv/cases`` by ``dv/onnx/gen_cases.py``
 Top-level tests
 ---------------
 
-Every top-level test runs with both invariant monitors, and each stores its outputs and compares memory with the model unless its entry says otherwise. The lists that each test is on are given under "Test lists".
+Every top-level test runs with both invariant monitors. The lists that each test is on are given under "Test lists".
 
 Layers, transfers and throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -237,7 +237,7 @@ Depthwise engine
    * - ``dw_escalate``
      - Depthwise layers of 40 to 46 channels raised to TRIPLE by the alert at three points in mid-layer, from PERF and from DUAL, where the DUAL band is 16 channels wide and must continue as 8-channel TRIPLE sub-bands. Every TRIPLE tile must be at most 16 pixels by 8 channels, and the results must equal the model.
    * - ``dw_replay``
-     - A DUAL depthwise layer with INT32 outputs. An accumulator flip in one lane fails a tile, and a second flip in the same lane, made once a tile of the next epoch appears, fails the replay. The layer must end with two replays, one escalation, two DUAL fault records, no uncorrectable tile and the model's results. The test retries up to six times until the replay is hit.
+     - A DUAL depthwise layer with INT32 outputs. An accumulator flip in one lane fails a tile, and a second flip in the same lane, made once a tile of the next epoch appears, fails the replay. The test retries up to six times until a run counts at least two replays, and that run must count one escalation and at least two fault records, the first two in DUAL. No run may count an uncorrectable tile, and the results must equal the model.
    * - ``dw_fault_inject``
      - The four lane registers of the depthwise engine flipped as ``fault_inject`` flips PE registers, on a layer of 8x40 inputs and 32 channels, 6 per class and mode by default (``+injections=N``), with the same checks and the PERF vulnerability printed per class with its 95% Wilson score interval. TRIPLE flips go to lanes 0 to 23. ``+modes``, ``+perf_flips`` and ``+redundant_flips`` work as in ``fault_campaign``.
    * - ``dw_fault_campaign``
@@ -273,7 +273,7 @@ Layer overlap and the alert at layer boundaries
    * - ``overlap_network``
      - One network of seven small layers (``CONV``, ``DWCONV``, stride 2, INT32 last) run as a job of layers alone, once with ``WAIT`` on every layer and once without, with the operands loaded and the outputs stored by jobs of their own. It prints ``PERF_JOB_CYCLES`` of both runs and the cycles saved, checks the results, and requires the run without ``WAIT`` to take fewer cycles.
    * - ``overlap_faults``
-     - Two independent DUAL layers, the first with 288-cycle tiles and the second without ``WAIT``. Half a tile after the second layer starts, an accumulator bit of PE (0, 0) is flipped, which hits a tile of the first (retiring) layer. With one flip the tile is replayed, with a second flip in its replay it escalates, and with all four PEs of quad (0, 0) flipped in the TRIPLE replay it is uncorrectable and the job ends with ``MISMATCH`` and the first layer's index. The fault records, their layer ids and modes, and ``CNT_REPLAY``, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` must equal the model's expectation, and both layers' outputs must equal the model where the job ends OK. A further run fails one tile of each layer, the second in the issuing layer's first tile taken after the replay, and the two fault records must come in the model's order, the retiring layer's first, with two replays and no escalation. Then the job is aborted while both layers are in flight by a double-bit error in the second layer's weights (``POISON``, index 1, an address in the corrupted row). The error is planted in the row that holds the first weights of the second layer's channel 1, which the feeder reads for the first operand of the second layer's first tile, the first layer has INT32 output so that post-processing keeps it in flight meanwhile, and the second layer's input is placed away from the first layer's output so that its padded read span does not hold its first tile back. A probe of the scratchpad's weight responses must see the first poisoned read with two layers in flight, and the test reports whether it did. The job is also aborted by SLVERR on a ``STORE`` beside the layers (``BUS_ERROR``) and by a ``LOAD`` of zero bytes beside them (``DESC_ERROR``). Each abort must meet two layers in flight, and the next job must run normally. Last, a reset while both layers are in flight, an ``ID`` read in the first cycle after it, empty queues, and a job afterwards.
+     - Two independent DUAL layers, the first with 288-cycle tiles and the second without ``WAIT``. Half a tile after the second layer starts, an accumulator bit of PE (0, 0) is flipped, which hits a tile of the first (retiring) layer. With one flip the tile is replayed, with a second flip in its replay it escalates, and with all four PEs of quad (0, 0) flipped in the TRIPLE replay it is uncorrectable and the job ends with ``MISMATCH`` and the first layer's index. The fault records, their layer ids and modes, and ``CNT_REPLAY``, ``CNT_ESCALATE`` and ``CNT_UNCORR_TILE`` must equal the model's expectation, and both layers' outputs must equal the model where the job ends OK. A further run fails one tile of each layer, the second in the issuing layer's first tile taken after the replay, and the two fault records must come in the model's order, the retiring layer's first, with two replays and no escalation. Then the job is aborted while both layers are in flight by a double-bit error in the second layer's weights (``POISON``, index 1, an address in the corrupted row). The error is planted in the row that holds the first weights of the second layer's channel 1, which the feeder reads for the first operand of the second layer's first tile, the first layer has INT32 output so that post-processing keeps it in flight meanwhile, and the second layer's input is placed away from the first layer's output so that its padded read span does not hold its first tile back. A probe of the scratchpad's weight responses must see the first poisoned read with two layers in flight, and the test prints whether the aim landed. The job is also aborted by SLVERR on a ``STORE`` beside the layers (``BUS_ERROR``) and by a ``LOAD`` of zero bytes beside them (``DESC_ERROR``). Each abort must meet two layers in flight, and the next job must run normally. Last, a reset while both layers are in flight, an ``ID`` read in the first cycle after it, empty queues, and a job afterwards.
    * - ``overlap_conv_dw``, ``overlap_dw_conv``
      - A chained pair across the two engines, ``CONV`` then ``DWCONV`` or the reverse, run clean, then with the alert 0, 40 and 80 cycles after the second layer starts, and as three chained layers from PERF, DUAL and TRIPLE. The results must equal the model, and the alert figure, which counts a depthwise tile at its credit take as in ``mode_alert_boundary``, must meet one tile time of the second layer plus 100 cycles. ``overlap_dw_conv`` also flips an accumulator bit of depthwise lane 0 in a DUAL depthwise layer just after the convolution behind it starts, retried with later flips up to five times until a replay is counted, and the one fault record must name the depthwise layer.
    * - ``overlap_dw_span``
@@ -372,7 +372,7 @@ The tests ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow`` also run o
 Unit tests
 ----------
 
-Each unit testbench checks its unit against a model of its own, written from the specification, and ends with one line ``N passed, M failed``. An entry ending in ``_init`` runs from the simulator's two-state random start of the unit's module, and an entry ending in ``_macros`` builds the RAM wrappers on the SRAM macro models (``+define+CHW_ASAP7_MACROS``).
+Each unit testbench checks its unit against a model of its own and ends with one line ``N passed, M failed``. An entry ending in ``_init`` runs from the simulator's two-state random start of the unit's module, and an entry ending in ``_macros`` builds the RAM wrappers on the SRAM macro models (``+define+CHW_ASAP7_MACROS``).
 
 .. list-table::
    :header-rows: 1
@@ -495,9 +495,8 @@ Formal proofs
    * - ``slice`` ``reach``
      - A TRIPLE tile can retire after a PERF tile under the proof's assumptions
      - As ``slice`` ``prove``
-     - Cover, bounded at 40 cycles, reached at step 32
+     - Cover, bounded at 40 cycles
      - None
-
 
 ``copies`` feeds a second array the lanes of one class of PEs (row parity, column parity) and other bytes everywhere else, and proves that the drain lanes of that class match the first array. The copies of one output sit in different classes in DUAL and TRIPLE.
 
@@ -531,7 +530,7 @@ Formal proofs
 
 The harness assumes what ``modes`` assumes, and in addition that a tile is offered only while a credit is free, with a credit per drain checker slot returned by ``o_credit_return``, and that after an abort no tile is offered until the slice is idle, as the command processor starts no layer before the compute units are idle. The lane parity checks are cut free, and so is the drain checker's compare verdict (``head_miss`` and ``head_corrected``), which only the operand and result bytes decide, so every tile may pass, fail or show a parity error. The fetch lanes' bytes are free, and so are the feeder's operand counter and its spacing counters. In their place the harness assumes that the last operands of two tiles leave the feeder at least ``2N + 4`` (12) cycles apart, fewer than the 32 that ``modes`` proves, so that two tiles fit in a shorter proof. The drain checker's epoch floors, layer numbers and pixel output ready are free.
 
-``slice`` ``prove`` proves the feeder's and the array's assertions without a bound. abc pdr did not decide the drain checker's assertions and ``a_tag_issued_mode`` within 24 minutes, nor within 12 minutes with the feeder's and the array's mode assertions assumed, so ``slice`` ``drain`` proves them by k-induction. The two tasks are joined by assume-guarantee. ``slice`` ``drain`` assumes every assertion of ``chw_fv_modes`` and ``chw_fv_modes_array``, and ``slice`` ``prove`` proves exactly these on the same slice under the same harness, assuming nothing that ``slice`` ``drain`` proves. Induction needs helper invariants on the drain checker's slot table and pointers, its fill and readout stages, the feeder's queues and the credits. ``chw_fv_slice_lemmas`` asserts them, and ``slice`` ``drain`` proves them together with the drain checker's assertions, each one assumed in the steps before the one it is proved in. The induction step closes after 12 cycles, and the task runs to a depth of 14. ``slice`` ``reach`` shows that a TRIPLE tile can retire behind a PERF tile, at step 32.
+``slice`` ``prove`` proves the feeder's and the array's assertions without a bound. abc pdr does not decide the drain checker's assertions and ``a_tag_issued_mode`` in practical time, even with the feeder's and the array's mode assertions assumed, so ``slice`` ``drain`` proves them by k-induction. The two tasks are joined by assume-guarantee. ``slice`` ``drain`` assumes every assertion of ``chw_fv_modes`` and ``chw_fv_modes_array``, and ``slice`` ``prove`` proves exactly these on the same slice under the same harness, assuming nothing that ``slice`` ``drain`` proves. Induction needs helper invariants on the drain checker's slot table and pointers, its fill and readout stages, the feeder's queues and the credits. ``chw_fv_slice_lemmas`` asserts them, and ``slice`` ``drain`` proves them together with the drain checker's assertions, each one assumed in the steps before the one it is proved in. The induction step closes after 12 cycles, and the task runs to a depth of 14. ``slice`` ``reach`` shows that a TRIPLE tile can retire behind a PERF tile.
 
 .. list-table::
    :header-rows: 1
