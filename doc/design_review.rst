@@ -70,7 +70,7 @@ The architecture was reviewed before any design work, and again wherever later w
    * - R12
      - Tiles discarded after a mismatch never return their credits, so repeated replays hang the layer.
      - high
-     - The drain checker returns one credit per tile, on consumption or on discard, and the sequencer refills its credits at each layer start, when everything downstream is idle.
+     - The drain checker returns one credit per tile, on consumption or on discard. The credits are refilled only while the compute units are idle (R23).
      - ``unit/drain``, ``unit/drain_array`` (every credit back at the end), ``unit/tileseq``
    * - R13
      - A second mode rise inside a split band loses the first restart pixel, so outputs are skipped or written twice.
@@ -136,7 +136,7 @@ The architecture was reviewed before any design work, and again wherever later w
      - A self-test requested during an alert blocks every job until the alert ends. With the alert high and periodic self-test on, J1 runs and J2 waits. The request blocks job taking and the pass may start only with the queue empty, so neither runs for the whole alert. A job pushed in the pass's start cycle waits a whole pass.
      - high
      - While the alert level is high a request never blocks jobs, a pass starts only with no job queued or running, and any cycle with a queued job abandons the pass, its start cycle included.
-     - ``top/selftest_alert_periodic`` and ``top/selftest_push_start``
+     - ``top/selftest_alert_periodic`` and ``top/selftest_push_start``, and ``unit/safety`` (no job block and no pass start under the alert level while a job is queued or running, and an abandon by a job queued in the first cycle of a pass)
    * - R26
      - Abandoning a pass through the drain checker's abort window cannot hand the array back in time. A pass runs and a queued job starts with K = 27 (bound 132 cycles): 4 cycles to synchronize and abandon, 104 cycles of abort window, then the descriptor read over the bus and 18 cycles to the first tile, about 140 cycles plus memory latency.
      - medium
@@ -166,7 +166,7 @@ The architecture was reviewed before any design work, and again wherever later w
      - The safety unit's active register drives the array's test preload and steers every chain lane, and the array's clear reaches every PE. A TRIPLE job runs and one upset sets the active register, so every copy of the tiles in flight takes the same preload (or the self-test's lanes) and the vote passes a wrong value. A spurious clear in mid-tile drops the operands of every copy alike, which neither the compare nor the vote can see.
      - high
      - The preload, the lane steering, the checker's routing and the clear act only while two reset registers agree: the safety unit's pass-active register and the command processor's grant of the array, each a ``chw_keep_reg``, each formed again every cycle from the pass state or the request. The command processor grants the array only with no job running and takes no job while it is granted. The agreement is registered beside its loads, in one select register per chain lane and one test and clear register pair per array column and row parity, so an upset of such a register reaches one copy only. ``chw_top`` asserts that no job tile is fed, accumulated or drained while either register is set. The drain checker's side follows a majority of the two and a register of its own, so an upset of either in a pass sends nothing to the job path, and a running pass that finds either low is abandoned and runs again.
-     - ``top/selftest_ctl_flip`` flips pass-active, grant and the clear source one at a time in DUAL, TRIPLE and PERF jobs, with no wrong byte, clean jobs and clean passes after them. ``top/selftest_clear_step`` upsets pass-active and the grant for one cycle in the middle of a pass, which must send nothing to the job path and end with a clean pass. ``unit/safety`` sets each of the three alone for one cycle during a job and finds no lane steered, no preload or clear register set and no checker clear, and abandons a pass that loses its grant or its pass-active register for one cycle, which then runs again. ``unit/array`` runs the preload and a clear in mid-traffic with only one of the two set and finds both without effect
+     - ``top/selftest_ctl_flip`` flips pass-active, grant and the clear source one at a time in DUAL, TRIPLE and PERF jobs, with no wrong byte, clean jobs and clean passes after them. ``top/selftest_clear_step`` upsets pass-active and the grant for one cycle in the middle of a pass, which must send nothing to the job path and be followed by a clean pass. It requires the abandon after a grant upset only, and after a pass-active upset it accepts a failed pass as well. ``unit/safety`` sets each of the three alone for one cycle during a job and finds no lane steered, no preload or clear register set and no checker clear, and abandons a pass that loses its grant or its pass-active register for one cycle, which then runs again. ``unit/array`` runs the preload and a clear in mid-traffic with only one of the two set and finds both without effect.
    * - R32
      - A PE's test input stuck at 1 would preload every tile of every job in every copy alike. The clear that an abandon relies on never runs within a pass, so most faults on the clear and reset of the operand flags are not detected by ``make stuck_at``.
      - medium
