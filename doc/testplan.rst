@@ -398,7 +398,7 @@ Each unit testbench checks its unit against a model of its own and ends with one
      - The feeder, under "Mode state machine in the unit tests" below, and its bubbles against the pixel pitch (8 to 256 words) on the target layer
    * - ``dv/unit/array``
      - ``unit/array`` (N = 8), ``unit/array_n4``, ``unit/array_n32``, ``unit/array_init``
-     - ``chw_array`` fed through the skew of every lane: back-to-back tiles of five reduction lengths in every mode and both operand formats, with every output compared with the sum of products that the testbench computes and the copies of every output drained together on disjoint chains, 24 random tiles with bubbles and partial rows, a reset in the middle of a tile, the self-test preload and a clear that act only while pass-active and the grant agree, and a clear in the middle of tiles
+     - ``chw_array`` fed through the skew of every lane: back-to-back tiles of five reduction lengths in every mode and both operand formats, with every output compared with the sum of products that the testbench computes and the copies of every output drained together on disjoint chains, 24 random tiles with bubbles and partial rows, and a reset in the middle of a tile. Random tiles run with the self-test preload level high and low, and high with pass-active or the grant low, which must preload nothing. A clear with only one of the two set must clear nothing, and a clear in the middle of tiles must leave nothing to drain but the new tiles behind it. ``chw_pe`` asserts that a tile's first sum is its first product while ``i_test`` is low (``a_preload_only_in_test``) and that a clear leaves the PE empty (``a_clear_empties``).
    * - ``dv/unit/drain``
      - ``unit/drain`` (N = 8), ``unit/drain_n4``, ``unit/drain_n32``, ``unit/drain_init``, ``unit/drain_macros``, ``unit/drain_floor``, ``unit/drain_floor_n4``, ``unit/drain_floor_n32``, ``unit/drain_array``, ``unit/drain_array_n32``, ``unit/drain_array_n32_s5``
      - The drain checker, alone and behind the PE array, under "Drain checker, post-processing and scratchpad" below
