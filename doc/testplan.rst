@@ -386,16 +386,16 @@ Each unit testbench checks its unit against a model of its own and ends with one
      - ``chw_ctrl`` against a model of the register table: reset values and access types, unmapped addresses, every order of the AW and W channels, the job and completion queues with pushes and pops meeting full and empty queues, fault records, events meeting W1C and counter clears, ECC counts, interrupts, ``RESUME`` and ``FLUSH``, the mode state field, the alert synchronizer, the safety unit's registers and a failed pass, the performance counters, a reset with requests held through it, counter saturation (simulator only) and random accesses
    * - ``dv/unit/cmd``
      - ``unit/cmd``, ``unit/cmd_init``, ``unit/cmd_min`` (without TRIPLE and INT4)
-     - The command processor and its mode state machine, under "Mode state machine in the unit tests" below
+     - ``chw_cmd`` with a model of the compute side: descriptor chains of every opcode, transfers beside layers and the ``WAIT`` flag, every validation rule and every abort cause, an uncorrectable tile included, halt, resume, flush and stop, the effective and tile modes with live rises, the alert hold-off and the fall at a layer start, and the mode state machine, layer overlap and descriptor read-ahead under "Mode state machine in the unit tests" below
    * - ``dv/unit/dma``
      - ``unit/dma``, ``unit/dma_init``
      - ``chw_dma`` against a model of each transfer and an AXI memory with random latency and backpressure: directed transfers, one beat per cycle on a long load and store without backpressure, every alignment, random transfers with and without error responses and descriptor fetches, the limits of 32 outstanding reads and 8 outstanding writes reached, queue stalls, a write address after its data, descriptor fetch errors, poisoned words of a store, ``STOP``, ``STOP`` followed by a reset, a reset in mid-burst and a descriptor fetch in the first cycle after reset
    * - ``dv/unit/tileseq``
      - ``unit/tileseq``, ``unit/tileseq_init``
-     - The tile sequencer, under "Mode state machine in the unit tests" below
+     - ``chw_tileseq`` against a model of the tiling: directed and random layers, the target layer with the feeder taking a tile every 576 cycles and every 32 cycles, mode rises in mid-layer, read and write spans that cover every byte a tile touches, and the cases under "Mode state machine in the unit tests" below
    * - ``dv/unit/feed``
      - ``unit/feed``, ``unit/feed_n8`` (N = 8), ``unit/feed_init``
-     - The feeder, under "Mode state machine in the unit tests" below, and its bubbles against the pixel pitch (8 to 256 words) on the target layer
+     - ``chw_feed`` with a scratchpad model: layers in every mode with every fed operand checked, one parity flip per tile in turn, a poisoned response with an abort in mid-layer and a recovery layer, a restart without waiting for idle, a flush in mid-tile, a reset in mid-layer, the bubbles of the target layer over pixel pitches of 8 to 256 words, and the cases under "Mode state machine in the unit tests" below
    * - ``dv/unit/array``
      - ``unit/array`` (N = 8), ``unit/array_n4``, ``unit/array_n32``, ``unit/array_init``
      - ``chw_array`` fed through the skew of every lane: back-to-back tiles of five reduction lengths in every mode and both operand formats, with every output compared with the sum of products that the testbench computes and the copies of every output drained together on disjoint chains, 24 random tiles with bubbles and partial rows, and a reset in the middle of a tile. Random tiles run with the self-test preload level high and low, and high with pass-active or the grant low, which must preload nothing. A clear with only one of the two set must clear nothing, and a clear in the middle of tiles must leave nothing to drain but the new tiles behind it. ``chw_pe`` asserts that a tile's first sum is its first product while ``i_test`` is low (``a_preload_only_in_test``) and that a clear leaves the PE empty (``a_clear_empties``).
