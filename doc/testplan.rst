@@ -753,7 +753,7 @@ Known limits
 
 The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE and injects no fault. Compare, vote, replay and escalation are checked by ``fault_inject`` and ``replay_escalate``.
 
-The fault tests flip the operand hops, product and accumulator only. The operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is a hint only. Operands reach the far PEs some cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design.
+In the PE the fault tests flip the operand hops, the product and the accumulator only. The PE's operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is a hint only. Operands reach the far PEs some cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design.
 
 The depthwise tests assume that the engine's ``o_tag_valid`` is high for one cycle per tile. ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle lane from a busy one, so their PERF counts include flips into lanes that held no operand.
 
