@@ -73,9 +73,9 @@ A probe bound into every PE flips one bit of one register on request: the activa
 
 A second probe, bound into ``chw_top`` with the depthwise monitor, flips one bit of the window, weight, product or accumulator register of one of the 32 depthwise lanes, at ``g_dw.u_dw.g_lane[l].u_lane.win_r``, ``wgt_r``, ``prod_r`` and ``acc_r`` (72, 72, 144 and 32 bits).
 
-A third probe, bound into every ``chw_keep_reg``, flips one bit of the register's ``q_r`` by its instance path below ``chw_top``. The feeder tests use it on the chain, skew and route mode registers, ``dw_stream_flip`` on the step control copies of the depthwise stream, and the self-test control tests on the three registers that hand the array to the self-test (see "Safety unit" in ``doc/microarchitecture.rst``): the pass-active register ``u_safety.u_active``, the grant ``u_cmd.u_st_grant`` and the clear source ``u_safety.u_clear``. A test fails where a named register has no probe or more than one.
+A third probe, bound into every ``chw_keep_reg``, flips one bit of the register's ``q_r`` by its instance path below ``chw_top``. The mode tests use it on the feeder's chain and skew registers, ``dw_stream_flip`` on the step control copies of the depthwise stream, and the self-test control tests on the three registers that hand the array to the self-test (see "Safety unit" in ``doc/microarchitecture.rst``): the pass-active register ``u_safety.u_active``, the grant ``u_cmd.u_st_grant`` and the clear source ``u_safety.u_clear``. A test fails where a named register has no probe or more than one.
 
-Two further probes hold a stuck-at bit on a PE accumulator or on a drain lane into the drain checker by depositing it after every rising edge, for ``selftest_stuck``.
+A probe bound into ``chw_top`` deposits another mode in the feeder's route mode register (``u_feed.op_mode_r``) at a chosen operand, for ``feed_mode_flip``. Two further probes hold a stuck-at bit on a PE accumulator or on a drain lane into the drain checker by depositing it after every rising edge, for ``selftest_stuck``.
 
 ``fault_inject``, ``fault_campaign``, ``feed_mode_flip``, ``dw_fault_inject`` and ``dw_fault_campaign`` hold the fault-rate level off (``FAULT_WINDOW`` 0), so that every DUAL flip is compared and none is voted after the level has raised the layer to TRIPLE.
 
