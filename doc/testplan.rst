@@ -572,7 +572,7 @@ These proofs leave out the following:
 Test lists
 ----------
 
-Every test stands in ``dv/tests.list``, which ``make regress`` runs in full and which a release must pass. ``make test``, which CI runs, takes the fast list, the tests of ``dv/tests.list`` that ``dv/tests_fast.txt`` names. The fast list holds every unit and formal simulation test, the top-level tests of every feature, the measurement of each target (``top/perf_target``, ``top/alert``, ``top/dw_alert``, ``top/selftest_clean`` and ``top/selftest_abandon``), the error tests, reset under traffic, the random-start runs and the reduced build. The random and fault-injection tests run there in shorter forms, which are tests of their own in ``dv/tests.list`` (their names end in ``_short``), and some tests of the default build run there at N = 4 or N = 8 only. The tests below run in ``make regress`` only, with the test of the fast list that keeps their feature in CI. ``make coverage`` runs a subset of its own in Verilator, given under "Code coverage".
+Every test except the shards of ``make fault_campaign`` stands in ``dv/tests.list``, which ``make regress`` runs in full and which a release must pass. ``make test``, which CI runs, takes the fast list, the tests of ``dv/tests.list`` that ``dv/tests_fast.txt`` names. The fast list holds every unit and formal simulation test, the top-level tests of every feature, the measurement of each target (``top/perf_target``, ``top/alert``, ``top/dw_alert``, ``top/selftest_clean`` and ``top/selftest_abandon``), the error tests, reset under traffic, the random-start runs and the reduced build. The random and fault-injection tests run there in shorter forms, which are tests of their own in ``dv/tests.list`` (their names end in ``_short``), and some tests of the default build run there at N = 4 or N = 8 only. The tests below run in ``make regress`` only, with the test of the fast list that keeps their feature in CI. ``make coverage`` runs a subset of its own in Verilator, given under "Code coverage".
 
 .. list-table::
    :header-rows: 1
