@@ -627,7 +627,7 @@ Code coverage
 
 Its script, ``dv/coverage/run``, builds each pair of file list and build options once, with assertions on and the testbench files left out of the count by ``dv/coverage/verilator.vlt``, and adds the cover-point bind modules of ``dv/coverage`` to every build that contains their design module. The same file keeps ``chw_pe`` from being inlined, which shortens the C++ of the top-level model. The C++ is compiled at ``-O1`` (``COVERAGE_OPT_TOP``, ``COVERAGE_OPT_UNIT`` and ``COVERAGE_OPT_REDUCED`` set the level of the top-level, unit and reduced-build testbenches, and ``make coverage`` sets the last to ``-O0``), with ``--x-assign fast`` and ``--x-initial unique``. ``make coverage`` builds one testbench at a time (``COVERAGE_BUILD_JOBS``) and runs ``COVERAGE_JOBS`` tests at once, the longest first by the processor times in ``dv/coverage/times.tsv``. Each test gets its seed as ``+verilator+seed`` and ``+seed``, an error limit high enough that a failed check does not stop the run, and ``+cases`` pointing to the ONNX cases in the build folder. A test with ``--random-init`` in the list runs with ``+verilator+rand+reset+2``, which draws the start state of every variable of the model, not only of the named module. A test passes as in ``make test``, by its exit status and a summary line without failed checks. Builds, logs and coverage files are kept in ``build/coverage``. ``dv/coverage/run --reuse`` keeps the testbenches already built, and ``--report-only`` reports again from the coverage files there.
 
-``dv/coverage/shortened`` gives a test a shorter form in the coverage run, where each argument replaces the test list's own value of that plusarg or is added, and a shortened test still checks every output against the model. Its one entry, ``top/modes_n4`` with ``+modes_alert_size=8``, does not act, because that test is not in the subset.
+``dv/coverage/shortened`` gives a test a shorter form in the coverage run, where each argument replaces the test list's own value of that plusarg or is added, and a shortened test still checks every output against the model. Its one entry, ``top/modes_n4`` with ``+modes_alert_size=8``, acts only when ``dv/coverage/run`` runs without ``--names`` over the whole list, because that test is not in the subset.
 
 A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (tests listed in ``doc/known_issues.rst`` by ``test NAME`` or, for a failure in Verilator alone, ``coverage test NAME`` excepted), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. A missed figure or an unhit cover point that ``doc/known_issues.rst`` lists (an entry beginning with ``coverage lines BUILD``, ``coverage branches BUILD`` or ``cover c_NAME``) is printed as a KNOWN MISS and does not fail ``make coverage``, but the target stays missed. The points that no test reaches are written to ``build/coverage/missed.txt``, and the report lists the 20 files with the most missed branch arms.
 
