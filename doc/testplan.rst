@@ -62,7 +62,7 @@ The output monitor watches the post-processing write lanes of the scratchpad (``
 
 A restart by ``CTRL.LAYER_REPLAY`` is seen as a pulse of the command processor's ``o_layer_restart`` with ``o_restart_ctx``, which must name the newest layer in flight, or, in a design without layer overlap, as a start with the same layer id and output base right after an abort of the sequencer. A restarted execution stays open, and each of its bytes may then be written once per run of the layer, so a restarted layer is checked for values, for at most one write per run and for every byte written, but not for a single write in its last run.
 
-The ports that follow the end, the context and the restart of a layer are bound only with ``+define+CHW_TB_OVERLAP``, which ``dv/tb/tb.f``, ``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f`` set. ``dv/tb/tb_min.f`` does not set it, so on the reduced build an execution ends at the next start, and neither the order of layer ends, a write after a layer's end nor the context of a restart is checked. The ``min/`` tests run one compute layer per job.
+The ports that follow the end, the context and the restart of a layer are bound with ``+define+CHW_TB_OVERLAP``, which every top-level file list sets (``dv/tb/tb.f``, ``dv/tb/tb_min.f``, ``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f``). Without it an execution ends at the next start, as in a design that runs one layer at a time.
 
 The tile monitor watches the tile commands at the sequencer output (``o_tile_valid``, ``o_tile`` and ``i_tile_ready`` of ``u_tileseq``). For a depthwise layer the monitors follow ``g_dw.u_dw`` instead: its ``i_start`` and ``i_abort`` begin and end an execution, each ``o_tag_valid`` adds the tag ``o_tag`` as a tile, and its drain lanes give the last drain cycle. These bindings are compiled with ``+define+CHW_TB_DW``, which ``dv/tb/tb.f`` sets once the design contains the depthwise engine. Within one execution and epoch, a tile sequence number must keep one mode, and every output pixel and channel must be covered by tiles of one mode. The mode of the tiles must never fall within an execution. The monitor also keeps the tiles of the running execution, the cycle of the last valid drain lane at the array output, tile starts at PE (0, 0) and the cycle of each rise of ``i_rad_alert``, which the fault and alert tests use for timing. Each tile belongs to the open execution of its tag's layer context (``ctx``). A newly started layer takes the context of its first tile. Where a tile of the retiring layer follows a tile of the issuing layer (a rewind into the retiring layer), the next tile of the issuing layer must be its first tile, at pixel 0 and channel 0. The monitor also keeps every tile taken by the feeder and every tile start at PE (0, 0) since reset, in order, the last cycle of every burst of drain lanes, the count of layers started while another was in flight, and the number of layers in flight at the last abort.
 
