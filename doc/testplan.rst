@@ -755,7 +755,7 @@ The ``modes`` test checks results and ``STATUS.EFF_MODE`` in DUAL and TRIPLE and
 
 In the PE the fault tests flip the operand hops, the product and the accumulator only. The PE's operand flag hop, the drain shadow registers and the drain checker's own registers are not flipped. The outside count is a hint only. Operands reach the far PEs some cycles after PE (0, 0), so a flip near a tile boundary can be classed with the wrong tile, and the mapping of DUAL copies to columns is assumed, not read from the design.
 
-The depthwise tests assume that the engine's ``o_tag_valid`` is high for one cycle per tile. ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle lane from a busy one, so their PERF counts include flips into lanes that held no operand.
+The depthwise tests assume that the engine's ``o_tag_valid`` is high for one cycle per tile.
 
 ``fault_inject`` cannot tell whether a DUAL flip corrupted a copy. It relies instead on the output monitor: a corrupted copy that escaped the compare would be written with a wrong value and fail the test. The shape of PERF corruption (one output for a product or accumulator, a column for a weight hop, a row for an activation hop) is printed, not checked. The growth of ``CNT_MISMATCH`` per flip is printed and not compared with the number of corrupted outputs.
 
