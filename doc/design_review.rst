@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any design work, and again wherever later work changed it, by reviewers who saw only the requirements and the architecture and worked concrete cases through it. Findings R31 to R33 came from reading the landed RTL, its documents and its CI. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Where the cover names a case that no test runs, the row says so.
+The architecture was reviewed before any design work, and again wherever later work changed it, by reviewers who saw only the requirements and the architecture and worked concrete cases through it. Findings R31 to R33 came from reading the landed RTL, its documents and its CI. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +26,7 @@ The architecture was reviewed before any design work, and again wherever later w
      - A scrub write-back can overwrite newer data, and a partial write can hide a double-bit error under a fresh code.
      - high
      - Locked read-modify-write and read-correct-write. A merged word over an uncorrectable read is stored with a double-error syndrome folded into its check bits.
-     - ``unit/spad`` (the scrub racing every client, a double flip then a partial write then a read that must return poison, double-bit words found by the scrub), ``top/scrub_double`` and ``top/ecc_double`` (a poisoned read aborts the job). No top-level test runs a partial ``LOAD`` into a double-bit word followed by a layer that reads it.
+     - ``top/ecc_partial_double`` (a double-bit weight word, a ``LOAD`` of 1 to 7 bytes into it, then a layer that reads it and must abort with ``POISON`` and the word's address), ``unit/spad`` (the scrub racing every client, a double flip then a partial write then a read that must return poison, double-bit words found by the scrub), ``top/scrub_double`` and ``top/ecc_double``
    * - R4
      - Depthwise TRIPLE has no lane assignment, and a mid-layer alert cannot fit 16 channels in three copies.
      - medium

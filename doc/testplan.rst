@@ -156,6 +156,18 @@ Errors, queues and resets
      - ``CTRL.STOP`` during traffic, ``STATUS.IDLE`` with nothing outstanding and no new burst, then continuing, and a second time resetting and running a new job
    * - ``random_init``
      - A job after starting from a random register state (run with the simulator's two-state random start on ``chw_top``), with ``o_irq`` and both error outputs known after reset
+   * - ``ecc_partial_double``
+     - A double-bit error planted in one weight word (the first of channel 1) as a ``LOAD`` writes it whole, then, in one job, a ``LOAD`` of 1, 3 or 7 bytes into that word and a layer with ``WAIT`` that reads it, for three layers. The job must end with ``POISON``, index 1 and the word's address, ``CNT_ECC_UNCORR`` must grow, ``o_err_uncorrectable`` must pulse and ``ECC_ADDR`` must name the word with bit 31. The layer then runs clean once the word has been written whole.
+   * - ``ecc_abort_address``
+     - The failing address where two errors meet. A layer whose input starts at 0xC0000, past the scratchpad, and whose first weight row is poisoned must end with ``RANGE_ERROR`` and a word of its input, or with ``POISON`` and an address in that row, and the model must predict ``RANGE_ERROR``. A layer that reads a poisoned weight row while a ``LOAD`` beside it without ``WAIT`` writes 3 bytes into each word of four other poisoned rows, at fixed memory latencies of 2 to 42 cycles, must end with ``POISON`` and an address in the weight row, and the test prints whether ``ECC_ADDR`` names a partial write afterwards. The same ``LOAD`` beside a clean layer must leave the job OK, because a partial write is not a read. A clean layer follows.
+   * - ``queue_records_full``
+     - Eight jobs of a small layer fill the completion queue, and two more must wait in the job queue (``STATUS`` with two queued jobs, eight records and ``BUSY`` low, and no layer start). The alert rises while they wait. After one ``CPL_POP`` exactly one layer must start, in TRIPLE, and the rest run one pop at a time until both queues are empty. Then ten tiles at ten new positions of a DUAL 3x3 layer fail by an accumulator flip, each after the replay of the one before, with no fault record popped. ``CNT_REPLAY`` must grow by 10 with no escalation or uncorrectable tile, eight fault records of the layer in DUAL must be queued in tile order, ``CNT_FAULT_DROPPED`` must read 2, ``IRQ_STATUS.FAULT`` must be set and the results must equal the model.
+   * - ``record_pop_race``
+     - With one and with seven older records queued, one more job of a small layer is pushed, and ``CPL_POP`` is written once, at each cycle from 8 cycles before to 6 cycles after the rise of ``o_irq`` for the new record (measured in a run without a pop). In every run the oldest record must go and the new one stay, so the queue level and the records that follow, in push order, must match. AXI4-Lite writes have no random delay.
+   * - ``fault_pop_race``
+     - Eight failed tiles at new positions of a DUAL layer fill the fault queue, and ``FAULT_POP`` is written once, at each cycle from 10 cycles before to 6 cycles after the record of a ninth failure (measured in a first round from its flip to ``o_irq`` with ``IRQ_ENABLE.FAULT``). In every round the records kept and dropped must add up to eight, at most one dropped, and the kept records must be in tile order. Over the rounds the ninth record must be stored at least once and dropped at least once.
+   * - ``flush_read_ahead``
+     - ``CTRL.FLUSH`` of a job pushed during a self-test pass, after its first descriptor may have been read ahead, and of a job queued behind a running job, each followed by a push of another job, at a new descriptor address and at the flushed job's address with new contents. Only the kept job may run, with its own descriptors and the model's results, the pass must be clean, and no queued job, record, ``BUSY`` or ``HALTED`` may remain. Then ``STOP`` is set during a pass and a job is pushed. No bus read may issue while ``STOP`` holds, past the end of the pass, and the job must run once ``STOP`` is cleared. No pass and job may be active in the same cycle.
 
 Modes, faults and the alert
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -288,6 +300,12 @@ Layer overlap and the alert at layer boundaries
      - ``CTRL.LAYER_REPLAY`` with depthwise layers, counting depthwise tiles at their credit take and at the drain checker through a probe of the engine. A ``DWCONV`` layer (8x32 outputs, 32 channels) is followed without ``WAIT`` by a 1x1 ``CONV`` layer with ``MIN_MODE`` TRIPLE, run with ``LAYER_REPLAY`` clear and set, and by one with ``MIN_MODE`` DUAL with it set. The depthwise layer must take its 8 PERF credits, have its last one or two tiles cancelled, and then issue exactly the tiles of the new mode that cover the cancelled tiles' outputs (ceil(P / 16) x ceil(C / 8) in TRIPLE and ceil(C / 16) in DUAL for each), with no restart. With the alert raised as the mode change for the waiting TRIPLE start enters QUIESCE, so that the alert level is up before DRAIN ends, the depthwise layer must restart once with all its 64 TRIPLE tiles from pixel 0 and channel 0. The alert after the fifth tag of a 10x40x44 ``DWCONV`` layer must restart it once with its 180 TRIPLE tiles, and ``MODE_FLOOR`` DUAL at the same point with its 60 DUAL tiles. The alert 2, 4 and 16 cycles after a ``CONV`` to ``DWCONV`` boundary must restart the depthwise layer once with its 50 TRIPLE tiles while the convolution finishes once in PERF. In every case at most two PERF tiles may be cancelled, the convolution must issue all its tiles once in the new mode and, where it runs second, after the depthwise layer's last tile, each output must be written once per execution, and the results must equal the model. The alert figures are printed and checked against 132 cycles.
    * - ``overlap_mode_rise``
      - A ``DWCONV`` layer followed without ``WAIT`` by a layer whose ``MIN_MODE`` is above the tile mode in use, so that the engine cancels the first layer's queued last tiles in the mode change that the start waits for: ``DWCONV`` to ``DWCONV`` at stride 1 and 2, reading the first layer's output or an input of its own, with ``MIN_MODE`` DUAL and TRIPLE, then ``DWCONV`` to ``CONV`` in TRIPLE, and a ``CONV``, a ``DWCONV`` with INT4 output and an independent stride-2 ``DWCONV`` in TRIPLE. Every job must complete, tiles must run in the raised mode, and the results must equal the model.
+   * - ``rate_rewind_overlap``
+     - The pair of ``overlap_faults`` (two independent DUAL layers, the first with 288-cycle tiles and the second without ``WAIT``). A tile of the retiring layer fails by an accumulator flip half a tile after the second layer starts, and the mode rises to TRIPLE either by the fault-rate level, whose threshold of one lets that mismatch raise it, or by ``MODE_FLOOR`` written 0, 12 and 40 cycles after the rewind, each with ``CTRL.LAYER_REPLAY`` clear and set. Each case must give one DUAL fault record of the retiring layer, one replay, no escalation or uncorrectable tile, the last tile in TRIPLE and both outputs equal to the model. With ``LAYER_REPLAY`` set it then runs the escalation, the uncorrectable tile and the failure in each layer of ``overlap_faults``.
+   * - ``dw_rate_rewind``
+     - The same rises on a rewind into a retiring DUAL ``DWCONV`` layer with the ``CONV`` layer of ``overlap_dw_conv`` behind it: an accumulator flip in depthwise lane 0 a few cycles after the convolution starts, retried up to six times with later flips until a depthwise tile is replayed, and the rise by the rate level or by ``MODE_FLOOR`` as the rewind is seen, with ``LAYER_REPLAY`` clear and set. The replayed run must give one DUAL record of the depthwise layer, one replay, no escalation or uncorrectable tile and the last tile in TRIPLE, and every run must leave memory equal to the model.
+   * - ``switch_sweep``
+     - A mode change swept in steps of 2 to 4 cycles (``+sweep_fine`` steps by one) across the start of the second layer of a pair without ``WAIT``, from a clean run that measures it, in four parts chosen by ``+sweep_part`` (``top/switch_sweep``, ``top/switch_sweep_engines``, ``top/switch_sweep_jobs`` and ``top/switch_sweep_pulse``). Part 0 sweeps ``MODE_FLOOR`` TRIPLE over a ``CONV`` pair with ``LAYER_REPLAY`` clear and set, and, with a ``LOAD`` between the layers, the alert with ``LAYER_REPLAY`` and ``STOP`` for 300 cycles with the alert. Part 1 sweeps the alert over ``DWCONV`` to ``CONV`` with ``LAYER_REPLAY`` clear and set, and ``MODE_FLOOR`` over ``CONV`` to ``DWCONV`` with it set. Part 3 sweeps rises that fall again at once (``MODE_FLOOR`` TRIPLE then PERF, and a two-cycle alert pulse with ``ALERT_HOLDOFF`` 0). Part 2 sweeps ``MODE_FLOOR``, a self-test request and ``CTRL.FLUSH`` across the boundary of two one-layer jobs. Every run must give the model's records and memory and leave the mode state machine at rest in RUN, every swept pass must be clean, a second job met by the flush must either run with its record or be removed with both queues empty, and no pass and job may be active in the same cycle. The test prints where the events met the boundary.
 
 Self-test, fault rate and scrub
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -343,7 +361,7 @@ Soak
    * - Test
      - Stimulus and checks
    * - ``soak``
-     - A random mix of every feature at once, in 12 rounds of queued jobs (``+rounds=N``), run as ``top/soak``, ``top/soak_s2`` and ``top/soak_s3`` with seeds 1 to 3, and as ``top/soak_irq_s2`` with seed 2 and ``+soak_irq``. Each job holds one to three ``CONV`` and ``DWCONV`` layers with their loads and stores, built like those of ``overlap_random``: chained or independent, INT8 and INT4 operands, INT8, INT4 and INT32 outputs, pooling, clamps, residual add from memory or from the layer before, and ``WAIT`` on a quarter of the boundaries. Each round draws its own ``ALERT_MODE``, ``ALERT_HOLDOFF`` (0 to 2,000), ``FAULT_WINDOW`` and ``FAULT_THRESHOLD`` (zero included), scrub intervals (50 to 400, and 16 to 64 under the alert) and ``CTRL.LAYER_REPLAY``, and pushes two to five jobs with random gaps of up to 3,000 cycles. Throughout the run, background threads pulse ``i_rad_alert`` (20 to 2,500 cycles high), pulse ``CTRL.STOP`` (50 to 1,500 cycles), write ``MODE_FLOOR`` and request self-test passes, so that passes meet queued jobs with the alert level high and low. Before about half of the jobs, single-bit upsets are armed in scratchpad rows that never had one, so that reads and the scrub correct them while layers run and replay. The rounds take turns: no flips, DUAL flips and TRIPLE flips. In a flip round every layer has that ``MIN_MODE``, and one bit of a random PE register or depthwise lane register is flipped in each job, at a random cycle while one of its layers has tiles in flight. A job that ends before the flip gets none. One round in six starts with ``CTRL.ENABLE`` clear, fills the queue with eight jobs, checks that a ninth push gets SLVERR, counts in ``CNT_QUEUE_REFUSED`` and sets ``IRQ_STATUS.QUEUE_REFUSED``, changes ``MODE_FLOOR`` and then enables the queue. Another round in six holds a job of two overlapped layers whose second layer's weight row is poisoned in every bank, which must end with ``POISON``, that layer's descriptor index and an address in the row, halt the block until ``CTRL.RESUME`` and let the jobs behind it run. A third round in six pushes four to six jobs with short gaps and writes ``CTRL.FLUSH`` after its first completion record. The jobs that ran must give their records in push order, and the rest are removed without records. Every completion record must match the model's prediction, and after every round memory must equal the model for every job that completed OK. A DUAL round must count as many replays as fault records, at most one per flip, each record in DUAL. A TRIPLE round and a round without flips must count no mismatch, replay or fault record. No round may count an escalation or an uncorrectable tile. At the end a last pass must be clean, with ``SELFTEST_SIG`` equal to the model's constants, no pass may have failed or met a running job, ``MODE_FLOOR`` must hold the last value written, no fault record may have been dropped, ``CNT_ECC_CORR`` must have counted the upsets that landed and ``CNT_ECC_UNCORR`` the poison, and both invariant monitors and the mode monitor must have found nothing.
+     - A random mix of every feature at once, in 12 rounds of queued jobs (``+rounds=N``), run as ``top/soak``, ``top/soak_s2``, ``top/soak_s3``, ``top/soak_s11`` and ``top/soak_s14`` with seeds 1, 2, 3, 11 and 14, and as ``top/soak_irq_s2`` with seed 2 and ``+soak_irq``. Each job holds one to three ``CONV`` and ``DWCONV`` layers with their loads and stores, built like those of ``overlap_random``: chained or independent, INT8 and INT4 operands, INT8, INT4 and INT32 outputs, pooling, clamps, residual add from memory or from the layer before, and ``WAIT`` on a quarter of the boundaries. Each round draws its own ``ALERT_MODE``, ``ALERT_HOLDOFF`` (0 to 2,000), ``FAULT_WINDOW`` and ``FAULT_THRESHOLD`` (zero included), scrub intervals (50 to 400, and 16 to 64 under the alert) and ``CTRL.LAYER_REPLAY``, and pushes two to five jobs with random gaps of up to 3,000 cycles. Throughout the run, background threads pulse ``i_rad_alert`` (20 to 2,500 cycles high), pulse ``CTRL.STOP`` (50 to 1,500 cycles), write ``MODE_FLOOR`` and request self-test passes, so that passes meet queued jobs with the alert level high and low. Before about half of the jobs, single-bit upsets are armed in scratchpad rows that never had one, so that reads and the scrub correct them while layers run and replay. The rounds take turns: no flips, DUAL flips and TRIPLE flips. In a flip round every layer has that ``MIN_MODE``, and one bit of a random PE register or depthwise lane register is flipped in each job, at a random cycle while one of its layers has tiles in flight. A job that ends before the flip gets none. One round in six starts with ``CTRL.ENABLE`` clear, fills the queue with eight jobs, checks that a ninth push gets SLVERR, counts in ``CNT_QUEUE_REFUSED`` and sets ``IRQ_STATUS.QUEUE_REFUSED``, changes ``MODE_FLOOR`` and then enables the queue. Another round in six holds a job of two overlapped layers whose second layer's weight row is poisoned in every bank, which must end with ``POISON``, that layer's descriptor index and an address in the row, halt the block until ``CTRL.RESUME`` and let the jobs behind it run. A third round in six pushes four to six jobs with short gaps and writes ``CTRL.FLUSH`` after its first completion record. The jobs that ran must give their records in push order, and the rest are removed without records. Every completion record must match the model's prediction, and after every round memory must equal the model for every job that completed OK. A DUAL round must count as many replays as fault records, at most one per flip, each record in DUAL. A TRIPLE round and a round without flips must count no mismatch, replay or fault record. No round may count an escalation or an uncorrectable tile. At the end a last pass must be clean, with ``SELFTEST_SIG`` equal to the model's constants, no pass may have failed or met a running job, ``MODE_FLOOR`` must hold the last value written, no fault record may have been dropped, ``CNT_ECC_CORR`` must have counted the upsets that landed and ``CNT_ECC_UNCORR`` the poison, and both invariant monitors and the mode monitor must have found nothing.
 
 Reduced build and small arrays
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -583,7 +601,7 @@ Every test except the shards of ``make fault_campaign`` stands in ``dv/tests.lis
      - ``top/random_layers_short`` (6 layers instead of 16), ``top/onnx_cases``
    * - ``top/smoke``
      - ``top/smoke_n4``, ``top/random_layers_short``
-   * - ``top/overlap_random``, ``top/overlap_random_s2``, ``top/overlap_network``, ``top/overlap_faults``, ``top/overlap_conv_dw``, ``top/overlap_dw_conv``, ``top/overlap_dw_span``, ``top/overlap_paced``, ``top/overlap_mode_rise``, ``top/overlap_fetch_walk``
+   * - ``top/overlap_random``, ``top/overlap_random_s2``, ``top/overlap_network``, ``top/overlap_faults``, ``top/overlap_conv_dw``, ``top/overlap_dw_conv``, ``top/overlap_dw_span``, ``top/overlap_paced``, ``top/overlap_mode_rise``, ``top/overlap_fetch_walk``, ``top/rate_rewind_overlap``, ``top/dw_rate_rewind``, ``top/switch_sweep``, ``top/switch_sweep_engines``, ``top/switch_sweep_jobs``, ``top/switch_sweep_pulse``
      - ``top/overlap_chain``, ``top/overlap_layer_replay``
    * - ``top/dw_random``, ``top/dw_network``, ``top/dw_escalate``, ``top/dw_perf``, ``top/dw_ecc_double``, ``top/dw_replay``, ``top/dw_padded_s2_narrow``
      - ``top/dw_random_short`` (5 layers instead of 15), ``top/dw_alert``, ``top/dw_onnx``, ``unit/dw``
@@ -591,7 +609,7 @@ Every test except the shards of ``make fault_campaign`` stands in ``dv/tests.lis
      - ``top/fault_inject_short`` (1 flip per class and mode instead of 6)
    * - ``top/dw_fault_inject``, ``top/dw_fault_inject_short``, ``top/dw_stream_flip``, ``top/dw_stream_flip_short``
      - ``top/fault_inject_short``, ``unit/dw``
-   * - ``top/soak``, ``top/soak_s2``, ``top/soak_s3``, ``top/soak_irq_s2``
+   * - ``top/soak``, ``top/soak_s2``, ``top/soak_s3``, ``top/soak_s11``, ``top/soak_s14``, ``top/soak_irq_s2``
      - the feature tests of the fast list, one at a time
    * - ``top/int4_odd``, ``top/pool``, ``top/residual``, ``top/raw_int32``, ``top/int4_odd_n8``, ``top/smoke_n8``
      - ``top/int4_odd_n4``, ``top/pool_n4``, ``top/residual_n4``, ``top/raw_int32_n4``, ``top/random_layers_short``
@@ -601,8 +619,8 @@ Every test except the shards of ``make fault_campaign`` stands in ``dv/tests.lis
      - ``top/padded_s2_narrow``
    * - ``top/perf_target_p3``, ``top/perf_target_p6``
      - ``top/perf_target`` (placements 0 to 2)
-   * - ``top/queue_full``, ``top/stop_idle``
-     - ``top/err_desc_read``, ``top/err_load``, ``top/err_store``, ``top/err_desc``, ``top/err_range``
+   * - ``top/queue_full``, ``top/stop_idle``, ``top/ecc_abort_address``, ``top/queue_records_full``, ``top/record_pop_race``, ``top/fault_pop_race``, ``top/flush_read_ahead``
+     - ``top/err_desc_read``, ``top/err_load``, ``top/err_store``, ``top/err_desc``, ``top/err_range``, ``top/ecc_partial_double``
    * - ``top/feed_mode_flip``, ``top/fault_rate``, ``top/mode_replay_regroup``
      - ``top/fault_inject_short``, ``top/replay_escalate``
    * - ``top/layer_replay``
