@@ -305,7 +305,7 @@ Layer overlap and the alert at layer boundaries
    * - ``dw_rate_rewind``
      - The same rises on a rewind into a retiring DUAL ``DWCONV`` layer with the ``CONV`` layer of ``overlap_dw_conv`` behind it: an accumulator flip in depthwise lane 0 a few cycles after the convolution starts, retried up to six times with later flips until a depthwise tile is replayed, and the rise by the rate level or by ``MODE_FLOOR`` as the rewind is seen, with ``LAYER_REPLAY`` clear and set. The replayed run must give one DUAL record of the depthwise layer, one replay, no escalation or uncorrectable tile and the last tile in TRIPLE, and every run must leave memory equal to the model.
    * - ``switch_sweep``
-     - A mode change swept in steps of 2 to 4 cycles (``+sweep_fine`` steps by one) across the start of the second layer of a pair without ``WAIT``, from a clean run that measures it, in four parts chosen by ``+sweep_part`` (``top/switch_sweep``, ``top/switch_sweep_engines``, ``top/switch_sweep_jobs`` and ``top/switch_sweep_pulse``). Part 0 sweeps ``MODE_FLOOR`` TRIPLE over a ``CONV`` pair with ``LAYER_REPLAY`` clear and set, and, with a ``LOAD`` between the layers, the alert with ``LAYER_REPLAY`` and ``STOP`` for 300 cycles with the alert. Part 1 sweeps the alert over ``DWCONV`` to ``CONV`` with ``LAYER_REPLAY`` clear and set, and ``MODE_FLOOR`` over ``CONV`` to ``DWCONV`` with it set. Part 3 sweeps rises that fall again at once (``MODE_FLOOR`` TRIPLE then PERF, and a two-cycle alert pulse with ``ALERT_HOLDOFF`` 0). Part 2 sweeps ``MODE_FLOOR``, a self-test request and ``CTRL.FLUSH`` across the boundary of two one-layer jobs. Every run must give the model's records and memory and leave the mode state machine at rest in RUN, every swept pass must be clean, a second job met by the flush must either run with its record or be removed with both queues empty, and no pass and job may be active in the same cycle. The test prints where the events met the boundary.
+     - A mode change swept in steps of 1 to 4 cycles (``+sweep_fine`` steps by one throughout) across the start of the second layer of a pair without ``WAIT``, from a clean run that measures it, in four parts chosen by ``+sweep_part`` (``top/switch_sweep``, ``top/switch_sweep_engines``, ``top/switch_sweep_jobs`` and ``top/switch_sweep_pulse``). Part 0 sweeps ``MODE_FLOOR`` TRIPLE over a ``CONV`` pair with ``LAYER_REPLAY`` clear and set, and, with a ``LOAD`` between the layers, the alert with ``LAYER_REPLAY`` and ``STOP`` for 300 cycles with the alert. Part 1 sweeps the alert over ``DWCONV`` to ``CONV`` with ``LAYER_REPLAY`` clear and set, and ``MODE_FLOOR`` over ``CONV`` to ``DWCONV`` with it set. Part 3 sweeps rises that fall again at once (``MODE_FLOOR`` TRIPLE then PERF, and a two-cycle alert pulse with ``ALERT_HOLDOFF`` 0). Part 2 sweeps ``MODE_FLOOR``, a self-test request and ``CTRL.FLUSH`` across the boundary of two one-layer jobs. Every run must give the model's records and memory and leave the mode state machine at rest in RUN, every swept pass must be clean, a second job met by the flush must either run with its record or be removed with both queues empty, and no pass and job may be active in the same cycle. The test prints where the events met the boundary.
 
 Self-test, fault rate and scrub
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
