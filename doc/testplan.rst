@@ -335,7 +335,7 @@ Self-test, fault rate and scrub
    * - ``selftest_push_start``
      - Under the alert, job A is pushed, a pass is requested behind it, and job B's address is written. B's push is then one write without random delays, begun a set number of cycles after A's last tile starts at PE (0, 0). Both scrub intervals are zero, so from there nothing in A waits on the bus or the scrub, and the pass takes the array a fixed number of cycles later. A first round with a late push measures both steps, and three rounds then aim B's queue cycle at the pass's first cycle and at one cycle to either side of it. B queued in the pass's first cycle or one cycle later must abandon the pass within 2 cycles, and B queued in the cycle before must keep the pass from starting, so that it runs after B. The test reports whether B landed in the pass's first cycle and fails if it did not. No pass and job may be active in the same cycle, and no pass may fail.
    * - ``selftest_clear_step``
-     - A clean pass watched cycle by cycle: 97 tile starts at PE (0, 0) (96 tiles and the clear tile) and one pulse of the clear source, between the clear tile's start and tile 16's (the distances are printed). Then eight passes, each abandoned by the alert raised from 40 cycles before to 2 cycles after the cycle of that pulse, so that the abandon meets the clear tile in flight, the clear step itself and the wait after it. Each must hand the array back within 16 cycles after the alert's synchronizer, read as abandoned and move no counter, and the pass that runs again after the alert falls must be clean. Then the clear source is flipped off in the cycle of its pulse, so that the pass must fail and report as a failed pass (``FAIL``, one fault record of layer 0xFFFF, ``CNT_SELFTEST_FAIL``, ``MODE_FLOOR`` TRIPLE), and a pass after the floor is cleared must be clean. Last, pass-active is flipped off twice and then the grant twice, each for one cycle at a random cycle of a pass. A grant upset must abandon the pass, which runs again and is clean. After a pass-active upset the test accepts a clean pass or a failed one followed by a clean pass, and prints the status. No pass and job may be active in the same cycle, and ``a_no_job_tile_in_selftest`` stays on.
+     - A clean pass watched cycle by cycle: 97 tile starts at PE (0, 0) (96 tiles and the clear tile) and one pulse of the clear source, between the clear tile's start and tile 16's (the distances are printed). Then eight passes, each abandoned by the alert raised from 40 cycles before to 2 cycles after the cycle of that pulse, so that the abandon meets the clear tile in flight, the clear step itself and the wait after it. Each must hand the array back within 16 cycles after the alert's synchronizer, read as abandoned and move no counter, and the pass that runs again after the alert falls must be clean. Then the clear source is flipped off in the cycle of its pulse, so that the pass must fail and report as a failed pass (``FAIL``, one fault record of layer 0xFFFF, ``CNT_SELFTEST_FAIL``, ``MODE_FLOOR`` TRIPLE), and a pass after the floor is cleared must be clean. Last, pass-active is flipped off twice and then the grant twice, each for one cycle at a random cycle of a pass. Each upset must abandon the pass without a failure, and the pass must run again and be clean. No pass and job may be active in the same cycle, and ``a_no_job_tile_in_selftest`` stays on.
    * - ``selftest_ctl_flip``
      - Each of the three self-test control registers flipped once per job at a random cycle of the job's tiles, in two DUAL jobs, two TRIPLE jobs and one PERF job of a 3x3 layer with 10x10 outputs and 16 to 32 channels (``+ctl_flips=N`` sets the DUAL and TRIPLE jobs per register), each job followed by a self-test pass and each mode by a store of the outputs. In DUAL and TRIPLE there must be no wrong output byte, a completion record with status OK, no escalation and no uncorrectable tile, and the safety unit's monitor may see a pass meet the job in the flipped cycle of pass-active alone. In PERF the job must end, and the test prints the status and the number of stored output bytes that differ from the model. Every pass after a flip must be clean with the model's signatures. The test turns off ``a_no_job_tile_in_selftest`` of ``chw_top`` for two cycles from the falling edge of each flip of pass-active or of the grant, because a job tile meets the flipped register on purpose.
    * - ``fault_rate``
