@@ -16,7 +16,7 @@ Missed targets
 --------------
 
 * The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. Both line-buffer builds miss this. At 20% utilization the depthwise line buffer (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``) is left with 1,415 router violations and the post-processing line buffer (``chw_post_line``) with 846. Nearly all lie at the pin edges of their ``fakeregfile_128x64`` macros, whose 212 pins on one edge (one on every M4 track) are hemmed in by obstructions and supply wires, and neither a wider macro halo nor a wider gap to the cell rows cleared them. The final extraction refuses both layouts, so they have no sign-off slack and no equivalence proof.
-* CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The last run took 58 min 5 s with ``make regress`` on the other six cores (``make test`` 25 min 24 s, ``make coverage`` 22 min 24 s, ``make mutants`` 8 min 50 s), and the fastest run took 49 min 56 s on a quieter machine with eight fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more.
+* CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more.
 
 Not built
 ---------

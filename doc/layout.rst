@@ -1,0 +1,363 @@
+Layout
+======
+
+The layout is signed off unit by unit. ``make pnr`` places and routes every unit that ``chw_top`` instantiates, each by the stock OpenROAD flow scripts on ASAP7 from the one layout configuration ``syn/config.mk`` and the one constraints file ``syn/chw_top.sdc``, whose port rules apply to whatever ports the module has. A unit of at most about 40,000 cells is laid out whole at full size. A larger unit is laid out at N = 4 where that brings it under the limit, and otherwise by its sub-units at full size. The top level itself, with the wiring between the units, is not laid out (see ``doc/known_issues.rst``).
+
+``PNR_BUILDS`` lists the builds, all of those below unless you set it. A module name alone stands for the module at full size, ``MODULE:N`` for the module at a reduced array size, and ``MODULE:P=V,...`` for a module with the parameters given. ``PNR_CORES`` (4 unless set) caps the threads. The units are laid out as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Laid out
+     - Builds (``PNR_BUILDS``)
+   * - ``chw_ctrl``
+     - whole, full size
+     - ``chw_ctrl``
+   * - ``chw_cmd``
+     - whole, full size
+     - ``chw_cmd``
+   * - ``chw_dma``
+     - by sub-units at full size: both burst splitters (one build), the read and write engines, the scratchpad lanes and the funnel
+     - ``chw_dma_burst``, ``chw_dma_rd``, ``chw_dma_lanes``, ``chw_dma_funnel``, ``chw_dma_wr``
+   * - ``chw_spad``
+     - by sub-units at full size: one of the 16 banks with its six ``fakeram7_2048x39`` macros, one bank's arbiter, the scrub and the init sweep
+     - ``chw_spad_bank``, ``chw_spad_arb``, ``chw_spad_scrub``, ``chw_spad_init``
+   * - ``chw_dw``
+     - by sub-units at full size: one of the 32 lanes, the fetch, the sequencer, the window stream, and one of the two line buffers with its 16 ``fakeregfile_128x64`` macros
+     - ``chw_dw_lane``, ``chw_dw_fetch``, ``chw_dw_seq``, ``chw_dw_stream``, ``chw_ram_1r1w:WIDTH=1024,DEPTH=128``
+   * - ``chw_layer_ctl``
+     - whole, full size
+     - ``chw_layer_ctl``
+   * - ``chw_tileseq``
+     - whole, full size
+     - ``chw_tileseq``
+   * - ``chw_feed``
+     - whole at N = 4
+     - ``chw_feed:4``
+   * - ``chw_safety``
+     - whole, full size
+     - ``chw_safety``
+   * - ``chw_array``
+     - whole at N = 4
+     - ``chw_array:4``
+   * - ``chw_drain``
+     - whole at N = 4
+     - ``chw_drain:4``
+   * - ``chw_post``
+     - by sub-units at full size: the input buffer, the context, slots, multiplier sequencer, step, reader, tap, writer and tracker, one of the 32 lanes and one of their 32 pooling units, and the line buffer with its 16 ``fakeregfile_128x64`` macros
+     - ``chw_post_input``, ``chw_post_ctx``, ``chw_post_slots``, ``chw_post_mulseq``, ``chw_post_step``, ``chw_post_reader``, ``chw_post_tap``, ``chw_post_writer``, ``chw_post_track``, ``chw_post_lane``, ``chw_post_pool``, ``chw_post_line``
+
+A unit that is laid out by sub-units is signed off through one copy of each sub-unit that it repeats, and the logic of the unit's own module (its FIFOs, lane buffers and selects) is in no build (see ``doc/known_issues.rst``).
+
+Sign-off checks
+---------------
+
+A build passes when all of these hold:
+
+* ``syn/check_pnr.py`` reads the routed layout's reports and finds every net routed with no open wiring, no DRC violation left by the router, and no negative setup or hold slack at the slow (``WC``) and fast (``BC``) corners after extraction. A missing report or a line it cannot parse fails the check.
+* The equivalence checker proves the routed netlist equal to the RTL of the same build. Only a proof passes, and no answer within the time budget fails.
+* ``syn/check_copies.py`` finds the registers of redundant copies apart in the routed netlist of the PE array (every PE hop), the feeders (both chain lanes of every row and column) and the depthwise window stream (both stages of every lane control copy). Other builds hold none of the registers that it names, and the target says so. The copies of the depthwise lanes sit in separate lane instances, which only ``make synth`` checks, on the whole design.
+
+Constraints
+-----------
+
+``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, and the line-buffer builds, which are macros with almost no cells, get a die of five times their area.
+
+The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-output delay of a flip-flop at the slow corner, about 70 ps, and a short wire), because it comes from the SoC's reset synchronizer flip-flop on the same clock and gates the AXI ready and valid, interrupt and error outputs combinationally, so that they are low in every cycle of reset. There are two exceptions. ``i_rad_alert`` is asynchronous and enters through a two-flop synchronizer, so no path from it is timed. The reset is not timed during synthesis, where its fan-out is not yet buffered, and is timed in layout.
+
+Results
+-------
+
+The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Flip-flops
+     - Setup slack WC, BC (ps)
+     - Hold slack WC, BC (ps)
+     - Router DRC violations
+     - Equivalence
+     - Result
+   * - ``chw_ctrl``
+     - 10,830
+     - 2,427
+     - +648.1, +838.1
+     - +31.1, +18.9
+     - 0
+     - proved
+     - met
+   * - ``chw_tileseq``
+     - 23,414
+     - 6,262
+     - +352.1, +464.8
+     - +43.8, +17.0
+     - 0
+     - proved
+     - met
+   * - ``chw_array:4``
+     - 13,575
+     - 1,680
+     - +933.1, +992.3
+     - +58.3, +17.9
+     - 0
+     - proved
+     - met
+   * - ``chw_feed:4``
+     - 37,552
+     - 8,873
+     - +431.4, +486.0
+     - +39.9, +16.6
+     - 0
+     - proved
+     - met
+   * - ``chw_dma_burst``
+     - 743
+     - 123
+     - +512.8, +558.8
+     - +39.9, +20.8
+     - 0
+     - proved
+     - met
+   * - ``chw_dma_rd``
+     - 11,326
+     - 3,099
+     - +405.0, +483.5
+     - +32.2, +18.9
+     - 0
+     - proved
+     - met
+   * - ``chw_dma_lanes``
+     - 23,065
+     - 6,076
+     - +375.8, +469.6
+     - +36.8, +20.5
+     - 0
+     - proved
+     - met
+   * - ``chw_dma_funnel``
+     - 4,458
+     - 577
+     - +442.9, +514.7
+     - +28.9, +20.9
+     - 0
+     - proved
+     - met
+   * - ``chw_dma_wr``
+     - 37,106
+     - 10,310
+     - +404.7, +477.7
+     - +44.4, +19.8
+     - 0
+     - proved
+     - met
+   * - ``chw_spad_bank``
+     - 2,686 and six ``fakeram7_2048x39``
+     - 577
+     - +682.0, +818.6
+     - +61.5, +15.0
+     - 0
+     - proved
+     - met
+   * - ``chw_spad_arb``
+     - 437
+     - 31
+     - +281.8, +447.8
+     - +58.3, +25.4
+     - 0
+     - proved
+     - met
+   * - ``chw_spad_scrub``
+     - 4,489
+     - 895
+     - +753.9, +906.0
+     - +31.4, +19.9
+     - 0
+     - proved
+     - met
+   * - ``chw_spad_init``
+     - 78
+     - 14
+     - +928.6, +1036.7
+     - +48.0, +24.3
+     - 0
+     - proved
+     - met
+   * - ``chw_dw_lane``
+     - 4,525
+     - 495
+     - +749.0, +895.8
+     - +46.8, +19.8
+     - 0
+     - proved
+     - met
+   * - ``chw_dw_fetch``
+     - 33,051
+     - 8,307
+     - +394.8, +479.0
+     - +33.4, +19.2
+     - 0
+     - proved
+     - met
+   * - ``chw_dw_seq``
+     - 23,319
+     - 4,575
+     - +341.8, +450.2
+     - +36.2, +17.9
+     - 0
+     - proved
+     - met
+   * - ``chw_dw_stream``
+     - 3,292
+     - 784
+     - +456.9, +520.5
+     - +25.9, +18.0
+     - 0
+     - proved
+     - met
+   * - ``chw_ram_1r1w:WIDTH=1024,DEPTH=128``
+     - 16 and 16 ``fakeregfile_128x64``
+     - 0
+     - none, none
+     - none, none
+     - 1,415
+     - not run
+     - missed
+   * - ``chw_cmd``
+     - 13,342
+     - 3,094
+     - +264.8, +413.3
+     - +26.8, +20.7
+     - 0
+     - proved
+     - met
+   * - ``chw_layer_ctl``
+     - 8,121
+     - 1,288
+     - +346.5, +468.2
+     - +31.4, +19.6
+     - 0
+     - proved
+     - met
+   * - ``chw_safety``
+     - 15,624
+     - 3,128
+     - +406.1, +483.4
+     - +52.0, +19.0
+     - 0
+     - proved
+     - met
+   * - ``chw_drain:4``
+     - 21,909
+     - 4,640
+     - +741.1, +871.8
+     - +36.4, +18.9
+     - 0
+     - proved
+     - met
+   * - ``chw_post_input``
+     - 9,067
+     - 2,295
+     - +477.3, +528.8
+     - +13.5, +19.0
+     - 0
+     - proved
+     - met
+   * - ``chw_post_ctx``
+     - 3,101
+     - 708
+     - +708.8, +900.4
+     - +25.1, +22.6
+     - 0
+     - proved
+     - met
+   * - ``chw_post_slots``
+     - 192
+     - 18
+     - +428.8, +519.1
+     - +39.7, +23.3
+     - 0
+     - proved
+     - met
+   * - ``chw_post_mulseq``
+     - 546
+     - 86
+     - +853.8, +969.4
+     - +32.1, +18.7
+     - 0
+     - proved
+     - met
+   * - ``chw_post_step``
+     - 1,587
+     - 120
+     - +304.6, +458.6
+     - +47.4, +20.8
+     - 0
+     - proved
+     - met
+   * - ``chw_post_reader``
+     - 33,171
+     - 8,593
+     - +251.5, +396.0
+     - +43.5, +19.6
+     - 0
+     - proved
+     - met
+   * - ``chw_post_tap``
+     - 190
+     - 26
+     - +375.3, +487.6
+     - +29.2, +21.5
+     - 0
+     - proved
+     - met
+   * - ``chw_post_writer``
+     - 6,929
+     - 1,822
+     - +454.8, +518.7
+     - +43.6, +19.8
+     - 0
+     - proved
+     - met
+   * - ``chw_post_track``
+     - 2,271
+     - 424
+     - +732.8, +894.5
+     - +28.9, +21.1
+     - 0
+     - proved
+     - met
+   * - ``chw_post_lane``
+     - 9,327
+     - 945
+     - +487.0, +771.6
+     - +44.3, +19.2
+     - 0
+     - proved
+     - met
+   * - ``chw_post_pool``
+     - 982
+     - 109
+     - +501.9, +561.5
+     - +56.5, +20.4
+     - 0
+     - proved
+     - met
+   * - ``chw_post_line``
+     - 742 and 16 ``fakeregfile_128x64``
+     - 36
+     - none, none
+     - none, none
+     - 846
+     - not run
+     - missed
+
+``syn/check_copies.py`` passed in the same runs on the routed netlists of the PE array at N = 4 (16 of 16 PEs), the feeders at N = 4 (8 of 8 chain-lane pairs) and the depthwise window stream (16 of 16 control copy stages). The two line-buffer builds are listed with their violations in ``doc/known_issues.rst``.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs the top-level smoke test on the synthesized netlist of the top level at N = 4 without the depthwise engine, with the ASAP7 cell models (timing paths and checks off) and the macro models of ``dv/models``. The wrapper ``dv/gls/chw_top.sv`` takes the place of the RTL top and checks that every valid, ready, interrupt and error output is known from the first cycle after reset. The test runs twice, once with the netlist starting from unknown values and once from a random two-state start, and both must pass. The testbench's probes into the RTL hierarchy are left out, so the output and tile monitors see nothing, and the test is checked by its memory comparison and completion records alone. ``dv/gls/run NETLIST OUTDIR TEST SEED`` runs one test alone, and with ``+gates_dump=FILE``, ``+gates_dump_from=CYCLE`` and ``+gates_dump_cycles=COUNT`` behind it dumps the netlist over a window of cycles after reset, to trace unknown values.
