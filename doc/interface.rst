@@ -423,6 +423,11 @@ Offsets are in bytes. Every register is 32 bits wide. Bits not listed read as ze
      - WO
      - 0
      - A write removes the oldest fault record
+   * - 0x06C
+     - ``FAULT_PASS``
+     - RO
+     - 0
+     - Self-test fields of the oldest fault record (fields below), zero in a record of a job tile
    * - 0x080
      - ``CNT_ECC_CORR``
      - RC
@@ -473,6 +478,16 @@ Offsets are in bytes. Every register is 32 bits wide. Bits not listed read as ze
      - RC
      - 0
      - Fault records lost because the fault queue was full
+   * - 0x0A8
+     - ``CNT_REPAIR``
+     - RC
+     - 0
+     - Repair map changes committed by a passing confirm pass
+   * - 0x0AC
+     - ``CNT_MAP_CORR``
+     - RC
+     - 0
+     - Repair map copies corrected because they differed from the other three
    * - 0x0B0
      - ``ECC_ADDR``
      - RO
@@ -538,6 +553,21 @@ Offsets are in bytes. Every register is 32 bits wide. Bits not listed read as ze
      - RW
      - 0x00000804
      - Thresholds of the rate level (fields below)
+   * - 0x110
+     - ``REPAIR_CTRL``
+     - RW
+     - 0
+     - Spare-column repair control (fields below)
+   * - 0x114
+     - ``REPAIR_STATUS``
+     - RO
+     - 0
+     - Spare-column repair status (fields below)
+   * - 0x118
+     - ``REPAIR_FAIL_MAP``
+     - RO
+     - 0
+     - Failing physical pairs of the last pass that ended (fields below)
 
 Access types: RO is read-only, WO is write-only and reads as zero, RW is read-write, W1C clears each bit written as one, and RC is a saturating 32-bit counter that any write clears, whatever its strobes.
 
@@ -564,6 +594,10 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
      - [10]
      -
      - Depthwise engine built
+   * -
+     - [11]
+     -
+     - Spare column pair built (always 1)
    * -
      - [19:16]
      -
@@ -660,6 +694,14 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
      - [5]
      - ``QUEUE_REFUSED``
      - A job push was refused
+   * -
+     - [6]
+     - ``REPAIR_DONE``
+     - A repair map change was committed
+   * -
+     - [7]
+     - ``REPAIR_FAIL``
+     - A confirm pass failed, a change was dropped, the map copies lost their agreement, or the trial part alone failed
    * - ``JOB_PUSH``
      - [15:0]
      -
@@ -708,6 +750,22 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
      - [31:16]
      -
      - Layer id
+   * - ``FAULT_PASS``
+     - [7:0]
+     - ``LAST_JOB``
+     - Id of the last job whose completion record was written before the failed pass started
+   * -
+     - [8]
+     - ``LAST_JOB_VALID``
+     - A completion record had been written since reset when the pass started
+   * -
+     - [20:16]
+     - ``PAIR``
+     - Diagnosed physical pair, the lowest failing pair of the regular part
+   * -
+     - [21]
+     - ``PAIR_VALID``
+     - The regular part failed in at least one pair (clear for a pass that failed only by time-out or by a stray result)
    * - ``ECC_ADDR``
      - [16:0]
      -
@@ -776,6 +834,90 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
      - [15:8]
      -
      - Mismatched tiles in one window that raise the rate level to TRIPLE, 0 to leave the step off
+   * - ``REPAIR_CTRL``
+     - [0]
+     - ``AUTO``
+     - Makes a pending change after a failed pass (see "Spare-column repair")
+   * -
+     - [1]
+     - ``MAP_SKIP``
+     - The software map skips a pair. Stored, and taken only by a write with ``MAP_WRITE`` set.
+   * -
+     - [12:8]
+     - ``MAP_PAIR``
+     - Physical pair that the software map skips, 0 to N/2
+   * -
+     - [16]
+     - ``MAP_WRITE``
+     - Writing 1 makes the map of the same write a pending software change. Reads as 0.
+   * -
+     - [17]
+     - ``CLEAR``
+     - Writing 1 clears ``FAILED``, ``SPARE_BAD`` and ``DROPPED`` of ``REPAIR_STATUS``. Reads as 0.
+   * - ``REPAIR_STATUS``
+     - [0]
+     - ``IN_USE``
+     - The map in use skips a pair
+   * -
+     - [2:1]
+     - ``SOURCE``
+     - Source of the map in use: 0 none, 1 automatic repair, 2 software
+   * -
+     - [3]
+     - ``PENDING``
+     - A change is pending
+   * -
+     - [4]
+     - ``CONFIRMING``
+     - A confirm pass is running
+   * -
+     - [5]
+     - ``SPARE_BAD``
+     - The trial part alone failed; no trial part and no automatic repair until ``CLEAR``
+   * -
+     - [6]
+     - ``FAILED``
+     - A confirm pass failed; no automatic repair until ``CLEAR``
+   * -
+     - [7]
+     - ``DROPPED``
+     - A change or the saved previous map was lost to a parity error
+   * -
+     - [12:8]
+     - ``PAIR``
+     - Physical pair skipped by the map in use
+   * -
+     - [13]
+     - ``PENDING_SKIP``
+     - The pending map skips a pair
+   * -
+     - [15:14]
+     - ``PENDING_SOURCE``
+     - Source of the pending change: 1 automatic repair, 2 software, 3 reload after a map error
+   * -
+     - [20:16]
+     - ``PENDING_PAIR``
+     - Physical pair skipped by the pending map
+   * -
+     - [28:24]
+     - ``TRIAL_PAIR``
+     - Pair skipped by the trial map of the last pass that ran a trial part
+   * -
+     - [29]
+     - ``TRIAL_RAN``
+     - The last pass that ended ran a trial part
+   * -
+     - [30]
+     - ``MAP_ERROR``
+     - The map copies lost their agreement, until the map is loaded again
+   * - ``REPAIR_FAIL_MAP``
+     - [16:0]
+     -
+     - Bit q is set where physical pair q failed in the regular part of the last pass that ended (bits above N/2 read as zero)
+   * -
+     - [31]
+     - ``TRIAL_FAIL``
+     - The trial part of that pass failed
 
 ``MODE_FLOOR`` and ``ALERT_MODE`` hold 0 (PERF), 1 (DUAL) or 2 (TRIPLE). A written 3 is stored as 2. In a build without TRIPLE a written 2 or 3 is stored as 1, and ``ALERT_MODE`` resets to 1.
 
@@ -821,8 +963,11 @@ When every descriptor has finished, or the job is aborted, the command processor
    * - 6
      - ``RANGE_ERROR``
      - A scratchpad access beyond the 768 KiB. The failing address is the scratchpad byte address of the first word found out of range, a multiple of 8 (the lowest bank where several are found in one cycle).
+   * - 7
+     - ``MAP_ERROR``
+     - The repair map copies of the PE array lost their agreement while the job ran (see "Spare-column repair"). The failing address is zero.
 
-Where several abort causes are found in one cycle, the status is taken from the first of these: a failed transfer (``BUS_ERROR``, or ``POISON`` for a store), a poisoned read by a compute layer, a range error, a third failed attempt of a tile (``MISMATCH``), a failed descriptor read and a descriptor error.
+Where several abort causes are found in one cycle, the status is taken from the first of these: a failed transfer (``BUS_ERROR``, or ``POISON`` for a store), a poisoned read by a compute layer, a range error, a third failed attempt of a tile (``MISMATCH``), a map error (``MAP_ERROR``), a failed descriptor read and a descriptor error.
 
 An aborted job ends cleanly: no further descriptor starts, a transfer in progress runs to its end (or, where the transfer itself failed, ends as described for bus errors), outstanding descriptor reads are collected, and tiles already issued finish or are discarded. Scratchpad and memory contents written by an aborted job are undefined. The block then halts (``STATUS.HALTED``) and starts no job until you write ``CTRL.RESUME``, which lets the queue continue with the next job. ``CTRL.FLUSH`` removes every job that has not started, without completion records. Both may be written at any time. Resume on a block that is not halted has no effect.
 
@@ -1419,6 +1564,31 @@ The PE array carries two controls for the self-test, and they are low outside a 
 
 The preload, the clear and the steering of the chain lanes and of the drain checker to the self-test act only while two registers agree: the safety unit's pass-active register and the command processor's grant of the array to the self-test. The command processor grants the array only while no job runs, and takes no job from the queue while the grant is set. An upset of either register alone during a job therefore changes nothing that the job computes, and an upset of either during a pass sends none of the pass's results to the job path. The microarchitecture document names both registers in its section "Safety unit".
 
+Spare-column repair
+~~~~~~~~~~~~~~~~~~~
+
+The PE array is built with N + 2 physical columns: column pairs 0 to N/2 - 1 in their usual place and a spare pair, physical pair N/2, at the right edge. A column pair q is physical columns 2q and 2q + 1. The repair map names at most one physical pair to skip. With the map in use, logical pair p (the columns 2p and 2p + 1 that every mode, tile and result refers to) is computed on physical pair p where p is below the skipped pair, and on physical pair p + 1 otherwise. Without a map, logical pair p is physical pair p and the spare computes nothing. Results, tile counts and timing are the same under every map, so the map is invisible to jobs. The depthwise engine has no spare lanes.
+
+A map changes only between jobs, with no job running and the array, the drain checker and post-processing empty, so no tile is computed under two maps. A change, automatic or written by you, first becomes pending. A pending change holds every tile at TRIPLE (DUAL in a build without TRIPLE), like a floor, and is then tried by a confirm pass. A confirm pass is a self-test pass that runs under the pending map and is scheduled like any requested pass (see "Array self-test"): with the alert level low it starts at the next point with no job running, and jobs queued meanwhile wait for at most that one pass; with the alert level high it waits for a cycle with no job queued or running. The pending map is loaded into the array when the confirm pass takes the array.
+
+* If the confirm pass passes, the map is committed and stays in use. ``CNT_REPAIR`` counts it, ``IRQ_STATUS.REPAIR_DONE`` is set and ``o_err_correctable`` pulses once. Where the change was made automatically after a failed pass, ``MODE_FLOOR`` returns to the value it had before that pass raised it, unless you wrote ``MODE_FLOOR`` in the meantime.
+* If the confirm pass fails, the map in use before it is loaded again before the array is handed back, and the failure is reported like any failed pass (below). ``REPAIR_STATUS.FAILED`` is set and ``IRQ_STATUS.REPAIR_FAIL`` is set. No automatic repair is tried again until you write ``REPAIR_CTRL.CLEAR``. A software change is dropped in the same way.
+* If the confirm pass is abandoned, the map in use before it is loaded again before the array is handed back, and the change stays pending. The pass runs again under the rules for an abandoned pass.
+
+Reset clears the map, the pending change and every repair status bit.
+
+Diagnosis. Every pass that runs to its end judges each physical pair. Each sub-pass gives a result for every logical pair, which is assigned to the physical pair that computed it under the map of that sub-pass. A physical pair fails where any of its results in the pass differs from the reference. ``REPAIR_FAIL_MAP`` shows the failing physical pairs of the last pass that ended, and ``FAULT_PASS.PAIR`` in the fault record of a failed pass gives the diagnosed pair, the lowest failing physical pair. A single faulty register fails its own pair and, where it is an activation register, the pairs to its right on its chain, so the lowest failing pair holds the fault.
+
+Trial part. While no map is in use and ``REPAIR_STATUS.SPARE_BAD`` is clear, a fixed part of every pass (given in the microarchitecture document) runs under a trial map that skips physical pair t and so brings the spare into the logical array. t is 0 after reset and steps by one after every pass that ran a trial part to its end, wrapping from N/2 - 1 to 0. ``REPAIR_STATUS.TRIAL_PAIR`` shows the t of the last pass. The trial part is judged apart from the rest of the pass, which is the regular part. A failure in the trial part alone sets ``REPAIR_STATUS.SPARE_BAD``, pulses ``o_err_correctable`` once and sets ``IRQ_STATUS.REPAIR_FAIL``. It leaves ``MODE_FLOOR`` as it is and counts as a passing pass. While ``SPARE_BAD`` is set, passes run without a trial part and no automatic repair is tried. While a map is in use, and in a confirm pass, the whole pass runs under that map, and its trial part is judged as part of the regular part.
+
+Failed pass. A pass whose regular part fails is reported as a failed pass, whether a repair follows or not: ``o_err_uncorrectable`` pulses, a fault record is written, ``CNT_SELFTEST_FAIL`` counts it and ``MODE_FLOOR`` becomes TRIPLE. Its fault record gives, in ``FAULT_PASS``, the diagnosed pair and the id of the last job whose completion record was written before the pass started, because PERF results computed since the last passing pass may be wrong. Where ``REPAIR_CTRL.AUTO`` is set, no map is in use, no change is pending and ``SPARE_BAD`` and ``FAILED`` are clear, the failed pass makes a pending change that skips the diagnosed pair, marked as automatic in ``REPAIR_STATUS.PENDING_SOURCE``. A failed pass with a map in use, or a failed confirm pass, makes no change.
+
+Software changes. A write with ``REPAIR_CTRL.MAP_WRITE`` set makes the map given by ``MAP_SKIP`` and ``MAP_PAIR`` of the same write a pending software change, which replaces any change that is pending and not in its confirm pass. ``MAP_SKIP`` clear asks for no map. Such a write is refused with SLVERR, and changes nothing, while a confirm pass runs or where ``MAP_SKIP`` is set and ``MAP_PAIR`` is above N/2. A map that skips pair N/2 computes as no map. A running job is not affected by the write, which only takes effect through the confirm pass after the job's completion record. Write ``REPAIR_CTRL.CLEAR`` to clear ``FAILED``, ``SPARE_BAD`` and ``DROPPED``. It does not change the map.
+
+Map copies. The array holds the map in four copies, one for each class of PE by row and column parity, and each multiplexer of a chain is steered by the copy of its class alone. The copies of one output in DUAL and TRIPLE lie in different classes, so an upset of one copy can change at most one copy of any output. Each copy reloads in every cycle from the majority of the four. Where one copy differs from the other three, it is corrected in the next cycle, ``CNT_MAP_CORR`` counts the event, ``o_err_correctable`` pulses once, and every tile that then has operands in the feeders' chain lanes or the array, or whose verdict the drain checker has not yet given, is treated as mismatched in every mode, PERF included, as a tile with a parity error is. Where no three copies agree, ``o_err_uncorrectable`` pulses once, ``IRQ_STATUS.REPAIR_FAIL`` and ``REPAIR_STATUS.MAP_ERROR`` are set, a running job is aborted with status ``MAP_ERROR``, and the map in use before the error becomes a pending change, so that a confirm pass loads it again. The pending map and the saved previous map are held with parity. Where a parity error is found in the pending map, the change is dropped, ``REPAIR_STATUS.DROPPED`` is set, ``IRQ_STATUS.REPAIR_FAIL`` is set and ``o_err_uncorrectable`` pulses once. Where it is found in the saved previous map when that map is to be loaded again, no map is loaded instead, ``FAILED`` and ``DROPPED`` are set, and the same report is made.
+
+Limits. One spare pair repairs one faulty pair. A second faulty pair, a faulty spare, a fault in the drain checker, the feeders or the multiplexers in use, and any fault that the self-test cannot place in one pair stay uncorrectable. They fail the confirm pass or every later pass, with the behaviour of a failed pass.
+
 Fault-rate level
 ~~~~~~~~~~~~~~~~
 
@@ -1478,6 +1648,22 @@ Where requests meet
      - The job waits for the end of the pass, unless the alert level rises first
    * - Failed self-test and a write of ``MODE_FLOOR`` in one cycle
      - ``MODE_FLOOR`` becomes TRIPLE (DUAL in a build without TRIPLE)
+   * - ``REPAIR_CTRL.MAP_WRITE`` while a job runs
+     - The job runs to its end under the map in use. The change is pending from the write, holds the tiles at TRIPLE from the next tile boundary, and its confirm pass runs after the job's completion record.
+   * - ``REPAIR_CTRL.MAP_WRITE`` while a change is pending and its confirm pass has not started
+     - The new change replaces the pending one
+   * - ``REPAIR_CTRL.MAP_WRITE`` while a confirm pass runs
+     - Refused with SLVERR, nothing changes
+   * - ``REPAIR_CTRL.MAP_WRITE`` or ``AUTO`` write in the cycle in which a pass ends
+     - The write takes effect after the pass's outcome, so an automatic change made by that pass is replaced by the software change
+   * - A pending change and a rise of the alert level
+     - A confirm pass that runs is abandoned, the previous map is loaded again, and the change stays pending until a pass can run under the rules for a high alert level
+   * - Reset while a change is pending or a confirm pass runs
+     - The map is cleared, the change is lost and the array computes without a map from the first cycle after reset
+   * - Failed pass, ``AUTO`` set and a map already in use
+     - No change is made. The failure is reported as usual.
+   * - Map copy corrected in the cycle in which a tile's verdict is given
+     - The tile is treated as mismatched
    * - Mismatched tile in the last cycle of a fault-rate window
      - Counted in that window
    * - Two scratchpad accesses to one word

@@ -117,7 +117,8 @@ package chw_pkg;
     STATUS_DESC_ERROR  = 4'd3,
     STATUS_MISMATCH    = 4'd4,
     STATUS_SELFTEST    = 4'd5,
-    STATUS_RANGE_ERROR = 4'd6
+    STATUS_RANGE_ERROR = 4'd6,
+    STATUS_MAP_ERROR   = 4'd7
   } status_e;
 
   // Scratchpad lane request and response
@@ -303,6 +304,16 @@ package chw_pkg;
     logic [4:0]            col;
     logic [5:0]            extra;
   } fault_event_t;
+
+  // Spare column pair and repair map
+  localparam int SPARE_PAIRS = 1;
+  localparam int MAP_PAIR_W = 5;
+  localparam int PHYS_PAIRS_MAX = ARRAY_DIM / 2 + SPARE_PAIRS;
+
+  typedef struct packed {
+    logic              skip;
+    logic [MAP_PAIR_W-1:0] pair;
+  } repair_map_t;
 
   // Return the higher of two modes
   function automatic mode_e mode_max(input mode_e a, input mode_e b);

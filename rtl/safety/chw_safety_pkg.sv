@@ -60,6 +60,58 @@ package chw_safety_pkg;
     logic                    done;
   } selftest_status_t;
 
+  // Repair control from the registers, write and clear as one-cycle pulses
+  typedef struct packed {
+    logic        auto_en;
+    logic        write;
+    repair_map_t map;
+    logic        clear;
+  } repair_cfg_t;
+
+  typedef enum logic [1:0] {
+    REPAIR_SRC_NONE   = 2'd0,
+    REPAIR_SRC_AUTO   = 2'd1,
+    REPAIR_SRC_SW     = 2'd2,
+    REPAIR_SRC_RELOAD = 2'd3
+  } repair_src_e;
+
+  // Repair state shown in REPAIR_STATUS and REPAIR_FAIL_MAP
+  typedef struct packed {
+    logic                      map_error;
+    logic                      trial_ran;
+    logic [MAP_PAIR_W-1:0]         trial_pair;
+    logic [MAP_PAIR_W-1:0]         pending_pair;
+    repair_src_e               pending_source;
+    logic                      pending_skip;
+    logic [MAP_PAIR_W-1:0]         pair;
+    logic                      dropped;
+    logic                      failed;
+    logic                      spare_bad;
+    logic                      confirming;
+    logic                      pending;
+    repair_src_e               source;
+    logic                      in_use;
+    logic                      trial_fail;
+    logic [PHYS_PAIRS_MAX-1:0] fail_map;
+  } repair_status_t;
+
+  // Repair events, one-cycle pulses
+  typedef struct packed {
+    logic commit;
+    logic commit_auto;
+    logic fail;
+    logic correctable;
+    logic uncorrectable;
+  } repair_event_t;
+
+  // Self-test fields of the fault record of a failed pass
+  typedef struct packed {
+    logic                last_job_valid;
+    logic [JOB_ID_W-1:0] last_job;
+    logic                pair_valid;
+    logic [MAP_PAIR_W-1:0]   pair;
+  } pass_report_t;
+
   // One unskewed operand of the pass, kept for the skew of later rows and columns
   typedef struct packed {
     logic                      live;
