@@ -1001,12 +1001,29 @@ bind chw_spad chw_tb_scrub_probe u_tb_scrub_probe (
     .i_sweep(o_scrub_sweep)
 );
 
-// Stuck-at faults held on a PE accumulator bit or a drain lane bit
+// Stuck-at faults held on a PE register bit or a drain lane bit
 package chw_tb_stuck_pkg;
+  typedef enum int {
+    STUCK_ACT   = 0,
+    STUCK_WGT   = 1,
+    STUCK_PROD  = 2,
+    STUCK_ACC   = 3,
+    STUCK_DRAIN = 4
+  } stuck_site_e;
+
+  // The PE is named by its row and physical column. A second PE fault can be held at once.
   int pe_row = -1;
   int pe_col = -1;
   int pe_bit;
   bit pe_value;
+  stuck_site_e pe_site = STUCK_ACC;
+  int pe2_row = -1;
+  int pe2_col = -1;
+  int pe2_bit;
+  bit pe2_value;
+  stuck_site_e pe2_site = STUCK_ACC;
+  int pe_probes;
+  int pe_cols;
   int lane_col = -1;
   int lane_parity;
   int lane_bit;
@@ -1020,20 +1037,52 @@ module chw_tb_pe_stuck (
   int row;
   int col;
   logic [31:0] value;
+  logic [15:0] value16;
+  logic [7:0] value8;
 
+  // Register this instance and the widest physical column seen
   initial begin
     row = chw_tb_pe_pkg::index_after($sformatf("%m"), "g_row[");
     col = chw_tb_pe_pkg::index_after($sformatf("%m"), "g_col[");
+    pe_probes++;
+    if (col + 1 > pe_cols) pe_cols = col + 1;
   end
 
   // Deposit the stuck bit after every rising edge, so that every edge samples it
   always @(negedge i_clk) begin
-    if (row == pe_row && col == pe_col) begin
-      value = chw_pe.acc_r;
-      value[pe_bit] = pe_value;
-      `CHW_TB_DEPOSIT(chw_pe.acc_r, value)
-    end
+    if (row == pe_row && col == pe_col) hold(pe_site, pe_bit, pe_value);
+    if (row == pe2_row && col == pe2_col) hold(pe2_site, pe2_bit, pe2_value);
   end
+
+  task automatic hold(stuck_site_e site, int bit_index, bit bit_value);
+    case (site)
+      STUCK_ACT: begin
+        value8 = chw_pe.u_act_hop.q_r;
+        value8[bit_index%8] = bit_value;
+        `CHW_TB_DEPOSIT(chw_pe.u_act_hop.q_r, value8)
+      end
+      STUCK_WGT: begin
+        value8 = chw_pe.u_wgt_hop.q_r;
+        value8[bit_index%8] = bit_value;
+        `CHW_TB_DEPOSIT(chw_pe.u_wgt_hop.q_r, value8)
+      end
+      STUCK_PROD: begin
+        value16 = chw_pe.prod_r;
+        value16[bit_index%16] = bit_value;
+        `CHW_TB_DEPOSIT(chw_pe.prod_r, value16)
+      end
+      STUCK_DRAIN: begin
+        value = chw_pe.drain_data_r;
+        value[bit_index%32] = bit_value;
+        `CHW_TB_DEPOSIT(chw_pe.drain_data_r, value)
+      end
+      default: begin
+        value = chw_pe.acc_r;
+        value[bit_index%32] = bit_value;
+        `CHW_TB_DEPOSIT(chw_pe.acc_r, value)
+      end
+    endcase
+  endtask
 endmodule
 
 bind chw_pe chw_tb_pe_stuck u_tb_pe_stuck (.i_clk(i_clk));

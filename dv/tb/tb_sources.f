@@ -1,6 +1,7 @@
 +incdir+dv/tb
 +incdir+dv/tests
 dv/model/chw_model_pkg.sv
+dv/model/chw_repair_model_pkg.sv
 dv/tb/chw_tb_if.sv
 dv/tb/chw_tb_ram_probe.sv
 dv/formal/chw_fv_pkg.sv

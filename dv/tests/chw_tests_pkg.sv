@@ -2,6 +2,7 @@
 
 package chw_tests_pkg;
   import chw_model_pkg::*;
+  import chw_repair_model_pkg::*;
   import chw_tb_pkg::*;
   import chw_tb_probe_pkg::*;
 
@@ -2432,6 +2433,7 @@ package chw_tests_pkg;
   `include "chw_tests_overlap.svh"
   `include "chw_tests_boundary.svh"
   `include "chw_tests_safety.svh"
+  `include "chw_tests_repair.svh"
   `include "chw_tests_soak.svh"
   `include "chw_tests_switch.svh"
   `include "chw_tests_ecc.svh"
@@ -2596,6 +2598,8 @@ package chw_tests_pkg;
         t = create_ecc(name, env);
         if (t != null) return t;
         t = create_queue(name, env);
+        if (t != null) return t;
+        t = create_repair(name, env);
         if (t != null) return t;
         return create_safety(name, env);
       end
