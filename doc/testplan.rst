@@ -17,6 +17,9 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
    * - Reference model
      - ``dv/model/chw_model_pkg.sv``
      - Scratchpad and memory images, 3-D strided ``LOAD`` and ``STORE``, convolution in INT8 and INT4, depthwise convolution, post-processing, pooling, output placement, descriptor validation, the build options, and the replays, escalations and fault records of failed attempts, with their order across two layers in flight
+   * - Repair model
+     - ``dv/model/chw_repair_model_pkg.sv``
+     - Spare-column repair: the failing physical pairs of a pass under a map and a set of held faults, the diagnosis, the repair decision and the repair registers after each pass
    * - AXI4 memory model
      - ``dv/tb/chw_axi_mem.svh``
      - Random latency and backpressure on every channel, SLVERR and DECERR injection by address range, protocol checks
@@ -75,7 +78,7 @@ A second probe, bound into ``chw_top`` with the depthwise monitor, flips one bit
 
 A third probe, bound into every ``chw_keep_reg``, flips one bit of the register's ``q_r`` by its instance path below ``chw_top``. The mode tests use it on the feeder's chain and skew registers, ``dw_stream_flip`` on the step control copies of the depthwise stream, and the self-test control tests on the three registers that hand the array to the self-test (see "Safety unit" in ``doc/microarchitecture.rst``): the pass-active register ``u_safety.u_active``, the grant ``u_cmd.u_st_grant`` and the clear source ``u_safety.u_clear``. A test fails where a named register has no probe or more than one.
 
-A probe bound into ``chw_top`` deposits another mode in the feeder's route mode register (``u_feed.op_mode_r``) at a chosen operand, for ``feed_mode_flip``. Two further probes hold a stuck-at bit on a PE accumulator or on a drain lane into the drain checker by depositing it after every rising edge, for ``selftest_stuck``.
+A probe bound into ``chw_top`` deposits another mode in the feeder's route mode register (``u_feed.op_mode_r``) at a chosen operand, for ``feed_mode_flip``. Two further probes hold a stuck-at bit on a PE register or on a drain lane into the drain checker by depositing it after every rising edge, for ``selftest_stuck`` and the repair tests (see "Spare-column repair" below).
 
 ``fault_inject``, ``fault_campaign``, ``feed_mode_flip``, ``dw_fault_inject`` and ``dw_fault_campaign`` hold the fault-rate level off (``FAULT_WINDOW`` 0), so that every DUAL flip is compared and none is voted after the level has raised the layer to TRIPLE.
 
@@ -350,6 +353,80 @@ Self-test, fault rate and scrub
      - Sweeps at an interval of 4 idle (at least 6,144 x 4 cycles) and under heavy traffic (up to 16 jobs of a layer with a concurrent ``LOAD``, until two sweeps have ended), which must end within 6,144 x max(I, 43) cycles, no sweep with ``SCRUB_INTERVAL`` at 0, sweeps at ``SCRUB_INTERVAL_ALERT`` while the alert is high, and none after it falls.
 
 The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, the 32 operands of the clear tile included, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. The clear tile gives no pixel and no verdict in a fault-free pass, and the model empties its checker at the clear step. It computes the pass for each of the four builds of ``ENABLE_TRIPLE`` and ``ENABLE_INT4``, and it fails where a build without TRIPLE would give sub-passes 0 to 2 other signatures than the build with TRIPLE and the same operand formats, so the package's two parameters serve all four builds. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires. In the model's fault-free pass every tile of sub-passes 2 and 5 mismatches, the last tile of each in row 0 and column 0 with 15 further mismatches, so those two signatures hold only fault words.
+
+Spare-column repair
+~~~~~~~~~~~~~~~~~~~
+
+The repair tests hold permanent stuck-at faults and follow each self-test pass with the repair model of ``dv/model/chw_repair_model_pkg.sv``. The model is written from the interface specification's "Spare-column repair" and "Array self-test" sections and the register tables alone. It takes the map in use, the pending change and the faults, and gives for each pass the failing physical pairs of its regular part and of its trial part, the diagnosed pair, the repair decision (a new automatic change, commit, revert, the spare marked bad, or no change), and the values that ``REPAIR_STATUS``, ``REPAIR_FAIL_MAP``, ``FAULT_PASS``, ``CNT_REPAIR``, ``CNT_SELFTEST_FAIL``, ``IRQ_STATUS`` bits 2, 6 and 7, ``MODE_FLOOR`` and the error outputs must then show. For a job it gives the tile mode (the floor, or TRIPLE while a change is pending) and what the specification promises where a fault is still in use: exact outputs in DUAL through replay and in TRIPLE through the vote, and nothing in PERF. Where no fault is in use the outputs are those of the layer model, and the output monitor checks every byte and that each output is written once.
+
+The model places faults by these rules. A fault in a PE fails the physical pair of its column where that pair computes under the map of the part. An activation fault also fails every pair in use to its right on the same chain, through the bypass of a skipped pair. A fault at the drain checker's input lane fails the physical pair that computes its logical pair. A skipped pair, and the spare while no map is in use, fail nothing. The model assumes that a pass detects every fault that the tests hold. The tests therefore put their faults in PEs that compute in every mode, on bits of values that change often, and a fault that a pass misses shows as a failed check of the first pass.
+
+The PE stuck-at probe deposits a held bit after every rising clock edge into one or two PEs, named by row and physical column 0 to N + 1 from the path ``u_array.g_row[i].g_col[j].u_pe``. It holds the activation hop, the weight hop, the product, the accumulator or the drain register (``drain_data_r``, the PE's shadow and drain stage). The shadow case holds the drain register of row N - 2, which carries that PE's own result only, and the drain case holds the one of row 0, which carries every result of the even rows of its column. A held fault stops the top-level tile checkers until the next reset, as a flip does. Before the first pass each test checks ``CAPS`` bit 11 and that the probes see N x (N + 2) PEs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - ``repair_pe``
+     - For each register class named by ``+sites`` (activation, weight, product, accumulator, shadow and drain) and each pair named by ``+pairs`` (0, N/4 and N/2 - 1), from reset with ``REPAIR_CTRL.AUTO`` set: a held fault and one pass request. The pass must fail with one ``o_err_uncorrectable`` pulse, one fault record of layer 0xFFFF whose ``FAULT_PASS`` names the pair, ``REPAIR_FAIL_MAP`` as the model gives it and a pending automatic change. The confirm pass must follow at once and commit the map, with one ``o_err_correctable`` pulse, ``CNT_REPAIR`` 1, ``IRQ_STATUS.REPAIR_DONE`` and ``MODE_FLOOR`` back at 0. PERF, DUAL, TRIPLE, INT4 and depthwise jobs of 32 channels over 64 pixels then run with the fault still held, in their own modes and with the model's outputs. ``top/repair_pe_act`` to ``top/repair_pe_drain`` run one class each, ``top/repair_pe_short`` the activation class in pair N/4, and ``top/repair_pe_n8`` and ``top/repair_pe_n4`` the reduced arrays.
+   * - ``repair_spare``
+     - An accumulator fault in the spare pair with ``AUTO`` set. The first pass must run its trial part under trial pair 0, fail there alone and count as a passing pass: ``REPAIR_STATUS.SPARE_BAD``, ``REPAIR_FAIL_MAP`` bit 31, ``IRQ_STATUS.REPAIR_FAIL``, one ``o_err_correctable`` pulse, no uncorrectable pulse, no fault record and ``MODE_FLOOR`` unchanged. The second pass must run no trial part and pass, and PERF and DUAL jobs must run in their own modes. After ``REPAIR_CTRL.CLEAR`` the next pass must run a trial part under trial pair 1 and mark the spare again.
+   * - ``repair_spare_pair``
+     - The spare fault together with a weight fault in pair N/4. The pass must fail and make an automatic change, and the confirm pass must fail on the spare, restore no map, set ``FAILED`` and ``IRQ_STATUS.REPAIR_FAIL`` and keep the TRIPLE floor, with an uncorrectable pulse and a fault record for each failed pass. A later failed pass must make no change, and a job must then run in TRIPLE with the model's outputs.
+   * - ``repair_two_pairs``
+     - A product fault in pair 0 and an accumulator fault in pair N/2 - 1. The candidate must skip pair 0, and the confirm pass must fail on pair N/2 - 1 and revert the map.
+   * - ``repair_voter``
+     - A stuck bit on the drain checker's input lane of logical pair N/4. The confirm pass must fail on the physical pair that then computes that logical pair and revert the map. A further pass must make no change while ``FAILED`` is set, and after ``CLEAR`` a failed pass must try the repair again. With the fault removed, ``CLEAR`` and ``MODE_FLOOR`` written 0, a pass must be clean and a PERF job must run in PERF.
+   * - ``repair_perf_job``
+     - A PERF job, then the same layer again with an accumulator fault in pair N/4 held from one tile time into it. The job's outputs are not checked. The pass after it must fail with the uncorrectable pulse before the corrected pulse of the commit, and its ``FAULT_PASS`` must name the second job as the last completed one. The jobs of ``repair_pe`` then follow.
+   * - ``repair_trial_rotate``
+     - An activation fault in pair 3 (pair N/2 - 1 at N = 4) with ``AUTO`` clear, over up to six passes with ``MODE_FLOOR`` written 0 before each. Every pass must fail with pair 3 diagnosed, its trial part under trial pair 0, 1, 2 and onwards, and the spare never marked bad, including the pass whose trial map skips pair 3 and passes. With ``AUTO`` then set, the next failed pass must lead to a committed repair, and the jobs of ``repair_pe`` follow. ``top/repair_trial_rotate_n8`` runs it at N = 8.
+
+After each pass the tests read ``REPAIR_FAIL_MAP``, ``SELFTEST_STATUS`` and ``REPAIR_STATUS`` while any confirm pass runs, so ``REPAIR_STATUS.CONFIRMING`` and the map in use are compared only once the passes have ended. ``PAIR`` is compared only while a map is in use, the pending fields only while a change is pending, and ``FAULT_PASS.LAST_JOB`` only where ``LAST_JOB_VALID`` is set, because the specification gives them no value otherwise.
+
+Each test counts the cover points below for a pass whose register checks all passed, prints the counts, and fails where a point that it aims at was not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 45 20
+
+   * - Cover point
+     - Pass outcome
+     - Aimed at by
+   * - ``c_repair_pass_fail``
+     - A regular pass fails
+     - ``repair_pe``
+   * - ``c_repair_auto_change``
+     - A failed pass makes an automatic change
+     - ``repair_pe``, ``repair_two_pairs``, ``repair_voter``
+   * - ``c_repair_commit``
+     - A confirm pass commits its map
+     - ``repair_pe``, ``repair_perf_job``, ``repair_trial_rotate``
+   * - ``c_repair_confirm_fail``
+     - A confirm pass fails and the map is reverted
+     - ``repair_spare_pair``, ``repair_two_pairs``, ``repair_voter``
+   * - ``c_repair_no_change``
+     - A failed pass makes no change
+     - ``repair_spare_pair``, ``repair_voter``
+   * - ``c_repair_spare_bad``
+     - The trial part alone fails
+     - ``repair_spare``
+   * - ``c_repair_no_trial``
+     - A regular pass runs without a trial part
+     - ``repair_spare``
+   * - ``c_repair_trial_skips_fault``
+     - A failed pass whose trial part passes
+     - ``repair_trial_rotate``
+   * - ``c_repair_trial_fail_with_regular``
+     - A failed pass whose trial part fails too
+     - ``repair_spare_pair``, ``repair_trial_rotate``
+   * - ``c_repair_last_job``
+     - A failed pass with ``FAULT_PASS.LAST_JOB_VALID`` set
+     - ``repair_perf_job``
+
+The specification defines the self-test's patterns and signatures for N = 32 only, so the forms at N = 4 and N = 8 pass only where the design's expected values hold at those sizes.
 
 Soak
 ~~~~
@@ -631,6 +708,8 @@ Every test except the shards of ``make fault_campaign`` stands in ``dv/tests.lis
      - ``top/reset_mid``, ``top/mode_reset_r1``
    * - ``top/selftest_smoke``, ``top/selftest_jobs``, ``top/selftest_stuck``, ``top/selftest_periodic``, ``top/selftest_alert_periodic``, ``top/selftest_push_start``
      - ``top/selftest_clean``, ``top/selftest_abandon``, ``unit/safety``
+   * - ``top/repair_pe_act``, ``top/repair_pe_wgt``, ``top/repair_pe_prod``, ``top/repair_pe_acc``, ``top/repair_pe_shadow``, ``top/repair_pe_drain``, ``top/repair_pe_n8``, ``top/repair_pe_n4``, ``top/repair_spare_pair``, ``top/repair_two_pairs``, ``top/repair_voter``, ``top/repair_trial_rotate``, ``top/repair_trial_rotate_n8``
+     - ``top/repair_pe_short``, ``top/repair_spare``, ``top/repair_perf_job``
    * - ``top/scrub_correct``, ``top/scrub_partial``, ``top/scrub_sweep``
      - ``top/scrub_double``, ``unit/spad``
    * - ``min/random_layers``, ``min/modes``, ``min/xfer_int4``, ``min/int4_out``, ``min/err_load``

@@ -1024,6 +1024,10 @@ package chw_tb_stuck_pkg;
   stuck_site_e pe2_site = STUCK_ACC;
   int pe_probes;
   int pe_cols;
+
+  // Set by a test whose held faults change operand bytes or results on purpose, which stops the
+  // top-level tile checkers until the next reset
+  bit disturbing;
   int lane_col = -1;
   int lane_parity;
   int lane_bit;

@@ -24,6 +24,9 @@ class chw_repair_test extends chw_guard_test;
   bit has_dw;
   bit auto_en;
 
+  // Repair outcomes seen with every register check of their pass passing, by cover point name
+  int hits[string];
+
   // Error output pulses with their cycles, kept while watching is set
   bit watching;
   longint unsigned corr_cycles[$];
@@ -62,6 +65,7 @@ class chw_repair_test extends chw_guard_test;
   function void hold(chw_stuck_fault f);
     chw_tb_stuck_pkg::stuck_site_e site;
     faults.push_back(f);
+    chw_tb_stuck_pkg::disturbing = 1;
     chw_log::note($sformatf("%s: holding %s", name, f.describe()));
     if (f.site == SITE_VOTER) begin
       chw_tb_stuck_pkg::lane_col = f.col;
@@ -96,6 +100,7 @@ class chw_repair_test extends chw_guard_test;
     chw_tb_stuck_pkg::pe_row   = -1;
     chw_tb_stuck_pkg::pe2_row  = -1;
     chw_tb_stuck_pkg::lane_col = -1;
+    chw_tb_stuck_pkg::disturbing = 0;
     faults.delete();
   endfunction
 
@@ -214,6 +219,8 @@ class chw_repair_test extends chw_guard_test;
     env.axil.wr(REG_SELFTEST_CTRL, 32'h1);
     do begin
       chw_pass_outcome o;
+      int failed_before;
+      failed_before = chw_log::failed;
       wait_pass_end(passes, tag, ok);
       if (!ok) return;
       passes++;
@@ -241,6 +248,7 @@ class chw_repair_test extends chw_guard_test;
                      rmodel.passes
                      ));
       check_status($sformatf("%s after pass %0d", tag, rmodel.passes), 0);
+      if (chw_log::failed == failed_before) cover_outcome(o);
     end while (rmodel.pass_due());
     env.cycles(16);
     chw_log::check(chw_tb_mode_pkg::st_passes - first == outs.size(), $sformatf(
@@ -250,6 +258,33 @@ class chw_repair_test extends chw_guard_test;
                    outs.size()
                    ));
   endtask
+
+  // Count the cover points that a pass outcome hits
+  function void cover_outcome(chw_pass_outcome o);
+    string names[$];
+    if (o.failed && !o.confirm) names.push_back("c_repair_pass_fail");
+    if (o.change_made) names.push_back("c_repair_auto_change");
+    if (o.failed && !o.confirm && !o.change_made) names.push_back("c_repair_no_change");
+    if (o.committed) names.push_back("c_repair_commit");
+    if (o.reverted) names.push_back("c_repair_confirm_fail");
+    if (o.spare_marked) names.push_back("c_repair_spare_bad");
+    if (o.trial_ran && o.failed && !o.trial_fail) names.push_back("c_repair_trial_skips_fault");
+    if (o.trial_ran && o.failed && o.trial_fail)
+      names.push_back("c_repair_trial_fail_with_regular");
+    if (!o.trial_ran && !o.confirm) names.push_back("c_repair_no_trial");
+    if (o.failed && o.fault_pass[8]) names.push_back("c_repair_last_job");
+    foreach (names[i]) hits[names[i]] = hits.exists(names[i]) ? hits[names[i]] + 1 : 1;
+  endfunction
+
+  // Print the cover points hit, and fail where one that the test aims at was not
+  function void report_cover(string aims[$]);
+    string line;
+    line = "";
+    foreach (hits[point]) line = {line, $sformatf(" %s %0d", point, hits[point])};
+    chw_log::note($sformatf("%s: repair cover points hit:%s", name, line));
+    foreach (aims[i])
+    chw_log::check(hits.exists(aims[i]), $sformatf("%s: cover point %s not hit", name, aims[i]));
+  endfunction
 
   // Check what a pass sequence leaves: status, counters, interrupts, floor, pulses and records
   task check_reports(string tag, chw_pass_outcome outs[$]);
@@ -449,6 +484,7 @@ class test_repair_pe extends chw_repair_test;
         $display("repair_pe: case %s in pair %0d", site_name(sites[k]), pairs[p]);
         run_case(sites[k], pairs[p]);
       end
+    report_cover('{"c_repair_pass_fail", "c_repair_auto_change", "c_repair_commit"});
   endtask
 endclass
 
@@ -490,6 +526,7 @@ class test_repair_spare extends chw_repair_test;
     pass_and_check("repair_spare pass after CLEAR", outs);
     chw_log::check(outs.size() == 1 && outs[0].trial_pair == 1 && outs[0].spare_marked,
                    "repair_spare: the model does not mark the spare again under trial pair 1");
+    report_cover('{"c_repair_spare_bad", "c_repair_no_trial"});
   endtask
 endclass
 
@@ -523,6 +560,8 @@ class test_repair_spare_pair extends chw_repair_test;
     // Jobs run at the TRIPLE floor, which masks the fault
     l = plain_layer(3, 3, 0, 8, 8, 16, 32, 0, 2, 1, 1, 1, 1);
     job(l, 0, "repair_spare_pair job at the floor");
+    report_cover('{"c_repair_confirm_fail", "c_repair_no_change", "c_repair_trial_fail_with_regular"
+                 });
   endtask
 endclass
 
@@ -547,6 +586,7 @@ class test_repair_two_pairs extends chw_repair_test;
                    "repair_two_pairs: the model repairs");
     l = plain_layer(3, 3, 0, 8, 8, 16, 32, 0, 2, 1, 1, 1, 1);
     job(l, 0, "repair_two_pairs job at the floor");
+    report_cover('{"c_repair_auto_change", "c_repair_confirm_fail"});
   endtask
 endclass
 
@@ -590,6 +630,7 @@ class test_repair_voter extends chw_repair_test;
     pass_and_check("repair_voter without the fault", outs);
     l = plain_layer(3, 3, 0, 8, 8, 16, 32, 0, 2, 1, 1, 1, 1);
     job(l, 0, "repair_voter PERF job");
+    report_cover('{"c_repair_auto_change", "c_repair_confirm_fail", "c_repair_no_change"});
   endtask
 endclass
 
@@ -645,6 +686,7 @@ class test_repair_perf_job extends chw_repair_test;
         corr_cycles.size() > 0 ? corr_cycles[0] : 0
         ));
     jobs_after("repair_perf_job");
+    report_cover('{"c_repair_last_job", "c_repair_commit"});
   endtask
 endclass
 
@@ -687,6 +729,8 @@ class test_repair_trial_rotate extends chw_repair_test;
     chw_log::check(outs.size() == 2 && outs[1].committed,
                    "repair_trial_rotate: the model does not repair");
     jobs_after("repair_trial_rotate");
+    report_cover('{"c_repair_trial_skips_fault", "c_repair_trial_fail_with_regular",
+                 "c_repair_commit"});
   endtask
 endclass
 
