@@ -97,8 +97,8 @@ class chw_repair_test extends chw_guard_test;
   endfunction
 
   function void clear_faults();
-    chw_tb_stuck_pkg::pe_row   = -1;
-    chw_tb_stuck_pkg::pe2_row  = -1;
+    chw_tb_stuck_pkg::pe_row = -1;
+    chw_tb_stuck_pkg::pe2_row = -1;
     chw_tb_stuck_pkg::lane_col = -1;
     chw_tb_stuck_pkg::disturbing = 0;
     faults.delete();
@@ -377,15 +377,29 @@ class chw_repair_test extends chw_guard_test;
     job_promise_e promise;
     chw_job j;
     int mode;
+    int prior[5];
+    int later[5];
     l.min_mode = 2'(min_mode);
     mode = rmodel.job_mode(env.model.min_mode_taken(min_mode));
     promise = rmodel.job_promise(mode, faults);
 
     // Leave unchecked the outputs of a PERF job that computes on a faulty register
+    read_counters(prior);
     chw_tb_mon_pkg::measuring = promise == JOB_UNSPECIFIED;
     j = env.layer_job(l, tag);
     env.run_job(j);
     chw_tb_mon_pkg::measuring = 0;
+    read_counters(later);
+
+    // With no fault in use no copy may differ, so a vote cannot hide a fault that the map should
+    // have left out
+    if (promise == JOB_EXACT)
+      chw_log::check(later == prior, $sformatf(
+                     "%s: mismatch, vote, replay, escalation and uncorrectable counts moved from %p to %p",
+                     tag,
+                     prior,
+                     later
+                     ));
     if (promise == JOB_UNSPECIFIED) env.forget_job(j);
     else env.check_memory(tag);
     if (j.done) rmodel.job_completed(int'(j.id));
