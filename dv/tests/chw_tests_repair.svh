@@ -239,14 +239,17 @@ class chw_repair_test extends chw_guard_test;
                      rmodel.repair_fail_map()
                      ));
       env.axil.rd(REG_SELFTEST_STATUS, v);
-      chw_log::check(v[0] == 1'b1 && v[1] == o.failed && int'(v[15:8]) == rmodel.passes, $sformatf(
-                     "%s: SELFTEST_STATUS 0x%08h after pass %0d, expected DONE, FAIL %0d and %0d passes",
-                     tag,
-                     v,
-                     rmodel.passes,
-                     o.failed,
-                     rmodel.passes
-                     ));
+      chw_log::check(
+          v[0] == 1'b1 && v[1] == o.failed && v[3] == 1'b0 && v[7] == 1'b0 &&
+                     int'(v[15:8]) == rmodel.passes,
+          $sformatf(
+          "%s: SELFTEST_STATUS 0x%08h after pass %0d, expected DONE, FAIL %0d, no TIMEOUT or ABANDONED and %0d passes",
+          tag,
+          v,
+          rmodel.passes,
+          o.failed,
+          rmodel.passes
+          ));
       check_status($sformatf("%s after pass %0d", tag, rmodel.passes), 0);
       if (chw_log::failed == failed_before) cover_outcome(o);
     end while (rmodel.pass_due());
