@@ -58,6 +58,10 @@ module chw_drain_hold
   // Column pair g writes row step k in cycle 2k + g of its tile, so pairs 2b and 2b + 1 write the
   // same word in consecutive cycles and never together. The write mask keeps the other pair's
   // half. Pairs of one parity write different row steps in one cycle and need RAMs of their own.
+  // Take the address of pair 2b for both writes. The fill holds each address for the cycle after
+  // its write and tiles come at least N cycles apart, so pair 2b still shows row step k when pair
+  // 2b + 1 writes it. A select between the two addresses could glitch on the macro's address pins,
+  // which the equivalence checker refuses.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     localparam int EVEN = 2 * b;
     localparam int ODD = 2 * b + 1;
@@ -69,7 +73,7 @@ module chw_drain_hold
     logic [BANK_W-1:0] rdata;
 
     assign we    = i_wr_en[EVEN] || i_wr_en[ODD];
-    assign waddr = i_wr_en[EVEN] ? i_wr_addr[EVEN] : i_wr_addr[ODD];
+    assign waddr = i_wr_addr[EVEN];
     assign wmask = {{(BANK_W / 2) {i_wr_en[ODD]}}, {(BANK_W / 2) {i_wr_en[EVEN]}}};
     assign wdata = wr_code[b*BANK_COLS+:BANK_COLS];
 
@@ -119,6 +123,10 @@ module chw_drain_hold
     a_pairs_apart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_en[2*b] && i_wr_en[2*b+1]))
     else $error("both column pairs of a hold buffer RAM written in one cycle");
+    a_pairs_one_address :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_en[2*b+1] |-> (i_wr_addr[2*b+1] == i_wr_addr[2*b]))
+    else $error("column pairs of a hold buffer RAM write one row step at two addresses");
   end
 `endif
 
