@@ -40,6 +40,14 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 
+# Let hold repair of the hold buffer add more buffers than the stock cap. Its write ports drive
+# macro pins with 50 ps of hold time directly, 2,309 endpoints missed hold before repair, and at
+# the cap of 20 % of the cells repair stopped with hold at -26.3 ps at WC.
+ifeq ($(PNR_TOP),chw_drain_hold)
+export HOLD_BUFFER_PERCENT  = 50
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
+endif
+
 # Set the port budgets' clock to the tree's insertion delay once the tree is built. Repair waits
 # for global routing, because a repair right behind the tree would still see the ideal port clock
 # and pad every input and reset path for hold.
