@@ -122,11 +122,12 @@ Timing and layout
 ~~~~~~~~~~~~~~~~~
 
 * The layout is signed off unit by unit. The wiring between the units, the logic of ``chw_top`` itself and the logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, lane fan-out) are laid out in no build, and a repeated sub-unit is laid out once.
-* The PE array, the feeders and the drain checker are laid out at N = 4 only. The full-size design is timed only before placement, by a synthesis report that takes the clock as ideal and each wire by its fan-out.
+* The PE array, the feeders and the drain checker are laid out at N = 4 only, apart from the drain checker's hold buffer, which is laid out at full size (``chw_drain_hold``). The full-size design is timed only before placement, by a synthesis report that takes the clock as ideal and each wire by its fan-out.
 * Synthesis builds the same RTL differently from run to run, and the margin of one cone in post-processing has moved by more than 230 ps between two ``make synth`` runs, so the margin of one run is not a bound.
 * Every unit is laid out with the same port budgets (500 ps and 50 ps), which are not derived from its neighbours. Synthesized alone under them, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps) and the depthwise engine one endpoint (a span extent register of the sequencer, +166.3 ps), though none of these is under 167 ps in the whole design (``make synth SYNTH_TOP=UNIT`` and ``make synth``).
 * The port clocks of ``syn/chw_top.sdc`` take the midpoint of each unit's own clock tree as the latency that the SoC delivers, and outputs take the fast-corner latency for both checks. Output setup at WC is therefore pessimistic by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4).
 * The stock flow repairs hold at global routing and not after detailed routing, so the final extraction can take hold slack back.
+* Hold repair of ``chw_drain_hold`` adds 9,810 buffers to a synthesized netlist of 19,490 cells and 40 macros (``make pnr``), because its ports, with the 50 ps minimum delay of every unit, drive the 50 ps hold time of the macros' write pins directly. In the drain checker these pins are driven from the fill's registers, with no port budget between them, and that path has not been laid out at full size.
 * Hold is timed with 20 ps of clock uncertainty rather than the 50 ps of setup, for the reason given in ``syn/chw_top.sdc``.
 * The Liberty models of the macros have one corner, a typical one for the register files, so ``make synth`` at the slow corner and the fast-corner figures of ``make pnr`` time the macros with those delays alone.
 * The copy check after layout covers the PE array and the feeders at N = 4 and the depthwise window stream. The depthwise lanes are laid out one at a time, so the copies among them are checked only in the synthesized whole design (``make synth``).

@@ -42,8 +42,8 @@ The layout is signed off unit by unit. ``make pnr`` places and routes every unit
      - whole at N = 4
      - ``chw_array:4``
    * - ``chw_drain``
-     - whole at N = 4
-     - ``chw_drain:4``
+     - whole at N = 4, and its hold buffer at full size with its 40 ``fakeregfile_64x64`` macros
+     - ``chw_drain:4``, ``chw_drain_hold``
    * - ``chw_post``
      - by sub-units at full size: the input buffer, the context, slots, multiplier sequencer, step, reader, tap, writer and tracker, one of the 32 lanes and one of their 32 pooling units, and the line buffer with its 16 ``fakeregfile_128x64`` macros
      - ``chw_post_input``, ``chw_post_ctx``, ``chw_post_slots``, ``chw_post_mulseq``, ``chw_post_step``, ``chw_post_reader``, ``chw_post_tap``, ``chw_post_writer``, ``chw_post_track``, ``chw_post_lane``, ``chw_post_pool``, ``chw_post_line``
@@ -62,14 +62,14 @@ A build passes when all of these hold:
 Constraints
 -----------
 
-``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, and the line-buffer builds, which are macros with almost no cells, get a die of five times their area.
+``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. In ``chw_drain_hold`` the write ports drive the macros' pins directly, and the macros need 50 ps of hold time, so ``syn/hold_buffers.tcl`` lets hold repair of that build add buffers up to 50% of the cells, where the stock flow stops at 20%. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, and the line-buffer builds, which are macros with almost no cells, get a die of five times their area.
 
 The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-output delay of a flip-flop at the slow corner, about 70 ps, and a short wire), because it comes from the SoC's reset synchronizer flip-flop on the same clock and gates the AXI ready and valid, interrupt and error outputs combinationally, so that they are low in every cycle of reset. There are two exceptions. ``i_rad_alert`` is asynchronous and enters through a two-flop synchronizer, so no path from it is timed. The reset is not timed during synthesis, where its fan-out is not yet buffered, and is timed in layout.
 
 Results
 -------
 
-The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same.
+The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM.
 
 .. list-table::
    :header-rows: 1
@@ -251,10 +251,18 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_drain:4``
-     - 21,909
+     - 21,856
      - 4,640
-     - +741.1, +871.8
-     - +36.4, +18.9
+     - +703.0, +854.7
+     - +40.8, +17.6
+     - 0
+     - proved
+     - met
+   * - ``chw_drain_hold``
+     - 19,490 and 40 ``fakeregfile_64x64``
+     - 0
+     - +242.8, +616.5
+     - +36.6, +42.9
      - 0
      - proved
      - met

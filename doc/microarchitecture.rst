@@ -239,7 +239,7 @@ Each column pair compares its copies as they leave the array, before any registe
 
 The hold buffer keeps every result raw, each in its own SECDED-protected 32-bit word of 39 bits, so the checker needs no tag to store results. The tag may therefore arrive before or after the tile's results, as long as tags and tiles come in the same order. A tile's verdict waits for its tag. TRIPLE outputs are voted bitwise from the three decoded copies when they are read, by one ``chw_drain_vote`` per channel. The read address and enable come straight from registers, because each drives a pin of every hold buffer macro. A read that a stall holds is repeated, and the word of the stalled read stage is kept in a register meanwhile. Hold buffer errors are corrected and counted inside the checker.
 
-The hold buffer is N/4 two-port RAMs (``chw_ram_1r1w``), each holding the eight drain lanes of two column pairs in one word of 312 bits and ``HOLD_SLOTS`` x N/2 words, one per slot and row step. Column pair 2b writes row step k in cycle D + 1 + 2b + 2k and pair 2b + 1 writes the same word one cycle later, so the write mask keeps the half of the other pair. Column pairs of one parity write different row steps in the same cycle and therefore sit in different RAMs. Two tiles must reach the checker at least N cycles apart, or the last write of pair 2b + 1 meets the first write of pair 2b of the next tile. The PE's shadow rule and the feeder's minimum tile length already give this, and the hold buffer asserts it. The copies of one output share a RAM word, which is allowed because they are compared before they are written. The hold buffer is outside the redundancy domain and is covered by its SECDED code.
+The hold buffer is N/4 two-port RAMs (``chw_ram_1r1w``), each holding the eight drain lanes of two column pairs in one word of 312 bits and ``HOLD_SLOTS`` x N/2 words, one per slot and row step. Column pair 2b writes row step k in cycle D + 1 + 2b + 2k and pair 2b + 1 writes the same word one cycle later, so the write mask keeps the half of the other pair. Both writes take the write address of pair 2b, because the fill holds each pair's address for the cycle after its write, and the spacing rule below keeps the next tile from starting in that cycle. A select between the two pairs' addresses could glitch on the macro's address pins, which the equivalence checker does not accept, and the hold buffer asserts that the two addresses agree whenever pair 2b + 1 writes. Column pairs of one parity write different row steps in the same cycle and therefore sit in different RAMs. Two tiles must reach the checker at least N cycles apart, or the last write of pair 2b + 1 meets the first write of pair 2b of the next tile. The PE's shadow rule and the feeder's minimum tile length already give this, and the hold buffer asserts it. The copies of one output share a RAM word, which is allowed because they are compared before they are written. The hold buffer is outside the redundancy domain and is covered by its SECDED code.
 
 .. list-table:: Verdicts, taken in tile order
    :header-rows: 1
