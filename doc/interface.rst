@@ -568,6 +568,11 @@ Offsets are in bytes. Every register is 32 bits wide. Bits not listed read as ze
      - RO
      - 0
      - Failing physical pairs of the last pass that ended (fields below)
+   * - 0x11C
+     - ``REPAIR_LAST_FAIL``
+     - RO
+     - 0
+     - ``FAULT_PASS`` fields of the last failed pass
 
 Access types: RO is read-only, WO is write-only and reads as zero, RW is read-write, W1C clears each bit written as one, and RC is a saturating 32-bit counter that any write clears, whatever its strobes.
 
@@ -857,11 +862,11 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
    * - ``REPAIR_STATUS``
      - [0]
      - ``IN_USE``
-     - The map in use skips a pair
+     - The committed map skips a pair
    * -
      - [2:1]
      - ``SOURCE``
-     - Source of the map in use: 0 none, 1 automatic repair, 2 software
+     - Source of the committed map: 0 none, 1 automatic repair, 2 software
    * -
      - [3]
      - ``PENDING``
@@ -885,7 +890,7 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
    * -
      - [12:8]
      - ``PAIR``
-     - Physical pair skipped by the map in use
+     - Physical pair skipped by the committed map
    * -
      - [13]
      - ``PENDING_SKIP``
@@ -893,7 +898,7 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
    * -
      - [15:14]
      - ``PENDING_SOURCE``
-     - Source of the pending change: 1 automatic repair, 2 software, 3 reload after a map error
+     - Source of the pending change: 1 automatic repair, 2 software
    * -
      - [20:16]
      - ``PENDING_PAIR``
@@ -909,7 +914,7 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
    * -
      - [30]
      - ``MAP_ERROR``
-     - The map copies lost their agreement, until the map is loaded again
+     - The map copies lost their agreement, until the restore step has loaded the committed map
    * - ``REPAIR_FAIL_MAP``
      - [16:0]
      -
@@ -1376,7 +1381,7 @@ Pooling takes full windows only, over the final values of one channel, with wind
 Modes
 -----
 
-Every tile runs in one of three modes. PERF computes a tile of 32 output pixels by 32 output channels with one copy of each output. DUAL computes 32 pixels by 16 channels with two copies of each output and compares them. TRIPLE computes 16 pixels by 16 channels with three copies and takes a bitwise majority vote. A ``CONV`` tile accumulates K operands per output, where K is ``KH`` x ``KW`` x ``C_IN`` for INT8 and ``KH`` x ``KW`` x ceil(``C_IN`` / 2) for INT4, and it is fed for max(K, 32) cycles. The mode of each tile is the highest of the descriptor's ``MIN_MODE``, ``MODE_FLOOR``, the alert level, the fault level and the rate level (see "Fault-rate level"). The alert level is ``ALERT_MODE`` while the synchronized alert is high, and for ``ALERT_HOLDOFF`` cycles after it falls. Results are the same in every mode. The mode is visible in ``STATUS.EFF_MODE`` and in fault records.
+Every tile runs in one of three modes. PERF computes a tile of 32 output pixels by 32 output channels with one copy of each output. DUAL computes 32 pixels by 16 channels with two copies of each output and compares them. TRIPLE computes 16 pixels by 16 channels with three copies and takes a bitwise majority vote. A ``CONV`` tile accumulates K operands per output, where K is ``KH`` x ``KW`` x ``C_IN`` for INT8 and ``KH`` x ``KW`` x ceil(``C_IN`` / 2) for INT4, and it is fed for max(K, 32) cycles. The mode of each tile is the highest of the descriptor's ``MIN_MODE``, ``MODE_FLOOR``, the alert level, the fault level and the rate level (see "Fault-rate level"), which a pending repair change raises to TRIPLE (see "Spare-column repair"). The alert level is ``ALERT_MODE`` while the synchronized alert is high, and for ``ALERT_HOLDOFF`` cycles after it falls. Results are the same in every mode. The mode is visible in ``STATUS.EFF_MODE`` and in fault records.
 
 A rise of the mode is taken at the next tile boundary of the running layer, through the mode change sequence described in "Mode changes" below. Tiles already fed finish, are checked and are written in their own mode, and the rest of the layer is tiled in the new geometry. A fall is taken only when a layer starts with no other layer in flight. A layer that starts while the layer before it is still in flight (see "Layer overlap") never takes a lower tile mode than the one in use, so that a replay that reaches back into the older layer never runs in a lower mode. In a chain of overlapped layers a fall therefore waits for the first layer that starts with nothing in flight, such as a layer with ``WAIT`` or the first layer of the next job. Where ``CTRL.LAYER_REPLAY`` is set when the mode change leaves DRAIN, the layer instead starts again from its first tile in the new mode, so its outputs are written once more. Such a layer must not run in place.
 
@@ -1510,7 +1515,7 @@ How a request meets jobs depends on the alert level, which is high while the syn
 * With the alert level low, a requested pass starts once no job is running and the compute units are empty. From the cycle after the write of ``START``, or after the periodic request, until the pass has ended, the command processor takes no job from the queue, so jobs already queued and jobs pushed in the meantime wait in the queue. A job taken in or before the cycle of the request runs first, and the pass starts after its completion record.
 * With the alert level high, a request never holds a job back. A requested pass starts only in a cycle in which no job is queued, no job is running and the compute units are empty.
 
-A pass starts in the cycle in which it takes the array, and it runs from the next cycle to the cycle in which its result is recorded. A running pass is abandoned in a cycle in which the alert level rises, or in which a job is queued while the alert level is high, unless that cycle is the last of the pass. A rise in the start cycle does not abandon the pass, which then runs under the high level until a job is queued. A pass is also abandoned where the safety unit's pass-active register or the command processor's grant (see "Array test controls" below) is found low while it runs, since either means that an upset took the array from the pass. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as "Array test controls" below says) and the drain checker in the third cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
+A pass starts in the cycle in which it takes the array, and it runs from the next cycle to the cycle in which its result is recorded. A running pass is abandoned in a cycle in which the alert level rises, or in which the job queue holds a job while the alert level is high, unless that cycle is the last of the pass. A rise in the start cycle does not abandon the pass, which then runs under the high level until the job queue holds a job. A pass is also abandoned where the safety unit's pass-active register or the command processor's grant (see "Array test controls" below) is found low while it runs, since either means that an upset took the array from the pass. An abandon empties the PE array (its operand flags and the valid bits of its product stages and shadow registers, as "Array test controls" below says) and the drain checker in the third cycle after the cause, and the array is handed back to jobs within 16 cycles of the cause. The command processor takes no job from the queue until then. An abandoned pass is neither passed nor failed. It pulses no error output, writes no fault record, counts nothing and leaves ``MODE_FLOOR`` and ``SELFTEST_SIG`` unchanged. ``SELFTEST_STATUS`` shows it with ``ABANDONED`` set and ``FAIL``, ``TIMEOUT`` and ``FAIL_SUBPASS`` clear, and ``DONE`` and the pass count keep their values. The next pass that runs to its end clears ``ABANDONED``. The abandoned pass stays requested and starts again once the alert level has fallen, under the rules for a low level. Meanwhile the periodic timer is held, and a write of ``START`` has no effect.
 
 ``STATUS.SELFTEST_BUSY`` is 1 from the request to the end of the pass, and from an abandon until the pass that replaces it has ended. ``SELFTEST_STATUS`` and ``SELFTEST_SIG`` are updated when a pass ends, and ``SELFTEST_STATUS`` also when a pass is abandoned.
 
@@ -1569,25 +1574,39 @@ Spare-column repair
 
 The PE array is built with N + 2 physical columns: column pairs 0 to N/2 - 1 in their usual place and a spare pair, physical pair N/2, at the right edge. A column pair q is physical columns 2q and 2q + 1. The repair map names at most one physical pair to skip. With the map in use, logical pair p (the columns 2p and 2p + 1 that every mode, tile and result refers to) is computed on physical pair p where p is below the skipped pair, and on physical pair p + 1 otherwise. Without a map, logical pair p is physical pair p and the spare computes nothing. Results, tile counts and timing are the same under every map, so the map is invisible to jobs. The depthwise engine has no spare lanes.
 
-A map changes only between jobs, with no job running and the array, the drain checker and post-processing empty, so no tile is computed under two maps. A change, automatic or written by you, first becomes pending. A pending change holds every tile at TRIPLE (DUAL in a build without TRIPLE), like a floor, and is then tried by a confirm pass. A confirm pass is a self-test pass that runs under the pending map and is scheduled like any requested pass (see "Array self-test"): with the alert level low it starts at the next point with no job running, and jobs queued meanwhile wait for at most that one pass; with the alert level high it waits for a cycle with no job queued or running. The pending map is loaded into the array when the confirm pass takes the array.
+The committed map is the map that jobs run under. It is held, with parity, in the safety unit, and the array holds the map it computes with in its own copies (see "Map copies" below). A map changes only between jobs, with no job running and the array, the drain checker and post-processing empty, so no tile is computed under two maps. A change, automatic or written by you, first becomes pending. A pending change raises the rate level to TRIPLE (DUAL in a build without TRIPLE), so it takes effect on tiles like a rise of the rate level (see "Modes"), and is then tried by a confirm pass. A confirm pass is a self-test pass that runs under the pending map and is scheduled like any requested pass (see "Array self-test"): with the alert level low it starts at the next point with no job running, and jobs queued meanwhile wait for it; with the alert level high it waits for a cycle with no job queued or running. The pending map is loaded into the array when the confirm pass takes the array.
 
-* If the confirm pass passes, the map is committed and stays in use. ``CNT_REPAIR`` counts it, ``IRQ_STATUS.REPAIR_DONE`` is set and ``o_err_correctable`` pulses once. Where the change was made automatically after a failed pass, ``MODE_FLOOR`` returns to the value it had before that pass raised it, unless you wrote ``MODE_FLOOR`` in the meantime.
-* If the confirm pass fails, the map in use before it is loaded again before the array is handed back, and the failure is reported like any failed pass (below). ``REPAIR_STATUS.FAILED`` is set and ``IRQ_STATUS.REPAIR_FAIL`` is set. No automatic repair is tried again until you write ``REPAIR_CTRL.CLEAR``. A software change is dropped in the same way.
-* If the confirm pass is abandoned, the map in use before it is loaded again before the array is handed back, and the change stays pending. The pass runs again under the rules for an abandoned pass.
+* If the confirm pass passes, the map is committed and stays in use. ``CNT_REPAIR`` counts it, ``IRQ_STATUS.REPAIR_DONE`` is set and ``o_err_correctable`` pulses once. Where the change was made automatically after a failed pass, ``MODE_FLOOR`` returns to the value it had before that pass raised it, unless you wrote ``MODE_FLOOR`` after that pass, up to and including the cycle of the commit.
+* If the confirm pass fails, the committed map is loaded again before the array is handed back, and the failure is reported like any failed pass (below). ``REPAIR_STATUS.FAILED`` is set and ``IRQ_STATUS.REPAIR_FAIL`` is set. No automatic repair is tried again until you write ``REPAIR_CTRL.CLEAR``. A software change is dropped in the same way.
+* If the confirm pass is abandoned, the committed map is loaded again before the array is handed back, and the change stays pending. The pass runs again under the rules for an abandoned pass, once the alert level has fallen.
 
-Reset clears the map, the pending change and every repair status bit.
+Every pass ends, whether it passes, fails, times out or is abandoned, by loading the committed map into the array's copies before the array is handed back. Where that load cannot be made because the command processor's grant was lost, the safety unit asks for the array again at once, as for a pass with the alert level low but whatever the alert level, loads the committed map in the first cycle of the new grant and hands the array back. No job starts between the two. The same short restore step follows a map error (see "Map copies").
+
+Reset clears the committed map, the pending change and every repair status bit, and the array computes without a map from the first cycle after reset.
 
 Diagnosis. Every pass that runs to its end judges each physical pair. Each sub-pass gives a result for every logical pair, which is assigned to the physical pair that computed it under the map of that sub-pass. A physical pair fails where any of its results in the pass differs from the reference. ``REPAIR_FAIL_MAP`` shows the failing physical pairs of the last pass that ended, and ``FAULT_PASS.PAIR`` in the fault record of a failed pass gives the diagnosed pair, the lowest failing physical pair. A single faulty register fails its own pair and, where it is an activation register, the pairs to its right on its chain, so the lowest failing pair holds the fault.
 
-Trial part. While no map is in use and ``REPAIR_STATUS.SPARE_BAD`` is clear, a fixed part of every pass (given in the microarchitecture document) runs under a trial map that skips physical pair t and so brings the spare into the logical array. t is 0 after reset and steps by one after every pass that ran a trial part to its end, wrapping from N/2 - 1 to 0. ``REPAIR_STATUS.TRIAL_PAIR`` shows the t of the last pass. The trial part is judged apart from the rest of the pass, which is the regular part. A failure in the trial part alone sets ``REPAIR_STATUS.SPARE_BAD``, pulses ``o_err_correctable`` once and sets ``IRQ_STATUS.REPAIR_FAIL``. It leaves ``MODE_FLOOR`` as it is and counts as a passing pass. While ``SPARE_BAD`` is set, passes run without a trial part and no automatic repair is tried. While a map is in use, and in a confirm pass, the whole pass runs under that map, and its trial part is judged as part of the regular part.
+Trial part. While no map is committed and ``REPAIR_STATUS.SPARE_BAD`` is clear, a fixed part of every regular pass (given in the microarchitecture document) runs under a trial map that skips physical pair t and so brings the spare into the logical array. t is 0 after reset and steps by one after every pass that ran a trial part to its end, wrapping from N/2 - 1 to 0. ``REPAIR_STATUS.TRIAL_PAIR`` shows the t of the last pass. The trial part is judged apart from the rest of the pass, which is the regular part. Where the trial part fails and the regular part passes, the lowest failing pair of the trial part decides:
 
-Failed pass. A pass whose regular part fails is reported as a failed pass, whether a repair follows or not: ``o_err_uncorrectable`` pulses, a fault record is written, ``CNT_SELFTEST_FAIL`` counts it and ``MODE_FLOOR`` becomes TRIPLE. Its fault record gives, in ``FAULT_PASS``, the diagnosed pair and the id of the last job whose completion record was written before the pass started, because PERF results computed since the last passing pass may be wrong. Where ``REPAIR_CTRL.AUTO`` is set, no map is in use, no change is pending and ``SPARE_BAD`` and ``FAILED`` are clear, the failed pass makes a pending change that skips the diagnosed pair, marked as automatic in ``REPAIR_STATUS.PENDING_SOURCE``. A failed pass with a map in use, or a failed confirm pass, makes no change.
+* above t, where the trial map differs from no map: the spare path is suspect. ``REPAIR_STATUS.SPARE_BAD`` is set, ``o_err_correctable`` pulses once and ``IRQ_STATUS.REPAIR_FAIL`` is set. ``MODE_FLOOR`` is left as it is, and the pass counts as passed.
+* below t, where the trial map routes as no map does: the pass fails and is diagnosed as if the trial part were regular.
 
-Software changes. A write with ``REPAIR_CTRL.MAP_WRITE`` set makes the map given by ``MAP_SKIP`` and ``MAP_PAIR`` of the same write a pending software change, which replaces any change that is pending and not in its confirm pass. ``MAP_SKIP`` clear asks for no map. Such a write is refused with SLVERR, and changes nothing, while a confirm pass runs or where ``MAP_SKIP`` is set and ``MAP_PAIR`` is above N/2. A map that skips pair N/2 computes as no map. A running job is not affected by the write, which only takes effect through the confirm pass after the job's completion record. Write ``REPAIR_CTRL.CLEAR`` to clear ``FAILED``, ``SPARE_BAD`` and ``DROPPED``. It does not change the map.
+While ``SPARE_BAD`` is set, passes run without a trial part and no automatic repair is tried. While a map is committed, and in a confirm pass, the whole pass runs under that map, and its trial part is judged as part of the regular part.
 
-Map copies. The array holds the map in four copies, one for each class of PE by row and column parity, and each multiplexer of a chain is steered by the copy of its class alone. The copies of one output in DUAL and TRIPLE lie in different classes, so an upset of one copy can change at most one copy of any output. Each copy reloads in every cycle from the majority of the four. Where one copy differs from the other three, it is corrected in the next cycle, ``CNT_MAP_CORR`` counts the event, ``o_err_correctable`` pulses once, and every tile that then has operands in the feeders' chain lanes or the array, or whose verdict the drain checker has not yet given, is treated as mismatched in every mode, PERF included, as a tile with a parity error is. Where no three copies agree, ``o_err_uncorrectable`` pulses once, ``IRQ_STATUS.REPAIR_FAIL`` and ``REPAIR_STATUS.MAP_ERROR`` are set, a running job is aborted with status ``MAP_ERROR``, and the map in use before the error becomes a pending change, so that a confirm pass loads it again. The pending map and the saved previous map are held with parity. Where a parity error is found in the pending map, the change is dropped, ``REPAIR_STATUS.DROPPED`` is set, ``IRQ_STATUS.REPAIR_FAIL`` is set and ``o_err_uncorrectable`` pulses once. Where it is found in the saved previous map when that map is to be loaded again, no map is loaded instead, ``FAILED`` and ``DROPPED`` are set, and the same report is made.
+Failed pass. A pass whose regular part fails is reported as a failed pass, whether a repair follows or not: ``o_err_uncorrectable`` pulses, a fault record is written, ``CNT_SELFTEST_FAIL`` counts it and ``MODE_FLOOR`` becomes TRIPLE. Its fault record gives, in ``FAULT_PASS``, the diagnosed pair and the id of the last job whose completion record was written before the pass started, because PERF results computed since the last passing pass may be wrong. ``REPAIR_LAST_FAIL`` keeps the same fields for the last failed pass, also where the fault queue was full and the record was dropped. Where ``REPAIR_CTRL.AUTO`` is set, no map is committed, no change is pending, ``SPARE_BAD`` and ``FAILED`` are clear and ``PAIR_VALID`` is set, the failed pass makes a pending change that skips the diagnosed pair, marked as automatic in ``REPAIR_STATUS.PENDING_SOURCE``. A failed pass with a map committed, a failed confirm pass and a pass that failed with no pair (by time-out or a stray result) make no change.
 
-Limits. One spare pair repairs one faulty pair. A second faulty pair, a faulty spare, a fault in the drain checker, the feeders or the multiplexers in use, and any fault that the self-test cannot place in one pair stay uncorrectable. They fail the confirm pass or every later pass, with the behaviour of a failed pass.
+Software changes. A write with ``REPAIR_CTRL.MAP_WRITE`` set makes the map given by ``MAP_SKIP`` and ``MAP_PAIR`` of the same write a pending software change, which replaces any change that is pending and not in its confirm pass. ``MAP_SKIP`` clear, or a ``MAP_PAIR`` of N/2, asks for no map. Such a write is refused with SLVERR, and changes nothing, from the start cycle to the last cycle of a confirm pass, or where ``MAP_SKIP`` is set and ``MAP_PAIR`` is above N/2. The running job keeps the map it runs under, and its tiles are raised to TRIPLE like any rise of the rate level. The change takes effect only through the confirm pass after the job's completion record. Write ``REPAIR_CTRL.CLEAR`` to clear ``FAILED``, ``SPARE_BAD`` and ``DROPPED``. It does not change the map. Where a bit is set by an event in the cycle of a ``CLEAR`` write, it stays set.
+
+Map copies. The array holds the map in four copies, one for each class of PE by row and column parity, and each multiplexer of a chain is steered by the copy of its class alone. The copies of one output in DUAL and TRIPLE lie in different classes, so an upset of one copy can change at most one copy of any output. Each copy reloads in every cycle from the majority of the four, where at least three copies agree, and otherwise keeps its value. Where one copy differs from the other three:
+
+* the copy is corrected in the next cycle, ``CNT_MAP_CORR`` counts the event and ``o_err_correctable`` pulses once;
+* every tile that then has operands in the feeders' chain lanes or the array, or whose verdict the drain checker has not yet given, is treated as mismatched in every mode, PERF included, as a tile with a parity error is;
+* where a PERF tile that has already been judged still has results in the array or the drain lanes, those results can no longer be held back, so the event is reported as a map error instead (below);
+* a self-test pass that runs is abandoned.
+
+Where no three copies agree, or in the PERF case above, ``o_err_uncorrectable`` pulses once, ``IRQ_STATUS.REPAIR_FAIL`` and ``REPAIR_STATUS.MAP_ERROR`` are set, and a running job is aborted with status ``MAP_ERROR``. No job starts until the restore step has loaded the committed map, which clears ``MAP_ERROR``. The pending map and the committed map are held with parity. Where a parity error is found in the pending map, the change is dropped, ``REPAIR_STATUS.DROPPED`` is set, ``IRQ_STATUS.REPAIR_FAIL`` is set and ``o_err_uncorrectable`` pulses once. Where it is found in the committed map, the committed map becomes no map, ``FAILED`` and ``DROPPED`` are set, and the same report is made.
+
+Limits. One spare pair repairs one faulty pair. A second faulty pair, a faulty spare, a fault in the drain checker, the feeders or the multiplexers in use, and any fault that the self-test cannot place in one pair stay uncorrectable. They fail the confirm pass or every later pass, with the behaviour of a failed pass. A transient upset during a pass can fail a healthy pair, and with ``AUTO`` set the spare is then spent on it.
 
 Fault-rate level
 ~~~~~~~~~~~~~~~~
@@ -1649,21 +1668,27 @@ Where requests meet
    * - Failed self-test and a write of ``MODE_FLOOR`` in one cycle
      - ``MODE_FLOOR`` becomes TRIPLE (DUAL in a build without TRIPLE)
    * - ``REPAIR_CTRL.MAP_WRITE`` while a job runs
-     - The job runs to its end under the map in use. The change is pending from the write, holds the tiles at TRIPLE from the next tile boundary, and its confirm pass runs after the job's completion record.
+     - The job runs to its end under the committed map, its tiles raised to TRIPLE from the next tile boundary like a rise of the rate level. The confirm pass runs after the job's completion record.
    * - ``REPAIR_CTRL.MAP_WRITE`` while a change is pending and its confirm pass has not started
      - The new change replaces the pending one
-   * - ``REPAIR_CTRL.MAP_WRITE`` while a confirm pass runs
+   * - ``REPAIR_CTRL.MAP_WRITE`` from the start cycle to the last cycle of a confirm pass
      - Refused with SLVERR, nothing changes
-   * - ``REPAIR_CTRL.MAP_WRITE`` or ``AUTO`` write in the cycle in which a pass ends
-     - The write takes effect after the pass's outcome, so an automatic change made by that pass is replaced by the software change
-   * - A pending change and a rise of the alert level
-     - A confirm pass that runs is abandoned, the previous map is loaded again, and the change stays pending until a pass can run under the rules for a high alert level
+   * - ``REPAIR_CTRL.MAP_WRITE`` in the last cycle of a pass that is not a confirm pass
+     - The write takes effect after the pass's outcome, so it replaces an automatic change made by that pass
+   * - ``REPAIR_CTRL.CLEAR`` and an event that sets ``FAILED``, ``SPARE_BAD`` or ``DROPPED`` in one cycle
+     - The bit stays set
+   * - ``MODE_FLOOR`` write in the cycle of a commit that would restore it
+     - The written value is kept
+   * - A rise of the alert level while a confirm pass runs
+     - The pass is abandoned, the committed map is loaded again, and the change stays pending until the pass can run again after the alert level has fallen
    * - Reset while a change is pending or a confirm pass runs
      - The map is cleared, the change is lost and the array computes without a map from the first cycle after reset
-   * - Failed pass, ``AUTO`` set and a map already in use
+   * - Failed pass, ``AUTO`` set and a map already committed
      - No change is made. The failure is reported as usual.
    * - Map copy corrected in the cycle in which a tile's verdict is given
      - The tile is treated as mismatched
+   * - Map copy corrected while a judged PERF tile still has results in the array
+     - Map error: the job is aborted with ``MAP_ERROR``
    * - Mismatched tile in the last cycle of a fault-rate window
      - Counted in that window
    * - Two scratchpad accesses to one word
