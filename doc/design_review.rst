@@ -177,3 +177,103 @@ The architecture was reviewed before any design work, and again wherever later w
      - high
      - ``make test`` runs the fast list of ``dv/tests_fast.txt`` and ``make regress`` the whole list. ``make coverage`` runs the subset of ``dv/coverage/tests.txt`` on the two top-level Verilator builds and two unit builds, one build at a time. The simulator compiles each testbench build once before the other tests of that build start. ``.ci/run`` prints the wall and processor time of every stage and stops a stage at a time-out of its own.
      - The two-core run of ``.ci/run`` (``taskset -c 0,1``) against 40 minutes. It misses that time, which ``doc/known_issues.rst`` lists as a missed target.
+
+Spare-column repair
+-------------------
+
+The spare column pair and the repair flow were reviewed twice before their RTL was written. R34 to R38 came from a reviewer who had the requirements and the architecture. R39 to R50 came from a second reviewer who also had the interface specification of the repair, and worked each case on paper from the documents alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - R34
+     - A candidate map that skips pair 5 is pending while TRIPLE jobs run. One upset in the apply logic loads it into every map copy in the middle of a tile, so all three copies of output (r, 5) move to pair 6 with mixed partial sums, agree, and the vote passes a wrong value.
+     - high
+     - The copies load only while two registers agree, the safety unit's apply state and the command processor's grant of an idle array, each registered again per class beside the copies. The pending and committed maps carry parity. An assertion checks that the copies change only with the array empty, and the formal copies proof leaves the load path free.
+     - ``top/repair_map_flip`` and ``top/repair_map_flip_short`` (apply, grant and load registers flipped in PERF, DUAL and TRIPLE jobs with a change pending), the ``copies`` proof of ``make formal`` at 4 x 6 with the load inputs unconstrained
+   * - R35
+     - A stuck accumulator in the unused spare fails every trial part, so every pass is reported uncorrectable and the floor stays TRIPLE on a good array. An activation fault in pair 3 under a trial map that skips pair 9 also fails the trial part, and repair would be refused.
+     - high
+     - The trial part is judged apart. A failure there alone marks the spare path unhealthy as a corrected event and leaves the floor, and repair uses the lowest failing pair of the regular part. The confirm pass judges the spare.
+     - ``top/repair_spare`` (faulty spare alone), ``top/repair_trial_rotate`` and ``top/repair_trial_rotate_n8`` (activation fault at pair 3 over rotating trial maps)
+   * - R36
+     - A stuck-at appears during PERF job A, whose outputs are written wrong. The next pass fails and the repair confirms with only a corrected event, so nothing tells software that A's results are suspect.
+     - high
+     - A failing pass is always reported as uncorrectable, and its fault record keeps the id of the last job completed before it. The repair adds its own corrected event.
+     - ``top/repair_perf_job``
+   * - R37
+     - A PERF tile runs under "skip 5" and copy (0, 0) reads "skip 4" for one cycle. Pair 4's even columns take zero weights and a stale operand walks right, about 190 outputs are wrong, and they are written after a corrected count.
+     - medium
+     - A copy that differs from the other three marks every tile in the chain lanes, the array and the drain checker as mismatched in every mode, as a parity error does, so those tiles replay.
+     - ``top/repair_map_flip`` (each map copy flipped in PERF, DUAL and TRIPLE jobs)
+   * - R38
+     - A payload keeps the job queue full. A repairable failure raises the floor, and queued jobs abandon every confirm pass, so the block runs in TRIPLE for good. After reset, software writes the map and queues jobs, which run in PERF on the faulty pair before the confirm.
+     - medium
+     - A pending change raises the rate level to TRIPLE and is scheduled like a requested pass, which holds queued jobs while the alert level is low. Only an alert rise abandons it.
+     - ``top/repair_stream`` and ``top/repair_stream_short`` (continuous job stream with a repairable fault), ``top/repair_write_job`` (a software write during a job and after reset with jobs queued)
+   * - R39
+     - A map copy flips while a PERF tile drains, with K = 32. The copy steers the drain lanes of row 6 from their neighbour pair for one cycle, and 13 wrong outputs are written, because a PERF tile is judged before its results leave and cannot be held back. Only a corrected event is reported.
+     - high
+     - A correction while a judged PERF tile still has results in the array or the drain lanes is reported as a map error, which aborts the job, instead of a corrected event.
+     - ``top/repair_map_flip`` (PERF jobs)
+   * - R40
+     - A pass is abandoned in its trial part, or a confirm pass loses its grant to an upset, and the array is handed back under the trial or candidate map, which was never confirmed. A later PERF job runs on it.
+     - high
+     - Every pass ends by loading the committed map. Where the grant was lost, the safety unit asks for the array again before any job and loads the committed map in a short restore step. The committed map is held with parity.
+     - ``top/repair_alert_confirm`` (alert during a confirm pass), ``top/repair_map_flip`` (grant flipped with a change pending)
+   * - R41
+     - A fault in pair 3 shows only in the trial part under a trial map that skips pair 9. Pairs below 9 route as without a map, so the spare cannot cause it, yet the spare is marked unhealthy, the floor stays at PERF and the good spare is lost.
+     - high
+     - A trial-only failure marks the spare path only where its lowest failing pair lies above the skipped pair. Below it, the pass fails and is diagnosed as a regular one.
+     - ``top/repair_trial_rotate``
+   * - R42
+     - A transient upset of an accumulator, a map copy or the apply register during a pass fails a healthy pair. With automatic repair on, the confirm pass passes and the spare is spent, so a later permanent fault cannot be repaired.
+     - medium
+     - A map copy correction abandons a running pass. A retest before an automatic change is not built, so a transient in a PE register can still spend the spare, which the specification states as a limit.
+     - ``top/repair_map_flip`` (copy flips during passes)
+   * - R43
+     - The specification abandoned a pass "when a job is queued" with the alert level high, which reads as a push. A job queued before the pass's start cycle would then never abandon it.
+     - medium
+     - The specification states the level: the queue holds a job while the alert level is high. The design already used the level.
+     - ``top/selftest_abandon`` and ``top/repair_alert_confirm``
+   * - R44
+     - Two rules of the specification said when an abandoned confirm pass runs again, one after the alert falls and one at an idle cycle during the alert.
+     - medium
+     - It runs again after the alert level has fallen, as any abandoned pass does.
+     - ``top/repair_alert_confirm``
+   * - R45
+     - With the fault queue full, the record of a failed pass is dropped, and the id of the last job before it and the diagnosed pair are lost.
+     - medium
+     - ``REPAIR_LAST_FAIL`` keeps both fields of the last failed pass.
+     - ``unit/ctrl``
+   * - R46
+     - A pass fails by time-out or a stray result, with no failing pair. Automatic repair would skip pair 0 and the cause would never be found.
+     - medium
+     - No automatic change is made for a failure without a diagnosed pair.
+     - ``unit/safety``
+   * - R47
+     - A map write in the start or last cycle of a confirm pass, a ``CLEAR`` meeting a status event, and a ``MODE_FLOOR`` write meeting a commit had no defined outcome.
+     - low
+     - A map write is refused from the start cycle to the last cycle of a confirm pass, an event wins over ``CLEAR``, and a ``MODE_FLOOR`` write in the commit cycle is kept.
+     - ``unit/ctrl`` and ``unit/safety``
+   * - R48
+     - The pending hold was missing from the mode rules, so a map write during a layer with ``LAYER_REPLAY`` set could restart the layer, re-tile it or leave it in PERF.
+     - low
+     - The hold is part of the rate level, and follows its rules for rises, falls and ``LAYER_REPLAY``.
+     - ``top/repair_write_job``
+   * - R49
+     - A software map that skips pair N/2 computes as no map but would show as a map in use, which would stop trial parts and automatic repair.
+     - low
+     - A map write that skips pair N/2 is taken as no map.
+     - ``unit/ctrl``
+   * - R50
+     - Two map copies flip in one cycle. A 2-2 split had no defined majority, the abort could be read as lasting, and the map to load again had no protected source.
+     - low
+     - A copy without a three-way majority keeps its value. The map error aborts the running job, no job starts until a restore step has loaded the committed map, and the committed map is held with parity.
+     - ``top/repair_map_flip``
