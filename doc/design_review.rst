@@ -181,7 +181,7 @@ The architecture was reviewed before any design work, and again wherever later w
 Spare-column repair
 -------------------
 
-The spare column pair and the repair flow were reviewed twice before their RTL was written. R34 to R38 came from a reviewer who had the requirements and the architecture. R39 to R50 came from a second reviewer who also had the interface specification of the repair, and worked each case on paper from the documents alone.
+The spare column pair and the repair flow were reviewed twice. R34 to R38 came from a reviewer who had the requirements and the architecture, before any of their RTL was written. R39 to R50 came from a second reviewer who also had the interface specification of the repair, while the RTL was being written, and who worked each case on paper from the documents alone. Their fixes changed the specification after the first RTL was written.
 
 .. list-table::
    :header-rows: 1
