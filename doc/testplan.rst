@@ -357,9 +357,9 @@ The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a 
 Spare-column repair
 ~~~~~~~~~~~~~~~~~~~
 
-The repair tests hold permanent stuck-at faults and follow each self-test pass with the repair model of ``dv/model/chw_repair_model_pkg.sv``. The model is written from the interface specification's "Spare-column repair" and "Array self-test" sections and the register tables alone. It takes the map in use, the pending change and the faults, and gives for each pass the failing physical pairs of its regular part and of its trial part, the diagnosed pair, the repair decision (a new automatic change, commit, revert, the spare marked bad, or no change), and the values that ``REPAIR_STATUS``, ``REPAIR_FAIL_MAP``, ``FAULT_PASS``, ``CNT_REPAIR``, ``CNT_SELFTEST_FAIL``, ``IRQ_STATUS`` bits 2, 6 and 7, ``MODE_FLOOR`` and the error outputs must then show. For a job it gives the tile mode (the floor, or TRIPLE while a change is pending) and what the specification promises where a fault is still in use: exact outputs in DUAL through replay and in TRIPLE through the vote, and nothing in PERF. Where no fault is in use the outputs are those of the layer model, and the output monitor checks every byte and that each output is written once.
+The repair tests hold permanent stuck-at faults and follow each self-test pass with the repair model of ``dv/model/chw_repair_model_pkg.sv``. The model is written from the interface specification's "Spare-column repair" and "Array self-test" sections and the register tables alone. It takes the map in use, the pending change and the faults, and gives for each pass the failing physical pairs of its regular part and of its trial part, the diagnosed pair, the repair decision (a new automatic change, commit, revert, the spare marked bad, or no change), and the values that ``REPAIR_STATUS``, ``REPAIR_FAIL_MAP``, ``FAULT_PASS``, ``REPAIR_LAST_FAIL``, ``CNT_REPAIR``, ``CNT_SELFTEST_FAIL``, ``IRQ_STATUS`` bits 2, 6 and 7, ``MODE_FLOOR`` and the error outputs must then show. For a job it gives the tile mode (the floor, or TRIPLE while a change is pending) and what the specification promises where a fault is still in use: exact outputs in DUAL through replay and in TRIPLE through the vote, and nothing in PERF. Where no fault is in use the outputs are those of the layer model, and the output monitor checks every byte and that each output is written once.
 
-The model places faults by these rules. A fault in a PE fails the physical pair of its column where that pair computes under the map of the part. An activation fault also fails every pair in use to its right on the same chain, through the bypass of a skipped pair. A fault at the drain checker's input lane fails the physical pair that computes its logical pair. A skipped pair, and the spare while no map is in use, fail nothing. The model assumes that a pass detects every fault that the tests hold. The tests therefore put their faults in PEs that compute in every mode, on bits of values that change often, and a fault that a pass misses shows as a failed check of the first pass.
+The model places faults by these rules. A fault in a PE fails the physical pair of its column where that pair computes under the map of the part. An activation fault also fails every pair in use to its right on the same chain, through the bypass of a skipped pair. A fault at the drain checker's input lane fails the physical pair that computes its logical pair. A skipped pair, and the spare while no map is in use, fail nothing. Where only the trial part fails, its lowest failing pair decides, as the specification gives it: above the trial pair the spare is marked bad, and below it the pass fails as if the trial part were regular. The model assumes that a pass detects every fault that the tests hold. The tests therefore put their faults in PEs that compute in every mode, on bits of values that change often, and a fault that a pass misses shows as a failed check of the first pass.
 
 The PE stuck-at probe deposits a held bit after every rising clock edge into one or two PEs, named by row and physical column 0 to N + 1 from the path ``u_array.g_row[i].g_col[j].u_pe``. It holds the activation hop, the weight hop, the product, the accumulator or the drain register (``drain_data_r``, the PE's shadow and drain stage). The shadow case holds the drain register of row N - 2, which carries that PE's own result only, and the drain case holds the one of row 0, which carries every result of the even rows of its column. A held fault stops the top-level tile checkers until the next reset, as a flip does. Before the first pass each test checks ``CAPS`` bit 11 and that the probes see N x (N + 2) PEs.
 
@@ -384,7 +384,7 @@ The PE stuck-at probe deposits a held bit after every rising clock edge into one
    * - ``repair_trial_rotate``
      - An activation fault in pair 3 (pair N/2 - 1 at N = 4) with ``AUTO`` clear, over up to six passes with ``MODE_FLOOR`` written 0 before each. Every pass must fail with pair 3 diagnosed, its trial part under trial pair 0, 1, 2 and onwards, and the spare never marked bad, including the pass whose trial map skips pair 3 and passes. With ``AUTO`` then set, the next failed pass must lead to a committed repair, and the jobs of ``repair_pe`` follow. ``top/repair_trial_rotate_n8`` runs it at N = 8.
 
-After each pass the tests read ``REPAIR_FAIL_MAP``, ``SELFTEST_STATUS`` and ``REPAIR_STATUS`` while any confirm pass runs, so ``REPAIR_STATUS.CONFIRMING`` and the map in use are compared only once the passes have ended. ``PAIR`` is compared only while a map is in use, the pending fields only while a change is pending, and ``FAULT_PASS.LAST_JOB`` only where ``LAST_JOB_VALID`` is set, because the specification gives them no value otherwise.
+After each pass the tests read ``REPAIR_FAIL_MAP``, ``SELFTEST_STATUS`` and ``REPAIR_STATUS`` while any confirm pass runs, so ``REPAIR_STATUS.CONFIRMING`` is compared only once the passes have ended. ``PAIR`` is compared only while a map is committed, the pending fields only while a change is pending, and ``LAST_JOB`` of ``FAULT_PASS`` and ``REPAIR_LAST_FAIL`` only where ``LAST_JOB_VALID`` is set, because the specification gives them no value otherwise.
 
 Each test counts the cover points below for a pass whose register checks all passed, prints the counts, and fails where a point that it aims at was not hit.
 

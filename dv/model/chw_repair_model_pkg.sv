@@ -161,6 +161,7 @@ package chw_repair_model_pkg;
     int last_job;
     int passes;
     bit [31:0] records[$];
+    bit [31:0] last_fail;
 
     function new(int n, bit has_triple = 1);
       this.n = n;
@@ -196,6 +197,7 @@ package chw_repair_model_pkg;
       last_job = 0;
       passes = 0;
       records.delete();
+      last_fail = 0;
     endfunction
 
     function int pairs();
@@ -270,7 +272,7 @@ package chw_repair_model_pkg;
     function bit write_map(bit skip, int pair, bit confirming = 0);
       if (confirming || (skip && pair > spare())) return 1;
       pending = 1;
-      pending_map = new(skip, pair);
+      pending_map = new(skip && pair < spare(), skip && pair < spare() ? pair : 0);
       pending_source = SOURCE_SW;
       return 0;
     endfunction
@@ -292,7 +294,7 @@ package chw_repair_model_pkg;
       o = new();
       o.confirm = pending;
       o.map = pending ? pending_map.copy() : map.copy();
-      o.trial_ran = !pending && !map.skip && !spare_bad;
+      o.trial_ran = !pending && !in_use() && !spare_bad;
       o.trial_pair = trial_next;
       o.regular_fail = failing_pairs(o.map, faults);
       if (o.trial_ran) begin
@@ -300,6 +302,11 @@ package chw_repair_model_pkg;
         o.trial_fail_pairs = failing_pairs(trial_map, faults);
         o.trial_fail = o.trial_fail_pairs != 0;
       end
+
+      // A trial failure alone below the trial pair, where the trial map routes as no map does, is
+      // judged as a failure of the regular part
+      if (o.regular_fail == 0 && o.trial_fail && lowest(o.trial_fail_pairs) < o.trial_pair)
+        o.regular_fail = o.trial_fail_pairs;
       o.failed = o.regular_fail != 0;
       o.diag_pair = lowest(o.regular_fail);
       passes++;
@@ -318,9 +325,10 @@ package chw_repair_model_pkg;
         o.uncorrectable_pulses = 1;
         o.fault_pass = {10'd0, 1'b1, 5'(o.diag_pair), 7'd0, last_job_valid, 8'(last_job)};
         records.push_back(o.fault_pass);
+        last_fail = o.fault_pass;
         cnt_selftest_fail++;
         irq_fault = 1;
-        if (!o.confirm && auto_en && !map.skip && !pending && !spare_bad && !failed) begin
+        if (!o.confirm && auto_en && !in_use() && !pending && !spare_bad && !failed) begin
           floor_saved = floor;
           floor_written = 0;
           pending = 1;
@@ -381,7 +389,7 @@ package chw_repair_model_pkg;
     endfunction
 
     // Bits of REPAIR_STATUS that the specification defines in the present state. PAIR and the
-    // pending fields have no stated value while no map is in use or no change is pending, and
+    // pending fields have no stated value while no map is committed or no change is pending, and
     // CONFIRMING is compared only where a test knows that no pass runs.
     function bit [31:0] repair_status_mask();
       bit [31:0] m;

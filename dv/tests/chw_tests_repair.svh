@@ -8,6 +8,7 @@ class chw_repair_test extends chw_guard_test;
   localparam bit [11:0] REG_REPAIR_CTRL = 12'h110;
   localparam bit [11:0] REG_REPAIR_STATUS = 12'h114;
   localparam bit [11:0] REG_REPAIR_FAIL_MAP = 12'h118;
+  localparam bit [11:0] REG_REPAIR_LAST_FAIL = 12'h11C;
   localparam bit [31:0] IRQ_FAULT = 32'h04;
   localparam bit [31:0] IRQ_REPAIR_DONE = 32'h40;
   localparam bit [31:0] IRQ_REPAIR_FAIL = 32'h80;
@@ -189,13 +190,7 @@ class chw_repair_test extends chw_guard_test;
     bit [31:0] expected;
     env.axil.rd(REG_REPAIR_STATUS, v);
     mask = rmodel.repair_status_mask();
-
-    // The map in use has no stated value while a confirm pass runs under the pending map
     if (at_rest) mask[4] = 1'b1;
-    else if (rmodel.pending) begin
-      mask[2:0]  = '0;
-      mask[12:8] = '0;
-    end
     expected = rmodel.repair_status();
     chw_log::check((v & mask) == (expected & mask), $sformatf(
                    "%s: REPAIR_STATUS 0x%08h, the model gives 0x%08h in the bits 0x%08h",
@@ -308,6 +303,10 @@ class chw_repair_test extends chw_guard_test;
     env.axil.rd(REG_CNT_SELFTEST_FAIL, v);
     chw_log::check(int'(v) == rmodel.cnt_selftest_fail, $sformatf(
                    "%s: CNT_SELFTEST_FAIL %0d, expected %0d", tag, v, rmodel.cnt_selftest_fail));
+    env.axil.rd(REG_REPAIR_LAST_FAIL, v);
+    chw_log::check(
+        ((v ^ rmodel.last_fail) & (rmodel.last_fail[8] ? 32'hFFFF_FFFF : 32'hFFFF_FF00)) == 0,
+        $sformatf("%s: REPAIR_LAST_FAIL 0x%08h, expected 0x%08h", tag, v, rmodel.last_fail));
     env.axil.rd(REG_CNT_MAP_CORR, v);
     chw_log::check(v == 0, $sformatf("%s: CNT_MAP_CORR %0d with no map copy upset", tag, v));
     env.axil.rd(REG_IRQ_STATUS, v);
