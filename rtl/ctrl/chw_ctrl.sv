@@ -106,7 +106,15 @@ module chw_ctrl
     input  logic                    i_selftest_busy,
     input  logic             [31:0] i_scrub_sweeps,
     input  logic                    i_selftest_fail,
-    input  fault_event_t            i_selftest_fault
+    input  fault_event_t            i_selftest_fault,
+    input  pass_report_t            i_selftest_report,
+
+    // Spare-column repair
+    output repair_cfg_t    o_repair_cfg,
+    input  repair_status_t i_repair_status,
+    input  repair_event_t  i_repair_event,
+    input  logic           i_map_corrected,
+    input  logic           i_map_error
 );
 
   localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 2);
@@ -183,6 +191,7 @@ module chw_ctrl
   logic                                 wr_scrub_interval_alert;
   logic                                 wr_fault_window;
   logic                                 wr_fault_threshold;
+  logic                                 wr_repair_ctrl;
   logic         [           31:0]       wr_byte_mask;
 
   // Queues
@@ -194,6 +203,7 @@ module chw_ctrl
   logic         [    LEVEL_W-1:0]       cpl_level;
   logic                                 fault_fifo_valid;
   fault_event_t                         fault_head;
+  pass_report_t                         fault_head_report;
   logic         [    LEVEL_W-1:0]       fault_level;
   logic                                 fault_dropped;
   logic                                 fault_in_valid;
@@ -203,6 +213,20 @@ module chw_ctrl
   logic                                 rad_alert_sync;
   logic         [AXIL_DATA_W-1:0]       rd_mux;
   logic                                 rd_mapped;
+
+  // Spare-column repair
+  logic                                 repair_refused;
+  logic                                 floor_restore;
+  mode_e                                floor_saved;
+  logic                                 repair_done;
+  logic                                 repair_fail;
+  logic                                 cnt_repair;
+  logic                                 cnt_map_corr;
+  logic                                 repair_corr;
+  logic                                 repair_uncorr;
+  logic         [           31:0]       repair_ctrl_word;
+  logic         [           31:0]       repair_status_word;
+  logic         [           31:0]       repair_fail_map_word;
 
   // Saturate a written mode to the build
   function automatic mode_e sat_mode(input logic [1:0] value);
@@ -251,6 +275,7 @@ module chw_ctrl
   assign wr_scrub_interval_alert = wr_en && (aw_word_r == REG_SCRUB_INTERVAL_ALERT);
   assign wr_fault_window = wr_en && (aw_word_r == REG_FAULT_WINDOW);
   assign wr_fault_threshold = wr_en && (aw_word_r == REG_FAULT_THRESHOLD);
+  assign wr_repair_ctrl = wr_en && (aw_word_r == REG_REPAIR_CTRL);
   assign wr_cnt_clear     = wr_en && (aw_word_r >= REG_CNT_FIRST)
                             && (aw_word_r < REG_CNT_FIRST + REG_W'(NUM_CNT));
 
@@ -269,7 +294,8 @@ module chw_ctrl
       REG_FAULT_INFO, REG_FAULT_TILE, REG_FAULT_POP, REG_ECC_ADDR, REG_AXI_ATTR, REG_PERF_JOB,
       REG_PERF_LAYER, REG_SELFTEST_CTRL, REG_SELFTEST_INTERVAL, REG_SELFTEST_STATUS,
       REG_SELFTEST_SIG, REG_SCRUB_INTERVAL, REG_SCRUB_INTERVAL_ALERT, REG_SCRUB_SWEEPS,
-      REG_FAULT_WINDOW, REG_FAULT_THRESHOLD:
+      REG_FAULT_WINDOW, REG_FAULT_THRESHOLD, REG_FAULT_PASS, REG_REPAIR_CTRL, REG_REPAIR_STATUS,
+      REG_REPAIR_FAIL_MAP:
       wr_mapped = 1'b1;
       default:
       wr_mapped = (aw_word_r >= REG_CNT_FIRST) && (aw_word_r < REG_CNT_FIRST + REG_W'(NUM_CNT));
@@ -292,7 +318,7 @@ module chw_ctrl
         aw_full_r <= 1'b0;
         w_full_r  <= 1'b0;
         bvalid_r  <= 1'b1;
-        bresp_r   <= (!wr_mapped || push_refused) ? RESP_SLVERR : RESP_OKAY;
+        bresp_r   <= (!wr_mapped || push_refused || repair_refused) ? RESP_SLVERR : RESP_OKAY;
       end else begin
         if (i_s_awvalid && o_s_awready) begin
           aw_full_r <= 1'b1;
@@ -355,6 +381,8 @@ module chw_ctrl
         floor_mode_r <= sat_mode(2'd2);
       end else if (wr_mode_floor) begin
         floor_mode_r <= sat_mode(w_data_r[1:0]);
+      end else if (floor_restore) begin
+        floor_mode_r <= floor_saved;
       end
       if (wr_alert_mode) begin
         alert_mode_r <= sat_mode(w_data_r[1:0]);
@@ -412,34 +440,36 @@ module chw_ctrl
   chw_ctrl_queue #(
       .LEVEL_W(LEVEL_W)
   ) u_queue (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_push            (wr_job_push),
-      .i_push_job        (job_new),
-      .o_push_refused    (push_refused),
-      .i_flush           (wr_ctrl && w_data_r[9] && wr_any_strb),
-      .i_cpl_pop         (wr_cpl_pop),
-      .i_fault_pop       (wr_fault_pop),
-      .o_job_valid       (o_job_valid),
-      .o_job             (o_job),
-      .i_job_ready       (i_job_ready),
-      .o_job_level       (job_level),
-      .o_job_queued      (o_job_queued),
-      .o_busy            (busy),
-      .i_cpl_valid       (i_cpl_valid),
-      .i_cpl             (i_cpl),
-      .o_cpl_head_valid  (cpl_fifo_valid),
-      .o_cpl_head        (cpl_head),
-      .o_cpl_level       (cpl_level),
-      .i_fault_valid     (i_fault_valid),
-      .i_fault           (i_fault),
-      .i_selftest_fail   (i_selftest_fail),
-      .i_selftest_fault  (i_selftest_fault),
-      .o_fault_in_valid  (fault_in_valid),
-      .o_fault_dropped   (fault_dropped),
-      .o_fault_head_valid(fault_fifo_valid),
-      .o_fault_head      (fault_head),
-      .o_fault_level     (fault_level)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_push             (wr_job_push),
+      .i_push_job         (job_new),
+      .o_push_refused     (push_refused),
+      .i_flush            (wr_ctrl && w_data_r[9] && wr_any_strb),
+      .i_cpl_pop          (wr_cpl_pop),
+      .i_fault_pop        (wr_fault_pop),
+      .o_job_valid        (o_job_valid),
+      .o_job              (o_job),
+      .i_job_ready        (i_job_ready),
+      .o_job_level        (job_level),
+      .o_job_queued       (o_job_queued),
+      .o_busy             (busy),
+      .i_cpl_valid        (i_cpl_valid),
+      .i_cpl              (i_cpl),
+      .o_cpl_head_valid   (cpl_fifo_valid),
+      .o_cpl_head         (cpl_head),
+      .o_cpl_level        (cpl_level),
+      .i_fault_valid      (i_fault_valid),
+      .i_fault            (i_fault),
+      .i_selftest_fail    (i_selftest_fail),
+      .i_selftest_fault   (i_selftest_fault),
+      .i_selftest_report  (i_selftest_report),
+      .o_fault_in_valid   (fault_in_valid),
+      .o_fault_dropped    (fault_dropped),
+      .o_fault_head_valid (fault_fifo_valid),
+      .o_fault_head       (fault_head),
+      .o_fault_head_report(fault_head_report),
+      .o_fault_level      (fault_level)
   );
 
   // Collect interrupt events
@@ -451,6 +481,8 @@ module chw_ctrl
     irq_events[IRQ_ECC_CORR]      = i_ecc_event.corrected;
     irq_events[IRQ_ECC_UNCORR]    = i_ecc_event.uncorrectable;
     irq_events[IRQ_QUEUE_REFUSED] = push_refused;
+    irq_events[IRQ_REPAIR_DONE]   = repair_done;
+    irq_events[IRQ_REPAIR_FAIL]   = repair_fail;
   end
 
   // Interrupt status, where an event wins over a clearing write
@@ -486,6 +518,10 @@ module chw_ctrl
       .i_selftest_fail     (i_selftest_fail),
       .i_push_refused      (push_refused),
       .i_fault_dropped     (fault_dropped),
+      .i_repair_commit     (cnt_repair),
+      .i_map_corrected     (cnt_map_corr),
+      .i_repair_corr       (repair_corr),
+      .i_repair_uncorr     (repair_uncorr),
       .i_clear             (cnt_clear),
       .o_count             (cnt),
       .o_ecc_uncorr        (ecc_uncorr),
@@ -498,6 +534,37 @@ module chw_ctrl
       .i_layer_end         (i_layer_end),
       .o_perf_job          (perf_job),
       .o_perf_layer        (perf_layer)
+  );
+
+  // Repair control, status and events
+  chw_ctrl_repair #(
+      .N(N)
+  ) u_repair (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr           (wr_repair_ctrl),
+      .i_wr_data      (w_data_r),
+      .i_wr_strb      (w_strb_r),
+      .o_wr_refused   (repair_refused),
+      .o_repair_cfg   (o_repair_cfg),
+      .i_repair_status(i_repair_status),
+      .i_repair_event (i_repair_event),
+      .i_map_corrected(i_map_corrected),
+      .i_map_error    (i_map_error),
+      .i_selftest_fail(i_selftest_fail),
+      .i_floor_write  (wr_mode_floor),
+      .i_floor_mode   (floor_mode_r),
+      .o_floor_restore(floor_restore),
+      .o_floor_saved  (floor_saved),
+      .o_repair_done  (repair_done),
+      .o_repair_fail  (repair_fail),
+      .o_cnt_repair   (cnt_repair),
+      .o_cnt_map_corr (cnt_map_corr),
+      .o_err_corr     (repair_corr),
+      .o_err_uncorr   (repair_uncorr),
+      .o_ctrl_word    (repair_ctrl_word),
+      .o_status_word  (repair_status_word),
+      .o_fail_map_word(repair_fail_map_word)
   );
 
   // Radiation alert synchronizer
@@ -521,6 +588,7 @@ module chw_ctrl
         rd_mux[8]     = ENABLE_TRIPLE;
         rd_mux[9]     = ENABLE_INT4;
         rd_mux[10]    = ENABLE_DEPTHWISE;
+        rd_mux[11]    = 1'b1;
         rd_mux[19:16] = 4'(HOLD_SLOTS);
         rd_mux[23:20] = 4'(QUEUE_DEPTH);
       end
@@ -569,6 +637,14 @@ module chw_ctrl
           rd_mux = {fault_head.layer_id, fault_head.seq};
         end
       end
+      REG_FAULT_PASS: begin
+        if (fault_fifo_valid) begin
+          rd_mux[7:0]            = fault_head_report.last_job;
+          rd_mux[8]              = fault_head_report.last_job_valid;
+          rd_mux[16+:MAP_PAIR_W] = fault_head_report.pair;
+          rd_mux[21]             = fault_head_report.pair_valid;
+        end
+      end
       REG_ECC_ADDR: begin
         rd_mux[31]   = ecc_uncorr;
         rd_mux[16:0] = ecc_addr;
@@ -585,6 +661,9 @@ module chw_ctrl
       REG_SCRUB_SWEEPS: rd_mux = i_scrub_sweeps;
       REG_FAULT_WINDOW: rd_mux = safety_cfg_r.fault_window;
       REG_FAULT_THRESHOLD: rd_mux[15:0] = safety_cfg_r.fault_threshold;
+      REG_REPAIR_CTRL: rd_mux = repair_ctrl_word;
+      REG_REPAIR_STATUS: rd_mux = repair_status_word;
+      REG_REPAIR_FAIL_MAP: rd_mux = repair_fail_map_word;
       REG_JOB_PUSH, REG_CPL_POP, REG_FAULT_POP: rd_mux = '0;
       default: begin
         rd_mapped = 1'b0;

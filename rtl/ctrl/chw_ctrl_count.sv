@@ -25,6 +25,10 @@ module chw_ctrl_count
     input logic                            i_selftest_fail,
     input logic                            i_push_refused,
     input logic                            i_fault_dropped,
+    input logic                            i_repair_commit,
+    input logic                            i_map_corrected,
+    input logic                            i_repair_corr,
+    input logic                            i_repair_uncorr,
 
     // Counters, with a clearing write per counter
     input  logic [NUM_CNT-1:0]       i_clear,
@@ -75,6 +79,8 @@ module chw_ctrl_count
     cnt_inc[CNT_SELFTEST_FAIL] = CNT_INC_W'(i_selftest_fail);
     cnt_inc[CNT_QUEUE_REFUSED] = CNT_INC_W'(i_push_refused);
     cnt_inc[CNT_FAULT_DROPPED] = CNT_INC_W'(i_fault_dropped);
+    cnt_inc[CNT_REPAIR]        = CNT_INC_W'(i_repair_commit);
+    cnt_inc[CNT_MAP_CORR]      = CNT_INC_W'(i_map_corrected);
   end
 
   // Saturating counters. A clearing write keeps the event of its own cycle.
@@ -112,8 +118,9 @@ module chw_ctrl_count
         ecc_uncorr_r <= i_ecc_event.uncorrectable;
         ecc_addr_r   <= i_ecc_event.addr;
       end
-      err_corr_r   <= i_ecc_event.corrected || (i_vote_corrected != '0);
-      err_uncorr_r <= i_ecc_event.uncorrectable || i_uncorrectable_tile || i_selftest_fail;
+      err_corr_r <= i_ecc_event.corrected || (i_vote_corrected != '0) || i_repair_corr;
+      err_uncorr_r <= i_ecc_event.uncorrectable || i_uncorrectable_tile || i_selftest_fail
+                      || i_repair_uncorr;
     end
   end
 

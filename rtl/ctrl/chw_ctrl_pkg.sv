@@ -25,6 +25,7 @@ package chw_ctrl_pkg;
   localparam logic [REG_W-1:0] REG_FAULT_INFO = REG_W'('h060 >> 2);
   localparam logic [REG_W-1:0] REG_FAULT_TILE = REG_W'('h064 >> 2);
   localparam logic [REG_W-1:0] REG_FAULT_POP = REG_W'('h068 >> 2);
+  localparam logic [REG_W-1:0] REG_FAULT_PASS = REG_W'('h06C >> 2);
   localparam logic [REG_W-1:0] REG_CNT_FIRST = REG_W'('h080 >> 2);
   localparam logic [REG_W-1:0] REG_ECC_ADDR = REG_W'('h0B0 >> 2);
   localparam logic [REG_W-1:0] REG_AXI_ATTR = REG_W'('h0C0 >> 2);
@@ -39,6 +40,9 @@ package chw_ctrl_pkg;
   localparam logic [REG_W-1:0] REG_SCRUB_SWEEPS = REG_W'('h0F8 >> 2);
   localparam logic [REG_W-1:0] REG_FAULT_WINDOW = REG_W'('h100 >> 2);
   localparam logic [REG_W-1:0] REG_FAULT_THRESHOLD = REG_W'('h104 >> 2);
+  localparam logic [REG_W-1:0] REG_REPAIR_CTRL = REG_W'('h110 >> 2);
+  localparam logic [REG_W-1:0] REG_REPAIR_STATUS = REG_W'('h114 >> 2);
+  localparam logic [REG_W-1:0] REG_REPAIR_FAIL_MAP = REG_W'('h118 >> 2);
 
   localparam logic [31:0] BLOCK_ID = 32'h4348_5731;
   localparam logic [31:0] HOLDOFF_RESET = 32'h0001_0000;
@@ -50,7 +54,9 @@ package chw_ctrl_pkg;
   localparam int IRQ_ECC_CORR = 3;
   localparam int IRQ_ECC_UNCORR = 4;
   localparam int IRQ_QUEUE_REFUSED = 5;
-  localparam int IRQ_W = 6;
+  localparam int IRQ_REPAIR_DONE = 6;
+  localparam int IRQ_REPAIR_FAIL = 7;
+  localparam int IRQ_W = 8;
 
   // Counter indices, in register order from CNT_ECC_CORR
   localparam int CNT_ECC_CORR = 0;
@@ -63,6 +69,15 @@ package chw_ctrl_pkg;
   localparam int CNT_SELFTEST_FAIL = 7;
   localparam int CNT_QUEUE_REFUSED = 8;
   localparam int CNT_FAULT_DROPPED = 9;
-  localparam int NUM_CNT = 10;
+  localparam int CNT_REPAIR = 10;
+  localparam int CNT_MAP_CORR = 11;
+  localparam int NUM_CNT = 12;
+
+  // REPAIR_CTRL fields
+  localparam int REPAIR_AUTO_BIT = 0;
+  localparam int REPAIR_SKIP_BIT = 1;
+  localparam int REPAIR_PAIR_LSB = 8;
+  localparam int REPAIR_WRITE_BIT = 16;
+  localparam int REPAIR_CLEAR_BIT = 17;
 
 endpackage

@@ -2,6 +2,7 @@
 
 module chw_ctrl_queue
   import chw_pkg::*;
+  import chw_safety_pkg::*;
 #(
     parameter int LEVEL_W = $clog2(QUEUE_DEPTH + 2)
 ) (
@@ -36,10 +37,12 @@ module chw_ctrl_queue
     input  fault_event_t               i_fault,
     input  logic                       i_selftest_fail,
     input  fault_event_t               i_selftest_fault,
+    input  pass_report_t               i_selftest_report,
     output logic                       o_fault_in_valid,
     output logic                       o_fault_dropped,
     output logic                       o_fault_head_valid,
     output fault_event_t               o_fault_head,
+    output pass_report_t               o_fault_head_report,
     output logic         [LEVEL_W-1:0] o_fault_level
 );
 
@@ -56,6 +59,7 @@ module chw_ctrl_queue
   logic                       fault_push;
   logic                       fault_in_valid;
   fault_event_t               fault_in;
+  pass_report_t               report_in;
 
   // Queue flags read by the assertions only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -126,11 +130,12 @@ module chw_ctrl_queue
   // A failed self-test writes a fault record of its own
   assign fault_in_valid = i_fault_valid || i_selftest_fail;
   assign fault_in = i_selftest_fail ? i_selftest_fault : i_fault;
+  assign report_in = i_selftest_fail ? i_selftest_report : '0;
   assign fault_push     = fault_in_valid
                           && ((fault_level < LEVEL_W'(QUEUE_DEPTH)) || (i_fault_pop && o_fault_head_valid));
 
   chw_fifo #(
-      .WIDTH($bits(fault_event_t)),
+      .WIDTH($bits(pass_report_t) + $bits(fault_event_t)),
       .DEPTH(QUEUE_DEPTH + 1)
   ) u_fault_fifo (
       .i_clk       (i_clk),
@@ -138,10 +143,10 @@ module chw_ctrl_queue
       .i_flush     (1'b0),
       .i_push_valid(fault_push),
       .o_push_ready(fault_push_ready),
-      .i_push_data (fault_in),
+      .i_push_data ({report_in, fault_in}),
       .o_pop_valid (o_fault_head_valid),
       .i_pop_ready (i_fault_pop),
-      .o_pop_data  (o_fault_head),
+      .o_pop_data  ({o_fault_head_report, o_fault_head}),
       .o_count     (fault_level)
   );
 

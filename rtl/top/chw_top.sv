@@ -282,6 +282,21 @@ module chw_top
   logic                                                                 drain_abort;
   logic             [                  31:0]                            scrub_interval;
 
+  // Spare-column repair
+  // The map's load side and the repair control have no reader until the array and the safety
+  // unit take them
+  /* verilator lint_off UNUSEDSIGNAL */
+  repair_cfg_t                                                          repair_cfg;
+  logic                                                                 map_apply;
+  repair_map_t                                                          map_new;
+  repair_map_t                                                          map_in_use;
+  /* verilator lint_on UNUSEDSIGNAL */
+  repair_status_t                                                       repair_status;
+  repair_event_t                                                        repair_event;
+  pass_report_t                                                         selftest_report;
+  logic                                                                 map_corrected;
+  logic                                                                 map_error;
+
   // Scratchpad lanes
   logic                                                                 spad_init_done;
   ecc_event_t                                                           ecc_event;
@@ -382,6 +397,12 @@ module chw_top
       .i_scrub_sweeps      (scrub_sweeps),
       .i_selftest_fail     (selftest_fail),
       .i_selftest_fault    (selftest_fault),
+      .i_selftest_report   (selftest_report),
+      .o_repair_cfg        (repair_cfg),
+      .i_repair_status     (repair_status),
+      .i_repair_event      (repair_event),
+      .i_map_corrected     (map_corrected),
+      .i_map_error         (map_error),
       .o_arcache           (arcache),
       .o_awcache           (awcache),
       .o_arprot            (arprot),
@@ -845,6 +866,18 @@ module chw_top
       .i_uncorrectable  (drain_uncorrectable),
       .i_vote_corrected (drain_vote_corrected)
   );
+
+  // Repair contract signals without a driver in this build
+  // Tie off the safety unit's repair outputs and the array's map outputs: no map is in use, no
+  // change is pending and the copies always agree. Each line goes once the unit drives it.
+  assign repair_status   = '0;
+  assign repair_event    = '0;
+  assign selftest_report = '0;
+  assign map_apply       = 1'b0;
+  assign map_new         = '0;
+  assign map_in_use      = '0;
+  assign map_corrected   = 1'b0;
+  assign map_error       = 1'b0;
 
   // Give the array and the checker to the self-test while pass-active and grant agree
   chw_safety_steer #(

@@ -57,6 +57,14 @@ module tb;
   localparam logic [11:0] A_FAULT_WINDOW = 12'h100;
   localparam logic [11:0] A_FAULT_THRESHOLD = 12'h104;
   localparam logic [11:0] A_CNT_SELFTEST_FAIL = 12'h09C;
+  localparam logic [11:0] A_FAULT_PASS = 12'h06C;
+  localparam logic [11:0] A_CNT_REPAIR = 12'h0A8;
+  localparam logic [11:0] A_CNT_MAP_CORR = 12'h0AC;
+  localparam logic [11:0] A_REPAIR_CTRL = 12'h110;
+  localparam logic [11:0] A_REPAIR_STATUS = 12'h114;
+  localparam logic [11:0] A_REPAIR_FAIL_MAP = 12'h118;
+  localparam int NUM_COUNTERS = 12;
+  localparam int PAIRS = N / 2;
 
   // Access kinds of the register table
   typedef enum int {
@@ -146,6 +154,17 @@ module tb;
   logic                                st_fail = 1'b0;
   fault_event_t                        st_fault = '0;
   mode_state_e                         mode_state_in = MST_RUN;
+  pass_report_t                        st_report = '{
+      last_job_valid: 1'b1,
+      last_job: 8'h5A,
+      pair_valid: 1'b1,
+      pair: 5'd9
+  };
+  repair_cfg_t                         repair_cfg;
+  repair_status_t                      repair_status_in = '0;
+  repair_event_t                       repair_event_in = '0;
+  logic                                map_corr_in = 1'b0;
+  logic                                map_err_in = 1'b0;
 
   longint                              cycle = 0;
   int                                  pass_count = 0;
@@ -228,20 +247,26 @@ module tb;
       .i_selftest_busy     (st_busy_in),
       .i_scrub_sweeps      (sweeps_in),
       .i_selftest_fail     (st_fail),
-      .i_selftest_fault    (st_fault)
+      .i_selftest_fault    (st_fault),
+      .i_selftest_report   (st_report),
+      .o_repair_cfg        (repair_cfg),
+      .i_repair_status     (repair_status_in),
+      .i_repair_event      (repair_event_in),
+      .i_map_corrected     (map_corr_in),
+      .i_map_error         (map_err_in)
   );
 
   // Reference model of the register state
   logic         [31:0] m_ctrl;
-  logic         [ 5:0] m_irq_status;
-  logic         [ 5:0] m_irq_enable;
+  logic         [ 7:0] m_irq_status;
+  logic         [ 7:0] m_irq_enable;
   logic         [31:0] m_job_lo;
   logic         [ 7:0] m_job_hi;
   logic         [ 1:0] m_floor;
   logic         [ 1:0] m_alert;
   logic         [31:0] m_holdoff;
   logic         [14:0] m_attr;
-  logic         [31:0] m_cnt         [10];
+  logic         [31:0] m_cnt         [NUM_COUNTERS];
   logic         [31:0] m_ecc_addr;
   logic         [31:0] m_perf_job;
   logic         [31:0] m_perf_layer;
@@ -255,6 +280,14 @@ module tb;
   job_t                m_jobs        [ $];
   completion_t         m_cpls        [ $];
   fault_event_t        m_faults      [ $];
+  pass_report_t        m_reports     [ $];
+  logic         [31:0] m_repair;
+  int                  m_map_writes = 0;
+  int                  m_clears = 0;
+  repair_map_t         m_last_map = '0;
+  int                  seen_map_writes = 0;
+  int                  seen_clears = 0;
+  repair_map_t         seen_map = '0;
 
   function automatic logic [1:0] model_sat_mode(input logic [1:0] value);
     if (value >= 2) return ENABLE_TRIPLE ? 2'd2 : 2'd1;
@@ -290,6 +323,21 @@ module tb;
     m_jobs.delete();
     m_cpls.delete();
     m_faults.delete();
+    m_reports.delete();
+    m_repair = '0;
+  endfunction
+
+  // Fault queue of the model, with the self-test fields of each record
+  function automatic void model_fault_push(input fault_event_t f, input pass_report_t r);
+    m_faults.push_back(f);
+    m_reports.push_back(r);
+  endfunction
+
+  function automatic void model_fault_pop();
+    if (m_faults.size() > 0) begin
+      void'(m_faults.pop_front());
+      void'(m_reports.pop_front());
+    end
   endfunction
 
   function automatic logic [31:0] byte_mask(input logic [3:0] strb);
@@ -313,8 +361,19 @@ module tb;
       A_CTRL: begin
         if (strb[0]) m_ctrl[2:0] = data[2:0];
       end
-      A_IRQ_STATUS: if (strb[0]) m_irq_status &= ~data[5:0];
-      A_IRQ_ENABLE: if (strb[0]) m_irq_enable = data[5:0];
+      A_IRQ_STATUS: if (strb[0]) m_irq_status &= ~data[7:0];
+      A_IRQ_ENABLE: if (strb[0]) m_irq_enable = data[7:0];
+      A_REPAIR_CTRL: begin
+        logic [31:0] merged = (m_repair & ~mask) | (data & mask);
+        if (merged[16] && (repair_status_in.confirming || (merged[1] && merged[12:8] > PAIRS)))
+          return SLVERR;
+        m_repair = merged & 32'h0000_1F03;
+        if (merged[16]) begin
+          m_map_writes++;
+          m_last_map = '{skip: merged[1], pair: merged[12:8]};
+        end
+        if (merged[17]) m_clears++;
+      end
       A_JOB_ADDR_LO: m_job_lo = (m_job_lo & ~mask) | (data & mask);
       A_JOB_ADDR_HI: if (strb[0]) m_job_hi = data[7:0];
       A_JOB_PUSH: begin
@@ -332,7 +391,7 @@ module tb;
         end
       end
       A_CPL_POP: if (strb != 0 && m_cpls.size() > 0) void'(m_cpls.pop_front());
-      A_FAULT_POP: if (strb != 0 && m_faults.size() > 0) void'(m_faults.pop_front());
+      A_FAULT_POP: if (strb != 0) model_fault_pop();
       A_MODE_FLOOR: if (strb[0]) m_floor = model_sat_mode(data[1:0]);
       A_ALERT_MODE: if (strb[0]) m_alert = model_sat_mode(data[1:0]);
       A_ALERT_HOLDOFF: m_holdoff = (m_holdoff & ~mask) | (data & mask);
@@ -344,7 +403,7 @@ module tb;
       A_FAULT_WINDOW: m_window = (m_window & ~mask) | (data & mask);
       A_FAULT_THRESHOLD: m_threshold = 16'(({16'd0, m_threshold} & ~mask) | (data & mask));
       default: begin
-        if (a >= 12'h080 && a <= 12'h0A4) m_cnt[(a-12'h080)>>2] = '0;
+        if (a >= 12'h080 && a <= 12'h0AC) m_cnt[(a-12'h080)>>2] = '0;
       end
     endcase
     return OKAY;
@@ -361,7 +420,8 @@ module tb;
         8'd0,
         4'(QUEUE_DEPTH),
         4'(HOLD_SLOTS),
-        5'd0,
+        4'd0,
+        1'b1,
         ENABLE_DEPTHWISE,
         ENABLE_INT4,
         ENABLE_TRIPLE,
@@ -384,8 +444,42 @@ module tb;
         halted_in,
         idle_in
       };
-      A_IRQ_STATUS: v = {26'd0, m_irq_status};
-      A_IRQ_ENABLE: v = {26'd0, m_irq_enable};
+      A_IRQ_STATUS: v = {24'd0, m_irq_status};
+      A_IRQ_ENABLE: v = {24'd0, m_irq_enable};
+      A_FAULT_PASS:
+      if (m_faults.size() > 0)
+        v = {
+          10'd0,
+          m_reports[0].pair_valid,
+          m_reports[0].pair,
+          7'd0,
+          m_reports[0].last_job_valid,
+          m_reports[0].last_job
+        };
+      A_REPAIR_CTRL: v = m_repair;
+      A_REPAIR_STATUS:
+      v = {
+        1'b0,
+        repair_status_in.map_error,
+        repair_status_in.trial_ran,
+        repair_status_in.trial_pair,
+        3'd0,
+        repair_status_in.pending_pair,
+        2'(repair_status_in.pending_source),
+        repair_status_in.pending_skip,
+        repair_status_in.pair,
+        repair_status_in.dropped,
+        repair_status_in.failed,
+        repair_status_in.spare_bad,
+        repair_status_in.confirming,
+        repair_status_in.pending,
+        2'(repair_status_in.source),
+        repair_status_in.in_use
+      };
+      A_REPAIR_FAIL_MAP: begin
+        for (int q = 0; q <= PAIRS; q++) v[q] = repair_status_in.fail_map[q];
+        v[31] = repair_status_in.trial_fail;
+      end
       A_JOB_ADDR_LO: v = m_job_lo;
       A_JOB_ADDR_HI: v = {24'd0, m_job_hi};
       A_CPL_STATUS: if (m_cpls.size() > 0) v = {1'b1, 7'd0, m_cpls[0].id, 12'd0, m_cpls[0].status};
@@ -412,7 +506,7 @@ module tb;
       A_SCRUB_SWEEPS: v = sweeps_in;
       A_FAULT_WINDOW: v = m_window;
       A_FAULT_THRESHOLD: v = {16'd0, m_threshold};
-      default: if (a >= 12'h080 && a <= 12'h0A4) v = m_cnt[(a-12'h080)>>2];
+      default: if (a >= 12'h080 && a <= 12'h0AC) v = m_cnt[(a-12'h080)>>2];
     endcase
     return v;
   endfunction
@@ -424,7 +518,7 @@ module tb;
         '{A_CTRL, K_RW, 0, 32'h7},
         '{A_STATUS, K_RO, 0, 0},
         '{A_IRQ_STATUS, K_W1C, 0, 0},
-        '{A_IRQ_ENABLE, K_RW, 0, 32'h3F},
+        '{A_IRQ_ENABLE, K_RW, 0, 32'hFF},
         '{A_JOB_ADDR_LO, K_RW, 0, 32'hFFFF_FFFF},
         '{A_JOB_ADDR_HI, K_RW, 0, 32'hFF},
         '{A_JOB_PUSH, K_WO, 0, 0},
@@ -439,6 +533,7 @@ module tb;
         '{A_FAULT_INFO, K_RO, 0, 0},
         '{A_FAULT_TILE, K_RO, 0, 0},
         '{A_FAULT_POP, K_WO, 0, 0},
+        '{A_FAULT_PASS, K_RO, 0, 0},
         '{12'h080, K_RC, 0, 0},
         '{12'h084, K_RC, 0, 0},
         '{12'h088, K_RC, 0, 0},
@@ -449,6 +544,8 @@ module tb;
         '{12'h09C, K_RC, 0, 0},
         '{12'h0A0, K_RC, 0, 0},
         '{12'h0A4, K_RC, 0, 0},
+        '{12'h0A8, K_RC, 0, 0},
+        '{12'h0AC, K_RC, 0, 0},
         '{A_ECC_ADDR, K_RO, 0, 0},
         '{A_AXI_ATTR, K_RW, 0, 32'h77FF},
         '{A_PERF_JOB, K_RO, 0, 0},
@@ -461,7 +558,10 @@ module tb;
         '{A_SCRUB_INTERVAL_ALERT, K_RW, 32'h0000_0040, 32'hFFFF_FFFF},
         '{A_SCRUB_SWEEPS, K_RO, 0, 0},
         '{A_FAULT_WINDOW, K_RW, 32'h0001_0000, 32'hFFFF_FFFF},
-        '{A_FAULT_THRESHOLD, K_RW, 32'h0000_0804, 32'hFFFF}
+        '{A_FAULT_THRESHOLD, K_RW, 32'h0000_0804, 32'hFFFF},
+        '{A_REPAIR_CTRL, K_RW, 0, 32'h1F03},
+        '{A_REPAIR_STATUS, K_RO, 0, 0},
+        '{A_REPAIR_FAIL_MAP, K_RO, 0, 0}
     };
   endfunction
 
@@ -649,7 +749,7 @@ module tb;
   function automatic void model_fault(input fault_event_t f, input bit pop_same_cycle);
     m_irq_status[2] = 1'b1;
     m_cnt[2] = sat_add(m_cnt[2], 1 + int'(f.extra));
-    if (m_faults.size() < QUEUE_DEPTH || pop_same_cycle) m_faults.push_back(f);
+    if (m_faults.size() < QUEUE_DEPTH || pop_same_cycle) model_fault_push(f, '0);
     else m_cnt[9] = sat_add(m_cnt[9], 1);
   endfunction
 
@@ -743,6 +843,15 @@ module tb;
             escalate       = 1'b1;
             uncorr_tile    = 1'b1;
           end
+          7: begin
+            repair_event_in.commit = 1'b1;
+            map_corr_in = 1'b1;
+          end
+          8:       repair_event_in.fail = 1'b1;
+          9: begin
+            repair_event_in.commit = 1'b1;
+            repair_event_in.commit_auto = 1'b1;
+          end
           6: begin
             st_fail = 1'b1;
             st_fault = '{
@@ -770,6 +879,8 @@ module tb;
         escalate = 1'b0;
         uncorr_tile = 1'b0;
         st_fail = 1'b0;
+        repair_event_in = '0;
+        map_corr_in = 1'b0;
         bready = 1'b1;
         @(posedge clk);
         resp = bresp;
@@ -777,6 +888,491 @@ module tb;
         bready = 1'b0;
       end
     join
+  endtask
+
+  // Repair pulses to the safety unit, sampled between edges
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (repair_cfg.write) begin
+        seen_map_writes++;
+        seen_map = repair_cfg.map;
+      end
+      if (repair_cfg.clear) seen_clears++;
+    end
+  end
+
+  // Compare the repair pulses seen with the model's accepted writes
+  task automatic check_repair_pulses(input string what);
+    repeat (2) @(negedge clk);
+    check(seen_map_writes == m_map_writes && seen_clears == m_clears, $sformatf(
+          "%s: %0d map writes and %0d clears seen, expected %0d and %0d", what, seen_map_writes,
+          seen_clears, m_map_writes, m_clears));
+    check(seen_map == m_last_map, $sformatf(
+          "%s: map of the last write %0d/%0d, expected %0d/%0d", what, seen_map.skip,
+          seen_map.pair, m_last_map.skip, m_last_map.pair));
+  endtask
+
+  // Drive one cycle of repair and scratchpad events and count the error pulses that follow
+  // The map error input is left at its new level; the first count is the cycle after the event.
+  task automatic repair_events(input repair_event_t ev, input bit corr, input bit map_error,
+                               input ecc_event_t e, input bit selftest_fail, output int corr_first,
+                               output int uncorr_first, output int corr_total,
+                               output int uncorr_total, input int votes = 0,
+                               input bit tile_uncorr = 1'b0);
+    @(negedge clk);
+    vote_corrected = VOTE_COUNT_W'(votes);
+    uncorr_tile = tile_uncorr;
+    repair_event_in = ev;
+    map_corr_in = corr;
+    map_err_in = map_error;
+    ecc = e;
+    st_fail = selftest_fail;
+    @(posedge clk);
+    #1;
+    corr_first = int'(err_corr);
+    uncorr_first = int'(err_uncorr);
+    corr_total = corr_first;
+    uncorr_total = uncorr_first;
+    @(negedge clk);
+    vote_corrected = '0;
+    uncorr_tile = 1'b0;
+    repair_event_in = '0;
+    map_corr_in = 1'b0;
+    ecc = '0;
+    st_fail = 1'b0;
+    repeat (4) begin
+      @(posedge clk);
+      #1;
+      corr_total += int'(err_corr);
+      uncorr_total += int'(err_uncorr);
+    end
+  endtask
+
+  // Apply the repair events of one cycle to the model
+  function automatic void model_repair(input repair_event_t ev, input bit corr,
+                                       input bit map_error_rise);
+    if (ev.commit) begin
+      m_cnt[10] = sat_add(m_cnt[10], 1);
+      m_irq_status[6] = 1'b1;
+    end
+    if (corr) m_cnt[11] = sat_add(m_cnt[11], 1);
+    if (ev.fail || map_error_rise) m_irq_status[7] = 1'b1;
+  endfunction
+
+  task automatic test_repair_ctrl();
+    logic [1:0] resp;
+    $display("test: REPAIR_CTRL fields, map writes and refusals");
+    rd_check(A_REPAIR_CTRL);
+    check_repair_pulses("after reset");
+
+    // Stored fields reach the safety unit without a pulse
+    wr(A_REPAIR_CTRL, 32'h0000_0503);
+    rd_check(A_REPAIR_CTRL);
+    check(repair_cfg.auto_en && repair_cfg.map.skip && repair_cfg.map.pair == 5'd5,
+          "AUTO, MAP_SKIP and MAP_PAIR to the unit");
+    check_repair_pulses("fields without MAP_WRITE");
+    wr(A_REPAIR_CTRL, 32'h0000_0000);
+    check(!repair_cfg.auto_en && !repair_cfg.map.skip, "fields cleared");
+
+    // MAP_WRITE makes one pulse with the map of the same write, every pair up to the spare
+    for (int q = 0; q <= PAIRS; q++) begin
+      wr(A_REPAIR_CTRL, 32'h0001_0002 | (q << 8));
+      check_repair_pulses($sformatf("map write skipping pair %0d", q));
+    end
+    wr(A_REPAIR_CTRL, 32'h0001_0000);
+    check_repair_pulses("map write of no map");
+    rd_check(A_REPAIR_CTRL);
+
+    // A pair beyond the spare with MAP_SKIP set is refused and changes nothing
+    wr(A_REPAIR_CTRL, 32'h0000_0401);
+    for (int q = PAIRS + 1; q < 32; q += (q < PAIRS + 3) ? 1 : 7) begin
+      wr(A_REPAIR_CTRL, 32'h0003_0002 | (q << 8));
+      rd_check(A_REPAIR_CTRL);
+    end
+    check(repair_cfg.auto_en && repair_cfg.map.pair == 5'd4, "refused writes keep the fields");
+    check_repair_pulses("refused out-of-range writes");
+
+    // Without MAP_SKIP a pair beyond the spare is stored and asks for no map
+    wr(A_REPAIR_CTRL, 32'h0001_1F00);
+    rd_check(A_REPAIR_CTRL);
+    check_repair_pulses("map write of no map with a high pair");
+
+    // A confirm pass refuses MAP_WRITE, also with CLEAR, but not the other fields or CLEAR alone
+    repair_status_in.confirming = 1'b1;
+    wr(A_REPAIR_CTRL, 32'h0001_0302);
+    wr(A_REPAIR_CTRL, 32'h0003_0000);
+    wr(A_REPAIR_CTRL, 32'h0001_0000);
+    rd_check(A_REPAIR_CTRL);
+    check_repair_pulses("map writes during a confirm pass");
+    wr(A_REPAIR_CTRL, 32'h0002_0001);
+    wr(A_REPAIR_CTRL, 32'h0000_0703);
+    rd_check(A_REPAIR_CTRL);
+    check_repair_pulses("CLEAR and field writes during a confirm pass");
+    repair_status_in.confirming = 1'b0;
+    wr(A_REPAIR_CTRL, 32'h0001_0302);
+    check_repair_pulses("map write after the confirm pass");
+
+    // Strobes: MAP_WRITE acts only with byte 2 written, and takes the stored map where bytes 0
+    // and 1 are not written
+    wr(A_REPAIR_CTRL, 32'h0003_0000, 4'b0011);
+    rd_check(A_REPAIR_CTRL);
+    check_repair_pulses("MAP_WRITE without its strobe");
+    wr(A_REPAIR_CTRL, 32'h0000_0A00, 4'b0010);
+    wr(A_REPAIR_CTRL, 32'h0001_0000, 4'b0100);
+    check_repair_pulses("MAP_WRITE with the stored map");
+    wr(A_REPAIR_CTRL, 32'h0000_1F00, 4'b0010);
+    wr(A_REPAIR_CTRL, 32'h0001_0000, 4'b0100);
+    rd_check(A_REPAIR_CTRL);
+    check_repair_pulses("MAP_WRITE refused by the stored pair");
+    wr(A_REPAIR_CTRL, 32'h0002_0000, 4'b0100);
+    check_repair_pulses("CLEAR alone");
+
+    // A refused write meets a counter event: only the write is refused
+    write_racing(A_REPAIR_CTRL, 32'h0001_1F02, 7, resp);
+    check(resp == SLVERR, "raced refused write response");
+    model_repair('{commit: 1'b1, commit_auto: 1'b0, fail: 1'b0, correctable: 1'b0,
+                   uncorrectable: 1'b0}, 1'b1, 1'b0);
+    rd_check(A_CNT_REPAIR);
+    rd_check(A_CNT_MAP_CORR);
+    check_repair_pulses("raced refused write");
+    wr(A_REPAIR_CTRL, 32'h0);
+    wr(A_IRQ_STATUS, 32'hFF);
+  endtask
+
+  task automatic test_repair_status();
+    $display("test: REPAIR_STATUS and REPAIR_FAIL_MAP");
+    rd_check(A_REPAIR_STATUS);
+    rd_check(A_REPAIR_FAIL_MAP);
+    for (int i = 0; i < 40; i++) begin
+      repair_status_in = {$urandom, $urandom, $urandom};
+      rd_check(A_REPAIR_STATUS);
+      rd_check(A_REPAIR_FAIL_MAP);
+    end
+    for (int q = 0; q < PHYS_PAIRS_MAX; q++) begin
+      repair_status_in = '0;
+      repair_status_in.fail_map[q] = 1'b1;
+      rd_check(A_REPAIR_FAIL_MAP);
+    end
+    repair_status_in = '0;
+    repair_status_in.trial_fail = 1'b1;
+    rd_check(A_REPAIR_FAIL_MAP);
+    repair_status_in = '0;
+    rd_check(A_REPAIR_STATUS);
+  endtask
+
+  task automatic test_repair_events();
+    int cf;
+    int uf;
+    int ct;
+    int ut;
+    logic [1:0] resp;
+    repair_event_t none;
+    repair_event_t ev;
+    ecc_event_t e_corr;
+    ecc_event_t e_uncorr;
+    none = '0;
+    e_corr = '{corrected: 1'b1, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: 1'b0,
+               addr: 17'h0111, range_addr: '0};
+    e_uncorr = '{corrected: 1'b0, uncorrectable: 1'b1, lane_uncorrectable: 1'b0,
+                 range_error: 1'b0, addr: 17'h0222, range_addr: '0};
+    $display("test: repair counters, interrupts and error pulses");
+    wr(A_IRQ_STATUS, 32'hFF);
+    wr(A_IRQ_ENABLE, 32'h00);
+
+    // Commit: counter, REPAIR_DONE and one correctable pulse in the counter's cycle
+    ev = none;
+    ev.commit = 1'b1;
+    repair_events(ev, 1'b0, 1'b0, '0, 1'b0, cf, uf, ct, ut);
+    model_repair(ev, 1'b0, 1'b0);
+    check(cf == 1 && ct == 1 && ut == 0, $sformatf("commit pulses %0d/%0d/%0d", cf, ct, ut));
+    rd_check(A_CNT_REPAIR);
+    rd_check(A_IRQ_STATUS);
+
+    // Map copy corrected: counter and one correctable pulse, no interrupt bit of its own
+    repair_events(none, 1'b1, 1'b0, '0, 1'b0, cf, uf, ct, ut);
+    model_repair(none, 1'b1, 1'b0);
+    check(cf == 1 && ct == 1 && ut == 0, $sformatf("map correction pulses %0d/%0d/%0d", cf, ct, ut));
+    rd_check(A_CNT_MAP_CORR);
+    rd_check(A_IRQ_STATUS);
+
+    // Correctable and uncorrectable repair events pulse without a counter
+    ev = none;
+    ev.correctable = 1'b1;
+    repair_events(ev, 1'b0, 1'b0, '0, 1'b0, cf, uf, ct, ut);
+    check(cf == 1 && ct == 1 && ut == 0, "repair correctable event pulses once");
+    ev = none;
+    ev.uncorrectable = 1'b1;
+    repair_events(ev, 1'b0, 1'b0, '0, 1'b0, cf, uf, ct, ut);
+    check(uf == 1 && ut == 1 && ct == 0, "repair uncorrectable event pulses once");
+    rd_check(A_IRQ_STATUS);
+
+    // A failed change sets REPAIR_FAIL and pulses nothing by itself
+    ev = none;
+    ev.fail = 1'b1;
+    repair_events(ev, 1'b0, 1'b0, '0, 1'b0, cf, uf, ct, ut);
+    model_repair(ev, 1'b0, 1'b0);
+    check(ct == 0 && ut == 0, "fail event alone pulses nothing");
+    rd_check(A_IRQ_STATUS);
+    wr(A_IRQ_STATUS, 32'h80);
+    rd_check(A_IRQ_STATUS);
+
+    // Map error: the rise sets REPAIR_FAIL and pulses once, however long the level lasts
+    repair_events(none, 1'b0, 1'b1, '0, 1'b0, cf, uf, ct, ut);
+    model_repair(none, 1'b0, 1'b1);
+    check(uf == 1 && ut == 1 && ct == 0, $sformatf("map error pulses %0d/%0d", uf, ut));
+    rd_check(A_IRQ_STATUS);
+    wr(A_IRQ_STATUS, 32'h80);
+    repeat (20) begin
+      @(posedge clk);
+      #1;
+      check(!err_uncorr, "no pulse while the map error level stays");
+    end
+    rd_check(A_IRQ_STATUS);
+    repair_events(none, 1'b0, 1'b0, '0, 1'b0, cf, uf, ct, ut);
+    check(ut == 0 && ct == 0, "no pulse on the fall of the map error");
+    repair_events(none, 1'b0, 1'b1, '0, 1'b0, cf, uf, ct, ut);
+    model_repair(none, 1'b0, 1'b1);
+    check(uf == 1 && ut == 1, "a second rise pulses again");
+    rd_check(A_IRQ_STATUS);
+    repair_events(none, 1'b0, 1'b0, '0, 1'b0, cf, uf, ct, ut);
+
+    // Correctable events meeting in one cycle: one pulse, each counter counts its own
+    ev = none;
+    ev.commit = 1'b1;
+    ev.correctable = 1'b1;
+    repair_events(ev, 1'b1, 1'b0, e_corr, 1'b0, cf, uf, ct, ut, 3);
+    model_repair(ev, 1'b1, 1'b0);
+    model_ecc(e_corr);
+    m_cnt[3] = sat_add(m_cnt[3], 3);
+    check(cf == 1 && ct == 1 && ut == 0, $sformatf("met correctable events pulse %0d/%0d", cf, ct));
+    rd_check(A_CNT_REPAIR);
+    rd_check(A_CNT_MAP_CORR);
+    rd_check(A_CNT_ECC_CORR);
+    rd_check(A_CNT_VOTE_CORR);
+
+    // Uncorrectable events meeting in one cycle: one pulse
+    ev = none;
+    ev.uncorrectable = 1'b1;
+    ev.fail = 1'b1;
+    repair_events(ev, 1'b0, 1'b1, e_uncorr, 1'b1, cf, uf, ct, ut, 0, 1'b1);
+    model_repair(ev, 1'b0, 1'b1);
+    model_ecc(e_uncorr);
+    m_cnt[6] = sat_add(m_cnt[6], 1);
+    m_cnt[7] = sat_add(m_cnt[7], 1);
+    m_irq_status[2] = 1'b1;
+    model_fault_push(st_fault, st_report);
+    m_floor = model_sat_mode(2'd2);
+    check(uf == 1 && ut == 1 && ct == 0, $sformatf("met uncorrectable events pulse %0d/%0d", uf,
+                                                   ut));
+    rd_check(A_CNT_UNCORR_TILE);
+    rd_check(A_CNT_SELFTEST_FAIL);
+    rd_check(A_CNT_ECC_UNCORR);
+    rd_check(A_IRQ_STATUS);
+    rd_check(A_FAULT_PASS);
+    wr(A_FAULT_POP, 1);
+    repair_events(none, 1'b0, 1'b0, '0, 1'b0, cf, uf, ct, ut);
+
+    // Both kinds in one cycle give one pulse of each
+    ev = none;
+    ev.commit = 1'b1;
+    repair_events(ev, 1'b0, 1'b1, '0, 1'b0, cf, uf, ct, ut);
+    model_repair(ev, 1'b0, 1'b1);
+    check(cf == 1 && uf == 1 && ct == 1 && ut == 1, "one pulse of each kind");
+    repair_events(none, 1'b0, 1'b0, '0, 1'b0, cf, uf, ct, ut);
+
+    // Back-to-back events pulse in consecutive cycles, one per event cycle
+    @(negedge clk);
+    map_corr_in = 1'b1;
+    @(posedge clk);
+    #1;
+    check(err_corr, "first of two back-to-back pulses");
+    @(negedge clk);
+    map_corr_in = 1'b0;
+    repair_event_in.commit = 1'b1;
+    @(posedge clk);
+    #1;
+    check(err_corr, "second of two back-to-back pulses");
+    @(negedge clk);
+    repair_event_in = '0;
+    @(posedge clk);
+    #1;
+    check(!err_corr, "pulses end");
+    model_repair(none, 1'b1, 1'b0);
+    model_repair('{commit: 1'b1, commit_auto: 1'b0, fail: 1'b0, correctable: 1'b0,
+                   uncorrectable: 1'b0}, 1'b0, 1'b0);
+    rd_check(A_CNT_REPAIR);
+    rd_check(A_CNT_MAP_CORR);
+
+    // Counter clears and W1C meeting events
+    write_racing(A_CNT_REPAIR, 32'h0, 7, resp);
+    m_cnt[10] = 0;
+    model_repair('{commit: 1'b1, commit_auto: 1'b0, fail: 1'b0, correctable: 1'b0,
+                   uncorrectable: 1'b0}, 1'b1, 1'b0);
+    rd_check(A_CNT_REPAIR);
+    rd_check(A_CNT_MAP_CORR);
+    write_racing(A_CNT_MAP_CORR, 32'h0, 7, resp);
+    m_cnt[11] = 0;
+    model_repair('{commit: 1'b1, commit_auto: 1'b0, fail: 1'b0, correctable: 1'b0,
+                   uncorrectable: 1'b0}, 1'b1, 1'b0);
+    rd_check(A_CNT_MAP_CORR);
+    rd_check(A_CNT_REPAIR);
+    write_racing(A_IRQ_STATUS, 32'hC0, 8, resp);
+    m_irq_status[7:6] = 2'b00;
+    model_repair('{commit: 1'b0, commit_auto: 1'b0, fail: 1'b1, correctable: 1'b0,
+                   uncorrectable: 1'b0}, 1'b0, 1'b0);
+    rd_check(A_IRQ_STATUS);
+
+    // The interrupt output follows the new bits
+    wr(A_IRQ_STATUS, 32'hFF);
+    wr(A_IRQ_ENABLE, 32'h40);
+    check(!irq, "no interrupt before REPAIR_DONE");
+    repair_events('{commit: 1'b1, commit_auto: 1'b0, fail: 1'b0, correctable: 1'b0,
+                    uncorrectable: 1'b0}, 1'b0, 1'b0, '0, 1'b0, cf, uf, ct, ut);
+    model_repair('{commit: 1'b1, commit_auto: 1'b0, fail: 1'b0, correctable: 1'b0,
+                   uncorrectable: 1'b0}, 1'b0, 1'b0);
+    check(irq, "REPAIR_DONE raises the interrupt");
+    wr(A_IRQ_STATUS, 32'h40);
+    @(posedge clk);
+    #1;
+    check(!irq, "REPAIR_DONE cleared");
+    wr(A_IRQ_ENABLE, 32'h80);
+    repair_events(none, 1'b0, 1'b1, '0, 1'b0, cf, uf, ct, ut);
+    model_repair(none, 1'b0, 1'b1);
+    check(irq, "REPAIR_FAIL raises the interrupt");
+    repair_events(none, 1'b0, 1'b0, '0, 1'b0, cf, uf, ct, ut);
+    wr(A_IRQ_ENABLE, 32'h00);
+    wr(A_IRQ_STATUS, 32'hFF);
+    rd_check(A_IRQ_STATUS);
+    wr(A_CNT_REPAIR, 0);
+    wr(A_CNT_MAP_CORR, 0);
+    wr(A_CNT_UNCORR_TILE, 0);
+    wr(A_CNT_SELFTEST_FAIL, 0);
+    wr(A_MODE_FLOOR, 0);
+  endtask
+
+  task automatic test_fault_pass();
+    fault_event_t f;
+    $display("test: FAULT_PASS of self-test and job records");
+    rd_check(A_FAULT_PASS);
+    f = '{mode: MODE_DUAL, layer_id: 16'h0012, seq: 16'h0034, row: 5'd1, col: 5'd2, extra: 6'd0};
+    push_fault(f);
+    st_report = '{last_job_valid: 1'b1, last_job: 8'hC3, pair_valid: 1'b1, pair: 5'(PAIRS - 1)};
+    selftest_failure('{mode: MODE_TRIPLE, layer_id: 16'hFFFF, seq: 16'd64, row: 5'd0, col: 5'd0,
+                       extra: 6'd0});
+    push_fault(f);
+    st_report = '{last_job_valid: 1'b0, last_job: 8'h00, pair_valid: 1'b0, pair: 5'd0};
+    selftest_failure('{mode: MODE_TRIPLE, layer_id: 16'hFFFF, seq: 16'd64, row: 5'd0, col: 5'd0,
+                       extra: 6'd0});
+    st_report = '{last_job_valid: 1'b1, last_job: 8'hFF, pair_valid: 1'b1, pair: 5'(PAIRS)};
+    selftest_failure('{mode: MODE_TRIPLE, layer_id: 16'hFFFF, seq: 16'd64, row: 5'd0, col: 5'd0,
+                       extra: 6'd0});
+    push_fault(f);
+    while (m_faults.size() > 0) begin
+      rd_check(A_FAULT_PASS);
+      rd_check(A_FAULT_INFO);
+      wr(A_FAULT_POP, 1);
+    end
+    rd_check(A_FAULT_PASS);
+    wr(A_MODE_FLOOR, 0);
+    wr(A_CNT_SELFTEST_FAIL, 0);
+    wr(A_CNT_MISMATCH, 0);
+    wr(A_IRQ_STATUS, 32'hFF);
+  endtask
+
+  // Pulse commit_auto, or a plain commit, and apply the floor restore to the model
+  task automatic commit_change(input bit automatic_change);
+    @(negedge clk);
+    repair_event_in.commit = 1'b1;
+    repair_event_in.commit_auto = automatic_change;
+    @(negedge clk);
+    repair_event_in = '0;
+    model_repair('{commit: 1'b1, commit_auto: automatic_change, fail: 1'b0, correctable: 1'b0,
+                   uncorrectable: 1'b0}, 1'b0, 1'b0);
+  endtask
+
+  task automatic test_floor_restore();
+    logic [1:0] resp;
+    fault_event_t f;
+    f = '{mode: MODE_TRIPLE, layer_id: 16'hFFFF, seq: 16'd64, row: 5'd0, col: 5'd0, extra: 6'd0};
+    $display("test: MODE_FLOOR restored by an automatic repair");
+
+    // The floor before the failed pass returns on the commit of the automatic change
+    for (int v = 0; v < 3; v++) begin
+      wr(A_MODE_FLOOR, v);
+      selftest_failure(f);
+      rd_check(A_MODE_FLOOR);
+      commit_change(1'b1);
+      m_floor = model_sat_mode(2'(v));
+      rd_check(A_MODE_FLOOR);
+      check(floor_mode == mode_e'(m_floor), $sformatf("floor %0d restored to the unit", v));
+      wr(A_FAULT_POP, 1);
+    end
+
+    // A software write in between is kept
+    wr(A_MODE_FLOOR, 0);
+    selftest_failure(f);
+    wr(A_MODE_FLOOR, 1);
+    commit_change(1'b1);
+    rd_check(A_MODE_FLOOR);
+    check(floor_mode == MODE_DUAL, "written floor kept over the commit");
+    wr(A_FAULT_POP, 1);
+
+    // A software write of the raised value is kept too
+    wr(A_MODE_FLOOR, 0);
+    selftest_failure(f);
+    wr(A_MODE_FLOOR, 2);
+    commit_change(1'b1);
+    rd_check(A_MODE_FLOOR);
+    wr(A_FAULT_POP, 1);
+
+    // A software change's commit restores nothing
+    wr(A_MODE_FLOOR, 0);
+    selftest_failure(f);
+    commit_change(1'b0);
+    rd_check(A_MODE_FLOOR);
+    wr(A_FAULT_POP, 1);
+
+    // An automatic commit without a failed pass since reset or since the last restore changes
+    // nothing
+    wr(A_MODE_FLOOR, 1);
+    commit_change(1'b1);
+    rd_check(A_MODE_FLOOR);
+
+    // A floor write that meets the failure is lost, and the commit restores the floor of before
+    wr(A_MODE_FLOOR, 1);
+    write_racing(A_MODE_FLOOR, 32'h0, 6, resp);
+    m_floor = model_sat_mode(2'd2);
+    m_irq_status[2] = 1'b1;
+    m_cnt[7] = sat_add(m_cnt[7], 1);
+    model_fault_push('{mode: MODE_DUAL, layer_id: 16'hFFFF, seq: 16'd32, row: 5'd0, col: 5'd0,
+                       extra: 6'd0}, st_report);
+    rd_check(A_MODE_FLOOR);
+    commit_change(1'b1);
+    m_floor = 2'd1;
+    rd_check(A_MODE_FLOOR);
+    wr(A_FAULT_POP, 1);
+
+    // A floor write in the cycle of the commit wins
+    wr(A_MODE_FLOOR, 0);
+    selftest_failure(f);
+    write_racing(A_MODE_FLOOR, 32'h1, 9, resp);
+    model_repair('{commit: 1'b1, commit_auto: 1'b1, fail: 1'b0, correctable: 1'b0,
+                   uncorrectable: 1'b0}, 1'b0, 1'b0);
+    m_floor = 2'd1;
+    rd_check(A_MODE_FLOOR);
+    wr(A_FAULT_POP, 1);
+
+    // Reset forgets the saved floor
+    wr(A_MODE_FLOOR, 0);
+    selftest_failure(f);
+    apply_reset(2);
+    wr(A_MODE_FLOOR, 1);
+    commit_change(1'b1);
+    rd_check(A_MODE_FLOOR);
+    rd_check(A_CNT_REPAIR);
+    wr(A_MODE_FLOOR, 0);
+    wr(A_CNT_REPAIR, 0);
+    wr(A_IRQ_STATUS, 32'hFF);
   endtask
 
   // Tests
@@ -1002,7 +1598,7 @@ module tb;
 
     // Full queue: a record meeting a pop is stored
     write_racing(A_FAULT_POP, 32'h1, 2, resp);
-    void'(m_faults.pop_front());
+    model_fault_pop();
     model_fault(
         '{mode: MODE_DUAL, layer_id: 16'hAB, seq: 16'h77, row: 5'd3, col: 5'd4, extra: 6'd2},
         1'b1);
@@ -1013,6 +1609,7 @@ module tb;
     while (m_faults.size() > 0) begin
       rd_check(A_FAULT_INFO);
       rd_check(A_FAULT_TILE);
+      rd_check(A_FAULT_PASS);
       wr(A_FAULT_POP, 32'h0, 4'h8);
     end
     rd_check(A_FAULT_INFO);
@@ -1469,7 +2066,7 @@ module tb;
     m_irq_status[2] = 1'b1;
     m_cnt[7] = sat_add(m_cnt[7], 1);
     m_floor = model_sat_mode(2'd2);
-    if (m_faults.size() < QUEUE_DEPTH) m_faults.push_back(f);
+    if (m_faults.size() < QUEUE_DEPTH) model_fault_push(f, st_report);
     else m_cnt[9] = sat_add(m_cnt[9], 1);
   endtask
 
@@ -1565,8 +2162,8 @@ module tb;
     m_floor = model_sat_mode(2'd2);
     m_irq_status[2] = 1'b1;
     m_cnt[7] = sat_add(m_cnt[7], 1);
-    m_faults.push_back('{mode: MODE_DUAL, layer_id: 16'hFFFF, seq: 16'd32, row: 5'd0,
-                       col: 5'd0, extra: 6'd0});
+    model_fault_push('{mode: MODE_DUAL, layer_id: 16'hFFFF, seq: 16'd32, row: 5'd0, col: 5'd0,
+                       extra: 6'd0}, st_report);
     rd_check(A_MODE_FLOOR);
     rd_check(A_CNT_SELFTEST_FAIL);
     rd_check(A_FAULT_TILE);
@@ -1787,6 +2384,12 @@ module tb;
     test_saturation();
     test_random();
     test_reset_mid_traffic();
+    test_repair_ctrl();
+    test_repair_status();
+    test_repair_events();
+    test_fault_pass();
+    test_floor_restore();
+    check_repair_pulses("end of test");
     $display("%0d passed, %0d failed", pass_count, fail_count);
     if (fail_count != 0) $error("chw_ctrl unit test failed");
     $finish;
