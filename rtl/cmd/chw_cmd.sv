@@ -100,7 +100,10 @@ module chw_cmd
     input logic  i_escalate,
     input ctx_t  i_escalate_ctx,
     input mode_e i_escalate_mode,
-    input logic  i_uncorrectable
+    input logic  i_uncorrectable,
+
+    // Repair map copies of the array without a majority
+    input logic i_map_error
 );
 
   localparam int DESC_SHIFT = $clog2(DESC_BYTES);
@@ -238,10 +241,12 @@ module chw_cmd
     end
   end
 
-  // Grant the array to the self-test only while no job runs
+  // Grant the array to the self-test only while no job runs and the compute units are empty
   // The grant is formed again from the request in every cycle, so an upset lasts one cycle. It is
-  // one of the two registers that must agree before the self-test drives the array.
-  assign st_grant_nxt = i_st_request && (st_grant_r || !o_job_active);
+  // one of the two registers that must agree before the self-test drives the array, and the
+  // repair map loads only while it is set. The idle compute units are needed only to set it,
+  // since the pass itself fills them.
+  assign st_grant_nxt = i_st_request && !o_job_active && (st_grant_r || i_compute_idle);
 
   chw_keep_reg #(
       .WIDTH(1)
@@ -522,6 +527,10 @@ module chw_cmd
       abort_status = STATUS_MISMATCH;
       abort_idx    = ctx_busy_r[i_escalate_ctx] ? ctx_idx_r[i_escalate_ctx] : run_idx;
       abort_addr   = '0;
+    end else if (i_map_error) begin
+      abort_status = STATUS_MAP_ERROR;
+      abort_idx    = run_idx;
+      abort_addr   = '0;
     end else if (i_fetch_beat_valid && i_fetch_beat_error) begin
       abort_status = STATUS_BUS_ERROR;
       abort_idx    = fill_idx;
@@ -721,6 +730,21 @@ module chw_cmd
   a_grant_no_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) st_grant_r |-> !job_take)
   else $error("a job was taken while the array was granted to the self-test");
+
+  // The grant of an idle array: set only between jobs with the compute units empty, and held
+  // only while no job is active
+  a_grant_idle_array :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    st_grant_nxt && !st_grant_r |-> !o_job_active && i_compute_idle
+        && (job_state_r inside {JOB_IDLE, JOB_HALT}) && no_layer && !cancel_r && !xfer_busy_r)
+  else $error("the array was granted with a job running or the compute units busy");
+  a_grant_held_no_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) st_grant_nxt |-> !o_job_active);
+
+  // A map error ends a running job with its own status where nothing before it in priority meets
+  a_map_error_aborts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (job_state_r == JOB_RUN) && i_map_error |=> (job_state_r == JOB_ABORT));
   a_idle_no_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (job_state_r == JOB_IDLE) && !ahead_valid_r |-> fetch_idle);

@@ -490,7 +490,8 @@ module chw_top
       .i_escalate        (escalate),
       .i_escalate_ctx    (escalate_ctx),
       .i_escalate_mode   (escalate_mode),
-      .i_uncorrectable   (uncorrectable)
+      .i_uncorrectable   (uncorrectable),
+      .i_map_error       (map_error)
   );
 
   // Restarts go to the layer control, which restarts only the newest layer

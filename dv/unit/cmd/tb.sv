@@ -22,7 +22,13 @@ module tb;
     INJ_COMPUTE_POISON,
     INJ_RANGE_LAYER,
     INJ_RANGE_XFER,
-    INJ_UNCORRECTABLE
+    INJ_UNCORRECTABLE,
+    INJ_MAP_LAYER,
+    INJ_MAP_XFER,
+    INJ_MAP_DRAIN,
+    INJ_MAP_HELD,
+    INJ_MAP_MISMATCH,
+    INJ_MAP_RANGE
   } inject_e;
 
   // Descriptor fields as the specification lists them
@@ -146,6 +152,9 @@ module tb;
   logic                          issue_hold;
   logic                          mode_flush;
   logic                          chain_empty;
+  logic                          map_error = 1'b0;
+  logic                          st_request = 1'b0;
+  logic                          st_grant;
 
   longint                        cycle = 0;
   int                            pass_count = 0;
@@ -166,8 +175,8 @@ module tb;
       .o_job_ready(job_ready),
       .i_job_block(job_block),
       .o_job_active(job_active),
-      .i_st_request(1'b0),
-      .o_st_grant(),
+      .i_st_request(st_request),
+      .o_st_grant(st_grant),
       .o_cpl_valid(cpl_valid),
       .o_cpl(cpl),
       .i_enable(enable),
@@ -222,7 +231,8 @@ module tb;
       .i_escalate(escalate),
       .i_escalate_ctx(escalate_ctx),
       .i_escalate_mode(escalate_mode),
-      .i_uncorrectable(uncorrectable)
+      .i_uncorrectable(uncorrectable),
+      .i_map_error(map_error)
   );
 
   // Checks
@@ -635,7 +645,8 @@ module tb;
         c.fail_addr = cur.inject_addr;
       end
       INJ_COMPUTE_POISON: c.status = STATUS_POISON;
-      INJ_UNCORRECTABLE: c.status = STATUS_MISMATCH;
+      INJ_UNCORRECTABLE, INJ_MAP_MISMATCH: c.status = STATUS_MISMATCH;
+      INJ_MAP_LAYER, INJ_MAP_XFER, INJ_MAP_DRAIN, INJ_MAP_HELD: c.status = STATUS_MAP_ERROR;
       default: c.status = STATUS_RANGE_ERROR;
     endcase
     return c;
@@ -770,6 +781,11 @@ module tb;
 
   assign dma_idle = (fetch_queue.size() == 0) && (!xfer_busy_m || stop) && !beat_valid;
 
+  // Map error level of the array
+  bit map_drop = 1'b0;
+  bit map_drain_arm = 1'b0;
+  int map_drain_seen = 0;
+
   // Compute behaviour: up to two layers in flight, oldest first. A layer issues its tiles for
   // issue_left cycles and is written left cycles after its start, never before the layer ahead
   // of it. The issue-done level of the newest layer is driven only while overlap_on is set.
@@ -827,6 +843,9 @@ module tb;
       compute_poison_ctx = '0;
       range_error = 1'b0;
       issue_done = 1'b0;
+      map_error = 1'b0;
+      map_drop = 1'b0;
+      map_drain_arm = 1'b0;
     end else begin
       layer_done = 1'b0;
       compute_poison = 1'b0;
@@ -835,6 +854,17 @@ module tb;
       uncorrectable = 1'b0;
       escalate = 1'b0;
       if (layer_tail > 0) layer_tail--;
+
+      // Raise the map error in the job's drain, and drop it after the completion record
+      if (map_drain_arm && layer_tail > 0) begin
+        map_error = 1'b1;
+        map_drain_arm = 1'b0;
+        map_drain_seen++;
+      end
+      if (map_drop) begin
+        map_error = 1'b0;
+        map_drop = 1'b0;
+      end
       if (layer_run_m) begin
         escalate_ctx = flight[0].ctx;
         if (flight.size() == 2 && $urandom_range(0, 99) >= escalate_older_pct) begin
@@ -867,8 +897,9 @@ module tb;
         if (cur.inject != INJ_NONE && flight[0].idx == cur.inject_idx && !flight[0].injected
             && flight[0].left <= flight[0].inject_at) begin
           compute_poison = (cur.inject == INJ_COMPUTE_POISON);
-          range_error = (cur.inject == INJ_RANGE_LAYER);
-          uncorrectable = (cur.inject == INJ_UNCORRECTABLE);
+          range_error = (cur.inject inside {INJ_RANGE_LAYER, INJ_MAP_RANGE});
+          uncorrectable = (cur.inject inside {INJ_UNCORRECTABLE, INJ_MAP_MISMATCH});
+          if (cur.inject inside {INJ_MAP_LAYER, INJ_MAP_MISMATCH, INJ_MAP_RANGE}) map_error = 1'b1;
           if (uncorrectable) escalate_ctx = flight[0].ctx;
           if (compute_poison) compute_poison_ctx[flight[0].ctx] = 1'b1;
           flight[0].injected = 1'b1;
@@ -887,8 +918,12 @@ module tb;
         end else if (flight[0].left == 0) begin
           layer_done = 1'b1;
           layer_done_ctx = flight[0].ctx;
+          if (cur.inject == INJ_MAP_DRAIN && flight[0].idx == cur.inject_idx && flight.size() == 1)
+          begin
+            map_drain_arm = 1'b1;
+          end
           void'(flight.pop_front());
-          layer_tail = $urandom_range(0, 4);
+          layer_tail = map_drain_arm ? 4 : $urandom_range(0, 4);
           if (flight.size() > 0) begin
             layer_left = flight[0].left;
             layer_idx_m = flight[0].idx;
@@ -900,6 +935,10 @@ module tb;
       if (xfer_busy_m && cur.inject == INJ_RANGE_XFER && xfer_idx_m == cur.inject_idx && !layer_run_m
           && layer_tail == 0 && xfer_left == 1) begin
         range_error = 1'b1;
+      end
+      if (xfer_busy_m && cur.inject == INJ_MAP_XFER && xfer_idx_m == cur.inject_idx && !layer_run_m
+          && layer_tail == 0 && xfer_left == 2) begin
+        map_error = 1'b1;
       end
     end
   end
@@ -1255,6 +1294,9 @@ module tb;
       if (cur.inject == INJ_NONE)
         check(next_start == cur.job.count, "every descriptor of an OK job started");
       cpl_seen.push_back(cpl);
+      if (cur.inject inside {INJ_MAP_LAYER, INJ_MAP_XFER, INJ_MAP_DRAIN, INJ_MAP_HELD,
+                             INJ_MAP_MISMATCH, INJ_MAP_RANGE})
+        map_drop = 1'b1;
       cur_valid = 1'b0;
     end
 
@@ -2476,6 +2518,154 @@ module tb;
     end
   endtask
 
+  // Grant of an idle array: never with a job active or the compute units busy, and no job taken
+  // while it is set
+  bit st_grant_q = 1'b0;
+  bit grant_idle_q = 1'b0;
+  int grant_rises = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_grant_q   <= 1'b0;
+      grant_idle_q <= 1'b0;
+    end else begin
+      if (st_grant && !st_grant_q) begin
+        check(grant_idle_q, "grant set only after a cycle with no job and idle compute units");
+        grant_rises++;
+      end
+      if (st_grant) check(!(job_valid && job_ready) && !cur_valid, "no job while granted");
+      st_grant_q   <= st_grant;
+      grant_idle_q <= st_request && !job_active && compute_idle;
+    end
+  end
+
+  task automatic test_grant();
+    desc_t descs[$];
+    int rises;
+    $display("test: grant of an idle array");
+    rises = grant_rises;
+
+    // A request during a job is granted only after its completion and the compute units' drain
+    plain_layers(3, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    wait (cur_valid);
+    @(negedge clk);
+    st_request = 1'b1;
+    while (cur_valid) begin
+      @(posedge clk);
+      #1;
+      check(!st_grant, "no grant while the job runs");
+    end
+    repeat (3) @(posedge clk);
+    #1;
+    check(st_grant, "grant once the job has ended");
+
+    // A job queued while granted waits for the request to fall
+    plain_layers(1, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    repeat (30) begin
+      @(posedge clk);
+      #1;
+      check(!cur_valid && st_grant, "job held back while granted");
+    end
+    @(negedge clk);
+    st_request = 1'b0;
+    @(posedge clk);
+    #1;
+    check(!st_grant, "grant falls with the request");
+    run_jobs();
+
+    // Busy compute units without a job hold the grant back
+    @(negedge clk);
+    layer_tail = 12;
+    st_request = 1'b1;
+    #1;
+    check(!compute_idle, "compute units made busy");
+    while (!compute_idle) begin
+      @(posedge clk);
+      #1;
+      check(!st_grant || compute_idle, "no grant while the compute units are busy");
+    end
+    repeat (2) @(posedge clk);
+    #1;
+    check(st_grant, "grant once the compute units are idle");
+    @(negedge clk);
+    st_request = 1'b0;
+    repeat (2) @(posedge clk);
+    check(grant_rises == rises + 2, $sformatf("two grants, %0d seen", grant_rises - rises));
+  endtask
+
+  task automatic test_map_error();
+    desc_t descs[$];
+    int drains;
+    $display("test: map error aborts in every phase of a job");
+
+    // Idle: a map error with no job running aborts nothing
+    @(negedge clk);
+    map_error = 1'b1;
+    repeat (40) begin
+      @(posedge clk);
+      #1;
+      check(!halted && !cpl_valid, "a map error while idle aborts nothing");
+    end
+    @(negedge clk);
+    map_error = 1'b0;
+    plain_layers(2, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    run_jobs();
+
+    // A job taken while the map error is held aborts before any descriptor starts
+    @(negedge clk);
+    map_error = 1'b1;
+    rand_chain(4, descs);
+    add_job(descs, INJ_MAP_HELD, 0, 1'b0);
+    run_jobs();
+    check(!map_error, "the held map error dropped after the record");
+
+    for (int rep = 0; rep < 4; rep++) begin
+      int at;
+      desc_t tail[$];
+
+      // Transfer: a map error during a transfer with no layer in flight
+      descs.delete();
+      descs.push_back(rand_xfer(1'b0));
+      descs.push_back(rand_xfer(rep % 2));
+      descs[1].wait_flag = 1'b1;
+      descs.push_back(rand_conv());
+      descs[2].wait_flag = 1'b1;
+      add_job(descs, INJ_MAP_XFER, 1, 1'b0);
+
+      // Compute: a map error while a layer is the oldest in flight
+      rand_chain($urandom_range(0, 5), descs);
+      at = descs.size();
+      descs.push_back(rand_conv());
+      rand_chain($urandom_range(0, 4), tail);
+      descs = {descs, tail};
+      add_job(descs, INJ_MAP_LAYER, at, 1'b0);
+
+      // Draining: every descriptor has started and ended, the compute units are still busy
+      rand_chain($urandom_range(0, 4), descs);
+      descs.push_back(rand_conv());
+      descs[descs.size()-1].wait_flag = 1'b1;
+      add_job(descs, INJ_MAP_DRAIN, descs.size() - 1, 1'b0);
+
+      // Priority: an uncorrectable tile or a range error in the same cycle wins
+      rand_chain($urandom_range(0, 3), descs);
+      at = descs.size();
+      descs.push_back(rand_conv());
+      add_job(descs, (rep % 2) ? INJ_MAP_RANGE : INJ_MAP_MISMATCH, at, 1'b0);
+    end
+    drains = map_drain_seen;
+    run_jobs();
+    check(map_drain_seen >= drains + 4, $sformatf("map error raised in %0d job drains",
+                                                  map_drain_seen - drains));
+
+    // Jobs run clean once the map error is gone
+    plain_layers(3, descs);
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    run_jobs();
+  endtask
+
   task automatic test_random_traffic();
     desc_t descs[$];
     $display("test: random jobs with random faults and latencies");
@@ -2519,6 +2709,8 @@ module tb;
     test_read_ahead_error();
     test_reset_mid_job();
     test_random_traffic();
+    test_grant();
+    test_map_error();
     $display("%0d passed, %0d failed", pass_count, fail_count);
     if (fail_count != 0) $error("chw_cmd unit test failed");
     $finish;
