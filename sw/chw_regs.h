@@ -26,6 +26,7 @@
 #define CHW_FAULT_INFO         0x060u
 #define CHW_FAULT_TILE         0x064u
 #define CHW_FAULT_POP          0x068u
+#define CHW_FAULT_PASS         0x06Cu
 #define CHW_CNT_ECC_CORR       0x080u
 #define CHW_CNT_ECC_UNCORR     0x084u
 #define CHW_CNT_MISMATCH       0x088u
@@ -36,6 +37,8 @@
 #define CHW_CNT_SELFTEST_FAIL  0x09Cu
 #define CHW_CNT_QUEUE_REFUSED  0x0A0u
 #define CHW_CNT_FAULT_DROPPED  0x0A4u
+#define CHW_CNT_REPAIR         0x0A8u
+#define CHW_CNT_MAP_CORR       0x0ACu
 #define CHW_ECC_ADDR           0x0B0u
 #define CHW_AXI_ATTR           0x0C0u
 #define CHW_PERF_JOB_CYCLES    0x0D0u
@@ -49,6 +52,9 @@
 #define CHW_SCRUB_SWEEPS       0x0F8u
 #define CHW_FAULT_WINDOW       0x100u
 #define CHW_FAULT_THRESHOLD    0x104u
+#define CHW_REPAIR_CTRL        0x110u
+#define CHW_REPAIR_STATUS      0x114u
+#define CHW_REPAIR_FAIL_MAP    0x118u
 
 #define CHW_ID_VALUE           0x43485731u
 
@@ -57,6 +63,7 @@
 #define CHW_CAPS_TRIPLE        (1u << 8)
 #define CHW_CAPS_INT4          (1u << 9)
 #define CHW_CAPS_DEPTHWISE     (1u << 10)
+#define CHW_CAPS_SPARE_PAIR    (1u << 11)
 #define CHW_CAPS_HOLD_SHIFT    16
 #define CHW_CAPS_QUEUE_SHIFT   20
 
@@ -96,6 +103,8 @@
 #define CHW_IRQ_ECC_CORR       (1u << 3)
 #define CHW_IRQ_ECC_UNCORR     (1u << 4)
 #define CHW_IRQ_QUEUE_REFUSED  (1u << 5)
+#define CHW_IRQ_REPAIR_DONE    (1u << 6)
+#define CHW_IRQ_REPAIR_FAIL    (1u << 7)
 
 /* JOB_PUSH fields */
 #define CHW_JOB_PUSH_VALUE(count, id) (((uint32_t)(count) & 0xFFFFu) | (((uint32_t)(id) & 0xFFu) << 16))
@@ -113,6 +122,7 @@
 #define CHW_CPL_MISMATCH       4u
 #define CHW_CPL_SELFTEST       5u
 #define CHW_CPL_RANGE_ERROR    6u
+#define CHW_CPL_MAP_ERROR      7u
 
 /* Modes */
 #define CHW_MODE_PERF          0u
@@ -136,6 +146,45 @@
 #define CHW_SELFTEST_SUBPASS(v) (((v) >> 4) & 0x7u)
 #define CHW_SELFTEST_ABANDONED (1u << 7)
 #define CHW_SELFTEST_PASSES(v) (((v) >> 8) & 0xFFu)
+
+/* FAULT_PASS fields, zero in a record of a job tile */
+#define CHW_FAULT_PASS_LAST_JOB(v)   ((v) & 0xFFu)
+#define CHW_FAULT_PASS_LAST_JOB_VALID (1u << 8)
+#define CHW_FAULT_PASS_PAIR(v)       (((v) >> 16) & 0x1Fu)
+#define CHW_FAULT_PASS_PAIR_VALID    (1u << 21)
+
+/* REPAIR_CTRL fields */
+#define CHW_REPAIR_AUTO        (1u << 0)
+#define CHW_REPAIR_MAP_SKIP    (1u << 1)
+#define CHW_REPAIR_MAP_PAIR(p) (((uint32_t)(p) & 0x1Fu) << 8)
+#define CHW_REPAIR_MAP_WRITE   (1u << 16)
+#define CHW_REPAIR_CLEAR       (1u << 17)
+
+/* REPAIR_STATUS fields */
+#define CHW_REPAIR_IN_USE      (1u << 0)
+#define CHW_REPAIR_SOURCE(v)   (((v) >> 1) & 0x3u)
+#define CHW_REPAIR_PENDING     (1u << 3)
+#define CHW_REPAIR_CONFIRMING  (1u << 4)
+#define CHW_REPAIR_SPARE_BAD   (1u << 5)
+#define CHW_REPAIR_FAILED      (1u << 6)
+#define CHW_REPAIR_DROPPED     (1u << 7)
+#define CHW_REPAIR_PAIR(v)     (((v) >> 8) & 0x1Fu)
+#define CHW_REPAIR_PENDING_SKIP (1u << 13)
+#define CHW_REPAIR_PENDING_SOURCE(v) (((v) >> 14) & 0x3u)
+#define CHW_REPAIR_PENDING_PAIR(v) (((v) >> 16) & 0x1Fu)
+#define CHW_REPAIR_TRIAL_PAIR(v) (((v) >> 24) & 0x1Fu)
+#define CHW_REPAIR_TRIAL_RAN   (1u << 29)
+#define CHW_REPAIR_MAP_ERROR   (1u << 30)
+
+/* REPAIR_STATUS.SOURCE and PENDING_SOURCE values */
+#define CHW_REPAIR_SRC_NONE    0u
+#define CHW_REPAIR_SRC_AUTO    1u
+#define CHW_REPAIR_SRC_SW      2u
+#define CHW_REPAIR_SRC_RELOAD  3u
+
+/* REPAIR_FAIL_MAP fields */
+#define CHW_REPAIR_FAIL_PAIRS(v) ((v) & 0x1FFFFu)
+#define CHW_REPAIR_TRIAL_FAIL  (1u << 31)
 
 /* Fault record layer id of a failed self-test */
 #define CHW_SELFTEST_LAYER_ID  0xFFFFu
