@@ -427,7 +427,7 @@ Offsets are in bytes. Every register is 32 bits wide. Bits not listed read as ze
      - ``FAULT_PASS``
      - RO
      - 0
-     - Self-test fields of the oldest fault record (fields below), zero in a record of a job tile
+     - Self-test fields of the oldest fault record (fields below), zero in a record of a job tile and while the fault queue is empty
    * - 0x080
      - ``CNT_ECC_CORR``
      - RC
@@ -845,11 +845,11 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
    * -
      - [12:8]
      - ``MAP_PAIR``
-     - Physical pair that the software map skips, 0 to N/2
+     - Physical pair that the software map skips, 0 to N/2. A larger value is stored as written and is refused only together with ``MAP_SKIP`` and ``MAP_WRITE``.
    * -
      - [16]
      - ``MAP_WRITE``
-     - Writing 1 makes the map of the same write a pending software change. Reads as 0.
+     - Writing 1 makes the map of the same write a pending software change. Reads as 0. Where the write leaves bytes 0 or 1 unwritten, the map is taken from the stored fields of those bytes.
    * -
      - [17]
      - ``CLEAR``
@@ -965,7 +965,7 @@ When every descriptor has finished, or the job is aborted, the command processor
      - A scratchpad access beyond the 768 KiB. The failing address is the scratchpad byte address of the first word found out of range, a multiple of 8 (the lowest bank where several are found in one cycle).
    * - 7
      - ``MAP_ERROR``
-     - The repair map copies of the PE array lost their agreement while the job ran (see "Spare-column repair"). The failing address is zero.
+     - The repair map copies of the PE array disagreed while the job ran (see "Spare-column repair"). The failing address is zero. The index is that of the oldest layer in flight, else of the running transfer, else of the last descriptor started.
 
 Where several abort causes are found in one cycle, the status is taken from the first of these: a failed transfer (``BUS_ERROR``, or ``POISON`` for a store), a poisoned read by a compute layer, a range error, a third failed attempt of a tile (``MISMATCH``), a map error (``MAP_ERROR``), a failed descriptor read and a descriptor error.
 
@@ -1000,7 +1000,7 @@ Interrupts and error outputs
 
 Each ``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. Where an event and a clearing write meet in one cycle, the bit stays set. ``o_irq`` is registered and follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
 
-``o_err_correctable`` pulses for a corrected scratchpad read and for a written TRIPLE tile whose vote corrected outputs. ``o_err_uncorrectable`` pulses for an uncorrectable scratchpad read, an uncorrectable tile and a failed self-test pass. Each pulse lasts one cycle, the cycle in which the event's counter first shows it. Events that meet in one cycle give one pulse, and the counters count each of them. The corrected outputs of one tile are reported in one cycle.
+``o_err_correctable`` pulses for a corrected scratchpad read, a written TRIPLE tile whose vote corrected outputs, a corrected repair map copy, a committed repair map and a failed trial part. ``o_err_uncorrectable`` pulses for an uncorrectable scratchpad read, an uncorrectable tile, a failed self-test pass, a rise of the map error and a repair change dropped to a parity error (see "Spare-column repair"). Each pulse lasts one cycle, the cycle in which the event's counter first shows it. Events that meet in one cycle give one pulse, and the counters count each of them. The corrected outputs of one tile are reported in one cycle.
 
 Fault records
 ~~~~~~~~~~~~~
@@ -1571,7 +1571,7 @@ The PE array is built with N + 2 physical columns: column pairs 0 to N/2 - 1 in 
 
 A map changes only between jobs, with no job running and the array, the drain checker and post-processing empty, so no tile is computed under two maps. A change, automatic or written by you, first becomes pending. A pending change holds every tile at TRIPLE (DUAL in a build without TRIPLE), like a floor, and is then tried by a confirm pass. A confirm pass is a self-test pass that runs under the pending map and is scheduled like any requested pass (see "Array self-test"): with the alert level low it starts at the next point with no job running, and jobs queued meanwhile wait for at most that one pass; with the alert level high it waits for a cycle with no job queued or running. The pending map is loaded into the array when the confirm pass takes the array.
 
-* If the confirm pass passes, the map is committed and stays in use. ``CNT_REPAIR`` counts it, ``IRQ_STATUS.REPAIR_DONE`` is set and ``o_err_correctable`` pulses once. Where the change was made automatically after a failed pass, ``MODE_FLOOR`` returns to the value it had before that pass raised it, unless you wrote ``MODE_FLOOR`` in the meantime.
+* If the confirm pass passes, the map is committed and stays in use. ``CNT_REPAIR`` counts it, ``IRQ_STATUS.REPAIR_DONE`` is set and ``o_err_correctable`` pulses once. Where the change was made automatically after a failed pass, ``MODE_FLOOR`` returns to the value it had before that pass raised it, unless you wrote ``MODE_FLOOR`` in the meantime. The value returned is the one held in the cycle in which the failed pass was reported. A write in that same cycle is lost to the failed pass and does not count as a write in the meantime.
 * If the confirm pass fails, the map in use before it is loaded again before the array is handed back, and the failure is reported like any failed pass (below). ``REPAIR_STATUS.FAILED`` is set and ``IRQ_STATUS.REPAIR_FAIL`` is set. No automatic repair is tried again until you write ``REPAIR_CTRL.CLEAR``. A software change is dropped in the same way.
 * If the confirm pass is abandoned, the map in use before it is loaded again before the array is handed back, and the change stays pending. The pass runs again under the rules for an abandoned pass.
 
@@ -1583,9 +1583,9 @@ Trial part. While no map is in use and ``REPAIR_STATUS.SPARE_BAD`` is clear, a f
 
 Failed pass. A pass whose regular part fails is reported as a failed pass, whether a repair follows or not: ``o_err_uncorrectable`` pulses, a fault record is written, ``CNT_SELFTEST_FAIL`` counts it and ``MODE_FLOOR`` becomes TRIPLE. Its fault record gives, in ``FAULT_PASS``, the diagnosed pair and the id of the last job whose completion record was written before the pass started, because PERF results computed since the last passing pass may be wrong. Where ``REPAIR_CTRL.AUTO`` is set, no map is in use, no change is pending and ``SPARE_BAD`` and ``FAILED`` are clear, the failed pass makes a pending change that skips the diagnosed pair, marked as automatic in ``REPAIR_STATUS.PENDING_SOURCE``. A failed pass with a map in use, or a failed confirm pass, makes no change.
 
-Software changes. A write with ``REPAIR_CTRL.MAP_WRITE`` set makes the map given by ``MAP_SKIP`` and ``MAP_PAIR`` of the same write a pending software change, which replaces any change that is pending and not in its confirm pass. ``MAP_SKIP`` clear asks for no map. Such a write is refused with SLVERR, and changes nothing, while a confirm pass runs or where ``MAP_SKIP`` is set and ``MAP_PAIR`` is above N/2. A map that skips pair N/2 computes as no map. A running job is not affected by the write, which only takes effect through the confirm pass after the job's completion record. Write ``REPAIR_CTRL.CLEAR`` to clear ``FAILED``, ``SPARE_BAD`` and ``DROPPED``. It does not change the map.
+Software changes. A write with ``REPAIR_CTRL.MAP_WRITE`` set makes the map given by ``MAP_SKIP`` and ``MAP_PAIR`` of the same write a pending software change, which replaces any change that is pending and not in its confirm pass. ``MAP_SKIP`` clear asks for no map. Such a write is refused with SLVERR, and changes nothing, while a confirm pass runs or where ``MAP_SKIP`` is set and ``MAP_PAIR`` is above N/2. A map that skips pair N/2 computes as no map. A running job is not affected by the write, which only takes effect through the confirm pass after the job's completion record. A refused write leaves ``AUTO``, ``MAP_SKIP`` and ``MAP_PAIR`` as they were and has no ``CLEAR`` effect. Write ``REPAIR_CTRL.CLEAR`` to clear ``FAILED``, ``SPARE_BAD`` and ``DROPPED``. It does not change the map and is accepted during a confirm pass.
 
-Map copies. The array holds the map in four copies, one for each class of PE by row and column parity, and each multiplexer of a chain is steered by the copy of its class alone. The copies of one output in DUAL and TRIPLE lie in different classes, so an upset of one copy can change at most one copy of any output. Each copy reloads in every cycle from the majority of the four. Where one copy differs from the other three, it is corrected in the next cycle, ``CNT_MAP_CORR`` counts the event, ``o_err_correctable`` pulses once, and every tile that then has operands in the feeders' chain lanes or the array, or whose verdict the drain checker has not yet given, is treated as mismatched in every mode, PERF included, as a tile with a parity error is. Where no three copies agree, ``o_err_uncorrectable`` pulses once, ``IRQ_STATUS.REPAIR_FAIL`` and ``REPAIR_STATUS.MAP_ERROR`` are set, a running job is aborted with status ``MAP_ERROR``, and the map in use before the error becomes a pending change, so that a confirm pass loads it again. The pending map and the saved previous map are held with parity. Where a parity error is found in the pending map, the change is dropped, ``REPAIR_STATUS.DROPPED`` is set, ``IRQ_STATUS.REPAIR_FAIL`` is set and ``o_err_uncorrectable`` pulses once. Where it is found in the saved previous map when that map is to be loaded again, no map is loaded instead, ``FAILED`` and ``DROPPED`` are set, and the same report is made.
+Map copies. The array holds the map in four copies, one for each class of PE by row and column parity, and each multiplexer of a chain is steered by the copy of its class alone. The copies of one output in DUAL and TRIPLE lie in different classes, so an upset of one copy can change at most one copy of any output. Each copy reloads in every cycle from the majority of the four. Where one copy differs from the other three, it is corrected in the next cycle, ``CNT_MAP_CORR`` counts the event, ``o_err_correctable`` pulses once, and every tile that then has operands in the feeders' chain lanes or the array, or whose verdict the drain checker has not yet given, is treated as mismatched in every mode, PERF included, as a tile with a parity error is. Where no three copies agree, ``o_err_uncorrectable`` pulses once, ``IRQ_STATUS.REPAIR_FAIL`` and ``REPAIR_STATUS.MAP_ERROR`` are set, a running job is aborted with status ``MAP_ERROR``, and the map in use before the error becomes a pending change, so that a confirm pass loads it again. The error lasts until that load, and any job that runs meanwhile, one that starts in that time included, is aborted in the same way. No job is aborted where none runs. The pending map and the saved previous map are held with parity. Where a parity error is found in the pending map, the change is dropped, ``REPAIR_STATUS.DROPPED`` is set, ``IRQ_STATUS.REPAIR_FAIL`` is set and ``o_err_uncorrectable`` pulses once. Where it is found in the saved previous map when that map is to be loaded again, no map is loaded instead, ``FAILED`` and ``DROPPED`` are set, and the same report is made.
 
 Limits. One spare pair repairs one faulty pair. A second faulty pair, a faulty spare, a fault in the drain checker, the feeders or the multiplexers in use, and any fault that the self-test cannot place in one pair stay uncorrectable. They fail the confirm pass or every later pass, with the behaviour of a failed pass.
 
@@ -1654,6 +1654,10 @@ Where requests meet
      - The new change replaces the pending one
    * - ``REPAIR_CTRL.MAP_WRITE`` while a confirm pass runs
      - Refused with SLVERR, nothing changes
+   * - ``REPAIR_CTRL.CLEAR`` without ``MAP_WRITE`` while a confirm pass runs
+     - Accepted
+   * - A write of ``MODE_FLOOR`` in the cycle in which an automatic change is committed
+     - The written value is kept
    * - ``REPAIR_CTRL.MAP_WRITE`` or ``AUTO`` write in the cycle in which a pass ends
      - The write takes effect after the pass's outcome, so an automatic change made by that pass is replaced by the software change
    * - A pending change and a rise of the alert level
