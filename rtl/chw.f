@@ -14,6 +14,7 @@ rtl/ctrl/chw_ctrl_pkg.sv
 rtl/ctrl/chw_ctrl_queue.sv
 rtl/ctrl/chw_ctrl_count.sv
 rtl/ctrl/chw_ctrl_repair.sv
+rtl/ctrl/chw_ctrl_safety.sv
 rtl/ctrl/chw_ctrl.sv
 rtl/cmd/chw_cmd_decode.sv
 rtl/cmd/chw_cmd_fetch.sv

@@ -153,9 +153,7 @@ module chw_ctrl
   mode_e                                alert_mode_r;
   logic         [           31:0]       alert_holdoff_r;
   logic         [           14:0]       axi_attr_r;
-  safety_cfg_t                          safety_cfg_r;
-  logic                                 selftest_start_r;
-  logic                                 rate_restart_r;
+  safety_cfg_t                          safety_cfg;
 
   // Status and measurements
   logic         [    NUM_CNT-1:0][31:0] cnt;
@@ -185,12 +183,6 @@ module chw_ctrl
   logic                                 wr_fault_pop;
   logic                                 wr_cnt_clear;
   logic                                 wr_axi_attr;
-  logic                                 wr_selftest_ctrl;
-  logic                                 wr_selftest_interval;
-  logic                                 wr_scrub_interval;
-  logic                                 wr_scrub_interval_alert;
-  logic                                 wr_fault_window;
-  logic                                 wr_fault_threshold;
   logic                                 wr_repair_ctrl;
   logic         [           31:0]       wr_byte_mask;
 
@@ -269,12 +261,6 @@ module chw_ctrl
   assign wr_alert_holdoff = wr_en && (aw_word_r == REG_ALERT_HOLDOFF);
   assign wr_fault_pop = wr_en && (aw_word_r == REG_FAULT_POP) && wr_any_strb;
   assign wr_axi_attr = wr_en && (aw_word_r == REG_AXI_ATTR);
-  assign wr_selftest_ctrl = wr_en && (aw_word_r == REG_SELFTEST_CTRL) && w_strb_r[0];
-  assign wr_selftest_interval = wr_en && (aw_word_r == REG_SELFTEST_INTERVAL);
-  assign wr_scrub_interval = wr_en && (aw_word_r == REG_SCRUB_INTERVAL);
-  assign wr_scrub_interval_alert = wr_en && (aw_word_r == REG_SCRUB_INTERVAL_ALERT);
-  assign wr_fault_window = wr_en && (aw_word_r == REG_FAULT_WINDOW);
-  assign wr_fault_threshold = wr_en && (aw_word_r == REG_FAULT_THRESHOLD);
   assign wr_repair_ctrl = wr_en && (aw_word_r == REG_REPAIR_CTRL);
   assign wr_cnt_clear     = wr_en && (aw_word_r >= REG_CNT_FIRST)
                             && (aw_word_r < REG_CNT_FIRST + REG_W'(NUM_CNT));
@@ -397,44 +383,18 @@ module chw_ctrl
     end
   end
 
-  // Safety registers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      safety_cfg_r.selftest_periodic    <= 1'b0;
-      safety_cfg_r.selftest_interval    <= SELFTEST_INTERVAL_RESET;
-      safety_cfg_r.scrub_interval       <= SCRUB_INTERVAL_RESET;
-      safety_cfg_r.scrub_interval_alert <= SCRUB_INTERVAL_ALERT_RESET;
-      safety_cfg_r.fault_window         <= FAULT_WINDOW_RESET;
-      safety_cfg_r.fault_threshold      <= FAULT_THRESHOLD_RESET;
-      selftest_start_r                  <= 1'b0;
-      rate_restart_r                    <= 1'b0;
-    end else begin
-      selftest_start_r <= wr_selftest_ctrl && w_data_r[0];
-      rate_restart_r   <= wr_fault_window || wr_fault_threshold;
-      if (wr_selftest_ctrl) begin
-        safety_cfg_r.selftest_periodic <= w_data_r[1];
-      end
-      if (wr_selftest_interval) begin
-        safety_cfg_r.selftest_interval <=
-            merge_bytes(safety_cfg_r.selftest_interval, w_data_r, wr_byte_mask);
-      end
-      if (wr_scrub_interval) begin
-        safety_cfg_r.scrub_interval <=
-            merge_bytes(safety_cfg_r.scrub_interval, w_data_r, wr_byte_mask);
-      end
-      if (wr_scrub_interval_alert) begin
-        safety_cfg_r.scrub_interval_alert <=
-            merge_bytes(safety_cfg_r.scrub_interval_alert, w_data_r, wr_byte_mask);
-      end
-      if (wr_fault_window) begin
-        safety_cfg_r.fault_window <= merge_bytes(safety_cfg_r.fault_window, w_data_r, wr_byte_mask);
-      end
-      if (wr_fault_threshold) begin
-        safety_cfg_r.fault_threshold <= merge_bytes({16'd0, safety_cfg_r.fault_threshold}, w_data_r,
-                                                    wr_byte_mask & 32'h0000_FFFF) [15:0];
-      end
-    end
-  end
+  // Self-test, scrub and fault-rate registers
+  chw_ctrl_safety u_safety_regs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wr_en         (wr_en),
+      .i_wr_word       (aw_word_r),
+      .i_wr_data       (w_data_r),
+      .i_wr_strb       (w_strb_r),
+      .o_safety_cfg    (safety_cfg),
+      .o_selftest_start(o_selftest_start),
+      .o_rate_restart  (o_rate_restart)
+  );
 
   // Job, completion and fault queues
   chw_ctrl_queue #(
@@ -652,15 +612,15 @@ module chw_ctrl
       REG_AXI_ATTR: rd_mux[14:0] = axi_attr_r;
       REG_PERF_JOB: rd_mux = perf_job;
       REG_PERF_LAYER: rd_mux = perf_layer;
-      REG_SELFTEST_CTRL: rd_mux[1] = safety_cfg_r.selftest_periodic;
-      REG_SELFTEST_INTERVAL: rd_mux = safety_cfg_r.selftest_interval;
+      REG_SELFTEST_CTRL: rd_mux[1] = safety_cfg.selftest_periodic;
+      REG_SELFTEST_INTERVAL: rd_mux = safety_cfg.selftest_interval;
       REG_SELFTEST_STATUS: rd_mux[15:0] = i_selftest_status;
       REG_SELFTEST_SIG: rd_mux = i_selftest_sig;
-      REG_SCRUB_INTERVAL: rd_mux = safety_cfg_r.scrub_interval;
-      REG_SCRUB_INTERVAL_ALERT: rd_mux = safety_cfg_r.scrub_interval_alert;
+      REG_SCRUB_INTERVAL: rd_mux = safety_cfg.scrub_interval;
+      REG_SCRUB_INTERVAL_ALERT: rd_mux = safety_cfg.scrub_interval_alert;
       REG_SCRUB_SWEEPS: rd_mux = i_scrub_sweeps;
-      REG_FAULT_WINDOW: rd_mux = safety_cfg_r.fault_window;
-      REG_FAULT_THRESHOLD: rd_mux[15:0] = safety_cfg_r.fault_threshold;
+      REG_FAULT_WINDOW: rd_mux = safety_cfg.fault_window;
+      REG_FAULT_THRESHOLD: rd_mux[15:0] = safety_cfg.fault_threshold;
       REG_REPAIR_CTRL: rd_mux = repair_ctrl_word;
       REG_REPAIR_STATUS: rd_mux = repair_status_word;
       REG_REPAIR_FAIL_MAP: rd_mux = repair_fail_map_word;
@@ -723,9 +683,7 @@ module chw_ctrl
   assign o_awcache           = axi_attr_r[7:4];
   assign o_arprot            = axi_attr_r[10:8];
   assign o_awprot            = axi_attr_r[14:12];
-  assign o_safety_cfg        = safety_cfg_r;
-  assign o_selftest_start    = selftest_start_r;
-  assign o_rate_restart      = rate_restart_r;
+  assign o_safety_cfg        = safety_cfg;
 
 `ifndef SYNTHESIS
   // AXI4-Lite response stability

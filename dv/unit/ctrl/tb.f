@@ -6,5 +6,6 @@ rtl/ctrl/chw_ctrl_pkg.sv
 rtl/ctrl/chw_ctrl_queue.sv
 rtl/ctrl/chw_ctrl_count.sv
 rtl/ctrl/chw_ctrl_repair.sv
+rtl/ctrl/chw_ctrl_safety.sv
 rtl/ctrl/chw_ctrl.sv
 dv/unit/ctrl/tb.sv
