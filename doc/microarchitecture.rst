@@ -10,7 +10,7 @@ The main path of ``chw_top`` runs from the DMA into the scratchpad, then through
      - Module
      - Job
    * - Control interface
-     - ``chw_ctrl``, ``chw_ctrl_queue``, ``chw_ctrl_count``
+     - ``chw_ctrl``, ``chw_ctrl_queue``, ``chw_ctrl_count``, ``chw_ctrl_safety``, ``chw_ctrl_repair``
      - AXI4-Lite slave, registers, job and completion queues, interrupts, fault records, counters, alert synchronizer
    * - Command processor
      - ``chw_cmd``, ``chw_cmd_fetch``, ``chw_cmd_decode``, ``chw_cmd_mode``
@@ -128,7 +128,7 @@ A reset clears the timer, the pending bits, the queues and the requests, and set
 Command processor and DMA
 -------------------------
 
-The command processor is split into descriptor fetch (``chw_cmd_fetch``, with the decoder ``chw_cmd_decode``), the mode state machine with the tile and effective modes (``chw_cmd_mode``), and the job, transfer and layer sequencing with the abort record (``chw_cmd``). The control interface is split the same way into the AXI4-Lite slave with the register file (``chw_ctrl``), the job, completion and fault record queues (``chw_ctrl_queue``), and the event counters with the cycle measurements (``chw_ctrl_count``).
+The command processor is split into descriptor fetch (``chw_cmd_fetch``, with the decoder ``chw_cmd_decode``), the mode state machine with the tile and effective modes (``chw_cmd_mode``), and the job, transfer and layer sequencing with the abort record (``chw_cmd``). The control interface is split the same way into the AXI4-Lite slave with the register file (``chw_ctrl``), the job, completion and fault record queues (``chw_ctrl_queue``), the event counters with the cycle measurements (``chw_ctrl_count``), the self-test, scrub and fault-rate registers (``chw_ctrl_safety``), and the repair registers with the repair events and the saved floor (``chw_ctrl_repair``). A fault queue entry carries the self-test fields of ``FAULT_PASS`` beside the fault record, zero for a record of a job tile.
 
 The command processor reads descriptors through the DMA's read engine with a ``fetch_req_t`` of a 32-byte aligned address and a beat count. Every requested beat comes back in order, with ``last`` on the final one and ``error`` on beats whose response was not OKAY. Beats are not back-pressured, so the command processor requests only what it has room for.
 
@@ -792,8 +792,8 @@ The array belongs to the self-test only while two registers agree, so that no si
      - In the cycle after the pass starts from ``PASS_IDLE``, which needs the grant
      - When the pass leaves ``PASS_REPORT`` or ``PASS_ABANDON``. It is formed again from the pass state in every cycle, so an upset lasts one cycle.
    * - ``u_cmd.u_st_grant.q_r``, grant (``o_st_grant``)
-     - While the safety unit requests the array (``o_st_request``) and ``o_job_active`` is low
-     - In the cycle after the request falls. It is formed again from the request in every cycle.
+     - While the safety unit requests the array (``o_st_request``), ``o_job_active`` is low and the compute units are idle. Once set, it holds without the idle compute units, which the pass itself fills.
+     - In the cycle after the request falls or ``o_job_active`` rises. It is formed again from the request in every cycle. The repair map loads only while it is set.
    * - ``u_safety.u_clear.q_r``, clear source (``o_st_clear``)
      - For one cycle, in the clear step of the pass and in the cycle after an abandon
      - In the next cycle
