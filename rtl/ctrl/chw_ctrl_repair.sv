@@ -53,8 +53,6 @@ module chw_ctrl_repair
   logic                   auto_r;
   logic                   skip_r;
   logic  [MAP_PAIR_W-1:0] pair_r;
-  logic                   write_r;
-  logic                   clear_r;
 
   // Floor kept from the last failed pass
   mode_e                  floor_saved_r;
@@ -88,30 +86,28 @@ module chw_ctrl_repair
   assign o_wr_refused = write_req && (i_repair_status.confirming || pair_bad);
   assign wr_take = i_wr && !o_wr_refused;
 
-  // Control fields and pulses
+  // Control fields
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      auto_r  <= 1'b0;
-      skip_r  <= 1'b0;
-      pair_r  <= '0;
-      write_r <= 1'b0;
-      clear_r <= 1'b0;
-    end else begin
-      write_r <= write_req && wr_take;
-      clear_r <= clear_req && wr_take;
-      if (wr_take) begin
-        auto_r <= merged[REPAIR_AUTO_BIT];
-        skip_r <= merged[REPAIR_SKIP_BIT];
-        pair_r <= merged[REPAIR_PAIR_LSB+:MAP_PAIR_W];
-      end
+      auto_r <= 1'b0;
+      skip_r <= 1'b0;
+      pair_r <= '0;
+    end else if (wr_take) begin
+      auto_r <= merged[REPAIR_AUTO_BIT];
+      skip_r <= merged[REPAIR_SKIP_BIT];
+      pair_r <= merged[REPAIR_PAIR_LSB+:MAP_PAIR_W];
     end
   end
 
+  // Pulse MAP_WRITE and CLEAR in the cycle the write takes effect
+  // The safety unit then sees the write together with the CONFIRMING state that decided its
+  // refusal, so it orders the write against a confirm pass that starts in the same cycle. AUTO
+  // reaches the unit one cycle later, after any pass that ends in the write's cycle.
   assign o_repair_cfg.auto_en  = auto_r;
-  assign o_repair_cfg.write    = write_r;
-  assign o_repair_cfg.map.skip = skip_r;
-  assign o_repair_cfg.map.pair = pair_r;
-  assign o_repair_cfg.clear    = clear_r;
+  assign o_repair_cfg.write    = write_req && wr_take;
+  assign o_repair_cfg.map.skip = wr_take ? merged[REPAIR_SKIP_BIT] : skip_r;
+  assign o_repair_cfg.map.pair = wr_take ? merged[REPAIR_PAIR_LSB+:MAP_PAIR_W] : pair_r;
+  assign o_repair_cfg.clear    = clear_req && wr_take;
 
   // Keep the floor from before a failed pass until a write replaces it
   // The floor returns only on the commit of an automatic change, and only once per failed pass.
@@ -180,16 +176,22 @@ module chw_ctrl_repair
   end
 
 `ifndef SYNTHESIS
-  // Pulses last one cycle and never both
-  a_write_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_r |=> !write_r);
-  a_clear_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_r |=> !clear_r);
-
   // A map write reaches the safety unit only in range and outside a confirm pass
   a_write_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write_r |-> !skip_r || (pair_r <= PAIR_MAX));
+    o_repair_cfg.write |-> !i_repair_status.confirming
+        && (!o_repair_cfg.map.skip || (o_repair_cfg.map.pair <= PAIR_MAX)));
+  a_write_map_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_repair_cfg.write |=> (skip_r == $past(
+      o_repair_cfg.map.skip
+  )) && (pair_r == $past(
+      o_repair_cfg.map.pair
+  )));
+
+  // A refused write pulses nothing and changes nothing
+  a_refused_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_refused |-> !o_repair_cfg.write && !o_repair_cfg.clear);
   a_refused_keeps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_refused |=> $stable(
       auto_r
@@ -197,7 +199,7 @@ module chw_ctrl_repair
       skip_r
   ) && $stable(
       pair_r
-  ) && !write_r && !clear_r);
+  ));
 
   // A restore follows a failed pass
   a_restore_saved :

@@ -286,6 +286,7 @@ module tb;
   int                  m_clears = 0;
   repair_map_t         m_last_map = '0;
   int                  seen_map_writes = 0;
+  bit                  race_write_seen = 1'b0;
   int                  seen_clears = 0;
   repair_map_t         seen_map = '0;
 
@@ -848,6 +849,11 @@ module tb;
             map_corr_in = 1'b1;
           end
           8:       repair_event_in.fail = 1'b1;
+          10:      repair_status_in.confirming = 1'b1;
+          11: begin
+            #1;
+            race_write_seen = repair_cfg.write;
+          end
           9: begin
             repair_event_in.commit = 1'b1;
             repair_event_in.commit_auto = 1'b1;
@@ -881,6 +887,7 @@ module tb;
         st_fail = 1'b0;
         repair_event_in = '0;
         map_corr_in = 1'b0;
+        if (action == 10) repair_status_in.confirming = 1'b0;
         bready = 1'b1;
         @(posedge clk);
         resp = bresp;
@@ -1026,6 +1033,16 @@ module tb;
     check_repair_pulses("MAP_WRITE refused by the stored pair");
     wr(A_REPAIR_CTRL, 32'h0002_0000, 4'b0100);
     check_repair_pulses("CLEAR alone");
+
+    // The pulse comes in the cycle the write takes effect, decided by CONFIRMING in that cycle
+    write_racing(A_REPAIR_CTRL, 32'h0001_0602, 11, resp);
+    check(resp == OKAY && race_write_seen, "map write pulses in the cycle it takes effect");
+    void'(model_write(A_REPAIR_CTRL, 32'h0001_0602, 4'hF, 1'b0));
+    check_repair_pulses("map write in its own cycle");
+    write_racing(A_REPAIR_CTRL, 32'h0003_0702, 10, resp);
+    check(resp == SLVERR, "a confirm pass from the write's cycle refuses it");
+    rd_check(A_REPAIR_CTRL);
+    check_repair_pulses("map write meeting the start of a confirm pass");
 
     // A refused write meets a counter event: only the write is refused
     write_racing(A_REPAIR_CTRL, 32'h0001_1F02, 7, resp);
