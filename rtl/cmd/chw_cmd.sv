@@ -123,6 +123,8 @@ module chw_cmd
   // Array grant to the self-test
   logic                               st_grant_nxt;
   logic                               st_grant_r;
+  logic                               st_granted_nxt;
+  logic                               st_granted_r;
 
   // Descriptors read ahead for a queued job during a self-test pass
   logic                               ahead_valid_r;
@@ -244,9 +246,20 @@ module chw_cmd
   // Grant the array to the self-test only while no job runs and the compute units are empty
   // The grant is formed again from the request in every cycle, so an upset lasts one cycle. It is
   // one of the two registers that must agree before the self-test drives the array, and the
-  // repair map loads only while it is set. The idle compute units are needed only to set it,
-  // since the pass itself fills them.
-  assign st_grant_nxt = i_st_request && !o_job_active && (st_grant_r || i_compute_idle);
+  // repair map loads only while it is set. Idle compute units are needed only for the first grant
+  // of a request. The granted flag lets a grant lost to an upset return during the pass, which
+  // fills the compute units itself.
+  assign st_granted_nxt = i_st_request && !o_job_active && (st_grant_r || st_granted_r);
+  assign st_grant_nxt = i_st_request && !o_job_active
+                        && (st_grant_r || st_granted_r || i_compute_idle);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_granted_r <= 1'b0;
+    end else begin
+      st_granted_r <= st_granted_nxt;
+    end
+  end
 
   chw_keep_reg #(
       .WIDTH(1)
@@ -735,7 +748,7 @@ module chw_cmd
   // only while no job is active
   a_grant_idle_array :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    st_grant_nxt && !st_grant_r |-> !o_job_active && i_compute_idle
+    st_grant_nxt && !st_grant_r && !st_granted_r |-> !o_job_active && i_compute_idle
         && (job_state_r inside {JOB_IDLE, JOB_HALT}) && no_layer && !cancel_r && !xfer_busy_r)
   else $error("the array was granted with a job running or the compute units busy");
   a_grant_held_no_job :

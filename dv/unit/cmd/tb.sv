@@ -2523,13 +2523,14 @@ module tb;
   bit st_grant_q = 1'b0;
   bit grant_idle_q = 1'b0;
   int grant_rises = 0;
+  bit grant_upset = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       st_grant_q   <= 1'b0;
       grant_idle_q <= 1'b0;
     end else begin
-      if (st_grant && !st_grant_q) begin
+      if (st_grant && !st_grant_q && !grant_upset) begin
         check(grant_idle_q, "grant set only after a cycle with no job and idle compute units");
         grant_rises++;
       end
@@ -2593,6 +2594,35 @@ module tb;
     st_request = 1'b0;
     repeat (2) @(posedge clk);
     check(grant_rises == rises + 2, $sformatf("two grants, %0d seen", grant_rises - rises));
+
+`ifndef VERILATOR
+    // A grant lost to an upset returns in the next cycle while the pass keeps the units busy
+    @(negedge clk);
+    st_request = 1'b1;
+    repeat (3) @(posedge clk);
+    #1;
+    check(st_grant, "granted before the upset");
+    @(negedge clk);
+    layer_tail = 20;
+    grant_upset = 1'b1;
+    force dut.u_st_grant.q_r = 1'b0;
+    @(negedge clk);
+    release dut.u_st_grant.q_r;
+    check(!st_grant && !compute_idle, "grant lost with the compute units busy");
+    @(posedge clk);
+    #1;
+    check(st_grant, "grant back one cycle after the upset");
+    @(negedge clk);
+    st_request = 1'b0;
+    @(posedge clk);
+    #1;
+    check(!st_grant, "grant falls with the request after an upset");
+    wait (compute_idle);
+    @(negedge clk);
+    grant_upset = 1'b0;
+`else
+    $display("the grant upset case needs force, which this simulator build skips");
+`endif
   endtask
 
   task automatic test_map_error();
