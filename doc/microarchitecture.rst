@@ -792,7 +792,7 @@ The array belongs to the self-test only while two registers agree, so that no si
      - In the cycle after the pass starts from ``PASS_IDLE``, which needs the grant
      - When the pass leaves ``PASS_REPORT`` or ``PASS_ABANDON``. It is formed again from the pass state in every cycle, so an upset lasts one cycle.
    * - ``u_cmd.u_st_grant.q_r``, grant (``o_st_grant``)
-     - While the safety unit requests the array (``o_st_request``), ``o_job_active`` is low and the compute units are idle. Once set, it holds without the idle compute units, which the pass itself fills.
+     - While the safety unit requests the array (``o_st_request``), ``o_job_active`` is low and the compute units are idle. Only the first grant of a request needs the idle units. A plain flag remembers that the request was granted, so a grant lost to an upset returns in the next cycle while the pass fills the units.
      - In the cycle after the request falls or ``o_job_active`` rises. It is formed again from the request in every cycle. The repair map loads only while it is set.
    * - ``u_safety.u_clear.q_r``, clear source (``o_st_clear``)
      - For one cycle, in the clear step of the pass and in the cycle after an abandon
