@@ -868,7 +868,7 @@ module chw_top
       .i_vote_corrected (drain_vote_corrected)
   );
 
-  // Repair contract signals without a driver in this build
+  // Repair signals that no unit drives yet
   // Tie off the safety unit's repair outputs and the array's map outputs: no map is in use, no
   // change is pending and the copies always agree. Each line goes once the unit drives it.
   assign repair_status   = '0;
