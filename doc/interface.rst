@@ -427,7 +427,7 @@ Offsets are in bytes. Every register is 32 bits wide. Bits not listed read as ze
      - ``FAULT_PASS``
      - RO
      - 0
-     - Self-test fields of the oldest fault record (fields below), zero in a record of a job tile
+     - Self-test fields of the oldest fault record (fields below), zero in a record of a job tile and while the fault queue is empty
    * - 0x080
      - ``CNT_ECC_CORR``
      - RC
@@ -850,11 +850,11 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
    * -
      - [12:8]
      - ``MAP_PAIR``
-     - Physical pair that the software map skips, 0 to N/2
+     - Physical pair that the software map skips, 0 to N/2. A larger value is stored as written and is refused only together with ``MAP_SKIP`` and ``MAP_WRITE``.
    * -
      - [16]
      - ``MAP_WRITE``
-     - Writing 1 makes the map of the same write a pending software change. Reads as 0.
+     - Writing 1 makes the map of the same write a pending software change. Reads as 0. Where the write leaves bytes 0 or 1 unwritten, the map is taken from the stored fields of those bytes.
    * -
      - [17]
      - ``CLEAR``
@@ -970,7 +970,7 @@ When every descriptor has finished, or the job is aborted, the command processor
      - A scratchpad access beyond the 768 KiB. The failing address is the scratchpad byte address of the first word found out of range, a multiple of 8 (the lowest bank where several are found in one cycle).
    * - 7
      - ``MAP_ERROR``
-     - The repair map copies of the PE array lost their agreement while the job ran (see "Spare-column repair"). The failing address is zero.
+     - The repair map copies of the PE array disagreed while the job ran (see "Spare-column repair"). The failing address is zero. The index is that of the oldest layer in flight, else of the running transfer, else of the last descriptor started.
 
 Where several abort causes are found in one cycle, the status is taken from the first of these: a failed transfer (``BUS_ERROR``, or ``POISON`` for a store), a poisoned read by a compute layer, a range error, a third failed attempt of a tile (``MISMATCH``), a map error (``MAP_ERROR``), a failed descriptor read and a descriptor error.
 
@@ -1005,7 +1005,7 @@ Interrupts and error outputs
 
 Each ``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. Where an event and a clearing write meet in one cycle, the bit stays set. ``o_irq`` is registered and follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
 
-``o_err_correctable`` pulses for a corrected scratchpad read and for a written TRIPLE tile whose vote corrected outputs. ``o_err_uncorrectable`` pulses for an uncorrectable scratchpad read, an uncorrectable tile and a failed self-test pass. Each pulse lasts one cycle, the cycle in which the event's counter first shows it. Events that meet in one cycle give one pulse, and the counters count each of them. The corrected outputs of one tile are reported in one cycle.
+``o_err_correctable`` pulses for a corrected scratchpad read, a written TRIPLE tile whose vote corrected outputs, a corrected repair map copy, a committed repair map and a failed trial part. ``o_err_uncorrectable`` pulses for an uncorrectable scratchpad read, an uncorrectable tile, a failed self-test pass, a rise of the map error and a repair change dropped to a parity error (see "Spare-column repair"). Each pulse lasts one cycle, the cycle in which the event's counter first shows it. Events that meet in one cycle give one pulse, and the counters count each of them. The corrected outputs of one tile are reported in one cycle.
 
 Fault records
 ~~~~~~~~~~~~~
@@ -1576,7 +1576,7 @@ The PE array is built with N + 2 physical columns: column pairs 0 to N/2 - 1 in 
 
 The committed map is the map that jobs run under. It is held, with parity, in the safety unit, and the array holds the map it computes with in its own copies (see "Map copies" below). A map changes only between jobs, with no job running and the array, the drain checker and post-processing empty, so no tile is computed under two maps. A change, automatic or written by you, first becomes pending. A pending change raises the rate level to TRIPLE (DUAL in a build without TRIPLE), so it takes effect on tiles like a rise of the rate level (see "Modes"), and is then tried by a confirm pass. A confirm pass is a self-test pass that runs under the pending map and is scheduled like any requested pass (see "Array self-test"): with the alert level low it starts at the next point with no job running, and jobs queued meanwhile wait for it; with the alert level high it waits for a cycle with no job queued or running. The pending map is loaded into the array when the confirm pass takes the array.
 
-* If the confirm pass passes, the map is committed and stays in use. ``CNT_REPAIR`` counts it, ``IRQ_STATUS.REPAIR_DONE`` is set and ``o_err_correctable`` pulses once. Where the change was made automatically after a failed pass, ``MODE_FLOOR`` returns to the value it had before that pass raised it, unless you wrote ``MODE_FLOOR`` after that pass, up to and including the cycle of the commit.
+* If the confirm pass passes, the map is committed and stays in use. ``CNT_REPAIR`` counts it, ``IRQ_STATUS.REPAIR_DONE`` is set and ``o_err_correctable`` pulses once. Where the change was made automatically after a failed pass, ``MODE_FLOOR`` returns to the value it had before that pass raised it, unless you wrote ``MODE_FLOOR`` after that pass, up to and including the cycle of the commit. The value returned is the one held in the cycle in which the failed pass was reported, and a write in that same cycle is lost to the failed pass.
 * If the confirm pass fails, the committed map is loaded again before the array is handed back, and the failure is reported like any failed pass (below). ``REPAIR_STATUS.FAILED`` is set and ``IRQ_STATUS.REPAIR_FAIL`` is set. No automatic repair is tried again until you write ``REPAIR_CTRL.CLEAR``. A software change is dropped in the same way.
 * If the confirm pass is abandoned, the committed map is loaded again before the array is handed back, and the change stays pending. The pass runs again under the rules for an abandoned pass, once the alert level has fallen.
 
@@ -1595,7 +1595,7 @@ While ``SPARE_BAD`` is set, passes run without a trial part and no automatic rep
 
 Failed pass. A pass whose regular part fails is reported as a failed pass, whether a repair follows or not: ``o_err_uncorrectable`` pulses, a fault record is written, ``CNT_SELFTEST_FAIL`` counts it and ``MODE_FLOOR`` becomes TRIPLE. Its fault record gives, in ``FAULT_PASS``, the diagnosed pair and the id of the last job whose completion record was written before the pass started, because PERF results computed since the last passing pass may be wrong. ``REPAIR_LAST_FAIL`` keeps the same fields for the last failed pass, also where the fault queue was full and the record was dropped. Where ``REPAIR_CTRL.AUTO`` is set, no map is committed, no change is pending, ``SPARE_BAD`` and ``FAILED`` are clear and ``PAIR_VALID`` is set, the failed pass makes a pending change that skips the diagnosed pair, marked as automatic in ``REPAIR_STATUS.PENDING_SOURCE``. A failed pass with a map committed, a failed confirm pass and a pass that failed with no pair (by time-out or a stray result) make no change.
 
-Software changes. A write with ``REPAIR_CTRL.MAP_WRITE`` set makes the map given by ``MAP_SKIP`` and ``MAP_PAIR`` of the same write a pending software change, which replaces any change that is pending and not in its confirm pass. ``MAP_SKIP`` clear, or a ``MAP_PAIR`` of N/2, asks for no map. Such a write is refused with SLVERR, and changes nothing, from the start cycle to the last cycle of a confirm pass, or where ``MAP_SKIP`` is set and ``MAP_PAIR`` is above N/2. The running job keeps the map it runs under, and its tiles are raised to TRIPLE like any rise of the rate level. The change takes effect only through the confirm pass after the job's completion record. Write ``REPAIR_CTRL.CLEAR`` to clear ``FAILED``, ``SPARE_BAD`` and ``DROPPED``. It does not change the map. Where a bit is set by an event in the cycle of a ``CLEAR`` write, it stays set.
+Software changes. A write with ``REPAIR_CTRL.MAP_WRITE`` set makes the map given by ``MAP_SKIP`` and ``MAP_PAIR`` of the same write a pending software change, which replaces any change that is pending and not in its confirm pass. ``MAP_SKIP`` clear, or a ``MAP_PAIR`` of N/2, asks for no map. Such a write is refused with SLVERR, and changes nothing, from the start cycle to the last cycle of a confirm pass, or where ``MAP_SKIP`` is set and ``MAP_PAIR`` is above N/2. A refused write leaves ``AUTO``, ``MAP_SKIP`` and ``MAP_PAIR`` as they were and has no ``CLEAR`` effect. The running job keeps the map it runs under, and its tiles are raised to TRIPLE like any rise of the rate level. The change takes effect only through the confirm pass after the job's completion record. Write ``REPAIR_CTRL.CLEAR`` to clear ``FAILED``, ``SPARE_BAD`` and ``DROPPED``. It does not change the map and is accepted during a confirm pass. Where a bit is set by an event in the cycle of a ``CLEAR`` write, it stays set.
 
 Map copies. The array holds the map in four copies, one for each class of PE by row and column parity, and each multiplexer of a chain is steered by the copy of its class alone. The copies of one output in DUAL and TRIPLE lie in different classes, so an upset of one copy can change at most one copy of any output. Each copy reloads in every cycle from the majority of the four, where at least three copies agree, and otherwise keeps its value. Where one copy differs from the other three:
 
