@@ -75,6 +75,8 @@ rtl/dw/chw_dw_lane.sv
 rtl/dw/chw_dw.sv
 rtl/safety/chw_safety_gen.sv
 rtl/safety/chw_safety_misr.sv
+rtl/safety/chw_safety_diag.sv
+rtl/safety/chw_safety_repair.sv
 rtl/safety/chw_safety_rate.sv
 rtl/safety/chw_safety_steer.sv
 rtl/safety/chw_safety.sv

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Array self-test signature model.
 
-Computes the expected signature of every sub-pass of the array self-test from
-the chain-lane patterns, the PE arithmetic and the drain checker's rules, and
-writes them as the constant package chw_selftest_sig_pkg.
+Computes the expected signature of every sub-pass and of the trial part of the
+array self-test, and the expected signature of every column pair in the PERF
+tiles, from the chain-lane patterns, the PE arithmetic and the drain checker's
+rules, and writes them as the constant package chw_selftest_sig_pkg.
 
 Usage:
   gen_selftest_sig.py --out FILE     write the package
@@ -27,6 +28,10 @@ MISR_SEED = 0xFFFFFFFF
 
 # The clear tile runs between tiles 15 and 16 and takes the generator states of one tile
 CLEAR_BEFORE = 16
+
+# Tiles 12 to 15 of sub-pass 0 form the trial part, scored apart from the regular part
+TRIAL_FIRST = 12
+TRIAL_LAST = 15
 
 # Last operand of tile t: activation and weight bytes by t mod 8
 CORNER_ACT = (0x80, 0x88, 0x80, 0x87, 0x7F, 0x78, 0x7F, 0x77)
@@ -274,8 +279,15 @@ def fault_words(f):
     return [first, f["seq"] & 0xFFFF]
 
 
+def in_trial(t):
+    return TRIAL_FIRST <= t <= TRIAL_LAST
+
+
 def signatures(with_int4, with_triple, verbose=True):
-    """Return the signatures of the sub-passes that run in a build."""
+    """Return the sub-pass signatures, the trial signature and the pair signatures of a build.
+
+    The pair signatures are one list for the PERF tiles of the regular part and one for the
+    trial part, each with one word per column pair."""
     tiles = TILES if with_triple else TILES_PER_SUB * 3
     states_a = [A_SEED]
     states_b = [B_SEED]
@@ -284,10 +296,12 @@ def signatures(with_int4, with_triple, verbose=True):
         states_b.append(step(states_b[-1], 0))
 
     checker = Checker()
-    pixel_misr = [MISR_SEED] * SUB_PASSES
-    verdict_misr = [MISR_SEED] * SUB_PASSES
+    pixel_misr = [MISR_SEED] * (SUB_PASSES + 1)
+    verdict_misr = [MISR_SEED] * (SUB_PASSES + 1)
+    pair_misr = {False: [MISR_SEED] * HALF, True: [MISR_SEED] * HALF}
     for t in range(tiles):
         sub = t // TILES_PER_SUB
+        slot = SUB_PASSES if in_trial(t) else sub
 
         # The clear step empties the array and the checker with the clear tile in flight, so in a
         # fault-free pass that tile gives no pixel, verdict or credit, and no position stays tracked
@@ -301,16 +315,23 @@ def signatures(with_int4, with_triple, verbose=True):
         pe = pe_results(t, sub, states_a, states_b, with_int4)
         verdict, pixels, corrected, fault = checker.judge(tag, pe)
 
-        # Compact pixels into P_s and the verdict into V_s of the tile's sub-pass
+        # Compact pixels into P_s and the verdict into V_s of the tile's sub-pass or trial part
         for index, last, lanes in pixels:
-            pixel_misr[sub] = step(pixel_misr[sub], header_word(tag, index, last))
+            pixel_misr[slot] = step(pixel_misr[slot], header_word(tag, index, last))
             for word in lanes:
-                pixel_misr[sub] = step(pixel_misr[sub], word)
+                pixel_misr[slot] = step(pixel_misr[slot], word)
         if verdict == "retire":
-            verdict_misr[sub] = step(verdict_misr[sub], (0x1 << 28) | (corrected & 0x1FF))
+            verdict_misr[slot] = step(verdict_misr[slot], (0x1 << 28) | (corrected & 0x1FF))
         else:
             for word in fault_words(fault):
-                verdict_misr[sub] = step(verdict_misr[sub], word)
+                verdict_misr[slot] = step(verdict_misr[slot], word)
+
+        # Compact the two lanes of every column pair of a PERF pixel into that pair's register
+        if tag["mode"] == PERF:
+            part = pair_misr[in_trial(t)]
+            for index, last, lanes in pixels:
+                for q in range(HALF):
+                    part[q] = step(step(part[q], lanes[2 * q]), lanes[2 * q + 1])
 
         if verbose and t % TILES_PER_SUB == TILES_PER_SUB - 1:
             print(f"sub-pass {sub} ({MODE_NAME[SUB_MODE[sub]]}): last tile {verdict}"
@@ -319,32 +340,54 @@ def signatures(with_int4, with_triple, verbose=True):
                   flush=True)
     ran = tiles // TILES_PER_SUB
     sig = [pixel_misr[s] ^ verdict_misr[s] for s in range(ran)]
+    trial = pixel_misr[SUB_PASSES] ^ verdict_misr[SUB_PASSES]
     if verbose:
         for s in range(ran):
             print(f"sub-pass {s}: P 0x{pixel_misr[s]:08x} V 0x{verdict_misr[s]:08x} "
                   f"signature 0x{sig[s]:08x}")
-    return sig
+        print(f"trial part: P 0x{pixel_misr[SUB_PASSES]:08x} V 0x{verdict_misr[SUB_PASSES]:08x} "
+              f"signature 0x{trial:08x}")
+    return sig, trial, pair_misr[False], pair_misr[True]
 
 
-def package_text(sig, sig_int8):
-    words = ",\n".join(f"      32'h{sig[s]:08x}" for s in reversed(range(SUB_PASSES)))
-    words_int8 = ",\n".join(f"      32'h{sig_int8[s]:08x}" for s in reversed(range(SUB_PASSES)))
-    return (
+def word_list(values):
+    """Return the words of a packed array constant, the highest element first."""
+    return ",\n".join(f"      32'h{v:08x}" for v in reversed(values))
+
+
+def package_text(full, int8):
+    sig, trial, regular, trial_pairs = full
+    sig8, trial8, regular8, trial_pairs8 = int8
+    blocks = [
+        ("SELFTEST_SIGNATURE", SUB_PASSES, sig),
+        ("SELFTEST_SIGNATURE_INT8", SUB_PASSES, sig8),
+        ("SELFTEST_PAIR_REGULAR", HALF, regular),
+        ("SELFTEST_PAIR_REGULAR_INT8", HALF, regular8),
+        ("SELFTEST_PAIR_TRIAL", HALF, trial_pairs),
+        ("SELFTEST_PAIR_TRIAL_INT8", HALF, trial_pairs8),
+    ]
+    text = (
         "// Generated by dv/model/gen_selftest_sig.py; do not edit, run make selftest_sig\n"
-        "// Expected self-test signatures, element s for sub-pass s\n"
+        "// Expected self-test signatures, element s for sub-pass s and element q for pair q\n"
         "\n"
         "package chw_selftest_sig_pkg;\n"
+    )
+    for name, count, values in blocks:
+        text += (
+            "\n"
+            f"  parameter logic [{count - 1}:0][31:0] {name} = {{\n"
+            f"{word_list(values)}\n"
+            "  };\n"
+        )
+    text += (
         "\n"
-        "  parameter logic [5:0][31:0] SELFTEST_SIGNATURE = {\n"
-        f"{words}\n"
-        "  };\n"
+        f"  parameter logic [31:0] SELFTEST_TRIAL_SIGNATURE = 32'h{trial:08x};\n"
         "\n"
-        "  parameter logic [5:0][31:0] SELFTEST_SIGNATURE_INT8 = {\n"
-        f"{words_int8}\n"
-        "  };\n"
+        f"  parameter logic [31:0] SELFTEST_TRIAL_SIGNATURE_INT8 = 32'h{trial8:08x};\n"
         "\n"
         "endpackage\n"
     )
+    return text
 
 
 def main():
@@ -362,9 +405,10 @@ def main():
             print(f"gen_selftest_sig: computing the pass with ENABLE_INT4 = {int(int4)}, "
                   f"ENABLE_TRIPLE = {int(triple)}", flush=True)
             sig[int4, triple] = signatures(int4, triple)
-        if sig[int4, False] != sig[int4, True][:3]:
+        if sig[int4, False][0] != sig[int4, True][0][:3] or \
+                sig[int4, False][1:] != sig[int4, True][1:]:
             print(f"gen_selftest_sig: with ENABLE_INT4 = {int(int4)} the build without TRIPLE "
-                  "gives other signatures for sub-passes 0 to 2")
+                  "gives other signatures for sub-passes 0 to 2 or the pairs")
             return 1
     text = package_text(sig[True, True], sig[False, True])
     if args.out:

@@ -63,25 +63,50 @@ module chw_safety
     input  fault_event_t                               i_fault,
     input  logic                                       i_escalate,
     input  logic                                       i_uncorrectable,
-    input  logic         [VOTE_COUNT_W-1:0]            i_vote_corrected
+    input  logic         [VOTE_COUNT_W-1:0]            i_vote_corrected,
+
+    // Spare-column repair
+    input  repair_cfg_t                   i_repair_cfg,
+    output repair_status_t                o_repair_status,
+    output repair_event_t                 o_repair_event,
+    output pass_report_t                  o_selftest_report,
+    input  logic                          i_cpl_valid,
+    input  logic           [JOB_ID_W-1:0] i_cpl_id,
+    output logic                          o_map_apply,
+    output repair_map_t                   o_map_new,
+    input  repair_map_t                   i_map,
+    input  logic                          i_map_error,
+    // Map corrections are counted by the control interface
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                          i_map_corrected
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int SUBPASSES = ENABLE_TRIPLE ? ST_SUBPASSES : ST_SUBPASSES / 2;
   localparam int TILES = SUBPASSES * ST_TILES_PER_SUBPASS;
   localparam int CYCLE_W = $clog2(ST_PASS_LIMIT + 1);
   localparam int FLUSH_WAIT = 4;
+  localparam int ABANDON_MAP_WAIT = 2;
   localparam int CLEAR_COUNT_W = $clog2(ST_CLEAR_AT);
   localparam logic [LAYER_ID_W-1:0] SELFTEST_LAYER_ID = '1;
 
-  typedef enum logic [2:0] {
-    PASS_IDLE      = 3'd0,
-    PASS_FLUSH_IN  = 3'd1,
-    PASS_FEED      = 3'd2,
-    PASS_FINISH    = 3'd3,
-    PASS_FLUSH_OUT = 3'd4,
-    PASS_REPORT    = 3'd5,
-    PASS_ABANDON   = 3'd6,
-    PASS_CLEAR     = 3'd7
+  // A build without the INT4 path feeds every tile as INT8, so it has its own constants
+  localparam logic [ST_SUBPASSES-1:0][SIG_W-1:0] EXPECTED =
+      ENABLE_INT4 ? SELFTEST_SIGNATURE : SELFTEST_SIGNATURE_INT8;
+  localparam logic [SIG_W-1:0] TRIAL_EXPECTED =
+      ENABLE_INT4 ? SELFTEST_TRIAL_SIGNATURE : SELFTEST_TRIAL_SIGNATURE_INT8;
+
+  typedef enum logic [3:0] {
+    PASS_IDLE      = 4'd0,
+    PASS_FLUSH_IN  = 4'd1,
+    PASS_FEED      = 4'd2,
+    PASS_FINISH    = 4'd3,
+    PASS_FLUSH_OUT = 4'd4,
+    PASS_REPORT    = 4'd5,
+    PASS_ABANDON   = 4'd6,
+    PASS_CLEAR     = 4'd7,
+    PASS_SWITCH    = 4'd8,
+    PASS_RESTORE   = 4'd9
   } pass_state_e;
 
   typedef enum logic [1:0] {
@@ -132,8 +157,26 @@ module chw_safety
   logic                                            flush_done;
   logic                                            tiles_done;
 
+  // Map switches of the pass
+  logic                                            at_trial;
+  logic                                            trial_quiet;
+  logic                                            trial_done_r;
+  logic                                            trial_phase_r;
+  logic                                            trial_on;
+  logic                                            confirm_want;
+  logic                                            hold;
+  logic                                            map_go;
+  map_select_e                                     map_select;
+  logic                                            map_ok;
+  logic                                            restore_done;
+
   // Signatures and outcome
   logic             [ ST_SUBPASSES-1:0][SIG_W-1:0] sig;
+  logic             [        SIG_W-1:0]            trial_sig;
+  logic             [          N/2-1:0]            regular_pairs;
+  logic             [          N/2-1:0]            trial_pairs;
+  logic                                            diag_busy;
+  logic                                            sig_fail;
   logic             [    ST_TILE_W-1:0]            verdicts;
   logic                                            stray;
   logic                                            misr_busy;
@@ -148,6 +191,7 @@ module chw_safety
   fault_event_t                                    fault_r;
 
   // Scrub and rate policy
+  mode_e                                           rate_mode;
   logic             [             31:0]            scrub_interval_r;
   logic             [             31:0]            sweeps_r;
 
@@ -183,6 +227,7 @@ module chw_safety
         pending_r <= 1'b0;
       end else if (state_r == PASS_IDLE && !pending_r) begin
         pending_r <= (i_selftest_start && !again_r) || (again_r && !level_r)
+                  || (confirm_want && !again_r)
                   || (i_cfg.selftest_periodic && !again_r
                       && (timer_r >= i_cfg.selftest_interval));
       end
@@ -205,7 +250,7 @@ module chw_safety
   assign timed_out = (cycles_r >= CYCLE_W'(ST_TIMEOUT));
   assign flush_done = (wait_r == 3'(FLUSH_WAIT)) && i_drain_idle;
   assign tiles_done = gen_done && (credits_r == CREDIT_W'(HOLD_SLOTS))
-                   && (verdicts == ST_TILE_W'(TILES)) && i_drain_idle && !misr_busy;
+                   && (verdicts == ST_TILE_W'(TILES)) && i_drain_idle && !misr_busy && !diag_busy;
 
   // Ask the command processor for the array, and start only once it is granted
   assign pass_ready = pending_r && !i_job_active && i_compute_idle && !(level_r && i_job_queued);
@@ -217,17 +262,19 @@ module chw_safety
   // Either register low in a running state is an upset that took the array from the pass for a
   // cycle, so the pass is run again rather than reported as a failure.
   assign pass_running = (state_r == PASS_FLUSH_IN) || (state_r == PASS_FEED)
-                     || (state_r == PASS_CLEAR) || (state_r == PASS_FINISH)
-                     || (state_r == PASS_FLUSH_OUT);
+                     || (state_r == PASS_SWITCH) || (state_r == PASS_CLEAR)
+                     || (state_r == PASS_FINISH) || (state_r == PASS_FLUSH_OUT);
   assign abandon = pass_running && ((alert_on && !level_r) || (level_r && i_job_queued)
                                     || !i_st_grant || !active_r);
   assign abandon_done = (wait_r == 3'(ST_ABANDON_WAIT)) && i_drain_idle && !clear_r
-                     && !clear_late_r;
+                     && !clear_late_r && map_ok;
 
   // Hold the array while the pass runs
   // The register is formed again from the pass state in every cycle, so an upset lasts one cycle.
   // It is one of the two registers that must agree before the self-test drives the array.
-  assign active_nxt = pass_start || pass_running || (state_r == PASS_ABANDON && !abandon_done);
+  assign active_nxt = pass_start || pass_running || (state_r == PASS_REPORT)
+                   || (state_r == PASS_RESTORE && !restore_done)
+                   || (state_r == PASS_ABANDON && !abandon_done);
 
   chw_keep_reg #(
       .WIDTH(1)
@@ -274,14 +321,18 @@ module chw_safety
             if (timed_out) begin
               state_r   <= PASS_FLUSH_OUT;
               timeout_r <= 1'b1;
-            end else if (flush_done) begin
+            end else if (flush_done && map_ok) begin
               state_r <= PASS_FEED;
             end
           end
-          PASS_FEED, PASS_CLEAR, PASS_FINISH: begin
+          PASS_FEED, PASS_SWITCH, PASS_CLEAR, PASS_FINISH: begin
             if (timed_out) begin
               state_r   <= PASS_FLUSH_OUT;
               timeout_r <= 1'b1;
+            end else if (state_r == PASS_FEED && at_trial && !trial_done_r) begin
+              state_r <= PASS_SWITCH;
+            end else if (state_r == PASS_SWITCH && trial_quiet && map_ok) begin
+              state_r <= PASS_FEED;
             end else if (state_r == PASS_FEED && at_break && !step_done_r) begin
               state_r <= PASS_CLEAR;
             end else if (state_r == PASS_FEED && gen_done) begin
@@ -295,6 +346,14 @@ module chw_safety
           PASS_FLUSH_OUT: begin
             if (flush_done) begin
               state_r <= PASS_REPORT;
+            end
+          end
+          PASS_REPORT: begin
+            state_r <= PASS_RESTORE;
+          end
+          PASS_RESTORE: begin
+            if (restore_done) begin
+              state_r <= PASS_IDLE;
             end
           end
           PASS_ABANDON: begin
@@ -312,9 +371,10 @@ module chw_safety
   // The clear tile enters from an idle array and checker, so that in a fault-free pass nothing of it
   // is left once the clear has landed, whatever the checker held of it.
   assign quiet = at_break && (credits_r == CREDIT_W'(HOLD_SLOTS))
-              && (verdicts >= ST_TILE_W'(ST_CLEAR_AFTER)) && i_drain_idle && !misr_busy;
-  assign clear_go = (state_r == PASS_CLEAR) && (step_r == STEP_QUIET) && quiet && !timed_out
-                 && !abandon;
+              && (verdicts >= ST_TILE_W'(ST_CLEAR_AFTER)) && i_drain_idle && !misr_busy
+              && !diag_busy;
+  assign clear_go = (state_r == PASS_CLEAR) && (step_r == STEP_QUIET) && quiet && map_ok
+                 && !timed_out && !abandon;
   assign step_clear = (state_r == PASS_CLEAR) && (step_r == STEP_FEED)
                    && (step_count_r == CLEAR_COUNT_W'(ST_CLEAR_AT - 1)) && !abandon;
   assign step_settled = (step_r == STEP_SETTLE) && (wait_r == 3'(FLUSH_WAIT)) && i_drain_idle
@@ -380,7 +440,8 @@ module chw_safety
   assign abort_nxt = !abandon
                   && (pass_start
                       || ((state_r == PASS_FLUSH_IN || state_r == PASS_FEED
-                           || state_r == PASS_CLEAR || state_r == PASS_FINISH) && timed_out)
+                           || state_r == PASS_SWITCH || state_r == PASS_CLEAR
+                           || state_r == PASS_FINISH) && timed_out)
                       || (state_r == PASS_FINISH && tiles_done));
 
   always_ff @(posedge i_clk) begin
@@ -395,12 +456,14 @@ module chw_safety
   assign clear = pass_start || clear_late_r;
 
   // Spend a credit per tile and take back the checker's returns
-  assign go = (state_r == PASS_FEED) && (credits_r != '0) && !(at_break && !step_done_r);
+  assign go = (state_r == PASS_FEED) && (credits_r != '0) && !(at_break && !step_done_r)
+           && !(at_trial && !trial_done_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       credits_r <= CREDIT_W'(HOLD_SLOTS);
-    end else if (state_r == PASS_FEED || state_r == PASS_CLEAR || state_r == PASS_FINISH) begin
+    end else if (state_r == PASS_FEED || state_r == PASS_SWITCH || state_r == PASS_CLEAR
+                 || state_r == PASS_FINISH) begin
       credits_r <= credits_r - CREDIT_W'(tile_start) + CREDIT_W'(i_credit_return);
     end
   end
@@ -420,6 +483,7 @@ module chw_safety
       .i_stop      (state_r != PASS_FEED && state_r != PASS_CLEAR),
       .o_tile_start(tile_start),
       .o_at_break  (at_break),
+      .o_at_trial  (at_trial),
       .o_done      (gen_done),
       .o_test      (gen_test),
       .o_act       (o_st_act),
@@ -446,15 +510,104 @@ module chw_safety
       .i_escalate      (i_escalate),
       .i_uncorrectable (i_uncorrectable),
       .o_sig           (sig),
+      .o_trial_sig     (trial_sig),
       .o_verdicts      (verdicts),
       .o_stray         (stray),
       .o_busy          (misr_busy)
   );
 
+  // Results of each column pair
+  chw_safety_diag #(
+      .N          (N),
+      .ENABLE_INT4(ENABLE_INT4)
+  ) u_diag (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (pass_start),
+      .i_pix_valid   (i_pix_valid && owned),
+      .i_pix         (i_pix),
+      .i_pix_acc     (i_pix_acc),
+      .i_fault_valid (i_fault_valid && owned),
+      .i_fault       (i_fault),
+      .o_regular_fail(regular_pairs),
+      .o_trial_fail  (trial_pairs),
+      .o_busy        (diag_busy)
+  );
+
+  // Switch to the trial map once tiles 0 to 11 have drained, and back at the clear step
+  // Both switches wait for an empty array, so no tile is computed under two maps.
+  assign trial_quiet = at_trial && (credits_r == CREDIT_W'(HOLD_SLOTS))
+                    && (verdicts >= ST_TILE_W'(ST_TRIAL_FIRST)) && i_drain_idle && !misr_busy
+                    && !diag_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || pass_start) begin
+      trial_done_r  <= 1'b0;
+      trial_phase_r <= 1'b0;
+    end else begin
+      if (state_r == PASS_SWITCH && trial_quiet && map_ok && !timed_out && !abandon) begin
+        trial_done_r  <= 1'b1;
+        trial_phase_r <= trial_on;
+      end
+      if (state_r == PASS_CLEAR) begin
+        trial_phase_r <= 1'b0;
+      end
+    end
+  end
+
+  // Pick the map for the array and the points at which it may load
+  // After an abandon the map may load once the clear has landed, while the checker still drains,
+  // because the cleared PEs drive no valid result into the drain lanes.
+  always_comb begin
+    map_select = MAP_PASS;
+    if (state_r == PASS_IDLE || state_r == PASS_RESTORE || state_r == PASS_ABANDON) begin
+      map_select = MAP_HOME;
+    end else if ((state_r == PASS_SWITCH || (state_r == PASS_FEED && trial_phase_r))
+                 && trial_on) begin
+      map_select = MAP_TRIAL;
+    end
+  end
+
+  assign map_go = (state_r == PASS_FLUSH_IN && flush_done) || (state_r == PASS_SWITCH && trial_quiet)
+               || (state_r == PASS_CLEAR && step_r == STEP_QUIET && quiet)
+               || (state_r == PASS_RESTORE)
+               || (state_r == PASS_ABANDON && (wait_r >= 3'(ABANDON_MAP_WAIT)) && !clear_r
+                   && !clear_late_r);
+  assign restore_done = map_ok;
+
+  // Repair state, map loads and the report of a failed pass
+  chw_safety_repair #(
+      .N(N)
+  ) u_repair (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_repair_cfg     (i_repair_cfg),
+      .o_repair_status  (o_repair_status),
+      .o_repair_event   (o_repair_event),
+      .o_selftest_report(o_selftest_report),
+      .i_cpl_valid      (i_cpl_valid),
+      .i_cpl_id         (i_cpl_id),
+      .i_pass_start     (pass_start),
+      .i_pass_report    (state_r == PASS_REPORT),
+      .i_pass_abandon   (abandon),
+      .o_trial_on       (trial_on),
+      .o_confirm_want   (confirm_want),
+      .o_hold           (hold),
+      .i_sig_fail       (sig_fail),
+      .i_trial_sig_fail (trial_sig != TRIAL_EXPECTED),
+      .i_regular_pairs  (regular_pairs),
+      .i_trial_pairs    (trial_pairs),
+      .o_regular_fail   (pass_fail),
+      .i_map_go         (map_go),
+      .i_map_select     (map_select),
+      .o_map_ok         (map_ok),
+      .o_map_apply      (o_map_apply),
+      .o_map_new        (o_map_new),
+      .i_map            (i_map),
+      .i_map_error      (i_map_error)
+  );
+
   // Compare the signatures with the reference model's constants
-  // A build without the INT4 path feeds every tile as INT8, so it has its own constants.
-  localparam logic [ST_SUBPASSES-1:0][SIG_W-1:0] EXPECTED =
-      ENABLE_INT4 ? SELFTEST_SIGNATURE : SELFTEST_SIGNATURE_INT8;
 
   always_comb begin
     sig_total   = '0;
@@ -472,9 +625,11 @@ module chw_safety
   end
 
   // Name the sub-pass of the first tile without a verdict after a time-out
-  assign stalled_subpass = (verdicts >= ST_TILE_W'(TILES)) ? ST_SUBPASS_W'(SUBPASSES - 1)
+  // A pass that failed in a column pair alone names sub-pass 0, where every pair is compacted.
+  assign stalled_subpass = !(timeout_r || stray) ? '0
+                         : (verdicts >= ST_TILE_W'(TILES)) ? ST_SUBPASS_W'(SUBPASSES - 1)
                          : verdicts[6:4];
-  assign pass_fail = (|sig_wrong) || timeout_r || stray;
+  assign sig_fail = (|sig_wrong) || timeout_r || stray;
 
   // Report the outcome
   always_ff @(posedge i_clk) begin
@@ -483,8 +638,9 @@ module chw_safety
       sig_r    <= '0;
       fail_r   <= 1'b0;
     end else begin
-      fail_r           <= 1'b0;
-      status_r.running <= (state_r != PASS_IDLE) && (state_r != PASS_REPORT);
+      fail_r <= 1'b0;
+      status_r.running <= (state_r != PASS_IDLE) && (state_r != PASS_REPORT)
+                       && (state_r != PASS_RESTORE);
       if (state_r == PASS_ABANDON && abandon_done) begin
         status_r.abandoned    <= 1'b1;
         status_r.fail         <= 1'b0;
@@ -521,6 +677,12 @@ module chw_safety
   assign o_selftest_fail = fail_r;
   assign o_selftest_fault = fault_r;
   assign o_job_block = (!level_r && (i_selftest_start || pending_r)) || (state_r != PASS_IDLE);
+
+  // Hold every tile at TRIPLE while a map change is pending
+
+  assign o_policy_mode = hold ? mode_max(
+      rate_mode, ENABLE_TRIPLE ? MODE_TRIPLE : MODE_DUAL
+  ) : rate_mode;
   assign o_st_active = active_r;
   assign o_pix_ready = 1'b1;
 
@@ -534,7 +696,7 @@ module chw_safety
       .i_threshold(i_cfg.fault_threshold),
       .i_restart  (i_rate_restart),
       .i_fault    (i_fault_valid && !owned),
-      .o_level    (o_policy_mode)
+      .o_level    (rate_mode)
   );
 
   // Scrub interval and sweep count

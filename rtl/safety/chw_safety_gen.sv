@@ -19,6 +19,7 @@ module chw_safety_gen
     input  logic i_stop,
     output logic o_tile_start,
     output logic o_at_break,
+    output logic o_at_trial,
     output logic o_done,
     output logic o_test,
 
@@ -113,6 +114,7 @@ module chw_safety_gen
 
   assign o_tile_start = feed && (slot_r == '0) && !clear_tile;
   assign o_at_break = (tile_r == ST_TILE_W'(ST_CLEAR_AFTER)) && !in_tile_r;
+  assign o_at_trial = (tile_r == ST_TILE_W'(ST_TRIAL_FIRST)) && !in_tile_r;
   assign o_done = (tile_r == ST_TILE_W'(TILES)) && !in_tile_r;
 
   // Describe the operand entering unskewed

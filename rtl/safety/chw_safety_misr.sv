@@ -30,6 +30,7 @@ module chw_safety_misr
 
     // Signatures and stream checks
     output logic [ST_SUBPASSES-1:0][SIG_W-1:0] o_sig,
+    output logic [       SIG_W-1:0]            o_trial_sig,
     output logic [   ST_TILE_W-1:0]            o_verdicts,
     output logic                               o_stray,
     output logic                               o_busy
@@ -45,16 +46,16 @@ module chw_safety_misr
   logic [      GROUPS-1:0][SIG_W-1:0] group_sum;
   logic                               group_valid_r;
   logic [      GROUPS-1:0][SIG_W-1:0] group_sum_r;
-  logic [ST_SUBPASS_W-1:0]            group_subpass_r;
+  logic [ST_SUBPASS_W-1:0]            group_slot_r;
   logic [       SIG_W-1:0]            pix_contrib;
 
-  // Signature state
-  logic [ST_SUBPASSES-1:0][SIG_W-1:0] pix_sig_r;
-  logic [ST_SUBPASSES-1:0][SIG_W-1:0] verdict_sig_r;
+  // Signature state, the sub-passes and then the trial part
+  logic [ST_SIG_SLOTS-1:0][SIG_W-1:0] pix_sig_r;
+  logic [ST_SIG_SLOTS-1:0][SIG_W-1:0] verdict_sig_r;
   logic [   ST_TILE_W-1:0]            verdicts_r;
   logic                               stray_r;
-  logic [ST_SUBPASS_W-1:0]            pix_subpass;
-  logic [ST_SUBPASS_W-1:0]            verdict_subpass;
+  logic [ST_SUBPASS_W-1:0]            pix_slot;
+  logic [ST_SUBPASS_W-1:0]            verdict_slot;
   logic [       SIG_W-1:0]            retire_word;
   logic [       SIG_W-1:0]            fault_word;
   logic [       SIG_W-1:0]            seq_word;
@@ -98,7 +99,10 @@ module chw_safety_misr
     end
   end
 
-  assign pix_subpass = i_pix.tag.seq[6:4];
+  // Send the trial tiles to their own registers
+  assign pix_slot = in_trial(
+      ST_TILE_W'(i_pix.tag.seq)
+  ) && (i_pix.tag.seq < SEQ_W'(TILES)) ? ST_SUBPASS_W'(ST_TRIAL_SLOT) : i_pix.tag.seq[6:4];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -109,8 +113,8 @@ module chw_safety_misr
   end
 
   always_ff @(posedge i_clk) begin
-    group_sum_r     <= group_sum;
-    group_subpass_r <= pix_subpass;
+    group_sum_r  <= group_sum;
+    group_slot_r <= pix_slot;
   end
 
   // Join the groups, each moved on by the steps of the words after it
@@ -124,7 +128,7 @@ module chw_safety_misr
   end
 
   // Form the verdict words
-  assign verdict_subpass = verdicts_r[6:4];
+  assign verdict_slot = in_trial(verdicts_r) ? ST_SUBPASS_W'(ST_TRIAL_SLOT) : verdicts_r[6:4];
   assign retire_word = {4'h1, 28'(i_vote_corrected)};
   assign fault_word = {
     4'h2,
@@ -144,11 +148,11 @@ module chw_safety_misr
   always_comb begin
     pix_picked     = '0;
     verdict_picked = '0;
-    for (int s = 0; s < ST_SUBPASSES; s++) begin
-      if (group_subpass_r == ST_SUBPASS_W'(s)) begin
+    for (int s = 0; s < ST_SIG_SLOTS; s++) begin
+      if (group_slot_r == ST_SUBPASS_W'(s)) begin
         pix_picked = pix_sig_r[s];
       end
-      if (verdict_subpass == ST_SUBPASS_W'(s)) begin
+      if (verdict_slot == ST_SUBPASS_W'(s)) begin
         verdict_picked = verdict_sig_r[s];
       end
     end
@@ -162,16 +166,16 @@ module chw_safety_misr
   // Step the signature registers of the sub-pass of each word
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      pix_sig_r     <= {ST_SUBPASSES{MISR_SEED}};
-      verdict_sig_r <= {ST_SUBPASSES{MISR_SEED}};
+      pix_sig_r     <= {ST_SIG_SLOTS{MISR_SEED}};
+      verdict_sig_r <= {ST_SIG_SLOTS{MISR_SEED}};
       verdicts_r    <= '0;
       stray_r       <= 1'b0;
     end else begin
-      for (int s = 0; s < ST_SUBPASSES; s++) begin
-        if (group_valid_r && group_subpass_r == ST_SUBPASS_W'(s)) begin
+      for (int s = 0; s < ST_SIG_SLOTS; s++) begin
+        if (group_valid_r && group_slot_r == ST_SUBPASS_W'(s)) begin
           pix_sig_r[s] <= pix_next;
         end
-        if (verdict_take && verdict_subpass == ST_SUBPASS_W'(s)) begin
+        if (verdict_take && verdict_slot == ST_SUBPASS_W'(s)) begin
           verdict_sig_r[s] <= verdict_next;
         end
       end
@@ -192,6 +196,7 @@ module chw_safety_misr
     assign o_sig[s] = pix_sig_r[s] ^ verdict_sig_r[s];
   end
 
+  assign o_trial_sig = pix_sig_r[ST_TRIAL_SLOT] ^ verdict_sig_r[ST_TRIAL_SLOT];
   assign o_verdicts = verdicts_r;
   assign o_stray = stray_r;
   assign o_busy = group_valid_r;
@@ -201,7 +206,7 @@ module chw_safety_misr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_retire && i_fault_valid));
   a_pixel_subpass_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    group_valid_r |-> group_subpass_r < ST_SUBPASS_W'(ST_SUBPASSES));
+    group_valid_r |-> group_slot_r < ST_SUBPASS_W'(ST_SIG_SLOTS));
   a_verdict_subpass_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) verdicts_r <= ST_TILE_W'(TILES));
 `endif

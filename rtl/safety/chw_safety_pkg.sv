@@ -21,6 +21,12 @@ package chw_safety_pkg;
   localparam int ST_CLEAR_AFTER = ST_TILES_PER_SUBPASS;
   localparam int ST_CLEAR_AT = 40;
 
+  // Trial part, tiles 12 to 15 of sub-pass 0, scored apart from the regular part
+  localparam int ST_TRIAL_FIRST = 12;
+  localparam int ST_TRIAL_TILES = 4;
+  localparam int ST_SIG_SLOTS = ST_SUBPASSES + 1;
+  localparam int ST_TRIAL_SLOT = ST_SUBPASSES;
+
   // Generator and signature constants
   localparam int SIG_W = 32;
   localparam logic [SIG_W-1:0] SIG_POLY = 32'h0040_0007;
@@ -60,6 +66,13 @@ package chw_safety_pkg;
     logic                    done;
   } selftest_status_t;
 
+  // Map that the pass asks the array to hold
+  typedef enum logic [1:0] {
+    MAP_HOME  = 2'd0,
+    MAP_PASS  = 2'd1,
+    MAP_TRIAL = 2'd2
+  } map_select_e;
+
   // Repair control from the registers, write and clear as one-cycle pulses
   typedef struct packed {
     logic        auto_en;
@@ -79,11 +92,11 @@ package chw_safety_pkg;
   typedef struct packed {
     logic                      map_error;
     logic                      trial_ran;
-    logic [MAP_PAIR_W-1:0]         trial_pair;
-    logic [MAP_PAIR_W-1:0]         pending_pair;
+    logic [MAP_PAIR_W-1:0]     trial_pair;
+    logic [MAP_PAIR_W-1:0]     pending_pair;
     repair_src_e               pending_source;
     logic                      pending_skip;
-    logic [MAP_PAIR_W-1:0]         pair;
+    logic [MAP_PAIR_W-1:0]     pair;
     logic                      dropped;
     logic                      failed;
     logic                      spare_bad;
@@ -106,10 +119,10 @@ package chw_safety_pkg;
 
   // Self-test fields of the fault record of a failed pass
   typedef struct packed {
-    logic                last_job_valid;
-    logic [JOB_ID_W-1:0] last_job;
-    logic                pair_valid;
-    logic [MAP_PAIR_W-1:0]   pair;
+    logic                  last_job_valid;
+    logic [JOB_ID_W-1:0]   last_job;
+    logic                  pair_valid;
+    logic [MAP_PAIR_W-1:0] pair;
   } pass_report_t;
 
   // One unskewed operand of the pass, kept for the skew of later rows and columns
@@ -160,6 +173,12 @@ package chw_safety_pkg;
       3'd5: return 8'h87;
       default: return 8'h77;
     endcase
+  endfunction
+
+  // Tell whether a tile belongs to the trial part
+  function automatic logic in_trial(input logic [ST_TILE_W-1:0] tile);
+    return (tile >= ST_TILE_W'(ST_TRIAL_FIRST))
+        && (tile < ST_TILE_W'(ST_TRIAL_FIRST + ST_TRIAL_TILES));
   endfunction
 
   // Mode of a sub-pass

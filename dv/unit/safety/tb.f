@@ -17,6 +17,8 @@ rtl/compute/chw_pe.sv
 rtl/compute/chw_array.sv
 rtl/safety/chw_safety_gen.sv
 rtl/safety/chw_safety_misr.sv
+rtl/safety/chw_safety_diag.sv
+rtl/safety/chw_safety_repair.sv
 rtl/safety/chw_safety_rate.sv
 rtl/safety/chw_safety_steer.sv
 rtl/safety/chw_safety.sv

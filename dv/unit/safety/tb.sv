@@ -91,6 +91,19 @@ module tb;
   logic                                                flip_drain = 1'b0;
   drain_lane_t      [           N-1:0][    P-1:0]      checker_drain;
 
+  // Repair side
+  repair_cfg_t                                         repair_cfg = '0;
+  repair_status_t                                      repair_status;
+  repair_event_t                                       repair_event;
+  pass_report_t                                        st_report;
+  logic                                                cpl_valid = 1'b0;
+  logic             [    JOB_ID_W-1:0]                 cpl_id = '0;
+  logic                                                map_apply;
+  repair_map_t                                         map_new;
+  repair_map_t                                         array_map;
+  logic                                                map_error;
+  logic                                                map_corrected = 1'b0;
+
   always #5 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -141,7 +154,18 @@ module tb;
       .i_fault          (fault),
       .i_escalate       (escalate),
       .i_uncorrectable  (uncorrectable),
-      .i_vote_corrected (vote_corrected)
+      .i_vote_corrected (vote_corrected),
+      .i_repair_cfg     (repair_cfg),
+      .o_repair_status  (repair_status),
+      .o_repair_event   (repair_event),
+      .o_selftest_report(st_report),
+      .i_cpl_valid      (cpl_valid),
+      .i_cpl_id         (cpl_id),
+      .o_map_apply      (map_apply),
+      .o_map_new        (map_new),
+      .i_map            (array_map),
+      .i_map_error      (map_error),
+      .i_map_corrected  (map_corrected)
   );
 
   assign fault_to_unit = st_active ? fault_valid : tb_fault;
@@ -174,10 +198,71 @@ module tb;
       .o_check_clear(check_clear)
   );
 
-  // Flip bit 5 of drain lane (0, 0) on its way into the checker
+  // Model the physical array's map: the copies load the requested map while the apply level and
+  // the grant agree, two cycles later, through a load register as the array's load path does
+  localparam int PAIRS = N / 2;
+  logic        map_load_r = 1'b0;
+  repair_map_t map_load_value_r = '0;
+  repair_map_t map_copy_r = '0;
+  logic        map_broken = 1'b0;
+  logic        map_error_r = 1'b0;
+  int          map_loads = 0;
+  int          map_loads_busy = 0;
+  bit          map_changed_busy = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      map_load_r  <= 1'b0;
+      map_copy_r  <= '0;
+      map_error_r <= 1'b0;
+    end else begin
+      map_load_r <= map_apply && st_grant;
+      map_load_value_r <= map_new;
+      if (map_load_r) begin
+        map_copy_r  <= map_load_value_r;
+        map_error_r <= 1'b0;
+        map_loads++;
+        // The array must be empty when the copies change
+        if (map_load_value_r != map_copy_r && (!drain_idle || st_tag_valid)) begin
+          map_loads_busy++;
+          $display("map load with the array busy at cycle %0d, state %s", cycle,
+                   dut.state_r.name());
+        end
+      end else if (map_broken) begin
+        map_error_r <= 1'b1;
+      end
+    end
+  end
+
+  assign array_map = map_copy_r;
+  assign map_error = map_error_r;
+
+  // Logical pair computed on a physical pair under the array's map, or -1 where it computes none
+  function automatic int logical_of(input int q, input repair_map_t m);
+    if (!m.skip || int'(m.pair) >= PAIRS) return (q < PAIRS) ? q : -1;
+    if (q < int'(m.pair)) return q;
+    if (q == int'(m.pair)) return -1;
+    return q - 1;
+  endfunction
+
+  // Permanent faults planted by physical pair: a drain lane bit of one column held at one
+  int fault_pair[2] = '{-1, -1};
+  int fault_column = 1;
+  int fault_parity = 0;
+  int fault_bit = 3;
+
+  // Flip bit 5 of drain lane (0, 0) on its way into the checker, and hold the planted bits
   always_comb begin
     checker_drain = drain_lanes;
     checker_drain[0][0].data[5] = drain_lanes[0][0].data[5] ^ flip_drain;
+    for (int f = 0; f < 2; f++) begin
+      if (fault_pair[f] >= 0 && logical_of(fault_pair[f], map_copy_r) >= 0) begin
+        automatic int column = 2 * logical_of(fault_pair[f], map_copy_r) + fault_column;
+        if (checker_drain[column][fault_parity].valid) begin
+          checker_drain[column][fault_parity].data[fault_bit] = 1'b1;
+        end
+      end
+    end
   end
 
   // Lose one tag, or move one tile to another pixel base, on the way into the checker
@@ -264,11 +349,14 @@ module tb;
   end
 
   // Reference model of the pass, written from the self-test specification
-  logic [31:0] gen_act      [     FED];
-  logic [31:0] gen_wgt      [     FED];
-  logic [31:0] exp_sig      [       6];
-  int          exp_faults   [       6];
-  int          exp_corrected[       6];
+  logic [31:0] gen_act         [  FED];
+  logic [31:0] gen_wgt         [  FED];
+  logic [31:0] exp_sig         [    6];
+  logic [31:0] exp_trial_sig;
+  logic [31:0] exp_pair_regular[PAIRS];
+  logic [31:0] exp_pair_trial  [PAIRS];
+  int          exp_faults      [    6];
+  int          exp_corrected   [    6];
 
   function automatic logic [31:0] step(input logic [31:0] x, input logic [31:0] d);
     return {x[30:0], 1'b0} ^ (x[31] ? POLY : 32'h0) ^ d;
@@ -311,8 +399,15 @@ module tb;
   // Multiply two bytes, or their nibble pairs for an INT4 operand
   function automatic int product(input logic [7:0] a, input logic [7:0] w, input bit int4);
     if (!int4) return int'($signed(a)) * int'($signed(w));
-    return int'($signed(a[3:0])) * int'($signed(w[3:0])) +
-        int'($signed(a[7:4])) * int'($signed(w[7:4]));
+    return int'($signed(
+        a[3:0]
+    )) * int'($signed(
+        w[3:0]
+    )) + int'($signed(
+        a[7:4]
+    )) * int'($signed(
+        w[7:4]
+    ));
   endfunction
 
   function automatic int data_index(input int t, input int copy);
@@ -408,8 +503,8 @@ module tb;
 
   // Compute every sub-pass signature from the patterns and the checker's rules
   function automatic void build_model();
-    logic [31:0] pix_sig[6];
-    logic [31:0] ver_sig[6];
+    logic [31:0] pix_sig[7];
+    logic [31:0] ver_sig[7];
     gen_act[0] = 32'h1C3A_5F27;
     gen_wgt[0] = 32'h8B6D_0E93;
     for (int g = 1; g < FED; g++) begin
@@ -417,16 +512,24 @@ module tb;
       gen_wgt[g] = step(gen_wgt[g-1], 0);
     end
     foreach (pix_sig[s]) begin
-      exp_faults[s] = 0;
-      exp_corrected[s] = 0;
       pix_sig[s] = 32'hFFFF_FFFF;
       ver_sig[s] = 32'hFFFF_FFFF;
+    end
+    foreach (exp_faults[s]) begin
+      exp_faults[s] = 0;
+      exp_corrected[s] = 0;
+    end
+    for (int q = 0; q < PAIRS; q++) begin
+      exp_pair_regular[q] = 32'hFFFF_FFFF;
+      exp_pair_trial[q]   = 32'hFFFF_FFFF;
     end
     for (int t = 0; t < TILES; t++) begin
       logic [31:0] acc[N][N];
       bit live[N][N];
       mode_e m = mode_of_tile(t);
       int s = t / 16;
+      // Tiles 12 to 15 form the trial part, with signature registers of their own
+      int slot = (t >= 12 && t < 16) ? 6 : t / 16;
       int rows = (m == MODE_TRIPLE) ? N / 2 : N;
       int chans = (m == MODE_PERF) ? N : N / 2;
       logic [31:0] out[N][N];
@@ -483,19 +586,30 @@ module tb;
           5'(miss_col),
           6'((miss_count - 1 > 63) ? 63 : miss_count - 1)
         };
-        ver_sig[s] = step(step(ver_sig[s], word), {16'd0, 16'(t)});
+        ver_sig[slot] = step(step(ver_sig[slot], word), {16'd0, 16'(t)});
       end else begin
-        ver_sig[s] = step(ver_sig[s], {4'h1, 28'(corrected)});
+        ver_sig[slot] = step(ver_sig[slot], {4'h1, 28'(corrected)});
         for (int r = 0; r < rows; r++) begin
-          pix_sig[s] =
-              step(pix_sig[s], {16'(t), 4'(t % 16), 2'b00, 2'(m), 2'b00, 1'(r == rows - 1), 5'(r)});
+          pix_sig[slot] = step(pix_sig[slot],
+                               {16'(t), 4'(t % 16), 2'b00, 2'(m), 2'b00, 1'(r == rows - 1), 5'(r)});
           for (int c = 0; c < N; c++) begin
-            pix_sig[s] = step(pix_sig[s], (c < chans) ? out[r][c] : 32'h0);
+            pix_sig[slot] = step(pix_sig[slot], (c < chans) ? out[r][c] : 32'h0);
+          end
+          // Each column pair of a PERF pixel steps its own register by its two lanes
+          if (m == MODE_PERF) begin
+            for (int q = 0; q < PAIRS; q++) begin
+              if (slot == 6) begin
+                exp_pair_trial[q] = step(step(exp_pair_trial[q], out[r][2*q]), out[r][2*q+1]);
+              end else begin
+                exp_pair_regular[q] = step(step(exp_pair_regular[q], out[r][2*q]), out[r][2*q+1]);
+              end
+            end
           end
         end
       end
     end
     foreach (exp_sig[s]) exp_sig[s] = pix_sig[s] ^ ver_sig[s];
+    exp_trial_sig = pix_sig[6] ^ ver_sig[6];
   endfunction
 
   // Lane monitor: row 0 defines the operand order, every other lane follows its skew
@@ -524,7 +638,9 @@ module tb;
         row0_op[cycle] = next_op;
         if (st_act[0][0].ctrl.first != (next_op % 32 == 0)
             || st_act[0][0].ctrl.last != (next_op % 32 == 31)
-            || st_act[0][0].ctrl.int4 != int4_tile(tile_of_op(next_op))) begin
+            || st_act[0][0].ctrl.int4 != int4_tile(
+                tile_of_op(next_op)
+            )) begin
           lane_errors++;
         end
         if (st_tag_valid != (next_op % 32 == 0 && tile_of_op(next_op) >= 0)) begin
@@ -547,11 +663,13 @@ module tb;
         next_op++;
       end else if (st_act[0][0].ctrl.first || st_act[0][0].ctrl.last) begin
         // A hold slot shows the next operand's bytes with valid low, in the middle of a tile
-        row0_op[cycle] = -1;
+        row0_op[cycle]   = -1;
         row0_hold[cycle] = next_op;
         holds_seen++;
         if (next_op % 32 != 16 || !st_act[0][0].ctrl.first || !st_act[0][0].ctrl.last
-            || st_act[0][0].ctrl.int4 != int4_tile(tile_of_op(next_op))) begin
+            || st_act[0][0].ctrl.int4 != int4_tile(
+                tile_of_op(next_op)
+            )) begin
           lane_errors++;
         end
         if (st_tag_valid) tag_errors++;
@@ -572,7 +690,9 @@ module tb;
             act_lane(h, i, p, idle, value);
             if (st_act[i][p].data != value || st_act[i][p].ctrl.valid
                 || st_act[i][p].ctrl.first != !idle || st_act[i][p].ctrl.last != !idle
-                || st_act[i][p].ctrl.int4 != (!idle && int4_tile(tile_of_op(h)))) begin
+                || st_act[i][p].ctrl.int4 != (!idle && int4_tile(
+                    tile_of_op(h)
+                ))) begin
               lane_errors++;
             end
           end else if (g < 0) begin
@@ -582,7 +702,9 @@ module tb;
             if (st_act[i][p].data != value || st_act[i][p].ctrl.valid == idle
                 || st_act[i][p].ctrl.first != (!idle && g % 32 == 0)
                 || st_act[i][p].ctrl.last != (!idle && g % 32 == 31)
-                || st_act[i][p].ctrl.int4 != (!idle && int4_tile(tile_of_op(g)))) begin
+                || st_act[i][p].ctrl.int4 != (!idle && int4_tile(
+                    tile_of_op(g)
+                ))) begin
               lane_errors++;
             end
           end
@@ -664,8 +786,7 @@ module tb;
     return pe_test[i][j];
   endfunction
 
-  task automatic count_live(inout int hops, inout int products, inout int drains,
-                            inout int moving);
+  task automatic count_live(inout int hops, inout int products, inout int drains, inout int moving);
     for (int i = 0; i < N; i++) begin
       for (int j = 0; j < N; j++) begin
         hops += pe_hop[i][j];
@@ -756,20 +877,32 @@ module tb;
           "%s: one hold slot per tile and the clear tile (%0d)", name, holds_seen));
     check(lane_errors == 0, $sformatf(
           "%s: chain lanes match the specification (%0d errors)", name, lane_errors));
-    $display("%s: clear %0d cycles after the clear tile's first slot, %0d operand hops, %0d products, %0d drain results (%0d below row 1) live, checker %s",
-             name, pe_clear_at - clear_tile_at, hops_live, products_live, drains_live,
-             drains_moving, checker_busy ? "busy" : "idle");
+    $display(
+        "%s: clear %0d cycles after the clear tile's first slot, %0d operand hops, %0d products, %0d drain results (%0d below row 1) live, checker %s",
+        name, pe_clear_at - clear_tile_at, hops_live, products_live, drains_live, drains_moving,
+        checker_busy ? "busy" : "idle");
     check(clears_seen == 1 && pe_clear_at - clear_tile_at == CLEAR_AT, $sformatf(
           "%s: one clear of every PE, %0d cycles after the clear tile's first slot (%0d, %0d)",
-          name, CLEAR_AT, clears_seen, pe_clear_at - clear_tile_at));
-    check(check_clear_at == pe_clear_at, $sformatf(
-          "%s: checker cleared in the cycle of the PEs (%0d, %0d)",
-          name, check_clear_at, pe_clear_at));
+          name,
+          CLEAR_AT,
+          clears_seen,
+          pe_clear_at - clear_tile_at
+          ));
+    check(
+        check_clear_at == pe_clear_at, $sformatf(
+        "%s: checker cleared in the cycle of the PEs (%0d, %0d)", name, check_clear_at, pe_clear_at
+        ));
     check(hops_live > 0 && products_live > 0 && drains_moving > 0 && checker_busy && !test_at_clear,
-          $sformatf("%s: operands, products and drain results in flight at the clear, preload off",
-                    name));
+          $sformatf(
+          "%s: operands, products and drain results in flight at the clear, preload off", name));
     check(tag_errors == 0 && tags_seen == TILES, $sformatf(
           "%s: tags match the specification (%0d errors, %0d tags)", name, tag_errors, tags_seen));
+    check(dut.u_misr.o_trial_sig == exp_trial_sig, $sformatf(
+          "%s: trial part signature 0x%08h expected 0x%08h",
+          name,
+          dut.u_misr.o_trial_sig,
+          exp_trial_sig
+          ));
     for (int s = 0; s < SUBPASSES; s++) begin
       check(dut.u_misr.o_sig[s] == exp_sig[s], $sformatf(
             "%s: sub-pass %0d signature 0x%08h expected 0x%08h",
@@ -934,8 +1067,10 @@ module tb;
           "lost tag: time-out reported as a failure");
     check(status.fail_subpass == 3'(SUBPASSES - 1), $sformatf(
           "lost tag: sub-pass of the tile without a verdict (%0d)", status.fail_subpass));
-    check(st_fault.layer_id == 16'hFFFF && st_fault.seq == 16'(16 * (SUBPASSES - 1))
-          && st_fault.mode == mode_of_tile(16 * (SUBPASSES - 1)), "lost tag: fault record");
+    check(
+        st_fault.layer_id == 16'hFFFF && st_fault.seq == 16'(16 * (SUBPASSES - 1))
+          && st_fault.mode == mode_of_tile(
+        16 * (SUBPASSES - 1)), "lost tag: fault record");
     check(drain_idle && !st_active, "lost tag: checker empty and array handed back");
 
     // Recover a unit stuck in its flush, so that the later tests still run
@@ -951,12 +1086,13 @@ module tb;
   task automatic test_fresh_count();
     longint length;
     int failing = 0;
-    $display("test: the first failure of a pass counts from one at the last failure of the pass before");
+    $display(
+        "test: the first failure of a pass counts from one at the last failure of the pass before");
     for (int s = 0; s < SUBPASSES; s++) failing += exp_faults[s];
-    move_tag_seq = 32;
-    move_tag_base = PIX_W'(64 * (TILES - 1));
+    move_tag_seq   = 32;
+    move_tag_base  = PIX_W'(64 * (TILES - 1));
     escalates_seen = 0;
-    replays_seen = 0;
+    replays_seen   = 0;
     run_pass("pass with a moved first failure", length);
     move_tag_seq = -1;
     check(escalates_seen == 0 && replays_seen == failing, $sformatf(
@@ -993,9 +1129,10 @@ module tb;
           "signature failure: failing sub-pass %0d, expected 0", status.fail_subpass));
     check(dut.u_misr.o_sig[0] != exp_sig[0] && moved == 0,
           "signature failure: only the signature of sub-pass 0 moved");
-    check(st_fault.layer_id == 16'hFFFF && st_fault.seq == 16'd0 && st_fault.mode == MODE_PERF
+    check(
+        st_fault.layer_id == 16'hFFFF && st_fault.seq == 16'd0 && st_fault.mode == MODE_PERF
           && st_fault.row == 0 && st_fault.col == 0 && st_fault.extra == 0,
-          "signature failure: fault record");
+        "signature failure: fault record");
     run_pass("pass after the signature failure", length);
   endtask
 
@@ -1012,12 +1149,349 @@ module tb;
     run_pass("pass after reset", length);
   endtask
 
+  // Repair events seen since the last clear of the counts
+  int commits_seen;
+  int commits_auto_seen;
+  int repair_fails_seen;
+  int correctables_seen;
+  int uncorrectables_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      commits_seen += repair_event.commit;
+      commits_auto_seen += repair_event.commit_auto;
+      repair_fails_seen += repair_event.fail;
+      correctables_seen += repair_event.correctable;
+      uncorrectables_seen += repair_event.uncorrectable;
+    end
+  end
+
+  task automatic clear_event_counts();
+    commits_seen = 0;
+    commits_auto_seen = 0;
+    repair_fails_seen = 0;
+    correctables_seen = 0;
+    uncorrectables_seen = 0;
+  endtask
+
+  // Start from reset with no fault planted and the repair registers at rest
+  task automatic repair_reset();
+    fault_pair = '{-1, -1};
+    map_broken = 1'b0;
+    repair_cfg = '0;
+    apply_reset();
+    clear_event_counts();
+    map_loads_busy = 0;
+  endtask
+
+  // Pulse one field of the repair control
+  task automatic repair_write(input repair_map_t m);
+    @(negedge clk);
+    repair_cfg.write = 1'b1;
+    repair_cfg.map   = m;
+    @(negedge clk);
+    repair_cfg.write = 1'b0;
+  endtask
+
+  task automatic repair_clear();
+    @(negedge clk);
+    repair_cfg.clear = 1'b1;
+    @(negedge clk);
+    repair_cfg.clear = 1'b0;
+  endtask
+
+  // Run the pass that the unit starts by itself for a pending change
+  task automatic wait_confirm(input string name, output longint length, output bit report_fail);
+    int waited = 0;
+    while (!st_active && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(st_active, $sformatf("%s: confirm pass started within 100 cycles (%0d)", name, waited));
+    start_and_wait(length, report_fail, 1'b0);
+    $display("%s: confirm pass of %0d cycles, %s, REPAIR_STATUS in use %0d pair %0d", name, length,
+             report_fail ? "failed" : "passed", repair_status.in_use, repair_status.pair);
+    check(length <= 4096, $sformatf("%s: confirm pass within 4,096 cycles (%0d)", name, length));
+  endtask
+
+  // A planted fault in one physical pair is diagnosed at that pair, in every place of the array
+  task automatic test_diagnosis();
+    int pairs[3] = '{0, PAIRS / 2 - 1, PAIRS - 1};
+    longint length;
+    bit report_fail;
+    $display("test: a drain fault in one physical pair fails that pair alone");
+    foreach (pairs[k]) begin
+      repair_reset();
+      fault_pair[0] = pairs[k];
+      @(negedge clk);
+      cpl_valid = 1'b1;
+      cpl_id = JOB_ID_W'(8'h30 + k);
+      @(negedge clk);
+      cpl_valid = 1'b0;
+      start_and_wait(length, report_fail);
+      $display("fault in pair %0d: pass of %0d cycles, REPAIR_FAIL_MAP 0x%05h, pair %0d", pairs[k],
+               length, repair_status.fail_map, st_report.pair);
+      check(report_fail && status.fail, $sformatf("pair %0d: pass failed", pairs[k]));
+      // The trial part skips pair 0, so a fault in any other pair fails it as well
+      check(
+          repair_status.fail_map == PHYS_PAIRS_MAX'(1) << pairs[k]
+              && repair_status.trial_fail == (pairs[k] != 0),
+          $sformatf("pair %0d: only that pair fails (0x%05h)", pairs[k], repair_status.fail_map));
+      check(st_report.pair_valid && int'(st_report.pair) == pairs[k], $sformatf(
+            "pair %0d: fault record names the pair (%0d)", pairs[k], st_report.pair));
+      check(st_report.last_job_valid && st_report.last_job == JOB_ID_W'(8'h30 + k), $sformatf(
+            "pair %0d: fault record keeps the last completed job", pairs[k]));
+      check(!repair_status.pending && !repair_status.in_use && policy_mode == MODE_PERF, $sformatf(
+            "pair %0d: no change without automatic repair", pairs[k]));
+      check(repair_status.trial_ran && repair_status.trial_pair == '0, $sformatf(
+            "pair %0d: the pass ran a trial part skipping pair 0", pairs[k]));
+    end
+    check(map_loads_busy == 0, "maps loaded only with the array empty");
+  endtask
+
+  // The trial pair steps from pass to pass, and a faulty spare alone marks the spare path
+  task automatic test_trial_part();
+    longint length;
+    bit report_fail;
+    $display("test: the trial pair rotates and a faulty spare is marked apart");
+    repair_reset();
+    for (int k = 0; k < 3; k++) begin
+      int loads = map_loads;
+      start_and_wait(length, report_fail);
+      check(
+          !report_fail && repair_status.trial_ran && int'(repair_status.trial_pair) == k
+              && map_loads - loads >= 2 && array_map == '0,
+          $sformatf(
+          "trial pass %0d: passed with pair %0d skipped and the map cleared after (%0d)",
+          k,
+          repair_status.trial_pair,
+          map_loads - loads
+          ));
+    end
+    fault_pair[0] = PAIRS;
+    start_and_wait(length, report_fail);
+    $display("faulty spare: pass of %0d cycles, REPAIR_STATUS spare bad %0d, trial fail %0d",
+             length, repair_status.spare_bad, repair_status.trial_fail);
+    check(
+        !report_fail && !status.fail && repair_status.spare_bad && repair_status.trial_fail
+            && repair_status.fail_map == '0,
+        "faulty spare: pass counted as passing, spare marked");
+    check(
+        correctables_seen == 1 && repair_fails_seen == 1 && uncorrectables_seen == 0
+            && policy_mode == MODE_PERF,
+        "faulty spare: one correctable event, floor unchanged");
+    start_and_wait(length, report_fail);
+    check(!report_fail && !repair_status.trial_ran, "spare marked: next pass has no trial part");
+    repair_clear();
+    check(!repair_status.spare_bad, "clear drops the spare mark");
+    check(map_loads_busy == 0, "maps loaded only with the array empty");
+  endtask
+
+  // A failed pass with automatic repair makes a change that a confirm pass commits
+  task automatic test_repair_commit();
+    longint length;
+    bit report_fail;
+    $display("test: automatic repair of one faulty pair");
+    repair_reset();
+    repair_cfg.auto_en = 1'b1;
+    fault_pair[0] = 5;
+    start_and_wait(length, report_fail);
+    check(
+        report_fail && st_report.pair == 5 && repair_status.pending
+            && repair_status.pending_source == REPAIR_SRC_AUTO && repair_status.pending_skip
+            && repair_status.pending_pair == 5 && policy_mode == MODE_TRIPLE,
+        "failed pass: change skipping pair 5 pending, tiles held at TRIPLE");
+    wait_confirm("automatic repair", length, report_fail);
+    check(!report_fail && commits_seen == 1 && commits_auto_seen == 1 && correctables_seen == 1,
+          "confirm pass passed: commit and correctable event");
+    check(
+        repair_status.in_use && repair_status.pair == 5 && repair_status.source == REPAIR_SRC_AUTO
+            && !repair_status.pending && array_map ==
+        '{skip: 1'b1, pair: 5'd5} && policy_mode == MODE_PERF,
+        "map skipping pair 5 in use, hold released");
+    start_and_wait(length, report_fail);
+    check(!report_fail && !repair_status.trial_ran && repair_status.fail_map == '0,
+          "pass under the map passes without a trial part");
+    fault_pair[1] = 9;
+    start_and_wait(length, report_fail);
+    check(report_fail && st_report.pair == 9 && !repair_status.pending,
+          "second fault with a map in use: pair 9 blamed, no change");
+    check(map_loads_busy == 0, "maps loaded only with the array empty");
+  endtask
+
+  // A confirm pass that fails is reverted, and no more automatic repair is tried until a clear
+  task automatic test_repair_revert();
+    longint length;
+    bit report_fail;
+    $display("test: a failed confirm pass reverts the map");
+    for (int variant = 0; variant < 2; variant++) begin
+      repair_reset();
+      repair_cfg.auto_en = 1'b1;
+      fault_pair[0] = 3;
+      fault_pair[1] = (variant == 0) ? PAIRS : 9;
+      start_and_wait(length, report_fail);
+      check(report_fail && st_report.pair == 3 && repair_status.pending, $sformatf(
+            "variant %0d: change skipping pair 3 pending", variant));
+      wait_confirm((variant == 0) ? "faulty spare and pair" : "two faulty pairs", length,
+                   report_fail);
+      check(
+          report_fail && status.fail && commits_seen == 0 && repair_fails_seen == 1
+              && repair_status.failed && !repair_status.pending && !repair_status.in_use
+              && array_map == '0,
+          $sformatf("variant %0d: confirm failed, map reverted, repair failed", variant));
+      start_and_wait(length, report_fail);
+      check(report_fail && !repair_status.pending, $sformatf(
+            "variant %0d: no automatic repair after a failed confirm", variant));
+      repair_clear();
+      check(!repair_status.failed, $sformatf("variant %0d: clear drops the failure", variant));
+    end
+  endtask
+
+  // An alert during a confirm pass abandons it, restores the map and keeps the change
+  task automatic test_repair_abandon();
+    longint length;
+    longint cause_at;
+    bit report_fail;
+    selftest_status_t prior;
+    $display("test: an alert during a confirm pass");
+    repair_reset();
+    repair_cfg.auto_en = 1'b1;
+    alert_holdoff = 32'd50;
+    fault_pair[0] = 7;
+    start_and_wait(length, report_fail);
+    while (!st_active) @(posedge clk);
+    repeat (800) @(posedge clk);
+    check(array_map == '{skip: 1'b1, pair: 5'd7} && repair_status.confirming,
+          "confirm pass runs under the pending map");
+    prior = status;
+    @(negedge clk);
+    rad_alert = 1'b1;
+    @(posedge clk);
+    #1;
+    cause_at = cycle;
+    abandon_and_check("alert in a confirm pass", prior, cause_at);
+    check(
+        array_map == '0 && repair_status.pending && !repair_status.confirming
+            && policy_mode == MODE_TRIPLE,
+        "abandon: map restored, change still pending");
+    @(negedge clk);
+    rad_alert = 1'b0;
+    wait_confirm("after the alert", length, report_fail);
+    check(!report_fail && commits_seen == 1 && array_map == '{skip: 1'b1, pair: 5'd7},
+          "confirm pass after the alert commits");
+    alert_holdoff = 32'd0;
+  endtask
+
+  // A reset in a confirm pass clears the map and the change
+  task automatic test_repair_reset();
+    longint length;
+    bit report_fail;
+    $display("test: reset during a confirm pass");
+    repair_reset();
+    repair_cfg.auto_en = 1'b1;
+    fault_pair[0] = 2;
+    start_and_wait(length, report_fail);
+    while (!st_active) @(posedge clk);
+    repeat (1000) @(posedge clk);
+    apply_reset();
+    #1;
+    check(repair_status == '0 && array_map == '0 && policy_mode == MODE_PERF && !st_active,
+          "first cycle after reset: no map, no change, no hold");
+    repeat (50) @(posedge clk);
+    check(!st_active && !busy, "no confirm pass after reset");
+  endtask
+
+  // Software writes a map, replaces it, and is refused during a confirm pass
+  task automatic test_repair_write();
+    longint length;
+    bit report_fail;
+    $display("test: software map writes");
+    repair_reset();
+    @(negedge clk);
+    job_active = 1'b1;
+    repair_write('{skip: 1'b1, pair: 5'd6});
+    check(
+        repair_status.pending && repair_status.pending_pair == 6
+            && repair_status.pending_source == REPAIR_SRC_SW && policy_mode == MODE_TRIPLE,
+        "write during a job: change pending, held at TRIPLE");
+    repair_write('{skip: 1'b1, pair: 5'd2});
+    repair_write('{skip: 1'b1, pair: 5'(PAIRS + 1)});
+    check(repair_status.pending_pair == 2, "a later write replaces the change, an illegal one not");
+    repeat (20) @(posedge clk);
+    check(!st_active && job_block, "confirm pass waits for the job and blocks new jobs");
+    @(negedge clk);
+    job_active = 1'b0;
+    while (!st_active) @(posedge clk);
+    repeat (300) @(posedge clk);
+    repair_write('{skip: 1'b0, pair: 5'd0});
+    wait_confirm("software map", length, report_fail);
+    check(
+        !report_fail && commits_seen == 1 && commits_auto_seen == 0 && repair_status.in_use
+            && repair_status.pair == 2 && repair_status.source == REPAIR_SRC_SW
+            && array_map ==
+        '{skip: 1'b1, pair: 5'd2}, "software map committed, write in the pass refused");
+    repair_write('{skip: 1'b0, pair: 5'd0});
+    wait_confirm("no map", length, report_fail);
+    check(!report_fail && !repair_status.in_use && array_map == '0, "no map committed");
+  endtask
+
+  // Loss of agreement among the copies reloads the map, and a parity error drops a change
+  task automatic test_map_error_and_parity();
+    longint length;
+    bit report_fail;
+    $display("test: map error reload and parity drop");
+    repair_reset();
+    repair_write('{skip: 1'b1, pair: 5'd4});
+    wait_confirm("map for the error", length, report_fail);
+    @(negedge clk);
+    map_broken = 1'b1;
+    @(negedge clk);
+    map_broken = 1'b0;
+    repeat (2) @(posedge clk);
+    check(repair_status.map_error || repair_status.confirming || st_active,
+          "map error shown until the map is loaded again");
+    wait_confirm("reload after the map error", length, report_fail);
+    check(
+        !report_fail && !repair_status.map_error && repair_status.in_use
+            && repair_status.pair == 4 && repair_status.source == REPAIR_SRC_SW
+            && array_map ==
+        '{skip: 1'b1, pair: 5'd4}, "map loaded again by a confirm pass");
+    clear_event_counts();
+    @(negedge clk);
+    job_active = 1'b1;
+    repair_write('{skip: 1'b1, pair: 5'd8});
+    @(negedge clk);
+    dut.u_repair.pending_r.parity = !dut.u_repair.pending_r.parity;
+    repeat (3) @(posedge clk);
+    check(
+        !repair_status.pending && repair_status.dropped && repair_fails_seen == 1
+            && uncorrectables_seen == 1,
+        "parity error drops the change and reports it");
+    @(negedge clk);
+    job_active = 1'b0;
+    while (busy) @(posedge clk);
+    check(repair_status.in_use && repair_status.pair == 4 && array_map ==
+          '{skip: 1'b1, pair: 5'd4}, "map kept after the drop");
+    repair_clear();
+    check(!repair_status.dropped, "clear drops the parity mark");
+  endtask
+
+  // Map in use as the repair status shows it
+  function automatic repair_map_t repair_home();
+    repair_map_t m;
+    m.skip = repair_status.in_use;
+    m.pair = repair_status.pair;
+    return m;
+  endfunction
+
   // Abandon a running pass and check the clear, the status and the hand-back
   task automatic abandon_and_check(input string name, input selftest_status_t prior,
                                    input longint cause_at);
     longint clear_at = -1;
     longint idle_at = -1;
     bit report_fail = 1'b0;
+    // A trial or confirm map in the array is loaded back before the hand-over
+    bit restore = array_map != repair_home();
     if (st_clear) clear_at = cycle;
     while (st_active) begin
       @(posedge clk);
@@ -1026,24 +1500,32 @@ module tb;
       if (drain_idle && clear_at >= 0 && idle_at < 0 && cycle > clear_at + 1) idle_at = cycle;
       if (st_fail) report_fail = 1'b1;
     end
-    $display("%s: clear %0d cycles after the cause, array handed back %0d cycles after it (%0d after the checker went idle)",
-             name, clear_at - cause_at, cycle - cause_at, cycle - idle_at);
+    $display(
+        "%s: clear %0d cycles after the cause, array handed back %0d cycles after it (%0d after the checker went idle)",
+        name, clear_at - cause_at, cycle - cause_at, cycle - idle_at);
     check(clear_at >= 0 && clear_at - cause_at <= 2, $sformatf(
           "%s: array and checker cleared within 2 cycles (%0d)", name, clear_at - cause_at));
-    check(idle_at >= 0 && cycle - idle_at <= 4, $sformatf(
+    check(idle_at >= 0 && (restore || cycle - idle_at <= 4), $sformatf(
           "%s: array handed back once the checker is empty (%0d)", name, cycle - idle_at));
-    check(u_array.g_row[0].g_col[0].u_pe.ctrl_r == '0
+    check(cycle - cause_at <= 16 && array_map == repair_home(), $sformatf(
+          "%s: array handed back with the map in use within 16 cycles of the cause (%0d)",
+          name,
+          cycle - cause_at
+          ));
+    check(
+        u_array.g_row[0].g_col[0].u_pe.ctrl_r == '0
           && !u_array.g_row[0].g_col[0].u_pe.drain_valid_r
           && u_array.g_row[15].g_col[16].u_pe.ctrl_r == '0
           && !u_array.g_row[15].g_col[16].u_pe.prod_valid_r
-          && !u_array.g_row[31].g_col[31].u_pe.drain_valid_r, $sformatf(
-          "%s: operand flags and drain valid bits of the PEs cleared", name));
+          && !u_array.g_row[31].g_col[31].u_pe.drain_valid_r,
+        $sformatf("%s: operand flags and drain valid bits of the PEs cleared", name));
     repeat (2) @(posedge clk);
     #1;
     check(!report_fail && !st_fail, $sformatf("%s: no failure reported", name));
-    check(status.abandoned && !status.fail && !status.timeout && !status.running
-          && status.done == prior.done && status.passes == prior.passes, $sformatf(
-          "%s: status shows the pass abandoned (0x%04h)", name, status));
+    check(
+        status.abandoned && !status.fail && !status.timeout && !status.running
+          && status.done == prior.done && status.passes == prior.passes,
+        $sformatf("%s: status shows the pass abandoned (0x%04h)", name, status));
   endtask
 
   task automatic test_abandon_alert();
@@ -1090,9 +1572,10 @@ module tb;
     longint cause_at;
     longint length;
     int errors;
-    $display("test: under the alert level a request never blocks jobs and a queued job abandons the pass");
+    $display(
+        "test: under the alert level a request never blocks jobs and a queued job abandons the pass");
     @(negedge clk);
-    rad_alert = 1'b1;
+    rad_alert  = 1'b1;
     job_queued = 1'b1;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -1101,7 +1584,7 @@ module tb;
     check(!job_block, "start request under the alert level does not block jobs");
     @(negedge clk);
     st_start = 1'b0;
-    errors = 0;
+    errors   = 0;
     repeat (200) begin
       @(posedge clk);
       #1;
@@ -1234,8 +1717,8 @@ module tb;
     start_and_wait(length, report_fail);
     release u_array.g_row[5].g_col[7].u_pe.i_test;
     $display("preload stuck on at PE (5, 7): pass of %0d cycles, status 0x%04h", length, status);
-    check(status.fail && report_fail && !status.timeout && status.fail_subpass == 3'd0,
-          $sformatf("test input of PE (5, 7) stuck at 1 fails sub-pass 0 (0x%04h)", status));
+    check(status.fail && report_fail && !status.timeout && status.fail_subpass == 3'd0, $sformatf(
+          "test input of PE (5, 7) stuck at 1 fails sub-pass 0 (0x%04h)", status));
     run_pass("pass after the stuck test input", length);
   endtask
 
@@ -1317,7 +1800,9 @@ module tb;
     #1;
     check(!st_grant && pix_valid && st_owned, $sformatf(
           "grant lost in a cycle with a pixel, which the self-test keeps (grant %0d, pixel %0d)",
-          st_grant, pix_valid));
+          st_grant,
+          pix_valid
+          ));
     while (st_active) @(posedge clk);
     repeat (2) @(posedge clk);
     #1;
@@ -1341,8 +1826,8 @@ module tb;
     end
     repeat (2) @(posedge clk);
     #1;
-    check(status.abandoned && !status.fail && status.passes == prior.passes && !st_fail,
-          $sformatf("a pass whose pass-active is upset is abandoned, not failed (0x%04h)", status));
+    check(status.abandoned && !status.fail && status.passes == prior.passes && !st_fail, $sformatf(
+          "a pass whose pass-active is upset is abandoned, not failed (0x%04h)", status));
     run_pass("pass after the pass-active upset", length, 1'b0);
     check(leaks == 0, $sformatf("no checker output left the self-test (%0d)", leaks));
   endtask
@@ -1449,6 +1934,21 @@ module tb;
       $display("model: sub-pass %0d signature 0x%08h, %0d mismatched tiles, %0d outputs voted", s,
                exp_sig[s], exp_faults[s], exp_corrected[s]);
     end
+    begin
+      bit pairs_match = 1'b1;
+      for (int q = 0; q < PAIRS; q++) begin
+        if (exp_pair_regular[q] != (ENABLE_INT4 ? SELFTEST_PAIR_REGULAR[q]
+                                                : SELFTEST_PAIR_REGULAR_INT8[q])
+            || exp_pair_trial[q] != (ENABLE_INT4 ? SELFTEST_PAIR_TRIAL[q]
+                                                 : SELFTEST_PAIR_TRIAL_INT8[q])) begin
+          pairs_match = 1'b0;
+        end
+      end
+      check(pairs_match, "model: pair signatures equal the package constants");
+      check(
+          exp_trial_sig == (ENABLE_INT4 ? SELFTEST_TRIAL_SIGNATURE : SELFTEST_TRIAL_SIGNATURE_INT8),
+          $sformatf("model: trial signature 0x%08h equals the package constant", exp_trial_sig));
+    end
     check(exp_faults[0] == 0 && exp_faults[1] == 0 && exp_faults[2] == 16,
           "patterns: only the differing DUAL sub-pass mismatches");
     if (ENABLE_TRIPLE) begin
@@ -1475,6 +1975,14 @@ module tb;
     test_stuck_preload();
     test_rate();
     test_scrub();
+    test_diagnosis();
+    test_trial_part();
+    test_repair_commit();
+    test_repair_revert();
+    test_repair_abandon();
+    test_repair_reset();
+    test_repair_write();
+    test_map_error_and_parity();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("chw_safety unit test failed");
     $finish;
