@@ -795,6 +795,27 @@ module chw_top
       .o_tag          (tag)
   );
 
+  // Repair contract signals of units not yet carrying the map
+  // The control interface does not yet write the repair registers, and the array does not yet
+  // hold the map copies. Until they do, the map in use follows the safety unit's requested map,
+  // as an array would that loads every request at once, and the repair outputs have no reader.
+  /* verilator lint_off UNUSEDSIGNAL */
+  repair_cfg_t    repair_cfg;
+  repair_status_t repair_status;
+  repair_event_t  repair_event;
+  pass_report_t   selftest_report;
+  logic           map_apply;
+  repair_map_t    map_new;
+  repair_map_t    map_in_use;
+  logic           map_error;
+  logic           map_corrected;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign repair_cfg    = '0;
+  assign map_in_use    = map_new;
+  assign map_error     = 1'b0;
+  assign map_corrected = 1'b0;
+
   // Safety unit
   chw_safety #(
       .N            (N),
@@ -856,27 +877,6 @@ module chw_top
       .i_map_error      (map_error),
       .i_map_corrected  (map_corrected)
   );
-
-  // Repair contract signals of units not yet carrying the map
-  // The control interface does not yet write the repair registers, and the array does not yet
-  // hold the map copies. Until they do, the map in use follows the safety unit's requested map,
-  // as an array would that loads every request at once, and the repair outputs have no reader.
-  /* verilator lint_off UNUSEDSIGNAL */
-  repair_cfg_t    repair_cfg;
-  repair_status_t repair_status;
-  repair_event_t  repair_event;
-  pass_report_t   selftest_report;
-  logic           map_apply;
-  repair_map_t    map_new;
-  repair_map_t    map_in_use;
-  logic           map_error;
-  logic           map_corrected;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign repair_cfg    = '0;
-  assign map_in_use    = map_new;
-  assign map_error     = 1'b0;
-  assign map_corrected = 1'b0;
 
   // Give the array and the checker to the self-test while pass-active and grant agree
   chw_safety_steer #(

@@ -18,6 +18,8 @@ module tb;
   localparam int FED = OPERANDS + 32;
   localparam int WATCHDOG_CYCLES = 600000;
   localparam logic [31:0] POLY = 32'h0040_0007;
+  // Mode that a pending map change holds the tiles at
+  localparam mode_e HOLD_MODE = ENABLE_TRIPLE ? MODE_TRIPLE : MODE_DUAL;
 
   logic                                                clk = 1'b0;
   logic                                                rst_n = 1'b0;
@@ -1296,10 +1298,12 @@ module tb;
     repair_cfg.auto_en = 1'b1;
     fault_pair[0] = 5;
     start_and_wait(length, report_fail);
+    check(report_fail && !st_report.last_job_valid,
+          "failed pass with no job completed since reset");
     check(
         report_fail && st_report.pair == 5 && repair_status.pending
             && repair_status.pending_source == REPAIR_SRC_AUTO && repair_status.pending_skip
-            && repair_status.pending_pair == 5 && policy_mode == MODE_TRIPLE,
+            && repair_status.pending_pair == 5 && policy_mode == HOLD_MODE,
         "failed pass: change skipping pair 5 pending, tiles held at TRIPLE");
     wait_confirm("automatic repair", length, report_fail);
     check(!report_fail && commits_seen == 1 && commits_auto_seen == 1 && correctables_seen == 1,
@@ -1372,7 +1376,7 @@ module tb;
     abandon_and_check("alert in a confirm pass", prior, cause_at);
     check(
         array_map == '0 && repair_status.pending && !repair_status.confirming
-            && policy_mode == MODE_TRIPLE,
+            && policy_mode == HOLD_MODE,
         "abandon: map restored, change still pending");
     @(negedge clk);
     rad_alert = 1'b0;
@@ -1412,7 +1416,7 @@ module tb;
     repair_write('{skip: 1'b1, pair: 5'd6});
     check(
         repair_status.pending && repair_status.pending_pair == 6
-            && repair_status.pending_source == REPAIR_SRC_SW && policy_mode == MODE_TRIPLE,
+            && repair_status.pending_source == REPAIR_SRC_SW && policy_mode == HOLD_MODE,
         "write during a job: change pending, held at TRIPLE");
     repair_write('{skip: 1'b1, pair: 5'd2});
     repair_write('{skip: 1'b1, pair: 5'(PAIRS + 1)});
