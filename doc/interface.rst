@@ -1501,7 +1501,7 @@ Safety unit
 Array self-test
 ~~~~~~~~~~~~~~~
 
-The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode and, where the INT4 path is built, in both operand formats, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. Once in every pass it also clears the array and the checker with a tile in flight, and the tiles after the clear must come out as if nothing had been in flight. It compacts the checked results into one signature per sub-pass and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles from the cycle in which it takes the array to the cycle in which it hands it back. The microarchitecture document gives the patterns, the clear step and the signatures in its section "Array self-test".
+The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode and, where the INT4 path is built, in both operand formats, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. Once in every pass it also clears the array and the checker with a tile in flight, and the tiles after the clear must come out as if nothing had been in flight. It compacts the checked results into one signature per sub-pass, one for the trial part (see "Spare-column repair") and one for each column pair, and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles from the cycle in which it takes the array to the cycle in which it hands it back. The microarchitecture document gives the patterns, the clear step and the signatures in its section "Array self-test".
 
 Write 1 to ``SELFTEST_CTRL.START`` to request a pass. With ``SELFTEST_CTRL.PERIODIC`` set, a pass is also requested once ``SELFTEST_INTERVAL`` cycles have passed with no pass requested or running. The count starts again at the end of every pass and when ``PERIODIC`` changes from 0 to 1, and it is held at zero while ``PERIODIC`` is 0. A write of ``START`` while a pass is requested or running has no effect. Passes run whether ``CTRL.ENABLE`` is set or not, and also while the block is halted.
 
@@ -1514,7 +1514,7 @@ A pass starts in the cycle in which it takes the array, and it runs from the nex
 
 ``STATUS.SELFTEST_BUSY`` is 1 from the request to the end of the pass, and from an abandon until the pass that replaces it has ended. ``SELFTEST_STATUS`` and ``SELFTEST_SIG`` are updated when a pass ends, and ``SELFTEST_STATUS`` also when a pass is abandoned.
 
-A pass fails when any sub-pass signature differs from its constant, when the drain checker returns a result that belongs to no tile of the pass, or when the pass has not finished its tiles 3,968 cycles after it started (``SELFTEST_STATUS.TIMEOUT``). A failed pass:
+A pass fails when its regular part fails (see "Spare-column repair"): when any sub-pass signature or pair result differs from its constant, when the drain checker returns a result that belongs to no tile of the pass, or when the pass has not finished its tiles 3,968 cycles after it started (``SELFTEST_STATUS.TIMEOUT``). A failed pass:
 
 * pulses ``o_err_uncorrectable`` once
 * writes a fault record with layer id 0xFFFF, the mode of the sub-pass that ``FAIL_SUBPASS`` names, the tile sequence number of that sub-pass's first tile (16 times the sub-pass number), and row, column and count zero
@@ -1579,7 +1579,7 @@ Reset clears the map, the pending change and every repair status bit.
 
 Diagnosis. Every pass that runs to its end judges each physical pair. Each sub-pass gives a result for every logical pair, which is assigned to the physical pair that computed it under the map of that sub-pass. A physical pair fails where any of its results in the pass differs from the reference. ``REPAIR_FAIL_MAP`` shows the failing physical pairs of the last pass that ended, and ``FAULT_PASS.PAIR`` in the fault record of a failed pass gives the diagnosed pair, the lowest failing physical pair. A single faulty register fails its own pair and, where it is an activation register, the pairs to its right on its chain, so the lowest failing pair holds the fault.
 
-Trial part. While no map is in use and ``REPAIR_STATUS.SPARE_BAD`` is clear, a fixed part of every pass (given in the microarchitecture document) runs under a trial map that skips physical pair t and so brings the spare into the logical array. t is 0 after reset and steps by one after every pass that ran a trial part to its end, wrapping from N/2 - 1 to 0. ``REPAIR_STATUS.TRIAL_PAIR`` shows the t of the last pass. The trial part is judged apart from the rest of the pass, which is the regular part. A failure in the trial part alone sets ``REPAIR_STATUS.SPARE_BAD``, pulses ``o_err_correctable`` once and sets ``IRQ_STATUS.REPAIR_FAIL``. It leaves ``MODE_FLOOR`` as it is and counts as a passing pass. While ``SPARE_BAD`` is set, passes run without a trial part and no automatic repair is tried. While a map is in use, and in a confirm pass, the whole pass runs under that map, and its trial part is judged as part of the regular part.
+Trial part. While no map is in use and ``REPAIR_STATUS.SPARE_BAD`` is clear, a fixed part of every pass, tiles 12 to 15 (the last four PERF tiles of sub-pass 0, run with the preload off), runs under a trial map that skips physical pair t and so brings the spare into the logical array. t is 0 after reset and steps by one after every pass that ran a trial part to its end, wrapping from N/2 - 1 to 0. ``REPAIR_STATUS.TRIAL_PAIR`` shows the t of the last pass. The trial part is judged apart from the rest of the pass, which is the regular part. A failure in the trial part alone sets ``REPAIR_STATUS.SPARE_BAD``, pulses ``o_err_correctable`` once and sets ``IRQ_STATUS.REPAIR_FAIL``. It leaves ``MODE_FLOOR`` as it is and counts as a passing pass. While ``SPARE_BAD`` is set, passes run without a trial part and no automatic repair is tried. While a map is in use, and in a confirm pass, the whole pass runs under that map, and its trial part is judged as part of the regular part.
 
 Failed pass. A pass whose regular part fails is reported as a failed pass, whether a repair follows or not: ``o_err_uncorrectable`` pulses, a fault record is written, ``CNT_SELFTEST_FAIL`` counts it and ``MODE_FLOOR`` becomes TRIPLE. Its fault record gives, in ``FAULT_PASS``, the diagnosed pair and the id of the last job whose completion record was written before the pass started, because PERF results computed since the last passing pass may be wrong. Where ``REPAIR_CTRL.AUTO`` is set, no map is in use, no change is pending and ``SPARE_BAD`` and ``FAILED`` are clear, the failed pass makes a pending change that skips the diagnosed pair, marked as automatic in ``REPAIR_STATUS.PENDING_SOURCE``. A failed pass with a map in use, or a failed confirm pass, makes no change.
 

@@ -192,3 +192,9 @@ Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
 
 * ``make stuck_at`` starts each netlist from an all-zero state, so a reset input stuck high goes unseen. It counts a PE fault as detected where any output of the PE differs, also in cycles that the drain checker ignores or that a surviving flag reaches on one drain lane alone, so its PE figure can be above what the signatures catch. It counts a stuck clock line through the flip-flops behind it, which assumes that a flip-flop without a clock edge keeps its value.
+* The self-test places a fault in a column pair only through the PERF pixels of sub-pass 0 and the first mismatching channel of sub-passes 1, 3 and 4. A fault that shows only in a TRIPLE vote count or in the always-mismatching sub-passes 2 and 5 fails the pass with ``FAULT_PASS.PAIR_VALID`` clear and makes no repair, although the interface specification keeps ``PAIR_VALID`` clear only for a time-out or a stray result.
+* A confirm pass abandoned by an alert rise runs again only after the alert level has fallen, by the rule for any abandoned pass, while the interface specification's table of meeting requests lets the change run under the rules for a high alert level.
+* A map error of the array found while a confirm pass runs makes no reload change. The confirm pass loads its own map and fails or commits on its result.
+* A pass requested for a change that a parity error then drops still runs, as an ordinary pass.
+* Every pass waits at the trial switch for tiles 0 to 11 to drain, also where it runs no trial part, which adds about 70 cycles to each pass.
+* ``unit/safety`` plants permanent faults only as a drain lane bit held at one at the checker's input, steered by its model of the physical map. Faults in a PE's activation, weight or accumulator registers per physical pair are left to the top-level tests.

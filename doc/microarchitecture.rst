@@ -43,8 +43,8 @@ The main path of ``chw_top`` runs from the DMA into the scratchpad, then through
      - ``chw_dw``, ``chw_dw_seq``, ``chw_dw_fetch``, ``chw_dw_stream``, ``chw_dw_lane``
      - Depthwise tile loop, line buffer, 32 lanes of 3x3 MACs, drain-format output
    * - Safety unit
-     - ``chw_safety``, ``chw_safety_gen``, ``chw_safety_misr``, ``chw_safety_rate``, ``chw_safety_steer``
-     - Array self-test, fault-rate level, scrub schedule
+     - ``chw_safety``, ``chw_safety_gen``, ``chw_safety_misr``, ``chw_safety_diag``, ``chw_safety_repair``, ``chw_safety_rate``, ``chw_safety_steer``
+     - Array self-test, spare-column repair, fault-rate level, scrub schedule
    * - Common
      - ``chw_fifo``, ``chw_skid``, ``chw_keep_reg``, ``chw_sync2``, ``chw_ram_sp``, ``chw_ram_1r1w``, ``chw_secded_enc``, ``chw_secded_dec``
      - FIFO, skid buffer, register kept apart in synthesis, synchronizer, RAM wrappers, SECDED code
@@ -761,7 +761,7 @@ End of a layer
 Safety unit
 -----------
 
-The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate level and sets the scrub interval. Its registers are held in the control interface, which also writes the fault record of a failed pass and raises ``MODE_FLOOR``. It has four parts, and a fifth module, ``chw_safety_steer``, is placed in ``chw_top`` (see "Hand-over of the array").
+The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate level and sets the scrub interval. Its registers are held in the control interface, which also writes the fault record of a failed pass and raises ``MODE_FLOOR``. It has six parts, and a seventh module, ``chw_safety_steer``, is placed in ``chw_top`` (see "Hand-over of the array").
 
 .. list-table::
    :header-rows: 1
@@ -773,7 +773,11 @@ The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate 
    * - ``chw_safety_gen``
      - Pattern generators, tile and operand counters, operand history for the skew, chain-lane and tag registers
    * - ``chw_safety_misr``
-     - Pixel and verdict signature registers of each sub-pass
+     - Pixel and verdict signature registers of each sub-pass and of the trial part
+   * - ``chw_safety_diag``
+     - Pair signature registers and the pairs named by mismatches, compared with their constants
+   * - ``chw_safety_repair``
+     - Map in use, pending and previous maps, trial pair, repair status and events, map loads, report of a failed pass
    * - ``chw_safety_rate``
      - Fault-rate windows and level
 
@@ -797,6 +801,9 @@ The array belongs to the self-test only while two registers agree, so that no si
    * - ``u_safety.u_clear.q_r``, clear source (``o_st_clear``)
      - For one cycle, in the clear step of the pass and in the cycle after an abandon
      - In the next cycle
+   * - ``u_safety.u_repair.u_map_apply.q_r``, map apply (``o_map_apply``)
+     - In the cycle after the pass finds the array empty at a map switch and the array does not yet show the map wanted (see "Map switches")
+     - In the cycle after the array shows that map. It is formed again in every cycle.
 
 ``chw_safety_steer`` in ``chw_top`` holds the agreement stage. Each chain lane has its own select register, set in the cycle after both pass-active and grant are set, which chooses the safety unit's lane (``o_st_act``, ``o_st_wgt``) in place of the feeder's. An upset of one select register therefore changes one lane, which carries one copy of an output in every mode. The drain checker's side (its tag input, abort and clear, and the routing of its outputs) belongs to the self-test by a majority of three registers: pass-active, grant and the ownership's own register ``u_steer.u_owned.q_r``, which follows the majority. Ownership therefore starts only where pass-active and grant agree and ends only once both have fallen, so that an upset of any one of the three neither hands a job's results to the self-test nor sends a pass's results to the job path. While the self-test owns it, the checker's pixels, credits, retires, rewinds, fault events, replays, escalations, uncorrectable tiles and vote counts go to the safety unit only, and the checker's pixel ready comes from it. The sequencers, the command processor, the control interface and post-processing see none of them. The checker's abort input is the layer abort ORed with the safety unit's ``o_st_abort`` while the self-test owns the checker. The checker's clear is a register set from the clear source while pass-active and grant agree, and it also needs both to be set in its own cycle.
 
@@ -818,13 +825,16 @@ A rise of the alert level, or ``i_job_queued`` with the level high, in any runni
      - Wait for a request with no job and idle compute units
      - ``PASS_FLUSH_IN``
    * - ``PASS_FLUSH_IN``
-     - Pulse the checker's abort in the first cycle, then wait four cycles and for the checker to report idle
+     - Pulse the checker's abort in the first cycle, then wait four cycles and for the checker to report idle, and load the map of the pass
      - ``PASS_FEED``
    * - ``PASS_FEED``
      - Feed the tiles, each with an issue credit
-     - ``PASS_CLEAR`` when tile 15 is fed and the clear step has not run, ``PASS_FINISH`` when every tile is fed
+     - ``PASS_SWITCH`` when tile 11 is fed, ``PASS_CLEAR`` when tile 15 is fed and the clear step has not run, ``PASS_FINISH`` when every tile is fed
+   * - ``PASS_SWITCH``
+     - Wait for every verdict, every credit and an idle checker, then load the trial map where the pass runs a trial part
+     - ``PASS_FEED``
    * - ``PASS_CLEAR``
-     - Wait for every verdict, every credit and an idle checker, feed the clear tile, pulse the clear, then wait four cycles and for the checker to report idle
+     - Wait for every verdict, every credit and an idle checker, load the map of the pass again, feed the clear tile, pulse the clear, then wait four cycles and for the checker to report idle
      - ``PASS_FEED``
    * - ``PASS_FINISH``
      - Wait for every verdict, every credit and an idle checker
@@ -833,13 +843,65 @@ A rise of the alert level, or ``i_job_queued`` with the level high, in any runni
      - Pulse the checker's abort in the first cycle, then wait four cycles and for the checker to report idle
      - ``PASS_REPORT``
    * - ``PASS_REPORT``
-     - Compare the signatures, update the status, pulse the failure report
+     - Compare the signatures, update the status and the repair state, pulse the failure report
+     - ``PASS_RESTORE``
+   * - ``PASS_RESTORE``
+     - Load the map in use where the array holds another one
      - ``PASS_IDLE``
    * - ``PASS_ABANDON``
-     - Entered from any of the five running states on an abandon. Clear the array, the generator and the checker in the first cycle, then wait four cycles and for the checker to report idle, and mark the status abandoned
+     - Entered from any of the six running states on an abandon. Clear the array, the generator and the checker in the first cycle, then wait four cycles and for the checker to report idle, load the map in use, and mark the status abandoned
      - ``PASS_IDLE``
 
-From ``PASS_FLUSH_IN``, ``PASS_FEED``, ``PASS_CLEAR`` and ``PASS_FINISH`` the pass goes to ``PASS_FLUSH_OUT`` on the time-out given in "Failures and time-out". The end flush then takes the checker's 3N + 8 cycles and a few more, which the bound of a pass leaves room for, and an assertion checks the bound.
+From ``PASS_FLUSH_IN``, ``PASS_FEED``, ``PASS_SWITCH``, ``PASS_CLEAR`` and ``PASS_FINISH`` the pass goes to ``PASS_FLUSH_OUT`` on the time-out given in "Failures and time-out". The end flush then takes the checker's 3N + 8 cycles and a few more, which the bound of a pass leaves room for, and an assertion checks the bound.
+
+Map switches
+~~~~~~~~~~~~
+
+The safety unit keeps the map in use and any pending change (``chw_safety_repair``), and it asks the array for a map at four points of a pass, each at which the array, the checker and the generator's lanes are empty. The array loads the map named by ``o_map_new`` while ``o_map_apply`` and the command processor's grant are both set, and the pass waits until the array's ``i_map`` shows it. The apply register is formed again in every cycle from the wish to load, so an upset of it lasts one cycle and cannot load a map while a tile is in the array, because the grant is low during jobs.
+
+.. list-table:: Maps of a pass
+   :header-rows: 1
+
+   * - Point
+     - Map loaded
+   * - ``PASS_FLUSH_IN``, after the start flush
+     - The pending map in a confirm pass, otherwise the map in use
+   * - ``PASS_SWITCH``, after tiles 0 to 11 have their verdicts
+     - The trial map, which skips pair t, where the pass runs a trial part, otherwise no change
+   * - ``PASS_CLEAR``, before the clear tile
+     - The map of ``PASS_FLUSH_IN`` again
+   * - ``PASS_RESTORE`` after the report, and ``PASS_ABANDON`` two cycles after the clear has landed
+     - The map in use as the report or the abandon has left it
+
+A pass runs a trial part where, at its start, no change is pending, no map is in use and the spare is not marked bad. A confirm pass is any pass that starts with a change pending. Where the copies report a map error, the map is loaded again even where ``i_map`` equals it, because the copies' majority cannot be trusted.
+
+The repair state follows the table below. Every change of the map in use happens in ``PASS_REPORT`` or on an abandon, and the array takes it in ``PASS_RESTORE`` or ``PASS_ABANDON``.
+
+.. list-table:: Repair state changes
+   :header-rows: 1
+
+   * - Event
+     - Change
+   * - Pass start with a change pending
+     - The pass is a confirm pass. The map in use and its source are saved with parity as the previous map.
+   * - Report of a confirm pass whose regular part passed
+     - The pending map becomes the map in use (a reload keeps its source), the change is cleared, and commit and correctable events pulse, with ``commit_auto`` for an automatic change
+   * - Report of a confirm pass that failed, or of one whose change was dropped
+     - The previous map becomes the map in use, or no map where its parity is wrong (with ``DROPPED``), ``FAILED`` is set and the change is cleared
+   * - Abandon of a confirm pass
+     - The previous map becomes the map in use, and the change stays pending
+   * - Report of a failed pass with ``AUTO`` set, no map in use, no change pending and neither ``SPARE_BAD`` nor ``FAILED`` set, where a pair was found
+     - A change that skips the diagnosed pair, from automatic repair
+   * - Report where only the trial part failed
+     - ``SPARE_BAD`` is set and a correctable event pulses
+   * - Rise of the array's map error outside a confirm pass
+     - A change that reloads the map in use
+   * - Software map write outside a confirm pass, with a legal pair
+     - A software change, which replaces the pending one. A write in the report cycle takes effect after the outcome.
+   * - Parity error of the pending map, checked in every cycle
+     - The change is dropped and ``DROPPED`` is set
+
+A change that is pending raises ``o_policy_mode`` to TRIPLE (DUAL without TRIPLE) and asks for a pass in the same way as a write of ``START``, so that a confirm pass is scheduled by the rules of a requested pass.
 
 Pattern and signature hardware
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -858,11 +920,13 @@ The definitions hold for the full-size array (N = 32). Registers, start conditio
 Pass sequence
 ~~~~~~~~~~~~~
 
-A pass has five phases.
+A pass has seven phases.
 
 #. Start flush. The safety unit pulses the drain checker's abort for one cycle and waits until the checker reports idle. This drops nothing, because the array and the checker are idle when a pass starts, but it leaves the checker with no rewind pending and no tracked failure position.
-#. Tiles 0 to 15. The safety unit feeds the 16 tiles of sub-pass 0 with the preload off.
-#. Clear step. When tiles 0 to 15 have their verdicts, every credit has returned and the checker reports idle, the safety unit feeds the clear tile and clears the array and the checker while it is in flight (see "Clear step"). It then waits four cycles and until the checker reports idle.
+#. Tiles 0 to 11. The safety unit feeds the first 12 tiles of sub-pass 0 with the preload off.
+#. Trial switch. When tiles 0 to 11 have their verdicts, every credit has returned and the checker reports idle, the safety unit loads the trial map where the pass runs a trial part.
+#. Tiles 12 to 15, the trial part. The safety unit feeds the last four tiles of sub-pass 0, preload off. They are scored apart from the rest of the pass, the regular part.
+#. Clear step. When tiles 0 to 15 have their verdicts, every credit has returned and the checker reports idle, the safety unit loads the map of the regular part again, feeds the clear tile and clears the array and the checker while it is in flight (see "Clear step"). It then waits four cycles and until the checker reports idle.
 #. Tiles 16 to 95. The safety unit feeds the remaining tiles with the preload on. Tiles t = 0 to 95 form six sub-passes of 16 tiles each, and sub-pass s holds tiles 16s to 16s + 15. The tiles follow each other without a regroup, because the checker takes the mode of each tile from its tag.
 #. End flush. When every tile has a verdict, every committed tile has sent all its pixels and every credit has returned, the safety unit pulses the checker's abort again and waits until the checker reports idle. This clears the failure position that the mismatching sub-passes leave tracked, so that the first job after a pass starts with a fresh attempt count.
 
@@ -1068,7 +1132,32 @@ Each verdict of the drain checker is the kth verdict of the pass, counting from 
 
 Verdicts come in tile order, so the order of these steps is fixed too. Credit returns are not compacted.
 
-The clear tile steps no register, and the signature registers keep their values over the clear step. The signature of sub-pass s is Sig_s = P_s XOR V_s, taken after the end flush. A pass passes when Sig_s equals the expected constant for every sub-pass that ran, and fails otherwise. ``SELFTEST_SIG`` shows the XOR of the signatures of the sub-passes that ran.
+The pixels and verdicts of tiles 12 to 15, the trial part, step two registers of their own, P_T and V_T, by the same rules and in place of P_0 and V_0. Sig_0 therefore covers tiles 0 to 11 only.
+
+The clear tile steps no register, and the signature registers keep their values over the clear step. The signature of sub-pass s is Sig_s = P_s XOR V_s, and that of the trial part Sig_T = P_T XOR V_T, taken after the end flush. ``SELFTEST_SIG`` shows the XOR of the signatures of the sub-passes that ran, without Sig_T.
+
+Pair results
+~~~~~~~~~~~~
+
+Every column pair q (logical columns 2q and 2q + 1) has two more 32-bit registers, R_q for tiles 0 to 11 and RT_q for tiles 12 to 15, which start at 0xFFFFFFFF. Each pixel of those PERF tiles steps the register of its part twice, first with lane 2q and then with lane 2q + 1 of ``o_pix_acc``, in pixel order. Since PERF tiles never mismatch, each pair's register depends on its own lanes alone.
+
+A fault event of a tile of sub-pass 1, 3 or 4, which mismatch on no tile of a fault-free array, marks pair ``col`` of the event, since a DUAL or TRIPLE channel c is computed on column pair c. Sub-passes 2 and 5 mismatch on every tile anyway, and a TRIPLE minority shows only in the vote count, so they name no pair.
+
+Logical pair q fails in the regular part where R_q differs from its constant or a fault event marked it, and in the trial part where RT_q differs from its constant. Each result is assigned to the physical pair that computed it under the map of its part ("Spare-column repair" in the interface specification). Where the pass runs no trial part, tiles 12 to 15 belong to the regular part.
+
+.. list-table:: Outcome of a pass
+   :header-rows: 1
+
+   * - Result
+     - Rule
+   * - Regular part fails
+     - Sig_s differs from its constant for a sub-pass that ran, or the pass timed out or saw a stray result, or a pair failed in the regular part, or, without a trial part, Sig_T or RT_q differs from its constant
+   * - Trial part fails
+     - The pass ran a trial part, and Sig_T or any RT_q differs from its constant
+   * - Diagnosed pair
+     - The lowest physical pair that failed in the regular part
+
+A pass whose regular part fails is a failed pass. A failure that no pair explains, such as a time-out, a stray result or a fault seen only in a TRIPLE vote count, leaves ``FAULT_PASS.PAIR_VALID`` clear and makes no repair. ``FAIL_SUBPASS`` names sub-pass 0 where only pair results or Sig_T failed.
 
 With these patterns, every tile of sub-passes 2 and 5 is expected to mismatch, with no pixels, and every output of sub-pass 4 to be corrected by the vote. A reference model must take these outcomes from its own computation of the accumulators and of the checker's rules, not from this paragraph.
 
@@ -1087,12 +1176,12 @@ The expected signatures are in the generated package ``chw_selftest_sig_pkg`` (`
        32'h..., 32'h..., 32'h..., 32'h..., 32'h..., 32'h...
    };
 
-in which element s, ``SELFTEST_SIGNATURE[s]``, is the expected Sig_s, so that the first word in the braces is sub-pass 5 and the last is sub-pass 0. A second parameter of the same form, ``SELFTEST_SIGNATURE_INT8``, holds the expected Sig_s of the same pass with ``int4`` = 0 on every tile. A build with the INT4 path compares with ``SELFTEST_SIGNATURE`` and a build without it with ``SELFTEST_SIGNATURE_INT8``. A build without TRIPLE compares elements 0 to 2 only.
+in which element s, ``SELFTEST_SIGNATURE[s]``, is the expected Sig_s, so that the first word in the braces is sub-pass 5 and the last is sub-pass 0. The package also holds ``SELFTEST_TRIAL_SIGNATURE`` (Sig_T) and, with 16 elements indexed by pair, ``SELFTEST_PAIR_REGULAR`` (R_q) and ``SELFTEST_PAIR_TRIAL`` (RT_q), each with an ``_INT8`` twin. A fault-free array gives the same logical results under every map, so none of the constants depends on the map. A second parameter of the same form, ``SELFTEST_SIGNATURE_INT8``, holds the expected Sig_s of the same pass with ``int4`` = 0 on every tile. A build with the INT4 path compares with ``SELFTEST_SIGNATURE`` and a build without it with ``SELFTEST_SIGNATURE_INT8``. A build without TRIPLE compares elements 0 to 2 only.
 
 Failures and time-out
 ~~~~~~~~~~~~~~~~~~~~~
 
-The first failing sub-pass is the lowest s whose signature differs from its constant. A pixel whose ``seq`` is not below the number of tiles of the pass (96, or 48 without TRIPLE), or a verdict beyond that number, fails the pass. Where the tiles phase has not ended 3,968 cycles after the pass started, the pass is ended as a failure by time-out, and the safety unit stops feeding and runs the end flush. Where a pass fails and no sub-pass signature differs, the failing sub-pass is floor(k / 16) of the first tile k without a verdict, or the last sub-pass where every tile has one. A whole pass, from the cycle in which the safety unit takes over the array to the cycle in which it hands it back, takes at most 4,096 cycles.
+The first failing sub-pass is the lowest s whose signature differs from its constant. A pixel whose ``seq`` is not below the number of tiles of the pass (96, or 48 without TRIPLE), or a verdict beyond that number, fails the pass. Where the tiles phase has not ended 3,968 cycles after the pass started, the pass is ended as a failure by time-out, and the safety unit stops feeding and runs the end flush. Where a pass fails by time-out or a stray result and no sub-pass signature differs, the failing sub-pass is floor(k / 16) of the first tile k without a verdict, or the last sub-pass where every tile has one. A whole pass, from the cycle in which the safety unit takes over the array to the cycle in which it hands it back, takes at most 4,096 cycles.
 
 Memories
 --------
