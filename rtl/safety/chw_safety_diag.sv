@@ -34,9 +34,11 @@ module chw_safety_diag
   localparam int PAIRS = N / 2;
   localparam int TILES_PER_SUB = ST_TILES_PER_SUBPASS;
 
-  localparam logic [ST_TILES_PER_SUBPASS-1:0][SIG_W-1:0] REGULAR_EXPECTED =
+  // The constants hold the pairs of the full-size array, of which a smaller build uses the first
+  localparam int CONSTANT_PAIRS = ARRAY_DIM / 2;
+  localparam logic [CONSTANT_PAIRS-1:0][SIG_W-1:0] REGULAR_EXPECTED =
       ENABLE_INT4 ? SELFTEST_PAIR_REGULAR : SELFTEST_PAIR_REGULAR_INT8;
-  localparam logic [ST_TILES_PER_SUBPASS-1:0][SIG_W-1:0] TRIAL_EXPECTED =
+  localparam logic [CONSTANT_PAIRS-1:0][SIG_W-1:0] TRIAL_EXPECTED =
       ENABLE_INT4 ? SELFTEST_PAIR_TRIAL : SELFTEST_PAIR_TRIAL_INT8;
 
   // Pixel stage
@@ -130,7 +132,7 @@ module chw_safety_diag
 
 `ifndef SYNTHESIS
   a_pairs_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) PAIRS <= ST_TILES_PER_SUBPASS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) PAIRS <= CONSTANT_PAIRS);
   a_perf_in_subpass_0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pix_valid && i_pix.tag.seq < SEQ_W'(TILES_PER_SUB) |-> i_pix.tag.mode == MODE_PERF);
