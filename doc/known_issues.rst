@@ -199,4 +199,5 @@ Stuck-at coverage
 * A map error of the array found while a confirm pass runs makes no reload change. The confirm pass loads its own map and fails or commits on its result.
 * A pass requested for a change that a parity error then drops still runs, as an ordinary pass.
 * Every pass waits at the trial switch for tiles 0 to 11 to drain, also where it runs no trial part, which adds about 70 cycles to each pass.
-* ``unit/safety`` plants permanent faults only as a drain lane bit held at one at the checker's input, steered by its model of the physical map. Faults in a PE's activation, weight or accumulator registers per physical pair are left to the top-level tests.
+* ``unit/safety`` plants permanent faults by physical pair, steered by its model of the physical map, as a drain lane bit held at one at the checker's input or an activation byte bit held at one at one PE of row 4. Faults in weight, product, accumulator and shadow registers are left to the top-level tests.
+* ``make stuck_at`` captures the PE inputs of the first pass of ``unit/safety``, whose array has no spare pair, so every captured PE also computes the trial part. In an array with its spare, the pair that a pass's trial map skips sits out tiles 12 to 15, and its coverage in that pass rests on tiles 0 to 11 and 16 to 95 alone.

@@ -253,6 +253,24 @@ module tb;
   int fault_parity = 0;
   int fault_bit = 3;
 
+  // An activation byte bit held at one at the input of one PE of row 4, planted by physical pair
+  // The bad byte walks on along the chain, so the pairs to the right of it fail as well.
+  localparam int ACT_FAULT_ROW = 4;
+  int act_fault_pair = -1;
+  int act_fault_logical;
+
+  assign act_fault_logical = (act_fault_pair >= 0) ? logical_of(act_fault_pair, map_copy_r) : -1;
+
+  for (genvar q = 0; q < PAIRS; q++) begin : g_act_fault
+    always @(act_fault_logical) begin
+      if (act_fault_logical == q) begin
+        force u_array.g_row[ACT_FAULT_ROW].g_col[2*q].u_pe.u_act_hop.i_d[2] = 1'b1;
+      end else begin
+        release u_array.g_row[ACT_FAULT_ROW].g_col[2*q].u_pe.u_act_hop.i_d[2];
+      end
+    end
+  end
+
   // Flip bit 5 of drain lane (0, 0) on its way into the checker, and hold the planted bits
   always_comb begin
     checker_drain = drain_lanes;
@@ -1251,6 +1269,32 @@ module tb;
     check(map_loads_busy == 0, "maps loaded only with the array empty");
   endtask
 
+  // An activation fault fails its pair and the pairs to its right, and the lowest is repaired
+  task automatic test_activation_fault();
+    longint length;
+    bit report_fail;
+    logic [PHYS_PAIRS_MAX-1:0] expected;
+    $display("test: an activation fault in pair 3 is diagnosed and repaired");
+    repair_reset();
+    repair_cfg.auto_en = 1'b1;
+    act_fault_pair = 3;
+    start_and_wait(length, report_fail);
+    expected = '0;
+    for (int q = 3; q < PAIRS; q++) expected[q] = 1'b1;
+    $display("activation fault: REPAIR_FAIL_MAP 0x%05h, pair %0d, trial fail %0d",
+             repair_status.fail_map, st_report.pair, repair_status.trial_fail);
+    check(
+        report_fail && repair_status.fail_map == expected && st_report.pair == 3
+            && repair_status.trial_fail && repair_status.pending_pair == 3,
+        "activation fault: pairs 3 and up fail, pair 3 diagnosed");
+    wait_confirm("activation fault", length, report_fail);
+    check(!report_fail && commits_seen == 1 && array_map == '{skip: 1'b1, pair: 5'd3},
+          "activation fault: map skipping pair 3 committed");
+    start_and_wait(length, report_fail);
+    check(!report_fail, "activation fault: later pass under the map passes");
+    act_fault_pair = -1;
+  endtask
+
   // The trial pair steps from pass to pass, and a faulty spare alone marks the spare path
   task automatic test_trial_part();
     longint length;
@@ -1981,6 +2025,7 @@ module tb;
     test_scrub();
     test_diagnosis();
     test_trial_part();
+    test_activation_fault();
     test_repair_commit();
     test_repair_revert();
     test_repair_abandon();
