@@ -794,7 +794,7 @@ The array belongs to the self-test only while two registers agree, so that no si
      - Cleared
    * - ``u_safety.u_active.q_r``, pass-active (``o_st_active``)
      - In the cycle after the pass starts from ``PASS_IDLE``, which needs the grant
-     - When the pass leaves ``PASS_REPORT`` or ``PASS_ABANDON``. It is formed again from the pass state in every cycle, so an upset lasts one cycle.
+     - When the pass leaves ``PASS_RESTORE`` or ``PASS_ABANDON``. It is formed again from the pass state in every cycle, so an upset lasts one cycle.
    * - ``u_cmd.u_st_grant.q_r``, grant (``o_st_grant``)
      - While the safety unit requests the array (``o_st_request``) and ``o_job_active`` is low
      - In the cycle after the request falls. It is formed again from the request in every cycle.
