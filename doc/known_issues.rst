@@ -33,6 +33,8 @@ Surviving and waived mutants
 * ``survivor 48``: the first loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads ``i_ctx_busy[2]`` past the end of the vector, which a simulator reads as unknown, as 0 or as index 0, and under each reading the flight mode and the layer level are unchanged in every cycle, so no test can kill it. ``dv/mutants/m48.eqy`` proves it equal to the design, but ``make mutants`` does not run that proof because both waivers are taken.
 * ``mutant 32``: the mutated loop over the banks of the scrub engine runs one step past the last bank, where every read and write falls outside its array and is dropped, so the logic does not change. ``dv/mutants/m32.eqy`` proves the mutant equal to the design.
 * ``mutant 36``: the mutated loop over the channel groups of the depthwise sequencer runs one pass past the last group, which indexes a fifth group that does not exist, so its read finds no block and its write is dropped. ``dv/mutants/m36.eqy`` proves the mutant equal to the design.
+* ``survivor 69``: the mutated reset of ``pass_job_valid_r`` in ``chw_safety_repair`` sets the register to 1 instead of 0. Every pass loads it from the last completed job before any report reads it, so no test can see the reset value. No equivalence proof has been written for it.
+* ``survivor 71``: the mutated loop over the column pairs of ``chw_safety_diag`` runs one step past the last pair, where the write falls outside the pair registers and is dropped, so the pair signatures do not change. No equivalence proof has been written for it.
 * Mutants 1, 29 and 38 no longer apply, because their lines are gone, and ``make mutants`` reports them as gone. The line of mutant 1 moved into the skid buffer that both DMA address channels share, from which mutant 34 is drawn against the same test.
 
 Weaknesses
@@ -193,3 +195,10 @@ Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
 
 * ``make stuck_at`` starts each netlist from an all-zero state, so a reset input stuck high goes unseen. It counts a PE fault as detected where any output of the PE differs, also in cycles that the drain checker ignores or that a surviving flag reaches on one drain lane alone, so its PE figure can be above what the signatures catch. It counts a stuck clock line through the flip-flops behind it, which assumes that a flip-flop without a clock edge keeps its value.
+* The self-test places a fault in a column pair only through the PERF pixels of sub-pass 0 and the first mismatching channel of sub-passes 1, 3 and 4. A fault that shows only in a TRIPLE vote count or in the always-mismatching sub-passes 2 and 5 fails the pass with ``FAULT_PASS.PAIR_VALID`` clear and makes no repair, although the interface specification keeps ``PAIR_VALID`` clear only for a time-out or a stray result.
+* A confirm pass abandoned by an alert rise runs again only after the alert level has fallen, by the rule for any abandoned pass, while the interface specification's table of meeting requests lets the change run under the rules for a high alert level.
+* A map error of the array found while a confirm pass runs makes no reload change. The confirm pass loads its own map and fails or commits on its result.
+* A pass requested for a change that a parity error then drops still runs, as an ordinary pass.
+* Every pass waits at the trial switch for tiles 0 to 11 to drain, also where it runs no trial part, which adds about 70 cycles to each pass.
+* ``unit/safety`` plants permanent faults by physical pair, steered by its model of the physical map, as a drain lane bit held at one at the checker's input or an activation byte bit held at one at one PE of row 4. Faults in weight, product, accumulator and shadow registers are left to the top-level tests.
+* ``make stuck_at`` captures the PE inputs of the first pass of ``unit/safety``, whose array has no spare pair, so every captured PE also computes the trial part. In an array with its spare, the pair that a pass's trial map skips sits out tiles 12 to 15, and its coverage in that pass rests on tiles 0 to 11 and 16 to 95 alone.
