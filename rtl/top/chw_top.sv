@@ -283,14 +283,12 @@ module chw_top
   logic             [                  31:0]                            scrub_interval;
 
   // Spare-column repair
-  // The map's load side and the repair control have no reader until the array and the safety
-  // unit take them
-  /* verilator lint_off UNUSEDSIGNAL */
   repair_cfg_t                                                          repair_cfg;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                                 map_apply;
+  /* verilator lint_on UNUSEDSIGNAL */
   repair_map_t                                                          map_new;
   repair_map_t                                                          map_in_use;
-  /* verilator lint_on UNUSEDSIGNAL */
   repair_status_t                                                       repair_status;
   repair_event_t                                                        repair_event;
   pass_report_t                                                         selftest_report;
@@ -817,23 +815,7 @@ module chw_top
       .o_tag          (tag)
   );
 
-  // Repair contract signals of units not yet carrying the map
-  // The control interface does not yet write the repair registers, and the array does not yet
-  // hold the map copies. Until they do, the map in use follows the safety unit's requested map,
-  // as an array would that loads every request at once, and the repair outputs have no reader.
-  /* verilator lint_off UNUSEDSIGNAL */
-  repair_cfg_t    repair_cfg;
-  repair_status_t repair_status;
-  repair_event_t  repair_event;
-  pass_report_t   selftest_report;
-  logic           map_apply;
-  repair_map_t    map_new;
-  repair_map_t    map_in_use;
-  logic           map_error;
-  logic           map_corrected;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign repair_cfg    = '0;
+  // Map outputs of the array, until it carries the map copies
   assign map_in_use    = map_new;
   assign map_error     = 1'b0;
   assign map_corrected = 1'b0;
@@ -899,18 +881,6 @@ module chw_top
       .i_map_error      (map_error),
       .i_map_corrected  (map_corrected)
   );
-
-  // Repair signals that no unit drives yet
-  // Tie off the safety unit's repair outputs and the array's map outputs: no map is in use, no
-  // change is pending and the copies always agree. Each line goes once the unit drives it.
-  assign repair_status   = '0;
-  assign repair_event    = '0;
-  assign selftest_report = '0;
-  assign map_apply       = 1'b0;
-  assign map_new         = '0;
-  assign map_in_use      = '0;
-  assign map_corrected   = 1'b0;
-  assign map_error       = 1'b0;
 
   // Give the array and the checker to the self-test while pass-active and grant agree
   chw_safety_steer #(
