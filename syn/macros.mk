@@ -1,10 +1,12 @@
 # Macros of the ASAP7 reference flow, for the layout configuration
 #
-# The scratchpad banks use fakeram7_2048x39. The drain checker's hold buffer uses
-# fakeregfile_64x64 and the pooling line buffer fakeregfile_128x64. The two-port RAM wrapper maps
-# an instance of 32 words or fewer onto fakeregfile_32x46.
+# The one-port RAM wrapper can map onto every fakeram7 macro of the platform, and the two-port
+# wrapper onto the three register-file macros. Every one is listed, so that a wrapper instance can
+# change its macro without a change here.
 
-MACRO_NAMES = fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+FAKERAM7_NAMES = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39
+MACRO_NAMES = $(FAKERAM7_NAMES) fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
 
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -79,7 +79,7 @@ module chw_tb_ram_probe #(
       forcing = 0;
       if (self_probe.armed_row >= 0 && i_ce === 1'b1 && i_we === 1'b1 &&
           i_addr == ADDR_W'(self_probe.armed_row)) begin
-        flipped = i_wdata ^ self_probe.mask[WIDTH-1:0];
+        flipped = i_wdata ^ WIDTH'(self_probe.mask);
         force chw_ram_sp.i_wdata = flipped;
         forcing = 1;
         self_probe.flips++;

@@ -11,5 +11,5 @@ rtl/spad/chw_spad_init.sv
 rtl/spad/chw_spad_bank.sv
 rtl/spad/chw_spad_scrub.sv
 rtl/spad/chw_spad.sv
-dv/models/fakeram7_2048x39.sv
+-f dv/models/fakeram7.f
 dv/unit/spad/tb.sv

@@ -766,20 +766,20 @@ module tb;
 `ifdef CHW_ASAP7_MACROS
       case (row / 2048)
         0: begin
-          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem_r[row%2048] ^= bits[38:0];
-          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[0].g_col[1].u_macro.mem_r[row%2048] ^= {
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[0].g_col[0].g_2048x39.u_macro.mem_r[row%2048] ^= bits[38:0];
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[0].g_col[1].g_2048x39.u_macro.mem_r[row%2048] ^= {
             6'b0, bits[71:39]
           };
         end
         1: begin
-          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[1].g_col[0].u_macro.mem_r[row%2048] ^= bits[38:0];
-          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[1].g_col[1].u_macro.mem_r[row%2048] ^= {
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[1].g_col[0].g_2048x39.u_macro.mem_r[row%2048] ^= bits[38:0];
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[1].g_col[1].g_2048x39.u_macro.mem_r[row%2048] ^= {
             6'b0, bits[71:39]
           };
         end
         default: begin
-          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[2].g_col[0].u_macro.mem_r[row%2048] ^= bits[38:0];
-          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[2].g_col[1].u_macro.mem_r[row%2048] ^= {
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[2].g_col[0].g_2048x39.u_macro.mem_r[row%2048] ^= bits[38:0];
+          u_dut.g_bank[b].u_bank.u_ram.g_macro.g_row[2].g_col[1].g_2048x39.u_macro.mem_r[row%2048] ^= {
             6'b0, bits[71:39]
           };
         end
