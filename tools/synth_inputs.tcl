@@ -8,6 +8,14 @@ set libs [list \
   $libdir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $libdir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $libdir/fakeram7_64x21.lib \
+  $libdir/fakeram7_64x25.lib \
+  $libdir/fakeram7_64x28.lib \
+  $libdir/fakeram7_64x256.lib \
+  $libdir/fakeram7_128x64.lib \
+  $libdir/fakeram7_256x32.lib \
+  $libdir/fakeram7_256x34.lib \
+  $libdir/fakeram7_256x256.lib \
   $libdir/fakeram7_2048x39.lib \
   $libdir/fakeregfile_64x64.lib \
   $libdir/fakeregfile_128x64.lib \
