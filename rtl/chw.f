@@ -8,6 +8,7 @@ rtl/common/chw_fifo.sv
 rtl/common/chw_skid.sv
 rtl/common/chw_ram_sp.sv
 rtl/common/chw_ram_1r1w.sv
+rtl/common/chw_ram_bank.sv
 rtl/common/chw_secded_enc.sv
 rtl/common/chw_secded_dec.sv
 rtl/ctrl/chw_ctrl_pkg.sv
@@ -72,6 +73,7 @@ rtl/dw/chw_dw_seq.sv
 rtl/dw/chw_dw_fetch.sv
 rtl/dw/chw_dw_stream.sv
 rtl/dw/chw_dw_lane.sv
+rtl/dw/chw_dw_line.sv
 rtl/dw/chw_dw.sv
 rtl/safety/chw_safety_gen.sv
 rtl/safety/chw_safety_misr.sv

@@ -15,6 +15,16 @@ module chw_ram_sp #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
+  // Refuse a macro that the platform does not have, in every build
+  localparam bit KNOWN_MACRO = (MACRO_DEPTH == 64 && MACRO_WIDTH inside {21, 25, 28, 256})
+      || (MACRO_DEPTH == 128 && MACRO_WIDTH == 64)
+      || (MACRO_DEPTH == 256 && MACRO_WIDTH inside {32, 34, 256})
+      || (MACRO_DEPTH == 2048 && MACRO_WIDTH == 39);
+
+  if (!KNOWN_MACRO) begin : g_unknown_macro
+    $error("chw_ram_sp: the platform has no fakeram7_%0dx%0d", MACRO_DEPTH, MACRO_WIDTH);
+  end
+
 `ifdef CHW_ASAP7_MACROS
   localparam int MACRO_THRESHOLD = 4096;
   localparam bit USE_MACROS = (WIDTH * DEPTH > MACRO_THRESHOLD);
@@ -153,8 +163,6 @@ module chw_ram_sp #(
               .wd_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (rdata_tile[row][col*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else begin : g_unknown
-          $error("chw_ram_sp: the platform has no fakeram7_%0dx%0d", MACRO_DEPTH, MACRO_WIDTH);
         end
       end
     end

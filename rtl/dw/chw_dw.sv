@@ -95,10 +95,11 @@ module chw_dw
   // Line buffer ports
   logic        [           1:0]               lb_we;
   logic        [DW_LB_ADDR_W-1:0]             lb_waddr;
-  logic        [      LB_W-1:0]               lb_wmask;
-  logic        [      LB_W-1:0]               lb_wdata;
+  logic        [ DW_SLOT_W-1:0]               lb_wslot;
+  logic        [    LANE_W-1:0]               lb_wdata;
   logic        [           1:0]               lb_re;
   logic        [           1:0][DW_LB_ADDR_W-1:0] lb_raddr;
+  logic        [  DW_SLOTS-1:0]               lb_slots;
   logic        [           1:0]               next_re;
   logic        [           1:0][DW_LB_ADDR_W-1:0] next_raddr;
   logic        [           1:0][  LB_W-1:0]   lb_rdata;
@@ -194,7 +195,7 @@ module chw_dw
       .i_stream_pass (stream_pass),
       .o_lb_we       (lb_we),
       .o_lb_waddr    (lb_waddr),
-      .o_lb_wmask    (lb_wmask),
+      .o_lb_wslot    (lb_wslot),
       .o_lb_wdata    (lb_wdata),
       .i_next_re     (next_re),
       .i_next_raddr  (next_raddr),
@@ -206,22 +207,21 @@ module chw_dw
       .i_rsp         (i_rsp)
   );
 
-  // Line buffer, even and odd input columns
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    chw_ram_1r1w #(
-        .WIDTH(LB_W),
-        .DEPTH(DW_LB_DEPTH)
-    ) u_line (
-        .i_clk  (i_clk),
-        .i_we   (lb_we[b]),
-        .i_waddr(lb_waddr),
-        .i_wmask(lb_wmask),
-        .i_wdata(lb_wdata),
-        .i_re   (lb_re[b]),
-        .i_raddr(lb_raddr[b]),
-        .o_rdata(lb_rdata[b])
-    );
-  end
+  // Line buffer
+  chw_dw_line #(
+      .N(N)
+  ) u_line (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_we    (lb_we),
+      .i_waddr (lb_waddr),
+      .i_wslot (lb_wslot),
+      .i_wdata (lb_wdata),
+      .i_re    (lb_re),
+      .i_raddr (lb_raddr),
+      .i_rslots(lb_slots),
+      .o_rdata (lb_rdata)
+  );
 
   // Window stream
   chw_dw_stream #(
@@ -243,6 +243,7 @@ module chw_dw
       .o_pass       (stream_pass),
       .o_lb_re      (lb_re),
       .o_lb_raddr   (lb_raddr),
+      .o_lb_slots   (lb_slots),
       .o_next_re    (next_re),
       .o_next_raddr (next_raddr),
       .o_ctl        (ctl),

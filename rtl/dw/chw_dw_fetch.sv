@@ -37,8 +37,8 @@ module chw_dw_fetch
     // Line buffer write port, and the stream's reads that reach the RAM next cycle
     output logic [1:0]                        o_lb_we,
     output logic [DW_LB_ADDR_W-1:0]           o_lb_waddr,
-    output logic [DW_SLOTS*N*8-1:0]           o_lb_wmask,
-    output logic [DW_SLOTS*N*8-1:0]           o_lb_wdata,
+    output logic [DW_SLOT_W-1:0]              o_lb_wslot,
+    output logic [N*8-1:0]                    o_lb_wdata,
     input  logic [1:0]                        i_next_re,
     input  logic [1:0][DW_LB_ADDR_W-1:0]      i_next_raddr,
 
@@ -229,8 +229,8 @@ module chw_dw_fetch
   logic        [N-1:0][7:0]   route;
   logic        [1:0]          lb_we_r;
   logic        [DW_LB_ADDR_W-1:0] lb_waddr_r;
-  logic        [DW_SLOTS*LANE_W-1:0] lb_wmask_r;
-  logic        [DW_SLOTS*LANE_W-1:0] lb_wdata_r;
+  logic        [DW_SLOT_W-1:0] lb_wslot_r;
+  logic        [LANE_W-1:0]   lb_wdata_r;
   logic        [N-1:0][71:0]  wgt_r;
   logic                       poison_r;
   logic        [LAYER_CTXS-1:0] poison_ctx_r;
@@ -738,18 +738,16 @@ module chw_dw_fetch
     end
   end
 
-  // Load address, mask and data every cycle, because only the enable needs the pop
+  // Load address, slot and data every cycle, because only the enable needs the pop
   always_ff @(posedge i_clk) begin
     lb_waddr_r <= info.col[DW_COL_W-1:1];
-    for (int s = 0; s < DW_SLOTS; s++) begin
-      lb_wdata_r[s*LANE_W+:LANE_W] <= route;
-      lb_wmask_r[s*LANE_W+:LANE_W] <= {LANE_W{DW_SLOT_W'(s) == info.slot}};
-    end
+    lb_wslot_r <= info.slot;
+    lb_wdata_r <= route;
   end
 
   assign o_lb_we    = lb_we_r;
   assign o_lb_waddr = lb_waddr_r;
-  assign o_lb_wmask = lb_wmask_r;
+  assign o_lb_wslot = lb_wslot_r;
   assign o_lb_wdata = lb_wdata_r;
 
   // Stage the weights of a channel pair

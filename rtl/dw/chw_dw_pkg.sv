@@ -8,7 +8,6 @@ package chw_dw_pkg;
   localparam int DW_SLOT_W = 2;
   localparam int DW_MAX_IN_W = 256;
   localparam int DW_COL_W = $clog2(DW_MAX_IN_W);
-  localparam int DW_LB_DEPTH = DW_MAX_IN_W / 2;
   localparam int DW_LB_ADDR_W = DW_COL_W - 1;
 
   // Position and tap widths

@@ -28,6 +28,7 @@ module chw_dw_stream
     // Line buffer reads, even and odd columns, and the reads that reach the RAM next cycle
     output logic [1:0]                   o_lb_re,
     output logic [1:0][DW_LB_ADDR_W-1:0] o_lb_raddr,
+    output logic [DW_SLOTS-1:0]          o_lb_slots,
     output logic [1:0]                   o_next_re,
     output logic [1:0][DW_LB_ADDR_W-1:0] o_next_raddr,
 
@@ -72,6 +73,7 @@ module chw_dw_stream
   logic        [         1:0] lb_re;
   logic        [         1:0][DW_LB_ADDR_W-1:0] lb_raddr;
   logic        [         1:0] lb_re_r;
+  logic        [DW_SLOTS-1:0] lb_slots_r;
   logic        [         1:0][DW_LB_ADDR_W-1:0] lb_raddr_r;
   dw_ctl_t                    ctl;
   dw_ctl_t     [DW_CTL_COPIES-1:0] ctl_read;
@@ -126,9 +128,11 @@ module chw_dw_stream
   // Register the read port in front of the macros, because its pins are not buffered
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      lb_re_r <= '0;
+      lb_re_r    <= '0;
+      lb_slots_r <= '0;
     end else begin
-      lb_re_r <= lb_re;
+      lb_re_r    <= lb_re;
+      lb_slots_r <= tile_r.read_slots;
     end
   end
 
@@ -138,6 +142,7 @@ module chw_dw_stream
 
   assign o_lb_re      = lb_re_r;
   assign o_lb_raddr   = lb_raddr_r;
+  assign o_lb_slots   = lb_slots_r;
   assign o_next_re    = lb_re;
   assign o_next_raddr = lb_raddr;
 

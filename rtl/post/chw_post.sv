@@ -680,7 +680,6 @@ module chw_post
       .i_read       (adv && valid_r[READ_STAGE] && pool_en),
       .i_read_col   (col_r[READ_STAGE]),
       .i_read_lanes (mask_r[READ_STAGE]),
-      .i_next_lanes (mask_r[WRITE_STAGE-1]),
       .i_write      (adv && valid_r[WRITE_STAGE] && pool_en),
       .i_write_col  (col_r[WRITE_STAGE]),
       .i_write_lanes(mask_r[WRITE_STAGE]),

@@ -35,8 +35,7 @@ module chw_post_lanes
     input logic [COL_W-1:0] i_read_col,
     input logic [    N-1:0] i_read_lanes,
 
-    // Line buffer write, at the write stage and the stage ahead of it
-    input logic [    N-1:0] i_next_lanes,
+    // Line buffer write, at the write stage
     input logic             i_write,
     input logic [COL_W-1:0] i_write_col,
     input logic [    N-1:0] i_write_lanes,
@@ -98,7 +97,6 @@ module chw_post_lanes
       .i_read_col   (i_read_col),
       .i_read_lanes (i_read_lanes),
       .o_rows       (line_rows),
-      .i_next_lanes (i_next_lanes),
       .i_write      (i_write),
       .i_write_col  (i_write_col),
       .i_write_lanes(i_write_lanes),

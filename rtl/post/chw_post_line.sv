@@ -17,73 +17,126 @@ module chw_post_line
     input  logic [    N-1:0]       i_read_lanes,
     output logic [    N-1:0][15:0] o_rows,
 
-    // Write stage and the stage ahead of it
-    input logic [    N-1:0]       i_next_lanes,
+    // Write stage, one stage behind the read
     input logic                   i_write,
     input logic [COL_W-1:0]       i_write_col,
     input logic [    N-1:0]       i_write_lanes,
     input logic [    N-1:0][15:0] i_rows
 );
 
-  localparam int ROT_STEPS = (N >= 4) ? 4 : 1;
-  localparam int ROT_STEP = N / ROT_STEPS;
+  localparam int QUARTERS = (N >= 4) ? 4 : 1;
+  localparam int QUARTER = N / QUARTERS;
+  localparam int QUARTER_W = QUARTER * 16;
+  localparam int BANKS = 4;
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int BANK_DEPTH = COLS / BANKS;
+  localparam int MACRO_DEPTH = 256;
+  localparam int MACRO_WIDTH = 32;
 
-  logic [N-1:0][15:0] line_mask;
-  logic [N-1:0]       line_lanes;
+  logic [  BANK_W-1:0]                               read_bank;
+  logic [  BANK_W-1:0]                               write_bank;
+  logic [  BANK_W-1:0]                               read_bank_r;
+  logic [QUARTERS-1:0]                               read_quarters;
+  logic [QUARTERS-1:0]                               write_quarters;
+  logic [QUARTERS-1:0][BANKS-1:0]                    keep_r;
+  logic [QUARTERS-1:0][BANKS-1:0][QUARTER-1:0][15:0] bank_rdata;
+  logic [       N-1:0][     15:0]                    write_rows;
 
-  // Line buffer of two rows per column, one RAM per quarter of the lanes
-  // Only the band's lanes are written, so that a band split later into sub-bands keeps the
-  // state of the other lanes. Sub-bands start on quarter boundaries, and the last pixel of one
-  // sub-band can write the column that the first pixel of the next reads in the same cycle. Each
-  // quarter is therefore read and written only for its own lanes, so that the read never meets
-  // the write of the same word.
-  for (genvar q = 0; q < ROT_STEPS; q++) begin : g_line
-    logic                write_quarter;
-    logic                read_quarter;
-    logic [ROT_STEP-1:0] lanes_next;
+  assign read_bank  = i_read_col[BANK_W-1:0];
+  assign write_bank = i_write_col[BANK_W-1:0];
 
-    // Copy the write stage's lane mask for the macros' mask pins alone
-    // Each lane's bit drives sixteen mask pins, which must not load the lane's own logic. While
-    // the pipeline stalls, the copy reloads the write stage's mask, which holds the same bits,
-    // instead of its own output, because a hold loop through the loaded pins is too slow.
-    assign lanes_next = i_adv ? i_next_lanes[q*ROT_STEP+:ROT_STEP] :
-        i_write_lanes[q*ROT_STEP+:ROT_STEP];
-
-    chw_keep_reg #(
-        .WIDTH(ROT_STEP)
-    ) u_lanes (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_en   (1'b1),
-        .i_d    (lanes_next),
-        .o_q    (line_lanes[q*ROT_STEP+:ROT_STEP])
-    );
-
-    for (genvar l = 0; l < ROT_STEP; l++) begin : g_lane_mask
-      assign line_mask[q*ROT_STEP+l] = {16{line_lanes[q*ROT_STEP+l]}};
+  // Find the quarters that the band touches
+  always_comb begin
+    for (int q = 0; q < QUARTERS; q++) begin
+      read_quarters[q]  = i_read && (|i_read_lanes[q*QUARTER+:QUARTER]);
+      write_quarters[q] = i_write && (|i_write_lanes[q*QUARTER+:QUARTER]);
     end
+  end
 
-    assign write_quarter = i_write && (|i_write_lanes[q*ROT_STEP+:ROT_STEP]);
-    assign read_quarter  = i_read && (|i_read_lanes[q*ROT_STEP+:ROT_STEP]);
+  // Write back the value read for the lanes outside the band
+  // A RAM has no write mask, and a band split later into sub-bands must find the state of its
+  // lanes unchanged. The pixel in the write stage read the same column in the cycle before, so the
+  // output of its RAM still holds the stored value of every lane of the quarter.
+  always_comb begin
+    for (int l = 0; l < N; l++) begin
+      write_rows[l] = i_write_lanes[l] ? i_rows[l] : o_rows[l];
+    end
+  end
 
-    chw_ram_1r1w #(
-        .WIDTH(ROT_STEP * 16),
-        .DEPTH(COLS)
-    ) u_line (
-        .i_clk  (i_clk),
-        .i_we   (write_quarter),
-        .i_waddr(i_write_col),
-        .i_wmask(line_mask[q*ROT_STEP+:ROT_STEP]),
-        .i_wdata(i_rows[q*ROT_STEP+:ROT_STEP]),
-        .i_re   (read_quarter),
-        .i_raddr(i_read_col),
-        .o_rdata(o_rows[q*ROT_STEP+:ROT_STEP])
-    );
+  // Hold each RAM's output from its read until the pipeline next advances
+  // The pool stage uses the output until then, and a waiting write would replace it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_r <= '0;
+    end else if (i_adv) begin
+      for (int q = 0; q < QUARTERS; q++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          keep_r[q][b] <= read_quarters[q] && (read_bank == BANK_W'(b));
+        end
+      end
+    end
+  end
+
+  // Bank each quarter of the lanes by column modulo four, one RAM each
+  // The read stage takes the column after the one that the write stage writes, so the two meet in
+  // one RAM only where a row ends on a column that is one more than a multiple of four, or where a
+  // tile jumps. The write then waits in its RAM for the next cycle without a read or hold.
+  for (genvar q = 0; q < QUARTERS; q++) begin : g_quarter
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      chw_ram_bank #(
+          .WIDTH      (QUARTER_W),
+          .DEPTH      (BANK_DEPTH),
+          .MACRO_DEPTH(MACRO_DEPTH),
+          .MACRO_WIDTH(MACRO_WIDTH)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_re   (read_quarters[q] && (read_bank == BANK_W'(b))),
+          .i_raddr(i_read_col[COL_W-1:BANK_W]),
+          .i_keep (keep_r[q][b] && !i_adv),
+          .o_rdata(bank_rdata[q][b]),
+          .i_we   (write_quarters[q] && (write_bank == BANK_W'(b))),
+          .i_waddr(i_write_col[COL_W-1:BANK_W]),
+          .i_wdata(write_rows[q*QUARTER+:QUARTER])
+      );
+    end
+  end
+
+  // Remember which bank was read
+  always_ff @(posedge i_clk) begin
+    if (i_read) begin
+      read_bank_r <= read_bank;
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUARTERS; q++) begin
+      o_rows[q*QUARTER+:QUARTER] = bank_rdata[q][read_bank_r];
+    end
   end
 
 `ifndef SYNTHESIS
-  a_mask_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> line_lanes == i_write_lanes);
+  logic [COL_W-1:0] read_col_r;
+  logic [QUARTERS-1:0] read_quarters_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_quarters_r <= '0;
+    end else if (i_adv) begin
+      read_quarters_r <= read_quarters;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      read_col_r <= i_read_col;
+    end
+  end
+
+  // Every quarter written was read for the same column at the last advance
+  a_write_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_write |-> i_adv && ((write_quarters & ~read_quarters_r) == '0) && (i_write_col == read_col_r));
 `endif
 
 endmodule

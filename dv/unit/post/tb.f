@@ -2,10 +2,13 @@ rtl/pkg/chw_pkg.sv
 rtl/common/chw_fifo.sv
 rtl/common/chw_keep_reg.sv
 rtl/common/chw_ram_1r1w.sv
+rtl/common/chw_ram_sp.sv
+rtl/common/chw_ram_bank.sv
 dv/models/chw_regfile_model.sv
 dv/models/fakeregfile_32x46.sv
 dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_128x64.sv
+-f dv/models/fakeram7.f
 rtl/post/chw_post_mulseq.sv
 rtl/post/chw_post_lane.sv
 rtl/post/chw_post_pool.sv
