@@ -423,11 +423,14 @@ Each unit testbench checks its unit against a model of its own and ends with one
    * - ``dv/unit/spad``
      - ``unit/spad``, ``unit/spad_init``, ``unit/spad_macros``, ``unit/spad_pwr``
      - The scratchpad, under "Drain checker, post-processing and scratchpad" below
+   * - ``dv/unit/ram``
+     - ``unit/ram``, ``unit/ram_macros``, ``unit/ram_collide``
+     - ``chw_ram_bank`` against a model of its words, under "One-port RAM bank" below
    * - ``dv/unit/post``
      - ``unit/post``, ``unit/post_s4`` (seed 4), ``unit/post_init``, ``unit/post_macros``
      - Post-processing, under "Drain checker, post-processing and scratchpad" below
    * - ``dv/unit/dw``
-     - ``unit/dw``, ``unit/dw_s3`` (20 random layers), ``unit/dw_init``
+     - ``unit/dw``, ``unit/dw_s3`` (20 random layers), ``unit/dw_init``, ``unit/dw_macros``
      - ``chw_dw`` with a scratchpad lane model of random ready and a model of layer control with one credit pool and epochs: directed layers in every mode at both strides, uneven padding, a mode rise inside a split band, rewinds, regroups from PERF to DUAL and from DUAL to TRIPLE, two layers in flight with rewinds into the older one and a restart of the newer one, upsets of either pixel's mode in lane 0's delay line (``upset_even_mode``, ``upset_odd_mode``), a poisoned word followed by an abort in mid-layer, random layers (12 by default, ``+layers=N``) and the resident 56x56, 64-channel layer, whose share of peak it prints. Every output must be written exactly once with the reference accumulator, and every tile's read and write spans must cover the bytes that it reads and writes.
    * - ``dv/unit/safety``
      - ``unit/safety``, ``unit/safety_min`` (without TRIPLE), ``unit/safety_int8`` (without INT4), ``unit/safety_init``
@@ -453,6 +456,13 @@ Drain checker, post-processing and scratchpad
 ``unit/spad`` (and ``spad_init``, ``spad_macros``, ``spad_pwr``) drives every client lane of the scratchpad against its own reference memory and checks every response, ECC event and scrub sweep. The testbench keeps each lane's requests from their handshake to their grant as that lane's buffer. In every cycle after the init sweep each lane's ready must be high exactly while its buffer holds fewer than two requests. The grants of the post-processing write lanes are taken from ``o_pwr_grant`` alone, and every other lane's from its bank arbiter. A grant must find a buffered write, the lane's oldest write is applied to the reference memory in the cycle of its grant, and no other access of the bank may be granted in that cycle. Every read checks the data that the grants before it left, so a lost, duplicated, early, late or reordered grant shows as wrong data, as a ready that disagrees with the buffer or as a write left waiting. ``o_pwr_grant`` must be low in reset and during the init sweep. A phase of 40 rounds keeps the other 28 lanes on the banks of the round, so that the write lane buffers fill, while each write lane writes its own word in sequence, with partial masks, and the read lanes poll those words. The rounds block one bank, give the four write lanes one shared word, give each write lane its own blocked bank, or block one bank with gaps on every lane. The phase must see every write lane's buffer full, all four full in one cycle, and one grant for every write taken, and every touched word is read back after each round. ``unit/spad_pwr`` runs 120 such rounds alone, then six resets in mid-round, each once write lane 0's buffer is full, and four rounds after each reset. The testbench takes the cycle and row of each scrub grant from the design to place the scrub in its own model of the words. It checks every sweep for its words, its length and the wait of each scrub access, but not the order in which a bank takes queued words and sweep steps.
 
 ``unit/post`` (and ``post_s4``, ``post_init``, ``post_macros``) models the scratchpad's write lanes as buffers of two words with random grants and records a byte when it is granted. For every layer it checks that ``o_tile_written`` pulses once per tile, in order and with the tile's context, only once every byte that the tile's pixels produce is granted, and that ``o_layer_done`` comes with the last tile. For pooled layers it checks in every cycle that ``o_pool_pending_lo`` is at or below the first pooled byte not yet granted. Pairs of layers in contexts 0 and 1 run back to back, the second started at a random tile of the first with its configuration valid in the start cycle only, with pooling on one and a residual add or INT32 output on the other, and a pooled second layer restarted from its first tile after up to three tiles.
+
+One-port RAM bank
+~~~~~~~~~~~~~~~~~
+
+``unit/ram`` drives one ``chw_ram_bank`` of 64 words of 72 bits and keeps a model of its words, written in the order of the requests. Every read is compared with the model in the cycle after it, and again in every cycle that holds it. The directed part covers each case of the bank rule that the line buffers make: a read alone and a write alone, a read and a write in one cycle (the write waits one cycle), a read and a write of one word in one cycle (the read returns the old word), reads in two cycles in a row with a write waiting, a new write behind a waiting write, a hold of the read data with a write waiting, the depthwise buffer's stride-2 reads with a two-row fetch, and the pooling buffer's rows of five columns with a stall. Every word is read back after each case. A random part of 20,000 cycles follows both rules of the bank, and the test fails unless it has seen writes meeting a read or hold, writes waiting through a hold and writes queued behind a waiting write. ``unit/ram_macros`` runs the same on three ``fakeram7_256x32`` models, whose output is unknown after a write.
+
+``unit/ram_collide`` (``+collide``) presents a read and a write while a write already waits. It passes only where the bank's assertion ``a_write_room`` fires and the testbench still reaches its summary, which the test runner checks through the entry's ``+expect_assert`` argument. The line buffers' own patterns are checked end to end by ``unit/dw``, ``unit/dw_macros``, ``unit/post`` and ``unit/post_macros``, whose line buffers run on the same banks with their assertions on.
 
 Safety unit
 ~~~~~~~~~~~
