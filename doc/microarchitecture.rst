@@ -335,7 +335,7 @@ The pipeline control, the layer state, the context switch, the multiplier's oper
    * - ``chw_post_pool``
      - Pooling window of one lane
    * - ``chw_post_line``
-     - Pooling line buffer, one RAM per quarter of the lanes
+     - Pooling line buffer, four RAMs per quarter of the lanes
    * - ``chw_post_tap``
      - Written words and first and last word groups of a pixel, registered one stage ahead of the writer
    * - ``chw_post_writer``
@@ -509,7 +509,9 @@ The read span starts no lower than ``IN_BASE``, as for an array tile. Only a til
 Line buffer and fetch
 ~~~~~~~~~~~~~~~~~~~~~
 
-The line buffer holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. A word holds one column of all four slots, and the write mask selects the slot of the row being written. Even and odd columns sit in two ``chw_ram_1r1w`` instances (see "Memories"), so that a stride-2 step reads two columns in one cycle. Each lane copy has its own bytes in every word.
+The line buffer (``chw_dw_line``) holds four input rows of up to 256 columns of the band's 32 lanes. Row y is kept in slot y mod 4. Column c of a slot sits in bank c mod 4 at word c / 4, and each bank and slot is a one-port RAM of its own (``chw_ram_bank``, 64 words of 256 bits), so a write of one row of one column needs no mask. A step reads one column (stride 1) or two neighbouring columns (stride 2), which always lie in different banks, and reads only the slots of the streaming tile's rows. Each lane copy has its own bytes in every word.
+
+A bank is read in at most two cycles in a row, which happens only where one tile ends and the next begins. A write that meets a read of its bank and slot waits in that RAM's wait register and is performed in the next cycle without a read of the RAM. Writes of one bank and slot are at least two cycles apart, and four apart inside a tile, so the wait register is always free when the next write comes. A tile is read no earlier than three cycles after the last write of its fetch leaves the fetch unit, by which time every waiting write of it has been performed.
 
 The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. Only rows and columns inside the input are read. A padded row or column reads no word, and the stream puts ``PAD_VALUE`` in its place. A pixel of the band is one to four words, one on each scratchpad lane, so the fetch brings in at most one input pixel of the band per cycle. At stride 2, where each output row needs two new input rows of twice its width, the fetch rather than the stream sets the rate. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
 
@@ -1097,7 +1099,11 @@ The first failing sub-pass is the lowest s whose signature differs from its cons
 Memories
 --------
 
-Every memory above 4,096 bits sits behind a RAM wrapper, ``chw_ram_sp`` for one port and ``chw_ram_1r1w`` for one read and one write port. Both return the word one cycle after the read, and the behavioural array holds it until the next read. A read of a word in the cycle it is written returns undefined data, and ``chw_ram_1r1w`` asserts that no user does it. Where ``CHW_ASAP7_MACROS`` is defined, as in synthesis, the memories are tiled from the platform's macros and padded to whole macros: the single-port wrapper where its depth is a multiple of 2,048 words, and the two-port wrapper above 4,096 bits. Otherwise, and in smaller wrappers, the memory is a behavioural array. The two-port wrapper takes ``fakeregfile_32x46`` for up to 32 words, ``fakeregfile_64x64`` for up to 64 and ``fakeregfile_128x64`` beyond, tiled in depth, and passes its bit write mask through to the macros.
+Every memory above 4,096 bits sits behind a RAM wrapper, ``chw_ram_sp`` for one port and ``chw_ram_1r1w`` for one read and one write port. Both return the word one cycle after the read, and the behavioural array holds it until the next read. A read of a word in the cycle it is written returns undefined data, and ``chw_ram_1r1w`` asserts that no user does it. Where ``CHW_ASAP7_MACROS`` is defined, as in synthesis, a wrapper above 4,096 bits is tiled from the platform's macros and padded to whole macros. Otherwise, and in smaller wrappers, the memory is a behavioural array. The two-port wrapper takes ``fakeregfile_32x46`` for up to 32 words, ``fakeregfile_64x64`` for up to 64 and ``fakeregfile_128x64`` beyond, tiled in depth, and passes its bit write mask through to the macros.
+
+The one-port wrapper tiles the ``fakeram7`` macro that its parameters ``MACRO_DEPTH`` and ``MACRO_WIDTH`` name. Every ``fakeram7`` macro of the platform can be named (64 x 21, 64 x 25, 64 x 28, 64 x 256, 128 x 64, 256 x 32, 256 x 34, 256 x 256 and 2,048 x 39, the default), and any other pair stops elaboration. A wrapper shallower than its macro uses the macro's lowest words. The macro's output is undefined after a write, so a user must take the read word in the cycle after the read.
+
+``chw_ram_bank`` puts a wait register in front of a one-port wrapper, so that a user can present a read and a write of one RAM in the same cycle. The read, or a hold of the read data (``i_keep``), takes the port. A write that finds the port taken, or that arrives while another write waits, is kept in the wait register, and the waiting write is performed in the next cycle without a read or a hold. The wrapper's user must keep its writes far enough apart that a write never arrives while the port is taken and a write already waits, and must not read a word whose write still waits. ``chw_ram_bank`` asserts both rules (``a_write_room``, ``a_read_after_write``) and that the port never performs a write in a cycle with a read or a hold.
 
 .. list-table:: Memories at full size
    :header-rows: 1
@@ -1115,15 +1121,17 @@ Every memory above 4,096 bits sits behind a RAM wrapper, ``chw_ram_sp`` for one 
      - 64 x 312
      - 40 ``fakeregfile_64x64``
    * - Pooling line buffer
-     - 4 ``chw_ram_1r1w``
-     - 256 x 128
-     - 16 ``fakeregfile_128x64``
+     - 16 ``chw_ram_bank``
+     - 64 x 128
+     - 64 ``fakeram7_256x32``
    * - Depthwise line buffer
-     - 2 ``chw_ram_1r1w``
-     - 128 x 1,024
-     - 32 ``fakeregfile_128x64``
+     - 16 ``chw_ram_bank``
+     - 64 x 256
+     - 128 ``fakeram7_256x32``
 
-The pooling line buffer (``chw_post_line``) keeps two rows of 16 bits per column and lane, for up to 256 columns. Lanes are written through the mask, only where they belong to the band. It is split into quarters of eight lanes because a band is split into sub-bands on quarter boundaries, and the last pixel of one sub-band can write the column that the first pixel of the next reads in the same cycle. Each quarter is read and written only for its own lanes, so that this read and write meet in different RAMs.
+Both line buffers use ``fakeram7_256x32``, whose pins lie on a pitch of 0.528 um, because the router could not bring out the 210 pins of ``fakeregfile_128x64``, which lie on a pitch of 0.144 um on one edge. Their RAMs are 64 words deep, so only a quarter of each macro's words is used.
+
+The pooling line buffer (``chw_post_line``) keeps two rows of 16 bits per column and lane, for up to 256 columns. It is split into quarters of eight lanes because a band is split into sub-bands on quarter boundaries. A quarter is read and written only where the pixel's band has lanes in it. Each quarter keeps column c in bank c mod 4 at word c / 4, one ``chw_ram_bank`` each. A pixel reads its column in the read stage and writes it back one stage later, while the next pixel reads the next column, so the read and the write of one cycle fall in different banks. They meet in one bank only where a row of W columns ends and W mod 4 is 1, or where consecutive pixels are not neighbours. The write then waits one or two cycles, and its column is not read again before the next row. The RAM's output must stay valid while the pipeline stalls after a read, so each RAM holds its output (``i_keep``) from its read until the pipeline next advances, and a waiting write waits through the stall. A one-port RAM has no write mask, so the lanes of a quarter that lie outside the band are written back with the value that the same pixel read from them one stage earlier, which leaves their state unchanged for a later sub-band.
 
 Fault injection points
 ----------------------
