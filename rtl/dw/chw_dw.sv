@@ -357,13 +357,6 @@ module chw_dw
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (drain_r[0][0].valid == drain_r[1][0].valid) && (drain_r[0][0].valid == drain_r[0][1].valid));
 
-  // Line buffer is never written where it is read in the same cycle
-  for (genvar b = 0; b < 2; b++) begin : g_clash_check
-    a_no_clash :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lb_we[b] && lb_re[b] |-> lb_raddr[b] != lb_waddr);
-  end
-
   // Cancelled credits never exceed the tiles that wait
   a_cancel_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,7 +34,8 @@ module chw_dw_fetch
     input  logic [DW_SLOTS-1:0] i_stream_slots,
     input  logic [1:0]          i_stream_pass,
 
-    // Line buffer write port, and the stream's reads that reach the RAM next cycle
+    // Line buffer write port, its address, slot and data one cycle ahead of the enable, and the
+    // stream's reads that reach the RAM next cycle
     output logic [1:0]                        o_lb_we,
     output logic [DW_LB_ADDR_W-1:0]           o_lb_waddr,
     output logic [DW_SLOT_W-1:0]              o_lb_wslot,
@@ -55,7 +56,6 @@ module chw_dw_fetch
 
   localparam int LANES = SPAD_DW_LANES;
   localparam int ADDR_W = SPAD_BYTE_ADDR_W;
-  localparam int LANE_W = N * 8;
   localparam int QUEUE = DW_QUEUE;
   localparam int INFO_DEPTH = DW_OUTSTANDING + 4;
   localparam int OUT_W = $clog2(DW_OUTSTANDING + 1);
@@ -228,9 +228,6 @@ module chw_dw_fetch
   logic                       write_clash;
   logic        [N-1:0][7:0]   route;
   logic        [1:0]          lb_we_r;
-  logic        [DW_LB_ADDR_W-1:0] lb_waddr_r;
-  logic        [DW_SLOT_W-1:0] lb_wslot_r;
-  logic        [LANE_W-1:0]   lb_wdata_r;
   logic        [N-1:0][71:0]  wgt_r;
   logic                       poison_r;
   logic        [LAYER_CTXS-1:0] poison_ctx_r;
@@ -726,7 +723,8 @@ module chw_dw_fetch
     end
   end
 
-  // Write one row of one column into the line buffer, from registers in front of the macros
+  // Write one row of one column into the line buffer. The line buffer registers the address, slot
+  // and data of every cycle in front of its RAMs, and the enable is registered here.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lb_we_r <= '0;
@@ -738,17 +736,10 @@ module chw_dw_fetch
     end
   end
 
-  // Load address, slot and data every cycle, because only the enable needs the pop
-  always_ff @(posedge i_clk) begin
-    lb_waddr_r <= info.col[DW_COL_W-1:1];
-    lb_wslot_r <= info.slot;
-    lb_wdata_r <= route;
-  end
-
   assign o_lb_we    = lb_we_r;
-  assign o_lb_waddr = lb_waddr_r;
-  assign o_lb_wslot = lb_wslot_r;
-  assign o_lb_wdata = lb_wdata_r;
+  assign o_lb_waddr = info.col[DW_COL_W-1:1];
+  assign o_lb_wslot = info.slot;
+  assign o_lb_wdata = route;
 
   // Stage the weights of a channel pair
   always_ff @(posedge i_clk) begin

@@ -11,7 +11,8 @@ module chw_dw_line
     input logic i_clk,
     input logic i_rst_n,
 
-    // Write of one slot of one column, by column parity and column pair
+    // Write of one slot of one column, by column parity and column pair, with its address, slot
+    // and data one cycle ahead of the enable
     input logic [             1:0] i_we,
     input logic [DW_LB_ADDR_W-1:0] i_waddr,
     input logic [   DW_SLOT_W-1:0] i_wslot,
@@ -29,8 +30,20 @@ module chw_dw_line
   localparam int MACRO_DEPTH = 256;
   localparam int MACRO_WIDTH = 32;
 
-  logic [BANKS-1:0][DW_SLOTS-1:0][LANE_W-1:0] bank_rdata;
-  logic [      1:0]                           half_r;
+  logic [       BANKS-1:0][DW_SLOTS-1:0][LANE_W-1:0] bank_rdata;
+  logic [             1:0]                           half_r;
+  logic [DW_LB_ADDR_W-1:0]                           waddr_r;
+  logic [   DW_SLOT_W-1:0]                           wslot_r;
+  logic [      LANE_W-1:0]                           wdata_r;
+
+  // Register the write's address, slot and data in front of the RAMs every cycle
+  // The fetch registers only the enable, so that the wait registers of the RAMs load from these
+  // registers and not from the fetch's response buffers.
+  always_ff @(posedge i_clk) begin
+    waddr_r <= i_waddr;
+    wslot_r <= i_wslot;
+    wdata_r <= i_wdata;
+  end
 
   // Bank the buffer by column modulo four and by slot, one RAM each
   // Column c sits in bank c mod 4 at word c / 4, and each slot in a RAM of its own, so that no
@@ -44,7 +57,7 @@ module chw_dw_line
     logic write_bank;
 
     assign read_bank  = i_re[PARITY] && (i_raddr[PARITY][0] == 1'(HALF));
-    assign write_bank = i_we[PARITY] && (i_waddr[0] == 1'(HALF));
+    assign write_bank = i_we[PARITY] && (waddr_r[0] == 1'(HALF));
 
     for (genvar s = 0; s < DW_SLOTS; s++) begin : g_slot
       chw_ram_bank #(
@@ -59,9 +72,9 @@ module chw_dw_line
           .i_raddr(i_raddr[PARITY][DW_LB_ADDR_W-1:1]),
           .i_keep (1'b0),
           .o_rdata(bank_rdata[b][s]),
-          .i_we   (write_bank && (i_wslot == DW_SLOT_W'(s))),
-          .i_waddr(i_waddr[DW_LB_ADDR_W-1:1]),
-          .i_wdata(i_wdata)
+          .i_we   (write_bank && (wslot_r == DW_SLOT_W'(s))),
+          .i_waddr(waddr_r[DW_LB_ADDR_W-1:1]),
+          .i_wdata(wdata_r)
       );
     end
   end
@@ -88,6 +101,13 @@ module chw_dw_line
   // A column is written in one slot at a time, into one bank
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_we));
+
+  // A column is never written in the cycle that it is read
+  for (genvar p = 0; p < 2; p++) begin : g_clash_check
+    a_no_clash :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_we[p] && i_re[p] |-> i_raddr[p] != waddr_r);
+  end
 `endif
 
 endmodule
