@@ -97,7 +97,7 @@ synth:
 PNR_BUILDS ?= chw_ctrl chw_tileseq chw_array:4 chw_feed:4 \
   chw_dma_burst chw_dma_rd chw_dma_lanes chw_dma_funnel chw_dma_wr \
   chw_spad_bank chw_spad_arb chw_spad_scrub chw_spad_init \
-  chw_dw_lane chw_dw_fetch chw_dw_seq chw_dw_stream chw_ram_1r1w:WIDTH=1024,DEPTH=128 \
+  chw_dw_lane chw_dw_fetch chw_dw_seq chw_dw_stream chw_dw_line \
   chw_cmd chw_layer_ctl chw_safety chw_drain:4 \
   chw_post_input chw_post_ctx chw_post_slots chw_post_mulseq chw_post_step chw_post_reader chw_post_tap \
   chw_post_writer chw_post_track chw_post_lane chw_post_pool chw_post_line

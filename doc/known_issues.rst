@@ -15,7 +15,7 @@ No test of ``dv/tests.list`` is known to fail in the simulator.
 Missed targets
 --------------
 
-* The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. Both line-buffer builds miss this. At 20% utilization the depthwise line buffer (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``) is left with 1,415 router violations and the post-processing line buffer (``chw_post_line``) with 846. Nearly all lie at the pin edges of their ``fakeregfile_128x64`` macros, whose 212 pins on one edge (one on every M4 track) are hemmed in by obstructions and supply wires, and neither a wider macro halo nor a wider gap to the cell rows cleared them. The final extraction refuses both layouts, so they have no sign-off slack and no equivalence proof.
+* The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. The pooling line buffer (``chw_post_line``) misses hold at WC. It routes every net with no violation and is proved equal to its RTL, but its 2,048 wait registers load their data through the write-back select straight from the ports ``i_rows`` and ``i_write_lanes``, whose minimum input delay is 50 ps, while the clock tree's insertion delay at WC exceeds that at BC by about 160 ps. Hold repair found 2,178 endpoints, ran out of its buffer budget, and took back the buffers of 985 endpoints whose setup it could not win back. At 12% utilization with 10 um halos the build was left with -78.7 ps at WC (+13.4 ps at BC, setup +71.7 ps and +372.0 ps), and at 30% with 4 um halos with -111.8 ps. The depthwise line buffer met every criterion once its wait registers loaded from registers of their own module, which the pooling buffer cannot do without a cycle more, because it writes back the word that it read in the cycle before. One wait register per lane quarter instead of per RAM would cut the endpoints to 512 and was not tried.
 * CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more.
 
 Not built
@@ -109,7 +109,10 @@ Scratchpad, DMA and memories
 
 * The bank mapping spreads some pixel pitches badly. At pitches of 120, 136 and 240 words, 32 pixel bases give 7.39, 7.58 and 6.97 words per cycle on the 16 feeder lanes (``make test``, ``unit/spad``), below the 8 that both feeders need on average, so layers with these pitches run with feed bubbles.
 * The Liberty and LEF files of the register-file macros do not say what the read port gives between reads or when a word is read in the cycle it is written. The simulation models in ``dv/models/`` hold the last word read and return unknown bits for the written bits of such a word, and the RAM wrapper asserts that the design never reads a word in the cycle it writes it.
-* The depthwise line buffer holds four input rows rather than two, so that the fetch of the next output row can overlap the last tile of the previous one. This costs 256 Kbit in two register-file wrappers.
+* The depthwise line buffer holds four input rows rather than two, so that the fetch of the next output row can overlap the last tile of the previous one. This costs 256 Kbit in 16 one-port RAMs.
+* Both line buffers use 64 of the 256 words of each ``fakeram7_256x32`` macro, because every bank holds a quarter of the 256 columns. The 64-word ``fakeram7`` macros have their pins 0.048 to 0.192 um apart, against 0.528 um on ``fakeram7_256x32``, and would take 7 to 13 macros per RAM. The two buffers take 192 macros for 384 Kbit of storage, and the macros of the depthwise buffer alone cover 44,030 um2.
+* The wait registers of the line buffers' RAMs add 4,208 flip-flops to the depthwise buffer and 2,160 to the pooling buffer. The depthwise write path itself shrank from 2,055 flip-flops of mask, data and address to 265.
+* That no write of a line buffer finds its RAM read while another write waits rests on the access patterns that "Memories" and "Line buffer and fetch" in the microarchitecture give for each buffer, not on a stall. A pattern outside them, such as consecutive pooled pixels that fall in one bank twice in a row, would lose a write. ``chw_ram_bank`` asserts the rule in every simulation (``a_write_room``), and no test has fired it, but no formal proof covers it.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
 * Where two client reads find poisoned words within the few cycles before a compute layer's poison report reaches the command processor, the failing address of the ``POISON`` abort (``CPL_ADDR_LO`` and ``CPL_ADDR_HI``) names the later word, not necessarily the one that the aborting read found.
 

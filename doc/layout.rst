@@ -24,8 +24,8 @@ The layout is signed off unit by unit. ``make pnr`` places and routes every unit
      - by sub-units at full size: one of the 16 banks with its six ``fakeram7_2048x39`` macros, one bank's arbiter, the scrub and the init sweep
      - ``chw_spad_bank``, ``chw_spad_arb``, ``chw_spad_scrub``, ``chw_spad_init``
    * - ``chw_dw``
-     - by sub-units at full size: one of the 32 lanes, the fetch, the sequencer, the window stream, and one of the two line buffers with its 16 ``fakeregfile_128x64`` macros
-     - ``chw_dw_lane``, ``chw_dw_fetch``, ``chw_dw_seq``, ``chw_dw_stream``, ``chw_ram_1r1w:WIDTH=1024,DEPTH=128``
+     - by sub-units at full size: one of the 32 lanes, the fetch, the sequencer, the window stream, and the line buffer with its 128 ``fakeram7_256x32`` macros
+     - ``chw_dw_lane``, ``chw_dw_fetch``, ``chw_dw_seq``, ``chw_dw_stream``, ``chw_dw_line``
    * - ``chw_layer_ctl``
      - whole, full size
      - ``chw_layer_ctl``
@@ -45,7 +45,7 @@ The layout is signed off unit by unit. ``make pnr`` places and routes every unit
      - whole at N = 4
      - ``chw_drain:4``
    * - ``chw_post``
-     - by sub-units at full size: the input buffer, the context, slots, multiplier sequencer, step, reader, tap, writer and tracker, one of the 32 lanes and one of their 32 pooling units, and the line buffer with its 16 ``fakeregfile_128x64`` macros
+     - by sub-units at full size: the input buffer, the context, slots, multiplier sequencer, step, reader, tap, writer and tracker, one of the 32 lanes and one of their 32 pooling units, and the line buffer with its 64 ``fakeram7_256x32`` macros
      - ``chw_post_input``, ``chw_post_ctx``, ``chw_post_slots``, ``chw_post_mulseq``, ``chw_post_step``, ``chw_post_reader``, ``chw_post_tap``, ``chw_post_writer``, ``chw_post_track``, ``chw_post_lane``, ``chw_post_pool``, ``chw_post_line``
 
 A unit that is laid out by sub-units is signed off through one copy of each sub-unit that it repeats, and the logic of the unit's own module (its FIFOs, lane buffers and selects) is in no build (see ``doc/known_issues.rst``).
@@ -62,7 +62,7 @@ A build passes when all of these hold:
 Constraints
 -----------
 
-``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, and the line-buffer builds, which are macros with almost no cells, get a die of five times their area.
+``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, and a build of the two-port RAM wrapper, which is macros with almost no cells, gets a die of five times their area. The two line buffers, whose ``fakeram7_256x32`` macros have their pins 0.528 um apart, keep a 4 um halo at 30% utilization.
 
 The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-output delay of a flip-flop at the slow corner, about 70 ps, and a short wire), because it comes from the SoC's reset synchronizer flip-flop on the same clock and gates the AXI ready and valid, interrupt and error outputs combinationally, so that they are low in every cycle of reset. There are two exceptions. ``i_rad_alert`` is asynchronous and enters through a two-flop synchronizer, so no path from it is timed. The reset is not timed during synthesis, where its fan-out is not yet buffered, and is timed in layout.
 
@@ -218,14 +218,14 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - 0
      - proved
      - met
-   * - ``chw_ram_1r1w:WIDTH=1024,DEPTH=128``
-     - 16 and 16 ``fakeregfile_128x64``
+   * - ``chw_dw_line``
+     - 20,785 and 128 ``fakeram7_256x32``
+     - 4,491
+     - +250.8, +503.7
+     - +36.5, +17.3
      - 0
-     - none, none
-     - none, none
-     - 1,415
-     - not run
-     - missed
+     - proved
+     - met
    * - ``chw_cmd``
      - 13,342
      - 3,094
@@ -347,15 +347,15 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_post_line``
-     - 742 and 16 ``fakeregfile_128x64``
-     - 36
-     - none, none
-     - none, none
-     - 846
-     - not run
+     - 11,043 and 64 ``fakeram7_256x32``
+     - 2,194
+     - +71.7, +372.0
+     - -78.7, +13.4
+     - 0
+     - proved
      - missed
 
-``syn/check_copies.py`` passed in the same runs on the routed netlists of the PE array at N = 4 (16 of 16 PEs), the feeders at N = 4 (8 of 8 chain-lane pairs) and the depthwise window stream (16 of 16 control copy stages). The two line-buffer builds are listed with their violations in ``doc/known_issues.rst``.
+``syn/check_copies.py`` passed in the same runs on the routed netlists of the PE array at N = 4 (16 of 16 PEs), the feeders at N = 4 (8 of 8 chain-lane pairs) and the depthwise window stream (16 of 16 control copy stages). The rows of ``chw_dw_line`` and ``chw_post_line`` come from later runs of ``make pnr`` on the line buffers' one-port RAMs, on commit b350335 and on commit 46c6ecf, whose ``chw_post_line`` is unchanged since. ``chw_post_line`` misses hold at WC and is listed in ``doc/known_issues.rst`` with both of its attempts.
 
 Gate-level simulation
 ---------------------

@@ -24,8 +24,16 @@ export CORE_UTILIZATION  = 45
 # Give the line buffers, which are macros with almost no cells, a die of five times their area.
 # At the general utilization the halos of their 16 macros did not fit, and the router still had
 # 3,915 violations between the macros and the 3,089 ports after four iterations.
-ifneq ($(filter chw_ram_1r1w chw_post_line,$(PNR_TOP)),)
+ifneq ($(filter chw_ram_1r1w,$(PNR_TOP)),)
 export CORE_UTILIZATION  = 20
+endif
+
+# The line buffers on one-port macros hold 64 and 128 fakeram7_256x32, whose pins lie 0.528 um
+# apart, so a halo of 4 um is enough. At 12% and 10 um the die was so wide that the clock tree's
+# insertion delay at WC passed the ports' hold budget by 79 ps.
+ifneq ($(filter chw_dw_line chw_post_line,$(PNR_TOP)),)
+export CORE_UTILIZATION  = 30
+export MACRO_PLACE_HALO  = 4 2
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
