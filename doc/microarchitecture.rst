@@ -513,7 +513,7 @@ The line buffer (``chw_dw_line``) holds four input rows of up to 256 columns of 
 
 A bank is read in at most two cycles in a row, which happens only where one tile ends and the next begins. A write that meets a read of its bank and slot waits in that RAM's wait register and is performed in the next cycle without a read of the RAM. Writes of one bank and slot are at least two cycles apart, and four apart inside a tile, so the wait register is always free when the next write comes. A tile is read no earlier than three cycles after the last write of its fetch leaves the fetch unit, by which time every waiting write of it has been performed.
 
-The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. Only rows and columns inside the input are read. A padded row or column reads no word, and the stream puts ``PAD_VALUE`` in its place. A pixel of the band is one to four words, one on each scratchpad lane, so the fetch brings in at most one input pixel of the band per cycle. At stride 2, where each output row needs two new input rows of twice its width, the fetch rather than the stream sets the rate. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
+The fetch unit takes one tile at a time and reads only what the line buffer lacks. A tile that continues the previous tile of the same layer in the same output row reads the new columns of the same rows. The first tile of an output row that follows a complete row pass of the same layer, band and mode reads one new row (stride 1) or two (stride 2). Every other tile reads all three rows, and so does the first tile after a layer start. Only rows and columns inside the input are read. A padded row or column reads no word, and the stream puts ``PAD_VALUE`` in its place. A pixel of the band is one to four words, one on each scratchpad lane, so the fetch brings in at most one input pixel of the band per cycle. At stride 2, where each output row needs two new input rows of twice its width, the fetch rather than the stream sets the rate. Weights are read in channel pairs into a staging register when the layer, the band or the channel count changes. Responses are buffered per lane, and a beat is written into the line buffer once its words are all back. The head of the beat order is kept in a register, and both line buffer ports are registered in front of the RAMs, because the tools do not buffer a net that drives many macro pins. The fetch unit registers the write enable, and ``chw_dw_line`` registers the write's address, slot and data, so that the RAMs' wait registers load from registers of their own module. A read and a write therefore reach the RAM one cycle after the stream and the fetch unit decide them. A write waits one cycle where it would meet a read of the same word at the RAM.
 
 Up to two tiles wait fetched or are being fetched. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits. Where tiles are taken back, the fetch unit empties its queue and beat order in one cycle and drops the responses of reads still in flight, as after an abort.
 
