@@ -47,8 +47,9 @@ module chw_dw_line
 
   // Bank the buffer by column modulo four and by slot, one RAM each
   // Column c sits in bank c mod 4 at word c / 4, and each slot in a RAM of its own, so that no
-  // write needs a mask. A step reads at most two neighbouring columns, so a bank is read in at most
-  // two cycles in a row, and a write that meets a read waits in its bank for the next free cycle.
+  // write needs a mask. A step reads at most two neighbouring columns and the next step the columns
+  // after them, so a bank is read in two cycles in a row only where one tile ends and the next
+  // begins. A write that meets a read waits in its RAM for the next cycle without one.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     localparam int PARITY = b % 2;
     localparam int HALF = b / 2;
