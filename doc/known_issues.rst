@@ -15,7 +15,7 @@ No test of ``dv/tests.list`` is known to fail in the simulator.
 Missed targets
 --------------
 
-* The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. The pooling line buffer (``chw_post_line``) misses hold at WC. It routes every net with no violation and is proved equal to its RTL, but its 2,048 wait registers load their data through the write-back select straight from the ports ``i_rows`` and ``i_write_lanes``, whose minimum input delay is 50 ps, while the clock tree's insertion delay at WC exceeds that at BC by about 160 ps. Hold repair found 2,178 endpoints, ran out of its buffer budget, and took back the buffers of 985 endpoints whose setup it could not win back. At 12% utilization with 10 um halos the build was left with -78.7 ps at WC (+13.4 ps at BC, setup +71.7 ps and +372.0 ps), and at 30% with 4 um halos with -111.8 ps. The depthwise line buffer met every criterion once its wait registers loaded from registers of their own module, which the pooling buffer cannot do without a cycle more, because it writes back the word that it read in the cycle before. One wait register per lane quarter instead of per RAM would cut the endpoints to 512 and was not tried.
+* The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. The pooling line buffer (``chw_post_line``) misses hold at WC. It routes every net with no violation and is proved equal to its RTL, but its 2,048 wait registers load their data through the write-back select straight from the ports ``i_rows`` and ``i_write_lanes``, whose minimum input delay is 50 ps, while the clock tree's insertion delay at WC exceeds that at BC by about 160 ps. Hold repair found 2,178 endpoints, ran out of its buffer budget, and took back the buffers of the endpoints whose setup it could not win back (813 and 985 in the two attempts). At 12% utilization with 10 um halos the build was left with -78.7 ps at WC (+13.4 ps at BC, setup +71.7 ps and +372.0 ps), and at 30% with 4 um halos with -111.8 ps. The depthwise line buffer met every criterion once its wait registers loaded from registers of their own module, which the pooling buffer cannot do without a cycle more, because it writes back the word that it read in the cycle before. One wait register per lane quarter instead of per RAM would cut the endpoints to 512 and was not tried.
 * CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more.
 
 Not built
