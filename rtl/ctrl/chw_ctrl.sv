@@ -106,7 +106,15 @@ module chw_ctrl
     input  logic                    i_selftest_busy,
     input  logic             [31:0] i_scrub_sweeps,
     input  logic                    i_selftest_fail,
-    input  fault_event_t            i_selftest_fault
+    input  fault_event_t            i_selftest_fault,
+    input  pass_report_t            i_selftest_report,
+
+    // Spare-column repair
+    output repair_cfg_t    o_repair_cfg,
+    input  repair_status_t i_repair_status,
+    input  repair_event_t  i_repair_event,
+    input  logic           i_map_corrected,
+    input  logic           i_map_error
 );
 
   localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 2);
@@ -145,9 +153,7 @@ module chw_ctrl
   mode_e                                alert_mode_r;
   logic         [           31:0]       alert_holdoff_r;
   logic         [           14:0]       axi_attr_r;
-  safety_cfg_t                          safety_cfg_r;
-  logic                                 selftest_start_r;
-  logic                                 rate_restart_r;
+  safety_cfg_t                          safety_cfg;
 
   // Status and measurements
   logic         [    NUM_CNT-1:0][31:0] cnt;
@@ -177,12 +183,7 @@ module chw_ctrl
   logic                                 wr_fault_pop;
   logic                                 wr_cnt_clear;
   logic                                 wr_axi_attr;
-  logic                                 wr_selftest_ctrl;
-  logic                                 wr_selftest_interval;
-  logic                                 wr_scrub_interval;
-  logic                                 wr_scrub_interval_alert;
-  logic                                 wr_fault_window;
-  logic                                 wr_fault_threshold;
+  logic                                 wr_repair_ctrl;
   logic         [           31:0]       wr_byte_mask;
 
   // Queues
@@ -194,6 +195,7 @@ module chw_ctrl
   logic         [    LEVEL_W-1:0]       cpl_level;
   logic                                 fault_fifo_valid;
   fault_event_t                         fault_head;
+  pass_report_t                         fault_head_report;
   logic         [    LEVEL_W-1:0]       fault_level;
   logic                                 fault_dropped;
   logic                                 fault_in_valid;
@@ -203,6 +205,20 @@ module chw_ctrl
   logic                                 rad_alert_sync;
   logic         [AXIL_DATA_W-1:0]       rd_mux;
   logic                                 rd_mapped;
+
+  // Spare-column repair
+  logic                                 repair_refused;
+  logic                                 floor_restore;
+  mode_e                                floor_saved;
+  logic                                 repair_done;
+  logic                                 repair_fail;
+  logic                                 cnt_repair;
+  logic                                 cnt_map_corr;
+  logic                                 repair_corr;
+  logic                                 repair_uncorr;
+  logic         [           31:0]       repair_ctrl_word;
+  logic         [           31:0]       repair_status_word;
+  logic         [           31:0]       repair_fail_map_word;
 
   // Saturate a written mode to the build
   function automatic mode_e sat_mode(input logic [1:0] value);
@@ -245,12 +261,7 @@ module chw_ctrl
   assign wr_alert_holdoff = wr_en && (aw_word_r == REG_ALERT_HOLDOFF);
   assign wr_fault_pop = wr_en && (aw_word_r == REG_FAULT_POP) && wr_any_strb;
   assign wr_axi_attr = wr_en && (aw_word_r == REG_AXI_ATTR);
-  assign wr_selftest_ctrl = wr_en && (aw_word_r == REG_SELFTEST_CTRL) && w_strb_r[0];
-  assign wr_selftest_interval = wr_en && (aw_word_r == REG_SELFTEST_INTERVAL);
-  assign wr_scrub_interval = wr_en && (aw_word_r == REG_SCRUB_INTERVAL);
-  assign wr_scrub_interval_alert = wr_en && (aw_word_r == REG_SCRUB_INTERVAL_ALERT);
-  assign wr_fault_window = wr_en && (aw_word_r == REG_FAULT_WINDOW);
-  assign wr_fault_threshold = wr_en && (aw_word_r == REG_FAULT_THRESHOLD);
+  assign wr_repair_ctrl = wr_en && (aw_word_r == REG_REPAIR_CTRL);
   assign wr_cnt_clear     = wr_en && (aw_word_r >= REG_CNT_FIRST)
                             && (aw_word_r < REG_CNT_FIRST + REG_W'(NUM_CNT));
 
@@ -269,7 +280,8 @@ module chw_ctrl
       REG_FAULT_INFO, REG_FAULT_TILE, REG_FAULT_POP, REG_ECC_ADDR, REG_AXI_ATTR, REG_PERF_JOB,
       REG_PERF_LAYER, REG_SELFTEST_CTRL, REG_SELFTEST_INTERVAL, REG_SELFTEST_STATUS,
       REG_SELFTEST_SIG, REG_SCRUB_INTERVAL, REG_SCRUB_INTERVAL_ALERT, REG_SCRUB_SWEEPS,
-      REG_FAULT_WINDOW, REG_FAULT_THRESHOLD:
+      REG_FAULT_WINDOW, REG_FAULT_THRESHOLD, REG_FAULT_PASS, REG_REPAIR_CTRL, REG_REPAIR_STATUS,
+      REG_REPAIR_FAIL_MAP:
       wr_mapped = 1'b1;
       default:
       wr_mapped = (aw_word_r >= REG_CNT_FIRST) && (aw_word_r < REG_CNT_FIRST + REG_W'(NUM_CNT));
@@ -292,7 +304,7 @@ module chw_ctrl
         aw_full_r <= 1'b0;
         w_full_r  <= 1'b0;
         bvalid_r  <= 1'b1;
-        bresp_r   <= (!wr_mapped || push_refused) ? RESP_SLVERR : RESP_OKAY;
+        bresp_r   <= (!wr_mapped || push_refused || repair_refused) ? RESP_SLVERR : RESP_OKAY;
       end else begin
         if (i_s_awvalid && o_s_awready) begin
           aw_full_r <= 1'b1;
@@ -355,6 +367,8 @@ module chw_ctrl
         floor_mode_r <= sat_mode(2'd2);
       end else if (wr_mode_floor) begin
         floor_mode_r <= sat_mode(w_data_r[1:0]);
+      end else if (floor_restore) begin
+        floor_mode_r <= floor_saved;
       end
       if (wr_alert_mode) begin
         alert_mode_r <= sat_mode(w_data_r[1:0]);
@@ -369,77 +383,53 @@ module chw_ctrl
     end
   end
 
-  // Safety registers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      safety_cfg_r.selftest_periodic    <= 1'b0;
-      safety_cfg_r.selftest_interval    <= SELFTEST_INTERVAL_RESET;
-      safety_cfg_r.scrub_interval       <= SCRUB_INTERVAL_RESET;
-      safety_cfg_r.scrub_interval_alert <= SCRUB_INTERVAL_ALERT_RESET;
-      safety_cfg_r.fault_window         <= FAULT_WINDOW_RESET;
-      safety_cfg_r.fault_threshold      <= FAULT_THRESHOLD_RESET;
-      selftest_start_r                  <= 1'b0;
-      rate_restart_r                    <= 1'b0;
-    end else begin
-      selftest_start_r <= wr_selftest_ctrl && w_data_r[0];
-      rate_restart_r   <= wr_fault_window || wr_fault_threshold;
-      if (wr_selftest_ctrl) begin
-        safety_cfg_r.selftest_periodic <= w_data_r[1];
-      end
-      if (wr_selftest_interval) begin
-        safety_cfg_r.selftest_interval <=
-            merge_bytes(safety_cfg_r.selftest_interval, w_data_r, wr_byte_mask);
-      end
-      if (wr_scrub_interval) begin
-        safety_cfg_r.scrub_interval <=
-            merge_bytes(safety_cfg_r.scrub_interval, w_data_r, wr_byte_mask);
-      end
-      if (wr_scrub_interval_alert) begin
-        safety_cfg_r.scrub_interval_alert <=
-            merge_bytes(safety_cfg_r.scrub_interval_alert, w_data_r, wr_byte_mask);
-      end
-      if (wr_fault_window) begin
-        safety_cfg_r.fault_window <= merge_bytes(safety_cfg_r.fault_window, w_data_r, wr_byte_mask);
-      end
-      if (wr_fault_threshold) begin
-        safety_cfg_r.fault_threshold <= merge_bytes({16'd0, safety_cfg_r.fault_threshold}, w_data_r,
-                                                    wr_byte_mask & 32'h0000_FFFF) [15:0];
-      end
-    end
-  end
+  // Self-test, scrub and fault-rate registers
+  chw_ctrl_safety u_safety_regs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wr_en         (wr_en),
+      .i_wr_word       (aw_word_r),
+      .i_wr_data       (w_data_r),
+      .i_wr_strb       (w_strb_r),
+      .o_safety_cfg    (safety_cfg),
+      .o_selftest_start(o_selftest_start),
+      .o_rate_restart  (o_rate_restart)
+  );
 
   // Job, completion and fault queues
   chw_ctrl_queue #(
       .LEVEL_W(LEVEL_W)
   ) u_queue (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_push            (wr_job_push),
-      .i_push_job        (job_new),
-      .o_push_refused    (push_refused),
-      .i_flush           (wr_ctrl && w_data_r[9] && wr_any_strb),
-      .i_cpl_pop         (wr_cpl_pop),
-      .i_fault_pop       (wr_fault_pop),
-      .o_job_valid       (o_job_valid),
-      .o_job             (o_job),
-      .i_job_ready       (i_job_ready),
-      .o_job_level       (job_level),
-      .o_job_queued      (o_job_queued),
-      .o_busy            (busy),
-      .i_cpl_valid       (i_cpl_valid),
-      .i_cpl             (i_cpl),
-      .o_cpl_head_valid  (cpl_fifo_valid),
-      .o_cpl_head        (cpl_head),
-      .o_cpl_level       (cpl_level),
-      .i_fault_valid     (i_fault_valid),
-      .i_fault           (i_fault),
-      .i_selftest_fail   (i_selftest_fail),
-      .i_selftest_fault  (i_selftest_fault),
-      .o_fault_in_valid  (fault_in_valid),
-      .o_fault_dropped   (fault_dropped),
-      .o_fault_head_valid(fault_fifo_valid),
-      .o_fault_head      (fault_head),
-      .o_fault_level     (fault_level)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_push             (wr_job_push),
+      .i_push_job         (job_new),
+      .o_push_refused     (push_refused),
+      .i_flush            (wr_ctrl && w_data_r[9] && wr_any_strb),
+      .i_cpl_pop          (wr_cpl_pop),
+      .i_fault_pop        (wr_fault_pop),
+      .o_job_valid        (o_job_valid),
+      .o_job              (o_job),
+      .i_job_ready        (i_job_ready),
+      .o_job_level        (job_level),
+      .o_job_queued       (o_job_queued),
+      .o_busy             (busy),
+      .i_cpl_valid        (i_cpl_valid),
+      .i_cpl              (i_cpl),
+      .o_cpl_head_valid   (cpl_fifo_valid),
+      .o_cpl_head         (cpl_head),
+      .o_cpl_level        (cpl_level),
+      .i_fault_valid      (i_fault_valid),
+      .i_fault            (i_fault),
+      .i_selftest_fail    (i_selftest_fail),
+      .i_selftest_fault   (i_selftest_fault),
+      .i_selftest_report  (i_selftest_report),
+      .o_fault_in_valid   (fault_in_valid),
+      .o_fault_dropped    (fault_dropped),
+      .o_fault_head_valid (fault_fifo_valid),
+      .o_fault_head       (fault_head),
+      .o_fault_head_report(fault_head_report),
+      .o_fault_level      (fault_level)
   );
 
   // Collect interrupt events
@@ -451,6 +441,8 @@ module chw_ctrl
     irq_events[IRQ_ECC_CORR]      = i_ecc_event.corrected;
     irq_events[IRQ_ECC_UNCORR]    = i_ecc_event.uncorrectable;
     irq_events[IRQ_QUEUE_REFUSED] = push_refused;
+    irq_events[IRQ_REPAIR_DONE]   = repair_done;
+    irq_events[IRQ_REPAIR_FAIL]   = repair_fail;
   end
 
   // Interrupt status, where an event wins over a clearing write
@@ -486,6 +478,10 @@ module chw_ctrl
       .i_selftest_fail     (i_selftest_fail),
       .i_push_refused      (push_refused),
       .i_fault_dropped     (fault_dropped),
+      .i_repair_commit     (cnt_repair),
+      .i_map_corrected     (cnt_map_corr),
+      .i_repair_corr       (repair_corr),
+      .i_repair_uncorr     (repair_uncorr),
       .i_clear             (cnt_clear),
       .o_count             (cnt),
       .o_ecc_uncorr        (ecc_uncorr),
@@ -498,6 +494,37 @@ module chw_ctrl
       .i_layer_end         (i_layer_end),
       .o_perf_job          (perf_job),
       .o_perf_layer        (perf_layer)
+  );
+
+  // Repair control, status and events
+  chw_ctrl_repair #(
+      .N(N)
+  ) u_repair (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr           (wr_repair_ctrl),
+      .i_wr_data      (w_data_r),
+      .i_wr_strb      (w_strb_r),
+      .o_wr_refused   (repair_refused),
+      .o_repair_cfg   (o_repair_cfg),
+      .i_repair_status(i_repair_status),
+      .i_repair_event (i_repair_event),
+      .i_map_corrected(i_map_corrected),
+      .i_map_error    (i_map_error),
+      .i_selftest_fail(i_selftest_fail),
+      .i_floor_write  (wr_mode_floor),
+      .i_floor_mode   (floor_mode_r),
+      .o_floor_restore(floor_restore),
+      .o_floor_saved  (floor_saved),
+      .o_repair_done  (repair_done),
+      .o_repair_fail  (repair_fail),
+      .o_cnt_repair   (cnt_repair),
+      .o_cnt_map_corr (cnt_map_corr),
+      .o_err_corr     (repair_corr),
+      .o_err_uncorr   (repair_uncorr),
+      .o_ctrl_word    (repair_ctrl_word),
+      .o_status_word  (repair_status_word),
+      .o_fail_map_word(repair_fail_map_word)
   );
 
   // Radiation alert synchronizer
@@ -521,6 +548,7 @@ module chw_ctrl
         rd_mux[8]     = ENABLE_TRIPLE;
         rd_mux[9]     = ENABLE_INT4;
         rd_mux[10]    = ENABLE_DEPTHWISE;
+        rd_mux[11]    = 1'b1;
         rd_mux[19:16] = 4'(HOLD_SLOTS);
         rd_mux[23:20] = 4'(QUEUE_DEPTH);
       end
@@ -569,6 +597,14 @@ module chw_ctrl
           rd_mux = {fault_head.layer_id, fault_head.seq};
         end
       end
+      REG_FAULT_PASS: begin
+        if (fault_fifo_valid) begin
+          rd_mux[7:0]            = fault_head_report.last_job;
+          rd_mux[8]              = fault_head_report.last_job_valid;
+          rd_mux[16+:MAP_PAIR_W] = fault_head_report.pair;
+          rd_mux[21]             = fault_head_report.pair_valid;
+        end
+      end
       REG_ECC_ADDR: begin
         rd_mux[31]   = ecc_uncorr;
         rd_mux[16:0] = ecc_addr;
@@ -576,15 +612,18 @@ module chw_ctrl
       REG_AXI_ATTR: rd_mux[14:0] = axi_attr_r;
       REG_PERF_JOB: rd_mux = perf_job;
       REG_PERF_LAYER: rd_mux = perf_layer;
-      REG_SELFTEST_CTRL: rd_mux[1] = safety_cfg_r.selftest_periodic;
-      REG_SELFTEST_INTERVAL: rd_mux = safety_cfg_r.selftest_interval;
+      REG_SELFTEST_CTRL: rd_mux[1] = safety_cfg.selftest_periodic;
+      REG_SELFTEST_INTERVAL: rd_mux = safety_cfg.selftest_interval;
       REG_SELFTEST_STATUS: rd_mux[15:0] = i_selftest_status;
       REG_SELFTEST_SIG: rd_mux = i_selftest_sig;
-      REG_SCRUB_INTERVAL: rd_mux = safety_cfg_r.scrub_interval;
-      REG_SCRUB_INTERVAL_ALERT: rd_mux = safety_cfg_r.scrub_interval_alert;
+      REG_SCRUB_INTERVAL: rd_mux = safety_cfg.scrub_interval;
+      REG_SCRUB_INTERVAL_ALERT: rd_mux = safety_cfg.scrub_interval_alert;
       REG_SCRUB_SWEEPS: rd_mux = i_scrub_sweeps;
-      REG_FAULT_WINDOW: rd_mux = safety_cfg_r.fault_window;
-      REG_FAULT_THRESHOLD: rd_mux[15:0] = safety_cfg_r.fault_threshold;
+      REG_FAULT_WINDOW: rd_mux = safety_cfg.fault_window;
+      REG_FAULT_THRESHOLD: rd_mux[15:0] = safety_cfg.fault_threshold;
+      REG_REPAIR_CTRL: rd_mux = repair_ctrl_word;
+      REG_REPAIR_STATUS: rd_mux = repair_status_word;
+      REG_REPAIR_FAIL_MAP: rd_mux = repair_fail_map_word;
       REG_JOB_PUSH, REG_CPL_POP, REG_FAULT_POP: rd_mux = '0;
       default: begin
         rd_mapped = 1'b0;
@@ -644,9 +683,7 @@ module chw_ctrl
   assign o_awcache           = axi_attr_r[7:4];
   assign o_arprot            = axi_attr_r[10:8];
   assign o_awprot            = axi_attr_r[14:12];
-  assign o_safety_cfg        = safety_cfg_r;
-  assign o_selftest_start    = selftest_start_r;
-  assign o_rate_restart      = rate_restart_r;
+  assign o_safety_cfg        = safety_cfg;
 
 `ifndef SYNTHESIS
   // AXI4-Lite response stability

@@ -282,6 +282,19 @@ module chw_top
   logic                                                                 drain_abort;
   logic             [                  31:0]                            scrub_interval;
 
+  // Spare-column repair
+  repair_cfg_t                                                          repair_cfg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                                 map_apply;
+  /* verilator lint_on UNUSEDSIGNAL */
+  repair_map_t                                                          map_new;
+  repair_map_t                                                          map_in_use;
+  repair_status_t                                                       repair_status;
+  repair_event_t                                                        repair_event;
+  pass_report_t                                                         selftest_report;
+  logic                                                                 map_corrected;
+  logic                                                                 map_error;
+
   // Scratchpad lanes
   logic                                                                 spad_init_done;
   ecc_event_t                                                           ecc_event;
@@ -382,6 +395,12 @@ module chw_top
       .i_scrub_sweeps      (scrub_sweeps),
       .i_selftest_fail     (selftest_fail),
       .i_selftest_fault    (selftest_fault),
+      .i_selftest_report   (selftest_report),
+      .o_repair_cfg        (repair_cfg),
+      .i_repair_status     (repair_status),
+      .i_repair_event      (repair_event),
+      .i_map_corrected     (map_corrected),
+      .i_map_error         (map_error),
       .o_arcache           (arcache),
       .o_awcache           (awcache),
       .o_arprot            (arprot),
@@ -469,7 +488,8 @@ module chw_top
       .i_escalate        (escalate),
       .i_escalate_ctx    (escalate_ctx),
       .i_escalate_mode   (escalate_mode),
-      .i_uncorrectable   (uncorrectable)
+      .i_uncorrectable   (uncorrectable),
+      .i_map_error       (map_error)
   );
 
   // Restarts go to the layer control, which restarts only the newest layer
@@ -795,6 +815,11 @@ module chw_top
       .o_tag          (tag)
   );
 
+  // Map outputs of the array, until it carries the map copies
+  assign map_in_use    = map_new;
+  assign map_error     = 1'b0;
+  assign map_corrected = 1'b0;
+
   // Safety unit
   chw_safety #(
       .N            (N),
@@ -843,7 +868,18 @@ module chw_top
       .i_fault          (fault),
       .i_escalate       (drain_escalate),
       .i_uncorrectable  (drain_uncorrectable),
-      .i_vote_corrected (drain_vote_corrected)
+      .i_vote_corrected (drain_vote_corrected),
+      .i_repair_cfg     (repair_cfg),
+      .o_repair_status  (repair_status),
+      .o_repair_event   (repair_event),
+      .o_selftest_report(selftest_report),
+      .i_cpl_valid      (cpl_valid),
+      .i_cpl_id         (cpl.id),
+      .o_map_apply      (map_apply),
+      .o_map_new        (map_new),
+      .i_map            (map_in_use),
+      .i_map_error      (map_error),
+      .i_map_corrected  (map_corrected)
   );
 
   // Give the array and the checker to the self-test while pass-active and grant agree
