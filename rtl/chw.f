@@ -45,6 +45,7 @@ rtl/compute/chw_feed_chain.sv
 rtl/compute/chw_feed_tag.sv
 rtl/compute/chw_feed.sv
 rtl/compute/chw_pe.sv
+rtl/compute/chw_array_map.sv
 rtl/compute/chw_array.sv
 rtl/compute/chw_drain_pkg.sv
 rtl/compute/chw_drain_fill.sv

@@ -46,6 +46,7 @@ module chw_fv_feed
   ) u_feed (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_map_corrected(1'b0),
       .i_cfg          (i_cfg),
       .i_start        (i_start),
       .i_start_ctx    (i_start_ctx),

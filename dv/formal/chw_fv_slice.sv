@@ -66,6 +66,7 @@ module chw_fv_slice
   ) u_feed (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_map_corrected(1'b0),
       .i_cfg          (i_cfg),
       .i_start        (i_start),
       .i_start_ctx    (i_start_ctx),
@@ -100,6 +101,12 @@ module chw_fv_slice
   ) u_array (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_map_apply(1'b0),
+      .i_map_grant(1'b0),
+      .i_map_new('0),
+      .o_map(),
+      .o_map_corrected(),
+      .o_map_error(),
       .i_st_active(1'b0),
       .i_st_grant (1'b0),
       .i_clear    (1'b0),
@@ -114,6 +121,7 @@ module chw_fv_slice
   ) u_drain (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_map_corrected(1'b0),
       .i_abort         (i_abort),
       .i_clear         (1'b0),
       .i_layer_id      (i_layer_id),

@@ -18,6 +18,7 @@ rtl/compute/chw_feed_chain.sv
 rtl/compute/chw_feed_tag.sv
 rtl/compute/chw_feed.sv
 rtl/compute/chw_pe.sv
+rtl/compute/chw_array_map.sv
 rtl/compute/chw_array.sv
 rtl/compute/chw_drain_vote.sv
 rtl/compute/chw_drain_judge.sv

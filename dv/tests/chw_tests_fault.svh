@@ -59,7 +59,7 @@
       if (!$value$plusargs("perf_flips=%d", flips_of[0])) flips_of[0] = 200;
       if (!$value$plusargs("redundant_flips=%d", flips_of[1])) flips_of[1] = 50;
       flips_of[2] = flips_of[1];
-      chw_log::check(chw_tb_pe_pkg::probes_found == chw_pkg::ARRAY_DIM * chw_pkg::ARRAY_DIM,
+      chw_log::check(chw_tb_pe_pkg::probes_found == chw_pkg::ARRAY_DIM * (chw_pkg::ARRAY_DIM + 2 * chw_pkg::SPARE_PAIRS),
                      $sformatf("fault_campaign: %0d PE probes bound", chw_tb_pe_pkg::probes_found));
 
       // Hold the fault-rate level at PERF. Its default thresholds would raise DUAL layers to

@@ -1723,11 +1723,11 @@ package chw_tests_pkg;
       up(alive);
       if (!alive) return;
       if (!$value$plusargs("injections=%d", per_class)) per_class = 6;
-      chw_log::check(chw_tb_pe_pkg::probes_found == chw_pkg::ARRAY_DIM * chw_pkg::ARRAY_DIM,
+      chw_log::check(chw_tb_pe_pkg::probes_found == chw_pkg::ARRAY_DIM * (chw_pkg::ARRAY_DIM + 2 * chw_pkg::SPARE_PAIRS),
                      $sformatf(
                      "fault_inject: %0d PE probes bound, expected %0d",
                      chw_tb_pe_pkg::probes_found,
-                     chw_pkg::ARRAY_DIM * chw_pkg::ARRAY_DIM
+                     chw_pkg::ARRAY_DIM * (chw_pkg::ARRAY_DIM + 2 * chw_pkg::SPARE_PAIRS)
                      ));
 
       // Hold the fault-rate level at PERF, so that DUAL flips stay compared, not voted

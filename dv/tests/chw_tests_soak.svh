@@ -587,7 +587,7 @@ class test_soak extends test_overlap_random;
 
     // Poll for completion records every 200 cycles, or wait for o_irq with +soak_irq
     if (!$test$plusargs("soak_irq")) env.irq_enabled = 0;
-    chw_log::check(chw_tb_pe_pkg::probes_found == chw_pkg::ARRAY_DIM * chw_pkg::ARRAY_DIM,
+    chw_log::check(chw_tb_pe_pkg::probes_found == chw_pkg::ARRAY_DIM * (chw_pkg::ARRAY_DIM + 2 * chw_pkg::SPARE_PAIRS),
                    $sformatf("soak: %0d PE probes bound", chw_tb_pe_pkg::probes_found));
     chw_log::check(chw_tb_dw_pkg::lanes_found == chw_tb_dw_pkg::LANES, $sformatf(
                    "soak: %0d depthwise lane probes bound", chw_tb_dw_pkg::lanes_found));

@@ -1,4 +1,4 @@
-// PE array
+// PE array with spare pair
 
 module chw_array
   import chw_pkg::*;
@@ -15,24 +15,71 @@ module chw_array
     input logic i_clear,
     input logic i_test,
 
+    // Repair map, loaded only while apply and grant agree
+    input  logic        i_map_apply,
+    input  logic        i_map_grant,
+    input  repair_map_t i_map_new,
+    output repair_map_t o_map,
+    output logic        o_map_corrected,
+    output logic        o_map_error,
+
     input  act_lane_t   [N-1:0][CHAIN_PAR-1:0]      i_act,
     input  logic        [N-1:0][CHAIN_PAR-1:0][7:0] i_wgt,
     output drain_lane_t [N-1:0][CHAIN_PAR-1:0]      o_drain
 );
 
-  // Chain taps at the output of every PE, indexed [row][column]
-  act_lane_t   [N-1:0][        N-1:0]      act_tap;
-  logic        [N-1:0][        N-1:0][7:0] wgt_tap;
-  drain_lane_t [N-1:0][        N-1:0]      drain_tap;
+  localparam int PAIRS = N / CHAIN_PAR;
+  localparam int PHYS_PAIRS = PAIRS + SPARE_PAIRS;
+  localparam int COLS = PHYS_PAIRS * CHAIN_PAR;
 
-  // Test controls of each column and row parity
-  logic        [N-1:0][CHAIN_PAR-1:0]      test_r;
-  logic        [N-1:0][CHAIN_PAR-1:0]      clear_r;
+  // Chain taps at the output of every PE, indexed [row][physical column]
+  act_lane_t   [        N-1:0][     COLS-1:0]                 act_tap;
+  logic        [        N-1:0][     COLS-1:0][           7:0] wgt_tap;
+  drain_lane_t [        N-1:0][     COLS-1:0]                 drain_tap;
+
+  // Weight lanes after the lane multiplexers, indexed [physical column][row parity]
+  logic        [     COLS-1:0][CHAIN_PAR-1:0][           7:0] wgt_lane;
+
+  // Test controls of each physical column and row parity
+  logic        [     COLS-1:0][CHAIN_PAR-1:0]                 test_r;
+  logic        [     COLS-1:0][CHAIN_PAR-1:0]                 clear_r;
+
+  // Map copy of each PE class and its decoded pair steering, indexed [row parity][column parity]
+  repair_map_t [CHAIN_PAR-1:0][CHAIN_PAR-1:0]                 class_map;
+  logic        [CHAIN_PAR-1:0][CHAIN_PAR-1:0][PHYS_PAIRS-1:0] pair_skipped;
+  logic        [CHAIN_PAR-1:0][CHAIN_PAR-1:0][PHYS_PAIRS-1:0] pair_below;
+
+  // Hold the four map copies
+  chw_array_map u_map (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_map_apply    (i_map_apply),
+      .i_map_grant    (i_map_grant),
+      .i_map_new      (i_map_new),
+      .o_class_map    (class_map),
+      .o_map          (o_map),
+      .o_map_corrected(o_map_corrected),
+      .o_map_error    (o_map_error)
+  );
+
+  // Decode each copy into the skipped pair and the pairs below it
+  // Without a skip the spare pair is the one left out. A pair above the spare skips nothing,
+  // and the spare then gets zero weights and is never read.
+  for (genvar r = 0; r < CHAIN_PAR; r++) begin : g_class_row
+    for (genvar c = 0; c < CHAIN_PAR; c++) begin : g_class_col
+      for (genvar q = 0; q < PHYS_PAIRS; q++) begin : g_pair
+        assign pair_skipped[r][c][q] = class_map[r][c].skip ? (class_map[r][c].pair == MAP_PAIR_W'(q))
+                                                            : (q == PAIRS);
+        assign pair_below[r][c][q] = class_map[r][c].skip ? (class_map[r][c].pair > MAP_PAIR_W'(q))
+                                                          : (q < PAIRS);
+      end
+    end
+  end
 
   // Register the agreement of pass-active and grant beside the PEs it drives
   // Each pair of registers serves the PEs of one column and row parity. The copies of an output
   // differ in column or in row parity in every mode, so an upset here reaches one copy only.
-  for (genvar j = 0; j < N; j++) begin : g_ctl_col
+  for (genvar j = 0; j < COLS; j++) begin : g_ctl_col
     for (genvar q = 0; q < CHAIN_PAR; q++) begin : g_par
       chw_keep_reg #(
           .WIDTH(2)
@@ -46,22 +93,69 @@ module chw_array
     end
   end
 
+  // Steer the weight lanes into the physical columns
+  // Column j takes logical lane j below the skipped pair and lane j - 2 above it, so every
+  // column keeps the skew of its logical lane. The skipped pair takes zero.
+  for (genvar j = 0; j < COLS; j++) begin : g_wgt_lane
+    for (genvar m = 0; m < CHAIN_PAR; m++) begin : g_par
+      logic [7:0] lane_same;
+      logic [7:0] lane_shift;
+
+      if (j < N) begin : g_same
+        assign lane_same = i_wgt[j][m];
+      end else begin : g_same_none
+        assign lane_same = '0;
+      end
+
+      if (j >= CHAIN_PAR) begin : g_shift
+        assign lane_shift = i_wgt[j-CHAIN_PAR][m];
+      end else begin : g_shift_none
+        assign lane_shift = '0;
+      end
+
+      always_comb begin
+        if (pair_below[m][j%CHAIN_PAR][j/CHAIN_PAR]) begin
+          wgt_lane[j][m] = lane_same;
+        end else if (pair_skipped[m][j%CHAIN_PAR][j/CHAIN_PAR]) begin
+          wgt_lane[j][m] = '0;
+        end else begin
+          wgt_lane[j][m] = lane_shift;
+        end
+      end
+    end
+  end
+
   for (genvar i = 0; i < N; i++) begin : g_row
-    for (genvar j = 0; j < N; j++) begin : g_col
+    for (genvar j = 0; j < COLS; j++) begin : g_col
+      act_lane_t act_from;
       act_lane_t act_in;
       logic [7:0] wgt_in;
       drain_lane_t drain_in;
 
-      // Enter activation chain (i, j mod 2) at column j mod 2
+      // Enter activation chain (i, j mod 2) at pair 0, or bypass the pair before a skipped one
+      // The bypass takes the chain from two pairs back, or from the head at pair 1, so pairs
+      // beyond the skipped one see each operand with the timing of their logical column.
       if (j < CHAIN_PAR) begin : g_act_head
-        assign act_in = i_act[i][j];
+        assign act_from = i_act[i][j];
+      end else if (j < 2 * CHAIN_PAR) begin : g_act_first
+        assign act_from = pair_skipped[i%CHAIN_PAR][j%CHAIN_PAR][j/CHAIN_PAR-1]
+                        ? i_act[i][j%CHAIN_PAR] : act_tap[i][j-CHAIN_PAR];
       end else begin : g_act_hop
-        assign act_in = act_tap[i][j-CHAIN_PAR];
+        assign act_from = pair_skipped[i%CHAIN_PAR][j%CHAIN_PAR][j/CHAIN_PAR-1]
+                        ? act_tap[i][j-2*CHAIN_PAR] : act_tap[i][j-CHAIN_PAR];
+      end
+
+      // Send bubbles into the skipped pair
+      always_comb begin
+        act_in = act_from;
+        if (pair_skipped[i%CHAIN_PAR][j%CHAIN_PAR][j/CHAIN_PAR]) begin
+          act_in.ctrl = '0;
+        end
       end
 
       // Enter weight chain (j, i mod 2) at row i mod 2
       if (i < CHAIN_PAR) begin : g_wgt_head
-        assign wgt_in = i_wgt[j][i];
+        assign wgt_in = wgt_lane[j][i];
       end else begin : g_wgt_hop
         assign wgt_in = wgt_tap[i-CHAIN_PAR][j];
       end
@@ -91,11 +185,59 @@ module chw_array
     end
   end
 
-  // Drain lanes leave at the PEs of rows 0 and 1
-  for (genvar j = 0; j < N; j++) begin : g_drain_out
-    for (genvar p = 0; p < CHAIN_PAR; p++) begin : g_par
-      assign o_drain[j][p] = drain_tap[p][j];
+  // Take logical drain lane c from physical column c, or c + 2 at and above the skipped pair
+  // Drain chains run within one column, so the lane keeps the timing of its logical column.
+  for (genvar c = 0; c < N; c++) begin : g_drain_out
+    for (genvar m = 0; m < CHAIN_PAR; m++) begin : g_par
+      assign o_drain[c][m] = pair_below[m][c%CHAIN_PAR][c/CHAIN_PAR] ? drain_tap[m][c]
+                                                                     : drain_tap[m][c+CHAIN_PAR];
     end
   end
+
+`ifndef SYNTHESIS
+  // Track the tiles open at each PE, between its first and its last operand
+  logic [N-1:0][COLS-1:0] tile_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tile_open_r <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        for (int j = 0; j < COLS; j++) begin
+          if (act_tap[i][j].ctrl.valid) begin
+            tile_open_r[i][j] <= !act_tap[i][j].ctrl.last;
+          end
+        end
+      end
+    end
+  end
+
+  // Find any valid operand, open tile or result in the array
+  logic array_live;
+
+  always_comb begin
+    array_live = |tile_open_r;
+    for (int i = 0; i < N; i++) begin
+      for (int p = 0; p < CHAIN_PAR; p++) begin
+        array_live |= i_act[i][p].ctrl.valid;
+      end
+      for (int j = 0; j < COLS; j++) begin
+        array_live |= act_tap[i][j].ctrl.valid || drain_tap[i][j].valid;
+      end
+    end
+  end
+
+  // Change the map in use only with the array empty, so that no tile computes under two maps
+  // The product stage of a PE holds what its operand register held one cycle before.
+  a_map_change_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_map
+  ) |-> !array_live && !$past(
+      array_live
+  ) && !$past(
+      array_live, 2
+  ))
+  else $error("repair map changed with a tile in the array");
+`endif
 
 endmodule

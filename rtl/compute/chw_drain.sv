@@ -22,6 +22,9 @@ module chw_drain
     input logic      i_tag_valid,
     input tile_tag_t i_tag,
 
+    // Map copy disagreement in the array, which fails every tile not yet judged
+    input logic i_map_corrected,
+
     // Checked pixels to post-processing
     output logic                        o_pix_valid,
     output pix_hdr_t                    o_pix,
@@ -67,6 +70,7 @@ module chw_drain
   logic         [  HOLD_SLOTS-1:0]                           discard_r;
   logic         [  HOLD_SLOTS-1:0]                           read_done_r;
   logic         [  HOLD_SLOTS-1:0]                           sent_r;
+  logic         [  HOLD_SLOTS-1:0]                           map_hit_r;
   logic         [  HOLD_SLOTS-1:0]                           occupied;
 
   // Ring pointers in tile order
@@ -276,7 +280,8 @@ module chw_drain
   assign head_mode = tag_r[decide_ptr_r].mode;
   assign head_seq = tag_r[decide_ptr_r].seq;
   assign head_pixels = tag_r[decide_ptr_r].pixels;
-  assign head_parity = tag_r[decide_ptr_r].parity_error;
+  assign head_parity = tag_r[decide_ptr_r].parity_error || map_hit_r[decide_ptr_r]
+                    || i_map_corrected;
   assign head_ready = has_tag_r[decide_ptr_r] && (state_r[decide_ptr_r] == SLOT_OPEN);
   assign head_older     = rewound_r && head_epoch != epoch_r
                        && (head_epoch - epoch_r) >= EPOCH_W'(1 << (EPOCH_W - 1));
@@ -464,6 +469,7 @@ module chw_drain
       discard_r   <= '0;
       read_done_r <= '0;
       sent_r      <= '0;
+      map_hit_r   <= '0;
       for (int s = 0; s < HOLD_SLOTS; s++) begin
         state_r[s] <= SLOT_OPEN;
       end
@@ -491,6 +497,21 @@ module chw_drain
         sent_r[sent_slot] <= 1'b1;
       end
 
+      // Fail every tile not yet judged, and the tile whose tag or results arrive now
+      if (i_map_corrected) begin
+        for (int s = 0; s < HOLD_SLOTS; s++) begin
+          if (occupied[s] && state_r[s] == SLOT_OPEN) begin
+            map_hit_r[s] <= 1'b1;
+          end
+        end
+        if (i_tag_valid) begin
+          map_hit_r[tag_ptr_r] <= 1'b1;
+        end
+        if (start) begin
+          map_hit_r[fill_ptr_r] <= 1'b1;
+        end
+      end
+
       // Mark everything held or arriving during an abort for discard
       if (aborting) begin
         for (int s = 0; s < HOLD_SLOTS; s++) begin
@@ -516,6 +537,7 @@ module chw_drain
         discard_r[release_ptr_r]   <= 1'b0;
         read_done_r[release_ptr_r] <= 1'b0;
         sent_r[release_ptr_r]      <= 1'b0;
+        map_hit_r[release_ptr_r]   <= 1'b0;
         state_r[release_ptr_r]     <= SLOT_OPEN;
       end
     end

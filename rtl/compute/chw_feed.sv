@@ -40,6 +40,9 @@ module chw_feed
     input  logic      [SPAD_WGT_LANES-1:0] i_wgt_rsp_valid,
     input  spad_rsp_t [SPAD_WGT_LANES-1:0] i_wgt_rsp,
 
+    // Map copy disagreement in the array, which marks the tiles in the chain lanes
+    input logic i_map_corrected,
+
     // Skewed chain lanes into the array
     output act_lane_t [N-1:0][CHAIN_PAR-1:0]      o_act,
     output logic      [N-1:0][CHAIN_PAR-1:0][7:0] o_wgt,
@@ -596,6 +599,7 @@ module chw_feed
       .i_push_tag        (cur_r.tag),
       .i_act_parity_error(act_parity_error),
       .i_wgt_parity_error(wgt_parity_error),
+      .i_map_corrected   (i_map_corrected),
       .o_tag_valid       (o_tag_valid),
       .o_tag             (o_tag),
       .o_idle            (tag_idle)

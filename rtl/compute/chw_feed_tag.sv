@@ -21,6 +21,9 @@ module chw_feed_tag
     input logic [N-1:0][CHAIN_PAR-1:0] i_act_parity_error,
     input logic [N-1:0][CHAIN_PAR-1:0] i_wgt_parity_error,
 
+    // Map copy disagreement, one cycle after the cycle it steered
+    input logic i_map_corrected,
+
     output logic      o_tag_valid,
     output tile_tag_t o_tag,
     output logic      o_idle
@@ -32,6 +35,7 @@ module chw_feed_tag
 
   logic      [             SKEW_MAX:0] skew_error;
   logic      [             SKEW_MAX:0] align_r;
+  logic                                align_out;
   logic      [           SKEW_MAX+1:0] marker_r;
   logic                                tile_error_r;
   logic                                room;
@@ -44,12 +48,17 @@ module chw_feed_tag
   logic      [            COUNT_W-1:0] busy_count_r;
 
   // Gather lane parity errors by skew depth
+  // A map copy disagreement counts as an error on every lane, and also on the operands that
+  // left the lanes in the cycle before, because the pulse comes one cycle after the cycle that
+  // the wrong copy steered.
   always_comb begin
-    skew_error = '0;
+    skew_error = {(SKEW_MAX + 1) {i_map_corrected}};
     for (int i = 0; i < N; i++) begin
       skew_error[i/2] = skew_error[i/2] || (|i_act_parity_error[i]) || (|i_wgt_parity_error[i]);
     end
   end
+
+  assign align_out = align_r[SKEW_MAX] || i_map_corrected;
 
   // Undo the skew so that each error lines up with its operand
   always_ff @(posedge i_clk) begin
@@ -66,7 +75,7 @@ module chw_feed_tag
       if (marker_r[SKEW_MAX+1]) begin
         tile_error_r <= 1'b0;
       end else begin
-        tile_error_r <= tile_error_r || align_r[SKEW_MAX];
+        tile_error_r <= tile_error_r || align_out;
       end
     end
   end
@@ -102,7 +111,7 @@ module chw_feed_tag
   always_ff @(posedge i_clk) begin
     if (pop) begin
       tag_r              <= head;
-      tag_r.parity_error <= head.parity_error || tile_error_r || align_r[SKEW_MAX];
+      tag_r.parity_error <= head.parity_error || tile_error_r || align_out;
     end
   end
 

@@ -282,6 +282,16 @@ module chw_top
   logic                                                                 drain_abort;
   logic             [                  31:0]                            scrub_interval;
 
+  // Repair map
+  logic                                                                 map_apply;
+  repair_map_t                                                          map_new;
+  repair_map_t                                                          array_map;
+  logic                                                                 map_corrected;
+  // The command processor and the safety unit read the map error once they take it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                                 map_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Scratchpad lanes
   logic                                                                 spad_init_done;
   ecc_event_t                                                           ecc_event;
@@ -789,6 +799,7 @@ module chw_top
       .i_wgt_req_ready(wgt_req_ready),
       .i_wgt_rsp_valid(wgt_rsp_valid),
       .i_wgt_rsp      (wgt_rsp),
+      .i_map_corrected(map_corrected),
       .o_act          (feed_act_lanes),
       .o_wgt          (feed_wgt_lanes),
       .o_tag_valid    (tag_valid),
@@ -846,6 +857,12 @@ module chw_top
       .i_vote_corrected (drain_vote_corrected)
   );
 
+  // Repair map load path, until the safety unit drives it
+  // These constants stand for the safety unit's apply register and pending map, and the map
+  // status outputs of the array have no reader yet. The array keeps "no skip" from reset.
+  assign map_apply = 1'b0;
+  assign map_new   = '0;
+
   // Give the array and the checker to the self-test while pass-active and grant agree
   chw_safety_steer #(
       .N(N)
@@ -873,15 +890,21 @@ module chw_top
       .N          (N),
       .ENABLE_INT4(ENABLE_INT4)
   ) u_array (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_st_active(st_pass_active),
-      .i_st_grant (st_grant),
-      .i_clear    (st_clear),
-      .i_test     (st_test),
-      .i_act      (act_lanes),
-      .i_wgt      (wgt_lanes),
-      .o_drain    (drain_lanes)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_st_active    (st_pass_active),
+      .i_st_grant     (st_grant),
+      .i_clear        (st_clear),
+      .i_test         (st_test),
+      .i_map_apply    (map_apply),
+      .i_map_grant    (st_grant),
+      .i_map_new      (map_new),
+      .o_map          (array_map),
+      .o_map_corrected(map_corrected),
+      .o_map_error    (map_error),
+      .i_act          (act_lanes),
+      .i_wgt          (wgt_lanes),
+      .o_drain        (drain_lanes)
   );
 
   // Drain checker
@@ -899,6 +922,7 @@ module chw_top
       .i_drain         (check_drain),
       .i_tag_valid     (check_tag_valid),
       .i_tag           (check_tag),
+      .i_map_corrected (map_corrected),
       .o_pix_valid     (drain_pix_valid),
       .o_pix           (pix),
       .o_pix_acc       (pix_acc),
@@ -1026,6 +1050,17 @@ module chw_top
       end
     end
   end
+
+  // Change the map only with no job and the compute units idle
+  a_map_change_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      array_map
+  ) |-> $past(
+      compute_idle, 2
+  ) && !$past(
+      job_active, 2
+  ))
+  else $error("repair map changed with a tile in flight");
 
   a_no_job_tile_in_selftest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

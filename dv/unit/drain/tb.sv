@@ -105,6 +105,7 @@ module tb;
   ) dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_map_corrected(1'b0),
       .i_abort         (abort),
       .i_clear         (clear),
       .i_layer_id      (layer_id),

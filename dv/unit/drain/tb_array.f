@@ -16,5 +16,6 @@ rtl/compute/chw_drain_out.sv
 rtl/compute/chw_drain.sv
 rtl/common/chw_keep_reg.sv
 rtl/compute/chw_pe.sv
+rtl/compute/chw_array_map.sv
 rtl/compute/chw_array.sv
 dv/unit/drain/tb_array.sv

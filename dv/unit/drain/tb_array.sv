@@ -58,6 +58,12 @@ module tb;
   ) u_array (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
+      .i_map_apply(1'b0),
+      .i_map_grant(1'b0),
+      .i_map_new('0),
+      .o_map(),
+      .o_map_corrected(),
+      .o_map_error(),
       .i_st_active(1'b0),
       .i_st_grant (1'b0),
       .i_clear    (1'b0),
@@ -76,6 +82,7 @@ module tb;
   ) u_drain (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_map_corrected(1'b0),
       .i_abort         (1'b0),
       .i_clear         (1'b0),
       .i_layer_id      ({2{16'h00a5}}),

@@ -72,6 +72,7 @@ module tb;
   ) dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_map_corrected(1'b0),
       .i_cfg          (cfg),
       .i_start        (start),
       .i_start_ctx    (start_ctx),

@@ -14,6 +14,7 @@ rtl/compute/chw_drain_vote.sv
 rtl/compute/chw_drain_out.sv
 rtl/compute/chw_drain.sv
 rtl/compute/chw_pe.sv
+rtl/compute/chw_array_map.sv
 rtl/compute/chw_array.sv
 rtl/safety/chw_safety_gen.sv
 rtl/safety/chw_safety_misr.sv

@@ -194,6 +194,12 @@ module tb;
   ) u_array (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
+      .i_map_apply(1'b0),
+      .i_map_grant(1'b0),
+      .i_map_new('0),
+      .o_map(),
+      .o_map_corrected(),
+      .o_map_error(),
       .i_st_active(st_active),
       .i_st_grant (st_grant),
       .i_clear    (st_clear),
@@ -219,6 +225,7 @@ module tb;
   ) u_drain (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_map_corrected(1'b0),
       .i_abort         (st_abort && st_owned),
       .i_clear         (check_clear),
       .i_layer_id      ({2{16'h1234}}),
