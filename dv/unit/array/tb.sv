@@ -43,6 +43,12 @@ module tb;
   act_lane_t   [N-1:0][P-1:0]      act;
   logic        [N-1:0][P-1:0][7:0] wgt;
   drain_lane_t [N-1:0][P-1:0]      drain;
+  logic                            map_apply;
+  logic                            map_grant;
+  repair_map_t                     map_new;
+  repair_map_t                     map_used;
+  logic                            map_corrected;
+  logic                            map_error;
 
   chw_array #(
       .N          (N),
@@ -54,6 +60,12 @@ module tb;
       .i_st_grant (st_grant),
       .i_clear    (clear),
       .i_test     (test),
+      .i_map_apply    (map_apply),
+      .i_map_grant    (map_grant),
+      .i_map_new      (map_new),
+      .o_map          (map_used),
+      .o_map_corrected(map_corrected),
+      .o_map_error    (map_error),
       .i_act      (act),
       .i_wgt      (wgt),
       .o_drain    (drain)
@@ -404,6 +416,126 @@ module tb;
     end
   endtask
 
+  // Count the corrected pulses of the map copies
+  int map_corrected_count;
+
+  always @(posedge clk) begin
+    if (rst_n && map_corrected) begin
+      map_corrected_count++;
+    end
+  end
+
+  // Plant a stuck fault in one PE, chosen by physical row and column
+  int stuck_row;
+  int stuck_col;
+  int stuck_kind;
+
+  for (genvar i = 0; i < N; i++) begin : g_stuck_row
+    for (genvar j = 0; j < N + P; j++) begin : g_stuck_col
+      always @(stuck_row, stuck_col, stuck_kind) begin
+        release dut.g_row[i].g_col[j].u_pe.u_ctrl_hop.q_r;
+        release dut.g_row[i].g_col[j].u_pe.u_act_hop.q_r;
+        release dut.g_row[i].g_col[j].u_pe.u_wgt_hop.q_r;
+        release dut.g_row[i].g_col[j].u_pe.acc_r;
+        release dut.g_row[i].g_col[j].u_pe.drain_data_r;
+        if (stuck_row == i && stuck_col == j) begin
+          case (stuck_kind)
+            0: force dut.g_row[i].g_col[j].u_pe.u_ctrl_hop.q_r = '1;
+            1: force dut.g_row[i].g_col[j].u_pe.u_act_hop.q_r = 8'h5a;
+            2: force dut.g_row[i].g_col[j].u_pe.u_wgt_hop.q_r = 8'h81;
+            3: force dut.g_row[i].g_col[j].u_pe.acc_r = 32'hdead_beef;
+            default: force dut.g_row[i].g_col[j].u_pe.drain_data_r = 32'h0bad_cafe;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Write one map copy or one load register for a cycle, as an upset would
+  // The value goes through a static variable, which a force may read.
+  repair_map_t upset_value;
+
+  task automatic upset_copy(input int x, input repair_map_t value);
+    @(negedge clk);
+    upset_value = value;
+    case (x)
+      0: begin
+        force dut.u_map.g_class[0].u_map_copy.q_r = upset_value;
+        release dut.u_map.g_class[0].u_map_copy.q_r;
+      end
+      1: begin
+        force dut.u_map.g_class[1].u_map_copy.q_r = upset_value;
+        release dut.u_map.g_class[1].u_map_copy.q_r;
+      end
+      2: begin
+        force dut.u_map.g_class[2].u_map_copy.q_r = upset_value;
+        release dut.u_map.g_class[2].u_map_copy.q_r;
+      end
+      default: begin
+        force dut.u_map.g_class[3].u_map_copy.q_r = upset_value;
+        release dut.u_map.g_class[3].u_map_copy.q_r;
+      end
+    endcase
+  endtask
+
+  // Write two copies in the same cycle
+  task automatic upset_pair(input int x, input int y, input repair_map_t value);
+    fork
+      upset_copy(x, value);
+      upset_copy(y, value);
+    join
+  endtask
+
+  task automatic upset_load(input int x, input repair_map_t value);
+    @(negedge clk);
+    upset_value = value;
+    case (x)
+      0: begin
+        force dut.u_map.g_class[0].u_map_load.q_r = {1'b1, upset_value};
+        release dut.u_map.g_class[0].u_map_load.q_r;
+      end
+      1: begin
+        force dut.u_map.g_class[1].u_map_load.q_r = {1'b1, upset_value};
+        release dut.u_map.g_class[1].u_map_load.q_r;
+      end
+      2: begin
+        force dut.u_map.g_class[2].u_map_load.q_r = {1'b1, upset_value};
+        release dut.u_map.g_class[2].u_map_load.q_r;
+      end
+      default: begin
+        force dut.u_map.g_class[3].u_map_load.q_r = {1'b1, upset_value};
+        release dut.u_map.g_class[3].u_map_load.q_r;
+      end
+    endcase
+  endtask
+
+  // Check that every copy holds one map
+  function automatic bit copies_hold(input repair_map_t value);
+    bit ok;
+    ok = 1'b1;
+    for (int r = 0; r < P; r++) begin
+      for (int c = 0; c < P; c++) begin
+        ok &= (dut.class_map[r][c] == value);
+      end
+    end
+    return ok;
+  endfunction
+
+  // Load a map through apply and grant with the array empty
+  task automatic load_map(input repair_map_t value);
+    @(negedge clk);
+    map_new   = value;
+    map_apply = 1'b1;
+    map_grant = 1'b1;
+    @(negedge clk);
+    map_apply = 1'b0;
+    map_grant = 1'b0;
+    map_new   = '0;
+    repeat (3) @(negedge clk);
+    check(map_used == value && !map_error && copies_hold(value), $sformatf(
+          "map skip %0d pair %0d loaded", value.skip, value.pair));
+  endtask
+
   // Watchdog
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -418,6 +550,10 @@ module tb;
     int unsigned first_tile;
     passed     = 0;
     failed     = 0;
+    stuck_row  = -1;
+    stuck_col  = -1;
+    stuck_kind = 0;
+    map_corrected_count = 0;
     tile_count = 0;
     cycle      = 0;
     next_slot  = 0;
@@ -429,6 +565,9 @@ module tb;
     test       = 1'b0;
     st_active  = 1'b0;
     st_grant   = 1'b0;
+    map_apply  = 1'b0;
+    map_grant  = 1'b0;
+    map_new    = '0;
     flush_expectations();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -582,6 +721,100 @@ module tb;
       check_copies(t);
     end
     $display("clear in mid-traffic: %0d passed, %0d failed", passed, failed);
+
+    // Every map gives the logical results of no map, with a stuck PE in the pair left out
+    st_active = 1'b0;
+    st_grant  = 1'b0;
+    repeat (2 * N) @(posedge clk);
+    for (int s = -1; s <= N / 2; s++) begin
+      repair_map_t value;
+      int          left_out;
+      value.skip = (s >= 0);
+      value.pair = (s >= 0) ? MAP_PAIR_W'(s) : '0;
+      load_map(value);
+      left_out   = (s >= 0) ? s : N / 2;
+      // A run with +stuck_used plants the fault next to the pair left out, where it must show
+      if ($test$plusargs("stuck_used")) begin
+        left_out = (left_out == 0) ? 1 : left_out - 1;
+      end
+      stuck_kind = $urandom_range(0, 4);
+      stuck_col  = P * left_out + $urandom_range(0, P - 1);
+      stuck_row  = $urandom_range(0, N - 1);
+      first_tile = tile_count;
+      start_run();
+      for (int t = 0; t < 3; t++) begin
+        add_tile(make_tile(modes[t], 1'($urandom), $urandom_range(1, 40), $urandom_range(0, 6),
+                           ($urandom_range(0, 3) == 0)));
+      end
+      wait_drained();
+      for (int unsigned t = first_tile; t < tile_count; t++) begin
+        check_copies(t);
+      end
+      $display("map skip %0d pair %0d, stuck kind %0d at PE (%0d,%0d): %0d passed, %0d failed",
+               value.skip, value.pair, stuck_kind, stuck_row, stuck_col, passed, failed);
+      stuck_row = -1;
+      stuck_col = -1;
+      repeat (2 * N) @(posedge clk);
+      check(map_corrected_count == 0, "no corrected map copy while the map is in use");
+    end
+
+    // One upset copy or load register is corrected once and leaves the map in use
+    begin
+      repair_map_t value;
+      repair_map_t other;
+      value.skip = 1'b1;
+      value.pair = MAP_PAIR_W'($urandom_range(0, N / 2 - 1));
+      load_map(value);
+      for (int x = 0; x < P * P; x++) begin
+        for (int path = 0; path < 2; path++) begin
+          other = value ^ repair_map_t'($urandom_range(1, (1 << $bits(repair_map_t)) - 1));
+          map_corrected_count = 0;
+          if (path == 0) begin
+            upset_copy(x, other);
+          end else begin
+            upset_load(x, other);
+          end
+          repeat (4) @(negedge clk);
+          check(map_corrected_count == 1 && map_used == value && !map_error && copies_hold(value),
+                $sformatf("upset of %s %0d corrected once (%0d pulses)",
+                          path ? "load register" : "copy", x, map_corrected_count));
+        end
+      end
+      $display("map copy and load register upsets: %0d passed, %0d failed", passed, failed);
+
+      // Two copies upset alike leave no majority until the next load
+      other = value ^ repair_map_t'($urandom_range(1, (1 << $bits(repair_map_t)) - 1));
+      upset_pair(0, 3, other);
+      repeat (10) @(negedge clk);
+      check(map_error, "two upset copies reported as a map error");
+      load_map(value);
+      check(!map_error, "a load ends the map error");
+      $display("two copies upset: %0d passed, %0d failed", passed, failed);
+
+      // Load nothing while apply and grant disagree
+      other = value ^ repair_map_t'($urandom_range(1, (1 << $bits(repair_map_t)) - 1));
+      map_corrected_count = 0;
+      for (int side = 0; side < 2; side++) begin
+        @(negedge clk);
+        map_new   = other;
+        map_apply = (side == 0);
+        map_grant = (side == 1);
+        repeat (6) @(negedge clk);
+        check(map_used == value && copies_hold(value) && map_corrected_count == 0, $sformatf(
+              "no load with only %s set", side ? "grant" : "apply"));
+      end
+      map_apply = 1'b0;
+      map_grant = 1'b0;
+      $display("load under agreement only: %0d passed, %0d failed", passed, failed);
+
+      // Clear the map on reset
+      rst_n <= 1'b0;
+      repeat (2) @(posedge clk);
+      rst_n <= 1'b1;
+      repeat (3) @(negedge clk);
+      check(map_used == '0 && copies_hold('0) && !map_error, "reset clears the map");
+      $display("map reset: %0d passed, %0d failed", passed, failed);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
