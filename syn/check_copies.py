@@ -11,10 +11,18 @@ PE_HOP_BITS = 20
 # Lane control copies of the depthwise stream, one per lane quarter and parity
 CTL_COPIES = 8
 
+# Columns of the spare pair at the right edge of the array
+SPARE_COLUMNS = 2
+
+# Repair map copies, one per PE class, and the bits of a copy and of its load register
+MAP_COPIES = 4
+MAP_COPY_BITS = 6
+MAP_LOAD_BITS = 1 + MAP_COPY_BITS
+
 # Register groups held by the netlist of each module that the check reads
 UNIT_GROUPS = {
-    "top": ("pe", "chain", "dw_lane", "dw_ctl"),
-    "array": ("pe",),
+    "top": ("pe", "map", "chain", "dw_lane", "dw_ctl"),
+    "array": ("pe", "map"),
     "feed": ("chain",),
     "dw": ("dw_lane", "dw_ctl"),
     "dw_stream": ("dw_ctl",),
@@ -39,7 +47,9 @@ def main():
     chain = re.compile(r"(?:u_feed\.|^)g_chain_row\[(\d+)\]\.g_chain_par\[(\d+)\]\.u_(act|wgt)_chain\.")
     dw_lane = re.compile(r"g_lane\[(\d+)\]\.u_lane\.(win|wgt|prod|acc)_r")
     dw_ctl = re.compile(r"(?:u_stream\.|^)g_ctl_copy\[(\d+)\]\.u_ctl_(read|lane)\.")
+    map_reg = re.compile(r"(?:u_array\.|^)u_map\.g_class\[(\d+)\]\.u_map_(copy|load)\.")
     pe_counts = Counter()
+    map_counts = Counter()
     chain_counts = Counter()
     dw_counts = Counter()
     ctl_counts = Counter()
@@ -61,6 +71,9 @@ def main():
             copy = dw_lane.search(name)
             if copy:
                 dw_counts[(copy.group(2), int(copy.group(1)))] += 1
+            held = map_reg.search(name)
+            if held:
+                map_counts[(held.group(2), int(held.group(1)))] += 1
             control = dw_ctl.search(name)
             if control:
                 ctl_counts[(control.group(2), int(control.group(1)))] += 1
@@ -71,13 +84,22 @@ def main():
     failures = 0
     checked = 0
 
-    # Every PE keeps all its hop bits
+    # Every PE of the physical array, spare pair included, keeps all its hop bits
     if "pe" in groups:
         for row in range(size):
-            for col in range(size):
+            for col in range(size + SPARE_COLUMNS):
                 checked += 1
                 if pe_counts[(row, col)] != PE_HOP_BITS:
                     print(f"check_copies: PE ({row}, {col}) has {pe_counts[(row, col)]} hop flip-flops, expected {PE_HOP_BITS}")
+                    failures += 1
+
+    # Every repair map copy and every load register of a class keeps all its bits
+    if "map" in groups:
+        for kind, bits in (("copy", MAP_COPY_BITS), ("load", MAP_LOAD_BITS)):
+            for index in range(MAP_COPIES):
+                checked += 1
+                if map_counts[(kind, index)] != bits:
+                    print(f"check_copies: map {kind} register of class {index} has {map_counts[(kind, index)]} flip-flops, expected {bits}")
                     failures += 1
 
     # Both chain lanes of a row or column keep the same registers
