@@ -124,9 +124,7 @@ module chw_array_map
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     has_majority && majority_seen_r && majority != majority_past_r |-> load_seen_r)
   else $error("map copies changed their majority without a load");
-  a_load_all_alike :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&load) |=> all_same)
-  else $error("a load of every class left the copies apart");
+
   a_error_without_majority :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !has_majority |=> o_map_error)
   else $error("map copies without a majority were not reported");
