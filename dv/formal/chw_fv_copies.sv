@@ -13,7 +13,10 @@ module chw_fv_copies
     input act_lane_t   [N-1:0][CHAIN_PAR-1:0]      i_act_shared,
     input act_lane_t   [N-1:0][CHAIN_PAR-1:0]      i_act_other,
     input logic        [N-1:0][CHAIN_PAR-1:0][7:0] i_wgt_shared,
-    input logic        [N-1:0][CHAIN_PAR-1:0][7:0] i_wgt_other
+    input logic        [N-1:0][CHAIN_PAR-1:0][7:0] i_wgt_other,
+    input logic                                    i_map_apply,
+    input logic                                    i_map_grant,
+    input repair_map_t                             i_map_new
 );
 
   // Every PE (i, j) belongs to class 2 * (i mod 2) + (j mod 2). The copies of one output sit in
@@ -24,6 +27,11 @@ module chw_fv_copies
   drain_lane_t [N-1:0][CHAIN_PAR-1:0]      drain_ref;
   drain_lane_t [N-1:0][CHAIN_PAR-1:0]      drain_mixed;
   logic        [N-1:0][CHAIN_PAR-1:0]      class_drain;
+
+  // Both arrays take the same load path, left free. The proof script cuts every map copy free,
+  // so the map may take any value and change in any cycle. The copy of the class under test is one
+  // free value shared by both arrays, and every other copy is free in each array on its own, so
+  // the class's lanes must depend on its own copy alone.
 
   // Give the second array the shared lanes of the class under test only
   for (genvar i = 0; i < N; i++) begin : g_lane
@@ -39,29 +47,41 @@ module chw_fv_copies
   chw_array #(
       .N(N)
   ) u_ref (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_st_active(1'b1),
-      .i_st_grant (1'b1),
-      .i_clear    (i_clear),
-      .i_test     (i_test),
-      .i_act      (i_act_shared),
-      .i_wgt      (i_wgt_shared),
-      .o_drain    (drain_ref)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_map_apply    (i_map_apply),
+      .i_map_grant    (i_map_grant),
+      .i_map_new      (i_map_new),
+      .o_map          (),
+      .o_map_corrected(),
+      .o_map_error    (),
+      .i_st_active    (1'b1),
+      .i_st_grant     (1'b1),
+      .i_clear        (i_clear),
+      .i_test         (i_test),
+      .i_act          (i_act_shared),
+      .i_wgt          (i_wgt_shared),
+      .o_drain        (drain_ref)
   );
 
   chw_array #(
       .N(N)
   ) u_mixed (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_st_active(1'b1),
-      .i_st_grant (1'b1),
-      .i_clear    (i_clear),
-      .i_test     (i_test),
-      .i_act      (act_mixed),
-      .i_wgt      (wgt_mixed),
-      .o_drain    (drain_mixed)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_map_apply    (i_map_apply),
+      .i_map_grant    (i_map_grant),
+      .i_map_new      (i_map_new),
+      .o_map          (),
+      .o_map_corrected(),
+      .o_map_error    (),
+      .i_st_active    (1'b1),
+      .i_st_grant     (1'b1),
+      .i_clear        (i_clear),
+      .i_test         (i_test),
+      .i_act          (act_mixed),
+      .i_wgt          (wgt_mixed),
+      .o_drain        (drain_mixed)
   );
 
   // Compare the drain lanes of the class under test

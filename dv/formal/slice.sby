@@ -23,7 +23,7 @@ drain: smtbmc yices
 reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -G N=4 --top chw_fv_modes_slice chw_pkg.sv chw_feed_pkg.sv chw_drain_pkg.sv chw_secded_pkg.sv chw_fv_pkg.sv chw_keep_reg.sv chw_fifo.sv chw_ram_1r1w.sv chw_secded_enc.sv chw_secded_dec.sv chw_feed_layer.sv chw_feed_buf.sv chw_feed_act_lane.sv chw_feed_wgt_lane.sv chw_feed_port.sv chw_feed_route.sv chw_feed_chain.sv chw_feed_tag.sv chw_feed.sv chw_pe.sv chw_array.sv chw_drain_vote.sv chw_drain_judge.sv chw_drain_hold.sv chw_drain_fill.sv chw_drain_out.sv chw_drain.sv chw_cmd_mode.sv chw_fv_modes.sv chw_fv_modes_array.sv chw_fv_modes_drain.sv chw_fv_modes_path.sv chw_fv_slice_lemmas.sv chw_fv_slice.sv chw_fv_modes_control.sv chw_fv_modes_slice.sv
+read_slang -DFORMAL -G N=4 --top chw_fv_modes_slice chw_pkg.sv chw_feed_pkg.sv chw_drain_pkg.sv chw_secded_pkg.sv chw_fv_pkg.sv chw_keep_reg.sv chw_fifo.sv chw_ram_1r1w.sv chw_secded_enc.sv chw_secded_dec.sv chw_feed_layer.sv chw_feed_buf.sv chw_feed_act_lane.sv chw_feed_wgt_lane.sv chw_feed_port.sv chw_feed_route.sv chw_feed_chain.sv chw_feed_tag.sv chw_feed.sv chw_pe.sv chw_array_map.sv chw_array.sv chw_drain_vote.sv chw_drain_judge.sv chw_drain_hold.sv chw_drain_fill.sv chw_drain_out.sv chw_drain.sv chw_cmd_mode.sv chw_fv_modes.sv chw_fv_modes_array.sv chw_fv_modes_drain.sv chw_fv_modes_path.sv chw_fv_slice_lemmas.sv chw_fv_slice.sv chw_fv_modes_control.sv chw_fv_modes_slice.sv
 prep -top chw_fv_modes_slice
 setattr -unset keep
 setattr -unset dont_touch
@@ -67,6 +67,7 @@ chw_fv_pkg.sv
 ../../rtl/compute/chw_feed_tag.sv
 ../../rtl/compute/chw_feed.sv
 ../../rtl/compute/chw_pe.sv
+../../rtl/compute/chw_array_map.sv
 ../../rtl/compute/chw_array.sv
 ../../rtl/compute/chw_drain_vote.sv
 ../../rtl/compute/chw_drain_judge.sv

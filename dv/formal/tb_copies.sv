@@ -13,17 +13,20 @@ module tb;
   localparam logic [1:0] CLASS = 2'd0;
 `endif
 
-  logic                                    clk = 1'b0;
-  logic                                    rst_n;
-  act_lane_t   [N-1:0][CHAIN_PAR-1:0]      act_shared;
-  act_lane_t   [N-1:0][CHAIN_PAR-1:0]      act_other;
-  logic        [N-1:0][CHAIN_PAR-1:0][7:0] wgt_shared;
-  logic        [N-1:0][CHAIN_PAR-1:0][7:0] wgt_other;
-  operand_ctrl_t                           ctrl;
-  logic                                    clear;
-  logic                                    test;
-  int                                      phase;
-  int                                      failures = 0;
+  logic                                      clk = 1'b0;
+  logic                                      rst_n;
+  act_lane_t     [N-1:0][CHAIN_PAR-1:0]      act_shared;
+  act_lane_t     [N-1:0][CHAIN_PAR-1:0]      act_other;
+  logic          [N-1:0][CHAIN_PAR-1:0][7:0] wgt_shared;
+  logic          [N-1:0][CHAIN_PAR-1:0][7:0] wgt_other;
+  operand_ctrl_t                             ctrl;
+  logic                                      clear;
+  logic                                      test;
+  int                                        phase;
+  int                                        failures = 0;
+  logic                                      map_apply;
+  logic                                      map_grant;
+  repair_map_t                               map_new;
 
   always #1 clk = ~clk;
 
@@ -38,8 +41,25 @@ module tb;
       .i_act_shared(act_shared),
       .i_act_other (act_other),
       .i_wgt_shared(wgt_shared),
-      .i_wgt_other (wgt_other)
+      .i_wgt_other (wgt_other),
+      .i_map_apply (map_apply),
+      .i_map_grant (map_grant),
+      .i_map_new   (map_new)
   );
+
+  // Stand in for the proof's cut points on the second array's map copies
+  // The copy of the class under test follows the first array's, and every other copy takes a
+  // random value in every cycle.
+  for (genvar y = 0; y < CHAIN_PAR * CHAIN_PAR; y++) begin : g_cut
+    repair_map_t value;
+    always @(negedge clk) begin
+      if (rst_n) begin
+        value = (y == CLASS) ? u_harness.u_ref.u_map.copy[y] : repair_map_t'($urandom);
+        force u_harness.u_mixed.u_map.g_class[y].u_map_copy.q_r = value;
+        release u_harness.u_mixed.u_map.g_class[y].u_map_copy.q_r;
+      end
+    end
+  end
 
   // Count failed comparisons as checks
   always @(negedge clk) begin
@@ -66,6 +86,12 @@ module tb;
     wgt_other = '0;
     clear = 1'b0;
     test = 1'b0;
+    map_apply = 1'b0;
+    map_grant = 1'b0;
+    map_new = '0;
+    // Let the free load path change the map under tiles, which the top level never does
+    $assertoff(0, tb.u_harness.u_ref.a_map_change_empty);
+    $assertoff(0, tb.u_harness.u_mixed.a_map_change_empty);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     $display("copies: class %0d, %0d cycles of random operands", CLASS, RUN_CYCLES);
@@ -73,11 +99,14 @@ module tb;
       @(posedge clk);
       ctrl.valid = ($urandom_range(0, 7) != 0) || (phase == TILE_CYCLES - 1);
       ctrl.first = (phase == 0);
-      ctrl.last  = (phase == TILE_CYCLES - 1);
-      ctrl.int4  = 1'($urandom_range(0, 1));
+      ctrl.last = (phase == TILE_CYCLES - 1);
+      ctrl.int4 = 1'($urandom_range(0, 1));
       phase = (phase + 1) % TILE_CYCLES;
       clear <= ($urandom_range(0, 199) == 0);
-      test  <= (cycle / 1000) % 2 == 1;
+      map_apply <= ($urandom_range(0, 15) == 0);
+      map_grant <= ($urandom_range(0, 1) == 0);
+      map_new <= repair_map_t'($urandom);
+      test <= (cycle / 1000) % 2 == 1;
       for (int i = 0; i < N; i++) begin
         for (int p = 0; p < CHAIN_PAR; p++) begin
           act_shared[i][p] <= '{ctrl: ctrl, data: 8'($urandom)};
