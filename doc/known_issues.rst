@@ -33,6 +33,7 @@ Surviving and waived mutants
 * ``survivor 48``: the first loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads ``i_ctx_busy[2]`` past the end of the vector, which a simulator reads as unknown, as 0 or as index 0, and under each reading the flight mode and the layer level are unchanged in every cycle, so no test can kill it. ``dv/mutants/m48.eqy`` proves it equal to the design, but ``make mutants`` does not run that proof because both waivers are taken.
 * ``mutant 32``: the mutated loop over the banks of the scrub engine runs one step past the last bank, where every read and write falls outside its array and is dropped, so the logic does not change. ``dv/mutants/m32.eqy`` proves the mutant equal to the design.
 * ``mutant 36``: the mutated loop over the channel groups of the depthwise sequencer runs one pass past the last group, which indexes a fifth group that does not exist, so its read finds no block and its write is dropped. ``dv/mutants/m36.eqy`` proves the mutant equal to the design.
+* ``survivor 51``: the mutated loop over the four map copies in ``chw_array_map`` runs one pass past the last class. The fifth pass reads and writes only elements that do not exist, which the simulator drops, so the logic does not change and no test can kill it. No equivalence proof is run, because the synthesis front end refuses the out-of-range indices and both waivers are taken, and ``make lint`` stops it in the same way.
 * Mutants 1, 29 and 38 no longer apply, because their lines are gone, and ``make mutants`` reports them as gone. The line of mutant 1 moved into the skid buffer that both DMA address channels share, from which mutant 34 is drawn against the same test.
 
 Weaknesses
@@ -57,6 +58,15 @@ Drain checker and replay
 * ``CNT_MISMATCH`` counts the outputs of the first mismatching row of each tile, as the fault record reports them, not every mismatching output. A column of corrupted outputs counts as one.
 * The completion record of a ``MISMATCH`` abort has a failing address of zero. The fault records give the tile.
 * With ``CTRL.LAYER_REPLAY`` set, every mode rise restarts the newest layer, escalations included, even where the escalation came from a tile of the older layer.
+
+Spare column pair
+~~~~~~~~~~~~~~~~~
+
+* A PERF tile is judged as soon as its tag is in the drain checker and it is the oldest tile held, and its pixels leave as its row steps are written. A map copy disagreement after that verdict, while the tile's last operands still cross the activation bypasses or its results cross the drain lane multiplexers, is not marked on that tile, which is then written with whatever the wrong copy steered. The window runs from the tag's arrival, once the tile's last operand has left the longest skew line, to the tile's last result on the drain lanes, about 30 cycles of each PERF tile at N = 32. Tiles that are not yet judged, every DUAL and TRIPLE tile until its results are complete, and the tiles in the skew lines are marked. Closing the window would take the PERF cut-through away, which the drain checker's timing specifies.
+* The map marking of the feeder and the drain checker (``i_map_corrected``) is tied low in the unit testbenches of both and has no test of its own below the top level, where the fault cases of the spare-column repair are still to be written.
+* The safety unit does not drive the map load path yet, so the top level holds ``i_map_apply`` low and the array keeps no skip in every top-level test. ``o_map``, ``o_map_corrected`` and ``o_map_error`` have no reader above the array except the checker's and the feeder's marking.
+* ``make stuck_at`` gives no figure for the repair multiplexers and the map copies. The self-test runs under no map until the safety unit adds its trial maps, so a pass never steers a bypass, and no netlist of that logic is captured.
+* ``make pnr`` has not been run on the array with its spare pair (``chw_array:4``, 4 x 6 physical PEs).
 
 Control interface
 ~~~~~~~~~~~~~~~~~
@@ -175,6 +185,7 @@ Formal proofs
 * The ``slice`` proof cuts the feeder's spacing counters free and assumes instead that the last operands of two tiles are at least 12 cycles apart. The ``modes`` proof shows that the feeder keeps 32 cycles, but the two proofs are joined by hand.
 * The ``slice`` proof assumes that no tile is offered after an abort until the slice is idle, which ``chw_cmd`` does by holding the next layer until the compute units are idle. No assertion checks that rule.
 * The ``modes`` and ``slice`` proofs assume that ``o_chain_empty`` stays high from the end of DRAIN to the flush, which only the simulation assertion in ``chw_top`` checks.
+* The ``copies`` proof cuts every map copy free, so it covers every map and every change of map, and it shows that each class of PEs depends on its own copy and its own lanes. The ``map`` proof shows that one map copy or load register taking any value in any cycle changes no other class's copy and not the map in use. That the grant of the array comes only with the array empty, which keeps every tile under one map, is asserted in the simulator only (``chw_array`` and ``chw_top``).
 * The helper invariants of ``slice`` ``drain`` leave out the read pointer's place in the ring, because the harness offers tiles with a pixel count of zero (see "Drain checker and replay").
 
 Coverage

@@ -248,7 +248,7 @@ The hold buffer is N/4 two-port RAMs (``chw_ram_1r1w``), each holding the eight 
      - Action
    * - Epoch older than expected after a rewind, epoch older than the floor of the tile's context, or tile held or arriving during an abort
      - Drop the tile, no event
-   * - ``parity_error`` set, any mode
+   * - ``parity_error`` set, or a map copy disagreement before the verdict (see "Spare column pair"), any mode
      - Mismatch, fault record with row, column and count zero
    * - PERF
      - Retire at once, send pixels as their row steps are written
@@ -270,6 +270,51 @@ A mismatch or a parity error starts the recovery described in "Mode changes". Th
 ``i_clear`` empties the checker in the clear step of a self-test pass and when a pass is abandoned. In the cycle after it every slot, ring pointer, pending verdict, attempt count, row strobe, output stage and verdict register is clear, and an abort window or sweep in progress has ended. Nothing that the checker held produces a credit, retire, rewind or fault event, so ``i_clear`` is only used while the self-test owns the array and the checker. The array must be cleared in the same cycle, because results still on the drain lanes after ``i_clear`` would start a new tile. The hold buffer keeps its words, which later tiles overwrite. ``i_clear`` does not move the expected epoch.
 
 Tiles from the array and the depthwise engine, of either layer, share the spacing rule above, so the results of two tiles reach the checker at least N cycles apart. The capture stage asserts that no two of the three tile-finding lanes are live between two row steps of a draining tile, and the hold buffer asserts that no two column pairs of one RAM write in the same cycle. Between them they catch a tile that follows the previous one by less than N cycles.
+
+Spare column pair
+-----------------
+
+The array is built with N rows by N + 2 physical columns. Physical pairs 0 to N/2 - 1 stand where the logical pairs would, and the spare pair N/2 sits at the right edge. The repair map (``repair_map_t``) names at most one physical pair to leave out. Without a skip the spare is the pair left out. Logical pair p uses physical pair p below the pair left out and p + 1 from it on. The feeder, the drain checker and everything beyond them see the logical N x N array only, and the PE module is the same for every pair.
+
+Three sets of multiplexers do the routing, each between two registers and outside the PE.
+
+.. list-table:: Repair multiplexers
+   :header-rows: 1
+
+   * - Multiplexer
+     - Where
+     - Inputs
+   * - Activation bypass
+     - Activation chain (i, k) at the input of physical pair q >= 1
+     - Pair q - 1, or pair q - 2 (the chain head for q = 1) where pair q - 1 is left out. The pair left out takes the chain with ``valid``, ``first`` and ``last`` low.
+   * - Weight lane
+     - Weight chain (j, m) at the input of physical column j, behind the feeder's skew line
+     - Logical lane j below the pair left out, zero for the pair left out, lane j - 2 above it
+   * - Drain lane
+     - Logical drain lane (c, m) into the checker
+     - Physical column c below the pair left out, c + 2 from it on
+
+The bypass saves one hop, so every pair beyond the pair left out sees each operand in the cycle of its logical column. Its weight lane is the skewed lane of that logical column, so the feeder's skew does not change. Drain chains run inside one column and never pass the pair left out, so logical drain lane c keeps the timing of "Drain timing" under every map, and the checker's deskew is the same. The pair left out and an unused spare take zero weights and bubbles, so a stuck register there reaches no logical result.
+
+The map is held in four copies, one for each PE class (row parity, column parity), in ``chw_array_map``. Every multiplexer is steered by the copy of the class of the PEs it feeds, so activation chain (i, k) follows copy (i mod 2, k), and weight and drain chain (j, m) follow copy (m, j mod 2). The copies of one output lie in different classes in DUAL and TRIPLE, so one upset copy or one broken steering path reaches one copy of any output. Each copy is a ``chw_keep_reg`` (``u_map_copy``) and reloads every cycle from the other three where they agree, so a single upset lasts one cycle. Its own load register (``u_map_load``, one per class) holds the agreement of ``i_map_apply`` and ``i_map_grant`` together with ``i_map_new``, and a copy loads the map of its register while the agreement bit is set. The safety unit's apply state and the command processor's grant of an idle array must therefore agree for a cycle before every copy changes, and a new map reaches the copies two cycles after that cycle. Reset clears every copy to no skip.
+
+.. list-table:: Map outputs of ``chw_array``, each from a register
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``o_map``
+     - The map that at least three copies hold, one cycle after the copies. Without such a majority it keeps its last value.
+   * - ``o_map_corrected``
+     - One-cycle pulse in the cycle after exactly three copies agreed and the fourth differed
+   * - ``o_map_error``
+     - Set in the cycle after the copies had no majority of three, and held until the cycle after the next load
+
+A pulse of ``o_map_corrected`` follows the one cycle in which the wrong copy steered its multiplexers, so it marks every tile that could have had an operand or a result in them. The feeder counts the pulse as a parity error on every chain lane in the cycle of the pulse and on the operands that left the skew lines in the cycle before, so the tiles whose operands were in the skew lines get ``parity_error`` in their tag. The drain checker fails every tile it holds that has not been judged yet, the tile whose tag or first results arrive in the pulse's cycle, and the oldest tile if it is judged in that cycle. Such a tile is treated as in the ``parity_error`` row of the verdict table, in every mode, and is replayed.
+
+The map changes only while the array is empty. ``chw_array`` asserts that ``o_map`` changes only when no operand has been valid at the array input or in any PE, no tile has been open at any PE and no result has been on the drain chains for the three cycles before, and the top level asserts that the map changes only two cycles after the compute units were idle with no job running. ``chw_array_map`` asserts that the majority moves only after a load.
+
+Each multiplexer adds one 2:1 or 3:1 level to a hop whose two ends are registers, and the steering comes from a copy register through a small decoder. ``make synth SYNTH_TOP=chw_array`` at N = 32 (1,088 PEs) meets the 600 MHz clock at the slow corner with no endpoint within 167 ps of its limit. Its worst path runs from a map copy through a drain lane multiplexer to an output, with 446 ps of slack.
 
 Pixels to post-processing
 -------------------------
