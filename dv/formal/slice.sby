@@ -4,6 +4,8 @@
 # and the drain checker's compare verdict, which only the operand and result bytes decide
 # The drain task proves the drain checker's grouping by k-induction with the helper invariants,
 # assuming the feeder's and the array's assertions that the prove task proves
+# The harness ties the map load path low, so the array's map copies hold no skip from reset, and
+# the script sets them to that value, which leaves the spare pair out of the model
 # The reach task shows that a TRIPLE tile can retire after a PERF tile under these assumptions
 [tasks]
 prove
@@ -28,6 +30,11 @@ prep -top chw_fv_modes_slice
 setattr -unset keep
 setattr -unset dont_touch
 flatten
+delete c:$driver$u_slice.u_array.u_map.g_class*.u_map_copy.q_r
+connect -set u_slice.u_array.u_map.g_class[0].u_map_copy.q_r 6'b000000
+connect -set u_slice.u_array.u_map.g_class[1].u_map_copy.q_r 6'b000000
+connect -set u_slice.u_array.u_map.g_class[2].u_map_copy.q_r 6'b000000
+connect -set u_slice.u_array.u_map.g_class[3].u_map_copy.q_r 6'b000000
 cutpoint w:u_slice.u_feed.layer w:u_slice.u_feed.layers w:u_slice.u_feed.layer_ready w:u_slice.u_feed.wgt_offset
 cutpoint w:u_slice.u_feed.ops_left_r w:u_slice.u_feed.holdoff_r w:u_slice.u_feed.since_last_r w:u_slice.u_feed.last_ok_r
 cutpoint w:u_slice.u_feed.act_next_free w:u_slice.u_feed.act_has w:u_slice.u_feed.act_idle w:u_slice.u_feed.act_port_idle
