@@ -858,8 +858,8 @@ module chw_top
   );
 
   // Repair map load path, until the safety unit drives it
-  // These constants stand for the safety unit's apply register and pending map, and the map
-  // status outputs of the array have no reader yet. The array keeps "no skip" from reset.
+  // These constants stand for the safety unit's apply register and pending map, and the array's
+  // map in use and map error have no reader yet. The array keeps "no skip" from reset.
   assign map_apply = 1'b0;
   assign map_new   = '0;
 
