@@ -117,16 +117,42 @@ module chw_fv_modes_path
     end
   end
 
-  // Observe the flags of every PE
+  // Observe the flags of every physical PE, spare pair included
+  localparam int COLS = N + CHAIN_PAR * SPARE_PAIRS;
+
+  logic [N-1:0][COLS-1:0]      phys_hop_valid;
+  logic [N-1:0][COLS-1:0][7:0] phys_hop_act;
+  logic [N-1:0][COLS-1:0][7:0] phys_hop_wgt;
+  logic [N-1:0][COLS-1:0]      phys_prod_valid;
+  logic [N-1:0][COLS-1:0]      phys_prod_first;
+  logic [N-1:0][COLS-1:0]      phys_prod_last;
+  logic [N-1:0][COLS-1:0]      phys_drain_valid;
+
+  for (genvar i = 0; i < N; i++) begin : g_phys_row
+    for (genvar j = 0; j < COLS; j++) begin : g_phys_col
+      assign phys_hop_valid[i][j]   = u_array.g_row[i].g_col[j].u_pe.ctrl_r.valid;
+      assign phys_hop_act[i][j]     = u_array.g_row[i].g_col[j].u_pe.act_r;
+      assign phys_hop_wgt[i][j]     = u_array.g_row[i].g_col[j].u_pe.wgt_r;
+      assign phys_prod_valid[i][j]  = u_array.g_row[i].g_col[j].u_pe.prod_valid_r;
+      assign phys_prod_first[i][j]  = u_array.g_row[i].g_col[j].u_pe.prod_first_r;
+      assign phys_prod_last[i][j]   = u_array.g_row[i].g_col[j].u_pe.prod_last_r;
+      assign phys_drain_valid[i][j] = u_array.g_row[i].g_col[j].u_pe.drain_valid_r;
+    end
+  end
+
+  // Take logical PE (i, j) from the physical column that its class's map copy gives it
+  // The checker then follows the logical chains, which the repair multiplexers keep intact.
   for (genvar i = 0; i < N; i++) begin : g_pe_row
     for (genvar j = 0; j < N; j++) begin : g_pe_col
-      assign hop_valid[i][j]   = u_array.g_row[i].g_col[j].u_pe.ctrl_r.valid;
-      assign hop_act[i][j]     = u_array.g_row[i].g_col[j].u_pe.act_r;
-      assign hop_wgt[i][j]     = u_array.g_row[i].g_col[j].u_pe.wgt_r;
-      assign prod_valid[i][j]  = u_array.g_row[i].g_col[j].u_pe.prod_valid_r;
-      assign prod_first[i][j]  = u_array.g_row[i].g_col[j].u_pe.prod_first_r;
-      assign prod_last[i][j]   = u_array.g_row[i].g_col[j].u_pe.prod_last_r;
-      assign drain_valid[i][j] = u_array.g_row[i].g_col[j].u_pe.drain_valid_r;
+      logic below;
+      assign below = u_array.pair_below[i%CHAIN_PAR][j%CHAIN_PAR][j/CHAIN_PAR];
+      assign hop_valid[i][j] = below ? phys_hop_valid[i][j] : phys_hop_valid[i][j+CHAIN_PAR];
+      assign hop_act[i][j] = below ? phys_hop_act[i][j] : phys_hop_act[i][j+CHAIN_PAR];
+      assign hop_wgt[i][j] = below ? phys_hop_wgt[i][j] : phys_hop_wgt[i][j+CHAIN_PAR];
+      assign prod_valid[i][j] = below ? phys_prod_valid[i][j] : phys_prod_valid[i][j+CHAIN_PAR];
+      assign prod_first[i][j] = below ? phys_prod_first[i][j] : phys_prod_first[i][j+CHAIN_PAR];
+      assign prod_last[i][j] = below ? phys_prod_last[i][j] : phys_prod_last[i][j+CHAIN_PAR];
+      assign drain_valid[i][j] = below ? phys_drain_valid[i][j] : phys_drain_valid[i][j+CHAIN_PAR];
     end
   end
 
