@@ -8,7 +8,22 @@ This list holds every failing test, missed target, part not built and known weak
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is known to fail in the simulator.
+* ``test top/repair_pe_short`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_spare`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_perf_job`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_pe_act`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_pe_wgt`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_pe_prod`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_pe_acc`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_pe_shadow`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_pe_drain`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_spare_pair`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_two_pairs`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_voter`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_trial_rotate`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
+* ``test top/repair_pe_n8`` runs the self-test at a reduced array size, for which the specification defines no patterns or expected values. The design's constants are those of N = 32, so every pair fails in every pass, with or without a fault, and no repair is confirmed.
+* ``test top/repair_pe_n4`` runs the self-test at a reduced array size, for which the specification defines no patterns or expected values. The design's constants are those of N = 32, so every pair fails in every pass, with or without a fault, and no repair is confirmed.
+* ``test top/repair_trial_rotate_n8`` runs the self-test at a reduced array size, for which the specification defines no patterns or expected values. The design's constants are those of N = 32, so every pair fails in every pass, with or without a fault, and no repair is confirmed.
 
 * ``coverage test unit/drain_floor_n4`` fails in Verilator with 1 of 29,423 checks and passes in the simulator. Verilator draws other random tiles from the same seed, and one verdict fell within 4 cycles of the floor change that decides it, a window that the test requires to stay empty because the specification does not fix the cycle in which the checker compares an epoch with its floor. No check of a verdict failed.
 
@@ -155,6 +170,9 @@ Verification limits
 Tests
 ~~~~~
 
+* The repair model places a held fault by its register class and physical pair and assumes that every pass detects it. It does not compute the pass's signatures, so a fault that a pass misses, or one that fails only the TRIPLE vote counts, shows as a disagreement with the model rather than being predicted. The repair tests therefore hold faults only in PEs that compute in every mode.
+* The repair tests read ``REPAIR_STATUS`` after each pass while a confirm pass may run, so ``CONFIRMING`` is compared only after the last pass of a sequence. No repair test writes a software map, meets a confirm pass with an alert, a reset or a job stream, or flips a map copy. Those cases belong to the upset and reset tests of the repair.
+* The PE shadow and drain cases of ``repair_pe`` hold the same register, the PE's drain stage (``drain_data_r``), in the last even row and in row 0. The PE has no separate shadow register, and the microarchitecture's fault injection points do not name this one.
 * CI runs the fast list (``dv/tests_fast.txt``), and the other tests of ``dv/tests.list`` run only in ``make regress``: the soak tests, the full forms of the random and fault-injection tests, the other placements of the target layer, most mode, self-test, scrub, overlap and depthwise tests, and the default-build tests that the fast list runs at N = 4 or N = 8. "Test lists" in ``doc/testplan.rst`` names each of them with the tests of the fast list that keep its feature in CI.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
 * At N = 4 and N = 8 the check of ``padded_s2_narrow`` that the last tile is a partial TRIPLE tile counts 16 pixels and channels as a full tile, the size at N = 32, so there it holds for any TRIPLE tile. ``unit/post`` runs at N = 32 only, so the placement of a narrow tile's channels within its word is tested at the top level alone.
