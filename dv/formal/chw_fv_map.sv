@@ -34,9 +34,11 @@ module chw_fv_map
       .i_map_apply    (i_map_apply),
       .i_map_grant    (i_map_grant),
       .i_map_new      (i_map_new),
+      .i_judged_live  (1'b0),
       .o_class_map    (class_ref),
       .o_map          (map_ref),
       .o_map_corrected(),
+      .o_map_event    (),
       .o_map_error    (error_ref)
   );
 
@@ -46,9 +48,11 @@ module chw_fv_map
       .i_map_apply    (i_map_apply),
       .i_map_grant    (i_map_grant),
       .i_map_new      (i_map_new),
+      .i_judged_live  (1'b0),
       .o_class_map    (class_hit),
       .o_map          (map_hit),
       .o_map_corrected(),
+      .o_map_event    (),
       .o_map_error    (error_hit)
   );
 

@@ -19,8 +19,10 @@ module chw_array
     input  logic        i_map_apply,
     input  logic        i_map_grant,
     input  repair_map_t i_map_new,
+    input  logic        i_judged_live,
     output repair_map_t o_map,
     output logic        o_map_corrected,
+    output logic        o_map_event,
     output logic        o_map_error,
 
     input  act_lane_t   [N-1:0][CHAIN_PAR-1:0]      i_act,
@@ -56,9 +58,11 @@ module chw_array
       .i_map_apply    (i_map_apply),
       .i_map_grant    (i_map_grant),
       .i_map_new      (i_map_new),
+      .i_judged_live  (i_judged_live),
       .o_class_map    (class_map),
       .o_map          (o_map),
       .o_map_corrected(o_map_corrected),
+      .o_map_event    (o_map_event),
       .o_map_error    (o_map_error)
   );
 

@@ -11,11 +11,15 @@ module chw_array_map
     input logic        i_map_grant,
     input repair_map_t i_map_new,
 
+    // Drain checker holds a judged tile whose results are still in flight
+    input logic i_judged_live,
+
     // Copy of each PE class, indexed [row parity][column parity]
     output repair_map_t [CHAIN_PAR-1:0][CHAIN_PAR-1:0] o_class_map,
 
     output repair_map_t o_map,
     output logic        o_map_corrected,
+    output logic        o_map_event,
     output logic        o_map_error
 );
 
@@ -32,6 +36,7 @@ module chw_array_map
   repair_map_t              majority;
   repair_map_t              map_r;
   logic                     corrected_r;
+  logic                     event_r;
   logic                     error_r;
   logic                     loaded_r;
 
@@ -76,12 +81,15 @@ module chw_array_map
   assign majority = others_agree[0] ? copy[1] : copy[0];
 
   // Report the map in use, a corrected copy and the loss of a majority
-  // The error holds until a load has rewritten every copy, because a later upset could
+  // The corrected pulse marks the tiles in flight. One cycle later the correction is reported
+  // either as a corrected event or, where a judged tile still had results in flight, as a map
+  // error. The error holds until a load has rewritten every copy, because a later upset could
   // otherwise form a majority around a wrong value.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       map_r       <= '0;
       corrected_r <= 1'b0;
+      event_r     <= 1'b0;
       error_r     <= 1'b0;
       loaded_r    <= 1'b0;
     end else begin
@@ -89,8 +97,9 @@ module chw_array_map
         map_r <= majority;
       end
       corrected_r <= has_majority && !all_same;
+      event_r     <= corrected_r && !i_judged_live;
       loaded_r    <= |load;
-      if (!has_majority) begin
+      if (!has_majority || (corrected_r && i_judged_live)) begin
         error_r <= 1'b1;
       end else if (loaded_r) begin
         error_r <= 1'b0;
@@ -100,6 +109,7 @@ module chw_array_map
 
   assign o_map           = map_r;
   assign o_map_corrected = corrected_r;
+  assign o_map_event     = event_r;
   assign o_map_error     = error_r;
 
 `ifndef SYNTHESIS
@@ -124,6 +134,11 @@ module chw_array_map
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     has_majority && majority_seen_r && majority != majority_past_r |-> load_seen_r)
   else $error("map copies changed their majority without a load");
+
+  a_event_or_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_map_corrected |=> o_map_event || o_map_error)
+  else $error("map copy correction reported neither as an event nor as an error");
 
   a_error_without_majority :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !has_majority |=> o_map_error)

@@ -23,7 +23,8 @@ module chw_drain
     input tile_tag_t i_tag,
 
     // Map copy disagreement in the array, which fails every tile not yet judged
-    input logic i_map_corrected,
+    input  logic i_map_corrected,
+    output logic o_judged_live,
 
     // Checked pixels to post-processing
     output logic                        o_pix_valid,
@@ -270,6 +271,16 @@ module chw_drain
   end
 
   assign occupied = has_tag_r | started_r;
+
+  // Flag a judged tile whose results still cross the array or the drain lanes
+  // Only a PERF tile is judged before it is filled. A map correction in this state can no
+  // longer hold its results back, so the array reports it as a map error.
+  always_comb begin
+    o_judged_live = 1'b0;
+    for (int s = 0; s < HOLD_SLOTS; s++) begin
+      o_judged_live |= occupied[s] && state_r[s] == SLOT_COMMIT && !filled_r[s] && !discard_r[s];
+    end
+  end
 
   // Judge the oldest undecided tile
   // A tile of an epoch older than the one expected after a rewind was issued behind the failing

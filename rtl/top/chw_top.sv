@@ -291,7 +291,10 @@ module chw_top
   repair_event_t                                                        repair_event;
   pass_report_t                                                         selftest_report;
   logic                                                                 map_corrected;
+  logic                                                                 map_event;
   logic                                                                 map_error;
+  logic                                                                 drain_judged_live;
+  logic                                                                 map_judged_live;
 
   // Scratchpad lanes
   logic                                                                 spad_init_done;
@@ -397,7 +400,7 @@ module chw_top
       .o_repair_cfg        (repair_cfg),
       .i_repair_status     (repair_status),
       .i_repair_event      (repair_event),
-      .i_map_corrected     (map_corrected),
+      .i_map_corrected     (map_event),
       .i_map_error         (map_error),
       .o_arcache           (arcache),
       .o_awcache           (awcache),
@@ -898,6 +901,10 @@ module chw_top
   assign check_tag_valid = st_active ? st_tag_valid : feed_tag_valid;
   assign check_tag       = st_active ? st_tag : feed_tag;
 
+  // Let a correction under a judged PERF tile of a job become a map error
+  // The self-test's tiles are never written, and depthwise results do not cross the array.
+  assign map_judged_live = drain_judged_live && !st_active && !check_dw;
+
   // PE array
   chw_array #(
       .N          (N),
@@ -912,8 +919,10 @@ module chw_top
       .i_map_apply    (map_apply),
       .i_map_grant    (st_grant),
       .i_map_new      (map_new),
+      .i_judged_live  (map_judged_live),
       .o_map          (map_in_use),
       .o_map_corrected(map_corrected),
+      .o_map_event    (map_event),
       .o_map_error    (map_error),
       .i_act          (act_lanes),
       .i_wgt          (wgt_lanes),
@@ -936,6 +945,7 @@ module chw_top
       .i_tag_valid     (check_tag_valid),
       .i_tag           (check_tag),
       .i_map_corrected (map_corrected),
+      .o_judged_live   (drain_judged_live),
       .o_pix_valid     (drain_pix_valid),
       .o_pix           (pix),
       .o_pix_acc       (pix_acc),

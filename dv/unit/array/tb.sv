@@ -48,6 +48,8 @@ module tb;
   repair_map_t                     map_new;
   repair_map_t                     map_used;
   logic                            map_corrected;
+  logic                            map_event;
+  logic                            judged_live;
   logic                            map_error;
 
   chw_array #(
@@ -63,8 +65,10 @@ module tb;
       .i_map_apply    (map_apply),
       .i_map_grant    (map_grant),
       .i_map_new      (map_new),
+      .i_judged_live  (judged_live),
       .o_map          (map_used),
       .o_map_corrected(map_corrected),
+      .o_map_event    (map_event),
       .o_map_error    (map_error),
       .i_act      (act),
       .i_wgt      (wgt),
@@ -566,6 +570,7 @@ module tb;
     st_active  = 1'b0;
     st_grant   = 1'b0;
     map_apply  = 1'b0;
+    judged_live = 1'b0;
     map_grant  = 1'b0;
     map_new    = '0;
     flush_expectations();

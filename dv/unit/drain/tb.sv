@@ -106,6 +106,7 @@ module tb;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_map_corrected(1'b0),
+      .o_judged_live  (),
       .i_abort         (abort),
       .i_clear         (clear),
       .i_layer_id      (layer_id),
