@@ -64,8 +64,9 @@ Drain checker and replay
 Spare column pair
 ~~~~~~~~~~~~~~~~~
 
-* A PERF tile is judged as soon as its tag is in the drain checker and it is the oldest tile held, and its pixels leave as its row steps are written. A map copy disagreement after that verdict, while the tile's last operands still cross the activation bypasses or its results cross the drain lane multiplexers, is not marked on that tile, which is then written with whatever the wrong copy steered. The window runs from the tag's arrival, once the tile's last operand has left the longest skew line, to the tile's last result on the drain lanes, about 30 cycles of each PERF tile at N = 32. Tiles that are not yet judged, every DUAL and TRIPLE tile until its results are complete, and the tiles in the skew lines are marked. Closing the window would take the PERF cut-through away, which the drain checker's timing specifies.
-* The map marking of the feeder and the drain checker (``i_map_corrected``) is tied low in the unit testbenches of both and has no test of its own below the top level, where the fault cases of the spare-column repair are still to be written.
+* A map copy correction while a judged PERF tile is held unfilled in the drain checker is reported as a map error. The checker sets a tile's filled flag a few cycles after its last result has crossed the drain lane multiplexers, so a correction in those cycles also aborts the job although nothing wrong was written. ``test unit/drain_array_map`` sweeps one map copy upset over every phase of a PERF tile and fails on these late errors (4 of 5 map errors at N = 8, each 2 to 7 cycles after the tile's last result). Taking the flag from the fill's input stage would close the gap and was not done.
+* The tile marking of ``unit/drain_array_map`` stands in for the feeder by marking every tag it has not yet sent.
+* The map marking of the feeder (``i_map_corrected``) is tied low in its unit testbench and has no test of its own below the top level.
 * The safety unit does not drive the map load path yet, so the top level holds ``i_map_apply`` low and the array keeps no skip in every top-level test. ``o_map``, ``o_map_corrected`` and ``o_map_error`` have no reader above the array except the checker's and the feeder's marking.
 * ``make stuck_at`` gives no figure for the repair multiplexers and the map copies. The self-test runs under no map until the safety unit adds its trial maps, so a pass never steers a bypass, and no netlist of that logic is captured.
 * ``make pnr`` has not been run on the array with its spare pair (``chw_array:4``, 4 x 6 physical PEs).

@@ -51,6 +51,11 @@ module tb;
   logic         [VOTE_COUNT_W-1:0]                 vote_corrected;
   fault_event_t                                    fault;
   logic                                            idle;
+  logic                                            map_load;
+  logic                                            map_corrected;
+  logic                                            map_event;
+  logic                                            map_error;
+  logic                                            judged_live;
 
   chw_array #(
       .N          (N),
@@ -58,14 +63,14 @@ module tb;
   ) u_array (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_map_apply(1'b0),
-      .i_map_grant(1'b0),
+      .i_map_apply(map_load),
+      .i_map_grant(map_load),
       .i_map_new('0),
-      .i_judged_live  (1'b0),
+      .i_judged_live  (judged_live),
       .o_map(),
-      .o_map_corrected(),
-      .o_map_event    (),
-      .o_map_error(),
+      .o_map_corrected(map_corrected),
+      .o_map_event    (map_event),
+      .o_map_error(map_error),
       .i_st_active(1'b0),
       .i_st_grant (1'b0),
       .i_clear    (1'b0),
@@ -84,8 +89,8 @@ module tb;
   ) u_drain (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_map_corrected(1'b0),
-      .o_judged_live  (),
+      .i_map_corrected(map_corrected),
+      .o_judged_live  (judged_live),
       .i_abort         (1'b0),
       .i_clear         (1'b0),
       .i_layer_id      ({2{16'h00a5}}),
@@ -137,6 +142,20 @@ module tb;
   longint    cycle;
   int        passed;
   int        failed;
+
+  // Map copy upsets swept over the phases of one PERF tile at a time
+  bit        map_phase;
+  longint    map_upset_at;
+  longint    map_drain_last;
+  longint    map_retire_at;
+  bit        map_seen;
+  bit        map_hit;
+  bit        map_error_q;
+  int        map_planned;
+  int        map_error_seq;
+  int        map_events;
+  int        map_errors;
+  int        map_replays;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -338,9 +357,19 @@ module tb;
     end
   end
 
-  // Issue while credits last
+  // Issue while credits last, one tile at a time in the map phase sweep
   always @(posedge clk) begin
-    if (rst_n && credits > 0 && issue_pos < positions.size() && $urandom_range(0, 1) == 0) begin
+    if (rst_n && credits > (map_phase ? HOLD_SLOTS - 1 : 0) && issue_pos < positions.size()
+        && (!map_phase || (idle && next_free <= cycle && !map_error && !map_load))
+        && $urandom_range(0, 1) == 0) begin
+      if (map_phase) begin
+        if (issue_pos > map_planned) begin
+          map_upset_at = cycle + 2 + 2 * longint'(issue_pos % (MAX_K + 3 * N));
+          map_planned  = issue_pos;
+        end
+        map_drain_last = -1;
+        map_seen       = 1'b0;
+      end
       issue();
     end
   end
@@ -357,8 +386,11 @@ module tb;
         for (int m = 0; m < positions[seq].channels; m++) begin
           ok &= (pix_acc[m] == positions[seq].result[pix.index][m]);
         end
-        check(ok, $sformatf(
-              "pixel %0d of seq %0d (%s)", pix.index, pix.tag.seq, positions[seq].mode.name()));
+        // Leave the tile written under a map error unchecked, as its job is aborted
+        if (seq != map_error_seq) begin
+          check(ok, $sformatf(
+                "pixel %0d of seq %0d (%s)", pix.index, pix.tag.seq, positions[seq].mode.name()));
+        end
         expect_index = pix.tile_last ? 0 : expect_index + 1;
         if (pix.tile_last) begin
           void'(expect_pos.pop_front());
@@ -369,6 +401,7 @@ module tb;
         expect_pos.push_back(retire_pos);
         retire_pos++;
         attempts = 0;
+        map_retire_at = cycle;
       end
 
       // Check the recovery action against the failed attempts at the retire cursor
@@ -386,16 +419,73 @@ module tb;
       if (rewind) begin
         position_t p;
         p = positions[retire_pos];
-        check(fault_valid && int'(fault.seq) == retire_pos && p.mode == MODE_DUAL, $sformatf(
+        check(fault_valid && int'(fault.seq) == retire_pos && (p.mode == MODE_DUAL || map_hit), $sformatf(
               "rewind of seq %0d in %s", retire_pos, p.mode.name()));
         issue_pos = retire_pos;
         rewinds++;
+        map_replays += map_hit;
+        map_hit = 1'b0;
         epoch++;
       end
       if (credit_return) begin
         credits++;
       end
     end
+  end
+
+  // Flip one map copy for one cycle, and judge the outcome of the correction
+  // A map error is allowed only where the tile's verdict came before the correction and its
+  // results still crossed the drain lanes in the upset cycle. Otherwise the correction must
+  // fail the tile, and the pixel check shows that nothing wrong is written.
+  always @(negedge clk) begin
+    if (map_phase && rst_n && cycle == map_upset_at) begin
+      case (issue_pos % 4)
+        0: force u_array.u_map.g_class[0].u_map_copy.q_r = {1'b1, MAP_PAIR_W'(0)};
+        1: force u_array.u_map.g_class[1].u_map_copy.q_r = {1'b1, MAP_PAIR_W'(1)};
+        2: force u_array.u_map.g_class[2].u_map_copy.q_r = {1'b1, MAP_PAIR_W'(0)};
+        default: force u_array.u_map.g_class[3].u_map_copy.q_r = {1'b1, MAP_PAIR_W'(1)};
+      endcase
+      @(posedge clk);
+      #1;
+      release u_array.u_map.g_class[0].u_map_copy.q_r;
+      release u_array.u_map.g_class[1].u_map_copy.q_r;
+      release u_array.u_map.g_class[2].u_map_copy.q_r;
+      release u_array.u_map.g_class[3].u_map_copy.q_r;
+    end
+  end
+
+  always @(posedge clk) begin
+    map_error_q <= map_error;
+    if (map_phase && rst_n) begin
+      if (|drain) begin
+        map_drain_last = cycle;
+      end
+      // Mark the tags still in the skew lines, as the feeder does
+      if (map_corrected) begin
+        map_seen = 1'b1;
+        map_hit  = 1'b1;
+        foreach (tag_plan[at]) begin
+          tag_plan[at].parity_error = 1'b1;
+        end
+      end
+      check(!(map_event && map_error && !map_error_q), "map correction reported twice");
+      if (map_event) begin
+        map_events++;
+      end
+      if (map_error && !map_error_q) begin
+        map_errors++;
+        map_error_seq = retire_pos - 1;
+        check(map_retire_at <= map_upset_at + 2 && map_drain_last >= map_upset_at - 1,
+              $sformatf("map error for an upset at cycle %0d, verdict at %0d, last result at %0d",
+                        map_upset_at, map_retire_at, map_drain_last));
+      end
+    end
+  end
+
+  // Load the map in use again after a map error, with the array empty
+  always @(posedge clk) begin
+    map_load <= map_phase && map_error && idle && !map_load && next_free <= cycle
+             && !(|drain) && !(|act) && cycle > map_upset_at + 4 * N;
   end
 
   // Watchdog
@@ -422,12 +512,23 @@ module tb;
     rewinds      = 0;
     attempts     = 0;
     escalations  = 0;
+    map_phase    = $test$plusargs("map_phase");
+    map_upset_at = -1;
+    map_retire_at = -1;
+    map_drain_last = -1;
+    map_hit      = 1'b0;
+    map_error_seq = -1;
+    map_planned  = -1;
+    map_events   = 0;
+    map_errors   = 0;
+    map_replays  = 0;
+    map_load     = 1'b0;
     for (int h = 0; h < HIST; h++) begin
       act_hist[h] = '0;
       wgt_hist[h] = '0;
     end
     for (int n = 0; n < 60; n++) begin
-      positions.push_back(make_position(mode_e'($urandom_range(0, 2))));
+      positions.push_back(make_position(map_phase ? MODE_PERF : mode_e'($urandom_range(0, 2))));
     end
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -442,6 +543,12 @@ module tb;
     check(credits == HOLD_SLOTS, "every credit returned");
     $display("upsets planned on %0d issues, %0d rewinds, %0d escalations, %0d votes corrected",
              upsets_due.size(), rewinds, escalations, u_drain.votes_corrected_r);
+    if (map_phase) begin
+      $display("map copy upsets: %0d corrected events, %0d map errors, %0d tiles replayed",
+               map_events, map_errors, map_replays);
+      check(map_events > 0 && map_errors > 0 && map_replays > 0,
+            "the sweep reached corrected, replayed and map error outcomes");
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
