@@ -64,8 +64,6 @@ Drain checker and replay
 Spare column pair
 ~~~~~~~~~~~~~~~~~
 
-* A map copy correction while a judged PERF tile is held unfilled in the drain checker is reported as a map error. The checker sets a tile's filled flag a few cycles after its last result has crossed the drain lane multiplexers, so a correction in those cycles also aborts the job although nothing wrong was written. Taking the flag from the fill's input stage would close the gap and was not done.
-* ``test unit/drain_array_map``: the test sweeps one map copy upset over every phase of a PERF tile and fails on the late map errors above (4 of its 5 map errors at N = 8, each 2 to 7 cycles after the tile's last result).
 * The tile marking of ``unit/drain_array_map`` stands in for the feeder by marking every tag it has not yet sent.
 * The map marking of the feeder (``i_map_corrected``) is tied low in its unit testbench and has no test of its own below the top level.
 * The safety unit does not drive the map load path yet, so the top level holds ``i_map_apply`` low and the array keeps no skip in every top-level test. ``o_map``, ``o_map_corrected`` and ``o_map_error`` have no reader above the array except the checker's and the feeder's marking.

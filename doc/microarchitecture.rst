@@ -314,7 +314,7 @@ The map is held in four copies, one for each PE class (row parity, column parity
 
 A pulse of ``o_map_corrected`` follows the one cycle in which the wrong copy steered its multiplexers, so it marks every tile that could have had an operand or a result in them. The feeder counts the pulse as a parity error on every chain lane in the cycle of the pulse and on the operands that left the skew lines in the cycle before, so the tiles whose operands were in the skew lines get ``parity_error`` in their tag. The drain checker fails every tile it holds that has not been judged yet, the tile whose tag or first results arrive in the pulse's cycle, and the oldest tile if it is judged in that cycle. Such a tile is treated as in the ``parity_error`` row of the verdict table, in every mode, and is replayed.
 
-A PERF tile is judged before its results are complete, so the checker cannot fail it any more. The checker sets ``o_judged_live`` while it holds a committed tile whose filled flag is still clear, and the top level passes it to the array's ``i_judged_live`` outside self-test passes and depthwise layers. A correction that finds the flag set becomes a map error instead of a corrected event, and the command processor aborts the job. The filled flag follows the tile's last result by a few cycles, so a correction just after the last result also gives a map error.
+A PERF tile is judged before its results are complete, so the checker cannot fail it any more. The checker sets ``o_judged_live`` while it holds a committed tile that has not started to fill, or one that is filling while the fill still has row strobes due, and the top level passes it to the array's ``i_judged_live`` outside self-test passes and depthwise layers. A correction that finds the flag set becomes a map error instead of a corrected event, and the command processor aborts the job.
 
 The map changes only while the array is empty. ``chw_array`` asserts that ``o_map`` changes only when no operand has been valid at the array input or in any PE, no tile has been open at any PE and no result has been on the drain chains for the three cycles before, and the top level asserts that the map changes only two cycles after the compute units were idle with no job running. ``chw_array_map`` asserts that the majority moves only after a load.
 

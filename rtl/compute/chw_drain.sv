@@ -92,6 +92,7 @@ module chw_drain
   logic         [      SLOT_W-1:0]                           rows_slot_r;
   logic         [         ROW_W:0]                           rows_count_r;
   logic                                                      filled;
+  logic                                                      fill_busy;
   logic         [      SLOT_W-1:0]                           filled_slot;
   tile_flags_t                                               filled_flags;
 
@@ -200,6 +201,7 @@ module chw_drain
       .i_drain      (i_drain),
       .i_fill_slot  (fill_ptr_r),
       .o_start      (start),
+      .o_busy       (fill_busy),
       .o_wr_en      (wr_en),
       .o_wr_addr    (wr_addr),
       .o_wr_data    (wr_data),
@@ -274,11 +276,13 @@ module chw_drain
 
   // Flag a judged tile whose results still cross the array or the drain lanes
   // Only a PERF tile is judged before it is filled. A map correction in this state can no
-  // longer hold its results back, so the array reports it as a map error.
+  // longer hold its results back, so the array reports it as a map error. A started tile counts
+  // only while the fill still takes lanes, as one tile fills at a time.
   always_comb begin
     o_judged_live = 1'b0;
     for (int s = 0; s < HOLD_SLOTS; s++) begin
-      o_judged_live |= occupied[s] && state_r[s] == SLOT_COMMIT && !filled_r[s] && !discard_r[s];
+      o_judged_live |= occupied[s] && state_r[s] == SLOT_COMMIT && !filled_r[s] && !discard_r[s]
+                    && (!started_r[s] || fill_busy);
     end
   end
 

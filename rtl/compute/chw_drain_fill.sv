@@ -20,6 +20,7 @@ module chw_drain_fill
     // Tile start
     input  logic [SLOT_W-1:0] i_fill_slot,
     output logic              o_start,
+    output logic              o_busy,
 
     // Hold buffer writes, one port per column pair
     output logic [GROUPS-1:0]                           o_wr_en,
@@ -129,6 +130,11 @@ module chw_drain_fill
   end
 
   assign o_start        = start;
+
+  // Flag results of the tile in the fill still to cross the drain lanes
+  // Each lane result is captured in the cycle before its strobe, so the fill is busy while any
+  // strobe of this cycle or a later one is due.
+  assign o_busy         = start || busy_r || (|strobe_r);
   assign strobe[0]      = start || (busy_r && !phase_r);
   assign strobe_row[0]  = start ? '0 : row_r;
   assign strobe_slot[0] = start ? i_fill_slot : slot_r;

@@ -435,7 +435,7 @@ module tb;
 
   // Flip one map copy for one cycle, and judge the outcome of the correction
   // A map error is allowed only where the tile's verdict came before the correction and its
-  // results still crossed the drain lanes in the upset cycle. Otherwise the correction must
+  // drain window, which takes every row step whether or not its pixel is used, was still open. Otherwise the correction must
   // fail the tile, and the pixel check shows that nothing wrong is written.
   always @(negedge clk) begin
     if (map_phase && rst_n && cycle == map_upset_at) begin
@@ -457,8 +457,15 @@ module tb;
   always @(posedge clk) begin
     map_error_q <= map_error;
     if (map_phase && rst_n) begin
-      if (|drain) begin
-        map_drain_last = cycle;
+      // Find the end of the tile's drain window, row step r of column pair g at 2r + g
+      if (map_drain_last < 0) begin
+        for (int j = 0; j < N; j++) begin
+          for (int q = 0; q < P; q++) begin
+            if (drain[j][q].valid && map_drain_last < 0) begin
+              map_drain_last = cycle + 3 * N / 2 - 3;
+            end
+          end
+        end
       end
       // Mark the tags still in the skew lines, as the feeder does
       if (map_corrected) begin
@@ -476,7 +483,7 @@ module tb;
         map_errors++;
         map_error_seq = retire_pos - 1;
         check(map_retire_at <= map_upset_at + 2 && map_drain_last >= map_upset_at - 1,
-              $sformatf("map error for an upset at cycle %0d, verdict at %0d, last result at %0d",
+              $sformatf("map error for an upset at cycle %0d, verdict at %0d, drain window end %0d",
                         map_upset_at, map_retire_at, map_drain_last));
       end
     end
