@@ -35,7 +35,6 @@ Surviving and waived mutants
 * ``mutant 36``: the mutated loop over the channel groups of the depthwise sequencer runs one pass past the last group, which indexes a fifth group that does not exist, so its read finds no block and its write is dropped. ``dv/mutants/m36.eqy`` proves the mutant equal to the design.
 * ``survivor 69``: the mutated reset of ``pass_job_valid_r`` in ``chw_safety_repair`` sets the register to 1 instead of 0. Every pass loads it from the last completed job before any report reads it, so no test can see the reset value. No equivalence proof has been written for it.
 * ``survivor 71``: the mutated loop over the column pairs of ``chw_safety_diag`` runs one step past the last pair, where the write falls outside the pair registers and is dropped, so the pair signatures do not change. No equivalence proof has been written for it.
-* ``survivor 73``: the mutated loop over the four map copies in ``chw_array_map`` runs one pass past the last class. The fifth pass reads and writes only elements that do not exist, which the simulator drops, so the logic does not change and no test can kill it. No equivalence proof is run, because the synthesis front end refuses the out-of-range indices and both waivers are taken, and ``make lint`` stops it in the same way.
 * Mutants 1, 29 and 38 no longer apply, because their lines are gone, and ``make mutants`` reports them as gone. The line of mutant 1 moved into the skid buffer that both DMA address channels share, from which mutant 34 is drawn against the same test.
 
 Weaknesses

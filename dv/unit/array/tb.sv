@@ -580,6 +580,12 @@ module tb;
     @(posedge clk);
     $display("array N=%0d: reset released", N);
 
+    // Check that the map is kept in four copies with four load registers
+    // The fault tests and the copy check of the layout find the copies by these paths.
+    check(chw_tb_keep_count_pkg::map_copies == 4 && chw_tb_keep_count_pkg::map_loads == 4,
+          $sformatf("%0d map copies and %0d load registers kept, 4 of each expected",
+                    chw_tb_keep_count_pkg::map_copies, chw_tb_keep_count_pkg::map_loads));
+
     // Back-to-back tiles of every K in every mode and format
     for (int f = 0; f < 2; f++) begin
       for (int m = 0; m < 3; m++) begin
