@@ -360,7 +360,8 @@ module tb;
   // Issue while credits last, one tile at a time in the map phase sweep
   always @(posedge clk) begin
     if (rst_n && credits > (map_phase ? HOLD_SLOTS - 1 : 0) && issue_pos < positions.size()
-        && (!map_phase || (idle && next_free <= cycle && !map_error && !map_load))
+        && (!map_phase || (idle && next_free <= cycle && cycle > map_upset_at + 2 && !map_error
+            && !map_load))
         && $urandom_range(0, 1) == 0) begin
       if (map_phase) begin
         if (issue_pos > map_planned) begin
