@@ -67,7 +67,6 @@ Spare column pair
 * The map marking of the feeder (``i_map_corrected``) is tied low in its unit testbench and has no test of its own below the top level.
 * The safety unit does not drive the map load path yet, so the top level holds ``i_map_apply`` low and the array keeps no skip in every top-level test. ``o_map``, ``o_map_corrected`` and ``o_map_error`` have no reader above the array except the checker's and the feeder's marking.
 * ``make stuck_at`` gives no figure for the repair multiplexers and the map copies. The self-test runs under no map until the safety unit adds its trial maps, so a pass never steers a bypass, and no netlist of that logic is captured.
-* ``make pnr`` has not been run on the array with its spare pair (``chw_array:4``, 4 x 6 physical PEs).
 
 Control interface
 ~~~~~~~~~~~~~~~~~

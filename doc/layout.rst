@@ -69,7 +69,7 @@ The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-
 Results
 -------
 
-The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM.
+The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM. ``chw_array:4``, the array of 4 x 6 physical PEs with its spare pair and map copies, ran on commit 11297b9 at the first attempt, and its RTL is the same in the release.
 
 .. list-table::
    :header-rows: 1
@@ -99,10 +99,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_array:4``
-     - 13,575
-     - 1,680
-     - +933.1, +992.3
-     - +58.3, +17.9
+     - 20,681
+     - 2,582
+     - +663.3, +926.3
+     - +61.6, +18.2
      - 0
      - proved
      - met
@@ -363,7 +363,7 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - missed
 
-``syn/check_copies.py`` passed in the same runs on the routed netlists of the PE array at N = 4 (16 of 16 PEs), the feeders at N = 4 (8 of 8 chain-lane pairs) and the depthwise window stream (16 of 16 control copy stages). The rows of ``chw_dw_line`` and ``chw_post_line`` come from later runs of ``make pnr`` on the line buffers' one-port RAMs, on commit b350335 and on commit 46c6ecf, whose ``chw_post_line`` is unchanged since. ``chw_post_line`` misses hold at WC and is listed in ``doc/known_issues.rst`` with both of its attempts.
+``syn/check_copies.py`` passed in the same runs on the routed netlists of the PE array at N = 4 (32 of 32 groups, the 24 PEs with the four map copies and the four load registers), the feeders at N = 4 (8 of 8 chain-lane pairs) and the depthwise window stream (16 of 16 control copy stages). The rows of ``chw_dw_line`` and ``chw_post_line`` come from later runs of ``make pnr`` on the line buffers' one-port RAMs, on commit b350335 and on commit 46c6ecf, whose ``chw_post_line`` is unchanged since. ``chw_post_line`` misses hold at WC and is listed in ``doc/known_issues.rst`` with both of its attempts.
 
 Gate-level simulation
 ---------------------
