@@ -65,8 +65,7 @@ Spare column pair
 
 * The tile marking of ``unit/drain_array_map`` stands in for the feeder by marking every tag it has not yet sent.
 * The map marking of the feeder (``i_map_corrected``) is tied low in its unit testbench and has no test of its own below the top level.
-* The safety unit does not drive the map load path yet, so the top level holds ``i_map_apply`` low and the array keeps no skip in every top-level test. ``o_map``, ``o_map_corrected`` and ``o_map_error`` have no reader above the array except the checker's and the feeder's marking.
-* ``make stuck_at`` gives no figure for the repair multiplexers and the map copies. The self-test runs under no map until the safety unit adds its trial maps, so a pass never steers a bypass, and no netlist of that logic is captured.
+* ``make stuck_at`` gives no figure for the repair multiplexers and the map copies. The multiplexers sit in ``chw_array`` between the PEs, and neither a netlist of that logic alone nor a capture of the array's inputs over the passes of a trial map rotation has been written, so the target measures the PE and voter netlists only.
 
 Control interface
 ~~~~~~~~~~~~~~~~~
