@@ -418,7 +418,7 @@ Each unit testbench checks its unit against a model of its own and ends with one
      - ``unit/array`` (N = 8), ``unit/array_n4``, ``unit/array_n32``, ``unit/array_init``
      - ``chw_array`` fed through the skew of every lane: back-to-back tiles of five reduction lengths in every mode and both operand formats, with every output compared with the sum of products that the testbench computes and the copies of every output drained together on disjoint chains, 24 random tiles with bubbles and partial rows, and a reset in the middle of a tile. Random tiles run with the self-test preload level high and low, and high with pass-active or the grant low, which must preload nothing. A clear with only one of the two set must clear nothing, and a clear in the middle of tiles must leave nothing to drain but the new tiles behind it. ``chw_pe`` asserts that a tile's first sum is its first product while ``i_test`` is low (``a_preload_only_in_test``) and that a clear leaves the PE empty (``a_clear_empties``).
    * - ``dv/unit/drain``
-     - ``unit/drain`` (N = 8), ``unit/drain_n4``, ``unit/drain_n32``, ``unit/drain_init``, ``unit/drain_macros``, ``unit/drain_floor``, ``unit/drain_floor_n4``, ``unit/drain_floor_n32``, ``unit/drain_array``, ``unit/drain_array_n32``, ``unit/drain_array_n32_s5``
+     - ``unit/drain`` (N = 8), ``unit/drain_n4``, ``unit/drain_n32``, ``unit/drain_init``, ``unit/drain_macros``, ``unit/drain_floor``, ``unit/drain_floor_n4``, ``unit/drain_floor_n32``, ``unit/drain_array``, ``unit/drain_array_n32``, ``unit/drain_array_n32_s5``, ``unit/drain_array_map``, ``unit/drain_array_map_n32``
      - The drain checker, alone and behind the PE array, under "Drain checker, post-processing and scratchpad" below
    * - ``dv/unit/spad``
      - ``unit/spad``, ``unit/spad_init``, ``unit/spad_macros``, ``unit/spad_pwr``
@@ -452,6 +452,8 @@ Drain checker, post-processing and scratchpad
 * ``i_clear`` in the middle of a tile's drain and in the middle of a verdict. One cycle later every slot, pointer, row strobe and verdict stage must be empty, no pixel, credit, retire, rewind or fault may follow, and a new layer must then run normally.
 
 ``unit/drain_array`` (N = 8, and ``drain_array_n32`` and ``drain_array_n32_s5`` at N = 32 with seeds 2 and 5) drives the PE array and the drain checker together through the skewed chain lanes, with 60 tile positions in random modes and a model of the sequencer that issues while it holds credits and goes back to the failing position on every rewind, and post-processing's ready is low a third of the time. On a third of the DUAL and TRIPLE issues that find no upset pending, it flips one accumulator or operand hop register in the middle of the tile. Every pixel must match the accumulators that the testbench computes from the operands, every rewind must name a DUAL position with its fault record, and the recovery outputs must follow the failed attempts at that position: a replay with each rewind, an escalation to TRIPLE on the second failure and no uncorrectable tile. The sequencer model replays an escalated position in its own mode, where the system would replay it in TRIPLE, so it plans no upset on that replay. At the end every position must have retired, every retired tile must have been sent and every credit must have come back. Seed 5 is kept in the list because, without that rule, it upsets three attempts of one position.
+
+``unit/drain_array_map`` (N = 8, and ``drain_array_map_n32`` at N = 32) runs the same bench with 60 PERF positions, one tile at a time, and connects the array's map correction to the checker and the checker's judged-tile flag back to the array. For each new position it forces one map copy to a skip for one cycle, at an offset that steps by two cycles from one position to the next, so that the upsets sweep the tile from its first operand to past its drain window. The testbench marks the tags it has not yet sent, as the feeder does. Every written pixel must match the model unless a map error rose for that tile, a correction must never give both a corrected event and a new map error, and a map error is allowed only where the tile's verdict came before the correction and its drain window was still open. The run must reach corrected events, replays and map errors. After a map error the testbench loads the map again with the array empty.
 
 ``unit/spad`` (and ``spad_init``, ``spad_macros``, ``spad_pwr``) drives every client lane of the scratchpad against its own reference memory and checks every response, ECC event and scrub sweep. The testbench keeps each lane's requests from their handshake to their grant as that lane's buffer. In every cycle after the init sweep each lane's ready must be high exactly while its buffer holds fewer than two requests. The grants of the post-processing write lanes are taken from ``o_pwr_grant`` alone, and every other lane's from its bank arbiter. A grant must find a buffered write, the lane's oldest write is applied to the reference memory in the cycle of its grant, and no other access of the bank may be granted in that cycle. Every read checks the data that the grants before it left, so a lost, duplicated, early, late or reordered grant shows as wrong data, as a ready that disagrees with the buffer or as a write left waiting. ``o_pwr_grant`` must be low in reset and during the init sweep. A phase of 40 rounds keeps the other 28 lanes on the banks of the round, so that the write lane buffers fill, while each write lane writes its own word in sequence, with partial masks, and the read lanes poll those words. The rounds block one bank, give the four write lanes one shared word, give each write lane its own blocked bank, or block one bank with gaps on every lane. The phase must see every write lane's buffer full, all four full in one cycle, and one grant for every write taken, and every touched word is read back after each round. ``unit/spad_pwr`` runs 120 such rounds alone, then six resets in mid-round, each once write lane 0's buffer is full, and four rounds after each reset. The testbench takes the cycle and row of each scrub grant from the design to place the scrub in its own model of the words. It checks every sweep for its words, its length and the wait of each scrub access, but not the order in which a bank takes queued words and sweep steps.
 
