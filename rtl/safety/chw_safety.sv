@@ -76,10 +76,7 @@ module chw_safety
     output repair_map_t                   o_map_new,
     input  repair_map_t                   i_map,
     input  logic                          i_map_error,
-    // Map corrections are counted by the control interface
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                          i_map_corrected
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int SUBPASSES = ENABLE_TRIPLE ? ST_SUBPASSES : ST_SUBPASSES / 2;
@@ -169,6 +166,8 @@ module chw_safety
   map_select_e                                     map_select;
   logic                                            map_ok;
   logic                                            restore_done;
+  logic                                            restore_want;
+  logic                                            restore_ready;
 
   // Signatures and outcome
   logic             [ ST_SUBPASSES-1:0][SIG_W-1:0] sig;
@@ -254,18 +253,24 @@ module chw_safety
 
   // Ask the command processor for the array, and start only once it is granted
   assign pass_ready = pending_r && !i_job_active && i_compute_idle && !(level_r && i_job_queued);
-  assign o_st_request = (state_r != PASS_IDLE) || pass_ready;
-  assign pass_start = (state_r == PASS_IDLE) && pass_ready && i_st_grant;
+  assign o_st_request = (state_r != PASS_IDLE) || pass_ready || restore_ready;
+  assign pass_start = (state_r == PASS_IDLE) && pass_ready && i_st_grant && !restore_want;
 
-  // Abandon on a rise of the alert level, on a queued job while the level is high, or where the
-  // grant or pass-active has gone
+  // Ask for the array at once, whatever the alert level, where it lost the committed map
+  // The apply level rises with the request, so the map loads in the first cycle of the grant.
+  assign restore_ready = (state_r == PASS_IDLE) && restore_want && !i_job_active && i_compute_idle;
+
+  // Abandon on a rise of the alert level, on a queued job while the level is high, where the
+  // grant or pass-active has gone, or where a map copy was corrected or lost its majority
   // Either register low in a running state is an upset that took the array from the pass for a
-  // cycle, so the pass is run again rather than reported as a failure.
+  // cycle, so the pass is run again rather than reported as a failure. A map upset may have failed
+  // a healthy pair, which a repair must not be spent on.
   assign pass_running = (state_r == PASS_FLUSH_IN) || (state_r == PASS_FEED)
                      || (state_r == PASS_SWITCH) || (state_r == PASS_CLEAR)
                      || (state_r == PASS_FINISH) || (state_r == PASS_FLUSH_OUT);
   assign abandon = pass_running && ((alert_on && !level_r) || (level_r && i_job_queued)
-                                    || !i_st_grant || !active_r);
+                                    || !i_st_grant || !active_r || i_map_corrected
+                                    || i_map_error);
   assign abandon_done = (wait_r == 3'(ST_ABANDON_WAIT)) && i_drain_idle && !clear_r
                      && !clear_late_r && map_ok;
 
@@ -315,6 +320,8 @@ module chw_safety
             if (pass_start) begin
               state_r   <= PASS_FLUSH_IN;
               timeout_r <= 1'b0;
+            end else if (restore_ready) begin
+              state_r <= PASS_RESTORE;
             end
           end
           PASS_FLUSH_IN: begin
@@ -570,7 +577,7 @@ module chw_safety
 
   assign map_go = (state_r == PASS_FLUSH_IN && flush_done) || (state_r == PASS_SWITCH && trial_quiet)
                || (state_r == PASS_CLEAR && step_r == STEP_QUIET && quiet)
-               || (state_r == PASS_RESTORE)
+               || (state_r == PASS_RESTORE) || restore_ready
                || (state_r == PASS_ABANDON && (wait_r >= 3'(ABANDON_MAP_WAIT)) && !clear_r
                    && !clear_late_r);
   assign restore_done = map_ok;
@@ -593,6 +600,7 @@ module chw_safety
       .o_trial_on       (trial_on),
       .o_confirm_want   (confirm_want),
       .o_hold           (hold),
+      .o_restore_want   (restore_want),
       .i_sig_fail       (sig_fail),
       .i_trial_sig_fail (trial_sig != TRIAL_EXPECTED),
       .i_regular_pairs  (regular_pairs),
@@ -676,7 +684,8 @@ module chw_safety
   assign o_selftest_busy = pending_r || again_r || (state_r != PASS_IDLE);
   assign o_selftest_fail = fail_r;
   assign o_selftest_fault = fault_r;
-  assign o_job_block = (!level_r && (i_selftest_start || pending_r)) || (state_r != PASS_IDLE);
+  assign o_job_block = (!level_r && (i_selftest_start || pending_r)) || (state_r != PASS_IDLE)
+                    || restore_want;
 
   // Hold every tile at TRIPLE while a map change is pending
 
@@ -757,6 +766,11 @@ module chw_safety
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && abandon |=> clear_r);
   a_owned_in_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owned |-> state_r != PASS_IDLE);
+  a_no_job_without_map :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_error |-> o_job_block);
+  a_restore_without_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == PASS_IDLE && restore_want |-> !pass_start);
   a_fail_reports_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_selftest_fail |=> !o_selftest_fail);
 `endif

@@ -26,6 +26,7 @@ module chw_safety_repair
     output logic o_trial_on,
     output logic o_confirm_want,
     output logic o_hold,
+    output logic o_restore_want,
 
     // Pass results
     input  logic           i_sig_fail,
@@ -57,14 +58,13 @@ module chw_safety_repair
     logic        parity;
   } saved_map_t;
 
-  // Map in use and the change
-  repair_map_t                        map_r;
-  repair_src_e                        source_r;
+  // Committed map and the change
+  saved_map_t                         committed_r;
   saved_map_t                         pending_r;
-  saved_map_t                         previous_r;
+  logic                               committed_bad;
   logic                               pending_bad;
-  logic                               previous_bad;
   logic                               confirming_r;
+  logic                               confirm_start;
   logic                               trial_on_r;
   logic          [    MAP_PAIR_W-1:0] trial_next_r;
   logic          [    MAP_PAIR_W-1:0] trial_pair_r;
@@ -73,10 +73,10 @@ module chw_safety_repair
   logic                               failed_r;
   logic                               dropped_r;
   logic                               map_error_r;
-  logic                               map_error_seen_r;
   repair_map_t                        pass_map;
   repair_map_t                        trial_map;
   repair_map_t                        target;
+  repair_map_t                        written;
   logic                               apply_nxt;
   logic                               apply_r;
 
@@ -86,8 +86,18 @@ module chw_safety_repair
   logic                               regular_fail;
   logic                               trial_fail;
   logic          [          PHYS-1:0] regular_phys_r;
+  logic          [          PHYS-1:0] trial_phys_r;
   logic                               regular_fail_r;
   logic                               trial_fail_r;
+  logic                               regular_found_r;
+  logic          [    MAP_PAIR_W-1:0] regular_low_r;
+  logic                               trial_found_r;
+  logic          [    MAP_PAIR_W-1:0] trial_low_r;
+  logic                               spare_suspect;
+  logic                               trial_counts;
+  logic                               pass_fail_r;
+  logic                               spare_suspect_r;
+  logic          [          PHYS-1:0] fail_phys_r;
   logic                               pair_found_r;
   logic          [    MAP_PAIR_W-1:0] pair_r;
 
@@ -96,7 +106,6 @@ module chw_safety_repair
   logic                               confirm_failed;
   logic                               spare_only;
   logic                               auto_change;
-  logic                               map_error_rise;
   logic                               write_taken;
   logic          [PHYS_PAIRS_MAX-1:0] fail_map_r;
   logic                               trial_fail_shown_r;
@@ -104,8 +113,6 @@ module chw_safety_repair
   pass_report_t                       report_r;
   logic                               last_job_valid_r;
   logic          [      JOB_ID_W-1:0] last_job_r;
-  logic                               pass_job_valid_r;
-  logic          [      JOB_ID_W-1:0] pass_job_r;
 
   // Form a saved map with its parity
   function automatic saved_map_t save(input repair_map_t map, input repair_src_e source);
@@ -135,18 +142,17 @@ module chw_safety_repair
 
   // Check the parity of the saved maps
   assign pending_bad = pending_r.valid && (^{pending_r.map, pending_r.source} != pending_r.parity);
-  assign previous_bad = !previous_r.valid
-                     || (^{previous_r.map, previous_r.source} != previous_r.parity);
+  assign committed_bad = ^{committed_r.map, committed_r.source} != committed_r.parity;
 
   // Pick the map that the array should hold
-  assign pass_map = confirming_r ? pending_r.map : map_r;
+  assign pass_map = confirming_r ? pending_r.map : committed_r.map;
   assign trial_map = '{skip: 1'b1, pair: trial_next_r};
 
   always_comb begin
     case (i_map_select)
       MAP_PASS:  target = pass_map;
       MAP_TRIAL: target = trial_map;
-      default:   target = map_r;
+      default:   target = committed_r.map;
     endcase
   end
 
@@ -170,6 +176,9 @@ module chw_safety_repair
   assign o_map_new = target;
   assign o_map_ok = (i_map == target) && !apply_r && !i_map_error;
 
+  // Ask for the restore step where the array lost the committed map between passes
+  assign o_restore_want = i_map_error || (i_map != committed_r.map);
+
   // Judge the parts of the pass by physical pair
   // The trial part counts as regular where no trial map ran.
   assign regular_phys = to_physical(
@@ -184,51 +193,72 @@ module chw_safety_repair
 
   always_ff @(posedge i_clk) begin
     regular_phys_r <= regular_phys;
+    trial_phys_r   <= trial_on_r ? trial_phys : '0;
     regular_fail_r <= regular_fail;
     trial_fail_r   <= trial_fail;
   end
 
-  // Find the lowest failing physical pair
+  // Find the lowest failing physical pair of each part
   always_ff @(posedge i_clk) begin
-    pair_found_r <= |regular_phys_r;
-    pair_r       <= '0;
+    regular_found_r <= |regular_phys_r;
+    trial_found_r   <= |trial_phys_r;
+    regular_low_r   <= '0;
+    trial_low_r     <= '0;
     for (int q = PHYS - 1; q >= 0; q--) begin
       if (regular_phys_r[q]) begin
-        pair_r <= MAP_PAIR_W'(q);
+        regular_low_r <= MAP_PAIR_W'(q);
+      end
+      if (trial_phys_r[q]) begin
+        trial_low_r <= MAP_PAIR_W'(q);
       end
     end
   end
 
-  assign o_regular_fail = regular_fail_r;
+  // Let the lowest failing pair of a failed trial part decide between the spare and the pass
+  // Below the trial pair the trial map routes as no map does, so the spare cannot be the cause.
+  // A trial part that fails with no failing pair fails the pass without a diagnosed pair.
+  assign spare_suspect = trial_fail_r && !regular_fail_r && trial_found_r
+                      && (trial_low_r > trial_next_r);
+  assign trial_counts = trial_fail_r && !regular_fail_r && !spare_suspect;
+
+  always_ff @(posedge i_clk) begin
+    pass_fail_r     <= regular_fail_r || trial_counts;
+    spare_suspect_r <= spare_suspect;
+    fail_phys_r     <= trial_counts ? trial_phys_r : regular_phys_r;
+    pair_found_r    <= trial_counts ? trial_found_r : regular_found_r;
+    pair_r          <= trial_counts ? trial_low_r : regular_low_r;
+  end
+
+  assign o_regular_fail = pass_fail_r;
 
   // Decide the outcome of a pass that ran to its end
   assign commit = i_pass_report && confirming_r && pending_r.valid && !regular_fail_r;
   assign confirm_failed = i_pass_report && confirming_r && !commit;
-  assign spare_only = i_pass_report && trial_fail_r && !regular_fail_r;
-  assign auto_change = i_pass_report && !confirming_r && regular_fail_r && pair_found_r
-                    && i_repair_cfg.auto_en && !map_r.skip && !pending_r.valid && !spare_bad_r
-                    && !failed_r;
-  assign map_error_rise = i_map_error && !map_error_seen_r;
-  assign write_taken = i_repair_cfg.write && !confirming_r
+  assign spare_only = i_pass_report && !confirming_r && spare_suspect_r;
+  assign auto_change = i_pass_report && !confirming_r && pass_fail_r && pair_found_r
+                    && i_repair_cfg.auto_en && !committed_r.map.skip && !pending_r.valid
+                    && !spare_bad_r && !failed_r;
+  assign confirm_start = i_pass_start && pending_r.valid && !pending_bad;
+  assign write_taken = i_repair_cfg.write && !confirming_r && !confirm_start
                     && !(i_repair_cfg.map.skip && i_repair_cfg.map.pair > SPARE_PAIR);
 
-  // Keep the map in use, the change and the saved previous map
+  // Take a map that skips the spare pair as no map
+  assign written = (i_repair_cfg.map.skip && (i_repair_cfg.map.pair != SPARE_PAIR))
+                 ? i_repair_cfg.map : '0;
+
+  // Keep the committed map and the change
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      map_r            <= '0;
-      source_r         <= REPAIR_SRC_NONE;
-      pending_r        <= '0;
-      previous_r       <= save('0, REPAIR_SRC_NONE);
-      confirming_r     <= 1'b0;
-      trial_on_r       <= 1'b0;
-      spare_bad_r      <= 1'b0;
-      failed_r         <= 1'b0;
-      dropped_r        <= 1'b0;
-      map_error_seen_r <= 1'b0;
-      event_r          <= '0;
+      committed_r  <= save('0, REPAIR_SRC_NONE);
+      pending_r    <= '0;
+      confirming_r <= 1'b0;
+      trial_on_r   <= 1'b0;
+      spare_bad_r  <= 1'b0;
+      failed_r     <= 1'b0;
+      dropped_r    <= 1'b0;
+      event_r      <= '0;
     end else begin
-      event_r          <= '0;
-      map_error_seen_r <= i_map_error;
+      event_r <= '0;
 
       if (i_repair_cfg.clear) begin
         failed_r    <= 1'b0;
@@ -238,9 +268,8 @@ module chw_safety_repair
 
       // Take the pass: a change that is pending is tried by it
       if (i_pass_start) begin
-        confirming_r <= pending_r.valid && !pending_bad;
-        previous_r   <= save(map_r, source_r);
-        trial_on_r   <= !pending_r.valid && !map_r.skip && !spare_bad_r;
+        confirming_r <= confirm_start;
+        trial_on_r   <= !pending_r.valid && !committed_r.map.skip && !spare_bad_r;
       end
 
       // Drop a change whose parity is wrong
@@ -251,29 +280,24 @@ module chw_safety_repair
         event_r.uncorrectable <= 1'b1;
       end
 
-      // Hand the map back on an abandon, leaving the change pending
-      if (i_pass_abandon && confirming_r) begin
-        confirming_r <= 1'b0;
-        if (previous_bad) begin
-          map_r                 <= '0;
-          source_r              <= REPAIR_SRC_NONE;
-          failed_r              <= 1'b1;
-          dropped_r             <= 1'b1;
-          event_r.fail          <= 1'b1;
-          event_r.uncorrectable <= 1'b1;
-        end else begin
-          map_r    <= previous_r.map;
-          source_r <= previous_r.source;
-        end
-      end
-      if (i_pass_abandon) begin
-        trial_on_r <= 1'b0;
+      // Fall back to no map where the committed map lost its parity
+      if (committed_bad) begin
+        committed_r           <= save('0, REPAIR_SRC_NONE);
+        failed_r              <= 1'b1;
+        dropped_r             <= 1'b1;
+        event_r.fail          <= 1'b1;
+        event_r.uncorrectable <= 1'b1;
       end
 
-      // Commit or revert after a confirm pass
+      // Leave the change pending on an abandon
+      if (i_pass_abandon) begin
+        confirming_r <= 1'b0;
+        trial_on_r   <= 1'b0;
+      end
+
+      // Commit or drop the change after a confirm pass
       if (commit) begin
-        map_r <= pending_r.map;
-        source_r <= (pending_r.source == REPAIR_SRC_RELOAD) ? source_r : pending_r.source;
+        committed_r <= save(pending_r.map, pending_r.map.skip ? pending_r.source : REPAIR_SRC_NONE);
         pending_r <= '0;
         event_r.commit <= 1'b1;
         event_r.commit_auto <= pending_r.source == REPAIR_SRC_AUTO;
@@ -283,37 +307,25 @@ module chw_safety_repair
         pending_r    <= '0;
         failed_r     <= 1'b1;
         event_r.fail <= 1'b1;
-        if (previous_bad) begin
-          map_r                 <= '0;
-          source_r              <= REPAIR_SRC_NONE;
-          dropped_r             <= 1'b1;
-          event_r.uncorrectable <= 1'b1;
-        end else begin
-          map_r    <= previous_r.map;
-          source_r <= previous_r.source;
-        end
       end
       if (i_pass_report) begin
         confirming_r <= 1'b0;
         trial_on_r   <= 1'b0;
       end
 
-      // Mark the spare path where the trial part alone failed
+      // Mark the spare path where the trial part alone failed above the trial pair
       if (spare_only) begin
         spare_bad_r         <= 1'b1;
         event_r.fail        <= 1'b1;
         event_r.correctable <= 1'b1;
       end
 
-      // Make the changes: repair after a failed pass, reload after a map error, software write
+      // Make the changes: repair after a failed pass, software write
       if (auto_change) begin
         pending_r <= save('{skip: 1'b1, pair: pair_r}, REPAIR_SRC_AUTO);
       end
-      if (map_error_rise && !confirming_r) begin
-        pending_r <= save(map_r, REPAIR_SRC_RELOAD);
-      end
       if (write_taken) begin
-        pending_r <= save(i_repair_cfg.map, REPAIR_SRC_SW);
+        pending_r <= save(written, REPAIR_SRC_SW);
       end
     end
   end
@@ -329,7 +341,7 @@ module chw_safety_repair
     end else if (i_pass_report) begin
       trial_ran_r <= trial_on_r;
       for (int q = 0; q < PHYS_PAIRS_MAX; q++) begin
-        fail_map_r[q] <= (q < PHYS) ? regular_phys_r[q] : 1'b0;
+        fail_map_r[q] <= (q < PHYS) ? fail_phys_r[q] : 1'b0;
       end
       trial_fail_shown_r <= trial_fail_r;
       if (trial_on_r) begin
@@ -340,12 +352,11 @@ module chw_safety_repair
   end
 
   // Note the last completed job and the report of a failed pass
+  // The job fields are taken when the pass starts, since no job completes while it runs.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_job_valid_r <= 1'b0;
       last_job_r       <= '0;
-      pass_job_valid_r <= 1'b0;
-      pass_job_r       <= '0;
       report_r         <= '0;
     end else begin
       if (i_cpl_valid) begin
@@ -353,14 +364,12 @@ module chw_safety_repair
         last_job_r       <= i_cpl_id;
       end
       if (i_pass_start) begin
-        pass_job_valid_r <= last_job_valid_r;
-        pass_job_r       <= last_job_r;
+        report_r.last_job_valid <= last_job_valid_r;
+        report_r.last_job       <= last_job_r;
       end
       if (i_pass_report) begin
-        report_r.last_job_valid <= pass_job_valid_r;
-        report_r.last_job       <= pass_job_r;
-        report_r.pair_valid     <= pair_found_r;
-        report_r.pair           <= pair_found_r ? pair_r : '0;
+        report_r.pair_valid <= pair_found_r;
+        report_r.pair       <= pair_found_r ? pair_r : '0;
       end
     end
   end
@@ -376,15 +385,15 @@ module chw_safety_repair
   // Show the state
   always_comb begin
     o_repair_status = '0;
-    o_repair_status.in_use = map_r.skip;
-    o_repair_status.source = source_r;
-    o_repair_status.pair = map_r.skip ? map_r.pair : '0;
+    o_repair_status.in_use = committed_r.map.skip;
+    o_repair_status.source = committed_r.source;
+    o_repair_status.pair = committed_r.map.skip ? committed_r.map.pair : '0;
     o_repair_status.pending = pending_r.valid;
     o_repair_status.pending_skip = pending_r.valid && pending_r.map.skip;
     o_repair_status.pending_source = pending_r.valid ? pending_r.source : REPAIR_SRC_NONE;
     o_repair_status.pending_pair   = (pending_r.valid && pending_r.map.skip) ? pending_r.map.pair
                                                                               : '0;
-    o_repair_status.confirming = confirming_r;
+    o_repair_status.confirming = confirming_r || confirm_start;
     o_repair_status.spare_bad = spare_bad_r;
     o_repair_status.failed = failed_r;
     o_repair_status.dropped = dropped_r;
@@ -407,7 +416,7 @@ module chw_safety_repair
   a_trial_not_in_confirm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trial_on_r && confirming_r));
   a_trial_only_without_map :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trial_on_r |-> !map_r.skip);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trial_on_r |-> !committed_r.map.skip);
   a_no_write_in_confirm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     confirming_r && !i_pass_report |-> $stable(
@@ -418,6 +427,14 @@ module chw_safety_repair
   a_pair_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pending_r.valid && pending_r.map.skip |-> pending_r.map.pair <= SPARE_PAIR);
+  a_no_source_without_map :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !committed_r.map.skip |-> committed_r.source == REPAIR_SRC_NONE);
+  a_no_spare_skip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pending_r.valid && pending_r.map.skip |-> pending_r.map.pair != SPARE_PAIR);
+  a_auto_with_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) auto_change |-> pair_found_r);
   a_trial_pair_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trial_next_r <= LAST_PAIR);
 `endif
