@@ -603,6 +603,7 @@ module chw_safety
       .o_restore_want   (restore_want),
       .i_sig_fail       (sig_fail),
       .i_trial_sig_fail (trial_sig != TRIAL_EXPECTED),
+      .i_pairs_void     (timeout_r || stray),
       .i_regular_pairs  (regular_pairs),
       .i_trial_pairs    (trial_pairs),
       .o_regular_fail   (pass_fail),
@@ -753,7 +754,7 @@ module chw_safety
     (state_r == PASS_FLUSH_IN || state_r == PASS_FLUSH_OUT) && flush_done |-> !abort_r);
   a_alert_request_never_blocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    level_r && state_r == PASS_IDLE |-> !o_job_block)
+    level_r && state_r == PASS_IDLE && !restore_want |-> !o_job_block)
   else $error("a self-test request blocked jobs under the alert level");
   a_queued_job_abandons :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

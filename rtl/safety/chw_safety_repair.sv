@@ -31,6 +31,7 @@ module chw_safety_repair
     // Pass results
     input  logic           i_sig_fail,
     input  logic           i_trial_sig_fail,
+    input  logic           i_pairs_void,
     input  logic [N/2-1:0] i_regular_pairs,
     input  logic [N/2-1:0] i_trial_pairs,
     output logic           o_regular_fail,
@@ -191,9 +192,10 @@ module chw_safety_repair
                      || (!trial_on_r && (i_trial_sig_fail || (|i_trial_pairs)));
   assign trial_fail = trial_on_r && (i_trial_sig_fail || (|trial_phys));
 
+  // Void the pair results of a pass that timed out or met a stray result, which name no pair
   always_ff @(posedge i_clk) begin
-    regular_phys_r <= regular_phys;
-    trial_phys_r   <= trial_on_r ? trial_phys : '0;
+    regular_phys_r <= i_pairs_void ? '0 : regular_phys;
+    trial_phys_r   <= (trial_on_r && !i_pairs_void) ? trial_phys : '0;
     regular_fail_r <= regular_fail;
     trial_fail_r   <= trial_fail;
   end

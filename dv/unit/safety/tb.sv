@@ -252,6 +252,8 @@ module tb;
   int fault_column = 1;
   int fault_parity = 0;
   int fault_bit = 3;
+  // Planted faults that show only while a trial map is loaded
+  bit fault_trial_only = 1'b0;
 
   // An activation byte bit held at one at the input of one PE of row 4, planted by physical pair
   // The bad byte walks on along the chain, so the pairs to the right of it fail as well.
@@ -276,7 +278,8 @@ module tb;
     checker_drain = drain_lanes;
     checker_drain[0][0].data[5] = drain_lanes[0][0].data[5] ^ flip_drain;
     for (int f = 0; f < 2; f++) begin
-      if (fault_pair[f] >= 0 && logical_of(fault_pair[f], map_copy_r) >= 0) begin
+      if (fault_pair[f] >= 0 && logical_of(fault_pair[f], map_copy_r) >= 0
+          && (!fault_trial_only || map_copy_r.skip)) begin
         automatic int column = 2 * logical_of(fault_pair[f], map_copy_r) + fault_column;
         if (checker_drain[column][fault_parity].valid) begin
           checker_drain[column][fault_parity].data[fault_bit] = 1'b1;
@@ -1197,7 +1200,9 @@ module tb;
   // Start from reset with no fault planted and the repair registers at rest
   task automatic repair_reset();
     fault_pair = '{-1, -1};
+    fault_trial_only = 1'b0;
     map_broken = 1'b0;
+    map_corrected = 1'b0;
     repair_cfg = '0;
     apply_reset();
     clear_event_counts();
@@ -1221,9 +1226,10 @@ module tb;
   endtask
 
   // Run the pass that the unit starts by itself for a pending change
-  task automatic wait_confirm(input string name, output longint length, output bit report_fail);
+  task automatic wait_confirm(input string name, output longint length, output bit report_fail,
+                              input bit started = 1'b0);
     int waited = 0;
-    while (!st_active && waited < 100) begin
+    while (!started && !st_active && waited < 100) begin
       @(posedge clk);
       waited++;
     end
@@ -1483,27 +1489,50 @@ module tb;
     check(!report_fail && !repair_status.in_use && array_map == '0, "no map committed");
   endtask
 
-  // Loss of agreement among the copies reloads the map, and a parity error drops a change
+  // Loss of agreement among the copies is restored at once, and a parity error drops a change
   task automatic test_map_error_and_parity();
     longint length;
+    longint error_at;
     bit report_fail;
-    $display("test: map error reload and parity drop");
+    bit free_job = 1'b0;
+    int passes;
+    $display("test: map error restore and parity drop");
     repair_reset();
     repair_write('{skip: 1'b1, pair: 5'd4});
     wait_confirm("map for the error", length, report_fail);
+    repeat (5) @(posedge clk);
+    // Break the copies under a high alert level with a job queued, which must not delay the restore
+    passes = status.passes;
     @(negedge clk);
+    rad_alert  = 1'b1;
+    job_queued = 1'b1;
+    repeat (3) @(negedge clk);
     map_broken = 1'b1;
     @(negedge clk);
     map_broken = 1'b0;
-    repeat (2) @(posedge clk);
-    check(repair_status.map_error || repair_status.confirming || st_active,
-          "map error shown until the map is loaded again");
-    wait_confirm("reload after the map error", length, report_fail);
+    error_at   = cycle;
+    while (map_error && cycle < error_at + 50) begin
+      @(posedge clk);
+      #1;
+      if (!job_block) free_job = 1'b1;
+    end
+    $display("map error: restored %0d cycles after the copies broke", cycle - error_at);
+    check(!map_error && cycle - error_at <= 8, $sformatf(
+          "map error: committed map loaded within 8 cycles whatever the alert level (%0d)",
+          cycle - error_at));
+    check(!free_job, "map error: jobs blocked until the committed map is loaded");
+    repeat (3) @(posedge clk);
+    #1;
     check(
-        !report_fail && !repair_status.map_error && repair_status.in_use
-            && repair_status.pair == 4 && repair_status.source == REPAIR_SRC_SW
-            && array_map ==
-        '{skip: 1'b1, pair: 5'd4}, "map loaded again by a confirm pass");
+        !repair_status.map_error && repair_status.in_use && repair_status.pair == 4
+            && repair_status.source == REPAIR_SRC_SW && !repair_status.pending
+            && array_map == '{skip: 1'b1, pair: 5'd4} && status.passes == passes && !st_active
+            && !job_block,
+        "map error: restore step without a pass, MAP_ERROR cleared, array handed back");
+    @(negedge clk);
+    rad_alert  = 1'b0;
+    job_queued = 1'b0;
+    repeat (alert_holdoff + 4) @(posedge clk);
     clear_event_counts();
     @(negedge clk);
     job_active = 1'b1;
@@ -1522,6 +1551,116 @@ module tb;
           '{skip: 1'b1, pair: 5'd4}, "map kept after the drop");
     repair_clear();
     check(!repair_status.dropped, "clear drops the parity mark");
+  endtask
+
+  // A failed trial part is judged by its lowest failing pair against the trial pair
+  task automatic test_trial_lowest_pair();
+    longint length;
+    bit report_fail;
+    int t;
+    $display("test: a failed trial part below the trial pair fails the pass, above it marks the spare");
+    repair_reset();
+    repair_cfg.auto_en = 1'b1;
+    // Step the trial pair to 3
+    for (int k = 0; k < 3; k++) start_and_wait(length, report_fail);
+    t = 3;
+    fault_trial_only = 1'b1;
+    fault_pair[0] = 1;
+    clear_event_counts();
+    start_and_wait(length, report_fail);
+    $display("trial fault in pair 1 under trial pair %0d: REPAIR_FAIL_MAP 0x%05h, pair %0d", t,
+             repair_status.fail_map, st_report.pair);
+    check(
+        report_fail && status.fail && repair_status.trial_fail
+            && repair_status.fail_map == PHYS_PAIRS_MAX'(1) << 1 && st_report.pair_valid
+            && st_report.pair == 1 && !repair_status.spare_bad,
+        "trial fault below the trial pair: pass failed, pair 1 diagnosed");
+    check(
+        repair_status.pending && repair_status.pending_pair == 1
+            && repair_status.pending_source == REPAIR_SRC_AUTO && correctables_seen == 0,
+        "trial fault below the trial pair: automatic change skipping pair 1");
+    repair_reset();
+    for (int k = 0; k < 3; k++) start_and_wait(length, report_fail);
+    fault_trial_only = 1'b1;
+    fault_pair[0] = 6;
+    clear_event_counts();
+    start_and_wait(length, report_fail);
+    check(
+        !report_fail && !status.fail && repair_status.spare_bad && repair_status.trial_fail
+            && repair_status.fail_map == '0 && correctables_seen == 1 && uncorrectables_seen == 0
+            && !repair_status.pending && policy_mode == MODE_PERF,
+        "trial fault above the trial pair: spare marked, pass passed, floor kept");
+    fault_pair[0] = -1;
+    fault_trial_only = 1'b0;
+  endtask
+
+  // A time-out fails a pass with no diagnosed pair, and no change is made for it
+  task automatic test_no_pair_no_change();
+    longint length;
+    bit report_fail;
+    $display("test: no automatic change for a failure without a pair");
+    repair_reset();
+    repair_cfg.auto_en = 1'b1;
+    hold_credits = 1'b1;
+    start_and_wait(length, report_fail);
+    hold_credits = 1'b0;
+    check(report_fail && status.timeout && !st_report.pair_valid && st_report.pair == '0,
+          "time-out: failed with PAIR_VALID clear");
+    check(!repair_status.pending && policy_mode == MODE_PERF, "time-out: no change made");
+    repeat (20) @(posedge clk);
+  endtask
+
+  // A map copy correction during a pass abandons it
+  task automatic test_correction_abandons();
+    selftest_status_t prior;
+    longint cause_at;
+    longint length;
+    $display("test: a map copy correction during a pass abandons it");
+    repair_reset();
+    pulse_start();
+    while (!st_active) @(posedge clk);
+    repeat (900) @(posedge clk);
+    prior = status;
+    @(negedge clk);
+    map_corrected = 1'b1;
+    @(negedge clk);
+    map_corrected = 1'b0;
+    cause_at = cycle - 1;
+    abandon_and_check("map copy corrected", prior, cause_at);
+    run_pass("pass after the correction", length, 1'b0);
+  endtask
+
+  // A map write that skips the spare pair is no map, and a write in the start cycle of a confirm
+  // pass is refused
+  task automatic test_spare_write();
+    longint length;
+    bit report_fail;
+    bit seen_start = 1'b0;
+    $display("test: a written map that skips the spare pair, and CONFIRMING from the start cycle");
+    repair_reset();
+    repair_write('{skip: 1'b1, pair: 5'(PAIRS)});
+    check(repair_status.pending && !repair_status.pending_skip && repair_status.pending_pair == '0,
+          "spare skip: pending change with no map");
+    // CONFIRMING is shown in the cycle in which the confirm pass takes the array
+    while (!seen_start) begin
+      @(posedge clk);
+      #1;
+      if (dut.u_repair.i_pass_start) begin
+        seen_start = 1'b1;
+        check(repair_status.confirming, "CONFIRMING shown in the start cycle of a confirm pass");
+        // A write in that cycle does not reach the pending change
+        repair_cfg.write = 1'b1;
+        repair_cfg.map   = '{skip: 1'b1, pair: 5'd2};
+        @(posedge clk);
+        #1;
+        repair_cfg.write = 1'b0;
+      end
+    end
+    wait_confirm("spare skip", length, report_fail, 1'b1);
+    check(
+        !report_fail && !repair_status.in_use && repair_status.source == REPAIR_SRC_NONE
+            && !repair_status.pending && array_map == '0,
+        "spare skip: committed as no map, IN_USE 0, SOURCE 0");
   endtask
 
   // Map in use as the repair status shows it
@@ -2032,6 +2171,10 @@ module tb;
     test_repair_reset();
     test_repair_write();
     test_map_error_and_parity();
+    test_trial_lowest_pair();
+    test_no_pair_no_change();
+    test_correction_abandons();
+    test_spare_write();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("chw_safety unit test failed");
     $finish;
