@@ -55,6 +55,7 @@
 #define CHW_REPAIR_CTRL        0x110u
 #define CHW_REPAIR_STATUS      0x114u
 #define CHW_REPAIR_FAIL_MAP    0x118u
+#define CHW_REPAIR_LAST_FAIL   0x11Cu
 
 #define CHW_ID_VALUE           0x43485731u
 

@@ -219,6 +219,7 @@ module chw_ctrl
   logic         [           31:0]       repair_ctrl_word;
   logic         [           31:0]       repair_status_word;
   logic         [           31:0]       repair_fail_map_word;
+  logic         [           31:0]       repair_last_fail_word;
 
   // Saturate a written mode to the build
   function automatic mode_e sat_mode(input logic [1:0] value);
@@ -281,7 +282,7 @@ module chw_ctrl
       REG_PERF_LAYER, REG_SELFTEST_CTRL, REG_SELFTEST_INTERVAL, REG_SELFTEST_STATUS,
       REG_SELFTEST_SIG, REG_SCRUB_INTERVAL, REG_SCRUB_INTERVAL_ALERT, REG_SCRUB_SWEEPS,
       REG_FAULT_WINDOW, REG_FAULT_THRESHOLD, REG_FAULT_PASS, REG_REPAIR_CTRL, REG_REPAIR_STATUS,
-      REG_REPAIR_FAIL_MAP:
+      REG_REPAIR_FAIL_MAP, REG_REPAIR_LAST_FAIL:
       wr_mapped = 1'b1;
       default:
       wr_mapped = (aw_word_r >= REG_CNT_FIRST) && (aw_word_r < REG_CNT_FIRST + REG_W'(NUM_CNT));
@@ -500,31 +501,33 @@ module chw_ctrl
   chw_ctrl_repair #(
       .N(N)
   ) u_repair (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_wr           (wr_repair_ctrl),
-      .i_wr_data      (w_data_r),
-      .i_wr_strb      (w_strb_r),
-      .o_wr_refused   (repair_refused),
-      .o_repair_cfg   (o_repair_cfg),
-      .i_repair_status(i_repair_status),
-      .i_repair_event (i_repair_event),
-      .i_map_corrected(i_map_corrected),
-      .i_map_error    (i_map_error),
-      .i_selftest_fail(i_selftest_fail),
-      .i_floor_write  (wr_mode_floor),
-      .i_floor_mode   (floor_mode_r),
-      .o_floor_restore(floor_restore),
-      .o_floor_saved  (floor_saved),
-      .o_repair_done  (repair_done),
-      .o_repair_fail  (repair_fail),
-      .o_cnt_repair   (cnt_repair),
-      .o_cnt_map_corr (cnt_map_corr),
-      .o_err_corr     (repair_corr),
-      .o_err_uncorr   (repair_uncorr),
-      .o_ctrl_word    (repair_ctrl_word),
-      .o_status_word  (repair_status_word),
-      .o_fail_map_word(repair_fail_map_word)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_wr             (wr_repair_ctrl),
+      .i_wr_data        (w_data_r),
+      .i_wr_strb        (w_strb_r),
+      .o_wr_refused     (repair_refused),
+      .o_repair_cfg     (o_repair_cfg),
+      .i_repair_status  (i_repair_status),
+      .i_repair_event   (i_repair_event),
+      .i_map_corrected  (i_map_corrected),
+      .i_map_error      (i_map_error),
+      .i_selftest_fail  (i_selftest_fail),
+      .i_selftest_report(i_selftest_report),
+      .i_floor_write    (wr_mode_floor),
+      .i_floor_mode     (floor_mode_r),
+      .o_floor_restore  (floor_restore),
+      .o_floor_saved    (floor_saved),
+      .o_repair_done    (repair_done),
+      .o_repair_fail    (repair_fail),
+      .o_cnt_repair     (cnt_repair),
+      .o_cnt_map_corr   (cnt_map_corr),
+      .o_err_corr       (repair_corr),
+      .o_err_uncorr     (repair_uncorr),
+      .o_ctrl_word      (repair_ctrl_word),
+      .o_status_word    (repair_status_word),
+      .o_fail_map_word  (repair_fail_map_word),
+      .o_last_fail_word (repair_last_fail_word)
   );
 
   // Radiation alert synchronizer
@@ -624,6 +627,7 @@ module chw_ctrl
       REG_REPAIR_CTRL: rd_mux = repair_ctrl_word;
       REG_REPAIR_STATUS: rd_mux = repair_status_word;
       REG_REPAIR_FAIL_MAP: rd_mux = repair_fail_map_word;
+      REG_REPAIR_LAST_FAIL: rd_mux = repair_last_fail_word;
       REG_JOB_PUSH, REG_CPL_POP, REG_FAULT_POP: rd_mux = '0;
       default: begin
         rd_mapped = 1'b0;

@@ -43,6 +43,7 @@ package chw_ctrl_pkg;
   localparam logic [REG_W-1:0] REG_REPAIR_CTRL = REG_W'('h110 >> 2);
   localparam logic [REG_W-1:0] REG_REPAIR_STATUS = REG_W'('h114 >> 2);
   localparam logic [REG_W-1:0] REG_REPAIR_FAIL_MAP = REG_W'('h118 >> 2);
+  localparam logic [REG_W-1:0] REG_REPAIR_LAST_FAIL = REG_W'('h11C >> 2);
 
   localparam logic [31:0] BLOCK_ID = 32'h4348_5731;
   localparam logic [31:0] HOLDOFF_RESET = 32'h0001_0000;

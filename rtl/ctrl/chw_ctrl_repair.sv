@@ -24,11 +24,12 @@ module chw_ctrl_repair
     input  logic           i_map_error,
 
     // Floor kept across an automatic repair
-    input  logic  i_selftest_fail,
-    input  logic  i_floor_write,
-    input  mode_e i_floor_mode,
-    output logic  o_floor_restore,
-    output mode_e o_floor_saved,
+    input  logic         i_selftest_fail,
+    input  pass_report_t i_selftest_report,
+    input  logic         i_floor_write,
+    input  mode_e        i_floor_mode,
+    output logic         o_floor_restore,
+    output mode_e        o_floor_saved,
 
     // Events for the counters, interrupts and error pulses
     output logic o_repair_done,
@@ -41,7 +42,8 @@ module chw_ctrl_repair
     // Read words
     output logic [31:0] o_ctrl_word,
     output logic [31:0] o_status_word,
-    output logic [31:0] o_fail_map_word
+    output logic [31:0] o_fail_map_word,
+    output logic [31:0] o_last_fail_word
 );
 
   localparam int PAIRS = N / 2;
@@ -50,25 +52,28 @@ module chw_ctrl_repair
   localparam logic [PHYS_PAIRS_MAX-1:0] FAIL_MAP_MASK = PHYS_PAIRS_MAX'((1 << FAIL_MAP_BITS) - 1);
 
   // Stored fields and pulses to the safety unit
-  logic                   auto_r;
-  logic                   skip_r;
-  logic  [MAP_PAIR_W-1:0] pair_r;
+  logic                          auto_r;
+  logic                          skip_r;
+  logic         [MAP_PAIR_W-1:0] pair_r;
 
   // Floor kept from the last failed pass
-  mode_e                  floor_saved_r;
-  logic                   floor_valid_r;
+  mode_e                         floor_saved_r;
+  logic                          floor_valid_r;
+
+  // Fault record fields of the last failed pass
+  pass_report_t                  last_fail_r;
 
   // Map error edge
-  logic                   map_error_r;
-  logic                   map_error_rise;
+  logic                          map_error_r;
+  logic                          map_error_rise;
 
   // Write decode
-  logic  [          31:0] byte_mask;
-  logic  [          31:0] merged;
-  logic                   write_req;
-  logic                   clear_req;
-  logic                   pair_bad;
-  logic                   wr_take;
+  logic         [          31:0] byte_mask;
+  logic         [          31:0] merged;
+  logic                          write_req;
+  logic                          clear_req;
+  logic                          pair_bad;
+  logic                          wr_take;
 
   // Merge the write under its strobes
   always_comb begin
@@ -128,6 +133,15 @@ module chw_ctrl_repair
   assign o_floor_restore = i_repair_event.commit_auto && floor_valid_r;
   assign o_floor_saved   = floor_saved_r;
 
+  // Keep the fields of the last failed pass, whether or not its fault record was stored
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_fail_r <= '0;
+    end else if (i_selftest_fail) begin
+      last_fail_r <= i_selftest_report;
+    end
+  end
+
   // Find the rise of the map error
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,6 +187,12 @@ module chw_ctrl_repair
     o_fail_map_word                          = '0;
     o_fail_map_word[PHYS_PAIRS_MAX-1:0]      = i_repair_status.fail_map & FAIL_MAP_MASK;
     o_fail_map_word[31]                      = i_repair_status.trial_fail;
+
+    o_last_fail_word                         = '0;
+    o_last_fail_word[7:0]                    = last_fail_r.last_job;
+    o_last_fail_word[8]                      = last_fail_r.last_job_valid;
+    o_last_fail_word[16+:MAP_PAIR_W]         = last_fail_r.pair;
+    o_last_fail_word[21]                     = last_fail_r.pair_valid;
   end
 
 `ifndef SYNTHESIS

@@ -63,6 +63,7 @@ module tb;
   localparam logic [11:0] A_REPAIR_CTRL = 12'h110;
   localparam logic [11:0] A_REPAIR_STATUS = 12'h114;
   localparam logic [11:0] A_REPAIR_FAIL_MAP = 12'h118;
+  localparam logic [11:0] A_REPAIR_LAST_FAIL = 12'h11C;
   localparam int NUM_COUNTERS = 12;
   localparam int PAIRS = N / 2;
 
@@ -281,6 +282,7 @@ module tb;
   completion_t         m_cpls        [ $];
   fault_event_t        m_faults      [ $];
   pass_report_t        m_reports     [ $];
+  pass_report_t        m_last_fail;
   logic         [31:0] m_repair;
   int                  m_map_writes = 0;
   int                  m_clears = 0;
@@ -481,6 +483,15 @@ module tb;
         for (int q = 0; q <= PAIRS; q++) v[q] = repair_status_in.fail_map[q];
         v[31] = repair_status_in.trial_fail;
       end
+      A_REPAIR_LAST_FAIL:
+      v = {
+        10'd0,
+        m_last_fail.pair_valid,
+        m_last_fail.pair,
+        7'd0,
+        m_last_fail.last_job_valid,
+        m_last_fail.last_job
+      };
       A_JOB_ADDR_LO: v = m_job_lo;
       A_JOB_ADDR_HI: v = {24'd0, m_job_hi};
       A_CPL_STATUS: if (m_cpls.size() > 0) v = {1'b1, 7'd0, m_cpls[0].id, 12'd0, m_cpls[0].status};
@@ -562,7 +573,8 @@ module tb;
         '{A_FAULT_THRESHOLD, K_RW, 32'h0000_0804, 32'hFFFF},
         '{A_REPAIR_CTRL, K_RW, 0, 32'h1F03},
         '{A_REPAIR_STATUS, K_RO, 0, 0},
-        '{A_REPAIR_FAIL_MAP, K_RO, 0, 0}
+        '{A_REPAIR_FAIL_MAP, K_RO, 0, 0},
+        '{A_REPAIR_LAST_FAIL, K_RO, 0, 0}
     };
   endfunction
 
@@ -1283,7 +1295,15 @@ module tb;
     st_report = '{last_job_valid: 1'b1, last_job: 8'hFF, pair_valid: 1'b1, pair: 5'(PAIRS)};
     selftest_failure('{mode: MODE_TRIPLE, layer_id: 16'hFFFF, seq: 16'd64, row: 5'd0, col: 5'd0,
                        extra: 6'd0});
+    rd_check(A_REPAIR_LAST_FAIL);
     push_fault(f);
+    // Fill the fault queue, so that the record of the next failed pass is dropped
+    while (m_faults.size() < QUEUE_DEPTH) push_fault(f);
+    st_report = '{last_job_valid: 1'b1, last_job: 8'h5A, pair_valid: 1'b1, pair: 5'd3};
+    selftest_failure('{mode: MODE_TRIPLE, layer_id: 16'hFFFF, seq: 16'd64, row: 5'd0, col: 5'd0,
+                       extra: 6'd0});
+    rd_check(A_REPAIR_LAST_FAIL);
+    wr(A_CNT_FAULT_DROPPED, 0);
     while (m_faults.size() > 0) begin
       rd_check(A_FAULT_PASS);
       rd_check(A_FAULT_INFO);
@@ -2068,6 +2088,12 @@ module tb;
       end
     join
   endtask
+
+  // Keep the self-test fields of the last failure driven into the unit
+  always @(posedge clk) begin
+    if (!rst_n) m_last_fail <= '0;
+    else if (st_fail) m_last_fail <= st_report;
+  end
 
   // Drive a self-test failure for one cycle and apply it to the model
   task automatic selftest_failure(input fault_event_t f);
