@@ -770,7 +770,7 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
    * -
      - [21]
      - ``PAIR_VALID``
-     - The regular part failed in at least one pair (clear for a pass that failed only by time-out or by a stray result)
+     - The failed pass names a pair: its regular part, or a trial part judged as regular, failed in at least one pair (clear for a pass that failed by time-out or by a stray result)
    * - ``ECC_ADDR``
      - [16:0]
      -

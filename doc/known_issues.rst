@@ -33,9 +33,8 @@ Surviving and waived mutants
 * ``survivor 48``: the first loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads ``i_ctx_busy[2]`` past the end of the vector, which a simulator reads as unknown, as 0 or as index 0, and under each reading the flight mode and the layer level are unchanged in every cycle, so no test can kill it. ``dv/mutants/m48.eqy`` proves it equal to the design, but ``make mutants`` does not run that proof because both waivers are taken.
 * ``mutant 32``: the mutated loop over the banks of the scrub engine runs one step past the last bank, where every read and write falls outside its array and is dropped, so the logic does not change. ``dv/mutants/m32.eqy`` proves the mutant equal to the design.
 * ``mutant 36``: the mutated loop over the channel groups of the depthwise sequencer runs one pass past the last group, which indexes a fifth group that does not exist, so its read finds no block and its write is dropped. ``dv/mutants/m36.eqy`` proves the mutant equal to the design.
-* ``survivor 69``: the mutated reset of ``pass_job_valid_r`` in ``chw_safety_repair`` sets the register to 1 instead of 0. Every pass loads it from the last completed job before any report reads it, so no test can see the reset value. No equivalence proof has been written for it.
-* ``survivor 71``: the mutated loop over the column pairs of ``chw_safety_diag`` runs one step past the last pair, where the write falls outside the pair registers and is dropped, so the pair signatures do not change. No equivalence proof has been written for it.
-* Mutants 1, 29 and 38 no longer apply, because their lines are gone, and ``make mutants`` reports them as gone. The line of mutant 1 moved into the skid buffer that both DMA address channels share, from which mutant 34 is drawn against the same test.
+* ``survivor 71``: the mutated loop over the column pairs of ``chw_safety_diag`` runs one step past the last pair, where the write falls outside the pair registers and is dropped, so the pair signatures do not change. ``dv/mutants/m71.eqy`` is the equivalence job for it, but its run had not ended after ten minutes and gave no answer, so the mutant is neither killed nor proved.
+* Mutants 1, 29, 38 and 69 no longer apply, because their lines are gone, and ``make mutants`` reports them as gone. The job fields of a failed pass now go into the report register when the pass starts, so the register whose reset mutant 69 changed is gone. The line of mutant 1 moved into the skid buffer that both DMA address channels share, from which mutant 34 is drawn against the same test.
 
 Weaknesses
 ----------

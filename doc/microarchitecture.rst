@@ -779,7 +779,7 @@ The safety unit ``chw_safety`` runs the array self-test, derives the fault-rate 
    * - ``chw_safety_diag``
      - Pair signature registers and the pairs named by mismatches, compared with their constants
    * - ``chw_safety_repair``
-     - Map in use, pending and previous maps, trial pair, repair status and events, map loads, report of a failed pass
+     - Committed and pending maps, trial pair, repair status and events, map loads, report of a failed pass
    * - ``chw_safety_rate``
      - Fault-rate windows and level
 
@@ -859,7 +859,7 @@ From ``PASS_FLUSH_IN``, ``PASS_FEED``, ``PASS_SWITCH``, ``PASS_CLEAR`` and ``PAS
 Map switches
 ~~~~~~~~~~~~
 
-The safety unit keeps the map in use and any pending change (``chw_safety_repair``), and it asks the array for a map at four points of a pass, each at which the array, the checker and the generator's lanes are empty. The array loads the map named by ``o_map_new`` while ``o_map_apply`` and the command processor's grant are both set, and the pass waits until the array's ``i_map`` shows it. The apply register is formed again in every cycle from the wish to load, so an upset of it lasts one cycle and cannot load a map while a tile is in the array, because the grant is low during jobs.
+The safety unit keeps the committed map and any pending change (``chw_safety_repair``), each with parity, and it asks the array for a map at four points of a pass, each at which the array, the checker and the generator's lanes are empty. The array loads the map named by ``o_map_new`` while ``o_map_apply`` and the command processor's grant are both set, and the pass waits until the array's ``i_map`` shows it. The apply register is formed again in every cycle from the wish to load, so an upset of it lasts one cycle and cannot load a map while a tile is in the array, because the grant is low during jobs.
 
 .. list-table:: Maps of a pass
    :header-rows: 1
@@ -873,11 +873,17 @@ The safety unit keeps the map in use and any pending change (``chw_safety_repair
    * - ``PASS_CLEAR``, before the clear tile
      - The map of ``PASS_FLUSH_IN`` again
    * - ``PASS_RESTORE`` after the report, and ``PASS_ABANDON`` two cycles after the clear has landed
-     - The map in use as the report or the abandon has left it
+     - The committed map as the report or the abandon has left it
 
-A pass runs a trial part where, at its start, no change is pending, no map is in use and the spare is not marked bad. A confirm pass is any pass that starts with a change pending. Where the copies report a map error, the map is loaded again even where ``i_map`` equals it, because the copies' majority cannot be trusted.
+A pass runs a trial part where, at its start, no change is pending, no map is in use and the spare is not marked bad. A confirm pass is any pass that starts with a change pending. Where the copies report a map error, the map is loaded again even where ``i_map`` equals it, because the copies' majority cannot be trusted. A pass that times out or meets a stray result voids its pair results, so it names no pair and makes no change.
 
-The repair state follows the table below. Every change of the map in use happens in ``PASS_REPORT`` or on an abandon, and the array takes it in ``PASS_RESTORE`` or ``PASS_ABANDON``.
+Between passes the unit compares the array's ``i_map`` with the committed map. Where they differ, or the array reports a map error, it blocks new jobs and, once no job runs and the compute units are idle, asks for the array whatever the alert level and enters ``PASS_RESTORE`` without a pass. The apply register rises with the request, so the copies load in the first cycle of the grant, and the array is handed back once ``i_map`` shows the committed map. The command processor aborts a running job on the map error level, so the restore step follows the abort. A pass that runs is abandoned on a map error or a map copy correction, and its ``PASS_ABANDON`` loads the committed map in the same way.
+
+``REPAIR_STATUS.CONFIRMING`` is also set in the cycle in which a confirm pass takes the array, so the control interface refuses a map write from that cycle on.
+
+The trial part is judged by the lowest failing physical pair under the trial map. Where the regular part passed and that pair lies above t, the spare is marked bad. Where it lies below t, or the trial part failed with no failing pair, the pass fails and the trial pairs take the place of the regular pairs in the diagnosis and in ``REPAIR_FAIL_MAP``. The decision is one register stage behind the lowest-pair search, which is settled long before ``PASS_REPORT``.
+
+The repair state follows the table below. Every change of the committed map happens in ``PASS_REPORT`` or on a parity error, and the array takes it in ``PASS_RESTORE``.
 
 .. list-table:: Repair state changes
    :header-rows: 1
@@ -885,23 +891,23 @@ The repair state follows the table below. Every change of the map in use happens
    * - Event
      - Change
    * - Pass start with a change pending
-     - The pass is a confirm pass. The map in use and its source are saved with parity as the previous map.
+     - The pass is a confirm pass, which runs under the pending map
    * - Report of a confirm pass whose regular part passed
-     - The pending map becomes the map in use (a reload keeps its source), the change is cleared, and commit and correctable events pulse, with ``commit_auto`` for an automatic change
+     - The pending map becomes the committed map, with source NONE where it skips no pair, the change is cleared, and commit and correctable events pulse in one cycle, with ``commit_auto`` for an automatic change
    * - Report of a confirm pass that failed, or of one whose change was dropped
-     - The previous map becomes the map in use, or no map where its parity is wrong (with ``DROPPED``), ``FAILED`` is set and the change is cleared
+     - The committed map stays, ``FAILED`` is set and the change is cleared
    * - Abandon of a confirm pass
-     - The previous map becomes the map in use, and the change stays pending
+     - The committed map stays, and the change stays pending
    * - Report of a failed pass with ``AUTO`` set, no map in use, no change pending and neither ``SPARE_BAD`` nor ``FAILED`` set, where a pair was found
      - A change that skips the diagnosed pair, from automatic repair
-   * - Report where only the trial part failed
+   * - Report where only the trial part failed, its lowest failing pair above t
      - ``SPARE_BAD`` is set and a correctable event pulses
-   * - Rise of the array's map error outside a confirm pass
-     - A change that reloads the map in use
-   * - Software map write outside a confirm pass, with a legal pair
-     - A software change, which replaces the pending one. A write in the report cycle takes effect after the outcome.
+   * - Software map write outside a confirm pass and its start cycle, with a legal pair
+     - A software change, which replaces the pending one. A map that skips pair N/2 is stored as no map. A write in the report cycle takes effect after the outcome.
    * - Parity error of the pending map, checked in every cycle
      - The change is dropped and ``DROPPED`` is set
+   * - Parity error of the committed map, checked in every cycle
+     - The committed map becomes no map, ``FAILED`` and ``DROPPED`` are set, and fail and uncorrectable events pulse. The restore step then loads no map.
 
 A change that is pending raises ``o_policy_mode`` to TRIPLE (DUAL without TRIPLE) and asks for a pass in the same way as a write of ``START``, so that a confirm pass is scheduled by the rules of a requested pass.
 
