@@ -181,7 +181,6 @@
 #define CHW_REPAIR_SRC_NONE    0u
 #define CHW_REPAIR_SRC_AUTO    1u
 #define CHW_REPAIR_SRC_SW      2u
-#define CHW_REPAIR_SRC_RELOAD  3u
 
 /* REPAIR_FAIL_MAP fields */
 #define CHW_REPAIR_FAIL_PAIRS(v) ((v) & 0x1FFFFu)

@@ -82,10 +82,9 @@ package chw_safety_pkg;
   } repair_cfg_t;
 
   typedef enum logic [1:0] {
-    REPAIR_SRC_NONE   = 2'd0,
-    REPAIR_SRC_AUTO   = 2'd1,
-    REPAIR_SRC_SW     = 2'd2,
-    REPAIR_SRC_RELOAD = 2'd3
+    REPAIR_SRC_NONE = 2'd0,
+    REPAIR_SRC_AUTO = 2'd1,
+    REPAIR_SRC_SW   = 2'd2
   } repair_src_e;
 
   // Repair state shown in REPAIR_STATUS and REPAIR_FAIL_MAP

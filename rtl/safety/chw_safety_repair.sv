@@ -143,7 +143,8 @@ module chw_safety_repair
 
   // Check the parity of the saved maps
   assign pending_bad = pending_r.valid && (^{pending_r.map, pending_r.source} != pending_r.parity);
-  assign committed_bad = ^{committed_r.map, committed_r.source} != committed_r.parity;
+  assign committed_bad = !committed_r.valid
+                      || (^{committed_r.map, committed_r.source} != committed_r.parity);
 
   // Pick the map that the array should hold
   assign pass_map = confirming_r ? pending_r.map : committed_r.map;
