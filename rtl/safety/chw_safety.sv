@@ -124,6 +124,8 @@ module chw_safety
   logic                                            clear_nxt;
   logic                                            clear_r;
   logic                                            clear_late_r;
+  logic                                            clear_owed_r;
+  logic                                            clear_again;
   logic                                            owned;
   logic                                            active_nxt;
   clear_step_e                                     step_r;
@@ -272,7 +274,7 @@ module chw_safety
                                     || !i_st_grant || !active_r || i_map_corrected
                                     || i_map_error);
   assign abandon_done = (wait_r == 3'(ST_ABANDON_WAIT)) && i_drain_idle && !clear_r
-                     && !clear_late_r && map_ok;
+                     && !clear_late_r && !clear_owed_r && map_ok;
 
   // Hold the array while the pass runs
   // The register is formed again from the pass state in every cycle, so an upset lasts one cycle.
@@ -306,7 +308,7 @@ module chw_safety
         cycles_r <= cycles_r + 1'b1;
       end
 
-      if (abort_nxt || abandon || step_clear) begin
+      if (abort_nxt || abandon || step_clear || clear_again) begin
         wait_r <= '0;
       end else if (wait_r != 3'(FLUSH_WAIT)) begin
         wait_r <= wait_r + 1'b1;
@@ -419,7 +421,7 @@ module chw_safety
   // Pulse the clear in the clear step and in the cycle after an abandon
   // The agreement stage in front of the array and the checker adds one cycle, and the generator's
   // lanes are cleared in that same cycle from the delayed copy.
-  assign clear_nxt = abandon || step_clear;
+  assign clear_nxt = abandon || step_clear || clear_again;
 
   chw_keep_reg #(
       .WIDTH(1)
@@ -436,6 +438,21 @@ module chw_safety
       clear_late_r <= 1'b0;
     end else begin
       clear_late_r <= clear_r;
+    end
+  end
+
+  // Clear again once the grant is back where the abandon's clear met no grant
+  // The array and the checker take a clear only while pass-active and the grant agree, so a clear
+  // sent while an upset held the grant low leaves the pass's tiles in them. The map loads after
+  // the second clear, since the copies may change only with the array empty.
+  assign clear_again = (state_r == PASS_ABANDON) && clear_owed_r && owned && !clear_r
+                    && !clear_late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == PASS_IDLE) begin
+      clear_owed_r <= 1'b0;
+    end else if (clear_r) begin
+      clear_owed_r <= !owned;
     end
   end
 
@@ -579,7 +596,7 @@ module chw_safety
                || (state_r == PASS_CLEAR && step_r == STEP_QUIET && quiet)
                || (state_r == PASS_RESTORE) || restore_ready
                || (state_r == PASS_ABANDON && (wait_r >= 3'(ABANDON_MAP_WAIT)) && !clear_r
-                   && !clear_late_r);
+                   && !clear_late_r && !clear_owed_r);
   assign restore_done = map_ok;
 
   // Repair state, map loads and the report of a failed pass
@@ -772,6 +789,9 @@ module chw_safety
   a_restore_without_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == PASS_IDLE && restore_want |-> !pass_start);
+  a_clear_owed_in_abandon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    clear_owed_r |-> state_r == PASS_ABANDON || state_r == PASS_IDLE);
   a_fail_reports_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_selftest_fail |=> !o_selftest_fail);
 `endif

@@ -278,8 +278,9 @@ module tb;
     checker_drain = drain_lanes;
     checker_drain[0][0].data[5] = drain_lanes[0][0].data[5] ^ flip_drain;
     for (int f = 0; f < 2; f++) begin
-      if (fault_pair[f] >= 0 && logical_of(fault_pair[f], map_copy_r) >= 0
-          && (!fault_trial_only || map_copy_r.skip)) begin
+      if (fault_pair[f] >= 0 && logical_of(
+              fault_pair[f], map_copy_r
+          ) >= 0 && (!fault_trial_only || map_copy_r.skip)) begin
         automatic int column = 2 * logical_of(fault_pair[f], map_copy_r) + fault_column;
         if (checker_drain[column][fault_parity].valid) begin
           checker_drain[column][fault_parity].data[fault_bit] = 1'b1;
@@ -1519,15 +1520,16 @@ module tb;
     $display("map error: restored %0d cycles after the copies broke", cycle - error_at);
     check(!map_error && cycle - error_at <= 8, $sformatf(
           "map error: committed map loaded within 8 cycles whatever the alert level (%0d)",
-          cycle - error_at));
+          cycle - error_at
+          ));
     check(!free_job, "map error: jobs blocked until the committed map is loaded");
     repeat (3) @(posedge clk);
     #1;
     check(
         !repair_status.map_error && repair_status.in_use && repair_status.pair == 4
             && repair_status.source == REPAIR_SRC_SW && !repair_status.pending
-            && array_map == '{skip: 1'b1, pair: 5'd4} && status.passes == passes && !st_active
-            && !job_block,
+            && array_map ==
+        '{skip: 1'b1, pair: 5'd4} && status.passes == passes && !st_active && !job_block,
         "map error: restore step without a pass, MAP_ERROR cleared, array handed back");
     @(negedge clk);
     rad_alert  = 1'b0;
@@ -1551,6 +1553,77 @@ module tb;
           '{skip: 1'b1, pair: 5'd4}, "map kept after the drop");
     repair_clear();
     check(!repair_status.dropped, "clear drops the parity mark");
+    // A parity error of the committed map falls back to no map, which the restore step loads
+    clear_event_counts();
+    @(negedge clk);
+    dut.u_repair.committed_r.parity = !dut.u_repair.committed_r.parity;
+    repeat (12) @(posedge clk);
+    #1;
+    check(
+        !repair_status.in_use && repair_status.source == REPAIR_SRC_NONE && repair_status.failed
+            && repair_status.dropped && repair_fails_seen == 1 && uncorrectables_seen == 1
+            && array_map == '0 && !st_active && !job_block,
+        "committed parity error: no map, FAILED and DROPPED, one report, array restored");
+    repair_clear();
+  endtask
+
+  // A pass that loses its grant hands the array back only under the committed map
+  task automatic test_grant_lost();
+    longint length;
+    longint cause_at;
+    bit report_fail;
+    bit free_job = 1'b0;
+    $display("test: a confirm pass that loses its grant restores the committed map first");
+    repair_reset();
+    repair_write('{skip: 1'b1, pair: 5'd5});
+    wait_confirm("map before the grant loss", length, report_fail);
+    repair_write('{skip: 1'b1, pair: 5'd9});
+    while (!st_active) @(posedge clk);
+    repeat (700) @(posedge clk);
+    check(array_map == '{skip: 1'b1, pair: 5'd9} && repair_status.confirming,
+          "grant loss: confirm pass runs under the pending map");
+    // Take the grant away for 40 cycles under a high alert level, with a job queued
+    @(negedge clk);
+    drop_grant = 1'b1;
+    rad_alert  = 1'b1;
+    job_queued = 1'b1;
+    cause_at   = cycle;
+    repeat (40) begin
+      @(posedge clk);
+      #1;
+      if (!job_block) free_job = 1'b1;
+    end
+    check(st_request && array_map == '{skip: 1'b1, pair: 5'd9},
+          "grant loss: array asked for again");
+    @(negedge clk);
+    drop_grant = 1'b0;
+    while (st_active && cycle < cause_at + 200) begin
+      @(posedge clk);
+      #1;
+      if (!job_block && st_active) free_job = 1'b1;
+    end
+    $display("grant loss: array handed back %0d cycles after the grant returned",
+             cycle - cause_at - 41);
+    check(!st_active && cycle - cause_at - 41 <= 16 && array_map == '{skip: 1'b1, pair: 5'd5}
+          && !free_job,
+          "grant loss: committed map loaded and the array handed back within 16 cycles of the grant, no job free before it");
+    check(
+        u_array.g_row[0].g_col[0].u_pe.ctrl_r == '0
+          && !u_array.g_row[0].g_col[0].u_pe.drain_valid_r
+          && u_array.g_row[15].g_col[16].u_pe.ctrl_r == '0
+          && !u_array.g_row[15].g_col[16].u_pe.prod_valid_r
+          && !u_array.g_row[31].g_col[31].u_pe.drain_valid_r && drain_idle,
+        "grant loss: array and checker empty at the hand-back");
+    check(map_loads_busy == 0, "grant loss: map loaded only with the array empty");
+    check(repair_status.pending && repair_status.pending_pair == 9 && !repair_status.confirming,
+          "grant loss: change stays pending");
+    @(negedge clk);
+    rad_alert  = 1'b0;
+    job_queued = 1'b0;
+    repeat (alert_holdoff + 4) @(posedge clk);
+    wait_confirm("after the grant loss", length, report_fail);
+    check(!report_fail && array_map == '{skip: 1'b1, pair: 5'd9},
+          "grant loss: change confirmed later");
   endtask
 
   // A failed trial part is judged by its lowest failing pair against the trial pair
@@ -1558,7 +1631,8 @@ module tb;
     longint length;
     bit report_fail;
     int t;
-    $display("test: a failed trial part below the trial pair fails the pass, above it marks the spare");
+    $display(
+        "test: a failed trial part below the trial pair fails the pass, above it marks the spare");
     repair_reset();
     repair_cfg.auto_en = 1'b1;
     // Step the trial pair to 3
@@ -2171,6 +2245,7 @@ module tb;
     test_repair_reset();
     test_repair_write();
     test_map_error_and_parity();
+    test_grant_lost();
     test_trial_lowest_pair();
     test_no_pair_no_change();
     test_correction_abandons();
