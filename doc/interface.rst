@@ -1580,16 +1580,18 @@ The committed map is the map that jobs run under. It is held, with parity, in th
 * If the confirm pass fails, the committed map is loaded again before the array is handed back, and the failure is reported like any failed pass (below). ``REPAIR_STATUS.FAILED`` is set and ``IRQ_STATUS.REPAIR_FAIL`` is set. No automatic repair is tried again until you write ``REPAIR_CTRL.CLEAR``. A software change is dropped in the same way.
 * If the confirm pass is abandoned, the committed map is loaded again before the array is handed back, and the change stays pending. The pass runs again under the rules for an abandoned pass, once the alert level has fallen.
 
-Every pass ends, whether it passes, fails, times out or is abandoned, by loading the committed map into the array's copies before the array is handed back. Where that load cannot be made because the command processor's grant was lost, the safety unit asks for the array again at once, as for a pass with the alert level low but whatever the alert level, loads the committed map in the first cycle of the new grant and hands the array back. No job starts between the two. The same short restore step follows a map error (see "Map copies").
+Every pass ends, whether it passes, fails, times out or is abandoned, by loading the committed map into the array's copies before the array is handed back. Where that load cannot be made because the command processor's grant was lost, the safety unit asks for the array again at once, as for a pass with the alert level low but whatever the alert level, loads the committed map in the first cycle of the new grant and hands the array back. Where the grant was already lost when an abandon cleared the array, the clear did not reach the PEs and the drain checker, so they are cleared again in the new grant before the map is loaded, and the array is handed back within 16 cycles of the new grant. No job starts between the two. The same short restore step follows a map error (see "Map copies").
 
 Reset clears the committed map, the pending change and every repair status bit, and the array computes without a map from the first cycle after reset.
 
-Diagnosis. Every pass that runs to its end judges each physical pair. Each sub-pass gives a result for every logical pair, which is assigned to the physical pair that computed it under the map of that sub-pass. A physical pair fails where any of its results in the pass differs from the reference. ``REPAIR_FAIL_MAP`` shows the failing physical pairs of the last pass that ended, and ``FAULT_PASS.PAIR`` in the fault record of a failed pass gives the diagnosed pair, the lowest failing physical pair. A single faulty register fails its own pair and, where it is an activation register, the pairs to its right on its chain, so the lowest failing pair holds the fault.
+Diagnosis. Every pass that runs to its end judges each physical pair. Each sub-pass gives a result for every logical pair, which is assigned to the physical pair that computed it under the map of that sub-pass. A physical pair fails where any of its results in the pass differs from the reference. A pass that times out or meets a stray result has not compared all of its results, so it names no failing pair. ``REPAIR_FAIL_MAP`` shows the failing physical pairs of the last pass that ended, and ``FAULT_PASS.PAIR`` in the fault record of a failed pass gives the diagnosed pair, the lowest failing physical pair. A single faulty register fails its own pair and, where it is an activation register, the pairs to its right on its chain, so the lowest failing pair holds the fault.
 
 Trial part. While no map is committed and ``REPAIR_STATUS.SPARE_BAD`` is clear, a fixed part of every regular pass, tiles 12 to 15 (the last four PERF tiles of sub-pass 0, run with the preload off), runs under a trial map that skips physical pair t and so brings the spare into the logical array. t is 0 after reset and steps by one after every pass that ran a trial part to its end, wrapping from N/2 - 1 to 0. ``REPAIR_STATUS.TRIAL_PAIR`` shows the t of the last pass. The trial part is judged apart from the rest of the pass, which is the regular part. Where the trial part fails and the regular part passes, the lowest failing pair of the trial part decides:
 
 * above t, where the trial map differs from no map: the spare path is suspect. ``REPAIR_STATUS.SPARE_BAD`` is set, ``o_err_correctable`` pulses once and ``IRQ_STATUS.REPAIR_FAIL`` is set. ``MODE_FLOOR`` is left as it is, and the pass counts as passed.
 * below t, where the trial map routes as no map does: the pass fails and is diagnosed as if the trial part were regular.
+
+A trial part whose signature fails with no failing pair fails the pass in the same way, with no diagnosed pair.
 
 While ``SPARE_BAD`` is set, passes run without a trial part and no automatic repair is tried. While a map is committed, and in a confirm pass, the whole pass runs under that map, and its trial part is judged as part of the regular part.
 
