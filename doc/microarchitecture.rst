@@ -877,7 +877,7 @@ The safety unit keeps the committed map and any pending change (``chw_safety_rep
 
 A pass runs a trial part where, at its start, no change is pending, no map is in use and the spare is not marked bad. A confirm pass is any pass that starts with a change pending. Where the copies report a map error, the map is loaded again even where ``i_map`` equals it, because the copies' majority cannot be trusted. A pass that times out or meets a stray result voids its pair results, so it names no pair and makes no change.
 
-Between passes the unit compares the array's ``i_map`` with the committed map. Where they differ, or the array reports a map error, it blocks new jobs and, once no job runs and the compute units are idle, asks for the array whatever the alert level and enters ``PASS_RESTORE`` without a pass. The apply register rises with the request, so the copies load in the first cycle of the grant, and the array is handed back once ``i_map`` shows the committed map. The command processor aborts a running job on the map error level, so the restore step follows the abort. A pass that runs is abandoned on a map error or a map copy correction, and its ``PASS_ABANDON`` loads the committed map in the same way.
+Between passes the unit compares the array's ``i_map`` with the committed map. Where they differ, or the array reports a map error, it blocks new jobs and, once no job runs and the compute units are idle, asks for the array whatever the alert level and enters ``PASS_RESTORE`` without a pass. The apply register rises with the request, so the copies load in the first cycle of the grant, and the array is handed back once ``i_map`` shows the committed map. The command processor aborts a running job on the map error level, so the restore step follows the abort. A pass that runs is abandoned on a map error or a map copy correction, and its ``PASS_ABANDON`` loads the committed map in the same way. The array and the checker take a clear only while pass-active and the grant agree, so where the abandon's clear met a lost grant, ``clear_owed_r`` holds it, and the clear is sent again in the first cycle in which the grant is back. The map loads after that clear, because the copies may change only with the array empty.
 
 ``REPAIR_STATUS.CONFIRMING`` is also set in the cycle in which a confirm pass takes the array, so the control interface refuses a map write from that cycle on.
 
