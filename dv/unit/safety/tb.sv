@@ -1567,6 +1567,29 @@ module tb;
     repair_clear();
   endtask
 
+  // A CLEAR in the cycle of an event that sets DROPPED leaves the bit set
+  task automatic test_clear_meets_event();
+    $display("test: CLEAR and a parity drop in one cycle");
+    repair_reset();
+    @(negedge clk);
+    job_active = 1'b1;
+    repair_write('{skip: 1'b1, pair: 5'd3});
+    @(negedge clk);
+    dut.u_repair.pending_r.parity = !dut.u_repair.pending_r.parity;
+    repair_cfg.clear = 1'b1;
+    @(negedge clk);
+    repair_cfg.clear = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    check(repair_status.dropped && !repair_status.pending && uncorrectables_seen == 1,
+          "CLEAR meeting a drop: DROPPED stays set");
+    repair_clear();
+    check(!repair_status.dropped, "a later CLEAR drops it");
+    @(negedge clk);
+    job_active = 1'b0;
+    repeat (5) @(posedge clk);
+  endtask
+
   // A pass that loses its grant hands the array back only under the committed map
   task automatic test_grant_lost();
     longint length;
@@ -2246,6 +2269,7 @@ module tb;
     test_repair_write();
     test_map_error_and_parity();
     test_grant_lost();
+    test_clear_meets_event();
     test_trial_lowest_pair();
     test_no_pair_no_change();
     test_correction_abandons();
