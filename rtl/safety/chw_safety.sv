@@ -170,6 +170,7 @@ module chw_safety
   logic                                            restore_done;
   logic                                            restore_want;
   logic                                            restore_ready;
+  logic                                            restore_only_r;
 
   // Signatures and outcome
   logic             [ ST_SUBPASSES-1:0][SIG_W-1:0] sig;
@@ -373,6 +374,15 @@ module chw_safety
           default: state_r <= PASS_IDLE;
         endcase
       end
+    end
+  end
+
+  // Note a restore step that no pass ran, which leaves SELFTEST_BUSY clear
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_only_r <= 1'b0;
+    end else if (state_r == PASS_IDLE) begin
+      restore_only_r <= !pass_start && restore_ready;
     end
   end
 
@@ -699,7 +709,7 @@ module chw_safety
 
   assign o_selftest_status = status_r;
   assign o_selftest_sig = sig_r;
-  assign o_selftest_busy = pending_r || again_r || (state_r != PASS_IDLE);
+  assign o_selftest_busy = pending_r || again_r || ((state_r != PASS_IDLE) && !restore_only_r);
   assign o_selftest_fail = fail_r;
   assign o_selftest_fault = fault_r;
   assign o_job_block = (!level_r && (i_selftest_start || pending_r)) || (state_r != PASS_IDLE)

@@ -1496,6 +1496,7 @@ module tb;
     longint error_at;
     bit report_fail;
     bit free_job = 1'b0;
+    bit busy_seen = 1'b0;
     int passes;
     $display("test: map error restore and parity drop");
     repair_reset();
@@ -1516,6 +1517,7 @@ module tb;
       @(posedge clk);
       #1;
       if (!job_block) free_job = 1'b1;
+      if (busy) busy_seen = 1'b1;
     end
     $display("map error: restored %0d cycles after the copies broke", cycle - error_at);
     check(!map_error && cycle - error_at <= 8, $sformatf(
@@ -1529,7 +1531,8 @@ module tb;
         !repair_status.map_error && repair_status.in_use && repair_status.pair == 4
             && repair_status.source == REPAIR_SRC_SW && !repair_status.pending
             && array_map ==
-        '{skip: 1'b1, pair: 5'd4} && status.passes == passes && !st_active && !job_block,
+        '{skip: 1'b1, pair: 5'd4}
+        && status.passes == passes && !st_active && !job_block && !busy_seen,
         "map error: restore step without a pass, MAP_ERROR cleared, array handed back");
     @(negedge clk);
     rad_alert  = 1'b0;
