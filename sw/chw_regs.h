@@ -55,6 +55,7 @@
 #define CHW_REPAIR_CTRL        0x110u
 #define CHW_REPAIR_STATUS      0x114u
 #define CHW_REPAIR_FAIL_MAP    0x118u
+#define CHW_REPAIR_LAST_FAIL   0x11Cu
 
 #define CHW_ID_VALUE           0x43485731u
 
@@ -180,7 +181,6 @@
 #define CHW_REPAIR_SRC_NONE    0u
 #define CHW_REPAIR_SRC_AUTO    1u
 #define CHW_REPAIR_SRC_SW      2u
-#define CHW_REPAIR_SRC_RELOAD  3u
 
 /* REPAIR_FAIL_MAP fields */
 #define CHW_REPAIR_FAIL_PAIRS(v) ((v) & 0x1FFFFu)

@@ -76,10 +76,7 @@ module chw_safety
     output repair_map_t                   o_map_new,
     input  repair_map_t                   i_map,
     input  logic                          i_map_error,
-    // Map corrections are counted by the control interface
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                          i_map_corrected
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int SUBPASSES = ENABLE_TRIPLE ? ST_SUBPASSES : ST_SUBPASSES / 2;
@@ -127,6 +124,8 @@ module chw_safety
   logic                                            clear_nxt;
   logic                                            clear_r;
   logic                                            clear_late_r;
+  logic                                            clear_owed_r;
+  logic                                            clear_again;
   logic                                            owned;
   logic                                            active_nxt;
   clear_step_e                                     step_r;
@@ -169,6 +168,9 @@ module chw_safety
   map_select_e                                     map_select;
   logic                                            map_ok;
   logic                                            restore_done;
+  logic                                            restore_want;
+  logic                                            restore_ready;
+  logic                                            restore_only_r;
 
   // Signatures and outcome
   logic             [ ST_SUBPASSES-1:0][SIG_W-1:0] sig;
@@ -254,20 +256,26 @@ module chw_safety
 
   // Ask the command processor for the array, and start only once it is granted
   assign pass_ready = pending_r && !i_job_active && i_compute_idle && !(level_r && i_job_queued);
-  assign o_st_request = (state_r != PASS_IDLE) || pass_ready;
-  assign pass_start = (state_r == PASS_IDLE) && pass_ready && i_st_grant;
+  assign o_st_request = (state_r != PASS_IDLE) || pass_ready || restore_ready;
+  assign pass_start = (state_r == PASS_IDLE) && pass_ready && i_st_grant && !restore_want;
 
-  // Abandon on a rise of the alert level, on a queued job while the level is high, or where the
-  // grant or pass-active has gone
+  // Ask for the array at once, whatever the alert level, where it lost the committed map
+  // The apply level rises with the request, so the map loads in the first cycle of the grant.
+  assign restore_ready = (state_r == PASS_IDLE) && restore_want && !i_job_active && i_compute_idle;
+
+  // Abandon on a rise of the alert level, on a queued job while the level is high, where the
+  // grant or pass-active has gone, or where a map copy was corrected or lost its majority
   // Either register low in a running state is an upset that took the array from the pass for a
-  // cycle, so the pass is run again rather than reported as a failure.
+  // cycle, so the pass is run again rather than reported as a failure. A map upset may have failed
+  // a healthy pair, which a repair must not be spent on.
   assign pass_running = (state_r == PASS_FLUSH_IN) || (state_r == PASS_FEED)
                      || (state_r == PASS_SWITCH) || (state_r == PASS_CLEAR)
                      || (state_r == PASS_FINISH) || (state_r == PASS_FLUSH_OUT);
   assign abandon = pass_running && ((alert_on && !level_r) || (level_r && i_job_queued)
-                                    || !i_st_grant || !active_r);
+                                    || !i_st_grant || !active_r || i_map_corrected
+                                    || i_map_error);
   assign abandon_done = (wait_r == 3'(ST_ABANDON_WAIT)) && i_drain_idle && !clear_r
-                     && !clear_late_r && map_ok;
+                     && !clear_late_r && !clear_owed_r && map_ok;
 
   // Hold the array while the pass runs
   // The register is formed again from the pass state in every cycle, so an upset lasts one cycle.
@@ -301,7 +309,7 @@ module chw_safety
         cycles_r <= cycles_r + 1'b1;
       end
 
-      if (abort_nxt || abandon || step_clear) begin
+      if (abort_nxt || abandon || step_clear || clear_again) begin
         wait_r <= '0;
       end else if (wait_r != 3'(FLUSH_WAIT)) begin
         wait_r <= wait_r + 1'b1;
@@ -315,6 +323,8 @@ module chw_safety
             if (pass_start) begin
               state_r   <= PASS_FLUSH_IN;
               timeout_r <= 1'b0;
+            end else if (restore_ready) begin
+              state_r <= PASS_RESTORE;
             end
           end
           PASS_FLUSH_IN: begin
@@ -367,6 +377,15 @@ module chw_safety
     end
   end
 
+  // Note a restore step that no pass ran, which leaves SELFTEST_BUSY clear
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_only_r <= 1'b0;
+    end else if (state_r == PASS_IDLE) begin
+      restore_only_r <= !pass_start && restore_ready;
+    end
+  end
+
   // Run the clear step once tiles 0 to 15 have drained
   // The clear tile enters from an idle array and checker, so that in a fault-free pass nothing of it
   // is left once the clear has landed, whatever the checker held of it.
@@ -412,7 +431,7 @@ module chw_safety
   // Pulse the clear in the clear step and in the cycle after an abandon
   // The agreement stage in front of the array and the checker adds one cycle, and the generator's
   // lanes are cleared in that same cycle from the delayed copy.
-  assign clear_nxt = abandon || step_clear;
+  assign clear_nxt = abandon || step_clear || clear_again;
 
   chw_keep_reg #(
       .WIDTH(1)
@@ -429,6 +448,21 @@ module chw_safety
       clear_late_r <= 1'b0;
     end else begin
       clear_late_r <= clear_r;
+    end
+  end
+
+  // Clear again once the grant is back where the abandon's clear met no grant
+  // The array and the checker take a clear only while pass-active and the grant agree, so a clear
+  // sent while an upset held the grant low leaves the pass's tiles in them. The map loads after
+  // the second clear, since the copies may change only with the array empty.
+  assign clear_again = (state_r == PASS_ABANDON) && clear_owed_r && owned && !clear_r
+                    && !clear_late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == PASS_IDLE) begin
+      clear_owed_r <= 1'b0;
+    end else if (clear_r) begin
+      clear_owed_r <= !owned;
     end
   end
 
@@ -570,9 +604,9 @@ module chw_safety
 
   assign map_go = (state_r == PASS_FLUSH_IN && flush_done) || (state_r == PASS_SWITCH && trial_quiet)
                || (state_r == PASS_CLEAR && step_r == STEP_QUIET && quiet)
-               || (state_r == PASS_RESTORE)
+               || (state_r == PASS_RESTORE) || restore_ready
                || (state_r == PASS_ABANDON && (wait_r >= 3'(ABANDON_MAP_WAIT)) && !clear_r
-                   && !clear_late_r);
+                   && !clear_late_r && !clear_owed_r);
   assign restore_done = map_ok;
 
   // Repair state, map loads and the report of a failed pass
@@ -593,8 +627,10 @@ module chw_safety
       .o_trial_on       (trial_on),
       .o_confirm_want   (confirm_want),
       .o_hold           (hold),
+      .o_restore_want   (restore_want),
       .i_sig_fail       (sig_fail),
       .i_trial_sig_fail (trial_sig != TRIAL_EXPECTED),
+      .i_pairs_void     (timeout_r || stray),
       .i_regular_pairs  (regular_pairs),
       .i_trial_pairs    (trial_pairs),
       .o_regular_fail   (pass_fail),
@@ -673,10 +709,11 @@ module chw_safety
 
   assign o_selftest_status = status_r;
   assign o_selftest_sig = sig_r;
-  assign o_selftest_busy = pending_r || again_r || (state_r != PASS_IDLE);
+  assign o_selftest_busy = pending_r || again_r || ((state_r != PASS_IDLE) && !restore_only_r);
   assign o_selftest_fail = fail_r;
   assign o_selftest_fault = fault_r;
-  assign o_job_block = (!level_r && (i_selftest_start || pending_r)) || (state_r != PASS_IDLE);
+  assign o_job_block = (!level_r && (i_selftest_start || pending_r)) || (state_r != PASS_IDLE)
+                    || restore_want;
 
   // Hold every tile at TRIPLE while a map change is pending
 
@@ -744,7 +781,7 @@ module chw_safety
     (state_r == PASS_FLUSH_IN || state_r == PASS_FLUSH_OUT) && flush_done |-> !abort_r);
   a_alert_request_never_blocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    level_r && state_r == PASS_IDLE |-> !o_job_block)
+    level_r && state_r == PASS_IDLE && !restore_want |-> !o_job_block)
   else $error("a self-test request blocked jobs under the alert level");
   a_queued_job_abandons :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -757,6 +794,14 @@ module chw_safety
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && abandon |=> clear_r);
   a_owned_in_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owned |-> state_r != PASS_IDLE);
+  a_no_job_without_map :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_error |-> o_job_block);
+  a_restore_without_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == PASS_IDLE && restore_want |-> !pass_start);
+  a_clear_owed_in_abandon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    clear_owed_r |-> state_r == PASS_ABANDON || state_r == PASS_IDLE);
   a_fail_reports_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_selftest_fail |=> !o_selftest_fail);
 `endif
