@@ -665,7 +665,9 @@ bind chw_top chw_tb_top_probe u_tb_top_probe (
     .i_tile       (u_tileseq.o_tile),
     .i_tile_ready (u_tileseq.i_tile_ready),
     .i_drain_valid(|chw_tb_mon_pkg::drain_valid_bits(u_array.o_drain)),
-    .i_first_flags(&u_array.g_row[0].g_col[0].u_pe.u_ctrl_hop.q_r[3:2]),
+    // Follow logical PE (0, 0), which a map that skips pair 0 moves to physical column 2
+    .i_first_flags(u_array.pair_skipped[0][0][0] ? &u_array.g_row[0].g_col[2].u_pe.u_ctrl_hop.q_r[3:2]
+                                                 : &u_array.g_row[0].g_col[0].u_pe.u_ctrl_hop.q_r[3:2]),
     .i_alert      (i_rad_alert),
     .i_read_last  (i_axi_rvalid && o_axi_rready && i_axi_rlast)
 );
