@@ -12,7 +12,14 @@ set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 set_reset_gates -where_needed
 read_liberty -dont_use $dont_use $libs
-read_rtl -top $top -define CHW_ASAP7_MACROS=1 {*}$parameter_args $sources
+# Leave the sub-units named in PNR_BLACKBOXES as instances, for a unit laid out over hardened sub-units
+set blackbox_args {}
+if {[info exists ::env(PNR_BLACKBOXES)]} {
+  foreach module $::env(PNR_BLACKBOXES) {
+    lappend blackbox_args -blackbox $module
+  }
+}
+read_rtl -top $top -define CHW_ASAP7_MACROS=1 {*}$parameter_args {*}$blackbox_args $sources
 # The constraints leave the unbuffered reset to layout
 set before_placement 1
 read_sdc $sdc
