@@ -93,34 +93,45 @@ synth:
 
 # Place and route each unit of the top level, then check timing, routing, equivalence and copies.
 # A build is MODULE at its full size, MODULE:N at a reduced array size, or MODULE:P=V,... with the
-# parameters of a sub-unit. Units past about 40,000 cells are laid out by their sub-units.
+# parameters of a sub-unit. Units past about 40,000 cells are laid out by their sub-units, and
+# MODULE+SUB+... lays out the unit's own logic with the routed builds of the sub-units named placed
+# in it as hardened blocks. Those builds come earlier in PNR_BUILDS or from an earlier run.
 PNR_BUILDS ?= chw_ctrl chw_tileseq chw_array:4 chw_feed:4 \
   chw_dma_burst chw_dma_rd chw_dma_lanes chw_dma_funnel chw_dma_wr \
   chw_spad_bank chw_spad_arb chw_spad_scrub chw_spad_init \
   chw_dw_lane chw_dw_fetch chw_dw_seq chw_dw_stream chw_ram_1r1w:WIDTH=1024,DEPTH=128 \
   chw_cmd chw_layer_ctl chw_safety chw_drain:4 \
   chw_post_input chw_post_ctx chw_post_slots chw_post_mulseq chw_post_step chw_post_reader chw_post_tap \
-  chw_post_writer chw_post_track chw_post_lane chw_post_pool chw_post_line
+  chw_post_writer chw_post_track chw_post_lane chw_post_pool chw_post_line \
+  chw_dma+chw_dma_wr+chw_dma_lanes
 PNR_CORES  ?= 4
 PNR_DIR    := $(BUILD_DIR)/pnr
 
 pnr:
 	@status=0; \
-	for build in $(PNR_BUILDS); do \
+	builds=$$(for build in $(PNR_BUILDS); do \
+	  for block in $$(echo "$$build" | cut -s -d+ -f2- | tr '+' ' '); do echo "$$block@block"; done; \
+	  echo "$$build"; \
+	done); \
+	for build in $$builds; do \
+	  style=; case $$build in *@block) style=block; build=$${build%@block} ;; esac; \
+	  blocks=$$(echo "$$build" | cut -s -d+ -f2- | tr '+' ' '); build=$${build%%+*}; \
 	  top=$${build%%:*}; params=$${build#$$top}; params=$${params#:}; \
 	  case "$$params" in ""|*=*) ;; *) params=N=$$params ;; esac; \
 	  n=$$(echo ",$$params," | sed -n 's/.*,N=\([0-9]*\),.*/\1/p'); \
 	  suffix=$$(echo "$$params" | tr 'A-Z,' 'a-z_' | tr -d '='); \
+	  if [ -n "$$blocks" ]; then suffix=$${suffix:+$${suffix}_}hier; fi; \
+	  if [ -n "$$style" ]; then suffix=$${suffix:+$${suffix}_}block; fi; \
 	  dir=$$(realpath -m $(PNR_DIR)/$$top$${suffix:+_$$suffix}); \
 	  stage=$$dir/flow/results/asap7/$$top/base; \
-	  echo "pnr: $$top $${params:-at full size} in $$dir"; \
+	  echo "pnr: $$top $${params:-at full size}$${style:+ as a hardened block}$${blocks:+ over hardened $$blocks} in $$dir"; \
 	  rm -rf $$dir/flow $$dir/equiv; mkdir -p $$stage || exit 1; \
 	  if [ ! -f $$dir/synth/$$top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl tools/synth_inputs.tcl -newer $$dir/synth/$$top.v)" ]; then \
 	    printf -- '-f rtl/chw.f\n' > $$dir/chw.f; \
 	    for param in $$(echo "$$params" | tr ',' ' '); do echo "-G$$param" >> $$dir/chw.f; done; \
 	    if [ $$top = chw_top ] && [ -n "$$n" ] && [ $$n -lt 32 ]; then echo '-GENABLE_DEPTHWISE=0' >> $$dir/chw.f; fi; \
 	    echo "pnr: synthesis, log in $$dir/synth.log"; \
-	    NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,$$top) > $$dir/synth.log 2>&1 || \
+	    PNR_BLACKBOXES="$$blocks" NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,$$top) > $$dir/synth.log 2>&1 || \
 	      { echo "pnr: FAIL, synthesis of $$top"; status=1; continue; }; \
 	  else \
 	    echo "pnr: synthesized netlist up to date"; \
@@ -130,8 +141,15 @@ pnr:
 	  cp -p syn/chw_top.sdc $$stage/1_2_yosys.sdc; \
 	  echo "pnr: layout, log in $$dir/flow.log"; \
 	  $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/synth/$$top.v,PNR_TOP=$$top NUM_CORES=$(PNR_CORES) \
+	    PNR_STYLE=$$style PNR_BLOCKS="$$blocks" PNR_BLOCK_HOME=$(abspath $(PNR_DIR)) \
 	    -o $$stage/1_2_yosys.v -o $$stage/1_2_yosys.sdc finish) > $$dir/flow.log 2>&1 || \
 	    { echo "pnr: FAIL, layout of $$top"; status=1; continue; }; \
+	  if [ -n "$$style" ]; then \
+	    echo "pnr: abstract of $$top, log in $$dir/abstract.log"; \
+	    $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/synth/$$top.v,PNR_TOP=$$top NUM_CORES=$(PNR_CORES) \
+	      PNR_STYLE=$$style do-generate_abstract) > $$dir/abstract.log 2>&1 || \
+	      { echo "pnr: FAIL, abstract of $$top"; status=1; }; \
+	  fi; \
 	  python3 syn/check_pnr.py $$dir/flow/reports/asap7/$$top/base || status=1; \
 	  NUM_CORES=$(PNR_CORES) $(call EQUIV,$$dir/synth/ref.v,$$stage/6_final.v,$$dir/synth/stages,$$dir/equiv,$$top) || status=1; \
 	  case $$top in \

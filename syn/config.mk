@@ -18,6 +18,25 @@ export CORNERS       = WC BC
 export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Keep a hardened sub-unit below M6 and give it power pins on M5, so that the unit's grid and
+# wires can pass over it
+ifeq ($(PNR_STYLE),block)
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# Hardened sub-units, each from the abstract of its own routed block build under PNR_BLOCK_HOME.
+# The flow's BLOCKS variable is not used, because it reads one typical library per block, and the
+# abstract of a build timed at two corners has one library for each.
+ifneq ($(PNR_BLOCKS),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
+block_results = $(PNR_BLOCK_HOME)/$(1)_block/flow/results/$(PLATFORM)/$(1)/base
+export ADDITIONAL_LEFS += $(foreach block,$(PNR_BLOCKS),$(call block_results,$(block))/$(block).lef)
+export ADDITIONAL_GDS  += $(foreach block,$(PNR_BLOCKS),$(call block_results,$(block))/6_final.gds)
+WC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(call block_results,$(block))/$(block)_WC.lib)
+BC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(call block_results,$(block))/$(block)_BC.lib)
+
 # Floorplan
 export CORE_UTILIZATION  = 45
 
