@@ -12,12 +12,15 @@ set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 set_reset_gates -where_needed
 read_liberty -dont_use $dont_use $libs
-# Leave the sub-units named in PNR_BLACKBOXES as instances, for a unit laid out over hardened sub-units
+# Leave the sub-units named in PNR_BLACKBOXES as instances, for a unit laid out over hardened
+# sub-units. A box with parameters gets one name for each set of values, in the netlist and in the
+# reference alike, and the boxes file beside the reference lists the values of each name.
 set blackbox_args {}
-if {[info exists ::env(PNR_BLACKBOXES)]} {
+if {[info exists ::env(PNR_BLACKBOXES)] && $::env(PNR_BLACKBOXES) ne ""} {
   foreach module $::env(PNR_BLACKBOXES) {
     lappend blackbox_args -blackbox $module
   }
+  lappend blackbox_args -boxes_by_parameters
 }
 read_rtl -top $top -define CHW_ASAP7_MACROS=1 {*}$parameter_args {*}$blackbox_args $sources
 # The constraints leave the unbuffered reset to layout
