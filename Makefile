@@ -96,6 +96,8 @@ synth:
 # parameters of a sub-unit. Units past about 40,000 cells are laid out by their sub-units, and
 # MODULE+SUB+... lays out the unit's own logic with the routed builds of the sub-units named placed
 # in it as hardened blocks. Those builds come earlier in PNR_BUILDS or from an earlier run.
+PNR_SPAD_BANKS := $(subst $(eval) ,,$(foreach bank,$(shell seq 0 15),+chw_spad_bank:BANK=$(bank)))
+PNR_DW_LANES := $(subst $(eval) ,,$(foreach lane,$(shell seq 0 31),+chw_dw_lane:LANE=$(lane),N=32))
 PNR_BUILDS ?= chw_ctrl chw_tileseq chw_array:4 chw_feed:4 \
   chw_dma_burst chw_dma_rd chw_dma_lanes chw_dma_funnel chw_dma_wr \
   chw_spad_bank chw_spad_arb chw_spad_scrub chw_spad_init \
@@ -103,7 +105,10 @@ PNR_BUILDS ?= chw_ctrl chw_tileseq chw_array:4 chw_feed:4 \
   chw_cmd chw_layer_ctl chw_safety chw_drain:4 \
   chw_post_input chw_post_ctx chw_post_slots chw_post_mulseq chw_post_step chw_post_reader chw_post_tap \
   chw_post_writer chw_post_track chw_post_lane chw_post_pool chw_post_line \
-  chw_dma+chw_dma_wr+chw_dma_lanes
+  chw_dma+chw_dma_wr+chw_dma_lanes \
+  chw_spad$(PNR_SPAD_BANKS)+chw_spad_arb:LANES=32+chw_spad_scrub \
+  chw_post+chw_post_lane+chw_post_pool+chw_post_reader:N=32+chw_post_line:COLS=256,N=32 \
+  chw_dw$(PNR_DW_LANES)+chw_dw_fetch:N=32+chw_ram_1r1w:DEPTH=128,WIDTH=1024
 PNR_CORES  ?= 4
 PNR_DIR    := $(BUILD_DIR)/pnr
 
@@ -116,14 +121,17 @@ pnr:
 	for build in $$builds; do \
 	  style=; case $$build in *@block) style=block; build=$${build%@block} ;; esac; \
 	  blocks=$$(echo "$$build" | cut -s -d+ -f2- | tr '+' ' '); build=$${build%%+*}; \
+	  block_names=$$(for block in $$blocks; do module=$${block%%:*}; values=$$(echo "$${block#$$module}" | tr 'A-Z,' 'a-z_' | tr -d ':='); \
+	    echo $$module$${values:+_$$values}; done); \
 	  top=$${build%%:*}; params=$${build#$$top}; params=$${params#:}; \
 	  case "$$params" in ""|*=*) ;; *) params=N=$$params ;; esac; \
 	  n=$$(echo ",$$params," | sed -n 's/.*,N=\([0-9]*\),.*/\1/p'); \
 	  suffix=$$(echo "$$params" | tr 'A-Z,' 'a-z_' | tr -d '='); \
+	  name=$$top; if [ -n "$$style" ]; then name=$$top$${suffix:+_$$suffix}; fi; \
 	  if [ -n "$$blocks" ]; then suffix=$${suffix:+$${suffix}_}hier; fi; \
 	  if [ -n "$$style" ]; then suffix=$${suffix:+$${suffix}_}block; fi; \
 	  dir=$$(realpath -m $(PNR_DIR)/$$top$${suffix:+_$$suffix}); \
-	  stage=$$dir/flow/results/asap7/$$top/base; \
+	  stage=$$dir/flow/results/asap7/$$name/base; \
 	  echo "pnr: $$top $${params:-at full size}$${style:+ as a hardened block}$${blocks:+ over hardened $$blocks} in $$dir"; \
 	  rm -rf $$dir/flow $$dir/equiv; mkdir -p $$stage || exit 1; \
 	  if [ ! -f $$dir/synth/$$top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl tools/synth_inputs.tcl -newer $$dir/synth/$$top.v)" ]; then \
@@ -131,29 +139,35 @@ pnr:
 	    for param in $$(echo "$$params" | tr ',' ' '); do echo "-G$$param" >> $$dir/chw.f; done; \
 	    if [ $$top = chw_top ] && [ -n "$$n" ] && [ $$n -lt 32 ]; then echo '-GENABLE_DEPTHWISE=0' >> $$dir/chw.f; fi; \
 	    echo "pnr: synthesis, log in $$dir/synth.log"; \
-	    PNR_BLACKBOXES="$$blocks" NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,$$top) > $$dir/synth.log 2>&1 || \
+	    PNR_BLACKBOXES="$$(for block in $$blocks; do echo $${block%%:*}; done | sort -u)" NUM_CORES=$(PNR_CORES) $(call PNR_SYNTH,$$dir/chw.f,syn/chw_top.sdc,$$dir/synth,$$top) > $$dir/synth.log 2>&1 || \
 	      { echo "pnr: FAIL, synthesis of $$top"; status=1; continue; }; \
 	  else \
 	    echo "pnr: synthesized netlist up to date"; \
 	  fi; \
 	  awk '/ cells$$/ && !cells {cells = $$1} /DFF/ {flops += $$1} END {printf "pnr: %d cells, %d flip-flops synthesized\n", cells, flops}' $$dir/synth/cells.rpt; \
-	  cp -p $$dir/synth/$$top.v $$stage/1_2_yosys.v; \
+	  sed "s/^module $$top\( *\)(/module $$name\1(/" $$dir/synth/$$top.v > $$dir/layout.v; \
+	  if [ -n "$$blocks" ]; then python3 syn/name_blocks.py layout $$dir/synth/ref.v.boxes $$dir/synth/$$top.v $$dir/layout.v; fi; \
+	  cp -p $$dir/layout.v $$stage/1_2_yosys.v; \
 	  cp -p syn/chw_top.sdc $$stage/1_2_yosys.sdc; \
 	  echo "pnr: layout, log in $$dir/flow.log"; \
-	  $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/synth/$$top.v,PNR_TOP=$$top NUM_CORES=$(PNR_CORES) \
-	    PNR_STYLE=$$style PNR_BLOCKS="$$blocks" PNR_BLOCK_HOME=$(abspath $(PNR_DIR)) \
-	    -o $$stage/1_2_yosys.v -o $$stage/1_2_yosys.sdc finish) > $$dir/flow.log 2>&1 || \
-	    { echo "pnr: FAIL, layout of $$top"; status=1; continue; }; \
+	  $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/layout.v,PNR_TOP=$$name NUM_CORES=$(PNR_CORES) \
+	    PNR_STYLE=$$style PNR_BLOCKS="$$block_names" \
+	    PNR_BLOCK_HOME=$(abspath $(PNR_DIR)) -o $$stage/1_2_yosys.v -o $$stage/1_2_yosys.sdc finish) > $$dir/flow.log 2>&1 || \
+	    { echo "pnr: FAIL, layout of $$name"; status=1; continue; }; \
 	  if [ -n "$$style" ]; then \
-	    echo "pnr: abstract of $$top, log in $$dir/abstract.log"; \
-	    $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/synth/$$top.v,PNR_TOP=$$top NUM_CORES=$(PNR_CORES) \
+	    echo "pnr: abstract of $$name, log in $$dir/abstract.log"; \
+	    $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/layout.v,PNR_TOP=$$name NUM_CORES=$(PNR_CORES) \
 	      PNR_STYLE=$$style do-generate_abstract) > $$dir/abstract.log 2>&1 || \
-	      { echo "pnr: FAIL, abstract of $$top"; status=1; }; \
+	      { echo "pnr: FAIL, abstract of $$name"; status=1; }; \
 	  fi; \
-	  python3 syn/check_pnr.py $$dir/flow/reports/asap7/$$top/base || status=1; \
-	  NUM_CORES=$(PNR_CORES) $(call EQUIV,$$dir/synth/ref.v,$$stage/6_final.v,$$dir/synth/stages,$$dir/equiv,$$top) || status=1; \
+	  python3 syn/check_pnr.py $$dir/flow/reports/asap7/$$name/base || status=1; \
+	  sed "s/^module $$name\( *\)(/module $$top\1(/" $$stage/6_final.v > $$dir/final.v; \
+	  if [ -n "$$blocks" ]; then python3 syn/name_blocks.py synthesis $$dir/synth/ref.v.boxes $$dir/final.v $$dir/final.v; fi; \
+	  NUM_CORES=$(PNR_CORES) $(call EQUIV,$$dir/synth/ref.v,$$dir/final.v,$$dir/synth/stages,$$dir/equiv,$$top) || status=1; \
 	  case $$top in \
-	    chw_array|chw_feed|chw_dw|chw_dw_stream|chw_top) python3 syn/check_copies.py $$stage/6_final.v $${n:-32} $${top#chw_} || status=1 ;; \
+	    chw_array|chw_feed|chw_dw|chw_dw_stream|chw_top) \
+	      unit=$${top#chw_}; if [ -n "$$blocks" ] && [ $$top = chw_dw ]; then unit=dw_stream; fi; \
+	      python3 syn/check_copies.py $$stage/6_final.v $${n:-32} $$unit || status=1 ;; \
 	    *) echo "pnr: no copy check for $$top, which holds no registers of redundant copies" ;; \
 	  esac; \
 	done; \

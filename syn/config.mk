@@ -21,7 +21,7 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Keep a hardened sub-unit below M6 and give it power pins on M5, so that the unit's grid and
 # wires can pass over it
 ifeq ($(PNR_STYLE),block)
-export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export PDN_TCL           = $(SYN_DIR)/pdn_block.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
