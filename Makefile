@@ -122,7 +122,7 @@ pnr:
 	  style=; case $$build in *@block) style=block; build=$${build%@block} ;; esac; \
 	  blocks=$$(echo "$$build" | cut -s -d+ -f2- | tr '+' ' '); build=$${build%%+*}; \
 	  block_names=$$(for block in $$blocks; do module=$${block%%:*}; values=$$(echo "$${block#$$module}" | tr 'A-Z,' 'a-z_' | tr -d ':='); \
-	    echo $$module$${values:+_$$values}; done); \
+	    printf '%s ' $$module$${values:+_$$values}; done); \
 	  top=$${build%%:*}; params=$${build#$$top}; params=$${params#:}; \
 	  case "$$params" in ""|*=*) ;; *) params=N=$$params ;; esac; \
 	  n=$$(echo ",$$params," | sed -n 's/.*,N=\([0-9]*\),.*/\1/p'); \
@@ -133,7 +133,7 @@ pnr:
 	  dir=$$(realpath -m $(PNR_DIR)/$$top$${suffix:+_$$suffix}); \
 	  stage=$$dir/flow/results/asap7/$$name/base; \
 	  echo "pnr: $$top $${params:-at full size}$${style:+ as a hardened block}$${blocks:+ over hardened $$blocks} in $$dir"; \
-	  rm -rf $$dir/flow $$dir/equiv; mkdir -p $$stage || exit 1; \
+	  rm -rf $$dir/equiv; mkdir -p $$dir || exit 1; \
 	  if [ ! -f $$dir/synth/$$top.v ] || [ -n "$$(find rtl syn/chw_top.sdc tools/synth_pnr.tcl tools/synth_inputs.tcl -newer $$dir/synth/$$top.v)" ]; then \
 	    printf -- '-f rtl/chw.f\n' > $$dir/chw.f; \
 	    for param in $$(echo "$$params" | tr ',' ' '); do echo "-G$$param" >> $$dir/chw.f; done; \
@@ -145,16 +145,22 @@ pnr:
 	    echo "pnr: synthesized netlist up to date"; \
 	  fi; \
 	  awk '/ cells$$/ && !cells {cells = $$1} /DFF/ {flops += $$1} END {printf "pnr: %d cells, %d flip-flops synthesized\n", cells, flops}' $$dir/synth/cells.rpt; \
-	  sed "s/^module $$top\( *\)(/module $$name\1(/" $$dir/synth/$$top.v > $$dir/layout.v; \
-	  if [ -n "$$blocks" ]; then python3 syn/name_blocks.py layout $$dir/synth/ref.v.boxes $$dir/synth/$$top.v $$dir/layout.v; fi; \
-	  cp -p $$dir/layout.v $$stage/1_2_yosys.v; \
-	  cp -p syn/chw_top.sdc $$stage/1_2_yosys.sdc; \
-	  echo "pnr: layout, log in $$dir/flow.log"; \
-	  $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/layout.v,PNR_TOP=$$name NUM_CORES=$(PNR_CORES) \
-	    PNR_STYLE=$$style PNR_BLOCKS="$$block_names" \
-	    PNR_BLOCK_HOME=$(abspath $(PNR_DIR)) -o $$stage/1_2_yosys.v -o $$stage/1_2_yosys.sdc finish) > $$dir/flow.log 2>&1 || \
-	    { echo "pnr: FAIL, layout of $$name"; status=1; continue; }; \
-	  if [ -n "$$style" ]; then \
+	  if [ -n "$$style" ] && [ $$stage/$$name.lef -nt $$dir/synth/$$top.v ] && \
+	    [ -z "$$(find syn/chw_top.sdc syn/macros.mk syn/pdn_block.tcl -newer $$stage/$$name.lef)" ]; then \
+	    echo "pnr: routed block and its abstract up to date, checked again"; \
+	  else \
+	    rm -rf $$dir/flow; mkdir -p $$stage || exit 1; \
+	    sed "s/^module $$top\( *\)(/module $$name\1(/" $$dir/synth/$$top.v > $$dir/layout.v; \
+	    if [ -n "$$blocks" ]; then python3 syn/name_blocks.py layout $$dir/synth/ref.v.boxes $$dir/synth/$$top.v $$dir/layout.v; fi; \
+	    cp -p $$dir/layout.v $$stage/1_2_yosys.v; \
+	    cp -p syn/chw_top.sdc $$stage/1_2_yosys.sdc; \
+	    echo "pnr: layout, log in $$dir/flow.log"; \
+	    $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/layout.v,PNR_TOP=$$name NUM_CORES=$(PNR_CORES) \
+	      PNR_STYLE=$$style PNR_BLOCKS="$$block_names" \
+	      PNR_BLOCK_HOME=$(abspath $(PNR_DIR)) -o $$stage/1_2_yosys.v -o $$stage/1_2_yosys.sdc finish) > $$dir/flow.log 2>&1 || \
+	      { echo "pnr: FAIL, layout of $$name"; status=1; continue; }; \
+	  fi; \
+	  if [ -n "$$style" ] && [ ! $$stage/$$name.lef -nt $$stage/6_final.odb ]; then \
 	    echo "pnr: abstract of $$name, log in $$dir/abstract.log"; \
 	    $(call PNR_FLOW,$(CURDIR)/syn/config.mk,$$dir/flow,$$dir/layout.v,PNR_TOP=$$name NUM_CORES=$(PNR_CORES) \
 	      PNR_STYLE=$$style do-generate_abstract) > $$dir/abstract.log 2>&1 || \
