@@ -16,6 +16,7 @@ Missed targets
 --------------
 
 * The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. Both line-buffer builds miss this. At 20% utilization the depthwise line buffer (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``) is left with 1,415 router violations and the post-processing line buffer (``chw_post_line``) with 846. Nearly all lie at the pin edges of their ``fakeregfile_128x64`` macros, whose 212 pins on one edge (one on every M4 track) are hemmed in by obstructions and supply wires, and neither a wider macro halo nor a wider gap to the cell rows cleared them. The final extraction refuses both layouts, so they have no sign-off slack and no equivalence proof.
+* The hierarchical build of post-processing (``chw_post+...`` in ``doc/layout.rst``) misses the layout criteria after two attempts, on the line buffer on ``fakeregfile_128x64`` macros. Its block ``chw_post_line``, routed on M1 to M5, keeps 97 router violations, so the final extraction refuses it and it has no finished layout to take an abstract from. The unit was therefore laid out in a run of the flow outside ``make pnr``, with that block's abstract taken from its routed stage. At 45% utilization global routing gave up with 997 tracks of overflow left in the channels between the 66 blocks. At 30% every net was routed with no router violation and the equivalence checker proved the unit's own logic equal to its RTL with the blocks at their pins, but setup misses at WC by 361.9 ps (+227.9 ps at BC, hold +60.5 ps at WC and +16.5 ps at BC). The failing paths run from ``o_res_bytes`` of the residual reader block to the residual byte inputs of the lane blocks (see "Timing and layout"). Laying out the reader within the unit rather than as a block (about 62,000 cells together) or registering that output was not tried.
 * CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more.
 
 Not built
@@ -121,7 +122,10 @@ Throughput
 Timing and layout
 ~~~~~~~~~~~~~~~~~
 
-* The layout is signed off unit by unit. The wiring between the units, the logic of ``chw_top`` itself and the logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, lane fan-out) are laid out in no build, and a repeated sub-unit is laid out once.
+* The layout is signed off unit by unit. The wiring between the units and the logic of ``chw_top`` itself are laid out in no build. The logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, crossbar, lane fan-out) is laid out in the hierarchical builds of ``doc/layout.rst``, of which only those of the DMA and the scratchpad meet every criterion (see "Missed targets"). The logic of ``chw_post`` and ``chw_dw`` outside their sub-units therefore still has no signed-off layout.
+* In a hierarchical build each hardened block is timed at its pins by the model of its own layout, and the proof of the unit compares the blocks at their pins only. The inside of a block is proved by the block's own build. Each block is routed on M1 to M5 only, so that the unit can pass over it, which the flat sub-unit builds do not restrict.
+* The port budgets of ``syn/chw_top.sdc`` (500 ps at each side) are set for each unit and sub-unit alone and are not derived from the neighbour across the port. Two sub-units that each use their own budget can together exceed the clock period, which only a build that holds both shows. In the hierarchical build of post-processing the path from ``o_res_bytes`` of the residual reader to the residual byte input of a lane misses setup at WC by 361.9 ps, although each of the two sub-units meets its budgets alone and the whole design meets timing before placement (``make synth``).
+* A hardened block is laid out again only when its synthesized netlist, the constraints, ``syn/macros.mk`` or ``syn/pdn_block.tcl`` are newer than its abstract. Remove the block's folder under ``build/pnr`` after any other change of the layout settings, because ``make pnr`` does not see it.
 * The PE array, the feeders and the drain checker are laid out at N = 4 only. The full-size design is timed only before placement, by a synthesis report that takes the clock as ideal and each wire by its fan-out.
 * Synthesis builds the same RTL differently from run to run, and the margin of one cone in post-processing has moved by more than 230 ps between two ``make synth`` runs, so the margin of one run is not a bound.
 * Every unit is laid out with the same port budgets (500 ps and 50 ps), which are not derived from its neighbours. Synthesized alone under them, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps) and the depthwise engine one endpoint (a span extent register of the sequencer, +166.3 ps), though none of these is under 167 ps in the whole design (``make synth SYNTH_TOP=UNIT`` and ``make synth``).

@@ -1,9 +1,9 @@
 Layout
 ======
 
-The layout is signed off unit by unit. ``make pnr`` places and routes every unit that ``chw_top`` instantiates, each by the stock OpenROAD flow scripts on ASAP7 from the one layout configuration ``syn/config.mk`` and the one constraints file ``syn/chw_top.sdc``, whose port rules apply to whatever ports the module has. A unit of at most about 40,000 cells is laid out whole at full size. A larger unit is laid out at N = 4 where that brings it under the limit, and otherwise by its sub-units at full size. The top level itself, with the wiring between the units, is not laid out (see ``doc/known_issues.rst``).
+The layout is signed off unit by unit. ``make pnr`` places and routes every unit that ``chw_top`` instantiates, each by the stock OpenROAD flow scripts on ASAP7 from the one layout configuration ``syn/config.mk`` and the one constraints file ``syn/chw_top.sdc``, whose port rules apply to whatever ports the module has. A unit of at most about 40,000 cells is laid out whole at full size. A larger unit is laid out at N = 4 where that brings it under the limit, and otherwise by its sub-units at full size, and then once more whole, with its largest sub-units placed in it as hardened blocks. The top level itself, with the wiring between the units, is not laid out (see ``doc/known_issues.rst``).
 
-``PNR_BUILDS`` lists the builds, all of those below unless you set it. A module name alone stands for the module at full size, ``MODULE:N`` for the module at a reduced array size, and ``MODULE:P=V,...`` for a module with the parameters given. ``PNR_CORES`` (4 unless set) caps the threads. The units are laid out as follows:
+``PNR_BUILDS`` lists the builds, all of those below unless you set it. A module name alone stands for the module at full size, ``MODULE:N`` for the module at a reduced array size, and ``MODULE:P=V,...`` for a module with the parameters given. ``MODULE+SUB+SUB:P=V...`` stands for the unit with the sub-units named after it hardened, and runs those block builds first. ``PNR_CORES`` (4 unless set) caps the threads. The units are laid out as follows:
 
 .. list-table::
    :header-rows: 1
@@ -48,7 +48,44 @@ The layout is signed off unit by unit. ``make pnr`` places and routes every unit
      - by sub-units at full size: the input buffer, the context, slots, multiplier sequencer, step, reader, tap, writer and tracker, one of the 32 lanes and one of their 32 pooling units, and the line buffer with its 16 ``fakeregfile_128x64`` macros
      - ``chw_post_input``, ``chw_post_ctx``, ``chw_post_slots``, ``chw_post_mulseq``, ``chw_post_step``, ``chw_post_reader``, ``chw_post_tap``, ``chw_post_writer``, ``chw_post_track``, ``chw_post_lane``, ``chw_post_pool``, ``chw_post_line``
 
-A unit that is laid out by sub-units is signed off through one copy of each sub-unit that it repeats, and the logic of the unit's own module (its FIFOs, lane buffers and selects) is in no build (see ``doc/known_issues.rst``).
+Hierarchical builds
+-------------------
+
+The four units that are larger than the limit (``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post``) each have a hierarchical build, which lays out the unit's own logic (run FIFOs, lane buffers, bank selects, crossbars, lane fan-out) together with its smaller sub-units, and places its large sub-units in it as hardened blocks. It runs in three steps.
+
+#. Each hardened sub-unit is laid out alone as a block (``_block`` in its folder name) and must pass every check below. A block is routed on M1 to M5 only, and its power grid (``syn/pdn_block.tcl``) has its supply pins on M5 and ties the pins of any RAM macro inside it, so that the unit's grid and wires can pass over it on M6 and M7. The flow's ``generate_abstract`` step then writes the block's LEF abstract and one timing model for each corner.
+#. The unit is synthesized with the hardened sub-units as black boxes. A sub-unit that the unit instantiates with several sets of parameters is hardened once for each set, and ``syn/name_blocks.py`` names each instance's block after its values (``chw_spad_bank_bank3`` for ``BANK = 3``).
+#. The unit is laid out with the blocks as macros under the flow's power grid for blocks, with each block timed by its own model at both corners. The equivalence checker proves the routed netlist of the unit equal to the unit's RTL with the hardened sub-units as black boxes, which it compares at their pins. The block builds prove the inside of each block.
+
+The flow's own ``BLOCKS`` variable is not used, because it reads one typical-corner model per block, while these builds time two corners. The block builds are separate from the sub-unit builds in the table above, which are routed up to M7 under the general power grid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Hardened blocks
+     - Laid out in the unit's build
+     - Build (``PNR_BUILDS``)
+   * - ``chw_dma``
+     - ``chw_dma_wr``, ``chw_dma_lanes``
+     - the DMA's own logic, both burst splitters, the read engine and the funnel
+     - ``chw_dma+chw_dma_wr+chw_dma_lanes``
+   * - ``chw_spad``
+     - the 16 banks (one block for each ``BANK``), ``chw_spad_arb`` (one block placed 16 times), ``chw_spad_scrub``
+     - the scratchpad's own logic (lane buffers, encoders, crossbar, read return) and the init sweep
+     - ``chw_spad+chw_spad_bank:BANK=0+...+chw_spad_bank:BANK=15+chw_spad_arb:LANES=32+chw_spad_scrub``
+   * - ``chw_post``
+     - ``chw_post_lane`` and ``chw_post_pool`` (one block each, placed 32 times), ``chw_post_reader``, ``chw_post_line``
+     - the unit's own logic and the lanes wrapper, the input buffer, context, slots, multiplier sequencer, step, tap, writer and tracker
+     - ``chw_post+chw_post_lane+chw_post_pool+chw_post_reader:N=32+chw_post_line:COLS=256,N=32``
+   * - ``chw_dw``
+     - the 32 lanes (one block for each ``LANE``), ``chw_dw_fetch``, the line buffer ``chw_ram_1r1w`` (one block placed twice)
+     - the engine's own logic, the sequencer and the window stream
+     - ``chw_dw+chw_dw_lane:LANE=0,N=32+...+chw_dw_fetch:N=32+chw_ram_1r1w:DEPTH=128,WIDTH=1024``
+
+With these builds every module of these four units is laid out in some build, and every repeated sub-unit that carries parameters is laid out once for each set of values. ``chw_post_lane``, ``chw_post_pool`` and ``chw_spad_arb`` are laid out once and placed as the same block in each of their places. A block that is routed already is reused, as described in ``doc/known_issues.rst``, and its checks run again.
+
+The hierarchical builds of post-processing and the depthwise engine do not meet the criteria yet (see "Results"), so the own logic of these two units has no signed-off layout.
 
 Sign-off checks
 ---------------
@@ -356,6 +393,152 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - missed
 
 ``syn/check_copies.py`` passed in the same runs on the routed netlists of the PE array at N = 4 (16 of 16 PEs), the feeders at N = 4 (8 of 8 chain-lane pairs) and the depthwise window stream (16 of 16 control copy stages). The two line-buffer builds are listed with their violations in ``doc/known_issues.rst``.
+
+The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUILDS`` set to each unit's build of the table in "Hierarchical builds". Their cells and flip-flops are those of the unit's own netlist, without the blocks. The rows of blocks with several sets of parameters give the range of cells and the worst slack over the set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Flip-flops
+     - Setup slack WC, BC (ps)
+     - Hold slack WC, BC (ps)
+     - Router DRC violations
+     - Equivalence
+     - Result
+   * - ``chw_dma_wr`` block
+     - 37,106
+     - 10,310
+     - +389.6, +464.8
+     - +32.1, +19.0
+     - 0
+     - proved
+     - met
+   * - ``chw_dma_lanes`` block
+     - 23,065
+     - 6,076
+     - +366.2, +464.0
+     - +29.6, +19.3
+     - 0
+     - proved
+     - met
+   * - ``chw_dma`` over its two blocks
+     - 24,026
+     - 5,767
+     - +132.7, +548.3
+     - +37.8, +19.8
+     - 0
+     - proved, 2 boxes at their pins
+     - met
+   * - ``chw_spad_bank`` blocks, ``BANK`` 0 to 15
+     - 2,617 to 2,706 and six ``fakeram7_2048x39`` each
+     - 577
+     - +349.0, +573.5
+     - +30.5, +11.6
+     - 0 in each
+     - proved, 16 of 16
+     - met
+   * - ``chw_spad_arb:LANES=32`` block
+     - 437
+     - 31
+     - +282.4, +448.1
+     - +58.0, +25.3
+     - 0
+     - proved
+     - met
+   * - ``chw_spad_scrub`` block
+     - 4,489
+     - 895
+     - +756.4, +905.2
+     - +32.9, +19.8
+     - 0
+     - proved
+     - met
+SPADROW
+   * - ``chw_post_lane`` block
+     - 9,327
+     - 945
+     - +481.2, +768.4
+     - +42.0, +18.4
+     - 0
+     - proved
+     - met
+   * - ``chw_post_pool`` block
+     - 982
+     - 109
+     - +513.4, +562.7
+     - +56.3, +20.1
+     - 0
+     - proved
+     - met
+   * - ``chw_post_reader:N=32`` block
+     - 33,171
+     - 8,593
+     - +214.8, +359.3
+     - +32.4, +19.0
+     - 0
+     - proved
+     - met
+   * - ``chw_post_line:COLS=256,N=32`` block
+     - 742 and 16 ``fakeregfile_128x64``
+     - 36
+     - none, none
+     - none, none
+     - 97
+     - not run
+     - missed
+   * - ``chw_post`` over its blocks
+     - 29,478
+     - 7,359
+     - none, none
+     - none, none
+     - none
+     - not run
+     - missed, no abstract of the line buffer
+   * - ``chw_post`` over its blocks, outside ``make pnr`` with the line buffer's abstract from its routed stage, at 30% utilization
+     - 29,478
+     - 7,359
+     - -361.9, +227.9
+     - +60.5, +16.5
+     - 0
+     - proved, 66 boxes at their pins
+     - missed
+   * - ``chw_dw_lane`` blocks, ``LANE`` 0 to 31
+     - 4,525 to 7,020
+     - 495 to 1,545
+     - +741.9, +895.1
+     - +40.3, +16.8
+     - 0 in each
+     - proved, 32 of 32
+     - met
+   * - ``chw_dw_fetch:N=32`` block
+     - 33,051
+     - 8,307
+     - +380.9, +465.2
+     - +27.1, +17.9
+     - 0
+     - proved
+     - met
+   * - ``chw_ram_1r1w:DEPTH=128,WIDTH=1024`` block
+     - 16 and 16 ``fakeregfile_128x64``
+     - 0
+     - none, none
+     - none, none
+     - 3,056
+     - not run
+     - missed
+   * - ``chw_dw`` over its blocks
+     - 34,902
+     - 7,476
+     - none, none
+     - none, none
+     - none
+     - not run
+     - missed, no abstract of the line buffer
+DWDRY
+
+The DMA and post-processing rows ran on commit f3cb5f0, the scratchpad rows on commit e023e7f and the depthwise rows on commit 272bbb0, whose RTL and layout settings of these builds are the same. Both line-buffer blocks are the register-file line buffers of the release, and ``doc/known_issues.rst`` lists the two unit builds that they hold back, with what was tried.
 
 Gate-level simulation
 ---------------------
