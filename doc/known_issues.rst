@@ -15,7 +15,7 @@ No test of ``dv/tests.list`` is known to fail in the simulator.
 Missed targets
 --------------
 
-* The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. Both line-buffer builds miss this. At 20% utilization the depthwise line buffer (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``) is left with 1,415 router violations and the post-processing line buffer (``chw_post_line``) with 846. Nearly all lie at the pin edges of their ``fakeregfile_128x64`` macros, whose 212 pins on one edge (one on every M4 track) are hemmed in by obstructions and supply wires, and neither a wider macro halo nor a wider gap to the cell rows cleared them. The final extraction refuses both layouts, so they have no sign-off slack and no equivalence proof.
+* The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. The pooling line buffer (``chw_post_line``) misses hold at WC. It routes every net with no violation and is proved equal to its RTL, but its 2,048 wait registers load their data through the write-back select straight from the ports ``i_rows`` and ``i_write_lanes``, whose minimum input delay is 50 ps, while the clock tree's insertion delay at WC exceeds that at BC by about 160 ps. Hold repair found 2,178 endpoints, ran out of its buffer budget, and took back the buffers of the endpoints whose setup it could not win back (813 and 985 in the two attempts). At 12% utilization with 10 um halos the build was left with -78.7 ps at WC (+13.4 ps at BC, setup +71.7 ps and +372.0 ps), and at 30% with 4 um halos with -111.8 ps. The depthwise line buffer met every criterion once its wait registers loaded from registers of their own module, which the pooling buffer cannot do without a cycle more, because it writes back the word that it read in the cycle before. One wait register per lane quarter instead of per RAM would cut the endpoints to 512 and was not tried.
 * The hierarchical build of post-processing (``chw_post+...`` in ``doc/layout.rst``) misses the layout criteria after two attempts, on the line buffer on ``fakeregfile_128x64`` macros. Its block ``chw_post_line``, routed on M1 to M5, keeps 97 router violations, so the final extraction refuses it and it has no finished layout to take an abstract from. The unit was therefore laid out in a run of the flow outside ``make pnr``, with that block's abstract taken from its routed stage. At 45% utilization global routing gave up with 997 tracks of overflow left in the channels between the 66 blocks. At 30% every net was routed with no router violation and the equivalence checker proved the unit's own logic equal to its RTL with the blocks at their pins, but setup misses at WC by 361.9 ps (+227.9 ps at BC, hold +60.5 ps at WC and +16.5 ps at BC). The failing paths run from ``o_res_bytes`` of the residual reader block to the residual byte inputs of the lane blocks (see "Timing and layout"). Laying out the reader within the unit rather than as a block (about 62,000 cells together) or registering that output was not tried.
 * CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more.
 
@@ -110,7 +110,10 @@ Scratchpad, DMA and memories
 
 * The bank mapping spreads some pixel pitches badly. At pitches of 120, 136 and 240 words, 32 pixel bases give 7.39, 7.58 and 6.97 words per cycle on the 16 feeder lanes (``make test``, ``unit/spad``), below the 8 that both feeders need on average, so layers with these pitches run with feed bubbles.
 * The Liberty and LEF files of the register-file macros do not say what the read port gives between reads or when a word is read in the cycle it is written. The simulation models in ``dv/models/`` hold the last word read and return unknown bits for the written bits of such a word, and the RAM wrapper asserts that the design never reads a word in the cycle it writes it.
-* The depthwise line buffer holds four input rows rather than two, so that the fetch of the next output row can overlap the last tile of the previous one. This costs 256 Kbit in two register-file wrappers.
+* The depthwise line buffer holds four input rows rather than two, so that the fetch of the next output row can overlap the last tile of the previous one. This costs 256 Kbit in 16 one-port RAMs.
+* Both line buffers use 64 of the 256 words of each ``fakeram7_256x32`` macro, because every bank holds a quarter of the 256 columns. The 64-word ``fakeram7`` macros have their pins 0.048 to 0.192 um apart, against 0.528 um on ``fakeram7_256x32``, and would take 7 to 13 macros per RAM. The two buffers take 192 macros for 384 Kbit of storage, and the macros of the depthwise buffer alone cover 44,030 um2.
+* The wait registers of the line buffers' RAMs add 4,208 flip-flops to the depthwise buffer and 2,160 to the pooling buffer. The depthwise write path itself shrank from 2,055 flip-flops of mask, data and address to 265.
+* That no write of a line buffer finds its RAM read while another write waits rests on the access patterns that "Memories" and "Line buffer and fetch" in the microarchitecture give for each buffer, not on a stall. A pattern outside them, such as consecutive pooled pixels that fall in one bank twice in a row, would lose a write. ``chw_ram_bank`` asserts the rule in every simulation (``a_write_room``), and no test has fired it, but no formal proof covers it.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
 * Where two client reads find poisoned words within the few cycles before a compute layer's poison report reaches the command processor, the failing address of the ``POISON`` abort (``CPL_ADDR_LO`` and ``CPL_ADDR_HI``) names the later word, not necessarily the one that the aborting read found.
 
@@ -123,14 +126,15 @@ Timing and layout
 ~~~~~~~~~~~~~~~~~
 
 * The layout is signed off unit by unit. The wiring between the units and the logic of ``chw_top`` itself are laid out in no build. The logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, crossbar, lane fan-out) is laid out in the hierarchical builds of ``doc/layout.rst``, of which only those of the DMA and the scratchpad meet every criterion (see "Missed targets"). The logic of ``chw_post`` and ``chw_dw`` outside their sub-units therefore still has no signed-off layout.
+* The PE array, the feeders and the drain checker are laid out at N = 4 only, apart from the drain checker's hold buffer, which is laid out at full size (``chw_drain_hold``). The full-size design is timed only before placement, by a synthesis report that takes the clock as ideal and each wire by its fan-out.
 * In a hierarchical build each hardened block is timed at its pins by the model of its own layout, and the proof of the unit compares the blocks at their pins only. The inside of a block is proved by the block's own build. Each block is routed on M1 to M5 only, so that the unit can pass over it, which the flat sub-unit builds do not restrict.
 * The port budgets of ``syn/chw_top.sdc`` (500 ps at each side) are set for each unit and sub-unit alone and are not derived from the neighbour across the port. Two sub-units that each use their own budget can together exceed the clock period, which only a build that holds both shows. In the hierarchical build of post-processing the path from ``o_res_bytes`` of the residual reader to the residual byte input of a lane misses setup at WC by 361.9 ps, although each of the two sub-units meets its budgets alone and the whole design meets timing before placement (``make synth``).
 * A hardened block is laid out again only when its synthesized netlist, the constraints, ``syn/macros.mk`` or ``syn/pdn_block.tcl`` are newer than its abstract. Remove the block's folder under ``build/pnr`` after any other change of the layout settings, because ``make pnr`` does not see it.
-* The PE array, the feeders and the drain checker are laid out at N = 4 only. The full-size design is timed only before placement, by a synthesis report that takes the clock as ideal and each wire by its fan-out.
 * Synthesis builds the same RTL differently from run to run, and the margin of one cone in post-processing has moved by more than 230 ps between two ``make synth`` runs, so the margin of one run is not a bound.
 * Every unit is laid out with the same port budgets (500 ps and 50 ps), which are not derived from its neighbours. Synthesized alone under them, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps) and the depthwise engine one endpoint (a span extent register of the sequencer, +166.3 ps), though none of these is under 167 ps in the whole design (``make synth SYNTH_TOP=UNIT`` and ``make synth``).
 * The port clocks of ``syn/chw_top.sdc`` take the midpoint of each unit's own clock tree as the latency that the SoC delivers, and outputs take the fast-corner latency for both checks. Output setup at WC is therefore pessimistic by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4).
 * The stock flow repairs hold at global routing and not after detailed routing, so the final extraction can take hold slack back.
+* Hold repair of ``chw_drain_hold`` adds 9,810 buffers to a synthesized netlist of 19,490 cells and 40 macros (``make pnr``), because its ports, with the 50 ps minimum delay of every unit, drive the 50 ps hold time of the macros' write pins directly. In the drain checker these pins are driven from the fill's registers, with no port budget between them, and that path has not been laid out at full size.
 * Hold is timed with 20 ps of clock uncertainty rather than the 50 ps of setup, for the reason given in ``syn/chw_top.sdc``.
 * The Liberty models of the macros have one corner, a typical one for the register files, so ``make synth`` at the slow corner and the fast-corner figures of ``make pnr`` time the macros with those delays alone.
 * The copy check after layout covers the PE array and the feeders at N = 4 and the depthwise window stream. The depthwise lanes are laid out one at a time, so the copies among them are checked only in the synthesized whole design (``make synth``).

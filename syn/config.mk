@@ -43,7 +43,7 @@ export CORE_UTILIZATION  = 45
 # Give the line buffers, which are macros with almost no cells, a die of five times their area.
 # At the general utilization the halos of their 16 macros did not fit, and the router still had
 # 3,915 violations between the macros and the 3,089 ports after four iterations.
-ifneq ($(filter chw_ram_1r1w chw_post_line,$(PNR_TOP)),)
+ifneq ($(filter chw_ram_1r1w,$(PNR_TOP)),)
 export CORE_UTILIZATION  = 20
 endif
 # Give the own builds of post-processing and the scratchpad a die at 30%. At 45% the cells of
@@ -51,6 +51,14 @@ endif
 # 997 tracks of overflow left. The scratchpad's crossbar between its 33 blocks was as crowded.
 ifneq ($(and $(PNR_BLOCKS),$(filter chw_post chw_spad,$(PNR_TOP))),)
 export CORE_UTILIZATION  = 30
+endif
+
+# The line buffers on one-port macros hold 64 and 128 fakeram7_256x32, whose pins lie 0.528 um
+# apart, so a halo of 4 um is enough. At 12% and 10 um the die was so wide that the clock tree's
+# insertion delay at WC passed the ports' hold budget by 79 ps.
+ifneq ($(filter chw_dw_line% chw_post_line%,$(PNR_TOP)),)
+export CORE_UTILIZATION  = 30
+export MACRO_PLACE_HALO  = 4 2
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
@@ -64,6 +72,14 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # hold repair keeps 20 ps in hand.
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
+
+# Let hold repair of the hold buffer add more buffers than the stock cap. Its write ports drive
+# macro pins with 50 ps of hold time directly, 2,309 endpoints missed hold before repair, and at
+# the cap of 20 % of the cells repair stopped with hold at -26.3 ps at WC.
+ifeq ($(PNR_TOP),chw_drain_hold)
+export HOLD_BUFFER_PERCENT  = 50
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
+endif
 
 # Set the port budgets' clock to the tree's insertion delay once the tree is built. Repair waits
 # for global routing, because a repair right behind the tree would still see the ideal port clock
