@@ -85,7 +85,7 @@ The flow's own ``BLOCKS`` variable is not used, because it reads one typical-cor
 
 With these builds every module of these four units is laid out in some build, and every repeated sub-unit that carries parameters is laid out once for each set of values. ``chw_post_lane``, ``chw_post_pool`` and ``chw_spad_arb`` are laid out once and placed as the same block in each of their places. A block that is routed already is reused, as described in ``doc/known_issues.rst``, and its checks run again.
 
-The hierarchical builds of post-processing and the depthwise engine do not meet the criteria yet (see "Results"), so the own logic of these two units has no signed-off layout.
+Only the DMA's hierarchical build meets every criterion (see "Results"), so the own logic of the scratchpad, post-processing and the depthwise engine has no signed-off layout. In the depthwise engine's build ``syn/check_copies.py`` checks the window stream, which it lays out, and every lane is a block of its own.
 
 Sign-off checks
 ---------------
@@ -463,7 +463,22 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - 0
      - proved
      - met
-SPADROW
+   * - ``chw_spad`` over its blocks, 45% utilization, stopped in detailed routing
+     - 43,957
+     - 5,214
+     - -1,446.7 after global routing, none
+     - none, none
+     - 54,233 after the first iteration
+     - not run
+     - missed
+   * - ``chw_spad`` over its blocks, 30% utilization
+     - 43,957
+     - 5,214
+     - -1,793.1 in global routing, none
+     - none, none
+     - none
+     - not run
+     - missed, out of memory in global routing
    * - ``chw_post_lane`` block
      - 9,327
      - 945
