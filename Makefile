@@ -94,8 +94,8 @@ synth:
 # Place and route each unit of the top level, then check timing, routing, equivalence and copies.
 # A build is MODULE at its full size, MODULE:N at a reduced array size, or MODULE:P=V,... with the
 # parameters of a sub-unit. Units past about 40,000 cells are laid out by their sub-units, and
-# MODULE+SUB+... lays out the unit's own logic with the routed builds of the sub-units named placed
-# in it as hardened blocks. Those builds come earlier in PNR_BUILDS or from an earlier run.
+# MODULE+SUB+... first lays out each sub-unit named as a hardened block, then the unit's own logic
+# with those blocks placed in it. A block whose abstract is newer than its netlist is reused.
 PNR_SPAD_BANKS := $(subst $(eval) ,,$(foreach bank,$(shell seq 0 15),+chw_spad_bank:BANK=$(bank)))
 PNR_DW_LANES := $(subst $(eval) ,,$(foreach lane,$(shell seq 0 31),+chw_dw_lane:LANE=$(lane),N=32))
 PNR_BUILDS ?= chw_ctrl chw_tileseq chw_array:4 chw_feed:4 \
