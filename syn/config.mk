@@ -46,10 +46,10 @@ export CORE_UTILIZATION  = 45
 ifneq ($(filter chw_ram_1r1w,$(PNR_TOP)),)
 export CORE_UTILIZATION  = 20
 endif
-# Give the own builds of post-processing and the scratchpad a die at 30%. At 45% the cells of
-# post-processing sat in narrow channels between its 66 blocks, and global routing gave up with
-# 997 tracks of overflow left. The scratchpad's crossbar between its 33 blocks was as crowded.
-ifneq ($(and $(PNR_BLOCKS),$(filter chw_post chw_spad,$(PNR_TOP))),)
+# Give the own builds of post-processing, the scratchpad and the depthwise engine a die at 30%.
+# At 45% the cells of post-processing sat in narrow channels between its 66 blocks, and global
+# routing gave up with 997 tracks of overflow left, and with 423 in the depthwise engine.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_post chw_spad chw_dw,$(PNR_TOP))),)
 export CORE_UTILIZATION  = 30
 endif
 
