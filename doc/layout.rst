@@ -566,7 +566,15 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - none, none
      - none
      - not run
-     - not finished, 423 tracks of overflow after 30 iterations of global routing
+     - missed, global routing gave up with 423 tracks of overflow
+   * - the same at 30% utilization
+     - 34,902
+     - 7,476
+     - none, none
+     - none, none
+     - none
+     - not run
+     - not finished, global routing still rerouting congestion
 
 The DMA and post-processing rows ran on commit f3cb5f0, the scratchpad rows on commit e023e7f and the depthwise rows on commit 272bbb0, whose RTL and layout settings of these builds are the same. Both line-buffer blocks are the register-file line buffers of the release, and ``doc/known_issues.rst`` lists the two unit builds that they hold back, with what was tried.
 
