@@ -519,6 +519,14 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - none
      - not run
      - missed, no abstract of the line buffer
+   * - ``chw_post_line:COLS=256,N=32`` block on one-port macros, commit 774d000
+     - 11,043 and 64 ``fakeram7_256x32``
+     - 2,194
+     - none, none
+     - none, none
+     - none
+     - not run
+     - missed, global routing gave up on M1 to M5
    * - ``chw_post`` over its blocks, outside ``make pnr`` with the line buffer's abstract from its routed stage, at 30% utilization
      - 29,478
      - 7,359
@@ -574,7 +582,7 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - none, none
      - none
      - not run
-     - not finished, global routing still rerouting congestion
+     - missed, global routing gave up with 1,174 tracks of overflow
 
 The DMA and post-processing rows ran on commit f3cb5f0, the scratchpad rows on commit e023e7f and the depthwise rows on commit 272bbb0, whose RTL and layout settings of these builds are the same. Both line-buffer blocks are the register-file line buffers of the release, and ``doc/known_issues.rst`` lists the two unit builds that they hold back, with what was tried.
 
