@@ -18,6 +18,25 @@ export CORNERS       = WC BC
 export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Keep a hardened sub-unit below M6 and give it power pins on M5, so that the unit's grid and
+# wires can pass over it
+ifeq ($(PNR_STYLE),block)
+export PDN_TCL           = $(SYN_DIR)/pdn_block.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# Hardened sub-units, each from the abstract of its own routed block build under PNR_BLOCK_HOME.
+# The flow's BLOCKS variable is not used, because it reads one typical library per block, and the
+# abstract of a build timed at two corners has one library for each.
+ifneq ($(PNR_BLOCKS),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
+block_results = $(PNR_BLOCK_HOME)/$(1)_block/flow/results/$(PLATFORM)/$(1)/base
+export ADDITIONAL_LEFS += $(foreach block,$(PNR_BLOCKS),$(call block_results,$(block))/$(block).lef)
+export ADDITIONAL_GDS  += $(foreach block,$(PNR_BLOCKS),$(call block_results,$(block))/6_final.gds)
+WC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(call block_results,$(block))/$(block)_WC.lib)
+BC_LIB_FILES += $(foreach block,$(PNR_BLOCKS),$(call block_results,$(block))/$(block)_BC.lib)
+
 # Floorplan
 export CORE_UTILIZATION  = 45
 
@@ -27,11 +46,17 @@ export CORE_UTILIZATION  = 45
 ifneq ($(filter chw_ram_1r1w,$(PNR_TOP)),)
 export CORE_UTILIZATION  = 20
 endif
+# Give the own builds of post-processing, the scratchpad and the depthwise engine a die at 30%.
+# At 45% the cells of post-processing sat in narrow channels between its 66 blocks, and global
+# routing gave up with 997 tracks of overflow left, and with 423 in the depthwise engine.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_post chw_spad chw_dw,$(PNR_TOP))),)
+export CORE_UTILIZATION  = 30
+endif
 
 # The line buffers on one-port macros hold 64 and 128 fakeram7_256x32, whose pins lie 0.528 um
 # apart, so a halo of 4 um is enough. At 12% and 10 um the die was so wide that the clock tree's
 # insertion delay at WC passed the ports' hold budget by 79 ps.
-ifneq ($(filter chw_dw_line chw_post_line,$(PNR_TOP)),)
+ifneq ($(filter chw_dw_line% chw_post_line%,$(PNR_TOP)),)
 export CORE_UTILIZATION  = 30
 export MACRO_PLACE_HALO  = 4 2
 endif
