@@ -19,7 +19,7 @@ package chw_tests_pkg;
     endtask
 
     // Bring the block up; returns 0 when it does not answer
-    task up(output bit alive);
+    virtual task up(output bit alive);
       env.bring_up();
       alive = !env.axil.dead;
     endtask
@@ -2436,6 +2436,7 @@ package chw_tests_pkg;
   `include "chw_tests_switch.svh"
   `include "chw_tests_ecc.svh"
   `include "chw_tests_queue.svh"
+  `include "chw_tests_repair_upset.svh"
 
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
@@ -2596,6 +2597,8 @@ package chw_tests_pkg;
         t = create_ecc(name, env);
         if (t != null) return t;
         t = create_queue(name, env);
+        if (t != null) return t;
+        t = create_repair_upset(name, env);
         if (t != null) return t;
         return create_safety(name, env);
       end
