@@ -86,7 +86,7 @@ Every test is selected with ``+test=NAME``. The seed is the simulator's ``--seed
 
 The ONNX cases are generated into ``build/dv/cases`` by ``dv/onnx/gen_cases.py`` before ``onnx_cases`` or ``onnx_model`` runs. Convolution cases are listed in ``cases.lst`` and depthwise cases, made with ``group`` equal to the channel count, in ``cases_dw.lst``. ``+cases=DIR`` points the testbench elsewhere.
 
-``make fault_campaign`` runs the large fault campaign outside CI. It starts 16 shards of the ``fault_campaign`` and ``dw_fault_campaign`` tests on ``dv/tb/tb.f`` with fixed seeds, ``CAMPAIGN_JOBS`` at a time (``TEST_JOBS`` or one per core by default), the DUAL and TRIPLE shards first, and writes their logs to ``build/fault_campaign``. The PE array gets 200 PERF flips per class and 52 per class in DUAL and in TRIPLE, half of them with INT8 and half with INT4 operands. The depthwise lanes, which take INT8 only, get the same numbers. The script combines the flip lines of the logs. It fails when a shard fails, ends without its summary line, or leaves a class short of 200 PERF flips or 50 DUAL or TRIPLE flips, and it prints, with 95% Wilson score intervals, the PERF vulnerability of each class (for both operand formats together and for each alone), the share of DUAL flips that were detected and replayed, the share of TRIPLE flips that were outvoted, and, when no shard found a wrong output, the upper bound on the share of DUAL or TRIPLE flips that escape. ``dv/bin/fault_campaign --combine`` combines the logs already there without running anything, for example after a run was stopped.
+``make fault_campaign`` runs the large fault campaign outside CI. It starts 16 shards of the ``fault_campaign`` and ``dw_fault_campaign`` tests and 8 shards of ``fault_campaign_map`` (the PE array's shards again with a repair map in use) on ``dv/tb/tb.f`` with fixed seeds, ``CAMPAIGN_JOBS`` at a time (``TEST_JOBS`` or one per core by default), the DUAL and TRIPLE shards first, and writes their logs to ``build/fault_campaign``. The PE array gets 200 PERF flips per class and 52 per class in DUAL and in TRIPLE, half of them with INT8 and half with INT4 operands. The depthwise lanes, which take INT8 only, get the same numbers. The script combines the flip lines of the logs, once for the shards without a map and once for those with a map. It fails when a shard fails, ends without its summary line, or leaves a class short of 200 PERF flips or 50 DUAL or TRIPLE flips, and it prints, with 95% Wilson score intervals, the PERF vulnerability of each class (for both operand formats together and for each alone), the share of DUAL flips that were detected and replayed, the share of TRIPLE flips that were outvoted, and, when no shard found a wrong output, the upper bound on the share of DUAL or TRIPLE flips that escape. ``dv/bin/fault_campaign --combine`` combines the logs already there without running anything, for example after a run was stopped.
 
 Top-level tests
 ---------------
@@ -350,6 +350,35 @@ Self-test, fault rate and scrub
      - Sweeps at an interval of 4 idle (at least 6,144 x 4 cycles) and under heavy traffic (up to 16 jobs of a layer with a concurrent ``LOAD``, until two sweeps have ended), which must end within 6,144 x max(I, 43) cycles, no sweep with ``SCRUB_INTERVAL`` at 0, sweeps at ``SCRUB_INTERVAL_ALERT`` while the alert is high, and none after it falls.
 
 The expected self-test signatures come from ``dv/model/gen_selftest_sig.py``, a model of the pass written from the microarchitecture's "Array self-test" section alone. It steps the two pattern generators over every operand, the 32 operands of the clear tile included, forms the byte of every chain lane by the lane table and the data index of each copy, accumulates every PE as the array does, applies the drain checker's compare, vote, attempt count and fault record rules, and steps the twelve signature registers with every pixel and verdict. The clear tile gives no pixel and no verdict in a fault-free pass, and the model empties its checker at the clear step. It computes the pass for each of the four builds of ``ENABLE_TRIPLE`` and ``ENABLE_INT4``, and it fails where a build without TRIPLE would give sub-passes 0 to 2 other signatures than the build with TRIPLE and the same operand formats, so the package's two parameters serve all four builds. It writes ``rtl/safety/chw_selftest_sig_pkg.sv`` (``make selftest_sig``), and ``make lint`` fails where the committed package differs from its output. Where the section leaves a detail open, the model takes these readings: a fault record names the tile-local pixel as its row and the channel within the band as its column, in pixel order; every mismatch of a pass is a first failed attempt, so its fault word has ``o_rewind`` set and ``o_escalate`` and ``o_uncorrectable`` clear; a DUAL pixel carries the copies' common value; ``o_vote_corrected`` is zero on PERF and DUAL retires. In the model's fault-free pass every tile of sub-passes 2 and 5 mismatches, the last tile of each in row 0 and column 0 with 15 further mismatches, so those two signatures hold only fault words.
+
+Spare-column repair
+~~~~~~~~~~~~~~~~~~~
+
+Upsets, resets, alerts and job streams
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These tests commit a map through ``REPAIR_CTRL`` (a software map write followed by its confirm pass), then meet the map and its pending changes with jobs, alerts, resets and upsets. Job results come from the layer model, because the map is invisible to jobs. The tests find the map copies, the load-path registers and the apply register through the keep-register probe by the instance names ``u_map_copy``, ``u_map_load`` and ``u_map_apply``, and the grant as ``u_cmd.u_st_grant``. A copy of a map that skips a pair holds a nonzero value and a copy of no map holds zero, so the probe tells whether the copies hold a skip. Every confirm pass must be clean with the model's signatures and last at most 4,096 cycles. The expected signatures are those of N = 32, so the tests run on the default build only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - ``repair_write_job``
+     - A map written one to two tiles into a job of 288-cycle tiles, four times: a first map, a map over it, no map, and a map that skips the spare. The write must be answered OKAY and show as a pending software change with the map in use unchanged. The job must end with the model's values, every tile it takes from one tile time plus 100 cycles after the write must be TRIPLE, and the map copies must not change before the confirm pass takes the array, which must happen after the layer's last write. The confirm pass must commit the map (``REPAIR_STATUS``, ``CNT_REPAIR``, ``IRQ_STATUS.REPAIR_DONE``, one ``o_err_correctable`` pulse), and the next job must run in PERF. Then, twice, a reset followed by a map write and three queued jobs, in either order. The confirm pass must run before the first layer starts and meet no job, and the jobs must run in PERF under the committed map with the model's values.
+   * - ``repair_alert_confirm``
+     - Five confirm passes, from no map to a map, from a map to another, from a map to no map and late in a pass, each with a job of K = 27 pushed 200 to 3,500 cycles into the pass and the alert raised 0 to 2 cycles later, and one with the alert alone. The pass must hand the array back within 16 cycles after the alert's synchronizer and read as abandoned without a counter or error pulse, the map in use before it must be back in ``REPAIR_STATUS`` and in the copies, and the change must still be pending. The job must start in TRIPLE, and its first TRIPLE tile must follow the alert within one tile time plus 100 cycles (132 cycles, the worst printed). After the alert falls, the confirm pass must run again, pass and commit the change.
+   * - ``repair_stream``
+     - ``REPAIR_CTRL.AUTO`` set and 16 jobs (``+stream_jobs=N``) of a 3x3 layer pushed so that three are always outstanding, with a pass requested behind the third. When the pass takes the array, an accumulator bit of a random PE of physical pair N/4 - 1 is held stuck through the chw_tb_pe_stuck probe until the end. The pass must fail once (one ``o_err_uncorrectable`` pulse, one fault record of layer 0xFFFF, ``FAULT_PASS`` naming the pair and the id of the last job completed before the pass), at most one job may start between the failed pass and the confirm pass, the queue must hold jobs when the confirm pass starts, and at least three jobs must follow the repair. The map must then be committed as automatic, ``REPAIR_FAIL_MAP`` read zero, ``MODE_FLOOR`` be back at zero and the last job run in PERF. Every job must give the model's values with the fault still present. ``top/repair_stream_short`` runs 8 jobs.
+   * - ``repair_reset_confirm``
+     - A reset of 1 to 12 cycles 5 cycles and twice a random number of cycles into a confirm pass, the second time with a map already in use. In the first cycle after the reset a read of ``REPAIR_STATUS`` and the first write of a job push begin together. Both must be answered, the push with OKAY. ``REPAIR_STATUS``, ``REPAIR_FAIL_MAP``, ``CNT_REPAIR``, ``SELFTEST_STATUS`` and ``MODE_FLOOR`` must read zero and the copies hold no skip. The pushed job must run in PERF with the model's values once the scratchpad sweep has ended, and no pass may start.
+   * - ``repair_map_flip``
+     - With a map in use, one bit of each map copy, each load-path register, the apply register and the grant flipped once per job at a random cycle of its tiles, in PERF, DUAL and TRIPLE jobs, each time without a change and with a change written eight cycles into the job (then the flip lands after its first TRIPLE tile). Every job must end OK with no wrong byte, no escalation, no uncorrectable tile and no ``o_err_uncorrectable`` pulse. A flipped copy must count one ``CNT_MAP_CORR``. Any other flip may count at most one. A counted correction must replay the tiles in flight with a fault record, and a flip that counts none must cause no replay or mismatch. ``o_err_correctable`` must pulse once per correction. The map in use must stay and show no ``MAP_ERROR``, and a pending change must be confirmed by a clean pass after the job. The test turns off ``a_no_job_tile_in_selftest`` around each flip of the grant, as ``selftest_ctl_flip`` does. ``top/repair_map_flip_short`` flips the first register of each kind in a DUAL job without a change and in a TRIPLE job with one.
+   * - ``fault_campaign_map``
+     - The fault campaign of ``fault_campaign`` with a map in use that skips a physical pair drawn from the seed (``+map_pair=N`` sets it). Each flip draws a logical column and lands on the physical PE that computes it, so the spare pair takes flips and the skipped pair none. The judgement per mode is that of ``fault_campaign``, and at the end the map must still be in use with no map correction counted. ``top/fault_campaign_map_short`` runs two flips per class and mode.
+   * - ``perf_target_map``
+     - ``perf_target`` (placements 0 to 2) after a map that skips a physical pair drawn from the seed has been committed. The same limit of 33,205 cycles (85% of peak) applies, and the test prints each figure beside the release's 97.5% without a map.
 
 Soak
 ~~~~
@@ -635,6 +664,8 @@ Every test except the shards of ``make fault_campaign`` stands in ``dv/tests.lis
      - ``top/scrub_double``, ``unit/spad``
    * - ``min/random_layers``, ``min/modes``, ``min/xfer_int4``, ``min/int4_out``, ``min/err_load``
      - ``min/random_layers_short`` (4 layers instead of 12), ``min/smoke``, ``min/refused``
+   * - ``top/repair_write_job``, ``top/repair_alert_confirm``, ``top/repair_stream``, ``top/repair_map_flip``, ``top/fault_campaign_map_short``, ``top/perf_target_map``
+     - ``top/repair_stream_short`` (8 jobs instead of 16), ``top/repair_reset_confirm``, ``top/repair_map_flip_short``
 
 The processor time of each test on two cores is kept in ``dv/test_times.tsv``.
 
