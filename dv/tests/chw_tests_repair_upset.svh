@@ -370,12 +370,14 @@ class test_repair_write_job extends chw_repair_upset_test;
       j = env.layer_job(plain_layer(3, 3, 0, 8 + k, 9, 16, 24 + 8 * k, 0, 0, 1, 1, 1, 1),
                         $sformatf("%s job %0d", tag, k));
       env.place(j);
-      env.predict(j);
       env.push(j, resp);
       j.pushed = resp == 2'b00;
       chw_log::check(j.pushed, $sformatf("%s: push of job %0d answered %0d", tag, k, resp));
       js.push_back(j);
     end
+
+    // Predict once the monitors have seen the reset end, since they drop their images in reset
+    foreach (js[k]) env.predict(js[k]);
     if (!write_first) begin
       request_map(skip, pair, resp);
       chw_log::check(resp == 2'b00, $sformatf("%s: map write with jobs queued answered %0d", tag,
@@ -645,6 +647,8 @@ class test_repair_stream extends chw_repair_upset_test;
     bit [31:0] fault_tiles[$];
     int between;
     int after;
+    int load_id;
+    int last_id;
     up(alive);
     if (!alive) return;
     if (!$value$plusargs("stream_jobs=%d", total)) total = 16;
@@ -658,6 +662,7 @@ class test_repair_stream extends chw_repair_upset_test;
     bit_index = $urandom_range(4, 14);
     l = plain_layer(3, 3, 0, 8, 8, 16, 32, 0, 0, 1, 1, 1, 1);
     env.run_layer(l, "repair_stream load");
+    load_id = int'(env.next_id) - 1;
     chw_log::note($sformatf(
                   "repair_stream: %0d jobs, accumulator bit %0d of PE (%0d, %0d) stuck once the first pass starts",
                   total, bit_index, row, col));
@@ -707,9 +712,10 @@ class test_repair_stream extends chw_repair_upset_test;
                    "repair_stream: %0d fault records, expected the failed pass's alone", faults));
     chw_log::check(pass_word[21] && int'(pass_word[20:16]) == q, $sformatf(
                    "repair_stream: FAULT_PASS 0x%08h does not name pair %0d", pass_word, q));
-    chw_log::check(started_at[0] > 0 && pass_word[8] && pass_word[7:0] == jobs[started_at[0]-1].id,
-                   $sformatf("repair_stream: FAULT_PASS 0x%08h, the last job completed before the pass had id %0d",
-                   pass_word, started_at[0] > 0 ? jobs[started_at[0]-1].id : 0));
+    last_id = started_at[0] > 0 ? int'(jobs[started_at[0]-1].id) : load_id;
+    chw_log::check(pass_word[8] && int'(pass_word[7:0]) == last_id, $sformatf(
+                   "repair_stream: FAULT_PASS 0x%08h, the last job completed before the pass had id %0d",
+                   pass_word, last_id));
 
     // The repair: committed automatically, the floor back and the jobs in PERF again
     repair_status(s);
@@ -756,6 +762,8 @@ class test_repair_reset_confirm extends chw_repair_upset_test;
       int length;
       int count;
       int repairs;
+      int aw_delay;
+      int w_delay;
       longint unsigned reset_cycle;
       string tag;
       tag = $sformatf("repair_reset_confirm %0d", i);
@@ -779,15 +787,17 @@ class test_repair_reset_confirm extends chw_repair_upset_test;
       forget_reset();
       j = env.layer_job(plain_layer(3, 3, 0, 9, 9, 16, 24, 0, 0, 1, 1, 1, 1), {tag, " job"});
       env.place(j);
-      env.predict(j);
+      aw_delay = env.axil.aw_delay_max;
+      w_delay = env.axil.w_delay_max;
       env.axil.aw_delay_max = 0;
       env.axil.w_delay_max = 0;
       fork
         env.axil.rd(chw_upset_repair::REG_REPAIR_STATUS, s);
         env.push(j, resp);
       join
-      env.axil.aw_delay_max = 3;
-      env.axil.w_delay_max = 3;
+      env.axil.aw_delay_max = aw_delay;
+      env.axil.w_delay_max = w_delay;
+      env.predict(j);
       j.pushed = resp == 2'b00;
       chw_log::check(s == 0, $sformatf("%s: REPAIR_STATUS %s in the first cycle after reset", tag,
                                        chw_upset_repair::describe(s)));
