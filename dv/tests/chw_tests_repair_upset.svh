@@ -84,8 +84,8 @@ class chw_repair_upset_test extends chw_abandon_test;
   int pairs;
   int copies[$];
   int loads[$];
+  int applies[$];
   int grant;
-  int apply;
   bit auto_en;
 
   // Watcher results
@@ -105,16 +105,18 @@ class chw_repair_upset_test extends chw_abandon_test;
     pairs = n / 2;
     copies.delete();
     loads.delete();
+    applies.delete();
     find_keeps("u_map_copy", copies);
     find_keeps("u_map_load", loads);
+    find_keeps("u_map_apply", applies);
     chw_log::check(copies.size() == 4, $sformatf("%s: %0d map copies found, expected 4", name,
                                                  copies.size()));
     chw_log::check(loads.size() > 0, $sformatf("%s: no load-path register found", name));
+    chw_log::check(applies.size() > 0, $sformatf("%s: no apply register found", name));
     grant = find_keep("u_cmd.u_st_grant");
-    find_apply();
     chw_log::note($sformatf(
-                  "%s: N = %0d, %0d map copies, %0d load-path registers, grant probe %0d, apply probe %0d",
-                  name, n, copies.size(), loads.size(), grant, apply));
+                  "%s: N = %0d, %0d map copies, %0d load-path registers, %0d apply registers, grant probe %0d",
+                  name, n, copies.size(), loads.size(), applies.size(), grant));
   endtask
 
   // Collect the keep probes whose register path holds a key
@@ -122,15 +124,6 @@ class chw_repair_upset_test extends chw_abandon_test;
     foreach (chw_tb_keep_pkg::paths[i])
     if (chw_upset_repair::has_text(chw_tb_keep_pkg::paths[i], {".", key}))
       found.push_back(i);
-  endfunction
-
-  // Find the safety unit's apply register
-  function void find_apply();
-    int found[$];
-    find_keeps("u_map_apply", found);
-    apply = found.size() == 1 ? found[0] : -1;
-    chw_log::check(found.size() == 1, $sformatf("%s: %0d apply registers found, expected 1", name,
-                                                found.size()));
   endfunction
 
   task repair_status(output bit [31:0] s);
@@ -994,8 +987,8 @@ class test_repair_map_flip extends chw_repair_upset_test;
       targets.push_back(loads[i]);
       kinds.push_back(1);
     end
-    if (apply >= 0) begin
-      targets.push_back(apply);
+    foreach (applies[i]) if (!short_form || i == 0) begin
+      targets.push_back(applies[i]);
       kinds.push_back(2);
     end
     if (grant >= 0) begin
