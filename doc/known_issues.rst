@@ -15,7 +15,7 @@ No test of ``dv/tests.list`` is known to fail in the simulator.
 Missed targets
 --------------
 
-* The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. Both line-buffer builds miss this. At 20% utilization the depthwise line buffer (``chw_ram_1r1w:WIDTH=1024,DEPTH=128``) is left with 1,415 router violations and the post-processing line buffer (``chw_post_line``) with 846. Nearly all lie at the pin edges of their ``fakeregfile_128x64`` macros, whose 212 pins on one edge (one on every M4 track) are hemmed in by obstructions and supply wires, and neither a wider macro halo nor a wider gap to the cell rows cleared them. The final extraction refuses both layouts, so they have no sign-off slack and no equivalence proof.
+* The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. The pooling line buffer (``chw_post_line``) misses hold at WC. It routes every net with no violation and is proved equal to its RTL, but its 2,048 wait registers load their data through the write-back select straight from the ports ``i_rows`` and ``i_write_lanes``, whose minimum input delay is 50 ps, while the clock tree's insertion delay at WC exceeds that at BC by about 160 ps. Hold repair found 2,178 endpoints, ran out of its buffer budget, and took back the buffers of the endpoints whose setup it could not win back (813 and 985 in the two attempts). At 12% utilization with 10 um halos the build was left with -78.7 ps at WC (+13.4 ps at BC, setup +71.7 ps and +372.0 ps), and at 30% with 4 um halos with -111.8 ps. The depthwise line buffer met every criterion once its wait registers loaded from registers of their own module, which the pooling buffer cannot do without a cycle more, because it writes back the word that it read in the cycle before. One wait register per lane quarter instead of per RAM would cut the endpoints to 512 and was not tried.
 * CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more.
 
 Not built
@@ -33,6 +33,8 @@ Surviving and waived mutants
 * ``survivor 48``: the first loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads ``i_ctx_busy[2]`` past the end of the vector, which a simulator reads as unknown, as 0 or as index 0, and under each reading the flight mode and the layer level are unchanged in every cycle, so no test can kill it. ``dv/mutants/m48.eqy`` proves it equal to the design, but ``make mutants`` does not run that proof because both waivers are taken.
 * ``mutant 32``: the mutated loop over the banks of the scrub engine runs one step past the last bank, where every read and write falls outside its array and is dropped, so the logic does not change. ``dv/mutants/m32.eqy`` proves the mutant equal to the design.
 * ``mutant 36``: the mutated loop over the channel groups of the depthwise sequencer runs one pass past the last group, which indexes a fifth group that does not exist, so its read finds no block and its write is dropped. ``dv/mutants/m36.eqy`` proves the mutant equal to the design.
+* ``survivor 69``: the mutated reset of ``pass_job_valid_r`` in ``chw_safety_repair`` sets the register to 1 instead of 0. Every pass loads it from the last completed job before any report reads it, so no test can see the reset value. No equivalence proof has been written for it.
+* ``survivor 71``: the mutated loop over the column pairs of ``chw_safety_diag`` runs one step past the last pair, where the write falls outside the pair registers and is dropped, so the pair signatures do not change. No equivalence proof has been written for it.
 * Mutants 1, 29 and 38 no longer apply, because their lines are gone, and ``make mutants`` reports them as gone. The line of mutant 1 moved into the skid buffer that both DMA address channels share, from which mutant 34 is drawn against the same test.
 
 Weaknesses
@@ -109,7 +111,10 @@ Scratchpad, DMA and memories
 
 * The bank mapping spreads some pixel pitches badly. At pitches of 120, 136 and 240 words, 32 pixel bases give 7.39, 7.58 and 6.97 words per cycle on the 16 feeder lanes (``make test``, ``unit/spad``), below the 8 that both feeders need on average, so layers with these pitches run with feed bubbles.
 * The Liberty and LEF files of the register-file macros do not say what the read port gives between reads or when a word is read in the cycle it is written. The simulation models in ``dv/models/`` hold the last word read and return unknown bits for the written bits of such a word, and the RAM wrapper asserts that the design never reads a word in the cycle it writes it.
-* The depthwise line buffer holds four input rows rather than two, so that the fetch of the next output row can overlap the last tile of the previous one. This costs 256 Kbit in two register-file wrappers.
+* The depthwise line buffer holds four input rows rather than two, so that the fetch of the next output row can overlap the last tile of the previous one. This costs 256 Kbit in 16 one-port RAMs.
+* Both line buffers use 64 of the 256 words of each ``fakeram7_256x32`` macro, because every bank holds a quarter of the 256 columns. The 64-word ``fakeram7`` macros have their pins 0.048 to 0.192 um apart, against 0.528 um on ``fakeram7_256x32``, and would take 7 to 13 macros per RAM. The two buffers take 192 macros for 384 Kbit of storage, and the macros of the depthwise buffer alone cover 44,030 um2.
+* The wait registers of the line buffers' RAMs add 4,208 flip-flops to the depthwise buffer and 2,160 to the pooling buffer. The depthwise write path itself shrank from 2,055 flip-flops of mask, data and address to 265.
+* That no write of a line buffer finds its RAM read while another write waits rests on the access patterns that "Memories" and "Line buffer and fetch" in the microarchitecture give for each buffer, not on a stall. A pattern outside them, such as consecutive pooled pixels that fall in one bank twice in a row, would lose a write. ``chw_ram_bank`` asserts the rule in every simulation (``a_write_room``), and no test has fired it, but no formal proof covers it.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
 * Where two client reads find poisoned words within the few cycles before a compute layer's poison report reaches the command processor, the failing address of the ``POISON`` abort (``CPL_ADDR_LO`` and ``CPL_ADDR_HI``) names the later word, not necessarily the one that the aborting read found.
 
@@ -122,11 +127,12 @@ Timing and layout
 ~~~~~~~~~~~~~~~~~
 
 * The layout is signed off unit by unit. The wiring between the units, the logic of ``chw_top`` itself and the logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, lane fan-out) are laid out in no build, and a repeated sub-unit is laid out once.
-* The PE array, the feeders and the drain checker are laid out at N = 4 only. The full-size design is timed only before placement, by a synthesis report that takes the clock as ideal and each wire by its fan-out.
+* The PE array, the feeders and the drain checker are laid out at N = 4 only, apart from the drain checker's hold buffer, which is laid out at full size (``chw_drain_hold``). The full-size design is timed only before placement, by a synthesis report that takes the clock as ideal and each wire by its fan-out.
 * Synthesis builds the same RTL differently from run to run, and the margin of one cone in post-processing has moved by more than 230 ps between two ``make synth`` runs, so the margin of one run is not a bound.
 * Every unit is laid out with the same port budgets (500 ps and 50 ps), which are not derived from its neighbours. Synthesized alone under them, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps) and the depthwise engine one endpoint (a span extent register of the sequencer, +166.3 ps), though none of these is under 167 ps in the whole design (``make synth SYNTH_TOP=UNIT`` and ``make synth``).
 * The port clocks of ``syn/chw_top.sdc`` take the midpoint of each unit's own clock tree as the latency that the SoC delivers, and outputs take the fast-corner latency for both checks. Output setup at WC is therefore pessimistic by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4).
 * The stock flow repairs hold at global routing and not after detailed routing, so the final extraction can take hold slack back.
+* Hold repair of ``chw_drain_hold`` adds 9,810 buffers to a synthesized netlist of 19,490 cells and 40 macros (``make pnr``), because its ports, with the 50 ps minimum delay of every unit, drive the 50 ps hold time of the macros' write pins directly. In the drain checker these pins are driven from the fill's registers, with no port budget between them, and that path has not been laid out at full size.
 * Hold is timed with 20 ps of clock uncertainty rather than the 50 ps of setup, for the reason given in ``syn/chw_top.sdc``.
 * The Liberty models of the macros have one corner, a typical one for the register files, so ``make synth`` at the slow corner and the fast-corner figures of ``make pnr`` time the macros with those delays alone.
 * The copy check after layout covers the PE array and the feeders at N = 4 and the depthwise window stream. The depthwise lanes are laid out one at a time, so the copies among them are checked only in the synthesized whole design (``make synth``).
@@ -192,3 +198,10 @@ Stuck-at coverage
 ~~~~~~~~~~~~~~~~~
 
 * ``make stuck_at`` starts each netlist from an all-zero state, so a reset input stuck high goes unseen. It counts a PE fault as detected where any output of the PE differs, also in cycles that the drain checker ignores or that a surviving flag reaches on one drain lane alone, so its PE figure can be above what the signatures catch. It counts a stuck clock line through the flip-flops behind it, which assumes that a flip-flop without a clock edge keeps its value.
+* The self-test places a fault in a column pair only through the PERF pixels of sub-pass 0 and the first mismatching channel of sub-passes 1, 3 and 4. A fault that shows only in a TRIPLE vote count or in the always-mismatching sub-passes 2 and 5 fails the pass with ``FAULT_PASS.PAIR_VALID`` clear and makes no repair, although the interface specification keeps ``PAIR_VALID`` clear only for a time-out or a stray result.
+* A confirm pass abandoned by an alert rise runs again only after the alert level has fallen, by the rule for any abandoned pass, while the interface specification's table of meeting requests lets the change run under the rules for a high alert level.
+* A map error of the array found while a confirm pass runs makes no reload change. The confirm pass loads its own map and fails or commits on its result.
+* A pass requested for a change that a parity error then drops still runs, as an ordinary pass.
+* Every pass waits at the trial switch for tiles 0 to 11 to drain, also where it runs no trial part, which adds about 70 cycles to each pass.
+* ``unit/safety`` plants permanent faults by physical pair, steered by its model of the physical map, as a drain lane bit held at one at the checker's input or an activation byte bit held at one at one PE of row 4. Faults in weight, product, accumulator and shadow registers are left to the top-level tests.
+* ``make stuck_at`` captures the PE inputs of the first pass of ``unit/safety``, whose array has no spare pair, so every captured PE also computes the trial part. In an array with its spare, the pair that a pass's trial map skips sits out tiles 12 to 15, and its coverage in that pass rests on tiles 0 to 11 and 16 to 95 alone.

@@ -8,11 +8,14 @@ rtl/common/chw_fifo.sv
 rtl/common/chw_skid.sv
 rtl/common/chw_ram_sp.sv
 rtl/common/chw_ram_1r1w.sv
+rtl/common/chw_ram_bank.sv
 rtl/common/chw_secded_enc.sv
 rtl/common/chw_secded_dec.sv
 rtl/ctrl/chw_ctrl_pkg.sv
 rtl/ctrl/chw_ctrl_queue.sv
 rtl/ctrl/chw_ctrl_count.sv
+rtl/ctrl/chw_ctrl_repair.sv
+rtl/ctrl/chw_ctrl_safety.sv
 rtl/ctrl/chw_ctrl.sv
 rtl/cmd/chw_cmd_decode.sv
 rtl/cmd/chw_cmd_fetch.sv
@@ -72,9 +75,12 @@ rtl/dw/chw_dw_seq.sv
 rtl/dw/chw_dw_fetch.sv
 rtl/dw/chw_dw_stream.sv
 rtl/dw/chw_dw_lane.sv
+rtl/dw/chw_dw_line.sv
 rtl/dw/chw_dw.sv
 rtl/safety/chw_safety_gen.sv
 rtl/safety/chw_safety_misr.sv
+rtl/safety/chw_safety_diag.sv
+rtl/safety/chw_safety_repair.sv
 rtl/safety/chw_safety_rate.sv
 rtl/safety/chw_safety_steer.sv
 rtl/safety/chw_safety.sv
