@@ -8,6 +8,8 @@ class chw_upset_repair;
   localparam bit [11:0] REG_REPAIR_CTRL = 12'h110;
   localparam bit [11:0] REG_REPAIR_STATUS = 12'h114;
   localparam bit [11:0] REG_REPAIR_FAIL_MAP = 12'h118;
+  localparam bit [11:0] REG_REPAIR_LAST_FAIL = 12'h11C;
+  localparam int STATUS_MAP_ERROR = 7;
 
   localparam bit [31:0] REPAIR_AUTO = 32'h0000_0001;
   localparam bit [31:0] REPAIR_MAP_SKIP = 32'h0000_0002;
@@ -259,6 +261,10 @@ class test_repair_write_job extends chw_repair_upset_test;
     int bound;
     longint unsigned write_cycle;
     longint unsigned done_cycle;
+    bit asks;
+
+    // A skip of the spare pair asks for no map
+    asks = skip && pair < pairs;
     repair_status(prior_status);
     counter(chw_upset_repair::REG_CNT_REPAIR, repairs_before);
     env.axil.rd(REG_SELFTEST_STATUS, st);
@@ -280,7 +286,7 @@ class test_repair_write_job extends chw_repair_upset_test;
     repair_status(s);
     chw_log::note($sformatf("%s: map written at cycle %0d, REPAIR_STATUS %s", tag, write_cycle,
                             chw_upset_repair::describe(s)));
-    check_pending(tag, s, skip, pair, chw_upset_repair::SOURCE_SOFTWARE);
+    check_pending(tag, s, asks, pair, chw_upset_repair::SOURCE_SOFTWARE);
     chw_log::check(!s[4] && (s & chw_upset_repair::MAP_FIELDS) == (prior_status &
                                                                     chw_upset_repair::MAP_FIELDS),
                    $sformatf("%s: the map in use changed with the write, %s before", tag,
@@ -316,7 +322,7 @@ class test_repair_write_job extends chw_repair_upset_test;
                    tag, copies_changed_cycle, chw_tb_mode_pkg::st_rise_cycle));
     check_clean({tag, " confirm pass"}, st, passes);
     repair_status(s);
-    check_map(tag, s, skip, pair, chw_upset_repair::SOURCE_SOFTWARE);
+    check_map(tag, s, asks, pair, chw_upset_repair::SOURCE_SOFTWARE);
     chw_log::check(!s[3] && !s[4] && !s[6], $sformatf("%s: after the confirm pass, %s", tag,
                                                       chw_upset_repair::describe(s)));
     counter(chw_upset_repair::REG_CNT_REPAIR, repairs_after);
@@ -328,7 +334,7 @@ class test_repair_write_job extends chw_repair_upset_test;
                    "%s: %0d correctable and %0d uncorrectable pulses, expected 1 and 0", tag,
                    correctable_pulses, uncorrectable_pulses));
     copies_set(copies_after);
-    chw_log::check(copies_after == (skip ? 4 : 0), $sformatf(
+    chw_log::check(copies_after == (asks ? 4 : 0), $sformatf(
                    "%s: %0d map copies hold a skip after the commit", tag, copies_after));
 
     // The next job runs in PERF under the new map
@@ -428,7 +434,7 @@ class test_repair_write_job extends chw_repair_upset_test;
     write_during_job(l, 1, (p + 1 + $urandom_range(0, pairs - 2)) % pairs,
                      "repair_write_job second map");
     write_during_job(l, 0, 0, "repair_write_job no map");
-    write_during_job(l, 1, pairs, "repair_write_job spare skipped");
+    write_during_job(l, 1, pairs, "repair_write_job spare skipped, which asks for no map");
     store_and_check(l, "repair_write_job");
 
     // After reset with jobs queued
@@ -503,19 +509,17 @@ class test_repair_alert_confirm extends chw_repair_upset_test;
     copies_set(copies_after);
     chw_log::note($sformatf("%s: alert %0d cycles into the confirm pass, array handed back %0d cycles later, REPAIR_STATUS %s",
                             tag, delay, handback, chw_upset_repair::describe(s)));
-    if (chw_tb_mode_pkg::st_active || chw_tb_mode_pkg::st_passes != st_after_abandon) begin
-      chw_log::note($sformatf("%s: a pass took the array again under the high alert level", tag));
-    end else begin
-      check_abandoned(tag, passes);
-      chw_log::check((s & chw_upset_repair::MAP_FIELDS) == (prior_status & chw_upset_repair::MAP_FIELDS),
-                     $sformatf("%s: the map in use before the pass is not back, %s before", tag,
-                               chw_upset_repair::describe(prior_status)));
-      check_pending(tag, s, skip, pair, chw_upset_repair::SOURCE_SOFTWARE);
-      chw_log::check(!s[4], $sformatf("%s: CONFIRMING still set after the abandon", tag));
-      chw_log::check(copies_after == copies_before, $sformatf(
-                     "%s: %0d map copies hold a skip after the abandon, %0d before the pass", tag,
-                     copies_after, copies_before));
-    end
+    chw_log::check(!chw_tb_mode_pkg::st_active && chw_tb_mode_pkg::st_passes == st_after_abandon,
+                   $sformatf("%s: a pass took the array again under the high alert level", tag));
+    check_abandoned(tag, passes);
+    chw_log::check((s & chw_upset_repair::MAP_FIELDS) == (prior_status & chw_upset_repair::MAP_FIELDS),
+                   $sformatf("%s: the map in use before the pass is not back, %s before", tag,
+                             chw_upset_repair::describe(prior_status)));
+    check_pending(tag, s, skip, pair, chw_upset_repair::SOURCE_SOFTWARE);
+    chw_log::check(!s[4], $sformatf("%s: CONFIRMING still set after the abandon", tag));
+    chw_log::check(copies_after == copies_before, $sformatf(
+                   "%s: %0d map copies hold a skip after the abandon, %0d before the pass", tag,
+                   copies_after, copies_before));
 
     // The job runs in TRIPLE within the alert bound
     if (with_job) begin
@@ -534,6 +538,10 @@ class test_repair_alert_confirm extends chw_repair_upset_test;
         worst_budget = budget;
       end
     end
+    // The change waits while the alert level stays high, with no job queued
+    env.cycles(1500);
+    chw_log::check(!chw_tb_mode_pkg::st_active && chw_tb_mode_pkg::st_passes == st_after_abandon,
+                   $sformatf("%s: a pass ran while the alert level stayed high", tag));
     read_counters(later);
     counter(chw_upset_repair::REG_CNT_REPAIR, repairs_after);
     chw_log::check(later == prior && repairs_after == repairs_before && uncorrectable_pulses == 0,
@@ -699,6 +707,10 @@ class test_repair_stream extends chw_repair_upset_test;
                    "repair_stream: %0d uncorrectable pulses, expected 1 for the failed pass",
                    uncorrectable_pulses));
     env.axil.rd(chw_upset_repair::REG_FAULT_PASS, pass_word);
+    env.axil.rd(chw_upset_repair::REG_REPAIR_LAST_FAIL, v);
+    chw_log::check(v == pass_word, $sformatf(
+                   "repair_stream: REPAIR_LAST_FAIL 0x%08h differs from FAULT_PASS 0x%08h", v,
+                   pass_word));
     pop_faults(faults, fault_modes, fault_tiles);
     chw_log::note($sformatf("repair_stream: FAULT_PASS 0x%08h, %0d fault records", pass_word, faults));
     chw_log::check(faults == 1 && fault_tiles[0][31:16] == 16'hFFFF, $sformatf(
@@ -868,10 +880,14 @@ class test_repair_map_flip extends chw_repair_upset_test;
     int new_pair;
     int copies_after;
     longint unsigned write_cycle;
+    bit [31:0] record;
+    bit [31:0] index;
+    bit [39:0] address;
+    bit map_error;
     l.min_mode = 2'(mode);
     tt = tile_time(l);
     repair_status(prior_status);
-    new_pair = (int'(prior_status[12:8]) + 1 + $urandom_range(0, pairs - 1)) % (pairs + 1);
+    new_pair = (int'(prior_status[12:8]) + 1 + $urandom_range(0, pairs - 2)) % pairs;
     read_counters(prior);
     counter(chw_upset_repair::REG_CNT_MAP_CORR, corrections_before);
     counter(chw_upset_repair::REG_CNT_REPAIR, repairs_before);
@@ -884,6 +900,7 @@ class test_repair_map_flip extends chw_repair_upset_test;
 
     // Flip while tiles are in the array; with a change pending, once its TRIPLE tiles run
     submit_layer(l, tag, j);
+    if (mode == 0) env.monitor_job_aborted(j);
     wait_first_tile(chw_tb_mon_pkg::executions, ok);
     if (!ok) return;
     if (pending) begin
@@ -905,42 +922,79 @@ class test_repair_map_flip extends chw_repair_upset_test;
                             chw_tb_keep_pkg::paths[target], bit_index, held, delay,
                             mode_name[last_mode() < 0 ? 0 : last_mode()]));
 
-    // Every mode must end with the model's values
-    env.collect(j);
+    // Every job must end. DUAL and TRIPLE end OK with the model's values. A PERF job may instead
+    // end with MAP_ERROR where a judged tile still had results in the array.
+    env.wait_record(ok, record, index, address);
+    chw_log::check(ok, $sformatf("%s: no completion record within %0d cycles", tag,
+                                 env.job_timeout));
+    if (!ok) return;
+    map_error = mode == 0 && int'(record[3:0]) == chw_upset_repair::STATUS_MAP_ERROR;
+    if (map_error) begin
+      chw_log::check(record[23:16] == j.id, $sformatf("%s: completion id %0d, expected %0d", tag,
+                                                      record[23:16], j.id));
+    end else env.check_record(j, record, index, address);
+    if (record[3:0] != 0) begin
+      env.forget_job(j);
+      env.axil.wr(REG_CTRL, CTRL_ENABLE | CTRL_RESUME);
+    end
     read_counters(later);
     pop_faults(faults, fault_modes, fault_tiles);
     counter(chw_upset_repair::REG_CNT_MAP_CORR, corrections);
     corrections -= corrections_before;
     $display(
-        "%s: map corrections +%0d, mismatches +%0d, votes +%0d, replays +%0d, escalations +%0d, uncorrectable +%0d, %0d fault records, %0d and %0d error pulses",
-        tag, corrections, later[0] - prior[0], later[1] - prior[1], later[2] - prior[2],
-        later[3] - prior[3], later[4] - prior[4], faults, correctable_pulses, uncorrectable_pulses);
+        "%s: status %0d, map corrections +%0d, mismatches +%0d, votes +%0d, replays +%0d, escalations +%0d, uncorrectable +%0d, %0d fault records, %0d and %0d error pulses",
+        tag, record[3:0], corrections, later[0] - prior[0], later[1] - prior[1],
+        later[2] - prior[2], later[3] - prior[3], later[4] - prior[4], faults, correctable_pulses,
+        uncorrectable_pulses);
     chw_log::check(chw_tb_mon_pkg::wrong_bytes == wrong_before, $sformatf(
                    "%s: %0d wrong output bytes in %s", tag,
                    chw_tb_mon_pkg::wrong_bytes - wrong_before, mode_name[mode]));
-    chw_log::check(later[3] == prior[3] && later[4] == prior[4] && uncorrectable_pulses == 0,
-                   $sformatf("%s: one flip escalated, made a tile uncorrectable or pulsed o_err_uncorrectable",
-                   tag));
+    chw_log::check(later[3] == prior[3] && later[4] == prior[4], $sformatf(
+                   "%s: one flip escalated or made a tile uncorrectable", tag));
+    chw_log::check(corrections <= 1, $sformatf("%s: CNT_MAP_CORR rose by %0d for one flip", tag,
+                                               corrections));
 
-    // A copy that differs is corrected once and marks the tiles in flight; nothing else counts
-    if (kind == 0)
-      chw_log::check(corrections == 1, $sformatf(
-                     "%s: CNT_MAP_CORR rose by %0d for one flipped copy, expected 1", tag,
+    // A map error: one uncorrectable pulse, REPAIR_FAIL, and MAP_ERROR until the restore step
+    if (map_error) begin
+      int waited;
+      chw_log::check(uncorrectable_pulses == 1, $sformatf(
+                     "%s: %0d uncorrectable pulses for one map error", tag, uncorrectable_pulses));
+      env.axil.rd(REG_IRQ_STATUS, s);
+      chw_log::check(s[7] == 1'b1, $sformatf("%s: IRQ_STATUS 0x%08h without REPAIR_FAIL", tag, s
+                     ));
+      env.axil.wr(REG_IRQ_STATUS, chw_upset_repair::IRQ_REPAIR_FAIL);
+      waited = 0;
+      do begin
+        repair_status(s);
+        env.cycles(32);
+        waited += 32;
+      end while (s[30] && waited < 4000);
+      chw_log::check(!s[30], $sformatf("%s: MAP_ERROR still set %0d cycles after the abort", tag,
+                                       waited));
+    end else begin
+      chw_log::check(uncorrectable_pulses == 0, $sformatf(
+                     "%s: %0d uncorrectable pulses", tag, uncorrectable_pulses));
+
+      // A copy that differs is corrected once and marks the tiles in flight; nothing else counts
+      if (kind == 0)
+        chw_log::check(corrections == 1, $sformatf(
+                       "%s: CNT_MAP_CORR rose by %0d for one flipped copy, expected 1", tag,
+                       corrections));
+      if (corrections > 0)
+        chw_log::check(later[2] > prior[2] && faults > 0, $sformatf(
+                       "%s: a corrected copy must replay the tiles in flight, replays +%0d, %0d records",
+                       tag, later[2] - prior[2], faults));
+      else
+        chw_log::check(later[2] == prior[2] && later[0] == prior[0], $sformatf(
+                       "%s: replays +%0d and mismatches +%0d without a map correction", tag,
+                       later[2] - prior[2], later[0] - prior[0]));
+      chw_log::check(correctable_pulses == corrections, $sformatf(
+                     "%s: %0d correctable pulses for %0d map corrections", tag, correctable_pulses,
                      corrections));
-    else
-      chw_log::check(corrections <= 1, $sformatf(
-                     "%s: CNT_MAP_CORR rose by %0d for one flip", tag, corrections));
-    if (corrections > 0)
-      chw_log::check(later[2] > prior[2] && faults > 0, $sformatf(
-                     "%s: a corrected copy must replay the tiles in flight, replays +%0d, %0d records",
-                     tag, later[2] - prior[2], faults));
-    else
-      chw_log::check(later[2] == prior[2] && later[0] == prior[0], $sformatf(
-                     "%s: replays +%0d and mismatches +%0d without a map correction", tag,
-                     later[2] - prior[2], later[0] - prior[0]));
-    chw_log::check(correctable_pulses == corrections, $sformatf(
-                   "%s: %0d correctable pulses for %0d map corrections", tag, correctable_pulses,
-                   corrections));
+
+      // A PERF job is judged by its stored outputs
+      if (mode == 0) store_and_check(l, {tag, " store"});
+    end
     repair_status(s);
     chw_log::check(!s[30] && (s & chw_upset_repair::MAP_FIELDS) ==
                    (prior_status & chw_upset_repair::MAP_FIELDS) || pending && !s[30], $sformatf(
