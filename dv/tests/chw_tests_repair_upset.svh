@@ -396,10 +396,8 @@ class test_repair_write_job extends chw_repair_upset_test;
         first_start = chw_tb_mon_pkg::cycle;
       end
     join_none
-    foreach (js[k]) begin
-      env.collect(js[k]);
-      env.check_memory(js[k].name);
-    end
+    foreach (js[k]) env.collect(js[k]);
+    env.check_memory(tag);
     chw_log::note($sformatf(
                   "%s: reset released at cycle %0d, confirm pass from %0d to %0d, first layer at %0d",
                   tag, reset_cycle, chw_tb_mode_pkg::st_rise_cycle,
