@@ -366,15 +366,15 @@ These tests commit a map through ``REPAIR_CTRL`` (a software map write followed 
    * - Test
      - Stimulus and checks
    * - ``repair_write_job``
-     - A map written one to two tiles into a job of 288-cycle tiles, four times: a first map, a map over it, no map, and a map that skips the spare. The write must be answered OKAY and show as a pending software change with the map in use unchanged. The job must end with the model's values, every tile it takes from one tile time plus 100 cycles after the write must be TRIPLE, and the map copies must not change before the confirm pass takes the array, which must happen after the layer's last write. The confirm pass must commit the map (``REPAIR_STATUS``, ``CNT_REPAIR``, ``IRQ_STATUS.REPAIR_DONE``, one ``o_err_correctable`` pulse), and the next job must run in PERF. Then, twice, a reset followed by a map write and three queued jobs, in either order. The confirm pass must run before the first layer starts and meet no job, and the jobs must run in PERF under the committed map with the model's values.
+     - A map written one to two tiles into a job of 288-cycle tiles, four times: a first map, a map over it, no map, and a map that skips the spare, which asks for no map. The write must be answered OKAY and show as a pending software change with the map in use unchanged. The job must end with the model's values, every tile it takes from one tile time plus 100 cycles after the write must be TRIPLE, and the map copies must not change before the confirm pass takes the array, which must happen after the layer's last write. The confirm pass must commit the map (``REPAIR_STATUS``, ``CNT_REPAIR``, ``IRQ_STATUS.REPAIR_DONE``, one ``o_err_correctable`` pulse), and the next job must run in PERF. Then, twice, a reset followed by a map write and three queued jobs, in either order. The confirm pass must run before the first layer starts and meet no job, and the jobs must run in PERF under the committed map with the model's values.
    * - ``repair_alert_confirm``
-     - Five confirm passes, from no map to a map, from a map to another, from a map to no map and late in a pass, each with a job of K = 27 pushed 200 to 3,500 cycles into the pass and the alert raised 0 to 2 cycles later, and one with the alert alone. The pass must hand the array back within 16 cycles after the alert's synchronizer and read as abandoned without a counter or error pulse, the map in use before it must be back in ``REPAIR_STATUS`` and in the copies, and the change must still be pending. The job must start in TRIPLE, and its first TRIPLE tile must follow the alert within one tile time plus 100 cycles (132 cycles, the worst printed). After the alert falls, the confirm pass must run again, pass and commit the change.
+     - Five confirm passes, from no map to a map, from a map to another, from a map to no map and late in a pass, each with a job of K = 27 pushed 200 to 3,500 cycles into the pass and the alert raised 0 to 2 cycles later, and one with the alert alone. The pass must hand the array back within 16 cycles after the alert's synchronizer and read as abandoned without a counter or error pulse, the map in use before it must be back in ``REPAIR_STATUS`` and in the copies, and the change must still be pending. No pass may run while the alert stays high for a further 1,500 cycles with no job queued. The job must start in TRIPLE, and its first TRIPLE tile must follow the alert within one tile time plus 100 cycles (132 cycles, the worst printed). After the alert falls, the confirm pass must run again, pass and commit the change.
    * - ``repair_stream``
-     - ``REPAIR_CTRL.AUTO`` set and 16 jobs (``+stream_jobs=N``) of a 3x3 layer pushed so that three are always outstanding, with a pass requested behind the third. When the pass takes the array, an accumulator bit of a random PE of physical pair N/4 - 1 is held stuck through the chw_tb_pe_stuck probe until the end. The pass must fail once (one ``o_err_uncorrectable`` pulse, one fault record of layer 0xFFFF, ``FAULT_PASS`` naming the pair and the id of the last job completed before the pass), at most one job may start between the failed pass and the confirm pass, the queue must hold jobs when the confirm pass starts, and at least three jobs must follow the repair. The map must then be committed as automatic, ``REPAIR_FAIL_MAP`` read zero, ``MODE_FLOOR`` be back at zero and the last job run in PERF. Every job must give the model's values with the fault still present. ``top/repair_stream_short`` runs 8 jobs.
+     - ``REPAIR_CTRL.AUTO`` set and 16 jobs (``+stream_jobs=N``) of a 3x3 layer pushed so that three are always outstanding, with a pass requested behind the third. When the pass takes the array, an accumulator bit of a random PE of physical pair N/4 - 1 is held stuck through the chw_tb_pe_stuck probe until the end. The pass must fail once (one ``o_err_uncorrectable`` pulse, one fault record of layer 0xFFFF, ``FAULT_PASS`` naming the pair and the id of the last job completed before the pass, and ``REPAIR_LAST_FAIL`` equal to it), at most one job may start between the failed pass and the confirm pass, the queue must hold jobs when the confirm pass starts, and at least three jobs must follow the repair. The map must then be committed as automatic, ``REPAIR_FAIL_MAP`` read zero, ``MODE_FLOOR`` be back at zero and the last job run in PERF. Every job must give the model's values with the fault still present. ``top/repair_stream_short`` runs 8 jobs.
    * - ``repair_reset_confirm``
      - A reset of 1 to 12 cycles 5 cycles and twice a random number of cycles into a confirm pass, the second time with a map already in use. In the first cycle after the reset a read of ``REPAIR_STATUS`` and the first write of a job push begin together. Both must be answered, the push with OKAY. ``REPAIR_STATUS``, ``REPAIR_FAIL_MAP``, ``CNT_REPAIR``, ``SELFTEST_STATUS`` and ``MODE_FLOOR`` must read zero and the copies hold no skip. The pushed job must run in PERF with the model's values once the scratchpad sweep has ended, and no pass may start.
    * - ``repair_map_flip``
-     - With a map in use, one bit of each map copy, each load-path register, the apply register and the grant flipped once per job at a random cycle of its tiles, in PERF, DUAL and TRIPLE jobs, each time without a change and with a change written eight cycles into the job (then the flip lands after its first TRIPLE tile). Every job must end OK with no wrong byte, no escalation, no uncorrectable tile and no ``o_err_uncorrectable`` pulse. A flipped copy must count one ``CNT_MAP_CORR``. Any other flip may count at most one. A counted correction must replay the tiles in flight with a fault record, and a flip that counts none must cause no replay or mismatch. ``o_err_correctable`` must pulse once per correction. The map in use must stay and show no ``MAP_ERROR``, and a pending change must be confirmed by a clean pass after the job. The test turns off ``a_no_job_tile_in_selftest`` around each flip of the grant, as ``selftest_ctl_flip`` does. ``top/repair_map_flip_short`` flips the first register of each kind in a DUAL job without a change and in a TRIPLE job with one.
+     - With a map in use, one bit of each map copy, each load-path register, the apply register and the grant flipped once per job at a random cycle of its tiles, in PERF, DUAL and TRIPLE jobs, each time without a change and with a change written eight cycles into the job (then the flip lands after its first TRIPLE tile). Every DUAL and TRIPLE job must end OK with no wrong byte, and no flip may count an escalation, an uncorrectable tile or more than one ``CNT_MAP_CORR``. A PERF job is judged by its status and its stored outputs, since a judged PERF tile can still have results in the array when a copy is corrected. It must either end OK with outputs equal to the model, or end with ``MAP_ERROR`` with one ``o_err_uncorrectable`` pulse, ``IRQ_STATUS.REPAIR_FAIL`` and ``REPAIR_STATUS.MAP_ERROR`` cleared again by the restore step. In a job that ends OK, a flipped copy must count one ``CNT_MAP_CORR``, a counted correction must replay the tiles in flight with a fault record, a flip that counts none must cause no replay or mismatch, ``o_err_correctable`` must pulse once per correction and ``o_err_uncorrectable`` never. The map in use must stay and show no ``MAP_ERROR``, and a pending change must be confirmed by a clean pass after the job. The test turns off ``a_no_job_tile_in_selftest`` around each flip of the grant, as ``selftest_ctl_flip`` does. ``top/repair_map_flip_short`` flips the first register of each kind in a DUAL job without a change and in a TRIPLE job with one.
    * - ``fault_campaign_map``
      - The fault campaign of ``fault_campaign`` with a map in use that skips a physical pair drawn from the seed (``+map_pair=N`` sets it). Each flip draws a logical column and lands on the physical PE that computes it, so the spare pair takes flips and the skipped pair none. The judgement per mode is that of ``fault_campaign``, and at the end the map must still be in use with no map correction counted. ``top/fault_campaign_map_short`` runs two flips per class and mode.
    * - ``perf_target_map``
