@@ -284,9 +284,7 @@ module chw_top
 
   // Spare-column repair
   repair_cfg_t                                                          repair_cfg;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                                 map_apply;
-  /* verilator lint_on UNUSEDSIGNAL */
   repair_map_t                                                          map_new;
   repair_map_t                                                          map_in_use;
   repair_status_t                                                       repair_status;
@@ -809,16 +807,12 @@ module chw_top
       .i_wgt_req_ready(wgt_req_ready),
       .i_wgt_rsp_valid(wgt_rsp_valid),
       .i_wgt_rsp      (wgt_rsp),
+      .i_map_corrected(map_corrected),
       .o_act          (feed_act_lanes),
       .o_wgt          (feed_wgt_lanes),
       .o_tag_valid    (tag_valid),
       .o_tag          (tag)
   );
-
-  // Map outputs of the array, until it carries the map copies
-  assign map_in_use    = map_new;
-  assign map_error     = 1'b0;
-  assign map_corrected = 1'b0;
 
   // Safety unit
   chw_safety #(
@@ -909,15 +903,21 @@ module chw_top
       .N          (N),
       .ENABLE_INT4(ENABLE_INT4)
   ) u_array (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_st_active(st_pass_active),
-      .i_st_grant (st_grant),
-      .i_clear    (st_clear),
-      .i_test     (st_test),
-      .i_act      (act_lanes),
-      .i_wgt      (wgt_lanes),
-      .o_drain    (drain_lanes)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_st_active    (st_pass_active),
+      .i_st_grant     (st_grant),
+      .i_clear        (st_clear),
+      .i_test         (st_test),
+      .i_map_apply    (map_apply),
+      .i_map_grant    (st_grant),
+      .i_map_new      (map_new),
+      .o_map          (map_in_use),
+      .o_map_corrected(map_corrected),
+      .o_map_error    (map_error),
+      .i_act          (act_lanes),
+      .i_wgt          (wgt_lanes),
+      .o_drain        (drain_lanes)
   );
 
   // Drain checker
@@ -935,6 +935,7 @@ module chw_top
       .i_drain         (check_drain),
       .i_tag_valid     (check_tag_valid),
       .i_tag           (check_tag),
+      .i_map_corrected (map_corrected),
       .o_pix_valid     (drain_pix_valid),
       .o_pix           (pix),
       .o_pix_acc       (pix_acc),
@@ -1062,6 +1063,17 @@ module chw_top
       end
     end
   end
+
+  // Change the map only with no job and the compute units idle
+  a_map_change_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      map_in_use
+  ) |-> $past(
+      compute_idle, 2
+  ) && !$past(
+      job_active, 2
+  ))
+  else $error("repair map changed with a tile in flight");
 
   a_no_job_tile_in_selftest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
