@@ -1384,12 +1384,19 @@ bind chw_top chw_tb_route_probe u_tb_route_probe (.i_clk(i_clk));
 // job breaks on purpose
 package chw_tb_ctl_pkg;
   bit quiet;
+  bit quiet_apply;
 endpackage
 
 module chw_tb_ctl_probe;
   always @(chw_tb_ctl_pkg::quiet) begin
     if (chw_tb_ctl_pkg::quiet) $assertoff(0, chw_top.a_no_job_tile_in_selftest);
     else $asserton(0, chw_top.a_no_job_tile_in_selftest);
+  end
+
+  // Quiet the repair unit's apply check while a test upsets the apply register on purpose
+  always @(chw_tb_ctl_pkg::quiet_apply) begin
+    if (chw_tb_ctl_pkg::quiet_apply) $assertoff(0, chw_top.u_safety.u_repair.a_apply_when_allowed);
+    else $asserton(0, chw_top.u_safety.u_repair.a_apply_when_allowed);
   end
 endmodule
 

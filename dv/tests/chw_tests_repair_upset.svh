@@ -333,9 +333,11 @@ class test_repair_write_job extends chw_repair_upset_test;
     chw_log::check(correctable_pulses == 1 && uncorrectable_pulses == 0, $sformatf(
                    "%s: %0d correctable and %0d uncorrectable pulses, expected 1 and 0", tag,
                    correctable_pulses, uncorrectable_pulses));
+    // A copy of a skip of the spare pair may hold either form, since both route as no map
     copies_set(copies_after);
-    chw_log::check(copies_after == (asks ? 4 : 0), $sformatf(
-                   "%s: %0d map copies hold a skip after the commit", tag, copies_after));
+    if (asks || !skip)
+      chw_log::check(copies_after == (asks ? 4 : 0), $sformatf(
+                     "%s: %0d map copies hold a skip after the commit", tag, copies_after));
 
     // The next job runs in PERF under the new map
     submit_layer(l, {tag, " next job"}, j);
@@ -913,9 +915,11 @@ class test_repair_map_flip extends chw_repair_upset_test;
     end else delay = $urandom_range(tt / 2, tiles_of(l, mode) * tt - tt / 2);
     env.cycles(delay);
     chw_tb_ctl_pkg::quiet = kind == 3;
+    chw_tb_ctl_pkg::quiet_apply = kind == 2;
     flip_keep(target, bit_index, held);
     env.cycles(2);
     chw_tb_ctl_pkg::quiet = 0;
+    chw_tb_ctl_pkg::quiet_apply = 0;
     chw_log::note($sformatf("%s: %s bit %0d flipped from %0d, %0d cycles on, in a %s tile", tag,
                             chw_tb_keep_pkg::paths[target], bit_index, held, delay,
                             mode_name[last_mode() < 0 ? 0 : last_mode()]));
