@@ -846,6 +846,25 @@ class test_repair_map_flip extends chw_repair_upset_test;
     super.new(env, "repair_map_flip");
   endfunction
 
+  // Count the memory bytes that differ from the model, then leave them out of later comparisons
+  function int memory_differences();
+    int bad;
+    bad = 0;
+    foreach (env.model.mem.lines[k]) begin
+      bit [255:0] got;
+      bit [255:0] exp;
+      got = env.axi.mem.get_line(k);
+      exp = env.model.mem.get_line(k);
+      if (got == exp) continue;
+      for (int i = 0; i < 32; i++)
+      if (got[i*8+:8] != exp[i*8+:8] && !env.mem_unknown.exists({k, 5'd0} + 40'(i))) begin
+        bad++;
+        env.mem_unknown[{k, 5'd0}+40'(i)] = 1;
+      end
+    end
+    return bad;
+  endfunction
+
   // Return a layer whose tiles fill the array in every mode
   function chw_layer_cfg flip_layer();
     if (n >= 32) return plain_layer(3, 3, 0, 10, 10, 16, 32, 0, 0, 1, 1, 1, 1);
@@ -995,7 +1014,18 @@ class test_repair_map_flip extends chw_repair_upset_test;
                      corrections));
 
       // A PERF job is judged by its stored outputs
-      if (mode == 0) store_and_check(l, {tag, " store"});
+      if (mode == 0) begin
+        chw_job store;
+        int differ;
+        store = new();
+        store.name = {tag, " store"};
+        void'(env.add_store(store, l));
+        env.run_job(store);
+        differ = memory_differences();
+        chw_log::check(differ == 0, $sformatf(
+                       "%s: %0d stored output bytes differ from the model after a PERF job that ended OK",
+                       tag, differ));
+      end
     end
     repair_status(s);
     chw_log::check(!s[30] && (s & chw_upset_repair::MAP_FIELDS) ==
