@@ -8,13 +8,14 @@ This list holds every failing test, missed target, part not built and known weak
 Failing tests
 -------------
 
-The tests of spare-column repair under upsets, resets, alerts and job streams fail in the simulator as listed below. Every other test of ``dv/tests.list`` is not known to fail there.
+These tests of spare-column repair under upsets, resets, alerts and job streams fail in the simulator against the merged design.
 
 * ``test top/repair_write_job`` fails because a map write with ``MAP_SKIP`` set and ``MAP_PAIR`` at N/2 is shown as a pending skip of the spare pair and then committed with ``REPAIR_STATUS.IN_USE`` set, where the interface specification makes such a write a request for no map. The jobs under it give the model's values.
 * ``test top/repair_alert_confirm`` fails on the array's assertion ``a_map_change_empty``, which fires when the alert abandons a confirm pass and again about 80 cycles into the confirm pass that runs once the alert has fallen. Every check of the test itself passes.
 * ``test top/repair_map_flip_short`` fails on ``a_map_change_empty``, which fires about 100 cycles into the confirm pass that follows a TRIPLE job in which a map copy was flipped and its tiles replayed. Every check of the test itself passes.
 * ``test top/repair_map_flip`` fails on the same assertion and on the map error of a PERF job. A flipped copy under a judged PERF tile aborts the job with ``MAP_ERROR`` as specified, but the block then holds a pending change of source 3 and runs a full confirm pass, which counts in ``CNT_REPAIR``, where the specification asks only for the restore step.
-* ``test top/repair_stream_short`` and ``test top/repair_stream`` fail because ``REPAIR_LAST_FAIL`` is answered with SLVERR in this build. The failed pass, its diagnosis, the automatic repair and every job's values pass.
+* ``test top/repair_stream`` fails because ``REPAIR_LAST_FAIL`` is answered with SLVERR in this build. The failed pass, its diagnosis, the automatic repair and every job's values pass.
+* ``test top/repair_stream_short`` fails for the same reason as ``top/repair_stream``.
 
 * ``coverage test unit/drain_floor_n4`` fails in Verilator with 1 of 29,423 checks and passes in the simulator. Verilator draws other random tiles from the same seed, and one verdict fell within 4 cycles of the floor change that decides it, a window that the test requires to stay empty because the specification does not fix the cycle in which the checker compares an epoch with its floor. No check of a verdict failed.
 
