@@ -20,7 +20,7 @@ package chw_tests_pkg;
     endtask
 
     // Bring the block up; returns 0 when it does not answer
-    task up(output bit alive);
+    virtual task up(output bit alive);
       env.bring_up();
       alive = !env.axil.dead;
     endtask
@@ -2438,6 +2438,7 @@ package chw_tests_pkg;
   `include "chw_tests_switch.svh"
   `include "chw_tests_ecc.svh"
   `include "chw_tests_queue.svh"
+  `include "chw_tests_repair_upset.svh"
 
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
@@ -2600,6 +2601,8 @@ package chw_tests_pkg;
         t = create_queue(name, env);
         if (t != null) return t;
         t = create_repair(name, env);
+        if (t != null) return t;
+        t = create_repair_upset(name, env);
         if (t != null) return t;
         return create_safety(name, env);
       end
