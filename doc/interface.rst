@@ -1618,7 +1618,7 @@ The rate level raises the mode when mismatches come often. Mismatched tiles of j
 * In the cycle after the count of the current window reaches ``FAULT_THRESHOLD[7:0]``, the rate level becomes at least DUAL. In the cycle after it reaches ``FAULT_THRESHOLD[15:8]``, the rate level becomes TRIPLE (DUAL in a build without TRIPLE). A threshold of zero leaves its step off.
 * When a window ends, the rate level becomes the highest level that the count of that window reached, or PERF where it reached none. A mismatched tile in the last cycle of a window counts in that window.
 * The first window starts in the first cycle after reset. A write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` ends the current window without changing the rate level and starts a new window, with a count of zero, two cycles after the write.
-* A ``FAULT_WINDOW`` of zero holds the rate level at PERF and counts nothing.
+* A ``FAULT_WINDOW`` of zero holds the rate level at PERF and counts nothing. A pending repair change still raises it to TRIPLE (see "Spare-column repair").
 
 Like a floor or alert level, a rise of the rate level is taken at the next tile boundary of the running layer, and a fall when a layer starts with no other layer in flight (see "Modes").
 
