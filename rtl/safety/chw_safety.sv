@@ -490,8 +490,10 @@ module chw_safety
   assign clear = pass_start || clear_late_r;
 
   // Spend a credit per tile and take back the checker's returns
+  // No tile starts in the cycle of an abandon, since its tag would leave the generator one cycle
+  // later, when the pass no longer runs and the checker is about to be cleared.
   assign go = (state_r == PASS_FEED) && (credits_r != '0) && !(at_break && !step_done_r)
-           && !(at_trial && !trial_done_r);
+           && !(at_trial && !trial_done_r) && !abandon;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
