@@ -200,6 +200,8 @@ module chw_array
 
 `ifndef SYNTHESIS
   // Track the tiles open at each PE, between its first and its last operand
+  // A clear closes the PE's tile, because it drops the operand flags and the product stage, so
+  // nothing of the tile reaches the accumulator or the drain chain after it.
   logic [N-1:0][COLS-1:0] tile_open_r;
 
   always_ff @(posedge i_clk) begin
@@ -208,7 +210,9 @@ module chw_array
     end else begin
       for (int i = 0; i < N; i++) begin
         for (int j = 0; j < COLS; j++) begin
-          if (act_tap[i][j].ctrl.valid) begin
+          if (clear_r[j][i%CHAIN_PAR]) begin
+            tile_open_r[i][j] <= 1'b0;
+          end else if (act_tap[i][j].ctrl.valid) begin
             tile_open_r[i][j] <= !act_tap[i][j].ctrl.last;
           end
         end
