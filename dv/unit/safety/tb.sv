@@ -2126,6 +2126,62 @@ module tb;
     check(leaks == 0, $sformatf("no checker output left the self-test (%0d)", leaks));
   endtask
 
+  // Count self-test tags that leave the generator while no pass runs
+  int stray_tags = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && st_tag_valid && !dut.pass_running) stray_tags++;
+  end
+
+  // Upset pass-active or the grant for one cycle in a cycle that starts a tile
+  // The pass is abandoned in that cycle, so the tile must not start and its tag must not follow.
+  task automatic upset_at_tile_start(input string name, input int which, input int after);
+    selftest_status_t prior;
+    longint cause_at;
+    longint length;
+    int tags_before;
+    int wait_cycles;
+    pulse_start();
+    while (!st_active) @(posedge clk);
+    repeat (after) @(posedge clk);
+    prior = status;
+    tags_before = stray_tags;
+
+    // Find the next cycle that starts a tile and upset the register in it
+    wait_cycles = 0;
+    do begin
+      @(negedge clk);
+      wait_cycles++;
+    end while (!dut.tile_start && wait_cycles < 200);
+    check(dut.tile_start, $sformatf("%s: a tile starts within 200 cycles", name));
+    if (which == 0) begin
+      force dut.u_active.q_r = 1'b0;
+      release dut.u_active.q_r;
+    end else begin
+      st_grant = 1'b0;
+    end
+    #1;
+    cause_at = cycle;
+    $display("%s: upset in a tile start cycle %0d cycles into the pass, trial map %0d", name,
+             after, array_map != repair_home());
+    check(dut.abandon && !dut.tile_start, $sformatf(
+          "%s: the pass is abandoned and no tile starts in the upset cycle", name));
+    @(posedge clk);
+    #1;
+    abandon_and_check(name, prior, cause_at);
+    check(stray_tags == tags_before, $sformatf(
+          "%s: no self-test tag outside a pass (%0d)", name, stray_tags - tags_before));
+    run_pass({name, ", pass after it"}, length, 1'b0);
+  endtask
+
+  task automatic test_upset_at_tile_start();
+    $display("test: one-cycle upsets of pass-active and of the grant in a tile start cycle");
+    upset_at_tile_start("pass-active upset in the trial part", 0, 605);
+    upset_at_tile_start("grant upset in the trial part", 1, 605);
+    upset_at_tile_start("pass-active upset in sub-pass 1", 0, 1100);
+    upset_at_tile_start("grant upset in sub-pass 1", 1, 1100);
+  endtask
+
   // Fault level from the mismatch rate, against a model of the rule
   task automatic test_rate();
     mode_e expected;
@@ -2265,6 +2321,7 @@ module tb;
     test_abandon_alert();
     test_abandon_queued();
     test_agreement();
+    test_upset_at_tile_start();
     test_clear_survivors();
     test_stuck_preload();
     test_rate();
