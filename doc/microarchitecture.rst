@@ -316,7 +316,7 @@ A pulse of ``o_map_corrected`` follows the one cycle in which the wrong copy ste
 
 A PERF tile is judged before its results are complete, so the checker cannot fail it any more. The checker sets ``o_judged_live`` while it holds a committed tile that has not started to fill, or one that is filling while the fill still has row strobes due, and the top level passes it to the array's ``i_judged_live`` outside self-test passes and depthwise layers. A correction that finds the flag set becomes a map error instead of a corrected event, and the command processor aborts the job.
 
-The map changes only while the array is empty. ``chw_array`` asserts that ``o_map`` changes only when no operand has been valid at the array input or in any PE, no tile has been open at any PE and no result has been on the drain chains for the three cycles before, and the top level asserts that the map changes only two cycles after the compute units were idle with no job running. ``chw_array_map`` asserts that the majority moves only after a load.
+The map changes only while the array is empty. ``chw_array`` asserts that ``o_map`` changes only when no operand has been valid at the array input or in any PE, no tile has been open at any PE and no result has been on the drain chains for the three cycles before, and the top level asserts that the map changes only two cycles after the compute units were idle with no job running. A tile counts as open at a PE from its first valid operand to its last, or until a clear lands on the PE, because the clear drops the PE's operand flags and product stage. ``chw_array_map`` asserts that the majority moves only after a load.
 
 Each multiplexer adds one 2:1 or 3:1 level to a hop whose two ends are registers, and the steering comes from a copy register through a small decoder. ``make synth SYNTH_TOP=chw_array`` at N = 32 (1,088 PEs) meets the 600 MHz clock at the slow corner with no endpoint within 167 ps of its limit. Its worst path runs from a map copy through a drain lane multiplexer to an output, with 446 ps of slack.
 
@@ -864,7 +864,7 @@ The array belongs to the self-test only while two registers agree, so that no si
 
 A pass starts only while the grant is set, and the command processor sets it only while its ``o_job_active`` is low. It takes no job from the queue while the grant is set. The safety unit requests the array only while the compute units report idle, so the feeder, the array and the checker hold nothing of a job. The request stays high until the pass hands the array back. ``o_job_block`` goes to ``chw_cmd`` and is high while a pass runs. With the alert level low it is also high from a request (a start write, the periodic timer or a pass run again after an abandon) until the pass starts. With the level high a request leaves it low, and a pass starts only where ``i_job_queued`` is low as well. The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as ``chw_cmd``, so both see it rise and fall in the same cycle. It keeps a hold-off counter of its own, and the two counters are not compared. The control interface drives ``o_job_queued`` high while its job queue holds a job, whether or not the completion queue lets the job be offered.
 
-A rise of the alert level, or ``i_job_queued`` with the level high, in any running state takes the pass to ``PASS_ABANDON``. A running pass that finds the grant or its own pass-active register low does the same, because either means that an upset took the array from the pass for a cycle, and the pass then runs again instead of failing. In the next cycle the clear source is set, and one cycle later the agreement stage clears every PE (``i_clear``) and the drain checker, while the safety unit clears its generator's lanes and history. The checker is empty two cycles later. The pass leaves ``PASS_ABANDON`` once the checker reports idle, at least five cycles after the abandon, and hands the array back. The request stays set in ``again_r`` until the alert level is low.
+A rise of the alert level, or ``i_job_queued`` with the level high, in any running state takes the pass to ``PASS_ABANDON``. A running pass that finds the grant or its own pass-active register low does the same, because either means that an upset took the array from the pass for a cycle, and the pass then runs again instead of failing. No tile starts in the cycle of the abandon, since its tag would leave the generator after the pass has stopped. In the next cycle the clear source is set, and one cycle later the agreement stage clears every PE (``i_clear``) and the drain checker, while the safety unit clears its generator's lanes and history. The checker is empty two cycles later. The pass leaves ``PASS_ABANDON`` once the checker reports idle, at least five cycles after the abandon, and hands the array back. The request stays set in ``again_r`` until the alert level is low.
 
 .. list-table:: Pass states
    :header-rows: 1
