@@ -316,7 +316,7 @@ A pulse of ``o_map_corrected`` follows the one cycle in which the wrong copy ste
 
 A PERF tile is judged before its results are complete, so the checker cannot fail it any more. The checker sets ``o_judged_live`` while it holds a committed tile that has not started to fill, or one that is filling while the fill still has row strobes due, and the top level passes it to the array's ``i_judged_live`` outside self-test passes and depthwise layers. A correction that finds the flag set becomes a map error instead of a corrected event, and the command processor aborts the job.
 
-The map changes only while the array is empty. ``chw_array`` asserts that ``o_map`` changes only when no operand has been valid at the array input or in any PE, no tile has been open at any PE and no result has been on the drain chains for the three cycles before, and the top level asserts that the map changes only two cycles after the compute units were idle with no job running. A tile counts as open at a PE from its first valid operand to its last, or until a clear lands on the PE, because the clear drops the PE's operand flags and product stage. ``chw_array_map`` asserts that the majority moves only after a load.
+The map changes only while the array is empty. ``chw_array`` asserts that ``o_map`` changes only when no operand has been valid at the array input or in any PE, no tile has been open at any PE and no result has been on the drain chains for the three cycles before, and the top level asserts that the map changes only two cycles after the compute units were idle with no job running. A tile counts as open at a PE from its first valid operand to its last, or until a clear lands on the PE, because the clear drops the PE's operand flags and product stage. ``chw_array`` also asserts that the first valid operand to reach a PE after a clear is the first operand of a tile, so no part of a cleared tile arrives later. ``chw_array_map`` asserts that the majority moves only after a load.
 
 Each multiplexer adds one 2:1 or 3:1 level to a hop whose two ends are registers, and the steering comes from a copy register through a small decoder. ``make synth SYNTH_TOP=chw_array`` at N = 32 (1,088 PEs) meets the 600 MHz clock at the slow corner with no endpoint within 167 ps of its limit. Its worst path runs from a map copy through a drain lane multiplexer to an output, with 446 ps of slack.
 

@@ -51,6 +51,11 @@ module chw_array
   logic        [CHAIN_PAR-1:0][CHAIN_PAR-1:0][PHYS_PAIRS-1:0] pair_skipped;
   logic        [CHAIN_PAR-1:0][CHAIN_PAR-1:0][PHYS_PAIRS-1:0] pair_below;
 
+  // Clear as each PE sees it, for the checks at the end
+`ifndef SYNTHESIS
+  logic [N-1:0][COLS-1:0] pe_clear;
+`endif
+
   // Hold the four map copies
   chw_array_map u_map (
       .i_clk          (i_clk),
@@ -186,6 +191,11 @@ module chw_array
           .i_drain(drain_in),
           .o_drain(drain_tap[i][j])
       );
+
+`ifndef SYNTHESIS
+      // Take the clear that the PE itself sees, for the checks below
+      assign pe_clear[i][j] = u_pe.i_clear;
+`endif
     end
   end
 
@@ -210,12 +220,42 @@ module chw_array
     end else begin
       for (int i = 0; i < N; i++) begin
         for (int j = 0; j < COLS; j++) begin
-          if (clear_r[j][i%CHAIN_PAR]) begin
+          if (pe_clear[i][j]) begin
             tile_open_r[i][j] <= 1'b0;
           end else if (act_tap[i][j].ctrl.valid) begin
             tile_open_r[i][j] <= !act_tap[i][j].ctrl.last;
           end
         end
+      end
+    end
+  end
+
+  // Note each PE cleared since its last valid operand
+  logic [N-1:0][COLS-1:0] cleared_r;
+  logic                   late_operand;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cleared_r <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        for (int j = 0; j < COLS; j++) begin
+          if (pe_clear[i][j]) begin
+            cleared_r[i][j] <= 1'b1;
+          end else if (act_tap[i][j].ctrl.valid) begin
+            cleared_r[i][j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Find an operand of a cleared tile that reaches a PE after the clear
+  always_comb begin
+    late_operand = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < COLS; j++) begin
+        late_operand |= cleared_r[i][j] && act_tap[i][j].ctrl.valid && !act_tap[i][j].ctrl.first;
       end
     end
   end
@@ -246,6 +286,12 @@ module chw_array
       array_live, 2
   ))
   else $error("repair map changed with a tile in the array");
+
+  // Start every tile after a clear from its first operand, so that the clear closes the tiles
+  // that the map check counts as open
+  a_tile_after_clear_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !late_operand)
+  else $error("an operand of a cleared tile reached a PE after the clear");
 `endif
 
 endmodule
