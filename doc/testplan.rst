@@ -558,7 +558,7 @@ Safety unit
 * A start request while a job runs, the job block through the whole pass, a periodic pass after its interval, and a reset in mid-pass followed by a clean pass.
 * One hold slot per tile, carrying the next operand's bytes with ``valid`` low and ``first`` and ``last`` high on every live lane.
 * The clear step in every pass: the clear tile on the lanes without a tag, exactly one clear of every PE 40 cycles after its first slot with the checker's clear in the same cycle and the preload low, and operand hops, products and drain results below row 1 live at that moment, with the checker busy. The clear tile's operands that the generator flushes must leave the lanes with their flags low.
-* A clear held at 0 in every PE and in column 0 through a pass, which must fail the pass, and in PE (2, 0) alone, whose outcome is printed, not checked. A result that survives the clear in one PE can reach only one of the checker's three tile-finding lanes, and the checker starts a tile only where two of them are live. The test input of PE (5, 7) held at 1 through a pass, which must fail sub-pass 0 without a time-out.
+* A clear held at 0 in every PE and in column 0 through a pass, which must fail the pass, and in PE (2, 0) alone, whose outcome is printed, not checked. A result that survives the clear in one PE can reach only one of the checker's three tile-finding lanes, and the checker starts a tile only where two of them are live. The test turns off the array's assertion that a tile's operands never reach a PE after its clear while a clear is held, because a stuck clear breaks it on purpose. The test input of PE (5, 7) held at 1 through a pass, which must fail sub-pass 0 without a time-out.
 * Pass-active, grant and the clear source each set alone for one cycle while a job runs, after which no lane select, preload or clear register of the array and no checker clear may be set. The grant dropped for one cycle at the first pixel of a tile, which must abandon the pass with that pixel kept by the self-test, followed by a clean pass, and pass-active dropped for one cycle in the middle of a pass, which must abandon it without a failure, followed by a clean pass. Over the whole run no checker output may leave the self-test.
 * Pass-active and then the grant dropped for one cycle in a cycle that starts a tile, once in the trial part and once in sub-pass 1. The pass must be abandoned in that cycle without starting the tile, no self-test tag may leave the generator while no pass runs, and the array must be cleared and handed back under the committed map within 16 cycles, followed by a clean pass.
 * Abandons by a rise of the alert early, in the middle of and late in a pass and by a job queued in the first cycle of a pass under the alert level: the clear source within 2 cycles of the cause, the hand-back once the checker is empty, cleared accumulators and drain registers, no failure report, the abandoned status, no pass and no job block while the alert level or its hold-off lasts, and a clean pass once it has fallen. Under the alert level a start request must not block jobs, and no pass may start while a job is queued or running.

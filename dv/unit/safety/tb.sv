@@ -1976,9 +1976,12 @@ module tb;
                                     output bit failed_pass);
     longint length;
     bit report_fail;
+    // Turn off the array's check that a clear ends every tile, which a stuck clear breaks
+    $assertoff(0, u_array.a_tile_after_clear_first);
     block_clear = blocked;
     start_and_wait(length, report_fail);
     block_clear = '0;
+    $asserton(0, u_array.a_tile_after_clear_first);
     failed_pass = status.fail && report_fail;
     $display("%s: pass of %0d cycles, %s (status 0x%04h)", name, length,
              failed_pass ? "failed" : "passed", status);
