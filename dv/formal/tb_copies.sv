@@ -92,6 +92,9 @@ module tb;
     // Let the free load path change the map under tiles, which the top level never does
     $assertoff(0, tb.u_harness.u_ref.a_map_change_empty);
     $assertoff(0, tb.u_harness.u_mixed.a_map_change_empty);
+    // Let random clears cut tiles whose later operands still arrive, which a pass never does
+    $assertoff(0, tb.u_harness.u_ref.a_tile_after_clear_first);
+    $assertoff(0, tb.u_harness.u_mixed.a_tile_after_clear_first);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     $display("copies: class %0d, %0d cycles of random operands", CLASS, RUN_CYCLES);
