@@ -255,7 +255,7 @@ module tb;
   // Planted faults that show only while a trial map is loaded
   bit fault_trial_only = 1'b0;
 
-  // An activation byte bit held at one at the input of one PE of row 4, planted by physical pair
+  // An activation register bit held at one in one PE of row 4, planted by physical pair
   // The bad byte walks on along the chain, so the pairs to the right of it fail as well.
   localparam int ACT_FAULT_ROW = 4;
   int act_fault_pair = -1;
@@ -266,9 +266,9 @@ module tb;
   for (genvar q = 0; q < PAIRS; q++) begin : g_act_fault
     always @(act_fault_logical) begin
       if (act_fault_logical == q) begin
-        force u_array.g_row[ACT_FAULT_ROW].g_col[2*q].u_pe.u_act_hop.i_d[2] = 1'b1;
+        force u_array.g_row[ACT_FAULT_ROW].g_col[2*q].u_pe.u_act_hop.q_r[2] = 1'b1;
       end else begin
-        release u_array.g_row[ACT_FAULT_ROW].g_col[2*q].u_pe.u_act_hop.i_d[2];
+        release u_array.g_row[ACT_FAULT_ROW].g_col[2*q].u_pe.u_act_hop.q_r[2];
       end
     end
   end
