@@ -8,28 +8,11 @@ This list holds every failing test, missed target, part not built and known weak
 Failing tests
 -------------
 
-* ``test top/repair_pe_short`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_spare`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_perf_job`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_pe_act`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_pe_wgt`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_pe_prod`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_pe_acc`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_pe_shadow`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_pe_drain`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_spare_pair`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_two_pairs`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_voter`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_trial_rotate`` reads ``REPAIR_LAST_FAIL`` (0x11C), which the interface specification defines and the design answers with SLVERR. Every other check of its repair flow passes.
-* ``test top/repair_pe_n8`` runs the self-test at a reduced array size, for which the specification defines no patterns or expected values. The design's constants are those of N = 32, so every pair fails in every pass, with or without a fault, and no repair is confirmed.
-* ``test top/repair_pe_n4`` runs the self-test at a reduced array size, for which the specification defines no patterns or expected values. The design's constants are those of N = 32, so every pair fails in every pass, with or without a fault, and no repair is confirmed.
-* ``test top/repair_trial_rotate_n8`` runs the self-test at a reduced array size, for which the specification defines no patterns or expected values. The design's constants are those of N = 32, so every pair fails in every pass, with or without a fault, and no repair is confirmed.
-* ``test top/repair_write_job`` fails because a map write with ``MAP_SKIP`` set and ``MAP_PAIR`` at N/2 is shown as a pending skip of the spare pair and then committed with ``REPAIR_STATUS.IN_USE`` set, where the interface specification makes such a write a request for no map. The jobs under it give the model's values.
-* ``test top/repair_alert_confirm`` fails on the array's assertion ``a_map_change_empty``, which fires when the alert abandons a confirm pass and again about 80 cycles into the confirm pass that runs once the alert has fallen. Every check of the test itself passes.
-* ``test top/repair_map_flip_short`` fails on ``a_map_change_empty``, which fires about 100 cycles into the confirm pass that follows a TRIPLE job in which a map copy was flipped and its tiles replayed. Every check of the test itself passes.
-* ``test top/repair_map_flip`` fails on the same assertion and on the map error of a PERF job. A flipped copy under a judged PERF tile aborts the job with ``MAP_ERROR`` as specified, but the block then holds a pending change of source 3 and runs a full confirm pass, which counts in ``CNT_REPAIR``, where the specification asks only for the restore step.
-* ``test top/repair_stream`` fails because ``REPAIR_LAST_FAIL`` is answered with SLVERR in this build. The failed pass, its diagnosis, the automatic repair and every job's values pass.
-* ``test top/repair_stream_short`` fails for the same reason as ``top/repair_stream``.
+* ``test top/repair_map_flip`` passes every check of its own (no wrong byte, the replays, ``CNT_MAP_CORR`` and the error outputs as specified), but two design assertions fire in it: ``a_tile_after_clear_first`` (an operand of a cleared tile reached a PE after the clear) and ``a_map_change_empty`` (the map in use changed with a tile in the array). Both follow the upsets that the test plants in the map copies, their load registers, the apply register and the grant, and their cause has not been traced.
+* ``test top/repair_map_flip_short`` fails in the same way as ``top/repair_map_flip``, on fewer upsets.
+* ``test top/repair_pe_n8`` runs the self-test at N = 8, for which the interface specification defines no patterns or expected values. The design's expected values are those of N = 32, so every pair fails in every pass, with or without a fault, and no repair is confirmed.
+* ``test top/repair_pe_n4`` fails for the same reason at N = 4.
+* ``test top/repair_trial_rotate_n8`` fails for the same reason at N = 8.
 
 * ``coverage test unit/drain_floor_n4`` fails in Verilator with 1 of 29,423 checks and passes in the simulator. Verilator draws other random tiles from the same seed, and one verdict fell within 4 cycles of the floor change that decides it, a window that the test requires to stay empty because the specification does not fix the cycle in which the checker compares an epoch with its floor. No check of a verdict failed.
 
@@ -45,6 +28,7 @@ Missed targets
 Not built
 ---------
 
+* The closure of spare-column repair. ``make stuck_at`` gives no figure for the repair multiplexers and the map copies, and its PE and voter figures come from a capture of an array without the spare pair. ``survivor 71`` is neither killed nor proved. ``make regress``, ``make gls`` and the whole ``make fault_campaign`` have not run on the repair RTL, only the fast list, the repair tests and the campaign's map shards.
 * A layout of the whole top level (``chw_top``) with every net routed, no router DRC violation and timing met, and a proof that its routed netlist equals its RTL. The layout is signed off unit by unit instead (see "Timing and layout"). The last top-level runs at N = 4 ran out of memory in the clock tree step or were left with router violations, and the equivalence checker gave no answer on the synthesized top level at N = 4 within 37 minutes and 9.1 GB.
 * The depthwise engine at array sizes other than N = 32, because its fetch serves 32 lanes over four scratchpad lanes. ``chw_dw_fetch`` stops elaboration in any other build that sets ``ENABLE_DEPTHWISE``, so the top-level tests at N = 4 and N = 8 and the gate-level tests of ``make gls`` run without the engine and check nothing of it.
 * Completion status 5 (``SELFTEST``), which the interface specification reserves and this release never produces. Jobs continue after a failed pass in the raised floor mode, so the cover point ``c_abort_selftest`` is excluded in ``dv/coverage/exclusions``.
@@ -179,7 +163,7 @@ Tests
 ~~~~~
 
 * The repair model places a held fault by its register class and physical pair and assumes that every pass detects it. It does not compute the pass's signatures, so a fault that a pass misses, or one that fails only the TRIPLE vote counts, shows as a disagreement with the model rather than being predicted. The repair tests therefore hold faults only in PEs that compute in every mode.
-* The repair tests read ``REPAIR_STATUS`` after each pass while a confirm pass may run, so ``CONFIRMING`` is compared only after the last pass of a sequence. No repair test writes a software map, meets a confirm pass with an alert, a reset or a job stream, or flips a map copy. Those cases belong to the upset and reset tests of the repair.
+* The repair tests read ``REPAIR_STATUS`` after each pass while a confirm pass may run, so ``CONFIRMING`` is compared only after the last pass of a sequence.
 * The PE shadow and drain cases of ``repair_pe`` hold the same register, the PE's drain stage (``drain_data_r``), in the last even row and in row 0. The PE has no separate shadow register, and the microarchitecture's fault injection points do not name this one.
 * CI runs the fast list (``dv/tests_fast.txt``), and the other tests of ``dv/tests.list`` run only in ``make regress``: the soak tests, the full forms of the random and fault-injection tests, the other placements of the target layer, most mode, self-test, scrub, overlap and depthwise tests, and the default-build tests that the fast list runs at N = 4 or N = 8. "Test lists" in ``doc/testplan.rst`` names each of them with the tests of the fast list that keep its feature in CI.
 * The build without TRIPLE, INT4 and the depthwise engine runs a subset of the top-level tests (``min/`` in ``dv/tests.list``). Fault injection, the alert tests, pooling and residual sweeps run on the default build only.
@@ -236,8 +220,6 @@ Stuck-at coverage
 
 * ``make stuck_at`` starts each netlist from an all-zero state, so a reset input stuck high goes unseen. It counts a PE fault as detected where any output of the PE differs, also in cycles that the drain checker ignores or that a surviving flag reaches on one drain lane alone, so its PE figure can be above what the signatures catch. It counts a stuck clock line through the flip-flops behind it, which assumes that a flip-flop without a clock edge keeps its value.
 * The self-test places a fault in a column pair only through the PERF pixels of sub-pass 0 and the first mismatching channel of sub-passes 1, 3 and 4. A fault that shows only in a TRIPLE vote count or in the always-mismatching sub-passes 2 and 5 fails the pass with ``FAULT_PASS.PAIR_VALID`` clear and makes no repair, although the interface specification keeps ``PAIR_VALID`` clear only for a time-out or a stray result.
-* A confirm pass abandoned by an alert rise runs again only after the alert level has fallen, by the rule for any abandoned pass, while the interface specification's table of meeting requests lets the change run under the rules for a high alert level.
-* A map error of the array found while a confirm pass runs makes no reload change. The confirm pass loads its own map and fails or commits on its result.
 * A pass requested for a change that a parity error then drops still runs, as an ordinary pass.
 * Every pass waits at the trial switch for tiles 0 to 11 to drain, also where it runs no trial part, which adds about 70 cycles to each pass.
 * ``unit/safety`` plants permanent faults by physical pair, steered by its model of the physical map, as a drain lane bit held at one at the checker's input or an activation byte bit held at one at one PE of row 4. Faults in weight, product, accumulator and shadow registers are left to the top-level tests.

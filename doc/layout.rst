@@ -106,7 +106,7 @@ The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-
 Results
 -------
 
-The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM. ``chw_array:4``, the array of 4 x 6 physical PEs with its spare pair and map copies, ran on commit 11297b9 at the first attempt, and its RTL is the same in the release.
+The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM. ``chw_array:4``, the array of 4 x 6 physical PEs with its spare pair and map copies, ran on commit 11297b9 at the first attempt. ``chw_ctrl``, ``chw_cmd`` and ``chw_safety``, with the repair registers, the map-error abort and the repair flow, ran on commit dd06e06 at the first attempt. Their synthesized RTL differs from the latest only in one term of the safety unit, which starts no self-test tile in the cycle of an abandon.
 
 .. list-table::
    :header-rows: 1
@@ -120,10 +120,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - Equivalence
      - Result
    * - ``chw_ctrl``
-     - 10,830
-     - 2,427
-     - +648.1, +838.1
-     - +31.1, +18.9
+     - 11,696
+     - 2,656
+     - +405.0, +484.2
+     - +29.8, +20.2
      - 0
      - proved
      - met
@@ -264,10 +264,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_cmd``
-     - 13,342
-     - 3,094
-     - +264.8, +413.3
-     - +26.8, +20.7
+     - 12,163
+     - 3,095
+     - +281.2, +424.8
+     - +29.0, +17.8
      - 0
      - proved
      - met
@@ -280,10 +280,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_safety``
-     - 15,624
-     - 3,128
-     - +406.1, +483.4
-     - +52.0, +19.0
+     - 24,656
+     - 5,451
+     - +355.0, +457.5
+     - +48.3, +18.1
      - 0
      - proved
      - met

@@ -6,6 +6,10 @@ module chw_ram_1r1w #(
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
+    // Reset of the user, which only the assertions read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              i_rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_waddr,
     input  logic [ WIDTH-1:0] i_wmask,
@@ -149,12 +153,12 @@ module chw_ram_1r1w #(
 
 `ifndef SYNTHESIS
   a_no_read_of_written_word :
-  assert property (@(posedge i_clk) (i_we && i_re && (|i_wmask)) |-> (i_waddr != i_raddr))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_we && i_re && (|i_wmask)) |-> (i_waddr != i_raddr))
   else $error("word read in the cycle it is written");
   a_write_addr_in_range :
-  assert property (@(posedge i_clk) i_we |-> (32'(i_waddr) < DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |-> (32'(i_waddr) < DEPTH));
   a_read_addr_in_range :
-  assert property (@(posedge i_clk) i_re |-> (32'(i_raddr) < DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_re |-> (32'(i_raddr) < DEPTH));
 `endif
 
 endmodule

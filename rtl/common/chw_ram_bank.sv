@@ -87,6 +87,10 @@ module chw_ram_bank #(
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_ce && ram_we |-> !i_re && !i_keep);
 
+  // The port stays within the RAM
+  a_addr_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_ce |-> (32'(ram_addr) < DEPTH));
+
   // A waiting write leaves in the first cycle without a read or hold
   a_wait_leaves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r && !busy && !i_we |=> !wait_r);

@@ -183,9 +183,4 @@ module chw_ram_sp #(
   end
 `endif
 
-`ifndef SYNTHESIS
-  a_addr_in_range :
-  assert property (@(posedge i_clk) i_ce |-> (32'(i_addr) < DEPTH));
-`endif
-
 endmodule

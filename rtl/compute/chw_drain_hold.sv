@@ -82,6 +82,7 @@ module chw_drain_hold
         .DEPTH(DEPTH)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_we   (we),
         .i_waddr(waddr),
         .i_wmask(wmask),
