@@ -34,7 +34,9 @@ set_output_delay -min 50 -clock clk_soc_out [all_outputs]
 # budget leaves too little time for its buffer tree.
 set_input_delay -max 100 -clock clk_soc_in [get_ports i_rst_n]
 
-# The radiation alert is asynchronous and enters through a two-flop synchronizer
+# The radiation alert is asynchronous and enters through a two-flop synchronizer. Only that
+# asynchronous port is named i_rad_alert: the units behind the synchronizer take the level on
+# i_rad_alert_sync, which is timed like any other input.
 set alert_port [get_ports -quiet i_rad_alert]
 if {[llength $alert_port] > 0} {
   set_false_path -from $alert_port

@@ -55,7 +55,7 @@ module chw_fv_modes_control
       .i_floor_mode    (i_sources.floor_mode),
       .i_alert_mode    (i_sources.alert_mode),
       .i_alert_holdoff (32'd3),
-      .i_rad_alert     (i_sources.rad_alert),
+      .i_rad_alert_sync     (i_sources.rad_alert),
       .i_policy_mode   (i_sources.policy_mode),
       .i_layer_replay  (i_sources.layer_replay),
       .i_escalate      (i_sources.escalate),

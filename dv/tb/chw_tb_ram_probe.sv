@@ -1379,7 +1379,7 @@ bind chw_top chw_tb_aim_probe u_tb_aim_probe (
     .i_rst_n        (i_rst_n),
     .i_wgt_rsp_valid(u_spad.o_wgt_rsp_valid),
     .i_wgt_rsp      (u_spad.o_wgt_rsp),
-    .i_alert_sync   (u_cmd.i_rad_alert)
+    .i_alert_sync   (u_cmd.i_rad_alert_sync)
 );
 
 // Upsets of the feeder's route mode register

@@ -12,7 +12,7 @@ module chw_cmd_mode
     input mode_e        i_floor_mode,
     input mode_e        i_alert_mode,
     input logic  [31:0] i_alert_holdoff,
-    input logic         i_rad_alert,
+    input logic         i_rad_alert_sync,
     input mode_e        i_policy_mode,
     input logic         i_layer_replay,
     input logic         i_escalate,
@@ -229,7 +229,7 @@ module chw_cmd_mode
   end
 
   // Alert level holds for the hold-off after the alert falls
-  assign alert_on = i_rad_alert || (alert_left_r != '0);
+  assign alert_on = i_rad_alert_sync || (alert_left_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -237,7 +237,7 @@ module chw_cmd_mode
       alert_level_r <= MODE_PERF;
       eff_mode_r    <= MODE_PERF;
     end else begin
-      if (i_rad_alert) begin
+      if (i_rad_alert_sync) begin
         alert_left_r <= i_alert_holdoff;
       end else if (alert_left_r != '0) begin
         alert_left_r <= alert_left_r - 1'b1;

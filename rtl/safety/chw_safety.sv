@@ -16,7 +16,7 @@ module chw_safety
     input  safety_cfg_t             i_cfg,
     input  logic                    i_selftest_start,
     input  logic                    i_rate_restart,
-    input  logic                    i_rad_alert,
+    input  logic                    i_rad_alert_sync,
     input  logic             [31:0] i_alert_holdoff,
     output selftest_status_t        o_selftest_status,
     output logic             [31:0] o_selftest_sig,
@@ -199,14 +199,14 @@ module chw_safety
 
   // Follow the alert level as the command processor forms it
   // The level stays high for the hold-off after the synchronized alert falls.
-  assign alert_on = i_rad_alert || (alert_left_r != '0);
+  assign alert_on = i_rad_alert_sync || (alert_left_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alert_left_r <= '0;
       level_r      <= 1'b0;
     end else begin
-      if (i_rad_alert) begin
+      if (i_rad_alert_sync) begin
         alert_left_r <= i_alert_holdoff;
       end else if (alert_left_r != '0) begin
         alert_left_r <= alert_left_r - 1'b1;
@@ -744,7 +744,7 @@ module chw_safety
       scrub_interval_r <= SCRUB_INTERVAL_RESET;
       sweeps_r         <= '0;
     end else begin
-      scrub_interval_r <= i_rad_alert ? i_cfg.scrub_interval_alert : i_cfg.scrub_interval;
+      scrub_interval_r <= i_rad_alert_sync ? i_cfg.scrub_interval_alert : i_cfg.scrub_interval;
       if (i_scrub_sweep && sweeps_r != '1) begin
         sweeps_r <= sweeps_r + 1'b1;
       end

@@ -190,7 +190,7 @@ module tb;
       .i_alert_mode(alert_mode),
       .i_alert_holdoff(alert_holdoff),
       .i_layer_replay(layer_replay),
-      .i_rad_alert(rad_alert),
+      .i_rad_alert_sync(rad_alert),
       .i_policy_mode(policy_mode),
       .o_eff_mode(eff_mode),
       .o_mode_state(mode_state),

@@ -119,7 +119,7 @@ module tb;
       .i_cfg            (cfg),
       .i_selftest_start (st_start),
       .i_rate_restart   (rate_restart),
-      .i_rad_alert      (rad_alert),
+      .i_rad_alert_sync (rad_alert),
       .i_alert_holdoff  (alert_holdoff),
       .o_selftest_status(status),
       .o_selftest_sig   (sig),
