@@ -270,12 +270,12 @@ Every burst is an INCR burst of 32-byte beats, 1 to 16 beats long, and never cro
 
 Bytes outside the transfer in the first and last beats of a write have their strobes low. Read data outside the transfer is ignored.
 
-A response other than OKAY on any R beat or B response ends the transfer with a bus error. The DMA then issues no further bursts, accepts every outstanding R beat and B response, and completes any write burst it has started with every strobe low. The job is aborted with status ``BUS_ERROR``, and the completion record gives the start address of the first failing burst. The response code itself is not recorded.
+A response other than OKAY on any R beat or B response ends the transfer with a bus error. The DMA then issues no further burst of the transfer, accepts every outstanding R beat and B response, and completes any write burst it has started with every strobe low. Descriptor reads of the same job can still follow the error, and every read is collected before the completion record is written. The job is aborted with status ``BUS_ERROR``, and the completion record gives the start address of the first failing burst. The response code itself is not recorded.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
 
-Write address and write data are accepted independently, in any order. Address bits 1:0 are ignored. One write and one read are handled at a time. A write gets its B response after both its address and data have arrived. A read gets its R response after its address. Reads and writes are independent: where both are accepted in the same cycle, the read returns the value held before that cycle's write.
+Write address and write data are accepted independently, in any order. Address bits 1:0 are ignored. One write and one read are handled at a time. A write gets its B response after both its address and data have arrived. A write acts in the cycle after the one in which the last of its address and data is accepted, and "Where requests meet" refers to that cycle. A read gets its R response after its address. Reads and writes are independent: where both are accepted in the same cycle, the read returns the value held before that cycle's write.
 
 An access to an unmapped offset returns SLVERR, and a read of one returns zero. A write to a read-only register is ignored and returns OKAY. On read-write registers the write strobes select the bytes written. A write to an action register (``JOB_PUSH``, ``CPL_POP``, ``FAULT_POP``, and the ``RESUME`` and ``FLUSH`` bits of ``CTRL``) acts if any strobe bit is set.
 
@@ -650,7 +650,7 @@ Access types: RO is read-only, WO is write-only and reads as zero, RW is read-wr
    * -
      - [5:4]
      - ``EFF_MODE``
-     - Effective mode
+     - Effective mode, the highest of ``MODE_FLOOR``, the alert level, the rate level and the ``MIN_MODE`` and fault level of each layer in flight
    * -
      - [6]
      - ``BUSY``
@@ -974,7 +974,7 @@ When every descriptor has finished, or the job is aborted, the command processor
 
 Where several abort causes are found in one cycle, the status is taken from the first of these: a failed transfer (``BUS_ERROR``, or ``POISON`` for a store), a poisoned read by a compute layer, a range error, a third failed attempt of a tile (``MISMATCH``), a map error (``MAP_ERROR``), a failed descriptor read and a descriptor error.
 
-An aborted job ends cleanly: no further descriptor starts, a transfer in progress runs to its end (or, where the transfer itself failed, ends as described for bus errors), outstanding descriptor reads are collected, and tiles already issued finish or are discarded. Scratchpad and memory contents written by an aborted job are undefined. The block then halts (``STATUS.HALTED``) and starts no job until you write ``CTRL.RESUME``, which lets the queue continue with the next job. ``CTRL.FLUSH`` removes every job that has not started, without completion records. Both may be written at any time. Resume on a block that is not halted has no effect.
+An aborted job ends cleanly: no further descriptor starts, a transfer in progress runs to its end (or, where the transfer itself failed, ends as described for bus errors), descriptor reads of the job can still be issued and every read is collected, and tiles already issued finish or are discarded. Scratchpad and memory contents written by an aborted job are undefined. The block then halts (``STATUS.HALTED``) and starts no job until you write ``CTRL.RESUME``, which lets the queue continue with the next job. ``CTRL.FLUSH`` removes every job that has not started, without completion records. Both may be written at any time. Resume on a block that is not halted has no effect.
 
 Layer overlap
 ~~~~~~~~~~~~~
@@ -1299,7 +1299,7 @@ Scrub
 
 The scratchpad scrubs its words in the background, so that a single-bit upset is removed before a second upset in the same word makes it uncorrectable. The scrub reads a word, corrects it and writes it back, and it runs on all 16 banks at once.
 
-A sweep is 6,144 steps. Step r scrubs the 16 words at word addresses 16r to 16r + 15, which are row r of every bank. The interval I is ``SCRUB_INTERVAL``, or ``SCRUB_INTERVAL_ALERT`` while the synchronized alert is high (the hold-off does not apply), and it counts cycles between the starts of two steps. A step starts once I cycles have passed since the previous step started and every bank has taken its scrub access of the previous step. The first step after reset starts I + 1 cycles after ``STATUS.INIT_DONE`` rises. While the banks keep up, a sweep takes 6,144 x I cycles (98,304 x I / 16). At the reset value of 1,024 that is 6,291,456 cycles, about 10.5 ms at 600 MHz. ``SCRUB_SWEEPS`` counts each sweep whose last step has ended, and the next sweep starts at step 0 without a pause.
+A sweep is 6,144 steps. Step r scrubs the 16 words at word addresses 16r to 16r + 15, which are row r of every bank. The interval I is ``SCRUB_INTERVAL``, or ``SCRUB_INTERVAL_ALERT`` while the synchronized alert is high (the hold-off does not apply), and it counts cycles between the starts of two steps. A step starts once I cycles have passed since the previous step started and every bank has taken its scrub access of the previous step. The first step after reset starts I + 1 cycles after ``STATUS.INIT_DONE`` rises. While the banks keep up, which takes an I of at least 4 because a scrub access holds its bank for 4 cycles, a sweep takes 6,144 x I cycles (98,304 x I / 16). At the reset value of 1,024 that is 6,291,456 cycles, about 10.5 ms at 600 MHz. ``SCRUB_SWEEPS`` counts each sweep whose last step has ended, and the next sweep starts at step 0 without a pause.
 
 A scrub access is a locked read-correct-write. The bank grants no other access from the scrub's read until its write, so no client access to the word falls between them, and a client write is never undone by a scrub. The scrub writes a word back only when its read found an error:
 
@@ -1593,7 +1593,7 @@ Trial part. While no map is committed and ``REPAIR_STATUS.SPARE_BAD`` is clear, 
 
 A trial part whose signature fails with no failing pair fails the pass in the same way, with no diagnosed pair.
 
-While ``SPARE_BAD`` is set, passes run without a trial part and no automatic repair is tried. While a map is committed, and in a confirm pass, the whole pass runs under that map, and its trial part is judged as part of the regular part.
+While ``SPARE_BAD`` is set, passes run without a trial part and no automatic repair is tried. While a map is committed, and in a confirm pass, the whole pass runs under that map, and its trial part is judged as part of the regular part. Such a pass, and every pass while ``SPARE_BAD`` is set, runs no trial map, so it leaves ``TRIAL_RAN`` clear and does not step t.
 
 Failed pass. A pass whose regular part fails is reported as a failed pass, whether a repair follows or not: ``o_err_uncorrectable`` pulses, a fault record is written, ``CNT_SELFTEST_FAIL`` counts it and ``MODE_FLOOR`` becomes TRIPLE. Its fault record gives, in ``FAULT_PASS``, the diagnosed pair and the id of the last job whose completion record was written before the pass started, because PERF results computed since the last passing pass may be wrong. ``REPAIR_LAST_FAIL`` keeps the same fields for the last failed pass, also where the fault queue was full and the record was dropped. Where ``REPAIR_CTRL.AUTO`` is set, no map is committed, no change is pending, ``SPARE_BAD`` and ``FAILED`` are clear and ``PAIR_VALID`` is set, the failed pass makes a pending change that skips the diagnosed pair, marked as automatic in ``REPAIR_STATUS.PENDING_SOURCE``. A failed pass with a map committed, a failed confirm pass and a pass that failed with no pair (by time-out or a stray result) make no change.
 
@@ -1648,7 +1648,7 @@ Where requests meet
    * - A read and a write of one register in one cycle
      - The read returns the value before the write
    * - Register write while a job runs
-     - A rise of ``MODE_FLOOR`` or ``ALERT_MODE`` takes effect at the next tile boundary, and a fall as described in "Modes". ``ALERT_HOLDOFF`` is loaded into the hold-off count in every cycle in which the synchronized alert is high, so a write applies from the next fall of the alert, and a hold-off that is already counting keeps its length. ``AXI_ATTR`` applies to bursts issued afterwards. ``CTRL.LAYER_REPLAY`` is sampled in the last cycle of DRAIN.
+     - A rise of ``MODE_FLOOR`` or ``ALERT_MODE`` takes effect at the next tile boundary, and a fall as described in "Modes". ``ALERT_HOLDOFF`` is loaded into the hold-off count in every cycle in which the synchronized alert is high, so a write applies from the next fall of the alert, and a hold-off that is already counting keeps its length. ``AXI_ATTR`` applies to bursts formed after the write acts. Up to two bursts of each address channel that are already formed, the one presented included, keep the old attributes. ``CTRL.LAYER_REPLAY`` is sampled in the last cycle of DRAIN.
    * - ``CTRL.STOP`` during a burst
      - The burst completes, and no new burst is issued until ``STOP`` is cleared
    * - ``CTRL.FLUSH`` while a job runs
