@@ -517,7 +517,7 @@ Offsets are in bytes. Every register is 32 bits wide. Bits not listed read as ze
      - ``SELFTEST_INTERVAL``
      - RW
      - 0x00100000
-     - [31:0] cycles between periodic passes (see "Array self-test")
+     - [31:0] cycles between periodic passes, 0 to request none (see "Array self-test")
    * - 0x0E8
      - ``SELFTEST_STATUS``
      - RO
@@ -1508,7 +1508,7 @@ Array self-test
 
 The block can test its PE array and its drain checker between jobs. A self-test pass drives fixed patterns into the array in every mode and, where the INT4 path is built, in both operand formats, including copies that are made to differ on purpose so that the compare and the vote see mismatches and minorities. Once in every pass it also clears the array and the checker with a tile in flight, and the tiles after the clear must come out as if nothing had been in flight. It compacts the checked results into one signature per sub-pass, one for the trial part (see "Spare-column repair") and one for each column pair, and compares each with a constant computed by the reference model. A pass uses neither the scratchpad nor the bus, and it takes at most 4,096 cycles from the cycle in which it takes the array to the cycle in which it hands it back. The microarchitecture document gives the patterns, the clear step and the signatures in its section "Array self-test".
 
-Write 1 to ``SELFTEST_CTRL.START`` to request a pass. With ``SELFTEST_CTRL.PERIODIC`` set, a pass is also requested once ``SELFTEST_INTERVAL`` cycles have passed with no pass requested or running. The count starts again at the end of every pass and when ``PERIODIC`` changes from 0 to 1, and it is held at zero while ``PERIODIC`` is 0. A write of ``START`` while a pass is requested or running has no effect. Passes run whether ``CTRL.ENABLE`` is set or not, and also while the block is halted.
+Write 1 to ``SELFTEST_CTRL.START`` to request a pass. With ``SELFTEST_CTRL.PERIODIC`` set and ``SELFTEST_INTERVAL`` not 0, a pass is also requested once ``SELFTEST_INTERVAL`` cycles have passed with no pass requested or running. The count starts again at the end of every pass and when ``PERIODIC`` changes from 0 to 1, and it is held at zero while ``PERIODIC`` is 0. A write of ``START`` while a pass is requested or running has no effect. Passes run whether ``CTRL.ENABLE`` is set or not, and also while the block is halted.
 
 How a request meets jobs depends on the alert level, which is high while the synchronized alert is high and for ``ALERT_HOLDOFF`` cycles after it falls (``STATUS.RAD_ALERT`` shows the synchronized alert only).
 

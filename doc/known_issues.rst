@@ -115,7 +115,7 @@ Safety unit and scrub
 * The self-test bypasses the feeders and their skew lines, the tile sequencer and post-processing. It covers the PE array and the drain checker's compare, vote, hold buffer and verdict logic only.
 * In a fault-free pass every tile of sub-passes 2 and 5 mismatches in its first row, so their signatures hold only fault words. The compare and the vote of the rows after row 0 are therefore never seen to find a mismatch in a pass.
 * A result or operand flag that survives the clear step in one PE reaches one drain lane only, and the drain checker starts a tile only where two of its three tile-finding lanes are live, so the signatures do not show it. ``unit/safety`` holds the clear of PE (2, 0) alone at 0 through a pass, and the pass passes. A clear that misses every PE or a whole column fails the pass.
-* With the alert level low, a self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a short ``SELFTEST_INTERVAL``, passes can hold jobs back for most of the time outside an alert.
+* With the alert level low, a self-test pass can be requested while a job is queued but not yet taken, and it then runs first. With ``SELFTEST_CTRL.PERIODIC`` set and a ``SELFTEST_INTERVAL`` shorter than a job, a pass runs between every two jobs outside an alert, so passes can take most of the array's time.
 * The self-test hold slot drives ``first`` and ``last`` with ``valid`` low on the chain lanes. The PE ignores the flags of an operand without ``valid``, but no other unit may read these lanes during a pass.
 * The fault-rate level counts fault records, including the records of parity errors, and a write to ``FAULT_WINDOW`` or ``FAULT_THRESHOLD`` discards the count of the current window.
 * A third bit flip in a poisoned scratchpad word can make it read as a correctable word (16 of the 72 possible flips), which is beyond what SECDED covers.

@@ -864,6 +864,8 @@ The array belongs to the self-test only while two registers agree, so that no si
 
 A pass starts only while the grant is set, and the command processor sets it only while its ``o_job_active`` is low. It takes no job from the queue while the grant is set. The safety unit requests the array only while the compute units report idle, so the feeder, the array and the checker hold nothing of a job. The request stays high until the pass hands the array back. ``o_job_block`` goes to ``chw_cmd`` and is high while a pass runs. With the alert level low it is also high from a request (a start write, the periodic timer or a pass run again after an abandon) until the pass starts. With the level high a request leaves it low, and a pass starts only where ``i_job_queued`` is low as well. The safety unit forms the alert level from the synchronized alert and ``ALERT_HOLDOFF`` by the same rule as ``chw_cmd``, so both see it rise and fall in the same cycle. It keeps a hold-off counter of its own, and the two counters are not compared. The control interface drives ``o_job_queued`` high while its job queue holds a job, whether or not the completion queue lets the job be offered.
 
+The periodic timer counts from the end of a pass and stops at all ones rather than wrapping. It requests a pass once it has reached ``SELFTEST_INTERVAL``, but never at an interval of 0, where the job block would rise in the cycle in which the grant falls and leave ``chw_cmd`` no cycle in which to take a job. At an interval of 1 the second cycle after a pass has neither, so a job that ``chw_cmd`` is ready to take runs before the next pass.
+
 A rise of the alert level, or ``i_job_queued`` with the level high, in any running state takes the pass to ``PASS_ABANDON``. A running pass that finds the grant or its own pass-active register low does the same, because either means that an upset took the array from the pass for a cycle, and the pass then runs again instead of failing. No tile starts in the cycle of the abandon, since its tag would leave the generator after the pass has stopped. In the next cycle the clear source is set, and one cycle later the agreement stage clears every PE (``i_clear``) and the drain checker, while the safety unit clears its generator's lanes and history. The checker is empty two cycles later. The pass leaves ``PASS_ABANDON`` once the checker reports idle, at least five cycles after the abandon, and hands the array back. The request stays set in ``again_r`` until the alert level is low.
 
 .. list-table:: Pass states

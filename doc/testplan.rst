@@ -572,6 +572,7 @@ Safety unit
 * A pass in which one data bit of drain lane (0, 0) is flipped on its way into the checker for one cycle of sub-pass 0, where a PERF tile has no copy to compare. Only the signature of sub-pass 0 may move, and the pass must fail without a time-out, with ``FAIL_SUBPASS`` 0, one failure pulse and a fault record of layer 0xFFFF in PERF, and be followed by a clean pass.
 * A pass whose first mismatching tile (tile 32) is moved onto the pixel base of the last mismatching tile of the pass before. The abort at each end of a pass must clear that tile's failed attempt, so the moved tile is a first attempt, and the pass must show one replay per mismatching tile, no escalation and the model's signatures.
 * A start request while a job runs, the job block through the whole pass, a periodic pass after its interval, and a reset in mid-pass followed by a clean pass.
+* ``PERIODIC`` at an interval of 0, which must raise no request or job block and leave ``SELFTEST_BUSY`` clear for three pass lengths, both before and after a pass that a start request runs. At an interval of 1 a cycle with neither job block nor grant must follow a pass, and the next pass must wait for the job taken in that cycle.
 * One hold slot per tile, carrying the next operand's bytes with ``valid`` low and ``first`` and ``last`` high on every live lane.
 * The clear step in every pass: the clear tile on the lanes without a tag, exactly one clear of every PE 40 cycles after its first slot with the checker's clear in the same cycle and the preload low, and operand hops, products and drain results below row 1 live at that moment, with the checker busy. The clear tile's operands that the generator flushes must leave the lanes with their flags low.
 * A clear held at 0 in every PE and in column 0 through a pass, which must fail the pass, and in PE (2, 0) alone, whose outcome is printed, not checked. A result that survives the clear in one PE can reach only one of the checker's three tile-finding lanes, and the checker starts a tile only where two of them are live. The test turns off the array's assertion that a tile's operands never reach a PE after its clear while a clear is held, because a stuck clear breaks it on purpose. The test input of PE (5, 7) held at 1 through a pass, which must fail sub-pass 0 without a time-out.

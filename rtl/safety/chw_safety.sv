@@ -137,6 +137,7 @@ module chw_safety
   logic                                            step_clear;
   logic                                            step_settled;
   logic                                            abandon_done;
+  logic                                            periodic_on;
   logic             [             31:0]            timer_r;
   logic             [      CYCLE_W-1:0]            cycles_r;
   logic             [              2:0]            wait_r;
@@ -215,6 +216,11 @@ module chw_safety
     end
   end
 
+  // Request no periodic pass at an interval of 0
+  // At 0 the job block would rise in the cycle in which the grant falls after a pass, so no job
+  // could be taken between two passes. At 1 one such cycle remains.
+  assign periodic_on = i_cfg.selftest_periodic && (i_cfg.selftest_interval != '0);
+
   // Request a pass by a write, by the periodic timer or again after an abandon
   // With the alert level low a request blocks new jobs at once, and the pass starts once the
   // running job has written its completion and the compute units are empty. With the level high
@@ -230,8 +236,7 @@ module chw_safety
       end else if (state_r == PASS_IDLE && !pending_r) begin
         pending_r <= (i_selftest_start && !again_r) || (again_r && !level_r)
                   || (confirm_want && !again_r)
-                  || (i_cfg.selftest_periodic && !again_r
-                      && (timer_r >= i_cfg.selftest_interval));
+                  || (periodic_on && !again_r && (timer_r >= i_cfg.selftest_interval));
       end
 
       if (abandon) begin

@@ -1049,6 +1049,85 @@ module tb;
     check(!st_active && !busy, "no pass after PERIODIC is cleared");
   endtask
 
+  // Count the cycles with a request, a job block or a pass
+  task automatic count_requests(input int cycles, output int requested);
+    requested = 0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (st_request || busy || job_block || st_active) requested++;
+    end
+  endtask
+
+  task automatic test_periodic_short();
+    longint length;
+    longint ended;
+    int requested;
+    int passes;
+    int job_blocked;
+    bit taken;
+    $display("test: PERIODIC with an interval of 0 and of 1");
+
+    // Check that an interval of 0 requests nothing over three pass lengths
+    @(negedge clk);
+    cfg.selftest_interval = 32'd0;
+    cfg.selftest_periodic = 1'b1;
+    count_requests(3 * 4096, requested);
+    $display("interval 0: %0d of %0d cycles with a request, block or pass", requested, 3 * 4096);
+    check(requested == 0, $sformatf("interval 0: no periodic request (%0d cycles)", requested));
+
+    // Run a pass from a start request and check that none follows it
+    passes = int'(status.passes);
+    run_pass("start at interval 0", length);
+    check(int'(status.passes) == passes + 1, "interval 0: the start request ran one pass");
+    count_requests(3 * 4096, requested);
+    $display("interval 0 after a pass: %0d cycles with a request, block or pass", requested);
+    check(requested == 0, $sformatf(
+          "interval 0: no periodic request after a pass (%0d cycles)", requested));
+
+    // Take a queued job in the first cycle after a pass with neither block nor grant
+    cfg.selftest_interval = 32'd1;
+    while (!st_active) @(negedge clk);
+    while (st_active) @(negedge clk);
+    ended = cycle;
+    taken = 1'b0;
+    while (!taken && !st_active) begin
+      if (!job_block && !st_grant) begin
+        taken = 1'b1;
+      end else begin
+        @(negedge clk);
+      end
+    end
+    $display("interval 1: job %s %0d cycles after the pass", taken ? "taken" : "not taken",
+             cycle - ended);
+    check(taken, "interval 1: a queued job is taken between two periodic passes");
+
+    // Run the job and check that the next pass waits for it
+    @(negedge clk);
+    job_active  = 1'b1;
+    job_blocked = 0;
+    requested   = 0;
+    repeat (300) begin
+      @(negedge clk);
+      if (st_active) requested++;
+      if (job_block) job_blocked++;
+    end
+    check(requested == 0 && job_blocked > 290, $sformatf(
+          "interval 1: the periodic request waits for the job and blocks others (%0d, %0d)",
+          requested,
+          job_blocked
+          ));
+    job_active = 1'b0;
+    run_pass("periodic after the job", length, 1'b0);
+
+    // Stop the passes
+    @(negedge clk);
+    cfg.selftest_periodic = 1'b0;
+    cfg.selftest_interval = SELFTEST_INTERVAL_RESET;
+    while (st_active || busy) @(posedge clk);
+    repeat (10) @(posedge clk);
+    check(!st_active && !busy && !job_block, "interval 1: no pass after PERIODIC is cleared");
+  endtask
+
   task automatic test_timeout();
     longint length;
     bit report_fail;
@@ -2316,6 +2395,7 @@ module tb;
     test_clean_pass();
     test_job_block();
     test_periodic();
+    test_periodic_short();
     test_timeout();
     test_timeout_lost_tag();
     test_fresh_count();
