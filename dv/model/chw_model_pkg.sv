@@ -693,7 +693,9 @@ package chw_model_pkg;
           ))
         return 0;
       if (l.res_en && !inside_spad(
-              l.res_base, (l.out_h - 1) * l.res_row_pitch + (l.out_w - 1) * l.res_pitch + l.c_out
+              l.res_base & ~20'h7,
+              (l.out_h - 1) * (l.res_row_pitch & ~20'h7) + (l.out_w - 1) * (l.res_pitch & ~16'h7)
+                  + l.c_out
           ))
         return 0;
       return 1;
@@ -790,9 +792,11 @@ package chw_model_pkg;
         res_mult = get_i32(l.param_base);
         res_shift = spad[(l.param_base+4)%SPAD_SPACE] % 64;
         res_zp = int'($signed(spad[(l.param_base+5)%SPAD_SPACE]));
-        rbase = get_i32(l.param_base + 8) & 32'hfffff;
-        rpitch = get_i32(l.param_base + 12) & 32'hffff;
-        rrow = get_i32(l.param_base + 16) & 32'hfffff;
+
+        // Drop the low three bits of the residual address and pitches, which are ignored
+        rbase = get_i32(l.param_base + 8) & 32'hffff8;
+        rpitch = get_i32(l.param_base + 12) & 32'hfff8;
+        rrow = get_i32(l.param_base + 16) & 32'hffff8;
         r = longint'($signed(spad[(rbase+oy*rrow+ox*rpitch+j)%SPAD_SPACE]));
         v = sat32(v + sat32(rshift((r - longint'(res_zp)) * longint'(res_mult), res_shift)));
       end
