@@ -16,7 +16,7 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
      - Job
    * - Reference model
      - ``dv/model/chw_model_pkg.sv``
-     - Scratchpad and memory images, 3-D strided ``LOAD`` and ``STORE``, convolution in INT8 and INT4, depthwise convolution, post-processing, pooling, output placement, descriptor validation, the build options, and the replays, escalations and fault records of failed attempts, with their order across two layers in flight
+     - Scratchpad and memory images, 3-D strided ``LOAD`` and ``STORE``, convolution in INT8 and INT4, depthwise convolution, post-processing with the parameter fields as the specification masks them, pooling, output placement, descriptor validation, the build options, and the replays, escalations and fault records of failed attempts, with their order across two layers in flight
    * - Repair model
      - ``dv/model/chw_repair_model_pkg.sv``
      - Spare-column repair: the failing physical pairs of a pass under a map and a set of held faults, the diagnosis, the repair decision and the repair registers after each pass
@@ -171,6 +171,12 @@ Errors, queues and resets
      - Eight failed tiles at new positions of a DUAL layer fill the fault queue, and ``FAULT_POP`` is written once, at each cycle from 10 cycles before to 6 cycles after the record of a ninth failure (measured in a first round from its flip to ``o_irq`` with ``IRQ_ENABLE.FAULT``). In every round the records kept and dropped must add up to eight, at most one dropped, and the kept records must be in tile order. Over the rounds the ninth record must be stored at least once and dropped at least once.
    * - ``flush_read_ahead``
      - ``CTRL.FLUSH`` of a job pushed during a self-test pass, after its first descriptor may have been read ahead, and of a job queued behind a running job, each followed by a push of another job, at a new descriptor address and at the flushed job's address with new contents. Only the kept job may run, with its own descriptors and the model's results, the pass must be clean, and no queued job, record, ``BUSY`` or ``HALTED`` may remain. Then ``STOP`` is set during a pass and a job is pushed. No bus read may issue while ``STOP`` holds, past the end of the pass, and the job must run once ``STOP`` is cleared. No pass and job may be active in the same cycle.
+   * - ``range_residual_poison``, ``range_input_poison``, ``range_weight_poison``, ``range_param_poison``, ``range_dw_input_poison``, ``range_residual_overlap_poison``, ``range_readers_poison``
+     - A layer that reads past 0xBFFFF while every other operand lies in range: its residual rows (``RES_BASE`` from the parameter header), its input rows, its last weight vectors, the last entries of its parameter table, the input rows of a depthwise layer, and the residual rows of a layer that starts without ``WAIT`` behind a 3x3 layer still in flight. Each case runs in five variants of shape (1x1, 3x3 and 7x7 stride-2 kernels, one or two channel bands) and memory timing, alone or beside a ``LOAD`` of 2 to 12 KiB without ``WAIT``, so that the abort meets reads in flight at different points (``+variant=N`` runs one). The job must end with ``RANGE_ERROR``, the layer's index and a failing address that is a multiple of 8 within the part of the tensor at or above 0xC0000. After ``CTRL.RESUME`` a ``LOAD`` of 32 bytes must complete with ``OK``, and a 3x3 residual layer, and for the depthwise case a depthwise layer, must give the model's results, so that a poison flag or read data left over from the aborted layer fails the test. ``range_readers_poison`` runs every case in turn.
+   * - ``residual_pitch_low``
+     - 1x1 residual layers of 6x9 to 9x9 outputs, with ``RES_MULT`` / 2^``RES_SHIFT`` = 1 and no clamp, whose parameter header holds ``RES_PITCH``, ``RES_ROW_PITCH`` or ``RES_BASE`` with bits 2:0 between 1 and 7, each alone and in two combinations. The results must equal the model's, which drops those bits, and the model must give the same bytes for the header with the bits clear. A design assertion that fires on these inputs fails the test, as in every test.
+   * - ``ignored_fields``
+     - Fields that the specification ignores. ``ID`` is read at offsets 0x001 to 0x003, ``ALERT_HOLDOFF`` is written at 0x05B and read at its four offsets, and a job is pushed through ``JOB_ADDR_LO``, ``JOB_ADDR_HI`` and ``JOB_PUSH`` at offsets with bits 1:0 set and its record read at such offsets. Three jobs pushed with ``JOB_ADDR_LO`` bits 5:0 set must run from the aligned address, and a job whose second descriptor fails validation must report that descriptor's aligned address. A residual ``CONV`` and a residual ``DWCONV`` (default build) run once with random values in every reserved bit of every descriptor and once with random values outside the parameter table's fields (``RES_SHIFT`` and ``SHIFT`` bits 7:6, ``RES_BASE`` and ``RES_ROW_PITCH`` bits 31:20, and the bytes that hold no field), and must give the model's results.
 
 Modes, faults and the alert
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -743,6 +749,8 @@ Every test except the shards of ``make fault_campaign`` stands in ``dv/tests.lis
      - ``top/scrub_double``, ``unit/spad``
    * - ``min/random_layers``, ``min/modes``, ``min/xfer_int4``, ``min/int4_out``, ``min/err_load``
      - ``min/random_layers_short`` (4 layers instead of 12), ``min/smoke``, ``min/refused``
+   * - ``min/range_readers_poison``, ``min/residual_pitch_low``, ``min/ignored_fields``
+     - the ``top/`` forms of the same tests, ``min/smoke``
    * - ``top/repair_write_job``, ``top/repair_alert_confirm``, ``top/repair_stream``, ``top/repair_map_flip``, ``top/fault_campaign_map_short``, ``top/perf_target_map``
      - ``top/repair_stream_short`` (8 jobs instead of 16), ``top/repair_reset_confirm``, ``top/repair_map_flip_short``
 
