@@ -159,7 +159,7 @@ At most two compute layers are in flight: the retiring (older) one and the issui
      - waits
      - waits
 
-``i_issue_done`` is the issue-done level of the newest layer's engine. It is read from the second cycle after ``o_layer_start`` or ``o_layer_restart``, because before that it can still belong to the layer before. A layer start does not wait for ``i_compute_idle``, which is used only for the end of a job, after an abort and for ``STATUS.IDLE``. A transfer with WAIT starts once no transfer runs and no layer is in flight.
+``i_issue_done`` is the issue-done level of the newest layer's engine. It is read from the second cycle after ``o_layer_start`` or ``o_layer_restart``, because before that it can still belong to the layer before. A layer start does not wait for ``i_compute_idle``, which is used only for the end of a job, after an abort and for ``STATUS.IDLE``. While ``i_stop`` is high, ``STATUS.IDLE`` does not wait for the beats of a descriptor read, because the DMA's ``o_idle`` then follows the bus alone and a read that the DMA has taken but not issued owes nothing on the bus. A transfer with WAIT starts once no transfer runs and no layer is in flight.
 
 A layer that starts while another one is in flight takes at least the tile mode in use, so a rewind into the older layer never regenerates a tile in a lower mode. Where its own levels ask for a higher mode, the start waits for the mode state machine: QUIESCE, DRAIN until the feeders are empty, and the start with the new tile mode in the cycle in which DRAIN ends, so that ``o_layer_start``, the new ``o_tile_mode`` and ``o_flush`` come together in the first cycle of REGROUP. No chain lane then changes its routing while it holds operands of the older layer. A tile mode fall is taken only by a layer that starts with nothing in flight.
 

@@ -629,11 +629,13 @@ module chw_cmd
   end
 
   // Idle status
+  // Under stop the DMA's idle follows the bus alone, and a descriptor read that it took but has
+  // not issued must not hold idle low, so the beats owed to the fetch count only without stop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r <= 1'b0;
     end else begin
-      idle_r <= i_dma_idle && i_compute_idle && beats_idle && no_layer && !cancel_r
+      idle_r <= i_dma_idle && i_compute_idle && (beats_idle || i_stop) && no_layer && !cancel_r
                 && !fetch_take && !(xfer_valid_r && i_xfer_ready);
     end
   end

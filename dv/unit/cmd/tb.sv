@@ -687,8 +687,10 @@ module tb;
     end
   end
 
-  // Drive ready and beats on the falling edge
+  // Drive ready and beats on the falling edge. A read taken under stop is issued, and counts as
+  // outstanding, only once stop clears.
   logic stop_q = 1'b0;
+  bit   fetch_issued = 1'b0;
   always @(posedge clk) stop_q <= stop;
 
   initial begin
@@ -696,12 +698,19 @@ module tb;
       @(negedge clk);
       fetch_ready_rand = ($urandom_range(1, 100) <= fetch_ready_pct);
       if (fetch_queue.size() == 0 || !rst_n) begin
-        beat_valid = 1'b0;
+        beat_valid   = 1'b0;
+        fetch_issued = 1'b0;
         continue;
       end
       begin
         automatic fetch_rec_t r = fetch_queue[0];
         automatic int gen = reset_gen;
+        while (stop && rst_n && gen == reset_gen) begin
+          beat_valid = 1'b0;
+          @(negedge clk);
+          fetch_ready_rand = ($urandom_range(1, 100) <= fetch_ready_pct);
+        end
+        fetch_issued = rst_n && gen == reset_gen;
         repeat ($urandom_range(
             fetch_min_latency, fetch_max_latency
         )) begin
@@ -732,9 +741,10 @@ module tb;
             @(negedge clk);
           end
         end
-        beat_valid = 1'b0;
-        beat_last  = 1'b0;
-        beat_error = 1'b0;
+        beat_valid   = 1'b0;
+        beat_last    = 1'b0;
+        beat_error   = 1'b0;
+        fetch_issued = 1'b0;
         if (rst_n && gen == reset_gen) void'(fetch_queue.pop_front());
       end
     end
@@ -776,10 +786,11 @@ module tb;
     end
   end
 
-  // The DMA takes no descriptor read while stopped
-  assign fetch_ready = fetch_ready_rand && !stop;
+  // The DMA takes descriptor reads under stop too. Its idle follows the bus alone under stop.
+  assign fetch_ready = fetch_ready_rand;
 
-  assign dma_idle = (fetch_queue.size() == 0) && (!xfer_busy_m || stop) && !beat_valid;
+  assign dma_idle = (stop ? !fetch_issued : (fetch_queue.size() == 0)) && (!xfer_busy_m || stop)
+                  && !beat_valid;
 
   // Map error level of the array
   bit map_drop = 1'b0;
@@ -1609,7 +1620,7 @@ module tb;
         waited++;
       end
       check(idle, "idle under stop");
-      check(dma_idle && compute_idle && fetch_queue.size() == 0, "idle means nothing in flight");
+      check(dma_idle && compute_idle && !fetch_issued, "idle means nothing in flight");
       layers_before = layer_starts;
       repeat ($urandom_range(
           5, 40
@@ -2696,6 +2707,42 @@ module tb;
     run_jobs();
   endtask
 
+  // A descriptor read that the DMA took just before the stop is not on the bus, so idle must not
+  // wait for its beats. The read is issued once the stop clears.
+  task automatic test_stop_taken_fetch();
+    desc_t descs[$];
+    $display("test: stop with a descriptor read taken and not issued");
+    for (int rep = 0; rep < 8; rep++) begin
+      int waited = 0;
+      int takes = 0;
+      descs.delete();
+      for (int i = 0; i < ((rep < 4) ? 1 : 6); i++) begin
+        descs.push_back(rand_xfer(i % 2));
+        descs[i].wait_flag = 1'b0;
+      end
+      add_job(descs, INJ_NONE, 0, rep >= 4);
+
+      // Stop after the first read, or after the second one where the job crosses a page
+      while (takes < ((rep < 4) ? 1 : 2)) begin
+        @(posedge clk);
+        if (fetch_valid && fetch_ready) takes++;
+      end
+      #1;
+      stop = 1'b1;
+      while (!idle && waited < 80) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(idle, $sformatf("idle under stop with a read taken and not issued, job %0d", rep));
+      check(!fetch_issued && !beat_valid, "no read on the bus while idle");
+      repeat (10) @(posedge clk);
+      check(idle, "idle holds under stop");
+      @(negedge clk);
+      stop = 1'b0;
+      run_jobs();
+    end
+  endtask
+
   task automatic test_random_traffic();
     desc_t descs[$];
     $display("test: random jobs with random faults and latencies");
@@ -2738,6 +2785,7 @@ module tb;
     test_read_ahead();
     test_read_ahead_error();
     test_reset_mid_job();
+    test_stop_taken_fetch();
     test_random_traffic();
     test_grant();
     test_map_error();
