@@ -56,13 +56,13 @@ Every client reaches the scratchpad through lanes with a valid and ready handsha
 
 A read returns its ``spad_rsp_t`` on the lane at least ``SPAD_RD_LATENCY`` (7) cycles after the handshake cycle. The latency is exactly 7 when the request finds its lane buffer empty and its bank free, and grows by the cycles it waits for its bank. Requests of one lane are granted in order, so responses on one lane come back in request order. A client matches each response to the oldest read it has outstanding and must not count on a fixed latency. A write has no response.
 
-The word address ``addr`` is a 17-bit word index (byte address bits 19:3). Bank = addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12] and row = addr[16:4]. A row at or above 6,144 is out of range. Such a read returns ``poison`` set and data zero, such a write is dropped, and both raise ``range_error`` in ``o_ecc_event``.
+The word address ``addr`` is a 17-bit word index (byte address bits 19:3). Bank = addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12] and row = addr[16:4]. A row at or above 6,144 is out of range. Such a read returns ``poison`` set and data zero, such a write is dropped, and both raise ``range_error`` in ``o_ecc_event`` exactly ``SPAD_CHECK_LATENCY`` (6) cycles after the bank's grant.
 
 A write with ``mask`` = 0xFF stores the word. A write with another non-zero mask is a read-modify-write that holds its bank from the read to the write. Where that read finds an uncorrectable word, the merged word is stored with the check bits of the merged data XORed with a fixed double-error syndrome, so that it keeps reading as uncorrectable. A read returns corrected data, ``parity`` (bit i is the even parity of byte i of the returned data) and ``poison`` for an uncorrectable word.
 
 Each bank serves one access per cycle, granted round robin among the lanes whose oldest buffered request targets it. The oldest buffered request of a lane waits at most until every other lane has been granted once by its bank, and a partial write ahead of it takes four cycles of the bank, its grant and three cycles of hold. A scrub access is granted only in a cycle in which no lane requests the bank, unless the scrub has waited past its bound (see "Scrub engine"), in which case the bank takes no lane request until the scrub is granted. No lane accepts a request before the init sweep has ended.
 
-A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_dma_lanes_empty`` and ``o_pwr_lanes_empty`` are high when no request of the DMA lanes or of the post-processing write lanes waits in its lane buffers. The DMA finishes a transfer, and post-processing a layer, only once its own lanes are empty, so that every later request sees their writes. ``o_pwr_grant`` has one bit per post-processing write lane, high in the cycle in which the bank grants the lane's oldest buffered write. Post-processing counts these grants to find when every write of a tile has taken effect.
+A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_pwr_lanes_empty`` is high when no request of the post-processing write lanes waits in its lane buffers. ``o_check_pending`` is a ``spad_clients_t`` with one flag per client group, high while an access of the group waits in its lane buffers or was granted in the last ``SPAD_CHECK_LATENCY`` - 1 cycles. An access's ``range_error`` is therefore in ``o_ecc_event`` by the first cycle in which its group's flag is low. The DMA finishes a transfer only once its ``dma`` flag is low, and post-processing a layer only once its own lanes are empty, so that every later request sees their writes. ``o_pwr_grant`` has one bit per post-processing write lane, high in the cycle in which the bank grants the lane's oldest buffered write. Post-processing counts these grants to find when every write of a tile has taken effect.
 
 ``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access in any bank, with one word address: the lowest bank's uncorrectable lane read, else the lowest bank's uncorrectable scrub read, else the lowest out-of-range access, else the lowest corrected word. ``lane_uncorrectable`` is set where a lane read (not the scrub) found the uncorrectable word, and the command processor takes the abort address of a poison read only from such an event, so a scrub that finds another poisoned word in the same window cannot replace it. ``o_ecc_count`` carries, in the same cycle, the number of banks that found a corrected and an uncorrectable word, which the control interface adds to its counters.
 
@@ -134,7 +134,7 @@ The command processor reads descriptors through the DMA's read engine with a ``f
 
 While a self-test pass holds ``i_job_block`` high and a job waits in the queue, the command processor reads the first descriptors of that job (up to its four descriptor slots) without taking it. The job is taken as usual once ``i_job_block`` falls, and it starts from the slots already filled, so the first layer starts without a descriptor read over the bus. Where the job at the head of the queue changes before the take (a queue flush and a new push), the descriptors read ahead are dropped once their beats have returned, and the new job is read. A read error while reading ahead also drops them, and the job then reads its descriptors again after the take, where the error aborts it in the usual way. ``PERF_JOB_CYCLES`` of a job read ahead counts from its take.
 
-A transfer is an ``xfer_t`` handed over with valid and ready. The DMA runs one transfer at a time and pulses ``o_xfer_done`` once per transfer with an ``xfer_result_t``. ``error`` reports a bus error with the address and response of the first failing burst. ``poison`` reports an uncorrectable scratchpad word read by a store, with the scratchpad byte address in ``addr``. While ``i_stop`` is high the DMA issues no new burst. ``o_idle`` is registered. It is high when no burst is outstanding on the bus and either ``i_stop`` is high or no transfer or descriptor fetch is in progress. A transfer paused by ``i_stop`` therefore reads as idle once its bursts have completed, so that the block can be reset after a stop. A fetch whose request was accepted still returns all its beats.
+A transfer is an ``xfer_t`` handed over with valid and ready. The DMA runs one transfer at a time and pulses ``o_xfer_done`` once per transfer with an ``xfer_result_t``. ``error`` reports a bus error with the address and response of the first failing burst. ``poison`` reports an uncorrectable scratchpad word read by a store, with the scratchpad byte address in ``addr``. ``o_xfer_done`` comes only once ``i_spad_pending`` (the scratchpad's ``dma`` flag of ``o_check_pending``) is low, so the range errors of the transfer's accesses have reached the command processor by then. While ``i_stop`` is high the DMA issues no new burst. ``o_idle`` is registered. It is high when no burst is outstanding on the bus and either ``i_stop`` is high or no transfer or descriptor fetch is in progress. A transfer paused by ``i_stop`` therefore reads as idle once its bursts have completed, so that the block can be reset after a stop. A fetch whose request was accepted still returns all its beats.
 
 Compute layers
 --------------

@@ -72,7 +72,7 @@ module chw_dma
     input  logic      [SPAD_DMA_LANES-1:0] i_spad_req_ready,
     input  logic      [SPAD_DMA_LANES-1:0] i_spad_rsp_valid,
     input  spad_rsp_t [SPAD_DMA_LANES-1:0] i_spad_rsp,
-    input  logic                           i_spad_lanes_empty
+    input  logic                           i_spad_pending
 );
 
   localparam int SPAD_RUNS = 4;
@@ -476,7 +476,7 @@ module chw_dma
       .i_spad_req_ready  (i_spad_req_ready),
       .i_spad_rsp_valid  (i_spad_rsp_valid),
       .i_spad_rsp        (i_spad_rsp),
-      .i_spad_empty      (i_spad_lanes_empty),
+      .i_spad_pending    (i_spad_pending),
       .o_quiet           (lanes_quiet),
       .o_idle            (lanes_idle)
   );
@@ -617,6 +617,8 @@ module chw_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_arid == '0 && o_m_awid == '0 && o_m_arsize == 3'd5 && o_m_awsize == 3'd5 &&
     o_m_arburst == 2'b01 && o_m_awburst == 2'b01);
+  a_done_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_xfer_done |-> !i_spad_pending);
   a_fetch_beat_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fetch_beat_valid |-> fetch_busy_r);
 `endif

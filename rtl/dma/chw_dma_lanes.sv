@@ -32,7 +32,7 @@ module chw_dma_lanes
     input  logic      [SPAD_DMA_LANES-1:0] i_spad_req_ready,
     input  logic      [SPAD_DMA_LANES-1:0] i_spad_rsp_valid,
     input  spad_rsp_t [SPAD_DMA_LANES-1:0] i_spad_rsp,
-    input  logic                           i_spad_empty,
+    input  logic                           i_spad_pending,
 
     output logic o_quiet,
     output logic o_idle
@@ -83,7 +83,7 @@ module chw_dma_lanes
   logic        [$clog2(GROUP_DEPTH+1)-1:0] group_count;
 
   // Responses
-  logic        [          RSP_COUNT_W-1:0] reserved_r       [LANES];
+  logic        [          RSP_COUNT_W-1:0] reserved_r         [LANES];
   logic        [                LANES-1:0] rsp_valid;
   lane_rsp_t   [                LANES-1:0] rsp_in;
   lane_rsp_t   [                LANES-1:0] rsp;
@@ -308,8 +308,8 @@ module chw_dma_lanes
     end
   end
 
-  // Count a write as done only once the scratchpad has granted it
-  assign o_quiet = (&req_empty) && (&reserved_zero) && i_spad_empty;
+  // Count a write as done only once the scratchpad has granted it and checked its range
+  assign o_quiet = (&req_empty) && (&reserved_zero) && !i_spad_pending;
   assign o_idle  = o_quiet && !active_r && group_info_empty;
 
 `ifndef SYNTHESIS

@@ -43,6 +43,8 @@ package chw_pkg;
   /* verilator lint_on UNUSEDPARAM */
   // Shortest read latency from the handshake, reached when the bank is free
   localparam int SPAD_RD_LATENCY = 7;
+  // Cycles from a bank's grant of an access to its range_error flag in the scratchpad's event
+  localparam int SPAD_CHECK_LATENCY = 6;
   localparam int SPAD_INIT_CYCLES = SPAD_ROWS;
 
   // Scratchpad client lanes
@@ -144,6 +146,16 @@ package chw_pkg;
     logic [SPAD_WORD_ADDR_W-1:0] addr;
     logic [SPAD_WORD_ADDR_W-1:0] range_addr;
   } ecc_event_t;
+
+  // Scratchpad client groups, one flag each
+  typedef struct packed {
+    logic dma;
+    logic act;
+    logic wgt;
+    logic post_rd;
+    logic depthwise;
+    logic post_wr;
+  } spad_clients_t;
 
   // Scratchpad error counts, in the cycle of their ecc_event_t
   typedef struct packed {

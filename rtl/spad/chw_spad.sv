@@ -52,9 +52,11 @@ module chw_spad
     output logic      [SPAD_DW_LANES-1:0] o_dw_rsp_valid,
     output spad_rsp_t [SPAD_DW_LANES-1:0] o_dw_rsp,
 
-    // No request of the lane group waits in its lane buffers
-    output logic o_dma_lanes_empty,
+    // No request of the post-processing write lanes waits in its lane buffers
     output logic o_pwr_lanes_empty,
+
+    // Client groups with an access whose range check has not yet reported
+    output spad_clients_t o_check_pending,
 
     // Grants of the post-processing write lanes
     output logic [SPAD_POST_WR_LANES-1:0] o_pwr_grant,
@@ -426,6 +428,52 @@ module chw_spad
     rsp_r <= rsp_nxt;
   end
 
+  // Range checks still to report
+  spad_clients_t group_waiting;
+  spad_clients_t group_granted;
+  spad_clients_t check_history_r[SPAD_CHECK_LATENCY-1];
+  spad_clients_t check_pending;
+
+  // Follow each client group's accesses until their range checks report
+  // An access counts from its lane buffer through the SPAD_CHECK_LATENCY - 1 cycles after its
+  // grant, so its range_error is in o_ecc_event by the first cycle in which it no longer counts.
+  assign group_waiting = '{
+          dma: |head_valid[DMA_BASE+:SPAD_DMA_LANES],
+          act: |head_valid[ACT_BASE+:SPAD_ACT_LANES],
+          wgt: |head_valid[WGT_BASE+:SPAD_WGT_LANES],
+          post_rd: |head_valid[PRD_BASE+:SPAD_POST_RD_LANES],
+          depthwise: |head_valid[DW_BASE+:SPAD_DW_LANES],
+          post_wr: |head_valid[PWR_BASE+:SPAD_POST_WR_LANES]
+      };
+  assign group_granted = '{
+          dma: |head_pop[DMA_BASE+:SPAD_DMA_LANES],
+          act: |head_pop[ACT_BASE+:SPAD_ACT_LANES],
+          wgt: |head_pop[WGT_BASE+:SPAD_WGT_LANES],
+          post_rd: |head_pop[PRD_BASE+:SPAD_POST_RD_LANES],
+          depthwise: |head_pop[DW_BASE+:SPAD_DW_LANES],
+          post_wr: |head_pop[PWR_BASE+:SPAD_POST_WR_LANES]
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < SPAD_CHECK_LATENCY - 1; stage++) begin
+        check_history_r[stage] <= '0;
+      end
+    end else begin
+      check_history_r[0] <= group_granted;
+      for (int stage = 1; stage < SPAD_CHECK_LATENCY - 1; stage++) begin
+        check_history_r[stage] <= check_history_r[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    check_pending = group_waiting;
+    for (int stage = 0; stage < SPAD_CHECK_LATENCY - 1; stage++) begin
+      check_pending |= check_history_r[stage];
+    end
+  end
+
   // Drive the lane ports
   assign o_init_done       = init_done;
 
@@ -445,8 +493,8 @@ module chw_spad
   assign o_dw_req_ready    = lane_ready[DW_BASE+:SPAD_DW_LANES];
   assign o_dw_rsp_valid    = rsp_valid_r[DW_BASE+:SPAD_DW_LANES];
   assign o_dw_rsp          = rsp_r[DW_BASE+:SPAD_DW_LANES];
-  assign o_dma_lanes_empty = !(|head_valid[DMA_BASE+:SPAD_DMA_LANES]);
   assign o_pwr_lanes_empty = !(|head_valid[PWR_BASE+:SPAD_POST_WR_LANES]);
+  assign o_check_pending   = check_pending;
   assign o_pwr_grant       = head_pop[PWR_BASE+:SPAD_POST_WR_LANES];
   assign o_ecc_event       = event_r;
   assign o_ecc_count       = count_r;
@@ -503,6 +551,24 @@ module chw_spad
     && (event_r.uncorrectable == (count_r.uncorrectable != '0))
     && (count_r.corrected <= SPAD_EVENT_COUNT_W'(BANKS))
     && (count_r.uncorrectable <= SPAD_EVENT_COUNT_W'(BANKS)));
+
+  // Raise range_error exactly SPAD_CHECK_LATENCY cycles after the grant of an access out of range,
+  // and only then
+  logic [BANKS-1:0] grant_out_of_range;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_range_grant
+    assign grant_out_of_range[bank] = bank_req_valid[bank] && row_out_of_range(
+        bank_req_sel[bank].row
+    );
+  end
+
+  a_range_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && (grant_out_of_range != '0) |-> ##SPAD_CHECK_LATENCY o_ecc_event.range_error);
+  a_range_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ecc_event.range_error |-> $past(
+      grant_out_of_range != '0, SPAD_CHECK_LATENCY
+  ));
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_check
     // Respond to at most one lane per bank

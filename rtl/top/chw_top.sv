@@ -324,8 +324,8 @@ module chw_top
   logic             [SPAD_POST_RD_LANES-1:0]                            prd_req_ready;
   logic             [SPAD_POST_RD_LANES-1:0]                            prd_rsp_valid;
   spad_rsp_t        [SPAD_POST_RD_LANES-1:0]                            prd_rsp;
-  logic                                                                 dma_lanes_empty;
   logic                                                                 pwr_lanes_empty;
+  spad_clients_t                                                        spad_check_pending;
   logic             [SPAD_POST_WR_LANES-1:0]                            pwr_grant;
   logic             [     SPAD_DW_LANES-1:0]                            dw_req_valid;
   spad_req_t        [     SPAD_DW_LANES-1:0]                            dw_req;
@@ -557,7 +557,7 @@ module chw_top
       .i_spad_req_ready  (dma_req_ready),
       .i_spad_rsp_valid  (dma_rsp_valid),
       .i_spad_rsp        (dma_rsp),
-      .i_spad_lanes_empty(dma_lanes_empty)
+      .i_spad_pending    (spad_check_pending.dma)
   );
 
   // Scratchpad
@@ -593,8 +593,8 @@ module chw_top
       .o_dw_req_ready   (dw_req_ready),
       .o_dw_rsp_valid   (dw_rsp_valid),
       .o_dw_rsp         (dw_rsp),
-      .o_dma_lanes_empty(dma_lanes_empty),
       .o_pwr_lanes_empty(pwr_lanes_empty),
+      .o_check_pending  (spad_check_pending),
       .o_pwr_grant      (pwr_grant),
       .o_ecc_event      (ecc_event),
       .o_ecc_count      (ecc_count),

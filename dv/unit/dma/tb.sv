@@ -70,6 +70,7 @@ module tb;
   logic         [     LANES-1:0] spad_req_ready;
   logic         [     LANES-1:0] spad_rsp_valid;
   spad_rsp_t    [     LANES-1:0] spad_rsp;
+  logic                          spad_pending;
 
   chw_dma u_dut (
       .i_clk             (clk),
@@ -130,7 +131,7 @@ module tb;
       .i_spad_req_ready  (spad_req_ready),
       .i_spad_rsp_valid  (spad_rsp_valid),
       .i_spad_rsp        (spad_rsp),
-      .i_spad_lanes_empty(1'b1)
+      .i_spad_pending    (spad_pending)
   );
 
   // Scoreboard counts
@@ -288,6 +289,23 @@ module tb;
   longint           reads_after_poison;
   longint           spad_partial_writes;
   longint           spad_full_writes;
+
+  // Range checks still to report: an access counts from its handshake for SPAD_CHECK_LATENCY
+  // cycles, and for up to spad_check_wait_max more to stand for its wait for a bank
+  int spad_check_left = 0;
+  int spad_check_wait_max = 8;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spad_check_left <= 0;
+    end else if ((spad_req_valid & spad_req_ready) != '0) begin
+      spad_check_left <= SPAD_CHECK_LATENCY + $urandom_range(0, spad_check_wait_max);
+    end else if (spad_check_left > 0) begin
+      spad_check_left <= spad_check_left - 1;
+    end
+  end
+
+  assign spad_pending = (spad_check_left > 0);
 
   function automatic bit spad_in_range(logic [16:0] word);
     return word[16:4] < 13'(SPAD_ROWS);
@@ -568,6 +586,7 @@ module tb;
     end
     if (rst_n && xfer_done) begin
       check(xfer_open, "completion with no transfer open");
+      check(!spad_pending, "completion with a range check pending");
       xfer_open = 0;
     end
     if (rst_n && xfer_valid && xfer_ready) xfer_open = 1;

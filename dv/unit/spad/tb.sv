@@ -51,8 +51,8 @@ module tb;
   spad_rsp_t  [LANES-1:0] rsp;
   ecc_event_t             ecc_event;
   ecc_count_t             ecc_count;
-  logic                   dma_lanes_empty;
   logic                   pwr_lanes_empty;
+  spad_clients_t          check_pending;
   logic       [SPAD_POST_WR_LANES-1:0] pwr_grant;
   logic       [     31:0] scrub_interval;
   logic                   scrub_sweep;
@@ -91,8 +91,8 @@ module tb;
       .o_dw_req_ready  (ready[DW0+:SPAD_DW_LANES]),
       .o_dw_rsp_valid  (rsp_valid[DW0+:SPAD_DW_LANES]),
       .o_dw_rsp        (rsp[DW0+:SPAD_DW_LANES]),
-      .o_dma_lanes_empty(dma_lanes_empty),
       .o_pwr_lanes_empty(pwr_lanes_empty),
+      .o_check_pending (check_pending),
       .o_pwr_grant     (pwr_grant),
       .o_ecc_event     (ecc_event),
       .o_ecc_count     (ecc_count)
@@ -264,6 +264,35 @@ module tb;
 
   // Grant of a lane's oldest buffered request
   // The post write lanes take it from the grant port, the other lanes from the arbiters.
+  // Client groups and the cycle of each group's last grant
+  localparam int CLIENT_DMA = 0;
+  localparam int CLIENT_ACT = 1;
+  localparam int CLIENT_WGT = 2;
+  localparam int CLIENT_PWR = 3;
+  localparam int CLIENT_PRD = 4;
+  localparam int CLIENT_DW = 5;
+
+  longint last_grant[6] = '{default: -100};
+  int     pending_after_grant_cycles = 0;
+
+  function automatic int client_of(input int lane);
+    if (lane < ACT0) return CLIENT_DMA;
+    if (lane < WGT0) return CLIENT_ACT;
+    if (lane < PWR0) return CLIENT_WGT;
+    if (lane < PRD0) return CLIENT_PWR;
+    if (lane < DW0) return CLIENT_PRD;
+    return CLIENT_DW;
+  endfunction
+
+  // A group's access awaits its range check from its handshake until its event is due
+  function automatic bit group_pending(input int first, input int last, input int client);
+    bit waiting = 1'b0;
+    for (int lane = first; lane < last; lane++) begin
+      if (pending_q[lane].size() > 0) waiting = 1'b1;
+    end
+    return waiting || (cycle - last_grant[client] < SPAD_CHECK_LATENCY);
+  endfunction
+
   function automatic bit lane_granted(input int lane);
     if (lane >= PWR0 && lane < PRD0) return pwr_grant[lane-PWR0] === 1'b1;
     return u_dut.head_pop[dut_lane(lane)] === 1'b1;
@@ -281,6 +310,7 @@ module tb;
     if (!rst_n) begin
       for (int lane = 0; lane < LANES; lane++) expect_q[lane].delete();
       for (int lane = 0; lane < LANES; lane++) pending_q[lane].delete();
+      foreach (last_grant[k]) last_grant[k] = -100;
       event_due.delete();
       count_due.delete();
       if (reset_cycles > 0) begin
@@ -379,22 +409,31 @@ module tb;
         pwr_all_full_cycles++;
       end
 
-      // Check the empty flags against the requests waiting before this cycle's grants
+      // Check the empty flag and the pending range checks against the requests waiting before
+      // this cycle's grants and the grants of the cycles before
       begin
-        bit dma_waiting;
-        bit pwr_waiting;
-        dma_waiting = 1'b0;
+        bit            pwr_waiting;
+        spad_clients_t expected;
         pwr_waiting = 1'b0;
-        for (int lane = DMA0; lane < ACT0; lane++) begin
-          if (pending_q[lane].size() > 0) dma_waiting = 1'b1;
-        end
         for (int lane = PWR0; lane < PRD0; lane++) begin
           if (pending_q[lane].size() > 0) pwr_waiting = 1'b1;
         end
-        check(dma_lanes_empty === !dma_waiting, $sformatf(
-              "DMA lanes empty %b with requests waiting %b", dma_lanes_empty, dma_waiting));
         check(pwr_lanes_empty === !pwr_waiting, $sformatf(
               "post write lanes empty %b with requests waiting %b", pwr_lanes_empty, pwr_waiting));
+        expected = '{
+            dma: group_pending(DMA0, ACT0, CLIENT_DMA),
+            act: group_pending(ACT0, WGT0, CLIENT_ACT),
+            wgt: group_pending(WGT0, PWR0, CLIENT_WGT),
+            post_rd: group_pending(PRD0, DW0, CLIENT_PRD),
+            depthwise: group_pending(DW0, LANES, CLIENT_DW),
+            post_wr: group_pending(PWR0, PRD0, CLIENT_PWR)
+        };
+        check(check_pending === expected, $sformatf(
+              "range checks pending %b, expected %b", check_pending, expected));
+        if (check_pending.dma && !pending_q[DMA0].size() && !pending_q[DMA0+1].size()
+            && !pending_q[DMA0+2].size() && !pending_q[DMA0+3].size()) begin
+          pending_after_grant_cycles++;
+        end
       end
 
       // Apply the accesses granted in this cycle in the order a memory would
@@ -518,8 +557,13 @@ module tb;
       else if (corr_bank < 16) event_next.addr = SPAD_WORD_ADDR_W'(bank_addr[corr_bank]);
       if (range_bank < 16) event_next.range_addr = SPAD_WORD_ADDR_W'(bank_addr[range_bank]);
       if (event_next.corrected || event_next.uncorrectable || event_next.range_error) begin
-        event_due[cycle+LATENCY] = event_next;
-        count_due[cycle+LATENCY] = count_next;
+        event_due[cycle+SPAD_CHECK_LATENCY] = event_next;
+        count_due[cycle+SPAD_CHECK_LATENCY] = count_next;
+      end
+
+      // Note the last grant of each client group
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_granted(lane)) last_grant[client_of(lane)] = cycle;
       end
 
       // Record the handshakes of this cycle
@@ -1486,6 +1530,8 @@ module tb;
               "no same-word meeting of kinds %0d and %0d", first, second));
       end
     end
+    $display("%0d cycles with a DMA range check pending after the grants", pending_after_grant_cycles);
+    check(pending_after_grant_cycles > 0, "range checks seen pending after their grants");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $error("scratchpad test failed");
     $finish;
