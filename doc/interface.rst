@@ -1250,7 +1250,7 @@ In a build without TRIPLE, a ``MIN_MODE`` of 2 is taken as DUAL. A build without
 Scratchpad
 ----------
 
-The scratchpad holds 786,432 bytes at byte addresses 0x00000 to 0xBFFFF. A compute layer or transfer that touches a byte address at or above 0xC0000 is aborted with ``RANGE_ERROR``. Reads are corrected for single-bit errors. A read that finds an uncorrectable word, by a compute layer or by a store, aborts the job with ``POISON``.
+The scratchpad holds 786,432 bytes at byte addresses 0x00000 to 0xBFFFF. A compute layer or transfer that touches a byte address at or above 0xC0000 is aborted with ``RANGE_ERROR``. A transfer or compute layer finishes only once the range checks of all its scratchpad accesses have reported, so the abort names the descriptor that made the access (the oldest layer in flight where a compute layer is in flight, as "Layer overlap" states), no later descriptor of the job starts, and the job's completion record follows every check. Reads are corrected for single-bit errors. A read that finds an uncorrectable word, by a compute layer or by a store, aborts the job with ``POISON``.
 
 A write that covers only some bytes of a 64-bit word reads the word, merges the written bytes and writes the word back with a fresh check code. Its read is reported like any client read (see "Scrub" for the counters, interrupts, error outputs and ``ECC_ADDR``). Where it finds an uncorrectable word, the written word keeps the poison encoding, so it still reads as uncorrectable, and the write aborts no job.
 

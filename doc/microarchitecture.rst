@@ -139,7 +139,7 @@ A transfer is an ``xfer_t`` handed over with valid and ready. The DMA runs one t
 Compute layers
 --------------
 
-Compute layers of a job take the layer contexts 0 and 1 in turn. The command processor pulses ``o_layer_start`` with ``o_layer_ctx`` and the decoded ``layer_cfg_t`` on ``o_layer_cfg``, which every unit copies into that context on the pulse. ``o_layer_cfg`` holds the newest layer's settings until the next start. Post-processing pulses ``i_layer_done`` with ``i_layer_done_ctx`` when the last write of the layer's last tile has been granted by its scratchpad bank. Layers are written in start order.
+Compute layers of a job take the layer contexts 0 and 1 in turn. The command processor pulses ``o_layer_start`` with ``o_layer_ctx`` and the decoded ``layer_cfg_t`` on ``o_layer_cfg``, which every unit copies into that context on the pulse. ``o_layer_cfg`` holds the newest layer's settings until the next start. Post-processing pulses ``i_layer_done`` with ``i_layer_done_ctx`` when the last write of the layer's last tile has been granted by its scratchpad bank, two cycles after that grant at the earliest. Layers are written in start order. The command processor ends the layer ``LAYER_END_DELAY`` (4) cycles after ``i_layer_done``, which is ``SPAD_CHECK_LATENCY`` less those two cycles, so the range check of the last write has reported by then. Until its end the written layer is in flight: it keeps its context, a range error names it, and no descriptor that waits for it starts. A restart of the newest layer is dropped once that layer has been written. ``o_layer_end_evt`` pulses with ``i_layer_done``, because ``PERF_LAYER_CYCLES`` ends at the last write. A job completes, normally or after an abort, only while every flag of ``i_check_pending`` is low.
 
 At most two compute layers are in flight: the retiring (older) one and the issuing (newest) one. A layer starts under the following rules, in descriptor order with the transfers.
 

@@ -75,26 +75,27 @@ module chw_cmd
     input  logic         i_dma_idle,
 
     // Compute layers
-    output layer_cfg_t                  o_layer_cfg,
-    output logic                        o_layer_start,
-    output ctx_t                        o_layer_ctx,
-    output logic                        o_layer_abort,
-    output logic                        o_layer_restart,
-    output ctx_t                        o_restart_ctx,
-    output mode_e                       o_tile_mode,
-    output logic                        o_issue_hold,
-    output logic                        o_flush,
-    input  logic                        i_chain_empty,
-    input  logic                        i_issue_done,
-    input  logic                        i_layer_done,
-    input  ctx_t                        i_layer_done_ctx,
-    input  logic                        i_compute_idle,
-    input  logic                        i_compute_poison,
-    input  logic       [LAYER_CTXS-1:0] i_poison_ctx,
+    output layer_cfg_t                     o_layer_cfg,
+    output logic                           o_layer_start,
+    output ctx_t                           o_layer_ctx,
+    output logic                           o_layer_abort,
+    output logic                           o_layer_restart,
+    output ctx_t                           o_restart_ctx,
+    output mode_e                          o_tile_mode,
+    output logic                           o_issue_hold,
+    output logic                           o_flush,
+    input  logic                           i_chain_empty,
+    input  logic                           i_issue_done,
+    input  logic                           i_layer_done,
+    input  ctx_t                           i_layer_done_ctx,
+    input  logic                           i_compute_idle,
+    input  logic                           i_compute_poison,
+    input  logic          [LAYER_CTXS-1:0] i_poison_ctx,
     // Corrected reads are counted by the control interface
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ecc_event_t                  i_ecc_event,
+    input  ecc_event_t                     i_ecc_event,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  spad_clients_t                  i_check_pending,
 
     // Recovery requests from the drain checker
     input logic  i_escalate,
@@ -107,6 +108,11 @@ module chw_cmd
 );
 
   localparam int DESC_SHIFT = $clog2(DESC_BYTES);
+
+  // Post-processing reports a layer done two cycles after the grant of its last write at the
+  // earliest. The layer ends here once that write's range check has reported.
+  localparam int POST_DONE_LATENCY = 2;
+  localparam int LAYER_END_DELAY = SPAD_CHECK_LATENCY - POST_DONE_LATENCY;
 
   typedef enum logic [1:0] {
     JOB_IDLE,
@@ -159,8 +165,8 @@ module chw_cmd
   // Layer contexts. The newest context is the issuing layer, the other one, while busy, the
   // retiring layer.
   logic        [      LAYER_CTXS-1:0] ctx_busy_r;
-  logic        [    DESC_COUNT_W-1:0] ctx_idx_r         [LAYER_CTXS];
-  mode_e                              ctx_min_mode_r    [LAYER_CTXS];
+  logic        [    DESC_COUNT_W-1:0] ctx_idx_r         [     LAYER_CTXS];
+  mode_e                              ctx_min_mode_r    [     LAYER_CTXS];
   ctx_t                               newest_ctx_r;
   ctx_t                               oldest_ctx_r;
   logic                               cancel_r;
@@ -169,6 +175,10 @@ module chw_cmd
   logic                               layer_abort_r;
   logic                               layer_start_evt_r;
   logic                               issue_guard_r;
+
+  // Written layers waiting for the range check of their last write
+  logic        [ LAYER_END_DELAY-1:0] end_valid_r;
+  ctx_t                               end_ctx_r         [LAYER_END_DELAY];
 
   // Abort record and completion
   status_e                            abort_status_r;
@@ -205,7 +215,10 @@ module chw_cmd
   logic                               one_layer;
   logic                               issue_done;
   logic                               layer_leave;
-  logic                               layer_done_take;
+  logic                               layer_written;
+  logic                               layer_end;
+  ctx_t                               layer_end_ctx;
+  logic                               newest_written;
   logic                               xfer_fail;
   logic                               abort_any;
   status_e                            abort_status;
@@ -372,12 +385,44 @@ module chw_cmd
     end
   end
 
-  // Layer contexts
-  assign layer_done_take = i_layer_done && ctx_busy_r[i_layer_done_ctx];
+  if (LAYER_END_DELAY < 2) begin : g_end_delay_check
+    $error("chw_cmd: the layer end delay line needs two stages");
+  end
+
+  // End a written layer once the range check of its last write has reported
+  // Until then the layer stays in flight, so a range error still names it and nothing that
+  // waits for it starts.
+  assign layer_written = i_layer_done && ctx_busy_r[i_layer_done_ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_valid_r <= '0;
+    end else begin
+      end_valid_r <= {end_valid_r[LAYER_END_DELAY-2:0], layer_written};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    end_ctx_r[0] <= i_layer_done_ctx;
+    for (int stage = 1; stage < LAYER_END_DELAY; stage++) begin
+      end_ctx_r[stage] <= end_ctx_r[stage-1];
+    end
+  end
+
+  assign layer_end_ctx = end_ctx_r[LAYER_END_DELAY-1];
+  assign layer_end = end_valid_r[LAYER_END_DELAY-1] && ctx_busy_r[layer_end_ctx];
+
+  // Find whether the newest layer has been written, ended or not
+  always_comb begin
+    newest_written = layer_written && (i_layer_done_ctx == newest_ctx_r);
+    for (int stage = 0; stage < LAYER_END_DELAY; stage++) begin
+      newest_written |= end_valid_r[stage] && (end_ctx_r[stage] == newest_ctx_r);
+    end
+  end
 
   // Find where the last layer in flight leaves its run, on done or on a job abort
   assign layer_leave = no_layer || cancel_r || (job_state_r == JOB_ABORT)
-                     || (one_layer && layer_done_take);
+                     || (one_layer && layer_end);
 
   // Mode state machine, tile mode and effective mode
   // A mode rise is taken while any layer is in flight, since a rewind can re-enter either one.
@@ -402,8 +447,8 @@ module chw_cmd
       .i_layer_cfg     (layer_cfg_r),
       .i_ctx_busy      (ctx_busy_r),
       .i_ctx_min_mode  (ctx_min_mode_r),
-      .i_layer_done    (layer_done_take),
-      .i_layer_done_ctx(i_layer_done_ctx),
+      .i_layer_done    (layer_end),
+      .i_layer_done_ctx(layer_end_ctx),
       .i_layer_running (!no_layer && !cancel_r),
       .i_layer_leave   (layer_leave),
       .i_job_run       (job_state_r == JOB_RUN),
@@ -442,18 +487,18 @@ module chw_cmd
         newest_ctx_r <= ctx_t'(1);
       end else if (start_layer) begin
         newest_ctx_r <= !newest_ctx_r;
-        if (no_layer || (one_layer && layer_done_take)) begin
+        if (no_layer || (one_layer && layer_end)) begin
           oldest_ctx_r <= !newest_ctx_r;
         end
       end
-      if (layer_done_take && !start_layer) begin
-        oldest_ctx_r <= !i_layer_done_ctx;
+      if (layer_end && !start_layer) begin
+        oldest_ctx_r <= !layer_end_ctx;
       end
 
       for (int c = 0; c < LAYER_CTXS; c++) begin
         if (start_layer && (newest_ctx_r != ctx_t'(c))) begin
           ctx_busy_r[c] <= 1'b1;
-        end else if (layer_done_take && (i_layer_done_ctx == ctx_t'(c))) begin
+        end else if (layer_end && (layer_end_ctx == ctx_t'(c))) begin
           ctx_busy_r[c] <= 1'b0;
         end else if ((job_state_r == JOB_ABORT) && !cancel_r) begin
           ctx_busy_r[c] <= 1'b0;
@@ -461,7 +506,7 @@ module chw_cmd
       end
 
       if ((job_state_r == JOB_ABORT) && !cancel_r
-          && ((ctx_busy_r & ~(layer_done_take ? (LAYER_CTXS'(1) << i_layer_done_ctx) : '0)) != '0)) begin
+          && ((ctx_busy_r & ~(layer_end ? (LAYER_CTXS'(1) << layer_end_ctx) : '0)) != '0)) begin
         cancel_r      <= 1'b1;
         layer_abort_r <= 1'b1;
       end else if (cancel_r && !layer_abort_r && i_compute_idle) begin
@@ -559,10 +604,13 @@ module chw_cmd
   end
 
   // Job ends
+  // Complete a job only once no scratchpad access has a range check to report, so that the event
+  // of a late access can reach neither this record nor the next job
   assign job_finished  = (job_state_r == JOB_RUN) && all_started_r && !xfer_busy_r && no_layer
-                         && i_compute_idle && !abort_any;
+                         && i_compute_idle && (i_check_pending == '0) && !abort_any;
   assign abort_drained = (job_state_r == JOB_ABORT) && beats_idle && !o_fetch_valid && !xfer_busy_r
-                         && no_layer && !cancel_r && i_dma_idle && i_compute_idle;
+                         && no_layer && !cancel_r && i_dma_idle && i_compute_idle
+                         && (i_check_pending == '0);
 
   // Job state, start bookkeeping and completion
   always_ff @(posedge i_clk) begin
@@ -640,9 +688,9 @@ module chw_cmd
     end
   end
 
-  // Drop a restart that meets the write of the layer's last tile, which has then finished in the
-  // old mode and must not run again
-  assign restart_take = restart && !(layer_done_take && (i_layer_done_ctx == newest_ctx_r));
+  // Drop a restart that meets or follows the write of the layer's last tile, which has then
+  // finished in the old mode and must not run again
+  assign restart_take = restart && !newest_written;
 
   // Outputs
   assign o_cpl_valid = cpl_valid_r;
@@ -654,7 +702,7 @@ module chw_cmd
   assign o_job_start       = (first_fetch && ((job_state_r == JOB_RUN) || job_take))
                            || (job_take && ahead_keep && fetch_started);
   assign o_layer_start_evt = layer_start_evt_r;
-  assign o_layer_end_evt = layer_done_take && (i_layer_done_ctx == newest_ctx_r);
+  assign o_layer_end_evt = layer_written && (i_layer_done_ctx == newest_ctx_r);
   assign o_xfer_valid = xfer_valid_r;
   assign o_xfer = xfer_r;
   assign o_dma_stop = i_stop;
@@ -704,11 +752,40 @@ module chw_cmd
       o_layer_cfg
   ));
 
-  // Layers finish in start order
+  // Layers are written once each and end in start order
   a_layer_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_layer_done && !cancel_r && (job_state_r != JOB_ABORT)
-    |-> ctx_busy_r[i_layer_done_ctx] && (i_layer_done_ctx == oldest_ctx_r));
+    i_layer_done && !cancel_r && (job_state_r != JOB_ABORT) |-> ctx_busy_r[i_layer_done_ctx]);
+  logic written_waiting;
+
+  always_comb begin
+    written_waiting = 1'b0;
+    for (int stage = 0; stage < LAYER_END_DELAY; stage++) begin
+      written_waiting |= end_valid_r[stage] && (end_ctx_r[stage] == i_layer_done_ctx);
+    end
+  end
+
+  a_layer_written_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) layer_written |-> !written_waiting);
+  a_layer_end_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    layer_end && !cancel_r && (job_state_r != JOB_ABORT) |-> (layer_end_ctx == oldest_ctx_r));
+
+  // Nothing completes before the range checks of its scratchpad accesses have reported. Post
+  // writes are checked only where no other layer is in flight, since the scratchpad does not
+  // tell the two layers' writes apart.
+  a_xfer_end_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xfer_done |-> !i_check_pending.dma);
+  a_layer_end_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    layer_end && !ctx_busy_r[!layer_end_ctx] |-> !i_check_pending.post_wr);
+  a_cpl_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (job_finished || abort_drained) |-> (i_check_pending == '0));
+  a_range_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ecc_event.range_error |-> (job_state_r == JOB_ABORT)
+        || ((job_state_r == JOB_RUN) && (xfer_busy_r || !no_layer)));
   a_escalate_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_escalate && !no_layer && !cancel_r && (job_state_r == JOB_RUN) |-> ctx_busy_r[i_escalate_ctx]);

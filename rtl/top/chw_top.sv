@@ -486,6 +486,7 @@ module chw_top
       .i_compute_poison  (compute_poison),
       .i_poison_ctx      (poison_ctx),
       .i_ecc_event       (ecc_event),
+      .i_check_pending   (spad_check_pending),
       .i_escalate        (escalate),
       .i_escalate_ctx    (escalate_ctx),
       .i_escalate_mode   (escalate_mode),

@@ -28,7 +28,8 @@ module tb;
     INJ_MAP_DRAIN,
     INJ_MAP_HELD,
     INJ_MAP_MISMATCH,
-    INJ_MAP_RANGE
+    INJ_MAP_RANGE,
+    INJ_RANGE_LATE
   } inject_e;
 
   // Descriptor fields as the specification lists them
@@ -142,6 +143,10 @@ module tb;
   logic                          compute_poison = 1'b0;
   logic [1:0]                    compute_poison_ctx = '0;
   logic                          range_error = 1'b0;
+  spad_clients_t                 check_pending;
+  bit                            pending_dma = 1'b0;
+  bit                            pending_act = 1'b0;
+  bit                            pending_post_wr = 1'b0;
   logic                          escalate = 1'b0;
   mode_e                         escalate_mode = MODE_PERF;
   logic                          uncorrectable = 1'b0;
@@ -228,6 +233,7 @@ module tb;
       .i_compute_poison(compute_poison),
       .i_poison_ctx(compute_poison_ctx),
       .i_ecc_event('{corrected: 1'b0, uncorrectable: 1'b0, lane_uncorrectable: 1'b0, range_error: range_error, addr: '0, range_addr: '0}),
+      .i_check_pending(check_pending),
       .i_escalate(escalate),
       .i_escalate_ctx(escalate_ctx),
       .i_escalate_mode(escalate_mode),
@@ -762,6 +768,7 @@ module tb;
       xfer_busy_m = 1'b0;
       xfer_ready  = 1'b0;
       xfer_done   = 1'b0;
+      pending_dma = 1'b0;
     end else begin
       xfer_done   = 1'b0;
       xfer_result = '0;
@@ -782,9 +789,19 @@ module tb;
           xfer_left--;
         end
       end
-      xfer_ready = !xfer_busy_m && ($urandom_range(0, 2) != 0);
+      xfer_ready  = !xfer_busy_m && ($urandom_range(0, 2) != 0);
+      pending_dma = xfer_busy_m && ($urandom_range(0, 1) != 0);
     end
   end
+
+  assign check_pending = '{
+          dma: pending_dma,
+          act: pending_act,
+          wgt: 1'b0,
+          post_rd: 1'b0,
+          depthwise: 1'b0,
+          post_wr: pending_post_wr
+      };
 
   // The DMA takes descriptor reads under stop too. Its idle follows the bus alone under stop.
   assign fetch_ready = fetch_ready_rand;
@@ -811,6 +828,25 @@ module tb;
 
   flight_t flight[$];
   bit layer_run_m = 1'b0;
+
+  // Range error of a layer's last write, range_late_lag cycles after its done
+  int range_late_lag = 0;
+  bit range_late_armed = 1'b0;
+  int range_late_left = 0;
+
+  // Range checks still to report: writes of a layer up to three cycles after its done, reads
+  // while layers run, transfer accesses before their done, and a test's hold
+  int post_pending_left = 0;
+  bit hold_pending = 1'b0;
+
+  // The command processor ends a written layer END_DELAY cycles after its done, once the range
+  // check of the layer's last write has reported. written_m is high from the done to the end.
+  localparam int END_DELAY = SPAD_CHECK_LATENCY - 2;
+  logic [END_DELAY-1:0] done_line = '0;
+  logic layer_end_m;
+  logic written_m;
+  assign layer_end_m = done_line[END_DELAY-1];
+  assign written_m   = layer_done || (done_line != '0);
   int layer_left;
   int layer_tail = 0;
   int layer_idx_m;
@@ -849,6 +885,11 @@ module tb;
       flight.delete();
       layer_run_m = 1'b0;
       layer_tail = 0;
+      done_line = '0;
+      range_late_armed = 1'b0;
+      post_pending_left = 0;
+      pending_act = 1'b0;
+      pending_post_wr = 1'b0;
       layer_done = 1'b0;
       compute_poison = 1'b0;
       compute_poison_ctx = '0;
@@ -858,6 +899,7 @@ module tb;
       map_drop = 1'b0;
       map_drain_arm = 1'b0;
     end else begin
+      done_line = {done_line[END_DELAY-2:0], layer_done};
       layer_done = 1'b0;
       compute_poison = 1'b0;
       compute_poison_ctx = '0;
@@ -929,6 +971,11 @@ module tb;
         end else if (flight[0].left == 0) begin
           layer_done = 1'b1;
           layer_done_ctx = flight[0].ctx;
+          post_pending_left = $urandom_range(0, END_DELAY - 1);
+          if (cur.inject == INJ_RANGE_LATE && flight[0].idx == cur.inject_idx) begin
+            range_late_armed = 1'b1;
+            range_late_left  = range_late_lag;
+          end
           if (cur.inject == INJ_MAP_DRAIN && flight[0].idx == cur.inject_idx && flight.size() == 1)
           begin
             map_drain_arm = 1'b1;
@@ -943,12 +990,23 @@ module tb;
         layer_run_m = (flight.size() > 0);
       end
       issue_done = overlap_on && layer_run_m && (flight[$].issue_left == 0) && !take_back;
+      if (range_late_armed) begin
+        if (range_late_left == 0) begin
+          range_error = 1'b1;
+          range_late_armed = 1'b0;
+        end else begin
+          range_late_left--;
+        end
+      end
+      pending_post_wr = layer_done || (post_pending_left > 0) || (layer_run_m && $urandom_range(0, 1));
+      if (!layer_done && post_pending_left > 0) post_pending_left--;
+      pending_act = hold_pending || (layer_run_m && $urandom_range(0, 1));
       if (xfer_busy_m && cur.inject == INJ_RANGE_XFER && xfer_idx_m == cur.inject_idx && !layer_run_m
-          && layer_tail == 0 && xfer_left == 1) begin
+          && !written_m && layer_tail == 0 && xfer_left == 1) begin
         range_error = 1'b1;
       end
       if (xfer_busy_m && cur.inject == INJ_MAP_XFER && xfer_idx_m == cur.inject_idx && !layer_run_m
-          && layer_tail == 0 && xfer_left == 2) begin
+          && !written_m && layer_tail == 0 && xfer_left == 2) begin
         map_error = 1'b1;
       end
     end
@@ -1063,8 +1121,10 @@ module tb;
           check(layer_cfg == expect_layer(d), $sformatf("layer %0d configuration", next_start));
           check(layer_ctx == ((layers_in_job == 0) ? 1'b0 : !last_ctx_m), $sformatf(
                 "layer %0d in context %0d, contexts alternate from 0", next_start, layer_ctx));
-          if (layer_run_m) begin
-            check(flight.size() == 1, "at most two layers in flight");
+          // A layer written in this cycle, or not yet ended, is still in flight for the start,
+          // which was decided in the cycle before
+          if (layer_run_m || written_m) begin
+            check(flight.size() <= 1, "at most two layers in flight");
             check(overlap_on && issue_done_q, "a layer starts beside another only after its last issue");
             check(!d.wait_flag, "a WAIT layer starts with nothing in flight");
             check(tile_mode >= tile_mode_q, "no tile mode fall while a layer is in flight");
@@ -1083,7 +1143,7 @@ module tb;
           check(!stop_q, "no layer started while stopped");
           expected_mode = mode_max(mode_max(build_mode(floor_mode), alert_level_m),
                                    mode_max(build_mode(d.min_mode), build_mode(policy_mode)));
-          if (alert_steady && !layer_run_m)
+          if (alert_steady && !layer_run_m && !written_m)
             check(tile_mode == expected_mode, $sformatf(
                   "tile mode %0d expected %0d (replay %0d esc %0d rad %0d floor %0d min %0d)",
                   tile_mode,
@@ -1094,7 +1154,7 @@ module tb;
                   floor_mode,
                   d.min_mode
                   ));
-          if (alert_steady && layer_run_m)
+          if (alert_steady && (layer_run_m || written_m))
             check(tile_mode >= expected_mode, $sformatf(
                   "overlapped tile mode %0d at least %0d", tile_mode, expected_mode));
           flight_push(layer_ctx, next_start);
@@ -1105,7 +1165,7 @@ module tb;
         end
       end
       if (layer_abort) begin
-        check(layer_run_m || layer_done, "abort only for a running layer");
+        check(layer_run_m || written_m, "abort only for a running layer");
         check(cur.inject != INJ_NONE, "a layer of a clean job is never aborted");
         flight.delete();
         layer_run_m = 1'b0;
@@ -1195,9 +1255,9 @@ module tb;
               hold_ref || (escalate && active)));
         check(mode_flush == flush_ref, $sformatf(
               "flush %0b in state %0d, expected %0b", mode_flush, mode_state, flush_ref));
-        check(layer_restart == (flush_ref && replay_ref && !layer_done), $sformatf(
+        check(layer_restart == (flush_ref && replay_ref && !written_m), $sformatf(
               "restart %0b in state %0d, expected %0b", layer_restart, mode_state,
-              flush_ref && replay_ref && !layer_done));
+              flush_ref && replay_ref && !written_m));
         check(tile_mode == tile_mode_m, $sformatf(
               "tile mode %0d in state %0d, expected %0d", tile_mode, mode_state, tile_mode_m));
         if (layer_run_ref)
@@ -1232,7 +1292,7 @@ module tb;
         MST_RESUME: next = rise ? MST_QUIESCE : MST_RUN;
         default: next = MST_RUN;
       endcase
-      if (layer_run_ref && layer_done) begin
+      if (layer_run_ref && layer_end_m) begin
         next          = MST_RUN;
         flush_ref     = 1'b0;
         layer_run_ref = 1'b0;
@@ -1275,6 +1335,7 @@ module tb;
   end
 
   // Completions
+  spad_clients_t pending_q = '0;
   completion_t cpl_seen         [$];
   completion_t cpl_expected     [$];
   int          job_start_events;
@@ -1288,6 +1349,8 @@ module tb;
       if (job_block) check(!job_ready, "no job taken while blocked");
     end
     if (rst_n && job_start_evt) job_start_events++;
+    if (rst_n && cpl_valid) check(pending_q == '0, "no completion while a range check is pending");
+    pending_q = check_pending;
     if (rst_n && cpl_valid) begin
       completion_t expected;
       check(cur_valid, "completion only for a running job");
@@ -2075,7 +2138,7 @@ module tb;
         flushes = flush_count;
         floor_mode = MODE_DUAL;
         wait_state(MST_DRAIN, 10, at);
-        while (!layer_done) @(negedge clk);
+        while (!layer_end_m) @(negedge clk);
         @(negedge clk);
         check(mode_state == MST_RUN && !issue_hold, "layer end in DRAIN returns to RUN");
         check(flush_count == flushes, "no flush after the layer ended in DRAIN");
@@ -2083,7 +2146,8 @@ module tb;
     join
     end_case();
 
-    // Layer ends in QUIESCE and in REGROUP
+    // Layer ends in QUIESCE and in REGROUP. The done comes END_DELAY cycles ahead of the end,
+    // QUIESCE one cycle after the floor rise and REGROUP two cycles after the chains empty.
     for (int where = 0; where < 2; where++) begin
       fork
         long_layer();
@@ -2091,20 +2155,29 @@ module tb;
       join_any
       flushes = flush_count;
       drain_stall = (where == 1);
-      @(negedge clk);
-      floor_mode = MODE_DUAL;
       if (where == 1) begin
+        @(negedge clk);
+        floor_mode = MODE_DUAL;
         wait_state(MST_DRAIN, 10, at);
-        drain_stall = 1'b0;
-        drain_left = 0;
-        @(posedge clk);
       end
       @(posedge clk);
       flight[0].left = 0;
       @(negedge clk);
       #1;
-      check(layer_done && mode_state == ((where == 0) ? MST_QUIESCE : MST_REGROUP), $sformatf(
-            "layer ends in %s", (where == 0) ? "QUIESCE" : "REGROUP"));
+      check(layer_done, "layer written");
+      repeat (END_DELAY - 2) @(negedge clk);
+      if (where == 0) begin
+        @(negedge clk);
+        floor_mode = MODE_DUAL;
+      end else begin
+        drain_stall = 1'b0;
+        drain_left = 0;
+        @(negedge clk);
+      end
+      @(negedge clk);
+      #1;
+      check(layer_end_m && mode_state == ((where == 0) ? MST_QUIESCE : MST_REGROUP), $sformatf(
+            "layer ends in %s, state %0d", (where == 0) ? "QUIESCE" : "REGROUP", mode_state));
       @(negedge clk);
       check(mode_state == MST_RUN && !issue_hold, "RUN in the cycle after the layer ends");
       check(flush_count == flushes + where, "no flush after the layer ended");
@@ -2329,7 +2402,7 @@ module tb;
         repeat (3) @(negedge clk);
         check(eff_mode >= MODE_DUAL, "the older layer's fault level shows in the effective mode");
         while (flight.size() == 2) @(negedge clk);
-        repeat (3) @(negedge clk);
+        repeat (END_DELAY + 3) @(negedge clk);
         check(flight.size() >= 1 && flight[0].ctx != older_ctx, "the newer layer runs on");
         check(eff_mode == MODE_PERF, "the fault level ends with the older layer");
         check(tile_mode == MODE_DUAL, "the newer layer keeps its tile mode");
@@ -2357,7 +2430,7 @@ module tb;
         wait_state(MST_DRAIN, 400, at);
         check(flight.size() == 1 && issue_done, "the next layer waits in DRAIN for its mode");
         flight[0].left = 0;
-        while (layer_run_m) @(negedge clk);
+        while (!layer_end_m) @(negedge clk);
         @(negedge clk);
         check(mode_state == MST_RUN && !issue_hold, "RUN once the layer in flight has ended");
         drain_stall = 1'b0;
@@ -2743,6 +2816,59 @@ module tb;
     end
   endtask
 
+  // A range error can reach the command processor up to END_DELAY cycles after the done of the
+  // layer whose last write caused it. It must name that layer, and nothing after it may start.
+  task automatic test_range_late();
+    desc_t descs[$];
+    $display("test: range error after the done of the layer that caused it");
+    for (int lag = 0; lag <= END_DELAY; lag++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        int starts_before;
+        plain_layers(1, descs);
+        case (kind)
+          0: descs.push_back(rand_xfer(1'b1));
+          1: descs.push_back(rand_conv());
+          default: descs.push_back(rand_xfer(1'b0));
+        endcase
+        descs[1].wait_flag = 1'b1;
+        add_job(descs, INJ_RANGE_LATE, 0, 1'b0);
+        range_late_lag = lag;
+        run_jobs();
+        check(next_start == 1, $sformatf(
+              "nothing starts after the layer that made the range error, lag %0d, kind %0d", lag,
+              kind));
+      end
+    end
+    range_late_lag = 0;
+  endtask
+
+  // A job completes, whether or not it was aborted, only once no scratchpad access has a range
+  // check to report
+  task automatic test_pending_hold();
+    desc_t descs[$];
+    $display("test: completion waits for pending range checks");
+    for (int rep = 0; rep < 4; rep++) begin
+      int records;
+      plain_layers(2, descs);
+      descs[1].wait_flag = 1'b1;
+      add_job(descs, (rep % 2) ? INJ_COMPUTE_POISON : INJ_NONE, 1, 1'b0);
+      records = cpl_seen.size();
+      fork
+        run_jobs();
+        begin
+          while (!(layer_run_m && flight[0].idx == 1)) @(negedge clk);
+          hold_pending = 1'b1;
+          while (layer_run_m || layer_tail != 0 || written_m) @(negedge clk);
+          repeat ($urandom_range(10, 40)) begin
+            @(negedge clk);
+            check(cpl_seen.size() == records, "no completion while a range check is pending");
+          end
+          hold_pending = 1'b0;
+        end
+      join
+    end
+  endtask
+
   task automatic test_random_traffic();
     desc_t descs[$];
     $display("test: random jobs with random faults and latencies");
@@ -2786,6 +2912,8 @@ module tb;
     test_read_ahead_error();
     test_reset_mid_job();
     test_stop_taken_fetch();
+    test_range_late();
+    test_pending_hold();
     test_random_traffic();
     test_grant();
     test_map_error();
