@@ -998,7 +998,7 @@ A layer's outputs are complete when the completion record of its job is written.
 Stop and idle
 ~~~~~~~~~~~~~
 
-Clearing ``CTRL.ENABLE`` lets the running job finish and starts no further job. Setting ``CTRL.STOP`` quiesces the bus: the DMA issues no new burst, every burst already started completes and every outstanding response is collected. No new descriptor starts. A compute layer in progress runs to its end, since it does not use the bus. ``STATUS.IDLE`` is 1 when no AXI transaction is outstanding, no descriptor is being read and no layer is computing. Once ``IDLE`` reads 1 with ``STOP`` set, the block can be reset without leaving a partial transaction on the bus. Clearing ``STOP`` lets the interrupted work continue. ``STATUS.BUSY`` is 1 while a job is running.
+Clearing ``CTRL.ENABLE`` lets the running job finish and starts no further job. Setting ``CTRL.STOP`` quiesces the bus: the DMA issues no new burst, every burst already started completes and every outstanding response is collected. No new descriptor starts. A compute layer in progress runs to its end, since it does not use the bus. ``STATUS.IDLE`` is 1 when no AXI transaction is outstanding, no descriptor is being read and no layer is computing. With ``STOP`` set, a descriptor read or a burst that the block has not yet issued on the bus is not outstanding, so it does not hold ``IDLE`` at 0. It is issued once ``STOP`` is cleared. Once ``IDLE`` reads 1 with ``STOP`` set, the block can be reset without leaving a partial transaction on the bus. Clearing ``STOP`` lets the interrupted work continue. ``STATUS.BUSY`` is 1 while a job is running.
 
 Interrupts and error outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1250,7 +1250,7 @@ In a build without TRIPLE, a ``MIN_MODE`` of 2 is taken as DUAL. A build without
 Scratchpad
 ----------
 
-The scratchpad holds 786,432 bytes at byte addresses 0x00000 to 0xBFFFF. A compute layer or transfer that touches a byte address at or above 0xC0000 is aborted with ``RANGE_ERROR``. Reads are corrected for single-bit errors. A read that finds an uncorrectable word, by a compute layer or by a store, aborts the job with ``POISON``.
+The scratchpad holds 786,432 bytes at byte addresses 0x00000 to 0xBFFFF. A compute layer or transfer that touches a byte address at or above 0xC0000 is aborted with ``RANGE_ERROR``. A transfer or compute layer finishes only once the range checks of all its scratchpad accesses have reported, so the abort names the descriptor that made the access (the oldest layer in flight where a compute layer is in flight, as "Layer overlap" states), no later descriptor of the job starts, and the job's completion record follows every check. Reads are corrected for single-bit errors. A read that finds an uncorrectable word, by a compute layer or by a store, aborts the job with ``POISON``.
 
 A write that covers only some bytes of a 64-bit word reads the word, merges the written bytes and writes the word back with a fresh check code. Its read is reported like any client read (see "Scrub" for the counters, interrupts, error outputs and ``ECC_ADDR``). Where it finds an uncorrectable word, the written word keeps the poison encoding, so it still reads as uncorrectable, and the write aborts no job.
 

@@ -56,13 +56,13 @@ Every client reaches the scratchpad through lanes with a valid and ready handsha
 
 A read returns its ``spad_rsp_t`` on the lane at least ``SPAD_RD_LATENCY`` (7) cycles after the handshake cycle. The latency is exactly 7 when the request finds its lane buffer empty and its bank free, and grows by the cycles it waits for its bank. Requests of one lane are granted in order, so responses on one lane come back in request order. A client matches each response to the oldest read it has outstanding and must not count on a fixed latency. A write has no response.
 
-The word address ``addr`` is a 17-bit word index (byte address bits 19:3). Bank = addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12] and row = addr[16:4]. A row at or above 6,144 is out of range. Such a read returns ``poison`` set and data zero, such a write is dropped, and both raise ``range_error`` in ``o_ecc_event``.
+The word address ``addr`` is a 17-bit word index (byte address bits 19:3). Bank = addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12] and row = addr[16:4]. A row at or above 6,144 is out of range. Such a read returns ``poison`` set and data zero, such a write is dropped, and both raise ``range_error`` in ``o_ecc_event`` exactly ``SPAD_CHECK_LATENCY`` (6) cycles after the bank's grant.
 
 A write with ``mask`` = 0xFF stores the word. A write with another non-zero mask is a read-modify-write that holds its bank from the read to the write. Where that read finds an uncorrectable word, the merged word is stored with the check bits of the merged data XORed with a fixed double-error syndrome, so that it keeps reading as uncorrectable. A read returns corrected data, ``parity`` (bit i is the even parity of byte i of the returned data) and ``poison`` for an uncorrectable word.
 
 Each bank serves one access per cycle, granted round robin among the lanes whose oldest buffered request targets it. The oldest buffered request of a lane waits at most until every other lane has been granted once by its bank, and a partial write ahead of it takes four cycles of the bank, its grant and three cycles of hold. A scrub access is granted only in a cycle in which no lane requests the bank, unless the scrub has waited past its bound (see "Scrub engine"), in which case the bank takes no lane request until the scrub is granted. No lane accepts a request before the init sweep has ended.
 
-A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_dma_lanes_empty`` and ``o_pwr_lanes_empty`` are high when no request of the DMA lanes or of the post-processing write lanes waits in its lane buffers. The DMA finishes a transfer, and post-processing a layer, only once its own lanes are empty, so that every later request sees their writes. ``o_pwr_grant`` has one bit per post-processing write lane, high in the cycle in which the bank grants the lane's oldest buffered write. Post-processing counts these grants to find when every write of a tile has taken effect.
+A request that has been accepted but not yet granted is invisible to requests of other lanes. Two accesses to one word take effect in the order of their grants, which need not be the order of their handshakes. ``o_pwr_lanes_empty`` is high when no request of the post-processing write lanes waits in its lane buffers. ``o_check_pending`` is a ``spad_clients_t`` with one flag per client group, high while an access of the group waits in its lane buffers or was granted in the last ``SPAD_CHECK_LATENCY`` - 1 cycles. An access's ``range_error`` is therefore in ``o_ecc_event`` by the first cycle in which its group's flag is low. The DMA finishes a transfer only once its ``dma`` flag is low, and post-processing a layer only once its own lanes are empty, so that every later request sees their writes. ``o_pwr_grant`` has one bit per post-processing write lane, high in the cycle in which the bank grants the lane's oldest buffered write. Post-processing counts these grants to find when every write of a tile has taken effect.
 
 ``o_ecc_event`` carries one-cycle flags for a corrected read, an uncorrectable read and an out-of-range access in any bank, with one word address: the lowest bank's uncorrectable lane read, else the lowest bank's uncorrectable scrub read, else the lowest out-of-range access, else the lowest corrected word. ``lane_uncorrectable`` is set where a lane read (not the scrub) found the uncorrectable word, and the command processor takes the abort address of a poison read only from such an event, so a scrub that finds another poisoned word in the same window cannot replace it. ``o_ecc_count`` carries, in the same cycle, the number of banks that found a corrected and an uncorrectable word, which the control interface adds to its counters.
 
@@ -134,12 +134,12 @@ The command processor reads descriptors through the DMA's read engine with a ``f
 
 While a self-test pass holds ``i_job_block`` high and a job waits in the queue, the command processor reads the first descriptors of that job (up to its four descriptor slots) without taking it. The job is taken as usual once ``i_job_block`` falls, and it starts from the slots already filled, so the first layer starts without a descriptor read over the bus. Where the job at the head of the queue changes before the take (a queue flush and a new push), the descriptors read ahead are dropped once their beats have returned, and the new job is read. A read error while reading ahead also drops them, and the job then reads its descriptors again after the take, where the error aborts it in the usual way. ``PERF_JOB_CYCLES`` of a job read ahead counts from its take.
 
-A transfer is an ``xfer_t`` handed over with valid and ready. The DMA runs one transfer at a time and pulses ``o_xfer_done`` once per transfer with an ``xfer_result_t``. ``error`` reports a bus error with the address and response of the first failing burst. ``poison`` reports an uncorrectable scratchpad word read by a store, with the scratchpad byte address in ``addr``. While ``i_stop`` is high the DMA issues no new burst. ``o_idle`` is registered. It is high when no burst is outstanding on the bus and either ``i_stop`` is high or no transfer or descriptor fetch is in progress. A transfer paused by ``i_stop`` therefore reads as idle once its bursts have completed, so that the block can be reset after a stop. A fetch whose request was accepted still returns all its beats.
+A transfer is an ``xfer_t`` handed over with valid and ready. The DMA runs one transfer at a time and pulses ``o_xfer_done`` once per transfer with an ``xfer_result_t``. ``error`` reports a bus error with the address and response of the first failing burst. ``poison`` reports an uncorrectable scratchpad word read by a store, with the scratchpad byte address in ``addr``. ``o_xfer_done`` comes only once ``i_spad_pending`` (the scratchpad's ``dma`` flag of ``o_check_pending``) is low, so the range errors of the transfer's accesses have reached the command processor by then. While ``i_stop`` is high the DMA issues no new burst. ``o_idle`` is registered. It is high when no burst is outstanding on the bus and either ``i_stop`` is high or no transfer or descriptor fetch is in progress. A transfer paused by ``i_stop`` therefore reads as idle once its bursts have completed, so that the block can be reset after a stop. A fetch whose request was accepted still returns all its beats.
 
 Compute layers
 --------------
 
-Compute layers of a job take the layer contexts 0 and 1 in turn. The command processor pulses ``o_layer_start`` with ``o_layer_ctx`` and the decoded ``layer_cfg_t`` on ``o_layer_cfg``, which every unit copies into that context on the pulse. ``o_layer_cfg`` holds the newest layer's settings until the next start. Post-processing pulses ``i_layer_done`` with ``i_layer_done_ctx`` when the last write of the layer's last tile has been granted by its scratchpad bank. Layers are written in start order.
+Compute layers of a job take the layer contexts 0 and 1 in turn. The command processor pulses ``o_layer_start`` with ``o_layer_ctx`` and the decoded ``layer_cfg_t`` on ``o_layer_cfg``, which every unit copies into that context on the pulse. ``o_layer_cfg`` holds the newest layer's settings until the next start. Post-processing pulses ``i_layer_done`` with ``i_layer_done_ctx`` when the last write of the layer's last tile has been granted by its scratchpad bank, two cycles after that grant at the earliest. Layers are written in start order. The command processor ends the layer ``LAYER_END_DELAY`` (4) cycles after ``i_layer_done``, which is ``SPAD_CHECK_LATENCY`` less those two cycles, so the range check of the last write has reported by then. Until its end the written layer is in flight: it keeps its context, a range error names it, and no descriptor that waits for it starts. A restart of the newest layer is dropped once that layer has been written. ``o_layer_end_evt`` pulses with ``i_layer_done``, because ``PERF_LAYER_CYCLES`` ends at the last write. A job completes, normally or after an abort, only while every flag of ``i_check_pending`` is low.
 
 At most two compute layers are in flight: the retiring (older) one and the issuing (newest) one. A layer starts under the following rules, in descriptor order with the transfers.
 
@@ -159,7 +159,7 @@ At most two compute layers are in flight: the retiring (older) one and the issui
      - waits
      - waits
 
-``i_issue_done`` is the issue-done level of the newest layer's engine. It is read from the second cycle after ``o_layer_start`` or ``o_layer_restart``, because before that it can still belong to the layer before. A layer start does not wait for ``i_compute_idle``, which is used only for the end of a job, after an abort and for ``STATUS.IDLE``. A transfer with WAIT starts once no transfer runs and no layer is in flight.
+``i_issue_done`` is the issue-done level of the newest layer's engine. It is read from the second cycle after ``o_layer_start`` or ``o_layer_restart``, because before that it can still belong to the layer before. A layer start does not wait for ``i_compute_idle``, which is used only for the end of a job, after an abort and for ``STATUS.IDLE``. While ``i_stop`` is high, ``STATUS.IDLE`` does not wait for the beats of a descriptor read, because the DMA's ``o_idle`` then follows the bus alone and a read that the DMA has taken but not issued owes nothing on the bus. A transfer with WAIT starts once no transfer runs and no layer is in flight.
 
 A layer that starts while another one is in flight takes at least the tile mode in use, so a rewind into the older layer never regenerates a tile in a lower mode. Where its own levels ask for a higher mode, the start waits for the mode state machine: QUIESCE, DRAIN until the feeders are empty, and the start with the new tile mode in the cycle in which DRAIN ends, so that ``o_layer_start``, the new ``o_tile_mode`` and ``o_flush`` come together in the first cycle of REGROUP. No chain lane then changes its routing while it holds operands of the older layer. A tile mode fall is taken only by a layer that starts with nothing in flight.
 
