@@ -165,7 +165,7 @@ A layer that starts while another one is in flight takes at least the tile mode 
 
 ``o_layer_abort`` cancels both layers on a job abort. It stops tile issue, and tiles already issued run through the array and the drain checker. The command processor frees both contexts and waits until ``i_compute_idle`` is high before it completes the aborted job. The completion record of an uncorrectable tile names the layer of that tile, whose context comes on ``i_escalate_ctx`` with ``i_uncorrectable``.
 
-A poison abort names the layer whose read found the word. Each compute unit raises ``o_poison_ctx``, one bit per context, with ``o_poison`` and holds both until the abort. The feeder carries the context of every read from its fetch lane through the read lane's request queue and response tracking, post-processing takes the context that was active in the cycle the response arrived (it switches context only with no read outstanding, so this is the reading layer), and the depthwise fetch keeps the context in the beat record of each read. ``chw_top`` ORs the three into ``i_poison_ctx``, and the command processor names the older busy context among those flagged. An out-of-range access names the oldest layer in flight, because the scratchpad's ``range_error`` carries no context and reaches the command processor before the poisoned response of the read reaches any compute unit's report.
+A poison abort names the layer whose read found the word. Each compute unit raises ``o_poison_ctx``, one bit per context, with ``o_poison`` and holds both until the abort. Every unit drops the responses of the reads that it has in flight at an abort, including one that arrives in the abort cycle, and reports idle only once they have all returned, so neither their poison nor their data reaches the next layer or job. The feeder carries the context of every read from its fetch lane through the read lane's request queue and response tracking, post-processing takes the context that was active in the cycle the response arrived (it switches context only with no read outstanding, so this is the reading layer), and the depthwise fetch keeps the context in the beat record of each read. ``chw_top`` ORs the three into ``i_poison_ctx``, and the command processor names the older busy context among those flagged. An out-of-range access names the oldest layer in flight, because the scratchpad's ``range_error`` carries no context and reaches the command processor before the poisoned response of the read reaches any compute unit's report.
 
 Tiles
 -----
@@ -411,7 +411,7 @@ The pipeline holds the pixels of one context at a time, and every stage reads th
 
 Pooling needs no clearing at a layer start. A window is computed only where the output position is at least the window size minus one in both directions, and all its rows and columns come from pixels of the same execution of the layer, which arrive before it in raster order. A layer that starts behind another therefore leaves the other's open rows alone, and a restarted layer reads only what it has written again. Lanes outside a tile's band are never written, so a split band keeps the other lanes' rows.
 
-``o_poison`` is held until the next switch of the pipeline or an abort. ``o_poison_ctx`` is held with it and marks the context that was active when the poisoned residual or parameter word arrived.
+``o_poison`` is held until the next switch of the pipeline or an abort. ``o_poison_ctx`` is held with it and marks the context that was active when the poisoned residual or parameter word arrived. The reader tags each read with a two-bit generation that an abort advances, and drops every response of an older generation and every response that arrives in the abort cycle itself. Such a response sets no poison and loads no header, parameter or residual word. ``o_idle`` stays low while a read request waits on a lane or a response is due.
 
 Written tiles
 ~~~~~~~~~~~~~

@@ -815,6 +815,8 @@ module chw_post
     accept && pool_en |-> 32'(cfg.out_w) <= MAX_COLS);
   a_residual_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_addr_s0[2:0] == 3'd0);
+  a_abort_drops_poison :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_poison [* 2]);
   a_hold_registers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r == (stall_entry || stall_res));
   a_format_still :

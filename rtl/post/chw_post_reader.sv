@@ -399,9 +399,11 @@ module chw_post_reader
   end
 
   // Classify responses, dropping those of an aborted layer
+  // A response in the abort cycle still carries the current generation, so the abort itself drops
+  // it too. Its poison would otherwise be flagged after the abort and outlive the job.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      rsp_live[l]   = i_rd_rsp_valid[l] && (pend_tag[l].gen == gen_r);
+      rsp_live[l]   = i_rd_rsp_valid[l] && (pend_tag[l].gen == gen_r) && !i_abort;
       rsp_header[l] = rsp_live[l] && (pend_tag[l].kind == KIND_HEADER);
       rsp_param[l]  = rsp_live[l] && (pend_tag[l].kind == KIND_PARAM);
       rsp_res[l]    = rsp_live[l] && (pend_tag[l].kind == KIND_RES);

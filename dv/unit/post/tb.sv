@@ -309,6 +309,21 @@ module tb;
     end
   end
 
+  // Check that idle is never reported with a read outstanding
+  always @(negedge clk) begin
+    if (rst_n && idle) begin
+      int due;
+      due = 0;
+      for (int l = 0; l < RD_LANES; l++) begin
+        due += rsp_due[l].size();
+      end
+      if (rd_valid != '0 || rsp_valid != '0 || due != 0) begin
+        check(1'b0, $sformatf("idle with reads outstanding: request %b, response %b, %0d due",
+                              rd_valid, rsp_valid, due));
+      end
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > longint'(TOTAL_WATCHDOG)) begin
@@ -832,7 +847,68 @@ module tb;
     check(expect_byte.size() > 0, $sformatf("%s: layer has outputs", l.name));
   endtask
 
-  // Run a layer: 0 full, 1 abort after some pixels, 2 reset after some pixels, 3 full with a poisoned read
+  // Aborts that met a poisoned response in their own cycle
+  int abort_met;
+
+  // Send the layer and abort it in the cycle in which one of its poisoned responses arrives
+  task automatic abort_poisoned(input layer_t l);
+    int n;
+    int seen;
+    int skip;
+    int late;
+    bit met;
+    bit stopped;
+
+    fork
+      begin
+        for (int i = 0; i < tiles.size(); i++) begin
+          send_tile(l, tiles[i], i == tiles.size() - 1, -1, stopped);
+        end
+        pix_valid <= 1'b0;
+      end
+    join_none
+
+    // Wait for a random one of the first poisoned responses
+    skip = $urandom_range(4);
+    seen = 0;
+    met  = 1'b0;
+    n    = 0;
+    @(negedge clk);
+    while (n < 5000) begin
+      for (int k = 0; k < RD_LANES; k++) begin
+        met |= rsp_valid[k] && rsp[k].poison;
+      end
+      if (met && seen == skip) break;
+      seen += int'(met);
+      met = 1'b0;
+      @(negedge clk);
+      n++;
+    end
+    disable fork;
+    abort_met += int'(met);
+    abort     = 1'b1;
+    pix_valid = 1'b0;
+    @(negedge clk);
+    abort = 1'b0;
+
+    // Expect no poison from the cycle after the abort until well after idle
+    late = 0;
+    n    = 0;
+    for (int t = 0; t < 3000 && (!idle || n < 30); t++) begin
+      late += int'(poison);
+      n = idle ? n + 1 : 0;
+      @(negedge clk);
+    end
+    check(idle, $sformatf("%s: idle after abort", l.name));
+    check(late == 0, $sformatf("%s: poison seen in %0d cycles after the abort", l.name, late));
+    poisoned.delete();
+    @(posedge clk);
+    $display("layer %s: aborted %s a poisoned response, %0d passed, %0d failed", l.name,
+             met ? "with" : "without", passed, failed);
+  endtask
+
+  // Run a layer: 0 full, 1 abort after some pixels, 2 reset after some pixels, 3 full with a
+  // poisoned read, 4 abort at a poisoned response with every residual or parameter word poisoned
   task automatic run_layer(input layer_t l, input int kind, input int cut);
     bit stopped;
     int stop_after;
@@ -859,6 +935,20 @@ module tb;
         poisoned[(l.param_base+PARAM_HEADER_BYTES+PARAM_ENTRY_BYTES*c)/8+$urandom_range(1)] = 1'b1;
       end
     end
+    if (cut == 4) begin
+      bit residual;
+      residual = l.res_en && ($urandom_range(3) != 0);
+      for (int c = 0; c < l.c_out; c++) begin
+        if (residual) begin
+          for (int p = 0; p < l.oh * l.ow; p++) begin
+            poisoned[(l.res_base+(p/l.ow)*l.res_row_pitch+(p%l.ow)*l.res_pitch+c)/8] = 1'b1;
+          end
+        end else begin
+          poisoned[(l.param_base+PARAM_HEADER_BYTES+PARAM_ENTRY_BYTES*c)/8]   = 1'b1;
+          poisoned[(l.param_base+PARAM_HEADER_BYTES+PARAM_ENTRY_BYTES*c)/8+1] = 1'b1;
+        end
+      end
+    end
     cfg <= to_cfg(l);
     @(posedge clk);
     check(idle, $sformatf("%s: idle before start", l.name));
@@ -872,6 +962,10 @@ module tb;
     stop_after = (cut == 0 || cut == 3) ? -1 :
         1 + $urandom_range(l.oh * l.ow * ((l.c_out + 31) / 32) - 1);
     done_pulses = 0;
+    if (cut == 4) begin
+      abort_poisoned(l);
+      return;
+    end
     fork
       begin
         for (int i = 0; i < tiles.size(); i++) begin
@@ -1210,6 +1304,8 @@ module tb;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
+    abort_met = 0;
+
     // Directed layers
     l = base_layer("int8 full band");
     l.oh = 8;
@@ -1406,6 +1502,21 @@ module tb;
       l = random_layer($sformatf("after reset %0d", i));
       run_layer(l, 0, 0);
     end
+
+    // Aborts that meet poisoned residual or parameter responses, each followed by a full layer
+    for (int i = 0; i < 12; i++) begin
+      rd_ready_pct  = (i < 4) ? 100 : 30 + $urandom_range(70);
+      wr_ready_pct  = 50 + $urandom_range(50);
+      pix_valid_pct = 60 + $urandom_range(40);
+      l = random_layer($sformatf("poison abort %0d", i));
+      l.fmt = (i % 3 == 2) ? FMT_INT4 : FMT_INT8;
+      l.res_en = (i % 4 != 3);
+      run_layer(finish_layer(l), 0, 4);
+      l = random_layer($sformatf("after poison abort %0d", i));
+      run_layer(l, 0, 0);
+    end
+    $display("coverage: %0d of 12 aborts met a poisoned response", abort_met);
+    check(abort_met >= 10, "aborts met poisoned responses");
 
     // Frequent block changes under heavy write backpressure
     for (int i = 0; i < 8; i++) begin
