@@ -407,7 +407,7 @@ The writer takes a group when no lane of the group has a full queue and the hold
 Contexts
 ~~~~~~~~
 
-The pipeline holds the pixels of one context at a time, and every stage reads the settings of that active context. A head pixel whose ``tag.ctx`` differs from the active context, or whose context was started since the pipeline last switched to it, waits until the pipeline, the row-step multiplier and the parameter loader are empty. The pipeline then switches: it forgets its parameter slots, computes the output row step and, for a residual layer, reads the residual header and computes the residual row step, and then takes the pixel. A switch therefore costs the pipeline depth plus the setup steps once per layer. The first tile of a restarted layer, which arrives behind other pixels of the same context, takes a switch too, because its first pixel could otherwise read the line buffer column that the pixel ahead of it writes in the same cycle.
+The pipeline holds the pixels of one context at a time, and every stage reads the settings of that active context. A head pixel whose ``tag.ctx`` differs from the active context, or whose context was started since the pipeline last switched to it, waits until the pipeline, the row-step multiplier and the parameter loader are empty. The pipeline then switches: it forgets its parameter slots, computes the output row step and, for a residual layer, reads the residual header and computes the residual row step, and then takes the pixel. A switch therefore costs the pipeline depth plus the setup steps once per layer. The first tile of a restarted layer, which arrives behind other pixels of the same context, takes a switch too, because its first pixel could otherwise read the line buffer column that the pixel ahead of it writes in the same cycle. The reader stores ``RES_BASE``, ``RES_PITCH`` and ``RES_ROW_PITCH`` with bits 2:0 cleared, so every residual pixel starts on a word and the low bits of these fields have no effect.
 
 Pooling needs no clearing at a layer start. A window is computed only where the output position is at least the window size minus one in both directions, and all its rows and columns come from pixels of the same execution of the layer, which arrive before it in raster order. A layer that starts behind another therefore leaves the other's open rows alone, and a restarted layer reads only what it has written again. Lanes outside a tile's band are never written, so a split band keeps the other lanes' rows.
 

@@ -428,7 +428,7 @@ module chw_post_reader
     end
   end
 
-  // Store header and parameter words
+  // Store header and parameter words, with the residual base and pitches cleared to whole words
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       if (rsp_header[l]) begin
@@ -439,11 +439,11 @@ module chw_post_reader
             res_zp_r    <= i_rd_rsp[l].rdata[47:40];
           end
           1: begin
-            res_base_r  <= i_rd_rsp[l].rdata[SPAD_BYTE_ADDR_W-1:0];
-            res_pitch_r <= i_rd_rsp[l].rdata[47:32];
+            res_base_r  <= {i_rd_rsp[l].rdata[SPAD_BYTE_ADDR_W-1:3], 3'b000};
+            res_pitch_r <= {i_rd_rsp[l].rdata[47:35], 3'b000};
           end
           default: begin
-            res_row_pitch_r <= i_rd_rsp[l].rdata[SPAD_BYTE_ADDR_W-1:0];
+            res_row_pitch_r <= {i_rd_rsp[l].rdata[SPAD_BYTE_ADDR_W-1:3], 3'b000};
           end
         endcase
       end

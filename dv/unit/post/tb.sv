@@ -360,6 +360,7 @@ module tb;
     int split_tile;
     string name;
     int min_rate;
+    bit res_dirty;
   } layer_t;
 
   typedef struct {
@@ -649,6 +650,13 @@ module tb;
     mem[l.param_base+13] = byte'(l.res_pitch >> 8);
     mem[l.param_base+18] = {4'($urandom()), mem[l.param_base+18][3:0]};
     mem[l.param_base+19] = byte'($urandom());
+
+    // Set the low bits of the residual base and pitches, which the unit ignores
+    if (l.res_dirty) begin
+      mem[l.param_base+8][2:0]  = 3'($urandom());
+      mem[l.param_base+12][2:0] = 3'($urandom_range(1, 7));
+      mem[l.param_base+16][2:0] = 3'($urandom_range(1, 7));
+    end
     if (l.res_en) begin
       for (int p = 0; p < l.oh * l.ow; p++) begin
         for (int c = 0; c < l.c_out; c++) begin
@@ -1217,6 +1225,7 @@ module tb;
     l.split_tile  = 0;
     l.out_base    = 32'h40000 + 8 * $urandom_range(64);
     l.min_rate    = 0;
+    l.res_dirty   = 1'b0;
     return l;
   endfunction
 
@@ -1274,6 +1283,7 @@ module tb;
     if ($urandom_range(2) == 0 && l.first_width == 32) begin
       l.split_tile = 1 + $urandom_range(2);
     end
+    l.res_dirty = ($urandom_range(3) == 0);
     return finish_layer(l);
   endfunction
 
@@ -1332,6 +1342,16 @@ module tb;
     l.c_out = 45;
     l.oh = 3;
     l.ow = 11;
+    run_layer(finish_layer(l), 0, 0);
+
+    l = base_layer("residual pitch low bits");
+    l.res_en = 1'b1;
+    l.res_dirty = 1'b1;
+    l.oh = 7;
+    l.ow = 9;
+    l.c_out = 20;
+    l.res_mult = 32'h40000000;
+    l.res_shift = 30;
     run_layer(finish_layer(l), 0, 0);
 
     l = base_layer("relu6 residual");
