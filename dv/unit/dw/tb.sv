@@ -111,6 +111,7 @@ module tb;
   // Scratchpad image, words by word address
   logic [63:0] mem       [int];
   int          poison_word;
+  bit          poison_every;
   int          ready_pct;
   longint      cycle;
 
@@ -211,7 +212,7 @@ module tb;
         word = int'(req[l].addr);
         if (first_req < 0) first_req = cycle;
         word_rsp.rdata  = mem.exists(word) ? mem[word] : 64'd0;
-        word_rsp.poison = (word == poison_word);
+        word_rsp.poison = (word == poison_word) || poison_every;
       end
       rsp_live[l][0] <= taken;
       rsp_pipe[l][0] <= word_rsp;
@@ -743,6 +744,102 @@ module tb;
     else failed++;
   endtask
 
+  // Poison every read and abort in the cycle of a poisoned response. Expect no poison after the
+  // abort cycle, and no idle while a read is outstanding.
+  task automatic run_poison_flood();
+    int errors_before = errors;
+    int met_count = 0;
+    for (int round = 0; round < 6; round++) begin
+      longint t0;
+      int skip;
+      int seen;
+      int late;
+      int n;
+      bit met;
+      setup_layer(make(6 + round, 20 + 7 * round, 16 + 8 * round, 1 + round % 2, 1, 1, 1, 1,
+                       mode_e'(round % 3)));
+      ready_pct = 50 + $urandom_range(50);
+      rewind_pct = 0;
+      mode = mode_e'(round % 3);
+      poison_every = 1'b1;
+      @(posedge clk);
+      start <= 1'b1;
+      start_ctx <= ctx_next;
+      out_base_ctx[ctx_next] = out_base;
+      t0 = cycle;
+      @(posedge clk);
+      start <= 1'b0;
+      ctx_next = !ctx_next;
+
+      // Wait for a random one of the first poisoned responses
+      skip = $urandom_range(60);
+      seen = 0;
+      met  = 1'b0;
+      @(negedge clk);
+      while (cycle - t0 < 20000) begin
+        met = 1'b0;
+        for (int l = 0; l < LANES; l++) begin
+          met |= rsp_valid[l] && rsp[l].poison;
+        end
+        if (met && seen == skip) break;
+        seen += int'(met);
+        @(negedge clk);
+      end
+      met_count += int'(met);
+      abort = 1'b1;
+      aborting = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+
+      // Poison stays low from the cycle after the abort until well after idle
+      epoch_floor = -1;
+      late = 0;
+      n = 0;
+      while ((!idle || n < N + N / 2 + 2) && cycle - t0 < 40000) begin
+        late += int'(poison);
+        n = idle ? n + 1 : 0;
+        @(negedge clk);
+      end
+      if (!idle || late != 0) begin
+        $error("poison_flood: idle %0d, poison in %0d cycles after the abort", idle, late);
+        errors++;
+      end
+      aborting = 1'b0;
+      poison_every = 1'b0;
+      epoch_floor = int'(epoch);
+      pending_credit = 0;
+      refill = 1'b1;
+      @(posedge clk);
+      run_layer($sformatf("after_poison_flood_%0d", round), make(5, 20, 24, 1, 1, 1, 1, 1, MODE_DUAL),
+                0, 0, 0, 90);
+    end
+    $display("poison_flood: %0d of 6 aborts met a poisoned response, %0d errors", met_count,
+             errors - errors_before);
+    if (met_count != 6) begin
+      $error("poison_flood: only %0d aborts met a poisoned response", met_count);
+      errors++;
+    end
+    if (errors == errors_before) passed++;
+    else failed++;
+  endtask
+
+  // Check that idle is never reported with a read outstanding
+  always @(negedge clk) begin
+    if (rst_n && idle) begin
+      int flight;
+      flight = 0;
+      for (int l = 0; l < LANES; l++) begin
+        for (int k = 0; k < LATENCY; k++) begin
+          flight += int'(rsp_live[l][k]);
+        end
+      end
+      if (flight != 0 || req_valid != '0) begin
+        $error("cycle %0d: idle with %0d reads in flight and requests %b", cycle, flight, req_valid);
+        errors++;
+      end
+    end
+  end
+
   // Flip one mode bit of the first pair of pixels in lane 0's delay line, then expect the tile found
   // by the other two start lanes and exactly one result missing, on lane (j, p)
   task automatic run_vote_upset(string name, int flip_bit, int j, int p);
@@ -811,6 +908,7 @@ module tb;
     pending_retire = 0;
     pending_rewind = 0;
     poison_word = -1;
+    poison_every = 1'b0;
     upset_j = -1;
     upset_p = -1;
     upset_misses = 0;
@@ -861,6 +959,7 @@ module tb;
     // Poisoned word, then an abort in mid-layer, then a clean layer
     run_poison_abort();
     run_layer("after_abort", make(5, 20, 24, 1, 1, 1, 1, 1, MODE_DUAL), 0, 0, 0, 90);
+    run_poison_flood();
 
     // Random layers
     for (int i = 0; i < random_layers; i++) begin

@@ -623,6 +623,80 @@ module tb;
     wait_drained(50000);
   endtask
 
+  // Abort in the cycle of a poisoned response, with every read poisoned, and expect no poison
+  // after the abort cycle and no idle while reads are outstanding
+  task automatic poison_flood_test();
+    int met_count;
+    met_count = 0;
+    $display("poison flood: abort in the cycle of a poisoned response");
+    for (int round = 0; round < 8; round++) begin
+      int  skip;
+      int  seen;
+      int  late;
+      int  n;
+      bit  met;
+      set_layer(1 + 2 * (round % 3), 16 + 8 * round, round[0], round[1], 7, 7, N);
+      u_spad.ready_mode    = round % 3;
+      u_spad.ready_percent = 40 + $urandom_range(60);
+      u_spad.busy_percent  = $urandom_range(30);
+      u_spad.extra_max     = round[2] ? 3 : 0;
+      u_spad.poison_all    = 1'b1;
+      gap_max              = 0;
+      fork
+        run_layer(0, 4);
+      join_none
+
+      // Wait for a random one of the first poisoned responses
+      skip = $urandom_range(6);
+      seen = 0;
+      met  = 1'b0;
+      @(negedge clk);
+      for (int t = 0; t < 20000; t++) begin
+        met = 1'b0;
+        for (int l = 0; l < 2 * SPAD_ACT_LANES; l++) begin
+          met |= rsp_valid[l] && rsp[l].poison;
+        end
+        if (met && seen == skip) break;
+        seen += int'(met);
+        @(negedge clk);
+      end
+      disable fork;
+      met_count += int'(met);
+      abort      = 1'b1;
+      tile_valid = 1'b0;
+      @(negedge clk);
+      abort = 1'b0;
+
+      // Poison stays low from the cycle after the abort until well after idle
+      late = 0;
+      n    = 0;
+      for (int t = 0; t < 3000 && (!idle || n < 30); t++) begin
+        late += int'(poison);
+        n = idle ? n + 1 : 0;
+        @(negedge clk);
+      end
+      check(idle, "idle after a poisoned abort");
+      check(late == 0, $sformatf("poison seen in %0d cycles after the abort", late));
+      repeat (SKEW + 8) @(posedge clk);
+      resync();
+      u_spad.poison_all = 1'b0;
+      u_spad.extra_max  = 0;
+      set_layer(3, 12, 1'b0, 1'b0, 6, 6, N);
+      run_layer(round % 3, 2);
+      wait_drained(50000);
+      check(!poison, "no poison after a clean layer");
+    end
+    $display("poison flood: %0d of 8 aborts met a poisoned response", met_count);
+    check(met_count == 8, "every abort met a poisoned response");
+  endtask
+
+  // Check that idle is never reported with a read outstanding
+  always @(negedge clk) begin
+    if (rst_n && idle && u_spad.outstanding() != 0) begin
+      check(1'b0, $sformatf("idle with %0d reads outstanding", u_spad.outstanding()));
+    end
+  end
+
   // Abort in mid-tile and offer the next tile at once, while dropped reads are still returning
   task automatic abort_restart_test();
     tile_c t;
@@ -972,6 +1046,7 @@ module tb;
       release_test();
       parity_test();
       poison_abort_test();
+      poison_flood_test();
       abort_restart_test();
       flush_test();
       regroup_test();

@@ -38,6 +38,7 @@ module tb_feed_spad
   int unsigned                       responses = 0;
   int                                flip_at = -1;
   int                                poison_at = -1;
+  bit                                poison_all = 1'b0;
   logic            [            7:0] flip_mask = 8'h01;
   int unsigned                       handshakes = 0;
   longint unsigned                   stalls = 0;
@@ -66,6 +67,16 @@ module tb_feed_spad
       mem[w] = {$urandom(), $urandom()};
     end
   endtask
+
+  // Count the reads accepted and not yet answered
+  function automatic int outstanding();
+    int count;
+    count = 0;
+    for (int l = 0; l < 2 * LANES; l++) begin
+      count += pending[l].size() + int'(last[l].valid);
+    end
+    return count;
+  endfunction
 
   // Decide ready in the middle of each cycle from the requests of that cycle
   always @(negedge i_clk) begin
@@ -124,7 +135,7 @@ module tb_feed_spad
           entry.valid  = 1'b1;
           entry.addr   = i_req[l].addr;
           entry.flip   = (int'(handshakes) == flip_at) ? flip_mask : 8'h00;
-          entry.poison = (int'(handshakes) == poison_at);
+          entry.poison = (int'(handshakes) == poison_at) || poison_all;
           handshakes++;
           due = cycle + SPAD_RD_LATENCY + longint'($urandom_range(extra_max));
           if (due <= last_due[l]) due = last_due[l] + 1;
