@@ -399,9 +399,11 @@ module chw_post_reader
   end
 
   // Classify responses, dropping those of an aborted layer
+  // A response in the abort cycle still carries the current generation, so the abort itself drops
+  // it too. Its poison would otherwise be flagged after the abort and outlive the job.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      rsp_live[l]   = i_rd_rsp_valid[l] && (pend_tag[l].gen == gen_r);
+      rsp_live[l]   = i_rd_rsp_valid[l] && (pend_tag[l].gen == gen_r) && !i_abort;
       rsp_header[l] = rsp_live[l] && (pend_tag[l].kind == KIND_HEADER);
       rsp_param[l]  = rsp_live[l] && (pend_tag[l].kind == KIND_PARAM);
       rsp_res[l]    = rsp_live[l] && (pend_tag[l].kind == KIND_RES);
@@ -426,7 +428,7 @@ module chw_post_reader
     end
   end
 
-  // Store header and parameter words
+  // Store header and parameter words, with the residual base and pitches cleared to whole words
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       if (rsp_header[l]) begin
@@ -437,11 +439,11 @@ module chw_post_reader
             res_zp_r    <= i_rd_rsp[l].rdata[47:40];
           end
           1: begin
-            res_base_r  <= i_rd_rsp[l].rdata[SPAD_BYTE_ADDR_W-1:0];
-            res_pitch_r <= i_rd_rsp[l].rdata[47:32];
+            res_base_r  <= {i_rd_rsp[l].rdata[SPAD_BYTE_ADDR_W-1:3], 3'b000};
+            res_pitch_r <= {i_rd_rsp[l].rdata[47:35], 3'b000};
           end
           default: begin
-            res_row_pitch_r <= i_rd_rsp[l].rdata[SPAD_BYTE_ADDR_W-1:0];
+            res_row_pitch_r <= {i_rd_rsp[l].rdata[SPAD_BYTE_ADDR_W-1:3], 3'b000};
           end
         endcase
       end
