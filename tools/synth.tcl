@@ -17,10 +17,12 @@ set_threads 8
 synthesize -effort medium -goal speed
 
 write_verilog $outdir/$top.v
-report_checks -path_count 20 -group_path_count 20 > $outdir/timing.rpt
-report_checks -path_count 10000 -slack_max 167 -format end > $outdir/thin.rpt
-report_wns > $outdir/wns.rpt
-report_tns > $outdir/tns.rpt
+# Time every report at the period of the constraints, also in modules built apart
+report_checks -path_count 20 -group_path_count 20 -as_given > $outdir/timing.rpt
+report_checks -path_count 1000000 -slack_max 167 -format end -as_given > $outdir/thin.rpt
+report_worst_slack -as_given > $outdir/worst.rpt
+report_wns -as_given > $outdir/wns.rpt
+report_tns -as_given > $outdir/tns.rpt
 report_design_area > $outdir/area.rpt
 report_cell_usage > $outdir/cells.rpt
 puts "synthesis: reports in $outdir"
