@@ -84,12 +84,17 @@ SYNTH_TOP ?= $(TOP)
 
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
+	@rm -f $(BUILD_DIR)/synth/*.rpt $(BUILD_DIR)/synth/*.v
 	$(call SYNTH_RUN,rtl/chw.f,syn/chw_top.sdc,$(BUILD_DIR)/synth,$(SYNTH_TOP))
-	@if [ "$(SYNTH_TOP)" = "$(TOP)" ]; then \
-	  python3 syn/check_copies.py $(BUILD_DIR)/synth/$(TOP).v 32; \
+	@status=0; \
+	python3 syn/check_synth.py $(BUILD_DIR)/synth $(SYNTH_TOP) || status=1; \
+	if [ "$(SYNTH_TOP)" = "$(TOP)" ]; then \
+	  python3 syn/check_copies.py $(BUILD_DIR)/synth/$(TOP).v 32 || status=1; \
 	else \
 	  echo "synth: copy check skipped, it needs the whole design"; \
-	fi
+	fi; \
+	if [ $$status -ne 0 ]; then echo "synth: FAIL"; exit 1; fi; \
+	echo "synth: PASS"
 
 # Place and route each unit of the top level, then check timing, routing, equivalence and copies.
 # A build is MODULE at its full size, MODULE:N at a reduced array size, or MODULE:P=V,... with the
