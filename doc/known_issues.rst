@@ -1,20 +1,24 @@
 Known issues
 ============
 
-This list holds every failing test, missed target, part not built and known weakness of the block, each with its reason. ``make test`` and ``make regress`` read the entries that begin with ``test NAME`` in double back quotes, report those tests as known failures and do not fail on them. Any other failing test fails the run.
+This list holds every failing test, missed target, part not built and known weakness of the block, each with its reason.
 
-``make coverage`` reads the entries that begin with ``coverage test NAME`` (a test that fails in its Verilator run alone), ``coverage lines BUILD`` or ``coverage branches BUILD`` (a figure under 90%, where BUILD is ``default``, ``reduced`` or ``both``) and ``cover c_NAME`` (a cover point that no test hits). It prints each listed miss as a KNOWN MISS and fails on any miss that is not listed. A listed miss is still a missed target, never a pass.
+The entry of a failing test begins with ``test NAME`` in double back quotes, then the words "may fail" and a second span in double back quotes that lists what may fail in it: the labels of the assertions that may fire, and the word ``checks`` where the testbench's own checks may fail. ``make test`` and ``make regress`` report a listed test as KNOWN, and do not fail on it, only where every assertion that fired is named in its entry, its checks failed only where the entry says ``checks``, and the testbench reached its summary line with no watchdog, time-out, crash or other error. Any other failure fails the run, of a listed test or not, and so does an entry that does not say what may fail. The simulator prints each error with its scope, and an assertion is named by the last part of that scope, its label. A failed check is an error of the testbench's ``check`` routine.
+
+The top-level testbench prints only its first 40 failed checks, and its watchdog is a check too. A test whose entry allows ``checks`` and that fails more than 40 of them could therefore end by the watchdog without the log showing it, and it would be reported as KNOWN.
+
+``make coverage`` reads the ``test NAME`` entries and the entries that begin with ``coverage test NAME`` (a test that fails in its Verilator run alone), both in the form above, and judges its Verilator runs by them in the same way. It also reads the entries that begin with ``coverage lines BUILD`` or ``coverage branches BUILD`` (a figure under 90%, where BUILD is ``default``, ``reduced`` or ``both``) and ``cover c_NAME`` (a cover point that no test hits). It prints each listed miss as a KNOWN MISS and fails on any miss that is not listed. A listed miss is still a missed target, never a pass.
 
 Failing tests
 -------------
 
-* ``test top/repair_map_flip`` passes every check of its own (no wrong byte, the replays, ``CNT_MAP_CORR`` and the error outputs as specified), but two design assertions fire in it: ``a_tile_after_clear_first`` (an operand of a cleared tile reached a PE after the clear) and ``a_map_change_empty`` (the map in use changed with a tile in the array). Both follow the upsets that the test plants in the map copies, their load registers, the apply register and the grant, and their cause has not been traced.
-* ``test top/repair_map_flip_short`` fails in the same way as ``top/repair_map_flip``, on fewer upsets.
-* ``test top/repair_pe_n8`` runs the self-test at N = 8, for which the interface specification defines no patterns or expected values. The design's expected values are those of N = 32, so every pair fails in every pass, with or without a fault, and no repair is confirmed.
-* ``test top/repair_pe_n4`` fails for the same reason at N = 4.
-* ``test top/repair_trial_rotate_n8`` fails for the same reason at N = 8.
+* ``test top/repair_map_flip`` may fail ``a_tile_after_clear_first a_map_change_empty``. It passes every check of its own (no wrong byte, the replays, ``CNT_MAP_CORR`` and the error outputs as specified), but two design assertions fire in it: ``a_tile_after_clear_first`` (an operand of a cleared tile reached a PE after the clear) and ``a_map_change_empty`` (the map in use changed with a tile in the array). Both follow the upsets that the test plants in the map copies, their load registers, the apply register and the grant, and their cause has not been traced.
+* ``test top/repair_map_flip_short`` may fail ``a_tile_after_clear_first a_map_change_empty``. It fails in the same way as ``top/repair_map_flip``, on fewer upsets.
+* ``test top/repair_pe_n8`` may fail ``checks``. It runs the self-test at N = 8, for which the interface specification defines no patterns or expected values. The design's expected values are those of N = 32, so every pair fails in every pass, with or without a fault, and no repair is confirmed.
+* ``test top/repair_pe_n4`` may fail ``checks``. It fails for the same reason at N = 4.
+* ``test top/repair_trial_rotate_n8`` may fail ``checks``. It fails for the same reason at N = 8.
 
-* ``coverage test unit/drain_floor_n4`` fails in Verilator with 1 of 29,423 checks and passes in the simulator. Verilator draws other random tiles from the same seed, and one verdict fell within 4 cycles of the floor change that decides it, a window that the test requires to stay empty because the specification does not fix the cycle in which the checker compares an epoch with its floor. No check of a verdict failed.
+* ``coverage test unit/drain_floor_n4`` may fail ``checks``. It fails in Verilator with 1 of 29,423 checks and passes in the simulator. Verilator draws other random tiles from the same seed, and one verdict fell within 4 cycles of the floor change that decides it, a window that the test requires to stay empty because the specification does not fix the cycle in which the checker compares an epoch with its floor. No check of a verdict failed.
 
 Missed targets
 --------------

@@ -757,7 +757,7 @@ Its script, ``dv/coverage/run``, builds each pair of file list and build options
 
 ``dv/coverage/shortened`` gives a test a shorter form in the coverage run, where each argument replaces the test list's own value of that plusarg or is added, and a shortened test still checks every output against the model. Its one entry, ``top/modes_n4`` with ``+modes_alert_size=8``, acts only when ``dv/coverage/run`` runs without ``--names`` over the whole list, because that test is not in the subset.
 
-A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (tests listed in ``doc/known_issues.rst`` by ``test NAME`` or, for a failure in Verilator alone, ``coverage test NAME`` excepted), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. A missed figure or an unhit cover point that ``doc/known_issues.rst`` lists (an entry beginning with ``coverage lines BUILD``, ``coverage branches BUILD`` or ``cover c_NAME``) is printed as a KNOWN MISS and does not fail ``make coverage``, but the target stays missed. The points that no test reaches are written to ``build/coverage/missed.txt``, and the report lists the 20 files with the most missed branch arms.
+A line of ``rtl/`` is counted once, however many instances and builds contain it, and is covered when any test executes it. The branches are the arms of every ``if`` and ``case``, with an arm that holds no statement included. The figures are given for the default build (the points of ``dv/tb/tb.f``), for the reduced build (the points of ``dv/tb/tb_min.f``) and for both together, in total and per unit, where a point is covered by a hit from any test of the list, unit tests included. The target is 90% of the lines and 90% of the branches of each. The target fails when a figure is under 90%, a build or a test fails (a test listed in ``doc/known_issues.rst`` by ``test NAME`` or, for a failure in Verilator alone, ``coverage test NAME`` is excepted where it fails only as its entry allows), a coverage file cannot be parsed, an exclusion matches no line, or a cover point is never hit. A missed figure or an unhit cover point that ``doc/known_issues.rst`` lists (an entry beginning with ``coverage lines BUILD``, ``coverage branches BUILD`` or ``cover c_NAME``) is printed as a KNOWN MISS and does not fail ``make coverage``, but the target stays missed. The points that no test reaches are written to ``build/coverage/missed.txt``, and the report lists the 20 files with the most missed branch arms.
 
 Every exclusion is one line of ``dv/coverage/exclusions``, with the file, the text of the excluded source line and the reason. A rule covers every line of the file with that text, so it follows the line when code above it moves. A rule on one of the cover-point files of ``dv/coverage`` names the label line of a cover point, which is then reported with its hits but may stay at zero.
 
