@@ -2439,6 +2439,7 @@ package chw_tests_pkg;
   `include "chw_tests_ecc.svh"
   `include "chw_tests_queue.svh"
   `include "chw_tests_repair_upset.svh"
+  `include "chw_tests_stop_range.svh"
 
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
@@ -2603,6 +2604,8 @@ package chw_tests_pkg;
         t = create_repair(name, env);
         if (t != null) return t;
         t = create_repair_upset(name, env);
+        if (t != null) return t;
+        t = create_stop_range(name, env);
         if (t != null) return t;
         return create_safety(name, env);
       end
