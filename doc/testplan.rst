@@ -157,6 +157,14 @@ Errors, queues and resets
      - Reset alone at four points of a running job with the memory model reset alongside, an ``ID`` read in the first cycle after reset, empty queues, then a full job
    * - ``stop_idle``
      - ``CTRL.STOP`` during traffic, ``STATUS.IDLE`` with nothing outstanding and no new burst, then continuing, and a second time resetting and running a new job
+   * - ``stop_fetch_idle``
+     - ``CTRL.STOP`` written as the next register write after the push of a job of one 64-byte ``LOAD``, 0, 1, 2, 3, 5, 10, 20 and 40 cycles after it, so that it meets each stage of the descriptor fetch, with a fixed memory latency of 8 cycles and no AXI4-Lite delays. Each case starts from reset. A counter of AR and AW handshakes against the last R beat and the B response marks the cycle in which the bus goes quiet. ``STATUS.IDLE`` must read 1 within 200 cycles of it and never while a transaction is outstanding, and no AR or AW handshake may follow it in the 300 cycles that ``STOP`` is held. After ``STOP`` is cleared the job must end OK with the model's results. A job whose four descriptors straddle a 4 KiB page gets ``STOP`` as soon as the AR of the first descriptor burst is seen, and the test prints how many descriptor bursts were accepted before it. In two cases the block is reset once ``IDLE`` reads 1, with nothing outstanding, and a clean job follows.
+   * - ``range_load_tail``
+     - A ``LOAD`` of 16 or 9 bytes to 0xBFFF8, of 8 bytes to 0xBFFFC and of 200 bytes to 0xBFFF8, each alone after reset, with a memory latency of 0 and with random latency. Each must end with ``RANGE_ERROR``, index 0 and failing address 0xC0000, and a clean ``LOAD`` and ``STORE`` must follow ``CTRL.RESUME``.
+   * - ``range_xfer_index``
+     - A job of a ``LOAD`` of 8 bytes to 0x100, a ``LOAD`` of 16 bytes to 0xBFFF8 and a ``STORE`` of 8 bytes from 0x100, at a latency of 0 and with random latency. It must end with ``RANGE_ERROR``, index 1 and address 0xC0000, with no AW handshake of the ``STORE``, and a clean job must follow.
+   * - ``range_conv_tail``
+     - A 1x1 ``CONV`` of 6x9 output pixels of 8 INT8 channels (``OUT_PITCH`` 8) placed so that the last 1, 2 or 3 output words lie at and above 0xC0000, and one of 12 channels (``OUT_PITCH`` 16) whose last pixel straddles 0xC0000. Its operands are loaded by a job of their own, so the layer is descriptor 0. At a latency of 0 and with random latency, each must end with ``RANGE_ERROR``, index 0 and address 0xC0000, and a clean job must follow.
    * - ``random_init``
      - A job after starting from a random register state (run with the simulator's two-state random start on ``chw_top``), with ``o_irq`` and both error outputs known after reset
    * - ``ecc_partial_double``
@@ -333,6 +341,8 @@ Self-test, fault rate and scrub
      - ``SELFTEST_CTRL.PERIODIC`` with an interval of 3,000 cycles: idle passes must start 3,000 to 3,016 cycles after the previous pass ended, passes must run between jobs and never meet one, and clearing ``PERIODIC`` stops them.
    * - ``selftest_abandon``
      - Three passes, each with a job of a 3x3 layer with three input channels (K = 27) pushed 200, 1,200 and 2,200 cycles into it and the alert raised 0 to 2 cycles after the push. The pass must be abandoned (``SELFTEST_STATUS.ABANDONED`` without ``FAIL``, no pass counted, no counter or error pulse), the array handed back within 16 cycles after the alert's synchronizer, and the job's first TRIPLE tile must follow the alert within one tile time plus 100 cycles (132 cycles, printed). After the alert falls the pass must run again and be clean.
+   * - ``selftest_interval_zero``
+     - ``SELFTEST_INTERVAL`` 0 with ``SELFTEST_CTRL.PERIODIC`` set, written after reset ahead of a job of one ``LOAD``. The job must end OK within 6,000 cycles, and no pass may be counted in ``SELFTEST_STATUS`` or shown by ``STATUS.SELFTEST_BUSY`` over 12,288 cycles. A write of ``START`` must then run exactly one pass, with none over the next 8,192 cycles. With an interval of 1 a job must still end OK within 14,192 cycles, and every pass must be clean.
    * - ``selftest_alert_periodic``
      - ``PERIODIC`` with an interval of 600 cycles and ``ALERT_HOLDOFF`` 64 under an alert that stays high apart from short falls. Six jobs arrive, three of them during a pass. Every job must run in TRIPLE and match the model, at least three passes must be abandoned by arriving jobs, no pass and job may be active in the same cycle, and after the alert a periodic pass must run to its end without ``ABANDONED``.
    * - ``selftest_push_start``
@@ -476,7 +486,7 @@ Reduced build and small arrays
    * - ``min_int4_out``
      - On the reduced build, INT8 layers with the INT4 output format, with odd and even channel counts, in PERF and DUAL
 
-The tests ``smoke``, ``err_load`` and ``reset_mid`` also run on the reduced build, as ``min/smoke``, ``min/err_load`` and ``min/reset_mid`` in ``dv/tests.list``.
+The tests ``smoke``, ``err_load``, ``reset_mid``, ``stop_fetch_idle``, ``range_load_tail``, ``range_xfer_index``, ``range_conv_tail`` and ``selftest_interval_zero`` also run on the reduced build, as the entries of the same names under ``min/`` in ``dv/tests.list``.
 
 The tests ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow`` also run on arrays of N = 4 and N = 8, and ``residual``, ``pool`` and ``raw_int32`` on N = 4, as the entries ending in ``_n4`` and ``_n8`` in ``dv/tests.list``. Their file lists, ``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f``, build the testbench of ``dv/tb/tb.f`` with ``ENABLE_DEPTHWISE`` = 0 and the testbench's ``N`` parameter set to the size. At these sizes a tile holds fewer channels than a scratchpad word (N = 4 in every mode, and N = 8 in DUAL and TRIPLE and with INT4 outputs), so the tests check that post-processing writes each tile's channels into their own bytes of the word.
 
