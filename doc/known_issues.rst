@@ -5,7 +5,7 @@ This list holds every failing test, missed target, part not built and known weak
 
 The entry of a failing test begins with ``test NAME`` in double back quotes, then the words "may fail" and a second span in double back quotes that lists what may fail in it: the labels of the assertions that may fire, and the word ``checks`` where the testbench's own checks may fail. ``make test`` and ``make regress`` report a listed test as KNOWN, and do not fail on it, only where every assertion that fired is named in its entry, its checks failed only where the entry says ``checks``, and the testbench reached its summary line with no watchdog, time-out, crash or other error. Any other failure fails the run, of a listed test or not, and so does an entry that does not say what may fail. The simulator prints each error with its scope, and an assertion is named by the last part of that scope, its label. A failed check is an error of the testbench's ``check`` routine.
 
-The top-level testbench prints only its first 40 failed checks, and its watchdog is a check too. A test whose entry allows ``checks`` and that fails more than 40 of them could therefore end by the watchdog without the log showing it, and it would be reported as KNOWN.
+The top-level testbench prints only its first 40 failed checks, but it always prints its watchdog, which no entry can allow.
 
 ``make coverage`` reads the ``test NAME`` entries and the entries that begin with ``coverage test NAME`` (a test that fails in its Verilator run alone), both in the form above, and judges its Verilator runs by them in the same way. It also reads the entries that begin with ``coverage lines BUILD`` or ``coverage branches BUILD`` (a figure under 90%, where BUILD is ``default``, ``reduced`` or ``both``) and ``cover c_NAME`` (a cover point that no test hits). It prints each listed miss as a KNOWN MISS and fails on any miss that is not listed. A listed miss is still a missed target, never a pass.
 
@@ -133,6 +133,7 @@ Scratchpad, DMA and memories
 * Both line buffers use 64 of the 256 words of each ``fakeram7_256x32`` macro, because every bank holds a quarter of the 256 columns. The 64-word ``fakeram7`` macros have their pins 0.048 to 0.192 um apart, against 0.528 um on ``fakeram7_256x32``, and would take 7 to 13 macros per RAM. The two buffers take 192 macros for 384 Kbit of storage, and the macros of the depthwise buffer alone cover 44,030 um2.
 * The wait registers of the line buffers' RAMs add 4,208 flip-flops to the depthwise buffer and 2,160 to the pooling buffer. The depthwise write path itself shrank from 2,055 flip-flops of mask, data and address to 265.
 * That no write of a line buffer finds its RAM read while another write waits rests on the access patterns that "Memories" and "Line buffer and fetch" in the microarchitecture give for each buffer, not on a stall. A pattern outside them, such as consecutive pooled pixels that fall in one bank twice in a row, would lose a write. ``chw_ram_bank`` asserts the rule in every simulation (``a_write_room``), and no test has fired it, but no formal proof covers it.
+* The command processor ends a written layer 4 cycles after post-processing reports it done, because the done comes at least two cycles after the grant of the layer's last write and the range check reports six cycles after a grant. ``a_layer_end_checked`` in ``chw_cmd`` checks that no post-processing write has its range check pending when a layer ends, but only where no other layer is in flight, because the scratchpad's pending flags do not tell the writes of two layers apart.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
 * Where two client reads find poisoned words within the few cycles before a compute layer's poison report reaches the command processor, the failing address of the ``POISON`` abort (``CPL_ADDR_LO`` and ``CPL_ADDR_HI``) names the later word, not necessarily the one that the aborting read found.
 
@@ -183,6 +184,7 @@ Tests
 * ``fault_rate`` raises DUAL tiles to TRIPLE only. PERF tiles mismatch only on a parity error, which ``mode_parity_escalate`` plants through the chain and skew register probes.
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
 * Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush``, which pass in the simulator, only ``top/replay_escalate`` has run in Verilator, where it draws other random layers, so the two ways have not been compared on the same flips.
+* ``stop_fetch_idle`` aims its ``CTRL.STOP`` writes by a count of cycles after the push, from 0 to 40. On the RTL before the mend only the writes 0 and 1 cycles after the push, and the write between the two descriptor reads of a job that crosses a 4 KiB page, met a descriptor read taken and not issued. A change of the register interface's timing can move that window, and the sweep then covers it only through the neighbouring counts.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
 * The mode, self-test and scrub tests find the scratchpad banks by the shape of their RAM wrappers and the feeder's registers by an instance path that contains ``feed``, so they depend on the present hierarchy and naming.
 * The scratchpad unit testbench takes the cycle and row of each scrub grant from the design, to place the scrub in its own model of the words. It checks every sweep for its words, its length and the wait of each scrub access, but not the order in which a bank takes queued words and sweep steps.

@@ -66,6 +66,13 @@ package chw_tb_pkg;
         $error("FAIL: further failures are counted but not printed");
     endfunction
 
+    // Count and print a failure past the quiet limit, for the watchdog, which a known failure
+    // must never hide
+    static function void fail_always(string msg);
+      failed++;
+      $error("FAIL: %s", msg);
+    endfunction
+
     // Count only a failure, for checks made on every bus transfer
     static function void expect_true(bit ok, string msg);
       if (!ok) check(0, msg);

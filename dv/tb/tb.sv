@@ -188,7 +188,7 @@ module tb #(
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'd2_000_000;
     wait (sys.cycle >= max_cycles);
-    chw_log::check(0, $sformatf("watchdog: test still running after %0d cycles", max_cycles));
+    chw_log::fail_always($sformatf("watchdog: test still running after %0d cycles", max_cycles));
     finish();
   end
 
