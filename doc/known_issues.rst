@@ -135,6 +135,7 @@ Scratchpad, DMA and memories
 * That no write of a line buffer finds its RAM read while another write waits rests on the access patterns that "Memories" and "Line buffer and fetch" in the microarchitecture give for each buffer, not on a stall. A pattern outside them, such as consecutive pooled pixels that fall in one bank twice in a row, would lose a write. ``chw_ram_bank`` asserts the rule in every simulation (``a_write_room``), and no test has fired it, but no formal proof covers it.
 * The command processor ends a written layer 4 cycles after post-processing reports it done, because the done comes at least two cycles after the grant of the layer's last write and the range check reports six cycles after a grant. ``a_layer_end_checked`` in ``chw_cmd`` checks that no post-processing write has its range check pending when a layer ends, but only where no other layer is in flight, because the scratchpad's pending flags do not tell the writes of two layers apart.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
+* Where several words of one output pixel lie at or above 0xC0000, the failing address of the ``RANGE_ERROR`` abort is the word whose write reached its bank first, which need not be the lowest, because the interface specification does not fix the order in which post-processing writes the words of a pixel. A pixel of 12 INT8 channels wholly beyond the end reported 0xC0008.
 * Where two client reads find poisoned words within the few cycles before a compute layer's poison report reaches the command processor, the failing address of the ``POISON`` abort (``CPL_ADDR_LO`` and ``CPL_ADDR_HI``) names the later word, not necessarily the one that the aborting read found.
 
 Throughput

@@ -106,7 +106,7 @@ The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-
 Results
 -------
 
-The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM. ``chw_array:4``, the array of 4 x 6 physical PEs with its spare pair and map copies, ran on commit 11297b9 at the first attempt. ``chw_ctrl``, ``chw_cmd`` and ``chw_safety``, with the repair registers, the map-error abort and the repair flow, ran on commit dd06e06 at the first attempt. Their synthesized RTL differs from the latest only in one term of the safety unit, which starts no self-test tile in the cycle of an abandon.
+The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM. ``chw_array:4``, the array of 4 x 6 physical PEs with its spare pair and map copies, ran on commit 11297b9 at the first attempt. ``chw_ctrl``, with the repair registers, ran on commit dd06e06, and its RTL is unchanged since. ``chw_cmd``, ``chw_safety``, ``chw_dma_lanes`` and ``chw_post_reader`` ran on commit 210490e at the first attempt, with the synchronized alert input of ``chw_cmd`` and ``chw_safety`` timed.
 
 .. list-table::
    :header-rows: 1
@@ -168,10 +168,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_dma_lanes``
-     - 23,065
+     - 23,240
      - 6,076
-     - +375.8, +469.6
-     - +36.8, +20.5
+     - +368.2, +465.7
+     - +36.2, +19.2
      - 0
      - proved
      - met
@@ -264,10 +264,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_cmd``
-     - 12,163
-     - 3,095
-     - +281.2, +424.8
-     - +29.0, +17.8
+     - 12,104
+     - 3,103
+     - +260.8, +416.5
+     - +26.5, +18.2
      - 0
      - proved
      - met
@@ -280,10 +280,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_safety``
-     - 24,656
+     - 24,951
      - 5,451
-     - +355.0, +457.5
-     - +48.3, +18.1
+     - +375.2, +465.7
+     - +47.6, +18.1
      - 0
      - proved
      - met
@@ -344,10 +344,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_post_reader``
-     - 33,171
-     - 8,593
-     - +251.5, +396.0
-     - +43.5, +19.6
+     - 34,303
+     - 8,584
+     - +225.5, +392.6
+     - +37.0, +18.5
      - 0
      - proved
      - met
@@ -496,10 +496,10 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - proved
      - met
    * - ``chw_post_reader:N=32`` block
-     - 33,171
-     - 8,593
-     - +214.8, +359.3
-     - +32.4, +19.0
+     - 34,303
+     - 8,584
+     - +203.8, +374.9
+     - +29.8, +19.6
      - 0
      - proved
      - met
