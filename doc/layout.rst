@@ -424,18 +424,18 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - proved
      - met
    * - ``chw_dma_lanes`` block
-     - 23,065
+     - 23,240
      - 6,076
-     - +366.2, +464.0
-     - +29.6, +19.3
+     - +360.7, +461.9
+     - +34.5, +20.7
      - 0
      - proved
      - met
    * - ``chw_dma`` over its two blocks
      - 24,026
      - 5,767
-     - +132.7, +548.3
-     - +37.8, +19.8
+     - +223.1, +596.4
+     - +62.4, +19.5
      - 0
      - proved, 2 boxes at their pins
      - met
@@ -584,7 +584,7 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - not run
      - missed, global routing gave up with 1,174 tracks of overflow
 
-The DMA and post-processing rows ran on commit f3cb5f0, the scratchpad rows on commit e023e7f and the depthwise rows on commit 272bbb0, whose RTL and layout settings of these builds are the same. Both line-buffer blocks are the register-file line buffers of the release, and ``doc/known_issues.rst`` lists the two unit builds that they hold back, with what was tried.
+The DMA rows and the ``chw_post_reader:N=32`` block ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The other post-processing rows ran on commit f3cb5f0, the scratchpad rows on commit e023e7f and the depthwise rows on commit 272bbb0, whose RTL and layout settings of these builds are the same, but for the scratchpad's own logic, which has since gained the range-check pending flags and has not been laid out again. Both line-buffer blocks are the register-file line buffers of the release, and ``doc/known_issues.rst`` lists the two unit builds that they hold back, with what was tried.
 
 Gate-level simulation
 ---------------------
