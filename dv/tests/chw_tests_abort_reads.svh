@@ -295,16 +295,21 @@ class test_residual_pitch_low extends chw_edge_test;
     chw_ref_model other;
     byte unsigned b[];
     int bad;
+    int param_at;
+    int out_at;
+    int out_bytes;
     other = new();
     other.spad = env.model.spad;
     clean.param_bytes(b);
-    foreach (b[i]) other.spad[int'(clean.param_base)+i] = b[i];
+    param_at = int'(clean.param_base);
+    for (int i = 0; i < b.size(); i++) other.spad[param_at+i] = b[i];
     void'(other.conv(clean));
     bad = 0;
-    for (
-        int a = 0; a < (clean.out_h - 1) * clean.out_row_pitch + clean.out_w * clean.out_pitch; a++
-    )
-    if (other.spad[int'(clean.out_base)+a] != env.model.spad[int'(clean.out_base)+a]) bad++;
+    out_at = int'(clean.out_base);
+    out_bytes = (clean.out_h - 1) * clean.out_row_pitch + clean.out_w * clean.out_pitch;
+    for (int a = 0; a < out_bytes; a++) begin
+      if (other.spad[out_at+a] != env.model.spad[out_at+a]) bad++;
+    end
     chw_log::check(
         bad == 0, $sformatf(
         "%s: the model gives %0d output bytes that differ from the clean header", tag, bad));
