@@ -463,15 +463,15 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - 0
      - proved
      - met
-   * - ``chw_spad`` over its blocks, 45% utilization, stopped in detailed routing
-     - 43,957
-     - 5,214
-     - -1,446.7 after global routing, none
-     - none, none
-     - 54,233 after the first iteration
-     - not run
+   * - ``chw_spad`` over its blocks, 45% utilization
+     - 44,752
+     - 5,244
+     - -1,934.9, -300.0 (-2,052.0 at WC after global routing)
+     - -485.6, -26.9
+     - 0
+     - proved, 33 boxes at their pins
      - missed
-   * - ``chw_spad`` over its blocks, 30% utilization
+   * - ``chw_spad`` over its blocks, 30% utilization, commit e023e7f
      - 43,957
      - 5,214
      - -1,793.1 in global routing, none
@@ -584,7 +584,7 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - not run
      - missed, global routing gave up with 1,174 tracks of overflow
 
-The DMA rows and the ``chw_post_reader:N=32`` block ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The other post-processing rows ran on commit f3cb5f0, the scratchpad rows on commit e023e7f and the depthwise rows on commit 272bbb0, whose RTL and layout settings of these builds are the same, but for the scratchpad's own logic, which has since gained the range-check pending flags and has not been laid out again. Both line-buffer blocks are the register-file line buffers of the release, and ``doc/known_issues.rst`` lists the two unit builds that they hold back, with what was tried.
+The DMA rows and the ``chw_post_reader:N=32`` block ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The scratchpad rows ran on commit 958722d, whose RTL is that of commit 210490e, with the range-check pending flags in the scratchpad's own logic, and its blocks gave the same figures as on commit e023e7f. ``syn/config.mk`` gives the scratchpad's own build a die at 30%, so its run at 45% set ``CORE_UTILIZATION=45`` on the command line of ``make pnr``. Its blocks were laid out first, in three runs of ``make pnr`` side by side with ``PNR_CORES=1``, each of which named its blocks as ``chw_spad_bank:BANK=0@block`` and so on, and the unit's build reused them and ran their checks again. The unit's run was stopped by a shortage of memory on the machine while the flow wrote the GDS file, after the final reports, and the GDS step was then resumed and the equivalence check run with the same settings. Detailed routing ended with no violation, where the attempt before the pending flags was stopped with 54,233 violations after its first iteration and -1,446.7 ps of setup slack at WC after global routing. The worst path runs as it did then, from the hold output of a bank block through its arbiter's grants to the bank's request input, across the die. The registers of the pending flags miss setup at WC by 778.5 ps behind the grants and hold at WC by 262.9 ps, and none of the worst paths runs through them. The worst hold path at WC runs from a request input port to a lane buffer register. The attempt at 30% ran on commit e023e7f, before the pending flags. The other post-processing rows ran on commit f3cb5f0 and the depthwise rows on commit 272bbb0, whose RTL and layout settings of these builds are the same. Both line-buffer blocks are the register-file line buffers of the release, and ``doc/known_issues.rst`` lists the two unit builds that they hold back, with what was tried.
 
 Gate-level simulation
 ---------------------
