@@ -847,6 +847,10 @@ module tb;
   logic written_m;
   assign layer_end_m = done_line[END_DELAY-1];
   assign written_m   = layer_done || (done_line != '0);
+
+  // A test can ask for the oldest layer's write in the next cycle of REGROUP
+  bit done_at_regroup = 1'b0;
+  int regroup_dones = 0;
   int layer_left;
   int layer_tail = 0;
   int layer_idx_m;
@@ -936,6 +940,13 @@ module tb;
       if (layer_run_m && cycle == escalate_cycle) begin
         escalate = 1'b1;
         escalate_mode = escalate_cycle_mode;
+      end
+
+      // Write the oldest layer in a cycle of REGROUP where a test asks for it
+      if (done_at_regroup && layer_run_m && mode_state == MST_REGROUP) begin
+        flight[0].left = 0;
+        done_at_regroup = 1'b0;
+        regroup_dones++;
       end
 
       // Step every layer in flight, and write the oldest one once its time is up
@@ -2531,6 +2542,65 @@ module tb;
              overlap_change_starts);
   endtask
 
+  // A restart that meets the write of the layer it names is dropped, and one that meets the write
+  // of the older layer is not
+  task automatic test_restart_at_write();
+    desc_t descs[$];
+    int    replays_before;
+    int    dones_before;
+    bit    seen;
+    $display("test: restarts that meet the write of a layer");
+
+    // Write the only layer in flight in the cycle of REGROUP
+    layer_replay = 1'b1;
+    fork
+      long_layer();
+      run_jobs();
+    join_any
+    replays_before = replays_seen;
+    dones_before = regroup_dones;
+    done_at_regroup = 1'b1;
+    floor_mode = MODE_DUAL;
+    wait fork;
+    done_at_regroup = 1'b0;
+    check(regroup_dones == dones_before + 1, "the only layer written in REGROUP");
+    check(replays_seen == replays_before, "no restart of a layer written in REGROUP");
+    end_case();
+
+    // Write the older of two layers in the cycle of REGROUP, which restarts the newer one
+    overlap_on = 1'b1;
+    layer_replay = 1'b1;
+    issue_pct_min = 20;
+    issue_pct_max = 30;
+    layer_min_len = 400;
+    layer_max_len = 500;
+    plain_layers(2, descs);
+    descs[1].wait_flag = 1'b0;
+    add_job(descs, INJ_NONE, 0, 1'b0);
+    fork
+      run_jobs();
+      begin
+        wait_two_layers(5000, seen);
+        check(seen, "two layers in flight");
+        replays_before = replays_seen;
+        dones_before = regroup_dones;
+        done_at_regroup = 1'b1;
+        floor_mode = MODE_DUAL;
+        while (regroup_dones == dones_before && layer_run_m) @(negedge clk);
+        repeat (2) @(negedge clk);
+        done_at_regroup = 1'b0;
+        check(regroup_dones == dones_before + 1, "the older layer written in REGROUP");
+        check(replays_seen == replays_before + 1,
+              "the newer layer restarts in the cycle of the older layer's write");
+        floor_mode = MODE_PERF;
+      end
+    join
+    overlap_on = 1'b0;
+    issue_pct_min = 30;
+    issue_pct_max = 90;
+    end_case();
+  endtask
+
   // Descriptors of a queued job are read while a self-test pass blocks its take
   task automatic test_read_ahead();
     desc_t descs[$];
@@ -2908,6 +2978,7 @@ module tb;
     test_live_modes();
     test_mode_machine();
     test_layer_overlap();
+    test_restart_at_write();
     test_read_ahead();
     test_read_ahead_error();
     test_reset_mid_job();
