@@ -553,6 +553,18 @@ module tb;
     cfg.out_row_pitch = 20'(out_row_pitch);
   endtask
 
+  // Start the layer into the next context and give its start cycle
+  task automatic start_layer(output longint t0);
+    @(posedge clk);
+    start     <= 1'b1;
+    start_ctx <= ctx_next;
+    out_base_ctx[ctx_next] = out_base;
+    t0 = cycle;
+    @(posedge clk);
+    start <= 1'b0;
+    ctx_next = !ctx_next;
+  endtask
+
   // Run one layer, with mode rises at the given cycles after start
   task automatic run_layer(string name, layer_t l, int rise_dual, int rise_triple, int rew_pct, int ready,
                            int regroup_at = 0, bit overlap = 1'b0, int restart_at = 0);
@@ -580,15 +592,8 @@ module tb;
     $display("%s: %0dx%0d in, %0dx%0d out, %0d channels, stride %0d, pads %0d %0d %0d %0d, mode %0d, %0d layer%s",
              name, l.in_h, l.in_w, layer.out_h, layer.out_w, l.ch, l.stride, l.pt, l.pb, l.pl, l.pr, l.mode,
              layers, overlap ? "s overlapped" : "");
-    @(posedge clk);
-    start     <= 1'b1;
-    start_ctx <= ctx_next;
     ctx_of[0] = ctx_next;
-    out_base_ctx[ctx_next] = out_base;
-    t0 = cycle;
-    @(posedge clk);
-    start <= 1'b0;
-    ctx_next = !ctx_next;
+    start_layer(t0);
     fork
       begin
         if (rise_dual > 0) begin
@@ -707,14 +712,7 @@ module tb;
     rewind_pct = 0;
     mode = MODE_PERF;
     $display("poison_abort: poisoned word %0h, abort after the flag", poison_word);
-    @(posedge clk);
-    start <= 1'b1;
-    start_ctx <= ctx_next;
-    out_base_ctx[ctx_next] = out_base;
-    t0 = cycle;
-    @(posedge clk);
-    start <= 1'b0;
-    ctx_next = !ctx_next;
+    start_layer(t0);
     do @(posedge clk); while (!poison && cycle - t0 < 20000);
     if (!poison) begin
       $error("poison_abort: no poison flag");
@@ -762,14 +760,7 @@ module tb;
       rewind_pct = 0;
       mode = mode_e'(round % 3);
       poison_every = 1'b1;
-      @(posedge clk);
-      start <= 1'b1;
-      start_ctx <= ctx_next;
-      out_base_ctx[ctx_next] = out_base;
-      t0 = cycle;
-      @(posedge clk);
-      start <= 1'b0;
-      ctx_next = !ctx_next;
+      start_layer(t0);
 
       // Wait for a random one of the first poisoned responses
       skip = $urandom_range(60);
