@@ -17,6 +17,8 @@ Failing tests
 * ``test top/repair_pe_n8`` may fail ``checks``. It runs the self-test at N = 8, for which the interface specification defines no patterns or expected values. The design's expected values are those of N = 32, so every pair fails in every pass, with or without a fault, and no repair is confirmed.
 * ``test top/repair_pe_n4`` may fail ``checks``. It fails for the same reason at N = 4.
 * ``test top/repair_trial_rotate_n8`` may fail ``checks``. It fails for the same reason at N = 8.
+* ``test top/range_tail_xfer`` may fail ``checks``. Where a transfer run has several words at or above 0xC0000 and starts beyond 0xC0000, ``CPL_ADDR`` names a later word than the first in transfer order (0xC0088 for a ``LOAD`` of 16 bytes to 0xC0080, 0xC0110 for a ``STORE`` of 32 bytes from 0xC0100), in 5 of its 13 cases. Status, index, the absence of later bursts and memory are as the model gives. The specification names "the first word found out of range" and does not say in which order the words of a run reach their banks, and the test takes transfer order. A single word beyond and every run that straddles 0xC0000 report the expected address.
+* ``test min/range_tail_xfer`` may fail ``checks``. It fails in the same way on the reduced build.
 
 * ``coverage test unit/drain_floor_n4`` may fail ``checks``. It fails in Verilator with 1 of 29,423 checks and passes in the simulator. Verilator draws other random tiles from the same seed, and one verdict fell within 4 cycles of the floor change that decides it, a window that the test requires to stay empty because the specification does not fix the cycle in which the checker compares an epoch with its floor. No check of a verdict failed.
 
@@ -136,7 +138,7 @@ Scratchpad, DMA and memories
 * That no write of a line buffer finds its RAM read while another write waits rests on the access patterns that "Memories" and "Line buffer and fetch" in the microarchitecture give for each buffer, not on a stall. A pattern outside them, such as consecutive pooled pixels that fall in one bank twice in a row, would lose a write. ``chw_ram_bank`` asserts the rule in every simulation (``a_write_room``), and no test has fired it, but no formal proof covers it.
 * The command processor ends a written layer 4 cycles after post-processing reports it done, because the done comes at least two cycles after the grant of the layer's last write and the range check reports six cycles after a grant. ``a_layer_end_checked`` in ``chw_cmd`` checks that no post-processing write has its range check pending when a layer ends, but only where no other layer is in flight, because the scratchpad's pending flags do not tell the writes of two layers apart.
 * DMA strides are unsigned, so a transfer cannot step backwards through memory, and descriptor fetches take priority over transfer bursts on the read address channel.
-* Where several words of one output pixel lie at or above 0xC0000, the failing address of the ``RANGE_ERROR`` abort is the word whose write reached its bank first, which need not be the lowest, because the interface specification does not fix the order in which post-processing writes the words of a pixel. A pixel of 12 INT8 channels wholly beyond the end reported 0xC0008.
+* Where several words of one output pixel lie at or above 0xC0000, the failing address of the ``RANGE_ERROR`` abort is the word whose write reached its bank first, which need not be the lowest, because the interface specification does not fix the order in which post-processing writes the words of a pixel. A pixel of 12 INT8 channels wholly beyond the end reported 0xC0008. The same holds for a transfer run with several words beyond (see ``top/range_tail_xfer``).
 * Where two client reads find poisoned words within the few cycles before a compute layer's poison report reaches the command processor, the failing address of the ``POISON`` abort (``CPL_ADDR_LO`` and ``CPL_ADDR_HI``) names the later word, not necessarily the one that the aborting read found.
 
 Throughput
@@ -186,6 +188,9 @@ Tests
 * ``fault_rate`` raises DUAL tiles to TRIPLE only. PERF tiles mismatch only on a parity error, which ``mode_parity_escalate`` plants through the chain and skew register probes.
 * ``dw_fault_inject`` and ``dw_replay`` cannot tell an idle depthwise lane register from a busy one, so their counts include flips that landed where no operand was held.
 * Under Verilator the PE and keep-register probes deposit a flip by writing the register directly, and under the simulator by a force that is released at once. Of ``top/fault_inject``, ``top/replay_escalate``, ``top/dw_stream_flip``, ``top/mode_replay_regroup`` and ``top/mode_skew_flush``, which pass in the simulator, only ``top/replay_escalate`` has run in Verilator, where it draws other random layers, so the two ways have not been compared on the same flips.
+* The reference model runs the descriptors of a job one after another, so where a transfer's range error meets a compute layer in flight it gives the transfer's index, while the specification gives the oldest layer in flight. ``range_tail_jobs`` checks such a case against the specification, with a layer of about 4,600 cycles beside a 16-byte ``LOAD``.
+* The output monitor of the top-level testbench credits the writes of an aborted layer that overlap the previous layer's outputs to that layer and reports them as late writes, so the ``range_tail_`` tests place consecutive cases at different bases.
+* The ``range_tail_`` tests leave out strided layers whose last input row or column no window reads, since the specification does not say whether such a row counts as touched, and the ``POOL3`` and ``POOL_STRIDE2`` bits with ``POOL`` clear and the requantization fields under INT32 output, which it does not call ignored.
 * ``stop_fetch_idle`` aims its ``CTRL.STOP`` writes by a count of cycles after the push, from 0 to 40. On the RTL before the mend only the writes 0 and 1 cycles after the push, and the write between the two descriptor reads of a job that crosses a 4 KiB page, met a descriptor read taken and not issued. A change of the register interface's timing can move that window, and the sweep then covers it only through the neighbouring counts.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
 * The mode, self-test and scrub tests find the scratchpad banks by the shape of their RAM wrappers and the feeder's registers by an instance path that contains ``feed``, so they depend on the present hierarchy and naming.

@@ -185,6 +185,18 @@ Errors, queues and resets
      - 1x1 residual layers of 6x9 to 9x9 outputs, with ``RES_MULT`` / 2^``RES_SHIFT`` = 1 and no clamp, whose parameter header holds ``RES_PITCH``, ``RES_ROW_PITCH`` or ``RES_BASE`` with bits 2:0 between 1 and 7, each alone and in two combinations. The results must equal the model's, which drops those bits, and the model must give the same bytes for the header with the bits clear. A design assertion that fires on these inputs fails the test, as in every test.
    * - ``ignored_fields``
      - Fields that the specification ignores. ``ID`` is read at offsets 0x001 to 0x003, ``ALERT_HOLDOFF`` is written at 0x05B and read at its four offsets, and a job is pushed through ``JOB_ADDR_LO``, ``JOB_ADDR_HI`` and ``JOB_PUSH`` at offsets with bits 1:0 set and its record read at such offsets. Three jobs pushed with ``JOB_ADDR_LO`` bits 5:0 set must run from the aligned address, and a job whose second descriptor fails validation must report that descriptor's aligned address. A residual ``CONV`` and a residual ``DWCONV`` (default build) run once with random values in every reserved bit of every descriptor and once with random values outside the parameter table's fields (``RES_SHIFT`` and ``SHIFT`` bits 7:6, ``RES_BASE`` and ``RES_ROW_PITCH`` bits 31:20, and the bytes that hold no field), and must give the model's results.
+   * - ``range_tail_xfer``
+     - ``STORE`` descriptors whose last 1 to 3 source words, a straddling word or one byte lie at or above 0xC0000, and 3-D ``LOAD`` and ``STORE`` descriptors whose last row, last run or last inner run lands beyond, each as the second descriptor of a job of four. Each must end with ``RANGE_ERROR``, index 1 and the failing address of the first out-of-range word in transfer order, with no data burst of the later descriptors and memory equal to the model.
+   * - ``range_tail_conv``, ``range_tail_dw``
+     - ``CONV`` and ``DWCONV`` layers whose last access alone lies beyond 0xBFFFF: outputs in INT8, INT32 and INT4, two channel bands, stride 2, the four poolings, and input, weight, parameter and residual reads. Each must end with ``RANGE_ERROR``, the layer's index and an out-of-range word it touches, with exactly one layer started and the written window equal to the model outside the bytes of the layer's channels.
+   * - ``range_tail_exact``
+     - The same kinds of access ending exactly at 0xBFFFF, with pitch slack and padding beyond the end, must all end OK.
+   * - ``range_tail_jobs``
+     - A job whose last access lies beyond 0xBFFFF with a second job queued, in seven variants. The first job must end with its own record and the block halt with the second job queued and none of its operand reads issued. After ``CTRL.RESUME`` the second job must end OK with the model's results.
+   * - ``range_tail_resume``
+     - ``CONV``, residual, pooled, ``DWCONV`` and residual ``DWCONV`` layers aborted by a read or write beyond 0xBFFFF, each followed by ``CTRL.RESUME`` and at once by a ``LOAD``, a ``CONV`` or a ``DWCONV`` job, which must end OK with the model's results.
+   * - ``range_tail_ignored``
+     - Fields that the specification ignores, set and clear: the INT4 bit, ``MIN_MODE``, ``LAYER_ID`` and bits 15:8 of transfers, ``PAD_VALUE[7:4]`` in INT4, the high nibble after an odd ``C_IN``, a residual header with ``RES_EN`` clear, residual bits 2:0 on ``DWCONV`` layers and at the end of the scratchpad, ``JOB_ADDR_HI[31:8]``, ``JOB_PUSH[31:24]`` and the ``CTRL`` bits without a field. The results must be equal.
 
 Modes, faults and the alert
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -492,7 +504,7 @@ Reduced build and small arrays
    * - ``min_int4_out``
      - On the reduced build, INT8 layers with the INT4 output format, with odd and even channel counts, in PERF and DUAL
 
-The tests ``smoke``, ``err_load``, ``reset_mid``, ``stop_fetch_idle``, ``range_load_tail``, ``range_xfer_index``, ``range_conv_tail`` and ``selftest_interval_zero`` also run on the reduced build, as the entries of the same names under ``min/`` in ``dv/tests.list``.
+The tests ``smoke``, ``err_load``, ``reset_mid``, ``stop_fetch_idle``, ``range_load_tail``, ``range_xfer_index``, ``range_conv_tail``, ``selftest_interval_zero`` and every ``range_tail_`` test other than ``range_tail_dw`` also run on the reduced build, as the entries of the same names under ``min/`` in ``dv/tests.list``.
 
 The tests ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow`` also run on arrays of N = 4 and N = 8, and ``residual``, ``pool`` and ``raw_int32`` on N = 4, as the entries ending in ``_n4`` and ``_n8`` in ``dv/tests.list``. Their file lists, ``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f``, build the testbench of ``dv/tb/tb.f`` with ``ENABLE_DEPTHWISE`` = 0 and the testbench's ``N`` parameter set to the size. At these sizes a tile holds fewer channels than a scratchpad word (N = 4 in every mode, and N = 8 in DUAL and TRIPLE and with INT4 outputs), so the tests check that post-processing writes each tile's channels into their own bytes of the word.
 
@@ -762,6 +774,8 @@ Every test except the shards of ``make fault_campaign`` stands in ``dv/tests.lis
      - ``min/random_layers_short`` (4 layers instead of 12), ``min/smoke``, ``min/refused``
    * - ``min/range_readers_poison``, ``min/residual_pitch_low``, ``min/ignored_fields``
      - the ``top/`` forms of the same tests, ``min/smoke``
+   * - ``top/range_tail_xfer``, ``top/range_tail_dw``, ``top/range_tail_exact``, ``top/range_tail_resume``, ``top/range_tail_ignored``, ``min/range_tail_xfer``, ``min/range_tail_conv``, ``min/range_tail_exact``, ``min/range_tail_jobs``, ``min/range_tail_resume``, ``min/range_tail_ignored``
+     - ``top/range_tail_conv``, ``top/range_tail_jobs``, ``top/range_load_tail``, ``top/range_xfer_index``, ``top/range_conv_tail``
    * - ``top/repair_write_job``, ``top/repair_alert_confirm``, ``top/repair_stream``, ``top/repair_map_flip``, ``top/fault_campaign_map_short``, ``top/perf_target_map``
      - ``top/repair_stream_short`` (8 jobs instead of 16), ``top/repair_reset_confirm``, ``top/repair_map_flip_short``
 
