@@ -32,7 +32,7 @@ Missed targets
 Not built
 ---------
 
-* The closure of spare-column repair. ``make stuck_at`` gives no figure for the repair multiplexers and the map copies, and its PE and voter figures come from a capture of an array without the spare pair. ``survivor 71`` is neither killed nor proved. The whole ``make fault_campaign`` has not run on the repair RTL, only the campaign's map shards.
+* The closure of spare-column repair. ``make stuck_at`` gives no figure for the repair multiplexers and the map copies, and its PE and voter figures come from a capture of an array without the spare pair. The whole ``make fault_campaign`` has not run on the repair RTL, only the campaign's map shards.
 * A layout of the whole top level (``chw_top``) with every net routed, no router DRC violation and timing met, and a proof that its routed netlist equals its RTL. The layout is signed off unit by unit instead (see "Timing and layout"). The last top-level runs at N = 4 ran out of memory in the clock tree step or were left with router violations, and the equivalence checker gave no answer on the synthesized top level at N = 4 within 37 minutes and 9.1 GB.
 * The depthwise engine at array sizes other than N = 32, because its fetch serves 32 lanes over four scratchpad lanes. ``chw_dw_fetch`` stops elaboration in any other build that sets ``ENABLE_DEPTHWISE``, so the top-level tests at N = 4 and N = 8 and the gate-level tests of ``make gls`` run without the engine and check nothing of it.
 * Completion status 5 (``SELFTEST``), which the interface specification reserves and this release never produces. Jobs continue after a failed pass in the raised floor mode, so the cover point ``c_abort_selftest`` is excluded in ``dv/coverage/exclusions``.
@@ -45,7 +45,7 @@ Surviving and waived mutants
 * ``survivor 48``: the first loop over the two layer contexts in ``chw_cmd_mode`` runs one pass past the last context. The extra pass reads ``i_ctx_busy[2]`` past the end of the vector, which a simulator reads as unknown, as 0 or as index 0, and under each reading the flight mode and the layer level are unchanged in every cycle, so no test can kill it. ``dv/mutants/m48.eqy`` proves it equal to the design, but ``make mutants`` does not run that proof because both waivers are taken.
 * ``mutant 32``: the mutated loop over the banks of the scrub engine runs one step past the last bank, where every read and write falls outside its array and is dropped, so the logic does not change. ``dv/mutants/m32.eqy`` proves the mutant equal to the design.
 * ``mutant 36``: the mutated loop over the channel groups of the depthwise sequencer runs one pass past the last group, which indexes a fifth group that does not exist, so its read finds no block and its write is dropped. ``dv/mutants/m36.eqy`` proves the mutant equal to the design.
-* ``survivor 71``: the mutated loop over the column pairs of ``chw_safety_diag`` runs one step past the last pair, where the write falls outside the pair registers and is dropped, so the pair signatures do not change. ``dv/mutants/m71.eqy`` is the equivalence job for it, but its run had not ended after ten minutes and gave no answer, so the mutant is neither killed nor proved.
+* ``survivor 71``: the mutated loop over the column pairs of ``chw_safety_diag`` runs one step past the last pair, where the write falls outside the pair registers and is dropped, so the pair signatures do not change. ``dv/mutants/m71.ys`` proves it equal to the design with the equivalence passes of Yosys, since its eqy job ``dv/mutants/m71.eqy`` gave no answer after ten minutes, but ``make mutants`` does not run that proof because both waivers are taken.
 * ``survivor 92`` and ``survivor 93``: the mutated loops over the range-check history of ``chw_spad`` run one step past its last stage, where the write falls outside the array and is dropped, so no output changes. ``dv/mutants/m92.ys`` and ``dv/mutants/m93.ys`` prove each equal to the design with the equivalence passes of Yosys, with the banks, arbiters, init, scrub and encoders as black boxes, but ``make mutants`` does not run them because both waivers are taken.
 * Mutants 1, 29, 38 and 69 no longer apply, because their lines are gone, and ``make mutants`` reports them as gone. The job fields of a failed pass now go into the report register when the pass starts, so the register whose reset mutant 69 changed is gone. The line of mutant 1 moved into the skid buffer that both DMA address channels share, from which mutant 34 is drawn against the same test.
 

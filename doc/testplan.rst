@@ -893,7 +893,7 @@ Mutants
 
 ``make mutants`` runs ``dv/mutants/run``, which applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's test on it. The rows are deliberate test bugs, never switches in the product. ``dv/mutants/draw`` draws new lines with ``shuf`` and takes each one's fault from a fixed list of operators, and later draws only add rows. A mutant is killed when its test builds, runs and fails. A row whose line is no longer in its file is reported as gone (rows 1, 29 and 38). With ``SINCE=REV`` set, ``dv/mutants/draw`` draws only from the lines added or changed since commit REV, and with ``ROWS="ID ..."`` set, ``dv/mutants/run`` runs only the rows named.
 
-A survivor fails the target unless ``doc/known_issues.rst`` lists it, as a known survivor (``survivor N``) or as a waived mutant (``mutant N``). At most two mutants may be waived, and ``make mutants`` runs the equivalence job of each waived one (``dv/mutants/m32.eqy`` and ``dv/mutants/m36.eqy``) and fails where it does not pass. ``dv/mutants/m48.eqy`` holds the equivalence job of survivor 48, which ``make mutants`` does not run because two mutants are waived already. Once ``dv/mutants/run`` has made the mutant copy, you run it from the repository root with ``eqy -f dv/mutants/m48.eqy -d build/eqy_m48``. Mutants 92 and 93 are proved equal to the design by the yosys scripts ``dv/mutants/m92.ys`` and ``dv/mutants/m93.ys`` rather than by eqy, which splits the scratchpad into partitions too large for its SAT strategy. You run them the same way with ``yosys -s dv/mutants/m92.ys``, and ``make mutants`` does not run them.
+A survivor fails the target unless ``doc/known_issues.rst`` lists it, as a known survivor (``survivor N``) or as a waived mutant (``mutant N``). At most two mutants may be waived, and ``make mutants`` runs the equivalence job of each waived one (``dv/mutants/m32.eqy`` and ``dv/mutants/m36.eqy``) and fails where it does not pass. ``dv/mutants/m48.eqy`` holds the equivalence job of survivor 48, which ``make mutants`` does not run because two mutants are waived already. Once ``dv/mutants/run`` has made the mutant copy, you run it from the repository root with ``eqy -f dv/mutants/m48.eqy -d build/eqy_m48``. Mutants 71, 92 and 93 are proved equal to the design by the yosys scripts ``dv/mutants/m71.ys``, ``dv/mutants/m92.ys`` and ``dv/mutants/m93.ys`` rather than by eqy, which gave no answer on ``chw_safety_diag`` after ten minutes and splits the scratchpad into partitions too large for its SAT strategy. You run them the same way with ``yosys -s dv/mutants/m92.ys``, and ``make mutants`` does not run them.
 
 Known limits
 ------------
