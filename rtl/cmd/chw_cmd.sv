@@ -679,12 +679,14 @@ module chw_cmd
   // Idle status
   // Under stop the DMA's idle follows the bus alone, and a descriptor read that it took but has
   // not issued must not hold idle low, so the beats owed to the fetch count only without stop.
+  // A self-test pass is no layer, so the compute units that it keeps busy while it holds the
+  // array do not hold idle low either.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r <= 1'b0;
     end else begin
-      idle_r <= i_dma_idle && i_compute_idle && (beats_idle || i_stop) && no_layer && !cancel_r
-                && !fetch_take && !(xfer_valid_r && i_xfer_ready);
+      idle_r <= i_dma_idle && (i_compute_idle || st_grant_r) && (beats_idle || i_stop)
+                && no_layer && !cancel_r && !fetch_take && !(xfer_valid_r && i_xfer_ready);
     end
   end
 
