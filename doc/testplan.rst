@@ -159,6 +159,20 @@ Errors, queues and resets
      - ``CTRL.STOP`` during traffic, ``STATUS.IDLE`` with nothing outstanding and no new burst, then continuing, and a second time resetting and running a new job
    * - ``stop_fetch_idle``
      - ``CTRL.STOP`` written as the next register write after the push of a job of one 64-byte ``LOAD``, 0, 1, 2, 3, 5, 10, 20 and 40 cycles after it, so that it meets each stage of the descriptor fetch, with a fixed memory latency of 8 cycles and no AXI4-Lite delays. Each case starts from reset. A counter of AR and AW handshakes against the last R beat and the B response marks the cycle in which the bus goes quiet. ``STATUS.IDLE`` must read 1 within 200 cycles of it and never while a transaction is outstanding, and no AR or AW handshake may follow it in the 300 cycles that ``STOP`` is held. After ``STOP`` is cleared the job must end OK with the model's results. A job whose four descriptors straddle a 4 KiB page gets ``STOP`` as soon as the AR of the first descriptor burst is seen, and the test prints how many descriptor bursts were accepted before it. In two cases the block is reset once ``IDLE`` reads 1, with nothing outstanding, and a clean job follows.
+   * - ``stop_sweep_read``, ``stop_sweep_write``
+     - ``CTRL.STOP`` aimed at 0 to 60 cycles after each AR handshake and last R beat (``read``), and each AW handshake, first W beat and B response (``write``), in jobs of two ``LOAD`` and two ``STORE`` descriptors of 2,500 to 5,000 bytes, contiguous and strided, with two more jobs queued. Memory latency is 8 to 48 cycles, R is presented in 60% of cycles and B in 50%. The memory model holds the aimed event back and lets it through so that the write of ``STOP`` acts the set number of cycles later, and the test retries until that offset is reached. A watch at the ports judges every ``STATUS`` read: ``IDLE`` may read 1 only where, in some cycle of the read, no AR or AW is outstanding or presented, no W burst is open and no layer is in flight, and with ``STOP`` set it must read 1 once that has held for 64 cycles. No AR or AW may be presented more than 2 cycles after ``STOP`` acts, or after the bus went quiet, and no job may be taken. ``STOP`` is held 24 cycles after ``IDLE`` reads 1 and then cleared. Every job must end OK and memory must match the model.
+   * - ``stop_sweep_scrub``
+     - As ``stop_sweep_write`` with the scrub every 4 cycles in both alert states, one event kind per offset in each of two rounds, so that every offset from 0 to 60 is reached after one kind or another
+   * - ``stop_sweep_conv``, ``stop_sweep_dw``
+     - Jobs of a ``CONV`` (3x3, 8x8 pixels, 32 to 32 channels) or a ``DWCONV`` (3x3, 12x20 pixels, 48 channels) with resident operands and a ``STORE`` of its outputs. ``STOP`` is aimed at 0 to 60 cycles after the last beat of the job's descriptor read and at ten offsets from 80 to 800 cycles, which meet the layer's start and its computing, with the checks of ``stop_sweep_read``. The test prints where each ``STOP`` met the layer.
+   * - ``stop_sweep_queue``
+     - A queue of five jobs whose descriptors straddle a 4 KiB page, each of two ``LOAD`` and three ``STORE`` descriptors, the last one line long. ``STOP`` is aimed at 0 to 60 cycles after each descriptor AR handshake, each last beat of a descriptor read and each rise of ``o_irq`` for a completion record, the last by holding the B response of the job's last ``STORE``, with the checks of ``stop_sweep_read``.
+   * - ``stop_sweep_selftest_start``, ``stop_sweep_selftest_end``
+     - ``STOP`` aimed from 4 cycles before to 60 cycles after the ``o_irq`` rise of a job whose record a requested self-test pass follows, with a job queued behind the pass (``start``), and from 10 cycles before to 60 cycles after the end of a pass with a job pushed during it (``end``). Besides the checks of ``stop_sweep_read``, the queued job must end OK, the pass must run once to its end without ``FAIL``, ``TIMEOUT`` or ``ABANDONED`` and within 4,096 cycles, and no pass and job may be active together. Each entry runs part of the offsets.
+   * - ``stop_sweep_reset``
+     - The stop-then-reset procedure after ``STOP`` aimed at each kind of traffic above: reset once ``IDLE`` reads 1, which must find nothing outstanding or presented on the bus, then a job of a ``LOAD`` and two ``STORE`` descriptors that must end OK
+   * - ``stop_meet``
+     - ``STOP`` written together with ``RESUME``, and with ``RESUME`` and ``FLUSH``, while halted with two jobs queued, ``STOP`` with ``FLUSH`` aimed at an AR handshake of a running job with two queued, pushes while ``STOP`` is set, ``STOP`` with ``ENABLE`` clear and then both clear, and ``STOP`` aimed at the failing burst of a ``LOAD`` or ``STORE`` answered with SLVERR and at the descriptor read of a job whose second descriptor fails validation. Halted, flushed and stopped states must take no job and issue no burst for 200 to 2,000 cycles, aborted jobs must end with ``BUS_ERROR`` or ``DESC_ERROR`` and halt the block, and every other job must end OK.
    * - ``range_load_tail``
      - A ``LOAD`` of 16 or 9 bytes to 0xBFFF8, of 8 bytes to 0xBFFFC and of 200 bytes to 0xBFFF8, each alone after reset, with a memory latency of 0 and with random latency. Each must end with ``RANGE_ERROR``, index 0 and failing address 0xC0000, and a clean ``LOAD`` and ``STORE`` must follow ``CTRL.RESUME``.
    * - ``range_xfer_index``
@@ -349,6 +363,8 @@ Self-test, fault rate and scrub
      - Three passes, each with a job of a 3x3 layer with three input channels (K = 27) pushed 200, 1,200 and 2,200 cycles into it and the alert raised 0 to 2 cycles after the push. The pass must be abandoned (``SELFTEST_STATUS.ABANDONED`` without ``FAIL``, no pass counted, no counter or error pulse), the array handed back within 16 cycles after the alert's synchronizer, and the job's first TRIPLE tile must follow the alert within one tile time plus 100 cycles (132 cycles, printed). After the alert falls the pass must run again and be clean.
    * - ``selftest_interval_zero``
      - ``SELFTEST_INTERVAL`` 0 with ``SELFTEST_CTRL.PERIODIC`` set, written after reset ahead of a job of one ``LOAD``. The job must end OK within 6,000 cycles, and no pass may be counted in ``SELFTEST_STATUS`` or shown by ``STATUS.SELFTEST_BUSY`` over 12,288 cycles. A write of ``START`` must then run exactly one pass, with none over the next 8,192 cycles. With an interval of 1 a job must still end OK within 14,192 cycles, and every pass must be clean.
+   * - ``selftest_periodic_low``, ``selftest_periodic_alert``
+     - ``PERIODIC`` with ``SELFTEST_INTERVAL`` of 0, 1, 2, 3 and a quarter and three quarters of a job, each with three jobs queued at once and the alert low, then with 1, 3 and 200 and the jobs pushed into a running pass with the alert high, and with 2 while the alert rises and falls at random for 30,000 cycles with two jobs kept queued. A probe marks each stretch in which a job is queued and none runs: with the alert low it may last one pass (4,096 cycles plus 96) and hold one pass start at most, with interval 0 no pass may start, with the alert high it may last 48 cycles and hold no pass start, and while the alert changes it may last 4,208 cycles. With the alert low a pass must run between every two jobs where the interval is at most half a job. ``SELFTEST_STATUS`` must count the passes that ran their full length and show no failure, an abandoned pass must not start again while the alert stays high, and it must start within 68 cycles of the alert's fall.
    * - ``selftest_alert_periodic``
      - ``PERIODIC`` with an interval of 600 cycles and ``ALERT_HOLDOFF`` 64 under an alert that stays high apart from short falls. Six jobs arrive, three of them during a pass. Every job must run in TRIPLE and match the model, at least three passes must be abandoned by arriving jobs, no pass and job may be active in the same cycle, and after the alert a periodic pass must run to its end without ``ABANDONED``.
    * - ``selftest_push_start``
@@ -492,7 +508,7 @@ Reduced build and small arrays
    * - ``min_int4_out``
      - On the reduced build, INT8 layers with the INT4 output format, with odd and even channel counts, in PERF and DUAL
 
-The tests ``smoke``, ``err_load``, ``reset_mid``, ``stop_fetch_idle``, ``range_load_tail``, ``range_xfer_index``, ``range_conv_tail`` and ``selftest_interval_zero`` also run on the reduced build, as the entries of the same names under ``min/`` in ``dv/tests.list``.
+The tests ``smoke``, ``err_load``, ``reset_mid``, ``stop_fetch_idle``, ``range_load_tail``, ``range_xfer_index``, ``range_conv_tail``, ``selftest_interval_zero`` and the tests of ``STOP`` and periodic self-test above other than ``stop_sweep_dw`` also run on the reduced build, as the entries of the same names under ``min/`` in ``dv/tests.list``.
 
 The tests ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow`` also run on arrays of N = 4 and N = 8, and ``residual``, ``pool`` and ``raw_int32`` on N = 4, as the entries ending in ``_n4`` and ``_n8`` in ``dv/tests.list``. Their file lists, ``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f``, build the testbench of ``dv/tb/tb.f`` with ``ENABLE_DEPTHWISE`` = 0 and the testbench's ``N`` parameter set to the size. At these sizes a tile holds fewer channels than a scratchpad word (N = 4 in every mode, and N = 8 in DUAL and TRIPLE and with INT4 outputs), so the tests check that post-processing writes each tile's channels into their own bytes of the word.
 

@@ -2441,6 +2441,7 @@ package chw_tests_pkg;
   `include "chw_tests_repair_upset.svh"
   `include "chw_tests_abort_reads.svh"
   `include "chw_tests_stop_range.svh"
+  `include "chw_tests_stop_sweep.svh"
 
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
@@ -2609,6 +2610,8 @@ package chw_tests_pkg;
         t = create_abort_reads(name, env);
         if (t != null) return t;
         t = create_stop_range(name, env);
+        if (t != null) return t;
+        t = create_stop_sweep(name, env);
         if (t != null) return t;
         return create_safety(name, env);
       end
