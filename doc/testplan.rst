@@ -793,7 +793,7 @@ Every test except the shards of ``make fault_campaign`` stands in ``dv/tests.lis
    * - ``top/range_tail_xfer``, ``top/range_tail_dw``, ``top/range_tail_exact``, ``top/range_tail_resume``, ``top/range_tail_ignored``, ``min/range_tail_xfer``, ``min/range_tail_conv``, ``min/range_tail_exact``, ``min/range_tail_jobs``, ``min/range_tail_resume``, ``min/range_tail_ignored``
      - ``top/range_tail_conv``, ``top/range_tail_jobs``, ``top/range_load_tail``, ``top/range_xfer_index``, ``top/range_conv_tail``
    * - ``top/stop_sweep_read``, ``top/stop_sweep_write``, ``top/stop_sweep_scrub``, ``top/stop_sweep_conv``, ``top/stop_sweep_dw``, ``top/stop_sweep_dw_b``, ``top/stop_sweep_queue``, ``top/stop_sweep_selftest_start_b`` to ``_f``, ``top/stop_sweep_selftest_end`` to ``_d``, ``top/stop_sweep_reset``, ``top/stop_sweep_reset_b``, ``top/selftest_periodic_low``, ``top/selftest_periodic_low_b``, ``top/selftest_periodic_alert``, ``top/selftest_periodic_alert_b`` and the ``min/`` forms of the ``STOP`` and periodic self-test tests
-     - ``top/stop_sweep_selftest_start``, ``top/stop_meet``, ``top/stop_idle``, ``top/stop_fetch_idle``, ``top/selftest_interval_zero``, ``min/stop_fetch_idle``
+     - ``top/stop_sweep_selftest_start``, ``top/stop_meet``, ``top/stop_fetch_idle``, ``top/selftest_interval_zero``, ``min/stop_fetch_idle``
    * - ``top/repair_write_job``, ``top/repair_alert_confirm``, ``top/repair_stream``, ``top/repair_map_flip``, ``top/fault_campaign_map_short``, ``top/perf_target_map``
      - ``top/repair_stream_short`` (8 jobs instead of 16), ``top/repair_reset_confirm``, ``top/repair_map_flip_short``
 
