@@ -168,7 +168,7 @@ Errors, queues and resets
    * - ``stop_sweep_queue``
      - A queue of five jobs whose descriptors straddle a 4 KiB page, each of two ``LOAD`` and three ``STORE`` descriptors, the last one line long. ``STOP`` is aimed at 0 to 60 cycles after each descriptor AR handshake, each last beat of a descriptor read and each rise of ``o_irq`` for a completion record, the last by holding the B response of the job's last ``STORE``, with the checks of ``stop_sweep_read``.
    * - ``stop_sweep_selftest_start``, ``stop_sweep_selftest_end``
-     - ``STOP`` aimed from 4 cycles before to 60 cycles after the ``o_irq`` rise of a job whose record a requested self-test pass follows, with a job queued behind the pass (``start``), and from 10 cycles before to 60 cycles after the end of a pass with a job pushed during it (``end``). Besides the checks of ``stop_sweep_read``, the queued job must end OK, the pass must run once to its end without ``FAIL``, ``TIMEOUT`` or ``ABANDONED`` and within 4,096 cycles, and no pass and job may be active together. Each entry runs part of the offsets.
+     - ``STOP`` aimed from 4 cycles before to 60 cycles after the ``o_irq`` rise of a job whose record a requested self-test pass follows, with a job queued behind the pass (``start``), and from 10 cycles before to 60 cycles after the end of a pass with a job pushed during it (``end``). Besides the checks of ``stop_sweep_read``, with ``STATUS`` read every 16 cycles until the pass ends in the ``start`` form, the queued job must end OK, the pass must run once to its end without ``FAIL``, ``TIMEOUT`` or ``ABANDONED`` and within 4,096 cycles, and no pass and job may be active together. Each entry runs part of the offsets.
    * - ``stop_sweep_reset``
      - The stop-then-reset procedure after ``STOP`` aimed at each kind of traffic above: reset once ``IDLE`` reads 1, which must find nothing outstanding or presented on the bus, then a job of a ``LOAD`` and two ``STORE`` descriptors that must end OK
    * - ``stop_meet``

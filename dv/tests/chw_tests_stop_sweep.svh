@@ -454,6 +454,9 @@ class chw_stop_sweep_test extends chw_abandon_test;
   int knob_lat_min;
   int knob_lat_max;
 
+  // Keep STOP and read STATUS until a running self-test pass has ended
+  bit hold_through_pass;
+
   // Where STOP landed against the layers, for compute traffic
   int before_layer;
   int in_layer;
@@ -795,9 +798,13 @@ class chw_stop_sweep_test extends chw_abandon_test;
       if (idle_cycles > worst_idle) worst_idle = idle_cycles;
     end
 
-    // Hold STOP and read STATUS again
+    // Hold STOP and read STATUS again, through the rest of a running pass where asked
     env.cycles(HOLD);
     env.axil.rd(REG_STATUS, v);
+    while (hold_through_pass && chw_tb_mode_pkg::st_active && !env.axil.dead) begin
+      env.cycles(16);
+      env.axil.rd(REG_STATUS, v);
+    end
     chw_log::check(watch.late_requests == c0[0], $sformatf(
                    "%s: a burst was presented with STOP set after the bus went quiet: %s", tag,
                    watch.late_msg));
@@ -1308,6 +1315,7 @@ class test_stop_sweep_selftest extends chw_stop_sweep_test;
   function new(chw_env env, string name, int anchor);
     super.new(env, name);
     this.anchor = anchor;
+    hold_through_pass = anchor == 0;
     traffic = anchor == 0 ? "a job with a self-test pass requested behind it and a job queued" :
         "a self-test pass with a job queued behind it";
   endfunction
