@@ -998,7 +998,7 @@ A layer's outputs are complete when the completion record of its job is written.
 Stop and idle
 ~~~~~~~~~~~~~
 
-Clearing ``CTRL.ENABLE`` lets the running job finish and starts no further job. Setting ``CTRL.STOP`` quiesces the bus: the DMA issues no new burst, every burst already started completes and every outstanding response is collected. No new descriptor starts. A compute layer in progress runs to its end, since it does not use the bus. ``STATUS.IDLE`` is 1 when no AXI transaction is outstanding, no descriptor is being read and no layer is computing. A self-test pass uses no bus and is no layer, so it does not hold ``IDLE`` at 0. With ``STOP`` set, a descriptor read or a burst that the block has not yet issued on the bus is not outstanding, so it does not hold ``IDLE`` at 0. It is issued once ``STOP`` is cleared. Once ``IDLE`` reads 1 with ``STOP`` set, the block can be reset without leaving a partial transaction on the bus. Clearing ``STOP`` lets the interrupted work continue. ``STATUS.BUSY`` is 1 while a job is running.
+Clearing ``CTRL.ENABLE`` lets the running job finish and starts no further job. Setting ``CTRL.STOP`` quiesces the bus: the DMA issues no new burst, every burst already started completes and every outstanding response is collected. No new descriptor starts. A compute layer in progress runs to its end, since it does not use the bus. ``STATUS.IDLE`` is 1 when no AXI transaction is outstanding, no descriptor is being read and no layer is computing. A self-test pass uses no bus and is no layer, so it does not hold ``IDLE`` at 0, and ``STOP`` does not hold back a pass. A burst can still be presented in the cycle after the write of ``STOP`` acts. With ``STOP`` set, a descriptor read or a burst that the block has not yet issued on the bus is not outstanding, so it does not hold ``IDLE`` at 0. It is issued once ``STOP`` is cleared. Once ``IDLE`` reads 1 with ``STOP`` set, the block can be reset without leaving a partial transaction on the bus. Clearing ``STOP`` lets the interrupted work continue. ``STATUS.BUSY`` is 1 while a job is running.
 
 Interrupts and error outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
