@@ -192,7 +192,7 @@ Tests
 * The output monitor of the top-level testbench credits the writes of an aborted layer that overlap the previous layer's outputs to that layer and reports them as late writes, so the ``range_tail_`` tests place consecutive cases at different bases.
 * The ``range_tail_`` tests leave out strided layers whose last input row or column no window reads, since the specification does not say whether such a row counts as touched, and the ``POOL3`` and ``POOL_STRIDE2`` bits with ``POOL`` clear and the requantization fields under INT32 output, which it does not call ignored.
 * The ``stop_sweep_`` tests hold ``STATUS.IDLE`` to a bound of 64 cycles after its definition holds with ``STOP`` set, and the take of a queued job after a periodic pass to 4,192 cycles, bounds of the testbench that the specification does not give. They judge layers in flight, job takes and passes by probes into the design rather than at the ports. ``STOP`` is aimed at aborts (an SLVERR read or write response, a descriptor that fails validation) at a few offsets only, and with the alert high the periodic tests run intervals of 1, 3 and 200 cycles only.
-* The ``stop_sweep_`` and ``selftest_periodic_`` tests and the ``range_tail_`` tests of the reduced build have run in Verilator only in part (two of the former, every one of the latter), and the former not at all on the default build.
+* Of the ``stop_sweep_``, ``stop_meet`` and ``selftest_periodic_`` tests, only two have run in Verilator, on the reduced build.
 * ``stop_fetch_idle`` aims its ``CTRL.STOP`` writes by a count of cycles after the push, from 0 to 40. On the RTL before the mend only the writes 0 and 1 cycles after the push, and the write between the two descriptor reads of a job that crosses a 4 KiB page, met a descriptor read taken and not issued. A change of the register interface's timing can move that window, and the sweep then covers it only through the neighbouring counts.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
 * The mode, self-test and scrub tests find the scratchpad banks by the shape of their RAM wrappers and the feeder's registers by an instance path that contains ``feed``, so they depend on the present hierarchy and naming.
