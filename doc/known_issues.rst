@@ -48,7 +48,8 @@ Surviving and waived mutants
 * ``mutant 32``: the mutated loop over the banks of the scrub engine runs one step past the last bank, where every read and write falls outside its array and is dropped, so the logic does not change. ``dv/mutants/m32.eqy`` proves the mutant equal to the design.
 * ``mutant 36``: the mutated loop over the channel groups of the depthwise sequencer runs one pass past the last group, which indexes a fifth group that does not exist, so its read finds no block and its write is dropped. ``dv/mutants/m36.eqy`` proves the mutant equal to the design.
 * ``survivor 71``: the mutated loop over the column pairs of ``chw_safety_diag`` runs one step past the last pair, where the write falls outside the pair registers and is dropped, so the pair signatures do not change. ``dv/mutants/m71.ys`` proves it equal to the design with the equivalence passes of Yosys, since its eqy job ``dv/mutants/m71.eqy`` gave no answer after ten minutes, but ``make mutants`` does not run that proof because both waivers are taken.
-* ``survivor 92`` and ``survivor 93``: the mutated loops over the range-check history of ``chw_spad`` run one step past its last stage, where the write falls outside the array and is dropped, so no output changes. ``dv/mutants/m92.ys`` and ``dv/mutants/m93.ys`` prove each equal to the design with the equivalence passes of Yosys, with the banks, arbiters, init, scrub and encoders as black boxes, but ``make mutants`` does not run them because both waivers are taken.
+* ``survivor 92``: the mutated loop over the range-check history of ``chw_spad`` that clears it at reset runs one step past its last stage, where the write falls outside the array and is dropped, so no output changes. ``dv/mutants/m92.ys`` proves it equal to the design with the equivalence passes of Yosys, with the banks, arbiters, init, scrub and encoders as black boxes, but ``make mutants`` does not run that proof because both waivers are taken.
+* ``survivor 93``: the same holds for the loop that shifts the range-check history, which ``dv/mutants/m93.ys`` proves equal to the design.
 * Mutants 1, 29, 38 and 69 no longer apply, because their lines are gone, and ``make mutants`` reports them as gone. The job fields of a failed pass now go into the report register when the pass starts, so the register whose reset mutant 69 changed is gone. The line of mutant 1 moved into the skid buffer that both DMA address channels share, from which mutant 34 is drawn against the same test.
 
 Weaknesses
