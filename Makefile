@@ -107,7 +107,7 @@ PNR_BUILDS ?= chw_ctrl chw_tileseq chw_array:4 chw_feed:4 \
   chw_dma_burst chw_dma_rd chw_dma_lanes chw_dma_funnel chw_dma_wr \
   chw_spad_bank chw_spad_arb chw_spad_scrub chw_spad_init \
   chw_dw_lane chw_dw_fetch chw_dw_seq chw_dw_stream chw_dw_line \
-  chw_cmd chw_layer_ctl chw_safety chw_drain:4 chw_drain_hold \
+  chw_cmd chw_layer_ctl chw_safety chw_safety_steer chw_drain:4 chw_drain_hold \
   chw_post_input chw_post_ctx chw_post_slots chw_post_mulseq chw_post_step chw_post_reader chw_post_tap \
   chw_post_writer chw_post_track chw_post_lane chw_post_pool chw_post_line \
   chw_dma+chw_dma_wr+chw_dma_lanes \
@@ -179,7 +179,7 @@ pnr:
 	    chw_array|chw_feed|chw_dw|chw_dw_stream|chw_top) \
 	      unit=$${top#chw_}; if [ -n "$$blocks" ] && [ $$top = chw_dw ]; then unit=dw_stream; fi; \
 	      python3 syn/check_copies.py $$stage/6_final.v $${n:-32} $$unit || status=1 ;; \
-	    *) echo "pnr: no copy check for $$top, which holds no registers of redundant copies" ;; \
+	    *) echo "pnr: no copy check for $$top, whose registers syn/check_copies.py does not name" ;; \
 	  esac; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; exit 1; fi; \

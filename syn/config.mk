@@ -60,6 +60,11 @@ ifneq ($(filter chw_dw_line% chw_post_line%,$(PNR_TOP)),)
 export CORE_UTILIZATION  = 30
 export MACRO_PLACE_HALO  = 4 2
 endif
+# Give the self-test steering, whose 3,847 ports are its size, a die that holds a pin on every
+# track. At the general utilization its edge held 2,068 of them.
+ifeq ($(PNR_TOP),chw_safety_steer)
+export CORE_UTILIZATION  = 8
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
