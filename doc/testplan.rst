@@ -34,7 +34,7 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
      - Covergroups of the stimulus
    * - Probes and monitors
      - ``dv/tb/chw_tb_ram_probe.sv``
-     - The only file that names a design module or an internal signal. It binds into the RAM wrapper to plant double-bit errors, into every PE to flip register bits, and into ``chw_top`` for the invariant monitors.
+     - The only file that names a design module or an internal signal. It binds into the RAM wrapper to plant double-bit errors and to log the reads of chosen rows, into every PE to flip register bits, and into ``chw_top`` for the invariant monitors.
    * - Tests
      - ``dv/tests/chw_tests_pkg.sv`` and the files it includes (``chw_tests_*.svh``)
      - One class per test
@@ -488,6 +488,46 @@ The specification defines the self-test's patterns and signatures for N = 32 onl
    * - ``perf_target_map``
      - ``perf_target`` (placements 0 to 2) after a map that skips a physical pair drawn from the seed has been committed. The same limit of 33,205 cycles (85% of peak) applies, and the test prints each figure beside the release's 97.5% without a map.
 
+Scratchpad banks, post-processing and measured figures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests aim the clients of the scratchpad at chosen banks through the bank hash of "Scratchpad lanes" in ``doc/microarchitecture.rst`` (bank = addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12] of the word address). A pixel pitch of 0x110 words steps nibbles 1 and 2 of the word address alike, so the pixels of a row stay in one bank. With a row pitch of 0x440 words a block holds 4x4 one-word pixels in any bank, and with a row pitch of 0x1001 words a block holds 8x8 pixels in bank 0 or 8. The blocks lie below byte 0x40000 and from 0x80000 on, and weights, parameter tables and other dense data lie between. Each test checks that the pixel words of its blocks hash to the bank it aims at. Output words are filled with random bytes before a layer writes them, and the stores cover whole words, so that a partial write that loses or moves a byte of its word fails the memory comparison. A ``LOAD`` beside a layer writes three bytes into each word of a block of the same bank without ``WAIT``, so that its partial writes meet the layer's accesses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - ``spad_one_bank``
+     - In PERF, DUAL and TRIPLE, one job on the 8x8 blocks of bank 0 or bank 8: a 1x1 layer from five input bytes per pixel (loaded as partial writes) to five output bytes, with its five weight vectors in the bank, a 3x3 layer without ``WAIT`` that reads all eight bytes of those output words and writes seven, and a 1x1 layer with a residual in the bank and INT4 outputs, while two partial ``LOAD`` transfers and a ``STORE`` of the input blocks run beside them. In the default build three depthwise layers of 8 channels run on the blocks of one bank beside a partial ``LOAD`` and a ``STORE``. Memory must equal the model.
+   * - ``spad_every_bank``
+     - For each of the 16 banks in turn, one small layer with its input, residual, output and, for a 1x1 kernel, weights in 4x4 blocks of that bank, beside two partial ``LOAD`` transfers into the bank and a ``STORE`` of the input: 1x1 and 3x3 kernels, pooling, residual add, INT4 and INT32 (one channel, half a word) outputs and depthwise layers, with the mode rotating through PERF, DUAL and TRIPLE. Memory must equal the model.
+   * - ``spad_rmw_halves``
+     - A layer whose output bands write parts of one word, each followed without ``WAIT`` by a layer that reads every byte of those words, so that reads of one word follow the partial writes of other tiles and lanes: INT4 outputs in TRIPLE bands of 8 channels (half words, one tile per band), INT4 outputs in DUAL with a last band of 4 channels, INT8 outputs of 5 and 13 channels into filled words, a pooled residual layer with INT4 outputs, and, in the default build, a TRIPLE depthwise layer with INT4 outputs read by a depthwise layer. Every output is stored and compared with the model.
+   * - ``spad_scrub_contention``
+     - The scrub at ``SCRUB_INTERVAL`` and ``SCRUB_INTERVAL_ALERT`` of 1 while six jobs of ``spad_one_bank`` layers (two per mode, in banks 0 and 8, from byte 0x80000 on) keep banks 0 and 8 busy with reads and partial writes. The RAM probe logs every read of the scratchpad rows below 2,048, which no client touches, so that each is a scrub read. A read of bank 0 names a step, and each other bank's read of the same row nearest to it in time joins it. Over every step that all 16 banks logged, the reads of one step must lie within 20 cycles (the longest scrub wait of 19 cycles of "Scrub" in ``doc/interface.rst``, and one cycle by which the request of the bank granted last in the step before can follow the step start), and the last reads of two consecutive steps must lie at most 43 cycles apart, the longest step of the same section. At least 512 steps must be timed and at least one must have a bank read 16 or more cycles after the first, so that the scrub's wait bound was reached. The test prints both figures and memory must equal the model.
+   * - ``spad_range_contention``
+     - A 1x1 layer (K = 64) whose last output word is 0xC0000, in bank 8, with its input in an 8x8 block of bank 8 and three partial ``LOAD`` transfers into bank 8 beside it, and a ``LOAD`` with ``WAIT`` behind them, in PERF, DUAL and TRIPLE, and a TRIPLE depthwise layer in the default build. The job must end with ``RANGE_ERROR``, the layer's index and the failing address 0xC0000, and the waiting ``LOAD`` must issue no read burst. The same layer with its output 2 KiB lower must then end OK beside a partial ``LOAD`` of the bank, with the model's results.
+   * - ``post_residual_banks``
+     - For each of the 16 banks a job of two residual layers: a 4x4 layer whose residual pixels all lie in a block of that bank, with its input and output in two other banks, 1 to 8 channels, INT8 or INT4 outputs and ReLU6 bounds on some, and a 40-channel layer whose residual starts at a word of that bank, some with pooling. Modes rotate through PERF, DUAL and TRIPLE, and the outputs are stored as whole words and compared with the model.
+   * - ``post_pool_wide``
+     - Max and average pooling, 2x2 and 3x3, stride 1 and 2, of 1x1 layers with 256 output columns, the width of the line buffer, with INT8 and INT4 outputs, and widths 253 and 249 (W mod 4 = 1, where a row's last write waits in one RAM), 255 and 254. Each layer runs in a job of its own with its output words filled first, and memory must equal the model.
+   * - ``post_pool_wide_modes``
+     - Pooling at 256 and 253 columns in DUAL and TRIPLE with 12, 20, 36 and 40 channels, so that bands and sub-bands cover part of a line-buffer quarter and the other lanes are written back as read, and, in the default build, pooled depthwise layers of 256 columns in DUAL and TRIPLE.
+   * - ``post_int32``
+     - INT32 outputs of 1 and 2 channels (half a word and one word) in one bank beside a partial ``LOAD``, of 3, 5, 17, 33 and 40 channels in the modes that alternate with the count, at stride 1 and 2, and, in the default build, depthwise layers of 20 and 9 channels in TRIPLE and DUAL, each into filled words stored whole.
+   * - ``post_back_to_back``
+     - In each mode one job of four pooled layers without ``WAIT``, which share the line buffer across both layer contexts: 256 columns with 3x3 max pooling, an independent 100-column layer with 2x2 average pooling at stride 2 in the next mode, a 1x1 layer with 2x2 max pooling on the first layer's output, and a 3x3 layer with 3x3 average pooling on the second's. Every output must equal the model.
+   * - ``post_pool_abort``
+     - Pooled layers of 256 columns and 8 rows aborted after their first pooled rows: by a double-bit error planted in input row 5 in every bank, which must end with ``POISON``, the layer's index and an address in that row, and by input rows 5 to 7 beyond 0xBFFFF, which must end with ``RANGE_ERROR``, in PERF, DUAL and TRIPLE, by the poisoned row in the second of two overlapped pooled layers, with the second layer's index, and, in the default build, in a TRIPLE depthwise layer. Each abort is followed by ``CTRL.RESUME`` and a fresh layer of the same shape at new places, whose outputs must equal the model.
+   * - ``perf_scrub_interval``
+     - Idle sweeps at ``SCRUB_INTERVAL`` 4 and 7 and at ``SCRUB_INTERVAL_ALERT`` 5 with the alert high. With an interval of at least 4 the banks keep up, so the sweep between two pulses of the scratchpad's ``o_scrub_sweep`` must take exactly 6,144 intervals. ``SCRUB_SWEEPS`` must equal the pulses.
+   * - ``perf_dma_beats``
+     - An aligned 64 KiB ``LOAD`` and ``STORE`` with the fast memory profile and the scrub stopped. The R beats of the transfer's bursts (the descriptor read left out) and the W beats must each number 2,048 and come in 2,048 consecutive cycles, one beat per cycle. Memory must equal the model.
+   * - ``perf_init_sweep``
+     - Two resets of 8 and 3 cycles, each with ``STATUS`` read back to back and a job pushed during the init sweep. ``INIT_DONE`` must rise 6,144 cycles after the first cycle out of reset, within two cycles either side for the register read, and the job's first descriptor read must come after the last read that found the sweep running. The job must end OK with the model's results.
+
 Soak
 ~~~~
 
@@ -520,7 +560,7 @@ Reduced build and small arrays
    * - ``min_int4_out``
      - On the reduced build, INT8 layers with the INT4 output format, with odd and even channel counts, in PERF and DUAL
 
-The tests ``smoke``, ``err_load``, ``reset_mid``, ``stop_fetch_idle``, ``range_load_tail``, ``range_xfer_index``, ``range_conv_tail``, ``selftest_interval_zero``, every ``range_tail_`` test other than ``range_tail_dw`` and the tests of ``STOP`` and periodic self-test above other than ``stop_sweep_dw`` and ``stop_sweep_dw_b`` also run on the reduced build, as the entries of the same names under ``min/`` in ``dv/tests.list``.
+The tests ``smoke``, ``err_load``, ``reset_mid``, ``stop_fetch_idle``, ``range_load_tail``, ``range_xfer_index``, ``range_conv_tail``, ``selftest_interval_zero``, every ``range_tail_`` test other than ``range_tail_dw``, the tests of ``STOP`` and periodic self-test above other than ``stop_sweep_dw`` and ``stop_sweep_dw_b``, ``spad_one_bank``, ``spad_rmw_halves``, ``post_pool_abort`` and ``perf_dma_beats`` also run on the reduced build, as the entries of the same names under ``min/`` in ``dv/tests.list``.
 
 The tests ``smoke``, ``int4_odd``, ``modes`` and ``padded_s2_narrow`` also run on arrays of N = 4 and N = 8, and ``residual``, ``pool`` and ``raw_int32`` on N = 4, as the entries ending in ``_n4`` and ``_n8`` in ``dv/tests.list``. Their file lists, ``dv/gls/tb_n4.f`` and ``dv/gls/tb_n8.f``, build the testbench of ``dv/tb/tb.f`` with ``ENABLE_DEPTHWISE`` = 0 and the testbench's ``N`` parameter set to the size. At these sizes a tile holds fewer channels than a scratchpad word (N = 4 in every mode, and N = 8 in DUAL and TRIPLE and with INT4 outputs), so the tests check that post-processing writes each tile's channels into their own bytes of the word.
 
@@ -794,6 +834,8 @@ Every test except the shards of ``make fault_campaign`` stands in ``dv/tests.lis
      - ``top/range_tail_conv``, ``top/range_tail_jobs``, ``top/range_load_tail``, ``top/range_xfer_index``, ``top/range_conv_tail``
    * - ``top/stop_sweep_read``, ``top/stop_sweep_write``, ``top/stop_sweep_scrub``, ``top/stop_sweep_conv``, ``top/stop_sweep_dw``, ``top/stop_sweep_dw_b``, ``top/stop_sweep_queue``, ``top/stop_sweep_selftest_start_b`` to ``_f``, ``top/stop_sweep_selftest_end`` to ``_d``, ``top/stop_sweep_reset``, ``top/stop_sweep_reset_b``, ``top/selftest_periodic_low``, ``top/selftest_periodic_low_b``, ``top/selftest_periodic_alert``, ``top/selftest_periodic_alert_b`` and the ``min/`` forms of the ``STOP`` and periodic self-test tests
      - ``top/stop_sweep_selftest_start``, ``top/stop_meet``, ``top/stop_fetch_idle``, ``top/selftest_interval_zero``, ``min/stop_fetch_idle``
+   * - ``top/spad_every_bank``, ``top/spad_scrub_contention``, ``top/spad_range_contention``, ``top/post_residual_banks``, ``top/post_pool_wide``, ``top/post_pool_wide_modes``, ``top/post_int32``, ``top/post_back_to_back``, ``top/post_pool_abort``, ``top/perf_scrub_interval``, ``min/spad_one_bank``, ``min/spad_rmw_halves``, ``min/post_pool_abort``, ``min/perf_dma_beats``
+     - ``top/spad_one_bank``, ``top/spad_rmw_halves``, ``top/perf_dma_beats``, ``top/perf_init_sweep``, ``unit/spad``, ``unit/post``
    * - ``top/repair_write_job``, ``top/repair_alert_confirm``, ``top/repair_stream``, ``top/repair_map_flip``, ``top/fault_campaign_map_short``, ``top/perf_target_map``
      - ``top/repair_stream_short`` (8 jobs instead of 16), ``top/repair_reset_confirm``, ``top/repair_map_flip_short``
 

@@ -23,6 +23,10 @@ package chw_tb_probe_pkg;
     int armed_row = -1;
     bit [127:0] mask;
 
+    // Reads of the rows below watch_below, by row, as simulation times
+    int watch_below = -1;
+    realtime reads[int][$];
+
     function void arm(int row, bit [127:0] mask);
       armed_row = row;
       this.mask = mask;
@@ -66,6 +70,13 @@ module chw_tb_ram_probe #(
     self_probe.width = WIDTH;
     self_probe.depth = DEPTH;
     chw_tb_probe_pkg::probes.push_back(self_probe);
+  end
+
+  // Log the reads of watched rows
+  always @(posedge i_clk) begin
+    if (self_probe != null && self_probe.watch_below >= 0 && i_ce === 1'b1 && i_we === 1'b0 &&
+        int'(i_addr) < self_probe.watch_below)
+      self_probe.reads[int'(i_addr)].push_back($realtime);
   end
 
   // Corrupt the next write of the armed row. The wrapper's storage is not
@@ -1001,6 +1012,215 @@ bind chw_spad chw_tb_scrub_probe u_tb_scrub_probe (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_sweep(o_scrub_sweep)
+);
+
+// Read latency of the scratchpad lanes
+package chw_tb_lane_pkg;
+  int reads;
+  int short_reads;
+  int unmatched;
+  int min_latency;
+  int max_latency;
+  int isolated_reads;
+  int isolated_other;
+
+  // Accesses beyond the last row, and those whose range event had not come when their
+  // group's pending flag first fell
+  int beyond;
+  int beyond_late;
+
+  // Handshakes of every lane per cycle and bank, kept for the last few hundred cycles
+  int handshakes[longint unsigned];
+  int bank_handshakes[longint unsigned][16];
+
+  // Start the counts again
+  function automatic void clear();
+    reads = 0;
+    short_reads = 0;
+    unmatched = 0;
+    min_latency = -1;
+    max_latency = 0;
+    isolated_reads = 0;
+    isolated_other = 0;
+    beyond = 0;
+    beyond_late = 0;
+  endfunction
+
+  // Return the handshakes of every lane from cycle lo to cycle hi
+  function automatic int handshakes_between(longint unsigned lo, longint unsigned hi);
+    int n;
+    n = 0;
+    for (longint unsigned c = lo; c <= hi; c++) if (handshakes.exists(c)) n += handshakes[c];
+    return n;
+  endfunction
+endpackage
+
+// Match each read response of a group of lanes to its handshake. A read is counted as isolated
+// where no lane made a handshake in the 64 cycles before it and no other lane in the same cycle
+// to its bank, since its lane buffer was then empty and its bank free unless the scrub held it.
+module chw_tb_lane_probe
+  import chw_pkg::*;
+#(
+    parameter int LANES = 4
+) (
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic      [LANES-1:0] i_valid,
+    input spad_req_t [LANES-1:0] i_req,
+    input logic      [LANES-1:0] i_ready,
+    input logic      [LANES-1:0] i_rsp_valid,
+    input logic                  i_pending,
+    input logic                  i_range_event
+);
+  import chw_tb_lane_pkg::*;
+  longint unsigned beyond_cycles[$];
+  longint unsigned last_event;
+  longint unsigned pending[LANES][$];
+  int pending_bank[LANES][$];
+
+  // Return the bank of a word address by the scratchpad's hash
+  function automatic int bank_of(logic [SPAD_WORD_ADDR_W-1:0] addr);
+    return int'((addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12]));
+  endfunction
+
+  always @(posedge i_clk) begin
+    #0;
+    if (i_rst_n !== 1'b1) begin
+      for (int l = 0; l < LANES; l++) begin
+        pending[l].delete();
+        pending_bank[l].delete();
+      end
+      beyond_cycles.delete();
+    end else begin
+      // Range events must have come by the first cycle in which the pending flag is low
+      if (i_range_event === 1'b1) last_event = chw_tb_mon_pkg::cycle;
+      if (i_pending !== 1'b1 && beyond_cycles.size() > 0) begin
+        foreach (beyond_cycles[i]) if (last_event < beyond_cycles[i]) beyond_late++;
+        beyond_cycles.delete();
+      end
+
+      for (int l = 0; l < LANES; l++) begin
+        if (i_valid[l] === 1'b1 && i_ready[l] === 1'b1) begin
+          if (handshakes.exists(chw_tb_mon_pkg::cycle)) handshakes[chw_tb_mon_pkg::cycle]++;
+          else begin
+            handshakes[chw_tb_mon_pkg::cycle] = 1;
+            bank_handshakes[chw_tb_mon_pkg::cycle] = '{default: 0};
+          end
+          bank_handshakes[chw_tb_mon_pkg::cycle][bank_of(i_req[l].addr)]++;
+          if (int'(i_req[l].addr[SPAD_WORD_ADDR_W-1:4]) >= SPAD_ROWS) begin
+            beyond++;
+            beyond_cycles.push_back(chw_tb_mon_pkg::cycle);
+          end
+          if (i_req[l].write !== 1'b1) begin
+            pending[l].push_back(chw_tb_mon_pkg::cycle);
+            pending_bank[l].push_back(bank_of(i_req[l].addr));
+          end
+        end
+        if (i_rsp_valid[l] === 1'b1) begin
+          longint unsigned start;
+          int latency;
+          int bank;
+          if (pending[l].size() == 0) unmatched++;
+          else begin
+            start = pending[l].pop_front();
+            bank = pending_bank[l].pop_front();
+            latency = int'(chw_tb_mon_pkg::cycle - start);
+            reads++;
+            if (latency < SPAD_RD_LATENCY) short_reads++;
+            if (min_latency < 0 || latency < min_latency) min_latency = latency;
+            if (latency > max_latency) max_latency = latency;
+            if (start >= 64 && handshakes_between(start - 64, start - 1) == 0 &&
+                bank_handshakes[start][bank] == 1) begin
+              isolated_reads++;
+              if (latency != SPAD_RD_LATENCY) isolated_other++;
+            end
+          end
+        end
+      end
+      if (chw_tb_mon_pkg::cycle >= 512 && handshakes.exists(chw_tb_mon_pkg::cycle - 512)) begin
+        handshakes.delete(chw_tb_mon_pkg::cycle - 512);
+        bank_handshakes.delete(chw_tb_mon_pkg::cycle - 512);
+      end
+    end
+  end
+endmodule
+
+bind chw_spad chw_tb_lane_probe #(
+    .LANES(SPAD_DMA_LANES)
+) u_tb_lane_dma (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (i_dma_req_valid),
+    .i_req      (i_dma_req),
+    .i_ready    (o_dma_req_ready),
+    .i_rsp_valid(o_dma_rsp_valid),
+    .i_pending  (o_check_pending.dma),
+    .i_range_event(o_ecc_event.range_error)
+);
+
+bind chw_spad chw_tb_lane_probe #(
+    .LANES(SPAD_ACT_LANES)
+) u_tb_lane_act (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (i_act_req_valid),
+    .i_req      (i_act_req),
+    .i_ready    (o_act_req_ready),
+    .i_rsp_valid(o_act_rsp_valid),
+    .i_pending  (o_check_pending.act),
+    .i_range_event(o_ecc_event.range_error)
+);
+
+bind chw_spad chw_tb_lane_probe #(
+    .LANES(SPAD_WGT_LANES)
+) u_tb_lane_wgt (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (i_wgt_req_valid),
+    .i_req      (i_wgt_req),
+    .i_ready    (o_wgt_req_ready),
+    .i_rsp_valid(o_wgt_rsp_valid),
+    .i_pending  (o_check_pending.wgt),
+    .i_range_event(o_ecc_event.range_error)
+);
+
+bind chw_spad chw_tb_lane_probe #(
+    .LANES(SPAD_POST_RD_LANES)
+) u_tb_lane_prd (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (i_prd_req_valid),
+    .i_req      (i_prd_req),
+    .i_ready    (o_prd_req_ready),
+    .i_rsp_valid(o_prd_rsp_valid),
+    .i_pending  (o_check_pending.post_rd),
+    .i_range_event(o_ecc_event.range_error)
+);
+
+bind chw_spad chw_tb_lane_probe #(
+    .LANES(SPAD_DW_LANES)
+) u_tb_lane_dw (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (i_dw_req_valid),
+    .i_req      (i_dw_req),
+    .i_ready    (o_dw_req_ready),
+    .i_rsp_valid(o_dw_rsp_valid),
+    .i_pending  (o_check_pending.depthwise),
+    .i_range_event(o_ecc_event.range_error)
+);
+
+bind chw_spad chw_tb_lane_probe #(
+    .LANES(SPAD_POST_WR_LANES)
+) u_tb_lane_pwr (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (i_pwr_req_valid),
+    .i_req      (i_pwr_req),
+    .i_ready    (o_pwr_req_ready),
+    .i_rsp_valid('0),
+    .i_pending  (o_check_pending.post_wr),
+    .i_range_event(o_ecc_event.range_error)
 );
 
 // Stuck-at faults held on a PE register bit or a drain lane bit

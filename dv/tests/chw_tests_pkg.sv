@@ -2443,6 +2443,7 @@ package chw_tests_pkg;
   `include "chw_tests_stop_range.svh"
   `include "chw_tests_range_tail.svh"
   `include "chw_tests_stop_sweep.svh"
+  `include "chw_tests_spad_post.svh"
 
   // Return the test of a name
   function automatic chw_test create(string name, chw_env env);
@@ -2615,6 +2616,8 @@ package chw_tests_pkg;
         t = create_range_tail(name, env);
         if (t != null) return t;
         t = create_stop_sweep(name, env);
+        if (t != null) return t;
+        t = create_spad_post(name, env);
         if (t != null) return t;
         return create_safety(name, env);
       end
