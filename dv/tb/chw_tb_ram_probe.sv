@@ -23,9 +23,10 @@ package chw_tb_probe_pkg;
     int armed_row = -1;
     bit [127:0] mask;
 
-    // Reads of the rows below watch_below, by row, as simulation times
+    // Reads of the rows below watch_below, in the order they came, as simulation times
     int watch_below = -1;
-    realtime reads[int][$];
+    int read_rows[$];
+    realtime read_times[$];
 
     function void arm(int row, bit [127:0] mask);
       armed_row = row;
@@ -34,6 +35,11 @@ package chw_tb_probe_pkg;
 
     function void disarm();
       armed_row = -1;
+    endfunction
+
+    function void note_read(int row, realtime t);
+      read_rows.push_back(row);
+      read_times.push_back(t);
     endfunction
   endclass
 
@@ -76,7 +82,7 @@ module chw_tb_ram_probe #(
   always @(posedge i_clk) begin
     if (self_probe != null && self_probe.watch_below >= 0 && i_ce === 1'b1 && i_we === 1'b0 &&
         int'(i_addr) < self_probe.watch_below)
-      self_probe.reads[int'(i_addr)].push_back($realtime);
+      self_probe.note_read(int'(i_addr), $realtime);
   end
 
   // Corrupt the next write of the armed row. The wrapper's storage is not
@@ -1031,7 +1037,7 @@ package chw_tb_lane_pkg;
 
   // Handshakes of every lane per cycle and bank, kept for the last few hundred cycles
   int handshakes[longint unsigned];
-  int bank_handshakes[longint unsigned][16];
+  int bank_handshakes[longint unsigned];
 
   // Start the counts again
   function automatic void clear();
@@ -1102,11 +1108,10 @@ module chw_tb_lane_probe
       for (int l = 0; l < LANES; l++) begin
         if (i_valid[l] === 1'b1 && i_ready[l] === 1'b1) begin
           if (handshakes.exists(chw_tb_mon_pkg::cycle)) handshakes[chw_tb_mon_pkg::cycle]++;
-          else begin
-            handshakes[chw_tb_mon_pkg::cycle] = 1;
-            bank_handshakes[chw_tb_mon_pkg::cycle] = '{default: 0};
-          end
-          bank_handshakes[chw_tb_mon_pkg::cycle][bank_of(i_req[l].addr)]++;
+          else handshakes[chw_tb_mon_pkg::cycle] = 1;
+          if (bank_handshakes.exists(16 * chw_tb_mon_pkg::cycle + bank_of(i_req[l].addr)))
+            bank_handshakes[16*chw_tb_mon_pkg::cycle+bank_of(i_req[l].addr)]++;
+          else bank_handshakes[16*chw_tb_mon_pkg::cycle+bank_of(i_req[l].addr)] = 1;
           if (int'(i_req[l].addr[SPAD_WORD_ADDR_W-1:4]) >= SPAD_ROWS) begin
             beyond++;
             beyond_cycles.push_back(chw_tb_mon_pkg::cycle);
@@ -1130,7 +1135,7 @@ module chw_tb_lane_probe
             if (min_latency < 0 || latency < min_latency) min_latency = latency;
             if (latency > max_latency) max_latency = latency;
             if (start >= 64 && handshakes_between(start - 64, start - 1) == 0 &&
-                bank_handshakes[start][bank] == 1) begin
+                bank_handshakes[16*start+bank] == 1) begin
               isolated_reads++;
               if (latency != SPAD_RD_LATENCY) isolated_other++;
             end
@@ -1139,7 +1144,7 @@ module chw_tb_lane_probe
       end
       if (chw_tb_mon_pkg::cycle >= 512 && handshakes.exists(chw_tb_mon_pkg::cycle - 512)) begin
         handshakes.delete(chw_tb_mon_pkg::cycle - 512);
-        bank_handshakes.delete(chw_tb_mon_pkg::cycle - 512);
+        for (int b = 0; b < 16; b++) bank_handshakes.delete(16 * (chw_tb_mon_pkg::cycle - 512) + b);
       end
     end
   end

@@ -598,7 +598,8 @@ class test_spad_scrub_contention extends chw_spad_post_test;
 
     // Log the scrub reads of the lower rows, which no client touches, at an interval of 1
     foreach (banks[i]) begin
-      banks[i].reads.delete();
+      banks[i].read_rows.delete();
+      banks[i].read_times.delete();
       banks[i].watch_below = WATCH_ROWS;
     end
     env.axil.wr(REG_SCRUB_INTERVAL, 32'd1);
@@ -616,69 +617,62 @@ class test_spad_scrub_contention extends chw_spad_post_test;
     // Judge every step that all 16 banks logged: the reads of one step lie within 20 cycles
     // (19 of the longest scrub wait, and one by which the request of the bank granted last in
     // the step before follows the step start), and the last reads of two steps lie at most 43
-    // cycles apart. A read of bank 0 names a step, and each other bank's read of the row nearest
-    // to it in time joins it. Steps of other sweeps lie thousands of cycles away.
+    // cycles apart. A read of bank 0 names a step, and each other bank's read of the row within
+    // 200 cycles of it joins it. The logs are in time order, so one pointer per bank walks them.
     steps = 0;
     urgent = 0;
     worst_spread = 0;
     worst_step = 0;
     begin
-      realtime ends_before[$];
-      for (int row = 0; row < WATCH_ROWS; row++) begin
-        realtime ends[$];
-        if (!banks[0].reads.exists(row)) begin
-          ends_before.delete();
-          continue;
+      int next[16];
+      int last_row;
+      realtime last_hi;
+      last_row = -2;
+      foreach (next[i]) next[i] = 0;
+      for (int e = 0; e < banks[0].read_rows.size(); e++) begin
+        realtime lo;
+        realtime hi;
+        realtime t;
+        int row;
+        bit whole;
+        int spread;
+        row = banks[0].read_rows[e];
+        t = banks[0].read_times[e];
+        lo = t;
+        hi = t;
+        whole = 1;
+        for (int i = 1; i < 16; i++) begin
+          bit found;
+          while (next[i] < banks[i].read_times.size() &&
+                 banks[i].read_times[next[i]] < t - 200 * period)
+            next[i]++;
+          found = 0;
+          for (int n = next[i]; n < banks[i].read_times.size() && !found &&
+               banks[i].read_times[n] <= t + 200 * period; n++)
+          if (banks[i].read_rows[n] == row) begin
+            found = 1;
+            if (banks[i].read_times[n] < lo) lo = banks[i].read_times[n];
+            if (banks[i].read_times[n] > hi) hi = banks[i].read_times[n];
+          end
+          if (!found) whole = 0;
         end
-        for (int k = 0; k < banks[0].reads[row].size(); k++) begin
-          realtime lo;
-          realtime hi;
-          realtime t;
-          bit whole;
-          int spread;
-          t = banks[0].reads[row][k];
-          lo = t;
-          hi = t;
-          whole = 1;
-          for (int i = 1; i < 16; i++) begin
-            realtime best;
-            bit found;
-            found = 0;
-            if (banks[i].reads.exists(row))
-              for (int n = 0; n < banks[i].reads[row].size(); n++) begin
-                realtime d;
-                d = banks[i].reads[row][n] > t ? banks[i].reads[row][n] - t :
-                    t - banks[i].reads[row][n];
-                if (d < 200 * period && (!found || d < (best > t ? best - t : t - best))) begin
-                  best = banks[i].reads[row][n];
-                  found = 1;
-                end
-              end
-            if (!found) whole = 0;
-            else begin
-              if (best < lo) lo = best;
-              if (best > hi) hi = best;
-            end
-          end
-          if (!whole) continue;
-          spread = int'((hi - lo) / period);
-          steps++;
-          if (spread >= 16) urgent++;
-          if (spread > worst_spread) begin
-            worst_spread = spread;
-            spread_at = row;
-          end
-          ends.push_back(hi);
+        if (!whole) continue;
+        spread = int'((hi - lo) / period);
+        steps++;
+        if (spread >= 16) urgent++;
+        if (spread > worst_spread) begin
+          worst_spread = spread;
+          spread_at = row;
+        end
 
-          // Compare with the step of the row before in the same sweep
-          foreach (ends_before[e])
-          if (ends_before[e] < hi && hi - ends_before[e] < 10000 * period &&
-              int'((hi - ends_before[e]) / period) > worst_step) begin
-            worst_step = int'((hi - ends_before[e]) / period);
-            step_at = row;
-          end
+        // Compare with the step of the row before in the same sweep
+        if (row == last_row + 1 && hi > last_hi && hi - last_hi < 10000 * period &&
+            int'((hi - last_hi) / period) > worst_step) begin
+          worst_step = int'((hi - last_hi) / period);
+          step_at = row;
         end
-        ends_before = ends;
+        last_row = row;
+        last_hi = hi;
       end
     end
     chw_log::note($sformatf(
@@ -871,8 +865,16 @@ class test_post_pool_wide extends chw_spad_post_test;
   bit modes;
 
   function new(chw_env env, bit modes);
-    super.new(env, modes ? "post_pool_wide_modes" : "post_pool_wide");
+    super.new(env, test_name(modes));
     this.modes = modes;
+  endfunction
+
+  // Name the test by its form. A conditional between two string literals of different lengths,
+  // passed as an argument, compiles in Verilator to C++ that lacks its temporary, so the name
+  // comes from a function.
+  static function string test_name(bit modes);
+    if (modes) return "post_pool_wide_modes";
+    return "post_pool_wide";
   endfunction
 
   // Run one pooled layer in its own job, with its output words prefilled
