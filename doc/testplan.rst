@@ -34,7 +34,7 @@ The testbench lives in ``dv/``. Its file list is ``dv/tb/tb.f`` with the top mod
      - Covergroups of the stimulus
    * - Probes and monitors
      - ``dv/tb/chw_tb_ram_probe.sv``
-     - The only file that names a design module or an internal signal. It binds into the RAM wrapper to plant double-bit errors and to log the reads of chosen rows, into every PE to flip register bits, and into ``chw_top`` for the invariant monitors.
+     - The only file that names a design module or an internal signal. It binds into the RAM wrapper to plant double-bit errors and to log the reads of chosen rows, into the scratchpad's lane ports to time reads and range events, into every PE to flip register bits, and into ``chw_top`` for the invariant monitors.
    * - Tests
      - ``dv/tests/chw_tests_pkg.sv`` and the files it includes (``chw_tests_*.svh``)
      - One class per test
@@ -491,7 +491,7 @@ The specification defines the self-test's patterns and signatures for N = 32 onl
 Scratchpad banks, post-processing and measured figures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests aim the clients of the scratchpad at chosen banks through the bank hash of "Scratchpad lanes" in ``doc/microarchitecture.rst`` (bank = addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12] of the word address). A pixel pitch of 0x110 words steps nibbles 1 and 2 of the word address alike, so the pixels of a row stay in one bank. With a row pitch of 0x440 words a block holds 4x4 one-word pixels in any bank, and with a row pitch of 0x1001 words a block holds 8x8 pixels in bank 0 or 8. The blocks lie below byte 0x40000 and from 0x80000 on, and weights, parameter tables and other dense data lie between. Each test checks that the pixel words of its blocks hash to the bank it aims at. Output words are filled with random bytes before a layer writes them, and the stores cover whole words, so that a partial write that loses or moves a byte of its word fails the memory comparison. A ``LOAD`` beside a layer writes three bytes into each word of a block of the same bank without ``WAIT``, so that its partial writes meet the layer's accesses.
+These tests aim the clients of the scratchpad at chosen banks through the bank hash of "Scratchpad lanes" in ``doc/microarchitecture.rst`` (bank = addr[3:0] ^ addr[7:4] ^ addr[11:8] ^ addr[15:12] of the word address). A pixel pitch of 0x110 words steps nibbles 1 and 2 of the word address alike, so the pixels of a row stay in one bank. With a row pitch of 0x440 words a block holds 4x4 one-word pixels in any bank, and with a row pitch of 0x1001 words a block holds 8x8 pixels in bank 0 or 8. The blocks lie below byte 0x40000 and from 0x80000 on, and weights, parameter tables and other dense data lie between. Each test checks that the pixel words of its blocks hash to the bank it aims at. Output words are filled with random bytes before a layer writes them, and the stores cover whole words, so that a partial write that loses or moves a byte of its word fails the memory comparison. A ``LOAD`` beside a layer writes three bytes into each word of a block of the same bank without ``WAIT``, so that its partial writes meet the layer's accesses. A probe on the lane ports of the scratchpad follows every read of every client, and each test of this section fails where a read is answered in fewer than the 7 cycles of ``SPAD_RD_LATENCY``, where a response comes without a read, or where the range event of an access beyond the last row has not come by the first cycle in which its client group's flag of ``o_check_pending`` is low (see "Scratchpad lanes" in ``doc/microarchitecture.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -506,7 +506,7 @@ These tests aim the clients of the scratchpad at chosen banks through the bank h
    * - ``spad_rmw_halves``
      - A layer whose output bands write parts of one word, each followed without ``WAIT`` by a layer that reads every byte of those words, so that reads of one word follow the partial writes of other tiles and lanes: INT4 outputs in TRIPLE bands of 8 channels (half words, one tile per band), INT4 outputs in DUAL with a last band of 4 channels, INT8 outputs of 5 and 13 channels into filled words, a pooled residual layer with INT4 outputs, and, in the default build, a TRIPLE depthwise layer with INT4 outputs read by a depthwise layer. Every output is stored and compared with the model.
    * - ``spad_scrub_contention``
-     - The scrub at ``SCRUB_INTERVAL`` and ``SCRUB_INTERVAL_ALERT`` of 1 while six jobs of ``spad_one_bank`` layers (two per mode, in banks 0 and 8, from byte 0x80000 on) keep banks 0 and 8 busy with reads and partial writes. The RAM probe logs every read of the scratchpad rows below 2,048, which no client touches, so that each is a scrub read. A read of bank 0 names a step, and each other bank's read of the same row nearest to it in time joins it. Over every step that all 16 banks logged, the reads of one step must lie within 20 cycles (the longest scrub wait of 19 cycles of "Scrub" in ``doc/interface.rst``, and one cycle by which the request of the bank granted last in the step before can follow the step start), and the last reads of two consecutive steps must lie at most 43 cycles apart, the longest step of the same section. At least 512 steps must be timed and at least one must have a bank read 16 or more cycles after the first, so that the scrub's wait bound was reached. The test prints both figures and memory must equal the model.
+     - The scrub at ``SCRUB_INTERVAL`` and ``SCRUB_INTERVAL_ALERT`` of 1 while six jobs of ``spad_one_bank`` layers (two per mode, in banks 0 and 8, from byte 0x80000 on) keep banks 0 and 8 busy with reads and partial writes. The RAM probe logs every read of the scratchpad rows below 2,048, which no client touches, so that each is a scrub read. A read of bank 0 names a step, and each other bank's read of the same row within 200 cycles of it joins it. Over every step that all 16 banks logged, the reads of one step must lie within 20 cycles (the longest scrub wait of 19 cycles of "Scrub" in ``doc/interface.rst``, and one cycle by which the request of the bank granted last in the step before can follow the step start), and the last reads of two consecutive steps must lie at most 43 cycles apart, the longest step of the same section. At least 512 steps must be timed and at least one must have a bank read 16 or more cycles after the first, so that the scrub's wait bound was reached. The test prints both figures and memory must equal the model.
    * - ``spad_range_contention``
      - A 1x1 layer (K = 64) whose last output word is 0xC0000, in bank 8, with its input in an 8x8 block of bank 8 and three partial ``LOAD`` transfers into bank 8 beside it, and a ``LOAD`` with ``WAIT`` behind them, in PERF, DUAL and TRIPLE, and a TRIPLE depthwise layer in the default build. The job must end with ``RANGE_ERROR``, the layer's index and the failing address 0xC0000, and the waiting ``LOAD`` must issue no read burst. The same layer with its output 2 KiB lower must then end OK beside a partial ``LOAD`` of the bank, with the model's results.
    * - ``post_residual_banks``
@@ -524,7 +524,7 @@ These tests aim the clients of the scratchpad at chosen banks through the bank h
    * - ``perf_scrub_interval``
      - Idle sweeps at ``SCRUB_INTERVAL`` 4 and 7 and at ``SCRUB_INTERVAL_ALERT`` 5 with the alert high. With an interval of at least 4 the banks keep up, so the sweep between two pulses of the scratchpad's ``o_scrub_sweep`` must take exactly 6,144 intervals. ``SCRUB_SWEEPS`` must equal the pulses.
    * - ``perf_dma_beats``
-     - An aligned 64 KiB ``LOAD`` and ``STORE`` with the fast memory profile and the scrub stopped. The R beats of the transfer's bursts (the descriptor read left out) and the W beats must each number 2,048 and come in 2,048 consecutive cycles, one beat per cycle. Memory must equal the model.
+     - An aligned 64 KiB ``LOAD`` and ``STORE`` with the fast memory profile and the scrub stopped. The R beats of the transfer's bursts (the descriptor read left out) and the W beats must each number 2,048 and come in 2,048 consecutive cycles, one beat per cycle. The store's first reads, which meet no other access in their banks and no handshake in the 64 cycles before, must be answered in exactly 7 cycles. Memory must equal the model.
    * - ``perf_init_sweep``
      - Two resets of 8 and 3 cycles, each with ``STATUS`` read back to back and a job pushed during the init sweep. ``INIT_DONE`` must rise 6,144 cycles after the first cycle out of reset, within two cycles either side for the register read, and the job's first descriptor read must come after the last read that found the sweep running. The job must end OK with the model's results.
 
