@@ -197,6 +197,7 @@ Tests
 * ``stop_fetch_idle`` aims its ``CTRL.STOP`` writes by a count of cycles after the push, from 0 to 40. On the RTL before the mend only the writes 0 and 1 cycles after the push, and the write between the two descriptor reads of a job that crosses a 4 KiB page, met a descriptor read taken and not issued. A change of the register interface's timing can move that window, and the sweep then covers it only through the neighbouring counts.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
 * ``spad_scrub_contention`` times the scrub at the scratchpad's RAM ports, where a step's start and a scrub request are not seen. It allows 20 cycles between the first and the last read of one step, 19 for the longest wait and one for the request that follows the last grant of the step before, and on commit f0b9181 the widest step was 19 cycles, so a scrub wait one cycle longer than specified could still pass. The longest step it measured was 22 cycles against the bound of 43.
+* The ``spad_``, ``post_`` and ``perf_`` tests of ``dv/tests/chw_tests_spad_post.svh`` have run in the simulator only. Verilator translates them, but no build of them has finished there.
 * ``perf_init_sweep`` sees ``STATUS.INIT_DONE`` through register reads only, so it allows two cycles on either side of 6,144 cycles.
 * The lane probe of the scratchpad tests counts a read as isolated, and so due in exactly 7 cycles, when no lane of any client made a handshake in the 64 cycles before it and no other lane one to its bank in its own cycle. Only ``perf_dma_beats`` requires that of its reads, with the scrub stopped. Every other new scratchpad and post-processing test checks only that no read returns in fewer than 7 cycles and that no response comes without a read.
 * The mode, self-test, scrub, ``spad_scrub_contention`` and ``post_pool_abort`` tests find the scratchpad banks by the shape of their RAM wrappers and the feeder's registers by an instance path that contains ``feed``, so they depend on the present hierarchy and naming.

@@ -834,8 +834,8 @@ Every test except the shards of ``make fault_campaign`` stands in ``dv/tests.lis
      - ``top/range_tail_conv``, ``top/range_tail_jobs``, ``top/range_load_tail``, ``top/range_xfer_index``, ``top/range_conv_tail``
    * - ``top/stop_sweep_read``, ``top/stop_sweep_write``, ``top/stop_sweep_scrub``, ``top/stop_sweep_conv``, ``top/stop_sweep_dw``, ``top/stop_sweep_dw_b``, ``top/stop_sweep_queue``, ``top/stop_sweep_selftest_start_b`` to ``_f``, ``top/stop_sweep_selftest_end`` to ``_d``, ``top/stop_sweep_reset``, ``top/stop_sweep_reset_b``, ``top/selftest_periodic_low``, ``top/selftest_periodic_low_b``, ``top/selftest_periodic_alert``, ``top/selftest_periodic_alert_b`` and the ``min/`` forms of the ``STOP`` and periodic self-test tests
      - ``top/stop_sweep_selftest_start``, ``top/stop_meet``, ``top/stop_fetch_idle``, ``top/selftest_interval_zero``, ``min/stop_fetch_idle``
-   * - ``top/spad_every_bank``, ``top/spad_scrub_contention``, ``top/spad_range_contention``, ``top/post_residual_banks``, ``top/post_pool_wide``, ``top/post_pool_wide_modes``, ``top/post_int32``, ``top/post_back_to_back``, ``top/post_pool_abort``, ``top/perf_scrub_interval``, ``min/spad_one_bank``, ``min/spad_rmw_halves``, ``min/post_pool_abort``, ``min/perf_dma_beats``
-     - ``top/spad_one_bank``, ``top/spad_rmw_halves``, ``top/perf_dma_beats``, ``top/perf_init_sweep``, ``unit/spad``, ``unit/post``
+   * - ``top/spad_one_bank``, ``top/spad_rmw_halves``, ``top/spad_every_bank``, ``top/spad_scrub_contention``, ``top/spad_range_contention``, ``top/post_residual_banks``, ``top/post_pool_wide``, ``top/post_pool_wide_modes``, ``top/post_int32``, ``top/post_back_to_back``, ``top/post_pool_abort``, ``top/perf_scrub_interval``, ``min/spad_one_bank``, ``min/spad_rmw_halves``, ``min/post_pool_abort``, ``min/perf_dma_beats``
+     - ``top/perf_dma_beats``, ``top/perf_init_sweep``, ``unit/spad``, ``unit/post``
    * - ``top/repair_write_job``, ``top/repair_alert_confirm``, ``top/repair_stream``, ``top/repair_map_flip``, ``top/fault_campaign_map_short``, ``top/perf_target_map``
      - ``top/repair_stream_short`` (8 jobs instead of 16), ``top/repair_reset_confirm``, ``top/repair_map_flip_short``
 
