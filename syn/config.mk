@@ -46,11 +46,25 @@ export CORE_UTILIZATION  = 45
 ifneq ($(filter chw_ram_1r1w,$(PNR_TOP)),)
 export CORE_UTILIZATION  = 20
 endif
-# Give the own builds of post-processing, the scratchpad and the depthwise engine a die at 30%.
-# At 45% the cells of post-processing sat in narrow channels between its 66 blocks, and global
-# routing gave up with 997 tracks of overflow left, and with 423 in the depthwise engine.
-ifneq ($(and $(PNR_BLOCKS),$(filter chw_post chw_spad chw_dw,$(PNR_TOP))),)
+# Give the own builds of post-processing and the scratchpad a die at 30%. At 45% the cells of
+# post-processing sat in narrow channels between its 66 blocks, and global routing gave up with 997
+# tracks of overflow left.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_post chw_spad,$(PNR_TOP))),)
 export CORE_UTILIZATION  = 30
+endif
+
+# Place the depthwise engine's blocks by script, the lanes around the line buffer facing the pins
+# of their read bytes, and give it a die at 40%, which leaves room round the ring for the unit's
+# own logic and ports.
+#
+# Build the engine's clock tree to the clock pins of its blocks, not to the registers inside them.
+# Balanced to the line buffer's registers, which its own tree reaches at 668 ps at WC, the tree
+# reached the unit's registers at about 1,150 ps at WC, and the inputs missed hold at WC by the gap
+# between the corners.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_dw,$(PNR_TOP))),)
+export CORE_UTILIZATION    = 40
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/dw_place.tcl
+export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 endif
 
 # The line buffers on one-port macros hold 64 and 128 fakeram7_256x32, whose pins lie 0.528 um
@@ -59,6 +73,16 @@ endif
 ifneq ($(filter chw_dw_line% chw_post_line%,$(PNR_TOP)),)
 export CORE_UTILIZATION  = 30
 export MACRO_PLACE_HALO  = 4 2
+endif
+
+# Give the depthwise line buffer block the pin places that the depthwise engine's block placement
+# expects, and bound the skew of its clock tree. With skew on purpose the tree reached its registers
+# at up to 798 ps at WC, 252 ps after the RAMs, so its reads left the block late, and setup missed
+# inside it with the pins in their places.
+ifneq ($(and $(filter block,$(PNR_STYLE)),$(filter chw_dw_line%,$(PNR_TOP))),)
+export IO_CONSTRAINTS       = $(SYN_DIR)/dw_line_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/dw_line_pins.tcl
+export CTS_ARGS             = -sink_clustering_enable -repair_clock_nets -max_skew 60
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2

@@ -1,0 +1,69 @@
+# Block placement of the depthwise engine
+
+# Place the line buffer in the middle and its 32 lanes around it, eight to an edge in rising order
+# of x or y, each facing the stretch of edge that syn/dw_line_pins.tcl gives its read bytes. The
+# fetch goes at the lower left corner, where the line buffer takes its writes. The macro placer
+# put the lanes in a cluster above the line buffer, and the read path ran round it.
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set middle_x [expr {([$core xMin] + [$core xMax]) / 2.0 / $dbu}]
+set middle_y [expr {([$core yMin] + [$core yMax]) / 2.0 / $dbu}]
+set gap 10.0
+set corner_gap 6.0
+
+# Find the blocks by their masters
+set lanes {}
+foreach inst [$block getInsts] {
+  set master [[$inst getMaster] getName]
+  if {[regexp {^chw_dw_lane_lane([0-9]+)_} $master -> lane]} {
+    dict set lanes $lane $inst
+  } elseif {[string match chw_dw_line* $master]} {
+    set line $inst
+  } elseif {[string match chw_dw_fetch* $master]} {
+    set fetch $inst
+  }
+}
+if {![info exists line] || ![info exists fetch] || [dict size $lanes] != 32} {
+  error "dw_place: the line buffer, the fetch or some of the 32 lanes are missing"
+}
+
+proc block_size {inst} {
+  set master [$inst getMaster]
+  set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+  return [list [expr {double([$master getWidth]) / $dbu}] [expr {double([$master getHeight]) / $dbu}]]
+}
+
+proc put {inst x y} {
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
+  $inst setPlacementStatus FIRM
+}
+
+# Line buffer in the middle
+lassign [block_size $line] line_w line_h
+set line_x [expr {$middle_x - $line_w / 2.0}]
+set line_y [expr {$middle_y - $line_h / 2.0}]
+put $line $line_x $line_y
+
+# Lanes on a pitch of the widest lane, centred on each edge
+set pitch 0.0
+dict for {lane inst} $lanes {
+  set pitch [expr {max($pitch, [lindex [block_size $inst] 0] + 1.0)}]
+}
+set ring [expr {$gap + $pitch}]
+dict for {lane inst} $lanes {
+  lassign [block_size $inst] width height
+  set place [expr {$lane % 8}]
+  set along_x [expr {$middle_x - 4.0 * $pitch + $place * $pitch + ($pitch - $width) / 2.0}]
+  set along_y [expr {$middle_y - 4.0 * $pitch + $place * $pitch + ($pitch - $height) / 2.0}]
+  switch [expr {$lane / 8}] {
+    0 { put $inst $along_x [expr {$line_y + $line_h + $gap}] }
+    1 { put $inst [expr {$line_x + $line_w + $gap}] $along_y }
+    2 { put $inst $along_x [expr {$line_y - $gap - $height}] }
+    3 { put $inst [expr {$line_x - $gap - $width}] $along_y }
+  }
+}
+
+# Fetch off the lower left corner of the ring
+lassign [block_size $fetch] fetch_w fetch_h
+put $fetch [expr {$line_x - $ring - $corner_gap - $fetch_w}] [expr {$line_y - $ring - $corner_gap - $fetch_h}]
