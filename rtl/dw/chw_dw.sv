@@ -71,6 +71,7 @@ module chw_dw
   logic                                       tile_valid;
   dw_tile_t                                   tile;
   logic                                       tile_ready;
+  logic                                       seq_tile_ready;
   logic                                       seq_idle;
   logic                                       seq_rise;
 
@@ -133,6 +134,9 @@ module chw_dw
   assign o_cancel        = cancel;
   assign o_credit_cancel = drop ? CREDIT_W'(queued) : '0;
 
+  // Refuse the offered tile in a cycle that aborts or drops, as the fetch does
+  assign seq_tile_ready = tile_ready && !i_abort && !drop;
+
   // Tile sequencer
   chw_dw_seq #(
       .N(N)
@@ -158,7 +162,7 @@ module chw_dw
       .i_drop_count   (queued),
       .o_tile_valid   (tile_valid),
       .o_tile         (tile),
-      .i_tile_ready   (tile_ready),
+      .i_tile_ready   (seq_tile_ready),
       .o_read_lo      (o_read_lo),
       .o_read_hi      (o_read_hi),
       .o_write_lo     (o_write_lo),

@@ -359,9 +359,11 @@ module chw_dw_fetch
 
   // Stage new weights only with an empty queue. The streaming tile loaded its weights one cycle
   // after it left the queue, long before the first weight of the next tile can return.
+  // Ready leaves out the clear of this cycle, which the engine applies to it on its own side, so
+  // that no path runs from the abort and drop inputs through this block and back out.
   assign o_tile_ready = plan_ok_r && (state_r == FETCH_IDLE) && (queue_count_r != 2'(QUEUE))
-      && !conflict && (!plan_r.need_wgt || (queue_count_r == '0)) && !clear;
-  assign accept = i_tile_valid && o_tile_ready;
+      && !conflict && (!plan_r.need_wgt || (queue_count_r == '0));
+  assign accept = i_tile_valid && o_tile_ready && !clear;
 
   // Track the previous tile, the line buffer rows and the staged weights, and trust none of them
   // for the first tile of a new layer
