@@ -1,15 +1,19 @@
 # Block placement of the depthwise engine
 
 # Place the line buffer in the middle and its 32 lanes around it, eight to an edge in rising order
-# of x or y, each facing the stretch of edge that syn/dw_line_pins.tcl gives its read bytes. The
+# of x or y, each centred on the stretch of edge that syn/dw_line_pins.tcl gives its read bytes. The
 # fetch goes at the lower left corner, where the line buffer takes its writes. The macro placer
 # put the lanes in a cluster above the line buffer, and the read path ran round it.
+#
+# Spread the lanes over the whole edge and keep 16 um between them and the line buffer. With the
+# lanes 1 um apart and 10 um off the line buffer, the unit's cells crowded into that ring, and
+# global routing began with 1.5 million tracks of overflow.
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set core [$block getCoreArea]
 set middle_x [expr {([$core xMin] + [$core xMax]) / 2.0 / $dbu}]
 set middle_y [expr {([$core yMin] + [$core yMax]) / 2.0 / $dbu}]
-set gap 10.0
+set gap 16.0
 set corner_gap 6.0
 
 # Find the blocks by their masters
@@ -45,12 +49,13 @@ set line_x [expr {$middle_x - $line_w / 2.0}]
 set line_y [expr {$middle_y - $line_h / 2.0}]
 put $line $line_x $line_y
 
-# Lanes on a pitch of the widest lane, centred on each edge
-set pitch 0.0
+# Lanes on a pitch of an eighth of the line buffer's edge, or of the widest lane where that is wider
+set widest 0.0
 dict for {lane inst} $lanes {
-  set pitch [expr {max($pitch, [lindex [block_size $inst] 0] + 1.0)}]
+  set widest [expr {max($widest, [lindex [block_size $inst] 0])}]
 }
-set ring [expr {$gap + $pitch}]
+set pitch [expr {max($widest + 1.0, $line_w / 8.0)}]
+set ring [expr {$gap + $widest}]
 dict for {lane inst} $lanes {
   lassign [block_size $inst] width height
   set place [expr {$lane % 8}]
