@@ -566,7 +566,7 @@ The fetch unit takes one tile at a time and reads only what the line buffer lack
 
 Up to two tiles wait fetched or are being fetched. A tile is not taken while its rows would overwrite a slot that a waiting or streaming tile of another row pass still reads, and new weights are not fetched while a tile waits. Where tiles are taken back, the fetch unit empties its queue and beat order in one cycle and drops the responses of reads still in flight, as after an abort.
 
-The fetch unit plans the offered tile one cycle before it takes it: the rows and columns it reads, the line buffer slots it reads and writes, its row pass and whether it needs new weights. The plan is registered, so the fetch unit's ready, and with it the sequencer's credit take and layer control's write record, waits only on the compare of the planned write slots with the slots still to be read. The plan is formed from the tile in the sequencer's output register, which does not change in the two settle cycles after a load. A plan formed in a cycle that takes a tile, clears the queue, flushes or starts a layer is not used, and ready then waits one cycle. Inside a layer the sequencer offers no tile within three cycles of a take, so this costs no cycle there. An assertion checks that every tile taken has the plan that its own fields and the fetch unit's state give in the cycle it is taken.
+The fetch unit plans the offered tile one cycle before it takes it: the rows and columns it reads, the line buffer slots it reads and writes, its row pass and whether it needs new weights. The plan is registered, so the fetch unit's ready, and with it the sequencer's credit take and layer control's write record, waits only on the compare of the planned write slots with the slots still to be read. The plan is formed from the tile in the sequencer's output register, which does not change in the two settle cycles after a load. A plan formed in a cycle that takes a tile, clears the queue, flushes or starts a layer is not used, and ready then waits one cycle. Inside a layer the sequencer offers no tile within three cycles of a take, so this costs no cycle there. An assertion checks that every tile taken has the plan that its own fields and the fetch unit's state give in the cycle it is taken. In a cycle that aborts or takes tiles back, the fetch unit takes no tile and the engine holds the sequencer's ready low itself, so the fetch unit's ready does not wait on the abort and drop of that cycle, and no path runs from them through the fetch block and back out.
 
 Stream, lanes and drain format
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
