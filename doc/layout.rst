@@ -106,7 +106,7 @@ The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-
 Results
 -------
 
-The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM. ``chw_array:4``, the array of 4 x 6 physical PEs with its spare pair and map copies, ran on commit 11297b9 at the first attempt. ``chw_ctrl``, with the repair registers, ran on commit dd06e06, and its RTL is unchanged since. ``chw_safety``, ``chw_dma_lanes`` and ``chw_post_reader`` ran on commit 210490e at the first attempt, with the synchronized alert input of ``chw_safety`` timed, and ``chw_cmd``, with its synchronized alert input timed, on commit 8985f7d at the first attempt.
+The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM. ``chw_array:4``, the array of 4 x 6 physical PEs with its spare pair and map copies, ran on commit 11297b9 at the first attempt. ``chw_ctrl``, with the repair registers, ran on commit dd06e06, and its RTL is unchanged since. ``chw_safety``, ``chw_dma_lanes`` and ``chw_post_reader`` ran on commit 210490e at the first attempt, with the synchronized alert input of ``chw_safety`` timed, and ``chw_cmd``, with its synchronized alert input timed, on commit 8985f7d at the first attempt. ``chw_dw_fetch``, whose tile ready leaves out the abort and drop of the same cycle, ran on commit c804b60 at the first attempt.
 
 .. list-table::
    :header-rows: 1
@@ -232,10 +232,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_dw_fetch``
-     - 33,051
-     - 8,307
-     - +394.8, +479.0
-     - +33.4, +19.2
+     - 30,730
+     - 8,040
+     - +381.1, +472.6
+     - +31.9, +18.3
      - 0
      - proved
      - met
