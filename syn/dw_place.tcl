@@ -56,7 +56,6 @@ dict for {lane inst} $lanes {
   set widest [expr {max($widest, [lindex [block_size $inst] 0])}]
 }
 set pitch [expr {max($widest + 1.0, $line_w / 8.0)}]
-set ring [expr {$gap + $widest}]
 dict for {lane inst} $lanes {
   lassign [block_size $inst] width height
   set place [expr {$lane % 8}]
@@ -70,6 +69,8 @@ dict for {lane inst} $lanes {
   }
 }
 
-# Fetch off the lower left corner of the ring
+# Fetch in the lower left corner of the ring, clear of the channels between the lanes and the line
+# buffer. Outside the ring it sat 17 um from the die's edge, and 1,098 nets to the ports had to
+# pass under it over 743 tracks.
 lassign [block_size $fetch] fetch_w fetch_h
-put $fetch [expr {$line_x - $ring - $corner_gap - $fetch_w}] [expr {$line_y - $ring - $corner_gap - $fetch_h}]
+put $fetch [expr {$line_x - $gap - $corner_gap - $fetch_w}] [expr {$line_y - $gap - $corner_gap - $fetch_h}]
