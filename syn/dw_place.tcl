@@ -5,16 +5,17 @@
 # fetch goes at the lower left corner, where the line buffer takes its writes. The macro placer
 # put the lanes in a cluster above the line buffer, and the read path ran round it.
 #
-# Spread the lanes over the whole edge and keep 30 um between them and the line buffer. With the
+# Spread the lanes over the whole edge and keep 40 um between them and the line buffer. With the
 # lanes 1 um apart and 10 um off the line buffer, the unit's cells crowded into that ring, and
-# global routing began with 1.5 million tracks of overflow. At 16 um, 2,771 nets had to pass
-# between the line buffer's write pins and the first lane on the left, over about 1,800 tracks.
+# global routing began with 1.5 million tracks of overflow. Between the line buffer's write pins
+# and the first lane on the left, 2,771 nets had to pass over about 1,800 tracks at 16 um, and
+# 3,378 nets over 3,054 tracks at 30 um.
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set core [$block getCoreArea]
 set middle_x [expr {([$core xMin] + [$core xMax]) / 2.0 / $dbu}]
 set middle_y [expr {([$core yMin] + [$core yMax]) / 2.0 / $dbu}]
-set gap 30.0
+set gap 40.0
 set corner_gap 6.0
 
 # Find the blocks by their masters
