@@ -99,7 +99,7 @@ A build passes when all of these hold:
 Constraints
 -----------
 
-``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. In ``chw_drain_hold`` the write ports drive the macros' pins directly, and the macros need 50 ps of hold time, so ``syn/hold_buffers.tcl`` lets hold repair of that build add buffers up to 50% of the cells, where the stock flow stops at 20%. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, and a build of the two-port RAM wrapper, which is macros with almost no cells, gets a die of five times their area. The two line buffers, whose ``fakeram7_256x32`` macros have their pins 0.528 um apart, keep a 4 um halo at 30% utilization.
+``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. In ``chw_drain_hold`` the write ports drive the macros' pins directly, and the macros need 50 ps of hold time, so ``syn/hold_buffers.tcl`` lets hold repair of that build add buffers up to 50% of the cells, where the stock flow stops at 20%. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, and a build of the two-port RAM wrapper, which is macros with almost no cells, gets a die of five times their area. The two line buffers, whose ``fakeram7_256x32`` macros have their pins 0.528 um apart, keep a 4 um halo at 30% utilization. The depthwise engine's own build places its blocks by ``syn/dw_place.tcl`` on a die at 40%. The line buffer sits in the middle with eight lanes on each side, each lane 40 um off it and centred on the stretch of its edge where ``syn/dw_line_pins.tcl`` puts that lane's read bytes, and the fetch block sits in the lower left corner of the lanes' ring, next to the line buffer's write pins. The engine's clock tree is built to the clock pins of its blocks, not to the registers inside them, and the line-buffer block bounds the skew of its own tree to 60 ps.
 
 The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-output delay of a flip-flop at the slow corner, about 70 ps, and a short wire), because it comes from the SoC's reset synchronizer flip-flop on the same clock and gates the AXI ready and valid, interrupt and error outputs combinationally, so that they are low in every cycle of reset. There are two exceptions. ``i_rad_alert`` is asynchronous and enters through a two-flop synchronizer in ``chw_ctrl``, so no path from it is timed. Only that asynchronous input carries the name. ``chw_cmd`` and ``chw_safety`` take the synchronized level on ``i_rad_alert_sync``, which is timed like any other input. The reset is not timed during synthesis, where its fan-out is not yet buffered, and is timed in layout.
 
@@ -544,47 +544,31 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - proved, 32 of 32
      - met
    * - ``chw_dw_fetch:N=32`` block
-     - 33,051
-     - 8,307
-     - +380.9, +465.2
-     - +27.1, +17.9
+     - 30,730
+     - 8,040
+     - +353.4, +457.4
+     - +30.0, +18.8
      - 0
      - proved
      - met
-   * - ``chw_ram_1r1w:DEPTH=128,WIDTH=1024`` block
-     - 16 and 16 ``fakeregfile_128x64``
+   * - ``chw_dw_line:N=32`` block
+     - 20,785 and 128 ``fakeram7_256x32``
+     - 4,491
+     - +70.6, +255.5
+     - +51.6, +13.6
      - 0
-     - none, none
-     - none, none
-     - 3,056
-     - not run
-     - missed
+     - proved, 128 boxes at their pins
+     - met
    * - ``chw_dw`` over its blocks
-     - 34,902
-     - 7,476
+     - 35,038
+     - 7,480
      - none, none
      - none, none
      - none
      - not run
-     - missed, no abstract of the line buffer
-   * - ``chw_dw`` over its blocks, outside ``make pnr`` with the register-file line buffer's abstract from its routed stage, at 45% utilization
-     - 34,902
-     - 7,476
-     - none, none
-     - none, none
-     - none
-     - not run
-     - missed, global routing gave up with 423 tracks of overflow
-   * - the same at 30% utilization
-     - 34,902
-     - 7,476
-     - none, none
-     - none, none
-     - none
-     - not run
-     - missed, global routing gave up with 1,174 tracks of overflow
+     - missed, global routing gave up after design repair with 206,139 tracks of overflow
 
-The DMA rows and the ``chw_post_reader:N=32`` block ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The scratchpad rows ran on commit 958722d, whose RTL is that of commit 210490e, with the range-check pending flags in the scratchpad's own logic, and its blocks gave the same figures as on commit e023e7f. ``syn/config.mk`` gives the scratchpad's own build a die at 30%, so its run at 45% set ``CORE_UTILIZATION=45`` on the command line of ``make pnr``. Its blocks were laid out first, in three runs of ``make pnr`` side by side with ``PNR_CORES=1``, each of which named its blocks as ``chw_spad_bank:BANK=0@block`` and so on, and the unit's build reused them and ran their checks again. The unit's run was stopped by a shortage of memory on the machine while the flow wrote the GDS file, after the final reports, and the GDS step was then resumed and the equivalence check run with the same settings. Detailed routing ended with no violation, where the attempt before the pending flags was stopped with 54,233 violations after its first iteration and -1,446.7 ps of setup slack at WC after global routing. The worst path runs as it did then, from the hold output of a bank block through its arbiter's grants to the bank's request input, across the die. The registers of the pending flags miss setup at WC by 778.5 ps behind the grants and hold at WC by 262.9 ps, and none of the worst paths runs through them. The worst hold path at WC runs from a request input port to a lane buffer register. The attempt at 30% ran on commit e023e7f, before the pending flags. The other post-processing rows ran on commit f3cb5f0 and the depthwise rows on commit 272bbb0, whose RTL and layout settings of these builds are the same. Both line-buffer blocks are the register-file line buffers of the release, and ``doc/known_issues.rst`` lists the two unit builds that they hold back, with what was tried.
+The DMA rows and the ``chw_post_reader:N=32`` block ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The scratchpad rows ran on commit 958722d, whose RTL is that of commit 210490e, with the range-check pending flags in the scratchpad's own logic, and its blocks gave the same figures as on commit e023e7f. ``syn/config.mk`` gives the scratchpad's own build a die at 30%, so its run at 45% set ``CORE_UTILIZATION=45`` on the command line of ``make pnr``. Its blocks were laid out first, in three runs of ``make pnr`` side by side with ``PNR_CORES=1``, each of which named its blocks as ``chw_spad_bank:BANK=0@block`` and so on, and the unit's build reused them and ran their checks again. The unit's run was stopped by a shortage of memory on the machine while the flow wrote the GDS file, after the final reports, and the GDS step was then resumed and the equivalence check run with the same settings. Detailed routing ended with no violation, where the attempt before the pending flags was stopped with 54,233 violations after its first iteration and -1,446.7 ps of setup slack at WC after global routing. The worst path runs as it did then, from the hold output of a bank block through its arbiter's grants to the bank's request input, across the die. The registers of the pending flags miss setup at WC by 778.5 ps behind the grants and hold at WC by 262.9 ps, and none of the worst paths runs through them. The worst hold path at WC runs from a request input port to a lane buffer register. The attempt at 30% ran on commit e023e7f, before the pending flags. The other post-processing rows ran on commit f3cb5f0, whose RTL and layout settings of these builds are the same, and their line-buffer block is the register-file line buffer of the release. The depthwise rows ran on commit 2ca43dc, with the line buffer on one-port macros. Its lane blocks were laid out on earlier commits with the same lane RTL, and its fetch and line-buffer blocks on the RTL and block settings of that commit, and the unit's build reused them and ran their checks again. ``doc/known_issues.rst`` lists the post-processing and depthwise unit builds, with what was tried.
 
 Gate-level simulation
 ---------------------
