@@ -28,7 +28,7 @@ Missed targets
 * The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. The pooling line buffer (``chw_post_line``) misses hold at WC. It routes every net with no violation and is proved equal to its RTL, but its 2,048 wait registers load their data through the write-back select straight from the ports ``i_rows`` and ``i_write_lanes``, whose minimum input delay is 50 ps, while the clock tree's insertion delay at WC exceeds that at BC by about 160 ps. Hold repair found 2,178 endpoints, ran out of its buffer budget, and took back the buffers of the endpoints whose setup it could not win back (813 and 985 in the two attempts). At 12% utilization with 10 um halos the build was left with -78.7 ps at WC (+13.4 ps at BC, setup +71.7 ps and +372.0 ps), and at 30% with 4 um halos with -111.8 ps. The depthwise line buffer met every criterion once its wait registers loaded from registers of their own module, which the pooling buffer cannot do without a cycle more, because it writes back the word that it read in the cycle before. One wait register per lane quarter instead of per RAM would cut the endpoints to 512 and was not tried.
 * The hierarchical build of post-processing (``chw_post+...`` in ``doc/layout.rst``) misses the layout criteria after two attempts, on the line buffer on ``fakeregfile_128x64`` macros. Its block ``chw_post_line``, routed on M1 to M5, keeps 97 router violations, so the final extraction refuses it and it has no finished layout to take an abstract from. The unit was therefore laid out in a run of the flow outside ``make pnr``, with that block's abstract taken from its routed stage. At 45% utilization global routing gave up with 997 tracks of overflow left in the channels between the 66 blocks. At 30% every net was routed with no router violation and the equivalence checker proved the unit's own logic equal to its RTL with the blocks at their pins, but setup misses at WC by 361.9 ps (+227.9 ps at BC, hold +60.5 ps at WC and +16.5 ps at BC). The failing paths run from ``o_res_bytes`` of the residual reader block to the residual byte inputs of the lane blocks (see "Timing and layout"). Laying out the reader within the unit rather than as a block (about 62,000 cells together) or registering that output was not tried. A run of ``make pnr`` on the line buffer on one-port macros, on commit 774d000, passed the lane, pool and reader blocks again, but global routing of the line-buffer block gave up, because its 64 ``fakeram7_256x32`` macros cannot be wired on M1 to M5 alone (12,034,042 tracks of overflow), so the unit had no abstract of it. A block style that routes up to M7, with the unit's wires kept off such a block, was not tried.
 * The hierarchical build of the scratchpad (``chw_spad+...`` in ``doc/layout.rst``) misses setup by far more than any setting can repair. Its 16 bank blocks, each with six ``fakeram7_2048x39``, make a die of 1.3 mm at 45% utilization, and the crossbar between the 32 request lanes and the banks crosses it within one cycle. On commit 958722d, with the range-check pending flags in its own logic, ``make pnr`` with ``CORE_UTILIZATION=45`` routed every net with no router violation and proved the unit's own logic equal to its RTL with its 33 blocks at their pins, but the worst setup slack is -1,934.9 ps at WC and -300.0 ps at BC (-2,052.0 ps at WC after global routing), from a bank's hold output through its arbiter's grants to the bank's request inputs. Hold misses as well, by 485.6 ps at WC from the request input ports and by 26.9 ps at BC. The registers of the pending flags miss setup at WC by 778.5 ps behind the grants, and none of the worst paths runs through them. At 30% utilization, on commit e023e7f before the pending flags, the die grew to 1.6 mm, the worst slack in global routing was -1,793.1 ps, and the run was ended by the machine running out of memory. The crossbar needs register stages for distance, or banks placed next to the lanes that use them most, and neither is in the RTL. Every block of the build met every criterion.
-* The hierarchical build of the depthwise engine (``chw_dw+...`` in ``doc/layout.rst``) misses, because global routing cannot finish. Its 32 lane blocks, its fetch block and its line-buffer block on one-port macros meet every criterion, and ``make pnr`` on commit 2ca43dc reused them and ran their checks again. The unit's own logic joins the fetch block's 2,304 weight outputs to the 32 lanes through the mode select and the lanes' 6,336 tap outputs to the drain lanes, so on a die of about 790 um at 40% its nets span the die and run over the blocks. With the lanes 40 um off the line buffer and the fetch block in the corner of their ring, global routing after the clock tree began with 722,218 tracks of overflow and ended with 793. Design repair then added 61,865 buffers on long wires and on nets over the blocks, 206,139 tracks of overflow were left, and global routing gave up. The most crowded place is at the lower right corner of the fetch block. Timing after routing was never reached, and timing-driven placement estimated -919 ps of setup slack. The attempts before, each a run of ``make pnr`` on the commit named, gave up in global routing as well. They had the lanes 30 um off the line buffer with the fetch block in the corner (commit 4423e41, 66,814 buffers and 285,312 tracks left), 30 um off it with the fetch block outside the ring 17 um from the die's edge (commit 97f09c7, which gave up before repair with 26,309 tracks left), 16 um off it with the fetch block outside the ring (commit c804b60, 85,668 buffers and 546,849 tracks left), and 1 um apart and 10 um off the line buffer (commit 213fa98, 108,518 buffers and 1.1 million tracks of overflow, stopped). An earlier run with the macro placer's placement and a line-buffer block without pin places got past global routing, but its worst setup path, from the fetch block to the line buffer's write data, missed by 1,415.6 ps during timing repair, and it was stopped in detailed routing. The macro placer with the line buffer's present pin places, and the weight select and drain lanes split into the lane blocks, were not tried.
+* The hierarchical build of the depthwise engine (``chw_dw+...``) misses the layout criteria on the line buffer on one-port macros. On commit f0b9181 ``make pnr`` passed all 34 blocks, but the unit's tree was balanced to the line buffer's registers and reached the unit's registers at about 1,150 ps at WC, and the blocks sat in a cluster above the line buffer. Setup missed at WC by 1,799.8 ps after the clock tree, from the line buffer's read data round the block to the lanes, and by 1,416.4 ps after repair at global routing, from the fetch to the line buffer's write data. Hold missed at WC by 417.1 ps from the inputs, and that run was stopped in detailed routing. Commits 213fa98 and 7df348f place the lanes round the line buffer facing the pins of their read bytes (``syn/dw_place.tcl``, ``syn/dw_line_pins.tcl``), bound the skew of the line buffer's tree, build the unit's tree to the blocks' clock pins and take the abort and drop out of the fetch's tile ready. The line buffer block then met every criterion (setup +70.6 and +255.5 ps, hold +51.6 and +13.6 ps at WC and BC), and so did the fetch block (+353.4, +457.4, +30.0, +18.8). In the unit the worst setup slack after the clock tree was -1,058.1 ps at WC, from the fetch block to a lane block, and global routing gave up with 793 tracks of overflow left, so that build has no routed layout.
 * CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more. On commit ca47cae, with 126 tests in the fast list, ``.ci/run`` took 47 min 3 s on all eight cores and 12,670 s of processor time, about 106 minutes on two cores, which was not measured under ``taskset``.
 
 Not built
