@@ -73,10 +73,11 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 
-# Let hold repair of the hold buffer add more buffers than the stock cap. Its write ports drive
-# macro pins with 50 ps of hold time directly, 2,309 endpoints missed hold before repair, and at
-# the cap of 20 % of the cells repair stopped with hold at -26.3 ps at WC.
-ifeq ($(PNR_TOP),chw_drain_hold)
+# Let hold repair of the hold buffer and the pooling line buffer add more buffers than the stock
+# cap. Their write ports drive macro pins with 50 ps of hold time and wait registers directly, and
+# at the cap of 20 % of the cells repair stopped with hold at -26.3 ps and -111.8 ps at WC, with
+# 2,309 and 2,178 endpoints short before repair.
+ifneq ($(filter chw_drain_hold chw_post_line,$(PNR_TOP)),)
 export HOLD_BUFFER_PERCENT  = 50
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
 endif
