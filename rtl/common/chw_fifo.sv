@@ -3,6 +3,7 @@
 module chw_fifo #(
   parameter int WIDTH = 8,
   parameter int DEPTH = 4,
+  parameter bit REGISTERED_HEAD = 1'b0,
   localparam int COUNT_W = $clog2(DEPTH + 1),
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -27,7 +28,6 @@ module chw_fifo #(
 
   assign o_push_ready = (count_r != COUNT_W'(DEPTH));
   assign o_pop_valid  = (count_r != '0);
-  assign o_pop_data   = mem_r[rd_ptr_r];
   assign o_count      = count_r;
   assign push         = i_push_valid && o_push_ready;
   assign pop          = o_pop_valid && i_pop_ready;
@@ -62,6 +62,33 @@ module chw_fifo #(
     if (push) begin
       mem_r[wr_ptr_r] <= i_push_data;
     end
+  end
+
+  // Read the head entry from storage, or from a copy of it
+  // The copy takes the entry that the pointer reaches in the next cycle, including the one being
+  // pushed there, so it always equals the storage entry and the output leaves a register.
+  if (REGISTERED_HEAD) begin : g_head
+    logic [PTR_W-1:0] rd_ptr_next;
+    logic [WIDTH-1:0] head_r;
+
+    assign rd_ptr_next = (!i_rst_n || i_flush) ? '0 : (pop ? next_ptr(rd_ptr_r) : rd_ptr_r);
+
+    always_ff @(posedge i_clk) begin
+      if (push && (wr_ptr_r == rd_ptr_next)) begin
+        head_r <= i_push_data;
+      end else begin
+        head_r <= mem_r[rd_ptr_next];
+      end
+    end
+
+    assign o_pop_data = head_r;
+
+`ifndef SYNTHESIS
+    a_head_copy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pop_valid |-> (head_r == mem_r[rd_ptr_r]));
+`endif
+  end else begin : g_storage
+    assign o_pop_data = mem_r[rd_ptr_r];
   end
 
 `ifndef SYNTHESIS

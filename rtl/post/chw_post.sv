@@ -817,6 +817,9 @@ module chw_post
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_addr_s0[2:0] == 3'd0);
   a_abort_drops_poison :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_poison [* 2]);
+  // The reader's busy leaves out a residual push, so the unit must not be idle at one
+  a_push_not_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> !o_idle);
   a_hold_registers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r == (stall_entry || stall_res));
   a_format_still :

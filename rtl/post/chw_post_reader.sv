@@ -139,6 +139,7 @@ module chw_post_reader
   logic      [       RES_WORDS-1:0]                             resq_push;
   logic      [           LANES-1:0]                             resq_push_ready;
   logic      [           LANES-1:0]                             resq_valid;
+  logic      [           LANES-1:0]                             resq_held;
   logic      [           LANES-1:0][SPAD_WORD_ADDR_W-1:0]       resq_addr;
   logic      [       RES_WORDS-1:0]                             resd_pop;
   logic      [           LANES-1:0]                             resd_push_ready;
@@ -339,6 +340,7 @@ module chw_post_reader
       // the scratchpad's read latency would cost a stall at every start of a burst.
       assign push_addr     = i_res_addr + SPAD_WORD_ADDR_W'(l);
       assign resq_valid[l] = queue_valid || resq_push[l%RES_WORDS];
+      assign resq_held[l]  = queue_valid;
       assign resq_addr[l]  = queue_valid ? queue_addr : push_addr;
       assign queue_push    = resq_push[l%RES_WORDS] && !(take_res[l] && !queue_valid);
       assign queue_pop     = take_res[l] && queue_valid;
@@ -360,9 +362,11 @@ module chw_post_reader
           .o_count     (resq_count[l])
       );
 
+      // Give the residual bytes from a register, since they cross the die to every lane
       chw_fifo #(
-          .WIDTH(64),
-          .DEPTH(RES_DATA_DEPTH)
+          .WIDTH          (64),
+          .DEPTH          (RES_DATA_DEPTH),
+          .REGISTERED_HEAD(1'b1)
       ) u_res_data (
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
@@ -387,6 +391,7 @@ module chw_post_reader
     end else begin : g_no_res
       assign resq_push_ready[l] = 1'b1;
       assign resq_valid[l]      = 1'b0;
+      assign resq_held[l]       = 1'b0;
       assign resq_addr[l]       = '0;
       assign resq_count[l]      = '0;
       assign resq_count_nxt[l]  = '0;
@@ -528,8 +533,12 @@ module chw_post_reader
   assign o_slot_valid = slot_valid_r;
   assign o_slot_block = slot_block_r;
   assign o_poison = poison_r;
+
+  // Report busy from registers alone
+  // An address pushed in this cycle is left out, because the pipeline pushes only from a valid
+  // stage and is not idle then, and the path through the push crossed the die twice.
   assign o_busy          = (req_valid_r != '0) || (pend_valid != '0) || loading_r ||
-                           (header_req_r != '0) || (resq_valid != '0) || (resd_valid != '0);
+                           (header_req_r != '0) || (resq_held != '0) || (resd_valid != '0);
 
 `ifndef SYNTHESIS
   for (genvar l = 0; l < LANES; l++) begin : g_assert
