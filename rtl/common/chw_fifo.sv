@@ -66,19 +66,20 @@ module chw_fifo #(
 
   // Read the head entry from storage, or from a copy of it
   // The copy takes the entry that the pointer reaches in the next cycle, including the one being
-  // pushed there, so it always equals the storage entry and the output leaves a register.
+  // pushed there, so it always equals the storage entry and the output leaves a register. The
+  // flush selects between two finished entries, so that it does not steer the entry select.
   if (REGISTERED_HEAD) begin : g_head
     logic [PTR_W-1:0] rd_ptr_next;
+    logic [WIDTH-1:0] head_next;
+    logic [WIDTH-1:0] head_first;
     logic [WIDTH-1:0] head_r;
 
-    assign rd_ptr_next = (!i_rst_n || i_flush) ? '0 : (pop ? next_ptr(rd_ptr_r) : rd_ptr_r);
+    assign rd_ptr_next = pop ? next_ptr(rd_ptr_r) : rd_ptr_r;
+    assign head_next   = (push && (wr_ptr_r == rd_ptr_next)) ? i_push_data : mem_r[rd_ptr_next];
+    assign head_first  = (push && (wr_ptr_r == '0)) ? i_push_data : mem_r[0];
 
     always_ff @(posedge i_clk) begin
-      if (push && (wr_ptr_r == rd_ptr_next)) begin
-        head_r <= i_push_data;
-      end else begin
-        head_r <= mem_r[rd_ptr_next];
-      end
+      head_r <= (!i_rst_n || i_flush) ? head_first : head_next;
     end
 
     assign o_pop_data = head_r;
