@@ -31,6 +31,11 @@ endif
 ifneq ($(PNR_BLOCKS),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 endif
+
+# Power the line buffer's RAMs, which post-processing lays out in its own logic
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_post,$(PNR_TOP))),)
+export PDN_TCL = $(SYN_DIR)/pdn_unit.tcl
+endif
 block_results = $(PNR_BLOCK_HOME)/$(1)_block/flow/results/$(PLATFORM)/$(1)/base
 export ADDITIONAL_LEFS += $(foreach block,$(PNR_BLOCKS),$(call block_results,$(block))/$(block).lef)
 export ADDITIONAL_GDS  += $(foreach block,$(PNR_BLOCKS),$(call block_results,$(block))/6_final.gds)
@@ -73,13 +78,35 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 
-# Let hold repair of the hold buffer and the pooling line buffer add more buffers than the stock
-# cap. Their write ports drive macro pins with 50 ps of hold time and wait registers directly, and
-# at the cap of 20 % of the cells repair stopped with hold at -26.3 ps and -111.8 ps at WC, with
-# 2,309 and 2,178 endpoints short before repair.
-ifneq ($(filter chw_drain_hold chw_post_line,$(PNR_TOP)),)
+# Keep 200 ps of setup in hand in post-processing over its blocks. Its input paths carry hold
+# buffers at both ends, and from global routing to the final extraction their slack fell from
+# 0 to -56.3 ps at WC, and with 100 ps in hand it ended at -19.7 ps.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_post,$(PNR_TOP))),)
+export SETUP_SLACK_MARGIN = 200
+endif
+
+# Keep 30 ps of hold in hand there too. With 20 ps the line buffer's paths from its wait
+# registers to the RAMs' data pins ended at -5.2 ps at BC.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_post,$(PNR_TOP))),)
+export HOLD_SLACK_MARGIN = 30
+endif
+
+# Let hold repair of the hold buffer, the pooling line buffer and post-processing over its blocks
+# add more buffers than the stock cap. Their write ports drive macro pins with 50 ps of hold time
+# and wait registers directly, and at the cap of 20 % of the cells repair stopped with hold at
+# -26.3 ps and -111.8 ps at WC, with 2,309 and 2,178 endpoints short before repair. Post-processing
+# holds the pooling line buffer, and its tree is so deep that about 5,500 endpoints behind its
+# inputs need padding.
+ifneq ($(filter chw_drain_hold chw_post_line chw_post,$(PNR_TOP)),)
 export HOLD_BUFFER_PERCENT  = 50
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
+endif
+
+# Bound the skew of post-processing's clock tree. Unbounded, the tree spent 386 ps of skew on
+# timing and reached the registers of the unit's own logic up to 950 ps late at WC, against a port
+# clock at the tree's midpoint, and paths from and to the ports missed by up to 218 ps.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_post,$(PNR_TOP))),)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 80
 endif
 
 # Set the port budgets' clock to the tree's insertion delay once the tree is built. Repair waits
