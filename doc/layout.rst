@@ -75,9 +75,9 @@ The flow's own ``BLOCKS`` variable is not used, because it reads one typical-cor
      - the scratchpad's own logic (lane buffers, encoders, crossbar, read return) and the init sweep
      - ``chw_spad+chw_spad_bank:BANK=0+...+chw_spad_bank:BANK=15+chw_spad_arb:LANES=32+chw_spad_scrub``
    * - ``chw_post``
-     - ``chw_post_lane`` and ``chw_post_pool`` (one block each, placed 32 times), ``chw_post_reader``, ``chw_post_line``
-     - the unit's own logic and the lanes wrapper, the input buffer, context, slots, multiplier sequencer, step, tap, writer and tracker
-     - ``chw_post+chw_post_lane+chw_post_pool+chw_post_reader:N=32+chw_post_line:COLS=256,N=32``
+     - ``chw_post_lane`` and ``chw_post_pool`` (one block each, placed 32 times), ``chw_post_reader``
+     - the unit's own logic and the lanes wrapper, the input buffer, context, slots, multiplier sequencer, step, tap, writer and tracker, and the line buffer ``chw_post_line`` with its 64 ``fakeram7_256x32`` macros
+     - ``chw_post+chw_post_lane+chw_post_pool+chw_post_reader:N=32``
    * - ``chw_dw``
      - the 32 lanes (one block for each ``LANE``), ``chw_dw_fetch``, the line buffer ``chw_dw_line``
      - the engine's own logic, the sequencer and the window stream
@@ -99,14 +99,14 @@ A build passes when all of these hold:
 Constraints
 -----------
 
-``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. In ``chw_drain_hold`` the write ports drive the macros' pins directly, and the macros need 50 ps of hold time, so ``syn/hold_buffers.tcl`` lets hold repair of that build add buffers up to 50% of the cells, where the stock flow stops at 20%. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, and a build of the two-port RAM wrapper, which is macros with almost no cells, gets a die of five times their area. The two line buffers, whose ``fakeram7_256x32`` macros have their pins 0.528 um apart, keep a 4 um halo at 30% utilization.
+``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. In ``chw_drain_hold`` and ``chw_post_line`` the write ports drive the macros' pins, which need 50 ps of hold time, and in ``chw_post_line`` also its 2,048 wait registers, directly. The tree of post-processing over its blocks reaches its registers about 270 ps later at WC than the midpoint of its tree at BC, which the input ports' hold checks take, so about 6,100 endpoints behind its inputs need padding. ``syn/hold_buffers.tcl`` therefore lets hold repair of these three builds add buffers up to 50% of the cells, where the stock flow stops at 20%. Post-processing over its blocks also bounds the skew of its clock tree to 80 ps (``CTS_ARGS``), because the unbounded tree spent 386 ps of skew on timing and reached the unit's own registers up to 950 ps late at WC, and it keeps 100 ps of setup slack in hand in timing repair, because its input paths carry hold buffers and lost up to 56 ps of setup slack from global routing to the final extraction. It lays out the line buffer's RAM macros in its own logic, so ``syn/pdn_unit.tcl`` ties their M4 pins to its M5 stripes beside the grid for its blocks. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, and a build of the two-port RAM wrapper, which is macros with almost no cells, gets a die of five times their area. The two line buffers, whose ``fakeram7_256x32`` macros have their pins 0.528 um apart, keep a 4 um halo at 30% utilization.
 
 The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-output delay of a flip-flop at the slow corner, about 70 ps, and a short wire), because it comes from the SoC's reset synchronizer flip-flop on the same clock and gates the AXI ready and valid, interrupt and error outputs combinationally, so that they are low in every cycle of reset. There are two exceptions. ``i_rad_alert`` is asynchronous and enters through a two-flop synchronizer in ``chw_ctrl``, so no path from it is timed. Only that asynchronous input carries the name. ``chw_cmd`` and ``chw_safety`` take the synchronized level on ``i_rad_alert_sync``, which is timed like any other input. The reset is not timed during synthesis, where its fan-out is not yet buffered, and is timed in layout.
 
 Results
 -------
 
-The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM. ``chw_array:4``, the array of 4 x 6 physical PEs with its spare pair and map copies, ran on commit 11297b9 at the first attempt. ``chw_ctrl``, with the repair registers, ran on commit dd06e06, and its RTL is unchanged since. ``chw_safety``, ``chw_dma_lanes`` and ``chw_post_reader`` ran on commit 210490e at the first attempt, with the synchronized alert input of ``chw_safety`` timed, and ``chw_cmd``, with its synchronized alert input timed, on commit 8985f7d at the first attempt.
+The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM. ``chw_array:4``, the array of 4 x 6 physical PEs with its spare pair and map copies, ran on commit 11297b9 at the first attempt. ``chw_ctrl``, with the repair registers, ran on commit dd06e06, and its RTL is unchanged since. ``chw_safety`` and ``chw_dma_lanes`` ran on commit 210490e at the first attempt, with the synchronized alert input of ``chw_safety`` timed, ``chw_post_reader``, with its residual bytes from registers, on commit cec4221 at the first attempt, and ``chw_cmd``, with its synchronized alert input timed, on commit 8985f7d at the first attempt.
 
 .. list-table::
    :header-rows: 1
@@ -344,10 +344,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_post_reader``
-     - 34,303
-     - 8,584
-     - +225.5, +392.6
-     - +37.0, +18.5
+     - 35,927
+     - 8,840
+     - +231.5, +393.0
+     - +40.2, +18.0
      - 0
      - proved
      - met
@@ -394,13 +394,13 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
    * - ``chw_post_line``
      - 11,043 and 64 ``fakeram7_256x32``
      - 2,194
-     - +71.7, +372.0
-     - -78.7, +13.4
+     - +15.2, +413.8
+     - +60.9, +21.5
      - 0
      - proved
-     - missed
+     - met
 
-``syn/check_copies.py`` passed in the same runs on the routed netlists of the PE array at N = 4 (32 of 32 groups, the 24 PEs with the four map copies and the four load registers), the feeders at N = 4 (8 of 8 chain-lane pairs) and the depthwise window stream (16 of 16 control copy stages). The rows of ``chw_dw_line`` and ``chw_post_line`` come from later runs of ``make pnr`` on the line buffers' one-port RAMs, on commit b350335 and on commit 46c6ecf, whose ``chw_post_line`` is unchanged since. ``chw_post_line`` misses hold at WC and is listed in ``doc/known_issues.rst`` with both of its attempts.
+``syn/check_copies.py`` passed in the same runs on the routed netlists of the PE array at N = 4 (32 of 32 groups, the 24 PEs with the four map copies and the four load registers), the feeders at N = 4 (8 of 8 chain-lane pairs) and the depthwise window stream (16 of 16 control copy stages). The rows of ``chw_dw_line`` and ``chw_post_line`` come from later runs of ``make pnr`` on the line buffers' one-port RAMs, on commit b350335 and, with ``PNR_BUILDS=chw_post_line``, on commit 756b378, whose hold repair of ``chw_post_line`` may add buffers up to 50% of the cells. That run inserted 16,606 hold buffers.
 
 The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUILDS`` set to each unit's build of the table in "Hierarchical builds". Their cells and flip-flops are those of the unit's own netlist, without the blocks. The rows of blocks with several sets of parameters give the range of cells and the worst slack over the set.
 
@@ -496,45 +496,21 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - proved
      - met
    * - ``chw_post_reader:N=32`` block
-     - 34,303
-     - 8,584
-     - +203.8, +374.9
-     - +29.8, +19.6
+     - 35,927
+     - 8,840
+     - +195.7, +356.7
+     - +34.8, +18.7
      - 0
      - proved
      - met
-   * - ``chw_post_line:COLS=256,N=32`` block
-     - 742 and 16 ``fakeregfile_128x64``
-     - 36
-     - none, none
-     - none, none
-     - 97
-     - not run
-     - missed
-   * - ``chw_post`` over its blocks
-     - 29,478
-     - 7,359
-     - none, none
-     - none, none
-     - none
-     - not run
-     - missed, no abstract of the line buffer
-   * - ``chw_post_line:COLS=256,N=32`` block on one-port macros, commit 774d000
-     - 11,043 and 64 ``fakeram7_256x32``
-     - 2,194
-     - none, none
-     - none, none
-     - none
-     - not run
-     - missed, global routing gave up on M1 to M5
-   * - ``chw_post`` over its blocks, outside ``make pnr`` with the line buffer's abstract from its routed stage, at 30% utilization
-     - 29,478
-     - 7,359
-     - -361.9, +227.9
-     - +60.5, +16.5
-     - 0
-     - proved, 66 boxes at their pins
-     - missed
+   * - ``chw_post`` over its blocks, with the line buffer and its 64 ``fakeram7_256x32``
+     - 41,120
+     - 9,553
+     - UNIT_SETUP
+     - UNIT_HOLD
+     - UNIT_DRC
+     - UNIT_EQ
+     - UNIT_RESULT
    * - ``chw_dw_lane`` blocks, ``LANE`` 0 to 31
      - 4,525 to 7,020
      - 495 to 1,545
@@ -584,7 +560,7 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - not run
      - missed, global routing gave up with 1,174 tracks of overflow
 
-The DMA rows and the ``chw_post_reader:N=32`` block ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The scratchpad rows ran on commit 958722d, whose RTL is that of commit 210490e, with the range-check pending flags in the scratchpad's own logic, and its blocks gave the same figures as on commit e023e7f. ``syn/config.mk`` gives the scratchpad's own build a die at 30%, so its run at 45% set ``CORE_UTILIZATION=45`` on the command line of ``make pnr``. Its blocks were laid out first, in three runs of ``make pnr`` side by side with ``PNR_CORES=1``, each of which named its blocks as ``chw_spad_bank:BANK=0@block`` and so on, and the unit's build reused them and ran their checks again. The unit's run was stopped by a shortage of memory on the machine while the flow wrote the GDS file, after the final reports, and the GDS step was then resumed and the equivalence check run with the same settings. Detailed routing ended with no violation, where the attempt before the pending flags was stopped with 54,233 violations after its first iteration and -1,446.7 ps of setup slack at WC after global routing. The worst path runs as it did then, from the hold output of a bank block through its arbiter's grants to the bank's request input, across the die. The registers of the pending flags miss setup at WC by 778.5 ps behind the grants and hold at WC by 262.9 ps, and none of the worst paths runs through them. The worst hold path at WC runs from a request input port to a lane buffer register. The attempt at 30% ran on commit e023e7f, before the pending flags. The other post-processing rows ran on commit f3cb5f0 and the depthwise rows on commit 272bbb0, whose RTL and layout settings of these builds are the same. Both line-buffer blocks are the register-file line buffers of the release, and ``doc/known_issues.rst`` lists the two unit builds that they hold back, with what was tried.
+The DMA rows ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The scratchpad rows ran on commit 958722d, whose RTL is that of commit 210490e, with the range-check pending flags in the scratchpad's own logic, and its blocks gave the same figures as on commit e023e7f. ``syn/config.mk`` gives the scratchpad's own build a die at 30%, so its run at 45% set ``CORE_UTILIZATION=45`` on the command line of ``make pnr``. Its blocks were laid out first, in three runs of ``make pnr`` side by side with ``PNR_CORES=1``, each of which named its blocks as ``chw_spad_bank:BANK=0@block`` and so on, and the unit's build reused them and ran their checks again. The unit's run was stopped by a shortage of memory on the machine while the flow wrote the GDS file, after the final reports, and the GDS step was then resumed and the equivalence check run with the same settings. Detailed routing ended with no violation, where the attempt before the pending flags was stopped with 54,233 violations after its first iteration and -1,446.7 ps of setup slack at WC after global routing. The worst path runs as it did then, from the hold output of a bank block through its arbiter's grants to the bank's request input, across the die. The registers of the pending flags miss setup at WC by 778.5 ps behind the grants and hold at WC by 262.9 ps, and none of the worst paths runs through them. The worst hold path at WC runs from a request input port to a lane buffer register. The attempt at 30% ran on commit e023e7f, before the pending flags. The post-processing rows ran on commit 810f370 as ``make pnr PNR_BUILDS=chw_post+chw_post_lane+chw_post_pool+chw_post_reader:N=32 PNR_CORES=3``, which reused the lane and pool blocks of earlier runs on the same RTL and ran their checks again. The depthwise rows ran on commit 272bbb0, whose RTL and layout settings of these builds are the same. The depthwise line-buffer block is the register-file line buffer of the release, and ``doc/known_issues.rst`` lists the unit build that it holds back, with what was tried.
 
 Gate-level simulation
 ---------------------
