@@ -99,7 +99,7 @@ A build passes when all of these hold:
 Constraints
 -----------
 
-``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. In ``chw_drain_hold`` and ``chw_post_line`` the write ports drive the macros' pins, which need 50 ps of hold time, and in ``chw_post_line`` also its 2,048 wait registers, directly. The tree of post-processing over its blocks reaches its registers about 270 ps later at WC than the midpoint of its tree at BC, which the input ports' hold checks take, so about 6,100 endpoints behind its inputs need padding. ``syn/hold_buffers.tcl`` therefore lets hold repair of these three builds add buffers up to 50% of the cells, where the stock flow stops at 20%. Post-processing over its blocks also bounds the skew of its clock tree to 80 ps (``CTS_ARGS``), because the unbounded tree spent 386 ps of skew on timing and reached the unit's own registers up to 950 ps late at WC, and it keeps 100 ps of setup slack in hand in timing repair, because its input paths carry hold buffers and lost up to 56 ps of setup slack from global routing to the final extraction. It lays out the line buffer's RAM macros in its own logic, so ``syn/pdn_unit.tcl`` ties their M4 pins to its M5 stripes beside the grid for its blocks. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, and a build of the two-port RAM wrapper, which is macros with almost no cells, gets a die of five times their area. The two line buffers, whose ``fakeram7_256x32`` macros have their pins 0.528 um apart, keep a 4 um halo at 30% utilization.
+``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. In ``chw_drain_hold`` and ``chw_post_line`` the write ports drive the macros' pins, which need 50 ps of hold time, and in ``chw_post_line`` also its 2,048 wait registers, directly. The tree of post-processing over its blocks reaches its registers about 270 ps later at WC than the midpoint of its tree at BC, which the input ports' hold checks take, so about 6,100 endpoints behind its inputs need padding. ``syn/hold_buffers.tcl`` therefore lets hold repair of these three builds add buffers up to 50% of the cells, where the stock flow stops at 20%. Post-processing over its blocks also bounds the skew of its clock tree to 80 ps (``CTS_ARGS``), because the unbounded tree spent 386 ps of skew on timing and reached the unit's own registers up to 950 ps late at WC, and it keeps 200 ps of setup slack and 30 ps of hold slack in hand in timing repair, because its input paths carry hold buffers and lost up to 56 ps of setup slack from global routing to the final extraction. It lays out the line buffer's RAM macros in its own logic, so ``syn/pdn_unit.tcl`` ties their M4 pins to its M5 stripes beside the grid for its blocks. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, and a build of the two-port RAM wrapper, which is macros with almost no cells, gets a die of five times their area. The two line buffers, whose ``fakeram7_256x32`` macros have their pins 0.528 um apart, keep a 4 um halo at 30% utilization.
 
 The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-output delay of a flip-flop at the slow corner, about 70 ps, and a short wire), because it comes from the SoC's reset synchronizer flip-flop on the same clock and gates the AXI ready and valid, interrupt and error outputs combinationally, so that they are low in every cycle of reset. There are two exceptions. ``i_rad_alert`` is asynchronous and enters through a two-flop synchronizer in ``chw_ctrl``, so no path from it is timed. Only that asynchronous input carries the name. ``chw_cmd`` and ``chw_safety`` take the synchronized level on ``i_rad_alert_sync``, which is timed like any other input. The reset is not timed during synthesis, where its fan-out is not yet buffered, and is timed in layout.
 
