@@ -25,8 +25,7 @@ Failing tests
 Missed targets
 --------------
 
-* The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. The pooling line buffer (``chw_post_line``) misses hold at WC. It routes every net with no violation and is proved equal to its RTL, but its 2,048 wait registers load their data through the write-back select straight from the ports ``i_rows`` and ``i_write_lanes``, whose minimum input delay is 50 ps, while the clock tree's insertion delay at WC exceeds that at BC by about 160 ps. Hold repair found 2,178 endpoints, ran out of its buffer budget, and took back the buffers of the endpoints whose setup it could not win back (813 and 985 in the two attempts). At 12% utilization with 10 um halos the build was left with -78.7 ps at WC (+13.4 ps at BC, setup +71.7 ps and +372.0 ps), and at 30% with 4 um halos with -111.8 ps. The depthwise line buffer met every criterion once its wait registers loaded from registers of their own module, which the pooling buffer cannot do without a cycle more, because it writes back the word that it read in the cycle before. One wait register per lane quarter instead of per RAM would cut the endpoints to 512 and was not tried.
-* The hierarchical build of post-processing (``chw_post+...`` in ``doc/layout.rst``) misses the layout criteria after two attempts, on the line buffer on ``fakeregfile_128x64`` macros. Its block ``chw_post_line``, routed on M1 to M5, keeps 97 router violations, so the final extraction refuses it and it has no finished layout to take an abstract from. The unit was therefore laid out in a run of the flow outside ``make pnr``, with that block's abstract taken from its routed stage. At 45% utilization global routing gave up with 997 tracks of overflow left in the channels between the 66 blocks. At 30% every net was routed with no router violation and the equivalence checker proved the unit's own logic equal to its RTL with the blocks at their pins, but setup misses at WC by 361.9 ps (+227.9 ps at BC, hold +60.5 ps at WC and +16.5 ps at BC). The failing paths run from ``o_res_bytes`` of the residual reader block to the residual byte inputs of the lane blocks (see "Timing and layout"). Laying out the reader within the unit rather than as a block (about 62,000 cells together) or registering that output was not tried. A run of ``make pnr`` on the line buffer on one-port macros, on commit 774d000, passed the lane, pool and reader blocks again, but global routing of the line-buffer block gave up, because its 64 ``fakeram7_256x32`` macros cannot be wired on M1 to M5 alone (12,034,042 tracks of overflow), so the unit had no abstract of it. A block style that routes up to M7, with the unit's wires kept off such a block, was not tried.
+* The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. The hierarchical build of post-processing (``chw_post+chw_post_lane+chw_post_pool+chw_post_reader:N=32``) misses hold at BC by 5.2 ps. On commit 810f370 it routed every net with no router violation, the equivalence checker proved the unit's own logic equal to its RTL with its 65 blocks and 64 RAMs at their pins, and setup met at both corners (+57.1 ps at WC and +274.3 ps at BC, hold +44.4 ps at WC). The failing path runs from a wait register of the line buffer, which the unit lays out in its own logic, to the data pin of its RAM, which needs 50 ps of hold time. The same path ended at -5.2 ps with 20 ps and with 30 ps of hold margin in repair, so repair did not see it short at global routing, and no setting that pads it after routing was tried. With 100 ps of setup margin instead of 200 ps the build missed setup at WC by 19.7 ps, from ``i_abort`` through the unit's hold buffers to the reader block, and with none by 56.3 ps. The line buffer is laid out in the unit because its 64 ``fakeram7_256x32`` cannot be wired on M1 to M5 alone, as a block would need (12,034,042 tracks of overflow in global routing on commit 774d000).
 * The hierarchical build of the scratchpad (``chw_spad+...`` in ``doc/layout.rst``) misses setup by far more than any setting can repair. Its 16 bank blocks, each with six ``fakeram7_2048x39``, make a die of 1.3 mm at 45% utilization, and the crossbar between the 32 request lanes and the banks crosses it within one cycle. On commit 958722d, with the range-check pending flags in its own logic, ``make pnr`` with ``CORE_UTILIZATION=45`` routed every net with no router violation and proved the unit's own logic equal to its RTL with its 33 blocks at their pins, but the worst setup slack is -1,934.9 ps at WC and -300.0 ps at BC (-2,052.0 ps at WC after global routing), from a bank's hold output through its arbiter's grants to the bank's request inputs. Hold misses as well, by 485.6 ps at WC from the request input ports and by 26.9 ps at BC. The registers of the pending flags miss setup at WC by 778.5 ps behind the grants, and none of the worst paths runs through them. At 30% utilization, on commit e023e7f before the pending flags, the die grew to 1.6 mm, the worst slack in global routing was -1,793.1 ps, and the run was ended by the machine running out of memory. The crossbar needs register stages for distance, or banks placed next to the lanes that use them most, and neither is in the RTL. Every block of the build met every criterion.
 * The hierarchical build of the depthwise engine (``chw_dw+...``) has not run on the line buffer on one-port macros. On the line buffer on ``fakeregfile_128x64`` macros its block ``chw_ram_1r1w`` kept 3,056 router violations, so the unit had no abstract of it from ``make pnr``, and its 32 lane blocks and its fetch block met every criterion. In a run of the unit outside ``make pnr``, with that block's abstract taken from its routed stage, global routing gave up at 45% utilization with 423 tracks of overflow left. At 30% global routing gave up with 1,174 tracks of overflow left. Both attempts ran before the line buffer moved onto one-port macros, and the build has not run since.
 * CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more. On commit ca47cae, with 126 tests in the fast list, ``.ci/run`` took 47 min 3 s on all eight cores and 12,670 s of processor time, about 106 minutes on two cores, which was not measured under ``taskset``.
@@ -153,7 +152,7 @@ Timing and layout
 * The layout is signed off unit by unit. The wiring between the units and the logic of ``chw_top`` itself are laid out in no build. The logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, crossbar, lane fan-out) is laid out in the hierarchical builds of ``doc/layout.rst``, of which only the DMA's meets every criterion (see "Missed targets"). The logic of ``chw_spad``, ``chw_post`` and ``chw_dw`` outside their sub-units therefore still has no signed-off layout.
 * The PE array, the feeders and the drain checker are laid out at N = 4 only, apart from the drain checker's hold buffer, which is laid out at full size (``chw_drain_hold``). The full-size design is timed only before placement, by a synthesis report that takes the clock as ideal and each wire by its fan-out.
 * In a hierarchical build each hardened block is timed at its pins by the model of its own layout, and the proof of the unit compares the blocks at their pins only. The inside of a block is proved by the block's own build. Each block is routed on M1 to M5 only, so that the unit can pass over it, which the flat sub-unit builds do not restrict.
-* The port budgets of ``syn/chw_top.sdc`` (500 ps at each side) are set for each unit and sub-unit alone and are not derived from the neighbour across the port. Two sub-units that each use their own budget can together exceed the clock period, which only a build that holds both shows. In the hierarchical build of post-processing the path from ``o_res_bytes`` of the residual reader to the residual byte input of a lane misses setup at WC by 361.9 ps, although each of the two sub-units meets its budgets alone and the whole design meets timing before placement (``make synth``).
+* The port budgets of ``syn/chw_top.sdc`` (500 ps at each side) are set for each unit and sub-unit alone and are not derived from the neighbour across the port. Two sub-units that each use their own budget can together exceed the clock period, which only a build that holds both shows. In the hierarchical build of post-processing the path from ``o_res_bytes`` of the residual reader to the residual byte input of a lane missed setup at WC by 361.9 ps, although each of the two sub-units met its budgets alone, until the reader gave those bytes from registers. The input ``i_abort`` of the same build still reaches the reader block through the unit's hold buffers with about 20 to 60 ps of setup slack at WC, because the reader's own path from that pin takes about 640 ps of the period.
 * A hardened block is laid out again only when its synthesized netlist, the constraints, ``syn/macros.mk`` or ``syn/pdn_block.tcl`` are newer than its abstract. Remove the block's folder under ``build/pnr`` after any other change of the layout settings, because ``make pnr`` does not see it.
 * Synthesis builds the same RTL differently from run to run, and the margin of one cone in post-processing has moved by more than 230 ps between two ``make synth`` runs, so the margin of one run is not a bound.
 * Every unit is laid out with the same port budgets (500 ps and 50 ps), which are not derived from its neighbours. Synthesized alone under them, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps) and the depthwise engine one endpoint (a span extent register of the sequencer, +166.3 ps), though none of these is under 167 ps in the whole design (``make synth SYNTH_TOP=UNIT`` and ``make synth``). Since ``make synth`` fails on any endpoint under 167 ps, ``make synth SYNTH_TOP=chw_feed`` would fail on those paths. It has not run since that check was added.

@@ -506,11 +506,11 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
    * - ``chw_post`` over its blocks, with the line buffer and its 64 ``fakeram7_256x32``
      - 41,120
      - 9,553
-     - UNIT_SETUP
-     - UNIT_HOLD
-     - UNIT_DRC
-     - UNIT_EQ
-     - UNIT_RESULT
+     - +57.1, +274.3
+     - +44.4, -5.2
+     - 0
+     - proved, 129 boxes at their pins
+     - missed
    * - ``chw_dw_lane`` blocks, ``LANE`` 0 to 31
      - 4,525 to 7,020
      - 495 to 1,545
