@@ -95,6 +95,8 @@ Each bank (``chw_spad_bank``) is a pipeline of five register stages around one s
 
 The RAM's address, enable and write data come from registers through one select, which takes the init sweep first, then the write-back of stage 4, then the access of stage 1. No encoder lies between a register and a macro pin. The check bits of a full write are computed at the head of each write lane's buffer, in parallel with arbitration, and travel with the request through the crossbar. The check bits of a merged word are computed in stage 3 and XORed there with the poison syndrome when the read found an uncorrectable word. A partial write therefore reaches the RAM three cycles after its read, in the cycle after the bank's hold ends.
 
+The arbiter does not take its hold from the bank. The scratchpad keeps a copy of each bank's three hold stages beside the arbiter, set from the grant of a partial write or scrub whose row is in range, and an assertion checks that the copy is high in exactly the cycles in which the bank's ``o_hold`` is. This keeps the hold path from running from the bank to its arbiter and back to the bank within one cycle.
+
 The init sweep writes zero with a valid check code into one row of every bank per cycle. Each bank keeps its own registered copy of the sweep's valid and row in a ``chw_keep_reg``, so that synthesis keeps the 16 copies apart and no one flip-flop drives the write pins of all 96 macros. The copies run one cycle behind the sweep counter, so the last row is written in the cycle in which ``o_init_done`` rises. A lane request accepted in that cycle is granted one cycle later at the earliest and reaches the RAM a cycle after that, as does the first scrub access, so no access meets the sweep. The bank asserts that the RAM sees at most one access per cycle and that nothing is granted while its copy of the sweep is valid.
 
 Scrub engine

@@ -93,6 +93,7 @@ module chw_spad
   logic        [           BANKS-1:0][       LANES-1:0] bank_grant;
   logic        [           LANES-1:0][       BANKS-1:0] lane_grant;
   logic        [           BANKS-1:0]                   bank_hold;
+  logic        [           BANKS-1:0]                   bank_hold_out;
   logic        [           BANKS-1:0]                   scrub_grant;
 
   // Scrub engine
@@ -325,6 +326,31 @@ module chw_spad
 
     assign bank_req_valid[bank] = |bank_grant[bank];
 
+    // Follow the bank's read-modify-writes to hold its arbiter
+    // The copy rises and falls in the same cycles as the bank's own o_hold, but from registers
+    // beside the arbiter, so that no path runs from the bank to the arbiter and back in one cycle.
+    logic       rmw_grant;
+    logic [2:0] rmw_stage_r;
+
+    always_comb begin
+      if (scrub_grant[bank]) begin
+        rmw_grant = !row_out_of_range(scrub_row[bank]);
+      end else begin
+        rmw_grant = bank_req_valid[bank] && bank_req_sel[bank].write
+            && !(&bank_req_sel[bank].mask) && !row_out_of_range(bank_req_sel[bank].row);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rmw_stage_r <= '0;
+      end else begin
+        rmw_stage_r <= {rmw_stage_r[1:0], rmw_grant};
+      end
+    end
+
+    assign bank_hold[bank] = |rmw_stage_r;
+
     chw_spad_bank #(
         .BANK(bank)
     ) u_bank (
@@ -334,7 +360,7 @@ module chw_spad
         .i_init_row  (init_row),
         .i_req_valid (bank_req_valid[bank]),
         .i_req       (bank_req_sel[bank]),
-        .o_hold      (bank_hold[bank]),
+        .o_hold      (bank_hold_out[bank]),
         .o_rsp_valid (bank_rsp_valid[bank]),
         .o_rsp_lane  (bank_rsp_lane[bank]),
         .o_rsp       (bank_rsp[bank]),
@@ -575,6 +601,9 @@ module chw_spad
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         {bank_grant[bank], scrub_grant[bank]}
     ));
+
+    // Hold the arbiter exactly while the bank holds
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_hold[bank] == bank_hold_out[bank]);
 
     // Grant the scrub once it shuts out the lanes and the bank is free
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
