@@ -111,7 +111,7 @@ PNR_BUILDS ?= chw_ctrl chw_tileseq chw_array:4 chw_feed:4 \
   chw_post_input chw_post_ctx chw_post_slots chw_post_mulseq chw_post_step chw_post_reader chw_post_tap \
   chw_post_writer chw_post_track chw_post_lane chw_post_pool chw_post_line \
   chw_dma+chw_dma_wr+chw_dma_lanes \
-  chw_spad$(PNR_SPAD_BANKS)+chw_spad_arb:LANES=32+chw_spad_scrub \
+  chw_spad$(PNR_SPAD_BANKS)+chw_spad_scrub \
   chw_post+chw_post_lane+chw_post_pool+chw_post_reader:N=32+chw_post_line:COLS=256,N=32 \
   chw_dw$(PNR_DW_LANES)+chw_dw_fetch:N=32+chw_dw_line:N=32
 PNR_CORES  ?= 4

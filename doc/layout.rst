@@ -71,9 +71,9 @@ The flow's own ``BLOCKS`` variable is not used, because it reads one typical-cor
      - the DMA's own logic, both burst splitters, the read engine and the funnel
      - ``chw_dma+chw_dma_wr+chw_dma_lanes``
    * - ``chw_spad``
-     - the 16 banks (one block for each ``BANK``), ``chw_spad_arb`` (one block placed 16 times), ``chw_spad_scrub``
-     - the scratchpad's own logic (lane buffers, encoders, crossbar, read return) and the init sweep
-     - ``chw_spad+chw_spad_bank:BANK=0+...+chw_spad_bank:BANK=15+chw_spad_arb:LANES=32+chw_spad_scrub``
+     - the 16 banks (one block for each ``BANK``), ``chw_spad_scrub``
+     - the scratchpad's own logic (lane buffers, encoders, the 16 arbiters, crossbar, read return) and the init sweep
+     - ``chw_spad+chw_spad_bank:BANK=0+...+chw_spad_bank:BANK=15+chw_spad_scrub``
    * - ``chw_post``
      - ``chw_post_lane`` and ``chw_post_pool`` (one block each, placed 32 times), ``chw_post_reader``, ``chw_post_line``
      - the unit's own logic and the lanes wrapper, the input buffer, context, slots, multiplier sequencer, step, tap, writer and tracker
@@ -83,7 +83,7 @@ The flow's own ``BLOCKS`` variable is not used, because it reads one typical-cor
      - the engine's own logic, the sequencer and the window stream
      - ``chw_dw+chw_dw_lane:LANE=0,N=32+...+chw_dw_fetch:N=32+chw_dw_line:N=32``
 
-With these builds every module of these four units is laid out in some build, and every repeated sub-unit that carries parameters is laid out once for each set of values. ``chw_post_lane``, ``chw_post_pool`` and ``chw_spad_arb`` are laid out once and placed as the same block in each of their places. A block that is routed already is reused, as described in ``doc/known_issues.rst``, and its checks run again.
+With these builds every module of these four units is laid out in some build, and every repeated sub-unit that carries parameters is laid out once for each set of values. ``chw_post_lane`` and ``chw_post_pool`` are laid out once and placed as the same block in each of their places. The scratchpad's arbiters are laid out within its own logic, next to the crossbar, and ``chw_spad_arb`` alone in its own build of the first table. A block that is routed already is reused, as described in ``doc/known_issues.rst``, and its checks run again.
 
 Only the DMA's hierarchical build meets every criterion (see "Results"), so the own logic of the scratchpad, post-processing and the depthwise engine has no signed-off layout. In the depthwise engine's build ``syn/check_copies.py`` checks the window stream, which it lays out, and every lane is a block of its own.
 

@@ -46,11 +46,24 @@ export CORE_UTILIZATION  = 45
 ifneq ($(filter chw_ram_1r1w,$(PNR_TOP)),)
 export CORE_UTILIZATION  = 20
 endif
-# Give the own builds of post-processing, the scratchpad and the depthwise engine a die at 30%.
-# At 45% the cells of post-processing sat in narrow channels between its 66 blocks, and global
-# routing gave up with 997 tracks of overflow left, and with 423 in the depthwise engine.
-ifneq ($(and $(PNR_BLOCKS),$(filter chw_post chw_spad chw_dw,$(PNR_TOP))),)
+# Give the own builds of post-processing and the depthwise engine a die at 30%. At 45% the cells
+# of post-processing sat in narrow channels between its 66 blocks, and global routing gave up with
+# 997 tracks of overflow left, and with 423 in the depthwise engine.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_post chw_dw,$(PNR_TOP))),)
 export CORE_UTILIZATION  = 30
+endif
+
+# Give the scratchpad's own build a die of 860 x 980 um with its banks in two rows along a central
+# channel (syn/spad_floorplan.tcl), and its ports in the middle of the top and bottom edges
+# (syn/spad_pins.tcl). The 16 bank blocks of 104 x 385 um leave a channel of 206 um for the
+# crossbar. With the banks spread by the macro placer, wires from the arbiters to the banks
+# crossed other banks unbuffered, and setup missed by 1.9 ns.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_spad,$(PNR_TOP))),)
+export CORE_UTILIZATION     =
+export DIE_AREA             = 0 0 860 980
+export CORE_AREA            = 2 2 858 978
+export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/spad_floorplan.tcl
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/spad_pins.tcl
 endif
 
 # The line buffers on one-port macros hold 64 and 128 fakeram7_256x32, whose pins lie 0.528 um
@@ -61,6 +74,16 @@ export CORE_UTILIZATION  = 30
 export MACRO_PLACE_HALO  = 4 2
 endif
 export CORE_ASPECT_RATIO = 1
+
+# Give each bank block of the scratchpad a tall die with its ports on the top edge, so that the
+# scratchpad's floorplan can line the banks up along a central channel with their ports facing it.
+# The six RAM macros take the lower part in three columns and two rows.
+ifneq ($(filter chw_spad_bank_bank%,$(PNR_TOP)),)
+export CORE_UTILIZATION     = 54
+export CORE_ASPECT_RATIO    = 3.84
+export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/spad_bank_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/spad_bank_pins.tcl
+endif
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
@@ -77,6 +100,14 @@ export SETUP_SLACK_MARGIN = 0
 # macro pins with 50 ps of hold time directly, 2,309 endpoints missed hold before repair, and at
 # the cap of 20 % of the cells repair stopped with hold at -26.3 ps at WC.
 ifeq ($(PNR_TOP),chw_drain_hold)
+export HOLD_BUFFER_PERCENT  = 50
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
+endif
+
+# Let hold repair of the scratchpad's own build add more buffers too. Its request ports feed the
+# lane buffers directly, and the clock tree that spans the channel puts them 485.6 ps short of hold
+# at WC in the build with the banks spread over the die.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_spad,$(PNR_TOP))),)
 export HOLD_BUFFER_PERCENT  = 50
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
 endif
