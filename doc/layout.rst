@@ -85,6 +85,8 @@ The flow's own ``BLOCKS`` variable is not used, because it reads one typical-cor
 
 With these builds every module of these four units is laid out in some build, and every repeated sub-unit that carries parameters is laid out once for each set of values. ``chw_post_lane`` and ``chw_post_pool`` are laid out once and placed as the same block in each of their places. The scratchpad's arbiters are laid out within its own logic, next to the crossbar, and ``chw_spad_arb`` alone in its own build of the first table. A block that is routed already is reused, as described in ``doc/known_issues.rst``, and its checks run again.
 
+The scratchpad's build has a floorplan of its own, which ``syn/config.mk`` selects. Each bank block gets a tall die of about 104 by 385 um, with its six RAM macros in three columns and two rows at the bottom (``syn/spad_bank_macros.tcl``) and every port on its top edge (``syn/spad_bank_pins.tcl``). The unit gets a die of 860 by 980 um, in which ``syn/spad_floorplan.tcl`` places banks 0 to 7 in a row along the bottom edge and banks 8 to 15 mirrored along the top edge, so that the ports of every bank face a channel of about 200 um between the rows. The channel holds the lane buffers, the arbiters, the crossbar and the read return, with the scrub block at its centre. No bank lies between the crossbar and another bank, because the unit cannot buffer a wire over a block. ``syn/spad_pins.tcl`` brings the clock in at the middle of the left edge, level with the channel, and the other ports are placed at least 0.3 um apart along the edges. Hold repair of the unit may add buffers up to half its cells (``syn/hold_buffers.tcl``).
+
 Only the DMA's hierarchical build meets every criterion (see "Results"), so the own logic of the scratchpad, post-processing and the depthwise engine has no signed-off layout. In the depthwise engine's build ``syn/check_copies.py`` checks the window stream, which it lays out, and every lane is a block of its own.
 
 Sign-off checks
@@ -442,18 +444,10 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
    * - ``chw_spad_bank`` blocks, ``BANK`` 0 to 15
      - 2,617 to 2,706 and six ``fakeram7_2048x39`` each
      - 577
-     - +349.0, +573.5
-     - +30.5, +11.6
+     - +558.3, +731.1
+     - +36.4, +13.1
      - 0 in each
      - proved, 16 of 16
-     - met
-   * - ``chw_spad_arb:LANES=32`` block
-     - 437
-     - 31
-     - +282.4, +448.1
-     - +58.0, +25.3
-     - 0
-     - proved
      - met
    * - ``chw_spad_scrub`` block
      - 4,489
@@ -463,22 +457,22 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - 0
      - proved
      - met
-   * - ``chw_spad`` over its blocks, 45% utilization
-     - 44,752
-     - 5,244
-     - -1,934.9, -300.0 (-2,052.0 at WC after global routing)
-     - -485.6, -26.9
+   * - ``chw_spad`` over its blocks, commit cff8fd2
+     - 57,415
+     - 5,788
+     - -45.1, +361.3
+     - +64.5, +19.7
      - 0
-     - proved, 33 boxes at their pins
+     - proved, 17 boxes at their pins
      - missed
-   * - ``chw_spad`` over its blocks, 30% utilization, commit e023e7f
-     - 43,957
-     - 5,214
-     - -1,793.1 in global routing, none
+   * - ``chw_spad`` over its blocks, ports packed on the top and bottom edges, commit 505b9fb
+     - 57,415
+     - 5,788
+     - none, none
      - none, none
      - none
      - not run
-     - missed, out of memory in global routing
+     - missed, global routing gave up
    * - ``chw_post_lane`` block
      - 9,327
      - 945
@@ -584,7 +578,7 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - not run
      - missed, global routing gave up with 1,174 tracks of overflow
 
-The DMA rows and the ``chw_post_reader:N=32`` block ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The scratchpad rows ran on commit 958722d, whose RTL is that of commit 210490e, with the range-check pending flags in the scratchpad's own logic, and its blocks gave the same figures as on commit e023e7f. ``syn/config.mk`` gives the scratchpad's own build a die at 30%, so its run at 45% set ``CORE_UTILIZATION=45`` on the command line of ``make pnr``. Its blocks were laid out first, in three runs of ``make pnr`` side by side with ``PNR_CORES=1``, each of which named its blocks as ``chw_spad_bank:BANK=0@block`` and so on, and the unit's build reused them and ran their checks again. The unit's run was stopped by a shortage of memory on the machine while the flow wrote the GDS file, after the final reports, and the GDS step was then resumed and the equivalence check run with the same settings. Detailed routing ended with no violation, where the attempt before the pending flags was stopped with 54,233 violations after its first iteration and -1,446.7 ps of setup slack at WC after global routing. The worst path runs as it did then, from the hold output of a bank block through its arbiter's grants to the bank's request input, across the die. The registers of the pending flags miss setup at WC by 778.5 ps behind the grants and hold at WC by 262.9 ps, and none of the worst paths runs through them. The worst hold path at WC runs from a request input port to a lane buffer register. The attempt at 30% ran on commit e023e7f, before the pending flags. The other post-processing rows ran on commit f3cb5f0 and the depthwise rows on commit 272bbb0, whose RTL and layout settings of these builds are the same. Both line-buffer blocks are the register-file line buffers of the release, and ``doc/known_issues.rst`` lists the two unit builds that they hold back, with what was tried.
+The DMA rows and the ``chw_post_reader:N=32`` block ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The scratchpad's blocks ran on commit cff8fd2, where its own build reused them from runs of the same files and ran their checks again. On that commit the unit's own build routed every net with no router violation and met hold at both corners after 17,107 hold buffers, but setup misses at WC by 45.1 ps (177.5 ps in all), from the valid register of a read lane's buffer through the arbiter and the crossbar select to a bank block's request input. The scratchpad's own build on commit 505b9fb, with every input packed on the middle of the bottom edge and every output on the middle of the top edge, left 2,005 nets to leave over the banks through 1,356 tracks, and global routing gave up. The other post-processing rows ran on commit f3cb5f0 and the depthwise rows on commit 272bbb0, whose RTL and layout settings of these builds are the same. Both line-buffer blocks are the register-file line buffers of the release, and ``doc/known_issues.rst`` lists the two unit builds that they hold back, with what was tried.
 
 Gate-level simulation
 ---------------------
