@@ -115,6 +115,13 @@ export HOLD_BUFFER_PERCENT  = 50
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
 endif
 
+# Have setup repair of the scratchpad's own build aim 60 ps past zero. Its paths from the lane
+# buffers through the arbiters to the bank blocks ended 45.1 ps short at WC after routing with
+# repair aiming at zero.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_spad,$(PNR_TOP))),)
+export SETUP_SLACK_MARGIN = 60
+endif
+
 # Set the port budgets' clock to the tree's insertion delay once the tree is built. Repair waits
 # for global routing, because a repair right behind the tree would still see the ideal port clock
 # and pad every input and reset path for hold.
