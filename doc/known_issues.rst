@@ -27,7 +27,7 @@ Missed targets
 
 * The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. The pooling line buffer (``chw_post_line``) misses hold at WC. It routes every net with no violation and is proved equal to its RTL, but its 2,048 wait registers load their data through the write-back select straight from the ports ``i_rows`` and ``i_write_lanes``, whose minimum input delay is 50 ps, while the clock tree's insertion delay at WC exceeds that at BC by about 160 ps. Hold repair found 2,178 endpoints, ran out of its buffer budget, and took back the buffers of the endpoints whose setup it could not win back (813 and 985 in the two attempts). At 12% utilization with 10 um halos the build was left with -78.7 ps at WC (+13.4 ps at BC, setup +71.7 ps and +372.0 ps), and at 30% with 4 um halos with -111.8 ps. The depthwise line buffer met every criterion once its wait registers loaded from registers of their own module, which the pooling buffer cannot do without a cycle more, because it writes back the word that it read in the cycle before. One wait register per lane quarter instead of per RAM would cut the endpoints to 512 and was not tried.
 * The hierarchical build of post-processing (``chw_post+...`` in ``doc/layout.rst``) misses the layout criteria after two attempts, on the line buffer on ``fakeregfile_128x64`` macros. Its block ``chw_post_line``, routed on M1 to M5, keeps 97 router violations, so the final extraction refuses it and it has no finished layout to take an abstract from. The unit was therefore laid out in a run of the flow outside ``make pnr``, with that block's abstract taken from its routed stage. At 45% utilization global routing gave up with 997 tracks of overflow left in the channels between the 66 blocks. At 30% every net was routed with no router violation and the equivalence checker proved the unit's own logic equal to its RTL with the blocks at their pins, but setup misses at WC by 361.9 ps (+227.9 ps at BC, hold +60.5 ps at WC and +16.5 ps at BC). The failing paths run from ``o_res_bytes`` of the residual reader block to the residual byte inputs of the lane blocks (see "Timing and layout"). Laying out the reader within the unit rather than as a block (about 62,000 cells together) or registering that output was not tried. A run of ``make pnr`` on the line buffer on one-port macros, on commit 774d000, passed the lane, pool and reader blocks again, but global routing of the line-buffer block gave up, because its 64 ``fakeram7_256x32`` macros cannot be wired on M1 to M5 alone (12,034,042 tracks of overflow), so the unit had no abstract of it. A block style that routes up to M7, with the unit's wires kept off such a block, was not tried.
-* The hierarchical build of the scratchpad (``chw_spad+...`` in ``doc/layout.rst``) has not yet met every criterion in its present floorplan, with the banks in two rows along a central channel and the arbiters in the unit's own logic. Every bank block and the scrub block met every criterion on commit 505b9fb. On that commit global routing of the unit gave up, because the ports were packed on every track in the middle of the top edge and 2,005 nets met 1,356 tracks where they leave over a bank on M7. In an earlier run of ``make pnr`` on wider bank blocks (a die of 1,200 x 980 um, before the hold copy of commit 6870a62), every net was routed with no router violation, the unit's own logic was proved equal to its RTL and hold was met (+67.6 ps at WC, +21.1 ps at BC), but setup missed by 1,155.8 ps at WC and 9.3 ps at BC, on the path from a bank's hold output through its arbiter to the bank's request inputs, with the crossbar placed at one end of the channel.
+* The hierarchical build of the scratchpad (``chw_spad+...`` in ``doc/layout.rst``) has not met the layout criteria. Its 16 bank blocks, each with six ``fakeram7_2048x39`` and routed on M1 to M5, take most of the die, and the unit cannot buffer a wire over them. With the banks spread over a die of 1.3 mm by the macro placer (commit 958722d, ``make pnr`` with ``CORE_UTILIZATION=45``), every net was routed with no router violation and the unit's own logic was proved equal to its RTL, but setup missed by 1,934.9 ps at WC and 300.0 ps at BC, from a bank's hold output through its arbiter's grants to the bank's request inputs, and hold missed by 485.6 ps at WC from the request input ports to the lane buffers. The arbiters now take their hold from a copy of each bank's hold stages beside them, and the floorplan of ``doc/layout.rst`` lines the banks up along a central channel. On commit 505b9fb, with the ports packed on the middle of the top and bottom edges, global routing gave up where the port wires leave over the banks. On commit cff8fd2, with the ports spread along the edges, ``make pnr`` routed every net with no router violation, met hold at both corners and setup at BC (+361.3 ps), and proved the unit's own logic equal to its RTL with its 17 blocks at their pins, but setup misses at WC by 45.1 ps (177.5 ps in all) from the valid register of a read lane's buffer through the arbiter and the crossbar select to a bank block's request input. Every block of the build met every criterion.
 * The hierarchical build of the depthwise engine (``chw_dw+...``) has not run on the line buffer on one-port macros. On the line buffer on ``fakeregfile_128x64`` macros its block ``chw_ram_1r1w`` kept 3,056 router violations, so the unit had no abstract of it from ``make pnr``, and its 32 lane blocks and its fetch block met every criterion. In a run of the unit outside ``make pnr``, with that block's abstract taken from its routed stage, global routing gave up at 45% utilization with 423 tracks of overflow left. At 30% global routing gave up with 1,174 tracks of overflow left. Both attempts ran before the line buffer moved onto one-port macros, and the build has not run since.
 * CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more. On commit ca47cae, with 126 tests in the fast list, ``.ci/run`` took 47 min 3 s on all eight cores and 12,670 s of processor time, about 106 minutes on two cores, which was not measured under ``taskset``.
 

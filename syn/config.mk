@@ -66,6 +66,7 @@ export DIE_AREA             = 0 0 860 980
 export CORE_AREA            = 2 2 858 978
 export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/spad_floorplan.tcl
 export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/spad_pins.tcl
+export PLACE_PINS_ARGS      = -min_distance 0.3
 endif
 
 # The line buffers on one-port macros hold 64 and 128 fakeram7_256x32, whose pins lie 0.528 um
@@ -92,9 +93,6 @@ export PLACE_DENSITY     = 0.55
 # Allow a pin on every track of the pin layers. The depthwise fetch has 5,705 ports, more than a
 # die of its size holds at the default of every second track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-ifneq ($(and $(PNR_BLOCKS),$(filter chw_spad,$(PNR_TOP))),)
-export PLACE_PINS_ARGS = -min_distance 0.3
-endif
 
 # Timing repair. Hold slack fell by up to 11 ps from global routing to the final extraction, so
 # hold repair keeps 20 ps in hand.
