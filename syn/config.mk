@@ -57,16 +57,15 @@ endif
 # channel (syn/spad_floorplan.tcl) and its clock pin level with the channel (syn/spad_pins.tcl).
 # The 16 bank blocks of 104 x 385 um leave a channel of 206 um for the crossbar. With the banks
 # spread by the macro placer, wires from the arbiters to the banks crossed other banks unbuffered,
-# and setup missed by 1.9 ns. Keep the 5,110 other ports 0.3 um apart, because a port on the top
-# or bottom edge can only leave over a bank on M7, and with the ports packed on every track 2,005
-# nets met 1,356 tracks across the middle of the top edge and global routing gave up.
+# and setup missed by 1.9 ns. The other 5,110 ports are placed by the pin placer, one per track at
+# most. With them packed in the middle of the top and bottom edges, where a port can only leave
+# over a bank on M7, 2,005 nets met 1,356 tracks and global routing gave up.
 ifneq ($(and $(PNR_BLOCKS),$(filter chw_spad,$(PNR_TOP))),)
 export CORE_UTILIZATION     =
 export DIE_AREA             = 0 0 860 980
 export CORE_AREA            = 2 2 858 978
 export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/spad_floorplan.tcl
 export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/spad_pins.tcl
-export PLACE_PINS_ARGS      = -min_distance 0.3
 endif
 
 # The line buffers on one-port macros hold 64 and 128 fakeram7_256x32, whose pins lie 0.528 um
