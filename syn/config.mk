@@ -51,10 +51,9 @@ export CORE_UTILIZATION  = 45
 ifneq ($(filter chw_ram_1r1w,$(PNR_TOP)),)
 export CORE_UTILIZATION  = 20
 endif
-# Give the own builds of post-processing and the scratchpad a die at 30%. At 45% the cells of
-# post-processing sat in narrow channels between its 66 blocks, and global routing gave up with 997
-# tracks of overflow left.
-ifneq ($(and $(PNR_BLOCKS),$(filter chw_post chw_spad,$(PNR_TOP))),)
+# Give the own build of post-processing a die at 30%. At 45% its cells sat in narrow channels
+# between its 66 blocks, and global routing gave up with 997 tracks of overflow left.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_post,$(PNR_TOP))),)
 export CORE_UTILIZATION  = 30
 endif
 
@@ -70,6 +69,21 @@ ifneq ($(and $(PNR_BLOCKS),$(filter chw_dw,$(PNR_TOP))),)
 export CORE_UTILIZATION    = 40
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/dw_place.tcl
 export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+endif
+
+# Give the scratchpad's own build a die of 860 x 980 um with its banks in two rows along a central
+# channel (syn/spad_floorplan.tcl) and its clock pin level with the channel (syn/spad_pins.tcl).
+# The 16 bank blocks of 104 x 385 um leave a channel of 206 um for the crossbar. With the banks
+# spread by the macro placer, wires from the arbiters to the banks crossed other banks unbuffered,
+# and setup missed by 1.9 ns. The other 5,110 ports are placed by the pin placer, one per track at
+# most. With them packed in the middle of the top and bottom edges, where a port can only leave
+# over a bank on M7, 2,005 nets met 1,356 tracks and global routing gave up.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_spad,$(PNR_TOP))),)
+export CORE_UTILIZATION     =
+export DIE_AREA             = 0 0 860 980
+export CORE_AREA            = 2 2 858 978
+export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/spad_floorplan.tcl
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/spad_pins.tcl
 endif
 
 # The line buffers on one-port macros hold 64 and 128 fakeram7_256x32, whose pins lie 0.528 um
@@ -95,6 +109,16 @@ export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/dw_line_pins.tcl
 export CTS_ARGS             = -sink_clustering_enable -repair_clock_nets -max_skew 60
 endif
 export CORE_ASPECT_RATIO = 1
+
+# Give each bank block of the scratchpad a tall die with its ports on the top edge, so that the
+# scratchpad's floorplan can line the banks up along a central channel with their ports facing it.
+# The six RAM macros take the lower part in three columns and two rows.
+ifneq ($(filter chw_spad_bank_bank%,$(PNR_TOP)),)
+export CORE_UTILIZATION     = 54
+export CORE_ASPECT_RATIO    = 3.84
+export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/spad_bank_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/spad_bank_pins.tcl
+endif
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
@@ -136,6 +160,21 @@ endif
 # clock at the tree's midpoint, and paths from and to the ports missed by up to 218 ps.
 ifneq ($(and $(PNR_BLOCKS),$(filter chw_post,$(PNR_TOP))),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 80
+endif
+
+# Let hold repair of the scratchpad's own build add more buffers too. Its request ports feed the
+# lane buffers directly, and the clock tree that spans the channel puts them 485.6 ps short of hold
+# at WC in the build with the banks spread over the die.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_spad,$(PNR_TOP))),)
+export HOLD_BUFFER_PERCENT  = 50
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
+endif
+
+# Have setup repair of the scratchpad's own build aim 60 ps past zero. Its paths from the lane
+# buffers through the arbiters to the bank blocks ended 45.1 ps short at WC after routing with
+# repair aiming at zero.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_spad,$(PNR_TOP))),)
+export SETUP_SLACK_MARGIN = 60
 endif
 
 # Set the port budgets' clock to the tree's insertion delay once the tree is built. Repair waits
