@@ -111,7 +111,7 @@ The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-
 Results
 -------
 
-The table gives the result of each build of ``make pnr`` on the release RTL, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. ``chw_cmd``, ``chw_ctrl``, ``chw_layer_ctl``, ``chw_spad_bank`` and the post-processing builds ran on commit d7f0d2c, and the other builds on commit 1b28278, whose RTL of these units is the same. ``chw_drain:4`` and ``chw_drain_hold`` ran on the RTL of commit 3448b97, in which the hold buffer takes one write address per RAM. ``chw_array:4``, the array of 4 x 6 physical PEs with its spare pair and map copies, ran on commit 11297b9 at the first attempt. ``chw_ctrl``, with the repair registers, ran on commit dd06e06, and its RTL is unchanged since. ``chw_safety`` and ``chw_dma_lanes`` ran on commit 210490e at the first attempt, with the synchronized alert input of ``chw_safety`` timed, ``chw_post_reader``, with its residual bytes from registers, on commit cec4221 at the first attempt, and ``chw_cmd``, with its synchronized alert input timed, on commit 8985f7d at the first attempt. ``chw_dw_fetch``, whose tile ready leaves out the abort and drop of the same cycle, ran on commit c804b60 at the first attempt.
+The table gives the result of each build of ``make pnr``, with the cells and flip-flops of its synthesized netlist before layout adds its buffers. Slacks are read after the final extraction, and every build that reached it routed every net with no open wiring. The builds ran on commit f0b9181 in two runs of ``make pnr`` side by side with ``PNR_CORES=2``, except the following. ``chw_safety_steer`` ran on commit 959e46f, which added it. ``chw_dw_fetch``, whose tile ready leaves out the abort and drop of the same cycle, ran on commit c804b60, ``chw_post_reader``, with its residual bytes from registers, on commit cec4221, and ``chw_post_line``, whose hold repair may add buffers up to 50% of the cells, on commit 756b378 and again on commit 9b4c274 with the same figures. The later commits change the RTL of the scratchpad's own logic, the residual reader, the depthwise engine's own logic and its fetch, and they give ``chw_fifo`` an option for a registered head that only the residual reader sets. The other builds were not laid out again after those changes.
 
 .. list-table::
    :header-rows: 1
@@ -149,10 +149,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_feed:4``
-     - 37,552
+     - 37,582
      - 8,873
-     - +431.4, +486.0
-     - +39.9, +16.6
+     - +437.3, +485.5
+     - +43.3, +18.3
      - 0
      - proved
      - met
@@ -253,10 +253,10 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_dw_stream``
-     - 3,292
-     - 784
-     - +456.9, +520.5
-     - +25.9, +18.0
+     - 3,325
+     - 788
+     - +461.0, +521.5
+     - +30.1, +19.4
      - 0
      - proved
      - met
@@ -301,15 +301,15 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
    * - ``chw_drain:4``
-     - 21,856
-     - 4,640
-     - +703.0, +854.7
-     - +40.8, +17.6
+     - 21,582
+     - 4,644
+     - +654.6, +836.1
+     - +51.3, +18.7
      - 0
      - proved
      - met
    * - ``chw_drain_hold``
-     - 19,490 and 40 ``fakeregfile_64x64``
+     - 19,530 and 40 ``fakeregfile_64x64``
      - 0
      - +242.8, +616.5
      - +36.6, +42.9
@@ -413,7 +413,7 @@ The table gives the result of each build of ``make pnr`` on the release RTL, wit
      - proved
      - met
 
-``syn/check_copies.py`` passed in the same runs on the routed netlists of the PE array at N = 4 (32 of 32 groups, the 24 PEs with the four map copies and the four load registers), the feeders at N = 4 (8 of 8 chain-lane pairs) and the depthwise window stream (16 of 16 control copy stages). The rows of ``chw_dw_line`` and ``chw_post_line`` come from later runs of ``make pnr`` on the line buffers' one-port RAMs, on commit b350335 and, with ``PNR_BUILDS=chw_post_line``, on commit 756b378, whose hold repair of ``chw_post_line`` may add buffers up to 50% of the cells. That run inserted 16,606 hold buffers.
+``syn/check_copies.py`` passed in the same runs on the routed netlists of the PE array at N = 4 (32 of 32 groups, the 24 PEs with the four map copies and the four load registers), the feeders at N = 4 (8 of 8 chain-lane pairs) and the depthwise window stream (16 of 16 control copy stages). The run of ``chw_post_line`` on commit 756b378 inserted 16,606 hold buffers.
 
 The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUILDS`` set to each unit's build of the table in "Hierarchical builds". Their cells and flip-flops are those of the unit's own netlist, without the blocks. The rows of blocks with several sets of parameters give the range of cells and the worst slack over the set.
 
