@@ -151,7 +151,7 @@ pnr:
 	  fi; \
 	  awk '/ cells$$/ && !cells {cells = $$1} /DFF/ {flops += $$1} END {printf "pnr: %d cells, %d flip-flops synthesized\n", cells, flops}' $$dir/synth/cells.rpt; \
 	  if [ -n "$$style" ] && [ $$stage/$$name.lef -nt $$dir/synth/$$top.v ] && \
-	    [ -z "$$(find syn/chw_top.sdc syn/macros.mk syn/pdn_block.tcl -newer $$stage/$$name.lef)" ]; then \
+	    [ -z "$$(find syn -type f -newer $$stage/$$name.lef)" ]; then \
 	    echo "pnr: routed block and its abstract up to date, checked again"; \
 	  else \
 	    rm -rf $$dir/flow; mkdir -p $$stage || exit 1; \

@@ -153,7 +153,7 @@ Timing and layout
 * The PE array, the feeders and the drain checker are laid out at N = 4 only, apart from the drain checker's hold buffer, which is laid out at full size (``chw_drain_hold``). The full-size design is timed only before placement, by a synthesis report that takes the clock as ideal and each wire by its fan-out.
 * In a hierarchical build each hardened block is timed at its pins by the model of its own layout, and the proof of the unit compares the blocks at their pins only. The inside of a block is proved by the block's own build. Each block is routed on M1 to M5 only, so that the unit can pass over it, which the flat sub-unit builds do not restrict.
 * The port budgets of ``syn/chw_top.sdc`` (500 ps at each side) are set for each unit and sub-unit alone and are not derived from the neighbour across the port. Two sub-units that each use their own budget can together exceed the clock period, which only a build that holds both shows. In the hierarchical build of post-processing the path from ``o_res_bytes`` of the residual reader to the residual byte input of a lane missed setup at WC by 361.9 ps, although each of the two sub-units met its budgets alone, until the reader gave those bytes from registers. The input ``i_abort`` of the same build still reaches the reader block through the unit's hold buffers with about 20 to 60 ps of setup slack at WC, because the reader's own path from that pin takes about 640 ps of the period.
-* A hardened block is laid out again only when its synthesized netlist, the constraints, ``syn/macros.mk`` or ``syn/pdn_block.tcl`` are newer than its abstract. Remove the block's folder under ``build/pnr`` after any other change of the layout settings, because ``make pnr`` does not see it.
+* A hardened block is laid out again only when its synthesized netlist or a file under ``syn/`` is newer than its abstract, so a change of a setting that applies to other builds only lays out every block again.
 * Synthesis builds the same RTL differently from run to run, and the margin of one cone in post-processing has moved by more than 230 ps between two ``make synth`` runs, so the margin of one run is not a bound.
 * Every unit is laid out with the same port budgets (500 ps and 50 ps), which are not derived from its neighbours. Synthesized alone under them, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps) and the depthwise engine one endpoint (a span extent register of the sequencer, +166.3 ps), though none of these is under 167 ps in the whole design (``make synth SYNTH_TOP=UNIT`` and ``make synth``). Since ``make synth`` fails on any endpoint under 167 ps, ``make synth SYNTH_TOP=chw_feed`` would fail on those paths. It has not run since that check was added.
 * The port clocks of ``syn/chw_top.sdc`` take the midpoint of each unit's own clock tree as the latency that the SoC delivers, and outputs take the fast-corner latency for both checks. Output setup at WC is therefore pessimistic by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4).
