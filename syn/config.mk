@@ -155,6 +155,13 @@ export HOLD_BUFFER_PERCENT  = 50
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
 endif
 
+# Let a second hold repair of post-processing over its blocks take setup slack down to zero. With
+# the 200 ps setup margin below, repair left the line buffer's paths from its wait registers to the
+# RAMs' data pins, whose setup slack is under 200 ps, at -5.2 ps of hold at BC.
+ifneq ($(and $(PNR_BLOCKS),$(filter chw_post,$(PNR_TOP))),)
+export HOLD_SETUP_MARGIN = 0
+endif
+
 # Bound the skew of post-processing's clock tree. Unbounded, the tree spent 386 ps of skew on
 # timing and reached the registers of the unit's own logic up to 950 ps late at WC, against a port
 # clock at the tree's midpoint, and paths from and to the ports missed by up to 218 ps.
@@ -170,11 +177,11 @@ export HOLD_BUFFER_PERCENT  = 50
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
 endif
 
-# Have setup repair of the scratchpad's own build aim 60 ps past zero. Its paths from the lane
+# Have setup repair of the scratchpad's own build aim 120 ps past zero. Its paths from the lane
 # buffers through the arbiters to the bank blocks ended 45.1 ps short at WC after routing with
-# repair aiming at zero.
+# repair aiming at zero, and 34.3 ps short with 120 ps.
 ifneq ($(and $(PNR_BLOCKS),$(filter chw_spad,$(PNR_TOP))),)
-export SETUP_SLACK_MARGIN = 60
+export SETUP_SLACK_MARGIN = 120
 endif
 
 # Set the port budgets' clock to the tree's insertion delay once the tree is built. Repair waits
