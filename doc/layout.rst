@@ -468,22 +468,14 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - 0
      - proved
      - met
-   * - ``chw_spad`` over its blocks, commit cff8fd2
+   * - ``chw_spad`` over its blocks
      - 57,415
      - 5,788
-     - -45.1, +361.3
-     - +64.5, +19.7
+     - -34.3, +365.5
+     - +64.1, +19.3
      - 0
      - proved, 17 boxes at their pins
      - missed
-   * - ``chw_spad`` over its blocks, ports packed on the top and bottom edges, commit 505b9fb
-     - 57,415
-     - 5,788
-     - none, none
-     - none, none
-     - none
-     - not run
-     - missed, global routing gave up
    * - ``chw_post_lane`` block
      - 9,327
      - 945
@@ -549,7 +541,7 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - not run
      - missed, global routing gave up after design repair with 206,139 tracks of overflow
 
-The DMA rows ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The scratchpad's blocks ran on commit cff8fd2, where its own build reused them from runs of the same files and ran their checks again. On that commit the unit's own build routed every net with no router violation and met hold at both corners after 17,107 hold buffers, but setup misses at WC by 45.1 ps (177.5 ps in all), from the valid register of a read lane's buffer through the arbiter and the crossbar select to a bank block's request input. The scratchpad's own build on commit 505b9fb, with every input packed on the middle of the bottom edge and every output on the middle of the top edge, left 2,005 nets to leave over the banks through 1,356 tracks, and global routing gave up. The post-processing rows ran on commit 810f370 as ``make pnr PNR_BUILDS=chw_post+chw_post_lane+chw_post_pool+chw_post_reader:N=32 PNR_CORES=3``, which reused the lane and pool blocks of earlier runs on the same RTL and ran their checks again. The depthwise rows ran on commit 2ca43dc, with the line buffer on one-port macros. Its lane blocks were laid out on earlier commits with the same lane RTL, and its fetch and line-buffer blocks on the RTL and block settings of that commit, and the unit's build reused them and ran their checks again. ``doc/known_issues.rst`` lists the post-processing and depthwise unit builds, with what was tried.
+The DMA rows ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The scratchpad's blocks ran on commit cff8fd2, and its own build on commit de4af0c with setup repair aiming 120 ps past zero, the setting of the present ``syn/config.mk``, reusing the blocks of the same files and running their checks again. Hold repair added 17,349 buffers. The post-processing rows ran on commit 810f370 as ``make pnr PNR_BUILDS=chw_post+chw_post_lane+chw_post_pool+chw_post_reader:N=32 PNR_CORES=3``, which reused the lane and pool blocks of earlier runs on the same RTL and ran their checks again. The depthwise rows ran on commit 2ca43dc, with the line buffer on one-port macros. Its lane blocks were laid out on earlier commits with the same lane RTL, and its fetch and line-buffer blocks on the RTL and block settings of that commit, and the unit's build reused them and ran their checks again. ``doc/known_issues.rst`` lists the post-processing and depthwise unit builds, with what was tried.
 
 Gate-level simulation
 ---------------------
