@@ -25,7 +25,7 @@ Failing tests
 Missed targets
 --------------
 
-* The layout of every unit by ``make pnr`` must route every net with no router DRC violation and no negative slack at either corner, and the routed netlist must be proved equal to its RTL. The hierarchical build of post-processing (``chw_post+chw_post_lane+chw_post_pool+chw_post_reader:N=32``) misses hold at BC by 5.2 ps. On commit 810f370 it routed every net with no router violation, the equivalence checker proved the unit's own logic equal to its RTL with its 65 blocks and 64 RAMs at their pins, and setup met at both corners (+57.1 ps at WC and +274.3 ps at BC, hold +44.4 ps at WC). The failing path runs from a wait register of the line buffer, which the unit lays out in its own logic, to the data pin of its RAM, which needs 50 ps of hold time. The same path ended at -5.2 ps with 20 ps and with 30 ps of hold margin in repair, so repair did not see it short at global routing, and no setting that pads it after routing was tried. With 100 ps of setup margin instead of 200 ps the build missed setup at WC by 19.7 ps, from ``i_abort`` through the unit's hold buffers to the reader block, and with none by 56.3 ps. The line buffer is laid out in the unit because its 64 ``fakeram7_256x32`` cannot be wired on M1 to M5 alone, as a block would need (12,034,042 tracks of overflow in global routing on commit 774d000).
+* ``make pnr`` fails on two of its builds, the hierarchical builds of the scratchpad and the depthwise engine below. Every other build routes every net with no router DRC violation, has no negative slack at either corner and is proved equal to its RTL, and so does every block of these two builds.
 * The hierarchical build of the scratchpad (``chw_spad+...`` in ``doc/layout.rst``) misses setup at WC, so ``make pnr`` fails on it. With its banks in two rows along a central channel and setup repair aiming 120 ps past zero, it routes every net with no router violation, meets hold at both corners and setup at BC (+365.5 ps), and its own logic is proved equal to its RTL with its 17 blocks at their pins, but setup misses at WC by 34.3 ps. The worst path runs from the valid register of a read lane's buffer through a bank's arbiter and the crossbar select to the bank block's request input, and a path from the same registers to ``o_pwr_grant`` misses by 14.6 ps. These paths cross the channel between the lane buffers and the banks within one cycle, and the unit cannot buffer a wire over a bank block, which is routed on M1 to M5. A register stage in the crossbar would add a cycle of read latency, which ``doc/interface.rst`` does not allow. Placing each lane's buffer next to the banks it uses most, or splitting the select within the cycle, was not tried. Every block of the build meets every criterion.
 * The hierarchical build of the depthwise engine (``chw_dw+...``) misses the layout criteria on the line buffer on one-port macros. On commit f0b9181 ``make pnr`` passed all 34 blocks, but the unit's tree was balanced to the line buffer's registers and reached the unit's registers at about 1,150 ps at WC, and the blocks sat in a cluster above the line buffer. Setup missed at WC by 1,799.8 ps after the clock tree, from the line buffer's read data round the block to the lanes, and by 1,416.4 ps after repair at global routing, from the fetch to the line buffer's write data. Hold missed at WC by 417.1 ps from the inputs, and that run was stopped in detailed routing. Commits 213fa98 and 7df348f place the lanes round the line buffer facing the pins of their read bytes (``syn/dw_place.tcl``, ``syn/dw_line_pins.tcl``), bound the skew of the line buffer's tree, build the unit's tree to the blocks' clock pins and take the abort and drop out of the fetch's tile ready. The line buffer block then met every criterion (setup +70.6 and +255.5 ps, hold +51.6 and +13.6 ps at WC and BC), and so did the fetch block (+353.4, +457.4, +30.0, +18.8). In the unit the worst setup slack after the clock tree was -1,058.1 ps at WC, from the fetch block to a lane block, and global routing gave up with 793 tracks of overflow left, so that build has no routed layout.
 * CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more. On commit ca47cae, with 126 tests in the fast list, ``.ci/run`` took 47 min 3 s on all eight cores and 12,670 s of processor time, about 106 minutes on two cores, which was not measured under ``taskset``.
@@ -149,10 +149,10 @@ Throughput
 Timing and layout
 ~~~~~~~~~~~~~~~~~
 
-* The layout is signed off unit by unit. The wiring between the units and the logic of ``chw_top`` itself are laid out in no build. The logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, crossbar, lane fan-out) is laid out in the hierarchical builds of ``doc/layout.rst``, of which only the DMA's meets every criterion (see "Missed targets"). The logic of ``chw_spad``, ``chw_post`` and ``chw_dw`` outside their sub-units therefore still has no signed-off layout.
+* The layout is signed off unit by unit. The wiring between the units and the logic of ``chw_top`` itself (one register and the selects between the self-test and the job path) are laid out in no build. The logic of ``chw_dma``, ``chw_spad``, ``chw_dw`` and ``chw_post`` outside their sub-units (run FIFOs, lane buffers, bank selects, crossbar, lane fan-out) is laid out in the hierarchical builds of ``doc/layout.rst``, of which the DMA's and post-processing's meet every criterion. The logic of ``chw_spad`` and ``chw_dw`` outside their sub-units therefore has no signed-off layout (see "Missed targets").
 * The PE array, the feeders and the drain checker are laid out at N = 4 only, apart from the drain checker's hold buffer, which is laid out at full size (``chw_drain_hold``). The full-size design is timed only before placement, by a synthesis report that takes the clock as ideal and each wire by its fan-out.
 * In a hierarchical build each hardened block is timed at its pins by the model of its own layout, and the proof of the unit compares the blocks at their pins only. The inside of a block is proved by the block's own build. Each block is routed on M1 to M5 only, so that the unit can pass over it, which the flat sub-unit builds do not restrict.
-* The port budgets of ``syn/chw_top.sdc`` (500 ps at each side) are set for each unit and sub-unit alone and are not derived from the neighbour across the port. Two sub-units that each use their own budget can together exceed the clock period, which only a build that holds both shows. In the hierarchical build of post-processing the path from ``o_res_bytes`` of the residual reader to the residual byte input of a lane missed setup at WC by 361.9 ps, although each of the two sub-units met its budgets alone, until the reader gave those bytes from registers. The input ``i_abort`` of the same build still reaches the reader block through the unit's hold buffers with about 20 to 60 ps of setup slack at WC, because the reader's own path from that pin takes about 640 ps of the period.
+* The port budgets of ``syn/chw_top.sdc`` (500 ps at each side) are set for each unit and sub-unit alone and are not derived from the neighbour across the port. Two sub-units that each use their own budget can together exceed the clock period, which only a build that holds both shows. In the hierarchical build of post-processing the path from ``o_res_bytes`` of the residual reader to the residual byte input of a lane missed setup at WC by 361.9 ps, although each of the two sub-units met its budgets alone, until the reader gave those bytes from registers. The input ``i_abort`` of the same build reaches the reader block through the unit's hold buffers, and the build's worst setup slack at WC is +28.3 ps, because the reader's own path from that pin takes about 640 ps of the period.
 * A hardened block is laid out again only when its synthesized netlist or a file under ``syn/`` is newer than its abstract, so a change of a setting that applies to other builds only lays out every block again.
 * Synthesis builds the same RTL differently from run to run, and the margin of one cone in post-processing has moved by more than 230 ps between two ``make synth`` runs, so the margin of one run is not a bound.
 * Every unit is laid out with the same port budgets (500 ps and 50 ps), which are not derived from its neighbours. Synthesized alone under them, the feeder keeps about 40 paths between registers under 167 ps (+84 to +164 ps) and the depthwise engine one endpoint (a span extent register of the sequencer, +166.3 ps), though none of these is under 167 ps in the whole design (``make synth SYNTH_TOP=UNIT`` and ``make synth``). Since ``make synth`` fails on any endpoint under 167 ps, ``make synth SYNTH_TOP=chw_feed`` would fail on those paths. It has not run since that check was added.

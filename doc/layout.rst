@@ -88,9 +88,9 @@ The flow's own ``BLOCKS`` variable is not used, because it reads one typical-cor
 
 With these builds every module of these four units is laid out in some build, and every repeated sub-unit that carries parameters is laid out once for each set of values. ``chw_post_lane`` and ``chw_post_pool`` are laid out once and placed as the same block in each of their places. The scratchpad's arbiters are laid out within its own logic, next to the crossbar, and ``chw_spad_arb`` alone in its own build of the first table. A block that is routed already is reused, as described in ``doc/known_issues.rst``, and its checks run again.
 
-The scratchpad's build has a floorplan of its own, which ``syn/config.mk`` selects. Each bank block gets a tall die of about 104 by 385 um, with its six RAM macros in three columns and two rows at the bottom (``syn/spad_bank_macros.tcl``) and every port on its top edge (``syn/spad_bank_pins.tcl``). The unit gets a die of 860 by 980 um, in which ``syn/spad_floorplan.tcl`` places banks 0 to 7 in a row along the bottom edge and banks 8 to 15 mirrored along the top edge, so that the ports of every bank face a channel of about 200 um between the rows. The channel holds the lane buffers, the arbiters, the crossbar and the read return, with the scrub block at its centre. No bank lies between the crossbar and another bank, because the unit cannot buffer a wire over a block. ``syn/spad_pins.tcl`` brings the clock in at the middle of the left edge, level with the channel, and the other ports are placed at least 0.3 um apart along the edges. Hold repair of the unit may add buffers up to half its cells (``syn/hold_buffers.tcl``).
+The scratchpad's build has a floorplan of its own, which ``syn/config.mk`` selects. Each bank block gets a tall die of about 104 by 385 um, with its six RAM macros in three columns and two rows at the bottom (``syn/spad_bank_macros.tcl``) and every port on its top edge (``syn/spad_bank_pins.tcl``). The unit gets a die of 860 by 980 um, in which ``syn/spad_floorplan.tcl`` places banks 0 to 7 in a row along the bottom edge and banks 8 to 15 mirrored along the top edge, so that the ports of every bank face a channel of about 200 um between the rows. The channel holds the lane buffers, the arbiters, the crossbar and the read return, with the scrub block at its centre. No bank lies between the crossbar and another bank, because the unit cannot buffer a wire over a block. ``syn/spad_pins.tcl`` brings the clock in at the middle of the left edge, level with the channel, and the pin placer spreads the other ports along the edges, one per track at most. Hold repair of the unit may add buffers up to half its cells (``syn/hold_buffers.tcl``).
 
-Only the DMA's hierarchical build meets every criterion (see "Results"), so the own logic of the scratchpad, post-processing and the depthwise engine has no signed-off layout. In the depthwise engine's build ``syn/check_copies.py`` checks the window stream, which it lays out, and every lane is a block of its own.
+The hierarchical builds of the DMA and post-processing meet every criterion (see "Results"). Those of the scratchpad and the depthwise engine do not, and ``make pnr`` fails on them (``doc/known_issues.rst``). In the depthwise engine's build ``syn/check_copies.py`` checks the window stream, which it lays out, and every lane is a block of its own.
 
 Sign-off checks
 ---------------
@@ -104,7 +104,7 @@ A build passes when all of these hold:
 Constraints
 -----------
 
-``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. In ``chw_drain_hold`` and ``chw_post_line`` the write ports drive the macros' pins, which need 50 ps of hold time, and in ``chw_post_line`` also its 2,048 wait registers, directly. The tree of post-processing over its blocks reaches its registers about 270 ps later at WC than the midpoint of its tree at BC, which the input ports' hold checks take, so about 6,100 endpoints behind its inputs need padding. ``syn/hold_buffers.tcl`` therefore lets hold repair of these three builds add buffers up to 50% of the cells, where the stock flow stops at 20%. Post-processing over its blocks also bounds the skew of its clock tree to 80 ps (``CTS_ARGS``), because the unbounded tree spent 386 ps of skew on timing and reached the unit's own registers up to 950 ps late at WC, and it keeps 200 ps of setup slack and 30 ps of hold slack in hand in timing repair, because its input paths carry hold buffers and lost up to 56 ps of setup slack from global routing to the final extraction. It lays out the line buffer's RAM macros in its own logic, so ``syn/pdn_unit.tcl`` ties their M4 pins to its M5 stripes beside the grid for its blocks. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, the self-test steering (``chw_safety_steer``), whose 3,847 ports set its size, gets a die at 8% utilization so that its edge holds them, and a build of the two-port RAM wrapper, which is macros with almost no cells, gets a die of five times their area. The two line buffers, whose ``fakeram7_256x32`` macros have their pins 0.528 um apart, keep a 4 um halo at 30% utilization. The depthwise engine's own build places its blocks by ``syn/dw_place.tcl`` on a die at 40%. The line buffer sits in the middle with eight lanes on each side, each lane 40 um off it and centred on the stretch of its edge where ``syn/dw_line_pins.tcl`` puts that lane's read bytes, and the fetch block sits in the lower left corner of the lanes' ring, next to the line buffer's write pins. The engine's clock tree is built to the clock pins of its blocks, not to the registers inside them, and the line-buffer block bounds the skew of its own tree to 60 ps.
+``syn/chw_top.sdc`` sets a 1,667 ps clock (600 MHz) with 50 ps of uncertainty for setup and 20 ps for hold. A hold check compares a clock edge with itself, so the jitter in the setup figure does not apply to it, and the tree's skew is timed once the tree is built. Every input and output port has a maximum (500 ps) and a minimum (50 ps) delay, given against a virtual clock that stands for the clock as the SoC delivers it (``clk_soc_in`` for inputs, ``clk_soc_out`` for outputs). The SoC balances its tree to the insertion delay of this block, so the flip-flops beyond the ports switch with the ones inside, not with the ideal edge at ``i_clk``. The virtual clocks are ideal until the tree is built. Then ``syn/soc_clock.tcl`` gives them a source latency equal to the midpoint of the tree's insertion delay, and timing repair waits until global routing, so that it sees these budgets. The input clock takes the midpoint at WC as its late latency, for setup, and the midpoint at BC as its early latency, for hold. The output clock takes the midpoint at BC for both, because an output's hold check reads the late latency. This times output setup at WC against a clock that is early by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4), which is pessimistic. Hold repair keeps 20 ps in hand, because the final extraction can take back some of the slack that repair leaves. In ``chw_drain_hold`` and ``chw_post_line`` the write ports drive the macros' pins, which need 50 ps of hold time, and in ``chw_post_line`` also its 2,048 wait registers, directly. The tree of post-processing over its blocks reaches its registers about 270 ps later at WC than the midpoint of its tree at BC, which the input ports' hold checks take, so about 6,100 endpoints behind its inputs need padding. ``syn/hold_buffers.tcl`` therefore lets hold repair of these three builds add buffers up to 50% of the cells, where the stock flow stops at 20%. Post-processing over its blocks also bounds the skew of its clock tree to 80 ps (``CTS_ARGS``), because the unbounded tree spent 386 ps of skew on timing and reached the unit's own registers up to 950 ps late at WC, and it keeps 200 ps of setup slack and 30 ps of hold slack in hand in timing repair, because its input paths carry hold buffers and lost up to 56 ps of setup slack from global routing to the final extraction Hold repair keeps every path's setup slack above that margin, so ``syn/hold_buffers.tcl`` runs hold repair a second time with a setup margin of zero (``HOLD_SETUP_MARGIN``), which pads the line buffer's paths from its wait registers to the RAMs' data pins. It lays out the line buffer's RAM macros in its own logic, so ``syn/pdn_unit.tcl`` ties their M4 pins to its M5 stripes beside the grid for its blocks. Macros keep a 10 um halo, since every macro has all its pins on its left edge. Pins may take every track of the pin layers, the self-test steering (``chw_safety_steer``), whose 3,847 ports set its size, gets a die at 8% utilization so that its edge holds them, and a build of the two-port RAM wrapper, which is macros with almost no cells, gets a die of five times their area. The two line buffers, whose ``fakeram7_256x32`` macros have their pins 0.528 um apart, keep a 4 um halo at 30% utilization. The depthwise engine's own build places its blocks by ``syn/dw_place.tcl`` on a die at 40%. The line buffer sits in the middle with eight lanes on each side, each lane 40 um off it and centred on the stretch of its edge where ``syn/dw_line_pins.tcl`` puts that lane's read bytes, and the fetch block sits in the lower left corner of the lanes' ring, next to the line buffer's write pins. The engine's clock tree is built to the clock pins of its blocks, not to the registers inside them, and the line-buffer block bounds the skew of its own tree to 60 ps.
 
 The reset ``i_rst_n`` has a maximum input delay of 100 ps instead (the clock-to-output delay of a flip-flop at the slow corner, about 70 ps, and a short wire), because it comes from the SoC's reset synchronizer flip-flop on the same clock and gates the AXI ready and valid, interrupt and error outputs combinationally, so that they are low in every cycle of reset. There are two exceptions. ``i_rad_alert`` is asynchronous and enters through a two-flop synchronizer in ``chw_ctrl``, so no path from it is timed. Only that asynchronous input carries the name. ``chw_cmd`` and ``chw_safety`` take the synchronized level on ``i_rad_alert_sync``, which is timed like any other input. The reset is not timed during synthesis, where its fan-out is not yet buffered, and is timed in layout.
 
@@ -503,11 +503,11 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
    * - ``chw_post`` over its blocks, with the line buffer and its 64 ``fakeram7_256x32``
      - 41,120
      - 9,553
-     - +57.1, +274.3
-     - +44.4, -5.2
+     - +28.3, +271.9
+     - +72.2, +10.8
      - 0
      - proved, 129 boxes at their pins
-     - missed
+     - met
    * - ``chw_dw_lane`` blocks, ``LANE`` 0 to 31
      - 4,525 to 7,020
      - 495 to 1,545
@@ -541,7 +541,7 @@ The hierarchical builds ran with ``PNR_CORES=3`` as ``make pnr`` with ``PNR_BUIL
      - not run
      - missed, global routing gave up after design repair with 206,139 tracks of overflow
 
-The DMA rows ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The scratchpad's blocks ran on commit cff8fd2, and its own build on commit de4af0c with setup repair aiming 120 ps past zero, the setting of the present ``syn/config.mk``, reusing the blocks of the same files and running their checks again. Hold repair added 17,349 buffers. The post-processing rows ran on commit 810f370 as ``make pnr PNR_BUILDS=chw_post+chw_post_lane+chw_post_pool+chw_post_reader:N=32 PNR_CORES=3``, which reused the lane and pool blocks of earlier runs on the same RTL and ran their checks again. The depthwise rows ran on commit 2ca43dc, with the line buffer on one-port macros. Its lane blocks were laid out on earlier commits with the same lane RTL, and its fetch and line-buffer blocks on the RTL and block settings of that commit, and the unit's build reused them and ran their checks again. ``doc/known_issues.rst`` lists the post-processing and depthwise unit builds, with what was tried.
+The DMA rows ran on commit 210490e, with the DMA's wait for the scratchpad's range checks. The scratchpad's blocks ran on commit cff8fd2, and its own build with the settings of commit 7657fcf, where setup repair aims 120 ps past zero, reusing the blocks of the same files and running their checks again. Hold repair added 17,349 buffers. The post-processing blocks ran on commit cec4221, and the unit's own build with the settings of commit 7657fcf, reusing the blocks and running their checks again. The second hold repair that ``HOLD_SETUP_MARGIN`` asks for inserted 17,588 hold buffers. The depthwise rows ran on commit 2ca43dc, with the line buffer on one-port macros. Its lane blocks were laid out on earlier commits with the same lane RTL, and its fetch and line-buffer blocks on the RTL and block settings of that commit, and the unit's build reused them and ran their checks again. ``doc/known_issues.rst`` lists the post-processing and depthwise unit builds, with what was tried.
 
 Gate-level simulation
 ---------------------
