@@ -159,6 +159,7 @@ Timing and layout
 * The port clocks of ``syn/chw_top.sdc`` take the midpoint of each unit's own clock tree as the latency that the SoC delivers, and outputs take the fast-corner latency for both checks. Output setup at WC is therefore pessimistic by the gap between the corners (46 ps in ``chw_ctrl``, 63 ps in the feeders at N = 4).
 * The stock flow repairs hold at global routing and not after detailed routing, so the final extraction can take hold slack back.
 * Hold repair of ``chw_drain_hold`` adds 9,810 buffers to a synthesized netlist of 19,490 cells and 40 macros (``make pnr``), because its ports, with the 50 ps minimum delay of every unit, drive the 50 ps hold time of the macros' write pins directly. In the drain checker these pins are driven from the fill's registers, with no port budget between them, and that path has not been laid out at full size.
+* In a hierarchical build ``syn/soc_clock.tcl`` takes the clock pins of the hardened blocks among the sinks whose insertion delay sets the port clocks' latency, though the tree inside each block adds to it. The ports of such a build are therefore timed against a clock that differs from the one at the registers behind them. In post-processing the tree reaches the unit's own registers about 270 ps later at WC than the midpoint at BC, and about 6,100 endpoints behind its inputs need hold buffers.
 * Hold is timed with 20 ps of clock uncertainty rather than the 50 ps of setup, for the reason given in ``syn/chw_top.sdc``.
 * The Liberty models of the macros have one corner, a typical one for the register files, so ``make synth`` at the slow corner and the fast-corner figures of ``make pnr`` time the macros with those delays alone.
 * The copy check after layout covers the PE array and the feeders at N = 4 and the depthwise window stream. The depthwise lanes are laid out one at a time, so the copies among them are checked only in the synthesized whole design (``make synth``).
@@ -196,6 +197,7 @@ Tests
 * ``stop_fetch_idle`` aims its ``CTRL.STOP`` writes by a count of cycles after the push, from 0 to 40. On the RTL before the mend only the writes 0 and 1 cycles after the push, and the write between the two descriptor reads of a job that crosses a 4 KiB page, met a descriptor read taken and not issued. A change of the register interface's timing can move that window, and the sweep then covers it only through the neighbouring counts.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
 * ``spad_scrub_contention`` times the scrub at the scratchpad's RAM ports, where a step's start and a scrub request are not seen. It allows 20 cycles between the first and the last read of one step, 19 for the longest wait and one for the request that follows the last grant of the step before, and on commit f0b9181 the widest step was 19 cycles, so a scrub wait one cycle longer than specified could still pass. The longest step it measured was 22 cycles against the bound of 43.
+* The simulator and Verilator differ on a conditional between two string literals of different lengths passed to a constructor, which the simulator runs and Verilator translates into C++ that does not compile. The new tests avoid the form, and no lint rule refuses it.
 * The ``spad_``, ``post_`` and ``perf_`` tests of ``dv/tests/chw_tests_spad_post.svh`` have run in the simulator only. Verilator translates them, but no build of them has finished there.
 * ``perf_init_sweep`` sees ``STATUS.INIT_DONE`` through register reads only, so it allows two cycles on either side of 6,144 cycles.
 * The lane probe of the scratchpad tests counts a read as isolated, and so due in exactly 7 cycles, when no lane of any client made a handshake in the 64 cycles before it and no other lane one to its bank in its own cycle. Only ``perf_dma_beats`` requires that of its reads, with the scrub stopped. Every other new scratchpad and post-processing test checks only that no read returns in fewer than 7 cycles and that no response comes without a read.
