@@ -27,7 +27,7 @@ Missed targets
 
 * ``make pnr`` fails on two of its builds, the hierarchical builds of the scratchpad and the depthwise engine below. Every other build routes every net with no router DRC violation, has no negative slack at either corner and is proved equal to its RTL, and so does every block of these two builds.
 * The hierarchical build of the scratchpad (``chw_spad+...`` in ``doc/layout.rst``) misses setup at WC, so ``make pnr`` fails on it. With its banks in two rows along a central channel and setup repair aiming 120 ps past zero, it routes every net with no router violation, meets hold at both corners and setup at BC (+365.5 ps), and its own logic is proved equal to its RTL with its 17 blocks at their pins, but setup misses at WC by 34.3 ps. The worst path runs from the valid register of a read lane's buffer through a bank's arbiter and the crossbar select to the bank block's request input, and a path from the same registers to ``o_pwr_grant`` misses by 14.6 ps. These paths cross the channel between the lane buffers and the banks within one cycle, and the unit cannot buffer a wire over a bank block, which is routed on M1 to M5. A register stage in the crossbar would add a cycle of read latency, which ``doc/interface.rst`` does not allow. Placing each lane's buffer next to the banks it uses most, or splitting the select within the cycle, was not tried. Every block of the build meets every criterion.
-* The hierarchical build of the depthwise engine (``chw_dw+...``) misses the layout criteria on the line buffer on one-port macros. On commit f0b9181 ``make pnr`` passed all 34 blocks, but the unit's tree was balanced to the line buffer's registers and reached the unit's registers at about 1,150 ps at WC, and the blocks sat in a cluster above the line buffer. Setup missed at WC by 1,799.8 ps after the clock tree, from the line buffer's read data round the block to the lanes, and by 1,416.4 ps after repair at global routing, from the fetch to the line buffer's write data. Hold missed at WC by 417.1 ps from the inputs, and that run was stopped in detailed routing. Commits 213fa98 and 7df348f place the lanes round the line buffer facing the pins of their read bytes (``syn/dw_place.tcl``, ``syn/dw_line_pins.tcl``), bound the skew of the line buffer's tree, build the unit's tree to the blocks' clock pins and take the abort and drop out of the fetch's tile ready. The line buffer block then met every criterion (setup +70.6 and +255.5 ps, hold +51.6 and +13.6 ps at WC and BC), and so did the fetch block (+353.4, +457.4, +30.0, +18.8). In the unit the worst setup slack after the clock tree was -1,058.1 ps at WC, from the fetch block to a lane block, and global routing gave up with 793 tracks of overflow left, so that build has no routed layout.
+* The hierarchical build of the depthwise engine (``chw_dw+...``) has no routed layout, so ``make pnr`` fails on it. All 34 of its blocks meet every criterion. With the lanes placed round the line buffer, each facing the pins of its read bytes (``syn/dw_place.tcl``), and the fetch block in a corner of that ring, global routing gives up with 793 tracks of overflow left, after design repair has added about 62,000 buffers to the wires from the fetch's weight outputs and the lanes' tap outputs, which cross the blocks. The worst setup slack at WC after the clock tree is -1,058.1 ps, from the fetch block to a lane block. With the blocks placed by the macro placer, on commit f0b9181, the unit routed but missed setup at WC by 1,416.4 ps after repair and hold at WC by 417.1 ps, and that run was stopped in detailed routing. A larger die, the macro placer with the line buffer's present pin places, and moving the weight select and the drain lane logic into the lane blocks were not tried.
 * CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more. On commit ca47cae, with 126 tests in the fast list, ``.ci/run`` took 47 min 3 s on all eight cores and 12,670 s of processor time, about 106 minutes on two cores, which was not measured under ``taskset``.
 
 Not built
@@ -197,7 +197,7 @@ Tests
 * ``stop_fetch_idle`` aims its ``CTRL.STOP`` writes by a count of cycles after the push, from 0 to 40. On the RTL before the mend only the writes 0 and 1 cycles after the push, and the write between the two descriptor reads of a job that crosses a 4 KiB page, met a descriptor read taken and not issued. A change of the register interface's timing can move that window, and the sweep then covers it only through the neighbouring counts.
 * ``scrub_partial`` cannot aim a partial write at the cycle of a scrub write-back. It runs many partial writes into scrubbed words at the shortest interval and checks the stored data only.
 * ``spad_scrub_contention`` times the scrub at the scratchpad's RAM ports, where a step's start and a scrub request are not seen. It allows 20 cycles between the first and the last read of one step, 19 for the longest wait and one for the request that follows the last grant of the step before, and on commit f0b9181 the widest step was 19 cycles, so a scrub wait one cycle longer than specified could still pass. The longest step it measured was 22 cycles against the bound of 43.
-* The simulator and Verilator differ on a conditional between two string literals of different lengths passed to a constructor, which the simulator runs and Verilator translates into C++ that does not compile. The new tests avoid the form, and no lint rule refuses it.
+* The simulator and Verilator differ on a conditional between two string literals of different lengths passed to a constructor, which the simulator runs and Verilator translates into C++ that does not compile. The tests of ``dv/tests`` avoid the form, and no lint rule refuses it.
 * The ``spad_``, ``post_`` and ``perf_`` tests of ``dv/tests/chw_tests_spad_post.svh`` have run in the simulator only. Verilator translates them, but no build of them has finished there.
 * ``perf_init_sweep`` sees ``STATUS.INIT_DONE`` through register reads only, so it allows two cycles on either side of 6,144 cycles.
 * The lane probe of the scratchpad tests counts a read as isolated, and so due in exactly 7 cycles, when no lane of any client made a handshake in the 64 cycles before it and no other lane one to its bank in its own cycle. Only ``perf_dma_beats`` requires that of its reads, with the scrub stopped. Every other new scratchpad and post-processing test checks only that no read returns in fewer than 7 cycles and that no response comes without a read.
