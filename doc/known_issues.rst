@@ -28,7 +28,7 @@ Missed targets
 * ``make pnr`` fails on two of its builds, the hierarchical builds of the scratchpad and the depthwise engine below. Every other build routes every net with no router DRC violation, has no negative slack at either corner and is proved equal to its RTL, and so does every block of these two builds.
 * The hierarchical build of the scratchpad (``chw_spad+...`` in ``doc/layout.rst``) misses setup at WC, so ``make pnr`` fails on it. With its banks in two rows along a central channel and setup repair aiming 120 ps past zero, it routes every net with no router violation, meets hold at both corners and setup at BC (+365.5 ps), and its own logic is proved equal to its RTL with its 17 blocks at their pins, but setup misses at WC by 34.3 ps. The worst path runs from the valid register of a read lane's buffer through a bank's arbiter and the crossbar select to the bank block's request input, and a path from the same registers to ``o_pwr_grant`` misses by 14.6 ps. These paths cross the channel between the lane buffers and the banks within one cycle, and the unit cannot buffer a wire over a bank block, which is routed on M1 to M5. A register stage in the crossbar would add a cycle of read latency, which ``doc/interface.rst`` does not allow. Placing each lane's buffer next to the banks it uses most, or splitting the select within the cycle, was not tried. Every block of the build meets every criterion.
 * The hierarchical build of the depthwise engine (``chw_dw+...``) has no routed layout, so ``make pnr`` fails on it. All 34 of its blocks meet every criterion. With the lanes placed round the line buffer, each facing the pins of its read bytes (``syn/dw_place.tcl``), and the fetch block in a corner of that ring, global routing gives up with 793 tracks of overflow left, after design repair has added about 62,000 buffers to the wires from the fetch's weight outputs and the lanes' tap outputs, which cross the blocks. The worst setup slack at WC after the clock tree is -1,058.1 ps, from the fetch block to a lane block. With the blocks placed by the macro placer, on commit f0b9181, the unit routed but missed setup at WC by 1,416.4 ps after repair and hold at WC by 417.1 ps, and that run was stopped in detailed routing. A larger die, the macro placer with the line buffer's present pin places, and moving the weight select and the drain lane logic into the lane blocks were not tried.
-* CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more. On commit ca47cae, with 126 tests in the fast list, ``.ci/run`` took 47 min 3 s on all eight cores and 12,670 s of processor time, about 106 minutes on two cores, which was not measured under ``taskset``.
+* CI (``.ci/run``) aims at half an hour, and on two cores of the 8-core build machine (``taskset -c 0,1``) it is held to 40 minutes, so that a CI machine 2.7 times slower stays within the 120 minutes of ``.ci/run``. The release run took 60 min 41 s with ``make regress``, the gate-level run and layout on the other six cores (``make test`` 25 min 29 s, ``make coverage`` 24 min 38 s, ``make mutants`` 9 min 1 s), and the fastest run took 49 min 56 s on a quieter machine with nine fewer tests in the fast list. Most of the time goes to the four Verilator builds of ``make coverage`` and to the simulator's compile of each top-level test, because the simulator shares no compile between tests. Its batch mode runs each test at the cost of a run of its own, and its cache saves about 4 s of a top-level test's 30 to 40 s of processor time. The stage time-outs of ``.ci/run`` give ``make test`` and ``make coverage`` only about 2.2 times their time in the run that set them, because the 120 minutes cannot hold more. On commit ca47cae, with 126 tests in the fast list, ``.ci/run`` took 47 min 3 s on all eight cores and 12,670 s of processor time, about 106 minutes on two cores, which was not measured under ``taskset``. On commit 93f75ba, with 129, it took 64 min 15 s and 20,030 s of processor time on a machine that layout and synthesis runs shared.
 
 Not built
 ---------
