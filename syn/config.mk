@@ -138,8 +138,8 @@ ifneq ($(and $(PNR_BLOCKS),$(filter chw_post,$(PNR_TOP))),)
 export SETUP_SLACK_MARGIN = 200
 endif
 
-# Keep 30 ps of hold in hand there too. With 20 ps and with 30 ps the line buffer's paths from
-# its wait registers to the RAMs' data pins ended at -5.2 ps at BC, so repair does not see them.
+# Keep 30 ps of hold in hand there too. The line buffer's paths from its wait registers to the
+# RAMs' data pins need the second hold repair below as well.
 ifneq ($(and $(PNR_BLOCKS),$(filter chw_post,$(PNR_TOP))),)
 export HOLD_SLACK_MARGIN = 30
 endif
